@@ -1,0 +1,50 @@
+"""Build and run one cocotb testbench on Verilator."""
+
+import os
+import pathlib
+
+from cocotb_tools.runner import get_runner
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def read_file_list(path):
+    """Return the sources named in a .f file, relative to the repository root."""
+    sources = []
+    for line in (ROOT / path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith("-"):
+            sources.append(ROOT / line)
+    return sources
+
+
+def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
+        extra_sources=(), build_args=(), testcase=None, seed=None, timescale=("1ns", "1ps")):
+    """Build toplevel from file lists into build/<name> and run test_module against it."""
+    sources = []
+    for file_list in file_lists:
+        sources += read_file_list(file_list)
+    sources += [pathlib.Path(s) for s in extra_sources]
+    build_dir = ROOT / "build" / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        parameters=parameters or {},
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                    "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
+                    "-O2", "-CFLAGS", "-O1"] + list(build_args),
+        timescale=timescale,
+        waves=False,
+    )
+    runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        test_dir=test_dir,
+        build_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(test_dir)])},
+    )

@@ -1,0 +1,35 @@
+rtl/afa_pkg.sv
+rtl/if/afa_adm_if.sv
+rtl/if/afa_cevt_if.sv
+rtl/if/afa_ctl_if.sv
+rtl/if/afa_deq_if.sv
+rtl/if/afa_enq_if.sv
+rtl/if/afa_group_if.sv
+rtl/if/afa_head_if.sv
+rtl/if/afa_icell_if.sv
+rtl/if/afa_lrx_if.sv
+rtl/if/afa_ltx_if.sv
+rtl/if/afa_peer_if.sv
+rtl/if/afa_pick_if.sv
+rtl/if/afa_qevt_if.sv
+rtl/if/afa_rdesc_if.sv
+rtl/if/afa_reach_if.sv
+rtl/if/afa_reg_if.sv
+rtl/if/afa_rel_if.sv
+rtl/if/afa_rxcell_if.sv
+rtl/lib/afa_ram_1r1w.sv
+rtl/lib/afa_ram_1rw.sv
+rtl/lib/afa_sync.sv
+rtl/afa_csr.sv
+rtl/afa_ebuf.sv
+rtl/afa_esched.sv
+rtl/afa_ibuf.sv
+rtl/afa_isched.sv
+rtl/afa_link.sv
+rtl/afa_pkt_in.sv
+rtl/afa_reach.sv
+rtl/afa_reorder.sv
+rtl/afa_req.sv
+rtl/afa_rxarb.sv
+rtl/afa_spray.sv
+rtl/afa_top.sv

@@ -1,0 +1,16 @@
+// Received whole cells from the links to the receive arbiter
+
+interface afa_lrx_if;
+  import afa_pkg::*;
+
+  logic        [MAX_LINKS-1:0]             valid;
+  logic        [MAX_LINKS-1:0]             ready;
+  afa_header_t [MAX_LINKS-1:0]             header;
+  logic        [MAX_LINKS-1:0][CELL_W-1:0] payload;
+
+  // Force XOFF on every link, for a full reorder stash or egress buffer
+  logic                                    hold;
+
+  modport link(output valid, output header, output payload, input ready, input hold);
+  modport arbiter(input valid, input header, input payload, output ready, output hold);
+endinterface
