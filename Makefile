@@ -3,7 +3,6 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 TOP_F := rtl/afa_top.f
-UNIT_FS := $(wildcard rtl/unit/*.f)
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
@@ -11,23 +10,29 @@ export TMPDIR := /tmp
 
 all: lint test elab
 
-# Lint every shipped build with Verilator and slang
-lint:
-	@set -e; for f in $(TOP_F) $(UNIT_FS); do \
-	  top=$$(basename $$f .f); \
-	  echo "lint: $$top"; \
-	  verilator --lint-only -Wall -Wno-fatal --error-limit 200 -f rtl/lint_waivers.f \
-	    --top-module $$top -f $$f > build/lint_$$top.log 2>&1 || true; \
-	  if grep -q '%Warning\|%Error' build/lint_$$top.log; then cat build/lint_$$top.log; exit 1; fi; \
-	  slang --quiet --top $$top -f $$f; \
-	done
+CHECK_F := rtl/afa_check.f
+RTL_SV := $(shell find rtl -name '*.sv')
+
+# Lint the full-size top with its checkers in Verilator and slang, and check formatting
+lint: | build
+	@echo "lint: verilator afa_top"
+	@verilator --lint-only -Wall --top-module afa_top rtl/lint.vlt -f $(TOP_F) -f $(CHECK_F) \
+	  > build/lint_verilator.log 2>&1 || { cat build/lint_verilator.log; exit 1; }
+	@echo "lint: slang afa_top"
+	@slang --quiet --top afa_top -f $(TOP_F) -f $(CHECK_F)
+	@echo "lint: verible format"
+	@verible-verilog-format --verify $(RTL_SV) > build/lint_format.log 2>&1 || \
+	  { cat build/lint_format.log; exit 1; }
+
+build:
+	mkdir -p build
 
 # Run unit and top-level tests
-test:
+test: | build
 	$(PYTHON) -m pytest -n $(JOBS) -q dv
 
 # Elaborate the whole design in Yosys and check the netlist
-elab:
+elab: | build
 	yosys -q -l build/elab.log -s syn/elab.ys
 
 # Model-check the credit protocol (outside CI)
