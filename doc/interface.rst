@@ -1,0 +1,482 @@
+Aedicule-FA interface specification
+===================================
+
+Aedicule-FA is a fabric adapter that sits between a line card's packet processor and a
+cell-switched three-stage Clos fabric. Packets enter on a 2,048-bit AXI4-Stream interface, are cut
+into cells, queued per virtual output queue (VOQ), dequeued against end-to-end credits from the
+destination adapter and sprayed cell by cell over every fabric link that reaches the destination.
+The destination adapter restores order per (source, class), reassembles the packets and sends them
+on its own AXI4-Stream output. This follows the load-balanced method of *Load-Balanced Multipath
+Switching* (Section II): spread each queue's cells evenly over all middle paths and restore order
+at the output. The fabric is the three-stage Clos network of *Nonblocking Switching Fabrics*
+(Chapter 5), stacked as planes.
+
+This document specifies what you see at the ports and registers. It is the reference from which
+the testbench and its model are written.
+
+Sizes
+-----
+
+Every size is a field of ``afa_pkg::afa_size_t``. The top takes it as parameter ``SZ``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Size
+     - ``SIZE_FULL``
+     - ``SIZE_SMALL``
+     - Meaning
+   * - ``links``
+     - 24
+     - 8
+     - fabric links
+   * - ``adapters``
+     - 256
+     - 16
+     - adapters in the largest system
+   * - ``ports``
+     - 32
+     - 4
+     - egress ports
+   * - ``classes``
+     - 8
+     - 8
+     - traffic classes
+   * - ``voqs``
+     - 2,048
+     - 128
+     - unicast VOQs, in groups of eight
+   * - ``ibufs``
+     - 16,384
+     - 512
+     - 256-byte ingress buffers (4 MiB)
+   * - ``ebufs``
+     - 6,144
+     - 512
+     - 256-byte egress buffers (1.5 MiB)
+   * - ``contexts``
+     - 2,048
+     - 128
+     - reorder contexts, (source, class)
+   * - ``flows``
+     - 2,048
+     - 128
+     - egress credit flows
+   * - ``sysports``
+     - 8,192
+     - 512
+     - system-port table entries
+   * - ``reorder_sets``
+     - 1,024
+     - 64
+     - reorder store sets (by ``reorder_ways``)
+   * - ``reorder_ways``
+     - 8
+     - 8
+     - 
+   * - ``stash_entries``
+     - 16
+     - 8
+     - reorder store stash
+   * - ``mc_groups``
+     - 8,192
+     - 64
+     - multicast groups known at the egress
+   * - ``rx_fifo_words``
+     - 256
+     - 256
+     - receive FIFO per link, in words
+
+Field widths never change with the size. A reduced build uses fewer values of the same fields.
+
+Clocks and resets
+-----------------
+
+=========  ============================================================================
+Clock      Use
+=========  ============================================================================
+``clk``    Core clock, 425 MHz. Every datapath, every link word and every port except APB.
+``pclk``   APB clock, asynchronous to ``clk``. Only the APB slave and its bridge run on it.
+=========  ============================================================================
+
+``rst_n`` resets the core and ``presetn`` the APB side. Each is active low and synchronous to its
+own clock. Either can be asserted alone.
+
+While ``rst_n`` is low:
+
+* ``s_axis_tready`` is low and no beat is accepted.
+* ``m_axis_tvalid`` is low.
+* Every link sends idle words with XOFF clear, and received words are ignored.
+* An APB access to any register other than ``SESSION`` and ``STATUS`` completes with ``PSLVERR``
+  set and read data 0. Those two are served in the APB domain.
+
+When ``rst_n`` rises, every core register, counter, queue and table valid bit holds its reset
+value, so you must program the tables again. The APB-side ``SESSION`` register is incremented and
+the core samples it. The adapter then sends nothing but idle words until you set
+``CONTROL.enable`` and the quiet timer (``QUIET_CYCLES``) has expired, which ``STATUS.running``
+shows. The quiet time is longer than any fabric path, so no cell of the previous session can arrive
+after a cell of the new one. ``s_axis_tready`` rises with ``STATUS.running``. The first APB access
+after reset ends is served normally.
+
+While ``presetn`` is low, ``PREADY`` is low and an access in flight is abandoned. Traffic,
+configuration and counters are untouched because they live in the core domain. The session number
+in use does not change, because the core samples it only when the core leaves reset.
+
+Top-level ports
+---------------
+
+All ports other than APB are synchronous to ``clk``.
+
+=====================  =====  ==============  ================================================
+Port                   Dir    Width           Meaning
+=====================  =====  ==============  ================================================
+``clk``                in     1               core clock
+``rst_n``              in     1               core reset, active low
+``pclk``               in     1               APB clock
+``presetn``            in     1               APB reset, active low
+``s_axis_tvalid``      in     1               ingress beat valid
+``s_axis_tready``      out    1               ingress ready, low only in reset or before running
+``s_axis_tdata``       in     2,048           256 bytes, byte *k* at bits [8k+7:8k]
+``s_axis_tkeep``       in     256             valid bytes, contiguous from byte 0
+``s_axis_tlast``       in     1               last beat of a packet
+``s_axis_tuser``       in     32              ingress sideband, see below
+``m_axis_tvalid``      out    1               egress beat valid
+``m_axis_tready``      in     1               egress ready, any pattern allowed
+``m_axis_tdata``       out    2,048           as ``s_axis_tdata``
+``m_axis_tkeep``       out    256             valid bytes, contiguous from byte 0
+``m_axis_tlast``       out    1               last beat of a packet
+``m_axis_tuser``       out    32              egress sideband, see below
+``link_tx_data``       out    links x 128     transmit word of each link, link *i* at [128i+127:128i]
+``link_tx_ctrl``       out    links           control flag of each transmit word
+``link_rx_data``       in     links x 128     receive word of each link
+``link_rx_ctrl``       in     links           control flag of each receive word
+``link_rx_valid``      in     links           a receive word is present this cycle
+``link_pcs_ok``        in     links           PCS status, low on a PCS fault
+``paddr``              in     20              APB byte address
+``psel``               in     1
+``penable``            in     1
+``pwrite``             in     1
+``pwdata``             in     32
+``pstrb``              in     4               byte strobes, only all-ones writes are defined
+``pready``             out    1
+``prdata``             out    32
+``pslverr``            out    1
+``irq``                out    1               level, any unmasked interrupt status bit set
+=====================  =====  ==============  ================================================
+
+Packet interfaces
+-----------------
+
+A packet is one beat sequence ending with ``tlast``. Every beat but the last carries 256 bytes. A
+packet of *n* bytes takes ceil(n/256) beats. The ingress accepts one beat a cycle for as long as it
+is running and never applies backpressure in normal operation.
+
+Ingress sideband ``s_axis_tuser``:
+
+=========  ================  ==============================================================
+Bits       Field             Meaning
+=========  ================  ==============================================================
+[31]       ``abort_packet``  on the last beat, discard this packet at the egress
+[30:18]    ``mc_group``      multicast group
+[17]       ``mcast``         multicast packet
+[16:14]    ``tclass``        traffic class
+[13:6]     ``adapter``       destination adapter (unicast)
+[5:1]      ``port``          destination egress port (unicast)
+[0]        reserved          0
+=========  ================  ==============================================================
+
+The sideband is sampled on the first beat, except ``abort_packet``, which is sampled on the last.
+
+Egress sideband ``m_axis_tuser``, constant over a packet:
+
+=========  ==============  ================================================================
+Bits       Field           Meaning
+=========  ==============  ================================================================
+[31]       ``error``       set on the last beat of a packet that must be discarded
+[30:18]    ``mc_group``    multicast group, 0 for unicast
+[17]       ``mcast``       multicast packet
+[16:14]    ``tclass``      traffic class after the class map
+[13:6]     ``source``      source adapter
+[5:1]      ``port``        egress port
+[0]        reserved        0
+=========  ==============  ================================================================
+
+Every packet leaves with exactly the bytes it entered with. A packet is checked whole before its
+first beat is sent, so a packet that lost a cell, carries a poisoned cell or holds an uncorrectable
+ECC word is discarded and counted, never sent. ``error`` is therefore never expected in operation.
+It is reserved for an uncorrectable word that appears in the output staging buffer itself.
+
+Admission and queueing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The system-port table, indexed by {``adapter``, ``port``}, gives the VOQ base of the destination,
+and the class map gives the offset of the class inside its group of eight VOQs. A multicast packet
+goes to the multicast queue of its class. The decision is taken at the first beat. The packet is
+dropped whole, and counted, if its system-port entry is not valid, if its VOQ holds more cells than
+``DEPTH_LIMIT``, or if free ingress buffers are below ``RESERVE``. The reserve lets every admitted
+packet finish.
+
+A packet longer than 9,216 bytes is cut at 9,216 bytes. Its 36th cell is poisoned and ends the
+packet, and its further beats are accepted and discarded without taking buffers. A packet with
+``abort_packet`` set has its last cell poisoned. A poisoned packet is never delivered.
+
+Packing
+~~~~~~~
+
+Whole unicast packets of at most 192 bytes that follow each other to the same VOQ are packed into
+one cell, up to three packets and 256 bytes, back to back with no padding. A packed cell closes
+when the next beat cannot join it, or after ``PACK_HOLD`` cycles without a joining packet. Multicast
+packets and packets with ``abort_packet`` set are never packed.
+
+Fabric links
+------------
+
+Each link carries one 128-bit word a cycle in each direction with a control flag. A word with the
+flag set is a header word or an idle word. A cell is one header word followed by its payload words,
+which have the flag clear. The transmitter sends a word every cycle and places queued cells back to
+back with no idle word between them. A received word counts only when ``link_rx_valid`` is high.
+
+Header word
+~~~~~~~~~~~
+
+=========  =============  ===================================================================
+Bits       Field          Meaning
+=========  =============  ===================================================================
+[127:125]  ``cell_type``  0 idle, 1 unicast data, 2 multicast data, 3 status, 4 credit,
+                          5 reachability, 6 and 7 invalid
+[124:117]  ``source``     sending adapter
+[116:104]  ``dest``       destination adapter, or the multicast group for multicast data
+[103:101]  ``tclass``     traffic class
+[100:85]   ``seq``        unicast: per (destination, class) sequence number; multicast:
+                          {packet tag [9:0], cell index [5:0]}; 0 in control cells
+[84]       ``epoch``      bit 0 of the sender's session number
+[83]       ``sop``        first cell of a packet
+[82]       ``eop``        last cell of a packet
+[81]       ``poison``     the cell's packet must be discarded
+[80:79]    ``fc``         bit 0: the sender's receive side is in XOFF; bit 1 is 0
+[78:70]    ``length``     valid payload bytes, 1 to 256
+[69:65]    ``port``       egress port of the destination
+[64:57]    ``offset2``    byte offset of the second packet of a packed cell, 0 if absent
+[56:49]    ``offset3``    byte offset of the third packet of a packed cell, 0 if absent
+[48]       reserved       0
+[47:16]    ``crc32``      payload CRC-32
+[15:0]     ``crc16``      header CRC-16
+=========  =============  ===================================================================
+
+The packets of a packed cell have these lengths: the first ``offset2`` bytes (or ``length`` if
+``offset2`` is 0), the second up to ``offset3`` (or up to ``length``), the third up to ``length``.
+A packed cell has ``sop`` and ``eop`` both set.
+
+An idle word has ``cell_type`` 0, the ``fc`` field and its CRC-16, and every other field 0.
+
+Payload words
+~~~~~~~~~~~~~
+
+A cell of ``length`` bytes sends max(4, ceil(``length``/16)) payload words, so every cell is 64 to
+256 payload bytes on the link. Payload word *i* carries payload bytes 16i to 16i+15, byte 16i at
+bits [7:0]. Bytes past ``length`` are sent as zero. Control cells are always 64 bytes long.
+
+Check codes
+~~~~~~~~~~~
+
+* ``crc16`` is the CRC-16 with polynomial 0x1021, initial value 0xFFFF, no reflection and no final
+  XOR over header bits [127:16], most significant bit first. It equals CRC-16/CCITT-FALSE of the 14
+  bytes ``header >> 16`` in big-endian order. The link transmitter computes it, because it inserts
+  ``fc``.
+* ``crc32`` is the IEEE 802.3 CRC-32 of the payload bytes as sent, zero padding included. It equals
+  ``zlib.crc32`` of those bytes. The ingress computes it once for data cells and the builder of
+  each control cell computes it for that cell.
+
+A receiver drops and counts a cell whose CRC-16 or CRC-32 fails, whose type is invalid, or whose
+framing is wrong (a control word before the expected payload words are complete, or payload words
+outside a cell).
+
+Flow control
+~~~~~~~~~~~~
+
+``fc[0]`` carries the sender's receive-side XOFF state in every idle word and every header, so it
+reaches the far end even while the link is busy with cells. The receive side asserts XOFF while its
+FIFO holds at least its capacity less the flow-control round trip and one full cell, and while the
+egress reorder store is full. A transmitter never starts a new cell while the last ``fc[0]`` it
+received on that link is set. The cell in progress completes.
+
+Link state
+~~~~~~~~~~
+
+A link goes down at once when ``link_pcs_ok`` falls, when no word has been received for 64 cycles,
+or on an error burst of four dropped cells within 1,024 cycles. It comes back up only after
+``LINK_UP_CYCLES`` of clean reception with ``link_pcs_ok`` high. A down link still sends idle words.
+Cells queued on a link when it goes down are dropped and counted. A link that goes down leaves the
+spray set in the cycle after it is reported, well within the 32 cycles the requirements allow.
+
+Data cells and sequence numbers
+-------------------------------
+
+Each unicast cell carries a 16-bit sequence number per (destination, class). The numbers start at
+0 when the sender's core leaves reset and advance by one per cell. Numbers are compared by serial
+arithmetic: *a* is newer than *b* when (*a* − *b*) mod 2\ :sup:`16` is non-zero and below
+2\ :sup:`15`. The receiver keeps one context per (source, class) with the next expected number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - (seq − expected) mod 2\ :sup:`16`
+     - Outcome
+   * - 0
+     - released at once
+   * - 1 to 4,095
+     - held in the reorder store
+   * - above 61,439 ((expected − seq) mod 2\ :sup:`16` from 1 to 4,096)
+     - a duplicate, dropped and counted
+   * - anything else
+     - out of window
+
+The gap timer of a context runs only while a later cell is held, and is measured from the arrival
+of the oldest held cell. When it reaches ``GAP_TIMEOUT`` the missing cells are declared lost: the
+open packet is discarded, held cells up to the next start of packet are dropped, and the context
+continues at the first held cell. The skip repeats at once over every further gap whose held cell
+is also older than the timeout, so a run of losses from one link fault costs one timeout.
+
+A packet that is open with nothing held is discarded after ``OPEN_TIMEOUT`` since its last
+released cell. This timeout is far longer than the slowest scheduling interval of a weighted class,
+so a packet whose cells are only being sent slowly is never cut. The context keeps its expected
+number and drops cells until the next start of packet.
+
+When the sender's reset is seen through a changed epoch bit, the context expects sequence number 0
+and discards its open packet. When the start is unknown (after the receiver's own reset, or after
+four out-of-window cells in a row, which follow a sender reset that the epoch bit missed), arrivals
+are held for ``SKEW_HOLD`` from the first one, and the context then begins at the lowest held start
+of packet. This keeps packets that arrive out of order after a reset.
+
+Multicast cells are not sequenced per (destination, class). They travel in order on one pinned
+link and are reassembled by (source, class, packet tag). A missing cell index or a timeout discards
+the packet.
+
+Control cells
+-------------
+
+Status, credit and reachability cells are 64 bytes long. Their payload is a 512-bit vector, byte
+*k* at bits [8k+7:8k].
+
+Status cell (``cell_type`` 3), sent by the source adapter to the destination of a VOQ group:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [10:0]
+     - ``first_flow``
+     - first of the eight flows of this group at the destination
+   * - [21:11]
+     - ``first_voq``
+     - first VOQ of the group at the source
+   * - [29:22]
+     - ``session``
+     - the source's session number
+   * - [31:30]
+     - reserved
+     - 0
+   * - [32+48i+23 : 32+48i]
+     - E\ :sub:`i`
+     - cumulative enqueued count of VOQ ``first_voq`` + i, for i = 0 to 7
+   * - [32+48i+47 : 32+48i+24]
+     - C\ :sub:`i`
+     - cumulative credit count of the same VOQ
+   * - [511:416]
+     - reserved
+     - 0
+
+Credit cell (``cell_type`` 4), sent by the destination to a source adapter:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - ``session``
+     - the source's session echoed from the last status adopted for its flows
+   * - [15:8]
+     - ``valid``
+     - entry *i* is present when bit *i* is set
+   * - [31:16]
+     - reserved
+     - 0
+   * - [32+40i+10 : 32+40i]
+     - ``voq``
+     - source VOQ of entry *i*, for i = 0 to 7
+   * - [32+40i+15 : 32+40i+11]
+     - reserved
+     - 0
+   * - [32+40i+39 : 32+40i+16]
+     - G\ :sub:`i`
+     - cumulative granted count
+   * - [511:352]
+     - reserved
+     - 0
+
+Reachability cell (``cell_type`` 5), sent by a fabric element on each of its links, or in mesh mode
+by an adapter on each of its links:
+
+=========  ==================  ============================================================
+Bits       Field               Meaning
+=========  ==================  ============================================================
+[255:0]    ``reach``           bit *d* set when destination adapter *d* is reachable through
+                               the link the cell arrived on
+[263:256]  ``sender``          fabric element or adapter number
+[264]      ``from_adapter``    the sender is an adapter (mesh mode)
+[511:265]  reserved            0
+=========  ==================  ============================================================
+
+A link's row of the reachability table is replaced whole by each reachability cell. A row that is
+not refreshed within ``REACH_TIMEOUT`` is cleared.
+
+.. include:: credit.rst
+
+Modes
+-----
+
+The mode registers are written while ``CONTROL.enable`` is clear, except ``ACTIVE_LINKS``, which
+can be changed at any time and takes effect like a link fault or a link coming up.
+
+* Fabric mode, or direct mesh mode (``CONTROL.mesh_mode``) of up to four adapters. In mesh mode
+  every adapter sends a reachability cell naming itself on each link once per refresh period, so the
+  same table learns which links reach which peer, and cells for the adapter itself take an internal
+  loopback lane.
+* System size, 2 to 256 adapters (``ADAPTER.system_size``).
+* Active link map (``ACTIVE_LINKS``) and plane count (``PLANES.plane_count``). Links are assigned
+  to planes round robin, and the spray order interleaves planes.
+* Class count 1, 2, 4 or 8 (``PLANES.class_count``).
+
+Concurrent requests
+-------------------
+
+This section gives the outcome wherever two requests can meet on one address or resource.
+
+* A register write to a table that the datapath is reading in the same cycle (system-port table,
+  flow table) waits for a free cycle. The datapath is never stalled by it, and a lookup sees either
+  the old or the new entry.
+* A credit cell and a dequeue that reach the same VOQ in the same or nearby cycles are both applied,
+  and the scheduler's start decision always sees the newest C and Q (see the credit section).
+* A reachability cell and a row timeout on one link in the same cycle: the cell wins and the row is
+  replaced.
+* A status cell for a flow and a grant to the same flow in the same cycle: the grant is computed
+  from the state before the status and the status is applied after it.
+* Two APB accesses never overlap, because the bridge holds ``PREADY`` low until the core answers.
+* Events from several units in one cycle set their interrupt status bits together. A write of one
+  to a status bit in the same cycle as a new event of that bit leaves the bit set.
+* The enqueue and the dequeue of one VOQ in the same cycle are both served. A dequeue of a VOQ whose
+  only cell is being enqueued in that cycle is not issued, because the scheduler only sees a cell
+  after its enqueue event.
+
+Register map
+------------
+
+.. include:: registers.rst

@@ -1,0 +1,387 @@
+The APB byte address is ``paddr[19:0]``. Bits [19:16] select a window and bits [15:2] the
+32-bit word inside it, so the byte address of a register is window x 0x10000 + offset x 4. Only
+word-aligned accesses with all four ``pstrb`` bits set are defined. Unused bits read as 0 and
+reads of unassigned offsets return 0. Counters are 32 bits and wrap, except where a lo/hi pair is
+given. Reading the lo word of a pair latches the hi word, so read lo first. RO marks a read-only
+register, W1C a bit cleared by writing one. Registers and tables are in the core domain and return
+to their reset values on a core reset, except ``SESSION``.
+
+Software sees these registers through ``sw/afa_regs.h``.
+
+To bring the adapter up, you release both resets, write the ``CSR`` mode and timer registers, fill
+the system-port, group, flow and multicast tables and the weights, and set ``CONTROL.enable``.
+Traffic is accepted once ``STATUS.running`` reads 1 and the links are up (``LINK_UP``).
+
+
+Window 0, afa_csr
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``ID``
+     - RO 0x41464131
+   * - ``0x001``
+     - ``CONTROL``
+     - [0] enable, [1] mesh_mode
+   * - ``0x002``
+     - ``ADAPTER``
+     - [7:0] adapter_id, [16:8] system_size (default 2)
+   * - ``0x003``
+     - ``ACTIVE_LINKS``
+     - [23:0], default all ones for the links present
+   * - ``0x004``
+     - ``PLANES``
+     - [2:0] plane_count (default 1), [11:8] class_count (default 8)
+   * - ``0x005``
+     - ``SESSION``
+     - [7:0], APB domain, incremented at every core reset exit, writable
+   * - ``0x006``
+     - ``STATUS``
+     - RO [0] running, [1] core in reset
+   * - ``0x008``
+     - ``REFRESH_CYCLES``
+     - [15:0] default 425
+   * - ``0x009``
+     - ``GAP_TIMEOUT``
+     - [15:0] default 1700
+   * - ``0x00A``
+     - ``OPEN_TIMEOUT``
+     - [19:0] default 27200
+   * - ``0x00B``
+     - ``SKEW_HOLD``
+     - [15:0] default 850
+   * - ``0x00C``
+     - ``LINK_UP_CYCLES``
+     - [19:0] default 4250
+   * - ``0x00D``
+     - ``REACH_TIMEOUT``
+     - [19:0] default 4250
+   * - ``0x00E``
+     - ``AGE_OUT``
+     - [23:0] default 42500
+   * - ``0x00F``
+     - ``QUIET_CYCLES``
+     - [19:0] default 1700
+   * - ``0x010``
+     - ``PACK_HOLD``
+     - [3:0] default 2
+   * - ``0x014``
+     - ``IRQ_STATUS0``
+     - W1C, bit 4*(w-1)+i = events_<unit of window w>[i] for windows 1..8
+   * - ``0x015``
+     - ``IRQ_STATUS1``
+     - W1C, windows 9..10 the same way (bits 0..7)
+   * - ``0x016``
+     - ``IRQ_MASK0``
+     - 1 enables the bit into irq, default 0
+   * - ``0x017``
+     - ``IRQ_MASK1``
+     - counter
+   * - ``0x018``
+     - ``INJECT``
+     - [2:0] target (afa_inject_target_e), [3] double_bit, writing [4]=1 arms (one-cycle cfg pulse inject.arm)
+
+Window 1, afa_pkt_in
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``CLASS_MAP``
+     - [3c+2:3c] VOQ offset of class c, default identity
+   * - ``0x010/0x011``
+     - ``RX_PACKETS lo/hi``
+     - counter
+   * - ``0x012``
+     - ``DROP_UNMAPPED``
+     - counter
+   * - ``0x013``
+     - ``DROP_DEPTH``
+     - counter
+   * - ``0x014``
+     - ``DROP_RESERVE``
+     - counter
+   * - ``0x015``
+     - ``TRUNCATED``
+     - counter
+   * - ``0x016``
+     - ``ABORTED``
+     - counter
+   * - ``0x018/0x019``
+     - ``RX_BYTES lo/hi``
+     - counter
+   * - ``0x1000 + sysport``
+     - ``SYSPORT``
+     - [11] valid, [10:0] VOQ base; sysport = {adapter, port}; table cleared (valid 0) by core reset
+
+Window 2, afa_ibuf
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``FREE_BUFFERS``
+     - RO
+   * - ``0x001``
+     - ``RESERVE``
+     - buffers kept for admitted packets, default 40
+   * - ``0x002``
+     - ``DEPTH_LIMIT``
+     - per-VOQ limit in cells, default 1024 (reduced build: 256)
+   * - ``0x010``
+     - ``ECC_CORRECTED``
+     - counter
+   * - ``0x011``
+     - ``ECC_UNCORRECTABLE``
+     - counter
+   * - ``0x012``
+     - ``POINTER_REPAIRED``
+     - counter
+
+Window 3, afa_req
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``STATUS_SENT``
+     - counter
+   * - ``0x001``
+     - ``PRIORITY_SENT``
+     - status cells sent from the idle-to-backlogged queue
+   * - ``0x1000 + group``
+     - ``GROUP``
+     - [0] valid, [8:1] destination adapter, [19:9] first remote flow; 256 groups (voqs/8), flops cleared by reset
+
+Window 4, afa_isched
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``CLASS_WEIGHT``
+     - [4c+3:4c] weight of class c, 1..15, 0 counts as 1, default 1
+   * - ``0x001``
+     - ``MC_WEIGHT``
+     - [3:0] multicast weight against unicast, default 1
+   * - ``0x010``
+     - ``CELLS_SENT``
+     - counter
+   * - ``0x011``
+     - ``CREDITS_ACCEPTED``
+     - counter
+   * - ``0x012``
+     - ``CREDITS_IGNORED``
+     - counter
+   * - ``0x013``
+     - ``FLUSHES``
+     - counter
+   * - ``0x014``
+     - ``ABANDONED_CELLS``
+     - counter
+   * - ``0x1000 + voq``
+     - ``CREDIT``
+     - RO, C of the VOQ
+   * - ``0x2000 + voq``
+     - ``DEQUEUED``
+     - RO, Q of the VOQ
+
+Window 5, afa_spray
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``DATA_CELLS``
+     - counter
+   * - ``0x001``
+     - ``CTRL_CELLS``
+     - counter
+   * - ``0x002``
+     - ``DROPPED_LINK_DOWN``
+     - counter
+   * - ``0x1000 + bucket``
+     - ``MC_BUCKET``
+     - [4:0] link of multicast flow-hash bucket (64), rewritten by hardware when that link leaves the set; default bucket mod links
+
+Window 6, afa_link
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``LINK_UP``
+     - RO [23:0]
+   * - ``0x1000 + 4*link + 0``
+     - ``RX_CELLS``
+     - counter
+   * - ``0x1000 + 4*link + 1``
+     - ``TX_CELLS``
+     - counter
+   * - ``0x1000 + 4*link + 2``
+     - ``CRC_ERRORS``
+     - (CRC and framing)
+   * - ``0x1000 + 4*link + 3``
+     - ``DOWN_COUNT``
+     - counter
+
+Window 7, afa_reach
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``PEER_RESETS``
+     - counter
+   * - ``0x1000 + 8*link + w``
+     - ``REACH_ROW``
+     - RO, reach bits [32w+31:32w] of the link's row
+
+Window 8, afa_reorder
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``RELEASED``
+     - counter
+   * - ``0x001``
+     - ``DUPLICATES``
+     - counter
+   * - ``0x002``
+     - ``GAP_TIMEOUTS``
+     - counter
+   * - ``0x003``
+     - ``OPEN_TIMEOUTS``
+     - counter
+   * - ``0x004``
+     - ``STASH_USED``
+     - RO
+   * - ``0x005``
+     - ``HOLD_CYCLES``
+     - counter
+   * - ``0x006``
+     - ``RESYNCS``
+     - counter
+
+Window 9, afa_ebuf
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``FREE_BUFFERS``
+     - RO
+   * - ``0x001``
+     - ``RESERVE``
+     - default 40
+   * - ``0x002``
+     - ``PORT_THRESHOLD``
+     - cells per port above which port_full is set, default 1024 (reduced: 128)
+   * - ``0x003``
+     - ``CLASS_WEIGHT``
+     - [4c+3:4c], default 1
+   * - ``0x010/0x011``
+     - ``TX_PACKETS lo/hi``
+     - counter
+   * - ``0x012``
+     - ``POISON_DROPS``
+     - packets
+   * - ``0x013``
+     - ``ECC_DROPS``
+     - packets
+   * - ``0x014``
+     - ``ADMIT_DROPS``
+     - packets refused at the reserve
+   * - ``0x015``
+     - ``ECC_CORRECTED``
+     - counter
+   * - ``0x1000 + group``
+     - ``MC_PORT``
+     - [5] valid, [4:0] egress port of a multicast group
+
+Window 10, afa_esched
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``IDLE_BUDGET``
+     - units of 64 bytes, default 4608 (32 x 144)
+   * - ``0x001``
+     - ``CLASS_WEIGHT``
+     - [4c+3:4c], default 1
+   * - ``0x010``
+     - ``CREDITS_SENT``
+     - credits granted
+   * - ``0x011``
+     - ``CREDIT_CELLS``
+     - counter
+   * - ``0x012``
+     - ``RESENDS``
+     - counter
+   * - ``0x013``
+     - ``ADOPTIONS``
+     - counter
+   * - ``0x1000 + flow``
+     - ``FLOW``
+     - [0] valid, [8:1] source adapter, [19:9] source VOQ, [24:20] port, [27:25] class; valid bits cleared by reset
+   * - ``0x2000 + port``
+     - ``SHAPER_RATE``
+     - [15:0] credits per 65,536 cycles, default 7526 (800 Gb/s)
