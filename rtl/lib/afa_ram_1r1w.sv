@@ -14,12 +14,69 @@ module afa_ram_1r1w #(
     input  logic [ WIDTH-1:0] wdata
 );
 
-  // Read data is registered, a read of the address written in the same cycle returns the old word
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef SYNTHESIS
+  // Arrays above the flow's memory limit go to macros
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_MIN_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (write) mem[waddr] <= wdata;
-    if (read) rdata <= mem[raddr];
+  if (USE_MACRO) begin : g_macro
+    // Tile onto 128x64 register files
+    localparam int unsigned MACRO_DEPTH = 128;
+    localparam int unsigned MACRO_WIDTH = 64;
+    localparam int unsigned MACRO_ADDR_W = 7;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [ROW_W-1:0] read_row_now;
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row;
+    logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] row_data;
+    logic [COLUMNS*MACRO_WIDTH-1:0] wdata_padded;
+
+    assign wdata_padded = (COLUMNS * MACRO_WIDTH)'(wdata);
+
+    if (ROWS > 1) begin : g_rows
+      assign read_row_now = raddr[ADDR_W-1:MACRO_ADDR_W];
+      assign write_row    = waddr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_single_row
+      assign read_row_now = '0;
+      assign write_row    = '0;
+    end
+
+    // Remember which row answers the read
+    always_ff @(posedge clk) begin
+      if (read) read_row <= read_row_now;
+    end
+
+    assign rdata = WIDTH'(row_data[read_row]);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (read && (read_row_now == ROW_W'(r))),
+            .raddr_in (raddr[MACRO_ADDR_W-1:0]),
+            .rdata_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wen_in   (write && (write_row == ROW_W'(r))),
+            .waddr_in (waddr[MACRO_ADDR_W-1:0]),
+            .wdata_in (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
+        );
+      end
+    end
+  end else begin : g_model
+    // Read data is registered, a read of the address written in the same cycle returns the old word
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (write) mem[waddr] <= wdata;
+      if (read) rdata <= mem[raddr];
+    end
   end
 
 endmodule

@@ -13,13 +13,93 @@ module afa_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Model the macro behaviour: one access a cycle, read data registered
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef SYNTHESIS
+  // Arrays above the flow's memory limit go to macros
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_MIN_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      if (write) mem[addr] <= wdata;
-      else rdata <= mem[addr];
+  if (USE_MACRO) begin : g_macro
+    // Pick the macro shape that wastes least for this aspect ratio
+    localparam bit WIDE = WIDTH > 64;
+    localparam bit DEEP = !WIDE && DEPTH >= 2048;
+    localparam int unsigned MACRO_DEPTH = DEEP ? 2048 : 256;
+    localparam int unsigned MACRO_WIDTH = WIDE ? 256 : (DEEP ? 39 : 32);
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0] read_row;
+    logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] row_data;
+    logic [COLUMNS*MACRO_WIDTH-1:0] wdata_padded;
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+
+    assign wdata_padded = (COLUMNS * MACRO_WIDTH)'(wdata);
+
+    if (ROWS > 1) begin : g_rows
+      assign row = addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_single_row
+      assign row = '0;
+    end
+
+    assign macro_addr = MACRO_ADDR_W'(addr);
+
+    // Remember which row answers the read
+    always_ff @(posedge clk) begin
+      if (enable && !write) read_row <= row;
+    end
+
+    assign rdata = WIDTH'(row_data[read_row]);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        logic select;
+
+        assign select = enable && (row == ROW_W'(r));
+
+        if (WIDE) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (select),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (DEEP) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (select),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (select),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+  end else begin : g_model
+    // Model the macro: one access a cycle, read data registered
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write) mem[addr] <= wdata;
+        else rdata <= mem[addr];
+      end
     end
   end
 
