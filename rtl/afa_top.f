@@ -20,6 +20,8 @@ rtl/if/afa_rxcell_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/lib/afa_ram_1rw.sv
 rtl/lib/afa_sync.sv
+rtl/lib/afa_secded_enc.sv
+rtl/lib/afa_secded_dec.sv
 rtl/afa_csr.sv
 rtl/afa_ebuf.sv
 rtl/afa_esched.sv
