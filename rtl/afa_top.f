@@ -27,11 +27,18 @@ rtl/afa_ebuf.sv
 rtl/afa_esched.sv
 rtl/afa_ibuf.sv
 rtl/afa_isched.sv
+rtl/afa_link_tx.sv
+rtl/afa_link_rx.sv
+rtl/afa_link_asm.sv
 rtl/afa_link.sv
 rtl/afa_pkt_in.sv
 rtl/afa_reach.sv
 rtl/afa_reorder.sv
 rtl/afa_req.sv
+rtl/afa_rxarb_skid.sv
 rtl/afa_rxarb.sv
+rtl/afa_spray_data.sv
+rtl/afa_spray_ctrl.sv
+rtl/afa_spray_loop.sv
 rtl/afa_spray.sv
 rtl/afa_top.sv

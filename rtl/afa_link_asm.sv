@@ -1,0 +1,89 @@
+// Link receive cell assembly
+
+module afa_link_asm
+  import afa_pkg::*;
+#(
+    parameter  int unsigned FIFO_WORDS = 256,
+    localparam int unsigned ADDR_W     = $clog2(FIFO_WORDS)
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic        [      ADDR_W:0]             commit_pointer,
+    output logic        [      ADDR_W:0]             read_pointer,
+    output logic                                     fifo_read,
+    output logic        [    ADDR_W-1:0]             fifo_address,
+    input  logic        [    WORD_W-1:0]             fifo_data,
+    output logic                                     rx_cell_valid,
+    input  logic                                     rx_cell_ready,
+    output afa_header_t                              rx_cell_header,
+    output logic        [CELL_WORDS-1:0][WORD_W-1:0] rx_cell_payload
+);
+
+  logic              word_held;
+  logic              word_is_header;
+  logic        [4:0] issue_left;
+  logic        [4:0] issue_count;
+  logic        [4:0] capture_left;
+  logic        [3:0] capture_index;
+  logic              capture;
+  logic              issue_header;
+  afa_header_t       fifo_header;
+
+  // The RAM output register holds one word until it is captured
+  assign fifo_header = afa_header_t'(fifo_data);
+  assign capture = word_held && (!rx_cell_valid || rx_cell_ready);
+  assign issue_count = (word_held && word_is_header) ? payload_words(
+      fifo_header.length
+  ) : issue_left;
+  assign issue_header = issue_count == '0;
+  assign fifo_read = (!word_held || capture) && (read_pointer != commit_pointer);
+  assign fifo_address = read_pointer[ADDR_W-1:0];
+
+  // Issue reads one word a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pointer   <= '0;
+      word_held      <= 1'b0;
+      word_is_header <= 1'b0;
+      issue_left     <= '0;
+    end else begin
+      if (fifo_read) begin
+        read_pointer   <= read_pointer + 1'b1;
+        word_is_header <= issue_header;
+        issue_left     <= issue_header ? '0 : issue_count - 1'b1;
+      end
+      if (fifo_read) word_held <= 1'b1;
+      else if (capture) word_held <= 1'b0;
+    end
+  end
+
+  // Capture words into the cell register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_cell_valid <= 1'b0;
+      capture_left  <= '0;
+      capture_index <= '0;
+    end else if (capture && word_is_header) begin
+      rx_cell_valid <= 1'b0;
+      capture_left  <= payload_words(fifo_header.length);
+      capture_index <= '0;
+    end else if (capture) begin
+      rx_cell_valid <= capture_left == 5'd1;
+      capture_left  <= capture_left - 1'b1;
+      capture_index <= capture_index + 1'b1;
+    end else if (rx_cell_ready) begin
+      rx_cell_valid <= 1'b0;
+    end
+  end
+
+  // Clear stale words at each header so bytes past the cell read as zero
+  always_ff @(posedge clk) begin
+    if (capture && word_is_header) begin
+      rx_cell_header  <= fifo_header;
+      rx_cell_payload <= '0;
+    end else if (capture) begin
+      rx_cell_payload[capture_index] <= fifo_data;
+    end
+  end
+
+endmodule

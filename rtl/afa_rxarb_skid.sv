@@ -1,0 +1,44 @@
+// Receive arbiter output stage
+
+module afa_rxarb_skid #(
+    parameter int unsigned WIDTH = 64
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
+);
+
+  logic             spare_valid;
+  logic [WIDTH-1:0] spare_data;
+
+  // Take a new entry while the spare register is empty, so in_ready is a flop
+  assign in_ready = !spare_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid   <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      if (!out_valid || out_ready) begin
+        out_valid   <= spare_valid || in_valid;
+        spare_valid <= 1'b0;
+      end else if (in_valid && in_ready) begin
+        spare_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!out_valid || out_ready) begin
+      out_data <= spare_valid ? spare_data : in_data;
+    end else if (in_valid && in_ready) begin
+      spare_data <= in_data;
+    end
+  end
+
+endmodule
