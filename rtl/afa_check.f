@@ -1,0 +1,1 @@
+rtl/check/afa_link_check.sv
