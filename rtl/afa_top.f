@@ -26,6 +26,12 @@ rtl/afa_csr.sv
 rtl/afa_ebuf.sv
 rtl/afa_esched.sv
 rtl/afa_ibuf.sv
+rtl/afa_isched_wrr.sv
+rtl/afa_isched_credit.sv
+rtl/afa_isched_queue.sv
+rtl/afa_isched_age.sv
+rtl/afa_isched_start.sv
+rtl/afa_isched_slots.sv
 rtl/afa_isched.sv
 rtl/afa_link_tx.sv
 rtl/afa_link_rx.sv

@@ -1,0 +1,324 @@
+"""Stand-in ingress buffer, credit source and link choice around the scheduler wrapper."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from isched_model import DEQ_FLUSH, DEQ_SEND, Packet, SchedulerModel, cell_units
+
+VOQS = 128
+GROUPS = VOQS // 8
+ADAPTERS = 16
+SESSION = 0x5A
+HEAD_DELAY = 3
+WATCHDOG_CYCLES = 60_000
+
+# WIN_ISCHED word offsets
+CLASS_WEIGHT = 0x000
+MC_WEIGHT = 0x001
+CELLS_SENT = 0x010
+CREDITS_ACCEPTED = 0x011
+CREDITS_IGNORED = 0x012
+FLUSHES = 0x013
+ABANDONED_CELLS = 0x014
+CREDIT_TABLE = 0x1000
+DEQUEUED_TABLE = 0x2000
+
+
+def mc_bucket(group, tclass):
+    """Flow-hash bucket of a multicast (group, class) flow."""
+    return (group & 0x3F) ^ ((group >> 6) & 0x3F) ^ ((((group >> 12) & 1) << 5) | (tclass << 2))
+
+
+def credit_payload(session, entries):
+    """Pack up to eight (voq, G) entries into a credit cell payload."""
+    value = session
+    valid = 0
+    for i, (voq, granted) in enumerate(entries):
+        valid |= 1 << i
+        value |= ((granted << 16) | voq) << (32 + 40 * i)
+    return value | (valid << 8)
+
+
+class IschedEnv:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.model = SchedulerModel(VOQS, SESSION, self.log)
+        self.cycle = 0
+        self.group_dest = [g % ADAPTERS for g in range(GROUPS)]
+        self.reachable = (1 << ADAPTERS) - 1
+        self.dest_ok = (1 << 256) - 1
+        self.link_ok = (1 << 24) - 1
+        self.bucket_link = [b % 8 for b in range(64)]
+        self.ready_probability = 1.0
+        self.arrival_probability = 1.0
+        self.ingress = deque()
+        self.queues = {}
+        self.announcements = []
+        self.credit_cells = deque()
+        self.picks = deque()
+        self.deq_log = []
+        self.cevt_log = []
+        self.pick_log = []
+        self.packet_count = 0
+        self.reg_request = None
+        self.reg_result = None
+        self.prev = {"deq": None, "credit": None, "dest_ok": self.dest_ok, "link_ok": self.link_ok}
+        self.mc_groups = {}
+
+    # Set-up
+
+    async def start(self, age_out=42500):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.session.value = SESSION
+        dut.age_out_cycles.value = age_out
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready"):
+            getattr(dut, name).value = 0
+        self.drive_static()
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.model.group_dest = dict(enumerate(self.group_dest))
+        cocotb.start_soon(self.loop())
+        await self.wait_cycles(4)
+
+    def drive_static(self):
+        dut = self.dut
+        dut.group_valid.value = (1 << GROUPS) - 1
+        dest = 0
+        for g, d in enumerate(self.group_dest):
+            dest |= d << (8 * g)
+        dut.group_dest.value = dest
+        dut.reachable.value = self.reachable
+        dut.dest_ok.value = self.dest_ok
+        dut.link_ok.value = self.link_ok
+        links = 0
+        for b, link in enumerate(self.bucket_link):
+            links |= link << (5 * b)
+        dut.mc_bucket_link.value = links
+
+    def set_group_dest(self, group, dest):
+        self.group_dest[group] = dest
+        self.model.group_dest[group] = dest
+
+    async def wait_cycles(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+
+    async def wait_until(self, condition, timeout, what):
+        for _ in range(timeout):
+            if condition():
+                return
+            await FallingEdge(self.dut.clk)
+        raise AssertionError(f"timed out waiting for {what}")
+
+    # Stimulus
+
+    def add_packet(self, voq, units, mcast=False, group=0):
+        """Queue a packet's cells at the ingress, returned for later inspection."""
+        self.packet_count += 1
+        packet = Packet(voq, self.packet_count, units)
+        packet.mcast = mcast
+        packet.group = group
+        for index in range(packet.cells):
+            self.ingress.append((packet, index))
+        return packet
+
+    def send_credit(self, entries, session=SESSION):
+        self.credit_cells.append((session, list(entries)))
+
+    def grant(self, voq, amount):
+        """Send a credit raising the model's G of a VOQ by amount."""
+        granted = (self.model.voq[voq].C + amount) % (1 << 24)
+        self.send_credit([(voq, granted)])
+        return granted
+
+    async def reg_access(self, addr, write=False, data=0):
+        self.reg_request = (addr, write, data)
+        self.reg_result = None
+        await self.wait_until(lambda: self.reg_result is not None, 200, f"register {addr:#x}")
+        return self.reg_result
+
+    async def read(self, addr):
+        return await self.reg_access(addr)
+
+    async def write(self, addr, data):
+        await self.reg_access(addr, True, data)
+
+    # Cycle loop
+
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if self.cycle > WATCHDOG_CYCLES:
+                raise AssertionError("watchdog: test ran past its cycle limit")
+            self.resolve_handshakes()
+            self.observe()
+            self.drive()
+
+    def resolve_handshakes(self):
+        deq = self.prev["deq"]
+        if deq is not None:
+            self.take_dequeue(*deq)
+        credit = self.prev["credit"]
+        if credit is not None:
+            self.credit_cells.popleft()
+            self.model.credit_cell(*credit)
+
+    def observe(self):
+        dut = self.dut
+        if int(dut.pick_valid.value):
+            mcast = int(dut.pick_mcast.value)
+            dest = int(dut.pick_dest.value)
+            mc_link = int(dut.pick_mc_link.value)
+            link = int(dut.pick_link.value)
+            if mcast:
+                if not (self.prev["link_ok"] >> mc_link) & 1:
+                    self.model.error(f"multicast pick on link {mc_link} without link_ok")
+            elif not (self.prev["dest_ok"] >> dest) & 1:
+                self.model.error(f"pick for destination {dest} without dest_ok in the cycle before")
+            self.picks.append((mcast, dest, link))
+            self.pick_log.append((self.cycle, mcast, dest, link))
+        if int(dut.cevt_valid.value):
+            entry = (int(dut.cevt_voq.value), int(dut.cevt_credit.value), int(dut.cevt_flushed.value))
+            self.cevt_log.append((self.cycle,) + entry)
+            self.model.credit_event(*entry)
+        if self.reg_request is not None and int(dut.reg_ack.value):
+            self.reg_result = int(dut.reg_rdata.value)
+            self.reg_request = None
+            dut.reg_req.value = 0
+
+    def take_dequeue(self, op, mcast, voq, link):
+        self.deq_log.append((self.cycle, op, mcast, voq, link))
+        if op == DEQ_SEND:
+            if not self.picks:
+                self.model.error(f"DEQ_SEND of VOQ {voq} without a pick")
+            else:
+                pick_mcast, dest, pick_link = self.picks.popleft()
+                if pick_mcast != mcast or link != pick_link:
+                    self.model.error(f"DEQ_SEND link {link} does not match its pick {pick_link}")
+                if not mcast and dest != self.group_dest[voq // 8]:
+                    self.model.error(f"pick destination {dest} is not that of VOQ {voq}")
+        self.model.dequeue(op, voq, mcast)
+        key = ("m" if mcast else "u", voq)
+        queue = self.queues.setdefault(key, deque())
+        if op == DEQ_FLUSH:
+            queue.clear()
+            return
+        if not queue:
+            self.model.error(f"dequeue from empty queue {key}")
+            return
+        packet, index = queue.popleft()
+        packet.ibuf_sent = getattr(packet, "ibuf_sent", 0) + 1
+        if index == packet.cells - 1 and queue:
+            following = queue[0][0]
+            if following.arrived == following.cells:
+                self.schedule_announcement(following)
+
+    def schedule_announcement(self, packet):
+        self.announcements.append((self.cycle + HEAD_DELAY, packet))
+
+    def drive(self):
+        dut = self.dut
+        # Dequeue handshake of the next edge
+        deq_valid = int(dut.deq_valid.value)
+        ready = self.rng.random() < self.ready_probability
+        dut.deq_ready.value = int(ready)
+        self.prev["deq"] = None
+        if deq_valid and ready:
+            self.prev["deq"] = (int(dut.deq_op.value), int(dut.deq_mcast.value),
+                                int(dut.deq_voq.value), int(dut.deq_link.value))
+
+        # Credit cells
+        self.prev["credit"] = None
+        if self.credit_cells:
+            session, entries = self.credit_cells[0]
+            dut.credit_valid.value = 1
+            dut.credit_payload.value = credit_payload(session, entries)
+            if int(dut.credit_ready.value):
+                self.prev["credit"] = (session, entries)
+        else:
+            dut.credit_valid.value = 0
+
+        # One cell enqueued a cycle
+        dut.qevt_valid.value = 0
+        if self.ingress and self.rng.random() < self.arrival_probability:
+            packet, index = self.ingress.popleft()
+            self.enqueue(packet, index)
+
+        # One head announcement a cycle
+        dut.head_valid.value = 0
+        due = [a for a in self.announcements if a[0] <= self.cycle]
+        if due:
+            entry = min(due, key=lambda a: a[0])
+            self.announcements.remove(entry)
+            packet = entry[1]
+            dut.head_valid.value = 1
+            dut.head_mcast.value = int(packet.mcast)
+            dut.head_voq.value = packet.voq
+            dut.head_pkt_units.value = packet.units
+            dut.head_mc_group.value = packet.group
+            if not packet.mcast:
+                self.model.announce(packet.voq, packet.units)
+
+        # Registers
+        if self.reg_request is not None:
+            addr, write, data = self.reg_request
+            dut.reg_req.value = 1
+            dut.reg_write.value = int(write)
+            dut.reg_addr.value = addr
+            dut.reg_wdata.value = data
+
+        # Reachability and link eligibility for the next cycle
+        self.prev["dest_ok"] = self.dest_ok
+        self.prev["link_ok"] = self.link_ok
+        dut.reachable.value = self.reachable
+        dut.dest_ok.value = self.dest_ok
+        dut.link_ok.value = self.link_ok
+
+    def enqueue(self, packet, index):
+        dut = self.dut
+        key = ("m" if packet.mcast else "u", packet.voq)
+        queue = self.queues.setdefault(key, deque())
+        head_before = queue[0][0] if queue else None
+        if packet.mcast:
+            packet.arrived += 1
+        else:
+            self.model.enqueue(packet.voq, packet)
+        queue.append((packet, index))
+        eop = index == packet.cells - 1
+        dut.qevt_valid.value = 1
+        dut.qevt_mcast.value = int(packet.mcast)
+        dut.qevt_voq.value = packet.voq
+        dut.qevt_sop.value = int(index == 0)
+        dut.qevt_eop.value = int(eop)
+        dut.qevt_cell_units.value = cell_units(packet.units, index)
+        dut.qevt_pkt_units.value = packet.units if eop else 0
+        dut.qevt_enqueued.value = 0 if packet.mcast else self.model.voq[packet.voq].E
+        # A complete packet that is already at the head is announced at once
+        if eop and (head_before is None or head_before is packet):
+            self.schedule_announcement(packet)
+
+    # Checks at the end of a test
+
+    def idle(self):
+        return not self.ingress and not self.announcements and not self.credit_cells
+
+    async def drain(self, timeout=5000):
+        await self.wait_until(lambda: self.idle() and all(
+            not q for q in self.queues.values()), timeout, "every queue to drain")
+        await self.wait_cycles(20)
+
+    def check(self):
+        assert not self.model.errors, f"{len(self.model.errors)} errors, first: {self.model.errors[0]}"
+        pending = self.model.pending_cevts()
+        assert pending == 0, f"{pending} expected credit events never seen"

@@ -1,0 +1,301 @@
+"""Unit tests of the ingress credit scheduler."""
+
+import cocotb
+
+from isched_env import (ABANDONED_CELLS, CELLS_SENT, CLASS_WEIGHT, CREDIT_TABLE, CREDITS_ACCEPTED,
+                        CREDITS_IGNORED, DEQUEUED_TABLE, FLUSHES, MC_WEIGHT, IschedEnv, mc_bucket)
+from isched_model import DEQ_FLUSH, DEQ_FREE, DEQ_SEND, MAX_PKT_UNITS
+
+
+def sends_of(env, voq):
+    return [c for c, op, mcast, v, _ in env.deq_log if op == DEQ_SEND and not mcast and v == voq]
+
+
+async def check_counters(env):
+    sent = sum(1 for _, op, *_ in env.deq_log if op == DEQ_SEND)
+    assert await env.read(CELLS_SENT) == sent, "CELLS_SENT differs from the dequeues seen"
+    assert await env.read(CREDITS_ACCEPTED) == env.model.accepted
+    assert await env.read(CREDITS_IGNORED) == env.model.ignored
+
+
+@cocotb.test()
+async def credit_intake(dut):
+    """Newer counts are taken, old counts, wrong sessions and unknown VOQs are ignored."""
+    env = IschedEnv(dut, "credit-intake")
+    await env.start()
+    env.log.info("sending credit cells with good, old and foreign entries")
+    env.send_credit([(5, 100), (6, 50), (200, 7)])
+    env.send_credit([(7, 10)], session=0x5B)
+    env.send_credit([(5, 90), (5, 100), (5, (100 + (1 << 23) + 5) % (1 << 24)), (6, 60)])
+    env.send_credit([(9, 0x600000), (9, 0xC00000)])
+    env.send_credit([(9, 0x000010), (9, 0xFFFFF8)])
+    await env.wait_until(env.idle, 200, "credit cells taken")
+    await env.wait_cycles(20)
+    env.check()
+    assert env.model.accepted == 6 and env.model.ignored == 6
+    for voq, expected in ((5, 100), (6, 60), (7, 0), (9, 0x10)):
+        value = await env.read(CREDIT_TABLE + voq)
+        env.log.info(f"CREDIT[{voq}] = {value:#x}")
+        assert value == expected, f"CREDIT[{voq}] reads {value:#x}, expected {expected:#x}"
+    await check_counters(env)
+
+
+@cocotb.test()
+async def start_rule_complete(dut):
+    """A complete head packet waits until C - Q covers it."""
+    env = IschedEnv(dut, "start-complete")
+    await env.start()
+    voq = 10
+    env.add_packet(voq, 4)
+    big = env.add_packet(voq, 40)
+    await env.wait_until(env.idle, 200, "arrivals")
+    env.log.info("first packet gets exactly its credit")
+    env.grant(voq, 4)
+    await env.wait_until(lambda: len(sends_of(env, voq)) == 1, 200, "first packet sent")
+    env.grant(voq, 39)
+    await env.wait_cycles(150)
+    assert len(sends_of(env, voq)) == 1, "second packet started with C - Q one unit short"
+    env.log.info("one more unit lets the 40-unit packet start")
+    env.grant(voq, 1)
+    await env.wait_until(lambda: big.sent == big.cells, 300, "second packet sent")
+    env.check()
+    assert env.model.starts["complete"] >= 1
+    await check_counters(env)
+
+
+@cocotb.test()
+async def start_rule_arriving(dut):
+    """A packet still arriving starts on a maximum packet of credit, not on less."""
+    env = IschedEnv(dut, "start-arriving")
+    await env.start()
+    voq = 20
+    env.add_packet(voq, 4)
+    await env.wait_until(env.idle, 50, "blocking packet")
+    env.grant(voq, 4 + MAX_PKT_UNITS)
+    await env.wait_until(lambda: len(sends_of(env, voq)) == 1, 200, "blocking packet sent")
+    env.arrival_probability = 0.2
+    slow = env.add_packet(voq, 100)
+    await env.wait_until(lambda: len(sends_of(env, voq)) == 2, 300, "arriving packet started")
+    env.log.info(f"arriving packet started after {slow.arrived} of {slow.cells} cells")
+    assert slow.arrived < slow.cells, "packet with a full maximum of credit waited for its end"
+    await env.wait_until(lambda: slow.sent == slow.cells, 1000, "arriving packet sent")
+
+    env.log.info("C - Q of 143 must wait for the end of an arriving packet")
+    env.grant(voq, 143 - (env.model.voq[voq].C - env.model.voq[voq].Q))
+    env.add_packet(voq, 4)
+    short = env.add_packet(voq, 100)
+    await env.wait_until(lambda: short.sent > 0, 2000, "second arriving packet started")
+    assert short.arrived == short.cells, "packet started while arriving with C - Q below 144"
+    await env.drain()
+    env.check()
+    assert env.model.starts["arriving"] >= 1
+    await check_counters(env)
+
+
+@cocotb.test()
+async def idle_start_and_overdraft(dut):
+    """A packet into an empty VOQ starts on any credit and overdraws by less than 144."""
+    env = IschedEnv(dut, "idle-start")
+    await env.start()
+    voq = 30
+    env.grant(voq, 1)
+    await env.wait_cycles(20)
+    first = env.add_packet(voq, MAX_PKT_UNITS)
+    await env.wait_until(lambda: first.sent > 0, 100, "idle start")
+    assert first.arrived < first.cells, "idle start waited for the whole packet"
+    await env.wait_until(lambda: first.sent == first.cells, 300, "jumbo sent")
+    state = env.model.voq[voq]
+    env.log.info(f"after the jumbo Q - C = {state.Q - state.C}")
+    assert 0 < state.Q - state.C < MAX_PKT_UNITS
+    second = env.add_packet(voq, 8)
+    await env.wait_cycles(200)
+    assert second.sent == 0, "packet started with C - Q below zero"
+    env.grant(voq, state.Q - state.C + 8)
+    await env.wait_until(lambda: second.sent == second.cells, 200, "second packet sent")
+    env.check()
+    assert env.model.starts["idle"] >= 1
+    assert await env.read(DEQUEUED_TABLE + voq) == state.Q
+
+
+@cocotb.test()
+async def back_to_back_cells(dut):
+    """Two queued jumbo packets of one VOQ leave at one cell a cycle."""
+    env = IschedEnv(dut, "back-to-back")
+    await env.start()
+    voq = 41
+    packets = [env.add_packet(voq, MAX_PKT_UNITS) for _ in range(2)]
+    await env.wait_until(env.idle, 200, "arrivals")
+    env.grant(voq, 2 * MAX_PKT_UNITS)
+    await env.wait_until(lambda: packets[1].sent == packets[1].cells, 400, "both packets sent")
+    cycles = sends_of(env, voq)
+    for k in range(2):
+        run = cycles[36 * k:36 * (k + 1)]
+        env.log.info(f"packet {k}: cells in cycles {run[0]} to {run[-1]}")
+        assert run[-1] - run[0] == 35, f"packet {k} was not sent at one cell a cycle"
+    env.check()
+
+
+@cocotb.test()
+async def stream_lock(dut):
+    """A stream stays with its packet while it waits for cells, and other streams run."""
+    env = IschedEnv(dut, "stream-lock")
+    env.set_group_dest(3, 2)
+    await env.start()
+    slow_voq, same_stream, other = 2 * 8 + 1, 3 * 8 + 1, 4 * 8 + 3
+    locked = [env.add_packet(same_stream, 60) for _ in range(2)]
+    for _ in range(3):
+        env.add_packet(other, MAX_PKT_UNITS)
+    await env.wait_until(env.idle, 300, "preloaded packets")
+    env.arrival_probability = 0.25
+    env.grant(slow_voq, 500)
+    slow = env.add_packet(slow_voq, MAX_PKT_UNITS)
+    await env.wait_until(lambda: slow.sent > 0, 100, "slow packet started")
+    env.grant(same_stream, 500)
+    env.grant(other, 500)
+    await env.wait_until(lambda: slow.sent == slow.cells, 1000, "slow packet sent")
+    first, last = sends_of(env, slow_voq)[0], sends_of(env, slow_voq)[-1]
+    blocked = [c for c in sends_of(env, same_stream) if first <= c <= last]
+    running = [c for c in sends_of(env, other) if first <= c <= last]
+    env.log.info(f"slow packet cycles {first}-{last}: same stream {len(blocked)}, other {len(running)}")
+    assert not blocked, "another VOQ of the stream was served inside a packet"
+    assert len(running) >= 36, "other streams did not run while the stream waited"
+    await env.wait_until(lambda: locked[1].sent == locked[1].cells, 1000, "locked packets sent")
+    env.check()
+
+
+@cocotb.test()
+async def class_weights(dut):
+    """Classes share the cell rate by CLASS_WEIGHT, two streams per class."""
+    env = IschedEnv(dut, "class-weights")
+    await env.start()
+    await env.write(CLASS_WEIGHT, 0x11111113)
+    assert await env.read(CLASS_WEIGHT) == 0x11111113
+    heavy, light = [5 * 8 + 0, 7 * 8 + 0], [6 * 8 + 1, 8 * 8 + 1]
+    for _ in range(4):
+        for voq in heavy + light:
+            env.add_packet(voq, MAX_PKT_UNITS)
+    await env.wait_until(env.idle, 800, "arrivals")
+    for voq in heavy + light:
+        env.grant(voq, 4 * MAX_PKT_UNITS)
+    await env.wait_cycles(100)
+    start = env.cycle
+    await env.wait_cycles(200)
+    heavy_cells = sum(len([c for c in sends_of(env, v) if c > start]) for v in heavy)
+    light_cells = sum(len([c for c in sends_of(env, v) if c > start]) for v in light)
+    env.log.info(f"class 0 weight 3: {heavy_cells} cells, class 1 weight 1: {light_cells} cells")
+    assert heavy_cells + light_cells >= 190, "cell rate below one a cycle"
+    assert 2.5 <= heavy_cells / max(light_cells, 1) <= 3.5
+    await env.drain()
+    env.check()
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random packets, credits, dest_ok and dequeue backpressure against the model."""
+    env = IschedEnv(dut, "random-traffic")
+    await env.start()
+    rng = env.rng
+    env.ready_probability = 0.8
+    voqs = [rng.randrange(128) for _ in range(24)]
+    for round_index in range(12):
+        env.log.info(f"round {round_index}: {env.model.sent} cells sent so far")
+        for _ in range(12):
+            env.add_packet(rng.choice(voqs), rng.randint(1, MAX_PKT_UNITS))
+        for _ in range(30):
+            env.dest_ok = rng.getrandbits(16) | rng.getrandbits(16) | (((1 << 240) - 1) << 16)
+            if rng.random() < 0.3:
+                v = rng.choice(voqs)
+                env.grant(v, rng.randint(0, 200))
+            await env.wait_cycles(10)
+    env.dest_ok = (1 << 256) - 1
+    for v in set(voqs):
+        state = env.model.voq[v]
+        env.grant(v, max(0, state.E - state.C) + 200)
+    await env.drain(20000)
+    env.check()
+    await check_counters(env)
+    env.log.info(f"sent {env.model.sent} cells, starts {env.model.starts}")
+
+
+@cocotb.test()
+async def abandon_and_flush(dut):
+    """An unreachable destination abandons its packet, then ages out and is flushed."""
+    env = IschedEnv(dut, "abandon-flush")
+    await env.start(age_out=320)
+    dest = 3
+    voq, waiting = dest * 8 + 0, dest * 8 + 1
+    env.grant(waiting, 0)
+    env.add_packet(waiting, 40)
+    await env.wait_until(env.idle, 100, "waiting packet")
+    env.arrival_probability = 0.25
+    env.grant(voq, 400)
+    jumbo = env.add_packet(voq, MAX_PKT_UNITS)
+    await env.wait_until(lambda: jumbo.sent >= 8, 300, "jumbo in progress")
+    env.log.info("destination becomes unreachable")
+    env.reachable &= ~(1 << dest)
+    env.dest_ok &= ~(1 << dest)
+    cut = env.cycle
+    await env.wait_until(lambda: jumbo.sent == jumbo.cells, 400, "rest of the jumbo freed")
+    late_sends = [c for c, mcast, d, _ in env.pick_log if not mcast and d == dest and c > cut + 2]
+    frees = [e for e in env.deq_log if e[1] == DEQ_FREE and e[3] == voq]
+    env.log.info(f"{len(frees)} cells freed after the cut")
+    assert not late_sends, "cells sent to an unreachable destination"
+    assert len(frees) == jumbo.cells - len(sends_of(env, voq))
+    assert await env.read(ABANDONED_CELLS) == len(frees)
+
+    env.log.info("waiting for the age-out flush")
+    await env.wait_until(lambda: sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) >= 8, 600,
+                         "flush of the destination's VOQs")
+    flushed = sorted(e[3] for e in env.deq_log if e[1] == DEQ_FLUSH)
+    assert flushed == list(range(dest * 8, dest * 8 + 8)), f"flushed VOQs {flushed}"
+    flush_cycle = min(e[0] for e in env.deq_log if e[1] == DEQ_FLUSH)
+    env.log.info(f"flush {flush_cycle - cut} cycles after the destination was lost")
+    assert 320 <= flush_cycle - cut <= 340 + 40
+    await env.wait_cycles(20)
+    assert await env.read(DEQUEUED_TABLE + waiting) == env.model.voq[waiting].E
+    assert not sends_of(env, waiting), "packet started toward an unreachable destination"
+
+    env.log.info("a packet arriving while aged out is flushed again")
+    env.arrival_probability = 1.0
+    env.add_packet(dest * 8 + 2, 12)
+    await env.wait_until(lambda: sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) >= 9, 200,
+                         "second flush")
+    assert await env.read(FLUSHES) == 9
+
+    env.log.info("destination reachable again")
+    env.reachable |= 1 << dest
+    env.dest_ok |= 1 << dest
+    await env.wait_cycles(10)
+    env.grant(dest * 8 + 3, 100)
+    after = env.add_packet(dest * 8 + 3, 20)
+    await env.wait_until(lambda: after.sent == after.cells, 200, "packet after recovery")
+    await env.wait_cycles(20)
+    env.check()
+
+
+@cocotb.test()
+async def multicast_pinned_link(dut):
+    """Multicast packets take their pinned link only when it has a free slot."""
+    env = IschedEnv(dut, "multicast")
+    await env.start()
+    await env.write(MC_WEIGHT, 2)
+    flows = [(0x123, 2), (0x007, 5), (0x1F40, 7)]
+    for group, tclass in flows:
+        for _ in range(2):
+            env.add_packet(tclass, 20, mcast=True, group=group)
+    env.add_packet(12, 100)
+    env.grant(12, 200)
+    for step in range(60):
+        env.link_ok = env.rng.getrandbits(8) | (((1 << 16) - 1) << 8)
+        await env.wait_cycles(5)
+    env.link_ok = (1 << 24) - 1
+    await env.drain()
+    mc = [e for e in env.pick_log if e[1]]
+    assert len(mc) == 6 * 5, f"{len(mc)} multicast cells picked"
+    links = {env.bucket_link[mc_bucket(g, c)] for g, c in flows}
+    assert {e[3] for e in mc} <= links
+    for _, op, mcast, voq, link in env.deq_log:
+        if mcast:
+            assert op == DEQ_SEND and voq in (2, 5, 7) and link == env.bucket_link[mc_bucket(
+                dict((c, g) for g, c in flows)[voq], voq)]
+    env.check()

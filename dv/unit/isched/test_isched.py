@@ -1,0 +1,19 @@
+"""Pytest entry for the ingress scheduler unit testbench."""
+
+import pathlib
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+
+import runner  # noqa: E402
+
+
+def test_isched():
+    runner.run(
+        name="isched_unit",
+        file_lists=["dv/unit/isched/afa_isched_tb.f"],
+        toplevel="afa_isched_tb",
+        test_module="isched_tests",
+        test_dir=HERE,
+    )

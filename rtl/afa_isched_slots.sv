@@ -1,0 +1,645 @@
+// Ingress scheduler packets in progress and dequeue issue
+
+module afa_isched_slots
+  import afa_pkg::*;
+#(
+    parameter  afa_size_t   SZ     = SIZE_FULL,
+    parameter  int unsigned EOPS_W = 16,
+    localparam int unsigned VOQ_IW = $clog2(SZ.voqs)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0][3:0] class_weight,
+    input logic [3:0] mc_weight,
+
+    afa_pick_if.scheduler pick,
+    afa_deq_if.source deq,
+    input logic [255:0] reachable,
+    input logic [255:0] dest_aged,
+
+    // Slot allocation
+    input  logic                   alloc_valid,
+    input  logic [     VOQ_IW-1:0] alloc_voq,
+    input  logic [  ADAPTER_W-1:0] alloc_dest,
+    input  logic [    COUNT_W-1:0] alloc_dequeued,
+    input  logic [     EOPS_W-1:0] alloc_deq_eops,
+    input  logic [    COUNT_W-1:0] alloc_enqueued,
+    input  logic [     EOPS_W-1:0] alloc_enq_eops,
+    input  logic                   alloc_known,
+    input  logic [PKT_UNITS_W-1:0] alloc_units,
+    output logic                   alloc_accept,
+
+    // Arrivals and announcements
+    input logic                   arrive_valid,
+    input logic [     VOQ_IW-1:0] arrive_voq,
+    input logic [    COUNT_W-1:0] arrive_enqueued,
+    input logic [     EOPS_W-1:0] arrive_eops,
+    input logic                   head_valid,
+    input logic                   head_mcast,
+    input logic [     VOQ_IW-1:0] head_voq,
+    input logic [PKT_UNITS_W-1:0] head_units,
+    input logic [ MC_GROUP_W-1:0] head_group,
+
+    // Flush operation
+    input  logic               flush_op_valid,
+    input  logic [ VOQ_IW-1:0] flush_op_voq,
+    input  logic [COUNT_W-1:0] flush_op_enqueued,
+    input  logic [ EOPS_W-1:0] flush_op_eops,
+    output logic               flush_slot_busy,
+
+    // Retire and flush completion
+    output logic                 retire_valid,
+    output logic [   VOQ_IW-1:0] retire_voq,
+    output logic [ADAPTER_W-1:0] retire_dest,
+    output logic                 retire_more,
+    output logic                 retire_empty,
+    output logic                 flush_done_valid,
+    output logic [   VOQ_IW-1:0] flush_done_voq,
+    output logic [  COUNT_W-1:0] flush_done_enqueued,
+
+    // Dequeued count table
+    input  logic               lookup_read,
+    input  logic [ VOQ_IW-1:0] lookup_voq,
+    output logic [COUNT_W-1:0] lookup_dequeued,
+    output logic [ EOPS_W-1:0] lookup_eops,
+    output logic               last_write_valid,
+    output logic [ VOQ_IW-1:0] last_write_voq,
+    output logic [COUNT_W-1:0] last_write_dequeued,
+    output logic [ EOPS_W-1:0] last_write_eops,
+
+    output logic cell_sent,
+    output logic cell_abandoned,
+    output logic abandon_started,
+    output logic voq_flushed
+);
+
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_IW = $clog2(SLOTS);
+  localparam int unsigned CELLS_W = 6;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned ENTRY_W = COUNT_W + EOPS_W;
+  localparam logic [COUNT_W-1:0] FULL_CELL_UNITS = COUNT_W'(CELL_BYTES / UNIT_BYTES);
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 abandon;
+    logic [VOQ_IW-1:0]    voq;
+    logic [ADAPTER_W-1:0] dest;
+    logic [COUNT_W-1:0]   dequeued;
+    logic [EOPS_W-1:0]    deq_eops;
+    logic [COUNT_W-1:0]   enqueued;
+    logic [EOPS_W-1:0]    enq_eops;
+    logic                 known;
+    logic [CELLS_W-1:0]   total;
+    logic [2:0]           last_units;
+    logic [CELLS_W-1:0]   sent;
+  } slot_t;
+
+  typedef struct packed {
+    afa_deq_op_e       op;
+    logic              mcast;
+    logic [VOQ_IW-1:0] voq;
+    logic [LINK_W-1:0] link;
+  } deq_entry_t;
+
+  typedef enum logic [2:0] {
+    ISSUE_NONE,
+    ISSUE_FLUSH,
+    ISSUE_KILL,
+    ISSUE_FREE,
+    ISSUE_UNICAST,
+    ISSUE_MCAST
+  } issue_e;
+
+  slot_t [SLOTS-1:0] slot;
+
+  // Slot status
+  logic [SLOTS-1:0] slot_available;
+  logic [SLOTS-1:0] slot_next_ok;
+  logic [SLOTS-1:0] slot_eop;
+  logic [SLOTS-1:0] slot_send_ok;
+  logic [SLOTS-1:0] slot_free_ok;
+  logic [SLOTS-1:0] slot_kill;
+  logic [SLOTS-1:0] slot_unreachable;
+  logic [SLOTS-1:0] slot_live;
+  logic flush_conflict;
+  logic [31:0] link_ok_padded;
+  logic [7:0] class_request;
+
+  // Multicast queues, one per class
+  logic [7:0] mc_known;
+  logic [7:0][PKT_UNITS_W-1:0] mc_units;
+  logic [7:0][MC_GROUP_W-1:0] mc_group;
+  logic mc_active;
+  logic [2:0] mc_class;
+  logic [CELLS_W-1:0] mc_total;
+  logic [CELLS_W-1:0] mc_sent;
+  logic [5:0] mc_bucket;
+  logic [LINK_W-1:0] mc_link;
+  logic mc_send_ok;
+  logic [2:0] mc_pointer;
+  logic mc_start;
+  logic [2:0] mc_start_class;
+
+  // Issue choice
+  logic deq_space;
+  logic flush_held;
+  logic [VOQ_IW-1:0] flush_held_voq;
+  logic [COUNT_W-1:0] flush_held_enqueued;
+  logic [EOPS_W-1:0] flush_held_eops;
+  logic kill_found;
+  logic [SLOT_IW-1:0] kill_index;
+  logic free_found;
+  logic [SLOT_IW-1:0] free_index;
+  logic class_grant_valid;
+  logic [2:0] class_grant;
+  logic unicast_found;
+  logic [SLOT_IW-1:0] unicast_index;
+  logic [SLOT_IW-1:0] slot_pointer;
+  logic [1:0] lane_request;
+  logic [1:0][3:0] lane_weight;
+  logic lane_grant_valid;
+  logic lane_grant;
+  issue_e issue;
+  logic [SLOT_IW-1:0] issue_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the identity and counts of the chosen slot are read here
+  slot_t issue_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] issue_units;
+  logic [COUNT_W-1:0] issue_dequeued;
+  logic [EOPS_W-1:0] issue_deq_eops;
+  logic [COUNT_W-1:0] issue_enqueued_now;
+
+  // Allocation
+  logic spare_found;
+  logic [SLOT_IW-1:0] spare_index;
+  logic stream_busy;
+
+  // Stage 1 and the dequeue FIFO
+  logic stage1_valid;
+  logic stage1_pick;
+  afa_deq_op_e stage1_op;
+  logic stage1_mcast;
+  logic [VOQ_IW-1:0] stage1_voq;
+  logic [ADAPTER_W-1:0] stage1_dest;
+  logic [LINK_W-1:0] stage1_mc_link;
+  logic table_write;
+  logic [VOQ_IW-1:0] table_write_voq;
+  logic [COUNT_W-1:0] table_write_dequeued;
+  logic [EOPS_W-1:0] table_write_eops;
+  deq_entry_t [FIFO_DEPTH-1:0] fifo;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic fifo_push;
+  logic fifo_pop;
+
+  function automatic logic [2:0] last_cell_units(input logic [1:0] units_low);
+    return (units_low == 2'd0) ? 3'd4 : {1'b0, units_low};
+  endfunction
+
+  function automatic logic [CELLS_W-1:0] packet_cells(input logic [PKT_UNITS_W-1:0] units);
+    return CELLS_W'((units + PKT_UNITS_W'(3)) >> 2);
+  endfunction
+
+  // Multicast flow hash of (group, class) into the 64 buckets
+  function automatic logic [5:0] mc_hash(input logic [MC_GROUP_W-1:0] group_id,
+                                         input logic [2:0] class_id);
+    return group_id[5:0] ^ group_id[11:6] ^ {group_id[12], class_id, 2'b00};
+  endfunction
+
+  // Slot status
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_available[s] = slot[s].enqueued != slot[s].dequeued;
+      slot_next_ok[s] = slot[s].known || (slot[s].enq_eops == slot[s].deq_eops);
+      slot_eop[s] = slot[s].known && (slot[s].sent + CELLS_W'(1) == slot[s].total);
+      slot_unreachable[s] = !reachable[slot[s].dest];
+      slot_live[s] = slot[s].valid && !slot[s].abandon;
+      slot_kill[s] = slot[s].valid && dest_aged[slot[s].dest];
+      slot_send_ok[s] = slot[s].valid && !slot[s].abandon && slot_available[s] && slot_next_ok[s]
+          && pick.dest_ok[slot[s].dest] && !slot_unreachable[s];
+      slot_free_ok[s] = slot[s].valid && slot[s].abandon && slot_available[s] && slot_next_ok[s];
+    end
+  end
+
+  always_comb begin
+    class_request = '0;
+    for (int s = 0; s < SLOTS; s++)
+      if (slot_send_ok[s]) class_request[slot[s].voq[2:0]] = 1'b1;
+  end
+
+  // Lowest slot to kill or free
+  always_comb begin
+    kill_found = 1'b0;
+    kill_index = '0;
+    free_found = 1'b0;
+    free_index = '0;
+    spare_found = 1'b0;
+    spare_index = '0;
+    stream_busy = 1'b0;
+    flush_conflict = 1'b0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_kill[s]) begin
+        kill_found = 1'b1;
+        kill_index = SLOT_IW'(s);
+      end
+      if (slot_free_ok[s]) begin
+        free_found = 1'b1;
+        free_index = SLOT_IW'(s);
+      end
+      if (!slot[s].valid) begin
+        spare_found = 1'b1;
+        spare_index = SLOT_IW'(s);
+      end
+      if (slot[s].valid && slot[s].dest == alloc_dest && slot[s].voq[2:0] == alloc_voq[2:0])
+        stream_busy = 1'b1;
+      if (slot[s].valid && slot[s].voq == flush_held_voq) flush_conflict = 1'b1;
+    end
+  end
+
+  assign alloc_accept = spare_found && !stream_busy;
+
+  // Class by weight, then streams round robin
+  afa_isched_wrr #(
+      .N(8),
+      .WEIGHT_W(4)
+  ) u_class_wrr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (class_request),
+      .weight     (class_weight),
+      .advance    (issue == ISSUE_UNICAST),
+      .grant_valid(class_grant_valid),
+      .grant      (class_grant)
+  );
+
+  always_comb begin
+    logic found_high;
+    logic [SLOT_IW-1:0] first_high;
+    logic [SLOT_IW-1:0] first_any;
+    found_high = 1'b0;
+    first_high = '0;
+    unicast_found = 1'b0;
+    first_any = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_send_ok[s] && slot[s].voq[2:0] == class_grant) begin
+        unicast_found = 1'b1;
+        first_any = SLOT_IW'(s);
+        if (SLOT_IW'(s) >= slot_pointer) begin
+          found_high = 1'b1;
+          first_high = SLOT_IW'(s);
+        end
+      end
+    end
+    unicast_index = found_high ? first_high : first_any;
+  end
+
+  // Multicast against unicast by weight
+  assign mc_link = pick.mc_bucket_link[mc_bucket];
+  assign link_ok_padded = 32'(pick.link_ok);
+  assign mc_send_ok = mc_active && link_ok_padded[mc_link];
+  assign lane_request = {mc_send_ok, class_grant_valid && unicast_found};
+  assign lane_weight = {mc_weight, 4'd1};
+
+  afa_isched_wrr #(
+      .N(2),
+      .WEIGHT_W(4)
+  ) u_lane_wrr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (lane_request),
+      .weight     (lane_weight),
+      .advance    (issue == ISSUE_UNICAST || issue == ISSUE_MCAST),
+      .grant_valid(lane_grant_valid),
+      .grant      (lane_grant)
+  );
+
+  // Choose the operation of this cycle
+  assign deq_space = (32'(fifo_count) + 32'(stage1_valid)) < FIFO_DEPTH;
+
+  always_comb begin
+    issue = ISSUE_NONE;
+    issue_index = '0;
+    if (kill_found) begin
+      issue = ISSUE_KILL;
+      issue_index = kill_index;
+    end else if (deq_space) begin
+      if (flush_held && !flush_conflict) begin
+        issue = ISSUE_FLUSH;
+      end else if (free_found) begin
+        issue = ISSUE_FREE;
+        issue_index = free_index;
+      end else if (lane_grant_valid) begin
+        if (lane_grant) begin
+          issue = ISSUE_MCAST;
+        end else begin
+          issue = ISSUE_UNICAST;
+          issue_index = unicast_index;
+        end
+      end
+    end
+  end
+
+  // Next counts of the chosen slot
+  assign issue_slot = slot[issue_index];
+  assign issue_units = slot_eop[issue_index] ? COUNT_W'(issue_slot.last_units) : FULL_CELL_UNITS;
+  assign issue_dequeued = issue_slot.dequeued + issue_units;
+  assign issue_deq_eops = issue_slot.deq_eops + EOPS_W'(slot_eop[issue_index]);
+  assign issue_enqueued_now = (arrive_valid && arrive_voq == issue_slot.voq) ? arrive_enqueued :
+      issue_slot.enqueued;
+
+  // Slot updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot[s].valid <= 1'b0;
+        slot[s].abandon <= 1'b0;
+      end
+      slot_pointer <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot[s].valid && arrive_valid && arrive_voq == slot[s].voq) begin
+          slot[s].enqueued <= arrive_enqueued;
+          slot[s].enq_eops <= arrive_eops;
+        end
+        if (slot[s].valid && head_valid && !head_mcast && head_voq == slot[s].voq
+            && !slot[s].known) begin
+          slot[s].known <= 1'b1;
+          slot[s].total <= packet_cells(head_units);
+          slot[s].last_units <= last_cell_units(head_units[1:0]);
+        end
+        if (slot[s].valid && slot_unreachable[s]) slot[s].abandon <= 1'b1;
+      end
+
+      if (issue == ISSUE_UNICAST || issue == ISSUE_FREE) begin
+        slot[issue_index].dequeued <= issue_dequeued;
+        slot[issue_index].deq_eops <= issue_deq_eops;
+        slot[issue_index].sent <= issue_slot.sent + CELLS_W'(1);
+        if (slot_eop[issue_index]) slot[issue_index].valid <= 1'b0;
+      end
+      if (issue == ISSUE_KILL) slot[issue_index].valid <= 1'b0;
+      if (issue == ISSUE_UNICAST) slot_pointer <= issue_index + SLOT_IW'(1);
+
+      if (alloc_valid && alloc_accept) begin
+        slot[spare_index].valid <= 1'b1;
+        slot[spare_index].abandon <= 1'b0;
+        slot[spare_index].voq <= alloc_voq;
+        slot[spare_index].dest <= alloc_dest;
+        slot[spare_index].dequeued <= alloc_dequeued;
+        slot[spare_index].deq_eops <= alloc_deq_eops;
+        slot[spare_index].enqueued <= alloc_enqueued;
+        slot[spare_index].enq_eops <= alloc_enq_eops;
+        slot[spare_index].known <= alloc_known;
+        slot[spare_index].total <= packet_cells(alloc_units);
+        slot[spare_index].last_units <= last_cell_units(alloc_units[1:0]);
+        slot[spare_index].sent <= '0;
+      end
+    end
+  end
+
+  // Retire a finished or killed packet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid <= 1'b0;
+    end else begin
+      retire_valid <= issue == ISSUE_KILL
+          || ((issue == ISSUE_UNICAST || issue == ISSUE_FREE) && slot_eop[issue_index]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_voq <= issue_slot.voq;
+    retire_dest <= issue_slot.dest;
+    retire_more <= issue != ISSUE_KILL && issue_enqueued_now != issue_dequeued;
+    retire_empty <= issue != ISSUE_KILL && issue_enqueued_now == issue_dequeued
+        && !(arrive_valid && arrive_voq == issue_slot.voq);
+  end
+
+  // Multicast packets start only once complete, so every cell is queued
+  always_comb begin
+    mc_start = 1'b0;
+    mc_start_class = mc_pointer;
+    for (int step = 7; step >= 0; step--) begin
+      logic [2:0] candidate;
+      candidate = mc_pointer + 3'(step);
+      if (mc_known[candidate]) begin
+        mc_start = !mc_active;
+        mc_start_class = candidate;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mc_known <= '0;
+      mc_active <= 1'b0;
+      mc_pointer <= '0;
+    end else begin
+      if (issue == ISSUE_MCAST && mc_sent + CELLS_W'(1) == mc_total) begin
+        mc_active <= 1'b0;
+        mc_known[mc_class] <= 1'b0;
+      end
+      if (mc_start) begin
+        mc_active <= 1'b1;
+        mc_pointer <= mc_start_class + 3'd1;
+      end
+      if (head_valid && head_mcast) mc_known[head_voq[2:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid && head_mcast) begin
+      mc_units[head_voq[2:0]] <= head_units;
+      mc_group[head_voq[2:0]] <= head_group;
+    end
+    if (mc_start) begin
+      mc_class <= mc_start_class;
+      mc_total <= packet_cells(mc_units[mc_start_class]);
+      mc_sent <= '0;
+      mc_bucket <= mc_hash(mc_group[mc_start_class], mc_start_class);
+    end else if (issue == ISSUE_MCAST) begin
+      mc_sent <= mc_sent + CELLS_W'(1);
+    end
+  end
+
+  // Flush waiting for a dequeue cycle
+  assign flush_slot_busy = flush_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_held <= 1'b0;
+    else if (flush_op_valid) flush_held <= 1'b1;
+    else if (issue == ISSUE_FLUSH || (flush_held && flush_conflict)) flush_held <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_op_valid) begin
+      flush_held_voq <= flush_op_voq;
+      flush_held_enqueued <= flush_op_enqueued;
+      flush_held_eops <= flush_op_eops;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_done_valid <= 1'b0;
+    else flush_done_valid <= issue == ISSUE_FLUSH;
+  end
+
+  always_ff @(posedge clk) begin
+    flush_done_voq <= flush_held_voq;
+    flush_done_enqueued <= flush_held_enqueued;
+  end
+
+  // Stage 1 picks the link and writes the dequeued count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid <= 1'b0;
+      stage1_pick <= 1'b0;
+      table_write <= 1'b0;
+    end else begin
+      stage1_valid <= issue == ISSUE_FLUSH || issue == ISSUE_FREE || issue == ISSUE_UNICAST
+          || issue == ISSUE_MCAST;
+      stage1_pick <= issue == ISSUE_UNICAST || issue == ISSUE_MCAST;
+      table_write <= issue == ISSUE_FLUSH || issue == ISSUE_KILL || issue == ISSUE_FREE
+          || issue == ISSUE_UNICAST;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage1_mcast <= issue == ISSUE_MCAST;
+    stage1_dest <= issue_slot.dest;
+    stage1_mc_link <= mc_link;
+    case (issue)
+      ISSUE_FLUSH: begin
+        stage1_op <= DEQ_FLUSH;
+        stage1_voq <= flush_held_voq;
+        table_write_voq <= flush_held_voq;
+        table_write_dequeued <= flush_held_enqueued;
+        table_write_eops <= flush_held_eops;
+      end
+      ISSUE_FREE: begin
+        stage1_op <= DEQ_FREE;
+        stage1_voq <= issue_slot.voq;
+        table_write_voq <= issue_slot.voq;
+        table_write_dequeued <= issue_dequeued;
+        table_write_eops <= issue_deq_eops;
+      end
+      ISSUE_MCAST: begin
+        stage1_op <= DEQ_SEND;
+        stage1_voq <= VOQ_IW'(mc_class);
+        table_write_voq <= issue_slot.voq;
+        table_write_dequeued <= issue_dequeued;
+        table_write_eops <= issue_deq_eops;
+      end
+      ISSUE_KILL: begin
+        stage1_op <= DEQ_SEND;
+        stage1_voq <= issue_slot.voq;
+        table_write_voq <= issue_slot.voq;
+        table_write_dequeued <= issue_slot.dequeued;
+        table_write_eops <= issue_slot.deq_eops;
+      end
+      default: begin
+        stage1_op <= DEQ_SEND;
+        stage1_voq <= issue_slot.voq;
+        table_write_voq <= issue_slot.voq;
+        table_write_dequeued <= issue_dequeued;
+        table_write_eops <= issue_deq_eops;
+      end
+    endcase
+  end
+
+  assign pick.valid = stage1_pick;
+  assign pick.mcast = stage1_mcast;
+  assign pick.dest = stage1_dest;
+  assign pick.mc_link = stage1_mc_link;
+
+  // Dequeued count table, never-written entries read as zero
+  logic [SZ.voqs-1:0] written;
+  logic lookup_written;
+  logic [ENTRY_W-1:0] lookup_rdata;
+
+  afa_ram_1r1w #(
+      .DEPTH(SZ.voqs),
+      .WIDTH(ENTRY_W)
+  ) u_dequeued (
+      .clk  (clk),
+      .read (lookup_read),
+      .raddr(lookup_voq),
+      .rdata(lookup_rdata),
+      .write(table_write),
+      .waddr(table_write_voq),
+      .wdata({table_write_dequeued, table_write_eops})
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) written <= '0;
+    else if (table_write) written[table_write_voq] <= 1'b1;
+  end
+
+  always_ff @(posedge clk) lookup_written <= written[lookup_voq];
+
+  assign lookup_dequeued = lookup_written ? lookup_rdata[ENTRY_W-1:EOPS_W] : '0;
+  assign lookup_eops = lookup_written ? lookup_rdata[EOPS_W-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_write_valid <= 1'b0;
+    else last_write_valid <= table_write;
+  end
+
+  always_ff @(posedge clk) begin
+    last_write_voq <= table_write_voq;
+    last_write_dequeued <= table_write_dequeued;
+    last_write_eops <= table_write_eops;
+  end
+
+  // Dequeue FIFO, the link is reserved one stage earlier
+  assign fifo_push = stage1_valid;
+  assign fifo_pop = deq.valid && deq.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count <= '0;
+    end else begin
+      fifo_count <= fifo_count + $bits(fifo_count)'(fifo_push) - $bits(fifo_count)'(fifo_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FIFO_DEPTH; i++) begin
+      if (fifo_pop) begin
+        if (i < FIFO_DEPTH - 1) fifo[i] <= fifo[i+1];
+        if (fifo_push && 32'(fifo_count) - 1 == i) begin
+          fifo[i].op <= stage1_op;
+          fifo[i].mcast <= stage1_mcast;
+          fifo[i].voq <= stage1_voq;
+          fifo[i].link <= stage1_pick ? pick.link : '0;
+        end
+      end else if (fifo_push && 32'(fifo_count) == i) begin
+        fifo[i].op <= stage1_op;
+        fifo[i].mcast <= stage1_mcast;
+        fifo[i].voq <= stage1_voq;
+        fifo[i].link <= stage1_pick ? pick.link : '0;
+      end
+    end
+  end
+
+  assign deq.valid = fifo_count != '0;
+  assign deq.op = fifo[0].op;
+  assign deq.mcast = fifo[0].mcast;
+  assign deq.voq = VOQ_W'(fifo[0].voq);
+  assign deq.link = fifo[0].link;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_sent <= 1'b0;
+      cell_abandoned <= 1'b0;
+      abandon_started <= 1'b0;
+      voq_flushed <= 1'b0;
+    end else begin
+      cell_sent <= issue == ISSUE_UNICAST || issue == ISSUE_MCAST;
+      cell_abandoned <= issue == ISSUE_FREE;
+      abandon_started <= |(slot_unreachable & slot_live);
+      voq_flushed <= issue == ISSUE_FLUSH;
+    end
+  end
+
+endmodule

@@ -1,0 +1,484 @@
+// Ingress scheduler packet starts
+
+module afa_isched_start
+  import afa_pkg::*;
+#(
+    parameter  afa_size_t   SZ     = SIZE_FULL,
+    parameter  int unsigned EOPS_W = 16,
+    localparam int unsigned VOQ_IW = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS = SZ.voqs / 8,
+    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0][3:0] class_weight,
+
+    afa_group_if.user group,
+    afa_head_if.sink  head,
+    input logic [255:0] dest_startable,
+    input logic [255:0] dest_aged,
+
+    // Registered head announcement, for the slots
+    output logic                   head_valid,
+    output logic                   head_mcast,
+    output logic [     VOQ_IW-1:0] head_voq,
+    output logic [PKT_UNITS_W-1:0] head_units,
+    output logic [ MC_GROUP_W-1:0] head_group,
+
+    // Events that can enable a start
+    input logic              arrive_valid,
+    input logic [VOQ_IW-1:0] arrive_voq,
+    input logic              arrive_sop,
+    input logic [COUNT_W-1:0] arrive_enqueued,
+    input logic [EOPS_W-1:0] arrive_eops,
+    input logic              credit_wake_valid,
+    input logic [VOQ_IW-1:0] credit_wake_voq,
+
+    // Slot retire and flush completion
+    input logic                 retire_valid,
+    input logic [   VOQ_IW-1:0] retire_voq,
+    input logic [ADAPTER_W-1:0] retire_dest,
+    input logic                 retire_more,
+    input logic                 retire_empty,
+    input logic                 flush_done_valid,
+    input logic [   VOQ_IW-1:0] flush_done_voq,
+
+    // Flush requests from the age-out logic
+    input  logic              flush_request_valid,
+    input  logic [VOQ_IW-1:0] flush_request_voq,
+    output logic              flush_request_ready,
+    input  logic              flush_slot_busy,
+
+    // Register reads of C and Q
+    input  logic               lookup_request,
+    input  logic [ VOQ_IW-1:0] lookup_request_voq,
+    output logic               lookup_done,
+    output logic [COUNT_W-1:0] lookup_credit,
+    output logic [COUNT_W-1:0] lookup_dequeued,
+
+    // Table read ports and last writes
+    output logic               table_read,
+    output logic [ VOQ_IW-1:0] table_voq,
+    input  logic [COUNT_W-1:0] table_credit,
+    input  logic [COUNT_W-1:0] table_enqueued,
+    input  logic [ EOPS_W-1:0] table_enq_eops,
+    input  logic [COUNT_W-1:0] table_dequeued,
+    input  logic [ EOPS_W-1:0] table_deq_eops,
+    input  logic               credit_write_valid,
+    input  logic [ VOQ_IW-1:0] credit_write_voq,
+    input  logic [COUNT_W-1:0] credit_write_value,
+    input  logic               arrival_write_valid,
+    input  logic [ VOQ_IW-1:0] arrival_write_voq,
+    input  logic [COUNT_W-1:0] arrival_write_enqueued,
+    input  logic [ EOPS_W-1:0] arrival_write_eops,
+    input  logic               sched_write_valid,
+    input  logic [ VOQ_IW-1:0] sched_write_voq,
+    input  logic [COUNT_W-1:0] sched_write_dequeued,
+    input  logic [ EOPS_W-1:0] sched_write_eops,
+
+    // Slot allocation
+    output logic                   alloc_valid,
+    output logic [     VOQ_IW-1:0] alloc_voq,
+    output logic [  ADAPTER_W-1:0] alloc_dest,
+    output logic [    COUNT_W-1:0] alloc_dequeued,
+    output logic [     EOPS_W-1:0] alloc_deq_eops,
+    output logic [    COUNT_W-1:0] alloc_enqueued,
+    output logic [     EOPS_W-1:0] alloc_enq_eops,
+    output logic                   alloc_known,
+    output logic [PKT_UNITS_W-1:0] alloc_units,
+    input  logic                   alloc_accept,
+
+    // Flush operation toward the slots
+    output logic               flush_op_valid,
+    output logic [ VOQ_IW-1:0] flush_op_voq,
+    output logic [COUNT_W-1:0] flush_op_enqueued,
+    output logic [ EOPS_W-1:0] flush_op_eops
+);
+
+  typedef enum logic [1:0] {
+    OP_START,
+    OP_FLUSH,
+    OP_LOOKUP
+  } op_e;
+
+  // Per-VOQ state bits
+  logic [SZ.voqs-1:0] start_candidate;
+  logic [SZ.voqs-1:0] active;
+  logic [SZ.voqs-1:0] head_known;
+  logic [SZ.voqs-1:0] idle_start;
+  logic [SZ.voqs-1:0] empty;
+  logic [SZ.voqs-1:0] stream_blocked;
+  logic [ GROUPS-1:0] group_ok;
+
+  // Stage 0, one candidate group per class
+  logic [SZ.voqs-1:0] eligible;
+  logic [7:0][GROUP_IW-1:0] group_pointer;
+  logic [7:0] class_found;
+  logic [7:0][GROUP_IW-1:0] class_group;
+
+  // Stage 1
+  logic [7:0] stage1_found;
+  logic [7:0][GROUP_IW-1:0] stage1_group;
+  logic [7:0] stage1_request;
+  logic class_grant_valid;
+  logic [2:0] class_grant;
+  logic stage1_take_start;
+  logic stage1_take_flush;
+  logic stage1_take_lookup;
+  logic [VOQ_IW-1:0] stage1_start_voq;
+  logic flush_in_flight;
+
+  // Stages 2 to 4
+  logic stage2_valid;
+  op_e stage2_op;
+  logic [VOQ_IW-1:0] stage2_voq;
+  logic stage3_valid;
+  op_e stage3_op;
+  logic [VOQ_IW-1:0] stage3_voq;
+  logic stage4_valid;
+  op_e stage4_op;
+  logic [VOQ_IW-1:0] stage4_voq;
+
+  logic [PKT_UNITS_W-1:0] head_units_rdata;
+  logic last_head_valid;
+  logic [VOQ_IW-1:0] last_head_voq;
+  logic [PKT_UNITS_W-1:0] last_head_units;
+
+  logic [COUNT_W-1:0] stage3_credit;
+  logic [COUNT_W-1:0] stage3_enqueued;
+  logic [EOPS_W-1:0] stage3_enq_eops;
+  logic [COUNT_W-1:0] stage3_dequeued;
+  logic [EOPS_W-1:0] stage3_deq_eops;
+  logic [PKT_UNITS_W-1:0] stage3_units;
+
+  logic [COUNT_W-1:0] stage4_credit_q;
+  logic [COUNT_W-1:0] stage4_enqueued_q;
+  logic [EOPS_W-1:0] stage4_enq_eops_q;
+  logic [COUNT_W-1:0] stage4_dequeued_q;
+  logic [EOPS_W-1:0] stage4_deq_eops_q;
+  logic [PKT_UNITS_W-1:0] stage4_units_q;
+
+  logic [COUNT_W-1:0] stage4_credit;
+  logic [COUNT_W-1:0] stage4_enqueued;
+  logic [EOPS_W-1:0] stage4_enq_eops;
+  logic [COUNT_W-1:0] stage4_dequeued;
+  logic [EOPS_W-1:0] stage4_deq_eops;
+  logic [PKT_UNITS_W-1:0] stage4_units;
+
+  logic [COUNT_W-1:0] credit_margin;
+  logic present;
+  logic rule_complete;
+  logic rule_arriving;
+  logic rule_idle;
+  logic rule_met;
+  logic [GROUP_IW-1:0] stage4_group;
+  logic start_now;
+  logic start_retry;
+
+  logic [ADAPTER_W-1:0] alloc_dest_index;
+  logic block_valid;
+
+  // Register the head announcement
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_valid <= 1'b0;
+    else head_valid <= head.valid && (head.mcast || 32'(head.voq) < SZ.voqs);
+  end
+
+  always_ff @(posedge clk) begin
+    head_mcast <= head.mcast;
+    head_voq <= VOQ_IW'(head.voq);
+    head_units <= head.pkt_units;
+    head_group <= head.mc_group;
+  end
+
+  // Announcements for an aged destination belong to flushed packets
+  logic head_unicast;
+  assign head_unicast = head_valid && !head_mcast
+      && !dest_aged[group.dest[head_voq[VOQ_IW-1:3]]];
+
+  afa_ram_1r1w #(
+      .DEPTH(SZ.voqs),
+      .WIDTH(PKT_UNITS_W)
+  ) u_head_units (
+      .clk  (clk),
+      .read (table_read),
+      .raddr(table_voq),
+      .rdata(head_units_rdata),
+      .write(head_unicast),
+      .waddr(head_voq),
+      .wdata(head_units)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_head_valid <= 1'b0;
+    else last_head_valid <= head_unicast;
+  end
+
+  always_ff @(posedge clk) begin
+    last_head_voq <= head_voq;
+    last_head_units <= head_units;
+  end
+
+  // Group eligibility, one cycle behind reachability
+  always_ff @(posedge clk) begin
+    if (!rst_n) group_ok <= '0;
+    else
+      for (int g = 0; g < GROUPS; g++) group_ok[g] <= group.valid[g] && dest_startable[group.dest[g]];
+  end
+
+  // Stage 0, round robin over groups within each class
+  always_comb begin
+    for (int v = 0; v < SZ.voqs; v++)
+      eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v] && group_ok[v/8];
+  end
+
+  always_comb begin
+    for (int c = 0; c < 8; c++) begin
+      logic found_high;
+      logic [GROUP_IW-1:0] first_high;
+      logic found_any;
+      logic [GROUP_IW-1:0] first_any;
+      found_high = 1'b0;
+      first_high = '0;
+      found_any = 1'b0;
+      first_any = '0;
+      for (int g = GROUPS - 1; g >= 0; g--) begin
+        if (eligible[8*g+c]) begin
+          found_any = 1'b1;
+          first_any = GROUP_IW'(g);
+          if (GROUP_IW'(g) >= group_pointer[c]) begin
+            found_high = 1'b1;
+            first_high = GROUP_IW'(g);
+          end
+        end
+      end
+      class_found[c] = found_any;
+      class_group[c] = found_high ? first_high : first_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage1_found <= '0;
+    else stage1_found <= class_found;
+  end
+
+  always_ff @(posedge clk) stage1_group <= class_group;
+
+  // Stage 1, drop a candidate selected in the previous cycle
+  always_comb begin
+    for (int c = 0; c < 8; c++)
+      stage1_request[c] = stage1_found[c]
+          && !(stage2_valid && stage2_op == OP_START
+               && stage2_voq == VOQ_IW'({stage1_group[c], 3'(c)}));
+  end
+
+  afa_isched_wrr #(
+      .N(8),
+      .WEIGHT_W(4)
+  ) u_class_wrr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (stage1_request),
+      .weight     (class_weight),
+      .advance    (stage1_take_start),
+      .grant_valid(class_grant_valid),
+      .grant      (class_grant)
+  );
+
+  // Register reads go first, then flushes, then starts
+  assign flush_in_flight = (stage2_valid && stage2_op == OP_FLUSH)
+      || (stage3_valid && stage3_op == OP_FLUSH) || (stage4_valid && stage4_op == OP_FLUSH)
+      || flush_slot_busy;
+  assign stage1_take_lookup = lookup_request && !(stage2_valid && stage2_op == OP_LOOKUP)
+      && !(stage3_valid && stage3_op == OP_LOOKUP) && !(stage4_valid && stage4_op == OP_LOOKUP)
+      && !lookup_done;
+  assign stage1_take_flush = !stage1_take_lookup && flush_request_valid && !flush_in_flight;
+  assign stage1_take_start = !stage1_take_lookup && !stage1_take_flush && class_grant_valid;
+  assign flush_request_ready = stage1_take_flush;
+  assign stage1_start_voq = VOQ_IW'({stage1_group[class_grant], class_grant});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_pointer <= '0;
+    end else if (stage1_take_start) begin
+      if (stage1_group[class_grant] == GROUP_IW'(GROUPS - 1)) group_pointer[class_grant] <= '0;
+      else group_pointer[class_grant] <= stage1_group[class_grant] + GROUP_IW'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage2_valid <= 1'b0;
+      stage3_valid <= 1'b0;
+      stage4_valid <= 1'b0;
+    end else begin
+      stage2_valid <= stage1_take_lookup || stage1_take_flush || stage1_take_start;
+      stage3_valid <= stage2_valid;
+      stage4_valid <= stage3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage1_take_lookup) begin
+      stage2_op <= OP_LOOKUP;
+      stage2_voq <= lookup_request_voq;
+    end else if (stage1_take_flush) begin
+      stage2_op <= OP_FLUSH;
+      stage2_voq <= flush_request_voq;
+    end else begin
+      stage2_op <= OP_START;
+      stage2_voq <= stage1_start_voq;
+    end
+    stage3_op <= stage2_op;
+    stage3_voq <= stage2_voq;
+    stage4_op <= stage3_op;
+    stage4_voq <= stage3_voq;
+  end
+
+  // Stage 2 reads every table
+  assign table_read = stage2_valid;
+  assign table_voq = stage2_voq;
+
+  // Stage 3 adds the writes made while the tables were read
+  always_comb begin
+    stage3_credit = table_credit;
+    stage3_enqueued = table_enqueued;
+    stage3_enq_eops = table_enq_eops;
+    stage3_dequeued = table_dequeued;
+    stage3_deq_eops = table_deq_eops;
+    stage3_units = head_units_rdata;
+    if (credit_write_valid && credit_write_voq == stage3_voq) stage3_credit = credit_write_value;
+    if (arrival_write_valid && arrival_write_voq == stage3_voq) begin
+      stage3_enqueued = arrival_write_enqueued;
+      stage3_enq_eops = arrival_write_eops;
+    end
+    if (sched_write_valid && sched_write_voq == stage3_voq) begin
+      stage3_dequeued = sched_write_dequeued;
+      stage3_deq_eops = sched_write_eops;
+    end
+    if (last_head_valid && last_head_voq == stage3_voq) stage3_units = last_head_units;
+  end
+
+  always_ff @(posedge clk) begin
+    stage4_credit_q <= stage3_credit;
+    stage4_enqueued_q <= stage3_enqueued;
+    stage4_enq_eops_q <= stage3_enq_eops;
+    stage4_dequeued_q <= stage3_dequeued;
+    stage4_deq_eops_q <= stage3_deq_eops;
+    stage4_units_q <= stage3_units;
+  end
+
+  // Stage 4 adds the writes of the next cycle
+  always_comb begin
+    stage4_credit = stage4_credit_q;
+    stage4_enqueued = stage4_enqueued_q;
+    stage4_enq_eops = stage4_enq_eops_q;
+    stage4_dequeued = stage4_dequeued_q;
+    stage4_deq_eops = stage4_deq_eops_q;
+    stage4_units = stage4_units_q;
+    if (credit_write_valid && credit_write_voq == stage4_voq) stage4_credit = credit_write_value;
+    if (arrival_write_valid && arrival_write_voq == stage4_voq) begin
+      stage4_enqueued = arrival_write_enqueued;
+      stage4_enq_eops = arrival_write_eops;
+    end
+    if (sched_write_valid && sched_write_voq == stage4_voq) begin
+      stage4_dequeued = sched_write_dequeued;
+      stage4_deq_eops = sched_write_eops;
+    end
+    if (last_head_valid && last_head_voq == stage4_voq) stage4_units = last_head_units;
+  end
+
+  // Start rule
+  assign credit_margin = stage4_credit - stage4_dequeued;
+  assign present = stage4_enqueued != stage4_dequeued;
+  assign rule_complete = head_known[stage4_voq] && !credit_margin[COUNT_W-1]
+      && credit_margin >= COUNT_W'(stage4_units);
+  assign rule_arriving = !head_known[stage4_voq] && !credit_margin[COUNT_W-1]
+      && credit_margin >= COUNT_W'(MAX_PKT_UNITS);
+  assign rule_idle = idle_start[stage4_voq] && !credit_margin[COUNT_W-1] && credit_margin != '0;
+  assign rule_met = present && (rule_complete || rule_arriving || rule_idle);
+  assign stage4_group = GROUP_IW'(stage4_voq[VOQ_IW-1:3]);
+
+  // Offer the slot, with this cycle's arrival and announcement folded in
+  assign alloc_valid = stage4_valid && stage4_op == OP_START && rule_met && group_ok[stage4_group]
+      && !active[stage4_voq];
+  assign alloc_voq = stage4_voq;
+  assign alloc_dest = group.dest[stage4_group];
+  assign alloc_dequeued = stage4_dequeued;
+  assign alloc_deq_eops = stage4_deq_eops;
+  assign alloc_enqueued = (arrive_valid && arrive_voq == stage4_voq) ? arrive_enqueued :
+      stage4_enqueued;
+  assign alloc_enq_eops = (arrive_valid && arrive_voq == stage4_voq) ? arrive_eops :
+      stage4_enq_eops;
+  assign alloc_known = head_known[stage4_voq] || (head_unicast && head_voq == stage4_voq);
+  assign alloc_units = (head_unicast && head_voq == stage4_voq) ? head_units : stage4_units;
+
+  assign start_now = alloc_valid && alloc_accept;
+  assign start_retry = stage4_valid && stage4_op == OP_START && rule_met && !start_now;
+
+  assign flush_op_valid = stage4_valid && stage4_op == OP_FLUSH;
+  assign flush_op_voq = stage4_voq;
+  assign flush_op_enqueued = alloc_enqueued;
+  assign flush_op_eops = alloc_enq_eops;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lookup_done <= 1'b0;
+    else lookup_done <= stage4_valid && stage4_op == OP_LOOKUP;
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_credit <= stage4_credit;
+    lookup_dequeued <= stage4_dequeued;
+  end
+
+  // Per-VOQ bits, a set in the same cycle wins over a clear
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_candidate <= '0;
+      active <= '0;
+      head_known <= '0;
+      idle_start <= '0;
+      empty <= '1;
+    end else begin
+      if (stage1_take_start) start_candidate[stage1_start_voq] <= 1'b0;
+      if (arrive_valid && empty[arrive_voq]) start_candidate[arrive_voq] <= 1'b1;
+      if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
+      if (head_unicast) start_candidate[head_voq] <= 1'b1;
+      if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;
+      if (start_retry) start_candidate[stage4_voq] <= 1'b1;
+
+      if (retire_valid) active[retire_voq] <= 1'b0;
+      if (start_now) active[stage4_voq] <= 1'b1;
+
+      if (retire_valid) head_known[retire_voq] <= 1'b0;
+      if (flush_done_valid) head_known[flush_done_voq] <= 1'b0;
+      if (head_unicast) head_known[head_voq] <= 1'b1;
+
+      if (start_now) idle_start[stage4_voq] <= 1'b0;
+      if (flush_done_valid) idle_start[flush_done_voq] <= 1'b0;
+      if (arrive_valid && arrive_sop && empty[arrive_voq]) idle_start[arrive_voq] <= 1'b1;
+
+      if (retire_valid && retire_empty) empty[retire_voq] <= 1'b1;
+      if (flush_done_valid) empty[flush_done_voq] <= 1'b1;
+      if (arrive_valid) empty[arrive_voq] <= 1'b0;
+    end
+  end
+
+  // Block every VOQ of a stream while one of them holds a slot
+  assign alloc_dest_index = alloc_dest;
+  assign block_valid = start_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_blocked <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (retire_valid && group.dest[g] == retire_dest)
+          stream_blocked[8*g+int'(retire_voq[2:0])] <= 1'b0;
+        if (block_valid && group.dest[g] == alloc_dest_index)
+          stream_blocked[8*g+int'(stage4_voq[2:0])] <= 1'b1;
+      end
+    end
+  end
+
+endmodule
