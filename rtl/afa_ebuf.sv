@@ -2,12 +2,16 @@
 
 module afa_ebuf
   import afa_pkg::*;
+  import afa_ebuf_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
     input logic clk,
     input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The buffer has no mode register, the port list is shared by every unit
     input afa_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input afa_inject_t inject,
     afa_rxcell_if.sink rx_data,
     afa_rdesc_if.source rdesc,
@@ -22,5 +26,322 @@ module afa_ebuf
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
+
+  localparam int unsigned BANK_DEPTH = SZ.ebufs / 2;
+  localparam int unsigned INDEX_W = $clog2(BANK_DEPTH);
+  localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
+
+  // Arrival stage
+  logic arrive_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The link has checked both CRCs and fc is link state, so they are not stored
+  afa_header_t arrive_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CELL_W-1:0] arrive_payload;
+  logic arrive_done;
+  logic write_found;
+  logic write_bank;
+  logic [EBUF_W-1:0] write_buffer;
+
+  // Free lists
+  logic [1:0] free_push;
+  logic [1:0] free_pop;
+  logic [1:0] free_valid;
+  logic [1:0][INDEX_W-1:0] free_index;
+  logic [1:0][BANK_COUNT_W-1:0] free_count;
+  logic [EBUF_W:0] free_total;
+  logic release_push;
+  logic [EBUF_W-1:0] release_buffer;
+
+  // Buffer reads
+  logic read_request;
+  logic read_bank;
+  logic read_yield;
+  logic data_read;
+  logic [INDEX_W-1:0] data_read_index;
+  logic [CODE_W-1:0] data_code;
+
+  // Pointers
+  logic ptr_write;
+  logic [EBUF_W-1:0] ptr_waddr;
+  logic [EBUF_W-1:0] ptr_wdata;
+  logic ptr_read;
+  logic [EBUF_W-1:0] ptr_raddr;
+  logic [EBUF_W-1:0] ptr_next;
+  logic ptr_corrected;
+  logic ptr_broken;
+
+  // Packets between the stages
+  logic discard_valid;
+  afa_ebuf_chain_t discard;
+  logic discard_room;
+  logic complete_valid;
+  afa_ebuf_packet_t complete;
+  logic pick_fire;
+  logic pop_enable;
+  logic popped_valid;
+  afa_ebuf_packet_t popped;
+  logic stage_write;
+  logic [STAGE_W-1:0] stage_waddr;
+  logic [CODE_W-1:0] stage_wdata;
+  logic commit_valid;
+  afa_ebuf_commit_t commit;
+  logic [CELLS_W-1:0] release_rows;
+  logic packet_done;
+
+  // Registers and counts
+  logic [EBUF_W:0] reserve;
+  logic [EBUF_W:0] port_threshold;
+  logic [31:0] class_weight;
+  logic mc_start;
+  logic mc_write;
+  logic [MC_GROUP_W-1:0] mc_addr;
+  logic [5:0] mc_wdata;
+  logic mc_done;
+  logic [5:0] mc_rdata;
+  logic admit_drop;
+  logic poison_drop;
+  logic ecc_drop;
+  logic tx_packet;
+  logic [6:0] corrected_words;
+
+  // Hold the arriving cell until a buffer and the descriptor slot are free
+  assign rx_data.ready = !arrive_valid || arrive_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) arrive_valid <= 1'b0;
+    else if (rx_data.ready) arrive_valid <= rx_data.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_data.ready && rx_data.valid) begin
+      arrive_header  <= rx_data.header;
+      arrive_payload <= rx_data.payload;
+    end
+  end
+
+  // Steer the write away from the bank being read, or make the read yield
+  always_comb begin
+    write_found = 1'b1;
+    write_bank  = 1'b0;
+    read_yield  = 1'b0;
+    if (read_request && free_valid[!read_bank]) begin
+      write_bank = !read_bank;
+    end else if (read_request && free_valid[read_bank]) begin
+      write_bank = read_bank;
+      read_yield = arrive_valid && (!rdesc.valid || rdesc.ready);
+    end else if (free_valid[0] && free_valid[1]) begin
+      write_bank = free_count[1] > free_count[0];
+    end else if (free_valid[0] || free_valid[1]) begin
+      write_bank = free_valid[1];
+    end else begin
+      write_found = 1'b0;
+    end
+  end
+
+  assign arrive_done  = arrive_valid && write_found && (!rdesc.valid || rdesc.ready);
+  assign write_buffer = EBUF_W'({free_index[write_bank], write_bank});
+
+  afa_ebuf_data #(
+      .SZ(SZ)
+  ) u_data (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .inject     (inject),
+      .write      (arrive_done),
+      .write_bank (write_bank),
+      .write_index(free_index[write_bank]),
+      .write_data (arrive_payload),
+      .read       (data_read),
+      .read_bank  (read_bank),
+      .read_index (data_read_index),
+      .read_code  (data_code)
+  );
+
+  // Hand the stored cell to the reorder unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) rdesc.valid <= 1'b0;
+    else if (arrive_done) rdesc.valid <= 1'b1;
+    else if (rdesc.ready) rdesc.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_done) begin
+      rdesc.buffer <= write_buffer;
+      rdesc.meta <= '{
+          mcast: arrive_header.cell_type == CELL_MCAST,
+          source: arrive_header.source,
+          mc_group: (arrive_header.cell_type == CELL_MCAST) ? arrive_header.dest : '0,
+          port: arrive_header.port,
+          tclass: arrive_header.tclass,
+          seq: arrive_header.seq,
+          epoch: arrive_header.epoch,
+          sop: arrive_header.sop,
+          eop: arrive_header.eop,
+          poison: arrive_header.poison,
+          length: arrive_header.length,
+          offset2: arrive_header.offset2,
+          offset3: arrive_header.offset3
+      };
+    end
+  end
+
+  // Free lists, one per bank
+  for (genvar b = 0; b < 2; b++) begin : g_free
+    assign free_pop[b]  = arrive_done && write_bank == 1'(b);
+    assign free_push[b] = release_push && release_buffer[0] == 1'(b);
+
+    afa_ebuf_free #(
+        .DEPTH(BANK_DEPTH)
+    ) u_free (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (free_push[b]),
+        .push_index(release_buffer[INDEX_W:1]),
+        .pop       (free_pop[b]),
+        .head_valid(free_valid[b]),
+        .head_index(free_index[b]),
+        .count     (free_count[b])
+    );
+  end
+
+  assign free_total = (EBUF_W + 1)'(free_count[0]) + (EBUF_W + 1)'(free_count[1]);
+
+  afa_ebuf_ptr #(
+      .SZ(SZ)
+  ) u_ptr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .inject   (inject),
+      .write    (ptr_write),
+      .waddr    (ptr_waddr),
+      .wdata    (ptr_wdata),
+      .read     (ptr_read),
+      .raddr    (ptr_raddr),
+      .next     (ptr_next),
+      .corrected(ptr_corrected),
+      .broken   (ptr_broken)
+  );
+
+  afa_ebuf_release #(
+      .SZ(SZ)
+  ) u_release (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rel           (rel),
+      .free_total    (free_total),
+      .reserve       (reserve),
+      .discard_room  (discard_room),
+      .mc_start      (mc_start),
+      .mc_write      (mc_write),
+      .mc_addr       (mc_addr),
+      .mc_wdata      (mc_wdata),
+      .mc_done       (mc_done),
+      .mc_rdata      (mc_rdata),
+      .ptr_write     (ptr_write),
+      .ptr_waddr     (ptr_waddr),
+      .ptr_wdata     (ptr_wdata),
+      .discard_valid (discard_valid),
+      .discard       (discard),
+      .complete_valid(complete_valid),
+      .complete      (complete),
+      .admit_drop    (admit_drop),
+      .poison_drop   (poison_drop)
+  );
+
+  afa_ebuf_queue #(
+      .SZ(SZ)
+  ) u_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enqueue_valid (complete_valid),
+      .enqueue       (complete),
+      .class_weight  (class_weight),
+      .port_threshold(port_threshold),
+      .pop_enable    (pop_enable),
+      .pick_fire     (pick_fire),
+      .popped_valid  (popped_valid),
+      .popped        (popped),
+      .port_full     (port_full)
+  );
+
+  afa_ebuf_read #(
+      .SZ(SZ)
+  ) u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .discard_valid  (discard_valid),
+      .discard        (discard),
+      .discard_room   (discard_room),
+      .pick_fire      (pick_fire),
+      .pop_enable     (pop_enable),
+      .popped_valid   (popped_valid),
+      .popped         (popped),
+      .ptr_read       (ptr_read),
+      .ptr_raddr      (ptr_raddr),
+      .ptr_next       (ptr_next),
+      .ptr_corrected  (ptr_corrected),
+      .ptr_broken     (ptr_broken),
+      .read_request   (read_request),
+      .read_bank      (read_bank),
+      .read_yield     (read_yield),
+      .data_read      (data_read),
+      .data_read_index(data_read_index),
+      .data_code      (data_code),
+      .free_push      (release_push),
+      .free_buffer    (release_buffer),
+      .stage_write    (stage_write),
+      .stage_waddr    (stage_waddr),
+      .stage_wdata    (stage_wdata),
+      .commit_valid   (commit_valid),
+      .commit         (commit),
+      .release_rows   (release_rows),
+      .packet_done    (packet_done),
+      .corrected_words(corrected_words)
+  );
+
+  afa_ebuf_out u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stage_write  (stage_write),
+      .stage_waddr  (stage_waddr),
+      .stage_wdata  (stage_wdata),
+      .commit_valid (commit_valid),
+      .commit       (commit),
+      .release_rows (release_rows),
+      .packet_done  (packet_done),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .tx_packet    (tx_packet),
+      .ecc_drop     (ecc_drop)
+  );
+
+  afa_ebuf_regs #(
+      .SZ(SZ)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .free_total     (free_total),
+      .tx_packet      (tx_packet),
+      .poison_drop    (poison_drop),
+      .ecc_drop       (ecc_drop),
+      .admit_drop     (admit_drop),
+      .corrected_words(corrected_words),
+      .reserve        (reserve),
+      .port_threshold (port_threshold),
+      .class_weight   (class_weight),
+      .mc_start       (mc_start),
+      .mc_write       (mc_write),
+      .mc_addr        (mc_addr),
+      .mc_wdata       (mc_wdata),
+      .mc_done        (mc_done),
+      .mc_rdata       (mc_rdata),
+      .events         (events)
+  );
 
 endmodule

@@ -23,6 +23,16 @@ rtl/lib/afa_sync.sv
 rtl/lib/afa_secded_enc.sv
 rtl/lib/afa_secded_dec.sv
 rtl/afa_csr.sv
+rtl/afa_ebuf_pkg.sv
+rtl/afa_ebuf_fifo.sv
+rtl/afa_ebuf_free.sv
+rtl/afa_ebuf_data.sv
+rtl/afa_ebuf_ptr.sv
+rtl/afa_ebuf_release.sv
+rtl/afa_ebuf_queue.sv
+rtl/afa_ebuf_read.sv
+rtl/afa_ebuf_out.sv
+rtl/afa_ebuf_regs.sv
 rtl/afa_ebuf.sv
 rtl/afa_esched.sv
 rtl/afa_ibuf.sv

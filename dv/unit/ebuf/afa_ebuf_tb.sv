@@ -1,0 +1,102 @@
+// Egress buffer testbench wrapper
+
+module afa_ebuf_tb
+  import afa_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            inject_arm,
+    input  logic [                     2:0] inject_target,
+    input  logic                            inject_double,
+    input  logic                            rx_valid,
+    output logic                            rx_ready,
+    input  logic [              WORD_W-1:0] rx_header,
+    input  logic [              CELL_W-1:0] rx_payload,
+    output logic                            rdesc_valid,
+    input  logic                            rdesc_ready,
+    output logic [              EBUF_W-1:0] rdesc_buffer,
+    output logic [$bits(afa_rx_meta_t)-1:0] rdesc_meta,
+    input  logic                            rel_valid,
+    output logic                            rel_ready,
+    input  logic [                     1:0] rel_op,
+    input  logic                            rel_has_buffer,
+    input  logic [              EBUF_W-1:0] rel_buffer,
+    input  logic [           CONTEXT_W-1:0] rel_context,
+    input  logic [$bits(afa_rx_meta_t)-1:0] rel_meta,
+    output logic [                    31:0] port_full,
+    output logic                            m_axis_tvalid,
+    input  logic                            m_axis_tready,
+    output logic [              CELL_W-1:0] m_axis_tdata,
+    output logic [          CELL_BYTES-1:0] m_axis_tkeep,
+    output logic                            m_axis_tlast,
+    output logic [                    31:0] m_axis_tuser,
+    input  logic                            reg_req,
+    input  logic                            reg_write,
+    input  logic [          REG_ADDR_W-1:0] reg_addr,
+    input  logic [          REG_DATA_W-1:0] reg_wdata,
+    output logic                            reg_ack,
+    output logic [          REG_DATA_W-1:0] reg_rdata,
+    output logic [             EVENT_W-1:0] events
+);
+
+  afa_rxcell_if rx_data ();
+  afa_rdesc_if rdesc ();
+  afa_rel_if rel ();
+  afa_reg_if regs ();
+  afa_cfg_t cfg;
+  afa_inject_t inject;
+
+  assign cfg = '0;
+  assign inject = '{
+          arm: inject_arm,
+          target: afa_inject_target_e'(inject_target),
+          double_bit: inject_double
+      };
+
+  assign rx_data.valid = rx_valid;
+  assign rx_data.header = afa_header_t'(rx_header);
+  assign rx_data.payload = rx_payload;
+  assign rx_ready = rx_data.ready;
+
+  assign rdesc_valid = rdesc.valid;
+  assign rdesc.ready = rdesc_ready;
+  assign rdesc_buffer = rdesc.buffer;
+  assign rdesc_meta = rdesc.meta;
+
+  assign rel.valid = rel_valid;
+  assign rel.op = afa_rel_op_e'(rel_op);
+  assign rel.has_buffer = rel_has_buffer;
+  assign rel.buffer = rel_buffer;
+  assign rel.context_id = rel_context;
+  assign rel.meta = afa_rx_meta_t'(rel_meta);
+  assign rel_ready = rel.ready;
+
+  assign regs.req = reg_req;
+  assign regs.write = reg_write;
+  assign regs.addr = reg_addr;
+  assign regs.wdata = reg_wdata;
+  assign reg_ack = regs.ack;
+  assign reg_rdata = regs.rdata;
+
+  afa_ebuf #(
+      .SZ(SIZE_SMALL)
+  ) u_ebuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .inject       (inject),
+      .rx_data      (rx_data.sink),
+      .rdesc        (rdesc.source),
+      .rel          (rel.sink),
+      .port_full    (port_full),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .regs         (regs.unit),
+      .events       (events)
+  );
+
+endmodule

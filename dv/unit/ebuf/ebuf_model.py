@@ -1,0 +1,199 @@
+"""Reference model of the egress buffer: reassembly, unpacking, drops and queueing."""
+
+from dataclasses import dataclass, field
+
+CELL_UNICAST = 1
+CELL_MCAST = 2
+CELL_BYTES = 256
+CLASSES = 8
+MAX_PKT_CELLS = 36
+
+REL_DELIVER = 0
+REL_DROP = 1
+REL_ABORT = 2
+
+# afa_header_t fields as (name, lsb, width)
+HEADER_FIELDS = (
+    ("cell_type", 125, 3), ("source", 117, 8), ("dest", 104, 13), ("tclass", 101, 3),
+    ("seq", 85, 16), ("epoch", 84, 1), ("sop", 83, 1), ("eop", 82, 1), ("poison", 81, 1),
+    ("fc", 79, 2), ("length", 70, 9), ("port", 65, 5), ("offset2", 57, 8), ("offset3", 49, 8),
+    ("crc32", 16, 32), ("crc16", 0, 16),
+)
+
+# afa_rx_meta_t fields, most significant first
+META_FIELDS = (
+    ("mcast", 1), ("source", 8), ("mc_group", 13), ("port", 5), ("tclass", 3), ("seq", 16),
+    ("epoch", 1), ("sop", 1), ("eop", 1), ("poison", 1), ("length", 9), ("offset2", 8),
+    ("offset3", 8),
+)
+
+
+def pack_fields(values, layout):
+    word = 0
+    for name, lsb, width in layout:
+        word |= (values.get(name, 0) & ((1 << width) - 1)) << lsb
+    return word
+
+
+def meta_layout():
+    layout, lsb = [], 0
+    for name, width in reversed(META_FIELDS):
+        layout.append((name, lsb, width))
+        lsb += width
+    return layout
+
+
+META_LAYOUT = meta_layout()
+
+
+def pack_meta(values):
+    return pack_fields(values, META_LAYOUT)
+
+
+def unpack_meta(word):
+    return {name: (word >> lsb) & ((1 << width) - 1) for name, lsb, width in META_LAYOUT}
+
+
+@dataclass
+class Cell:
+    """One data cell as it arrives from a link."""
+    source: int
+    tclass: int
+    port: int
+    payload: bytes
+    sop: bool = True
+    eop: bool = True
+    poison: bool = False
+    mcast: bool = False
+    group: int = 0
+    seq: int = 0
+    offset2: int = 0
+    offset3: int = 0
+
+    @property
+    def length(self):
+        return len(self.payload)
+
+    def header(self):
+        return pack_fields({
+            "cell_type": CELL_MCAST if self.mcast else CELL_UNICAST,
+            "source": self.source, "dest": self.group if self.mcast else 0,
+            "tclass": self.tclass, "seq": self.seq, "sop": int(self.sop), "eop": int(self.eop),
+            "poison": int(self.poison), "length": self.length, "port": self.port,
+            "offset2": self.offset2, "offset3": self.offset3,
+        }, HEADER_FIELDS)
+
+    def payload_int(self):
+        return int.from_bytes(self.payload, "little")
+
+    def context(self):
+        return self.source * CLASSES + self.tclass
+
+
+@dataclass
+class OutPacket:
+    """A packet as it must leave on m_axis."""
+    data: bytes
+    source: int
+    tclass: int
+    port: int
+    mcast: bool = False
+    group: int = 0
+
+    def key(self):
+        return (self.port, self.tclass)
+
+
+def split_cells(data, source, tclass, port, **extra):
+    """Cut a packet into cells of 256 bytes, the last one shorter."""
+    pieces = [data[i:i + CELL_BYTES] for i in range(0, len(data), CELL_BYTES)]
+    cells = []
+    for index, piece in enumerate(pieces):
+        cells.append(Cell(source=source, tclass=tclass, port=port, payload=piece,
+                          sop=index == 0, eop=index == len(pieces) - 1, **extra))
+    return cells
+
+
+def packed_cell(packets, source, tclass, port):
+    """Place two or three small packets back to back in one cell."""
+    offsets = []
+    payload = b""
+    for data in packets:
+        offsets.append(len(payload))
+        payload += data
+    return Cell(source=source, tclass=tclass, port=port, payload=payload,
+                offset2=offsets[1] if len(offsets) > 1 else 0,
+                offset3=offsets[2] if len(offsets) > 2 else 0)
+
+
+def unpack(cell):
+    """Packets carried by a single-cell packet, following the packed length rule."""
+    if cell.offset2 == 0:
+        return [cell.payload]
+    end2 = cell.offset3 if cell.offset3 else cell.length
+    parts = [cell.payload[:cell.offset2], cell.payload[cell.offset2:end2]]
+    if cell.offset3:
+        parts.append(cell.payload[cell.offset3:])
+    return parts
+
+
+@dataclass
+class EgressModel:
+    """Applies release decisions and predicts the packets of every output queue."""
+    mc_port: dict = field(default_factory=dict)
+    open_packets: dict = field(default_factory=dict)
+    refusing: set = field(default_factory=set)
+    queues: dict = field(default_factory=dict)
+    poison_drops: int = 0
+    admit_drops: int = 0
+
+    def release(self, op, context, cell, admit=True):
+        if op == REL_DROP:
+            return
+        if op == REL_ABORT:
+            self.open_packets.pop(context, None)
+            self.refusing.discard(context)
+            return
+        if cell.sop and context in self.open_packets:
+            del self.open_packets[context]
+            return
+        if cell.sop:
+            self.refusing.discard(context)
+            if not admit:
+                self.admit_drops += 1
+                if not cell.eop:
+                    self.refusing.add(context)
+                return
+            self.open_packets[context] = [cell]
+        elif context in self.open_packets:
+            self.open_packets[context].append(cell)
+        else:
+            if cell.eop:
+                self.refusing.discard(context)
+            return
+        if cell.eop:
+            self.finish(self.open_packets.pop(context))
+
+    def finish(self, cells):
+        last = cells[-1]
+        if any(c.poison for c in cells) or len(cells) > MAX_PKT_CELLS:
+            self.poison_drops += 1
+            return
+        if last.mcast:
+            entry = self.mc_port.get(last.group)
+            if entry is None:
+                return
+            port = entry
+        else:
+            port = last.port
+        if len(cells) == 1:
+            bodies = unpack(cells[0])
+        else:
+            bodies = [b"".join(c.payload for c in cells)]
+        for body in bodies:
+            packet = OutPacket(data=body, source=last.source, tclass=last.tclass, port=port,
+                               mcast=last.mcast, group=last.group if last.mcast else 0)
+            self.queues.setdefault(packet.key(), []).append(packet)
+
+    def expected_count(self):
+        return sum(len(q) for q in self.queues.values())

@@ -1,0 +1,317 @@
+"""Egress buffer unit tests."""
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS, FREE_BUFFERS,
+                      INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
+                      POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO, EbufEnv)
+from ebuf_model import REL_ABORT, REL_DELIVER, Cell, packed_cell, split_cells
+
+PORTS = 4
+
+
+def random_bytes(rng, length):
+    return bytes(rng.randrange(256) for _ in range(length))
+
+
+def interleave(rng, streams):
+    """Merge cell lists at random, keeping each list in order."""
+    streams = [list(s) for s in streams if s]
+    merged = []
+    while streams:
+        stream = rng.choice(streams)
+        merged.append(stream.pop(0))
+        if not stream:
+            streams.remove(stream)
+    return merged
+
+
+@cocotb.test()
+async def reassembly_over_contexts(dut):
+    """Multi-cell packets of several contexts arrive interleaved and leave whole."""
+    env = EbufEnv(dut, "reassembly-contexts")
+    await env.start()
+    streams = []
+    for context in range(8):
+        source, tclass = 1 + context, context % 4
+        cells = []
+        for _ in range(6):
+            length = env.rng.randint(1, 2300)
+            cells += split_cells(random_bytes(env.rng, length), source, tclass,
+                                 env.rng.randrange(PORTS))
+        streams.append(cells)
+    cells = interleave(env.rng, streams)
+    dut._log.info("sending %d cells of 48 packets over 8 contexts", len(cells))
+    await env.send_all(cells)
+    await env.drain()
+    env.compare()
+    dut._log.info("%d packets matched", len(env.output))
+    assert len(env.output) == 48
+
+
+@cocotb.test()
+async def packed_cells_unpacked(dut):
+    """Packed cells leave as one packet each, rotated to byte 0."""
+    env = EbufEnv(dut, "packed-rotate")
+    await env.start()
+    cells = []
+    for index in range(40):
+        count = 2 + index % 2
+        sizes = []
+        while len(sizes) < count:
+            sizes.append(env.rng.randint(1, 256 - sum(sizes) - (count - len(sizes) - 1)) if
+                         len(sizes) < count - 1 else env.rng.randint(1, 256 - sum(sizes)))
+            sizes[-1] = min(sizes[-1], 192)
+        bodies = [random_bytes(env.rng, size) for size in sizes]
+        cells.append(packed_cell(bodies, source=3, tclass=index % 3, port=index % PORTS))
+        if index % 5 == 0:
+            cells += split_cells(random_bytes(env.rng, 600), 3, index % 3, index % PORTS)
+    dut._log.info("sending %d cells with packed packets", len(cells))
+    await env.send_all(cells)
+    await env.drain()
+    env.compare()
+    dut._log.info("%d packets matched, expected %d", len(env.output), env.model.expected_count())
+    assert len(env.output) == env.model.expected_count()
+
+
+@cocotb.test()
+async def bank_yield_near_full(dut):
+    """The buffer runs full with reads in progress and no cell or packet is lost."""
+    env = EbufEnv(dut, "yield-near-full")
+    await env.start()
+    await env.reg_write(RESERVE, 0)
+    env.ready_probability = 0.7
+    yields = 0
+    stalls = 0
+
+    async def watch():
+        nonlocal yields, stalls
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            ebuf = dut.u_ebuf
+            yields += int(ebuf.read_yield.value) and int(ebuf.arrive_done.value)
+            if int(ebuf.arrive_valid.value) and not int(ebuf.arrive_done.value):
+                if int(dut.rdesc_ready.value) and not int(dut.rdesc_valid.value):
+                    stalls += 1
+                    assert int(ebuf.free_total.value) <= 2, "arrival stalled with buffers free"
+
+    cocotb.start_soon(watch())
+
+    # Fill most buffers with cells held in the reorder stand-in
+    env.auto_release = False
+    first = []
+    for index in range(70):
+        first += split_cells(random_bytes(env.rng, 256 * 7), 1 + index % 6, index % 2,
+                             index % PORTS)
+    dut._log.info("holding %d cells", len(first))
+    await env.send_all(first[:480])
+    await env.clocks(20)
+    free = await env.reg_read(FREE_BUFFERS)
+    dut._log.info("free buffers after fill: %d", free)
+    assert free == EBUFS - 480
+
+    # Release the held cells while more arrive and the buffer hits full
+    env.auto_release = True
+    for buffer, cell in env.held:
+        env.release(REL_DELIVER, buffer, cell)
+    env.held = []
+    await env.send_all(first[480:])
+    more = []
+    for index in range(60):
+        more += split_cells(random_bytes(env.rng, 256 * 6), 8 + index % 4, 2, index % PORTS)
+    await env.send_all(more)
+    await env.drain(40_000)
+    refused = await env.reg_read(ADMIT_DROPS)
+    missing = env.compare(allow_missing=refused)
+    dut._log.info("yields %d, full stalls %d, refused %d, missing %d", yields, stalls, refused,
+                  missing)
+    assert missing == refused, "a packet was lost that admission did not refuse"
+    assert yields > 0, "no read yielded to a write"
+    assert stalls > 0, "the buffer never ran full"
+
+
+@cocotb.test()
+async def output_arbitration(dut):
+    """Ports take turns and the classes of one port follow their weights."""
+    env = EbufEnv(dut, "arbitration-weights")
+    await env.start()
+    await env.reg_write(CLASS_WEIGHT, 0x0000_0013)
+    env.ready_probability = 0.0
+    cells = []
+    for index in range(32):
+        for port in range(PORTS):
+            for tclass in (0, 1):
+                body = random_bytes(env.rng, 100)
+                cells.append(Cell(source=port, tclass=tclass, port=port, payload=body))
+    await env.send_all(cells)
+    await env.clocks(100)
+    env.ready_probability = 1.0
+    await env.drain()
+    env.compare()
+    order = [(p["port"], p["tclass"]) for p in env.output]
+    # Skip the packets picked before the queues filled up
+    steady = order[16:16 + 96]
+    for start in range(0, len(steady) - 3, 4):
+        ports = {port for port, _ in steady[start:start + 4]}
+        assert ports == set(range(PORTS)), f"ports not round robin at {start}: {steady[start:start+4]}"
+    for port in range(PORTS):
+        classes = [c for p, c in steady if p == port]
+        share = classes.count(0) / len(classes)
+        dut._log.info("port %d class 0 share %.2f over %d packets", port, share, len(classes))
+        assert 0.65 <= share <= 0.85, "class weights 3:1 not followed"
+
+
+@cocotb.test()
+async def output_backpressure(dut):
+    """Random tready with a mix of long, short and packed packets."""
+    env = EbufEnv(dut, "backpressure-mix")
+    await env.start()
+    env.ready_probability = 0.4
+    streams = []
+    for context in range(4):
+        cells = []
+        for index in range(12):
+            if index % 3 == 0:
+                bodies = [random_bytes(env.rng, env.rng.randint(1, 80)) for _ in range(3)]
+                cells.append(packed_cell(bodies, context, context, context))
+            else:
+                cells += split_cells(random_bytes(env.rng, env.rng.randint(1, 3000)), context,
+                                     context, env.rng.randrange(PORTS))
+        streams.append(cells)
+    await env.send_all(interleave(env.rng, streams))
+    await env.drain(60_000)
+    env.compare()
+    dut._log.info("%d packets matched under backpressure", len(env.output))
+    assert len(env.output) == env.model.expected_count()
+
+
+@cocotb.test()
+async def poisoned_packet_dropped(dut):
+    """A packet with a poisoned cell is never sent and is counted."""
+    env = EbufEnv(dut, "poison-drop")
+    await env.start()
+    cells = []
+    for index in range(10):
+        packet = split_cells(random_bytes(env.rng, 900), 2, 1, 1)
+        if index in (3, 7):
+            packet[1 + index % 2].poison = True
+        cells += packet
+    single = Cell(source=2, tclass=1, port=1, payload=b"x" * 60, poison=True)
+    cells.append(single)
+    await env.send_all(cells)
+    await env.drain()
+    env.compare()
+    drops = await env.reg_read(POISON_DROPS)
+    dut._log.info("sent %d packets, poison drops %d", len(env.output), drops)
+    assert len(env.output) == 8
+    assert drops == 3 == env.model.poison_drops
+
+
+@cocotb.test()
+async def ecc_errors(dut):
+    """A double-bit data error drops its packet whole, single-bit and pointer errors are repaired."""
+    env = EbufEnv(dut, "ecc-inject")
+    await env.start()
+    packets = [split_cells(random_bytes(env.rng, 800), 4, 0, 2) for _ in range(6)]
+    await env.send_all(packets[0])
+
+    # Double-bit error in the second cell of packet 1
+    await env.send(packets[1][0])
+    await env.inject(INJECT_EBUF_DATA, True)
+    await env.send_all(packets[1][1:])
+
+    # Single-bit error in packet 2
+    await env.inject(INJECT_EBUF_DATA, False)
+    await env.send_all(packets[2])
+
+    # Double-bit errors in one pointer copy of packets 3 and 4
+    await env.send(packets[3][0])
+    await env.inject(INJECT_EBUF_PTR_A, True)
+    await env.send_all(packets[3][1:])
+    await env.send(packets[4][0])
+    await env.inject(INJECT_EBUF_PTR_B, True)
+    await env.send_all(packets[4][1:])
+    await env.send_all(packets[5])
+    await env.drain()
+
+    env.compare(allow_missing=1)
+    sent = [p["data"] for p in env.output]
+    wanted = [b"".join(c.payload for c in packet) for packet in packets]
+    assert wanted[1] not in sent, "packet with an uncorrectable word was sent"
+    assert sent == wanted[:1] + wanted[2:], "repaired packets not delivered intact"
+    drops = await env.reg_read(ECC_DROPS)
+    corrected = await env.reg_read(ECC_CORRECTED)
+    dut._log.info("ECC drops %d, corrected %d", drops, corrected)
+    assert drops == 1
+    assert corrected >= 2
+
+
+@cocotb.test()
+async def abort_admission_multicast(dut):
+    """Abort frees an open packet, the reserve refuses new packets, multicast uses MC_PORT."""
+    env = EbufEnv(dut, "abort-admit-mcast")
+    await env.start()
+
+    # Abort a packet after two of its four cells
+    env.auto_release = False
+    packet = split_cells(random_bytes(env.rng, 1000), 5, 2, 3)
+    await env.send_all(packet[:2])
+    await env.clocks(10)
+    for buffer, cell in env.held:
+        env.release(REL_DELIVER, buffer, cell)
+    env.held = []
+    env.release(REL_ABORT, 0, packet[0], has_buffer=False)
+    env.auto_release = True
+    after = split_cells(random_bytes(env.rng, 500), 5, 2, 3)
+    await env.send_all(after)
+    await env.drain()
+    env.compare()
+    assert len(env.output) == 1
+    dut._log.info("abort freed the open packet")
+
+    # Refuse at the reserve
+    await env.reg_write(RESERVE, EBUFS)
+    for key in [5 * 8 + 2]:
+        env.admit_pending[key] = False
+    await env.send_all(split_cells(random_bytes(env.rng, 700), 5, 2, 3))
+    await env.drain()
+    assert await env.reg_read(ADMIT_DROPS) == 1
+    env.admit_pending.clear()
+    await env.reg_write(RESERVE, 40)
+    assert await env.reg_read(RESERVE) == 40
+
+    # Multicast through the port table
+    await env.reg_write(MC_PORT + 9, 0x20 | 1)
+    assert await env.reg_read(MC_PORT + 9) == 0x21
+    assert await env.reg_read(MC_PORT + 10) == 0
+    env.model.mc_port[9] = 1
+    mc = split_cells(random_bytes(env.rng, 400), 6, 4, 0, mcast=True, group=9)
+    lost = split_cells(random_bytes(env.rng, 300), 6, 5, 0, mcast=True, group=10)
+    await env.send_all(mc + lost)
+    await env.drain()
+    env.compare()
+    assert env.output[-1]["mcast"] == 1 and env.output[-1]["group"] == 9
+    assert env.output[-1]["port"] == 1
+    count = await env.reg_read(TX_PACKETS_LO)
+    assert count == len(env.output), "TX_PACKETS disagrees with the packets seen"
+    dut._log.info("multicast routed by MC_PORT, TX_PACKETS %d", count)
+
+
+@cocotb.test()
+async def port_full_threshold(dut):
+    """port_full is set while a port holds more cells than PORT_THRESHOLD and clears on drain."""
+    env = EbufEnv(dut, "port-full")
+    await env.start()
+    await env.reg_write(PORT_THRESHOLD, 6)
+    env.ready_probability = 0.0
+    await env.send_all([Cell(source=1, tclass=0, port=2, payload=b"a" * 64) for _ in range(20)])
+    await env.clocks(40)
+    full = int(dut.port_full.value)
+    dut._log.info("port_full 0x%x with output stalled", full)
+    assert full == 1 << 2
+    env.ready_probability = 1.0
+    await env.drain()
+    assert int(dut.port_full.value) == 0
+    env.compare()

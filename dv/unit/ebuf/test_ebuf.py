@@ -1,0 +1,19 @@
+"""Pytest entry for the egress buffer unit testbench."""
+
+import pathlib
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+
+import runner  # noqa: E402
+
+
+def test_ebuf():
+    runner.run(
+        name="ebuf_unit",
+        file_lists=["dv/unit/ebuf/afa_ebuf_tb.f"],
+        toplevel="afa_ebuf_tb",
+        test_module="ebuf_tests",
+        test_dir=HERE,
+    )

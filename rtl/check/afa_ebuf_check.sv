@@ -1,0 +1,142 @@
+// Egress buffer checker
+
+module afa_ebuf_check
+  import afa_pkg::*;
+#(
+    parameter afa_size_t SZ = SIZE_FULL
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  alloc,
+    input logic [    EBUF_W-1:0] alloc_buffer,
+    input logic                  rdesc_valid,
+    input logic                  rdesc_ready,
+    input logic [    EBUF_W-1:0] rdesc_buffer,
+    input logic                  rel_valid,
+    input logic                  rel_ready,
+    input logic                  rel_has_buffer,
+    input logic [    EBUF_W-1:0] rel_buffer,
+    input logic                  free,
+    input logic [    EBUF_W-1:0] free_buffer,
+    input logic [      EBUF_W:0] free_total,
+    input logic                  m_axis_tvalid,
+    input logic                  m_axis_tready,
+    input logic [    CELL_W-1:0] m_axis_tdata,
+    input logic [CELL_BYTES-1:0] m_axis_tkeep,
+    input logic                  m_axis_tlast,
+    input logic [          31:0] m_axis_tuser
+);
+
+  localparam int unsigned INDEX_W = $clog2(SZ.ebufs);
+
+  typedef enum logic [1:0] {
+    BUFFER_FREE,
+    BUFFER_STORED,
+    BUFFER_HELD,
+    BUFFER_LINKED
+  } buffer_state_e;
+
+  buffer_state_e state[SZ.ebufs];
+  int unsigned stored_count;
+  int unsigned held_count;
+  int unsigned linked_count;
+  logic handoff;
+  logic take;
+
+  assign handoff = rdesc_valid && rdesc_ready;
+  assign take = rel_valid && rel_ready && rel_has_buffer;
+
+  // Follow every buffer through its places
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SZ.ebufs; i++) state[i] <= BUFFER_FREE;
+      stored_count <= 0;
+      held_count   <= 0;
+      linked_count <= 0;
+    end else begin
+      if (alloc) begin
+        assert (state[alloc_buffer[INDEX_W-1:0]] == BUFFER_FREE)
+        else $error("buffer %0d allocated while in use", alloc_buffer);
+        state[alloc_buffer[INDEX_W-1:0]] <= BUFFER_STORED;
+      end
+      if (handoff) begin
+        assert (state[rdesc_buffer[INDEX_W-1:0]] == BUFFER_STORED)
+        else $error("buffer %0d handed to reorder twice", rdesc_buffer);
+        state[rdesc_buffer[INDEX_W-1:0]] <= BUFFER_HELD;
+      end
+      if (take) begin
+        assert (state[rel_buffer[INDEX_W-1:0]] == BUFFER_HELD)
+        else $error("buffer %0d released but not held by reorder", rel_buffer);
+        state[rel_buffer[INDEX_W-1:0]] <= BUFFER_LINKED;
+      end
+      if (free) begin
+        assert (state[free_buffer[INDEX_W-1:0]] == BUFFER_LINKED)
+        else $error("buffer %0d freed from state %0d", free_buffer, state[free_buffer[INDEX_W-1:0]]);
+        state[free_buffer[INDEX_W-1:0]] <= BUFFER_FREE;
+      end
+      stored_count <= stored_count + 32'(alloc) - 32'(handoff);
+      held_count   <= held_count + 32'(handoff) - 32'(take);
+      linked_count <= linked_count + 32'(take) - 32'(free);
+    end
+  end
+
+  // Every buffer is free or in exactly one place
+  a_buffer_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_total) + stored_count + held_count + linked_count == SZ.ebufs);
+
+  // Output holds still under backpressure
+  a_axis_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
+
+  // Bytes are contiguous from byte 0
+  a_axis_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tkeep != '0 && ((m_axis_tkeep + 1'b1) & m_axis_tkeep) == '0);
+
+  a_axis_full_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tlast |-> &m_axis_tkeep);
+
+  // Descriptors hold still until taken
+  a_rdesc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdesc_valid && !rdesc_ready |=> rdesc_valid && $stable(
+      rdesc_buffer
+  ));
+
+endmodule
+
+bind afa_ebuf afa_ebuf_check #(
+    .SZ(SZ)
+) u_ebuf_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .alloc         (arrive_done),
+    .alloc_buffer  (write_buffer),
+    .rdesc_valid   (rdesc.valid),
+    .rdesc_ready   (rdesc.ready),
+    .rdesc_buffer  (rdesc.buffer),
+    .rel_valid     (rel.valid),
+    .rel_ready     (rel.ready),
+    .rel_has_buffer(rel.has_buffer),
+    .rel_buffer    (rel.buffer),
+    .free          (release_push),
+    .free_buffer   (release_buffer),
+    .free_total    (free_total),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tkeep  (m_axis_tkeep),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser)
+);
