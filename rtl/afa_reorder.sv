@@ -2,12 +2,16 @@
 
 module afa_reorder
   import afa_pkg::*;
+  import afa_reorder_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
     input logic clk,
     input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the timer fields of the shared configuration are used here
     input afa_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     afa_rdesc_if.sink rdesc,
     afa_rel_if.source rel,
     afa_peer_if.user peer,
@@ -15,5 +19,469 @@ module afa_reorder
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
+
+  localparam int unsigned CONTEXTS = SZ.contexts;
+  localparam int unsigned CONTEXT_IDX_W = $clog2(CONTEXTS);
+  localparam int unsigned CLASS_SHIFT = $clog2(SZ.classes);
+  localparam int unsigned STASH = SZ.stash_entries;
+  localparam int unsigned HOLD_FREE = (STASH / 4 > 2) ? STASH / 4 : 2;
+  localparam int unsigned CTX_W = $bits(afa_ctx_t);
+  localparam int unsigned RELEASE_DEPTH = 16;
+  localparam int unsigned RELEASE_PTR_W = $clog2(RELEASE_DEPTH);
+  localparam int unsigned FOLLOW_DEPTH = 4;
+  localparam int unsigned FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);
+
+  localparam int unsigned EVENT_GAP_TIMEOUT = 0;
+  localparam int unsigned EVENT_OPEN_TIMEOUT = 1;
+  localparam int unsigned EVENT_RESYNC = 2;
+  localparam int unsigned EVENT_HOLD = 3;
+
+  typedef enum logic [REG_ADDR_W-1:0] {
+    REG_RELEASED      = 16'h0000,
+    REG_DUPLICATES    = 16'h0001,
+    REG_GAP_TIMEOUTS  = 16'h0002,
+    REG_OPEN_TIMEOUTS = 16'h0003,
+    REG_STASH_USED    = 16'h0004,
+    REG_HOLD_CYCLES   = 16'h0005,
+    REG_RESYNCS       = 16'h0006
+  } reg_addr_e;
+
+  function automatic afa_timer_kind_e timer_kind(input afa_ctx_mode_e mode, input logic held,
+                                                 input logic next_known, input logic open);
+    if (mode == MODE_GATHER) return TIMER_SKEW;
+    if ((mode == MODE_RUN) && held && next_known) return TIMER_GAP;
+    if ((mode == MODE_RUN) && !held && open) return TIMER_OPEN;
+    return TIMER_NONE;
+  endfunction
+
+  // Time base
+  logic [TIME_W-1:0] now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  // Context clearing sweep after reset
+  logic [CONTEXT_IDX_W:0] sweep_context;
+  logic sweep_active;
+  logic store_ready;
+  logic engine_ready;
+
+  assign sweep_active = (sweep_context < (CONTEXT_IDX_W + 1)'(CONTEXTS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_context <= '0;
+      engine_ready  <= 1'b0;
+    end else begin
+      if (sweep_active) sweep_context <= sweep_context + 1'b1;
+      engine_ready <= !sweep_active && store_ready;
+    end
+  end
+
+  // Follow-on operations
+  afa_op_t follow_fifo[FOLLOW_DEPTH];
+  logic [FOLLOW_PTR_W-1:0] follow_read;
+  logic [FOLLOW_PTR_W-1:0] follow_write;
+  logic [FOLLOW_PTR_W:0] follow_count;
+  logic follow_push;
+  logic follow_pop;
+  afa_op_t follow_in;
+
+  // Release queue
+  afa_release_t release_fifo[RELEASE_DEPTH];
+  logic [RELEASE_PTR_W-1:0] release_read;
+  logic [RELEASE_PTR_W-1:0] release_write;
+  logic [RELEASE_PTR_W:0] release_count;
+  logic [2:0] release_push_count;
+  logic release_pop;
+
+  // Stage 1 state
+  logic s1_valid;
+  afa_op_t s1_op;
+  logic [SLOT_W:0] stash_used;
+
+  // Timer and multicast requests
+  logic timer_valid;
+  logic [CONTEXT_W-1:0] timer_context;
+  logic timer_take;
+  logic mc_timer_valid;
+  logic [MC_INDEX_W-1:0] mc_timer_index;
+
+  // Select one operation a cycle
+  logic room_follow;
+  logic room_new;
+  logic room_release;
+  logic room_stash;
+  logic select_valid;
+  afa_op_t select_op;
+  logic take_arrival;
+
+  assign room_release = ((RELEASE_PTR_W + 1)'(RELEASE_DEPTH) - release_count)
+      >= (RELEASE_PTR_W + 1)'(2 * LOOKUP_WIDTH);
+  assign room_follow = (32'(follow_count) + 32'(s1_valid)) <= FOLLOW_DEPTH;
+  assign room_new = (32'(follow_count) + 32'(s1_valid)) < FOLLOW_DEPTH;
+  assign room_stash = (32'(stash_used) + 2) <= STASH;
+
+  always_comb begin
+    select_op = '0;
+    select_valid = 1'b0;
+    follow_pop = 1'b0;
+    timer_take = 1'b0;
+    take_arrival = 1'b0;
+
+    if (engine_ready && room_release) begin
+      if ((follow_count != '0) && room_follow) begin
+        select_op = follow_fifo[follow_read];
+        select_valid = 1'b1;
+        follow_pop = 1'b1;
+      end else if (mc_timer_valid && room_new) begin
+        select_op.kind = OP_MC_TIMER;
+        select_op.context_id = CONTEXT_W'(mc_timer_index);
+        select_valid = 1'b1;
+      end else if (timer_valid && room_new) begin
+        select_op.kind = OP_TIMER;
+        select_op.context_id = timer_context;
+        select_valid = 1'b1;
+        timer_take = 1'b1;
+      end else if (rdesc.valid && room_new && (rdesc.meta.mcast || room_stash)) begin
+        select_op.kind = rdesc.meta.mcast ? OP_MCAST : OP_ARRIVE;
+        select_op.context_id = CONTEXT_W'({rdesc.meta.source, CLASS_SHIFT'(rdesc.meta.tclass)});
+        select_op.pos = rdesc.meta.seq;
+        select_op.buffer = rdesc.buffer;
+        select_op.meta = rdesc.meta;
+        select_valid = 1'b1;
+        take_arrival = 1'b1;
+      end
+    end
+  end
+
+  assign rdesc.ready = take_arrival;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s1_valid <= 1'b0;
+    else s1_valid <= select_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    s1_op <= select_op;
+  end
+
+  // Context RAM with a two-deep write bypass
+  logic [CTX_W-1:0] ctx_rdata;
+  logic ctx_wr_valid;
+  logic [CONTEXT_IDX_W-1:0] ctx_wr_addr;
+  afa_ctx_t ctx_wr_data;
+  logic ctx_old_valid;
+  logic [CONTEXT_IDX_W-1:0] ctx_old_addr;
+  afa_ctx_t ctx_old_data;
+  afa_ctx_t ctx_now;
+  logic [CONTEXT_IDX_W-1:0] s1_addr;
+
+  assign s1_addr = CONTEXT_IDX_W'(s1_op.context_id);
+
+  afa_ram_1r1w #(
+      .DEPTH(CONTEXTS),
+      .WIDTH(CTX_W)
+  ) u_context (
+      .clk  (clk),
+      .read (select_valid),
+      .raddr(CONTEXT_IDX_W'(select_op.context_id)),
+      .rdata(ctx_rdata),
+      .write(sweep_active || ctx_wr_valid),
+      .waddr(sweep_active ? CONTEXT_IDX_W'(sweep_context) : ctx_wr_addr),
+      .wdata(sweep_active ? '0 : ctx_wr_data)
+  );
+
+  always_comb begin
+    ctx_now = afa_ctx_t'(ctx_rdata);
+    if (ctx_old_valid && (ctx_old_addr == s1_addr)) ctx_now = ctx_old_data;
+    if (ctx_wr_valid && (ctx_wr_addr == s1_addr)) ctx_now = ctx_wr_data;
+  end
+
+  // Descriptor store
+  afa_hit_t [LOOKUP_WIDTH-1:0] hit;
+  logic [LOOKUP_WIDTH-1:0] remove;
+  logic insert;
+  afa_held_t insert_entry;
+  logic s1_unicast;
+  logic [TAG_W-1:0] lookup_tag;
+
+  assign s1_unicast = s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_SCAN, OP_PURGE, OP_TIMER});
+  assign lookup_tag = (s1_op.kind == OP_PURGE) ? s1_op.tag : ctx_now.tag;
+
+  afa_reorder_store #(
+      .SZ(SZ)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (store_ready),
+      .read_valid  (select_valid),
+      .read_context(select_op.context_id),
+      .read_pos    (select_op.pos),
+      .lookup_tag  (lookup_tag),
+      .hit         (hit),
+      .remove      (s1_unicast ? remove : '0),
+      .insert      (s1_unicast && insert),
+      .insert_entry(insert_entry),
+      .stash_used  (stash_used)
+  );
+
+  // Context decision
+  afa_ctx_t ctx_next;
+  logic ctx_write;
+  afa_release_t [LOOKUP_WIDTH-1:0] decide_release;
+  logic [LOOKUP_WIDTH-1:0] decide_release_valid;
+  logic follow_valid;
+  logic count_duplicate;
+  logic count_gap_timeout;
+  logic count_open_timeout;
+  logic count_resync;
+  logic [GENERATION_W-1:0] generation;
+
+  assign generation = peer.generation[ADAPTER_W'(s1_op.context_id>>CLASS_SHIFT)];
+
+  afa_reorder_decide #(
+      .SZ(SZ)
+  ) u_decide (
+      .op                (s1_op),
+      .ctx_in            (ctx_now),
+      .generation        (generation),
+      .hit               (hit),
+      .now               (now),
+      .gap_timeout       (cfg.gap_timeout_cycles),
+      .open_timeout      (cfg.open_timeout_cycles),
+      .skew_hold         (cfg.skew_hold_cycles),
+      .ctx_out           (ctx_next),
+      .ctx_write         (ctx_write),
+      .release_entry     (decide_release),
+      .release_valid     (decide_release_valid),
+      .remove            (remove),
+      .insert            (insert),
+      .insert_entry      (insert_entry),
+      .follow_valid      (follow_valid),
+      .follow_op         (follow_in),
+      .count_duplicate   (count_duplicate),
+      .count_gap_timeout (count_gap_timeout),
+      .count_open_timeout(count_open_timeout),
+      .count_resync      (count_resync)
+  );
+
+  // Multicast reassembly
+  afa_release_t [LOOKUP_WIDTH-1:0] mc_release;
+  logic [LOOKUP_WIDTH-1:0] mc_release_valid;
+
+  afa_reorder_mcast u_mcast (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .timeout      (cfg.gap_timeout_cycles),
+      .op_valid     (s1_valid),
+      .op_kind      (s1_op.kind),
+      .op_index     (MC_INDEX_W'(s1_op.context_id)),
+      .op_buffer    (s1_op.buffer),
+      .op_meta      (s1_op.meta),
+      .release_entry(mc_release),
+      .release_valid(mc_release_valid),
+      .expired_valid(mc_timer_valid),
+      .expired_index(mc_timer_index)
+  );
+
+  // Context and timer write-back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_wr_valid  <= 1'b0;
+      ctx_old_valid <= 1'b0;
+    end else begin
+      ctx_wr_valid  <= s1_unicast && ctx_write;
+      ctx_old_valid <= ctx_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctx_wr_addr  <= s1_addr;
+    ctx_wr_data  <= ctx_next;
+    ctx_old_addr <= ctx_wr_addr;
+    ctx_old_data <= ctx_wr_data;
+  end
+
+  afa_reorder_timer #(
+      .SZ(SZ)
+  ) u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(sweep_active),
+      .now(now),
+      .gap_timeout(cfg.gap_timeout_cycles),
+      .open_timeout(cfg.open_timeout_cycles),
+      .skew_hold(cfg.skew_hold_cycles),
+      .write(ctx_wr_valid),
+      .write_context(CONTEXT_W'(ctx_wr_addr)),
+      .write_timer(
+      '{
+          kind:
+          timer_kind
+          (
+              ctx_wr_data.mode, ctx_wr_data.held != '0, ctx_wr_data.next_known, ctx_wr_data.open
+          ),
+          stamp: ctx_wr_data.stamp
+      }
+      ),
+      .expired_valid(timer_valid),
+      .expired_context(timer_context),
+      .expired_take(timer_take)
+  );
+
+  // Follow-on queue
+  assign follow_push = s1_unicast && follow_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_read  <= '0;
+      follow_write <= '0;
+      follow_count <= '0;
+    end else begin
+      if (follow_push) follow_write <= follow_write + 1'b1;
+      if (follow_pop) follow_read <= follow_read + 1'b1;
+      follow_count <= follow_count + (FOLLOW_PTR_W + 1)'(follow_push)
+          - (FOLLOW_PTR_W + 1)'(follow_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (follow_push) follow_fifo[follow_write] <= follow_in;
+  end
+
+  // Pack releases into the queue
+  afa_release_t [LOOKUP_WIDTH-1:0] push_entry;
+  logic [LOOKUP_WIDTH-1:0] push_valid;
+  afa_release_t [LOOKUP_WIDTH-1:0] packed_entry;
+
+  always_comb begin
+    if (s1_valid && (s1_op.kind inside {OP_MCAST, OP_MC_TIMER})) begin
+      push_entry = mc_release;
+      push_valid = mc_release_valid;
+    end else begin
+      push_entry = decide_release;
+      push_valid = s1_unicast ? decide_release_valid : '0;
+    end
+
+    packed_entry = push_entry;
+    release_push_count = '0;
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      if (push_valid[i]) begin
+        packed_entry[release_push_count[1:0]] = push_entry[i];
+        release_push_count = release_push_count + 1'b1;
+      end
+    end
+  end
+
+  assign release_pop = rel.valid && rel.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_read  <= '0;
+      release_write <= '0;
+      release_count <= '0;
+    end else begin
+      release_write <= release_write + RELEASE_PTR_W'(release_push_count);
+      if (release_pop) release_read <= release_read + 1'b1;
+      release_count <= release_count + (RELEASE_PTR_W + 1)'(release_push_count)
+          - (RELEASE_PTR_W + 1)'(release_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      if (3'(i) < release_push_count) begin
+        release_fifo[release_write+RELEASE_PTR_W'(i)] <= packed_entry[i];
+      end
+    end
+  end
+
+  afa_release_t release_head;
+
+  assign release_head = release_fifo[release_read];
+  assign rel.valid = (release_count != '0);
+  assign rel.op = release_head.op;
+  assign rel.has_buffer = release_head.has_buffer;
+  assign rel.buffer = release_head.buffer;
+  assign rel.context_id = release_head.context_id;
+  assign rel.meta = release_head.meta;
+
+  // Link hold while the stash is nearly full
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold <= 1'b0;
+    else hold <= (32'(stash_used) + HOLD_FREE) >= STASH;
+  end
+
+  // Counters
+  logic [REG_DATA_W-1:0] released;
+  logic [REG_DATA_W-1:0] duplicates;
+  logic [REG_DATA_W-1:0] gap_timeouts;
+  logic [REG_DATA_W-1:0] open_timeouts;
+  logic [REG_DATA_W-1:0] hold_cycles;
+  logic [REG_DATA_W-1:0] resyncs;
+  logic unicast_counts;
+
+  assign unicast_counts = s1_unicast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released <= '0;
+      duplicates <= '0;
+      gap_timeouts <= '0;
+      open_timeouts <= '0;
+      hold_cycles <= '0;
+      resyncs <= '0;
+    end else begin
+      if (release_pop && (rel.op == REL_DELIVER)) released <= released + 1'b1;
+      if (unicast_counts && count_duplicate) duplicates <= duplicates + 1'b1;
+      if (unicast_counts && count_gap_timeout) gap_timeouts <= gap_timeouts + 1'b1;
+      if (unicast_counts && count_open_timeout) open_timeouts <= open_timeouts + 1'b1;
+      if (hold) hold_cycles <= hold_cycles + 1'b1;
+      if (unicast_counts && count_resync) resyncs <= resyncs + 1'b1;
+    end
+  end
+
+  // Events
+  logic hold_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+      hold_last <= 1'b0;
+    end else begin
+      hold_last <= hold;
+      events[EVENT_GAP_TIMEOUT] <= unicast_counts && count_gap_timeout;
+      events[EVENT_OPEN_TIMEOUT] <= unicast_counts && count_open_timeout;
+      events[EVENT_RESYNC] <= unicast_counts && count_resync;
+      events[EVENT_HOLD] <= hold && !hold_last;
+    end
+  end
+
+  // Register reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.ack   <= 1'b0;
+      regs.rdata <= '0;
+    end else begin
+      regs.ack   <= regs.req && !regs.ack;
+      regs.rdata <= '0;
+      if (regs.req && !regs.write) begin
+        unique case (regs.addr)
+          REG_RELEASED: regs.rdata <= released;
+          REG_DUPLICATES: regs.rdata <= duplicates;
+          REG_GAP_TIMEOUTS: regs.rdata <= gap_timeouts;
+          REG_OPEN_TIMEOUTS: regs.rdata <= open_timeouts;
+          REG_STASH_USED: regs.rdata <= REG_DATA_W'(stash_used);
+          REG_HOLD_CYCLES: regs.rdata <= hold_cycles;
+          REG_RESYNCS: regs.rdata <= resyncs;
+          default: regs.rdata <= '0;
+        endcase
+      end
+    end
+  end
 
 endmodule

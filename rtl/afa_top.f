@@ -35,6 +35,13 @@ rtl/afa_ebuf_out.sv
 rtl/afa_ebuf_regs.sv
 rtl/afa_ebuf.sv
 rtl/afa_esched.sv
+rtl/afa_ibuf_pkg.sv
+rtl/afa_ibuf_free.sv
+rtl/afa_ibuf_data.sv
+rtl/afa_ibuf_ptr.sv
+rtl/afa_ibuf_enq.sv
+rtl/afa_ibuf_deq.sv
+rtl/afa_ibuf_flush.sv
 rtl/afa_ibuf.sv
 rtl/afa_isched_wrr.sv
 rtl/afa_isched_credit.sv
@@ -49,6 +56,11 @@ rtl/afa_link_asm.sv
 rtl/afa_link.sv
 rtl/afa_pkt_in.sv
 rtl/afa_reach.sv
+rtl/afa_reorder_pkg.sv
+rtl/afa_reorder_store.sv
+rtl/afa_reorder_decide.sv
+rtl/afa_reorder_timer.sv
+rtl/afa_reorder_mcast.sv
 rtl/afa_reorder.sv
 rtl/afa_req.sv
 rtl/afa_rxarb_skid.sv

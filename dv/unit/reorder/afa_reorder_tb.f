@@ -1,0 +1,13 @@
+rtl/afa_pkg.sv
+rtl/if/afa_rdesc_if.sv
+rtl/if/afa_rel_if.sv
+rtl/if/afa_peer_if.sv
+rtl/if/afa_reg_if.sv
+rtl/lib/afa_ram_1r1w.sv
+rtl/afa_reorder_pkg.sv
+rtl/afa_reorder_store.sv
+rtl/afa_reorder_decide.sv
+rtl/afa_reorder_timer.sv
+rtl/afa_reorder_mcast.sv
+rtl/afa_reorder.sv
+dv/unit/reorder/afa_reorder_tb.sv

@@ -1,0 +1,506 @@
+"""Reorder unit tests against the reference model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from reorder_model import CLASSES, SEQ_MOD, WINDOW, Cell, ReorderModel, packets
+
+GAP_TIMEOUT = 1700
+OPEN_TIMEOUT = 27200
+SKEW_HOLD = 850
+WATCHDOG_CYCLES = 60000
+ACTIONS = {0: "deliver", 1: "drop", 2: "abort"}
+
+REG_RELEASED = 0x000
+REG_DUPLICATES = 0x001
+REG_GAP_TIMEOUTS = 0x002
+REG_OPEN_TIMEOUTS = 0x003
+REG_STASH_USED = 0x004
+REG_HOLD_CYCLES = 0x005
+REG_RESYNCS = 0x006
+
+
+def pack_meta(cell):
+    """afa_rx_meta_t, most significant field first."""
+    fields = [
+        (1, int(cell.mcast)), (8, cell.source), (13, cell.mc_group), (5, cell.port),
+        (3, cell.tclass), (16, cell.seq), (1, 0), (1, int(cell.sop)), (1, int(cell.eop)),
+        (1, 0), (9, cell.length), (8, 0), (8, 0),
+    ]
+    value = 0
+    for width, field_value in fields:
+        value = (value << width) | (field_value & ((1 << width) - 1))
+    return value
+
+
+def unpack_meta(value):
+    widths = [("mcast", 1), ("source", 8), ("mc_group", 13), ("port", 5), ("tclass", 3),
+              ("seq", 16), ("epoch", 1), ("sop", 1), ("eop", 1), ("poison", 1),
+              ("length", 9), ("offset2", 8), ("offset3", 8)]
+    result = {}
+    shift = sum(width for _, width in widths)
+    for name, width in widths:
+        shift -= width
+        result[name] = (value >> shift) & ((1 << width) - 1)
+    return result
+
+
+class Bench:
+    """Drives afa_reorder_tb and records what it releases."""
+
+    def __init__(self, dut, name, gap=GAP_TIMEOUT, open_timeout=OPEN_TIMEOUT, skew=SKEW_HOLD,
+                 release_ready=1.0):
+        self.dut = dut
+        self.rng = random.Random(name)
+        self.gap = gap
+        self.open_timeout = open_timeout
+        self.skew = skew
+        self.release_ready = release_ready
+        self.cycle = 0
+        self.schedule = []
+        self.accepted = []
+        self.released = []
+        self.hold_cycles = 0
+        self.generation = [0] * 256
+        self.cells = {}
+        self.next_buffer = 1
+        self.stall_cycles = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.gap_timeout_cycles.value = self.gap
+        dut.open_timeout_cycles.value = self.open_timeout
+        dut.skew_hold_cycles.value = self.skew
+        dut.rdesc_valid.value = 0
+        dut.rdesc_buffer.value = 0
+        dut.rdesc_meta.value = 0
+        dut.rel_ready.value = 0
+        dut.peer_generation.value = 0
+        dut.reg_req.value = 0
+        dut.reg_write.value = 0
+        dut.reg_addr.value = 0
+        dut.reg_wdata.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+        while not int(dut.rdesc_ready.value) and self.cycle < 400:
+            await RisingEdge(dut.clk)
+        # The context sweep must finish before arrivals are taken
+        self.dut._log.info("reset done")
+
+    def cell(self, source, tclass, seq, sop, eop, **extra):
+        cell = Cell(self.next_buffer, source, tclass, seq % SEQ_MOD, sop, eop, **extra)
+        self.cells[cell.buffer] = cell
+        self.next_buffer += 1
+        return cell
+
+    def packet_cells(self, source, tclass, first_seq, lengths):
+        """Cells of consecutive packets of the given lengths in cells."""
+        cells = []
+        seq = first_seq
+        for length in lengths:
+            for index in range(length):
+                cells.append(self.cell(source, tclass, seq, index == 0, index == length - 1))
+                seq += 1
+        return cells
+
+    def send(self, cells, at=None, spacing=0):
+        """Queue cells in the given order, no earlier than cycle at."""
+        when = self.cycle if at is None else at
+        for cell in cells:
+            self.schedule.append((when, cell))
+            when += spacing
+
+    def set_generation(self, source, value):
+        self.generation[source] = value % 8
+        packed = 0
+        for index, generation in enumerate(self.generation):
+            packed |= generation << (3 * index)
+        self.dut.peer_generation.value = packed
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if self.cycle > WATCHDOG_CYCLES:
+                raise AssertionError("watchdog: test ran past its cycle limit")
+            offer = self.schedule[0] if self.schedule and self.schedule[0][0] <= self.cycle else None
+            if offer is not None:
+                dut.rdesc_valid.value = 1
+                dut.rdesc_buffer.value = offer[1].buffer
+                dut.rdesc_meta.value = pack_meta(offer[1])
+            else:
+                dut.rdesc_valid.value = 0
+            ready = self.rng.random() < self.release_ready
+            dut.rel_ready.value = int(ready)
+            await ReadOnly()
+            if offer is not None:
+                if int(dut.rdesc_ready.value):
+                    self.schedule.pop(0)
+                    self.accepted.append((self.cycle, offer[1], self.generation[offer[1].source]))
+                else:
+                    self.stall_cycles += 1
+            if ready and int(dut.rel_valid.value):
+                meta = unpack_meta(int(dut.rel_meta.value))
+                self.released.append({
+                    "cycle": self.cycle,
+                    "action": ACTIONS[int(dut.rel_op.value)],
+                    "has_buffer": int(dut.rel_has_buffer.value),
+                    "buffer": int(dut.rel_buffer.value),
+                    "context": int(dut.rel_context.value),
+                    "meta": meta,
+                })
+            if int(dut.hold.value):
+                self.hold_cycles += 1
+
+    async def wait_cycles(self, count):
+        target = self.cycle + count
+        while self.cycle < target:
+            await RisingEdge(self.dut.clk)
+
+    async def wait_sent(self, limit=20000):
+        target = self.cycle + limit
+        while self.schedule and self.cycle < target:
+            await RisingEdge(self.dut.clk)
+        assert not self.schedule, f"{len(self.schedule)} descriptors never accepted"
+
+    async def read_register(self, address):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.reg_req.value = 1
+        dut.reg_write.value = 0
+        dut.reg_addr.value = address
+        for _ in range(20):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.reg_ack.value):
+                value = int(dut.reg_rdata.value)
+                await RisingEdge(dut.clk)
+                dut.reg_req.value = 0
+                return value
+        raise AssertionError(f"register 0x{address:03x} not acknowledged")
+
+    # Checks
+    def dut_stream(self):
+        """Release stream keyed like the model: unicast by context, multicast by its table entry."""
+        stream = []
+        for item in self.released:
+            if item["meta"]["mcast"]:
+                key = ("mc-entry", item["context"])
+            else:
+                key = item["context"]
+            buffer = item["buffer"] if item["has_buffer"] else None
+            stream.append((item["action"], key, buffer))
+        return stream
+
+    def model(self):
+        model = ReorderModel(self.gap, self.open_timeout, self.skew)
+        for cycle, cell, generation in self.accepted:
+            model.arrive(cycle, cell, generation)
+        model.advance(self.cycle)
+        return model
+
+    def check(self, expect_all_released=True, log_releases=False):
+        log = self.dut._log
+        model = self.model()
+        stream = self.dut_stream()
+
+        if log_releases:
+            for item in self.released:
+                log.info("release %s", item)
+        # Every descriptor is released once, and only descriptors taken in
+        seen = {}
+        for action, _, buffer in stream:
+            if buffer is not None:
+                assert buffer not in seen, f"buffer {buffer} released twice ({seen[buffer]}, {action})"
+                seen[buffer] = action
+        taken = {cell.buffer for _, cell, _ in self.accepted}
+        assert set(seen) <= taken, f"released buffers never taken in: {sorted(set(seen) - taken)[:8]}"
+        if expect_all_released:
+            missing = taken - set(seen)
+            assert not missing, f"{len(missing)} descriptors still held: {sorted(missing)[:8]}"
+
+        # Unicast order per context and sender generation
+        generation_of = {cell.buffer: generation for _, cell, generation in self.accepted}
+        last_seq = {}
+        for item in self.released:
+            if item["action"] == "deliver" and not item["meta"]["mcast"]:
+                context = (item["context"], generation_of[item["buffer"]])
+                seq = item["meta"]["seq"]
+                if context in last_seq:
+                    step = (seq - last_seq[context]) % SEQ_MOD
+                    # A jump past the window is a resynchronized restart, a step back is an error
+                    assert 0 < step <= SEQ_MOD - WINDOW, f"context {context} released {seq} after {last_seq[context]}"
+                last_seq[context] = seq
+
+        # Completed packets against the model
+        dut_packets = packets(stream, self.cells)
+        model_packets = packets(model.releases, self.cells)
+        unicast_dut = {key: value for key, value in dut_packets.items() if isinstance(key, int)}
+        unicast_model = {key: value for key, value in model_packets.items() if isinstance(key, int)}
+        for key in sorted(set(unicast_dut) | set(unicast_model)):
+            got = unicast_dut.get(key, [])
+            want = unicast_model.get(key, [])
+            assert got == want, (f"context {key}: {len(got)} packets delivered, model {len(want)}; "
+                                 f"first difference {next((g, w) for g, w in zip(got + [None] * len(want), want + [None] * len(got)) if g != w)}")
+        multicast_dut = sorted(p for key, value in dut_packets.items() if not isinstance(key, int) for p in value)
+        multicast_model = sorted(p for key, value in model_packets.items() if not isinstance(key, int) for p in value)
+        assert multicast_dut == multicast_model, f"multicast packets {multicast_dut} model {multicast_model}"
+
+        # Delivered and dropped sets against the model
+        model_action = {buffer: action for action, _, buffer in model.releases if buffer is not None}
+        for buffer, action in seen.items():
+            if buffer in model_action:
+                assert action == model_action[buffer], (
+                    f"buffer {buffer} seq {self.cells[buffer].seq}: {action}, model {model_action[buffer]}")
+        delivered = sum(1 for action in seen.values() if action == "deliver")
+        log.info("checked %d releases, %d delivered, %d packets, model counts %s",
+                 len(stream), delivered, sum(len(v) for v in dut_packets.values()), model.counts)
+        return model
+
+    async def check_counters(self, model, names=("duplicates", "gap_timeouts", "open_timeouts", "resyncs")):
+        addresses = {"duplicates": REG_DUPLICATES, "gap_timeouts": REG_GAP_TIMEOUTS,
+                     "open_timeouts": REG_OPEN_TIMEOUTS, "resyncs": REG_RESYNCS}
+        for name in names:
+            value = await self.read_register(addresses[name])
+            self.dut._log.info("counter %s = %d (model %d)", name, value, model.counts[name])
+            assert value == model.counts[name], f"{name} counter {value}, model {model.counts[name]}"
+        released = await self.read_register(REG_RELEASED)
+        delivered = sum(1 for item in self.released if item["action"] == "deliver")
+        assert released == delivered, f"RELEASED {released}, delivered {delivered}"
+
+
+async def start_context(bench, source, tclass, first_seq):
+    """Open a context at a known sequence with one packet and let the skew hold expire."""
+    bench.send(bench.packet_cells(source, tclass, first_seq, [1]))
+    await bench.wait_sent()
+    await bench.wait_cycles(bench.skew + 100)
+
+
+def skewed(cells, rng, skew):
+    """Arrival order with each cell moved later by up to skew positions."""
+    keyed = [(index + rng.uniform(0, skew), cell) for index, cell in enumerate(cells)]
+    return [cell for _, cell in sorted(keyed, key=lambda item: item[0])]
+
+
+@cocotb.test()
+async def random_skew(dut):
+    """Eight contexts of mixed packets, skewed within the window, with release backpressure."""
+    bench = Bench(dut, "random_skew", release_ready=0.8)
+    await bench.start()
+    streams = []
+    for index in range(8):
+        source, tclass = index % 16, (index * 3) % CLASSES
+        first = bench.rng.randrange(SEQ_MOD)
+        await start_context(bench, source, tclass, first)
+        lengths = [bench.rng.randint(1, 6) for _ in range(30)]
+        streams.append(skewed(bench.packet_cells(source, tclass, first + 1, lengths), bench.rng, 40))
+    merged = []
+    while any(streams):
+        stream = bench.rng.choice([s for s in streams if s])
+        merged.append(stream.pop(0))
+    dut._log.info("sending %d cells over 8 contexts", len(merged))
+    bench.send(merged)
+    await bench.wait_sent()
+    await bench.wait_cycles(400)
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 0
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def four_wide_drain(dut):
+    """A long run of held cells drains at close to one a cycle once the gap fills."""
+    bench = Bench(dut, "four_wide_drain")
+    await bench.start()
+    await start_context(bench, 3, 1, 100)
+    cells = bench.packet_cells(3, 1, 101, [2] * 150)
+    bench.send(cells[1:])
+    await bench.wait_sent()
+    await bench.wait_cycles(20)
+    before = len(bench.released)
+    bench.send(cells[:1])
+    await bench.wait_sent()
+    await bench.wait_cycles(600)
+    drained = [item["cycle"] for item in bench.released[before:]]
+    span = drained[-1] - drained[0] + 1
+    dut._log.info("drained %d cells in %d cycles", len(drained), span)
+    assert len(drained) == len(cells)
+    assert span <= len(cells) * 1.1 + 8, f"drain took {span} cycles for {len(cells)} cells"
+    model = bench.check()
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def stash_overflow_hold(dut):
+    """More held cells than the table sets can take fill the stash and raise hold, with no drop."""
+    bench = Bench(dut, "stash_overflow_hold")
+    await bench.start()
+    await start_context(bench, 5, 2, 1000)
+    cells = bench.packet_cells(5, 2, 1001, [1] * 560)
+    # Cell 1001 is lost, so the rest waits for the gap timeout while the store fills
+    bench.send(cells[1:])
+    await bench.wait_sent(limit=8000)
+    await bench.wait_cycles(400)
+    stash = await bench.read_register(REG_STASH_USED)
+    hold_cycles = await bench.read_register(REG_HOLD_CYCLES)
+    dut._log.info("hold seen for %d cycles, HOLD_CYCLES %d, stalls %d, stash now %d",
+                  bench.hold_cycles, hold_cycles, bench.stall_cycles, stash)
+    assert bench.hold_cycles > 0, "hold never raised"
+    assert bench.stall_cycles > 0, "arrivals never held back"
+    assert hold_cycles >= bench.hold_cycles
+    model = bench.check()
+    assert all(item["action"] == "deliver" for item in bench.released[1:])
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def wrap_gap(dut):
+    """A gap straddling sequence wrap, filled late, then lost and skipped."""
+    bench = Bench(dut, "wrap_gap")
+    await bench.start()
+    await start_context(bench, 7, 0, SEQ_MOD - 20)
+    cells = bench.packet_cells(7, 0, SEQ_MOD - 19, [3] * 12)
+    held = [cell for cell in cells if not (SEQ_MOD - 3 <= cell.seq or cell.seq <= 2)]
+    late = [cell for cell in cells if cell not in held]
+    bench.send(held)
+    await bench.wait_sent()
+    await bench.wait_cycles(600)
+    bench.send(late)
+    await bench.wait_sent()
+    await bench.wait_cycles(100)
+
+    # A second gap is never filled
+    cells = bench.packet_cells(7, 0, 17, [3] * 6)
+    bench.send([cell for cell in cells if cell.seq not in (20, 21)])
+    await bench.wait_sent()
+
+    # A lost gap across the wrap in another context
+    await start_context(bench, 7, 1, SEQ_MOD - 10)
+    cells = bench.packet_cells(7, 1, SEQ_MOD - 9, [2] * 8)
+    bench.send([cell for cell in cells if cell.seq not in (SEQ_MOD - 1, 0, 1)])
+    await bench.wait_sent()
+    await bench.wait_cycles(GAP_TIMEOUT + 300)
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 2
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def gap_skip_several(dut):
+    """Several losses cost one gap timeout: later gaps with overdue cells are skipped at once."""
+    bench = Bench(dut, "gap_skip_several")
+    await bench.start()
+    await start_context(bench, 2, 4, 500)
+    cells = bench.packet_cells(2, 4, 501, [4] * 20)
+    lost = {cells[5].seq, cells[17].seq, cells[18].seq, cells[40].seq, cells[62].seq}
+    bench.send(skewed([cell for cell in cells if cell.seq not in lost], bench.rng, 6))
+    await bench.wait_sent()
+    start = bench.cycle
+    await bench.wait_cycles(GAP_TIMEOUT + 300)
+    model = bench.check()
+    last = bench.released[-1]["cycle"]
+    dut._log.info("all releases done %d cycles after the last arrival", last - start)
+    assert last - start < GAP_TIMEOUT + 100, "skips were not taken at once"
+    assert model.counts["gap_timeouts"] == 4
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def slow_open_packet(dut):
+    """A packet sent slower than the gap timeout is not cut, a packet missing its end times out."""
+    bench = Bench(dut, "slow_open_packet", open_timeout=7000)
+    await bench.start()
+    await start_context(bench, 9, 6, 40000)
+    slow = bench.packet_cells(9, 6, 40001, [5])
+    bench.send(slow, spacing=GAP_TIMEOUT + 400)
+    await bench.wait_sent(limit=12000)
+    await bench.wait_cycles(50)
+    stalled = bench.packet_cells(9, 6, 40006, [4])
+    bench.send(stalled[:3])
+    await bench.wait_sent()
+    await bench.wait_cycles(7000 + 200)
+
+    # The end of the discarded packet comes late and is dropped, the next packet goes through
+    after = bench.packet_cells(9, 6, 40010, [2])
+    bench.send(stalled[3:] + after)
+    await bench.wait_sent()
+    await bench.wait_cycles(100)
+    model = bench.check()
+    assert model.counts["open_timeouts"] == 1
+    assert model.counts["gap_timeouts"] == 0
+    delivered = {item["buffer"] for item in bench.released if item["action"] == "deliver"}
+    assert all(cell.buffer in delivered for cell in slow), "slow packet was cut"
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def peer_reset_overtake(dut):
+    """After a peer reset the context restarts at zero, with a later packet arriving first."""
+    bench = Bench(dut, "peer_reset_overtake")
+    await bench.start()
+    await start_context(bench, 11, 3, 9000)
+    old = bench.packet_cells(11, 3, 9001, [3, 3])
+    bench.send([old[0], old[1], old[3], old[4]])
+    await bench.wait_sent()
+    await bench.wait_cycles(50)
+    bench.set_generation(11, 1)
+    await bench.wait_cycles(10)
+    first, second, third = (bench.packet_cells(11, 3, 0, [3]), bench.packet_cells(11, 3, 3, [2]),
+                            bench.packet_cells(11, 3, 5, [4]))
+    bench.send(second + third[2:] + first + third[:2])
+    await bench.wait_sent()
+    await bench.wait_cycles(200)
+    model = bench.check()
+    delivered = [item["meta"]["seq"] for item in bench.released
+                 if item["action"] == "deliver" and item["context"] == 11 * CLASSES + 3]
+    dut._log.info("delivered sequence %s", delivered)
+    assert delivered[-9:] == list(range(9))
+
+    # The same reset missed by the epoch, found by repeated out-of-window cells
+    await start_context(bench, 12, 3, 30000)
+    restart = bench.packet_cells(12, 3, 0, [2, 2, 3, 3])
+    bench.send(restart[2:4] + restart[0:2] + restart[6:] + restart[4:6])
+    await bench.wait_sent()
+    await bench.wait_cycles(SKEW_HOLD + GAP_TIMEOUT + 400)
+    model = bench.check()
+    assert model.counts["resyncs"] >= 1
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def duplicates_and_multicast(dut):
+    """Duplicates behind the window are dropped, multicast packets reassemble or are discarded."""
+    bench = Bench(dut, "duplicates_and_multicast")
+    await bench.start()
+    await start_context(bench, 4, 5, 200)
+    cells = bench.packet_cells(4, 5, 201, [2, 2])
+    again = [bench.cell(4, 5, cell.seq, cell.sop, cell.eop) for cell in cells[:2]]
+    bench.send(cells + again)
+    await bench.wait_sent()
+
+    def multicast(source, tclass, tag, count, skip=None):
+        result = []
+        for index in range(count):
+            if index == skip:
+                continue
+            result.append(bench.cell(source, tclass, (tag << 6) | index, index == 0, index == count - 1,
+                                     mcast=True, mc_group=17))
+        return result
+
+    whole = multicast(6, 1, 5, 4)
+    broken = multicast(6, 2, 9, 5, skip=2)
+    unfinished = multicast(8, 1, 3, 3)[:2]
+    bench.send(whole + broken + unfinished)
+    await bench.wait_sent()
+    await bench.wait_cycles(GAP_TIMEOUT + 200)
+    model = bench.check()
+    assert model.counts["duplicates"] == 2
+    await bench.check_counters(model)

@@ -1,0 +1,19 @@
+"""Pytest entry for the reorder and reachability unit testbenches."""
+
+import pathlib
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+
+import runner  # noqa: E402
+
+
+def test_reorder():
+    runner.run(
+        name="reorder_unit",
+        file_lists=["dv/unit/reorder/afa_reorder_tb.f"],
+        toplevel="afa_reorder_tb",
+        test_module="reorder_tests",
+        test_dir=HERE,
+    )

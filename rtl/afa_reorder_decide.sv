@@ -1,0 +1,523 @@
+// Reorder context decision
+
+module afa_reorder_decide
+  import afa_pkg::*;
+  import afa_reorder_pkg::*;
+#(
+    parameter afa_size_t SZ = SIZE_FULL
+) (
+    input afa_op_t                     op,
+    input afa_ctx_t                    ctx_in,
+    input logic     [GENERATION_W-1:0] generation,
+    input afa_hit_t [LOOKUP_WIDTH-1:0] hit,
+    input logic     [      TIME_W-1:0] now,
+    input logic     [            15:0] gap_timeout,
+    input logic     [            19:0] open_timeout,
+    input logic     [            15:0] skew_hold,
+
+    output afa_ctx_t                        ctx_out,
+    output logic                            ctx_write,
+    output afa_release_t [LOOKUP_WIDTH-1:0] release_entry,
+    output logic         [LOOKUP_WIDTH-1:0] release_valid,
+    output logic         [LOOKUP_WIDTH-1:0] remove,
+    output logic                            insert,
+    output afa_held_t                       insert_entry,
+    output logic                            follow_valid,
+    output afa_op_t                         follow_op,
+    output logic                            count_duplicate,
+    output logic                            count_gap_timeout,
+    output logic                            count_open_timeout,
+    output logic                            count_resync
+);
+
+  localparam int unsigned CLASS_SHIFT = $clog2(SZ.classes);
+  localparam logic [SEQ_W-1:0] WINDOW = SEQ_W'(REORDER_WINDOW);
+  localparam logic [SEQ_W-1:0] HALF_WINDOW = SEQ_W'(REORDER_WINDOW / 2);
+
+  // Sequence windows
+  function automatic logic seq_ahead(input logic [SEQ_W-1:0] seq, input logic [SEQ_W-1:0] base);
+    logic [SEQ_W-1:0] diff;
+    diff = seq - base;
+    return (diff != '0) && (diff < WINDOW);
+  endfunction
+
+  function automatic logic seq_behind(input logic [SEQ_W-1:0] seq, input logic [SEQ_W-1:0] base);
+    logic [SEQ_W-1:0] diff;
+    diff = base - seq;
+    return (diff != '0) && (diff <= WINDOW);
+  endfunction
+
+  function automatic logic elapsed(input logic [TIME_W-1:0] stamp,
+                                   input logic [TIME_W-1:0] time_now,
+                                   input logic [TIME_W-1:0] limit);
+    logic [TIME_W-1:0] age;
+    age = time_now - stamp;
+    return age >= limit;
+  endfunction
+
+  // Rebuild the descriptor of a held cell
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The key and stamp of a held entry are not part of the released descriptor
+  function automatic afa_rx_meta_t held_meta(input afa_held_t entry, input logic [SEQ_W-1:0] seq);
+    afa_rx_meta_t meta;
+    meta = '0;
+    meta.source = ADAPTER_W'(entry.context_id >> CLASS_SHIFT);
+    meta.tclass = CLASS_W'(entry.context_id) & CLASS_W'(SZ.classes - 1);
+    meta.port = entry.port;
+    meta.seq = seq;
+    meta.epoch = entry.epoch;
+    meta.sop = entry.sop;
+    meta.eop = entry.eop;
+    meta.poison = entry.poison;
+    meta.length = entry.length;
+    meta.offset2 = entry.offset2;
+    meta.offset3 = entry.offset3;
+    return meta;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic afa_release_t make_release(
+      input afa_rel_op_e action, input logic has_buffer, input logic [EBUF_W-1:0] buffer,
+      input logic [CONTEXT_W-1:0] context_id, input afa_rx_meta_t meta);
+    afa_release_t entry;
+    entry.op = action;
+    entry.has_buffer = has_buffer;
+    entry.buffer = buffer;
+    entry.context_id = context_id;
+    entry.meta = meta;
+    return entry;
+  endfunction
+
+  // Context field helpers
+  logic [CONTEXT_W-1:0] context_id;
+  afa_rx_meta_t abort_meta;
+  logic [SEQ_W-1:0] arrival_seq;
+
+  assign context_id  = op.context_id;
+  assign arrival_seq = op.meta.seq;
+
+  always_comb begin
+    abort_meta = '0;
+    abort_meta.source = ADAPTER_W'(context_id >> CLASS_SHIFT);
+    abort_meta.tclass = CLASS_W'(context_id) & CLASS_W'(SZ.classes - 1);
+  end
+
+  // Decision
+  afa_ctx_t ctx;
+  logic [2:0] slots;
+  logic [SEQ_W-1:0] gather_offset;
+  logic walk_valid;
+  logic run_going;
+  logic gap_seen;
+  logic beyond_found;
+  logic [SEQ_W-1:0] beyond_seq;
+  logic [TIME_W-1:0] beyond_stamp;
+  logic skip_now;
+  logic cell_fits;
+  logic [HELD_W-1:0] purge_found;
+  logic [SEQ_W-1:0] next_pos;
+  logic fresh_tag;
+  logic duplicate_held;
+
+  always_comb begin
+    ctx = ctx_in;
+    ctx_write = 1'b0;
+    release_entry = '0;
+    release_valid = '0;
+    remove = '0;
+    insert = 1'b0;
+    insert_entry = '0;
+    follow_valid = 1'b0;
+    follow_op = op;
+    count_duplicate = 1'b0;
+    count_gap_timeout = 1'b0;
+    count_open_timeout = 1'b0;
+    count_resync = 1'b0;
+    slots = '0;
+    gather_offset = '0;
+    walk_valid = 1'b0;
+    run_going = 1'b1;
+    gap_seen = 1'b0;
+    beyond_found = 1'b0;
+    beyond_seq = '0;
+    beyond_stamp = '0;
+    skip_now = 1'b0;
+    cell_fits = 1'b0;
+    purge_found = '0;
+    next_pos = op.pos + SEQ_W'(LOOKUP_WIDTH);
+    fresh_tag = 1'b0;
+    duplicate_held = 1'b0;
+
+    // Held descriptor built from an arrival
+    insert_entry.valid = 1'b1;
+    insert_entry.context_id = context_id;
+    insert_entry.seq_hi = arrival_seq[SEQ_W-1:2];
+    insert_entry.tag = ctx_in.tag;
+    insert_entry.buffer = op.buffer;
+    insert_entry.port = op.meta.port;
+    insert_entry.epoch = op.meta.epoch;
+    insert_entry.sop = op.meta.sop;
+    insert_entry.eop = op.meta.eop;
+    insert_entry.poison = op.meta.poison;
+    insert_entry.length = op.meta.length;
+    insert_entry.offset2 = op.meta.offset2;
+    insert_entry.offset3 = op.meta.offset3;
+    insert_entry.stamp = now;
+
+    // Adopt or compare the peer generation
+    if ((op.kind == OP_ARRIVE) || (op.kind == OP_SCAN) || (op.kind == OP_TIMER)) begin
+      if (ctx.mode == MODE_IDLE) begin
+        ctx.generation = generation;
+      end else if (ctx.generation != generation) begin
+        ctx_write = 1'b1;
+        if (ctx.open) begin
+          release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+          release_valid[slots[1:0]] = 1'b1;
+          slots = slots + 1'b1;
+        end
+        if (ctx.held != '0) begin
+          follow_valid = 1'b1;
+          follow_op.kind = OP_PURGE;
+          follow_op.pos = (ctx.mode == MODE_GATHER) ? ctx.next_held : ctx.expected + 1'b1;
+          follow_op.limit = follow_op.pos + WINDOW;
+          follow_op.tag = ctx.tag;
+          follow_op.remaining = ctx.held;
+        end
+        ctx.mode = MODE_RUN;
+        ctx.generation = generation;
+        ctx.tag = ctx.tag + 1'b1;
+        fresh_tag = 1'b1;
+        ctx.expected = '0;
+        ctx.open = 1'b0;
+        ctx.held = '0;
+        ctx.next_known = 1'b0;
+        ctx.sop_known = 1'b0;
+        ctx.walking = 1'b0;
+        ctx.out_of_window = '0;
+        ctx.stamp = now;
+      end
+    end
+
+    unique case (op.kind)
+      // Unicast arrival
+      OP_ARRIVE: begin
+        ctx_write = 1'b1;
+
+        // Start of an unknown sequence, or repeated cells outside the window
+        if ((ctx.mode == MODE_RUN) && !seq_ahead(
+                arrival_seq, ctx.expected
+            ) && !seq_behind(
+                arrival_seq, ctx.expected
+            ) && (arrival_seq != ctx.expected)) begin
+          if (ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) begin
+            if (ctx.open) begin
+              release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+              release_valid[slots[1:0]] = 1'b1;
+              slots = slots + 1'b1;
+            end
+            if (ctx.held != '0) begin
+              follow_valid = 1'b1;
+              follow_op.kind = OP_PURGE;
+              follow_op.pos = ctx.expected + 1'b1;
+              follow_op.limit = ctx.expected + 1'b1 + WINDOW;
+              follow_op.tag = ctx.tag;
+              follow_op.remaining = ctx.held;
+            end
+            ctx.tag = ctx.tag + 1'b1;
+            fresh_tag = 1'b1;
+            ctx.mode = MODE_IDLE;
+            ctx.open = 1'b0;
+            ctx.held = '0;
+            ctx.next_known = 1'b0;
+            ctx.walking = 1'b0;
+          end else begin
+            ctx.out_of_window = ctx.out_of_window + 1'b1;
+            release_entry[slots[1:0]] =
+                make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
+            release_valid[slots[1:0]] = 1'b1;
+            slots = slots + 1'b1;
+          end
+        end
+
+        // The lookup used the old tag, so its hit is not a duplicate
+        duplicate_held = hit[0].found && !fresh_tag;
+
+        if (ctx.mode == MODE_IDLE) begin
+          ctx.mode = MODE_GATHER;
+          ctx.expected = arrival_seq;
+          ctx.stamp = now;
+          ctx.held = '0;
+          ctx.sop_known = 1'b0;
+          ctx.out_of_window = '0;
+        end
+
+        if (ctx.mode == MODE_GATHER) begin
+          gather_offset = arrival_seq - ctx.expected;
+          if (duplicate_held || ((gather_offset >= HALF_WINDOW)
+              && (gather_offset <= SEQ_W'(-HALF_WINDOW)))) begin
+            count_duplicate = duplicate_held;
+            release_entry[slots[1:0]] =
+                make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
+            release_valid[slots[1:0]] = 1'b1;
+            slots = slots + 1'b1;
+          end else begin
+            insert = 1'b1;
+            if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
+              ctx.next_held = arrival_seq;
+            end
+            if (op.meta.sop && (!ctx.sop_known || seq_newer(ctx.first_sop, arrival_seq))) begin
+              ctx.first_sop = arrival_seq;
+              ctx.sop_known = 1'b1;
+            end
+            ctx.held = ctx.held + 1'b1;
+          end
+        end else if ((ctx.mode == MODE_RUN) && (arrival_seq == ctx.expected)) begin
+          // In order, released at once
+          ctx.out_of_window = '0;
+          if (ctx.open && op.meta.sop) begin
+            release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+            release_valid[slots[1:0]] = 1'b1;
+            slots = slots + 1'b1;
+          end
+          release_entry[slots[1:0]] = make_release((ctx.open || op.meta.sop) ? REL_DELIVER :
+                                                   REL_DROP, 1'b1, op.buffer, context_id, op.meta);
+          release_valid[slots[1:0]] = 1'b1;
+          slots = slots + 1'b1;
+          if (ctx.open || op.meta.sop) ctx.open = !op.meta.eop;
+          ctx.expected = ctx.expected + 1'b1;
+          if (ctx.held == '0) ctx.stamp = now;
+          if (ctx.next_known && (ctx.next_held == ctx.expected)) begin
+            ctx.next_known = 1'b0;
+            ctx.walking = 1'b0;
+          end
+          if (ctx.walking && !seq_ahead(
+                  ctx.walk_pos, ctx.expected
+              ) && (ctx.walk_pos != ctx.expected)) begin
+            ctx.walking = 1'b0;
+          end
+        end else if ((ctx.mode == MODE_RUN) && seq_ahead(arrival_seq, ctx.expected)) begin
+          // Ahead of the expected cell, held
+          ctx.out_of_window = '0;
+          if (duplicate_held) begin
+            count_duplicate = 1'b1;
+            release_entry[slots[1:0]] =
+                make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
+            release_valid[slots[1:0]] = 1'b1;
+            slots = slots + 1'b1;
+          end else begin
+            insert = 1'b1;
+            if (ctx.held == '0) begin
+              ctx.next_known = 1'b1;
+              ctx.next_held = arrival_seq;
+              ctx.stamp = now;
+            end else if (ctx.next_known) begin
+              if (seq_newer(ctx.next_held, arrival_seq)) ctx.next_held = arrival_seq;
+            end else if (ctx.walking && (ctx.walk_pos != ctx.expected) && seq_newer(
+                    ctx.walk_pos, arrival_seq
+                )) begin
+              ctx.next_known = 1'b1;
+              ctx.next_held = arrival_seq;
+              ctx.stamp = now;
+              ctx.walking = 1'b0;
+            end
+            ctx.held = ctx.held + 1'b1;
+          end
+        end else if ((ctx.mode == MODE_RUN) && seq_behind(arrival_seq, ctx.expected)) begin
+          // Behind the window, a duplicate
+          ctx.out_of_window = '0;
+          count_duplicate = 1'b1;
+          release_entry[slots[1:0]] = make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
+          release_valid[slots[1:0]] = 1'b1;
+          slots = slots + 1'b1;
+        end
+
+        // Restart the walk when held cells follow with none located
+        if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && !ctx.next_known && !ctx.walking) begin
+          ctx.walking = 1'b1;
+          ctx.walk_pos = ctx.expected;
+          follow_valid = 1'b1;
+          follow_op.kind = OP_SCAN;
+          follow_op.pos = ctx.expected;
+        end
+      end
+
+      // Drain from the expected cell, or look for the first held cell past a gap
+      OP_SCAN: begin
+        walk_valid = (ctx.mode == MODE_RUN) && ctx.walking && (ctx.walk_pos == op.pos)
+            && ((op.pos == ctx.expected) || seq_ahead(op.pos, ctx.expected));
+        if (walk_valid) begin
+          ctx_write   = 1'b1;
+          ctx.walking = 1'b0;
+
+          // Release the run of held cells from the expected one
+          if (op.pos == ctx.expected) begin
+            for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+              cell_fits = (32'(slots) + ((ctx.open && hit[i].entry.sop) ? 2 : 1)) <= LOOKUP_WIDTH;
+              if (run_going && hit[i].found && cell_fits) begin
+                remove[i] = 1'b1;
+                if (ctx.open && hit[i].entry.sop) begin
+                  release_entry[slots[1:0]] =
+                      make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+                  release_valid[slots[1:0]] = 1'b1;
+                  slots = slots + 1'b1;
+                end
+                release_entry[slots[1:0]] = make_release(
+                  (ctx.open || hit[i].entry.sop) ? REL_DELIVER : REL_DROP,
+                  1'b1,
+                  hit[i].entry.buffer,
+                  context_id,
+                  held_meta(
+                    hit[i].entry, op.pos + SEQ_W'(i))
+                );
+                release_valid[slots[1:0]] = 1'b1;
+                slots = slots + 1'b1;
+                if (ctx.open || hit[i].entry.sop) ctx.open = !hit[i].entry.eop;
+                ctx.expected = ctx.expected + 1'b1;
+                ctx.held = ctx.held - 1'b1;
+              end else if (run_going) begin
+                run_going = 1'b0;
+                gap_seen  = !hit[i].found;
+              end
+            end
+            if (ctx.held == '0) ctx.stamp = now;
+          end else begin
+            gap_seen = 1'b1;
+          end
+
+          // First held cell past the gap in this lookup
+          if (gap_seen) begin
+            for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
+              if (hit[i].found && !remove[i] && seq_ahead(op.pos + SEQ_W'(i), ctx.expected)) begin
+                beyond_found = 1'b1;
+                beyond_seq   = op.pos + SEQ_W'(i);
+                beyond_stamp = hit[i].entry.stamp;
+              end
+            end
+          end
+
+          skip_now = beyond_found && (elapsed(beyond_stamp, now, TIME_W'(gap_timeout)) ||
+                                      (ctx.sop_known && !seq_newer(beyond_seq, ctx.first_sop)));
+
+          if (ctx.held == '0) begin
+            ctx.next_known = 1'b0;
+          end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
+            // Run cut short, or no room for the abort yet
+            ctx.walking = 1'b1;
+            ctx.walk_pos = ctx.expected;
+            ctx.next_known = 1'b0;
+          end else if (skip_now) begin
+            // Held cell already past the timeout, skip the gap at once
+            count_gap_timeout = !(ctx.sop_known && !seq_newer(beyond_seq, ctx.first_sop));
+            if (ctx.open) begin
+              release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+              release_valid[slots[1:0]] = 1'b1;
+              slots = slots + 1'b1;
+            end
+            ctx.open = 1'b0;
+            ctx.expected = beyond_seq;
+            ctx.walking = 1'b1;
+            ctx.walk_pos = beyond_seq;
+            ctx.next_known = 1'b0;
+          end else if (beyond_found) begin
+            ctx.next_known = 1'b1;
+            ctx.next_held = beyond_seq;
+            ctx.stamp = beyond_stamp;
+          end else if (seq_ahead(next_pos, ctx.expected)) begin
+            ctx.walking = 1'b1;
+            ctx.walk_pos = next_pos;
+            ctx.next_known = 1'b0;
+          end
+
+          if (ctx.walking) begin
+            follow_valid   = 1'b1;
+            follow_op.kind = OP_SCAN;
+            follow_op.pos  = ctx.walk_pos;
+          end
+        end
+      end
+
+      // Discard held cells of an abandoned tag
+      OP_PURGE: begin
+        for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+          if (hit[i].found && seq_newer(
+                  op.limit, op.pos + SEQ_W'(i)
+              ) && (purge_found < op.remaining)) begin
+            remove[i] = 1'b1;
+            purge_found = purge_found + 1'b1;
+            release_entry[i] = make_release(
+              REL_DROP,
+              1'b1,
+              hit[i].entry.buffer,
+              context_id,
+              held_meta(
+                hit[i].entry, op.pos + SEQ_W'(i))
+            );
+            release_valid[i] = 1'b1;
+          end
+        end
+        if ((purge_found != op.remaining) && seq_newer(op.limit, next_pos)) begin
+          follow_valid = 1'b1;
+          follow_op.pos = next_pos;
+          follow_op.remaining = op.remaining - purge_found;
+        end
+      end
+
+      // Timer expiry found by the scan, checked again against the context
+      OP_TIMER: begin
+        if ((ctx.mode == MODE_GATHER) && elapsed(ctx.stamp, now, TIME_W'(skew_hold))) begin
+          ctx_write = 1'b1;
+          count_resync = 1'b1;
+          ctx.mode = MODE_RUN;
+          ctx.expected = ctx.next_held;
+          ctx.open = 1'b0;
+          ctx.next_known = 1'b0;
+          ctx.walking = 1'b1;
+          ctx.walk_pos = ctx.next_held;
+          ctx.out_of_window = '0;
+          follow_valid = 1'b1;
+          follow_op.kind = OP_SCAN;
+          follow_op.pos = ctx.next_held;
+        end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && ctx.next_known && elapsed(
+                ctx.stamp, now, TIME_W'(gap_timeout)
+            )) begin
+          ctx_write = 1'b1;
+          count_gap_timeout = 1'b1;
+          if (ctx.open) begin
+            release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+            release_valid[slots[1:0]] = 1'b1;
+            slots = slots + 1'b1;
+          end
+          ctx.open = 1'b0;
+          ctx.expected = ctx.next_held;
+          ctx.next_known = 1'b0;
+          ctx.walking = 1'b1;
+          ctx.walk_pos = ctx.next_held;
+          follow_valid = 1'b1;
+          follow_op.kind = OP_SCAN;
+          follow_op.pos = ctx.next_held;
+        end else if ((ctx.mode == MODE_RUN) && (ctx.held == '0) && ctx.open && elapsed(
+                ctx.stamp, now, TIME_W'(open_timeout)
+            )) begin
+          ctx_write = 1'b1;
+          count_open_timeout = 1'b1;
+          release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+          release_valid[slots[1:0]] = 1'b1;
+          slots = slots + 1'b1;
+          ctx.open = 1'b0;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // Forget the first sop once passed
+    if ((ctx.mode == MODE_RUN) && ctx.sop_known && seq_newer(ctx.expected, ctx.first_sop)) begin
+      ctx.sop_known = 1'b0;
+    end
+
+    insert_entry.tag = ctx.tag;
+    ctx_out = ctx;
+  end
+
+endmodule

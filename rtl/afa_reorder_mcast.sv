@@ -1,0 +1,158 @@
+// Multicast reassembly table
+
+module afa_reorder_mcast
+  import afa_pkg::*;
+  import afa_reorder_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [TIME_W-1:0] now,
+    input logic [      15:0] timeout,
+
+    // Operation in the decision cycle
+    input  logic                            op_valid,
+    input  afa_op_kind_e                    op_kind,
+    input  logic         [  MC_INDEX_W-1:0] op_index,
+    input  logic         [      EBUF_W-1:0] op_buffer,
+    input  afa_rx_meta_t                    op_meta,
+    output afa_release_t [LOOKUP_WIDTH-1:0] release_entry,
+    output logic         [LOOKUP_WIDTH-1:0] release_valid,
+
+    // Entry past its timeout
+    output logic                  expired_valid,
+    output logic [MC_INDEX_W-1:0] expired_index
+);
+
+  typedef struct packed {
+    logic                 valid;
+    logic [ADAPTER_W-1:0] source;
+    logic [CLASS_W-1:0]   tclass;
+    logic [MC_TAG_W-1:0]  packet_tag;
+    logic [MC_CELL_W-1:0] next_cell;
+    logic [TIME_W-1:0]    stamp;
+  } mc_entry_t;
+
+  mc_entry_t [MC_ENTRIES-1:0] table_entry;
+
+  // Match and free entry
+  logic [MC_TAG_W-1:0] packet_tag;
+  logic [MC_CELL_W-1:0] cell_index;
+  logic match;
+  logic [MC_INDEX_W-1:0] match_index;
+  logic free;
+  logic [MC_INDEX_W-1:0] free_index;
+
+  assign packet_tag = op_meta.seq[SEQ_W-1-:MC_TAG_W];
+  assign cell_index = op_meta.seq[MC_CELL_W-1:0];
+
+  always_comb begin
+    match = 1'b0;
+    match_index = '0;
+    free = 1'b0;
+    free_index = '0;
+    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
+      if (table_entry[e].valid && (table_entry[e].source == op_meta.source)
+          && (table_entry[e].tclass == op_meta.tclass)
+          && (table_entry[e].packet_tag == packet_tag)) begin
+        match = 1'b1;
+        match_index = MC_INDEX_W'(e);
+      end
+      if (!table_entry[e].valid) begin
+        free = 1'b1;
+        free_index = MC_INDEX_W'(e);
+      end
+    end
+  end
+
+  // Timeout scan
+  always_comb begin
+    expired_valid = 1'b0;
+    expired_index = '0;
+    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
+      if (table_entry[e].valid && ((now - table_entry[e].stamp) >= TIME_W'(timeout))) begin
+        expired_valid = 1'b1;
+        expired_index = MC_INDEX_W'(e);
+      end
+    end
+  end
+
+  // Decision
+  afa_rx_meta_t abort_meta;
+  mc_entry_t [MC_ENTRIES-1:0] table_next;
+  logic [MC_INDEX_W-1:0] timer_index;
+
+  assign timer_index = op_index;
+
+  always_comb begin
+    table_next = table_entry;
+    release_entry = '0;
+    release_valid = '0;
+    abort_meta = '0;
+    abort_meta.mcast = 1'b1;
+    abort_meta.source = op_meta.source;
+    abort_meta.tclass = op_meta.tclass;
+
+    if (op_valid && (op_kind == OP_MCAST)) begin
+      release_entry[1].op = REL_DROP;
+      release_entry[1].has_buffer = 1'b1;
+      release_entry[1].buffer = op_buffer;
+      release_entry[1].meta = op_meta;
+      release_valid[1] = 1'b1;
+
+      if (op_meta.sop) begin
+        // A new start ends an earlier packet with the same tag
+        if (match) begin
+          release_entry[0].op = REL_ABORT;
+          release_entry[0].context_id = CONTEXT_W'(match_index);
+          release_entry[0].meta = abort_meta;
+          release_valid[0] = 1'b1;
+        end
+        if (match || free) begin
+          release_entry[1].op = REL_DELIVER;
+          release_entry[1].context_id = CONTEXT_W'(match ? match_index : free_index);
+          table_next[match?match_index : free_index] = '{
+              valid: !op_meta.eop,
+              source: op_meta.source,
+              tclass: op_meta.tclass,
+              packet_tag: packet_tag,
+              next_cell: cell_index + 1'b1,
+              stamp: now
+          };
+        end
+      end else if (match && (table_entry[match_index].next_cell == cell_index)) begin
+        release_entry[1].op = REL_DELIVER;
+        release_entry[1].context_id = CONTEXT_W'(match_index);
+        table_next[match_index].next_cell = cell_index + 1'b1;
+        table_next[match_index].stamp = now;
+        if (op_meta.eop) table_next[match_index].valid = 1'b0;
+      end else if (match) begin
+        // Missing cell index, the packet is discarded
+        release_entry[0].op = REL_ABORT;
+        release_entry[0].context_id = CONTEXT_W'(match_index);
+        release_entry[0].meta = abort_meta;
+        release_valid[0] = 1'b1;
+        table_next[match_index].valid = 1'b0;
+      end
+    end
+
+    if (op_valid && (op_kind == OP_MC_TIMER) && table_entry[timer_index].valid
+        && ((now - table_entry[timer_index].stamp) >= TIME_W'(timeout))) begin
+      release_entry[0].op = REL_ABORT;
+      release_entry[0].context_id = CONTEXT_W'(timer_index);
+      release_entry[0].meta.mcast = 1'b1;
+      release_entry[0].meta.source = table_entry[timer_index].source;
+      release_entry[0].meta.tclass = table_entry[timer_index].tclass;
+      release_valid[0] = 1'b1;
+      table_next[timer_index].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < MC_ENTRIES; e++) table_entry[e].valid <= 1'b0;
+    end else begin
+      table_entry <= table_next;
+    end
+  end
+
+endmodule

@@ -1,0 +1,112 @@
+// Reorder engine types
+
+package afa_reorder_pkg;
+  import afa_pkg::*;
+
+  localparam int unsigned LOOKUP_WIDTH = 4;
+  localparam int unsigned SEQ_HI_W = SEQ_W - 2;
+  localparam int unsigned TAG_W = 3;
+  localparam int unsigned TIME_W = 21;
+  localparam int unsigned HELD_W = 13;
+  localparam int unsigned MC_ENTRIES = 8;
+  localparam int unsigned MC_INDEX_W = 3;
+  localparam int unsigned MC_TAG_W = 10;
+  localparam int unsigned MC_CELL_W = 6;
+  localparam int unsigned OOW_W = 3;
+  localparam int unsigned WAY_W = 4;
+  localparam int unsigned SLOT_W = 5;
+
+  // Held descriptor, unicast only, so source and class come from the context
+  typedef struct packed {
+    logic                 valid;
+    logic [CONTEXT_W-1:0] context_id;
+    logic [SEQ_HI_W-1:0]  seq_hi;
+    logic [TAG_W-1:0]     tag;
+    logic [EBUF_W-1:0]    buffer;
+    logic [PORT_W-1:0]    port;
+    logic                 epoch;
+    logic                 sop;
+    logic                 eop;
+    logic                 poison;
+    logic [LEN_W-1:0]     length;
+    logic [OFFSET_W-1:0]  offset2;
+    logic [OFFSET_W-1:0]  offset3;
+    logic [TIME_W-1:0]    stamp;
+  } afa_held_t;
+
+  typedef enum logic [1:0] {
+    MODE_IDLE   = 2'd0,
+    MODE_GATHER = 2'd1,
+    MODE_RUN    = 2'd2
+  } afa_ctx_mode_e;
+
+  typedef enum logic [1:0] {
+    TIMER_NONE = 2'd0,
+    TIMER_GAP  = 2'd1,
+    TIMER_OPEN = 2'd2,
+    TIMER_SKEW = 2'd3
+  } afa_timer_kind_e;
+
+  // Per-context state in the context RAM
+  typedef struct packed {
+    afa_ctx_mode_e           mode;
+    logic [GENERATION_W-1:0] generation;
+    logic [TAG_W-1:0]        tag;
+    logic [SEQ_W-1:0]        expected;       // gather reference seq while gathering
+    logic                    open;           // cells up to the next sop are dropped while clear
+    logic [HELD_W-1:0]       held;
+    logic                    next_known;
+    logic [SEQ_W-1:0]        next_held;      // lowest held seq while gathering
+    logic                    sop_known;
+    logic [SEQ_W-1:0]        first_sop;
+    logic                    walking;
+    logic [SEQ_W-1:0]        walk_pos;
+    logic [OOW_W-1:0]        out_of_window;
+    logic [TIME_W-1:0]       stamp;
+  } afa_ctx_t;
+
+  typedef struct packed {
+    afa_timer_kind_e   kind;
+    logic [TIME_W-1:0] stamp;
+  } afa_timer_t;
+
+  typedef enum logic [2:0] {
+    OP_ARRIVE   = 3'd0,
+    OP_SCAN     = 3'd1,
+    OP_PURGE    = 3'd2,
+    OP_TIMER    = 3'd3,
+    OP_MCAST    = 3'd4,
+    OP_MC_TIMER = 3'd5
+  } afa_op_kind_e;
+
+  // One operation through the engine
+  typedef struct packed {
+    afa_op_kind_e         kind;
+    logic [CONTEXT_W-1:0] context_id;
+    logic [SEQ_W-1:0]     pos;         // arrival seq or first looked-up seq
+    logic [SEQ_W-1:0]     limit;       // end of a purge walk
+    logic [TAG_W-1:0]     tag;         // tag a purge removes
+    logic [HELD_W-1:0]    remaining;   // entries a purge still has to find
+    logic [EBUF_W-1:0]    buffer;
+    afa_rx_meta_t         meta;
+  } afa_op_t;
+
+  typedef struct packed {
+    afa_rel_op_e          op;
+    logic                 has_buffer;
+    logic [EBUF_W-1:0]    buffer;
+    logic [CONTEXT_W-1:0] context_id;
+    afa_rx_meta_t         meta;
+  } afa_release_t;
+
+  // Where a looked-up descriptor was found
+  typedef struct packed {
+    logic              found;
+    logic              in_stash;
+    logic              half;
+    logic [WAY_W-1:0]  way;
+    logic [SLOT_W-1:0] stash_slot;
+    afa_held_t         entry;
+  } afa_hit_t;
+
+endpackage

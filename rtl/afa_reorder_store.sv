@@ -1,0 +1,296 @@
+// Reorder descriptor store
+
+module afa_reorder_store
+  import afa_pkg::*;
+  import afa_reorder_pkg::*;
+#(
+    parameter afa_size_t SZ = SIZE_FULL
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // Lookup of four consecutive sequence numbers, issued a cycle ahead of the decision
+    input logic                 read_valid,
+    input logic [CONTEXT_W-1:0] read_context,
+    input logic [    SEQ_W-1:0] read_pos,
+
+    // Results and changes in the decision cycle, the tag is only known once the context is read
+    input  logic      [       TAG_W-1:0] lookup_tag,
+    output afa_hit_t  [LOOKUP_WIDTH-1:0] hit,
+    input  logic      [LOOKUP_WIDTH-1:0] remove,
+    input  logic                         insert,
+    input  afa_held_t                    insert_entry,
+
+    output logic [SLOT_W:0] stash_used
+);
+
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned WAYS = SZ.reorder_ways;
+  localparam int unsigned ROWS = SZ.reorder_sets / (BANKS * HALVES);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned STASH = SZ.stash_entries;
+  localparam int unsigned ENTRY_W = $bits(afa_held_t);
+
+  typedef afa_held_t [WAYS-1:0] row_t;
+
+  // Row index of each half
+  function automatic logic [ROW_W-1:0] row_hash(input logic half, input logic [CONTEXT_W-1:0] ctx,
+                                                input logic [SEQ_HI_W-1:0] seq_hi);
+    logic [ROW_W-1:0] index;
+    index = '0;
+    for (int j = 0; j < ROW_W; j++) index[j] = half ? seq_hi[ROW_W-1-j] : seq_hi[j];
+    for (int k = ROW_W; k < SEQ_HI_W; k++) begin
+      index[(k+(half?2 : 0))%ROW_W] ^= seq_hi[k];
+    end
+    for (int k = 0; k < CONTEXT_W; k++) begin
+      index[(half?(3*k+1) : k)%ROW_W] ^= ctx[k];
+    end
+    return index;
+  endfunction
+
+  // Sequence number each bank holds in a lookup
+  function automatic logic [SEQ_W-1:0] bank_seq(input logic [SEQ_W-1:0] pos,
+                                                input logic [1:0] bank);
+    logic [1:0] step;
+    step = bank - pos[1:0];
+    return pos + SEQ_W'(step);
+  endfunction
+
+  // Initial clearing sweep
+  logic [ROW_W:0] sweep_row;
+  logic sweep_active;
+
+  assign sweep_active = !sweep_row[ROW_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_row <= '0;
+      init_done <= 1'b0;
+    end else begin
+      if (sweep_active) sweep_row <= sweep_row + 1'b1;
+      init_done <= !sweep_active;
+    end
+  end
+
+  // Read addresses
+  logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] read_row;
+  logic [BANKS-1:0][SEQ_W-1:0] read_seq;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      read_seq[b] = bank_seq(read_pos, 2'(b));
+      for (int h = 0; h < HALVES; h++) begin
+        read_row[b][h] = row_hash(h[0], read_context, read_seq[b][SEQ_W-1:2]);
+      end
+    end
+  end
+
+  // Decision stage registers
+  logic s1_valid;
+  logic [CONTEXT_W-1:0] s1_context;
+  logic [1:0] s1_pos;
+  logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] s1_row;
+  logic [BANKS-1:0][SEQ_W-1:0] s1_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s1_valid <= 1'b0;
+    else s1_valid <= read_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    s1_context <= read_context;
+    s1_pos <= read_pos[1:0];
+    s1_row <= read_row;
+    s1_seq <= read_seq;
+  end
+
+  // Row RAMs with write registers for the two-deep bypass
+  logic [BANKS-1:0][HALVES-1:0][ENTRY_W*WAYS-1:0] ram_rdata;
+  logic [BANKS-1:0][HALVES-1:0] wr_valid;
+  logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] wr_row;
+  row_t [BANKS-1:0][HALVES-1:0] wr_data;
+  logic [BANKS-1:0][HALVES-1:0] wr_old_valid;
+  logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] wr_old_row;
+  row_t [BANKS-1:0][HALVES-1:0] wr_old_data;
+  logic [BANKS-1:0][HALVES-1:0] next_wr_valid;
+  row_t [BANKS-1:0][HALVES-1:0] next_wr_data;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar h = 0; h < HALVES; h++) begin : g_half
+      afa_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(ENTRY_W * WAYS)
+      ) u_rows (
+          .clk  (clk),
+          .read (read_valid),
+          .raddr(read_row[b][h]),
+          .rdata(ram_rdata[b][h]),
+          .write(sweep_active || wr_valid[b][h]),
+          .waddr(sweep_active ? sweep_row[ROW_W-1:0] : wr_row[b][h]),
+          .wdata(sweep_active ? '0 : wr_data[b][h])
+      );
+    end
+  end
+
+  // Merge the bypass
+  row_t [BANKS-1:0][HALVES-1:0] row_now;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        row_now[b][h] = row_t'(ram_rdata[b][h]);
+        if (wr_old_valid[b][h] && (wr_old_row[b][h] == s1_row[b][h])) begin
+          row_now[b][h] = wr_old_data[b][h];
+        end
+        if (wr_valid[b][h] && (wr_row[b][h] == s1_row[b][h])) row_now[b][h] = wr_data[b][h];
+      end
+    end
+  end
+
+  // Stash
+  afa_held_t [STASH-1:0] stash;
+  logic [STASH-1:0][1:0] stash_bank;
+
+  // Compare keys per bank
+  afa_hit_t [BANKS-1:0] bank_hit;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_hit[b] = '0;
+      for (int s = STASH - 1; s >= 0; s--) begin
+        if (stash[s].valid && (stash[s].context_id == s1_context)
+            && (stash[s].seq_hi == s1_seq[b][SEQ_W-1:2]) && (stash[s].tag == lookup_tag)
+            && (stash_bank[s] == 2'(b))) begin
+          bank_hit[b].found = 1'b1;
+          bank_hit[b].in_stash = 1'b1;
+          bank_hit[b].stash_slot = SLOT_W'(s);
+          bank_hit[b].entry = stash[s];
+        end
+      end
+      for (int h = HALVES - 1; h >= 0; h--) begin
+        for (int w = WAYS - 1; w >= 0; w--) begin
+          if (row_now[b][h][w].valid && (row_now[b][h][w].context_id == s1_context)
+              && (row_now[b][h][w].seq_hi == s1_seq[b][SEQ_W-1:2])
+              && (row_now[b][h][w].tag == lookup_tag)) begin
+            bank_hit[b].found = 1'b1;
+            bank_hit[b].in_stash = 1'b0;
+            bank_hit[b].half = h[0];
+            bank_hit[b].way = WAY_W'(w);
+            bank_hit[b].entry = row_now[b][h][w];
+          end
+        end
+      end
+    end
+  end
+
+  // Order hits by position
+  logic [LOOKUP_WIDTH-1:0] remove_bank;
+
+  always_comb begin
+    for (int i = 0; i < LOOKUP_WIDTH; i++) hit[i] = bank_hit[2'(i)+s1_pos[1:0]];
+  end
+
+  always_comb begin
+    remove_bank = '0;
+    for (int i = 0; i < LOOKUP_WIDTH; i++) remove_bank[2'(i)+s1_pos[1:0]] = remove[i];
+  end
+
+  // Placement of an insert at position 0, the emptier of the two rows
+  logic [1:0] insert_bank;
+  logic [HALVES-1:0][WAY_W:0] occupancy;
+  logic [HALVES-1:0] row_has_room;
+  logic [HALVES-1:0][WAY_W-1:0] free_way;
+  logic insert_half;
+  logic stash_has_room;
+  logic [SLOT_W-1:0] free_slot;
+
+  assign insert_bank = s1_pos[1:0];
+
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      occupancy[h] = '0;
+      free_way[h]  = '0;
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        if (row_now[insert_bank][h][w].valid) occupancy[h] = occupancy[h] + 1'b1;
+        else free_way[h] = WAY_W'(w);
+      end
+      row_has_room[h] = (occupancy[h] != (WAY_W + 1)'(WAYS));
+    end
+    insert_half = (occupancy[1] < occupancy[0]);
+
+    stash_has_room = 1'b0;
+    free_slot = '0;
+    for (int s = STASH - 1; s >= 0; s--) begin
+      if (!stash[s].valid) begin
+        stash_has_room = 1'b1;
+        free_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  logic insert_room;
+
+  assign insert_room = (|row_has_room) || stash_has_room;
+
+  // New row contents
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        next_wr_data[b][h]  = row_now[b][h];
+        next_wr_valid[b][h] = 1'b0;
+        if (remove_bank[b] && !bank_hit[b].in_stash && (bank_hit[b].half == h[0])) begin
+          next_wr_data[b][h][bank_hit[b].way].valid = 1'b0;
+          next_wr_valid[b][h] = 1'b1;
+        end
+        if (insert && (insert_bank == 2'(b)) && (insert_half == h[0]) && row_has_room[h]) begin
+          next_wr_data[b][h][free_way[h]] = insert_entry;
+          next_wr_valid[b][h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic insert_to_stash;
+
+  assign insert_to_stash = insert && !row_has_room[insert_half] && insert_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid <= '0;
+      wr_old_valid <= '0;
+    end else begin
+      wr_valid <= s1_valid ? next_wr_valid : '0;
+      wr_old_valid <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_row <= s1_row;
+    wr_data <= next_wr_data;
+    wr_old_row <= wr_row;
+    wr_old_data <= wr_data;
+  end
+
+  // Stash updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STASH; s++) stash[s].valid <= 1'b0;
+    end else if (s1_valid) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (remove_bank[b] && bank_hit[b].in_stash) stash[bank_hit[b].stash_slot].valid <= 1'b0;
+      end
+      if (insert_to_stash) begin
+        stash[free_slot] <= insert_entry;
+        stash_bank[free_slot] <= insert_bank;
+      end
+    end
+  end
+
+  always_comb begin
+    stash_used = '0;
+    for (int s = 0; s < STASH; s++) stash_used = stash_used + (SLOT_W + 1)'(stash[s].valid);
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+// Reorder timer scan
+
+module afa_reorder_timer
+  import afa_pkg::*;
+  import afa_reorder_pkg::*;
+#(
+    parameter afa_size_t SZ = SIZE_FULL
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              init,
+    input logic [TIME_W-1:0] now,
+    input logic [      15:0] gap_timeout,
+    input logic [      19:0] open_timeout,
+    input logic [      15:0] skew_hold,
+
+    // Timer copy written with every context update
+    input logic                       write,
+    input logic       [CONTEXT_W-1:0] write_context,
+    input afa_timer_t                 write_timer,
+
+    // Expired context, re-checked by the engine
+    output logic                 expired_valid,
+    output logic [CONTEXT_W-1:0] expired_context,
+    input  logic                 expired_take
+);
+
+  localparam int unsigned LANES = 16;
+  localparam int unsigned LANE_W = 4;
+  localparam int unsigned ROWS = (SZ.contexts + LANES - 1) / LANES;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned TIMER_W = $bits(afa_timer_t);
+
+  // Lane RAMs, lane = low context bits
+  logic [ROW_W-1:0] scan_row;
+  logic scan_read;
+  logic [LANES-1:0][TIMER_W-1:0] lane_rdata;
+  logic [ROW_W-1:0] write_row;
+  logic [LANE_W-1:0] write_lane;
+
+  assign write_row  = ROW_W'(write_context >> LANE_W);
+  assign write_lane = write_context[LANE_W-1:0];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    afa_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(TIMER_W)
+    ) u_lane (
+        .clk  (clk),
+        .read (scan_read),
+        .raddr(scan_row),
+        .rdata(lane_rdata[l]),
+        .write(init || (write && (write_lane == LANE_W'(l)))),
+        .waddr(init ? scan_row : write_row),
+        .wdata(init ? '0 : write_timer)
+    );
+  end
+
+  // Expiry test on the row just read
+  logic data_valid;
+  logic [ROW_W-1:0] data_row;
+  logic [LANES-1:0] data_expired;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      afa_timer_t timer;
+      logic [TIME_W-1:0] age;
+      timer = afa_timer_t'(lane_rdata[l]);
+      age   = now - timer.stamp;
+      unique case (timer.kind)
+        TIMER_GAP: data_expired[l] = age >= TIME_W'(gap_timeout);
+        TIMER_OPEN: data_expired[l] = age >= TIME_W'(open_timeout);
+        TIMER_SKEW: data_expired[l] = age >= TIME_W'(skew_hold);
+        default: data_expired[l] = 1'b0;
+      endcase
+      if (!data_valid || ((ROW_W'(data_row) * LANES + l) >= SZ.contexts)) data_expired[l] = 1'b0;
+    end
+  end
+
+  // Pending expired lanes of one row, handed out lowest first
+  logic [LANES-1:0] pending;
+  logic [ROW_W-1:0] pending_row;
+  logic [LANE_W-1:0] pending_lane;
+  logic [LANES-1:0] pending_left;
+  logic load;
+
+  always_comb begin
+    pending_lane = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (pending[l]) pending_lane = LANE_W'(l);
+    end
+    pending_left = pending;
+    if (expired_take) pending_left[pending_lane] = 1'b0;
+  end
+
+  assign load = (pending_left == '0);
+  assign scan_read = init || !data_valid || load;
+  assign expired_valid = |pending;
+  assign expired_context = CONTEXT_W'({pending_row, pending_lane});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_row <= '0;
+      data_valid <= 1'b0;
+      data_row <= '0;
+      pending <= '0;
+      pending_row <= '0;
+    end else begin
+      if (scan_read) begin
+        scan_row   <= (scan_row == ROW_W'(ROWS - 1)) ? '0 : scan_row + 1'b1;
+        data_row   <= scan_row;
+        data_valid <= !init;
+      end
+      if (load) begin
+        pending <= data_expired;
+        pending_row <= data_row;
+      end else begin
+        pending <= pending_left;
+      end
+    end
+  end
+
+endmodule
