@@ -78,18 +78,15 @@ module afa_link_tx
     if (cell_data_valid) slot_header[write_slot] <= prepare_header(cell_data_header);
   end
 
-  afa_ram_1r1w #(
-      .DEPTH(TX_SLOTS),
-      .WIDTH(CELL_W)
-  ) u_slot_ram (
-      .clk  (clk),
-      .read (start_data),
-      .raddr(read_slot),
-      .rdata(slot_payload),
-      .write(cell_data_valid),
-      .waddr(write_slot),
-      .wdata(cell_data_payload)
-  );
+  // Keep the slots as one flop array per word lane, a few entries would waste a RAM macro
+  for (genvar lane = 0; lane < CELL_WORDS; lane++) begin : g_lane
+    logic [WORD_W-1:0] store[TX_SLOTS];
+
+    always_ff @(posedge clk) begin
+      if (cell_data_valid) store[write_slot] <= cell_data_payload[lane*WORD_W+:WORD_W];
+      if (start_data) slot_payload[lane*WORD_W+:WORD_W] <= store[read_slot];
+    end
+  end
 
   // Pick the next cell, alternating data and control when both wait
   assign can_start = up && !remote_xoff && (words_left == '0);

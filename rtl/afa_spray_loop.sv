@@ -43,18 +43,15 @@ module afa_spray_loop
     if (data_valid) slot_header[write_slot] <= data_header;
   end
 
-  afa_ram_1r1w #(
-      .DEPTH(TX_SLOTS),
-      .WIDTH(CELL_W)
-  ) u_slot_ram (
-      .clk  (clk),
-      .read (load_data),
-      .raddr(read_slot),
-      .rdata(slot_payload),
-      .write(data_valid),
-      .waddr(write_slot),
-      .wdata(data_payload)
-  );
+  // Keep the slots as one flop array per word lane, a few entries would waste a RAM macro
+  for (genvar lane = 0; lane < CELL_WORDS; lane++) begin : g_lane
+    logic [WORD_W-1:0] store[TX_SLOTS];
+
+    always_ff @(posedge clk) begin
+      if (data_valid) store[write_slot] <= data_payload[lane*WORD_W+:WORD_W];
+      if (load_data) slot_payload[lane*WORD_W+:WORD_W] <= store[read_slot];
+    end
+  end
 
   // Load the output, alternating data and control when both wait
   assign load = !out_valid || out_ready;
