@@ -7,7 +7,10 @@ module afa_pkt_in
 ) (
     input logic clk,
     input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The shared configuration carries fields for every unit, this one reads two of them
     input afa_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic s_axis_tvalid,
     output logic s_axis_tready,
     input logic [CELL_W-1:0] s_axis_tdata,
@@ -19,5 +22,327 @@ module afa_pkt_in
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
+
+  localparam logic [REG_ADDR_W-1:0] TABLE_BASE = 16'h1000;
+
+  // Register offsets
+  localparam logic [REG_ADDR_W-1:0] REG_CLASS_MAP = 16'h000;
+  localparam logic [REG_ADDR_W-1:0] REG_RX_PACKETS_LO = 16'h010;
+  localparam logic [REG_ADDR_W-1:0] REG_RX_PACKETS_HI = 16'h011;
+  localparam logic [REG_ADDR_W-1:0] REG_DROP_UNMAPPED = 16'h012;
+  localparam logic [REG_ADDR_W-1:0] REG_DROP_DEPTH = 16'h013;
+  localparam logic [REG_ADDR_W-1:0] REG_DROP_RESERVE = 16'h014;
+  localparam logic [REG_ADDR_W-1:0] REG_TRUNCATED = 16'h015;
+  localparam logic [REG_ADDR_W-1:0] REG_ABORTED = 16'h016;
+  localparam logic [REG_ADDR_W-1:0] REG_RX_BYTES_LO = 16'h018;
+  localparam logic [REG_ADDR_W-1:0] REG_RX_BYTES_HI = 16'h019;
+
+  localparam logic [8*CLASS_W-1:0] CLASS_MAP_IDENTITY = 24'hFAC688;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  first;
+    logic                  last;
+    logic                  abort_packet;
+    logic                  mcast;
+    logic [MC_GROUP_W-1:0] mc_group;
+    logic [CLASS_W-1:0]    tclass;
+    logic [ADAPTER_W-1:0]  dest;
+    logic [PORT_W-1:0]     port;
+  } beat_info_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The reserved sideband bit is ignored
+  afa_s_tuser_t                  user;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          ready;
+  logic                          accept;
+  logic                          in_packet;
+  logic         [ SYSPORT_W-1:0] sysport;
+  logic                          lookup_valid;
+
+  logic         [ 8*CLASS_W-1:0] class_map;
+
+  // Stage 1 to stage 4 registers, beat data waits here for the admission answer
+  beat_info_t                    info_1;
+  logic                          in_range_1;
+  logic         [    CELL_W-1:0] data_1;
+  logic         [CELL_BYTES-1:0] keep_1;
+  beat_info_t                    info_2;
+  logic         [    CELL_W-1:0] data_2;
+  logic         [     LEN_W-1:0] bytes_2;
+  logic                          mapped_2;
+  logic         [     VOQ_W-1:0] voq_2;
+  beat_info_t                    info_3;
+  logic         [    CELL_W-1:0] data_3;
+  logic         [     LEN_W-1:0] bytes_3;
+  logic                          mapped_3;
+  logic         [     VOQ_W-1:0] voq_3;
+  beat_info_t                    info_4;
+  logic         [    CELL_W-1:0] data_4;
+  logic         [     LEN_W-1:0] bytes_4;
+  logic                          mapped_4;
+  logic         [     VOQ_W-1:0] voq_4;
+
+  logic                          entry_valid;
+  logic         [     VOQ_W-1:0] entry_base;
+  logic         [   CLASS_W-1:0] mapped_class_1;
+  logic         [     LEN_W-1:0] bytes_1;
+
+  assign user = afa_s_tuser_t'(s_axis_tuser);
+
+  // Accept beats only out of reset and while running
+  always_ff @(posedge clk) begin
+    if (!rst_n) ready <= 1'b0;
+    else ready <= cfg.running;
+  end
+
+  assign s_axis_tready = ready && rst_n;
+  assign accept = s_axis_tvalid && s_axis_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_packet <= 1'b0;
+    else if (accept) in_packet <= !s_axis_tlast;
+  end
+
+  // Look up the system port at the first beat
+  assign sysport = {user.adapter, user.port};
+  assign lookup_valid = accept && !in_packet && !user.mcast;
+
+  logic                  table_req;
+  logic                  table_ack;
+  logic [          11:0] table_rdata;
+  logic                  local_req;
+  logic                  local_ack;
+  logic [REG_DATA_W-1:0] local_rdata;
+  logic                  unknown_req;
+
+  afa_pkt_in_sysport #(
+      .SZ(SZ)
+  ) u_sysport (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(lookup_valid),
+      .lookup_index(sysport),
+      .entry_valid (entry_valid),
+      .entry_base  (entry_base),
+      .reg_req     (table_req),
+      .reg_write   (regs.write),
+      .reg_index   (SYSPORT_W'(regs.addr - TABLE_BASE)),
+      .reg_wdata   (regs.wdata[11:0]),
+      .reg_ack     (table_ack),
+      .reg_rdata   (table_rdata)
+  );
+
+  // Stage 1: register the beat, masked by tkeep
+  always_ff @(posedge clk) begin
+    if (!rst_n) info_1.valid <= 1'b0;
+    else info_1.valid <= accept;
+  end
+
+  always_ff @(posedge clk) begin
+    info_1.first        <= !in_packet;
+    info_1.last         <= s_axis_tlast;
+    info_1.abort_packet <= user.abort_packet;
+    info_1.mcast        <= user.mcast;
+    info_1.mc_group     <= user.mcast ? user.mc_group : '0;
+    info_1.tclass       <= user.tclass;
+    info_1.dest         <= user.mcast ? '0 : user.adapter;
+    info_1.port         <= user.port;
+    in_range_1          <= (32'(sysport) < SZ.sysports);
+    keep_1              <= s_axis_tkeep;
+    for (int byte_index = 0; byte_index < CELL_BYTES; byte_index++) begin
+      data_1[8*byte_index+:8] <= s_axis_tkeep[byte_index] ? s_axis_tdata[8*byte_index+:8] : 8'h00;
+    end
+  end
+
+  // Stage 2: map the class and form the VOQ
+  always_comb begin
+    bytes_1 = '0;
+    for (int byte_index = 0; byte_index < CELL_BYTES; byte_index++) begin
+      bytes_1 += LEN_W'(keep_1[byte_index]);
+    end
+  end
+
+  assign mapped_class_1 = class_map[CLASS_W*info_1.tclass+:CLASS_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      info_2.valid <= 1'b0;
+      info_3.valid <= 1'b0;
+      info_4.valid <= 1'b0;
+    end else begin
+      info_2.valid <= info_1.valid;
+      info_3.valid <= info_2.valid;
+      info_4.valid <= info_3.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    info_2[$bits(beat_info_t)-2:0] <= info_1[$bits(beat_info_t)-2:0];
+    info_2.tclass <= mapped_class_1;
+    data_2 <= data_1;
+    bytes_2 <= bytes_1;
+    mapped_2 <= info_1.mcast || (in_range_1 && entry_valid);
+    voq_2 <= info_1.mcast ? VOQ_W'(mapped_class_1) : entry_base + VOQ_W'(mapped_class_1);
+
+    info_3[$bits(beat_info_t)-2:0] <= info_2[$bits(beat_info_t)-2:0];
+    data_3 <= data_2;
+    bytes_3 <= bytes_2;
+    mapped_3 <= mapped_2;
+    voq_3 <= voq_2;
+
+    info_4[$bits(beat_info_t)-2:0] <= info_3[$bits(beat_info_t)-2:0];
+    data_4 <= data_3;
+    bytes_4 <= bytes_3;
+    mapped_4 <= mapped_3;
+    voq_4 <= voq_3;
+  end
+
+  // Ask for admission, the answer meets the beat in stage 4
+  if (ADM_LATENCY != 2) begin : g_latency_check
+    $error("afa_pkt_in holds beats for an admission latency of 2 cycles");
+  end
+
+  assign adm.query_valid = info_2.valid && info_2.first && mapped_2;
+  assign adm.query_mcast = info_2.mcast;
+  assign adm.query_voq   = voq_2;
+
+  // Segment and pack
+  logic                        cell_valid;
+  logic           [CELL_W-1:0] cell_data;
+  afa_cell_meta_t              cell_meta;
+  logic                        drop_unmapped;
+  logic                        drop_depth;
+  logic                        drop_reserve;
+  logic                        truncated;
+  logic                        aborted;
+
+  afa_pkt_in_segment u_segment (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pack_hold_cycles(cfg.pack_hold_cycles),
+      .beat_valid      (info_4.valid),
+      .beat_first      (info_4.first),
+      .beat_last       (info_4.last),
+      .beat_abort      (info_4.abort_packet),
+      .beat_data       (data_4),
+      .beat_bytes      (bytes_4),
+      .beat_mapped     (mapped_4),
+      .beat_mcast      (info_4.mcast),
+      .beat_voq        (voq_4),
+      .beat_dest       (info_4.dest),
+      .beat_mc_group   (info_4.mc_group),
+      .beat_port       (info_4.port),
+      .beat_tclass     (info_4.tclass),
+      .over_limit      (adm.answer_valid && adm.answer_over_limit),
+      .free_low        (adm.free_low),
+      .cell_valid      (cell_valid),
+      .cell_data       (cell_data),
+      .cell_meta       (cell_meta),
+      .drop_unmapped   (drop_unmapped),
+      .drop_depth      (drop_depth),
+      .drop_reserve    (drop_reserve),
+      .truncated       (truncated),
+      .aborted         (aborted)
+  );
+
+  // Add the payload CRC and hand the cell to the buffer
+  afa_pkt_in_crc u_crc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cell_valid(cell_valid),
+      .cell_data (cell_data),
+      .cell_meta (cell_meta),
+      .out_valid (enq.valid),
+      .out_data  (enq.data),
+      .out_meta  (enq.meta)
+  );
+
+  // Count packets, bytes, drops and cuts
+  logic [2*REG_DATA_W-1:0] rx_packets;
+  logic [2*REG_DATA_W-1:0] rx_bytes;
+  logic [  REG_DATA_W-1:0] rx_packets_hi_latch;
+  logic [  REG_DATA_W-1:0] rx_bytes_hi_latch;
+  logic [  REG_DATA_W-1:0] unmapped_count;
+  logic [  REG_DATA_W-1:0] depth_count;
+  logic [  REG_DATA_W-1:0] reserve_count;
+  logic [  REG_DATA_W-1:0] truncated_count;
+  logic [  REG_DATA_W-1:0] aborted_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_packets      <= '0;
+      rx_bytes        <= '0;
+      unmapped_count  <= '0;
+      depth_count     <= '0;
+      reserve_count   <= '0;
+      truncated_count <= '0;
+      aborted_count   <= '0;
+      events          <= '0;
+    end else begin
+      if (info_4.valid && info_4.first) rx_packets <= rx_packets + 1'b1;
+      if (info_4.valid) rx_bytes <= rx_bytes + (2 * REG_DATA_W)'(bytes_4);
+      if (drop_unmapped) unmapped_count <= unmapped_count + 1'b1;
+      if (drop_depth) depth_count <= depth_count + 1'b1;
+      if (drop_reserve) reserve_count <= reserve_count + 1'b1;
+      if (truncated) truncated_count <= truncated_count + 1'b1;
+      if (aborted) aborted_count <= aborted_count + 1'b1;
+      events <= {aborted, truncated, drop_depth || drop_reserve, drop_unmapped};
+    end
+  end
+
+  // Serve the register window
+  assign table_req = regs.req && (regs.addr >= TABLE_BASE) &&
+      (32'(regs.addr - TABLE_BASE) < SZ.sysports);
+  assign local_req = regs.req && !local_ack && !table_ack && (regs.addr < TABLE_BASE);
+  assign unknown_req = regs.req && !local_ack && !table_ack && !table_req &&
+      (regs.addr >= TABLE_BASE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_ack           <= 1'b0;
+      local_rdata         <= '0;
+      class_map           <= CLASS_MAP_IDENTITY;
+      rx_packets_hi_latch <= '0;
+      rx_bytes_hi_latch   <= '0;
+    end else begin
+      local_ack   <= local_req || unknown_req;
+      local_rdata <= '0;
+      if (local_req) begin
+        case (regs.addr)
+          REG_CLASS_MAP: begin
+            local_rdata <= REG_DATA_W'(class_map);
+            if (regs.write) class_map <= regs.wdata[8*CLASS_W-1:0];
+          end
+          REG_RX_PACKETS_LO: begin
+            local_rdata <= rx_packets[REG_DATA_W-1:0];
+            if (!regs.write) rx_packets_hi_latch <= rx_packets[2*REG_DATA_W-1:REG_DATA_W];
+          end
+          REG_RX_PACKETS_HI: local_rdata <= rx_packets_hi_latch;
+          REG_DROP_UNMAPPED: local_rdata <= unmapped_count;
+          REG_DROP_DEPTH: local_rdata <= depth_count;
+          REG_DROP_RESERVE: local_rdata <= reserve_count;
+          REG_TRUNCATED: local_rdata <= truncated_count;
+          REG_ABORTED: local_rdata <= aborted_count;
+          REG_RX_BYTES_LO: begin
+            local_rdata <= rx_bytes[REG_DATA_W-1:0];
+            if (!regs.write) rx_bytes_hi_latch <= rx_bytes[2*REG_DATA_W-1:REG_DATA_W];
+          end
+          REG_RX_BYTES_HI: local_rdata <= rx_bytes_hi_latch;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Registers of this window are at most 24 bits wide
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_wdata;
+  assign unused_wdata = ^regs.wdata[REG_DATA_W-1:8*CLASS_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign regs.ack = local_ack || table_ack;
+  assign regs.rdata = table_ack ? REG_DATA_W'(table_rdata) : local_rdata;
 
 endmodule

@@ -22,6 +22,8 @@ rtl/lib/afa_ram_1rw.sv
 rtl/lib/afa_sync.sv
 rtl/lib/afa_secded_enc.sv
 rtl/lib/afa_secded_dec.sv
+rtl/afa_csr_apb.sv
+rtl/afa_csr_core.sv
 rtl/afa_csr.sv
 rtl/afa_ebuf_pkg.sv
 rtl/afa_ebuf_fifo.sv
@@ -54,6 +56,9 @@ rtl/afa_link_tx.sv
 rtl/afa_link_rx.sv
 rtl/afa_link_asm.sv
 rtl/afa_link.sv
+rtl/afa_pkt_in_sysport.sv
+rtl/afa_pkt_in_segment.sv
+rtl/afa_pkt_in_crc.sv
 rtl/afa_pkt_in.sv
 rtl/afa_reach.sv
 rtl/afa_reorder_pkg.sv

@@ -1,0 +1,200 @@
+"""Unit tests of afa_pkt_in against the ingress reference model."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from pkt_in_env import IngressEnv, packet_beats
+
+
+def payload(rng, length):
+    return bytes(rng.getrandbits(8) for _ in range(length))
+
+
+async def map_destinations(env, adapters=4, ports=4):
+    """Give each (adapter, port) its own aligned group of eight VOQs."""
+    for adapter in range(adapters):
+        for port in range(ports):
+            index = adapter * 32 + port
+            await env.map_sysport(index, 8 * (adapter * ports + port) % 128)
+
+
+def unicast(rng, adapters=4, ports=4):
+    return {"adapter": rng.randrange(adapters), "port": rng.randrange(ports),
+            "tclass": rng.randrange(8)}
+
+
+@cocotb.test()
+async def test_sizes(dut):
+    """Segment every size from 1 to 9,216 bytes and a few over-length packets."""
+    env = IngressEnv(dut, "sizes")
+    await env.start(pack_hold=0)
+    await map_destinations(env)
+    env.set_running(True)
+    await env.wait_cycles(4)
+    rng = env.rng
+
+    sizes = list(range(1, 9217))
+    sizes += [9217, 9216 + 255, 9216 + 256, 9216 + 257, 12000, 20000]
+    rng.shuffle(sizes)
+    dut._log.info("sending %d packets, sizes 1 to %d bytes", len(sizes), max(sizes))
+    for count, size in enumerate(sizes):
+        sideband = unicast(rng) if rng.random() < 0.8 else {
+            "mcast": True, "mc_group": rng.randrange(64), "tclass": rng.randrange(8),
+            "port": rng.randrange(4)}
+        env.send(packet_beats(payload(rng, size), **sideband), gap=rng.choice([0, 0, 1, 3]))
+        if count % 1000 == 999:
+            await env.drain(extra=0)
+            dut._log.info("  %d packets sent", count + 1)
+    await env.drain()
+    await env.check(dut._log)
+
+
+@cocotb.test()
+async def test_packing_hold(dut):
+    """Pack small packets to one VOQ under each hold setting and random gaps."""
+    env = IngressEnv(dut, "packing")
+    await env.start(pack_hold=2)
+    await map_destinations(env, adapters=2, ports=2)
+    env.set_running(True)
+    rng = env.rng
+    for hold in (2, 1, 3, 0, 7):
+        env.set_pack_hold(hold)
+        await env.wait_cycles(2)
+        dut._log.info("pack hold %d cycles", hold)
+        for _ in range(300):
+            size = rng.choice([1, 2, 17, 64, 65, 100, 128, 191, 192, 193, 250,
+                               rng.randrange(1, 193)])
+            sideband = unicast(rng, adapters=2, ports=2)
+            if rng.random() < 0.7:
+                sideband.update(adapter=0, port=1, tclass=3)
+            if rng.random() < 0.05:
+                sideband = {"mcast": True, "mc_group": 5, "tclass": 3, "port": 1}
+            beats = packet_beats(payload(rng, size), **sideband)
+            if rng.random() < 0.05:
+                beats[-1].abort = True
+            env.send(beats, gap=rng.choice([0, 0, 0, 1, 1, 2, 3, 4, 8]))
+        await env.drain()
+    await env.check(dut._log)
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Poison the last cell of aborted packets and never pack them."""
+    env = IngressEnv(dut, "abort")
+    await env.start()
+    await map_destinations(env)
+    env.set_running(True)
+    rng = env.rng
+    for _ in range(200):
+        size = rng.choice([40, 100, 256, 300, 1000, 5000, 9216, 9300])
+        beats = packet_beats(payload(rng, size), **unicast(rng, adapters=1, ports=1))
+        beats[-1].abort = rng.random() < 0.5
+        env.send(beats, gap=rng.choice([0, 1]))
+    await env.drain()
+    await env.check(dut._log)
+
+
+@cocotb.test()
+async def test_admission_drops(dut):
+    """Drop whole packets for unmapped ports, full VOQs and a low free pool."""
+    env = IngressEnv(dut, "admission")
+    await env.start()
+    await map_destinations(env, adapters=2, ports=2)
+    await env.map_sysport(1 * 32 + 1, 0x40, valid=False)
+    env.set_running(True)
+    rng = env.rng
+    env.full_voqs = {(False, 8 + 2), (False, 24 + 5), (True, 6)}
+    for phase in range(6):
+        low = phase % 2 == 1
+        env.set_free_low(low)
+        dut._log.info("phase %d, free_low %d", phase, int(low))
+        await env.wait_cycles(8)
+        for _ in range(60):
+            size = rng.choice([30, 200, 700, 3000])
+            sideband = {"adapter": rng.randrange(3), "port": rng.randrange(3),
+                        "tclass": rng.randrange(8)}
+            if rng.random() < 0.1:
+                sideband = {"adapter": 20, "port": 0, "tclass": 0}
+            if rng.random() < 0.1:
+                sideband = {"mcast": True, "mc_group": 9, "tclass": rng.choice([6, 1]),
+                            "port": 0}
+            env.send(packet_beats(payload(rng, size), **sideband), gap=rng.choice([0, 2]))
+        await env.drain(extra=10)
+    await env.check(dut._log)
+
+
+@cocotb.test()
+async def test_table_under_traffic(dut):
+    """Rewrite the system-port table and class map while single-beat packets arrive."""
+    env = IngressEnv(dut, "table")
+    await env.start(pack_hold=0)
+    env.set_running(True)
+    rng = env.rng
+
+    dut._log.info("check the table reads back cleared after reset")
+    for index in (0, 1, 17, 255, 511):
+        value = await env.reg_read(0x1000 + index)
+        assert value == 0, f"sysport {index} reads 0x{value:x} after reset"
+
+    dut._log.info("write and read entries while lookups take the RAM")
+    env.idle(10)
+    for _ in range(400):
+        env.send(packet_beats(payload(rng, 64), adapter=0, port=rng.randrange(2), tclass=0))
+    written = {}
+    for index in rng.sample(range(512), 40):
+        value = (rng.randrange(2) << 11) | rng.randrange(2048)
+        await env.reg_write(0x1000 + index, value)
+        written[index] = value
+    for index, value in written.items():
+        read = await env.reg_read(0x1000 + index)
+        assert read == value, f"sysport {index}: wrote 0x{value:x}, read 0x{read:x}"
+    await env.drain()
+    env.accepted.clear()
+    env.seen.clear()
+
+    dut._log.info("apply a class map and send traffic")
+    for index, value in written.items():
+        env.config.sysport_table[index] = (bool(value >> 11), value & 0x7FF)
+    await map_destinations(env, adapters=1, ports=2)
+    class_map = [rng.randrange(8) for _ in range(8)]
+    await env.set_class_map(class_map)
+    read = await env.reg_read(0x000)
+    assert read == sum(offset << (3 * tclass) for tclass, offset in enumerate(class_map))
+    base_counters = await env.read_counters()
+    for _ in range(200):
+        env.send(packet_beats(payload(rng, rng.choice([50, 300])),
+                              adapter=rng.randrange(2), port=rng.randrange(4),
+                              tclass=rng.randrange(8)), gap=rng.choice([0, 1]))
+    await env.drain()
+    failures, counters = env.compare_cells(dut._log)
+    values = await env.read_counters()
+    for name, value in values.items():
+        if value - base_counters[name] != getattr(counters, name):
+            failures.append(f"counter {name}: expected {getattr(counters, name)} more, read "
+                            f"{value - base_counters[name]} more")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def test_reset_and_running(dut):
+    """Hold tready low in reset and while not running, and clear the table in a core reset."""
+    env = IngressEnv(dut, "reset")
+    await env.start()
+    await map_destinations(env, adapters=1, ports=1)
+    await RisingEdge(dut.clk)
+    assert not dut.s_axis_tready.value, "tready high before running"
+    env.set_running(True)
+    await env.wait_cycles(3)
+    assert dut.s_axis_tready.value, "tready low while running"
+    env.set_running(False)
+    await env.wait_cycles(3)
+    assert not dut.s_axis_tready.value, "tready high after running fell"
+
+    dut._log.info("core reset clears the table")
+    dut.rst_n.value = 0
+    await env.wait_cycles(1)
+    assert not dut.s_axis_tready.value, "tready high in reset"
+    await env.wait_cycles(3)
+    dut.rst_n.value = 1
+    value = await env.reg_read(0x1000)
+    assert value == 0, f"sysport 0 reads 0x{value:x} after a core reset"

@@ -1,0 +1,82 @@
+// afa_pkt_in assertions
+
+module afa_pkt_in_check
+  import afa_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            s_axis_tvalid,
+    input logic                            s_axis_tready,
+    input logic           [CELL_BYTES-1:0] s_axis_tkeep,
+    input logic                            query_valid,
+    input logic                            answer_valid,
+    input logic                            enq_valid,
+    input logic                            enq_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the framing fields of the descriptor are checked here
+    input afa_cell_meta_t                  enq_meta,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                            reg_ack
+);
+
+  // Port rules
+  assert property (@(posedge clk) s_axis_tready |-> rst_n)
+  else $error("s_axis_tready high in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && s_axis_tready |-> (s_axis_tkeep != '0) &&
+      ((s_axis_tkeep & (s_axis_tkeep + 1'b1)) == '0))
+  else $error("s_axis beat with empty or gapped tkeep");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
+  else $error("s_axis_tvalid withdrawn before the beat was taken");
+
+  // The buffer takes every cell
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> enq_ready)
+  else $error("enq cell offered while the buffer is not ready");
+
+  // Admission answers arrive at a fixed latency
+  assert property (@(posedge clk) disable iff (!rst_n) query_valid |-> ##ADM_LATENCY answer_valid)
+  else $error("admission answer missing");
+
+  // Cell descriptors
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid |-> (enq_meta.length != '0) && (enq_meta.length <= LEN_W'(CELL_BYTES)))
+  else $error("cell length out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid |-> (enq_meta.eop == (enq_meta.pkt_units != '0)))
+  else $error("pkt_units not on exactly the eop cell");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid && (enq_meta.offset2 != '0) |->
+      enq_meta.sop && enq_meta.eop && !enq_meta.mcast && !enq_meta.poison &&
+      (LEN_W'(enq_meta.offset2) < enq_meta.length))
+  else $error("packed cell with a bad second offset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid && (enq_meta.offset3 != '0) |->
+      (enq_meta.offset2 != '0) && (enq_meta.offset3 > enq_meta.offset2) &&
+      (LEN_W'(enq_meta.offset3) < enq_meta.length))
+  else $error("packed cell with a bad third offset");
+
+  // Register acknowledge is a single pulse
+  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |=> !reg_ack)
+  else $error("register ack held for two cycles");
+
+endmodule
+
+bind afa_pkt_in afa_pkt_in_check u_pkt_in_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tkeep (s_axis_tkeep),
+    .query_valid  (adm.query_valid),
+    .answer_valid (adm.answer_valid),
+    .enq_valid    (enq.valid),
+    .enq_ready    (enq.ready),
+    .enq_meta     (enq.meta),
+    .reg_ack      (regs.ack)
+);
