@@ -67,6 +67,7 @@ rtl/afa_reorder_decide.sv
 rtl/afa_reorder_timer.sv
 rtl/afa_reorder_mcast.sv
 rtl/afa_reorder.sv
+rtl/afa_req_build.sv
 rtl/afa_req.sv
 rtl/afa_rxarb_skid.sv
 rtl/afa_rxarb.sv
