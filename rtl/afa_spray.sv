@@ -69,7 +69,7 @@ module afa_spray
 
   assign link_set = ltx.up & cfg.active_links & PRESENT;
 
-  // Answer a pick with a link in the same cycle
+  // Answer a pick with a link in the same cycle, the first pick after reset takes the lowest link
   logic [ ADAPTERS-1:0][LINK_W-1:0] last_link;
   logic [MAX_LINKS-1:0]             pick_mask;
   logic [MAX_LINKS-1:0]             pick_candidates;
@@ -104,7 +104,7 @@ module afa_spray
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_link <= '0;
+      last_link <= '1;
     end else if (pick_rotate) begin
       last_link[pick_dest[$clog2(ADAPTERS)-1:0]] <= encode(pick_chosen);
     end

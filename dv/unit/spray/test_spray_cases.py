@@ -1,0 +1,275 @@
+"""Spray unit tests: link choice, slot reservation, link loss and cell numbering."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from spray_model import (ADAPTERS, LINKS, LOOPBACK_LINK, SprayModel, pack_meta, unpack_header)
+
+ADAPTER_ID = 3
+SESSION = 0x35
+DROPPED_LINK_DOWN = 0x002
+DATA_CELLS = 0x000
+
+
+class SprayBench:
+    def __init__(self, dut, rng, mesh=False):
+        self.dut = dut
+        self.rng = rng
+        self.model = SprayModel(ADAPTER_ID, mesh)
+        self.mesh = mesh
+        self.cycle = 0
+        self.pick_rate = 0.8
+        self.release_rate = 1.0
+        self.dests = list(range(ADAPTERS))
+        self.link_queue = [0] * LINKS
+        self.pending_cells = {}
+        self.in_b = None
+        self.expect_out = None
+        self.expect_dest_ok = 0
+        self.expect_link_ok = 0
+        self.seen_dest_ok = 0
+        self.choices = {}
+        self.drops = 0
+        self.sent = 0
+        self.loop_cells = deque()
+        self.loop_seen = []
+        self.pending = {}
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.adapter_id.value = ADAPTER_ID
+        dut.mesh_mode.value = int(self.mesh)
+        dut.active_links.value = (1 << 24) - 1
+        dut.session.value = SESSION
+        for name in ("pick_valid", "pick_mcast", "pick_dest", "pick_mc_link", "icell_valid",
+                     "icell_data", "icell_meta", "icell_link", "status_valid", "status_header",
+                     "status_payload", "slot_release", "link_up", "link_mask", "reg_req",
+                     "reg_write", "reg_addr", "reg_wdata"):
+            getattr(dut, name).value = 0
+        dut.ctrl_ready.value = (1 << 24) - 1
+        dut.loop_ready.value = 1
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    def set_masks(self, masks):
+        self.model.mask = list(masks) + [0] * (256 - len(masks))
+        value = 0
+        for dest, mask in enumerate(masks):
+            value |= mask << (24 * dest)
+        self.dut.link_mask.value = value
+
+    def set_up(self, up):
+        self.pending["link_up"] = up
+
+    def set_active(self, active):
+        self.pending["active_links"] = active
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def step(self):
+        dut = self.dut
+        model = self.model
+        await FallingEdge(dut.clk)
+
+        # Apply link state changes from this cycle on
+        for name, value in self.pending.items():
+            getattr(dut, name).value = value
+            if name == "link_up":
+                model.up = value
+            else:
+                model.active = value & ((1 << LINKS) - 1)
+        self.pending = {}
+
+        # Check registered outputs against the end of the last cycle
+        dest_ok = int(dut.dest_ok.value)
+        link_ok = int(dut.link_ok.value)
+        if not self.mesh:
+            assert dest_ok == self.expect_dest_ok, (
+                f"cycle {self.cycle}: dest_ok {dest_ok:x} expected {self.expect_dest_ok:x}")
+        assert link_ok == self.expect_link_ok, (
+            f"cycle {self.cycle}: link_ok {link_ok:x} expected {self.expect_link_ok:x}")
+        data_valid = int(dut.data_valid.value)
+        if self.expect_out is None:
+            assert data_valid == 0, f"cycle {self.cycle}: unexpected cell on {data_valid:x}"
+        else:
+            link, fields = self.expect_out
+            assert data_valid == 1 << link, f"cycle {self.cycle}: cell on {data_valid:x}, not {link}"
+            header = unpack_header(int(dut.data_header.value))
+            for name, value in fields.items():
+                assert header[name] == value, f"cycle {self.cycle}: {name} {header[name]} != {value}"
+            self.link_queue[link] += 1
+            self.sent += 1
+        if int(dut.loop_valid.value) and int(dut.loop_ready.value):
+            self.loop_seen.append(unpack_header(int(dut.loop_header.value)))
+
+        # Release slots of cells the links hold, draining at once on a down link
+        release = 0
+        for link in range(LINKS):
+            if self.link_queue[link] and (not (model.up >> link) & 1
+                                          or self.rng.random() < self.release_rate):
+                release |= 1 << link
+                self.link_queue[link] -= 1
+                if not (model.up >> link) & 1:
+                    self.drops += 1
+        dut.slot_release.value = release
+
+        # Pick toward a destination seen eligible one cycle ago
+        pick_dest = None
+        candidates = [d for d in self.dests if (self.seen_dest_ok >> d) & 1]
+        if self.mesh and ADAPTER_ID in self.dests and model.count and self.rng.random() < 0.3:
+            candidates.append(ADAPTER_ID)
+        if candidates and self.rng.random() < self.pick_rate:
+            pick_dest = self.rng.choice(candidates)
+        self.seen_dest_ok = dest_ok
+        dut.pick_valid.value = int(pick_dest is not None)
+        dut.pick_dest.value = pick_dest or 0
+
+        # Deliver the cell picked two cycles ago
+        cell = self.pending_cells.pop(self.cycle, None)
+        if cell:
+            dest, tclass, link = cell
+            dut.icell_valid.value = 1
+            dut.icell_link.value = link
+            dut.icell_meta.value = pack_meta(dest=dest, tclass=tclass, sop=1, eop=1, length=64,
+                                             port=dest % 32, crc32=dest * 977 + tclass)
+            dut.icell_data.value = self.rng.getrandbits(512)
+        else:
+            dut.icell_valid.value = 0
+
+        await ReadOnly()
+
+        # Compare the same-cycle answer with the model before counting the reservation
+        counts = list(model.count)
+        if pick_dest is not None:
+            want = model.choose(pick_dest)
+            got = int(dut.pick_link.value)
+            assert got == want, f"cycle {self.cycle}: pick to {pick_dest} got {got}, model {want}"
+            if got != LOOPBACK_LINK:
+                assert counts[got] < 4, f"cycle {self.cycle}: link {got} had no free slot"
+                counts[got] += 1
+            self.choices[(pick_dest, got)] = self.choices.get((pick_dest, got), 0) + 1
+            self.pending_cells[self.cycle + 2] = (pick_dest, self.rng.randrange(8), got)
+
+        # The cell in stage B is handed over or dropped on its link's state now
+        self.expect_out = None
+        if self.in_b:
+            dest, tclass, link = self.in_b
+            fields = {"cell_type": 1, "source": ADAPTER_ID, "dest": dest, "tclass": tclass,
+                      "seq": model.next_seq(dest, tclass), "epoch": SESSION & 1, "length": 64,
+                      "port": dest % 32}
+            if link == LOOPBACK_LINK:
+                self.loop_cells.append(fields)
+            elif (model.up >> link) & 1:
+                self.expect_out = (link, fields)
+            else:
+                counts[link] -= 1
+                self.drops += 1
+        self.in_b = cell
+
+        for link in range(LINKS):
+            if (release >> link) & 1:
+                counts[link] -= 1
+        model.count = counts
+        self.expect_dest_ok, self.expect_link_ok = model.dest_ok(counts)
+        self.cycle += 1
+
+    async def read_register(self, address):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.pick_valid.value = 0
+        dut.icell_valid.value = 0
+        dut.reg_req.value = 1
+        dut.reg_write.value = 0
+        dut.reg_addr.value = address
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.reg_ack.value):
+                value = int(dut.reg_rdata.value)
+                break
+        await FallingEdge(dut.clk)
+        dut.reg_req.value = 0
+        return value
+
+
+@cocotb.test()
+async def test_round_robin_balance(dut):
+    """With free slots every destination spreads its cells evenly over its links."""
+    bench = SprayBench(dut, random.Random("spray-balance"))
+    await bench.start()
+    bench.set_masks([(1 << LINKS) - 1] * ADAPTERS)
+    bench.set_up((1 << LINKS) - 1)
+    await bench.run(3000)
+    for dest in range(ADAPTERS):
+        per_link = [bench.choices.get((dest, link), 0) for link in range(LINKS)]
+        dut._log.info("destination %2d: cells per link %s", dest, per_link)
+        assert max(per_link) - min(per_link) <= 1, f"destination {dest} unbalanced {per_link}"
+    dut._log.info("%d cells handed to links", bench.sent)
+
+
+@cocotb.test()
+async def test_slots_and_link_loss(dut):
+    """Slots fill and drain, links go down and return, and every pick matches the model."""
+    rng = random.Random("spray-slots-and-loss")
+    bench = SprayBench(dut, rng)
+    await bench.start()
+    masks = [rng.randrange(1, 1 << LINKS) for _ in range(ADAPTERS)]
+    bench.set_masks(masks)
+    up = (1 << LINKS) - 1
+    bench.set_up(up)
+    bench.release_rate = 0.12
+    for round_index in range(12):
+        await bench.run(rng.randrange(80, 200))
+        link = rng.randrange(LINKS)
+        up &= ~(1 << link)
+        bench.set_up(up)
+        await bench.run(2)
+        dut._log.info("round %d: link %d down, link_ok %02x", round_index, link,
+                      int(dut.link_ok.value))
+        assert not (int(dut.link_ok.value) >> link) & 1
+        await bench.run(rng.randrange(20, 80))
+        if round_index % 3 == 2:
+            bench.set_active(rng.randrange(1 << LINKS) | 1)
+            await bench.run(50)
+            bench.set_active((1 << 24) - 1)
+        up = (1 << LINKS) - 1
+        bench.set_up(up)
+    bench.pick_rate = 0
+    bench.release_rate = 1.0
+    await bench.run(20)
+    dropped = await bench.read_register(DROPPED_LINK_DOWN)
+    sent = await bench.read_register(DATA_CELLS)
+    dut._log.info("%d cells sent, %d dropped for link loss", sent, dropped)
+    assert dropped == bench.drops
+    assert sent == bench.sent
+    assert bench.drops > 0, "no cell met a lost link"
+
+
+@cocotb.test()
+async def test_mesh_loopback(dut):
+    """In mesh mode cells for the adapter itself take the loopback lane in sequence."""
+    rng = random.Random("spray-mesh-loopback")
+    bench = SprayBench(dut, rng, mesh=True)
+    await bench.start()
+    bench.set_masks([0 if d == ADAPTER_ID else (1 << LINKS) - 1 for d in range(ADAPTERS)])
+    bench.set_up((1 << LINKS) - 1)
+    await bench.run(1500)
+    bench.pick_rate = 0
+    await bench.run(20)
+    assert bench.loop_cells, "no cell took the loopback lane"
+    assert len(bench.loop_seen) == len(bench.loop_cells)
+    for want, got in zip(bench.loop_cells, bench.loop_seen):
+        for name, value in want.items():
+            assert got[name] == value, f"loopback {name} {got[name]} != {value}"
+    dut._log.info("%d loopback cells in sequence", len(bench.loop_seen))
