@@ -1,0 +1,646 @@
+"""Adapter reference model"""
+
+import collections
+from dataclasses import dataclass, field
+
+from cell_codec import (
+    CELL_BYTES, CELL_CREDIT, CELL_MCAST, CELL_REACH, CELL_STATUS, CELL_UNICAST,
+    CREDIT_UNITS, MAX_PKT_BYTES, MAX_PKT_CELLS, MAX_PKT_UNITS, OUT_OF_WINDOW_RESYNC,
+    PACK_MAX_BYTES, REORDER_WINDOW, SEQ_MASK, COUNT_MASK, Cell, control_cell, count_diff,
+    count_newer, credit_payload, parse_credit, parse_reach, parse_status, payload_words,
+    status_payload, units_of,
+)
+from system_config import VOQS_PER_GROUP
+
+IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
+
+
+@dataclass
+class Packet:
+    data: bytes
+    dest: int = 0
+    port: int = 0
+    tclass: int = 0
+    mcast: int = 0
+    mc_group: int = 0
+    abort: int = 0
+    source: int = -1
+    ident: int = -1
+    time: int = 0
+
+
+@dataclass
+class Delivered:
+    data: bytes
+    source: int
+    port: int
+    tclass: int
+    mcast: int = 0
+    mc_group: int = 0
+    error: int = 0
+    time: int = 0
+
+
+def split_packed(cell_length, offset2, offset3):
+    """Lengths of the packets of one packed cell."""
+    first = offset2 if offset2 else cell_length
+    lengths = [first]
+    if offset2:
+        second_end = offset3 if offset3 else cell_length
+        lengths.append(second_end - offset2)
+        if offset3:
+            lengths.append(cell_length - offset3)
+    return lengths
+
+
+def segment(packet):
+    """Cells of one packet that is not packed, without sequence numbers."""
+    data = packet.data[:MAX_PKT_BYTES]
+    truncated = len(packet.data) > MAX_PKT_BYTES
+    chunks = [data[i:i + CELL_BYTES] for i in range(0, len(data), CELL_BYTES)]
+    cells = []
+    for index, chunk in enumerate(chunks):
+        last = index == len(chunks) - 1
+        cells.append(Cell(
+            cell_type=CELL_MCAST if packet.mcast else CELL_UNICAST,
+            dest=packet.mc_group if packet.mcast else packet.dest,
+            tclass=packet.tclass, port=packet.port, sop=int(index == 0), eop=int(last),
+            poison=int(last and (packet.abort or truncated)), length=len(chunk),
+            payload=chunk).seal())
+    assert len(cells) <= MAX_PKT_CELLS
+    return cells
+
+
+def pack(packets):
+    """One packed cell from up to three small unicast packets to one VOQ."""
+    data = b"".join(p.data for p in packets)
+    offsets = [0, 0]
+    position = 0
+    for index, packet in enumerate(packets):
+        if index:
+            offsets[index - 1] = position
+        position += len(packet.data)
+    first = packets[0]
+    return Cell(cell_type=CELL_UNICAST, dest=first.dest, tclass=first.tclass, port=first.port,
+                sop=1, eop=1, length=len(data), offset2=offsets[0], offset3=offsets[1],
+                payload=data).seal()
+
+
+def can_pack(packet):
+    return not packet.mcast and not packet.abort and 0 < len(packet.data) <= PACK_MAX_BYTES
+
+
+class Voq:
+    def __init__(self):
+        self.packets = collections.deque()   # queue-level packets: [cells, units, idle_start]
+        self.cells = 0
+        self.enqueued = 0
+        self.credit = 0
+        self.dequeued = 0
+
+
+class Context:
+    def __init__(self):
+        self.known = False
+        self.expected = 0
+        self.held = {}
+        self.first_arrival = None
+        self.first_seq = 0
+        self.open = None
+        self.drop_to_sop = False
+        self.last_release = 0
+        self.out_of_window = 0
+
+
+class Flow:
+    def __init__(self):
+        self.requested = 0
+        self.granted = 0
+        self.session = 0
+        self.synced = False
+        self.sent = collections.deque()      # (time, G) of credit sends
+
+
+class Counters(collections.Counter):
+    pass
+
+
+class AdapterModel:
+    """Transaction-level adapter, used as reference and as a peer on the fabric model."""
+
+    def __init__(self, adapter_id, config, links=None, send=None):
+        self.adapter_id = adapter_id
+        self.config = config
+        self.links = links if links is not None else config.size["links"]
+        self.send = send
+        self.session = 0
+        self.class_map = list(range(config.size["classes"]))
+        self.class_weight = [1] * config.size["classes"]
+        self.depth_limit = 256
+        self.reserve = 40
+        self.delivered = []
+        self.counters = Counters()
+        self.reset(0)
+
+    # State after a core reset
+    def reset(self, now):
+        config = self.config
+        self.session = (self.session + 1) & 0xFF
+        self.running_at = now + config.timers["quiet"]
+        self.sysports = config.sysport_table()
+        self.groups = config.groups_of(self.adapter_id)
+        self.flow_table = config.flow_table(self.adapter_id)
+        self.voqs = collections.defaultdict(Voq)
+        self.mc_queues = collections.defaultdict(collections.deque)
+        self.mc_tag = collections.Counter()
+        self.free_buffers = config.size["ibufs"]
+        self.open_pack = None
+        self.seq = collections.Counter()
+        self.tx_fifo = collections.defaultdict(collections.deque)
+        self.ctrl_fifo = collections.deque()
+        self.link_busy = [0] * self.links
+        self.link_rr = 0
+        self.reach_rows = [(0, -1)] * self.links
+        self.group_changed = set()
+        self.group_priority_sent = {}
+        self.next_refresh = now + config.timers["refresh"]
+        self.contexts = collections.defaultdict(Context)
+        self.mc_partial = {}
+        self.peer_epoch = {}
+        self.flows = collections.defaultdict(Flow)
+        self.shaper = collections.Counter()
+        self.flow_rr = collections.Counter()
+        self.pending_credit = collections.defaultdict(dict)
+        self.last_tick = now
+
+    @property
+    def epoch(self):
+        return self.session & 1
+
+    def running(self, now):
+        return now >= self.running_at
+
+    # Ingress admission and segmentation
+    def voq_of(self, packet):
+        base = self.sysports.get(self.config.sysport(packet.dest, packet.port))
+        if base is None:
+            return None
+        return base + self.class_map[packet.tclass]
+
+    def offer(self, packet, now):
+        """Admit one packet at s_axis; returns the drop reason or None."""
+        packet.source = self.adapter_id
+        self.counters["rx_packets"] += 1
+        self.counters["rx_bytes"] += len(packet.data)
+        if packet.mcast:
+            voq = None
+        else:
+            voq = self.voq_of(packet)
+            if voq is None:
+                self.counters["drop_unmapped"] += 1
+                return "unmapped"
+            if self.voqs[voq].cells >= self.depth_limit:
+                self.counters["drop_depth"] += 1
+                return "depth"
+        if self.free_buffers < self.reserve:
+            self.counters["drop_reserve"] += 1
+            return "reserve"
+        if len(packet.data) > MAX_PKT_BYTES:
+            self.counters["truncated"] += 1
+        if packet.abort:
+            self.counters["aborted"] += 1
+
+        # Join or close the open packed cell
+        if self.open_pack is not None:
+            pack_voq, members, last = self.open_pack
+            joins = (can_pack(packet) and voq == pack_voq and len(members) < 3
+                     and sum(len(p.data) for p in members) + len(packet.data) <= CELL_BYTES
+                     and now - last <= self.config.timers["pack_hold"])
+            if joins:
+                members.append(packet)
+                self.open_pack = (pack_voq, members, now)
+                return None
+            self.close_pack(now)
+        if can_pack(packet):
+            self.open_pack = (voq, [packet], now)
+            return None
+
+        cells = segment(packet)
+        self.enqueue(voq, packet, cells, now)
+        return None
+
+    def close_pack(self, now):
+        voq, members, _ = self.open_pack
+        self.open_pack = None
+        self.enqueue(voq, members[0], [pack(members)], now)
+
+    def enqueue(self, voq, packet, cells, now):
+        self.free_buffers -= len(cells)
+        if packet.mcast:
+            self.mc_queues[packet.tclass].append(cells)
+            return
+        queue = self.voqs[voq]
+        idle_start = not queue.packets and queue.dequeued == queue.enqueued
+        units = sum(units_of(c.length) for c in cells)
+        for cell in cells:
+            cell.meta["voq"] = voq
+        queue.packets.append([cells, units, idle_start])
+        queue.cells += len(cells)
+        queue.enqueued = (queue.enqueued + units) & COUNT_MASK
+        group = voq // VOQS_PER_GROUP
+        self.group_changed.add(group)
+        if idle_start and self.group_priority_sent.get(group, -1) < self.next_refresh:
+            self.group_priority_sent[group] = self.next_refresh
+            self.send_status(group, now)
+            self.counters["priority_sent"] += 1
+
+    # Credit-gated start of VOQ head packets
+    def start_packets(self, now):
+        for voq, queue in self.voqs.items():
+            while queue.packets:
+                cells, units, idle_start = queue.packets[0]
+                room = count_diff(queue.credit, queue.dequeued)
+                if not (room >= units or (idle_start and room > 0)):
+                    break
+                queue.packets.popleft()
+                queue.cells -= len(cells)
+                queue.dequeued = (queue.dequeued + units) & COUNT_MASK
+                self.group_changed.add(voq // VOQS_PER_GROUP)
+                for cell in cells:
+                    key = (cell.dest, cell.tclass)
+                    cell.seq = self.seq[key] & SEQ_MASK
+                    self.seq[key] += 1
+                    self.tx_fifo[cell.dest].append(cell)
+        for tclass, queue in self.mc_queues.items():
+            while queue:
+                cells = queue.popleft()
+                tag = self.mc_tag[tclass] & 0x3FF
+                self.mc_tag[tclass] += 1
+                for index, cell in enumerate(cells):
+                    cell.seq = tag << 6 | index
+                    self.tx_fifo[("mc", cell.dest)].append(cell)
+
+    # Status cells
+    def send_status(self, group, now):
+        entry = self.groups.get(group)
+        if entry is None:
+            return
+        dest, first_flow = entry
+        first_voq = group * VOQS_PER_GROUP
+        pairs = []
+        for voq in range(first_voq, first_voq + VOQS_PER_GROUP):
+            queue = self.voqs.get(voq)
+            pairs.append((queue.enqueued, queue.credit) if queue else (0, 0))
+        payload = status_payload(first_flow, first_voq, self.session, pairs)
+        self.ctrl_fifo.append(control_cell(CELL_STATUS, self.adapter_id, dest, payload, self.epoch))
+        self.counters["status_sent"] += 1
+
+    def refresh(self, now):
+        outstanding = set()
+        for voq, queue in self.voqs.items():
+            if count_newer(queue.enqueued, queue.credit):
+                outstanding.add(voq // VOQS_PER_GROUP)
+        for group in sorted(self.group_changed | outstanding):
+            self.send_status(group, now)
+        self.group_changed = set()
+
+    def on_credit(self, cell):
+        message = parse_credit(cell.payload)
+        for voq, granted in message["entries"]:
+            queue = self.voqs[voq]
+            if message["session"] == self.session and count_newer(granted, queue.credit):
+                queue.credit = granted
+                self.group_changed.add(voq // VOQS_PER_GROUP)
+                self.counters["credits_accepted"] += 1
+            else:
+                self.counters["credits_ignored"] += 1
+
+    # Egress credit scheduler
+    def on_status(self, cell, now):
+        message = parse_status(cell.payload)
+        source = cell.source
+        refresh = self.config.timers["refresh"]
+        for index, (enqueued, credit) in enumerate(message["entries"]):
+            flow_id = message["first_flow"] + index
+            entry = self.flow_table.get(flow_id)
+            if entry is None or entry.source != source:
+                continue
+            flow = self.flows[flow_id]
+            behind = count_diff(flow.granted, credit)
+            if (not flow.synced or flow.session != message["session"]
+                    or count_newer(credit, flow.granted) or behind > IN_FLIGHT_BOUND):
+                flow.requested = enqueued
+                flow.granted = credit
+                flow.session = message["session"]
+                flow.synced = True
+                flow.sent.clear()
+                self.counters["adoptions"] += 1
+                continue
+            if count_newer(enqueued, flow.requested):
+                flow.requested = enqueued
+            while len(flow.sent) > 1 and flow.sent[1][0] <= now - refresh:
+                flow.sent.popleft()
+            if flow.sent and flow.sent[0][0] <= now - refresh and count_newer(flow.sent[0][1], credit):
+                self.pending_credit[(source, flow.session)][entry.source_voq] = flow.granted
+                flow.sent.append((now, flow.granted))
+                self.counters["resends"] += 1
+
+    def idle_credit(self):
+        total = 0
+        for flow in self.flows.values():
+            over = count_diff(flow.granted, flow.requested)
+            if over > 0:
+                total += over + MAX_PKT_UNITS
+        return total
+
+    def grant(self, now, elapsed):
+        rate = self.config.port_rate
+        ports = self.config.ports_used
+        for port in range(ports):
+            self.shaper[port] = min(self.shaper[port] + rate * elapsed, 2 * 65536)
+            while self.shaper[port] >= 65536:
+                backlog = [flow_id for flow_id, entry in self.flow_table.items()
+                           if entry.port == port and flow_id in self.flows
+                           and self.flows[flow_id].synced
+                           and count_newer(self.flows[flow_id].requested, self.flows[flow_id].granted)]
+                if not backlog:
+                    self.shaper[port] = min(self.shaper[port], 65536)
+                    break
+                self.shaper[port] -= 65536
+                start = self.flow_rr[port]
+                backlog.sort(key=lambda f: (f - start - 1) % 4096)
+                flow_id = backlog[0]
+                self.flow_rr[port] = flow_id
+                flow = self.flows[flow_id]
+                new_grant = (flow.granted + CREDIT_UNITS) & COUNT_MASK
+                over = count_diff(new_grant, flow.requested)
+                if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > self.config.idle_budget:
+                    new_grant = flow.requested
+                flow.granted = new_grant
+                flow.sent.append((now, new_grant))
+                entry = self.flow_table[flow_id]
+                self.pending_credit[(entry.source, flow.session)][entry.source_voq] = new_grant
+                self.counters["credits_sent"] += 1
+
+    def flush_credits(self):
+        for (source, session), entries in self.pending_credit.items():
+            items = sorted(entries.items())
+            for start in range(0, len(items), 8):
+                payload = credit_payload(session, items[start:start + 8])
+                self.ctrl_fifo.append(control_cell(CELL_CREDIT, self.adapter_id, source, payload,
+                                                   self.epoch))
+                self.counters["credit_cells"] += 1
+        self.pending_credit.clear()
+
+    # Receive side
+    def receive(self, cell, link, now):
+        if cell.cell_type == CELL_REACH:
+            self.reach_rows[link] = (parse_reach(cell.payload)["reach"], now)
+            return
+        self.check_epoch(cell, now)
+        if cell.cell_type == CELL_STATUS:
+            self.on_status(cell, now)
+        elif cell.cell_type == CELL_CREDIT:
+            self.on_credit(cell)
+        elif cell.cell_type == CELL_UNICAST:
+            self.reorder(cell, now)
+        elif cell.cell_type == CELL_MCAST:
+            self.mc_arrive(cell, now)
+
+    def check_epoch(self, cell, now):
+        last = self.peer_epoch.get(cell.source)
+        self.peer_epoch[cell.source] = cell.epoch
+        if last is None or last == cell.epoch:
+            return
+        self.counters["peer_resets"] += 1
+        for tclass in range(self.config.size["classes"]):
+            context = self.contexts[(cell.source, tclass)]
+            if context.open is not None:
+                self.counters["open_discards"] += 1
+            context.open = None
+            context.held = {seq: held for seq, held in context.held.items()
+                            if held[0].epoch == cell.epoch}
+            context.known = True
+            context.expected = 0
+            context.drop_to_sop = False
+            context.out_of_window = 0
+
+    def reorder(self, cell, now):
+        context = self.contexts[(cell.source, cell.tclass)]
+        if not context.known:
+            if context.first_arrival is None:
+                context.first_arrival = now
+                context.first_seq = cell.seq
+            context.held.setdefault(cell.seq, (cell, now))
+            return
+        ahead = (cell.seq - context.expected) & SEQ_MASK
+        behind = (context.expected - cell.seq) & SEQ_MASK
+        if ahead == 0:
+            context.out_of_window = 0
+            self.release(context, cell, now)
+            self.drain(context, now)
+        elif ahead < REORDER_WINDOW:
+            context.out_of_window = 0
+            if cell.seq in context.held:
+                self.counters["duplicates"] += 1
+            else:
+                context.held[cell.seq] = (cell, now)
+        elif 1 <= behind <= REORDER_WINDOW:
+            context.out_of_window = 0
+            self.counters["duplicates"] += 1
+        else:
+            context.out_of_window += 1
+            self.counters["out_of_window"] += 1
+            if context.out_of_window >= OUT_OF_WINDOW_RESYNC:
+                context.known = False
+                context.held = {cell.seq: (cell, now)}
+                context.first_arrival = now
+                context.first_seq = cell.seq
+                context.out_of_window = 0
+                if context.open is not None:
+                    self.counters["open_discards"] += 1
+                context.open = None
+                self.counters["resyncs"] += 1
+
+    def drain(self, context, now):
+        while context.expected in context.held:
+            cell, _ = context.held.pop(context.expected)
+            self.release(context, cell, now)
+
+    def release(self, context, cell, now):
+        context.expected = (context.expected + 1) & SEQ_MASK
+        context.last_release = now
+        self.counters["released"] += 1
+        if context.drop_to_sop:
+            if not cell.sop:
+                self.counters["dropped_cells"] += 1
+                return
+            context.drop_to_sop = False
+        if cell.sop:
+            if context.open is not None:
+                self.counters["open_discards"] += 1
+            context.open = [cell]
+        elif context.open is None:
+            self.counters["dropped_cells"] += 1
+            return
+        else:
+            context.open.append(cell)
+        if cell.eop:
+            cells, context.open = context.open, None
+            self.output(cells, now)
+
+    def output(self, cells, now, port=None):
+        if any(c.poison for c in cells):
+            self.counters["poison_drops"] += 1
+            return
+        first = cells[0]
+        data = b"".join(c.payload[:c.length] for c in cells)
+        lengths = [len(data)]
+        if len(cells) == 1 and first.cell_type == CELL_UNICAST:
+            lengths = split_packed(first.length, first.offset2, first.offset3)
+        position = 0
+        for length in lengths:
+            self.delivered.append(Delivered(
+                data=data[position:position + length], source=first.source,
+                port=first.port if port is None else port, tclass=first.tclass,
+                mcast=int(first.cell_type == CELL_MCAST),
+                mc_group=first.dest if first.cell_type == CELL_MCAST else 0, time=now))
+            position += length
+        self.counters["tx_packets"] += len(lengths)
+
+    def mc_arrive(self, cell, now):
+        key = (cell.source, cell.tclass, cell.seq >> 6)
+        index = cell.seq & 0x3F
+        cells, started = self.mc_partial.get(key, ({}, now))
+        cells[index] = cell
+        self.mc_partial[key] = (cells, started)
+        if cell.eop:
+            del self.mc_partial[key]
+            ordered = [cells.get(i) for i in range(index + 1)]
+            if None in ordered or not ordered[0].sop:
+                self.counters["mc_discards"] += 1
+                return
+            port = self.config.mc_port(self.adapter_id, cell.dest)
+            if port is None:
+                self.counters["mc_unmapped"] += 1
+                return
+            self.output(ordered, now, port)
+
+    # Reorder timers
+    def run_timers(self, now):
+        timers = self.config.timers
+        for context in self.contexts.values():
+            if not context.known:
+                if context.held and now - context.first_arrival >= timers["skew_hold"]:
+                    self.begin_unknown(context, now)
+                continue
+            while context.held:
+                oldest = min(arrival for _, arrival in context.held.values())
+                if now - oldest < timers["gap_timeout"]:
+                    break
+                self.counters["gap_timeouts"] += 1
+                if context.open is not None:
+                    self.counters["open_discards"] += 1
+                context.open = None
+                context.expected = min(context.held, key=lambda s: (s - context.expected) & SEQ_MASK)
+                context.drop_to_sop = True
+                self.drain(context, now)
+            if not context.held and context.open is not None:
+                if now - context.last_release >= timers["open_timeout"]:
+                    self.counters["open_timeouts"] += 1
+                    self.counters["open_discards"] += 1
+                    context.open = None
+                    context.drop_to_sop = True
+        for key in [k for k, (_, started) in self.mc_partial.items()
+                    if now - started >= timers["gap_timeout"]]:
+            del self.mc_partial[key]
+            self.counters["mc_discards"] += 1
+
+    def begin_unknown(self, context, now):
+        reference = (context.first_seq - REORDER_WINDOW) & SEQ_MASK
+        ordered = sorted(context.held, key=lambda s: (s - reference) & SEQ_MASK)
+        sops = [s for s in ordered if context.held[s][0].sop]
+        context.known = True
+        context.first_arrival = None
+        if not sops:
+            context.held = {}
+            context.drop_to_sop = True
+            return
+        start = sops[0]
+        for seq in ordered:
+            if seq == start:
+                break
+            context.held.pop(seq)
+            self.counters["dropped_cells"] += 1
+        context.expected = start
+        self.drain(context, now)
+
+    # Link choice and transmit
+    def reaches(self, link, dest, now):
+        row, stamp = self.reach_rows[link]
+        if stamp < 0 or now - stamp > self.config.timers["reach_timeout"]:
+            return False
+        return bool(row >> dest & 1)
+
+    def link_up(self, link, now):
+        row, stamp = self.reach_rows[link]
+        return row != 0 and 0 <= now - stamp <= self.config.timers["reach_timeout"]
+
+    def pinned_link(self, group, tclass, now):
+        bucket = (group * 8 + tclass) % 64
+        for step in range(self.links):
+            link = (bucket + step) % self.links
+            if self.link_up(link, now):
+                return link
+        return None
+
+    def tick(self, now, xoff=None):
+        """Advance to cycle now; cells go out through self.send(link, cell, now)."""
+        elapsed = now - self.last_tick
+        self.last_tick = now
+        if not self.running(now):
+            return
+        if self.open_pack is not None and now - self.open_pack[2] > self.config.timers["pack_hold"]:
+            self.close_pack(now)
+        if now >= self.next_refresh:
+            self.next_refresh += self.config.timers["refresh"]
+            self.refresh(now)
+        self.start_packets(now)
+        self.grant(now, elapsed)
+        self.flush_credits()
+        self.run_timers(now)
+        self.transmit(now, xoff)
+
+    def transmit(self, now, xoff):
+        horizon = now + 8
+        for step in range(self.links):
+            link = (self.link_rr + step) % self.links
+            while self.link_busy[link] <= horizon and not (xoff and xoff(self.adapter_id, link)):
+                cell = self.next_cell(link, now)
+                if cell is None:
+                    break
+                cell.source = self.adapter_id
+                cell.epoch = self.epoch
+                self.link_busy[link] = max(self.link_busy[link], now) + 1 + payload_words(cell.length)
+                if cell.is_data:
+                    self.free_buffers += 1
+                self.send(link, cell, now)
+        self.link_rr = (self.link_rr + 1) % self.links
+
+    def next_cell(self, link, now):
+        for index, cell in enumerate(self.ctrl_fifo):
+            if self.reaches(link, cell.dest, now):
+                del self.ctrl_fifo[index]
+                return cell
+        for dest in list(self.tx_fifo):
+            fifo = self.tx_fifo[dest]
+            if not fifo:
+                del self.tx_fifo[dest]
+                continue
+            if isinstance(dest, tuple):
+                if link == self.pinned_link(dest[1], fifo[0].tclass, now):
+                    return fifo.popleft()
+                continue
+            if self.reaches(link, dest, now):
+                return fifo.popleft()
+        return None

@@ -1,0 +1,335 @@
+"""Three-stage Clos fabric model"""
+
+import collections
+import heapq
+import random
+
+from cell_codec import (
+    CELL_MCAST, CELL_REACH, IDLE_WORDS, WORD_MASK, check_cell, control_cell, decode_cell,
+    header_ok, payload_words, reach_payload, unpack_header,
+)
+
+XOFF_ALLOWANCE = 40
+IDLE_WORD_SET = {IDLE_WORDS[0]: 0, IDLE_WORDS[1]: 1}
+
+
+class Port:
+    """One adapter link as seen from its fabric element."""
+
+    def __init__(self, adapter, link, plane, element):
+        self.adapter = adapter
+        self.link = link
+        self.plane = plane
+        self.element = element
+        self.up = True
+        self.queue = []               # (ready, order, cell) toward the adapter
+        self.control = collections.deque()
+        self.words = collections.deque()
+        self.busy_until = 0
+        self.adapter_xoff = 0         # fc[0] last seen from the adapter
+        self.sent_xoff = 0            # fc[0] last sent to the adapter
+        self.sent_xoff_since = None
+        self.forced_xoff = False
+        self.backlog = 0              # cells from this port not yet sent on
+        self.rx_header = None
+        self.rx_words = []
+        self.rx_remaining = 0
+        self.rx_start = 0
+        self.corrupt_next = False
+
+
+class ClosFabric:
+    """Ingress, middle and egress elements of several stacked planes."""
+
+    def __init__(self, config, seed="fabric", rtl_adapters=(), element_ports=4, middles=2,
+                 min_delay=20, max_delay=60, jitter=8, xoff_threshold=24, reach_period=None,
+                 model_period=4):
+        self.config = config
+        self.rng = random.Random(seed)
+        self.links = config.size["links"]
+        self.planes = config.plane_count
+        self.rtl = list(rtl_adapters)
+        self.element_ports = element_ports
+        self.middles = middles
+        self.min_delay = min_delay
+        self.max_delay = max_delay
+        self.jitter = jitter
+        self.xoff_threshold = xoff_threshold
+        self.reach_period = reach_period or config.timers["refresh"]
+        self.model_period = model_period
+        self.models = {}
+        self.ports = {}
+        self.order = 0
+        self.path_delay = {}
+        self.path_last = collections.defaultdict(int)
+        self.middle_rr = collections.Counter()
+        self.port_rr = collections.Counter()
+        self.next_reach = 0
+        self.errors = []
+        self.stats = collections.Counter()
+        self.drop_hook = None
+        self.corrupt_hook = None
+        self.ingress_hook = None
+        self.rtl_cell_listeners = []
+        self.rtl_delivery_listeners = []
+        self.failed_middles = set()
+        for adapter in range(config.system_size):
+            for link in range(self.links):
+                plane = link % self.planes
+                position = adapter * (self.links // self.planes) + link // self.planes
+                self.ports[(adapter, link)] = Port(adapter, link, plane, position // element_ports)
+        self.rtl_ports = {a: [self.ports[(a, l)] for l in range(self.links)] for a in self.rtl}
+        self.rtl_last = {a: None for a in self.rtl}
+
+    # Attach Python adapters
+    def attach(self, model):
+        self.models[model.adapter_id] = model
+        model.send = lambda link, cell, now, a=model.adapter_id: self.inject(a, link, cell, now)
+
+    def xoff(self, adapter, link):
+        port = self.ports[(adapter, link)]
+        return self.fabric_xoff(port) or not port.up
+
+    def fabric_xoff(self, port):
+        return int(port.forced_xoff or port.backlog >= self.xoff_threshold)
+
+    # Knobs
+    def fail_link(self, adapter, link):
+        port = self.ports[(adapter, link)]
+        port.up = False
+        self.stats["cells_lost_link_down"] += len(port.queue) + bool(port.words)
+        for _, _, cell in port.queue:
+            self.release_backlog(cell)
+        port.queue = []
+        port.control.clear()
+        port.words.clear()
+        port.rx_header = None
+        port.rx_remaining = 0
+
+    def restore_link(self, adapter, link):
+        self.ports[(adapter, link)].up = True
+
+    def set_delay(self, min_delay, max_delay, jitter):
+        self.min_delay, self.max_delay, self.jitter = min_delay, max_delay, jitter
+        self.path_delay.clear()
+
+    # Routing
+    def destinations(self, cell):
+        if cell.cell_type == CELL_MCAST:
+            return sorted(self.config.mc_groups.get(cell.dest, {}))
+        return [cell.dest]
+
+    def inject(self, adapter, link, cell, now):
+        """A whole cell from an adapter enters its ingress element."""
+        source = self.ports[(adapter, link)]
+        if not source.up:
+            self.stats["cells_in_on_down_link"] += 1
+            return
+        if cell.cell_type == CELL_REACH:
+            return
+        if self.ingress_hook:
+            self.ingress_hook(adapter, link, cell, now)
+        if self.drop_hook and self.drop_hook(adapter, link, cell):
+            self.stats["cells_dropped"] += 1
+            return
+        self.stats["cells_in"] += 1
+        for dest in self.destinations(cell):
+            self.route(source, dest, cell, now)
+
+    def route(self, source, dest, cell, now):
+        candidates = [self.ports[(dest, l)] for l in range(source.plane, self.links, self.planes)
+                      if (dest, l) in self.ports and self.ports[(dest, l)].up]
+        middles = [m for m in range(self.middles) if (source.plane, m) not in self.failed_middles]
+        if not candidates or not middles:
+            self.stats["cells_unreachable"] += 1
+            return
+        if cell.cell_type == CELL_MCAST:
+            # Pin a multicast flow to one path so its cells stay in order
+            flow = cell.source * 64 + cell.dest * 8 + cell.tclass
+            middle = middles[flow % len(middles)]
+            target = candidates[flow % len(candidates)]
+        else:
+            key = (source.plane, source.element)
+            middle = middles[self.middle_rr[key] % len(middles)]
+            self.middle_rr[key] += 1
+            target = candidates[self.port_rr[(dest, source.plane)] % len(candidates)]
+            self.port_rr[(dest, source.plane)] += 1
+        path = (source.plane, source.element, middle, target.element)
+        if path not in self.path_delay:
+            self.path_delay[path] = self.rng.randint(self.min_delay, self.max_delay)
+        ready = now + self.path_delay[path] + self.rng.randint(0, self.jitter)
+        ready = max(ready, self.path_last[path])
+        self.path_last[path] = ready
+        copy = cell.copy()
+        copy.meta["from"] = (source.adapter, source.link)
+        source.backlog += 1
+        self.order += 1
+        heapq.heappush(target.queue, (ready, self.order, copy))
+
+    def release_backlog(self, cell):
+        origin = cell.meta.get("from")
+        if origin is not None:
+            port = self.ports[origin]
+            port.backlog = max(0, port.backlog - 1)
+
+    def reach_bits(self, plane):
+        bits = 0
+        for (adapter, link), port in self.ports.items():
+            if port.plane == plane and port.up:
+                bits |= 1 << adapter
+        if all((plane, m) in self.failed_middles for m in range(self.middles)):
+            bits = 0
+        return bits
+
+    def send_reach(self, now):
+        rows = {plane: self.reach_bits(plane) for plane in range(self.planes)}
+        for port in self.ports.values():
+            if port.up:
+                payload = reach_payload(rows[port.plane], sender=port.element)
+                port.control.append(control_cell(CELL_REACH, 0, port.adapter, payload))
+
+    # Per-cycle work
+    def step(self, now):
+        if now >= self.next_reach:
+            self.next_reach = now + self.reach_period
+            self.send_reach(now)
+        for adapter, model in self.models.items():
+            for link in range(self.links):
+                self.deliver_model(self.ports[(adapter, link)], model, now)
+            if now % self.model_period == 0:
+                model.tick(now, self.xoff)
+
+    def next_for(self, port, now, adapter_xoff):
+        if port.control:
+            return port.control.popleft()
+        if port.queue and port.queue[0][0] <= now and not adapter_xoff:
+            cell = heapq.heappop(port.queue)[2]
+            self.release_backlog(cell)
+            return cell
+        return None
+
+    def deliver_model(self, port, model, now):
+        while port.busy_until <= now:
+            cell = self.next_for(port, now, False)
+            if cell is None:
+                return
+            port.busy_until = max(port.busy_until, now) + 1 + payload_words(cell.length)
+            if self.corrupt_hook and self.corrupt_hook(port.adapter, port.link, cell):
+                self.stats["cells_corrupted"] += 1
+                continue
+            model.receive(cell, port.link, port.busy_until)
+
+    def rtl_words(self, adapter, now):
+        """Words toward one RTL adapter this cycle: (data vector, ctrl, valid, pcs_ok) or None if unchanged."""
+        data = 0
+        ctrl = 0
+        valid = 0
+        pcs = 0
+        for port in self.rtl_ports[adapter]:
+            link = port.link
+            if not port.up:
+                continue
+            valid |= 1 << link
+            pcs |= 1 << link
+            if not port.words:
+                cell = self.next_for(port, now, port.adapter_xoff)
+                if cell is not None:
+                    words = cell.words(fc=self.fabric_xoff(port))
+                    if self.corrupt_hook and self.corrupt_hook(adapter, link, cell):
+                        index = self.rng.randrange(1, len(words))
+                        words[index] ^= 1 << self.rng.randrange(128)
+                        self.stats["cells_corrupted"] += 1
+                    port.words.extend((word, i == 0, cell) for i, word in enumerate(words))
+            if port.words:
+                word, is_ctrl, cell = port.words.popleft()
+                if not port.words:
+                    for listener in self.rtl_delivery_listeners:
+                        listener(adapter, link, cell, now)
+            else:
+                word, is_ctrl = IDLE_WORDS[self.fabric_xoff(port)], True
+            if is_ctrl:
+                self.note_sent_xoff(port, word >> 79 & 1, now)
+            data |= word << (128 * link)
+            ctrl |= is_ctrl << link
+        result = (data, ctrl, valid, pcs)
+        if result == self.rtl_last[adapter]:
+            return None
+        self.rtl_last[adapter] = result
+        return result
+
+    def rtl_idle(self, adapter, idle_mask, xoff_mask, now):
+        """Fast path: every link of the adapter sent an idle word."""
+        for port in self.rtl_ports[adapter]:
+            if port.rx_remaining:
+                self.framing(port, "idle word inside a cell", now)
+            self.note_xoff(port, xoff_mask >> port.link & 1, now)
+
+    def note_xoff(self, port, xoff, now):
+        port.adapter_xoff = xoff
+
+    def note_sent_xoff(self, port, xoff, now):
+        if xoff and not port.sent_xoff:
+            port.sent_xoff_since = now
+        port.sent_xoff = xoff
+
+    def framing(self, port, text, now):
+        self.errors.append(f"cycle {now} adapter {port.adapter} link {port.link}: {text}")
+        port.rx_header = None
+        port.rx_remaining = 0
+        port.rx_words = []
+
+    def rtl_tx(self, adapter, data, ctrl, now):
+        """Words from one RTL adapter this cycle."""
+        for port in self.rtl_ports[adapter]:
+            link = port.link
+            word = (data >> (128 * link)) & WORD_MASK
+            if ctrl >> link & 1:
+                if word in IDLE_WORD_SET:
+                    if port.rx_remaining:
+                        self.framing(port, "idle word inside a cell", now)
+                    self.note_xoff(port, IDLE_WORD_SET[word], now)
+                    continue
+                if port.rx_remaining:
+                    self.framing(port, "control word inside a cell", now)
+                if not header_ok(word):
+                    self.framing(port, f"bad header crc16 {word:032x}", now)
+                    continue
+                header = unpack_header(word)
+                if header.cell_type == 0:
+                    self.framing(port, f"malformed idle word {word:032x}", now)
+                    continue
+                # Allow one cell in progress plus the receive pipeline before XOFF must hold
+                if port.sent_xoff and now - port.sent_xoff_since > XOFF_ALLOWANCE:
+                    self.errors.append(f"cycle {now} adapter {adapter} link {link}: "
+                                       f"cell started {now - port.sent_xoff_since} cycles into XOFF")
+                port.rx_header = word
+                port.rx_words = []
+                port.rx_remaining = payload_words(header.length) if 0 < header.length <= 256 else 4
+                port.rx_start = now
+                self.note_xoff(port, header.fc & 1, now)
+            else:
+                if not port.rx_remaining:
+                    self.framing(port, "payload word outside a cell", now)
+                    continue
+                port.rx_words.append(word)
+                port.rx_remaining -= 1
+                if port.rx_remaining == 0:
+                    self.rtl_cell(port, now)
+
+    def rtl_cell(self, port, now):
+        header, words = port.rx_header, port.rx_words
+        port.rx_header = None
+        port.rx_words = []
+        faults = check_cell(header, words)
+        if faults:
+            self.errors.append(f"cycle {now} adapter {port.adapter} link {port.link}: "
+                               + ", ".join(faults))
+            return
+        cell = decode_cell(header, words)
+        cell.meta["start"] = port.rx_start
+        cell.meta["end"] = now
+        self.stats["rtl_cells"] += 1
+        for listener in self.rtl_cell_listeners:
+            listener(port.adapter, port.link, cell)
+        if port.up:
+            self.inject(port.adapter, port.link, cell, now)

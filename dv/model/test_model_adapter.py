@@ -1,0 +1,214 @@
+"""Adapter reference model checks"""
+
+import random
+
+from adapter_model import AdapterModel, Packet, pack, segment, split_packed
+from cell_codec import (
+    CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload, control_cell,
+    parse_status, status_payload,
+)
+from system_config import SystemConfig
+
+
+def data_of(length, seed):
+    rng = random.Random(seed)
+    return bytes(rng.getrandbits(8) for _ in range(length))
+
+
+def model(adapter=0, **config_args):
+    config = SystemConfig(system_size=4, **config_args)
+    sent = []
+    adapter_model = AdapterModel(adapter, config, send=lambda link, cell, now: sent.append(cell))
+    return adapter_model, sent
+
+
+def test_segment_sizes():
+    for length, cells in ((1, 1), (256, 1), (257, 2), (9216, 36)):
+        print(f"segment {length} bytes")
+        out = segment(Packet(data=data_of(length, length), dest=1))
+        assert len(out) == cells
+        assert out[0].sop and out[-1].eop and not any(c.poison for c in out)
+        assert b"".join(c.payload for c in out) == data_of(length, length)
+        assert sum(c.length for c in out) == length
+
+
+def test_segment_over_length_and_abort():
+    out = segment(Packet(data=data_of(MAX_PKT_BYTES + 300, 1), dest=1))
+    assert len(out) == 36 and out[-1].eop and out[-1].poison
+    assert not any(c.poison for c in out[:-1])
+    out = segment(Packet(data=data_of(600, 2), dest=1, abort=1))
+    assert [c.poison for c in out] == [0, 0, 1]
+
+
+def test_pack_offsets_round_trip():
+    packets = [Packet(data=data_of(n, n), dest=1) for n in (70, 1, 120)]
+    cell = pack(packets)
+    assert (cell.length, cell.offset2, cell.offset3) == (191, 70, 71)
+    assert split_packed(cell.length, cell.offset2, cell.offset3) == [70, 1, 120]
+    assert split_packed(100, 0, 0) == [100]
+    assert split_packed(100, 40, 0) == [40, 60]
+
+
+def test_packing_rules():
+    adapter, _ = model()
+    for index in range(4):
+        adapter.offer(Packet(data=data_of(60, index), dest=1, port=0, tclass=2), now=index)
+    adapter.offer(Packet(data=data_of(60, 9), dest=1, port=1, tclass=2), now=4)
+    adapter.offer(Packet(data=data_of(200, 10), dest=1, port=1, tclass=2), now=5)
+    queue = adapter.voqs[adapter.config.voq_base(1, 0) + 2]
+    assert [len(cells) for cells, _, _ in queue.packets] == [1, 1]
+    first = queue.packets[0][0][0]
+    assert (first.length, first.offset2, first.offset3) == (180, 60, 120)
+    other = adapter.voqs[adapter.config.voq_base(1, 1) + 2]
+    assert [cells[0].length for cells, _, _ in other.packets] == [60, 200]
+
+
+def test_admission_drops():
+    adapter, _ = model()
+    assert adapter.offer(Packet(data=b"x" * 300, dest=9, port=0), 0) == "unmapped"
+    adapter.depth_limit = 2
+    assert adapter.offer(Packet(data=b"x" * 600, dest=1, port=0), 0) is None
+    assert adapter.offer(Packet(data=b"x" * 600, dest=1, port=0), 10) == "depth"
+    adapter.free_buffers = 39
+    assert adapter.offer(Packet(data=b"x" * 600, dest=2, port=0), 20) == "reserve"
+    assert adapter.counters["drop_unmapped"] == adapter.counters["drop_depth"] == 1
+
+
+def give_credit(adapter, voq, granted, source=1):
+    payload = credit_payload(adapter.session, [(voq, granted)])
+    adapter.on_credit(control_cell(4, source, adapter.adapter_id, payload))
+
+
+def test_start_rules():
+    adapter, _ = model()
+    adapter.running_at = 0
+    voq = adapter.config.voq_base(1, 0)
+    adapter.offer(Packet(data=b"a" * 1000, dest=1, port=0), 0)
+    adapter.offer(Packet(data=b"b" * 1000, dest=1, port=0), 1)
+    adapter.start_packets(2)
+    assert adapter.voqs[voq].dequeued == 0
+    give_credit(adapter, voq, 1)
+    adapter.start_packets(3)
+    print("idle start lets the first packet overdraw")
+    assert adapter.voqs[voq].dequeued == 16
+    adapter.start_packets(4)
+    assert adapter.voqs[voq].dequeued == 16
+    give_credit(adapter, voq, 31)
+    adapter.start_packets(5)
+    assert adapter.voqs[voq].dequeued == 16
+    give_credit(adapter, voq, 32)
+    adapter.start_packets(6)
+    assert adapter.voqs[voq].dequeued == 32
+    seqs = [c.seq for c in adapter.tx_fifo[1]]
+    assert seqs == list(range(8))
+
+
+def test_credit_session_and_serial_check():
+    adapter, _ = model()
+    voq = 5
+    adapter.on_credit(control_cell(4, 1, 0, credit_payload(adapter.session + 1, [(voq, 10)])))
+    assert adapter.voqs[voq].credit == 0
+    give_credit(adapter, voq, 10)
+    give_credit(adapter, voq, 5)
+    assert adapter.voqs[voq].credit == 10
+    assert adapter.counters["credits_ignored"] == 2
+
+
+def unicast(seq, sop=1, eop=1, source=1, tclass=0, epoch=0, data=b"p"):
+    return Cell(cell_type=CELL_UNICAST, source=source, dest=0, tclass=tclass, seq=seq & SEQ_MASK,
+                epoch=epoch, sop=sop, eop=eop, length=len(data), payload=data).seal()
+
+
+def started_context(adapter, expected, source=1, tclass=0):
+    context = adapter.contexts[(source, tclass)]
+    context.known = True
+    context.expected = expected
+    adapter.peer_epoch[source] = 0
+    return context
+
+
+def test_reorder_in_order_release_and_duplicates():
+    adapter, _ = model()
+    started_context(adapter, 100)
+    for seq in (102, 101, 100, 101, 103):
+        adapter.receive(unicast(seq, data=bytes([seq])), 0, seq)
+    assert [d.data for d in adapter.delivered] == [bytes([s]) for s in (100, 101, 102, 103)]
+    assert adapter.counters["duplicates"] == 1
+
+
+def test_gap_straddling_sequence_wrap():
+    adapter, _ = model()
+    started_context(adapter, 0xFFFD)
+    adapter.receive(unicast(0xFFFD, sop=1, eop=0, data=b"A"), 0, 0)
+    adapter.receive(unicast(0x0000, sop=0, eop=1, data=b"C"), 0, 10)
+    adapter.receive(unicast(0x0001, sop=1, eop=1, data=b"D"), 0, 12)
+    adapter.run_timers(10 + 1699)
+    assert adapter.delivered == []
+    adapter.run_timers(10 + 1700)
+    print("gap timeout skips across the wrap to the next start of packet")
+    assert [d.data for d in adapter.delivered] == [b"D"]
+    assert adapter.contexts[(1, 0)].expected == 2
+    assert adapter.counters["gap_timeouts"] == 1
+
+
+def test_open_timeout_and_peer_reset():
+    adapter, _ = model()
+    started_context(adapter, 7)
+    adapter.receive(unicast(7, sop=1, eop=0, data=b"A"), 0, 0)
+    adapter.run_timers(27199)
+    assert adapter.contexts[(1, 0)].open is not None
+    adapter.run_timers(27200)
+    assert adapter.contexts[(1, 0)].open is None
+    adapter.receive(unicast(9, sop=1, eop=1, data=b"X"), 0, 27300)
+    adapter.receive(unicast(8, sop=0, eop=1, data=b"B"), 0, 27301)
+    assert [d.data for d in adapter.delivered] == [b"X"]
+    adapter.receive(unicast(0, sop=1, eop=1, epoch=1, data=b"N"), 0, 27400)
+    print("epoch change restarts the context at sequence 0")
+    assert [d.data for d in adapter.delivered] == [b"X", b"N"]
+    assert adapter.counters["peer_resets"] == 1
+
+
+def test_unknown_start_waits_for_skew():
+    adapter, _ = model()
+    adapter.receive(unicast(501, sop=0, eop=1, data=b"B"), 0, 0)
+    adapter.receive(unicast(503, sop=1, eop=1, data=b"D"), 0, 5)
+    adapter.receive(unicast(502, sop=1, eop=1, data=b"C"), 0, 9)
+    adapter.run_timers(849)
+    assert adapter.delivered == []
+    adapter.run_timers(850)
+    assert [d.data for d in adapter.delivered] == [b"C", b"D"]
+
+
+def test_status_adoption_and_grants():
+    adapter, _ = model(adapter=1)
+    adapter.running_at = 0
+    source = 0
+    first_flow = adapter.config.flow_base(source, 0)
+    first_voq = adapter.config.voq_base(1, 0)
+    pairs = [(100, 40)] + [(0, 0)] * 7
+    status = control_cell(CELL_STATUS, source, 1, status_payload(first_flow, first_voq, 3, pairs))
+    adapter.receive(status, 0, 0)
+    flow = adapter.flows[first_flow]
+    assert (flow.requested, flow.granted, flow.session) == (100, 40, 3)
+    adapter.grant(1000, 65536 * 4 // adapter.config.port_rate)
+    assert flow.granted == 104
+    adapter.flush_credits()
+    credit = adapter.ctrl_fifo[-1]
+    assert credit.dest == source
+    print("stale session in a status re-adopts the flow")
+    status = control_cell(CELL_STATUS, source, 1, status_payload(first_flow, first_voq, 4,
+                                                                  [(8, 0)] + [(0, 0)] * 7))
+    adapter.receive(status, 0, 2000)
+    assert (flow.requested, flow.granted, flow.session) == (8, 0, 4)
+
+
+def test_status_cells_carry_counts():
+    adapter, _ = model()
+    adapter.running_at = 0
+    adapter.offer(Packet(data=b"q" * 700, dest=2, port=1, tclass=3), 0)
+    status = [c for c in adapter.ctrl_fifo if c.cell_type == CELL_STATUS][-1]
+    message = parse_status(status.payload)
+    assert status.dest == 2
+    assert message["first_voq"] == adapter.config.voq_base(2, 1)
+    assert message["first_flow"] == adapter.config.flow_base(0, 1)
+    assert message["entries"][3] == (11, 0)

@@ -1,0 +1,417 @@
+"""Top-level tests of two adapters on the fabric model"""
+
+import itertools
+import json
+import pathlib
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import afa_regs as regs
+from pair_env import RTL_IDS, PairEnv
+from traffic import TrafficGenerator
+
+CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+                    / "top_cases.json").read_text())
+A, B = RTL_IDS
+PEER = 2
+INGRESS_TARGET = 48
+EGRESS_TARGET = 40
+
+
+async def started(dut, name, **args):
+    env = PairEnv(dut, name, **args)
+    await env.bring_up()
+    return env
+
+
+async def warm_credit(env, source, dest, port, tclass, count=2):
+    """Pass a few packets so the VOQ holds idle credit afterwards."""
+    for index in range(count):
+        env.offer(env.packet(source, dest, 1000, port=port, tclass=tclass, seed=f"warm-{index}"))
+    assert await env.wait_idle(8000), "warm-up packets not delivered"
+    await env.cycles(2 * env.config.timers["refresh"])
+
+
+@cocotb.test()
+async def reset_values(dut):
+    """ID and STATUS after reset, PSLVERR while the core is in reset."""
+    env = PairEnv(dut, "reset_values", max_cycles=4000)
+    await env.start()
+    for rtl in env.rtl:
+        rtl.presetn.value = 1
+    await env.cycles(8)
+    for rtl in env.rtl:
+        status = await rtl.read(regs.CSR_STATUS)
+        env.log.info(f"adapter {rtl.adapter_id} STATUS in core reset {status:#x}")
+        assert status & regs.STATUS_IN_RESET, "STATUS.core_in_reset clear while rst_n is low"
+        await rtl.read(regs.CSR_ID, error_expected=True)
+    for rtl in env.rtl:
+        rtl.rst_n.value = 1
+        rtl.in_reset = False
+    await RisingEdge(dut.clk)
+    for rtl in env.rtl:
+        value = await rtl.read(regs.CSR_ID)
+        assert value == regs.ID_VALUE, f"ID reads {value:#x}"
+        status = await rtl.read(regs.CSR_STATUS)
+        assert status == 0, f"STATUS after reset {status:#x}"
+        pack_hold = await rtl.read(regs.CSR_PACK_HOLD)
+        assert pack_hold == 2, f"PACK_HOLD default {pack_hold}"
+        refresh = await rtl.read(regs.CSR_REFRESH_CYCLES)
+        assert refresh == 425, f"REFRESH_CYCLES default {refresh}"
+    assert not env.fabric.errors, env.fabric.errors[0]
+    env.log.info("reset values checked on both adapters")
+
+
+@cocotb.test()
+async def single_packets(dut):
+    """One packet at a time across 1 to 9,216 bytes, between both adapters and a peer."""
+    env = await started(dut, "single_packets", max_cycles=120000)
+    routes = [(A, B), (B, A), (A, PEER), (PEER, A)]
+    for size in CASES["single_packet_sizes"]:
+        for index, (source, dest) in enumerate(routes):
+            env.offer(env.packet(source, dest, size, port=index % env.config.ports_used,
+                                 tclass=size % 8))
+            assert await env.wait_idle(6000), f"{size}-byte packet {source}->{dest} not delivered"
+        env.log.info(f"{size}-byte packets delivered on every route")
+    await env.finish()
+
+
+@cocotb.test()
+async def packing(dut):
+    """Bursts of small packets to one VOQ are packed and come out as separate packets."""
+    env = await started(dut, "packing", max_cycles=40000)
+    packed = []
+    env.fabric.rtl_cell_listeners.append(
+        lambda adapter, link, cell: packed.append(cell) if cell.offset2 else None)
+    for index, burst in enumerate(CASES["packing_bursts"]):
+        for size in burst:
+            env.offer(env.packet(A, B, size, port=1, tclass=3))
+        assert await env.wait_idle(6000), f"burst {burst} not delivered"
+        env.log.info(f"burst {burst} delivered, packed cells so far {len(packed)}")
+    assert packed, "no packed cell seen on any link"
+    for cell in packed:
+        assert cell.sop and cell.eop, "packed cell without sop and eop"
+        assert cell.offset2 < (cell.offset3 or cell.length) <= cell.length
+    await env.finish()
+
+
+@cocotb.test()
+async def admission_drops(dut):
+    """Unmapped destination, abort and over-length packets are counted and never delivered."""
+    env = await started(dut, "admission_drops", max_cycles=40000)
+    env.offer(env.packet(A, B, 500, port=3, tclass=1))
+    env.offer(env.packet(A, 9, 300, port=0), expect_drop=True)
+    env.offer(env.packet(A, B, 700, port=0, tclass=2, abort=1), expect_drop=True)
+    env.offer(env.packet(A, B, 9216 + 700, port=0, tclass=2), expect_drop=True)
+    env.offer(env.packet(A, B, 800, port=0, tclass=2))
+    await env.cycles(4000)
+    counts = await env.finish(expect_drops=3)
+    assert counts[A]["drop_unmapped"] == 1, "DROP_UNMAPPED"
+    assert counts[A]["aborted"] == 1, "ABORTED"
+    assert counts[A]["truncated"] == 1, "TRUNCATED"
+    assert counts[B]["poison_drops"] == 2, "POISON_DROPS at the egress"
+
+
+@cocotb.test()
+async def multicast(dut):
+    """A multicast group reaches both adapters and a peer on their own ports."""
+    groups = {5: {A: 1, B: 2, PEER: 0}}
+    env = await started(dut, "multicast", mc_groups=groups, max_cycles=40000)
+    for index, size in enumerate((100, 256, 700, 3000)):
+        env.offer(env.packet(A, 0, size, tclass=index, mcast=1, mc_group=5))
+        env.offer(env.packet(PEER, 0, size + 1, tclass=index, mcast=1, mc_group=5))
+    assert await env.wait_idle(10000), "multicast packets not delivered"
+    await env.finish()
+
+
+@cocotb.test()
+async def m_axis_backpressure(dut):
+    """Irregular m_axis_tready at both adapters loses nothing and keeps order."""
+    env = await started(dut, "m_axis_backpressure", max_cycles=60000)
+    for rtl in env.rtl:
+        rtl.sink.set_pause_generator(itertools.cycle([1, 1, 0, 1, 0, 0, 0, 1, 1, 1]))
+    for index in range(60):
+        env.offer(env.packet(A, B, 200 + 97 * index, port=index % 4, tclass=index % 3))
+        env.offer(env.packet(PEER, A, 300 + 53 * index, port=index % 4, tclass=index % 2))
+        await env.cycles(40)
+    assert await env.wait_idle(20000), "packets stuck behind backpressure"
+    await env.finish()
+
+
+@cocotb.test()
+async def latency(dut):
+    """Ingress and egress latency against the targets."""
+    env = await started(dut, "latency", max_cycles=40000)
+    await warm_credit(env, A, B, port=2, tclass=4)
+    accepted = []
+    outputs = []
+
+    def watch(now):
+        rtl_a, rtl_b = env.rtl
+        if rtl_a.s_tvalid.value and rtl_a.s_tready.value:
+            accepted.append(now)
+        if rtl_b.m_tvalid.value and rtl_b.m_tready.value:
+            outputs.append(now)
+
+    env.cycle_hooks.append(watch)
+    env.last_word_to_rtl.clear()
+    env.first_header.clear()
+    packet = env.packet(A, B, 600, port=2, tclass=4, seed="latency")
+    env.offer(packet)
+    assert await env.wait_idle(4000), "latency packet not delivered"
+    env.cycle_hooks.remove(watch)
+    header = env.first_header.get((A, B, 4, packet.data[:16]))
+    last_words = [t for adapter, source, tclass, t in env.last_word_to_rtl
+                  if adapter == B and source == A and tclass == 4]
+    assert accepted and header is not None and last_words and outputs, "latency events missing"
+    ingress = header - accepted[0]
+    egress = outputs[0] - last_words[-1]
+    env.log.info(f"ingress latency {ingress} cycles (target {INGRESS_TARGET}), "
+                 f"egress latency {egress} cycles (target {EGRESS_TARGET})")
+    await env.finish()
+    assert ingress <= INGRESS_TARGET, f"ingress latency {ingress} cycles"
+    assert egress <= EGRESS_TARGET, f"egress latency {egress} cycles"
+
+
+async def steady_traffic(env, stop, sources=(A, B, PEER), gap=60):
+    """Offer packets between every listed source and the other adapters until stop is set."""
+    index = 0
+    dests = [A, B, PEER, 3]
+    while not stop[0]:
+        for source in sources:
+            dest = dests[(index + source + 1) % len(dests)]
+            if dest == source:
+                dest = dests[(index + source + 2) % len(dests)]
+            env.offer(env.packet(source, dest, 100 + (index * 211) % 3000,
+                                 port=index % env.config.ports_used, tclass=index % 8))
+        index += 1
+        await env.cycles(gap)
+
+
+@cocotb.test()
+async def core_reset_alone(dut):
+    """Core reset of A in mid-traffic: APB keeps answering, B and the peers run on."""
+    env = await started(dut, "core_reset_alone", max_cycles=80000)
+    stop = [False]
+    traffic = cocotb.start_soon(steady_traffic(env, stop, sources=(B, PEER)))
+    await env.cycles(1500)
+    rtl = env.rtl[0]
+    session = await rtl.read(regs.CSR_SESSION)
+    env.log.info(f"resetting the core of adapter A at cycle {env.now}, session {session}")
+    rtl.in_reset = True
+    rtl.rst_n.value = 0
+    await env.cycles(4)
+    await rtl.read(regs.CSR_ID, error_expected=True)
+    status = await rtl.read(regs.CSR_STATUS)
+    assert status & regs.STATUS_IN_RESET, f"STATUS {status:#x} during core reset"
+    await env.cycles(20)
+    assert not rtl.s_tready.value, "s_axis_tready high during core reset"
+    rtl.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    rtl.in_reset = False
+    value = await rtl.read(regs.CSR_ID)
+    assert value == regs.ID_VALUE, f"first access after core reset read {value:#x}"
+    new_session = await rtl.read(regs.CSR_SESSION)
+    assert new_session == (session + 1) & 0xFF, f"SESSION {session} -> {new_session}"
+
+    # Packets to or from A around its reset may be lost, and are forgiven
+    for key, queue in env.scoreboard.expected.items():
+        if A in (key[0], key[1]):
+            for packet in queue:
+                env.scoreboard.must_drop.add((key, packet.ident))
+    await env.configure(rtl)
+    await env.enable(rtl)
+    await env.wait_running(rtl)
+    stop[0] = True
+    await traffic
+    for index in range(10):
+        env.offer(env.packet(A, B, 500 + index, tclass=index % 8))
+        env.offer(env.packet(B, A, 700 + index, tclass=index % 8))
+    assert await env.wait_idle(20000), "traffic did not resume after the core reset"
+    await env.finish(allow_loss=True)
+
+
+@cocotb.test()
+async def apb_reset_alone(dut):
+    """APB reset of B in mid-traffic loses no packet and the next access is served."""
+    env = await started(dut, "apb_reset_alone", max_cycles=60000)
+    stop = [False]
+    traffic = cocotb.start_soon(steady_traffic(env, stop))
+    await env.cycles(1000)
+    rtl = env.rtl[1]
+    access = cocotb.start_soon(rtl.read(regs.CSR_ID))
+    await ClockCycles(dut.pclk, 1)
+    rtl.presetn.value = 0
+    await ClockCycles(dut.pclk, 6)
+    access.cancel()
+    rtl.apb.clear()
+    rtl.apb._restart()
+    rtl.presetn.value = 1
+    await RisingEdge(dut.pclk)
+    value = await rtl.read(regs.CSR_ID)
+    assert value == regs.ID_VALUE, f"first access after APB reset read {value:#x}"
+    session = await rtl.read(regs.CSR_SESSION)
+    env.log.info(f"APB reset done at cycle {env.now}, session {session}")
+    await env.cycles(1500)
+    stop[0] = True
+    await traffic
+    assert await env.wait_idle(20000), "packets lost across the APB reset"
+    await env.finish()
+
+
+@cocotb.test()
+async def link_fail_mid_packet(dut):
+    """A link of A fails between two cells of one 9,216-byte packet."""
+    env = await started(dut, "link_fail_mid_packet", max_cycles=60000)
+    failed = []
+
+    def fail_after_first_cell(adapter, link, cell):
+        if adapter == A and cell.is_data and cell.sop and not cell.eop and cell.dest == B \
+                and not failed:
+            failed.append((link, env.now))
+            env.fabric.fail_link(A, link)
+            env.log.info(f"link {link} of A failed after the first cell, cycle {env.now}")
+
+    await warm_credit(env, A, B, port=1, tclass=6)
+    env.fabric.ingress_hook = fail_after_first_cell
+    env.offer(env.packet(A, B, 9216, port=1, tclass=6, seed="jumbo"))
+    for index in range(20):
+        env.offer(env.packet(A, B, 300 + 40 * index, port=1, tclass=6))
+    await env.cycles(6000)
+    link = failed[0][0]
+    up = await env.rtl[0].read(regs.LINK_UP)
+    assert not up >> link & 1, f"LINK_UP {up:#x} still shows link {link}"
+    env.fabric.ingress_hook = None
+    assert await env.wait_idle(10000) or env.scoreboard.lost(), "traffic stalled"
+    lost = env.scoreboard.lost()
+    assert len(lost) <= 1, f"{len(lost)} packets lost, at most the jumbo packet may be"
+    await env.finish(allow_loss=True)
+
+
+@cocotb.test()
+async def double_bit_error(dut):
+    """A double-bit error in a queued packet drops exactly that packet."""
+    env = await started(dut, "double_bit_error", max_cycles=40000)
+    rtl = env.rtl[0]
+    await rtl.write(regs.CSR_INJECT, regs.inject_word(regs.INJECT_IBUF_DATA, 1))
+    env.offer(env.packet(A, B, 2000, port=0, tclass=0, seed="ecc-victim"), expect_drop=True)
+    for index in range(6):
+        env.offer(env.packet(A, B, 400 + index, port=0, tclass=0))
+    await env.cycles(4000)
+    await rtl.write(regs.CSR_INJECT, regs.inject_word(regs.INJECT_IBUF_PTR_A, 1))
+    for index in range(6):
+        env.offer(env.packet(A, B, 900 + index, port=1, tclass=1))
+    assert await env.wait_idle(10000), "packets after the ECC errors not delivered"
+    counts = await env.finish(expect_drops=1)
+    assert counts[A]["ibuf_ecc_uncorrectable"] >= 1, "ECC_UNCORRECTABLE not counted"
+    assert counts[A]["pointer_repaired"] >= 1, "POINTER_REPAIRED not counted"
+
+
+@cocotb.test()
+async def gap_across_sequence_wrap(dut):
+    """A peer's lost cell at sequence 65535 is recovered by the gap timeout at A."""
+    env = await started(dut, "gap_across_sequence_wrap", max_cycles=40000)
+    peer = env.peers[PEER]
+    peer.seq[(A, 5)] = 0xFFF8
+    dropped = []
+
+    def drop(adapter, link, cell):
+        if adapter == PEER and cell.is_data and cell.dest == A and cell.seq == 0xFFFF:
+            dropped.append(cell.seq)
+            return True
+        return False
+
+    env.fabric.drop_hook = drop
+    for index in range(16):
+        env.offer(env.packet(PEER, A, 200 + 80 * index, port=2, tclass=5))
+    await env.cycles(6000)
+    assert dropped, "no cell reached sequence 65535"
+    await env.wait_idle(4000)
+    counts = await env.finish(allow_loss=True)
+    assert counts[A]["gap_timeouts"] >= 1, "GAP_TIMEOUTS not counted"
+    assert len(env.scoreboard.lost()) == 1, f"{len(env.scoreboard.lost())} packets lost"
+
+
+@cocotb.test()
+async def destination_removed(dut):
+    """Every link of peer 3 fails while A's VOQ toward it holds credit, A to B runs on."""
+    env = await started(dut, "destination_removed", max_cycles=80000,
+                        timers={regs.CSR_AGE_OUT: 6000})
+    await warm_credit(env, A, 3, port=0, tclass=2)
+    for link in range(8):
+        env.fabric.fail_link(3, link)
+    env.log.info(f"peer 3 removed at cycle {env.now}")
+    for index in range(8):
+        env.offer(env.packet(A, 3, 9000, port=0, tclass=2), expect_drop=True)
+    for index in range(30):
+        env.offer(env.packet(A, B, 500 + 30 * index, port=index % 4, tclass=index % 8))
+        await env.cycles(150)
+    await env.cycles(8000)
+    assert await env.wait_idle(8000) or all(k[0] == 3 for k, _ in env.scoreboard.lost()), \
+        "traffic to B stalled after peer 3 was removed"
+    counts = await env.finish(allow_loss=True)
+    assert counts[A]["flushes"] >= 1, "no flush counted after the age-out time"
+
+
+@cocotb.test()
+async def peer_reset_under_load(dut):
+    """Peer 2 resets under load, the other streams run on and its own resume."""
+    env = await started(dut, "peer_reset_under_load", max_cycles=80000)
+    stop = [False]
+    traffic = cocotb.start_soon(steady_traffic(env, stop, gap=40))
+    await env.cycles(2000)
+    reset_at = env.now
+    env.peers[PEER].reset(env.now)
+    env.log.info(f"peer {PEER} reset at cycle {reset_at}")
+    await env.cycles(3000)
+    stop[0] = True
+    await traffic
+    await env.wait_idle(20000)
+    lost = env.scoreboard.lost()
+    for key, packet in lost:
+        assert PEER in (key[0], key[1]) and packet.time <= reset_at + 400, \
+            f"packet {packet.ident} lost from {key[1]} to {key[0]} at cycle {packet.time}"
+    counts = await env.finish(allow_loss=True)
+    assert counts[A]["peer_resets"] >= 1 and counts[B]["peer_resets"] >= 1, "PEER_RESETS"
+
+
+async def random_run(dut, case):
+    env = await started(dut, f"random_{case['seed']}", seed=case["seed"], max_cycles=case["cycles"] + 40000,
+                        fabric_args={"max_delay": case["max_delay"], "jitter": 16})
+    traffic = TrafficGenerator(case["seed"], range(env.config.system_size),
+                               range(env.config.system_size), env.config.ports_used,
+                               pattern=case["pattern"], load=case["load"])
+    start = env.now
+    offered_bytes = 0
+    while env.now - start < case["cycles"]:
+        for packet in traffic.until(env.now - start):
+            offered_bytes += len(packet.data)
+            env.offer(packet)
+        await env.cycles(32)
+    env.log.info(f"offer phase done at cycle {env.now}, {env.scoreboard.offered} packets")
+    idle = await env.wait_idle(30000)
+    board = env.scoreboard
+    ratio = board.delivered_bytes / max(1, board.offered_bytes)
+    env.log.info(f"{case['pattern']} load {case['load']}: delivered over offered {ratio:.4f} "
+                 f"({board.delivered_bytes} of {board.offered_bytes} bytes)")
+    await env.finish()
+    assert idle and ratio >= 0.99, f"delivered over offered {ratio:.4f}"
+
+
+@cocotb.test()
+async def random_uniform(dut):
+    """Admissible uniform traffic with random path delay."""
+    await random_run(dut, CASES["random_runs"][0])
+
+
+@cocotb.test()
+async def random_permutation(dut):
+    """Admissible permutation traffic with random path delay."""
+    await random_run(dut, CASES["random_runs"][1])
+
+
+@cocotb.test()
+async def random_hotspot(dut):
+    """Admissible hot-spot traffic with random path delay."""
+    await random_run(dut, CASES["random_runs"][2])

@@ -1,0 +1,87 @@
+"""Top-level test entries"""
+
+import fcntl
+import os
+import pathlib
+import sys
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+
+import runner  # noqa: E402
+
+NAME = "top_pair"
+BUILD_DIR = ROOT / "build" / NAME
+TEST_DIR = ROOT / "dv" / "top"
+TOPLEVEL = "afa_tb_pair"
+FILE_LISTS = ("rtl/afa_top.f", "rtl/afa_check.f")
+WRAPPER = TEST_DIR / "afa_tb_pair.sv"
+
+# Cocotb tests of pair_tests, split so that xdist can run the groups side by side
+GROUPS = {
+    "basic": ["reset_values", "single_packets", "packing", "admission_drops"],
+    "output": ["multicast", "m_axis_backpressure", "latency"],
+    "resets": ["core_reset_alone", "apb_reset_alone", "peer_reset_under_load"],
+    "faults": ["link_fail_mid_packet", "double_bit_error", "gap_across_sequence_wrap",
+               "destination_removed"],
+    "random": ["random_uniform", "random_permutation", "random_hotspot"],
+}
+
+
+def sources():
+    files = []
+    for file_list in FILE_LISTS:
+        files += runner.read_file_list(file_list)
+    return files + [WRAPPER]
+
+
+def build_once():
+    """Build the pair testbench once for every group, under a lock."""
+    BUILD_DIR.parent.mkdir(parents=True, exist_ok=True)
+    with open(BUILD_DIR.parent / f"{NAME}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = BUILD_DIR / "build.stamp"
+        newest = max(path.stat().st_mtime for path in sources())
+        if stamp.exists() and stamp.stat().st_mtime >= newest:
+            return
+        print(f"building {TOPLEVEL} into {BUILD_DIR}")
+
+        # Same options as runner.run so that the two builds behave alike
+        get_runner("verilator").build(
+            sources=sources(),
+            hdl_toplevel=TOPLEVEL,
+            build_dir=BUILD_DIR,
+            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                        "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
+                        "-O2", "-CFLAGS", "-O1"],
+            timescale=("1ns", "1ps"),
+            waves=False,
+        )
+        stamp.touch()
+
+
+@pytest.mark.parametrize("group", sorted(GROUPS))
+def test_top(group):
+    build_once()
+    results = BUILD_DIR / f"results_{group}.xml"
+    work_dir = BUILD_DIR / f"run_{group}"
+    print(f"running {', '.join(GROUPS[group])}")
+    get_runner("verilator").test(
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        test_module="pair_tests",
+        testcase=GROUPS[group],
+        build_dir=BUILD_DIR,
+        test_dir=work_dir,
+        results_xml=str(results),
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(TEST_DIR),
+                                                  str(ROOT / "dv" / "model")])},
+        timescale=("1ns", "1ps"),
+    )
+    total, failed = get_results(results)
+    assert total == len(GROUPS[group]), f"{total} of {len(GROUPS[group])} tests ran"
+    assert failed == 0, f"{failed} of {total} tests failed in group {group}"
