@@ -11,3 +11,4 @@ rtl/afa_reorder_timer.sv
 rtl/afa_reorder_mcast.sv
 rtl/afa_reorder.sv
 dv/unit/reorder/afa_reorder_tb.sv
+rtl/check/afa_reorder_check.sv
