@@ -38,6 +38,13 @@ class SprayBench:
         self.loop_cells = deque()
         self.loop_seen = []
         self.pending = {}
+        self.status_rate = 0.0
+        self.status_cell = None
+        self.ctrl_busy = [0] * LINKS
+        self.ctrl_last = -1
+        self.expect_ctrl = None
+        self.ctrl_sent = 0
+        self.ctrl_dropped = 0
 
     async def start(self):
         dut = self.dut
@@ -110,6 +117,29 @@ class SprayBench:
                 assert header[name] == value, f"cycle {self.cycle}: {name} {header[name]} != {value}"
             self.link_queue[link] += 1
             self.sent += 1
+        # A link keeps ctrl_ready high in the cycle it is handed a control cell
+        ctrl_valid = int(dut.ctrl_valid.value)
+        ctrl_ready = sum(1 << l for l in range(LINKS) if not self.ctrl_busy[l])
+        dut.ctrl_ready.value = ctrl_ready | (((1 << 24) - 1) ^ ((1 << LINKS) - 1))
+        for link in range(LINKS):
+            if self.ctrl_busy[link]:
+                self.ctrl_busy[link] -= 1
+        if self.expect_ctrl is None:
+            assert ctrl_valid == 0, f"cycle {self.cycle}: unexpected control cell on {ctrl_valid:x}"
+        else:
+            link, header = self.expect_ctrl
+            assert ctrl_valid == 1 << link, (
+                f"cycle {self.cycle}: control cell on {ctrl_valid:x}, model link {link}")
+            assert int(dut.ctrl_header.value) == header
+            self.ctrl_busy[link] = 6
+            self.ctrl_sent += 1
+        if self.status_cell is None and self.rng.random() < self.status_rate:
+            dest = self.rng.randrange(ADAPTERS)
+            self.status_cell = (dest, (3 << 125) | (ADAPTER_ID << 117) | (dest << 104)
+                                | self.rng.getrandbits(64))
+        dut.status_valid.value = int(self.status_cell is not None)
+        if self.status_cell:
+            dut.status_header.value = self.status_cell[1]
         if int(dut.loop_valid.value) and int(dut.loop_ready.value):
             self.loop_seen.append(unpack_header(int(dut.loop_header.value)))
 
@@ -177,6 +207,32 @@ class SprayBench:
                 self.drops += 1
         self.in_b = cell
 
+        # The control cell goes to the least occupied eligible link other than the data lane's
+        self.expect_ctrl = None
+        if self.status_cell:
+            dest, header = self.status_cell
+            routable = model.mask[dest] & model.link_set()
+            eligible = routable & ctrl_ready & ~ctrl_valid
+            if self.expect_out:
+                eligible &= ~(1 << self.expect_out[0])
+            ready = int(dut.status_ready.value)
+            if eligible:
+                links = [l for l in range(LINKS) if (eligible >> l) & 1]
+                level = min(model.count[l] for l in links)
+                least = [l for l in links if model.count[l] == level]
+                above = [l for l in least if l > self.ctrl_last]
+                link = (above or least)[0]
+                self.ctrl_last = link
+                self.expect_ctrl = (link, header)
+                assert ready, f"cycle {self.cycle}: status cell not taken"
+                self.status_cell = None
+            elif not routable:
+                assert ready, f"cycle {self.cycle}: unroutable status cell not dropped"
+                self.ctrl_dropped += 1
+                self.status_cell = None
+            else:
+                assert not ready, f"cycle {self.cycle}: status cell taken with no free link"
+
         for link in range(LINKS):
             if (release >> link) & 1:
                 counts[link] -= 1
@@ -210,6 +266,7 @@ async def test_round_robin_balance(dut):
     await bench.start()
     bench.set_masks([(1 << LINKS) - 1] * ADAPTERS)
     bench.set_up((1 << LINKS) - 1)
+    bench.status_rate = 0.5
     await bench.run(3000)
     for dest in range(ADAPTERS):
         per_link = [bench.choices.get((dest, link), 0) for link in range(LINKS)]
@@ -229,6 +286,7 @@ async def test_slots_and_link_loss(dut):
     up = (1 << LINKS) - 1
     bench.set_up(up)
     bench.release_rate = 0.12
+    bench.status_rate = 0.4
     for round_index in range(12):
         await bench.run(rng.randrange(80, 200))
         link = rng.randrange(LINKS)
@@ -250,7 +308,10 @@ async def test_slots_and_link_loss(dut):
     await bench.run(20)
     dropped = await bench.read_register(DROPPED_LINK_DOWN)
     sent = await bench.read_register(DATA_CELLS)
-    dut._log.info("%d cells sent, %d dropped for link loss", sent, dropped)
+    dut._log.info("%d cells sent, %d dropped for link loss, %d control cells sent",
+                  sent, dropped, bench.ctrl_sent)
+    ctrl_count = await bench.read_register(0x001)
+    assert ctrl_count == bench.ctrl_sent
     assert dropped == bench.drops
     assert sent == bench.sent
     assert bench.drops > 0, "no cell met a lost link"
