@@ -2,7 +2,7 @@
 
 from adapter_model import AdapterModel
 from clos_fabric import ClosFabric
-from scoreboard import Scoreboard
+from delivery_scoreboard import Scoreboard
 
 
 class ModelSystem:

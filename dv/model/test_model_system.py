@@ -5,7 +5,7 @@ import pytest
 from adapter_model import Packet
 from model_system import ModelSystem
 from system_config import SystemConfig
-from traffic import TrafficGenerator
+from traffic_patterns import TrafficGenerator
 
 WARMUP = 1500
 

@@ -19,7 +19,7 @@ import afa_regs as regs  # noqa: E402
 from adapter_model import AdapterModel, Packet  # noqa: E402
 from cell_codec import CELL_UNICAST, parse_m_tuser, s_tuser  # noqa: E402
 from clos_fabric import ClosFabric  # noqa: E402
-from scoreboard import Scoreboard  # noqa: E402
+from delivery_scoreboard import Scoreboard  # noqa: E402
 from system_config import (  # noqa: E402
     SystemConfig, flow_word, group_word, mc_port_word, sysport_word,
 )

@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import afa_regs as regs
 from pair_env import RTL_IDS, PairEnv
-from traffic import TrafficGenerator
+from traffic_patterns import TrafficGenerator
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
                     / "top_cases.json").read_text())

@@ -1,0 +1,133 @@
+"""Reference model of the ingress buffer queues, written from the interface specification."""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+VOQS = 128
+MC_QUEUES = 8
+BUFFERS = 512
+COUNT_MASK = (1 << 24) - 1
+
+DEQ_SEND = 0
+DEQ_FREE = 1
+DEQ_FLUSH = 2
+
+# afa_cell_meta_t, most significant field first
+META_FIELDS = [
+    ("mcast", 1), ("voq", 11), ("dest", 8), ("mc_group", 13), ("port", 5), ("tclass", 3),
+    ("sop", 1), ("eop", 1), ("poison", 1), ("length", 9), ("offset2", 8), ("offset3", 8),
+    ("crc32", 32), ("pkt_units", 8),
+]
+META_W = sum(width for _, width in META_FIELDS)
+
+
+def pack_meta(meta):
+    value = 0
+    for name, width in META_FIELDS:
+        value = (value << width) | (meta.get(name, 0) & ((1 << width) - 1))
+    return value
+
+
+def unpack_meta(value):
+    meta = {}
+    for name, width in reversed(META_FIELDS):
+        meta[name] = value & ((1 << width) - 1)
+        value >>= width
+    return meta
+
+
+def cell_units(length):
+    return (length + 63) // 64
+
+
+def queue_of(mcast, voq):
+    """Queue key: unicast VOQ, or the multicast queue of a class."""
+    return ("mc", voq & 7) if mcast else ("uc", voq)
+
+
+@dataclass
+class Cell:
+    data: int
+    meta: dict
+    poison_expected: bool = False
+
+
+@dataclass
+class Packet:
+    units: int = 0
+    mc_group: int = 0
+    complete: bool = False
+    announced: bool = False
+    cells_left: int = 0
+
+
+@dataclass
+class QueueState:
+    cells: deque = field(default_factory=deque)
+    packets: deque = field(default_factory=deque)
+    enqueued: int = 0
+
+
+class IbufModel:
+    """Cells per queue in arrival order, cumulative E, and head-packet announcements."""
+
+    def __init__(self):
+        self.queues = {}
+        self.expected_cells = deque()
+        self.expected_events = deque()
+        self.expected_heads = {}
+        self.queued = 0
+
+    def queue(self, key):
+        if key not in self.queues:
+            self.queues[key] = QueueState()
+            self.expected_heads[key] = deque()
+        return self.queues[key]
+
+    def enqueue(self, cell):
+        meta = cell.meta
+        key = queue_of(meta["mcast"], meta["voq"])
+        state = self.queue(key)
+        state.cells.append(cell)
+        self.queued += 1
+        state.enqueued = (state.enqueued + cell_units(meta["length"])) & COUNT_MASK
+        self.expected_events.append({
+            "mcast": meta["mcast"], "voq": meta["voq"], "sop": meta["sop"], "eop": meta["eop"],
+            "cell_units": cell_units(meta["length"]), "enqueued": state.enqueued,
+            "pkt_units": meta["pkt_units"] if meta["eop"] else None,
+        })
+        if not state.packets or state.packets[-1].complete:
+            state.packets.append(Packet())
+        packet = state.packets[-1]
+        packet.cells_left += 1
+        if meta["eop"]:
+            packet.complete = True
+            packet.units = meta["pkt_units"]
+            packet.mc_group = meta["mc_group"]
+        self._announce(key)
+
+    def dequeue(self, op, mcast, voq, link):
+        key = queue_of(mcast, voq)
+        state = self.queue(key)
+        if op == DEQ_FLUSH:
+            self.queued -= len(state.cells)
+            state.cells.clear()
+            state.packets.clear()
+            return
+        cell = state.cells.popleft()
+        self.queued -= 1
+        if op == DEQ_SEND:
+            self.expected_cells.append((cell, link))
+        packet = state.packets[0]
+        packet.cells_left -= 1
+        if packet.complete and packet.cells_left == 0:
+            state.packets.popleft()
+        self._announce(key)
+
+    def _announce(self, key):
+        state = self.queues[key]
+        if state.packets:
+            head = state.packets[0]
+            if head.complete and not head.announced:
+                head.announced = True
+                self.expected_heads[key].append((head.units, head.mc_group))

@@ -1,0 +1,273 @@
+"""Ingress buffer unit tests."""
+
+import cocotb
+
+from ibuf_env import (ECC_CORRECTED, ECC_UNCORRECTABLE, FREE_BUFFERS, INJECT_IBUF_DATA,
+                      INJECT_IBUF_PTR_A, INJECT_IBUF_PTR_B, POINTER_REPAIRED, IbufEnv)
+from ibuf_model import BUFFERS, queue_of
+
+
+async def setup(dut, seed):
+    env = IbufEnv(dut, seed)
+    await env.start()
+    return env
+
+
+async def expect_free(env, expected):
+    free = await env.register(FREE_BUFFERS)
+    env.dut._log.info("FREE_BUFFERS reads %d, expected %d", free, expected)
+    assert free == expected, f"FREE_BUFFERS {free}, expected {expected}"
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random enqueue and dequeue at full rate over many VOQs."""
+    env = await setup(dut, "random_traffic")
+    rng = env.rng
+    queues = [(0, voq) for voq in range(0, 128, 9)] + [(1, 2), (1, 5)]
+    state = {"cells": 0, "idle": 0.45}
+
+    def enqueue(env):
+        if state["cells"] >= 5000:
+            return
+        if rng.random() < 0.1:
+            env.enq_source.append(None)
+            return
+        mcast, voq = rng.choice(queues)
+        packet = env.make_packet(mcast, voq, rng.randint(1, 6), mc_group=rng.getrandbits(13))
+        env.enq_source.extend(packet)
+        state["cells"] += len(packet)
+
+    def dequeue(env):
+        ready = [key for key in env.seen if env.available(key) > 0]
+        if not ready or rng.random() < state["idle"]:
+            env.deq_source.append(None)
+            return
+        kind, number = rng.choice(ready)
+        mcast = int(kind == "mc")
+        if rng.random() < 0.01:
+            env.deq_source.append(env.flush(mcast, number))
+            return
+        for _ in range(min(rng.randint(1, 4), env.available((kind, number)))):
+            if rng.random() < 0.1:
+                env.deq_source.append(env.free(mcast, number))
+            else:
+                env.deq_source.append(env.send(mcast, number, rng.getrandbits(5)))
+
+    env.enq_generator = enqueue
+    env.deq_generator = dequeue
+    for step in range(1, 7):
+        state["idle"] = 0.65 if step % 3 == 1 else 0.02
+        await env.wait_cycles(1000)
+        dut._log.info("cycle %d: %d cells queued in the model, %d sent so far", env.cycle,
+                      env.model.queued, len(env.icell_cycles))
+    env.enq_generator = None
+    while env.model.queued:
+        await env.wait_cycles(200)
+        dut._log.info("draining, %d cells left", env.model.queued)
+    env.deq_generator = None
+    await env.drain()
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def back_to_back_one_voq(dut):
+    """Dequeues of one VOQ issued every cycle come out one a cycle, with enqueues alongside."""
+    env = await setup(dut, "back_to_back")
+    for _ in range(8):
+        env.enq_source.extend(env.make_packet(0, 17, 8))
+    await env.drain()
+    dut._log.info("64 cells queued, dequeuing one a cycle")
+    start = len(env.icell_cycles)
+    env.deq_source.extend(env.send(0, 17, 3) for _ in range(64))
+    for _ in range(8):
+        env.enq_source.extend(env.make_packet(0, 17, 8))
+    await env.drain()
+    run = env.icell_cycles[start:start + 64]
+    gaps = [b - a for a, b in zip(run, run[1:]) if b - a != 1]
+    dut._log.info("64 cells sent over %d cycles", run[-1] - run[0] + 1)
+    assert not gaps, f"dequeue stream had gaps: {gaps}"
+    env.deq_source.extend(env.send(0, 17, 3) for _ in range(64))
+    await env.drain()
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def bank_yield_nearly_full(dut):
+    """A nearly full buffer with the dequeue reading one bank loses no cell."""
+    env = await setup(dut, "bank_yield")
+    # Alternate two VOQs every cycle so that each fills one bank
+    for _ in range(236):
+        env.enq_source.append(env.make_cell(0, 1, 1, 1, 256, pkt_units=4))
+        env.enq_source.append(env.make_cell(0, 2, 1, 1, 256, pkt_units=4))
+    await env.drain()
+    env.deq_source.extend(env.free(0, 2) for _ in range(20))
+    await env.drain()
+    await expect_free(env, 60)
+    dut._log.info("reading VOQ 2 while writing VOQ 3")
+    stalls = env.deq_stall_cycles
+    env.deq_source.extend(env.send(0, 2, 1) for _ in range(216))
+    env.enq_source.extend(env.make_packet(0, 3, 36))
+    await env.drain()
+    yields = env.deq_stall_cycles - stalls
+    dut._log.info("dequeue yielded %d cycles", yields)
+    assert yields > 0, "the read never yielded, so the bank case was not reached"
+    env.deq_source.extend(env.send(0, 1, 2) for _ in range(236))
+    env.deq_source.extend(env.send(0, 3, 2) for _ in range(36))
+    await env.drain()
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def pointer_copy_repaired(dut):
+    """A double-bit error in one pointer copy of a queued packet is repaired from the other."""
+    env = await setup(dut, "pointer_repair")
+    for target, name in ((INJECT_IBUF_PTR_A, "A"), (INJECT_IBUF_PTR_B, "B")):
+        env.inject_request = (target, True)
+        await env.wait_cycles(2)
+        env.enq_source.extend(env.make_packet(0, 40, 12))
+        await env.drain()
+        dut._log.info("double error placed in pointer copy %s, dequeuing", name)
+        env.deq_source.extend(env.send(0, 40, 4) for _ in range(12))
+        await env.drain()
+    repaired = await env.register(POINTER_REPAIRED)
+    dut._log.info("POINTER_REPAIRED reads %d", repaired)
+    assert repaired == 2, f"POINTER_REPAIRED {repaired}, expected 2"
+    assert env.events_seen[2] == 2, f"pointer repair events {env.events_seen[2]}, expected 2"
+    env.inject_request = (INJECT_IBUF_PTR_B, False)
+    await env.wait_cycles(2)
+    env.enq_source.extend(env.make_packet(0, 41, 6))
+    await env.drain()
+    env.deq_source.extend(env.send(0, 41, 4) for _ in range(6))
+    await env.drain()
+    corrected = await env.register(ECC_CORRECTED)
+    assert corrected == 1, f"ECC_CORRECTED {corrected}, expected 1"
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def data_double_error_poisons(dut):
+    """A double-bit data error sends the cell poisoned, a single-bit error is corrected."""
+    env = await setup(dut, "data_poison")
+    env.inject_request = (INJECT_IBUF_DATA, True)
+    await env.wait_cycles(2)
+    packet = env.make_packet(0, 60, 3)
+    packet[0].poison_expected = True
+    env.enq_source.extend(packet)
+    await env.drain()
+    env.inject_request = (INJECT_IBUF_DATA, False)
+    await env.wait_cycles(2)
+    env.enq_source.extend(env.make_packet(0, 60, 2))
+    await env.drain()
+    env.deq_source.extend(env.send(0, 60, 7) for _ in range(5))
+    await env.drain()
+    lost = await env.register(ECC_UNCORRECTABLE)
+    corrected = await env.register(ECC_CORRECTED)
+    dut._log.info("ECC_UNCORRECTABLE %d, ECC_CORRECTED %d", lost, corrected)
+    assert lost == 1 and corrected == 1
+    assert env.events_seen[1] == 1 and env.events_seen[0] == 1
+    env.check_clean()
+
+
+@cocotb.test()
+async def flush_frees_queue(dut):
+    """A flush frees every cell of a queue without sending, and the queue works afterwards."""
+    env = await setup(dut, "flush")
+    for _ in range(5):
+        env.enq_source.extend(env.make_packet(0, 90, env.rng.randint(2, 9)))
+        env.enq_source.extend(env.make_packet(0, 91, 3))
+    await env.drain()
+    env.deq_source.extend(env.send(0, 90, 1) for _ in range(3))
+    env.deq_source.append(env.flush(0, 90))
+    env.deq_source.extend(env.send(0, 91, 1) for _ in range(15))
+    await env.drain()
+    await expect_free(env, BUFFERS)
+    dut._log.info("queue flushed, reusing it")
+    env.enq_source.extend(env.make_packet(0, 90, 7))
+    await env.drain()
+    env.deq_source.extend(env.send(0, 90, 1) for _ in range(7))
+    await env.drain()
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def head_announcements(dut):
+    """A complete packet is announced once it reaches the head of its queue."""
+    env = await setup(dut, "heads")
+    first = env.make_packet(1, 3, 4, mc_group=0x155)
+    second = env.make_packet(1, 3, 2, mc_group=0x0AA)
+    third = env.make_packet(1, 3, 5, mc_group=0x1F0)
+    env.enq_source.extend(first[:2])
+    await env.drain()
+    assert env.seen_heads.get(queue_of(1, 3), 0) == 0, "packet announced before its last cell"
+    env.enq_source.extend(first[2:] + second + third)
+    await env.drain()
+    assert env.seen_heads[queue_of(1, 3)] == 1, "only the head packet may be announced"
+    env.deq_source.extend(env.send(1, 3, 5) for _ in range(4))
+    await env.drain()
+    assert env.seen_heads[queue_of(1, 3)] == 2, "second packet not announced after the first"
+    env.deq_source.extend(env.send(1, 3, 5) for _ in range(7))
+    await env.drain()
+    assert env.seen_heads[queue_of(1, 3)] == 3
+    env.check_clean()
+
+
+@cocotb.test()
+async def admission_answers(dut):
+    """The depth check answers two cycles after the query and free_low follows RESERVE."""
+    env = await setup(dut, "admission")
+    await env.register(0x002, 5)
+    env.enq_source.extend(env.make_packet(0, 33, 6))
+    await env.drain()
+    env.adm_queries.extend([(0, 33), (0, 34)])
+    await env.wait_cycles(6)
+    answers = list(env.adm_answers)
+    dut._log.info("answers %s", answers)
+    assert [over for over, _ in answers] == [1, 0]
+    assert all(low == 0 for _, low in answers)
+    await env.register(0x001, BUFFERS)
+    env.adm_answers.clear()
+    env.adm_queries.append((0, 33))
+    await env.wait_cycles(6)
+    assert env.adm_answers and env.adm_answers[0][1] == 1, "free_low not raised below RESERVE"
+    env.deq_source.extend(env.send(0, 33, 0) for _ in range(6))
+    await env.drain()
+    env.check_clean()
+
+
+@cocotb.test()
+async def stream_one_voq(dut):
+    """One VOQ enqueued and dequeued at one cell a cycle, dequeue right behind the enqueue."""
+    env = await setup(dut, "stream")
+    cells = 600
+    state = {"left": cells}
+
+    def enqueue(env):
+        if state["left"]:
+            packet = env.make_packet(0, 77, min(state["left"], env.rng.randint(1, 36)))
+            state["left"] -= len(packet)
+            env.enq_source.extend(packet)
+
+    def dequeue(env):
+        if env.available((("uc", 77))) > 0:
+            env.deq_source.append(env.send(0, 77, 9))
+
+    start = env.cycle
+    env.enq_generator = enqueue
+    env.deq_generator = dequeue
+    while len(env.icell_cycles) < cells and env.cycle - start < 5 * cells:
+        await env.wait_cycles(100)
+    env.enq_generator = None
+    env.deq_generator = None
+    run = env.icell_cycles[-cells:]
+    dut._log.info("%d cells through one VOQ in %d cycles, %d enqueue and %d dequeue stalls",
+                  cells, run[-1] - start, env.enq_stall_cycles, env.deq_stall_cycles)
+    assert run[-1] - run[0] + 1 == cells, "the stream did not run at one cell a cycle"
+    await env.drain()
+    await expect_free(env, BUFFERS)
+    env.check_clean()
