@@ -31,7 +31,7 @@ module afa_link_tb
     output logic [    REG_DATA_W-1:0] crc_errors,
     output logic [    REG_DATA_W-1:0] down_count,
     output logic                      link_event,
-    output logic [                 8:0] fifo_occupancy
+    output logic [               8:0] fifo_occupancy
 );
 
   afa_cfg_t    cfg;
