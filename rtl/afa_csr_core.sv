@@ -173,7 +173,7 @@ module afa_csr_core
   logic irq_clear0_valid;
   logic irq_clear1_valid;
 
-  assign local_write = (state == CORE_DECODE) && (window == WIN_CSR) && write;
+  assign local_write = (state == CORE_DECODE) && req_sync && (window == WIN_CSR) && write;
   assign irq_clear0_valid = local_write && (word == WORD_IRQ_STATUS0);
   assign irq_clear1_valid = local_write && (word == WORD_IRQ_STATUS1);
 
@@ -188,6 +188,11 @@ module afa_csr_core
       unit_write   <= 1'b0;
       timer        <= '0;
       merge        <= 1'b0;
+    end else if (!req_sync && (state != CORE_IDLE)) begin
+      // Abandon the access when the APB side withdraws it (APB reset)
+      state    <= CORE_IDLE;
+      unit_req <= '0;
+      merge    <= 1'b0;
     end else begin
       case (state)
         CORE_IDLE: begin

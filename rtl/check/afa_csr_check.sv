@@ -15,6 +15,8 @@ module afa_csr_check
     input logic [           9:0] unit_req,
     input logic                  bridge_req,
     input logic                  bridge_ack,
+    input logic                  ack_seen,
+    input logic                  req_seen,
     input logic                  cfg_enable,
     input logic                  cfg_running,
     input logic                  inject_arm
@@ -34,8 +36,11 @@ module afa_csr_check
   else $error("APB master changed an access in its wait states");
 
   // Four-phase bridge, the APB side raises a request only while the core side is idle
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(bridge_req) |-> !bridge_ack)
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(bridge_req) |-> !ack_seen)
   else $error("bridge request raised before the previous acknowledge fell");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(bridge_ack) |-> req_seen)
+  else $error("bridge acknowledge raised without a request");
 
   // One unit window at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unit_req))
@@ -63,6 +68,8 @@ bind afa_csr afa_csr_check u_csr_check (
     .unit_req   (unit_req),
     .bridge_req (bridge_req),
     .bridge_ack (bridge_ack),
+    .ack_seen   (u_apb.ack_sync),
+    .req_seen   (u_core.req_sync),
     .cfg_enable (cfg.enable),
     .cfg_running(cfg.running),
     .inject_arm (inject.arm)
