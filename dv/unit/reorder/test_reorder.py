@@ -17,3 +17,13 @@ def test_reorder():
         test_module="reorder_tests",
         test_dir=HERE,
     )
+
+
+def test_reach():
+    runner.run(
+        name="reach_unit",
+        file_lists=["dv/unit/reorder/afa_reach_tb.f"],
+        toplevel="afa_reach_tb",
+        test_module="reach_tests",
+        test_dir=HERE,
+    )
