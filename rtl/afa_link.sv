@@ -158,7 +158,7 @@ module afa_link
   assign occupancy = write_pointer - read_pointer;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) local_xoff <= 1'b1;
+    if (!rst_n) local_xoff <= 1'b0;
     else local_xoff <= hold || (occupancy >= (ADDR_W + 1)'(XOFF_LEVEL));
   end
 

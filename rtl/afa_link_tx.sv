@@ -125,7 +125,7 @@ module afa_link_tx
   // Register the word and the sequencer state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_word      <= {XOFF_BIT, CRC_BASE ^ CRC_XOFF_DELTA};
+      tx_word      <= {112'(0), CRC_BASE};
       tx_ctrl      <= 1'b1;
       write_slot   <= '0;
       read_slot    <= '0;

@@ -78,6 +78,8 @@ class LinkBench:
         self.up_history = []
         self.max_occupancy = 0
         self.events = 0
+        self.reset_cycles = 0
+        self.reset_words = []
 
     async def start(self):
         dut = self.dut
@@ -110,6 +112,8 @@ class LinkBench:
         dut = self.dut
         ctrl = int(dut.tx_ctrl.value)
         word = int(dut.tx_word.value)
+        if not int(dut.rst_n.value):
+            self.reset_words.append((ctrl, word))
         self.tx_words.append((ctrl, word))
         self.tx_seen.word(ctrl, word, self.cycle)
         self.far.observe(ctrl, word)
@@ -131,6 +135,9 @@ class LinkBench:
 
     def _drive(self):
         dut = self.dut
+        if self.reset_cycles:
+            self.reset_cycles -= 1
+        dut.rst_n.value = int(self.reset_cycles == 0)
 
         # Feed data cells into free slots and the control cell when its buffer is free
         if self.data_cells and self.slots_used < TX_SLOTS:
@@ -155,7 +162,7 @@ class LinkBench:
         dut.rx_ctrl.value = ctrl
         dut.rx_word.value = word
         dut.pcs_ok.value = int(self.far.pcs_ok)
-        if valid and self.far.pcs_ok:
+        if valid and self.far.pcs_ok and not self.reset_cycles:
             self.expected_rx.word(ctrl, word, self.cycle)
 
         # The cell seen this cycle is taken at the next edge if ready is driven high now
@@ -164,6 +171,17 @@ class LinkBench:
         if self._rx_valid and self._ready:
             self.received.append(self._rx_cell)
         dut.hold.value = int(bool(self.hold_pattern(self.cycle)))
+
+    def reset(self, cycles):
+        """Hold rst_n low for a number of cycles, the far end keeps sending meanwhile."""
+        self.reset_cycles = cycles
+        self.expected_rx = WordReceiver()
+        self.tx_seen = WordReceiver()
+        self.received = []
+        self.data_cells.clear()
+        self.ctrl_cells.clear()
+        self.slots_used = 0
+        self._rx_valid = 0
 
     async def next_cycle(self):
         """Return once the bench has sampled and driven one more cycle."""

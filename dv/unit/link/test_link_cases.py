@@ -296,3 +296,35 @@ async def test_fifo_no_overflow(dut):
     assert xoff_cycles > 1000, "the far end never saw XOFF"
     dut._log.info("%d cells, far end held off for %d cycles, most FIFO words %d of %d",
                   len(cells), xoff_cycles, bench.max_occupancy, FIFO_WORDS)
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """A core reset in mid-traffic sends XON idle words, clears the link and it recovers."""
+    rng = random.Random("link-reset-in-traffic")
+    bench = await start(dut)
+    await bench.bring_up()
+    bench.far.cells.extend(random_cell(rng) for _ in range(200))
+    bench.data_cells.extend(random_cell(rng) for _ in range(100))
+    await bench.cycles(300)
+    dut._log.info("reset after %d cells received and %d sent", len(bench.received),
+                  len(bench.tx_seen.cells))
+    bench.reset(12)
+    await bench.cycles(14)
+    assert bench.reset_words, "no word sampled during reset"
+    assert all(w == (1, idle_word(0)) for w in bench.reset_words[1:]), "reset words not XON idle"
+    assert bench.up_history[-1] == 0, "link up right after reset"
+    assert bench.counter("rx_cells") == 0 and bench.counter("tx_cells") == 0
+
+    await bench.bring_up()
+    cells = [random_cell(rng) for _ in range(40)]
+    bench.data_cells.extend(cells)
+    await bench.wait_for(lambda: not bench.far.cells and not bench.far.words, 20000,
+                         "far end drained")
+    await bench.wait_for(lambda: len(bench.tx_seen.cells) >= len(cells), 2000, "cells sent")
+    await bench.cycles(40)
+    check_received(bench)
+    assert bench.counter("crc_errors") == bench.expected_rx.errors
+    assert [c.payload for c in bench.tx_seen.cells] == [c.padded() for c in cells]
+    dut._log.info("%d cells received after reset, %d errors from the cut cell",
+                  len(bench.received), bench.expected_rx.errors)
