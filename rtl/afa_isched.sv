@@ -358,7 +358,7 @@ module afa_isched
   logic table_access;
   logic table_in_range;
 
-  assign table_access = regs.addr[15:12] == TABLE_CREDIT || regs.addr[15:12] == TABLE_DEQUEUED;
+  assign table_access   = regs.addr[15:12] == TABLE_CREDIT || regs.addr[15:12] == TABLE_DEQUEUED;
   assign table_in_range = regs.addr[11:0] < 12'(SZ.voqs);
 
   always_ff @(posedge clk) begin
@@ -378,7 +378,7 @@ module afa_isched
         if (!regs.write && table_access && table_in_range) begin
           lookup_request <= 1'b1;
         end else begin
-          regs.ack <= 1'b1;
+          regs.ack   <= 1'b1;
           regs.rdata <= '0;
           if (regs.write) begin
             if (regs.addr == ADDR_CLASS_WEIGHT) class_weight <= regs.wdata;

@@ -91,7 +91,7 @@ module afa_isched_age
     end else begin
       if (load) flush_pending[load_voq] <= 1'b0;
       for (int g = 0; g < GROUPS; g++)
-        if (group.valid[g] && aged_rise[group.dest[g]]) flush_pending[8*g+:8] <= '1;
+      if (group.valid[g] && aged_rise[group.dest[g]]) flush_pending[8*g+:8] <= '1;
       if (arrive_valid && dest_aged[group.dest[arrive_voq[VOQ_IW-1:3]]])
         flush_pending[arrive_voq] <= 1'b1;
     end
@@ -101,8 +101,8 @@ module afa_isched_age
   always_comb begin
     chunk_bits = '0;
     for (int i = 0; i < CHUNK; i++)
-      if (int'(chunk_pointer) * CHUNK + i < SZ.voqs)
-        chunk_bits[i] = flush_pending[int'(chunk_pointer)*CHUNK+i];
+    if (int'(chunk_pointer) * CHUNK + i < SZ.voqs)
+      chunk_bits[i] = flush_pending[int'(chunk_pointer)*CHUNK+i];
     chunk_found = 1'b0;
     chunk_first = '0;
     for (int i = CHUNK - 1; i >= 0; i--) begin

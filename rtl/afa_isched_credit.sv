@@ -10,12 +10,12 @@ module afa_isched_credit
     input logic rst_n,
     input logic [SESSION_W-1:0] session,
 
-    afa_ctl_if.sink   credit_rx,
+    afa_ctl_if.sink credit_rx,
     afa_cevt_if.source cevt,
 
     // Flush of one VOQ, C is raised to E when behind it
-    input logic              flush_valid,
-    input logic [VOQ_IW-1:0] flush_voq,
+    input logic               flush_valid,
+    input logic [ VOQ_IW-1:0] flush_voq,
     input logic [COUNT_W-1:0] flush_enqueued,
 
     // Second read port for the start pipeline
@@ -138,14 +138,13 @@ module afa_isched_credit
     stage0_flush = flush_held;
     stage0_valid = flush_held || (held && entry_found);
     if (flush_held) begin
-      stage0_voq = flush_held_voq;
+      stage0_voq   = flush_held_voq;
       stage0_value = flush_held_enqueued;
-      stage0_take = 1'b1;
+      stage0_take  = 1'b1;
     end else begin
-      stage0_voq = VOQ_IW'(held_entry[entry_index].voq);
+      stage0_voq   = VOQ_IW'(held_entry[entry_index].voq);
       stage0_value = held_entry[entry_index].granted;
-      stage0_take = held_session_ok
-          && (32'(held_entry[entry_index].voq) < SZ.voqs);
+      stage0_take  = held_session_ok && (32'(held_entry[entry_index].voq) < SZ.voqs);
     end
   end
 
@@ -153,16 +152,16 @@ module afa_isched_credit
     if (!rst_n) begin
       stage1_valid <= 1'b0;
       stage1_flush <= 1'b0;
-      stage1_take <= 1'b0;
+      stage1_take  <= 1'b0;
     end else begin
       stage1_valid <= stage0_valid;
       stage1_flush <= stage0_flush;
-      stage1_take <= stage0_take;
+      stage1_take  <= stage0_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage1_voq <= stage0_voq;
+    stage1_voq   <= stage0_voq;
     stage1_value <= stage0_value;
   end
 
@@ -199,7 +198,7 @@ module afa_isched_credit
   end
 
   always_ff @(posedge clk) begin
-    lane_written <= written[stage0_voq];
+    lane_written   <= written[stage0_voq];
     lookup_written <= written[lookup_voq];
   end
 
@@ -214,8 +213,8 @@ module afa_isched_credit
 
   // Apply a newer G, or raise C to E on a flush
   always_comb begin
-    stage1_accept = stage1_valid && !stage1_flush && stage1_take
-        && count_newer(stage1_value, stage1_old_credit);
+    stage1_accept = stage1_valid && !stage1_flush && stage1_take &&
+        count_newer(stage1_value, stage1_old_credit);
     stage1_write = stage1_accept || (stage1_valid && stage1_flush);
     if (stage1_flush && !count_newer(stage1_value, stage1_old_credit))
       stage1_new_credit = stage1_old_credit;

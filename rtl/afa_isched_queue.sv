@@ -95,7 +95,7 @@ module afa_isched_queue
   end
 
   always_ff @(posedge clk) begin
-    lane_written <= written[VOQ_IW'(qevt.voq)];
+    lane_written   <= written[VOQ_IW'(qevt.voq)];
     lookup_written <= written[lookup_voq];
   end
 

@@ -113,6 +113,13 @@ module afa_isched_slots
 
   slot_t [SLOTS-1:0] slot;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker
+  logic [SLOTS-1:0] check_valid;
+  logic [SLOTS-1:0][VOQ_IW-1:0] check_voq;
+  logic [SLOTS-1:0][ADAPTER_W-1:0] check_dest;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Slot status
   logic [SLOTS-1:0] slot_available;
   logic [SLOTS-1:0] slot_next_ok;
@@ -197,8 +204,8 @@ module afa_isched_slots
     return (units_low == 2'd0) ? 3'd4 : {1'b0, units_low};
   endfunction
 
-  function automatic logic [CELLS_W-1:0] packet_cells(input logic [PKT_UNITS_W-1:0] units);
-    return CELLS_W'((units + PKT_UNITS_W'(3)) >> 2);
+  function automatic logic [CELLS_W-1:0] packet_cells(input logic [PKT_UNITS_W-1:0] unit_count);
+    return CELLS_W'((unit_count + PKT_UNITS_W'(3)) >> 2);
   endfunction
 
   // Multicast flow hash of (group, class) into the 64 buckets
@@ -223,9 +230,16 @@ module afa_isched_slots
   end
 
   always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      check_valid[s] = slot[s].valid;
+      check_voq[s]   = slot[s].voq;
+      check_dest[s]  = slot[s].dest;
+    end
+  end
+
+  always_comb begin
     class_request = '0;
-    for (int s = 0; s < SLOTS; s++)
-      if (slot_send_ok[s]) class_request[slot[s].voq[2:0]] = 1'b1;
+    for (int s = 0; s < SLOTS; s++) if (slot_send_ok[s]) class_request[slot[s].voq[2:0]] = 1'b1;
   end
 
   // Lowest slot to kill or free
@@ -352,7 +366,7 @@ module afa_isched_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < SLOTS; s++) begin
-        slot[s].valid <= 1'b0;
+        slot[s].valid   <= 1'b0;
         slot[s].abandon <= 1'b0;
       end
       slot_pointer <= '0;
@@ -431,8 +445,8 @@ module afa_isched_slots
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mc_known <= '0;
-      mc_active <= 1'b0;
+      mc_known   <= '0;
+      mc_active  <= 1'b0;
       mc_pointer <= '0;
     end else begin
       if (issue == ISSUE_MCAST && mc_sent + CELLS_W'(1) == mc_total) begin
@@ -440,7 +454,7 @@ module afa_isched_slots
         mc_known[mc_class] <= 1'b0;
       end
       if (mc_start) begin
-        mc_active <= 1'b1;
+        mc_active  <= 1'b1;
         mc_pointer <= mc_start_class + 3'd1;
       end
       if (head_valid && head_mcast) mc_known[head_voq[2:0]] <= 1'b1;
@@ -453,9 +467,9 @@ module afa_isched_slots
       mc_group[head_voq[2:0]] <= head_group;
     end
     if (mc_start) begin
-      mc_class <= mc_start_class;
-      mc_total <= packet_cells(mc_units[mc_start_class]);
-      mc_sent <= '0;
+      mc_class  <= mc_start_class;
+      mc_total  <= packet_cells(mc_units[mc_start_class]);
+      mc_sent   <= '0;
       mc_bucket <= mc_hash(mc_group[mc_start_class], mc_start_class);
     end else if (issue == ISSUE_MCAST) begin
       mc_sent <= mc_sent + CELLS_W'(1);
@@ -493,8 +507,8 @@ module afa_isched_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
-      stage1_pick <= 1'b0;
-      table_write <= 1'b0;
+      stage1_pick  <= 1'b0;
+      table_write  <= 1'b0;
     end else begin
       stage1_valid <= issue == ISSUE_FLUSH || issue == ISSUE_FREE || issue == ISSUE_UNICAST
           || issue == ISSUE_MCAST;
@@ -593,7 +607,7 @@ module afa_isched_slots
 
   // Dequeue FIFO, the link is reserved one stage earlier
   assign fifo_push = stage1_valid;
-  assign fifo_pop = deq.valid && deq.ready;
+  assign fifo_pop  = deq.valid && deq.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

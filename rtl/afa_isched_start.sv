@@ -3,10 +3,10 @@
 module afa_isched_start
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ     = SIZE_FULL,
-    parameter  int unsigned EOPS_W = 16,
-    localparam int unsigned VOQ_IW = $clog2(SZ.voqs),
-    localparam int unsigned GROUPS = SZ.voqs / 8,
+    parameter  afa_size_t   SZ       = SIZE_FULL,
+    parameter  int unsigned EOPS_W   = 16,
+    localparam int unsigned VOQ_IW   = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS   = SZ.voqs / 8,
     localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
 ) (
     input logic clk,
@@ -14,7 +14,7 @@ module afa_isched_start
     input logic [7:0][3:0] class_weight,
 
     afa_group_if.user group,
-    afa_head_if.sink  head,
+    afa_head_if.sink head,
     input logic [255:0] dest_startable,
     input logic [255:0] dest_aged,
 
@@ -26,13 +26,13 @@ module afa_isched_start
     output logic [ MC_GROUP_W-1:0] head_group,
 
     // Events that can enable a start
-    input logic              arrive_valid,
-    input logic [VOQ_IW-1:0] arrive_voq,
-    input logic              arrive_sop,
+    input logic               arrive_valid,
+    input logic [ VOQ_IW-1:0] arrive_voq,
+    input logic               arrive_sop,
     input logic [COUNT_W-1:0] arrive_enqueued,
-    input logic [EOPS_W-1:0] arrive_eops,
-    input logic              credit_wake_valid,
-    input logic [VOQ_IW-1:0] credit_wake_voq,
+    input logic [ EOPS_W-1:0] arrive_eops,
+    input logic               credit_wake_valid,
+    input logic [ VOQ_IW-1:0] credit_wake_voq,
 
     // Slot retire and flush completion
     input logic                 retire_valid,
@@ -95,6 +95,21 @@ module afa_isched_start
     output logic [ EOPS_W-1:0] flush_op_eops
 );
 
+  // Stalls and bypasses
+  //
+  // Stage 0 finds one candidate group per class in flops, stage 1 picks the class and clears the
+  // candidate bit, stage 2 reads the count tables, stages 3 and 4 each fold in the table writes of
+  // the cycle before, and stage 4 decides. Bypasses are by VOQ at stages 3 and 4: C from the credit
+  // lane, E and its end-of-packet count from the arrival lane, Q and its end-of-packet count from
+  // the issue stage, and the head length from announcements. The arrival and announcement of the
+  // deciding cycle go straight into the new slot. Any write in the deciding cycle that can allow a
+  // start also sets the candidate bit, so the VOQ is decided again.
+  //
+  // Stalls: a start that meets a full slot table, a busy stream or an unreachable destination sets
+  // its candidate bit again. A flush waits while another is in stages 2 to 4 or held by the slots,
+  // and a register read waits for the one before it. The slots count each cell in the cycle it is
+  // picked, so back-to-back cells of one VOQ need no bypass.
+
   typedef enum logic [1:0] {
     OP_START,
     OP_FLUSH,
@@ -108,7 +123,7 @@ module afa_isched_start
   logic [SZ.voqs-1:0] idle_start;
   logic [SZ.voqs-1:0] empty;
   logic [SZ.voqs-1:0] stream_blocked;
-  logic [ GROUPS-1:0] group_ok;
+  logic [GROUPS-1:0] group_ok;
 
   // Stage 0, one candidate group per class
   logic [SZ.voqs-1:0] eligible;
@@ -186,15 +201,14 @@ module afa_isched_start
 
   always_ff @(posedge clk) begin
     head_mcast <= head.mcast;
-    head_voq <= VOQ_IW'(head.voq);
+    head_voq   <= VOQ_IW'(head.voq);
     head_units <= head.pkt_units;
     head_group <= head.mc_group;
   end
 
   // Announcements for an aged destination belong to flushed packets
   logic head_unicast;
-  assign head_unicast = head_valid && !head_mcast
-      && !dest_aged[group.dest[head_voq[VOQ_IW-1:3]]];
+  assign head_unicast = head_valid && !head_mcast && !dest_aged[group.dest[head_voq[VOQ_IW-1:3]]];
 
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
@@ -215,7 +229,7 @@ module afa_isched_start
   end
 
   always_ff @(posedge clk) begin
-    last_head_voq <= head_voq;
+    last_head_voq   <= head_voq;
     last_head_units <= head_units;
   end
 
@@ -223,13 +237,14 @@ module afa_isched_start
   always_ff @(posedge clk) begin
     if (!rst_n) group_ok <= '0;
     else
-      for (int g = 0; g < GROUPS; g++) group_ok[g] <= group.valid[g] && dest_startable[group.dest[g]];
+      for (int g = 0; g < GROUPS; g++)
+      group_ok[g] <= group.valid[g] && dest_startable[group.dest[g]];
   end
 
   // Stage 0, round robin over groups within each class
   always_comb begin
     for (int v = 0; v < SZ.voqs; v++)
-      eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v] && group_ok[v/8];
+    eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v] && group_ok[v/8];
   end
 
   always_comb begin
@@ -240,8 +255,8 @@ module afa_isched_start
       logic [GROUP_IW-1:0] first_any;
       found_high = 1'b0;
       first_high = '0;
-      found_any = 1'b0;
-      first_any = '0;
+      found_any  = 1'b0;
+      first_any  = '0;
       for (int g = GROUPS - 1; g >= 0; g--) begin
         if (eligible[8*g+c]) begin
           found_any = 1'b1;
@@ -267,7 +282,7 @@ module afa_isched_start
   // Stage 1, drop a candidate selected in the previous cycle
   always_comb begin
     for (int c = 0; c < 8; c++)
-      stage1_request[c] = stage1_found[c]
+    stage1_request[c] = stage1_found[c]
           && !(stage2_valid && stage2_op == OP_START
                && stage2_voq == VOQ_IW'({stage1_group[c], 3'(c)}));
   end
@@ -320,24 +335,24 @@ module afa_isched_start
 
   always_ff @(posedge clk) begin
     if (stage1_take_lookup) begin
-      stage2_op <= OP_LOOKUP;
+      stage2_op  <= OP_LOOKUP;
       stage2_voq <= lookup_request_voq;
     end else if (stage1_take_flush) begin
-      stage2_op <= OP_FLUSH;
+      stage2_op  <= OP_FLUSH;
       stage2_voq <= flush_request_voq;
     end else begin
-      stage2_op <= OP_START;
+      stage2_op  <= OP_START;
       stage2_voq <= stage1_start_voq;
     end
-    stage3_op <= stage2_op;
+    stage3_op  <= stage2_op;
     stage3_voq <= stage2_voq;
-    stage4_op <= stage3_op;
+    stage4_op  <= stage3_op;
     stage4_voq <= stage3_voq;
   end
 
   // Stage 2 reads every table
   assign table_read = stage2_valid;
-  assign table_voq = stage2_voq;
+  assign table_voq  = stage2_voq;
 
   // Stage 3 adds the writes made while the tables were read
   always_comb begin
@@ -427,7 +442,7 @@ module afa_isched_start
   end
 
   always_ff @(posedge clk) begin
-    lookup_credit <= stage4_credit;
+    lookup_credit   <= stage4_credit;
     lookup_dequeued <= stage4_dequeued;
   end
 

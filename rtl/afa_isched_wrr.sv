@@ -5,13 +5,13 @@ module afa_isched_wrr #(
     parameter  int unsigned WEIGHT_W = 4,
     localparam int unsigned INDEX_W  = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic [        N-1:0]         request,
-    input  logic [        N-1:0][WEIGHT_W-1:0] weight,
-    input  logic                         advance,
-    output logic                         grant_valid,
-    output logic [  INDEX_W-1:0]         grant
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [      N-1:0]               request,
+    input  logic [      N-1:0][WEIGHT_W-1:0] weight,
+    input  logic                             advance,
+    output logic                             grant_valid,
+    output logic [INDEX_W-1:0]               grant
 );
 
   logic [INDEX_W-1:0] current;

@@ -95,10 +95,10 @@ module afa_req
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enqueue_valid <= 1'b0;
-      credit_valid <= 1'b0;
+      credit_valid  <= 1'b0;
     end else begin
       enqueue_valid <= qevt.valid && !qevt.mcast && 32'(qevt.voq) < SZ.voqs;
-      credit_valid <= cevt.valid && 32'(cevt.voq) < SZ.voqs;
+      credit_valid  <= cevt.valid && 32'(cevt.voq) < SZ.voqs;
     end
   end
 
@@ -110,7 +110,7 @@ module afa_req
   end
 
   assign enqueue_group = GROUP_IW'(enqueue_voq[VOQ_IW-1:3]);
-  assign credit_group = GROUP_IW'(credit_voq[VOQ_IW-1:3]);
+  assign credit_group  = GROUP_IW'(credit_voq[VOQ_IW-1:3]);
 
   // A destination is served only while the adapter runs and reaches it
   function automatic logic sendable(input logic [GROUP_IW-1:0] index);
@@ -122,7 +122,7 @@ module afa_req
   end
 
   // Pace the scanner at GROUPS visits per refresh period
-  assign refresh = (cfg.refresh_cycles == '0) ? PACE_W'(1) : PACE_W'(cfg.refresh_cycles);
+  assign refresh   = (cfg.refresh_cycles == '0) ? PACE_W'(1) : PACE_W'(cfg.refresh_cycles);
   assign pace_next = pace + PACE_W'(GROUPS);
   assign visit_due = pace_next >= refresh;
 
@@ -139,15 +139,17 @@ module afa_req
   end
 
   // The scanner goes first, so every group is visited on time
-  assign scan_visit = build_room && visits_owed != '0;
+  assign scan_visit   = build_room && visits_owed != '0;
   assign priority_pop = build_room && !scan_visit && priority_count != '0;
 
   always_comb begin
     build_from_priority = priority_pop;
     build_group = priority_pop ? priority_group[priority_read] : scan_group;
     if (priority_pop) build_valid = sendable(build_group);
-    else build_valid = scan_visit && sendable(scan_group)
-        && (changed[scan_group] || outstanding_group[scan_group]);
+    else
+      build_valid = scan_visit && sendable(
+        scan_group
+      ) && (changed[scan_group] || outstanding_group[scan_group]);
   end
 
   always_ff @(posedge clk) begin
@@ -163,7 +165,7 @@ module afa_req
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      priority_read <= '0;
+      priority_read  <= '0;
       priority_write <= '0;
       priority_count <= '0;
     end else begin
@@ -223,10 +225,10 @@ module afa_req
   // Export the group table
   always_comb begin
     group.valid = '0;
-    group.dest = '0;
+    group.dest  = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group.valid[g] = group_valid[g];
-      group.dest[g] = group_dest[g];
+      group.dest[g]  = group_dest[g];
     end
   end
 
@@ -269,8 +271,9 @@ module afa_req
             group_first_flow[access_group] <= regs.wdata[19:9];
           end
         end else if (group_access) begin
-          regs.rdata <= REG_DATA_W'({group_first_flow[access_group], group_dest[access_group],
-                                     group_valid[access_group]});
+          regs.rdata <= REG_DATA_W'({
+            group_first_flow[access_group], group_dest[access_group], group_valid[access_group]
+          });
         end else if (regs.addr == ADDR_STATUS_SENT) begin
           regs.rdata <= status_sent_count;
         end else if (regs.addr == ADDR_PRIORITY_SENT) begin

@@ -23,7 +23,7 @@ module afa_req_build
 
     // Build request, taken only while there is room for the cell
     input  logic                 build_valid,
-    input  logic [GROUP_IW-1:0]  build_group,
+    input  logic [ GROUP_IW-1:0] build_group,
     input  logic [ADAPTER_W-1:0] build_dest,
     input  logic [   FLOW_W-1:0] build_first_flow,
     output logic                 build_room,
@@ -114,7 +114,7 @@ module afa_req_build
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enqueued_written <= '0;
-      credit_written <= '0;
+      credit_written   <= '0;
     end else begin
       if (enqueued_write) enqueued_written[enqueued_voq] <= 1'b1;
       if (credit_write) credit_written[credit_voq] <= 1'b1;
@@ -124,17 +124,17 @@ module afa_req_build
   always_ff @(posedge clk) begin
     if (build_valid) begin
       enqueued_valid_rdata <= enqueued_written[8*build_group+:8];
-      credit_valid_rdata <= credit_written[8*build_group+:8];
+      credit_valid_rdata   <= credit_written[8*build_group+:8];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_enqueued_write <= 1'b0;
-      last_credit_write <= 1'b0;
+      last_credit_write   <= 1'b0;
     end else begin
       last_enqueued_write <= enqueued_write;
-      last_credit_write <= credit_write;
+      last_credit_write   <= credit_write;
     end
   end
 
@@ -162,7 +162,7 @@ module afa_req_build
   always_comb begin
     for (int i = 0; i < 8; i++) begin
       stage1_enqueued[i] = enqueued_valid_rdata[i] ? enqueued_rdata[i] : '0;
-      stage1_credit[i] = credit_valid_rdata[i] ? credit_rdata[i] : '0;
+      stage1_credit[i]   = credit_valid_rdata[i] ? credit_rdata[i] : '0;
       if (last_enqueued_write && last_enqueued_voq == VOQ_IW'({stage1_group, 3'(i)}))
         stage1_enqueued[i] = last_enqueued_value;
       if (last_credit_write && last_credit_voq == VOQ_IW'({stage1_group, 3'(i)}))
@@ -199,12 +199,14 @@ module afa_req_build
   always_ff @(posedge clk) begin
     stage2_dest <= stage1_dest;
     stage2_payload <= stage1_payload;
-    stage2_crc <= crc32_update(crc32_update(32'hFFFF_FFFF, stage1_payload[127:0]),
-                               stage1_payload[255:128]);
+    stage2_crc <= crc32_update(
+        crc32_update(32'hFFFF_FFFF, stage1_payload[127:0]), stage1_payload[255:128]
+    );
     stage3_dest <= stage2_dest;
     stage3_payload <= stage2_payload;
-    stage3_crc <= crc32_update(crc32_update(stage2_crc, stage2_payload[383:256]),
-                               stage2_payload[511:384]) ^ 32'hFFFF_FFFF;
+    stage3_crc <= crc32_update(
+        crc32_update(stage2_crc, stage2_payload[383:256]), stage2_payload[511:384]
+    ) ^ 32'hFFFF_FFFF;
   end
 
   always_comb begin
@@ -224,7 +226,7 @@ module afa_req_build
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fifo_read <= '0;
+      fifo_read  <= '0;
       fifo_write <= '0;
       fifo_count <= '0;
     end else begin
@@ -236,7 +238,7 @@ module afa_req_build
 
   always_ff @(posedge clk) begin
     if (stage3_valid) begin
-      fifo_header[fifo_write] <= stage3_header;
+      fifo_header[fifo_write]  <= stage3_header;
       fifo_payload[fifo_write] <= stage3_payload;
     end
   end

@@ -81,7 +81,7 @@ async def start_rule_arriving(dut):
     await env.wait_until(lambda: slow.sent == slow.cells, 1000, "arriving packet sent")
 
     env.log.info("C - Q of 143 must wait for the end of an arriving packet")
-    env.grant(voq, 143 - (env.model.voq[voq].C - env.model.voq[voq].Q))
+    env.grant(voq, 4 + 143 - (env.model.voq[voq].C - env.model.voq[voq].Q))
     env.add_packet(voq, 4)
     short = env.add_packet(voq, 100)
     await env.wait_until(lambda: short.sent > 0, 2000, "second arriving packet started")

@@ -9,3 +9,4 @@ rtl/lib/afa_ram_1r1w.sv
 rtl/afa_req_build.sv
 rtl/afa_req.sv
 dv/unit/req/afa_req_tb.sv
+rtl/check/afa_req_check.sv

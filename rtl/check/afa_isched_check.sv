@@ -1,0 +1,135 @@
+// Ingress scheduler checker
+
+module afa_isched_check
+  import afa_pkg::*;
+#(
+    parameter afa_size_t SZ = SIZE_FULL,
+    parameter int unsigned SLOTS = 16,
+    localparam int unsigned VOQ_IW = $clog2(SZ.voqs)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     deq_valid,
+    input logic                     deq_ready,
+    input afa_deq_op_e              deq_op,
+    input logic                     deq_mcast,
+    input logic        [ VOQ_W-1:0] deq_voq,
+    input logic        [LINK_W-1:0] deq_link,
+
+    input logic                 pick_valid,
+    input logic                 pick_mcast,
+    input logic [ADAPTER_W-1:0] pick_dest,
+    input logic [   LINK_W-1:0] pick_mc_link,
+    input logic [        255:0] dest_ok,
+    input logic [MAX_LINKS-1:0] link_ok,
+
+    input logic credit_valid,
+    input logic credit_ready,
+    input logic [CTRL_PAYLOAD_W-1:0] credit_payload,
+
+    input logic flush_to_credit,
+    input logic credit_flush_held,
+    input logic flush_op_valid,
+    input logic slots_flush_held,
+    input logic [2:0] fifo_count,
+
+    input logic [SZ.voqs-1:0] active,
+    input logic [SLOTS-1:0] slot_valid,
+    input logic [SLOTS-1:0][VOQ_IW-1:0] slot_voq,
+    input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest
+);
+
+  logic [255:0] dest_ok_before;
+  logic [ 31:0] link_ok_before;
+
+  always_ff @(posedge clk) begin
+    dest_ok_before <= dest_ok;
+    link_ok_before <= 32'(link_ok);
+  end
+
+  // Dequeue handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid && !deq_ready |=> deq_valid && $stable(
+      {deq_op, deq_mcast, deq_voq, deq_link}
+  ))
+  else $error("dequeue command changed before it was taken");
+
+  // A pick only for a destination or link that was eligible one cycle before
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && !pick_mcast |-> dest_ok_before[pick_dest])
+  else $error("pick for destination %0d without dest_ok", pick_dest);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_mcast |-> link_ok_before[pick_mc_link])
+  else $error("multicast pick on link %0d without link_ok", pick_mc_link);
+
+  // Credit cell handshake on the sending side
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_valid && !credit_ready |=> credit_valid && $stable(
+      credit_payload
+  ))
+  else $error("credit cell changed before it was taken");
+
+  // Single-entry holding registers never overflow
+  assert property (@(posedge clk) disable iff (!rst_n) flush_to_credit |-> !credit_flush_held)
+  else $error("flush reached the credit lane while one was waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) flush_op_valid |-> !slots_flush_held)
+  else $error("flush operation while one was waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4)
+  else $error("dequeue FIFO overflow");
+
+  // One slot per VOQ and per stream, each marked active
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int a = 0; a < SLOTS; a++) begin
+        if (slot_valid[a]) begin
+          assert (active[slot_voq[a]])
+          else $error("slot %0d holds VOQ %0d, which is not marked active", a, slot_voq[a]);
+          for (int b = a + 1; b < SLOTS; b++) begin
+            if (slot_valid[b]) begin
+              assert (slot_voq[a] != slot_voq[b])
+              else $error("VOQ %0d holds two slots", slot_voq[a]);
+              assert (!(slot_dest[a] == slot_dest[b] && slot_voq[a][2:0] == slot_voq[b][2:0]))
+              else $error("stream (%0d, %0d) holds two slots", slot_dest[a], slot_voq[a][2:0]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind afa_isched afa_isched_check #(
+    .SZ(SZ)
+) u_isched_check (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .deq_valid        (deq.valid),
+    .deq_ready        (deq.ready),
+    .deq_op           (deq.op),
+    .deq_mcast        (deq.mcast),
+    .deq_voq          (deq.voq),
+    .deq_link         (deq.link),
+    .pick_valid       (pick.valid),
+    .pick_mcast       (pick.mcast),
+    .pick_dest        (pick.dest),
+    .pick_mc_link     (pick.mc_link),
+    .dest_ok          (pick.dest_ok),
+    .link_ok          (pick.link_ok),
+    .credit_valid     (credit_rx.valid),
+    .credit_ready     (credit_rx.ready),
+    .credit_payload   (credit_rx.payload),
+    .flush_to_credit  (flush_done_valid),
+    .credit_flush_held(u_credit.flush_held),
+    .flush_op_valid   (flush_op_valid),
+    .slots_flush_held (flush_slot_busy),
+    .fifo_count       (u_slots.fifo_count),
+    .active           (u_start.active),
+    .slot_valid       (u_slots.check_valid),
+    .slot_voq         (u_slots.check_voq),
+    .slot_dest        (u_slots.check_dest)
+);

@@ -1,0 +1,77 @@
+// Status request checker
+
+module afa_req_check
+  import afa_pkg::*;
+#(
+    parameter afa_size_t SZ = SIZE_FULL,
+    localparam int unsigned GROUPS = SZ.voqs / 8,
+    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic status_valid,
+    input logic status_ready,
+    input afa_header_t status_header,
+    input logic [CTRL_PAYLOAD_W-1:0] status_payload,
+    input logic [2:0] priority_count,
+    input logic [GROUP_IW:0] visits_owed,
+    input logic [2:0] fifo_count,
+    input logic build_valid,
+    input logic build_room
+);
+
+  // Status stream handshake and format
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid && !status_ready |=> status_valid
+      && $stable(
+      {status_header, status_payload}
+  ))
+  else $error("status cell changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid |-> status_header.cell_type == CELL_STATUS && status_header.length == LEN_W'(64))
+  else $error("status cell with a wrong type or length");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid |-> status_header.crc32
+      == ~crc32_update(
+      crc32_update(
+          crc32_update(
+              crc32_update(32'hFFFF_FFFF, status_payload[127:0]), status_payload[255:128]
+          ),
+          status_payload[383:256]
+      ),
+      status_payload[511:384]
+  ))
+  else $error("status cell CRC-32 does not match its payload");
+
+  // Queues stay within their depth
+  assert property (@(posedge clk) disable iff (!rst_n) priority_count <= 3'd4)
+  else $error("priority queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4)
+  else $error("status FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) visits_owed <= (GROUP_IW + 1)'(GROUPS))
+  else $error("scanner owes more than one sweep");
+
+  assert property (@(posedge clk) disable iff (!rst_n) build_valid |-> build_room)
+  else $error("status build started without room for the cell");
+
+endmodule
+
+bind afa_req afa_req_check #(
+    .SZ(SZ)
+) u_req_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .status_valid  (status_tx.valid),
+    .status_ready  (status_tx.ready),
+    .status_header (status_tx.header),
+    .status_payload(status_tx.payload),
+    .priority_count(priority_count),
+    .visits_owed   (visits_owed),
+    .fifo_count    (u_build.fifo_count),
+    .build_valid   (build_valid),
+    .build_room    (build_room)
+);
