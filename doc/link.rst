@@ -1,0 +1,199 @@
+Links, spray and receive arbiter
+================================
+
+Each fabric link has its own link layer (``afa_link``), which frames cells into 128-bit words,
+checks what it receives and keeps the link state. ``afa_spray`` chooses the link of every cell and
+hands cells to the link transmitters, and ``afa_rxarb`` gathers the cells that the links receive
+and passes them to the egress units. This guide gives the rules you need to drive and check these
+blocks beyond the cell format in the interface specification.
+
+Link transmitter
+----------------
+
+A link holds up to four data cells (``TX_SLOTS``) and one control cell. ``afa_spray`` hands a data
+cell over only into a slot it has reserved, and a control cell only while ``ctrl_ready`` is high.
+Queued cells leave word by word with no idle word between them. When data and control cells both
+wait, the transmitter alternates between them.
+
+The transmitter writes ``fc`` and ``crc16`` into every header and idle word it sends, so the
+values of those fields in a handed-over header are ignored. It starts no new cell while the last
+``fc[0]`` it received with a good CRC is set, and the cell in progress completes. After reset the
+far end counts as being in XOFF until its first good control word arrives.
+
+A data slot is released (``slot_release`` for one cycle) when its cell starts. While the link is
+down it sends only idle words, drops one queued data cell a cycle with a ``slot_release`` pulse,
+discards its control cell and cuts any cell in progress. During reset it sends idle words with XOFF
+clear.
+
+Link receiver
+-------------
+
+A received word counts only while ``rx_valid`` and ``pcs_ok`` are both high. The receiver frames
+cells by the control flag and the header length, then checks the header CRC-16 and the payload
+CRC-32 in a pipeline. Only whole good cells enter the receive FIFO, so a bad cell leaves no words
+behind. At most one error is counted per received word, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Received word
+     - Outcome
+   * - Control word with a bad CRC-16
+     - one error, the cell in progress is dropped, payload words are ignored until the next good
+       control word
+   * - Good header of an invalid type (6 or 7)
+     - one error, then as for a bad CRC-16
+   * - Good idle word or header inside a cell
+     - one error for the cut cell, a header starts the next cell
+   * - Last payload word with a bad CRC-32
+     - one error, the cell is dropped
+   * - Payload word outside a cell
+     - one error for the first such word, the rest are ignored until the next good control word
+
+The FIFO holds ``rx_fifo_words`` (256) words. XOFF is asserted while it holds at least 175 words,
+which leaves 64 words for the flow-control round trip and 17 for the far end's cell in progress, and
+while ``hold`` is high. The link itself uses about 26 of the 64 round-trip words, so the wires and
+PCS of both directions together may add at most 38 cycles. The receiver still delivers good cells
+while the link is down.
+
+Link state
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Effect on ``up``
+   * - ``pcs_ok`` low
+     - low two cycles later
+   * - 64 cycles without a received word
+     - low three cycles after the 64th empty cycle
+   * - Fourth error within 1,024 cycles
+     - low in the cycle after the fourth error is found
+   * - ``LINK_UP_CYCLES`` cycles without any of the above while down
+     - high in the following cycle
+
+``link_event`` pulses for one cycle in the cycle before each change of ``up``.
+
+Link choice
+-----------
+
+``afa_spray`` answers each pick in the same cycle. For a unicast pick the eligible links are those
+that reach the destination, are up, are set in ``ACTIVE_LINKS`` and have a free slot. The answer is
+the lowest eligible link above the last link chosen for that destination, or the lowest eligible
+link when there is none above. The first pick toward a destination after reset takes the lowest
+eligible link. Links are assigned to planes round robin, so this order also interleaves the planes.
+A pick with no eligible link, which can only follow a change of the link set in the cycle before,
+takes the lowest link with a free slot that is down or inactive, else the lowest link with a free
+slot, and its cell is then dropped or lost on that link. A multicast pick takes the link given
+with it. In mesh mode a pick toward the adapter itself takes ``LOOPBACK_LINK`` (31).
+
+Each pick reserves a slot on its link. ``dest_ok`` and ``link_ok`` are registered from the slot
+counts at the end of the cycle. A link counts as good when it is up, active and has at most two
+slots in use, which leaves one slot for a pick made in the cycle after the flags were read. A link
+that goes down leaves ``link_ok``, ``dest_ok`` and the same-cycle choice in the cycle in which
+``up`` falls.
+
+Cell build
+----------
+
+A unicast cell gets the next sequence number of its (destination, class), starting at 0 after
+reset. A multicast cell gets its class's packet tag in ``seq[15:6]`` and its index in the packet in
+``seq[5:0]``, and the tag advances after the cell with ``eop``. The header carries the adapter's
+identity and ``SESSION[0]`` as the epoch. A cell whose link is down when it reaches the data lane is
+dropped and counted in ``DROPPED_LINK_DOWN``, and still uses its sequence number so that the
+receiver sees the gap.
+
+Status and credit cells go to an eligible link with a free control buffer that is not taking a data
+cell in the same cycle. Among those the link with the fewest reserved slots is chosen, and ties
+rotate from the last control link used. A status or credit cell whose destination has no up and
+active link is dropped at once. Reachability cells go on the link they name and are dropped if
+that link is down. In mesh mode status and credit cells for the adapter itself take the loopback
+lane.
+
+Each of the 64 multicast buckets names one link. When that link leaves the set of up and active
+links, the bucket is moved to the next link in the set, one bucket a cycle. A bucket written by
+software keeps its value until its link is lost.
+
+Receive arbiter
+---------------
+
+``afa_rxarb`` takes at most one data cell and one control cell a cycle, each by its own round robin
+over the links and the loopback lane. Status cells go to ``status_rx`` and reachability cells to
+``reach_rx``, both with the arrival link (31 for the loopback lane). Credit cells go to
+``credit_rx`` only when their destination is the adapter's own identity. Cells of other types,
+foreign credit cells and every cell that arrives while ``STATUS.running`` is 0 are taken and
+dropped.
+
+The arbiter reports a source and epoch on the peer interface only for the first data, status or
+credit cell from that source and when the epoch changes. When a data cell and a control cell both
+show a change in one cycle, the data cell is reported and the control cell's change is reported
+with the next cell from its source. ``hold`` toward the links follows the reorder store's hold.
+
+Registers and events
+--------------------
+
+``LINK_UP`` in the link window is built from the ``link_event`` pulses. The counters of each link
+are described in the register map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Event bit
+     - Spray window
+     - Link window
+   * - 0
+     - a data cell dropped for a lost link
+     - a link went down
+   * - 1
+     - a multicast bucket moved
+     - a link came up
+   * - 2
+     - a control cell dropped without a route
+     - a credit cell for another adapter dropped
+   * - 3
+     - unused
+     - a cell dropped while not running
+
+Unit tests
+----------
+
+The unit testbenches in ``dv/unit/link``, ``dv/unit/spray`` and ``dv/unit/rxarb`` run on the reduced
+build with the checkers bound. They compare the design with Python models written from these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - link idle and link up
+     - idle words and ``fc``, up after exactly the clean period, XOFF from ``hold``
+   * - link down and recover
+     - down on ``pcs_ok`` and on loss of words, up again after the clean period
+   * - link transmit back to back
+     - 84 cells of every length with no idle word between them, headers and payloads
+   * - link XOFF
+     - no cell starts under the far end's XOFF and the cell in progress completes
+   * - link receive back to back
+     - 282 cells of every length and type under random backpressure
+   * - link receive errors
+     - one count for each of eight error kinds, good cells around them delivered
+   * - link error burst
+     - three errors keep the link up, four within 1,024 cycles take it down
+   * - link FIFO round trip
+     - 600 full cells with 20-cycle wires, a busy transmitter and long stalls, most FIFO use 203
+       of 256 words and nothing lost
+   * - link reset in traffic
+     - XON idle words in reset, counters cleared, traffic resumes
+   * - spray balance
+     - exact round robin per destination with the control lane active
+   * - spray slots and link loss
+     - every pick, ``dest_ok``, ``link_ok`` and control link against the model while links fail
+   * - spray loopback
+     - mesh cells for the adapter itself in sequence on the loopback lane
+   * - receive arbiter
+     - routing, drops, one data cell a cycle shared evenly, peer reports and the link window
