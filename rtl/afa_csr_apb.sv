@@ -30,8 +30,6 @@ module afa_csr_apb
     output logic [ SESSION_W-1:0] session
 );
 
-  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h41464131;
-  localparam logic [13:0] WORD_ID = 14'h000;
   localparam logic [13:0] WORD_SESSION = 14'h005;
   localparam logic [13:0] WORD_STATUS = 14'h006;
 
@@ -92,11 +90,10 @@ module afa_csr_apb
   // Decode the registers kept in the APB domain
   assign word = paddr[15:2];
   assign local_access = (paddr[19:16] == WIN_CSR) &&
-      ((word == WORD_ID) || (word == WORD_SESSION) || (word == WORD_STATUS));
+      ((word == WORD_SESSION) || (word == WORD_STATUS));
 
   always_comb begin
     case (word)
-      WORD_ID: local_rdata = ID_VALUE;
       WORD_SESSION: local_rdata = REG_DATA_W'(session);
       WORD_STATUS: local_rdata = REG_DATA_W'({!core_rst_n_sync, running_sync});
       default: local_rdata = '0;

@@ -32,7 +32,10 @@ module afa_csr_core
   localparam int unsigned TIMEOUT_CYCLES = 256;
   localparam int unsigned STATUS0_WINDOWS = 8;
 
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h41464131;
+
   // Register offsets
+  localparam logic [13:0] WORD_ID = 14'h000;
   localparam logic [13:0] WORD_CONTROL = 14'h001;
   localparam logic [13:0] WORD_ADAPTER = 14'h002;
   localparam logic [13:0] WORD_ACTIVE_LINKS = 14'h003;
@@ -144,6 +147,7 @@ module afa_csr_core
 
   always_comb begin
     case (word)
+      WORD_ID: local_rdata = ID_VALUE;
       WORD_CONTROL: local_rdata = REG_DATA_W'({mesh_mode, enable});
       WORD_ADAPTER: local_rdata = REG_DATA_W'({system_size, adapter_id});
       WORD_ACTIVE_LINKS: local_rdata = REG_DATA_W'(active_links);

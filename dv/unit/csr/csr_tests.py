@@ -210,7 +210,7 @@ async def test_running(dut):
 
 @cocotb.test()
 async def test_core_reset(dut):
-    """PSLVERR during a core reset, APB-domain registers stay readable, session counts exits."""
+    """PSLVERR during a core reset except for SESSION and STATUS, and the session counts exits."""
     env = CsrEnv(dut, "core_reset")
     await env.start()
     model = CsrModel()
@@ -237,7 +237,7 @@ async def test_core_reset(dut):
         dut._log.info("  accesses during the reset")
         await env.apb.write(address(0, CONTROL), 1, error_expected=True)
         await env.apb.read(address(3, 0x001), error_expected=True)
-        assert await env.apb.read(address(0, ID)) == ID_VALUE
+        await env.apb.read(address(0, ID), error_expected=True)
         assert await env.apb.read(address(0, STATUS)) == 0x2
         assert await env.apb.read(address(0, SESSION)) == 0x7E + index
 
