@@ -2,18 +2,188 @@
 
 module afa_esched
   import afa_pkg::*;
+  import afa_esched_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
     input logic clk,
     input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the timing and identity fields of the mode registers are used here
     input afa_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     afa_ctl_if.sink status_rx,
     afa_ctl_if.source credit_tx,
     input logic [31:0] port_full,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A peer reset reaches every flow through the session carried in its status
     afa_peer_if.user peer,
+    /* verilator lint_on UNUSEDSIGNAL */
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
+
+  localparam int unsigned PORT_INDEX_W = (SZ.ports > 1) ? $clog2(SZ.ports) : 1;
+  localparam int unsigned LIST_W = $clog2(SZ.ports * SZ.classes);
+
+  logic [TIME_W-1:0] now;
+  logic status_valid;
+  logic status_ready;
+  logic sweep_done;
+  logic lane_room;
+  logic cell_room;
+
+  logic [BANKS-1:0] lane_push;
+  logic [BANKS-1:0][FLOW_W-1:0] lane_flow;
+  logic [BANKS-1:0][LIST_W-1:0] lane_list;
+  logic reappend;
+  logic [FLOW_W-1:0] reappend_flow;
+  logic [LIST_W-1:0] reappend_list;
+  logic [SZ.ports-1:0] credit;
+  logic consume;
+  logic [PORT_INDEX_W-1:0] consume_port;
+  logic pick_valid;
+  logic [FLOW_W-1:0] pick_flow;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The list of a pick is only needed inside the list block
+  logic [LIST_W-1:0] pick_list;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic bundle_valid;
+  afa_credit_bundle_t bundle;
+  logic [IDLE_W-1:0] idle_budget;
+  logic [31:0] class_weight;
+  logic [SZ.ports-1:0][15:0] shaper_rate;
+  logic [3:0] adoptions;
+  logic [3:0] resends;
+  logic granted;
+  logic cut;
+  logic cell_sent;
+  logic flow_start;
+  logic flow_write;
+  logic [FLOW_W-1:0] flow_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // FLOW has 28 defined bits
+  logic [31:0] flow_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic flow_done;
+  logic [31:0] flow_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  // Only status cells are expected here, anything else is taken and dropped
+  assign status_valid = status_rx.valid && status_rx.header.cell_type == CELL_STATUS;
+  assign status_rx.ready = status_rx.header.cell_type != CELL_STATUS || status_ready;
+
+  afa_esched_shaper #(
+      .PORTS(SZ.ports)
+  ) u_shaper (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .running     (cfg.running),
+      .rate        (shaper_rate),
+      .port_full   (port_full[SZ.ports-1:0]),
+      .consume     (consume),
+      .consume_port(consume_port),
+      .credit      (credit)
+  );
+
+  afa_esched_list #(
+      .SZ(SZ)
+  ) u_list (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane_push    (lane_push),
+      .lane_flow    (lane_flow),
+      .lane_list    (lane_list),
+      .lane_room    (lane_room),
+      .reappend     (reappend),
+      .reappend_flow(reappend_flow),
+      .reappend_list(reappend_list),
+      .credit       (credit),
+      .class_weight (class_weight),
+      .fire_enable  (sweep_done && cfg.running && cell_room),
+      .consume      (consume),
+      .consume_port (consume_port),
+      .pick_valid   (pick_valid),
+      .pick_flow    (pick_flow),
+      .pick_list    (pick_list)
+  );
+
+  afa_esched_flow #(
+      .SZ(SZ)
+  ) u_flow (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .refresh_cycles(cfg.refresh_cycles),
+      .idle_budget   (idle_budget),
+      .now           (now),
+      .status_valid  (status_valid),
+      .status_ready  (status_ready),
+      .status_source (status_rx.header.source),
+      .status_payload(afa_status_payload_t'(status_rx.payload)),
+      .lane_room     (lane_room),
+      .cell_room     (cell_room),
+      .pick_valid    (pick_valid),
+      .pick_flow     (pick_flow),
+      .lane_push     (lane_push),
+      .lane_flow     (lane_flow),
+      .lane_list     (lane_list),
+      .reappend      (reappend),
+      .reappend_flow (reappend_flow),
+      .reappend_list (reappend_list),
+      .bundle_valid  (bundle_valid),
+      .bundle        (bundle),
+      .sweep_done    (sweep_done),
+      .adoptions     (adoptions),
+      .resends       (resends),
+      .granted       (granted),
+      .cut           (cut),
+      .flow_start    (flow_start),
+      .flow_write    (flow_write),
+      .flow_index    (flow_index),
+      .flow_wdata    (flow_wdata[27:0]),
+      .flow_done     (flow_done),
+      .flow_rdata    (flow_rdata)
+  );
+
+  afa_esched_cell u_cell (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .running     (cfg.running),
+      .adapter_id  (cfg.adapter_id),
+      .epoch       (cfg.session[0]),
+      .bundle_valid(bundle_valid),
+      .bundle      (bundle),
+      .cell_room   (cell_room),
+      .credit_tx   (credit_tx),
+      .cell_sent   (cell_sent)
+  );
+
+  afa_esched_regs #(
+      .SZ(SZ)
+  ) u_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs        (regs),
+      .adoptions   (adoptions),
+      .resends     (resends),
+      .granted     (granted),
+      .cut         (cut),
+      .cell_sent   (cell_sent),
+      .idle_budget (idle_budget),
+      .class_weight(class_weight),
+      .shaper_rate (shaper_rate),
+      .flow_start  (flow_start),
+      .flow_write  (flow_write),
+      .flow_index  (flow_index),
+      .flow_wdata  (flow_wdata),
+      .flow_done   (flow_done),
+      .flow_rdata  (flow_rdata),
+      .events      (events)
+  );
 
 endmodule

@@ -36,6 +36,12 @@ rtl/afa_ebuf_read.sv
 rtl/afa_ebuf_out.sv
 rtl/afa_ebuf_regs.sv
 rtl/afa_ebuf.sv
+rtl/afa_esched_pkg.sv
+rtl/afa_esched_shaper.sv
+rtl/afa_esched_list.sv
+rtl/afa_esched_flow.sv
+rtl/afa_esched_cell.sv
+rtl/afa_esched_regs.sv
 rtl/afa_esched.sv
 rtl/afa_ibuf_pkg.sv
 rtl/afa_ibuf_free.sv

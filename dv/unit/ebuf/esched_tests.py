@@ -1,0 +1,269 @@
+"""Egress credit scheduler unit tests."""
+
+import random
+import zlib
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+CELL_STATUS = 3
+CELL_CREDIT = 4
+COUNT_MASK = (1 << 24) - 1
+CREDIT_UNITS = 32
+WATCHDOG_CYCLES = 100_000
+
+# WIN_ESCHED word offsets
+IDLE_BUDGET = 0x000
+CREDITS_SENT = 0x010
+CREDIT_CELLS = 0x011
+RESENDS = 0x012
+ADOPTIONS = 0x013
+FLOW = 0x1000
+SHAPER_RATE = 0x2000
+
+ADAPTER_ID = 7
+SESSION = 0x35
+REFRESH = 425
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def status_header(source):
+    return CELL_STATUS << 125 | (source & 0xFF) << 117 | 64 << 70
+
+
+def status_payload(first_flow, session, entries, first_voq=0):
+    value = first_flow | first_voq << 11 | session << 22
+    for index, (enqueued, credit) in enumerate(entries):
+        base = 32 + 48 * index
+        value |= (enqueued & COUNT_MASK) << base | (credit & COUNT_MASK) << (base + 24)
+    return value
+
+
+class EschedEnv:
+    """Status source, credit monitor and register access around the scheduler."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.cells = []
+        self.ready_probability = 1.0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.running.value = 0
+        dut.adapter_id.value = ADAPTER_ID
+        dut.session.value = SESSION
+        dut.refresh_cycles.value = REFRESH
+        dut.status_valid.value = 0
+        dut.credit_ready.value = 1
+        dut.port_full.value = 0
+        dut.reg_req.value = 0
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.count_cycles())
+        cocotb.start_soon(self.collect_credits())
+        cocotb.start_soon(self.drive_ready())
+        await self.clocks(40)
+
+    async def count_cycles(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            assert self.cycle < WATCHDOG_CYCLES, "watchdog: test hung"
+
+    async def clocks(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def drive_ready(self):
+        while True:
+            self.dut.credit_ready.value = int(self.rng.random() < self.ready_probability)
+            await RisingEdge(self.dut.clk)
+
+    async def collect_credits(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not (int(dut.credit_valid.value) and int(dut.credit_ready.value)):
+                continue
+            header = int(dut.credit_header.value)
+            payload = int(dut.credit_payload.value)
+            data = payload.to_bytes(64, "little")
+            assert field(header, 125, 3) == CELL_CREDIT, "not a credit cell"
+            assert field(header, 117, 8) == ADAPTER_ID, "wrong source adapter"
+            assert field(header, 84, 1) == SESSION & 1, "wrong epoch"
+            assert field(header, 70, 9) == 64, "wrong length"
+            assert field(header, 16, 32) == zlib.crc32(data), "payload CRC-32 wrong"
+            valid = field(payload, 8, 8)
+            entries = []
+            for index in range(8):
+                if valid >> index & 1:
+                    base = 32 + 40 * index
+                    entries.append((field(payload, base, 11), field(payload, base + 16, 24)))
+            self.cells.append({"dest": field(header, 104, 13), "session": field(payload, 0, 8),
+                               "entries": entries, "cycle": self.cycle})
+
+    async def send_status(self, source, first_flow, session, entries):
+        dut = self.dut
+        dut.status_valid.value = 1
+        dut.status_header.value = status_header(source)
+        dut.status_payload.value = status_payload(first_flow, session, entries)
+        while True:
+            await ReadOnly()
+            accepted = int(dut.status_ready.value)
+            await RisingEdge(dut.clk)
+            if accepted:
+                break
+        dut.status_valid.value = 0
+
+    async def reg_access(self, addr, value=None):
+        dut = self.dut
+        dut.reg_req.value = 1
+        dut.reg_write.value = int(value is not None)
+        dut.reg_addr.value = addr
+        dut.reg_wdata.value = value or 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.reg_ack.value):
+                break
+        result = int(dut.reg_rdata.value)
+        await RisingEdge(dut.clk)
+        dut.reg_req.value = 0
+        return result
+
+    async def add_flow(self, flow, source, voq, port, tclass):
+        value = 1 | source << 1 | voq << 9 | port << 20 | tclass << 25
+        await self.reg_access(FLOW + flow, value)
+        assert await self.reg_access(FLOW + flow) == value, "FLOW read back differs"
+
+    def grants(self, voq):
+        """Every G sent for a VOQ, in order."""
+        return [(cell["cycle"], g) for cell in self.cells for v, g in cell["entries"] if v == voq]
+
+
+@cocotb.test()
+async def adoption_and_grants(dut):
+    """A first status adopts R and G, grants follow only once running, and stop at R."""
+    env = EschedEnv(dut, "adopt-grant")
+    await env.start()
+    for index in range(8):
+        await env.add_flow(8 + index, 3, 40 + index, 1, index)
+    await env.reg_access(SHAPER_RATE + 1, 32768)
+    entries = [(1000 + 64 * index, 1000) for index in range(8)]
+    await env.send_status(3, 8, 0x21, entries)
+    await env.clocks(300)
+    assert not env.cells, "credit sent while not running"
+    dut._log.info("no credit while not running")
+    adoptions = await env.reg_access(ADOPTIONS)
+    assert adoptions == 8, f"ADOPTIONS {adoptions}"
+
+    dut.running.value = 1
+    await env.clocks(1500)
+    expected_total = 0
+    for index in range(8):
+        sent = [g for _, g in env.grants(40 + index)]
+        want = [1000 + CREDIT_UNITS * (k + 1) for k in range(2 * index)]
+        assert sent == want, f"VOQ {40 + index}: sent {sent}, want {want}"
+        expected_total += 2 * index
+    for cell in env.cells:
+        assert cell["dest"] == 3 and cell["session"] == 0x21, "credit cell addressed wrongly"
+    credits = await env.reg_access(CREDITS_SENT)
+    cells = await env.reg_access(CREDIT_CELLS)
+    dut._log.info("%d credits in %d cells", credits, cells)
+    assert credits == expected_total
+    assert cells == len(env.cells)
+
+    # A second status with the same session adopts nothing and moves R only forward
+    await env.send_status(3, 8, 0x21, [(1000 + 64 * i + 32, 1000 + 64 * i) for i in range(8)])
+    await env.clocks(300)
+    assert await env.reg_access(ADOPTIONS) == 8
+    for index in range(8):
+        assert env.grants(40 + index)[-1][1] == 1000 + 64 * index + 32
+
+
+@cocotb.test()
+async def grant_at_shaped_rate(dut):
+    """A backlogged flow receives credits at the port's SHAPER_RATE."""
+    env = EschedEnv(dut, "shaped-rate")
+    await env.start()
+    rate = 6554
+    await env.add_flow(0, 5, 100, 0, 0)
+    await env.reg_access(SHAPER_RATE + 0, rate)
+    await env.reg_access(IDLE_BUDGET, 0xFFFFFF)
+    await env.send_status(5, 0, 0x11, [(500_000, 0)] + [(0, 0)] * 7)
+    dut.running.value = 1
+    await env.clocks(200)
+    first = len(env.grants(100))
+    window = 4000
+    await env.clocks(window)
+    count = len(env.grants(100)) - first
+    expected = window * rate / 65536
+    dut._log.info("%d credits in %d cycles, expected %.1f", count, window, expected)
+    assert abs(count - expected) <= 3
+    values = [g for _, g in env.grants(100)]
+    assert all(b - a == CREDIT_UNITS for a, b in zip(values, values[1:])), "G not raised by 32"
+
+
+@cocotb.test()
+async def idle_budget_cuts(dut):
+    """Grants past the idle budget are cut to R - G."""
+    env = EschedEnv(dut, "idle-budget")
+    await env.start()
+    for index in range(4):
+        await env.add_flow(16 + index, 9, 200 + index, 2, index)
+    await env.reg_access(SHAPER_RATE + 2, 4096)
+    await env.reg_access(IDLE_BUDGET, 400)
+    await env.send_status(9, 16, 0x44, [(5000 + 8, 5000)] * 4 + [(0, 0)] * 4)
+    dut.running.value = 1
+    await env.clocks(600)
+    final = sorted(env.grants(200 + i)[-1][1] - 5000 for i in range(4))
+    dut._log.info("credit over the last status per flow: %s", final)
+    assert final == [8, 8, 32, 32], "budget not applied: two flows of 168 units fit in 400"
+
+
+@cocotb.test()
+async def resend_after_lost_credit(dut):
+    """A credit is resent only when a status older than a refresh period still lacks it."""
+    env = EschedEnv(dut, "resend-lost")
+    await env.start()
+    await env.add_flow(24, 2, 300, 3, 1)
+    await env.reg_access(SHAPER_RATE + 3, 20000)
+    entries = [(7000 + 32, 7000)] + [(0, 0)] * 7
+    await env.send_status(2, 24, 0x50, entries)
+    dut.running.value = 1
+    await env.clocks(100)
+    assert [g for _, g in env.grants(300)] == [7032]
+    sent_at = env.grants(300)[0][0]
+
+    # A status that crossed the credit in flight
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(100)
+    assert len(env.grants(300)) == 1, "resent a credit still in flight"
+    assert await env.reg_access(RESENDS) == 0
+
+    # The credit was lost: a status a refresh period later still shows the old C
+    while env.cycle < sent_at + REFRESH + 50:
+        await env.clocks(10)
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(100)
+    sent = [g for _, g in env.grants(300)]
+    dut._log.info("G sent: %s", sent)
+    assert sent == [7032, 7032], "lost credit not resent"
+    assert await env.reg_access(RESENDS) == 1
+
+    # Once C shows the credit, nothing more is sent
+    await env.clocks(REFRESH + 50)
+    await env.send_status(2, 24, 0x50, [(7032, 7032)] + [(0, 0)] * 7)
+    await env.clocks(100)
+    assert len(env.grants(300)) == 2
+    assert await env.reg_access(ADOPTIONS) == 1

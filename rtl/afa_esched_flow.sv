@@ -1,0 +1,445 @@
+// Egress flow table, status updates and grant updates
+
+module afa_esched_flow
+  import afa_pkg::*;
+  import afa_esched_pkg::*;
+#(
+    parameter afa_size_t SZ = SIZE_FULL,
+    localparam int unsigned LIST_W = $clog2(SZ.ports * SZ.classes)
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                [         15:0]             refresh_cycles,
+    input  logic                [   IDLE_W-1:0]             idle_budget,
+    input  logic                [   TIME_W-1:0]             now,
+    input  logic                                            status_valid,
+    output logic                                            status_ready,
+    input  logic                [ADAPTER_W-1:0]             status_source,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Reserved bits and the source VOQ are not needed, the flows are named by first_flow
+    input  afa_status_payload_t                             status_payload,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                            lane_room,
+    input  logic                                            cell_room,
+    input  logic                                            pick_valid,
+    input  logic                [   FLOW_W-1:0]             pick_flow,
+    output logic                [    BANKS-1:0]             lane_push,
+    output logic                [    BANKS-1:0][FLOW_W-1:0] lane_flow,
+    output logic                [    BANKS-1:0][LIST_W-1:0] lane_list,
+    output logic                                            reappend,
+    output logic                [   FLOW_W-1:0]             reappend_flow,
+    output logic                [   LIST_W-1:0]             reappend_list,
+    output logic                                            bundle_valid,
+    output afa_credit_bundle_t                              bundle,
+    output logic                                            sweep_done,
+    output logic                [          3:0]             adoptions,
+    output logic                [          3:0]             resends,
+    output logic                                            granted,
+    output logic                                            cut,
+    input  logic                                            flow_start,
+    input  logic                                            flow_write,
+    input  logic                [   FLOW_W-1:0]             flow_index,
+    input  logic                [         27:0]             flow_wdata,
+    output logic                                            flow_done,
+    output logic                [         31:0]             flow_rdata
+);
+
+  localparam int unsigned FLOWS = SZ.flows;
+  localparam int unsigned ROWS = FLOWS / BANKS;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned FLOW_INDEX_W = $clog2(FLOWS);
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] requested;
+    logic [COUNT_W-1:0] granted;
+  } counts_t;
+
+  // Flags kept in flops so reset clears them
+  logic [FLOWS-1:0] flow_valid;
+  logic [FLOWS-1:0] flow_synced;
+  logic [FLOWS-1:0] in_list;
+
+  // Sweep and register access
+  logic [ROW_W-1:0] sweep_row;
+  logic flow_pending;
+  logic flow_read_issued;
+  logic config_read_reg;
+
+  // Bank ports
+  logic accept;
+  logic [BANKS-1:0][FLOW_W-1:0] status_flow;
+  logic [BANKS-1:0] state_read;
+  logic [BANKS-1:0][ROW_W-1:0] read_row;
+  logic [BANKS-1:0][ROW_W-1:0] read_row_q;
+  afa_flow_state_t [BANKS-1:0] state_rdata;
+  afa_flow_config_t [BANKS-1:0] config_rdata;
+  logic [BANKS-1:0] state_write;
+  logic [BANKS-1:0][ROW_W-1:0] write_row;
+  afa_flow_state_t [BANKS-1:0] state_wdata;
+  logic [BANKS-1:0] bypass_valid;
+  logic [BANKS-1:0][ROW_W-1:0] bypass_row;
+  afa_flow_state_t [BANKS-1:0] bypass_state;
+  afa_flow_state_t [BANKS-1:0] current;
+
+  // Status stage
+  logic apply_valid;
+  logic [ADAPTER_W-1:0] apply_source;
+  logic [SESSION_W-1:0] apply_session;
+  logic [FLOW_W-1:0] apply_first;
+  afa_status_entry_t [7:0] apply_entry;
+  logic [BANKS-1:0] lane_ok;
+  logic [BANKS-1:0] lane_adopt;
+  logic [BANKS-1:0] lane_resend;
+  logic [BANKS-1:0][FLOW_W-1:0] apply_flow;
+  afa_flow_state_t [BANKS-1:0] applied;
+
+  // Grant stage
+  logic grant_valid;
+  logic [FLOW_W-1:0] grant_flow;
+  logic [2:0] grant_bank;
+  afa_flow_state_t grant_state;
+  afa_flow_config_t grant_config;
+  logic grant_ok;
+  logic grant_cut;
+  logic [COUNT_W-1:0] grant_plus;
+  afa_flow_state_t grant_next;
+
+  // Idle credit accounting
+  logic [BANKS-1:0] idle_write;
+  counts_t [BANKS-1:0] idle_old;
+  counts_t [BANKS-1:0] idle_new;
+  logic [BANKS-1:0][IDLE_W-1:0] idle_delta;
+  logic [3:0][IDLE_W-1:0] idle_pair;
+  logic [IDLE_W-1:0] idle_sum;
+  logic [IDLE_W-1:0] idle_total;
+
+  function automatic logic [FLOW_INDEX_W-1:0] flow_bit(input logic [FLOW_W-1:0] flow);
+    return flow[FLOW_INDEX_W-1:0];
+  endfunction
+
+  // Clear the state rows after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_row  <= '0;
+      sweep_done <= 1'b0;
+    end else if (!sweep_done) begin
+      sweep_row <= sweep_row + 1'b1;
+      if (sweep_row == ROW_W'(ROWS - 1)) sweep_done <= 1'b1;
+    end
+  end
+
+  // A grant pick owns the bank read ports for its cycle
+  assign status_ready = sweep_done && !pick_valid && lane_room && cell_room;
+  assign accept = status_valid && status_ready;
+  assign config_read_reg = flow_pending && !flow_write && !flow_read_issued && !accept && !pick_valid;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [2:0] offset;
+    logic config_write;
+
+    assign offset = 3'(b) - status_payload.first_flow[2:0];
+    assign status_flow[b] = status_payload.first_flow + FLOW_W'(offset);
+
+    always_comb begin
+      state_read[b] = accept || (pick_valid && pick_flow[2:0] == 3'(b));
+      if (pick_valid) read_row[b] = ROW_W'(pick_flow >> 3);
+      else if (accept) read_row[b] = ROW_W'(status_flow[b] >> 3);
+      else read_row[b] = ROW_W'(flow_index >> 3);
+    end
+
+    assign config_write = flow_pending && flow_write && flow_index[2:0] == 3'(b);
+
+    afa_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH($bits(afa_flow_state_t))
+    ) u_state (
+        .clk  (clk),
+        .read (state_read[b]),
+        .raddr(read_row[b]),
+        .rdata(state_rdata[b]),
+        .write(state_write[b]),
+        .waddr(write_row[b]),
+        .wdata(state_wdata[b])
+    );
+
+    afa_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH($bits(afa_flow_config_t))
+    ) u_config (
+        .clk  (clk),
+        .read (state_read[b] || (config_read_reg && flow_index[2:0] == 3'(b))),
+        .raddr(read_row[b]),
+        .rdata(config_rdata[b]),
+        .write(config_write),
+        .waddr(ROW_W'(flow_index >> 3)),
+        .wdata(afa_flow_config_t'(flow_wdata[27:1]))
+    );
+
+    always_ff @(posedge clk) begin
+      if (state_read[b]) read_row_q[b] <= read_row[b];
+    end
+
+    // The RAM returns the old row when it was written in the cycle of the read
+    assign current[b] = (bypass_valid[b] && bypass_row[b] == read_row_q[b]) ?
+        bypass_state[b] : state_rdata[b];
+  end
+
+  // Register access to the flow entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flow_pending     <= 1'b0;
+      flow_read_issued <= 1'b0;
+      flow_done        <= 1'b0;
+      flow_rdata       <= '0;
+    end else begin
+      flow_done <= 1'b0;
+      if (flow_start) flow_pending <= 1'b1;
+      if (flow_pending) begin
+        if (flow_write) begin
+          flow_pending <= 1'b0;
+          flow_done    <= 1'b1;
+        end else if (flow_read_issued) begin
+          flow_pending <= 1'b0;
+          flow_read_issued <= 1'b0;
+          flow_done <= 1'b1;
+          flow_rdata <= {4'd0, config_rdata[flow_index[2:0]], flow_valid[flow_bit(flow_index)]};
+        end else if (config_read_reg) begin
+          flow_read_issued <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Status stage registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) apply_valid <= 1'b0;
+    else apply_valid <= accept;
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      apply_source  <= status_source;
+      apply_session <= status_payload.session;
+      apply_first   <= status_payload.first_flow;
+      apply_entry   <= status_payload.entry;
+    end
+  end
+
+  // Apply one status entry per bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_apply
+    logic [2:0] offset;
+    logic [COUNT_W-1:0] enqueued;
+    logic [COUNT_W-1:0] credit;
+    logic unsynced;
+    logic older_ok;
+    logic newer_ok;
+    logic [COUNT_W-1:0] reference;
+
+    assign offset = 3'(b) - apply_first[2:0];
+    assign apply_flow[b] = apply_first + FLOW_W'(offset);
+    assign enqueued = apply_entry[offset].enqueued;
+    assign credit = apply_entry[offset].credit;
+
+    assign lane_ok[b] = apply_valid && (32'(apply_flow[b]) < FLOWS) && flow_valid[flow_bit(
+        apply_flow[b]
+    )] && config_rdata[b].source == apply_source;
+
+    assign unsynced = !flow_synced[flow_bit(
+        apply_flow[b]
+    )] || current[b].session != apply_session || count_newer(
+        credit, current[b].granted
+    ) || (count_newer(
+        current[b].granted, credit
+    ) && (current[b].granted - credit) > COUNT_W'(IN_FLIGHT_UNITS));
+
+    // Compare C with the newest G sent at least one refresh period ago
+    assign newer_ok = TIME_W'(now - current[b].newer_time) >= TIME_W'(refresh_cycles);
+    assign older_ok = TIME_W'(now - current[b].older_time) >= TIME_W'(refresh_cycles);
+    assign reference = newer_ok ? current[b].newer_granted : current[b].older_granted;
+
+    assign lane_adopt[b] = lane_ok[b] && unsynced;
+    assign lane_resend[b] = lane_ok[b] && !unsynced && (newer_ok || older_ok) && count_newer(
+        reference, credit
+    );
+
+    always_comb begin
+      applied[b] = current[b];
+      if (unsynced) begin
+        applied[b].requested = enqueued;
+        applied[b].granted = credit;
+        applied[b].session = apply_session;
+        applied[b].older_granted = credit;
+        applied[b].older_time = now - TIME_W'(refresh_cycles);
+        applied[b].newer_granted = credit;
+        applied[b].newer_time = now - TIME_W'(refresh_cycles);
+      end else begin
+        if (count_newer(enqueued, current[b].requested)) applied[b].requested = enqueued;
+        if (lane_resend[b]) applied[b] = record_send(applied[b], now, refresh_cycles);
+      end
+    end
+
+    assign lane_push[b] = lane_ok[b] && !in_list[flow_bit(
+        apply_flow[b]
+    )] && count_newer(
+        applied[b].requested, applied[b].granted
+    );
+    assign lane_flow[b] = apply_flow[b];
+    assign lane_list[b] = LIST_W'({config_rdata[b].port, config_rdata[b].tclass});
+  end
+
+  // Grant stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) grant_valid <= 1'b0;
+    else grant_valid <= pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) grant_flow <= pick_flow;
+  end
+
+  assign grant_bank = grant_flow[2:0];
+  assign grant_state = current[grant_bank];
+  assign grant_config = config_rdata[grant_bank];
+  assign grant_ok = grant_valid && flow_valid[flow_bit(
+      grant_flow
+  )] && count_newer(
+      grant_state.requested, grant_state.granted
+  );
+  assign grant_plus = grant_state.granted + COUNT_W'(CREDIT_UNITS);
+
+  // Cut the credit to R - G when its idle part would pass the budget
+  assign grant_cut = count_newer(
+      grant_plus, grant_state.requested
+  ) && (idle_total + IDLE_W'(grant_plus - grant_state.requested) + IDLE_W'(MAX_PKT_UNITS) >
+        idle_budget);
+
+  always_comb begin
+    grant_next = grant_state;
+    grant_next.granted = grant_cut ? grant_state.requested : grant_plus;
+    grant_next = record_send(grant_next, now, refresh_cycles);
+  end
+
+  assign reappend = grant_ok && count_newer(grant_next.requested, grant_next.granted);
+  assign reappend_flow = grant_flow;
+  assign reappend_list = LIST_W'({grant_config.port, grant_config.tclass});
+
+  // Write back the status or the grant, they never meet in one cycle
+  for (genvar b = 0; b < BANKS; b++) begin : g_write
+    logic grant_here;
+
+    assign grant_here = grant_ok && grant_bank == 3'(b);
+
+    always_comb begin
+      if (!sweep_done) begin
+        state_write[b] = 1'b1;
+        write_row[b]   = sweep_row;
+        state_wdata[b] = '0;
+      end else if (grant_here) begin
+        state_write[b] = 1'b1;
+        write_row[b]   = ROW_W'(grant_flow >> 3);
+        state_wdata[b] = grant_next;
+      end else begin
+        state_write[b] = lane_ok[b];
+        write_row[b]   = ROW_W'(apply_flow[b] >> 3);
+        state_wdata[b] = applied[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bypass_valid[b] <= 1'b0;
+        idle_write[b]   <= 1'b0;
+      end else begin
+        bypass_valid[b] <= state_write[b];
+        idle_write[b]   <= sweep_done && state_write[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      bypass_row[b]   <= write_row[b];
+      bypass_state[b] <= state_wdata[b];
+      idle_old[b]     <= '{current[b].requested, current[b].granted};
+      idle_new[b]     <= '{state_wdata[b].requested, state_wdata[b].granted};
+    end
+  end
+
+  // Credit entries, a resend or a grant at the bank position of its flow
+  always_comb begin
+    bundle = '0;
+    if (grant_valid) begin
+      bundle.source = grant_config.source;
+      bundle.session = grant_state.session;
+      bundle.valid[grant_bank] = grant_ok;
+      bundle.voq[grant_bank] = grant_config.voq;
+      bundle.granted[grant_bank] = grant_next.granted;
+    end else begin
+      bundle.source  = apply_source;
+      bundle.session = apply_session;
+      for (int b = 0; b < BANKS; b++) begin
+        bundle.valid[b] = lane_resend[b];
+        bundle.voq[b] = config_rdata[b].voq;
+        bundle.granted[b] = applied[b].granted;
+      end
+    end
+  end
+
+  assign bundle_valid = |bundle.valid;
+
+  // Flow flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flow_valid  <= '0;
+      flow_synced <= '0;
+      in_list     <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (lane_adopt[b]) flow_synced[flow_bit(apply_flow[b])] <= 1'b1;
+        if (lane_push[b]) in_list[flow_bit(apply_flow[b])] <= 1'b1;
+      end
+      if (grant_valid && !reappend) in_list[flow_bit(grant_flow)] <= 1'b0;
+      if (flow_pending && flow_write) begin
+        flow_valid[flow_bit(flow_index)]  <= flow_wdata[0];
+        flow_synced[flow_bit(flow_index)] <= 1'b0;
+      end
+    end
+  end
+
+  // Sum the idle credit changes over three stages
+  for (genvar b = 0; b < BANKS; b++) begin : g_idle
+    always_ff @(posedge clk) begin
+      if (!rst_n) idle_delta[b] <= '0;
+      else if (idle_write[b]) begin
+        idle_delta[b] <= idle_of(idle_new[b].requested, idle_new[b].granted) -
+            idle_of(idle_old[b].requested, idle_old[b].granted);
+      end else idle_delta[b] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_pair  <= '0;
+      idle_sum   <= '0;
+      idle_total <= '0;
+    end else begin
+      for (int i = 0; i < 4; i++) idle_pair[i] <= idle_delta[2*i] + idle_delta[2*i+1];
+      idle_sum   <= idle_pair[0] + idle_pair[1] + idle_pair[2] + idle_pair[3];
+      idle_total <= idle_total + idle_sum;
+    end
+  end
+
+  // Report
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adoptions <= '0;
+      resends   <= '0;
+      granted   <= 1'b0;
+      cut       <= 1'b0;
+    end else begin
+      adoptions <= 4'($countones(lane_adopt));
+      resends   <= grant_valid ? '0 : 4'($countones(lane_resend));
+      granted   <= grant_ok;
+      cut       <= grant_ok && grant_cut;
+    end
+  end
+
+endmodule
