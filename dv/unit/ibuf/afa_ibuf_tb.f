@@ -18,4 +18,5 @@ rtl/afa_ibuf_enq.sv
 rtl/afa_ibuf_deq.sv
 rtl/afa_ibuf_flush.sv
 rtl/afa_ibuf.sv
+rtl/check/afa_ibuf_check.sv
 dv/unit/ibuf/afa_ibuf_tb.sv
