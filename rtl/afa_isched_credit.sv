@@ -81,7 +81,7 @@ module afa_isched_credit
   logic [COUNT_W-1:0] lookup_rdata;
 
   assign rx_payload = afa_credit_payload_t'(credit_rx.payload[CTRL_PAYLOAD_W-1:0]);
-  assign credit_rx.ready = !held;
+  assign credit_rx.ready = rst_n && !held;
 
   // Accept a cell only when the previous one is done
   always_ff @(posedge clk) begin

@@ -173,7 +173,8 @@ module afa_isched_slots
   // Only the identity and counts of the chosen slot are read here
   slot_t issue_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [COUNT_W-1:0] issue_units;
+  logic [SLOTS-1:0][COUNT_W-1:0] next_dequeued;
+  logic [SLOTS-1:0][EOPS_W-1:0] next_deq_eops;
   logic [COUNT_W-1:0] issue_dequeued;
   logic [EOPS_W-1:0] issue_deq_eops;
   logic [COUNT_W-1:0] issue_enqueued_now;
@@ -356,9 +357,17 @@ module afa_isched_slots
 
   // Next counts of the chosen slot
   assign issue_slot = slot[issue_index];
-  assign issue_units = slot_eop[issue_index] ? COUNT_W'(issue_slot.last_units) : FULL_CELL_UNITS;
-  assign issue_dequeued = issue_slot.dequeued + issue_units;
-  assign issue_deq_eops = issue_slot.deq_eops + EOPS_W'(slot_eop[issue_index]);
+  // Every slot adds its next cell ahead of the choice to keep the adder off the arbitration path
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      next_dequeued[s] = slot[s].dequeued
+          + (slot_eop[s] ? COUNT_W'(slot[s].last_units) : FULL_CELL_UNITS);
+      next_deq_eops[s] = slot[s].deq_eops + EOPS_W'(slot_eop[s]);
+    end
+  end
+
+  assign issue_dequeued = next_dequeued[issue_index];
+  assign issue_deq_eops = next_deq_eops[issue_index];
   assign issue_enqueued_now = (arrive_valid && arrive_voq == issue_slot.voq) ? arrive_enqueued :
       issue_slot.enqueued;
 

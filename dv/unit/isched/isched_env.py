@@ -70,6 +70,7 @@ class IschedEnv:
         self.reg_result = None
         self.prev = {"deq": None, "credit": None, "dest_ok": self.dest_ok, "link_ok": self.link_ok}
         self.mc_groups = {}
+        self.in_reset = False
 
     # Set-up
 
@@ -161,6 +162,9 @@ class IschedEnv:
             self.cycle += 1
             if self.cycle > WATCHDOG_CYCLES:
                 raise AssertionError("watchdog: test ran past its cycle limit")
+            if self.in_reset:
+                self.check_quiet()
+                continue
             self.resolve_handshakes()
             self.observe()
             self.drive()
@@ -307,6 +311,39 @@ class IschedEnv:
         # A complete packet that is already at the head is announced at once
         if eop and (head_before is None or head_before is packet):
             self.schedule_announcement(packet)
+
+    # Core reset in mid-traffic
+
+    def check_quiet(self):
+        dut = self.dut
+        for name in ("deq_valid", "pick_valid", "cevt_valid", "credit_ready"):
+            if int(getattr(dut, name).value):
+                self.model.error(f"{name} high during reset")
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req"):
+            getattr(dut, name).value = 0
+
+    async def core_reset(self, cycles=4):
+        """Reset the core and start every stand-in and the model afresh."""
+        errors = self.model.errors
+        self.dut.rst_n.value = 0
+        await FallingEdge(self.dut.clk)
+        self.in_reset = True
+        await self.wait_cycles(cycles)
+        self.model = SchedulerModel(VOQS, SESSION, self.log)
+        self.model.errors = errors
+        self.model.group_dest = dict(enumerate(self.group_dest))
+        self.ingress.clear()
+        self.queues.clear()
+        self.announcements.clear()
+        self.credit_cells.clear()
+        self.picks.clear()
+        self.deq_log.clear()
+        self.pick_log.clear()
+        self.cevt_log.clear()
+        self.prev["deq"] = None
+        self.prev["credit"] = None
+        self.dut.rst_n.value = 1
+        self.in_reset = False
 
     # Checks at the end of a test
 

@@ -299,3 +299,30 @@ async def multicast_pinned_link(dut):
             assert op == DEQ_SEND and voq in (2, 5, 7) and link == env.bucket_link[mc_bucket(
                 dict((c, g) for g, c in flows)[voq], voq)]
     env.check()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A core reset in mid-traffic clears the scheduler, and it runs again at once."""
+    env = IschedEnv(dut, "reset-in-traffic")
+    await env.start()
+    rng = env.rng
+    env.ready_probability = 0.8
+    for _ in range(20):
+        voq = rng.randrange(128)
+        env.grant(voq, 300)
+        env.add_packet(voq, rng.randint(1, MAX_PKT_UNITS))
+    await env.wait_cycles(150)
+    env.log.info(f"core reset after {len(env.deq_log)} dequeues")
+    await env.core_reset()
+    env.log.info("register read in the first cycle after reset")
+    assert await env.read(CELLS_SENT) == 0
+    assert await env.read(CREDIT_TABLE + 3) == 0
+    voqs = [rng.randrange(128) for _ in range(10)]
+    for voq in voqs:
+        env.add_packet(voq, rng.randint(1, MAX_PKT_UNITS))
+    for voq in set(voqs):
+        env.grant(voq, 2 * MAX_PKT_UNITS)
+    await env.drain(5000)
+    env.check()
+    await check_counters(env)

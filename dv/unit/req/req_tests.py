@@ -43,6 +43,27 @@ class ReqEnv:
         self.pending_credit = []
         self.reg_request = None
         self.reg_result = None
+        self.in_reset = False
+
+    async def program_groups(self):
+        for g in range(GROUPS):
+            value = int(self.group_valid[g]) | (self.group_dest[g] << 1) | ((100 + 8 * g) << 9)
+            await self.reg_access(GROUP_TABLE + g, True, value)
+
+    async def core_reset(self, cycles=4):
+        """Reset the core in mid-traffic, checking that nothing is offered meanwhile."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.pending_enqueue.clear()
+        self.pending_credit.clear()
+        await FallingEdge(dut.clk)
+        self.in_reset = True
+        await self.wait_cycles(cycles)
+        self.enqueued = [[(self.cycle, 0)] for _ in range(VOQS)]
+        self.credit = [[(self.cycle, 0)] for _ in range(VOQS)]
+        self.cells.clear()
+        dut.rst_n.value = 1
+        self.in_reset = False
 
     async def start(self):
         dut = self.dut
@@ -61,9 +82,7 @@ class ReqEnv:
         dut.rst_n.value = 1
         cocotb.start_soon(self.loop())
         self.log.info("programming the group table")
-        for g in range(GROUPS):
-            value = int(self.group_valid[g]) | (self.group_dest[g] << 1) | ((100 + 8 * g) << 9)
-            await self.reg_access(GROUP_TABLE + g, True, value)
+        await self.program_groups()
         for g in range(GROUPS):
             value = await self.reg_access(GROUP_TABLE + g)
             assert field(value, 1, 8) == self.group_dest[g], f"GROUP[{g}] reads {value:#x}"
@@ -98,6 +117,13 @@ class ReqEnv:
             self.cycle += 1
             if self.cycle > WATCHDOG_CYCLES:
                 raise AssertionError("watchdog: test ran past its cycle limit")
+            if self.in_reset:
+                if int(dut.status_valid.value):
+                    self.error("status offered during reset")
+                dut.qevt_valid.value = 0
+                dut.cevt_valid.value = 0
+                dut.reg_req.value = 0
+                continue
             ready = int(self.rng.random() < self.ready_probability)
             dut.status_ready.value = ready
             if int(dut.status_valid.value) and ready:
@@ -281,4 +307,28 @@ async def unreachable_and_stopped(dut):
     env.reachable = (1 << 256) - 1
     await env.wait_cycles(refresh + 20)
     assert env.cells_of(3), "group not sent once reachable again"
+    env.check()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A core reset in mid-traffic clears the tables, and status resumes once reprogrammed."""
+    refresh = 200
+    env = ReqEnv(dut, "reset-in-traffic", refresh)
+    await env.start()
+    for step in range(300):
+        env.enqueue(env.rng.randrange(VOQS))
+        await env.wait_cycles(1)
+    env.log.info(f"core reset after {len(env.cells)} status cells")
+    await env.core_reset()
+    assert await env.reg_access(STATUS_SENT) == 0
+    assert await env.reg_access(GROUP_TABLE + 4) == 0, "group table survived the reset"
+    await env.program_groups()
+    for voq in range(0, VOQS, 3):
+        env.enqueue(voq)
+    await env.wait_cycles(2 * refresh)
+    env.log.info(f"{len(env.cells)} status cells after reset")
+    for g in range(GROUPS):
+        assert env.cells_of(g), f"group {g} not sent after reset"
+    assert await env.reg_access(STATUS_SENT) == len(env.cells)
     env.check()
