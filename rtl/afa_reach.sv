@@ -110,9 +110,9 @@ module afa_reach
     else usable_links <= links.up & cfg.active_links & link_present;
   end
 
-  always_comb begin
-    for (int d = 0; d < ADAPTERS; d++) begin
-      for (int l = 0; l < MAX_LINKS; l++) reach.link_mask[d][l] = row[l][d];
+  for (genvar d = 0; d < ADAPTERS; d++) begin : g_column
+    for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
+      assign reach.link_mask[d][l] = row[l][d];
     end
   end
 

@@ -11,7 +11,7 @@ from reorder_model import CLASSES, SEQ_MOD, WINDOW, Cell, ReorderModel, packets
 GAP_TIMEOUT = 1700
 OPEN_TIMEOUT = 27200
 SKEW_HOLD = 850
-WATCHDOG_CYCLES = 60000
+WATCHDOG_CYCLES = 80000
 ACTIONS = {0: "deliver", 1: "drop", 2: "abort"}
 
 REG_RELEASED = 0x000
@@ -503,4 +503,31 @@ async def duplicates_and_multicast(dut):
     await bench.wait_cycles(GAP_TIMEOUT + 200)
     model = bench.check()
     assert model.counts["duplicates"] == 2
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def random_loss(dut):
+    """Six contexts with skew and random cell loss, every packet outcome against the model."""
+    bench = Bench(dut, "random_loss", release_ready=0.9)
+    await bench.start()
+    streams = []
+    for index in range(6):
+        source, tclass = 10 + index % 6, (index * 5) % CLASSES
+        first = bench.rng.randrange(SEQ_MOD)
+        await start_context(bench, source, tclass, first)
+        lengths = [bench.rng.randint(1, 8) for _ in range(90)]
+        cells = bench.packet_cells(source, tclass, first + 1, lengths)
+        kept = [cell for cell in cells if bench.rng.random() > 0.02]
+        streams.append(skewed(kept, bench.rng, 24))
+    merged = []
+    while any(streams):
+        stream = bench.rng.choice([s for s in streams if s])
+        merged.append(stream.pop(0))
+    dut._log.info("sending %d cells over 6 contexts with loss", len(merged))
+    bench.send(merged, spacing=2)
+    await bench.wait_sent(limit=20000)
+    await bench.wait_cycles(GAP_TIMEOUT + 600)
+    model = bench.check()
+    assert model.counts["gap_timeouts"] > 0
     await bench.check_counters(model)
