@@ -46,6 +46,7 @@ class Cell:
     offset2: int = 0
     offset3: int = 0
     pkt_units: int = 0
+    cycle: int = 0                    # cycle of the beat that opened the cell
 
     @property
     def length(self):
@@ -143,7 +144,7 @@ class IngressModel:
                         dest=0 if packet["mcast"] else packet["dest"],
                         mc_group=packet["mc_group"] if packet["mcast"] else 0,
                         port=packet["port"], tclass=packet["tclass"], sop=index == 0,
-                        eop=beat.last or cut, poison=poison)
+                        eop=beat.last or cut, poison=poison, cycle=cycle)
             if cell.eop:
                 cell.pkt_units = packet["units"]
             packet["cells"] += 1

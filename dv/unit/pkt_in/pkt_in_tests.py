@@ -5,6 +5,9 @@ from cocotb.triggers import RisingEdge
 
 from pkt_in_env import IngressEnv, packet_beats
 
+# Pipeline budget from a beat at s_axis to its cell at enq, CRC included
+MAX_LATENCY = 8
+
 
 def payload(rng, length):
     return bytes(rng.getrandbits(8) for _ in range(length))
@@ -47,6 +50,11 @@ async def test_sizes(dut):
             dut._log.info("  %d packets sent", count + 1)
     await env.drain()
     await env.check(dut._log)
+
+    expected, _ = env.expected()
+    latency = [seen.cycle - want.cycle for want, seen in zip(expected, env.seen)]
+    dut._log.info("beat to enq latency %d to %d cycles", min(latency), max(latency))
+    assert max(latency) <= MAX_LATENCY, f"cell left {max(latency)} cycles after its beat"
 
 
 @cocotb.test()
