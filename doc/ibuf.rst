@@ -1,0 +1,204 @@
+Ingress buffer
+==============
+
+``afa_ibuf`` stores every cell that ``afa_pkt_in`` hands over until ``afa_isched`` sends or frees
+it. It keeps one queue per VOQ and one multicast queue per class, tells ``afa_req`` and
+``afa_isched`` about every enqueued cell and every complete packet that reaches the head of its
+queue, and answers the admission query of ``afa_pkt_in``. This guide gives the rules you need to
+drive and check the unit beyond the interface specification.
+
+Buffers and banks
+-----------------
+
+The buffer holds ``ibufs`` cells (16,384 in the full build, 512 in the reduced build), one cell per
+256-byte buffer. Bit 0 of a buffer number selects one of two banks of single-port RAM, and the
+other bits select the row. A row contains the 32 data words and two words of cell descriptor, each
+64-bit word with its own (72,64) SECDED code, so a row is 2,448 bits wide.
+
+Each bank has its own free list. Rows that were never used come from a counter, so the lists need
+no fill after reset, and returned rows go through a FIFO in a two-port RAM. A cell is always written
+to the bank that the dequeue pipeline is not reading in that cycle. When no read takes place, the
+bank with more free buffers is chosen. When the bank opposite the read has no free buffer, the read
+yields for that cycle and the cell goes to the bank that was to be read. A yield holds the whole
+dequeue pipeline for one cycle and repeats as long as the condition holds.
+
+Queues and lanes
+----------------
+
+The queues are numbered 0 to ``voqs`` - 1 for unicast VOQs and ``voqs`` + class for multicast
+queues, whose ``voq`` field carries the class. Every queue is kept as four linked lists (lanes).
+Cell *n* of a queue, counted from reset, goes to lane *n* mod 4, and the dequeue pipeline takes
+the lanes in the same order. A lane is read once every four dequeues of its queue, which leaves
+four cycles for its next-pointer read, so one queue can be dequeued every cycle.
+
+Each pipeline keeps its own cumulative cell and packet counts per queue and reads the other's
+counts. A cell enqueued into a lane that holds no cell becomes the lane head directly. Otherwise it
+is linked behind the lane tail in the next-pointer RAM. Each next pointer is stored in two copies,
+each with its own SECDED code, and copy B is used when copy A is uncorrectable.
+
+After reset the queue tables are cleared one queue a cycle (2,056 cycles in the full build, 136 in
+the reduced build). ``enq.ready`` and ``deq.ready`` are low until the clear has finished.
+
+Enqueue
+-------
+
+``enq.ready`` is high except during the table clear and while fewer than 8 buffers are free. The
+admission reserve keeps the buffer far from that limit, so ``afa_pkt_in`` never sees it in
+operation. A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is
+presented in cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new
+cumulative E of the queue. E is kept for multicast queues too, but only the unicast value has a
+meaning.
+
+Head announcements
+------------------
+
+A complete packet is announced on ``head`` once, when it is at the head of its queue. That is when
+its last cell is enqueued while every earlier packet of the queue has been fully dequeued, or when
+the last cell of the packet before it is dequeued while it is already complete. ``pkt_units`` and
+``mc_group`` are taken from the descriptor of the packet's last cell.
+
+In the second case the length must be known when the earlier packet leaves, so the packet table is
+indexed by the buffer of the last cell of the previous packet, which the dequeue pipeline holds at
+that moment. Announcements from the two sides pass through an eight-entry queue, the dequeue side
+first when both arrive in one cycle. An announcement caused by an enqueue appears four cycles after
+the cell is accepted, and one caused by a dequeue six cycles after the command is accepted, later
+only while announcements queue up.
+
+Dequeue
+-------
+
+A command accepted in cycle *t* is committed in cycle *t* + 1, and for ``DEQ_SEND`` the cell
+appears on ``icell`` in cycle *t* + 4, plus one cycle for every yield in between. Cells leave in
+command order, with the link of their command. ``deq.ready`` is low only in a yield cycle, during
+the table clear, and while four flushes are waiting for the free path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Effect
+   * - ``DEQ_SEND``
+     - The head cell is read, corrected and sent on ``icell``. A cell with an uncorrectable word
+       leaves with ``poison`` set. Its buffer is freed.
+   * - ``DEQ_FREE``
+     - The head cell is removed and its buffer freed without a read.
+   * - ``DEQ_FLUSH``
+     - Every cell enqueued before the command is removed from the queue at once and handed to the
+       free path. A cell enqueued in the same cycle stays queued.
+
+A send or free of an empty queue is ignored, and the checker reports it as a protocol error. The
+scheduler only learns of a cell from its ``qevt`` event, so an enqueue and a dequeue of one queue in
+the same cycle never touch the same cell and are both served.
+
+The free path walks the lanes of a flushed queue and returns one buffer a cycle. It reads next
+pointers only in cycles that the dequeue pipeline leaves free, and it returns a buffer only to a
+bank that the dequeue pipeline is not returning a buffer to in that cycle, so a flush never costs a
+dequeue cycle. Cells of a packet that arrive after the flush stay in the queue, and they are
+announced as a packet when its last cell arrives.
+
+Admission
+---------
+
+``adm.answer_valid`` follows ``adm.query_valid`` by ``ADM_LATENCY`` (2) cycles.
+``answer_over_limit`` is set when the queue holds more cells than ``DEPTH_LIMIT``, counting every
+cell enqueued and not yet dequeued or flushed when the query was made. ``free_low`` is a registered
+level, set while fewer than ``RESERVE`` buffers are free.
+
+Errors and injection
+--------------------
+
+Every data word and both pointer copies are checked on each read. An armed injection
+(``CSR.INJECT``) corrupts the next write of its target only. It flips bit 0, and bit 1 as well for
+a double error, of data word 0 (``INJECT_IBUF_DATA``) or of the chosen pointer copy
+(``INJECT_IBUF_PTR_A``, ``INJECT_IBUF_PTR_B``). A pointer is written only when a cell is linked
+behind another, so the first four cells of an empty queue write none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Case
+     - Event bit
+     - Counter
+   * - Single-bit error in a data row or a pointer copy
+     - 0
+     - ``ECC_CORRECTED``, once per row or pointer read
+   * - Uncorrectable data word (cell sent poisoned)
+     - 1
+     - ``ECC_UNCORRECTABLE``
+   * - Uncorrectable pointer copy repaired from the other
+     - 2
+     - ``POINTER_REPAIRED``
+   * - Both pointer copies uncorrectable
+     - 3
+     - ``ECC_UNCORRECTABLE``
+
+When both copies of a pointer are uncorrectable, the rest of that lane is lost and its buffers stay
+taken until the next core reset. You should treat event bit 3 as fatal.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Offset
+     - Register
+     - Fields and reset value
+   * - ``0x000``
+     - ``FREE_BUFFERS``
+     - RO, buffers in both free lists
+   * - ``0x001``
+     - ``RESERVE``
+     - [15:0], default 40
+   * - ``0x002``
+     - ``DEPTH_LIMIT``
+     - [15:0] cells, default 1024 (reduced build 256)
+   * - ``0x010``
+     - ``ECC_CORRECTED``
+     - 32-bit counter
+   * - ``0x011``
+     - ``ECC_UNCORRECTABLE``
+     - 32-bit counter
+   * - ``0x012``
+     - ``POINTER_REPAIRED``
+     - 32-bit counter
+
+Verification
+------------
+
+The unit testbench (``dv/unit/ibuf``) drives the reduced build against a Python model of the queues
+written from this guide and the interface specification. The checker ``afa_ibuf_check`` is bound in
+and checks buffer conservation (free + queued + in flight = ``ibufs``), buffer ownership on every
+pop, push and write, bank steering, the yield condition, and the handshakes. The following tests
+were run, all passing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and checks
+   * - ``random_traffic``
+     - 5,000 cells in packets of 1 to 6 cells over 15 VOQs and 2 multicast queues, random sends,
+       frees and flushes, phases of slow and full-rate dequeue, every output compared with the model
+   * - ``back_to_back_one_voq``
+     - 64 dequeues of one VOQ issued every cycle leave one cell a cycle
+   * - ``bank_yield_nearly_full``
+     - bank 0 with 20 free buffers and bank 1 with 40, one VOQ read from bank 1 while 36 cells
+       arrive, the read yields and no cell is lost
+   * - ``pointer_copy_repaired``
+     - double-bit error in copy A and then copy B of a queued packet, every cell delivered, and a
+       single-bit error corrected
+   * - ``data_double_error_poisons``
+     - double-bit data error delivers the cell poisoned, a single-bit error is corrected
+   * - ``flush_frees_queue``
+     - flush of a partly sent queue returns every buffer, and the queue works afterwards
+   * - ``head_announcements``
+     - only the head packet is announced, the next one when the head packet's last cell leaves
+   * - ``admission_answers``
+     - depth answer two cycles after the query, ``free_low`` against ``RESERVE``
+   * - ``stream_one_voq``
+     - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
