@@ -202,8 +202,6 @@ module afa_top
   // Fabric links
   for (genvar index = 0; index < MAX_LINKS; index++) begin : g_link
     if (index < SZ.links) begin : g_used
-      logic event_pulse;
-
       afa_link #(
           .SZ        (SZ),
           .LINK_INDEX(index)

@@ -7,6 +7,10 @@ from cocotb_tools.runner import get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
+# A mutant run points RTL paths at a patched copy and builds in its own folder
+RTL_ROOT = pathlib.Path(os.environ.get("AFA_RTL_ROOT", ROOT))
+BUILD_TAG = os.environ.get("AFA_BUILD_TAG", "")
+
 
 def read_file_list(path):
     """Return the sources named in a .f file, relative to the repository root."""
@@ -14,7 +18,8 @@ def read_file_list(path):
     for line in (ROOT / path).read_text().splitlines():
         line = line.split("//")[0].strip()
         if line and not line.startswith("-"):
-            sources.append(ROOT / line)
+            base = RTL_ROOT if line.startswith("rtl/") else ROOT
+            sources.append(base / line)
     return sources
 
 
@@ -25,7 +30,7 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
     for file_list in file_lists:
         sources += read_file_list(file_list)
     sources += [pathlib.Path(s) for s in extra_sources]
-    build_dir = ROOT / "build" / name
+    build_dir = ROOT / "build" / (name + BUILD_TAG)
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
