@@ -49,6 +49,7 @@ module afa_req
   logic [VOQ_IW-1:0] enqueue_voq;
   logic [COUNT_W-1:0] enqueue_count;
   logic credit_valid;
+  logic credit_flushed;
   logic [VOQ_IW-1:0] credit_voq;
   logic [COUNT_W-1:0] credit_count;
   logic [GROUP_IW-1:0] enqueue_group;
@@ -106,6 +107,7 @@ module afa_req
     enqueue_voq <= VOQ_IW'(qevt.voq);
     enqueue_count <= qevt.enqueued;
     credit_voq <= VOQ_IW'(cevt.voq);
+    credit_flushed <= cevt.flushed;
     credit_count <= cevt.credit;
   end
 
@@ -189,7 +191,9 @@ module afa_req
       if (enqueue_valid) changed[enqueue_group] <= 1'b1;
       if (credit_valid) changed[credit_group] <= 1'b1;
 
+      // A flush raises C to E, so nothing is outstanding
       if (build_done) outstanding[8*build_done_group+:8] <= build_outstanding;
+      if (credit_valid && credit_flushed) outstanding[credit_voq] <= 1'b0;
       if (enqueue_valid) outstanding[enqueue_voq] <= 1'b1;
 
       if (scan_visit) priority_used[scan_group] <= 1'b0;
