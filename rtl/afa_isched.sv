@@ -8,7 +8,7 @@ module afa_isched
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the session and the age-out time are used here
+    // Only identity, mode, session and the age-out time are used here
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     afa_qevt_if.sink qevt,
@@ -114,6 +114,7 @@ module afa_isched
   logic [COUNT_W-1:0] flush_done_enqueued;
 
   // Age-out
+  logic [255:0] reachable;
   logic [255:0] dest_aged;
   logic [255:0] dest_startable;
   logic flush_request_valid;
@@ -131,6 +132,9 @@ module afa_isched
   logic cell_abandoned;
   logic abandon_started;
   logic voq_flushed;
+
+  // In mesh mode the adapter reaches itself through the loopback lane
+  assign reachable = reach.reachable | ((cfg.mesh_mode ? 256'(1) : 256'(0)) << cfg.adapter_id);
 
   afa_isched_credit #(
       .SZ(SZ)
@@ -184,7 +188,7 @@ module afa_isched
       .clk                (clk),
       .rst_n              (rst_n),
       .age_out_cycles     (cfg.age_out_cycles),
-      .reachable          (reach.reachable),
+      .reachable          (reachable),
       .group              (group),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
@@ -278,7 +282,7 @@ module afa_isched
       .mc_weight          (mc_weight),
       .pick               (pick),
       .deq                (deq),
-      .reachable          (reach.reachable),
+      .reachable          (reachable),
       .dest_aged          (dest_aged),
       .alloc_valid        (alloc_valid),
       .alloc_voq          (alloc_voq),

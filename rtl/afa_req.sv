@@ -8,7 +8,7 @@ module afa_req
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only identity, session, running and the refresh time are used here
+    // Only identity, mode, session, running and the refresh time are used here
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
@@ -114,9 +114,14 @@ module afa_req
   assign enqueue_group = GROUP_IW'(enqueue_voq[VOQ_IW-1:3]);
   assign credit_group  = GROUP_IW'(credit_voq[VOQ_IW-1:3]);
 
+  // In mesh mode the adapter reaches itself through the loopback lane
+  logic [255:0] reachable;
+
+  assign reachable = reach.reachable | ((cfg.mesh_mode ? 256'(1) : 256'(0)) << cfg.adapter_id);
+
   // A destination is served only while the adapter runs and reaches it
   function automatic logic sendable(input logic [GROUP_IW-1:0] index);
-    return cfg.running && group_valid[index] && reach.reachable[group_dest[index]];
+    return cfg.running && group_valid[index] && reachable[group_dest[index]];
   endfunction
 
   always_comb begin

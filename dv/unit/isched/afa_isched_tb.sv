@@ -9,6 +9,8 @@ module afa_isched_tb
     input logic rst_n,
     input logic [SESSION_W-1:0] session,
     input logic [23:0] age_out_cycles,
+    input logic mesh_mode,
+    input logic [ADAPTER_W-1:0] adapter_id,
 
     input logic                   qevt_valid,
     input logic                   qevt_mcast,
@@ -79,6 +81,8 @@ module afa_isched_tb
     cfg = '0;
     cfg.session = session;
     cfg.age_out_cycles = age_out_cycles;
+    cfg.mesh_mode = mesh_mode;
+    cfg.adapter_id = adapter_id;
     cfg.refresh_cycles = 16'd425;
     cfg.running = 1'b1;
     cfg.enable = 1'b1;

@@ -79,6 +79,8 @@ class IschedEnv:
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.session.value = SESSION
         dut.age_out_cycles.value = age_out
+        dut.mesh_mode.value = 0
+        dut.adapter_id.value = 0
         for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready"):
             getattr(dut, name).value = 0
         self.drive_static()

@@ -326,3 +326,21 @@ async def reset_in_traffic(dut):
     await env.drain(5000)
     env.check()
     await check_counters(env)
+
+
+@cocotb.test()
+async def mesh_self_destination(dut):
+    """In mesh mode the adapter's own destination counts as reachable."""
+    env = IschedEnv(dut, "mesh-self")
+    await env.start(age_out=320)
+    dut.mesh_mode.value = 1
+    dut.adapter_id.value = 6
+    env.reachable &= ~(1 << 6)
+    await env.wait_cycles(600)
+    flushes = [e for e in env.deq_log if e[1] == DEQ_FLUSH]
+    assert not flushes, "own destination aged out in mesh mode"
+    env.grant(6 * 8 + 2, 200)
+    packet = env.add_packet(6 * 8 + 2, 60)
+    await env.wait_until(lambda: packet.sent == packet.cells, 300, "packet to the adapter itself")
+    assert not [e for e in env.deq_log if e[1] == DEQ_FREE], "cells to itself were freed"
+    env.check()
