@@ -202,3 +202,6 @@ were run, all passing.
      - depth answer two cycles after the query, ``free_low`` against ``RESERVE``
    * - ``stream_one_voq``
      - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
+   * - ``reset_mid_traffic``
+     - core reset with 199 cells queued, both ready signals low in the first cycle after it, a
+       register read in that cycle, then every buffer free and the queues working

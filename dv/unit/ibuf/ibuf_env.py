@@ -242,6 +242,23 @@ class IbufEnv:
         """Cells of a queue whose enqueue event was seen and that no command took yet."""
         return self.seen.get(key, 0) - self.consumed.get(key, 0)
 
+    async def reset(self):
+        """Pulse rst_n in the middle of whatever runs and start the model afresh."""
+        dut = self.dut
+        self.enq_generator = None
+        self.deq_generator = None
+        self.enq_source.clear()
+        self.deq_source.clear()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await self.wait_cycles(3)
+        self.model = IbufModel()
+        self.driven.clear()
+        self.seen.clear()
+        self.consumed.clear()
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
     # Helpers for tests
     async def wait_cycles(self, count):
         for _ in range(count):

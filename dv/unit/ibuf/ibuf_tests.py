@@ -1,6 +1,7 @@
 """Ingress buffer unit tests."""
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from ibuf_env import (ECC_CORRECTED, ECC_UNCORRECTABLE, FREE_BUFFERS, INJECT_IBUF_DATA,
                       INJECT_IBUF_PTR_A, INJECT_IBUF_PTR_B, POINTER_REPAIRED, IbufEnv)
@@ -268,6 +269,47 @@ async def stream_one_voq(dut):
     dut._log.info("%d cells through one VOQ in %d cycles, %d enqueue and %d dequeue stalls",
                   cells, run[-1] - start, env.enq_stall_cycles, env.deq_stall_cycles)
     assert run[-1] - run[0] + 1 == cells, "the stream did not run at one cell a cycle"
+    await env.drain()
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A core reset in mid-traffic empties every queue and the unit starts clean."""
+    env = await setup(dut, "reset")
+    rng = env.rng
+
+    def enqueue(env):
+        env.enq_source.extend(env.make_packet(0, rng.randrange(128), rng.randint(1, 8)))
+
+    def dequeue(env):
+        ready = [key for key in env.seen if env.available(key) > 0]
+        if ready and rng.random() < 0.5:
+            kind, number = rng.choice(ready)
+            env.deq_source.append(env.send(int(kind == "mc"), number, 1))
+        else:
+            env.deq_source.append(None)
+
+    env.enq_generator = enqueue
+    env.deq_generator = dequeue
+    await env.wait_cycles(400)
+    dut._log.info("resetting with %d cells queued", env.model.queued)
+    assert not env.errors, f"mismatch before the reset: {env.errors[0]}"
+    await env.reset()
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert not int(dut.enq_ready.value) and not int(dut.deq_ready.value), \
+        "ready high in the first cycle after reset"
+    await FallingEdge(dut.clk)
+    free = await env.register(FREE_BUFFERS)
+    dut._log.info("FREE_BUFFERS right after reset reads %d", free)
+    assert free == BUFFERS
+    while not int(dut.enq_ready.value):
+        await RisingEdge(dut.clk)
+    env.enq_source.extend(env.make_packet(0, 5, 6))
+    await env.drain()
+    env.deq_source.extend(env.send(0, 5, 2) for _ in range(6))
     await env.drain()
     await expect_free(env, BUFFERS)
     env.check_clean()
