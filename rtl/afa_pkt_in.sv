@@ -24,6 +24,7 @@ module afa_pkt_in
 );
 
   localparam logic [REG_ADDR_W-1:0] TABLE_BASE = 16'h1000;
+  localparam int unsigned ENTRY_W = VOQ_W + 1;
 
   // Register offsets
   localparam logic [REG_ADDR_W-1:0] REG_CLASS_MAP = 16'h000;
@@ -40,7 +41,6 @@ module afa_pkt_in
   localparam logic [8*CLASS_W-1:0] CLASS_MAP_IDENTITY = 24'hFAC688;
 
   typedef struct packed {
-    logic                  valid;
     logic                  first;
     logic                  last;
     logic                  abort_packet;
@@ -63,7 +63,11 @@ module afa_pkt_in
 
   logic         [ 8*CLASS_W-1:0] class_map;
 
-  // Stage 1 to stage 4 registers, beat data waits here for the admission answer
+  // Hold each beat four cycles, until its admission answer arrives
+  logic                          valid_1;
+  logic                          valid_2;
+  logic                          valid_3;
+  logic                          valid_4;
   beat_info_t                    info_1;
   logic                          in_range_1;
   logic         [    CELL_W-1:0] data_1;
@@ -111,7 +115,7 @@ module afa_pkt_in
 
   logic                  table_req;
   logic                  table_ack;
-  logic [          11:0] table_rdata;
+  logic [   ENTRY_W-1:0] table_rdata;
   logic                  local_req;
   logic                  local_ack;
   logic [REG_DATA_W-1:0] local_rdata;
@@ -129,15 +133,15 @@ module afa_pkt_in
       .reg_req     (table_req),
       .reg_write   (regs.write),
       .reg_index   (SYSPORT_W'(regs.addr - TABLE_BASE)),
-      .reg_wdata   (regs.wdata[11:0]),
+      .reg_wdata   (regs.wdata[ENTRY_W-1:0]),
       .reg_ack     (table_ack),
       .reg_rdata   (table_rdata)
   );
 
-  // Stage 1: register the beat, masked by tkeep
+  // Register the beat, zeroing the bytes that tkeep leaves out
   always_ff @(posedge clk) begin
-    if (!rst_n) info_1.valid <= 1'b0;
-    else info_1.valid <= accept;
+    if (!rst_n) valid_1 <= 1'b0;
+    else valid_1 <= accept;
   end
 
   always_ff @(posedge clk) begin
@@ -156,7 +160,7 @@ module afa_pkt_in
     end
   end
 
-  // Stage 2: map the class and form the VOQ
+  // Count the bytes, map the class and form the VOQ
   always_comb begin
     bytes_1 = '0;
     for (int byte_index = 0; byte_index < CELL_BYTES; byte_index++) begin
@@ -168,31 +172,31 @@ module afa_pkt_in
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      info_2.valid <= 1'b0;
-      info_3.valid <= 1'b0;
-      info_4.valid <= 1'b0;
+      valid_2 <= 1'b0;
+      valid_3 <= 1'b0;
+      valid_4 <= 1'b0;
     end else begin
-      info_2.valid <= info_1.valid;
-      info_3.valid <= info_2.valid;
-      info_4.valid <= info_3.valid;
+      valid_2 <= valid_1;
+      valid_3 <= valid_2;
+      valid_4 <= valid_3;
     end
   end
 
   always_ff @(posedge clk) begin
-    info_2[$bits(beat_info_t)-2:0] <= info_1[$bits(beat_info_t)-2:0];
+    info_2 <= info_1;
     info_2.tclass <= mapped_class_1;
     data_2 <= data_1;
     bytes_2 <= bytes_1;
     mapped_2 <= info_1.mcast || (in_range_1 && entry_valid);
     voq_2 <= info_1.mcast ? VOQ_W'(mapped_class_1) : entry_base + VOQ_W'(mapped_class_1);
 
-    info_3[$bits(beat_info_t)-2:0] <= info_2[$bits(beat_info_t)-2:0];
+    info_3 <= info_2;
     data_3 <= data_2;
     bytes_3 <= bytes_2;
     mapped_3 <= mapped_2;
     voq_3 <= voq_2;
 
-    info_4[$bits(beat_info_t)-2:0] <= info_3[$bits(beat_info_t)-2:0];
+    info_4 <= info_3;
     data_4 <= data_3;
     bytes_4 <= bytes_3;
     mapped_4 <= mapped_3;
@@ -204,7 +208,7 @@ module afa_pkt_in
     $error("afa_pkt_in holds beats for an admission latency of 2 cycles");
   end
 
-  assign adm.query_valid = info_2.valid && info_2.first && mapped_2;
+  assign adm.query_valid = valid_2 && info_2.first && mapped_2;
   assign adm.query_mcast = info_2.mcast;
   assign adm.query_voq   = voq_2;
 
@@ -222,7 +226,7 @@ module afa_pkt_in
       .clk             (clk),
       .rst_n           (rst_n),
       .pack_hold_cycles(cfg.pack_hold_cycles),
-      .beat_valid      (info_4.valid),
+      .beat_valid      (valid_4),
       .beat_first      (info_4.first),
       .beat_last       (info_4.last),
       .beat_abort      (info_4.abort_packet),
@@ -281,8 +285,8 @@ module afa_pkt_in
       aborted_count   <= '0;
       events          <= '0;
     end else begin
-      if (info_4.valid && info_4.first) rx_packets <= rx_packets + 1'b1;
-      if (info_4.valid) rx_bytes <= rx_bytes + (2 * REG_DATA_W)'(bytes_4);
+      if (valid_4 && info_4.first) rx_packets <= rx_packets + 1'b1;
+      if (valid_4) rx_bytes <= rx_bytes + (2 * REG_DATA_W)'(bytes_4);
       if (drop_unmapped) unmapped_count <= unmapped_count + 1'b1;
       if (drop_depth) depth_count <= depth_count + 1'b1;
       if (drop_reserve) reserve_count <= reserve_count + 1'b1;

@@ -72,7 +72,7 @@ module afa_pkt_in_crc
   localparam shift_table_t SHIFT_TABLE = shift_table();
   localparam init_table_t INIT_TABLE = init_table();
 
-  // Stage 1: raw CRC of the whole zero-padded cell
+  // Take the raw CRC of the whole zero-padded cell, initial value 0
   logic           [      31:0] cell_crc;
   logic                        stage_valid;
   logic           [      31:0] stage_crc;
@@ -97,7 +97,7 @@ module afa_pkt_in_crc
     stage_meta  <= cell_meta;
   end
 
-  // Stage 2: drop the zero words past the payload, add the initial value and invert
+  // Remove the zero words past the payload, add the initial value and invert
   logic [ 3:0] shift_words;
   logic [31:0] payload_crc;
 

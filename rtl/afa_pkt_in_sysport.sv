@@ -14,9 +14,9 @@ module afa_pkt_in_sysport
     input  logic                 reg_req,
     input  logic                 reg_write,
     input  logic [SYSPORT_W-1:0] reg_index,
-    input  logic [         11:0] reg_wdata,
+    input  logic [      VOQ_W:0] reg_wdata,
     output logic                 reg_ack,
-    output logic [         11:0] reg_rdata
+    output logic [      VOQ_W:0] reg_rdata
 );
 
   // Sixteen entries share a RAM row. A flop per row marks rows written since reset, so a reset
