@@ -330,7 +330,7 @@ module afa_isched
       .voq_flushed        (voq_flushed)
   );
 
-  // Counters
+  // Count events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cells_sent_count <= '0;
@@ -358,7 +358,7 @@ module afa_isched
     end
   end
 
-  // Register window, table reads go through the start pipeline
+  // Serve the register window, table reads go through the start pipeline
   logic table_access;
   logic table_in_range;
 

@@ -48,7 +48,7 @@ module afa_isched_age
   logic load;
   logic [VOQ_IW-1:0] load_voq;
 
-  // Age tick
+  // Count age ticks
   assign tick_period = (age_out_cycles[23:4] == '0) ? 20'd1 : age_out_cycles[23:4];
   assign tick = tick_count >= tick_period - 20'd1;
 
@@ -58,7 +58,7 @@ module afa_isched_age
     else tick_count <= tick_count + 20'd1;
   end
 
-  // Per-destination unreachable time
+  // Time each unreachable destination
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       unreachable_ticks <= '0;
@@ -84,7 +84,7 @@ module afa_isched_age
     end
   end
 
-  // VOQs waiting for a flush, a set wins over the clear of a load
+  // Mark VOQs for a flush, a set wins over the clear of a load
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_pending <= '0;

@@ -165,7 +165,7 @@ module afa_isched_credit
     stage1_value <= stage0_value;
   end
 
-  // Credit table, one copy per reader
+  // Keep C, one copy per reader
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
       .WIDTH(COUNT_W)

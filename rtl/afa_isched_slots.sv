@@ -215,7 +215,7 @@ module afa_isched_slots
     return group_id[5:0] ^ group_id[11:6] ^ {group_id[12], class_id, 2'b00};
   endfunction
 
-  // Slot status
+  // Find what each slot can do
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_available[s] = slot[s].enqueued != slot[s].dequeued;
@@ -243,7 +243,7 @@ module afa_isched_slots
     for (int s = 0; s < SLOTS; s++) if (slot_send_ok[s]) class_request[slot[s].voq[2:0]] = 1'b1;
   end
 
-  // Lowest slot to kill or free
+  // Find the slot to kill or free, a spare slot and a busy stream
   always_comb begin
     kill_found = 1'b0;
     kill_index = '0;
@@ -274,7 +274,7 @@ module afa_isched_slots
 
   assign alloc_accept = spare_found && !stream_busy;
 
-  // Class by weight, then streams round robin
+  // Choose the class by weight, then the stream round robin
   afa_isched_wrr #(
       .N(8),
       .WEIGHT_W(4)
@@ -309,7 +309,7 @@ module afa_isched_slots
     unicast_index = found_high ? first_high : first_any;
   end
 
-  // Multicast against unicast by weight
+  // Weigh multicast against unicast
   assign mc_link = pick.mc_bucket_link[mc_bucket];
   assign link_ok_padded = 32'(pick.link_ok);
   assign mc_send_ok = mc_active && link_ok_padded[mc_link];
@@ -355,9 +355,8 @@ module afa_isched_slots
     end
   end
 
-  // Next counts of the chosen slot
   assign issue_slot = slot[issue_index];
-  // Every slot adds its next cell ahead of the choice to keep the adder off the arbitration path
+  // Add each slot's next cell before the choice, to keep the adder off the arbitration path
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       next_dequeued[s] = slot[s].dequeued
@@ -371,7 +370,7 @@ module afa_isched_slots
   assign issue_enqueued_now = (arrive_valid && arrive_voq == issue_slot.voq) ? arrive_enqueued :
       issue_slot.enqueued;
 
-  // Slot updates
+  // Update the slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -485,7 +484,7 @@ module afa_isched_slots
     end
   end
 
-  // Flush waiting for a dequeue cycle
+  // Hold a flush until a dequeue cycle is free
   assign flush_slot_busy = flush_held;
 
   always_ff @(posedge clk) begin
@@ -575,7 +574,7 @@ module afa_isched_slots
   assign pick.dest = stage1_dest;
   assign pick.mc_link = stage1_mc_link;
 
-  // Dequeued count table, never-written entries read as zero
+  // Keep Q, entries never written read as zero
   logic [SZ.voqs-1:0] written;
   logic lookup_written;
   logic [ENTRY_W-1:0] lookup_rdata;
@@ -614,7 +613,7 @@ module afa_isched_slots
     last_write_eops <= table_write_eops;
   end
 
-  // Dequeue FIFO, the link is reserved one stage earlier
+  // Queue the dequeue commands, the link is reserved one stage earlier
   assign fifo_push = stage1_valid;
   assign fifo_pop  = deq.valid && deq.ready;
 

@@ -233,7 +233,7 @@ module afa_isched_start
     last_head_units <= head_units;
   end
 
-  // Group eligibility, one cycle behind reachability
+  // Register group eligibility, one cycle behind reachability
   always_ff @(posedge clk) begin
     if (!rst_n) group_ok <= '0;
     else
@@ -241,7 +241,7 @@ module afa_isched_start
       group_ok[g] <= group.valid[g] && dest_startable[group.dest[g]];
   end
 
-  // Stage 0, round robin over groups within each class
+  // Find one group per class round robin
   always_comb begin
     for (int v = 0; v < SZ.voqs; v++)
     eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v] && group_ok[v/8];
@@ -279,7 +279,7 @@ module afa_isched_start
 
   always_ff @(posedge clk) stage1_group <= class_group;
 
-  // Stage 1, drop a candidate selected in the previous cycle
+  // Drop a candidate selected in the previous cycle
   always_comb begin
     for (int c = 0; c < 8; c++)
     stage1_request[c] = stage1_found[c]
@@ -300,7 +300,7 @@ module afa_isched_start
       .grant      (class_grant)
   );
 
-  // Register reads go first, then flushes, then starts
+  // Admit register reads first, then flushes, then starts
   assign flush_in_flight = (stage2_valid && stage2_op == OP_FLUSH)
       || (stage3_valid && stage3_op == OP_FLUSH) || (stage4_valid && stage4_op == OP_FLUSH)
       || flush_slot_busy;
@@ -350,11 +350,11 @@ module afa_isched_start
     stage4_voq <= stage3_voq;
   end
 
-  // Stage 2 reads every table
+  // Read every table
   assign table_read = stage2_valid;
   assign table_voq  = stage2_voq;
 
-  // Stage 3 adds the writes made while the tables were read
+  // Add the writes made while the tables were read
   always_comb begin
     stage3_credit = table_credit;
     stage3_enqueued = table_enqueued;
@@ -383,7 +383,7 @@ module afa_isched_start
     stage4_units_q <= stage3_units;
   end
 
-  // Stage 4 adds the writes of the next cycle
+  // Add the writes of the next cycle
   always_comb begin
     stage4_credit = stage4_credit_q;
     stage4_enqueued = stage4_enqueued_q;
@@ -403,7 +403,7 @@ module afa_isched_start
     if (last_head_valid && last_head_voq == stage4_voq) stage4_units = last_head_units;
   end
 
-  // Start rule
+  // Apply the start rule
   assign credit_margin = stage4_credit - stage4_dequeued;
   assign present = stage4_enqueued != stage4_dequeued;
   assign rule_complete = head_known[stage4_voq] && !credit_margin[COUNT_W-1]
@@ -446,7 +446,7 @@ module afa_isched_start
     lookup_dequeued <= stage4_dequeued;
   end
 
-  // Per-VOQ bits, a set in the same cycle wins over a clear
+  // Update the per-VOQ bits, a set in the same cycle wins over a clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_candidate <= '0;

@@ -185,7 +185,7 @@ module afa_req
 
   always_ff @(posedge clk) if (priority_push) priority_group[priority_write] <= enqueue_group;
 
-  // Flags, a set in the same cycle wins over a clear
+  // Update the flags, a set in the same cycle wins over a clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       changed <= '0;
@@ -241,7 +241,7 @@ module afa_req
     end
   end
 
-  // Counters and events
+  // Count cells and raise events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_sent_count <= '0;
@@ -255,7 +255,7 @@ module afa_req
     end
   end
 
-  // Register window
+  // Serve the register window
   logic group_access;
   logic [GROUP_IW-1:0] access_group;
 

@@ -145,7 +145,7 @@ module afa_req_build
     last_credit_value <= credit_value;
   end
 
-  // Stage 1 merges the writes made in the read cycle
+  // Merge the writes made in the read cycle
   always_ff @(posedge clk) begin
     if (!rst_n) stage1_valid <= 1'b0;
     else stage1_valid <= build_valid;
@@ -185,7 +185,7 @@ module afa_req_build
   assign build_done = stage1_valid;
   assign build_done_group = stage1_group;
 
-  // Stages 2 and 3 run the payload CRC-32 over two words each
+  // Run the payload CRC-32 over two words in each of two stages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage2_valid <= 1'b0;
@@ -219,7 +219,7 @@ module afa_req_build
     stage3_header.crc32 = stage3_crc;
   end
 
-  // Output FIFO, a build is started only with a place reserved here
+  // Queue the cells, a build starts only with a place reserved here
   assign build_room = 32'(fifo_count) + 32'(stage1_valid) + 32'(stage2_valid)
       + 32'(stage3_valid) < FIFO_DEPTH;
   assign fifo_pop = status_tx.valid && status_tx.ready;

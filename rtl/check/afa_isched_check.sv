@@ -48,14 +48,14 @@ module afa_isched_check
     link_ok_before <= 32'(link_ok);
   end
 
-  // Dequeue handshake
+  // Hold a dequeue command until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid && !deq_ready |=> deq_valid && $stable(
       {deq_op, deq_mcast, deq_voq, deq_link}
   ))
   else $error("dequeue command changed before it was taken");
 
-  // A pick only for a destination or link that was eligible one cycle before
+  // Pick only what was eligible one cycle before
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_valid && !pick_mcast |-> dest_ok_before[pick_dest])
   else $error("pick for destination %0d without dest_ok", pick_dest);
@@ -64,14 +64,14 @@ module afa_isched_check
       pick_valid && pick_mcast |-> link_ok_before[pick_mc_link])
   else $error("multicast pick on link %0d without link_ok", pick_mc_link);
 
-  // Credit cell handshake on the sending side
+  // Hold a credit cell until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_valid && !credit_ready |=> credit_valid && $stable(
       credit_payload
   ))
   else $error("credit cell changed before it was taken");
 
-  // Single-entry holding registers never overflow
+  // Never overfill the holding registers
   assert property (@(posedge clk) disable iff (!rst_n) flush_to_credit |-> !credit_flush_held)
   else $error("flush reached the credit lane while one was waiting");
 
@@ -81,7 +81,7 @@ module afa_isched_check
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4)
   else $error("dequeue FIFO overflow");
 
-  // One slot per VOQ and per stream, each marked active
+  // Allow one slot per VOQ and per stream, each marked active
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int a = 0; a < SLOTS; a++) begin

@@ -20,7 +20,7 @@ module afa_req_check
     input logic build_room
 );
 
-  // Status stream handshake and format
+  // Hold and format status cells
   assert property (@(posedge clk) disable iff (!rst_n)
       status_valid && !status_ready |=> status_valid
       && $stable(
@@ -45,7 +45,7 @@ module afa_req_check
   ))
   else $error("status cell CRC-32 does not match its payload");
 
-  // Queues stay within their depth
+  // Keep queues within their depth
   assert property (@(posedge clk) disable iff (!rst_n) priority_count <= 3'd4)
   else $error("priority queue overflow");
 
