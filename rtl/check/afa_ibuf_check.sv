@@ -47,7 +47,7 @@ module afa_ibuf_check
 
   localparam int unsigned TALLY_W = BUF_AW + 2;
 
-  logic [SZ.ibufs-1:0] owned;
+  logic owned[SZ.ibufs];
   logic [TALLY_W-1:0] queued;
   logic [TALLY_W-1:0] sent_in_flight;
   logic [TALLY_W-1:0] flushed_in_flight;
@@ -101,7 +101,7 @@ module afa_ibuf_check
   // Ownership of every buffer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owned <= '0;
+      owned <= '{default: 1'b0};
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (free_pop[b]) owned[{free_row[b], 1'(b)}] <= 1'b1;
