@@ -95,10 +95,11 @@ module afa_pkt_in
 
   assign user = afa_s_tuser_t'(s_axis_tuser);
 
-  // Accept beats only out of reset and while running
+  // Accept beats only out of reset and while running. The buffer is ready in normal operation,
+  // and a buffer that is not (its free lists still being built) also stops the beats.
   always_ff @(posedge clk) begin
     if (!rst_n) ready <= 1'b0;
-    else ready <= cfg.running;
+    else ready <= cfg.running && enq.ready;
   end
 
   assign s_axis_tready = ready && rst_n;

@@ -185,7 +185,7 @@ async def test_table_under_traffic(dut):
 
 @cocotb.test()
 async def test_reset_and_running(dut):
-    """Hold tready low in reset and while not running, and clear the table in a core reset."""
+    """Hold tready low in reset, while not running or while the buffer is not ready."""
     env = IngressEnv(dut, "reset")
     await env.start()
     await map_destinations(env, adapters=1, ports=1)
@@ -197,6 +197,13 @@ async def test_reset_and_running(dut):
     env.set_running(False)
     await env.wait_cycles(3)
     assert not dut.s_axis_tready.value, "tready high after running fell"
+    env.set_running(True)
+    dut.enq_ready.value = 0
+    await env.wait_cycles(3)
+    assert not dut.s_axis_tready.value, "tready high while the buffer is not ready"
+    dut.enq_ready.value = 1
+    await env.wait_cycles(3)
+    assert dut.s_axis_tready.value, "tready low once the buffer is ready again"
 
     dut._log.info("core reset clears the table")
     dut.rst_n.value = 0
