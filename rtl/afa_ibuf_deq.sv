@@ -254,6 +254,9 @@ module afa_ibuf_deq
     next_1.head = view.head[next_1.lane].valid ? view.head[next_1.lane].entry
                                                : view.first[next_1.lane];
     next_1.active = stage_1.op != DEQ_FLUSH && queued != '0;
+    // Both pipelines commit against counts from before this cycle. An enqueue of the lane successor
+    // or of the next last cell in this same cycle is matched here, because the enqueue side links
+    // it behind this cell instead of making it a lane head.
     next_1.successor = queued > TOTAL_W'(LANES)
         || (enq_now.valid && QADDR_W'(enq_now.queue_id) == stage_1.queue_id
             && enq_now.index == index + TOTAL_W'(LANES));

@@ -154,6 +154,7 @@ module afa_ibuf_enq
     lane = state.count.cells[LANE_W-1:0];
     ahead = state.count.cells - dequeued.cells;
     flush_hit = flush_now && flush_queue == queue_1;
+    // A flush committing in this cycle takes only older cells, so this cell starts a fresh lane
     to_empty = ahead < TOTAL_W'(LANES) || flush_hit;
     cell_units = 3'((10'(meta_1.length) + 10'd63) >> 6);
     direct = meta_1.eop && (state.count.packets == dequeued.packets || flush_hit);
