@@ -111,6 +111,19 @@ class IngressEnv:
         cocotb.start_soon(self.run())
         await self.wait_cycles(2)
 
+    async def core_reset(self, cycles):
+        """Reset the core in mid-traffic. The source abandons its packet and starts afresh."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.slots.clear()
+        self.current = None
+        await self.wait_cycles(cycles)
+        self.accepted.clear()
+        self.seen.clear()
+        self.config = IngressConfig()
+        dut.rst_n.value = 1
+
     async def wait_cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.dut.clk)
@@ -159,7 +172,7 @@ class IngressEnv:
     # Cycle loop: drive inputs at the edge, sample in the read-only phase
     async def run(self):
         dut = self.dut
-        current = None
+        self.current = None
         while True:
             await RisingEdge(dut.clk)
             answer = self.pending_answers.popleft()
@@ -170,8 +183,9 @@ class IngressEnv:
                 dut.answer_valid.value = 1
                 dut.answer_over_limit.value = int(answer)
 
-            if current is None and self.slots:
-                current = self.slots.popleft()
+            if self.current is None and self.slots:
+                self.current = self.slots.popleft()
+            current = self.current
             if current is None:
                 dut.s_axis_tvalid.value = 0
             else:
@@ -192,7 +206,7 @@ class IngressEnv:
                 self.seen[-1].cycle = self.cycle
             if current is not None and dut.s_axis_tready.value:
                 self.accepted.append((self.cycle, current))
-                current = None
+                self.current = None
             self.cycle += 1
             if self.cycle > WATCHDOG_CYCLES:
                 raise RuntimeError("watchdog: test ran past its cycle limit")

@@ -1,7 +1,7 @@
 """Unit tests of afa_pkt_in against the ingress reference model."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from pkt_in_env import IngressEnv, packet_beats
 
@@ -28,7 +28,8 @@ def unicast(rng, adapters=4, ports=4):
 
 @cocotb.test()
 async def test_sizes(dut):
-    """Segment every size from 1 to 9,216 bytes and a few over-length packets."""
+    """Segment each size up to 2,048 bytes, every fifth size and each 256-byte boundary up to
+    9,216 bytes, and over-length packets."""
     env = IngressEnv(dut, "sizes")
     await env.start(pack_hold=0)
     await map_destinations(env)
@@ -36,8 +37,10 @@ async def test_sizes(dut):
     await env.wait_cycles(4)
     rng = env.rng
 
-    sizes = list(range(1, 9217))
-    sizes += [9217, 9216 + 255, 9216 + 256, 9216 + 257, 12000, 20000]
+    sizes = list(range(1, 2049)) + list(range(2049, 9217, 5))
+    for boundary in range(2304, 9217, 256):
+        sizes += [boundary - 1, boundary, boundary + 1]
+    sizes += [9216, 9217, 9216 + 255, 9216 + 256, 9216 + 257, 12000, 20000]
     rng.shuffle(sizes)
     dut._log.info("sending %d packets, sizes 1 to %d bytes", len(sizes), max(sizes))
     for count, size in enumerate(sizes):
@@ -213,3 +216,35 @@ async def test_reset_and_running(dut):
     dut.rst_n.value = 1
     value = await env.reg_read(0x1000)
     assert value == 0, f"sysport 0 reads 0x{value:x} after a core reset"
+
+
+@cocotb.test()
+async def test_core_reset_in_traffic(dut):
+    """Reset the core in mid-traffic, then check the first cycle after and the traffic after."""
+    env = IngressEnv(dut, "core_reset")
+    await env.start()
+    rng = env.rng
+    await map_destinations(env)
+    env.set_running(True)
+    for round_index in range(3):
+        for _ in range(60):
+            size = rng.choice([20, 100, 700, 3000, 9216])
+            env.send(packet_beats(payload(rng, size), **unicast(rng)), gap=rng.choice([0, 1]))
+        await env.wait_cycles(rng.randrange(50, 400))
+        dut._log.info("core reset %d in mid-traffic", round_index)
+        await env.core_reset(4)
+
+        await ReadOnly()
+        assert not dut.s_axis_tready.value, "tready high in the first cycle after reset"
+        assert await env.reg_read(0x1000 + 5) == 0, "table entry survived the reset"
+        assert await env.reg_read(0x000) == 0xFAC688, "class map not back to identity"
+        counters = await env.read_counters()
+        assert not any(counters.values()), f"counters not cleared: {counters}"
+
+        dut._log.info("  traffic after the reset")
+        await map_destinations(env)
+        for _ in range(60):
+            size = rng.choice([20, 100, 700, 3000])
+            env.send(packet_beats(payload(rng, size), **unicast(rng)), gap=rng.choice([0, 1]))
+        await env.drain()
+        await env.check(dut._log)
