@@ -32,6 +32,7 @@ module afa_ebuf
   localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
 
   // Arrival stage
+  logic live;
   logic arrive_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The link has checked both CRCs and fc is link state, so they are not stored
@@ -106,11 +107,16 @@ module afa_ebuf
   logic [6:0] corrected_words;
 
   // Hold the arriving cell until a buffer and the descriptor slot are free
-  assign rx_data.ready = !arrive_valid || arrive_done;
+  assign rx_data.ready = live && (!arrive_valid || arrive_done);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) arrive_valid <= 1'b0;
-    else if (rx_data.ready) arrive_valid <= rx_data.valid;
+    if (!rst_n) begin
+      live         <= 1'b0;
+      arrive_valid <= 1'b0;
+    end else begin
+      live <= 1'b1;
+      if (rx_data.ready) arrive_valid <= rx_data.valid;
+    end
   end
 
   always_ff @(posedge clk) begin

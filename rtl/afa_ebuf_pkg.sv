@@ -6,10 +6,13 @@ package afa_ebuf_pkg;
   localparam int unsigned CELLS_W = 6;
   localparam int unsigned ECC_WORDS = CELL_W / 64;
   localparam int unsigned CODE_W = ECC_WORDS * 72;
-  localparam int unsigned STAGE_ROWS = 64;
+  localparam int unsigned STAGE_ROWS = 128;
   localparam int unsigned STAGE_W = $clog2(STAGE_ROWS);
   localparam int unsigned PACKETS_IN_FLIGHT = 8;
   localparam int unsigned POINTER_CODE_W = EBUF_W + 6;
+
+  // Multicast releases name their reassembly entry in the low bits of context_id
+  localparam int unsigned MC_CONTEXTS = 8;
 
   // Complete packet as queued for output
   typedef struct packed {

@@ -29,9 +29,10 @@ module afa_ebuf_release
     output logic                              poison_drop
 );
 
-  localparam int unsigned CONTEXTS = SZ.contexts + SZ.classes;
+  localparam int unsigned CONTEXTS = SZ.contexts + MC_CONTEXTS;
   localparam int unsigned CONTEXT_INDEX_W = $clog2(CONTEXTS);
   localparam int unsigned MC_ADDR_W = $clog2(SZ.mc_groups);
+  localparam int unsigned MC_INDEX_W = $clog2(MC_CONTEXTS);
 
   typedef struct packed {
     logic [EBUF_W-1:0]  head;
@@ -98,7 +99,8 @@ module afa_ebuf_release
   assign rel.ready = sweep_done && discard_room;
   assign accept = rel.valid && rel.ready;
   assign accept_context = rel.meta.mcast ?
-      CONTEXT_INDEX_W'(SZ.contexts + 32'(rel.meta.tclass)) : CONTEXT_INDEX_W'(rel.context_id);
+      CONTEXT_INDEX_W'(SZ.contexts + 32'(rel.context_id[MC_INDEX_W-1:0])) :
+      CONTEXT_INDEX_W'(rel.context_id);
 
   // Table port use, the release lookup wins the read port
   assign mc_table_read = accept || (mc_pending && !mc_write && sweep_done && !mc_read_issued);

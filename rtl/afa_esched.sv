@@ -76,7 +76,7 @@ module afa_esched
 
   // Only status cells are expected here, anything else is taken and dropped
   assign status_valid = status_rx.valid && status_rx.header.cell_type == CELL_STATUS;
-  assign status_rx.ready = status_rx.header.cell_type != CELL_STATUS || status_ready;
+  assign status_rx.ready = sweep_done && (status_rx.header.cell_type != CELL_STATUS || status_ready);
 
   afa_esched_shaper #(
       .PORTS(SZ.ports)

@@ -54,6 +54,7 @@ class EbufEnv:
         self.auto_release = True
         self.held = []
         self.admit_pending = {}
+        self.last_release = 0
 
     async def start(self):
         dut = self.dut
@@ -73,6 +74,28 @@ class EbufEnv:
         # Wait for the multicast table sweep after reset
         for _ in range(80):
             await RisingEdge(dut.clk)
+
+    async def reset(self, cycles=5):
+        """Pulse the core reset and forget everything in flight."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.rx_valid.value = 0
+        dut.rel_valid.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert not int(dut.rx_ready.value), "rx_data ready during reset"
+            assert not int(dut.rel_ready.value), "rel ready during reset"
+            assert not int(dut.m_axis_tvalid.value), "m_axis valid during reset"
+            assert not int(dut.rdesc_valid.value), "rdesc valid during reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.stored_cells.clear()
+        self.releases.clear()
+        self.held = []
+        self.model = EgressModel()
+        self.output = []
+        self.partial = b""
 
     async def count_cycles(self):
         while True:
@@ -123,7 +146,8 @@ class EbufEnv:
                     self.held.append((buffer, cell))
 
     def release(self, op, buffer, cell, context=None, has_buffer=True):
-        context = cell.context() if context is None else context
+        if context is None:
+            context = cell.entry if cell.mcast else cell.context()
         self.releases.append((op, buffer, cell, context, has_buffer))
 
     async def drive_releases(self):
@@ -146,11 +170,13 @@ class EbufEnv:
             if accepted:
                 self.releases.popleft()
                 self.apply(op, context, cell)
+                if cell is not None and cell.eop:
+                    self.last_release = self.cycle
 
     def apply(self, op, context, cell):
         # The admission outcome of a start of packet is checked by counts, not predicted
         mcast_context = cell is not None and cell.mcast
-        key = ("mc", cell.tclass) if mcast_context else context
+        key = ("mc", context & 7) if mcast_context else context
         self.model.release(op, key, cell, admit=self.admit_pending.get(key, True))
 
     # Output side
@@ -162,7 +188,8 @@ class EbufEnv:
 
     async def collect_output(self):
         dut = self.dut
-        beats = b""
+        self.partial = b""
+        first_cycle = 0
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -175,16 +202,18 @@ class EbufEnv:
             last = int(dut.m_axis_tlast.value)
             if not last:
                 assert count == 256, "a beat before the last is not full"
-            beats += data[:count]
+            if not self.partial:
+                first_cycle = self.cycle
+            self.partial += data[:count]
             if last:
                 user = int(dut.m_axis_tuser.value)
                 self.output.append({
-                    "data": beats, "error": user >> 31, "group": (user >> 18) & 0x1FFF,
+                    "data": self.partial, "error": user >> 31, "group": (user >> 18) & 0x1FFF,
                     "mcast": (user >> 17) & 1, "tclass": (user >> 14) & 7,
                     "source": (user >> 6) & 0xFF, "port": (user >> 1) & 0x1F,
-                    "cycle": self.cycle,
+                    "cycle": self.cycle, "first": first_cycle,
                 })
-                beats = b""
+                self.partial = b""
 
     # Register window
     async def reg_write(self, addr, value):

@@ -69,6 +69,7 @@ class Cell:
     seq: int = 0
     offset2: int = 0
     offset3: int = 0
+    entry: int = 0
 
     @property
     def length(self):

@@ -287,13 +287,16 @@ async def abort_admission_multicast(dut):
     assert await env.reg_read(MC_PORT + 9) == 0x21
     assert await env.reg_read(MC_PORT + 10) == 0
     env.model.mc_port[9] = 1
-    mc = split_cells(random_bytes(env.rng, 400), 6, 4, 0, mcast=True, group=9)
-    lost = split_cells(random_bytes(env.rng, 300), 6, 5, 0, mcast=True, group=10)
-    await env.send_all(mc + lost)
+    before = len(env.output)
+    first = split_cells(random_bytes(env.rng, 900), 6, 4, 0, mcast=True, group=9, entry=0)
+    second = split_cells(random_bytes(env.rng, 700), 11, 4, 0, mcast=True, group=9, entry=3)
+    lost = split_cells(random_bytes(env.rng, 300), 6, 5, 0, mcast=True, group=10, entry=1)
+    await env.send_all(interleave(env.rng, [first, second, lost]))
     await env.drain()
     env.compare()
-    assert env.output[-1]["mcast"] == 1 and env.output[-1]["group"] == 9
-    assert env.output[-1]["port"] == 1
+    mcast = env.output[before:]
+    assert len(mcast) == 2, "multicast packets of one class were not kept apart"
+    assert all(p["mcast"] == 1 and p["group"] == 9 and p["port"] == 1 for p in mcast)
     count = await env.reg_read(TX_PACKETS_LO)
     assert count == len(env.output), "TX_PACKETS disagrees with the packets seen"
     dut._log.info("multicast routed by MC_PORT, TX_PACKETS %d", count)
@@ -315,3 +318,68 @@ async def port_full_threshold(dut):
     await env.drain()
     assert int(dut.port_full.value) == 0
     env.compare()
+
+
+@cocotb.test()
+async def latency_and_throughput(dut):
+    """Release-to-first-beat latency of short and long packets, and the output beat rate."""
+    env = EbufEnv(dut, "latency-rate")
+    await env.start()
+    for cells in (1, 4, 36):
+        await env.send_all(split_cells(random_bytes(env.rng, 256 * cells), 1, 0, 0))
+        await env.drain()
+        latency = env.output[-1]["first"] - env.last_release
+        dut._log.info("%d-cell packet: %d cycles from its last release to its first beat",
+                      cells, latency)
+        assert latency > 0
+
+    # Hold twelve 36-cell packets, then release them together
+    env.auto_release = False
+    long_packets = []
+    for index in range(12):
+        long_packets += split_cells(random_bytes(env.rng, 256 * 36), 2 + index % 3, 1,
+                                    index % PORTS)
+    first = len(env.output)
+    await env.send_all(long_packets[:400])
+    await env.clocks(10)
+    env.auto_release = True
+    for buffer, cell in env.held:
+        env.release(REL_DELIVER, buffer, cell)
+    env.held = []
+    await env.send_all(long_packets[400:])
+    await env.drain()
+    env.compare()
+    burst = env.output[first:]
+    cycles = burst[-1]["cycle"] - burst[0]["first"] + 1
+    rate = 12 * 36 / cycles
+    dut._log.info("12 packets of 36 cells in %d cycles, %.2f beats a cycle", cycles, rate)
+    assert rate >= 0.9, "output does not keep up one beat a cycle"
+
+
+@cocotb.test()
+async def reset_in_mid_traffic(dut):
+    """A core reset during traffic leaves every buffer free and the next packets whole."""
+    env = EbufEnv(dut, "reset-mid-traffic")
+    await env.start()
+    env.ready_probability = 0.5
+    cells = []
+    for index in range(30):
+        cells += split_cells(random_bytes(env.rng, 256 * 5), index % 4, index % 2, index % PORTS)
+    sender = cocotb.start_soon(env.send_all(cells))
+    await env.clocks(80)
+    sender.cancel()
+    dut._log.info("reset after %d packets out", len(env.output))
+    assert env.output, "reset came before any output"
+    await env.reset()
+
+    # The register window answers in the first cycles after reset
+    assert await env.reg_read(FREE_BUFFERS) == EBUFS
+    await env.clocks(80)
+    after = []
+    for index in range(10):
+        after += split_cells(random_bytes(env.rng, 700), index % 4, 3, index % PORTS)
+    await env.send_all(after)
+    await env.drain()
+    env.compare()
+    assert len(env.output) == 10
+    dut._log.info("10 packets whole after reset")
