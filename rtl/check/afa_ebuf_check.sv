@@ -71,7 +71,8 @@ module afa_ebuf_check
       end
       if (free) begin
         assert (state[free_buffer[INDEX_W-1:0]] == BUFFER_LINKED)
-        else $error("buffer %0d freed from state %0d", free_buffer, state[free_buffer[INDEX_W-1:0]]);
+        else
+          $error("buffer %0d freed from state %0d", free_buffer, state[free_buffer[INDEX_W-1:0]]);
         state[free_buffer[INDEX_W-1:0]] <= BUFFER_FREE;
       end
       stored_count <= stored_count + 32'(alloc) - 32'(handoff);
