@@ -6,20 +6,20 @@ module afa_link_check
     parameter afa_size_t SZ = SIZE_FULL,
     localparam int unsigned ADDR_W = $clog2(SZ.rx_fifo_words)
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              pcs_ok,
-    input logic              up,
-    input logic              tx_ctrl,
-    input logic              cell_data_valid,
-    input logic              slot_release,
-    input logic              cell_ctrl_valid,
-    input logic              ctrl_ready,
-    input logic              rx_cell_valid,
-    input logic              rx_cell_ready,
-    input afa_header_t       rx_cell_header,
-    input logic [CELL_W-1:0] rx_cell_payload,
-    input logic [  ADDR_W:0] occupancy
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     pcs_ok,
+    input logic                     up,
+    input logic                     tx_ctrl,
+    input logic                     cell_data_valid,
+    input logic                     slot_release,
+    input logic                     cell_ctrl_valid,
+    input logic                     ctrl_ready,
+    input logic                     rx_cell_valid,
+    input logic                     rx_cell_ready,
+    input afa_header_t              rx_cell_header,
+    input logic        [CELL_W-1:0] rx_cell_payload,
+    input logic        [  ADDR_W:0] occupancy
 );
 
   localparam int unsigned QUEUED_W = $clog2(TX_SLOTS + 1);
@@ -37,12 +37,10 @@ module afa_link_check
       cell_data_valid |-> (queued < QUEUED_W'(TX_SLOTS)) || slot_release);
 
   a_slot_underrun :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_release |-> (queued != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) slot_release |-> (queued != '0));
 
   a_ctrl_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cell_ctrl_valid |-> ctrl_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) cell_ctrl_valid |-> ctrl_ready);
 
   // Receive FIFO never passes its capacity
   a_fifo_bound :
@@ -50,19 +48,25 @@ module afa_link_check
       occupancy <= (ADDR_W + 1)'(SZ.rx_fifo_words));
 
   // A presented cell holds until taken
+  afa_header_t              last_header;
+  logic        [CELL_W-1:0] last_payload;
+
+  always_ff @(posedge clk) begin
+    last_header  <= rx_cell_header;
+    last_payload <= rx_cell_payload;
+  end
+
   a_rx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_cell_valid && !rx_cell_ready |=> rx_cell_valid
-      && $stable(rx_cell_header) && $stable(rx_cell_payload));
+      && (rx_cell_header == last_header) && (rx_cell_payload == last_payload));
 
   // Down two cycles after pcs_ok falls, and a down link sends only control words
   a_down_on_pcs :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !pcs_ok |-> ##2 !up);
+  assert property (@(posedge clk) disable iff (!rst_n) !pcs_ok |-> ##2 !up);
 
   a_down_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !up |=> tx_ctrl);
+  assert property (@(posedge clk) disable iff (!rst_n) !up |=> tx_ctrl);
 
 endmodule
 

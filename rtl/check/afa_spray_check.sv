@@ -58,11 +58,13 @@ module afa_spray_check
   assert property (@(posedge clk) disable iff (!rst_n) (ctrl_valid & ~ctrl_ready) == '0);
 
   // The loopback lane holds a cell until taken
+  afa_header_t last_loop_header;
+
+  always_ff @(posedge clk) last_loop_header <= loop_header;
+
   a_loop_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      loop_valid && !loop_ready |=> loop_valid && $stable(
-      loop_header
-  ));
+      loop_valid && !loop_ready |=> loop_valid && (loop_header == last_loop_header));
 
 endmodule
 
