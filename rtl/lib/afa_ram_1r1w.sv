@@ -60,10 +60,10 @@ module afa_ram_1r1w #(
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (read && (read_row_now == ROW_W'(r))),
-            .raddr_in (raddr[MACRO_ADDR_W-1:0]),
+            .raddr_in (MACRO_ADDR_W'(raddr)),
             .rdata_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
             .wen_in   (write && (write_row == ROW_W'(r))),
-            .waddr_in (waddr[MACRO_ADDR_W-1:0]),
+            .waddr_in (MACRO_ADDR_W'(waddr)),
             .wdata_in (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}})
         );
