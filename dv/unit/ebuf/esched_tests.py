@@ -213,6 +213,16 @@ async def grant_at_shaped_rate(dut):
     values = [g for _, g in env.grants(100)]
     assert all(b - a == CREDIT_UNITS for a, b in zip(values, values[1:])), "G not raised by 32"
 
+    # A full output port earns nothing, apart from the credits it already held
+    dut.port_full.value = 1
+    await env.clocks(20)
+    before = len(env.grants(100))
+    await env.clocks(1000)
+    stalled = len(env.grants(100)) - before
+    dut.port_full.value = 0
+    dut._log.info("%d credits in 1000 cycles with port_full set", stalled)
+    assert stalled <= 2
+
 
 @cocotb.test()
 async def idle_budget_cuts(dut):

@@ -1,0 +1,225 @@
+Egress buffer and credit scheduler
+==================================
+
+``afa_ebuf`` stores every data cell that arrives from the fabric, assembles packets as
+``afa_reorder`` releases their cells, queues complete packets per egress port and class, and sends
+each packet on ``m_axis`` only after all of its cells have been read and checked. ``afa_esched``
+keeps the egress side of the credit protocol: it applies status cells to its flow table, grants
+credit at each port's shaped rate and sends credit cells back to the sources. This guide gives the
+rules you need to drive and check both blocks beyond the interface specification.
+
+Cell arrival
+------------
+
+A cell on ``rx_data`` is written into a free buffer in the cycle after it is taken, and its buffer
+number and descriptor are offered to ``afa_reorder`` on ``rdesc``. Bit 0 of a buffer number is its
+bank. The write goes to the bank that the output reader is not using in that cycle. When that bank
+has no free buffer, the read waits one cycle and the write takes the other bank, so a cell is never
+refused while any buffer is free. ``rx_data.ready`` is low only while no buffer can be taken, while
+the previous descriptor has not been taken by ``afa_reorder``, and during reset.
+
+Release decisions
+-----------------
+
+``afa_ebuf`` keeps one open packet per unicast context (``context_id``) and one per multicast
+reassembly entry. For a release with ``meta.mcast`` set, bits [2:0] of ``context_id`` name the
+multicast entry, so up to eight multicast packets can be open at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Release
+     - Outcome
+   * - ``REL_DELIVER``, ``sop``, no packet open
+     - A new packet is opened if ``FREE_BUFFERS`` is above ``RESERVE``. Otherwise the cell is freed,
+       ``ADMIT_DROPS`` counts the packet and the context drops its cells up to ``eop``.
+   * - ``REL_DELIVER`` without ``sop``, packet open
+     - The cell is linked to the packet. With ``eop`` the packet is complete.
+   * - ``REL_DELIVER``, ``sop``, packet open
+     - The open packet and the cell are both freed, because the end of the open packet was lost.
+   * - ``REL_DELIVER`` without ``sop``, no packet open
+     - The cell is freed.
+   * - ``REL_DROP``
+     - The buffer is freed.
+   * - ``REL_ABORT``
+     - The open packet is freed, and the buffer too when ``has_buffer`` is set. A refusing context
+       stops refusing.
+
+A complete packet with a poisoned cell, or with more than 36 cells, is freed and counted in
+``POISON_DROPS``. A multicast packet whose group has no valid ``MC_PORT`` entry is freed without
+being counted. Every other complete packet is queued.
+
+Output queues
+-------------
+
+A packet is queued on the port in its header (unicast) or on the port of its group in ``MC_PORT``
+(multicast), in the queue of its class. ``port_full[p]`` is set while the queues of port *p* hold
+more than ``PORT_THRESHOLD`` cells. Cells already taken into the output staging buffer no longer
+count.
+
+The output arbiter takes ports in round-robin order. Inside a port it serves a class for up to
+``CLASS_WEIGHT`` packets in a row (a weight of 0 counts as 1) and then moves to the next class that
+has a packet, so backlogged classes share a port in proportion to their weights, counted in
+packets.
+
+Staging and output
+------------------
+
+A packet is read cell by cell, one cell a cycle, into a 128-cell staging buffer, and every 64-bit
+word is checked on the way. The packet is offered to the output only when its last cell has been
+checked. A packet with an uncorrectable word is discarded whole and counted in ``ECC_DROPS``. At
+most eight packets are between the arbiter and the end of their output, and a packet is taken from
+its queue only when the staging buffer has room for a maximum packet, so a packet never waits for
+room halfway.
+
+The words are corrected as they leave the staging buffer. A word that has become uncorrectable
+in the staging buffer itself sets ``m_axis_tuser.error`` on the last beat of its packet, and that
+packet is also counted in ``ECC_DROPS``. A single cell with ``offset2`` set leaves as two or three
+packets, each shifted to byte 0, with the lengths given in the interface specification.
+``m_axis_tuser.mc_group`` is 0 for unicast packets.
+
+``ECC_CORRECTED`` counts corrected data words and next pointers taken from their second copy.
+``INJECT_EBUF_DATA`` flips bit 0 (and bit 1 for a double error) of the first word of the next cell
+written. ``INJECT_EBUF_PTR_A`` and ``INJECT_EBUF_PTR_B`` do the same to one copy of the next
+pointer written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Event
+     - Pulse
+   * - 0
+     - a packet dropped for poison or length
+   * - 1
+     - a packet dropped for an uncorrectable word
+   * - 2
+     - a packet refused at the reserve
+   * - 3
+     - one or more words corrected
+
+After a core reset the multicast table is cleared in ``mc_groups`` cycles, and ``rel.ready`` stays
+low and ``MC_PORT`` accesses wait until it is done.
+
+Credit scheduler
+----------------
+
+Flow table
+~~~~~~~~~~
+
+Entry *i* of a status cell applies to flow ``first_flow`` + *i* when that flow is valid and its
+``FLOW`` source is the cell's source adapter. The flow adopts R := E and G := C, and stores the
+status session, when any of the following holds:
+
+* it has not been synchronized since reset or since its ``FLOW`` entry was written;
+* the status session differs from the stored one;
+* C is newer than G;
+* C is behind G by more than 128 units (four credits).
+
+Otherwise R takes E when E is newer. Each adoption is counted in ``ADOPTIONS``.
+
+Grants
+~~~~~~
+
+Each port adds its ``SHAPER_RATE`` to a 16-bit phase every cycle, and each carry earns one credit.
+A port holds at most two credits. It earns nothing while ``port_full`` is set for it or while
+``STATUS.running`` is 0. A credit goes to a flow of the port whose R is newer than its G. The class
+is chosen by ``CLASS_WEIGHT`` as in the output arbiter, and the flows of one port and class are
+served in the order in which they became backlogged. A flow that is still backlogged after a grant
+goes to the back of its list.
+
+A grant raises G by 32 units. When G would then pass R and the idle credit of all flows, the sum of
+G − R + 144 over the flows whose G is ahead of R, would pass ``IDLE_BUDGET``, G is set to R
+instead. The sum is brought up to date four cycles after each change, so back-to-back grants may
+pass the budget by the idle credit of those few grants.
+
+A status cell and a grant never update the flow table in the same cycle. When a grant is picked,
+the status cell waits for one cycle, so the grant is computed from the state before the status.
+
+Resend
+~~~~~~
+
+For each flow the scheduler keeps the last G it sent, with its time, and the G sent before it once
+that one is a refresh period old. A status whose C is older than the newest of these two values
+that was sent at least ``REFRESH_CYCLES`` before the status arrived makes the flow send its current
+G again, and ``RESENDS`` counts it. A credit lost in the fabric is therefore resent after the first
+status that arrives one refresh period after it was sent, and a status that crosses a credit in
+flight causes no resend.
+
+Credit cells
+~~~~~~~~~~~~
+
+An entry is placed at position (flow number mod 8) of a credit cell. Entries for the same source
+and session join the open cell while their positions are free. Otherwise, or two cycles after its
+last entry, the open cell is sent. The header carries ``CELL_CREDIT``, the source adapter in
+``dest``, length 64 and the payload CRC-32. ``sop``, ``eop``, ``tclass`` and ``seq`` are 0, and the
+link transmitter fills ``fc`` and ``crc16``. No credit cell is offered while ``STATUS.running`` is
+0.
+
+Writing a ``FLOW`` entry does not change the flow's counts. It clears the flow's synchronized flag,
+so the next status for the flow is adopted.
+
+Unit tests
+----------
+
+The testbenches in ``dv/unit/ebuf`` check ``afa_ebuf`` against a Python model of the release and
+unpacking rules, and ``afa_esched`` against values worked out from the rules above. Both run at
+``SIZE_SMALL`` with the checkers bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``reassembly_over_contexts``
+     - 48 multi-cell packets on eight contexts, cells interleaved
+   * - ``packed_cells_unpacked``
+     - packed cells with two and three packets among normal packets
+   * - ``bank_yield_near_full``
+     - the buffer runs full with reads in progress, reads yield, refused packets equal
+       ``ADMIT_DROPS`` and no other packet is lost
+   * - ``output_arbitration``
+     - four ports in turn, class weights 3 and 1 within a port
+   * - ``output_backpressure``
+     - random ``m_axis_tready`` with long, short and packed packets
+   * - ``poisoned_packet_dropped``
+     - poisoned packets not sent, ``POISON_DROPS``
+   * - ``ecc_errors``
+     - double-bit data error drops its packet whole, single-bit and pointer errors repaired
+   * - ``abort_admission_multicast``
+     - abort, refusal at the reserve, ``MC_PORT`` and interleaved multicast packets
+   * - ``port_full_threshold``
+     - ``port_full`` set with the output stalled and cleared after draining
+   * - ``latency_and_throughput``
+     - release-to-first-beat latency and the output beat rate
+   * - ``reset_in_mid_traffic``
+     - no port active during reset, all buffers free and packets whole afterwards
+   * - ``adoption_and_grants``
+     - no credit before running, adoption, grants up to R, counters
+   * - ``grant_at_shaped_rate``
+     - credits at ``SHAPER_RATE``, none while ``port_full`` is set
+   * - ``idle_budget_cuts``
+     - grants cut to R − G at ``IDLE_BUDGET``
+   * - ``resend_after_lost_credit``
+     - no resend of a credit in flight, one resend after a lost credit
+
+Measured in the unit testbench with ``m_axis_tready`` high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Packet
+     - Cycles from the release of its last cell to its first beat
+   * - 1 cell
+     - 13
+   * - 4 cells
+     - 16
+   * - 36 cells
+     - 48
+
+Twelve 36-cell packets left at 1.00 beat a cycle. Because a packet is read whole before its first
+beat, the release-to-beat latency grows by one cycle per cell, and a 36-cell packet alone exceeds
+the 40-cycle egress budget.
