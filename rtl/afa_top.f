@@ -50,13 +50,6 @@ rtl/afa_ibuf_ptr.sv
 rtl/afa_ibuf_enq.sv
 rtl/afa_ibuf_deq.sv
 rtl/afa_ibuf_flush.sv
-rtl/afa_ibuf_pkg.sv
-rtl/afa_ibuf_free.sv
-rtl/afa_ibuf_data.sv
-rtl/afa_ibuf_ptr.sv
-rtl/afa_ibuf_enq.sv
-rtl/afa_ibuf_deq.sv
-rtl/afa_ibuf_flush.sv
 rtl/afa_ibuf.sv
 rtl/afa_isched_wrr.sv
 rtl/afa_isched_credit.sv
