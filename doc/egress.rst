@@ -131,11 +131,11 @@ goes to the back of its list.
 
 A grant raises G by 32 units. When G would then pass R and the idle credit of all flows, the sum of
 G − R + 144 over the flows whose G is ahead of R, would pass ``IDLE_BUDGET``, G is set to R
-instead. The sum is brought up to date four cycles after each change, so back-to-back grants may
-pass the budget by the idle credit of those few grants.
+instead. The budget is checked against a sum that is six cycles old, so grants that follow each
+other closely may pass the budget by the idle credit of those few grants.
 
-A status cell and a grant never update the flow table in the same cycle. When a grant is picked,
-the status cell waits for one cycle, so the grant is computed from the state before the status.
+A status cell and a grant never update the flow table in the same cycle. A status cell waits for
+two cycles when a grant is picked, so the grant is computed from the state before the status.
 
 Resend
 ~~~~~~
@@ -204,6 +204,8 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
      - grants cut to R − G at ``IDLE_BUDGET``
    * - ``resend_after_lost_credit``
      - no resend of a credit in flight, one resend after a lost credit
+   * - ``statuses_during_grants``
+     - statuses from four sources between grants: G rises by 32 to R, no resend
 
 Measured in the unit testbench with ``m_axis_tready`` high:
 

@@ -93,15 +93,25 @@ module afa_esched_flow
   logic [BANKS-1:0][FLOW_W-1:0] apply_flow;
   afa_flow_state_t [BANKS-1:0] applied;
 
-  // Grant stage
+  // Grant stages
+  logic [TIME_W-1:0] age_limit;
+  logic decide_valid;
+  logic [FLOW_W-1:0] decide_flow;
+  logic [2:0] decide_bank;
+  afa_flow_state_t decide_state;
+  logic decide_ok;
+  logic decide_cut;
+  logic [COUNT_W-1:0] over;
+  logic [IDLE_W-1:0] headroom;
   logic grant_valid;
   logic [FLOW_W-1:0] grant_flow;
   logic [2:0] grant_bank;
-  afa_flow_state_t grant_state;
-  afa_flow_config_t grant_config;
   logic grant_ok;
   logic grant_cut;
-  logic [COUNT_W-1:0] grant_plus;
+  logic grant_newer_old;
+  logic grant_live;
+  afa_flow_state_t grant_state;
+  afa_flow_config_t grant_config;
   afa_flow_state_t grant_next;
 
   // Idle credit accounting
@@ -128,8 +138,9 @@ module afa_esched_flow
     end
   end
 
-  // A grant pick owns the bank read ports for its cycle
-  assign status_ready = sweep_done && !pick_valid && lane_room && cell_room;
+  // Hold status cells while a grant is between its read and its decision, so the two never
+  // write the flow banks in one cycle
+  assign status_ready = sweep_done && !pick_valid && !decide_valid && lane_room && cell_room;
   assign accept = status_valid && status_ready;
   assign config_read_reg = flow_pending && !flow_write && !flow_read_issued && !accept && !pick_valid;
 
@@ -225,15 +236,24 @@ module afa_esched_flow
     end
   end
 
+  // Times at or before this limit are a refresh period old
+  always_ff @(posedge clk) begin
+    if (!rst_n) age_limit <= '0;
+    else age_limit <= now + 1'b1 - TIME_W'(refresh_cycles);
+  end
+
   // Apply one status entry per bank
   for (genvar b = 0; b < BANKS; b++) begin : g_apply
     logic [2:0] offset;
     logic [COUNT_W-1:0] enqueued;
     logic [COUNT_W-1:0] credit;
+    logic [COUNT_W-1:0] lead;
     logic unsynced;
-    logic older_ok;
-    logic newer_ok;
-    logic [COUNT_W-1:0] reference;
+    logic newer_old;
+    logic older_old;
+    logic newer_ahead;
+    logic older_ahead;
+    logic backlog;
 
     assign offset = 3'(b) - apply_first[2:0];
     assign apply_flow[b] = apply_first + FLOW_W'(offset);
@@ -244,23 +264,22 @@ module afa_esched_flow
         apply_flow[b]
     )] && config_rdata[b].source == apply_source;
 
+    // Adopt when C is ahead of G or behind it by more than can be in flight
+    assign lead = current[b].granted - credit;
     assign unsynced = !flow_synced[flow_bit(
         apply_flow[b]
-    )] || current[b].session != apply_session || count_newer(
-        credit, current[b].granted
-    ) || (count_newer(
-        current[b].granted, credit
-    ) && (current[b].granted - credit) > COUNT_W'(IN_FLIGHT_UNITS));
+    )] || current[b].session != apply_session || lead[COUNT_W-1] ||
+        (lead > COUNT_W'(IN_FLIGHT_UNITS));
 
     // Compare C with the newest G sent at least one refresh period ago
-    assign newer_ok = TIME_W'(now - current[b].newer_time) >= TIME_W'(refresh_cycles);
-    assign older_ok = TIME_W'(now - current[b].older_time) >= TIME_W'(refresh_cycles);
-    assign reference = newer_ok ? current[b].newer_granted : current[b].older_granted;
+    assign newer_old = !count_newer(current[b].newer_time, age_limit);
+    assign older_old = !count_newer(current[b].older_time, age_limit);
+    assign newer_ahead = count_newer(current[b].newer_granted, credit);
+    assign older_ahead = count_newer(current[b].older_granted, credit);
 
     assign lane_adopt[b] = lane_ok[b] && unsynced;
-    assign lane_resend[b] = lane_ok[b] && !unsynced && (newer_ok || older_ok) && count_newer(
-        reference, credit
-    );
+    assign lane_resend[b] = lane_ok[b] && !unsynced &&
+        ((newer_old && newer_ahead) || (!newer_old && older_old && older_ahead));
 
     always_comb begin
       applied[b] = current[b];
@@ -269,57 +288,83 @@ module afa_esched_flow
         applied[b].granted = credit;
         applied[b].session = apply_session;
         applied[b].older_granted = credit;
-        applied[b].older_time = now - TIME_W'(refresh_cycles);
+        applied[b].older_time = age_limit;
         applied[b].newer_granted = credit;
-        applied[b].newer_time = now - TIME_W'(refresh_cycles);
+        applied[b].newer_time = age_limit;
       end else begin
         if (count_newer(enqueued, current[b].requested)) applied[b].requested = enqueued;
-        if (lane_resend[b]) applied[b] = record_send(applied[b], now, refresh_cycles);
+        if (lane_resend[b]) applied[b] = record_send(applied[b], now, newer_old);
       end
     end
 
-    assign lane_push[b] = lane_ok[b] && !in_list[flow_bit(
-        apply_flow[b]
-    )] && count_newer(
-        applied[b].requested, applied[b].granted
-    );
+    // Work out the backlog from the inputs, not from the applied state, to keep the path short
+    always_comb begin
+      if (unsynced) backlog = count_newer(enqueued, credit);
+      else if (count_newer(enqueued, current[b].requested))
+        backlog = count_newer(enqueued, current[b].granted);
+      else backlog = count_newer(current[b].requested, current[b].granted);
+    end
+
+    assign lane_push[b] = lane_ok[b] && !in_list[flow_bit(apply_flow[b])] && backlog;
     assign lane_flow[b] = apply_flow[b];
     assign lane_list[b] = LIST_W'({config_rdata[b].port, config_rdata[b].tclass});
   end
 
-  // Grant stage
+  // Grant decision, one cycle after the pick read the flow
   always_ff @(posedge clk) begin
-    if (!rst_n) grant_valid <= 1'b0;
-    else grant_valid <= pick_valid;
+    if (!rst_n) begin
+      decide_valid <= 1'b0;
+      grant_valid  <= 1'b0;
+    end else begin
+      decide_valid <= pick_valid;
+      grant_valid  <= decide_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_valid) grant_flow <= pick_flow;
+    if (pick_valid) decide_flow <= pick_flow;
+  end
+
+  assign decide_bank = decide_flow[2:0];
+  assign decide_state = current[decide_bank];
+  assign decide_ok = decide_valid && flow_valid[flow_bit(
+      decide_flow
+  )] && count_newer(
+      decide_state.requested, decide_state.granted
+  );
+
+  // Cut the credit to R - G when its idle part would pass the budget
+  assign over = decide_state.granted - decide_state.requested + COUNT_W'(CREDIT_UNITS);
+  assign decide_cut = (over != '0) && !over[COUNT_W-1] && (IDLE_W'(over) > headroom);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) headroom <= '0;
+    else if (idle_total + IDLE_W'(MAX_PKT_UNITS) >= idle_budget) headroom <= '0;
+    else headroom <= idle_budget - idle_total - IDLE_W'(MAX_PKT_UNITS);
+  end
+
+  always_ff @(posedge clk) begin
+    grant_flow      <= decide_flow;
+    grant_ok        <= decide_ok;
+    grant_cut       <= decide_cut;
+    grant_config    <= config_rdata[decide_bank];
+    grant_state     <= decide_state;
+    grant_newer_old <= !count_newer(decide_state.newer_time, age_limit);
   end
 
   assign grant_bank = grant_flow[2:0];
-  assign grant_state = current[grant_bank];
-  assign grant_config = config_rdata[grant_bank];
-  assign grant_ok = grant_valid && flow_valid[flow_bit(
-      grant_flow
-  )] && count_newer(
-      grant_state.requested, grant_state.granted
-  );
-  assign grant_plus = grant_state.granted + COUNT_W'(CREDIT_UNITS);
-
-  // Cut the credit to R - G when its idle part would pass the budget
-  assign grant_cut = count_newer(
-      grant_plus, grant_state.requested
-  ) && (idle_total + IDLE_W'(grant_plus - grant_state.requested) + IDLE_W'(MAX_PKT_UNITS) >
-        idle_budget);
 
   always_comb begin
     grant_next = grant_state;
-    grant_next.granted = grant_cut ? grant_state.requested : grant_plus;
-    grant_next = record_send(grant_next, now, refresh_cycles);
+    grant_next.granted = grant_cut ? grant_state.requested :
+        grant_state.granted + COUNT_W'(CREDIT_UNITS);
+    grant_next = record_send(grant_next, now, grant_newer_old);
   end
 
-  assign reappend = grant_ok && count_newer(grant_next.requested, grant_next.granted);
+  assign grant_live = grant_valid && grant_ok;
+  assign reappend = grant_live && !grant_cut && count_newer(
+      grant_state.requested, grant_state.granted + COUNT_W'(CREDIT_UNITS)
+  );
   assign reappend_flow = grant_flow;
   assign reappend_list = LIST_W'({grant_config.port, grant_config.tclass});
 
@@ -327,7 +372,7 @@ module afa_esched_flow
   for (genvar b = 0; b < BANKS; b++) begin : g_write
     logic grant_here;
 
-    assign grant_here = grant_ok && grant_bank == 3'(b);
+    assign grant_here = grant_live && grant_bank == 3'(b);
 
     always_comb begin
       if (!sweep_done) begin
@@ -358,8 +403,9 @@ module afa_esched_flow
     always_ff @(posedge clk) begin
       bypass_row[b]   <= write_row[b];
       bypass_state[b] <= state_wdata[b];
-      idle_old[b]     <= '{current[b].requested, current[b].granted};
-      idle_new[b]     <= '{state_wdata[b].requested, state_wdata[b].granted};
+      if (grant_here) idle_old[b] <= '{grant_state.requested, grant_state.granted};
+      else idle_old[b] <= '{current[b].requested, current[b].granted};
+      idle_new[b] <= '{state_wdata[b].requested, state_wdata[b].granted};
     end
   end
 
@@ -369,7 +415,7 @@ module afa_esched_flow
     if (grant_valid) begin
       bundle.source = grant_config.source;
       bundle.session = grant_state.session;
-      bundle.valid[grant_bank] = grant_ok;
+      bundle.valid[grant_bank] = grant_live;
       bundle.voq[grant_bank] = grant_config.voq;
       bundle.granted[grant_bank] = grant_next.granted;
     end else begin
@@ -437,8 +483,8 @@ module afa_esched_flow
     end else begin
       adoptions <= 4'($countones(lane_adopt));
       resends   <= grant_valid ? '0 : 4'($countones(lane_resend));
-      granted   <= grant_ok;
-      cut       <= grant_ok && grant_cut;
+      granted   <= grant_live;
+      cut       <= grant_live && grant_cut;
     end
   end
 

@@ -45,12 +45,12 @@ package afa_esched_pkg;
     return '0;
   endfunction
 
-  // Record the G just sent, and keep the previous one only once it is a refresh period old
+  // Record the G just sent, and keep the previous one once it is a refresh period old
   function automatic afa_flow_state_t record_send(
-      input afa_flow_state_t state, input logic [TIME_W-1:0] now, input logic [15:0] refresh);
+      input afa_flow_state_t state, input logic [TIME_W-1:0] now, input logic promote);
     afa_flow_state_t next;
     next = state;
-    if (TIME_W'(now - state.newer_time) >= TIME_W'(refresh)) begin
+    if (promote) begin
       next.older_granted = state.newer_granted;
       next.older_time    = state.newer_time;
     end

@@ -277,3 +277,56 @@ async def resend_after_lost_credit(dut):
     await env.clocks(100)
     assert len(env.grants(300)) == 2
     assert await env.reg_access(ADOPTIONS) == 1
+
+
+@cocotb.test()
+async def statuses_during_grants(dut):
+    """Statuses from four sources keep arriving while grants flow: no resend, G ends at R."""
+    env = EschedEnv(dut, "status-storm")
+    await env.start()
+    env.ready_probability = 0.8
+    flows = {}
+    for source in range(1, 5):
+        for index in range(8):
+            flow = 8 * source + index
+            voq = 16 * source + index
+            await env.add_flow(flow, source, voq, (source + index) % 4, index)
+            flows[flow] = {"source": source, "voq": voq, "enqueued": 3000 * source}
+    for port in range(4):
+        await env.reg_access(SHAPER_RATE + port, 30000)
+    await env.reg_access(IDLE_BUDGET, 0xFFFFFF)
+    dut.running.value = 1
+
+    def credit_seen(voq, start):
+        sent = env.grants(voq)
+        return sent[-1][1] if sent else start
+
+    # Raise E as the sources would and report the credit they have received
+    for step in range(60):
+        source = 1 + step % 4
+        entries = []
+        for index in range(8):
+            flow = flows[8 * source + index]
+            flow["enqueued"] += env.rng.choice((0, 32, 64, 100))
+            entries.append((flow["enqueued"], credit_seen(flow["voq"], 3000 * source)))
+        await env.send_status(source, 8 * source, 0x70, entries)
+        await env.clocks(env.rng.randint(5, 40))
+    await env.clocks(3000)
+    for source in range(1, 5):
+        entries = [(flows[8 * source + i]["enqueued"],
+                    credit_seen(flows[8 * source + i]["voq"], 3000 * source)) for i in range(8)]
+        await env.send_status(source, 8 * source, 0x70, entries)
+    await env.clocks(2000)
+
+    for flow in flows.values():
+        sent = [g for _, g in env.grants(flow["voq"])]
+        steps = [b - a for a, b in zip(sent, sent[1:])]
+        assert all(0 < step <= CREDIT_UNITS for step in steps), f"VOQ {flow['voq']}: {steps}"
+        start = 3000 * flow["source"]
+        want = start + CREDIT_UNITS * -(-(flow["enqueued"] - start) // CREDIT_UNITS)
+        assert sent and sent[-1] == want, f"VOQ {flow['voq']} ended at {sent[-1]}, want {want}"
+    resends = await env.reg_access(RESENDS)
+    adoptions = await env.reg_access(ADOPTIONS)
+    dut._log.info("%d credit cells, %d resends, %d adoptions", len(env.cells), resends, adoptions)
+    assert resends == 0, "credit resent without loss"
+    assert adoptions == 32
