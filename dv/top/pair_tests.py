@@ -45,7 +45,10 @@ async def reset_values(dut):
         status = await rtl.read(regs.CSR_STATUS)
         env.log.info(f"adapter {rtl.adapter_id} STATUS in core reset {status:#x}")
         assert status & regs.STATUS_IN_RESET, "STATUS.core_in_reset clear while rst_n is low"
-        await rtl.read(regs.CSR_ID, error_expected=True)
+        await rtl.read(regs.CSR_SESSION)
+        for name in ("CSR_REFRESH_CYCLES", "CSR_ID"):
+            env.log.info(f"adapter {rtl.adapter_id} reading {name} in core reset, PSLVERR expected")
+            await rtl.read(getattr(regs, name), error_expected=True)
     for rtl in env.rtl:
         rtl.rst_n.value = 1
         rtl.in_reset = False
