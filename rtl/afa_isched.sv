@@ -134,7 +134,10 @@ module afa_isched
   logic voq_flushed;
 
   // In mesh mode the adapter reaches itself through the loopback lane
-  assign reachable = reach.reachable | ((cfg.mesh_mode ? 256'(1) : 256'(0)) << cfg.adapter_id);
+  always_ff @(posedge clk) begin
+    if (!rst_n) reachable <= '0;
+    else reachable <= reach.reachable | ((cfg.mesh_mode ? 256'(1) : 256'(0)) << cfg.adapter_id);
+  end
 
   afa_isched_credit #(
       .SZ(SZ)

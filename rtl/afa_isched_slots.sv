@@ -160,6 +160,7 @@ module afa_isched_slots
   logic [SLOT_IW-1:0] free_index;
   logic class_grant_valid;
   logic [2:0] class_grant;
+  logic [7:0][SLOT_IW-1:0] class_index;
   logic unicast_found;
   logic [SLOT_IW-1:0] unicast_index;
   logic [SLOT_IW-1:0] slot_pointer;
@@ -177,7 +178,9 @@ module afa_isched_slots
   logic [SLOTS-1:0][EOPS_W-1:0] next_deq_eops;
   logic [COUNT_W-1:0] issue_dequeued;
   logic [EOPS_W-1:0] issue_deq_eops;
-  logic [COUNT_W-1:0] issue_enqueued_now;
+  logic [SLOT_IW-1:0] retire_index;
+  logic retire_killed;
+  logic retire_arrival;
 
   // Allocation
   logic spare_found;
@@ -225,7 +228,7 @@ module afa_isched_slots
       slot_live[s] = slot[s].valid && !slot[s].abandon;
       slot_kill[s] = slot[s].valid && dest_aged[slot[s].dest];
       slot_send_ok[s] = slot[s].valid && !slot[s].abandon && slot_available[s] && slot_next_ok[s]
-          && pick.dest_ok[slot[s].dest] && !slot_unreachable[s];
+          && pick.dest_ok[slot[s].dest];
       slot_free_ok[s] = slot[s].valid && slot[s].abandon && slot_available[s] && slot_next_ok[s];
     end
   end
@@ -288,26 +291,30 @@ module afa_isched_slots
       .grant      (class_grant)
   );
 
+  // Find every class's next stream at once, so the class choice only selects one
   always_comb begin
-    logic found_high;
-    logic [SLOT_IW-1:0] first_high;
-    logic [SLOT_IW-1:0] first_any;
-    found_high = 1'b0;
-    first_high = '0;
-    unicast_found = 1'b0;
-    first_any = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_send_ok[s] && slot[s].voq[2:0] == class_grant) begin
-        unicast_found = 1'b1;
-        first_any = SLOT_IW'(s);
-        if (SLOT_IW'(s) >= slot_pointer) begin
-          found_high = 1'b1;
-          first_high = SLOT_IW'(s);
+    for (int c = 0; c < 8; c++) begin
+      logic found_high;
+      logic [SLOT_IW-1:0] first_high;
+      logic [SLOT_IW-1:0] first_any;
+      found_high = 1'b0;
+      first_high = '0;
+      first_any  = '0;
+      for (int s = SLOTS - 1; s >= 0; s--) begin
+        if (slot_send_ok[s] && slot[s].voq[2:0] == 3'(c)) begin
+          first_any = SLOT_IW'(s);
+          if (SLOT_IW'(s) >= slot_pointer) begin
+            found_high = 1'b1;
+            first_high = SLOT_IW'(s);
+          end
         end
       end
+      class_index[c] = found_high ? first_high : first_any;
     end
-    unicast_index = found_high ? first_high : first_any;
   end
+
+  assign unicast_found = class_grant_valid;
+  assign unicast_index = class_index[class_grant];
 
   // Weigh multicast against unicast
   assign mc_link = pick.mc_bucket_link[mc_bucket];
@@ -367,8 +374,6 @@ module afa_isched_slots
 
   assign issue_dequeued = next_dequeued[issue_index];
   assign issue_deq_eops = next_deq_eops[issue_index];
-  assign issue_enqueued_now = (arrive_valid && arrive_voq == issue_slot.voq) ? arrive_enqueued :
-      issue_slot.enqueued;
 
   // Update the slots
   always_ff @(posedge clk) begin
@@ -430,12 +435,17 @@ module afa_isched_slots
   end
 
   always_ff @(posedge clk) begin
-    retire_voq <= issue_slot.voq;
-    retire_dest <= issue_slot.dest;
-    retire_more <= issue != ISSUE_KILL && issue_enqueued_now != issue_dequeued;
-    retire_empty <= issue != ISSUE_KILL && issue_enqueued_now == issue_dequeued
-        && !(arrive_valid && arrive_voq == issue_slot.voq);
+    retire_index  <= issue_index;
+    retire_killed <= issue == ISSUE_KILL;
   end
+
+  // Judge what is left from the retired slot's registers and this cycle's arrival
+  assign retire_voq = slot[retire_index].voq;
+  assign retire_dest = slot[retire_index].dest;
+  assign retire_arrival = arrive_valid && arrive_voq == retire_voq;
+  assign retire_more = !retire_killed
+      && (slot[retire_index].enqueued != slot[retire_index].dequeued || retire_arrival);
+  assign retire_empty = !retire_killed && !retire_more;
 
   // Multicast packets start only once complete, so every cell is queued
   always_comb begin
