@@ -205,7 +205,7 @@ module afa_reach
   logic refresh_due;
   logic [MAX_LINKS-1:0] beacon_pending;
 
-  assign refresh_due = (refresh_count >= cfg.refresh_cycles);
+  assign refresh_due = ({1'b0, refresh_count} + 17'd1) >= {1'b0, cfg.refresh_cycles};
 
   always_ff @(posedge clk) begin
     if (!rst_n) refresh_count <= '0;

@@ -180,7 +180,7 @@ async def mesh_beacons(dut):
     for link, cycles in by_link.items():
         assert len(cycles) >= 2, f"link {link} got {len(cycles)} beacons"
         gaps = [b - a for a, b in zip(cycles, cycles[1:])]
-        assert all(abs(gap - (REFRESH + 1)) <= 12 for gap in gaps), f"link {link} beacon spacing {gaps}"
+        assert all(abs(gap - REFRESH) <= 12 for gap in gaps), f"link {link} beacon spacing {gaps}"
     payload = reach_payload(1 << 6, 6, True)
     for _, link, data, header in sent:
         assert data == payload, f"beacon payload on link {link}"

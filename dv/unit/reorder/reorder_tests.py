@@ -301,7 +301,7 @@ async def random_skew(dut):
         first = bench.rng.randrange(SEQ_MOD)
         await start_context(bench, source, tclass, first)
         lengths = [bench.rng.randint(1, 6) for _ in range(30)]
-        streams.append(skewed(bench.packet_cells(source, tclass, first + 1, lengths), bench.rng, 40))
+        streams.append(skewed(bench.packet_cells(source, tclass, first + 1, lengths), bench.rng, 150))
     merged = []
     while any(streams):
         stream = bench.rng.choice([s for s in streams if s])

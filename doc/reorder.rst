@@ -1,0 +1,273 @@
+Reordering and reachability
+===========================
+
+``afa_reorder`` restores the order of unicast cells per (source, class) context and decides for
+every stored cell whether ``afa_ebuf`` delivers it, drops it or discards the packet it belongs to.
+``afa_reach`` keeps the reachability table of the fabric links and the epoch and generation of every
+peer. This guide gives what you need to drive and check both blocks beyond the interface
+specification, which defines the sequence window and the timeouts.
+
+Reorder engine
+--------------
+
+Descriptors arrive from ``afa_ebuf`` on ``rdesc`` with the cell already stored, and decisions leave
+on ``rel`` in the order they are made. One operation a cycle passes through a two-stage engine. In
+the first cycle the context RAM and the reorder store are read. In the second cycle the engine
+decides, and the new context state and store rows are written back through a two-deep bypass, so
+back-to-back operations on one context see each other's results.
+
+An operation is one of the following:
+
+* an arrival from ``rdesc`` (unicast or multicast),
+* a scan of four consecutive sequence numbers of one context, which drains held cells or looks for
+  the first held cell past a gap,
+* a purge step, which drops held cells left over from a reset context,
+* a timer expiry found by the timer scan.
+
+Follow-on scans and purge steps wait in a four-entry queue and go first. Timer expiries go before
+arrivals. An arrival is taken only while the release queue has room for two operations and the
+stash has at least two free entries.
+
+A cell that is next in sequence is released in the decision cycle. A later cell is held. When the
+expected cell arrives and cells are held behind it, a scan releases up to four held cells in one
+cycle and queues the next scan, so a long run of held cells drains at the ``rel`` rate of one cell
+a cycle.
+
+Per-cell outcome
+~~~~~~~~~~~~~~~~
+
+Every cell released in order is delivered or dropped by the rule below. ``open`` is set while a
+packet of the context has delivered its start and not its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cell
+     - Releases
+   * - ``sop``, no packet open
+     - ``REL_DELIVER``
+   * - ``sop``, packet open
+     - ``REL_ABORT``, then ``REL_DELIVER``
+   * - not ``sop``, packet open
+     - ``REL_DELIVER``
+   * - not ``sop``, no packet open
+     - ``REL_DROP``
+
+So after a discarded packet the context drops cells until the next start of packet without any
+extra state. Cells behind the window are dropped with ``REL_DROP`` and counted in ``DUPLICATES``.
+A cell whose sequence number is already held is dropped and counted the same way.
+
+Reorder store
+-------------
+
+Held descriptors are kept in a table of ``reorder_sets`` sets of ``reorder_ways`` ways. The table
+is split into four banks by the two low sequence bits, so the four sequence numbers of one scan are
+in four different banks and are looked up in one cycle. Each bank has two halves with a row index
+from a different hash of (context, sequence). A new descriptor goes into the half whose row holds
+fewer entries. A descriptor that finds both rows full goes into the stash (``stash_entries``
+entries, searched in parallel).
+
+``hold`` is raised while no more than a quarter of the stash (at least two entries) is free, which
+makes every link assert XOFF. Arrivals stop while fewer than two stash entries are free. No held
+cell is ever dropped for lack of room. The store is freed again by the drain or by a gap timeout.
+
+Each entry holds the context, the upper 14 sequence bits, a 3-bit incarnation tag of the context,
+the buffer, the descriptor fields that are not implied by the context, and its arrival time.
+
+Timers
+------
+
+The timer state of every context is copied into 16 lane RAMs, and a scanner reads one row of 16
+contexts a cycle. An expired entry becomes a timer operation, and the engine checks the context
+again before it acts, so a copy that is a few cycles old never causes a wrong decision. A timeout is
+acted on within ``contexts`` / 16 cycles plus a few cycles of pipeline after it expires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Timer
+     - Runs while
+     - Measured from
+   * - gap
+     - a later cell is held and the first held cell past the gap is known
+     - the arrival of the oldest held cell, or after the context advanced, the arrival of the first
+       held cell past the new gap
+   * - open
+     - a packet is open and nothing is held
+     - the last release
+   * - skew
+     - the start of the context is unknown
+     - the first arrival
+
+On a gap timeout the open packet is discarded (``REL_ABORT``), ``GAP_TIMEOUTS`` counts one, and
+the context continues at the first held cell. When the drain then reaches another gap whose first
+held cell is already older than ``GAP_TIMEOUT``, that gap is skipped in the same scan and counted
+again. After a partial drain, a scan walks forward four sequence numbers a cycle until it finds the
+first held cell past the gap. The gap timer does not run during that walk.
+
+On an open timeout the open packet is discarded and ``OPEN_TIMEOUTS`` counts one. The expected
+sequence number is kept.
+
+Resets and resynchronization
+----------------------------
+
+The engine compares the generation stored in each context with ``peer.generation`` of its source
+whenever it touches the context. On a change the open packet is discarded, the context expects
+sequence number 0, its tag is incremented and a purge walk drops the cells held under the old tag.
+The new sequence space runs at once, because entries of the old tag never match a lookup.
+
+The start of a context is unknown after the adapter's own reset and after four out-of-window cells
+in a row. The first three of those cells are dropped, the fourth is held as the first arrival, and
+every arrival within half a window of it is held for ``SKEW_HOLD`` cycles. Arrivals further away
+are dropped. The context then begins at the lowest held cell, drops held cells up to the lowest
+held start of packet, skipping any gap before it at once, and counts one in ``RESYNCS``.
+
+After a core reset the context RAM, the store and the timer lanes are cleared by a sweep of
+``contexts`` cycles, during which ``rdesc.ready`` is low.
+
+Multicast reassembly
+--------------------
+
+Multicast cells are not sequenced. They are reassembled in an eight-entry associative table keyed
+by (source, class, packet tag), and ``context_id`` of their releases is the entry number. A start
+of packet takes a free entry, and a start of packet that finds its own key discards the old packet
+first. A cell with the next cell index is delivered, and the end of packet frees the entry. A cell
+with another index discards the packet and is dropped. A cell with no entry, or a start of packet
+with no free entry, is dropped. An entry that sees no cell for ``GAP_TIMEOUT`` cycles discards its
+packet.
+
+Reorder registers and events
+----------------------------
+
+Window ``WIN_REORDER`` (8). Writes are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Register
+     - Content
+   * - 0x000
+     - ``RELEASED``
+     - cells delivered with ``REL_DELIVER``, unicast and multicast
+   * - 0x001
+     - ``DUPLICATES``
+     - cells behind the window, and cells whose sequence number was already held
+   * - 0x002
+     - ``GAP_TIMEOUTS``
+     - gaps declared lost, one per skip
+   * - 0x003
+     - ``OPEN_TIMEOUTS``
+     - open packets discarded with nothing held
+   * - 0x004
+     - ``STASH_USED``
+     - stash entries in use
+   * - 0x005
+     - ``HOLD_CYCLES``
+     - cycles with ``hold`` high
+   * - 0x006
+     - ``RESYNCS``
+     - contexts that began after a skew hold
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Event
+     - Pulse
+   * - 0
+     - gap timeout
+   * - 1
+     - open timeout
+   * - 2
+     - resynchronized start
+   * - 3
+     - ``hold`` rising
+
+Reachability table
+------------------
+
+``afa_reach`` keeps one 256-bit row register per present link. A reachability cell on ``reach_rx``
+replaces the row of ``reach_rx.link`` whole in the cycle after it arrives. A cell with
+``from_adapter`` set replaces the row with the single bit of ``sender``. A row that receives no cell
+for ``REACH_TIMEOUT`` cycles is cleared. A cell and a timeout in the same cycle leave the new row.
+
+``reach.link_mask[d]`` is the column of destination *d* across the rows. ``reach.reachable[d]`` is
+registered and is set when a link in ``link_mask[d]`` is up and set in ``ACTIVE_LINKS``.
+
+Every good cell is reported on ``peer.seen_*``. The first cell from a peer after this adapter's
+reset records its epoch. A later cell with a different epoch records the new epoch, increments the
+peer's 3-bit ``generation`` and counts one in ``PEER_RESETS``, two cycles after it is reported.
+
+In mesh mode, while ``running`` is set, a beacon naming this adapter is queued once per
+``REFRESH_CYCLES`` cycles for every link that is present, up and active, and sent on
+``reach_tx`` one link a cycle with ``reach_tx.link`` set. Its payload CRC-32 is computed here.
+
+Window ``WIN_REACH`` (7):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Offset
+     - Register
+     - Content
+   * - 0x000
+     - ``PEER_RESETS``
+     - peer epoch changes seen
+   * - 0x1000 + 8 *link* + *w*
+     - ``REACH_ROW``
+     - bits [32 *w* + 31 : 32 *w*] of the link's row
+
+Events: bit 0 peer reset, bit 1 a row timed out, bit 2 a row changed.
+
+Verification
+------------
+
+The testbench in ``dv/unit/reorder`` drives ``afa_reorder`` at ``SIZE_SMALL`` and checks every
+release against a Python model written from the interface specification (``reorder_model.py``).
+The model is timed by the cycle each descriptor was accepted. The testbench checks that every
+buffer is released exactly once, that unicast cells are delivered in sequence order per context,
+that the completed packets of every context equal the model's, and that the counters match. The
+checker ``afa_reorder_check`` asserts the release handshake, the queue and stash bounds, an insert
+only with room, the descriptor count (taken in = released + held + in flight), and delivery in
+order per context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``random_skew``
+     - eight contexts, packets of 1 to 6 cells, each cell up to 150 positions late, 80 percent
+       release backpressure
+   * - ``four_wide_drain``
+     - 299 held cells drained when the gap fills, at most 1.1 cycles a cell
+   * - ``stash_overflow_hold``
+     - 559 cells held behind a lost cell overflow the sets into the stash, ``hold`` rises, arrivals
+       wait, and everything is delivered after the gap timeout
+   * - ``wrap_gap``
+     - a gap across sequence wrap filled late, a lost gap, and a lost gap across wrap
+   * - ``gap_skip_several``
+     - five lost cells in four gaps cost one gap timeout
+   * - ``slow_open_packet``
+     - a packet sent slower than the gap timeout is kept, a stalled packet times out and its late
+       end is dropped
+   * - ``peer_reset_overtake``
+     - restart at 0 after a generation change with a later packet arriving first, and the same
+       restart found by out-of-window cells
+   * - ``duplicates_and_multicast``
+     - duplicates behind the window, a whole, a broken and an unfinished multicast packet
+   * - ``random_loss``
+     - six contexts with skew and 2 percent random loss
+
+The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
+bump and ``PEER_RESETS``, and the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``.
+The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bits, a generation
+step only with a changed epoch, and a stable beacon while it waits.
+
+Run both with ``python -m pytest -q dv/unit/reorder``.
