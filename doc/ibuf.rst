@@ -57,12 +57,12 @@ its last cell is enqueued while every earlier packet of the queue has been fully
 the last cell of the packet before it is dequeued while it is already complete. ``pkt_units`` and
 ``mc_group`` are taken from the descriptor of the packet's last cell.
 
-In the second case the length must be known when the earlier packet leaves, so the packet table is
-indexed by the buffer of the last cell of the previous packet, which the dequeue pipeline holds at
-that moment. Announcements from the two sides pass through an eight-entry queue, the dequeue side
-first when both arrive in one cycle. An announcement caused by an enqueue appears four cycles after
-the cell is accepted, and one caused by a dequeue six cycles after the command is accepted, later
-only while announcements queue up.
+The packet table holds the length and group of every complete packet that waits behind another,
+at the buffer of its first cell. It is written when the last cell arrives and read when the packet
+before it leaves. Announcements from the two sides pass through an eight-entry queue, the dequeue
+side first when both arrive in one cycle. An announcement caused by an enqueue appears four cycles
+after the cell is accepted, and one caused by a dequeue six cycles after the command is accepted,
+later only while announcements queue up.
 
 Dequeue
 -------
@@ -202,6 +202,9 @@ were run, all passing.
      - depth answer two cycles after the query, ``free_low`` against ``RESERVE``
    * - ``stream_one_voq``
      - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
+   * - ``head_announcements_back_to_back``
+     - 40 single-cell packets and 6 three-cell packets of one VOQ sent one a cycle, every packet
+       announced with its length
    * - ``reset_mid_traffic``
      - core reset with 199 cells queued, both ready signals low in the first cycle after it, a
        register read in that cycle, then every buffer free and the queues working

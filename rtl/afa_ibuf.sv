@@ -347,7 +347,7 @@ module afa_ibuf
       .lost     (link_lost)
   );
 
-  // Next packet of a queue, kept at the last buffer of the packet before it
+  // Length and group of a packet, kept at its first buffer
   afa_ram_1r1w #(
       .DEPTH(SZ.ibufs),
       .WIDTH($bits(afa_ibuf_packet_t))

@@ -27,10 +27,7 @@ module afa_ibuf_deq
     output logic       read_bank,
 
     // Commits of both pipelines
-    // The lane of a same-cycle enqueue is implied by its index
-    /* verilator lint_off UNUSEDSIGNAL */
     input  afa_ibuf_enq_commit_t               enq_now,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  afa_ibuf_enq_commit_t               enq_last,
     output afa_ibuf_deq_commit_t               deq_last,
     output logic                               flush_now,
@@ -106,6 +103,8 @@ module afa_ibuf_deq
     afa_ibuf_link_t                head;
     logic                          successor;
     logic                          announce;
+    afa_ibuf_head_t                next_head;
+    afa_ibuf_link_t                next_first;
     afa_ibuf_head_t [LANES-1:0]    flush_head;
     afa_ibuf_link_t [LANES-1:0]    flush_first;
     logic [LANES-1:0][TOTAL_W-1:0] flush_cells;
@@ -139,6 +138,7 @@ module afa_ibuf_deq
   logic                 [TOTAL_W-1:0] index;
   logic                 [TOTAL_W-1:0] queued;
   logic                 [TOTAL_W-1:0] done_after;
+  logic                 [ LANE_W-1:0] next_lane;
   logic                               commit;
   logic                               state_write;
   afa_ibuf_count_t                    next_own;
@@ -266,8 +266,17 @@ module afa_ibuf_deq
             || (enq_now.valid && QADDR_W'(enq_now.queue_id) == stage_1.queue_id
                 && enq_now.entry.eop && enq_now.packets == done_after));
 
+    // The next packet starts in the next lane, where a lane successor may still be on its way
+    next_lane = next_1.lane + 1'b1;
+    next_1.next_head = view.head[next_lane];
+    next_1.next_first = view.first[next_lane];
+    if (enq_now.valid && QADDR_W'(enq_now.queue_id) == stage_1.queue_id && enq_now.to_empty
+        && enq_now.lane == next_lane) begin
+      next_1.next_first = enq_now.entry;
+    end
+
     // Split the cells of a flushed queue over its lanes
-    next_1.flush_head = view.head;
+    next_1.flush_head  = view.head;
     next_1.flush_first = view.first;
     for (int l = 0; l < LANES; l++) begin
       logic [LANE_W-1:0] offset;
@@ -352,10 +361,14 @@ module afa_ibuf_deq
       for (int k = 3; k <= STAGES; k++) begin
         stage[k] <= stage[k-1];
         stage[k].flush_head <= snoop_flush(stage[k-1].queue_id, stage[k-1].flush_head);
+        stage[k].next_head <= snoop_next(
+            stage[k-1].queue_id, stage[k-1].lane, stage[k-1].next_head
+        );
       end
     end else begin
       for (int k = 2; k <= STAGES; k++) begin
         stage[k].flush_head <= snoop_flush(stage[k].queue_id, stage[k].flush_head);
+        stage[k].next_head  <= snoop_next(stage[k].queue_id, stage[k].lane, stage[k].next_head);
       end
     end
   end
@@ -371,6 +384,19 @@ module afa_ibuf_deq
     return heads;
   endfunction
 
+  // Carry the head of the next lane into a command that announces the next packet
+  function automatic afa_ibuf_head_t snoop_next(input logic [QADDR_W-1:0] queue_id,
+                                                input logic [LANE_W-1:0] lane,
+                                                input afa_ibuf_head_t current);
+    afa_ibuf_head_t head;
+    head = current;
+    if (head_write.valid && !head_write.flush && QADDR_W'(head_write.queue_id) == queue_id
+        && head_write.lane == lane + 1'b1) begin
+      head = head_write.head;
+    end
+    return head;
+  endfunction
+
   // Read the data row of a sent cell
   assign read_active = stage[2].valid && stage[2].op == DEQ_SEND && stage[2].active;
   assign read_bank = stage[2].head.buffer[0];
@@ -381,7 +407,8 @@ module afa_ibuf_deq
   assign link_read = stage[3].valid && stage[3].active && stage[3].successor && advance;
   assign link_addr = stage[3].head.buffer[BUF_AW-1:0];
   assign packet_read = stage[3].valid && stage[3].active && stage[3].announce && advance;
-  assign packet_addr = stage[3].head.buffer[BUF_AW-1:0];
+  assign packet_addr = stage[3].next_head.valid ? stage[3].next_head.entry.buffer[BUF_AW-1:0]
+                                                : stage[3].next_first.buffer[BUF_AW-1:0];
   assign free_push = stage[3].valid && stage[3].active && advance;
   assign free_buffer = stage[3].head.buffer[BUF_AW-1:0];
 

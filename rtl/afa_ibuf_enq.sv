@@ -189,7 +189,7 @@ module afa_ibuf_enq
     next_state.count.cells = state.count.cells + 1'b1;
     next_state.count.packets = state.count.packets + TOTAL_W'(meta_1.eop);
     next_state.enqueued = state.enqueued + COUNT_W'(cell_units);
-    if (meta_1.eop) next_state.last_eop = buffer;
+    if (meta_1.sop) next_state.first = buffer;
   end
 
   assign enq_now = '{
@@ -305,7 +305,7 @@ module afa_ibuf_enq
   always_ff @(posedge clk) begin
     link_addr       <= tail_rdata[lane].buffer[BUF_AW-1:0];
     link_entry      <= entry;
-    packet_addr     <= state.last_eop[BUF_AW-1:0];
+    packet_addr     <= next_state.first[BUF_AW-1:0];
     packet_entry    <= '{pkt_units: meta_1.pkt_units, mc_group: meta_1.mc_group};
     event_mcast     <= meta_1.mcast;
     event_voq       <= meta_1.voq;

@@ -33,7 +33,7 @@ package afa_ibuf_pkg;
   typedef struct packed {
     afa_ibuf_count_t    count;
     logic [COUNT_W-1:0] enqueued;
-    logic [IBUF_W-1:0]  last_eop;
+    logic [IBUF_W-1:0]  first;
   } afa_ibuf_enq_state_t;
 
   typedef struct packed {

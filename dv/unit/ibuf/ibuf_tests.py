@@ -313,3 +313,19 @@ async def reset_mid_traffic(dut):
     await env.drain()
     await expect_free(env, BUFFERS)
     env.check_clean()
+
+
+@cocotb.test()
+async def head_announcements_back_to_back(dut):
+    """Single-cell packets sent one a cycle announce every next packet from its lane head."""
+    env = await setup(dut, "heads_back_to_back")
+    for _ in range(40):
+        env.enq_source.extend(env.make_packet(0, 21, 1))
+    for _ in range(6):
+        env.enq_source.extend(env.make_packet(0, 21, 3))
+    await env.drain()
+    env.deq_source.extend(env.send(0, 21, 6) for _ in range(58))
+    await env.drain()
+    dut._log.info("%d packets announced", env.seen_heads[queue_of(0, 21)])
+    assert env.seen_heads[queue_of(0, 21)] == 46
+    env.check_clean()
