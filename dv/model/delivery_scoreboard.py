@@ -16,6 +16,7 @@ class Scoreboard:
         self.skipped = []
         self.errors = []
         self.must_drop = set()
+        self.history = {}
 
     @staticmethod
     def key(dest, source, port, tclass, mcast=0, mc_group=0):
@@ -50,6 +51,7 @@ class Scoreboard:
                 for _ in range(index):
                     self.skipped.append((key, queue.popleft()))
                 queue.popleft()
+                self.history[(key, data)] = (packet.ident, time)
                 if (key, packet.ident) in self.must_drop:
                     self.errors.append(f"cycle {time}: packet {packet.ident} should have been "
                                        f"dropped but was delivered")
@@ -57,9 +59,19 @@ class Scoreboard:
                 self.delivered_bytes += len(data)
                 return packet
         self.errors.append(f"cycle {time}: packet at adapter {dest} from source {source} class "
-                           f"{tclass} matches no packet still owed (corrupt, duplicate or out "
-                           f"of order), {len(data)} bytes")
+                           f"{tclass}, {len(data)} bytes, {self.diagnose(key, data)}")
         return None
+
+    def diagnose(self, key, data):
+        """Say whether an unmatched packet is a duplicate, out of order or corrupt."""
+        if (key, data) in self.history:
+            ident, time = self.history[(key, data)]
+            return f"duplicate of packet {ident} delivered at cycle {time}"
+        for skipped_key, packet in self.skipped:
+            if skipped_key == key and packet.data == data:
+                return f"out of order, packet {packet.ident} offered at cycle {packet.time} was " \
+                       f"skipped by a later one"
+        return "matches no packet offered on that stream (corrupt or misrouted)"
 
     def outstanding(self):
         return sum(len(q) for q in self.expected.values())

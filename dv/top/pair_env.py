@@ -44,14 +44,24 @@ class WatchdogError(Exception):
 class WideAxiStreamSink(AxiStreamSink):
     """AxiStreamSink that samples each wide signal once per beat instead of once per byte lane."""
 
+    def flush(self):
+        """Forget the frame in progress and every frame received so far."""
+        self.drop_partial = True
+        self.keep_errors.clear()
+        self.clear()
+
     async def _run(self):
         frame = None
         self.active = False
+        self.drop_partial = False
         bus = self.bus
         clock_edge = RisingEdge(self.clock)
         while True:
             pause_sample = bool(self.pause)
             await clock_edge
+            if self.drop_partial:
+                frame = None
+                self.drop_partial = False
             if bus.tready.value and bus.tvalid.value:
                 if frame is None:
                     frame = AxiStreamFrame(bytearray(), [], [], [], [])
@@ -165,6 +175,10 @@ class PairEnv:
         cocotb.start_soon(self.collect())
         await ClockCycles(dut.clk, 8)
 
+        # Drop beats sampled before the first reset edge, when flops still hold random values
+        for rtl in self.rtl:
+            rtl.sink.flush()
+
     async def pump(self):
         """Move every link word through the fabric model, once per core cycle."""
         clock_edge = RisingEdge(self.dut.clk)
@@ -216,7 +230,7 @@ class PairEnv:
                                          cell.meta["start"])
 
     def on_rtl_delivery(self, adapter, link, cell, now):
-        if cell.is_data and cell.eop:
+        if cell.is_data:
             self.last_word_to_rtl.append((adapter, cell.source, cell.tclass, now))
 
     async def collect(self):
@@ -241,24 +255,31 @@ class PairEnv:
                 model.delivered.clear()
 
     # Reset and bring-up
-    async def reset_core(self, rtl, cycles=16):
+    def assert_core_reset(self, rtl):
         rtl.in_reset = True
         rtl.rst_n.value = 0
         for port in self.fabric.rtl_ports[rtl.adapter_id]:
             port.rx_header = None
             port.rx_remaining = 0
             port.adapter_xoff = 0
-        await self.cycles(cycles)
+
+    async def release_core_reset(self, rtl):
         rtl.rst_n.value = 1
         await RisingEdge(self.dut.clk)
         rtl.in_reset = False
 
     async def reset_apb(self, rtl, cycles=4):
+        """APB reset alone; an access in flight is abandoned and the bus returns to idle."""
         rtl.presetn.value = 0
-        await ClockCycles(self.dut.pclk, cycles)
+        rtl.apb._run_coroutine_obj.cancel()
         rtl.apb.clear()
-        rtl.apb._restart()
+        rtl.apb.bus.psel.value = 0
+        rtl.apb.bus.penable.value = 0
+        rtl.apb.bus.pwrite.value = 0
+        await ClockCycles(self.dut.pclk, cycles)
         rtl.presetn.value = 1
+        rtl.apb._run_coroutine_obj = None
+        rtl.apb._restart()
         await RisingEdge(self.dut.pclk)
 
     async def configure(self, rtl):
@@ -365,7 +386,7 @@ class PairEnv:
         return values
 
     # End of test checks
-    async def finish(self, allow_loss=False, expect_drops=0):
+    async def finish(self, allow_loss=False, expect_drops=0, uncounted_loss=False):
         board = self.scoreboard
         counts = {}
         for rtl in self.rtl:
@@ -384,10 +405,14 @@ class PairEnv:
             loss_events += model.counters["gap_timeouts"] + model.counters["open_timeouts"]
         loss_events += self.fabric.stats["cells_dropped"] + self.fabric.stats["cells_corrupted"]
         loss_events += self.fabric.stats["cells_lost_link_down"]
+        for key, packet in lost[:12]:
+            self.log.info(f"lost: packet {packet.ident} from {key[1]} to {key[0]} port {key[2]} "
+                          f"class {key[3]} mcast {key[4]}, {len(packet.data)} bytes, offered at "
+                          f"cycle {packet.time}")
         if lost and not allow_loss:
             problems.append(f"{len(lost)} packets never delivered, first from source "
                             f"{lost[0][1].source} to {lost[0][0][0]} ident {lost[0][1].ident}")
-        if lost and allow_loss and loss_events == 0:
+        if lost and allow_loss and loss_events == 0 and not uncounted_loss:
             problems.append(f"{len(lost)} packets lost with no counted drop or loss event")
         if packet_drops < expect_drops:
             problems.append(f"expected at least {expect_drops} counted packet drops, "

@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import afa_regs as regs
 from pair_env import RTL_IDS, PairEnv
+from cell_codec import count_diff
 from traffic_patterns import TrafficGenerator
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -75,7 +76,9 @@ async def single_packets(dut):
         for index, (source, dest) in enumerate(routes):
             env.offer(env.packet(source, dest, size, port=index % env.config.ports_used,
                                  tclass=size % 8))
-            assert await env.wait_idle(6000), f"{size}-byte packet {source}->{dest} not delivered"
+        if not await env.wait_idle(6000):
+            env.log.error(f"{size}-byte packets not delivered on every route")
+            break
         env.log.info(f"{size}-byte packets delivered on every route")
     await env.finish()
 
@@ -90,13 +93,15 @@ async def packing(dut):
     for index, burst in enumerate(CASES["packing_bursts"]):
         for size in burst:
             env.offer(env.packet(A, B, size, port=1, tclass=3))
-        assert await env.wait_idle(6000), f"burst {burst} not delivered"
+        if not await env.wait_idle(6000):
+            env.log.error(f"burst {burst} not delivered")
+            break
         env.log.info(f"burst {burst} delivered, packed cells so far {len(packed)}")
+    await env.finish()
     assert packed, "no packed cell seen on any link"
     for cell in packed:
         assert cell.sop and cell.eop, "packed cell without sop and eop"
         assert cell.offset2 < (cell.offset3 or cell.length) <= cell.length
-    await env.finish()
 
 
 @cocotb.test()
@@ -124,7 +129,7 @@ async def multicast(dut):
     for index, size in enumerate((100, 256, 700, 3000)):
         env.offer(env.packet(A, 0, size, tclass=index, mcast=1, mc_group=5))
         env.offer(env.packet(PEER, 0, size + 1, tclass=index, mcast=1, mc_group=5))
-    assert await env.wait_idle(10000), "multicast packets not delivered"
+    await env.wait_idle(10000)
     await env.finish()
 
 
@@ -138,7 +143,7 @@ async def m_axis_backpressure(dut):
         env.offer(env.packet(A, B, 200 + 97 * index, port=index % 4, tclass=index % 3))
         env.offer(env.packet(PEER, A, 300 + 53 * index, port=index % 4, tclass=index % 2))
         await env.cycles(40)
-    assert await env.wait_idle(20000), "packets stuck behind backpressure"
+    await env.wait_idle(20000)
     await env.finish()
 
 
@@ -146,7 +151,12 @@ async def m_axis_backpressure(dut):
 async def latency(dut):
     """Ingress and egress latency against the targets."""
     env = await started(dut, "latency", max_cycles=40000)
-    await warm_credit(env, A, B, port=2, tclass=4)
+    await warm_credit(env, A, B, port=2, tclass=4, count=1)
+    voq = env.config.voq_base(B, 2) + 4
+    credit = await env.rtl[0].read(regs.credit_address(voq))
+    dequeued = await env.rtl[0].read(regs.dequeued_address(voq))
+    env.log.info(f"VOQ {voq} of A holds C {credit} Q {dequeued} before the measurement")
+    assert count_diff(credit, dequeued) > 0, "the VOQ holds no credit, latency not measurable"
     accepted = []
     outputs = []
 
@@ -165,8 +175,9 @@ async def latency(dut):
     assert await env.wait_idle(4000), "latency packet not delivered"
     env.cycle_hooks.remove(watch)
     header = env.first_header.get((A, B, 4, packet.data[:16]))
-    last_words = [t for adapter, source, tclass, t in env.last_word_to_rtl
-                  if adapter == B and source == A and tclass == 4]
+    # The packet is alone in the fabric, so its last cell into B is the latest data cell
+    last_words = sorted(t for adapter, source, tclass, t in env.last_word_to_rtl
+                        if adapter == B and source == A and tclass == 4)
     assert accepted and header is not None and last_words and outputs, "latency events missing"
     ingress = header - accepted[0]
     egress = outputs[0] - last_words[-1]
@@ -202,37 +213,37 @@ async def core_reset_alone(dut):
     rtl = env.rtl[0]
     session = await rtl.read(regs.CSR_SESSION)
     env.log.info(f"resetting the core of adapter A at cycle {env.now}, session {session}")
-    rtl.in_reset = True
-    rtl.rst_n.value = 0
+    env.assert_core_reset(rtl)
     await env.cycles(4)
     await rtl.read(regs.CSR_ID, error_expected=True)
     status = await rtl.read(regs.CSR_STATUS)
     assert status & regs.STATUS_IN_RESET, f"STATUS {status:#x} during core reset"
     await env.cycles(20)
     assert not rtl.s_tready.value, "s_axis_tready high during core reset"
-    rtl.rst_n.value = 1
-    await RisingEdge(dut.clk)
-    rtl.in_reset = False
+    await env.release_core_reset(rtl)
     value = await rtl.read(regs.CSR_ID)
     assert value == regs.ID_VALUE, f"first access after core reset read {value:#x}"
     new_session = await rtl.read(regs.CSR_SESSION)
     assert new_session == (session + 1) & 0xFF, f"SESSION {session} -> {new_session}"
 
-    # Packets to or from A around its reset may be lost, and are forgiven
-    for key, queue in env.scoreboard.expected.items():
-        if A in (key[0], key[1]):
-            for packet in queue:
-                env.scoreboard.must_drop.add((key, packet.ident))
     await env.configure(rtl)
     await env.enable(rtl)
     await env.wait_running(rtl)
+    running_at = env.now
     stop[0] = True
     await traffic
     for index in range(10):
         env.offer(env.packet(A, B, 500 + index, tclass=index % 8))
         env.offer(env.packet(B, A, 700 + index, tclass=index % 8))
-    assert await env.wait_idle(20000), "traffic did not resume after the core reset"
-    await env.finish(allow_loss=True)
+    await env.wait_idle(20000)
+
+    # Losses inside A during its reset are counted nowhere because its counters reset
+    await env.finish(allow_loss=True, uncounted_loss=True)
+
+    # Packets to or from A offered before it runs again may be lost, no others
+    for key, packet in env.scoreboard.lost():
+        assert A in (key[0], key[1]) and packet.time < running_at, \
+            f"packet {packet.ident} from {key[1]} to {key[0]} offered at {packet.time} lost"
 
 
 @cocotb.test()
@@ -245,13 +256,8 @@ async def apb_reset_alone(dut):
     rtl = env.rtl[1]
     access = cocotb.start_soon(rtl.read(regs.CSR_ID))
     await ClockCycles(dut.pclk, 1)
-    rtl.presetn.value = 0
-    await ClockCycles(dut.pclk, 6)
+    await env.reset_apb(rtl)
     access.cancel()
-    rtl.apb.clear()
-    rtl.apb._restart()
-    rtl.presetn.value = 1
-    await RisingEdge(dut.pclk)
     value = await rtl.read(regs.CSR_ID)
     assert value == regs.ID_VALUE, f"first access after APB reset read {value:#x}"
     session = await rtl.read(regs.CSR_SESSION)
@@ -259,7 +265,7 @@ async def apb_reset_alone(dut):
     await env.cycles(1500)
     stop[0] = True
     await traffic
-    assert await env.wait_idle(20000), "packets lost across the APB reset"
+    await env.wait_idle(20000)
     await env.finish()
 
 
@@ -269,7 +275,7 @@ async def link_fail_mid_packet(dut):
     env = await started(dut, "link_fail_mid_packet", max_cycles=60000)
     failed = []
 
-    def fail_after_first_cell(adapter, link, cell):
+    def fail_after_first_cell(adapter, link, cell, now):
         if adapter == A and cell.is_data and cell.sop and not cell.eop and cell.dest == B \
                 and not failed:
             failed.append((link, env.now))
@@ -305,7 +311,7 @@ async def double_bit_error(dut):
     await rtl.write(regs.CSR_INJECT, regs.inject_word(regs.INJECT_IBUF_PTR_A, 1))
     for index in range(6):
         env.offer(env.packet(A, B, 900 + index, port=1, tclass=1))
-    assert await env.wait_idle(10000), "packets after the ECC errors not delivered"
+    await env.wait_idle(10000)
     counts = await env.finish(expect_drops=1)
     assert counts[A]["ibuf_ecc_uncorrectable"] >= 1, "ECC_UNCORRECTABLE not counted"
     assert counts[A]["pointer_repaired"] >= 1, "POINTER_REPAIRED not counted"
