@@ -26,9 +26,9 @@ module afa_reorder
   localparam int unsigned STASH = SZ.stash_entries;
   localparam int unsigned HOLD_FREE = (STASH / 4 > 2) ? STASH / 4 : 2;
   localparam int unsigned CTX_W = $bits(afa_ctx_t);
-  localparam int unsigned RELEASE_DEPTH = 16;
+  localparam int unsigned RELEASE_DEPTH = 32;
   localparam int unsigned RELEASE_PTR_W = $clog2(RELEASE_DEPTH);
-  localparam int unsigned FOLLOW_DEPTH = 4;
+  localparam int unsigned FOLLOW_DEPTH = 8;
   localparam int unsigned FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);
 
   localparam int unsigned EVENT_GAP_TIMEOUT = 0;
@@ -97,9 +97,12 @@ module afa_reorder
   logic [2:0] release_push_count;
   logic release_pop;
 
-  // Stage 1 state
+  // Compare and decision stages
   logic s1_valid;
   afa_op_t s1_op;
+  logic s2_valid;
+  afa_op_t s2_op;
+  logic [1:0] in_flight;
   logic [SLOT_W:0] stash_used;
 
   // Timer and multicast requests
@@ -118,11 +121,13 @@ module afa_reorder
   afa_op_t select_op;
   logic take_arrival;
 
+  // Leave room for the releases, follow-on and stash entry of every operation in flight
+  assign in_flight = 2'(s1_valid) + 2'(s2_valid);
   assign room_release = ((RELEASE_PTR_W + 1)'(RELEASE_DEPTH) - release_count)
-      >= (RELEASE_PTR_W + 1)'(2 * LOOKUP_WIDTH);
-  assign room_follow = (32'(follow_count) + 32'(s1_valid)) <= FOLLOW_DEPTH;
-  assign room_new = (32'(follow_count) + 32'(s1_valid)) < FOLLOW_DEPTH;
-  assign room_stash = (32'(stash_used) + 2) <= STASH;
+      >= (RELEASE_PTR_W + 1)'(3 * LOOKUP_WIDTH);
+  assign room_follow = (32'(follow_count) + 32'(in_flight)) <= FOLLOW_DEPTH;
+  assign room_new = (32'(follow_count) + 32'(in_flight)) < FOLLOW_DEPTH;
+  assign room_stash = (32'(stash_used) + 3) <= STASH;
 
   always_comb begin
     select_op = '0;
@@ -160,15 +165,22 @@ module afa_reorder
   assign rdesc.ready = take_arrival;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) s1_valid <= 1'b0;
-    else s1_valid <= select_valid;
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= select_valid;
+      s2_valid <= s1_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
     s1_op <= select_op;
+    s2_op <= s1_op;
   end
 
-  // Context RAM with a two-deep write bypass
+  // Context RAM, the compare stage merges the two writes its read missed and the decision stage
+  // the one made while it compared
   logic [CTX_W-1:0] ctx_rdata;
   logic ctx_wr_valid;
   logic [CONTEXT_IDX_W-1:0] ctx_wr_addr;
@@ -176,10 +188,14 @@ module afa_reorder
   logic ctx_old_valid;
   logic [CONTEXT_IDX_W-1:0] ctx_old_addr;
   afa_ctx_t ctx_old_data;
+  afa_ctx_t ctx_s1;
+  afa_ctx_t ctx_s2_read;
   afa_ctx_t ctx_now;
   logic [CONTEXT_IDX_W-1:0] s1_addr;
+  logic [CONTEXT_IDX_W-1:0] s2_addr;
 
   assign s1_addr = CONTEXT_IDX_W'(s1_op.context_id);
+  assign s2_addr = CONTEXT_IDX_W'(s2_op.context_id);
 
   afa_ram_1r1w #(
       .DEPTH(CONTEXTS),
@@ -195,9 +211,18 @@ module afa_reorder
   );
 
   always_comb begin
-    ctx_now = afa_ctx_t'(ctx_rdata);
-    if (ctx_old_valid && (ctx_old_addr == s1_addr)) ctx_now = ctx_old_data;
-    if (ctx_wr_valid && (ctx_wr_addr == s1_addr)) ctx_now = ctx_wr_data;
+    ctx_s1 = afa_ctx_t'(ctx_rdata);
+    if (ctx_old_valid && (ctx_old_addr == s1_addr)) ctx_s1 = ctx_old_data;
+    if (ctx_wr_valid && (ctx_wr_addr == s1_addr)) ctx_s1 = ctx_wr_data;
+  end
+
+  always_ff @(posedge clk) begin
+    ctx_s2_read <= ctx_s1;
+  end
+
+  always_comb begin
+    ctx_now = ctx_s2_read;
+    if (ctx_wr_valid && (ctx_wr_addr == s2_addr)) ctx_now = ctx_wr_data;
   end
 
   // Descriptor store
@@ -205,11 +230,13 @@ module afa_reorder
   logic [LOOKUP_WIDTH-1:0] remove;
   logic insert;
   afa_held_t insert_entry;
-  logic s1_unicast;
+  logic s2_unicast;
   logic [TAG_W-1:0] lookup_tag;
+  logic [TAG_W-1:0] decide_tag;
 
-  assign s1_unicast = s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_SCAN, OP_PURGE, OP_TIMER});
-  assign lookup_tag = (s1_op.kind == OP_PURGE) ? s1_op.tag : ctx_now.tag;
+  assign s2_unicast = s2_valid && (s2_op.kind inside {OP_ARRIVE, OP_SCAN, OP_PURGE, OP_TIMER});
+  assign lookup_tag = (s1_op.kind == OP_PURGE) ? s1_op.tag : ctx_s1.tag;
+  assign decide_tag = (s2_op.kind == OP_PURGE) ? s2_op.tag : ctx_now.tag;
 
   afa_reorder_store #(
       .SZ(SZ)
@@ -221,9 +248,10 @@ module afa_reorder
       .read_context(select_op.context_id),
       .read_pos    (select_op.pos),
       .lookup_tag  (lookup_tag),
+      .decide_tag  (decide_tag),
       .hit         (hit),
-      .remove      (s1_unicast ? remove : '0),
-      .insert      (s1_unicast && insert),
+      .remove      (s2_unicast ? remove : '0),
+      .insert      (s2_unicast && insert),
       .insert_entry(insert_entry),
       .stash_used  (stash_used)
   );
@@ -240,12 +268,12 @@ module afa_reorder
   logic count_resync;
   logic [GENERATION_W-1:0] generation;
 
-  assign generation = peer.generation[ADAPTER_W'(s1_op.context_id>>CLASS_SHIFT)];
+  assign generation = peer.generation[ADAPTER_W'(s2_op.context_id>>CLASS_SHIFT)];
 
   afa_reorder_decide #(
       .SZ(SZ)
   ) u_decide (
-      .op                (s1_op),
+      .op                (s2_op),
       .ctx_in            (ctx_now),
       .generation        (generation),
       .hit               (hit),
@@ -277,11 +305,11 @@ module afa_reorder
       .rst_n        (rst_n),
       .now          (now),
       .timeout      (cfg.gap_timeout_cycles),
-      .op_valid     (s1_valid),
-      .op_kind      (s1_op.kind),
-      .op_index     (MC_INDEX_W'(s1_op.context_id)),
-      .op_buffer    (s1_op.buffer),
-      .op_meta      (s1_op.meta),
+      .op_valid     (s2_valid),
+      .op_kind      (s2_op.kind),
+      .op_index     (MC_INDEX_W'(s2_op.context_id)),
+      .op_buffer    (s2_op.buffer),
+      .op_meta      (s2_op.meta),
       .release_entry(mc_release),
       .release_valid(mc_release_valid),
       .expired_valid(mc_timer_valid),
@@ -294,13 +322,13 @@ module afa_reorder
       ctx_wr_valid  <= 1'b0;
       ctx_old_valid <= 1'b0;
     end else begin
-      ctx_wr_valid  <= s1_unicast && ctx_write;
+      ctx_wr_valid  <= s2_unicast && ctx_write;
       ctx_old_valid <= ctx_wr_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    ctx_wr_addr  <= s1_addr;
+    ctx_wr_addr  <= s2_addr;
     ctx_wr_data  <= ctx_next;
     ctx_old_addr <= ctx_wr_addr;
     ctx_old_data <= ctx_wr_data;
@@ -334,7 +362,7 @@ module afa_reorder
   );
 
   // Follow-on queue
-  assign follow_push = s1_unicast && follow_valid;
+  assign follow_push = s2_unicast && follow_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -359,12 +387,12 @@ module afa_reorder
   afa_release_t [LOOKUP_WIDTH-1:0] packed_entry;
 
   always_comb begin
-    if (s1_valid && (s1_op.kind inside {OP_MCAST, OP_MC_TIMER})) begin
+    if (s2_valid && (s2_op.kind inside {OP_MCAST, OP_MC_TIMER})) begin
       push_entry = mc_release;
       push_valid = mc_release_valid;
     end else begin
       push_entry = decide_release;
-      push_valid = s1_unicast ? decide_release_valid : '0;
+      push_valid = s2_unicast ? decide_release_valid : '0;
     end
 
     packed_entry = push_entry;
@@ -425,7 +453,7 @@ module afa_reorder
   logic [REG_DATA_W-1:0] resyncs;
   logic unicast_counts;
 
-  assign unicast_counts = s1_unicast;
+  assign unicast_counts = s2_unicast;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -118,6 +118,14 @@ module afa_reorder_decide
   logic [SEQ_W-1:0] next_pos;
   logic fresh_tag;
   logic duplicate_held;
+  logic [LOOKUP_WIDTH-1:0] position_ahead;
+
+  // Looked-up positions ahead of the expected cell, taken before the decision to keep it short
+  always_comb begin
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      position_ahead[i] = seq_ahead(op.pos + SEQ_W'(i), ctx_in.expected);
+    end
+  end
 
   always_comb begin
     ctx = ctx_in;
@@ -387,7 +395,7 @@ module afa_reorder_decide
           // First held cell past the gap in this lookup
           if (gap_seen) begin
             for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
-              if (hit[i].found && !remove[i] && seq_ahead(op.pos + SEQ_W'(i), ctx.expected)) begin
+              if (hit[i].found && !remove[i] && position_ahead[i]) begin
                 beyond_found = 1'b1;
                 beyond_seq   = op.pos + SEQ_W'(i);
                 beyond_stamp = hit[i].entry.stamp;

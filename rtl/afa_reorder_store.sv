@@ -10,13 +10,16 @@ module afa_reorder_store
     input  logic rst_n,
     output logic init_done,
 
-    // Lookup of four consecutive sequence numbers, issued a cycle ahead of the decision
+    // Lookup of four consecutive sequence numbers, two cycles ahead of the decision
     input logic                 read_valid,
     input logic [CONTEXT_W-1:0] read_context,
     input logic [    SEQ_W-1:0] read_pos,
 
-    // Results and changes in the decision cycle, the tag is only known once the context is read
-    input  logic      [       TAG_W-1:0] lookup_tag,
+    // Key compare, the tag is only known once the context is read
+    input logic [TAG_W-1:0] lookup_tag,
+
+    // Results and changes in the decision cycle
+    input  logic      [       TAG_W-1:0] decide_tag,
     output afa_hit_t  [LOOKUP_WIDTH-1:0] hit,
     input  logic      [LOOKUP_WIDTH-1:0] remove,
     input  logic                         insert,
@@ -87,7 +90,7 @@ module afa_reorder_store
     end
   end
 
-  // Decision stage registers
+  // Compare stage registers
   logic s1_valid;
   logic [CONTEXT_W-1:0] s1_context;
   logic [1:0] s1_pos;
@@ -106,7 +109,7 @@ module afa_reorder_store
     s1_seq <= read_seq;
   end
 
-  // Row RAMs with write registers for the two-deep bypass
+  // Row RAMs and write registers
   logic [BANKS-1:0][HALVES-1:0][ENTRY_W*WAYS-1:0] ram_rdata;
   logic [BANKS-1:0][HALVES-1:0] wr_valid;
   logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] wr_row;
@@ -134,7 +137,7 @@ module afa_reorder_store
     end
   end
 
-  // Merge the bypass
+  // Merge the writes of the two decisions the RAM read missed
   row_t [BANKS-1:0][HALVES-1:0] row_now;
 
   always_comb begin
@@ -185,16 +188,79 @@ module afa_reorder_store
     end
   end
 
+  // Decision stage registers
+  logic s2_valid;
+  logic [CONTEXT_W-1:0] s2_context;
+  logic [1:0] s2_pos;
+  logic [TAG_W-1:0] s2_tag;
+  logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] s2_row;
+  logic [BANKS-1:0][SEQ_W-1:0] s2_seq;
+  row_t [BANKS-1:0][HALVES-1:0] s2_rows;
+  afa_hit_t [BANKS-1:0] s2_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) s2_valid <= 1'b0;
+    else s2_valid <= s1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    s2_context <= s1_context;
+    s2_pos <= s1_pos;
+    s2_tag <= lookup_tag;
+    s2_row <= s1_row;
+    s2_seq <= s1_seq;
+    s2_rows <= row_now;
+    s2_hit <= bank_hit;
+  end
+
+  // Rows as left by the decision one cycle earlier
+  row_t [BANKS-1:0][HALVES-1:0] base_row;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        base_row[b][h] = s2_rows[b][h];
+        if (wr_valid[b][h] && (wr_row[b][h] == s2_row[b][h])) base_row[b][h] = wr_data[b][h];
+      end
+    end
+  end
+
+  // Last insert, for a lookup that compared keys before it was made
+  logic last_insert_valid;
+  logic [1:0] last_insert_bank;
+  afa_hit_t last_insert_hit;
+
+  // Correct the hits for the decision one cycle earlier
+  afa_hit_t [BANKS-1:0] bank_hit_now;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_hit_now[b] = s2_hit[b];
+      if (s2_hit[b].in_stash) begin
+        bank_hit_now[b].found = s2_hit[b].found && stash[s2_hit[b].stash_slot].valid;
+      end else begin
+        bank_hit_now[b].found = s2_hit[b].found && base_row[b][s2_hit[b].half][s2_hit[b].way].valid;
+      end
+      if (s2_tag != decide_tag) bank_hit_now[b].found = 1'b0;
+      if (last_insert_valid && (last_insert_bank == 2'(b))
+          && (last_insert_hit.entry.context_id == s2_context)
+          && (last_insert_hit.entry.seq_hi == s2_seq[b][SEQ_W-1:2])
+          && (last_insert_hit.entry.tag == decide_tag)) begin
+        bank_hit_now[b] = last_insert_hit;
+      end
+    end
+  end
+
   // Order hits by position
   logic [LOOKUP_WIDTH-1:0] remove_bank;
 
   always_comb begin
-    for (int i = 0; i < LOOKUP_WIDTH; i++) hit[i] = bank_hit[2'(i)+s1_pos[1:0]];
+    for (int i = 0; i < LOOKUP_WIDTH; i++) hit[i] = bank_hit_now[2'(i)+s2_pos];
   end
 
   always_comb begin
     remove_bank = '0;
-    for (int i = 0; i < LOOKUP_WIDTH; i++) remove_bank[2'(i)+s1_pos[1:0]] = remove[i];
+    for (int i = 0; i < LOOKUP_WIDTH; i++) remove_bank[2'(i)+s2_pos] = remove[i];
   end
 
   // Placement of an insert at position 0, the emptier of the two rows
@@ -206,14 +272,14 @@ module afa_reorder_store
   logic stash_has_room;
   logic [SLOT_W-1:0] free_slot;
 
-  assign insert_bank = s1_pos[1:0];
+  assign insert_bank = s2_pos;
 
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       occupancy[h] = '0;
       free_way[h]  = '0;
       for (int w = WAYS - 1; w >= 0; w--) begin
-        if (row_now[insert_bank][h][w].valid) occupancy[h] = occupancy[h] + 1'b1;
+        if (base_row[insert_bank][h][w].valid) occupancy[h] = occupancy[h] + 1'b1;
         else free_way[h] = WAY_W'(w);
       end
       row_has_room[h] = (occupancy[h] != (WAY_W + 1)'(WAYS));
@@ -231,17 +297,19 @@ module afa_reorder_store
   end
 
   logic insert_room;
+  logic insert_to_stash;
 
   assign insert_room = (|row_has_room) || stash_has_room;
+  assign insert_to_stash = insert && !row_has_room[insert_half] && insert_room;
 
   // New row contents
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int h = 0; h < HALVES; h++) begin
-        next_wr_data[b][h]  = row_now[b][h];
+        next_wr_data[b][h]  = base_row[b][h];
         next_wr_valid[b][h] = 1'b0;
-        if (remove_bank[b] && !bank_hit[b].in_stash && (bank_hit[b].half == h[0])) begin
-          next_wr_data[b][h][bank_hit[b].way].valid = 1'b0;
+        if (remove_bank[b] && !bank_hit_now[b].in_stash && (bank_hit_now[b].half == h[0])) begin
+          next_wr_data[b][h][bank_hit_now[b].way].valid = 1'b0;
           next_wr_valid[b][h] = 1'b1;
         end
         if (insert && (insert_bank == 2'(b)) && (insert_half == h[0]) && row_has_room[h]) begin
@@ -252,34 +320,41 @@ module afa_reorder_store
     end
   end
 
-  logic insert_to_stash;
-
-  assign insert_to_stash = insert && !row_has_room[insert_half] && insert_room;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_valid <= '0;
       wr_old_valid <= '0;
+      last_insert_valid <= 1'b0;
     end else begin
-      wr_valid <= s1_valid ? next_wr_valid : '0;
+      wr_valid <= s2_valid ? next_wr_valid : '0;
       wr_old_valid <= wr_valid;
+      last_insert_valid <= s2_valid && insert && insert_room;
     end
   end
 
   always_ff @(posedge clk) begin
-    wr_row <= s1_row;
+    wr_row <= s2_row;
     wr_data <= next_wr_data;
     wr_old_row <= wr_row;
     wr_old_data <= wr_data;
+    last_insert_bank <= insert_bank;
+    last_insert_hit.found <= 1'b1;
+    last_insert_hit.in_stash <= insert_to_stash;
+    last_insert_hit.half <= insert_half;
+    last_insert_hit.way <= free_way[insert_half];
+    last_insert_hit.stash_slot <= free_slot;
+    last_insert_hit.entry <= insert_entry;
   end
 
   // Stash updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < STASH; s++) stash[s].valid <= 1'b0;
-    end else if (s1_valid) begin
+    end else if (s2_valid) begin
       for (int b = 0; b < BANKS; b++) begin
-        if (remove_bank[b] && bank_hit[b].in_stash) stash[bank_hit[b].stash_slot].valid <= 1'b0;
+        if (remove_bank[b] && bank_hit_now[b].in_stash) begin
+          stash[bank_hit_now[b].stash_slot].valid <= 1'b0;
+        end
       end
       if (insert_to_stash) begin
         stash[free_slot] <= insert_entry;

@@ -22,10 +22,11 @@ module afa_reorder_check
     input afa_rx_meta_t                 rel_meta,
 
     // Engine
-    input logic                            s1_valid,
-    input afa_op_kind_e                    s1_kind,
-    input logic         [   CONTEXT_W-1:0] s1_context,
-    input logic                            s1_unicast,
+    input logic                            compare_arrival,
+    input logic                            decide_valid,
+    input afa_op_kind_e                    decide_kind,
+    input logic         [   CONTEXT_W-1:0] decide_context,
+    input logic                            decide_unicast,
     input logic         [       TAG_W-1:0] tag_now,
     input logic         [       TAG_W-1:0] tag_next,
     input logic                            ctx_write,
@@ -35,8 +36,8 @@ module afa_reorder_check
     input afa_release_t [LOOKUP_WIDTH-1:0] push_entry,
     input logic         [LOOKUP_WIDTH-1:0] push_valid,
     input logic         [        SLOT_W:0] stash_used,
-    input logic         [             4:0] follow_count,
-    input logic         [             4:0] release_count
+    input logic         [             7:0] follow_count,
+    input logic         [             7:0] release_count
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
@@ -61,11 +62,11 @@ module afa_reorder_check
   // Queues and stash within their size
   assert property (@(posedge clk) disable iff (!rst_n) stash_used <= (SLOT_W + 1)'(SZ.stash_entries))
   else $error("stash over capacity");
-  assert property (@(posedge clk) disable iff (!rst_n) follow_count <= 5'd4)
+  assert property (@(posedge clk) disable iff (!rst_n) follow_count <= 8'd8)
   else $error("follow-on queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) release_count <= 5'd16)
+  assert property (@(posedge clk) disable iff (!rst_n) release_count <= 8'd32)
   else $error("release queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) s1_unicast && store_insert |-> store_insert_room)
+  assert property (@(posedge clk) disable iff (!rst_n) decide_unicast && store_insert |-> store_insert_room)
   else $error("insert without room in the store");
 
   // Every buffer taken in once and released once
@@ -103,10 +104,12 @@ module afa_reorder_check
       queued_buffers = queued_buffers + 3'(push_valid[i] && push_entry[i].has_buffer);
     end
     removed = '0;
-    for (int i = 0; i < LOOKUP_WIDTH; i++) removed = removed + 3'(s1_unicast && store_remove[i]);
+    for (int i = 0; i < LOOKUP_WIDTH; i++)
+    removed = removed + 3'(decide_unicast && store_remove[i]);
   end
 
-  assign in_decision = TALLY_W'(s1_valid && (s1_kind inside {OP_ARRIVE, OP_MCAST}));
+  assign in_decision = TALLY_W'(compare_arrival)
+      + TALLY_W'(decide_valid && (decide_kind inside {OP_ARRIVE, OP_MCAST}));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,7 +120,7 @@ module afa_reorder_check
     end else begin
       taken <= taken + TALLY_W'(rdesc_valid && rdesc_ready);
       returned <= returned + TALLY_W'(rel_valid && rel_ready && rel_has_buffer);
-      in_store <= in_store + TALLY_W'(s1_unicast && store_insert) - TALLY_W'(removed);
+      in_store <= in_store + TALLY_W'(decide_unicast && store_insert) - TALLY_W'(removed);
       in_queue <= in_queue + TALLY_W'(queued_buffers)
           - TALLY_W'(rel_valid && rel_ready && rel_has_buffer);
     end
@@ -142,14 +145,14 @@ module afa_reorder_check
   logic [TALLY_W-1:0] pushed;
   logic [TALLY_W-1:0] popped;
   logic [$clog2(CONTEXTS)-1:0] rel_index;
-  logic [$clog2(CONTEXTS)-1:0] s1_index;
+  logic [$clog2(CONTEXTS)-1:0] decide_index;
   logic [SEQ_W-1:0] rel_step;
   logic [TALLY_W-1:0] restart_distance;
   logic rel_restart;
   logic [2:0] pushes;
 
   assign rel_index = rel_context[$clog2(CONTEXTS)-1:0];
-  assign s1_index = s1_context[$clog2(CONTEXTS)-1:0];
+  assign decide_index = decide_context[$clog2(CONTEXTS)-1:0];
   assign rel_step = rel_meta.seq - delivered_last[rel_index];
   assign restart_distance = popped - restart_at[rel_index];
   assign rel_restart = restart_pending[rel_index] && !restart_distance[TALLY_W-1];
@@ -179,9 +182,9 @@ module afa_reorder_check
           delivered_last[rel_index] <= rel_meta.seq;
         end
       end
-      if (s1_unicast && ctx_write && (tag_next != tag_now)) begin
-        restart_pending[s1_index] <= 1'b1;
-        restart_at[s1_index] <= pushed;
+      if (decide_unicast && ctx_write && (tag_next != tag_now)) begin
+        restart_pending[decide_index] <= 1'b1;
+        restart_at[decide_index] <= pushed;
       end
     end
   end
@@ -214,10 +217,11 @@ bind afa_reorder afa_reorder_check #(
     .rel_buffer       (rel.buffer),
     .rel_context      (rel.context_id),
     .rel_meta         (rel.meta),
-    .s1_valid         (s1_valid),
-    .s1_kind          (s1_op.kind),
-    .s1_context       (s1_op.context_id),
-    .s1_unicast       (s1_unicast),
+    .compare_arrival  (s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_MCAST})),
+    .decide_valid     (s2_valid),
+    .decide_kind      (s2_op.kind),
+    .decide_context   (s2_op.context_id),
+    .decide_unicast   (s2_unicast),
     .tag_now          (ctx_now.tag),
     .tag_next         (ctx_next.tag),
     .ctx_write        (ctx_write),
@@ -227,6 +231,6 @@ bind afa_reorder afa_reorder_check #(
     .push_entry       (push_entry),
     .push_valid       (push_valid),
     .stash_used       (stash_used),
-    .follow_count     (5'(follow_count)),
-    .release_count    (5'(release_count))
+    .follow_count     (8'(follow_count)),
+    .release_count    (8'(release_count))
 );

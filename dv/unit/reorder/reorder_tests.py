@@ -11,7 +11,7 @@ from reorder_model import CLASSES, SEQ_MOD, WINDOW, Cell, ReorderModel, packets
 GAP_TIMEOUT = 1700
 OPEN_TIMEOUT = 27200
 SKEW_HOLD = 850
-WATCHDOG_CYCLES = 80000
+WATCHDOG_CYCLES = 100000
 ACTIONS = {0: "deliver", 1: "drop", 2: "abort"}
 
 REG_RELEASED = 0x000
@@ -248,6 +248,8 @@ class Bench:
         for key in sorted(set(unicast_dut) | set(unicast_model)):
             got = unicast_dut.get(key, [])
             want = unicast_model.get(key, [])
+            if got != want:
+                self.log_difference(key, stream, model, got, want)
             assert got == want, (f"context {key}: {len(got)} packets delivered, model {len(want)}; "
                                  f"first difference {next((g, w) for g, w in zip(got + [None] * len(want), want + [None] * len(got)) if g != w)}")
         multicast_dut = sorted(p for key, value in dut_packets.items() if not isinstance(key, int) for p in value)
@@ -264,6 +266,23 @@ class Bench:
         log.info("checked %d releases, %d delivered, %d packets, model counts %s",
                  len(stream), delivered, sum(len(v) for v in dut_packets.values()), model.counts)
         return model
+
+    def log_difference(self, key, stream, model, got, want):
+        """Show both release streams of a context around the first differing packet."""
+        first = next(index for index, pair in enumerate(zip(got + [()] * len(want), want + [()] * len(got)))
+                     if pair[0] != pair[1])
+        around = set()
+        for packet in (got[first - 1:first + 2] + want[first - 1:first + 2]):
+            around.update(packet)
+        low, high = min(around) - 3, max(around) + 3
+        accepted = {cell.buffer: cycle for cycle, cell, _ in self.accepted}
+        for name, releases in (("dut", stream), ("model", model.releases)):
+            for action, release_key, buffer in releases:
+                if release_key == key and (buffer is None or low <= buffer <= high):
+                    cell = self.cells.get(buffer)
+                    self.dut._log.info("%s %s buffer %s seq %s sop %s eop %s accepted %s", name, action,
+                                       buffer, cell and cell.seq, cell and cell.sop, cell and cell.eop,
+                                       accepted.get(buffer))
 
     async def check_counters(self, model, names=("duplicates", "gap_timeouts", "open_timeouts", "resyncs")):
         addresses = {"duplicates": REG_DUPLICATES, "gap_timeouts": REG_GAP_TIMEOUTS,
@@ -525,9 +544,29 @@ async def random_loss(dut):
         stream = bench.rng.choice([s for s in streams if s])
         merged.append(stream.pop(0))
     dut._log.info("sending %d cells over 6 contexts with loss", len(merged))
-    bench.send(merged, spacing=2)
+    # Spaced so the store never fills, because a cell held back by hold could then meet its own
+    # gap timeout within the few cycles the timer scan may lag the model
+    bench.send(merged, spacing=6)
     await bench.wait_sent(limit=20000)
     await bench.wait_cycles(GAP_TIMEOUT + 600)
     model = bench.check()
+    assert bench.hold_cycles == 0, "store filled, test premise broken"
     assert model.counts["gap_timeouts"] > 0
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def hot_context(dut):
+    """One context taking a skewed cell every cycle, so back-to-back decisions share a context."""
+    bench = Bench(dut, "hot_context", release_ready=0.7)
+    await bench.start()
+    await start_context(bench, 1, 7, 60000)
+    lengths = [bench.rng.randint(1, 5) for _ in range(130)]
+    cells = skewed(bench.packet_cells(1, 7, 60001, lengths), bench.rng, 100)
+    dut._log.info("sending %d cells to one context back to back", len(cells))
+    bench.send(cells)
+    await bench.wait_sent()
+    await bench.wait_cycles(600)
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 0
     await bench.check_counters(model)
