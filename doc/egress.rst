@@ -196,6 +196,8 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
      - release-to-first-beat latency and the output beat rate
    * - ``reset_in_mid_traffic``
      - no port active during reset, all buffers free and packets whole afterwards
+   * - ``random_release_stress``
+     - ten contexts released in random turns with aborts, drops, poison and packing
    * - ``adoption_and_grants``
      - no credit before running, adoption, grants up to R, counters
    * - ``grant_at_shaped_rate``

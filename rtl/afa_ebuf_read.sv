@@ -166,7 +166,9 @@ module afa_ebuf_read
       .count(address_count)
   );
 
-  // Walk buffer chains, discards first
+  // Walk buffer chains, discards first. The next pointer goes from the RAM through its decoder
+  // straight to the next read address, which is the longest path of the unit but gives one cell
+  // a cycle. The RAM keeps its read data while no read is issued, so a stalled walk resumes.
   assign can_emit = address_count < ($bits(address_count))'(ADDRESS_DEPTH);
 
   always_comb begin

@@ -6,7 +6,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS, FREE_BUFFERS,
                       INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
                       POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO, EbufEnv)
-from ebuf_model import REL_ABORT, REL_DELIVER, Cell, packed_cell, split_cells
+from ebuf_model import REL_ABORT, REL_DELIVER, REL_DROP, Cell, packed_cell, split_cells
 
 PORTS = 4
 
@@ -383,3 +383,71 @@ async def reset_in_mid_traffic(dut):
     env.compare()
     assert len(env.output) == 10
     dut._log.info("10 packets whole after reset")
+
+
+@cocotb.test()
+async def random_release_stress(dut):
+    """Contexts released in random turns, with aborts, drops, poison and packing mixed in."""
+    env = EbufEnv(dut, "release-stress")
+    await env.start()
+    env.ready_probability = 0.6
+    env.auto_release = False
+    streams = []
+    for context in range(10):
+        source, tclass = context, context % 8
+        cells = []
+        for _ in range(10):
+            roll = env.rng.random()
+            port = env.rng.randrange(PORTS)
+            if roll < 0.2:
+                bodies = [random_bytes(env.rng, env.rng.randint(1, 80))
+                          for _ in range(env.rng.choice((2, 3)))]
+                cells.append(packed_cell(bodies, source, tclass, port))
+            else:
+                packet = split_cells(random_bytes(env.rng, env.rng.randint(1, 4000)), source,
+                                     tclass, port)
+                if roll > 0.93:
+                    env.rng.choice(packet).poison = True
+                cells += packet
+        streams.append(cells)
+    cells = interleave(env.rng, streams)
+    aborted = 0
+
+    async def release_in_turns():
+        nonlocal aborted
+        pending = {}
+        dropping = set()
+        while True:
+            await RisingEdge(dut.clk)
+            for buffer, cell in env.held:
+                pending.setdefault(cell.context(), []).append((buffer, cell))
+            env.held = []
+            ready = [c for c, q in pending.items() if q]
+            if not ready or len(env.releases) > 2:
+                continue
+            context = env.rng.choice(ready)
+            buffer, cell = pending[context].pop(0)
+            if context in dropping:
+                env.release(REL_DROP, buffer, cell)
+                if cell.eop:
+                    dropping.discard(context)
+            elif not cell.sop and env.rng.random() < 0.04:
+                # Lose this cell: the packet is aborted and its remaining cells dropped
+                env.release(REL_ABORT, 0, cell, has_buffer=False)
+                env.release(REL_DROP, buffer, cell)
+                aborted += 1
+                if not cell.eop:
+                    dropping.add(context)
+            else:
+                env.release(REL_DELIVER, buffer, cell)
+
+    releaser = cocotb.start_soon(release_in_turns())
+    dut._log.info("sending %d cells on 10 contexts", len(cells))
+    await env.send_all(cells)
+    await env.drain(60_000)
+    releaser.cancel()
+    env.compare()
+    drops = await env.reg_read(POISON_DROPS)
+    dut._log.info("%d packets out, %d aborted, %d poison drops", len(env.output), aborted, drops)
+    assert len(env.output) == env.model.expected_count()
+    assert drops == env.model.poison_drops
