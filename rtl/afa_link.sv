@@ -69,6 +69,7 @@ module afa_link
   logic [      WORD_W-1:0]            fifo_read_data;
   logic [        ADDR_W:0]            write_pointer;
   logic [        ADDR_W:0]            commit_pointer;
+  logic                               rewind;
   logic [        ADDR_W:0]            read_pointer;
   logic [        ADDR_W:0]            occupancy;
 
@@ -117,6 +118,7 @@ module afa_link
       .fifo_data     (fifo_write_data),
       .write_pointer (write_pointer),
       .commit_pointer(commit_pointer),
+      .rewind        (rewind),
       .remote_xoff   (remote_xoff),
       .word_seen     (word_seen),
       .cell_good     (cell_good),
@@ -143,7 +145,9 @@ module afa_link
   ) u_asm (
       .clk            (clk),
       .rst_n          (rst_n),
+      .write_pointer  (write_pointer),
       .commit_pointer (commit_pointer),
+      .rewind         (rewind),
       .read_pointer   (read_pointer),
       .fifo_read      (fifo_read),
       .fifo_address   (fifo_read_address),

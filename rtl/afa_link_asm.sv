@@ -8,7 +8,9 @@ module afa_link_asm
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
+    input  logic        [      ADDR_W:0]             write_pointer,
     input  logic        [      ADDR_W:0]             commit_pointer,
+    input  logic                                     rewind,
     output logic        [      ADDR_W:0]             read_pointer,
     output logic                                     fifo_read,
     output logic        [    ADDR_W-1:0]             fifo_address,
@@ -19,24 +21,33 @@ module afa_link_asm
     output logic        [CELL_WORDS-1:0][WORD_W-1:0] rx_cell_payload
 );
 
-  logic              word_held;
-  logic              word_is_header;
-  logic        [4:0] issue_left;
-  logic        [4:0] issue_count;
-  logic        [4:0] capture_left;
-  logic        [3:0] capture_index;
-  logic              capture;
-  logic              issue_header;
-  afa_header_t       fifo_header;
+  logic                   word_held;
+  logic                   word_is_header;
+  logic        [     4:0] issue_left;
+  logic        [     4:0] issue_count;
+  logic        [     4:0] capture_left;
+  logic        [     3:0] capture_index;
+  logic                   capture;
+  logic                   issue_header;
+  logic        [ADDR_W:0] ahead;
+  logic                   read_ahead;
+  logic                   discard;
+  afa_header_t            fifo_header;
+
+  // Read words of a cell still being checked, and drop them when the receiver rewinds.
+  // A dropped cell's last word is never written, so a cell read to its end is committed.
+  assign ahead = read_pointer - commit_pointer;
+  assign read_ahead = ahead != '0 && !ahead[ADDR_W];
+  assign discard = rewind && read_ahead;
 
   // The RAM output register holds one word until it is captured
   assign fifo_header = afa_header_t'(fifo_data);
-  assign capture = word_held && (!rx_cell_valid || rx_cell_ready);
+  assign capture = word_held && (!rx_cell_valid || rx_cell_ready) && !discard;
   assign issue_count = (word_held && word_is_header) ? payload_words(
       fifo_header.length
   ) : issue_left;
   assign issue_header = issue_count == '0;
-  assign fifo_read = (!word_held || capture) && (read_pointer != commit_pointer);
+  assign fifo_read = (!word_held || capture) && (read_pointer != write_pointer) && !discard;
   assign fifo_address = read_pointer[ADDR_W-1:0];
 
   // Issue reads one word a cycle
@@ -46,6 +57,10 @@ module afa_link_asm
       word_held      <= 1'b0;
       word_is_header <= 1'b0;
       issue_left     <= '0;
+    end else if (discard) begin
+      read_pointer <= commit_pointer;
+      word_held    <= 1'b0;
+      issue_left   <= '0;
     end else begin
       if (fifo_read) begin
         read_pointer   <= read_pointer + 1'b1;
@@ -63,6 +78,9 @@ module afa_link_asm
       rx_cell_valid <= 1'b0;
       capture_left  <= '0;
       capture_index <= '0;
+    end else if (discard) begin
+      capture_left <= '0;
+      if (rx_cell_ready) rx_cell_valid <= 1'b0;
     end else if (capture && word_is_header) begin
       rx_cell_valid <= 1'b0;
       capture_left  <= payload_words(fifo_header.length);

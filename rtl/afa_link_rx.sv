@@ -17,6 +17,7 @@ module afa_link_rx
     output logic [WORD_W-1:0] fifo_data,
     output logic [  ADDR_W:0] write_pointer,
     output logic [  ADDR_W:0] commit_pointer,
+    output logic              rewind,
     output logic              remote_xoff,
     output logic              word_seen,
     output logic              cell_good,
@@ -71,6 +72,7 @@ module afa_link_rx
   logic                     cell_overflow;
   logic        [  ADDR_W:0] base_pointer;
   logic        [  ADDR_W:0] occupancy;
+  logic        [  ADDR_W:0] unread;
   logic                     fifo_full;
   logic                     crc_good;
   logic                     overflow;
@@ -178,9 +180,11 @@ module afa_link_rx
     expected_3 <= crc_expected;
   end
 
-  // Write the word, rolling back to the last good cell on an error
+  // Write the word, rolling back to the last good cell on an error. The assembly may have read
+  // past commit_pointer into the cell being cut, in which case nothing committed is unread.
   assign base_pointer = abort_3 ? commit_pointer : write_pointer;
-  assign occupancy = base_pointer - read_pointer;
+  assign unread = base_pointer - read_pointer;
+  assign occupancy = (abort_3 && unread > (ADDR_W + 1)'(FIFO_WORDS)) ? '0 : unread;
   assign fifo_full = occupancy[ADDR_W];
   assign fifo_write = write_3 && !fifo_full;
   assign fifo_address = base_pointer[ADDR_W-1:0];
@@ -189,6 +193,7 @@ module afa_link_rx
   assign cell_good = last_3 && crc_good && !cell_overflow && !fifo_full;
   assign cell_error = error_3 || (last_3 && !cell_good);
   assign overflow = write_3 && fifo_full;
+  assign rewind = abort_3 || (last_3 && !cell_good);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
