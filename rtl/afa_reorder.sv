@@ -124,7 +124,7 @@ module afa_reorder
   // Leave room for the releases, follow-on and stash entry of every operation in flight
   assign in_flight = 2'(s1_valid) + 2'(s2_valid);
   assign room_release = ((RELEASE_PTR_W + 1)'(RELEASE_DEPTH) - release_count)
-      >= (RELEASE_PTR_W + 1)'(3 * LOOKUP_WIDTH);
+      >= (RELEASE_PTR_W + 1)'(4 * LOOKUP_WIDTH);
   assign room_follow = (32'(follow_count) + 32'(in_flight)) <= FOLLOW_DEPTH;
   assign room_new = (32'(follow_count) + 32'(in_flight)) < FOLLOW_DEPTH;
   assign room_stash = (32'(stash_used) + 3) <= STASH;
@@ -268,7 +268,10 @@ module afa_reorder
   logic count_resync;
   logic [GENERATION_W-1:0] generation;
 
-  assign generation = peer.generation[ADAPTER_W'(s2_op.context_id>>CLASS_SHIFT)];
+  // Sample the peer generation in the compare stage, a change is acted on lazily anyway
+  always_ff @(posedge clk) begin
+    generation <= peer.generation[ADAPTER_W'(s1_op.context_id>>CLASS_SHIFT)];
+  end
 
   afa_reorder_decide #(
       .SZ(SZ)
@@ -381,9 +384,11 @@ module afa_reorder
     if (follow_push) follow_fifo[follow_write] <= follow_in;
   end
 
-  // Pack releases into the queue
+  // Releases of the decision, registered before they are packed into the queue
   afa_release_t [LOOKUP_WIDTH-1:0] push_entry;
   logic [LOOKUP_WIDTH-1:0] push_valid;
+  afa_release_t [LOOKUP_WIDTH-1:0] stage_entry;
+  logic [LOOKUP_WIDTH-1:0] stage_valid;
   afa_release_t [LOOKUP_WIDTH-1:0] packed_entry;
 
   always_comb begin
@@ -394,12 +399,23 @@ module afa_reorder
       push_entry = decide_release;
       push_valid = s2_unicast ? decide_release_valid : '0;
     end
+  end
 
-    packed_entry = push_entry;
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= push_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    stage_entry <= push_entry;
+  end
+
+  always_comb begin
+    packed_entry = stage_entry;
     release_push_count = '0;
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
-      if (push_valid[i]) begin
-        packed_entry[release_push_count[1:0]] = push_entry[i];
+      if (stage_valid[i]) begin
+        packed_entry[release_push_count[1:0]] = stage_entry[i];
         release_push_count = release_push_count + 1'b1;
       end
     end

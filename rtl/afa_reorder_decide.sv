@@ -112,18 +112,27 @@ module afa_reorder_decide
   logic beyond_found;
   logic [SEQ_W-1:0] beyond_seq;
   logic [TIME_W-1:0] beyond_stamp;
+  logic beyond_old;
+  logic beyond_before_sop;
   logic skip_now;
+  logic [SEQ_W-1:0] expected_before;
   logic cell_fits;
   logic [HELD_W-1:0] purge_found;
   logic [SEQ_W-1:0] next_pos;
   logic fresh_tag;
   logic duplicate_held;
   logic [LOOKUP_WIDTH-1:0] position_ahead;
+  logic [LOOKUP_WIDTH-1:0] position_old;
+  logic [LOOKUP_WIDTH-1:0] position_before_sop;
+  logic [LOOKUP_WIDTH-1:0] position_first_sop;
 
-  // Looked-up positions ahead of the expected cell, taken before the decision to keep it short
+  // Compare every looked-up position up front, so the decision only selects among the results
   always_comb begin
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
       position_ahead[i] = seq_ahead(op.pos + SEQ_W'(i), ctx_in.expected);
+      position_old[i] = elapsed(hit[i].entry.stamp, now, TIME_W'(gap_timeout));
+      position_before_sop[i] = ctx_in.sop_known && !seq_newer(op.pos + SEQ_W'(i), ctx_in.first_sop);
+      position_first_sop[i] = (op.pos + SEQ_W'(i)) == ctx_in.first_sop;
     end
   end
 
@@ -149,7 +158,10 @@ module afa_reorder_decide
     beyond_found = 1'b0;
     beyond_seq = '0;
     beyond_stamp = '0;
+    beyond_old = 1'b0;
+    beyond_before_sop = 1'b0;
     skip_now = 1'b0;
+    expected_before = '0;
     cell_fits = 1'b0;
     purge_found = '0;
     next_pos = op.pos + SEQ_W'(LOOKUP_WIDTH);
@@ -292,17 +304,16 @@ module afa_reorder_decide
           release_valid[slots[1:0]] = 1'b1;
           slots = slots + 1'b1;
           if (ctx.open || op.meta.sop) ctx.open = !op.meta.eop;
+          if (arrival_seq == ctx.first_sop) ctx.sop_known = 1'b0;
+          expected_before = ctx.expected;
           ctx.expected = ctx.expected + 1'b1;
           if (ctx.held == '0) ctx.stamp = now;
           if (ctx.next_known && (ctx.next_held == ctx.expected)) begin
             ctx.next_known = 1'b0;
             ctx.walking = 1'b0;
           end
-          if (ctx.walking && !seq_ahead(
-                  ctx.walk_pos, ctx.expected
-              ) && (ctx.walk_pos != ctx.expected)) begin
-            ctx.walking = 1'b0;
-          end
+          // A scan still waiting at the released cell is stale
+          if (ctx.walking && (ctx.walk_pos == expected_before)) ctx.walking = 1'b0;
         end else if ((ctx.mode == MODE_RUN) && seq_ahead(arrival_seq, ctx.expected)) begin
           // Ahead of the expected cell, held
           ctx.out_of_window = '0;
@@ -363,6 +374,7 @@ module afa_reorder_decide
               cell_fits = (32'(slots) + ((ctx.open && hit[i].entry.sop) ? 2 : 1)) <= LOOKUP_WIDTH;
               if (run_going && hit[i].found && cell_fits) begin
                 remove[i] = 1'b1;
+                if (position_first_sop[i]) ctx.sop_known = 1'b0;
                 if (ctx.open && hit[i].entry.sop) begin
                   release_entry[slots[1:0]] =
                       make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
@@ -397,14 +409,16 @@ module afa_reorder_decide
             for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
               if (hit[i].found && !remove[i] && position_ahead[i]) begin
                 beyond_found = 1'b1;
-                beyond_seq   = op.pos + SEQ_W'(i);
+                beyond_seq = op.pos + SEQ_W'(i);
                 beyond_stamp = hit[i].entry.stamp;
+                beyond_old = position_old[i];
+                beyond_before_sop = position_before_sop[i];
               end
             end
           end
 
-          skip_now = beyond_found && (elapsed(beyond_stamp, now, TIME_W'(gap_timeout)) ||
-                                      (ctx.sop_known && !seq_newer(beyond_seq, ctx.first_sop)));
+          // Gaps before the first held sop of a resynchronized start are skipped without a timeout
+          skip_now = beyond_found && (beyond_old || beyond_before_sop);
 
           if (ctx.held == '0) begin
             ctx.next_known = 1'b0;
@@ -415,7 +429,8 @@ module afa_reorder_decide
             ctx.next_known = 1'b0;
           end else if (skip_now) begin
             // Held cell already past the timeout, skip the gap at once
-            count_gap_timeout = !(ctx.sop_known && !seq_newer(beyond_seq, ctx.first_sop));
+            count_gap_timeout = !beyond_before_sop;
+            if (!beyond_before_sop) ctx.sop_known = 1'b0;
             if (ctx.open) begin
               release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
               release_valid[slots[1:0]] = 1'b1;
@@ -490,6 +505,7 @@ module afa_reorder_decide
             )) begin
           ctx_write = 1'b1;
           count_gap_timeout = 1'b1;
+          ctx.sop_known = 1'b0;
           if (ctx.open) begin
             release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
             release_valid[slots[1:0]] = 1'b1;
@@ -518,11 +534,6 @@ module afa_reorder_decide
       default: begin
       end
     endcase
-
-    // Forget the first sop once passed
-    if ((ctx.mode == MODE_RUN) && ctx.sop_known && seq_newer(ctx.expected, ctx.first_sop)) begin
-      ctx.sop_known = 1'b0;
-    end
 
     insert_entry.tag = ctx.tag;
     ctx_out = ctx;

@@ -137,6 +137,11 @@ module afa_reorder_check
         in_queue
     );
 
+  // Contexts in range
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_unicast |-> 32'(decide_context) < CONTEXTS)
+  else $error("context %0d out of range", decide_context);
+
   // Releases in order per context, no sequence released twice
   logic [CONTEXTS-1:0] delivered_any;
   logic [CONTEXTS-1:0][SEQ_W-1:0] delivered_last;
