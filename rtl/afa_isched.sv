@@ -25,6 +25,8 @@ module afa_isched
 
   localparam int unsigned VOQ_IW = $clog2(SZ.voqs);
   localparam int unsigned EOPS_W = 16;
+  localparam int unsigned LENGTHS = 8;
+  localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W;
 
   localparam logic [REG_ADDR_W-1:0] ADDR_CLASS_WEIGHT = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] ADDR_MC_WEIGHT = 16'h0001;
@@ -64,11 +66,13 @@ module afa_isched
   logic [VOQ_IW-1:0] arrival_write_voq;
   logic [COUNT_W-1:0] arrival_write_enqueued;
   logic [EOPS_W-1:0] arrival_write_eops;
+  logic [LENGTHS_W-1:0] arrival_write_lengths;
   logic arrive_valid;
   logic [VOQ_IW-1:0] arrive_voq;
   logic arrive_sop;
   logic [COUNT_W-1:0] arrive_enqueued;
   logic [EOPS_W-1:0] arrive_eops;
+  logic [LENGTHS_W-1:0] arrive_lengths;
 
   // Table reads of the start pipeline
   logic table_read;
@@ -76,6 +80,7 @@ module afa_isched
   logic [COUNT_W-1:0] table_credit;
   logic [COUNT_W-1:0] table_enqueued;
   logic [EOPS_W-1:0] table_enq_eops;
+  logic [LENGTHS_W-1:0] table_lengths;
   logic [COUNT_W-1:0] table_dequeued;
   logic [EOPS_W-1:0] table_deq_eops;
   logic sched_write_valid;
@@ -98,7 +103,11 @@ module afa_isched
   logic [EOPS_W-1:0] alloc_enq_eops;
   logic alloc_known;
   logic [PKT_UNITS_W-1:0] alloc_units;
+  logic alloc_announced;
+  logic [COUNT_W-1:0] alloc_credit;
+  logic [LENGTHS_W-1:0] alloc_lengths;
   logic alloc_accept;
+  logic [SZ.voqs-1:0] stream_waiting;
   logic flush_op_valid;
   logic [VOQ_IW-1:0] flush_op_voq;
   logic [COUNT_W-1:0] flush_op_enqueued;
@@ -109,6 +118,7 @@ module afa_isched
   logic [ADAPTER_W-1:0] retire_dest;
   logic retire_more;
   logic retire_empty;
+  logic retire_announced;
   logic flush_done_valid;
   logic [VOQ_IW-1:0] flush_done_voq;
   logic [COUNT_W-1:0] flush_done_enqueued;
@@ -164,8 +174,9 @@ module afa_isched
   );
 
   afa_isched_queue #(
-      .SZ    (SZ),
-      .EOPS_W(EOPS_W)
+      .SZ     (SZ),
+      .EOPS_W (EOPS_W),
+      .LENGTHS(LENGTHS)
   ) u_queue (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -174,15 +185,18 @@ module afa_isched
       .lookup_voq         (table_voq),
       .lookup_enqueued    (table_enqueued),
       .lookup_eops        (table_enq_eops),
+      .lookup_lengths     (table_lengths),
       .last_write_valid   (arrival_write_valid),
       .last_write_voq     (arrival_write_voq),
       .last_write_enqueued(arrival_write_enqueued),
       .last_write_eops    (arrival_write_eops),
+      .last_write_lengths (arrival_write_lengths),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
       .arrive_sop         (arrive_sop),
       .arrive_enqueued    (arrive_enqueued),
-      .arrive_eops        (arrive_eops)
+      .arrive_eops        (arrive_eops),
+      .arrive_lengths     (arrive_lengths)
   );
 
   afa_isched_age #(
@@ -203,8 +217,9 @@ module afa_isched
   );
 
   afa_isched_start #(
-      .SZ    (SZ),
-      .EOPS_W(EOPS_W)
+      .SZ     (SZ),
+      .EOPS_W (EOPS_W),
+      .LENGTHS(LENGTHS)
   ) u_start (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -223,6 +238,7 @@ module afa_isched
       .arrive_sop            (arrive_sop),
       .arrive_enqueued       (arrive_enqueued),
       .arrive_eops           (arrive_eops),
+      .arrive_lengths        (arrive_lengths),
       .credit_wake_valid     (credit_wake_valid),
       .credit_wake_voq       (credit_wake_voq),
       .retire_valid          (retire_valid),
@@ -230,6 +246,7 @@ module afa_isched
       .retire_dest           (retire_dest),
       .retire_more           (retire_more),
       .retire_empty          (retire_empty),
+      .retire_announced      (retire_announced),
       .flush_done_valid      (flush_done_valid),
       .flush_done_voq        (flush_done_voq),
       .flush_request_valid   (flush_request_valid),
@@ -246,6 +263,7 @@ module afa_isched
       .table_credit          (table_credit),
       .table_enqueued        (table_enqueued),
       .table_enq_eops        (table_enq_eops),
+      .table_lengths         (table_lengths),
       .table_dequeued        (table_dequeued),
       .table_deq_eops        (table_deq_eops),
       .credit_write_valid    (credit_write_valid),
@@ -255,6 +273,7 @@ module afa_isched
       .arrival_write_voq     (arrival_write_voq),
       .arrival_write_enqueued(arrival_write_enqueued),
       .arrival_write_eops    (arrival_write_eops),
+      .arrival_write_lengths (arrival_write_lengths),
       .sched_write_valid     (sched_write_valid),
       .sched_write_voq       (sched_write_voq),
       .sched_write_dequeued  (sched_write_dequeued),
@@ -268,7 +287,11 @@ module afa_isched
       .alloc_enq_eops        (alloc_enq_eops),
       .alloc_known           (alloc_known),
       .alloc_units           (alloc_units),
+      .alloc_announced       (alloc_announced),
+      .alloc_credit          (alloc_credit),
+      .alloc_lengths         (alloc_lengths),
       .alloc_accept          (alloc_accept),
+      .stream_waiting        (stream_waiting),
       .flush_op_valid        (flush_op_valid),
       .flush_op_voq          (flush_op_voq),
       .flush_op_enqueued     (flush_op_enqueued),
@@ -276,8 +299,9 @@ module afa_isched
   );
 
   afa_isched_slots #(
-      .SZ    (SZ),
-      .EOPS_W(EOPS_W)
+      .SZ     (SZ),
+      .EOPS_W (EOPS_W),
+      .LENGTHS(LENGTHS)
   ) u_slots (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -285,8 +309,10 @@ module afa_isched
       .mc_weight          (mc_weight),
       .pick               (pick),
       .deq                (deq),
+      .group              (group),
       .reachable          (reachable),
       .dest_aged          (dest_aged),
+      .stream_waiting     (stream_waiting),
       .alloc_valid        (alloc_valid),
       .alloc_voq          (alloc_voq),
       .alloc_dest         (alloc_dest),
@@ -296,11 +322,18 @@ module afa_isched
       .alloc_enq_eops     (alloc_enq_eops),
       .alloc_known        (alloc_known),
       .alloc_units        (alloc_units),
+      .alloc_announced    (alloc_announced),
+      .alloc_credit       (alloc_credit),
+      .alloc_lengths      (alloc_lengths),
       .alloc_accept       (alloc_accept),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
       .arrive_enqueued    (arrive_enqueued),
       .arrive_eops        (arrive_eops),
+      .arrive_lengths     (arrive_lengths),
+      .credit_write_valid (credit_write_valid),
+      .credit_write_voq   (credit_write_voq),
+      .credit_write_value (credit_write_value),
       .head_valid         (head_valid),
       .head_mcast         (head_mcast),
       .head_voq           (head_voq),
@@ -316,6 +349,7 @@ module afa_isched
       .retire_dest        (retire_dest),
       .retire_more        (retire_more),
       .retire_empty       (retire_empty),
+      .retire_announced   (retire_announced),
       .flush_done_valid   (flush_done_valid),
       .flush_done_voq     (flush_done_voq),
       .flush_done_enqueued(flush_done_enqueued),

@@ -3,9 +3,11 @@
 module afa_isched_queue
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ     = SIZE_FULL,
-    parameter  int unsigned EOPS_W = 16,
-    localparam int unsigned VOQ_IW = $clog2(SZ.voqs)
+    parameter  afa_size_t   SZ        = SIZE_FULL,
+    parameter  int unsigned EOPS_W    = 16,
+    parameter  int unsigned LENGTHS   = 8,
+    localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
+    localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,32 +19,40 @@ module afa_isched_queue
     input  logic [ VOQ_IW-1:0] lookup_voq,
     output logic [COUNT_W-1:0] lookup_enqueued,
     output logic [ EOPS_W-1:0] lookup_eops,
+    output logic [LENGTHS_W-1:0] lookup_lengths,
 
     // Write of the previous cycle, for readers that bypass the RAM
     output logic               last_write_valid,
     output logic [ VOQ_IW-1:0] last_write_voq,
     output logic [COUNT_W-1:0] last_write_enqueued,
     output logic [ EOPS_W-1:0] last_write_eops,
+    output logic [LENGTHS_W-1:0] last_write_lengths,
 
     // Unicast arrival as written this cycle
     output logic               arrive_valid,
     output logic [ VOQ_IW-1:0] arrive_voq,
     output logic               arrive_sop,
     output logic [COUNT_W-1:0] arrive_enqueued,
-    output logic [ EOPS_W-1:0] arrive_eops
+    output logic [ EOPS_W-1:0] arrive_eops,
+    output logic [LENGTHS_W-1:0] arrive_lengths
 );
 
-  localparam int unsigned ENTRY_W = COUNT_W + EOPS_W;
+  localparam int unsigned LANE_W = EOPS_W + LENGTHS_W;
+  localparam int unsigned ENTRY_W = COUNT_W + LANE_W;
+  localparam int unsigned SLOT_W = $clog2(LENGTHS);
 
   logic stage0_valid;
   logic [VOQ_IW-1:0] stage0_voq;
   logic stage0_sop;
   logic stage0_eop;
   logic [COUNT_W-1:0] stage0_enqueued;
+  logic [PKT_UNITS_W-1:0] stage0_units;
 
-  logic [EOPS_W-1:0] lane_rdata;
+  logic [LANE_W-1:0] lane_rdata;
   logic [ENTRY_W-1:0] lookup_rdata;
   logic [EOPS_W-1:0] old_eops;
+  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] old_lengths;
+  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] new_lengths;
 
   // RAM contents are unknown after reset, so entries never written read as zero
   logic [SZ.voqs-1:0] written;
@@ -60,12 +70,13 @@ module afa_isched_queue
     stage0_sop <= qevt.sop;
     stage0_eop <= qevt.eop;
     stage0_enqueued <= qevt.enqueued;
+    stage0_units <= qevt.pkt_units;
   end
 
-  // Count the queued ends of packet
+  // Count the queued ends of packet and keep the last lengths, indexed by end-of-packet count
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
-      .WIDTH(EOPS_W)
+      .WIDTH(LANE_W)
   ) u_arrival_lane (
       .clk  (clk),
       .read (qevt.valid),
@@ -73,7 +84,7 @@ module afa_isched_queue
       .rdata(lane_rdata),
       .write(arrive_valid),
       .waddr(arrive_voq),
-      .wdata(arrive_eops)
+      .wdata({arrive_eops, arrive_lengths})
   );
 
   afa_ram_1r1w #(
@@ -86,7 +97,7 @@ module afa_isched_queue
       .rdata(lookup_rdata),
       .write(arrive_valid),
       .waddr(arrive_voq),
-      .wdata({arrive_enqueued, arrive_eops})
+      .wdata({arrive_enqueued, arrive_eops, arrive_lengths})
   );
 
   always_ff @(posedge clk) begin
@@ -99,13 +110,24 @@ module afa_isched_queue
     lookup_written <= written[lookup_voq];
   end
 
-  assign lookup_enqueued = lookup_written ? lookup_rdata[ENTRY_W-1:EOPS_W] : '0;
-  assign lookup_eops = lookup_written ? lookup_rdata[EOPS_W-1:0] : '0;
+  assign lookup_enqueued = lookup_written ? lookup_rdata[ENTRY_W-1:LANE_W] : '0;
+  assign lookup_eops = lookup_written ? lookup_rdata[LANE_W-1:LENGTHS_W] : '0;
+  assign lookup_lengths = lookup_rdata[LENGTHS_W-1:0];
 
   always_comb begin
-    if (last_write_valid && last_write_voq == stage0_voq) old_eops = last_write_eops;
-    else if (lane_written) old_eops = lane_rdata;
-    else old_eops = '0;
+    if (last_write_valid && last_write_voq == stage0_voq) begin
+      old_eops = last_write_eops;
+      old_lengths = last_write_lengths;
+    end else begin
+      old_eops = lane_written ? lane_rdata[LANE_W-1:LENGTHS_W] : '0;
+      old_lengths = lane_rdata[LENGTHS_W-1:0];
+    end
+  end
+
+  // Put the packet length in the entry of its end-of-packet count
+  always_comb begin
+    new_lengths = old_lengths;
+    if (stage0_eop) new_lengths[old_eops[SLOT_W-1:0]] = stage0_units;
   end
 
   assign arrive_valid = stage0_valid;
@@ -113,6 +135,7 @@ module afa_isched_queue
   assign arrive_sop = stage0_sop;
   assign arrive_enqueued = stage0_enqueued;
   assign arrive_eops = old_eops + EOPS_W'(stage0_eop);
+  assign arrive_lengths = new_lengths;
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_write_valid <= 1'b0;
@@ -123,6 +146,7 @@ module afa_isched_queue
     last_write_voq <= arrive_voq;
     last_write_enqueued <= arrive_enqueued;
     last_write_eops <= arrive_eops;
+    last_write_lengths <= arrive_lengths;
   end
 
 endmodule

@@ -4,8 +4,11 @@ module afa_isched_slots
   import afa_pkg::*;
 #(
     parameter  afa_size_t   SZ     = SIZE_FULL,
-    parameter  int unsigned EOPS_W = 16,
-    localparam int unsigned VOQ_IW = $clog2(SZ.voqs)
+    parameter  int unsigned EOPS_W    = 16,
+    parameter  int unsigned LENGTHS   = 8,
+    localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
+    localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W,
+    localparam int unsigned GROUPS    = SZ.voqs / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,8 +17,10 @@ module afa_isched_slots
 
     afa_pick_if.scheduler pick,
     afa_deq_if.source deq,
+    afa_group_if.user group,
     input logic [255:0] reachable,
     input logic [255:0] dest_aged,
+    input logic [SZ.voqs-1:0] stream_waiting,
 
     // Slot allocation
     input  logic                   alloc_valid,
@@ -27,13 +32,20 @@ module afa_isched_slots
     input  logic [     EOPS_W-1:0] alloc_enq_eops,
     input  logic                   alloc_known,
     input  logic [PKT_UNITS_W-1:0] alloc_units,
+    input  logic                   alloc_announced,
+    input  logic [    COUNT_W-1:0] alloc_credit,
+    input  logic [  LENGTHS_W-1:0] alloc_lengths,
     output logic                   alloc_accept,
 
-    // Arrivals and announcements
+    // Arrivals, credits and announcements
     input logic                   arrive_valid,
     input logic [     VOQ_IW-1:0] arrive_voq,
     input logic [    COUNT_W-1:0] arrive_enqueued,
     input logic [     EOPS_W-1:0] arrive_eops,
+    input logic [   LENGTHS_W-1:0] arrive_lengths,
+    input logic                   credit_write_valid,
+    input logic [     VOQ_IW-1:0] credit_write_voq,
+    input logic [    COUNT_W-1:0] credit_write_value,
     input logic                   head_valid,
     input logic                   head_mcast,
     input logic [     VOQ_IW-1:0] head_voq,
@@ -53,6 +65,7 @@ module afa_isched_slots
     output logic [ADAPTER_W-1:0] retire_dest,
     output logic                 retire_more,
     output logic                 retire_empty,
+    output logic                 retire_announced,
     output logic                 flush_done_valid,
     output logic [   VOQ_IW-1:0] flush_done_voq,
     output logic [  COUNT_W-1:0] flush_done_enqueued,
@@ -79,6 +92,8 @@ module afa_isched_slots
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned ENTRY_W = COUNT_W + EOPS_W;
   localparam logic [COUNT_W-1:0] FULL_CELL_UNITS = COUNT_W'(CELL_BYTES / UNIT_BYTES);
+  localparam int unsigned SLOT_W = $clog2(LENGTHS);
+  localparam int unsigned NEED_W = PKT_UNITS_W + 1;
 
   typedef struct packed {
     logic                 valid;
@@ -93,6 +108,11 @@ module afa_isched_slots
     logic [CELLS_W-1:0]   total;
     logic [2:0]           last_units;
     logic [CELLS_W-1:0]   sent;
+    logic                 between;
+    logic [COUNT_W-1:0]   credit;
+    logic [LENGTHS-1:0][PKT_UNITS_W-1:0] lengths;
+    logic [EOPS_W-1:0]    ann_next;
+    logic [PKT_UNITS_W-1:0] ann_units;
   } slot_t;
 
   typedef struct packed {
@@ -131,6 +151,27 @@ module afa_isched_slots
   logic [SLOTS-1:0] slot_live;
   logic flush_conflict;
   logic [31:0] link_ok_padded;
+
+  // Next packet of each slot's VOQ
+  logic [SLOTS-1:0][EOPS_W-1:0] look_index;
+  logic [SLOTS-1:0][EOPS_W-1:0] look_complete;
+  logic [SLOTS-1:0] look_listed;
+  logic [SLOTS-1:0] look_known;
+  logic [SLOTS-1:0][PKT_UNITS_W-1:0] look_units;
+  logic [SLOTS-1:0] learn;
+  logic [SLOTS-1:0][COUNT_W-1:0] margin;
+  logic [SLOTS-1:0][COUNT_W-1:0] backlog;
+  logic [SLOTS-1:0][2:0] spend;
+  logic [SLOTS-1:0] next_present;
+  logic [SLOTS-1:0] covers_next;
+  logic [SLOTS-1:0] covers_maximum;
+  logic [SLOTS-1:0] stale;
+  logic [SLOTS-1:0] stream_shared;
+  logic [SLOTS-1:0] chain_ok;
+  logic issue_chain;
+  logic issue_retire;
+  logic between_found;
+  logic [SLOT_IW-1:0] between_index;
   logic [7:0] class_request;
 
   // Multicast queues, one per class
@@ -227,9 +268,66 @@ module afa_isched_slots
       slot_unreachable[s] = !reachable[slot[s].dest];
       slot_live[s] = slot[s].valid && !slot[s].abandon;
       slot_kill[s] = slot[s].valid && dest_aged[slot[s].dest];
-      slot_send_ok[s] = slot[s].valid && !slot[s].abandon && slot_available[s] && slot_next_ok[s]
-          && pick.dest_ok[slot[s].dest];
-      slot_free_ok[s] = slot[s].valid && slot[s].abandon && slot_available[s] && slot_next_ok[s];
+      slot_send_ok[s] = slot[s].valid && !slot[s].between && !slot[s].abandon && slot_available[s]
+          && slot_next_ok[s] && pick.dest_ok[slot[s].dest];
+      slot_free_ok[s] = slot[s].valid && !slot[s].between && slot[s].abandon && slot_available[s]
+          && slot_next_ok[s];
+    end
+  end
+
+  // Look up the length of the packet being learned or the one after the current packet
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [EOPS_W-1:0] unannounced;
+      look_index[s] = (slot[s].between || !slot[s].known) ? slot[s].deq_eops :
+          slot[s].deq_eops + EOPS_W'(1);
+      look_complete[s] = slot[s].enq_eops - look_index[s];
+      look_listed[s] = look_complete[s] != '0 && look_complete[s] <= EOPS_W'(LENGTHS);
+      look_known[s] = look_listed[s] || slot[s].ann_next == look_index[s] + EOPS_W'(1);
+      look_units[s] = look_listed[s] ? slot[s].lengths[look_index[s][SLOT_W-1:0]] :
+          slot[s].ann_units;
+      learn[s] = slot[s].valid && !slot[s].between && !slot[s].known && look_known[s];
+
+      // Announcements still due for packets already started
+      unannounced = look_index[s] - slot[s].ann_next;
+      stale[s] = !unannounced[EOPS_W-1] && unannounced != '0;
+    end
+  end
+
+  // Judge a start of the next packet against C - Q after the current one
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [NEED_W-1:0] need_next;
+      logic [NEED_W-1:0] need_maximum;
+      margin[s] = slot[s].credit - slot[s].dequeued;
+      backlog[s] = slot[s].enqueued - slot[s].dequeued;
+      spend[s] = slot[s].between ? 3'd0 : slot[s].last_units;
+      need_next = NEED_W'(spend[s]) + NEED_W'(look_units[s]);
+      need_maximum = NEED_W'(spend[s]) + NEED_W'(MAX_PKT_UNITS);
+      next_present[s] = backlog[s] > COUNT_W'(spend[s]);
+      covers_next[s] = !margin[s][COUNT_W-1] && margin[s] >= COUNT_W'(need_next);
+      covers_maximum[s] = !margin[s][COUNT_W-1] && margin[s] >= COUNT_W'(need_maximum);
+      chain_ok[s] = slot[s].valid && !slot[s].abandon && !stream_shared[s]
+          && reachable[slot[s].dest] && !dest_aged[slot[s].dest] && next_present[s]
+          && ((look_known[s] && covers_next[s]) || covers_maximum[s]);
+    end
+  end
+
+  // Give way at the next packet boundary when another VOQ waits for the stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_shared <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        logic shared;
+        shared = 1'b0;
+        for (int g = 0; g < GROUPS; g++) begin
+          if (group.dest[g] == slot[s].dest && stream_waiting[8*g+int'(slot[s].voq[2:0])]
+              && VOQ_IW'(8 * g) != {slot[s].voq[VOQ_IW-1:3], 3'b000})
+            shared = 1'b1;
+        end
+        stream_shared[s] <= shared;
+      end
     end
   end
 
@@ -375,6 +473,23 @@ module afa_isched_slots
   assign issue_dequeued = next_dequeued[issue_index];
   assign issue_deq_eops = next_deq_eops[issue_index];
 
+  // Chain the next packet into the slot at the end of the current one, or wait there while
+  // announcements of packets already started are still due, or retire
+  assign issue_chain = issue == ISSUE_UNICAST && slot_eop[issue_index] && chain_ok[issue_index];
+  assign issue_retire = issue == ISSUE_KILL || ((issue == ISSUE_UNICAST || issue == ISSUE_FREE)
+      && slot_eop[issue_index] && !issue_chain && !stale[issue_index]);
+
+  always_comb begin
+    between_found = 1'b0;
+    between_index = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot[s].valid && slot[s].between && !chain_ok[s] && !stale[s]) begin
+        between_found = 1'b1;
+        between_index = SLOT_IW'(s);
+      end
+    end
+  end
+
   // Update the slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -388,12 +503,25 @@ module afa_isched_slots
         if (slot[s].valid && arrive_valid && arrive_voq == slot[s].voq) begin
           slot[s].enqueued <= arrive_enqueued;
           slot[s].enq_eops <= arrive_eops;
+          slot[s].lengths  <= arrive_lengths;
         end
-        if (slot[s].valid && head_valid && !head_mcast && head_voq == slot[s].voq
-            && !slot[s].known) begin
+        if (slot[s].valid && credit_write_valid && credit_write_voq == slot[s].voq)
+          slot[s].credit <= credit_write_value;
+        if (slot[s].valid && head_valid && !head_mcast && head_voq == slot[s].voq) begin
+          slot[s].ann_next  <= slot[s].ann_next + EOPS_W'(1);
+          slot[s].ann_units <= head_units;
+        end
+        if (learn[s]) begin
           slot[s].known <= 1'b1;
-          slot[s].total <= packet_cells(head_units);
-          slot[s].last_units <= last_cell_units(head_units[1:0]);
+          slot[s].total <= packet_cells(look_units[s]);
+          slot[s].last_units <= last_cell_units(look_units[s][1:0]);
+        end
+        if (slot[s].valid && slot[s].between && chain_ok[s]) begin
+          slot[s].between <= 1'b0;
+          slot[s].sent <= '0;
+          slot[s].known <= look_known[s];
+          slot[s].total <= packet_cells(look_units[s]);
+          slot[s].last_units <= last_cell_units(look_units[s][1:0]);
         end
         if (slot[s].valid && slot_unreachable[s]) slot[s].abandon <= 1'b1;
       end
@@ -402,9 +530,18 @@ module afa_isched_slots
         slot[issue_index].dequeued <= issue_dequeued;
         slot[issue_index].deq_eops <= issue_deq_eops;
         slot[issue_index].sent <= issue_slot.sent + CELLS_W'(1);
-        if (slot_eop[issue_index]) slot[issue_index].valid <= 1'b0;
+        if (issue_chain) begin
+          slot[issue_index].sent <= '0;
+          slot[issue_index].known <= look_known[issue_index];
+          slot[issue_index].total <= packet_cells(look_units[issue_index]);
+          slot[issue_index].last_units <= last_cell_units(look_units[issue_index][1:0]);
+        end else if (slot_eop[issue_index]) begin
+          if (stale[issue_index]) slot[issue_index].between <= 1'b1;
+          else slot[issue_index].valid <= 1'b0;
+        end
       end
       if (issue == ISSUE_KILL) slot[issue_index].valid <= 1'b0;
+      if (!issue_retire && between_found) slot[between_index].valid <= 1'b0;
       if (issue == ISSUE_UNICAST) slot_pointer <= issue_index + SLOT_IW'(1);
 
       if (alloc_valid && alloc_accept) begin
@@ -420,22 +557,23 @@ module afa_isched_slots
         slot[spare_index].total <= packet_cells(alloc_units);
         slot[spare_index].last_units <= last_cell_units(alloc_units[1:0]);
         slot[spare_index].sent <= '0;
+        slot[spare_index].between <= 1'b0;
+        slot[spare_index].credit <= alloc_credit;
+        slot[spare_index].lengths <= alloc_lengths;
+        slot[spare_index].ann_next <= alloc_deq_eops + EOPS_W'(alloc_announced);
+        slot[spare_index].ann_units <= alloc_units;
       end
     end
   end
 
-  // Retire a finished or killed packet
+  // Retire a finished or killed packet, a waiting slot when no issue retires
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      retire_valid <= 1'b0;
-    end else begin
-      retire_valid <= issue == ISSUE_KILL
-          || ((issue == ISSUE_UNICAST || issue == ISSUE_FREE) && slot_eop[issue_index]);
-    end
+    if (!rst_n) retire_valid <= 1'b0;
+    else retire_valid <= issue_retire || between_found;
   end
 
   always_ff @(posedge clk) begin
-    retire_index  <= issue_index;
+    retire_index  <= issue_retire ? issue_index : between_index;
     retire_killed <= issue == ISSUE_KILL;
   end
 
@@ -446,6 +584,8 @@ module afa_isched_slots
   assign retire_more = !retire_killed
       && (slot[retire_index].enqueued != slot[retire_index].dequeued || retire_arrival);
   assign retire_empty = !retire_killed && !retire_more;
+  assign retire_announced = !retire_killed
+      && slot[retire_index].ann_next == slot[retire_index].deq_eops + EOPS_W'(1);
 
   // Multicast packets start only once complete, so every cell is queued
   always_comb begin

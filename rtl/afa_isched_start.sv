@@ -5,9 +5,12 @@ module afa_isched_start
 #(
     parameter  afa_size_t   SZ       = SIZE_FULL,
     parameter  int unsigned EOPS_W   = 16,
+    parameter  int unsigned LENGTHS  = 8,
     localparam int unsigned VOQ_IW   = $clog2(SZ.voqs),
+    localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W,
     localparam int unsigned GROUPS   = SZ.voqs / 8,
-    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
+    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned SLOT_W   = $clog2(LENGTHS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,6 +34,7 @@ module afa_isched_start
     input logic               arrive_sop,
     input logic [COUNT_W-1:0] arrive_enqueued,
     input logic [ EOPS_W-1:0] arrive_eops,
+    input logic [LENGTHS_W-1:0] arrive_lengths,
     input logic               credit_wake_valid,
     input logic [ VOQ_IW-1:0] credit_wake_voq,
 
@@ -40,6 +44,7 @@ module afa_isched_start
     input logic [ADAPTER_W-1:0] retire_dest,
     input logic                 retire_more,
     input logic                 retire_empty,
+    input logic                 retire_announced,
     input logic                 flush_done_valid,
     input logic [   VOQ_IW-1:0] flush_done_voq,
 
@@ -62,6 +67,7 @@ module afa_isched_start
     input  logic [COUNT_W-1:0] table_credit,
     input  logic [COUNT_W-1:0] table_enqueued,
     input  logic [ EOPS_W-1:0] table_enq_eops,
+    input  logic [LENGTHS_W-1:0] table_lengths,
     input  logic [COUNT_W-1:0] table_dequeued,
     input  logic [ EOPS_W-1:0] table_deq_eops,
     input  logic               credit_write_valid,
@@ -71,6 +77,7 @@ module afa_isched_start
     input  logic [ VOQ_IW-1:0] arrival_write_voq,
     input  logic [COUNT_W-1:0] arrival_write_enqueued,
     input  logic [ EOPS_W-1:0] arrival_write_eops,
+    input  logic [LENGTHS_W-1:0] arrival_write_lengths,
     input  logic               sched_write_valid,
     input  logic [ VOQ_IW-1:0] sched_write_voq,
     input  logic [COUNT_W-1:0] sched_write_dequeued,
@@ -86,7 +93,13 @@ module afa_isched_start
     output logic [     EOPS_W-1:0] alloc_enq_eops,
     output logic                   alloc_known,
     output logic [PKT_UNITS_W-1:0] alloc_units,
+    output logic                   alloc_announced,
+    output logic [    COUNT_W-1:0] alloc_credit,
+    output logic [  LENGTHS_W-1:0] alloc_lengths,
     input  logic                   alloc_accept,
+
+    // VOQs waiting for a stream held by another VOQ
+    output logic [SZ.voqs-1:0] stream_waiting,
 
     // Flush operation toward the slots
     output logic               flush_op_valid,
@@ -165,6 +178,7 @@ module afa_isched_start
   logic [COUNT_W-1:0] stage3_dequeued;
   logic [EOPS_W-1:0] stage3_deq_eops;
   logic [PKT_UNITS_W-1:0] stage3_units;
+  logic [LENGTHS_W-1:0] stage3_lengths;
 
   logic [COUNT_W-1:0] stage4_credit_q;
   logic [COUNT_W-1:0] stage4_enqueued_q;
@@ -172,6 +186,7 @@ module afa_isched_start
   logic [COUNT_W-1:0] stage4_dequeued_q;
   logic [EOPS_W-1:0] stage4_deq_eops_q;
   logic [PKT_UNITS_W-1:0] stage4_units_q;
+  logic [LENGTHS_W-1:0] stage4_lengths_q;
 
   logic [COUNT_W-1:0] stage4_credit;
   logic [COUNT_W-1:0] stage4_enqueued;
@@ -179,9 +194,21 @@ module afa_isched_start
   logic [COUNT_W-1:0] stage4_dequeued;
   logic [EOPS_W-1:0] stage4_deq_eops;
   logic [PKT_UNITS_W-1:0] stage4_units;
+  logic [LENGTHS_W-1:0] stage4_lengths;
 
   logic [COUNT_W-1:0] credit_margin;
   logic present;
+  logic [EOPS_W-1:0] complete_count;
+  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] stage4_length_list;
+  logic length_listed;
+  logic length_known;
+  logic [PKT_UNITS_W-1:0] length_units;
+  logic alloc_arrival;
+  logic alloc_head;
+  logic [EOPS_W-1:0] alloc_complete;
+  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] alloc_length_list;
+  logic alloc_listed;
+  logic head_set;
   logic rule_complete;
   logic rule_arriving;
   logic rule_idle;
@@ -362,10 +389,12 @@ module afa_isched_start
     stage3_dequeued = table_dequeued;
     stage3_deq_eops = table_deq_eops;
     stage3_units = head_units_rdata;
+    stage3_lengths = table_lengths;
     if (credit_write_valid && credit_write_voq == stage3_voq) stage3_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage3_voq) begin
       stage3_enqueued = arrival_write_enqueued;
       stage3_enq_eops = arrival_write_eops;
+      stage3_lengths  = arrival_write_lengths;
     end
     if (sched_write_valid && sched_write_voq == stage3_voq) begin
       stage3_dequeued = sched_write_dequeued;
@@ -381,6 +410,7 @@ module afa_isched_start
     stage4_dequeued_q <= stage3_dequeued;
     stage4_deq_eops_q <= stage3_deq_eops;
     stage4_units_q <= stage3_units;
+    stage4_lengths_q <= stage3_lengths;
   end
 
   // Add the writes of the next cycle
@@ -391,10 +421,12 @@ module afa_isched_start
     stage4_dequeued = stage4_dequeued_q;
     stage4_deq_eops = stage4_deq_eops_q;
     stage4_units = stage4_units_q;
+    stage4_lengths = stage4_lengths_q;
     if (credit_write_valid && credit_write_voq == stage4_voq) stage4_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage4_voq) begin
       stage4_enqueued = arrival_write_enqueued;
       stage4_enq_eops = arrival_write_eops;
+      stage4_lengths  = arrival_write_lengths;
     end
     if (sched_write_valid && sched_write_voq == stage4_voq) begin
       stage4_dequeued = sched_write_dequeued;
@@ -403,13 +435,20 @@ module afa_isched_start
     if (last_head_valid && last_head_voq == stage4_voq) stage4_units = last_head_units;
   end
 
+  // Take the head length from the arrival list, or else from its announcement
+  assign complete_count = stage4_enq_eops - stage4_deq_eops;
+  assign stage4_length_list = stage4_lengths;
+  assign length_listed = complete_count != '0 && complete_count <= EOPS_W'(LENGTHS);
+  assign length_known = length_listed || head_known[stage4_voq];
+  assign length_units = length_listed ? stage4_length_list[stage4_deq_eops[SLOT_W-1:0]] :
+      stage4_units;
+
   // Apply the start rule
   assign credit_margin = stage4_credit - stage4_dequeued;
   assign present = stage4_enqueued != stage4_dequeued;
-  assign rule_complete = head_known[stage4_voq] && !credit_margin[COUNT_W-1]
-      && credit_margin >= COUNT_W'(stage4_units);
-  assign rule_arriving = !head_known[stage4_voq] && !credit_margin[COUNT_W-1]
-      && credit_margin >= COUNT_W'(MAX_PKT_UNITS);
+  assign rule_complete = length_known && !credit_margin[COUNT_W-1]
+      && credit_margin >= COUNT_W'(length_units);
+  assign rule_arriving = !credit_margin[COUNT_W-1] && credit_margin >= COUNT_W'(MAX_PKT_UNITS);
   assign rule_idle = idle_start[stage4_voq] && !credit_margin[COUNT_W-1] && credit_margin != '0;
   assign rule_met = present && (rule_complete || rule_arriving || rule_idle);
   assign stage4_group = GROUP_IW'(stage4_voq[VOQ_IW-1:3]);
@@ -421,12 +460,20 @@ module afa_isched_start
   assign alloc_dest = group.dest[stage4_group];
   assign alloc_dequeued = stage4_dequeued;
   assign alloc_deq_eops = stage4_deq_eops;
-  assign alloc_enqueued = (arrive_valid && arrive_voq == stage4_voq) ? arrive_enqueued :
-      stage4_enqueued;
-  assign alloc_enq_eops = (arrive_valid && arrive_voq == stage4_voq) ? arrive_eops :
-      stage4_enq_eops;
-  assign alloc_known = head_known[stage4_voq] || (head_unicast && head_voq == stage4_voq);
-  assign alloc_units = (head_unicast && head_voq == stage4_voq) ? head_units : stage4_units;
+  assign alloc_arrival = arrive_valid && arrive_voq == stage4_voq;
+  assign alloc_head = head_unicast && head_voq == stage4_voq;
+  assign alloc_enqueued = alloc_arrival ? arrive_enqueued : stage4_enqueued;
+  assign alloc_enq_eops = alloc_arrival ? arrive_eops : stage4_enq_eops;
+  assign alloc_lengths = alloc_arrival ? arrive_lengths : stage4_lengths;
+  assign alloc_credit = stage4_credit;
+  assign alloc_announced = head_known[stage4_voq] || alloc_head;
+
+  assign alloc_complete = alloc_enq_eops - stage4_deq_eops;
+  assign alloc_length_list = alloc_lengths;
+  assign alloc_listed = alloc_complete != '0 && alloc_complete <= EOPS_W'(LENGTHS);
+  assign alloc_known = alloc_listed || alloc_announced;
+  assign alloc_units = alloc_listed ? alloc_length_list[stage4_deq_eops[SLOT_W-1:0]] :
+      alloc_head ? head_units : stage4_units;
 
   assign start_now = alloc_valid && alloc_accept;
   assign start_retry = stage4_valid && stage4_op == OP_START && rule_met && !start_now;
@@ -445,6 +492,10 @@ module afa_isched_start
     lookup_credit   <= stage4_credit;
     lookup_dequeued <= stage4_dequeued;
   end
+
+  // Hand announcements of a VOQ in a slot to the slot, which passes on the next one at retire
+  assign head_set = head_unicast
+      && (!active[head_voq] || (retire_valid && retire_voq == head_voq));
 
   // Update the per-VOQ bits, a set in the same cycle wins over a clear
   always_ff @(posedge clk) begin
@@ -465,9 +516,9 @@ module afa_isched_start
       if (retire_valid) active[retire_voq] <= 1'b0;
       if (start_now) active[stage4_voq] <= 1'b1;
 
-      if (retire_valid) head_known[retire_voq] <= 1'b0;
+      if (retire_valid) head_known[retire_voq] <= retire_announced;
       if (flush_done_valid) head_known[flush_done_voq] <= 1'b0;
-      if (head_unicast) head_known[head_voq] <= 1'b1;
+      if (head_set) head_known[head_voq] <= 1'b1;
 
       if (start_now) idle_start[stage4_voq] <= 1'b0;
       if (flush_done_valid) idle_start[flush_done_voq] <= 1'b0;
@@ -478,6 +529,8 @@ module afa_isched_start
       if (arrive_valid) empty[arrive_voq] <= 1'b0;
     end
   end
+
+  assign stream_waiting = start_candidate & stream_blocked;
 
   // Block every VOQ of a stream while one of them holds a slot
   assign alloc_dest_index = alloc_dest;

@@ -274,7 +274,7 @@ class IschedEnv:
             dut.head_pkt_units.value = packet.units
             dut.head_mc_group.value = packet.group
             if not packet.mcast:
-                self.model.announce(packet.voq, packet.units)
+                self.model.announce(packet)
 
         # Registers
         if self.reg_request is not None:

@@ -89,13 +89,15 @@ class SchedulerModel:
         state.cells.append((packet, index, units, index == 0, packet.arrived == packet.cells))
         state.E = (state.E + units) % COUNT_MOD
 
-    def announce(self, v, units):
-        state = self.voq[v]
-        head = next((p for p in state.packets if p.sent < p.cells), None)
-        if head is None or head.units != units or head.arrived != head.cells:
-            self.error(f"announcement for VOQ {v} does not match its head packet")
+    def announce(self, packet):
+        """The ingress buffer names a complete packet whose predecessors have all left."""
+        state = self.voq[packet.voq]
+        earlier = [p for p in state.packets if p.id < packet.id]
+        if packet.arrived != packet.cells or earlier:
+            self.error(f"announcement of packet {packet.id} of VOQ {packet.voq} before it "
+                       "reached the head complete")
             return
-        head.announced = True
+        packet.announced = True
 
     def credit_cell(self, session, entries):
         for voq, granted in entries:
@@ -158,7 +160,7 @@ class SchedulerModel:
     def check_start(self, v, packet):
         state = self.voq[v]
         margin = sdiff(state.C, state.Q)
-        if packet.announced and margin >= packet.units:
+        if packet.arrived == packet.cells and margin >= packet.units:
             self.starts["complete"] += 1
         elif margin >= MAX_PKT_UNITS:
             self.starts["arriving"] += 1
@@ -166,7 +168,8 @@ class SchedulerModel:
             self.starts["idle"] += 1
         else:
             self.error(f"VOQ {v} started packet {packet.id} of {packet.units} units with "
-                       f"C-Q {margin}, announced {packet.announced}, idle {packet.idle_start}")
+                       f"C-Q {margin}, {packet.arrived} of {packet.cells} cells queued, "
+                       f"idle {packet.idle_start}")
 
     def credit_event(self, v, credit, flushed):
         expected = self.expected_cevt.get(v)
