@@ -219,4 +219,5 @@ PACKET_DROPS = ("drop_unmapped", "drop_depth", "drop_reserve", "truncated", "abo
                 "poison_drops", "ecc_drops", "admit_drops")
 
 # Events that each may cost packets: cells dropped on links or timed out in reorder
-LOSS_EVENTS = ("dropped_link_down", "gap_timeouts", "open_timeouts", "abandoned_cells")
+LOSS_EVENTS = ("dropped_link_down", "gap_timeouts", "open_timeouts", "abandoned_cells",
+               "crc_errors")

@@ -235,6 +235,8 @@ class ClosFabric:
                 cell = self.next_for(port, now, port.adapter_xoff)
                 if cell is not None:
                     words = cell.words(fc=self.fabric_xoff(port))
+                    if "raw" in cell.meta:
+                        words[1:] = cell.meta["raw"][1]
                     if self.corrupt_hook and self.corrupt_hook(adapter, link, cell):
                         index = self.rng.randrange(1, len(words))
                         words[index] ^= 1 << self.rng.randrange(128)
@@ -260,7 +262,7 @@ class ClosFabric:
     def rtl_idle(self, adapter, idle_mask, xoff_mask, now):
         """Fast path: every link of the adapter sent an idle word."""
         for port in self.rtl_ports[adapter]:
-            if port.rx_remaining:
+            if port.rx_remaining and port.up:
                 self.framing(port, "idle word inside a cell", now)
             self.note_xoff(port, xoff_mask >> port.link & 1, now)
 
@@ -282,6 +284,12 @@ class ClosFabric:
         """Words from one RTL adapter this cycle."""
         for port in self.rtl_ports[adapter]:
             link = port.link
+
+            # Ignore a failed link, whose transmitter may cut the cell in progress
+            if not port.up:
+                port.rx_header = None
+                port.rx_remaining = 0
+                continue
             word = (data >> (128 * link)) & WORD_MASK
             if ctrl >> link & 1:
                 if word in IDLE_WORD_SET:
@@ -321,11 +329,16 @@ class ClosFabric:
         port.rx_header = None
         port.rx_words = []
         faults = check_cell(header, words)
-        if faults:
+
+        # A poisoned cell may carry the data word that failed ECC under its original CRC-32
+        if faults == ["payload crc32"] and unpack_header(header).poison:
+            self.stats["poisoned_bad_crc32"] += 1
+        elif faults:
             self.errors.append(f"cycle {now} adapter {port.adapter} link {port.link}: "
                                + ", ".join(faults))
             return
         cell = decode_cell(header, words)
+        cell.meta["raw"] = (header, words)
         cell.meta["start"] = port.rx_start
         cell.meta["end"] = now
         self.stats["rtl_cells"] += 1

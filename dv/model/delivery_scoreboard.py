@@ -71,6 +71,19 @@ class Scoreboard:
             if skipped_key == key and packet.data == data:
                 return f"out of order, packet {packet.ident} offered at cycle {packet.time} was " \
                        f"skipped by a later one"
+        for other_key, queue in self.expected.items():
+            for packet in queue:
+                if packet.data == data:
+                    return f"equals packet {packet.ident} owed on stream {other_key} (misrouted)"
+        for other_key, packet in self.skipped:
+            if packet.data[:256] == data[:256]:
+                return f"starts like packet {packet.ident} ({len(packet.data)} bytes) on stream " \
+                       f"{other_key} but differs later (cells of two packets joined)"
+        for queue in self.expected.values():
+            for packet in queue:
+                if packet.data[:256] == data[:256]:
+                    return f"starts like packet {packet.ident} ({len(packet.data)} bytes) but " \
+                           f"differs later (cells of two packets joined)"
         return "matches no packet offered on that stream (corrupt or misrouted)"
 
     def outstanding(self):

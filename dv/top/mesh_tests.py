@@ -214,3 +214,26 @@ async def link_cut(dut):
     assert not late, f"packets lost away from the cut: {late}"
     assert len(lost) <= 24, f"{len(lost)} packets lost for one link cut"
     await env.finish(2000)
+
+
+@cocotb.test()
+async def slow_egress(dut):
+    env = await setup(dut, "slow_egress", 60000)
+    a, b = env.adapters
+    b.sink.set_pause_generator(random_pause(env, 80))
+    rng = env.rng
+
+    # Offer more than PORT_THRESHOLD cells to one port of B, which drains at a fifth of a beat
+    for index in range(120):
+        env.send(env.packet(0, 1, 0, rng.randrange(CLASSES), rng.randint(1000, 4000)))
+        if index % 40 == 39:
+            env.log.info("cycle %d: %d packets offered toward a slow port", env.cycle, index + 1)
+    await env.cycles(3000)
+    queued = 0
+    for voq in range(voq_base(1, 0), voq_base(1, 0) + CLASSES):
+        credit = await a.read(regs.credit_address(voq))
+        dequeued = await a.read(regs.dequeued_address(voq))
+        queued += (credit - dequeued) & 0xFFFFFF
+    env.log.info("cycle %d: %d packets outstanding, %d credit units unspent at A", env.cycle,
+                 env.outstanding(), queued)
+    await env.finish(40000)

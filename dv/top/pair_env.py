@@ -383,6 +383,9 @@ class PairEnv:
         values = {}
         for name, addr in regs.COUNTERS.items():
             values[name] = await rtl.read(addr)
+        values["crc_errors"] = 0
+        for link in range(LINKS):
+            values["crc_errors"] += await rtl.read(regs.link_counter_address(link, 2))
         return values
 
     # End of test checks
