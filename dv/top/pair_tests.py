@@ -1,5 +1,6 @@
 """Top-level tests of two adapters on the fabric model"""
 
+import collections
 import itertools
 import json
 import pathlib
@@ -186,6 +187,32 @@ async def latency(dut):
     await env.finish()
     assert ingress <= INGRESS_TARGET, f"ingress latency {ingress} cycles"
     assert egress <= EGRESS_TARGET, f"egress latency {egress} cycles"
+
+
+@cocotb.test()
+async def fabric_xoff(dut):
+    """The fabric holds XOFF on half of A's links, A starts no cell there and loses nothing."""
+    env = await started(dut, "fabric_xoff", max_cycles=40000)
+    held = [env.fabric.ports[(A, link)] for link in range(4)]
+    started_cells = collections.Counter()
+    env.fabric.rtl_cell_listeners.append(
+        lambda adapter, link, cell: started_cells.update([link]) if adapter == A else None)
+    for port in held:
+        port.forced_xoff = True
+    env.log.info("XOFF forced on links 0 to 3 of A")
+    await env.cycles(100)
+    before = sum(started_cells[link] for link in range(4))
+    for index in range(40):
+        env.offer(env.packet(A, B if index % 2 else PEER, 1500 + 37 * index, port=index % 4,
+                             tclass=index % 8))
+    await env.cycles(3000)
+    during = sum(started_cells[link] for link in range(4)) - before
+    for port in held:
+        port.forced_xoff = False
+    env.log.info(f"cells started on held links during XOFF: {during}, released XOFF")
+    await env.wait_idle(10000)
+    await env.finish()
+    assert during == 0, f"{during} cells started on links held in XOFF"
 
 
 async def steady_traffic(env, stop, sources=(A, B, PEER), gap=60):
@@ -391,11 +418,13 @@ async def peer_reset_under_load(dut):
 
 
 async def random_run(dut, case):
-    env = await started(dut, f"random_{case['seed']}", seed=case["seed"], max_cycles=case["cycles"] + 40000,
+    env = await started(dut, f"random_{case['seed']}", seed=case["seed"],
+                        system_size=case.get("system_size", 4), max_cycles=case["cycles"] + 40000,
                         fabric_args={"max_delay": case["max_delay"], "jitter": 16})
     traffic = TrafficGenerator(case["seed"], range(env.config.system_size),
                                range(env.config.system_size), env.config.ports_used,
-                               pattern=case["pattern"], load=case["load"])
+                               pattern=case["pattern"], load=case["load"],
+                               hot_fraction=case.get("hot_fraction", 0.5))
     start = env.now
     offered_bytes = 0
     while env.now - start < case["cycles"]:

@@ -23,7 +23,7 @@ WRAPPER = TEST_DIR / "afa_tb_pair.sv"
 # Cocotb tests of pair_tests, split so that xdist can run the groups side by side
 GROUPS = {
     "basic": ["reset_values", "single_packets", "packing", "admission_drops"],
-    "output": ["multicast", "m_axis_backpressure", "latency"],
+    "output": ["multicast", "m_axis_backpressure", "latency", "fabric_xoff"],
     "resets": ["core_reset_alone", "apb_reset_alone", "peer_reset_under_load"],
     "faults": ["link_fail_mid_packet", "double_bit_error", "gap_across_sequence_wrap",
                "destination_removed"],
