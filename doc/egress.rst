@@ -218,11 +218,11 @@ Measured in the unit testbench with ``m_axis_tready`` high:
    * - Packet
      - Cycles from the release of its last cell to its first beat
    * - 1 cell
-     - 13
+     - 11
    * - 4 cells
-     - 16
+     - 14
    * - 36 cells
-     - 48
+     - 46
 
 Twelve 36-cell packets left at 1.00 beat a cycle. Because a packet is read whole before its first
 beat, the release-to-beat latency grows by one cycle per cell, and a 36-cell packet alone exceeds

@@ -49,10 +49,6 @@ module afa_ebuf_out
   logic read_valid;
   beat_t read_beat;
   logic [CODE_W-1:0] read_code;
-  logic decode_valid;
-  beat_t decode_beat;
-  logic decode_error;
-  logic [CELL_W-1:0] decode_data;
   logic [CELL_W-1:0] corrected_data;
   logic [ECC_WORDS-1:0] word_uncorrectable;
   logic shift_valid;
@@ -185,28 +181,24 @@ module afa_ebuf_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid    <= 1'b0;
-      decode_valid  <= 1'b0;
       shift_valid   <= 1'b0;
       m_axis_tvalid <= 1'b0;
       packet_error  <= 1'b0;
     end else if (advance) begin
       read_valid    <= issue;
-      decode_valid  <= read_valid;
-      shift_valid   <= decode_valid;
+      shift_valid   <= read_valid;
       m_axis_tvalid <= shift_valid;
       if (shift_valid) packet_error <= !shift_beat.last && (packet_error || shift_error);
     end
   end
 
+  // Correct and make the coarse shift in one stage, the fine shift and mask in the next
   always_ff @(posedge clk) begin
     if (advance) begin
       read_beat    <= beat;
-      decode_beat  <= read_beat;
-      decode_error <= |word_uncorrectable;
-      decode_data  <= corrected_data;
-      shift_beat   <= decode_beat;
-      shift_error  <= decode_error;
-      shift_data   <= decode_data >> (128 * decode_beat.rotate[7:4]);
+      shift_beat   <= read_beat;
+      shift_error  <= |word_uncorrectable;
+      shift_data   <= corrected_data >> (128 * read_beat.rotate[7:4]);
       m_axis_tdata <= fine_data;
       m_axis_tkeep <= keep;
       m_axis_tlast <= shift_beat.last;

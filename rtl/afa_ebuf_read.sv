@@ -125,8 +125,9 @@ module afa_ebuf_read
   assign discard_room = discard_count <= ($bits(discard_count))'(DISCARD_DEPTH - 3);
 
   afa_ebuf_fifo #(
-      .DEPTH(PACKETS_IN_FLIGHT),
-      .WIDTH($bits(afa_ebuf_packet_t))
+      .DEPTH  (PACKETS_IN_FLIGHT),
+      .WIDTH  ($bits(afa_ebuf_packet_t)),
+      .THROUGH(1'b1)
   ) u_walk (
       .clk  (clk),
       .rst_n(rst_n),
