@@ -70,6 +70,8 @@ module afa_isched
   logic arrive_valid;
   logic [VOQ_IW-1:0] arrive_voq;
   logic arrive_sop;
+  logic arrive_eop;
+  logic [PKT_UNITS_W-1:0] arrive_units;
   logic [COUNT_W-1:0] arrive_enqueued;
   logic [EOPS_W-1:0] arrive_eops;
   logic [LENGTHS_W-1:0] arrive_lengths;
@@ -194,6 +196,8 @@ module afa_isched
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
       .arrive_sop         (arrive_sop),
+      .arrive_eop         (arrive_eop),
+      .arrive_units       (arrive_units),
       .arrive_enqueued    (arrive_enqueued),
       .arrive_eops        (arrive_eops),
       .arrive_lengths     (arrive_lengths)
@@ -328,6 +332,8 @@ module afa_isched
       .alloc_accept       (alloc_accept),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
+      .arrive_eop         (arrive_eop),
+      .arrive_units       (arrive_units),
       .arrive_enqueued    (arrive_enqueued),
       .arrive_eops        (arrive_eops),
       .arrive_lengths     (arrive_lengths),

@@ -32,6 +32,8 @@ module afa_isched_queue
     output logic               arrive_valid,
     output logic [ VOQ_IW-1:0] arrive_voq,
     output logic               arrive_sop,
+    output logic               arrive_eop,
+    output logic [PKT_UNITS_W-1:0] arrive_units,
     output logic [COUNT_W-1:0] arrive_enqueued,
     output logic [ EOPS_W-1:0] arrive_eops,
     output logic [LENGTHS_W-1:0] arrive_lengths
@@ -133,6 +135,8 @@ module afa_isched_queue
   assign arrive_valid = stage0_valid;
   assign arrive_voq = stage0_voq;
   assign arrive_sop = stage0_sop;
+  assign arrive_eop = stage0_eop;
+  assign arrive_units = stage0_units;
   assign arrive_enqueued = stage0_enqueued;
   assign arrive_eops = old_eops + EOPS_W'(stage0_eop);
   assign arrive_lengths = new_lengths;

@@ -40,6 +40,8 @@ module afa_isched_slots
     // Arrivals, credits and announcements
     input logic                   arrive_valid,
     input logic [     VOQ_IW-1:0] arrive_voq,
+    input logic                   arrive_eop,
+    input logic [PKT_UNITS_W-1:0] arrive_units,
     input logic [    COUNT_W-1:0] arrive_enqueued,
     input logic [     EOPS_W-1:0] arrive_eops,
     input logic [   LENGTHS_W-1:0] arrive_lengths,
@@ -158,7 +160,9 @@ module afa_isched_slots
   logic [SLOTS-1:0] look_listed;
   logic [SLOTS-1:0] look_known;
   logic [SLOTS-1:0][PKT_UNITS_W-1:0] look_units;
-  logic [SLOTS-1:0] learn;
+  logic [SLOTS-1:0] look_arrival;
+  logic [SLOTS-1:0] take_known;
+  logic [SLOTS-1:0][PKT_UNITS_W-1:0] take_units;
   logic [SLOTS-1:0][COUNT_W-1:0] margin;
   logic [SLOTS-1:0][COUNT_W-1:0] backlog;
   logic [SLOTS-1:0][2:0] spend;
@@ -286,7 +290,11 @@ module afa_isched_slots
       look_known[s] = look_listed[s] || slot[s].ann_next == look_index[s] + EOPS_W'(1);
       look_units[s] = look_listed[s] ? slot[s].lengths[look_index[s][SLOT_W-1:0]] :
           slot[s].ann_units;
-      learn[s] = slot[s].valid && !slot[s].between && !slot[s].known && look_known[s];
+      // The end of that packet arriving now is taken at once, to save a cycle
+      look_arrival[s] = arrive_valid && arrive_eop && arrive_voq == slot[s].voq
+          && slot[s].enq_eops == look_index[s];
+      take_known[s] = look_known[s] || look_arrival[s];
+      take_units[s] = look_arrival[s] ? arrive_units : look_units[s];
 
       // Announcements still due for packets already started
       unannounced = look_index[s] - slot[s].ann_next;
@@ -511,17 +519,17 @@ module afa_isched_slots
           slot[s].ann_next  <= slot[s].ann_next + EOPS_W'(1);
           slot[s].ann_units <= head_units;
         end
-        if (learn[s]) begin
+        if (slot[s].valid && !slot[s].between && !slot[s].known && take_known[s]) begin
           slot[s].known <= 1'b1;
-          slot[s].total <= packet_cells(look_units[s]);
-          slot[s].last_units <= last_cell_units(look_units[s][1:0]);
+          slot[s].total <= packet_cells(take_units[s]);
+          slot[s].last_units <= last_cell_units(take_units[s][1:0]);
         end
         if (slot[s].valid && slot[s].between && chain_ok[s]) begin
           slot[s].between <= 1'b0;
           slot[s].sent <= '0;
-          slot[s].known <= look_known[s];
-          slot[s].total <= packet_cells(look_units[s]);
-          slot[s].last_units <= last_cell_units(look_units[s][1:0]);
+          slot[s].known <= take_known[s];
+          slot[s].total <= packet_cells(take_units[s]);
+          slot[s].last_units <= last_cell_units(take_units[s][1:0]);
         end
         if (slot[s].valid && slot_unreachable[s]) slot[s].abandon <= 1'b1;
       end
@@ -532,9 +540,9 @@ module afa_isched_slots
         slot[issue_index].sent <= issue_slot.sent + CELLS_W'(1);
         if (issue_chain) begin
           slot[issue_index].sent <= '0;
-          slot[issue_index].known <= look_known[issue_index];
-          slot[issue_index].total <= packet_cells(look_units[issue_index]);
-          slot[issue_index].last_units <= last_cell_units(look_units[issue_index][1:0]);
+          slot[issue_index].known <= take_known[issue_index];
+          slot[issue_index].total <= packet_cells(take_units[issue_index]);
+          slot[issue_index].last_units <= last_cell_units(take_units[issue_index][1:0]);
         end else if (slot_eop[issue_index]) begin
           if (stale[issue_index]) slot[issue_index].between <= 1'b1;
           else slot[issue_index].valid <= 1'b0;

@@ -65,6 +65,7 @@ class IschedEnv:
         self.deq_log = []
         self.cevt_log = []
         self.pick_log = []
+        self.enqueue_log = []
         self.packet_count = 0
         self.reg_request = None
         self.reg_result = None
@@ -301,6 +302,7 @@ class IschedEnv:
         else:
             self.model.enqueue(packet.voq, packet)
         queue.append((packet, index))
+        self.enqueue_log.append((self.cycle, packet.voq))
         eop = index == packet.cells - 1
         dut.qevt_valid.value = 1
         dut.qevt_mcast.value = int(packet.mcast)
@@ -342,6 +344,7 @@ class IschedEnv:
         self.deq_log.clear()
         self.pick_log.clear()
         self.cevt_log.clear()
+        self.enqueue_log.clear()
         self.prev["deq"] = None
         self.prev["credit"] = None
         self.dut.rst_n.value = 1

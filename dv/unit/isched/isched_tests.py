@@ -344,3 +344,64 @@ async def mesh_self_destination(dut):
     await env.wait_until(lambda: packet.sent == packet.cells, 300, "packet to the adapter itself")
     assert not [e for e in env.deq_log if e[1] == DEQ_FREE], "cells to itself were freed"
     env.check()
+
+
+def line_rate_span(arrivals):
+    """Cycles from first to last departure of a server that sends one queued cell a cycle."""
+    departure = arrivals[0]
+    for arrival in arrivals[1:]:
+        departure = max(departure + 1, arrival)
+    return departure - arrivals[0]
+
+
+async def run_stream(env, voq, name, sizes, extra_credit):
+    """Send one back-to-back packet stream to a VOQ with credit in place and measure its rate."""
+    total = sum(sizes)
+    env.grant(voq, total + extra_credit)
+    await env.wait_until(env.idle, 50, "credit taken")
+    first_arrival = len(env.enqueue_log)
+    first_send = len(sends_of(env, voq))
+    packets = [env.add_packet(voq, units) for units in sizes]
+    await env.wait_until(lambda: packets[-1].sent == packets[-1].cells, 20 * len(sizes) + 4000,
+                         f"{name} stream sent")
+    arrivals = [c for c, v in env.enqueue_log[first_arrival:] if v == voq]
+    sends = sends_of(env, voq)[first_send:]
+    assert len(sends) == len(arrivals) == sum(p.cells for p in packets)
+    expected = len(sends) / (line_rate_span(arrivals) + 1)
+    measured = len(sends) / (sends[-1] - sends[0] + 1)
+    env.log.info(f"{name}: {len(packets)} packets, {len(sends)} cells, {measured:.3f} cells a "
+                 f"cycle, {expected:.3f} expected")
+    gaps = [(k, sends[k] - sends[k - 1] - 1) for k in range(1, len(sends)) if sends[k] - sends[k - 1] > 1]
+    if gaps:
+        env.log.info(f"{name}: idle cycles after cell (index, cycles): {gaps[:12]}")
+    assert measured >= 0.99 * expected, f"{name} stream at {measured:.3f} cells a cycle"
+    await env.wait_cycles(30)
+
+
+@cocotb.test()
+async def one_voq_line_rate(dut):
+    """One VOQ sends back-to-back packets of every size at one cell a cycle when credit covers."""
+    env = IschedEnv(dut, "one-voq-line-rate")
+    await env.start()
+    rng = env.rng
+    voq = 52
+    await run_stream(env, voq, "single-cell", [4] * 150, 0)
+    await run_stream(env, voq, "packed-size", [rng.randint(1, 4) for _ in range(150)], 0)
+    await run_stream(env, voq, "multi-cell", [rng.randint(5, MAX_PKT_UNITS) for _ in range(25)],
+                     MAX_PKT_UNITS)
+    await run_stream(env, voq, "mixed", [rng.choice((rng.randint(1, 4), rng.randint(5, 40)))
+                                         for _ in range(150)], MAX_PKT_UNITS)
+
+    env.log.info("a backlog of eight single-cell packets waits for credit, then leaves at once")
+    voq = 53
+    backlog = [env.add_packet(voq, rng.randint(1, 4)) for _ in range(8)]
+    await env.wait_until(env.idle, 50, "backlog queued")
+    await env.wait_cycles(30)
+    assert not any(p.sent for p in backlog), "backlog started without credit"
+    env.grant(voq, sum(p.units for p in backlog))
+    await env.wait_until(lambda: backlog[-1].sent == 1, 200, "backlog sent")
+    sends = sends_of(env, voq)[-8:]
+    env.log.info(f"backlog left in cycles {sends[0]} to {sends[-1]}")
+    assert sends[-1] - sends[0] == 7, "backlog did not leave at one cell a cycle"
+    env.check()
+    await check_counters(env)
