@@ -197,6 +197,17 @@ module afa_reorder_store
   logic [BANKS-1:0][SEQ_W-1:0] s2_seq;
   row_t [BANKS-1:0][HALVES-1:0] s2_rows;
   afa_hit_t [BANKS-1:0] s2_hit;
+  logic [BANKS-1:0] s2_same_key;
+
+  // Keys equal to the descriptor the decision stage may insert, compared a cycle early
+  logic [BANKS-1:0] same_key;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      same_key[b] = s2_valid && (2'(b) == s2_pos) && (s2_context == s1_context)
+          && (s2_seq[b][SEQ_W-1:2] == s1_seq[b][SEQ_W-1:2]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) s2_valid <= 1'b0;
@@ -211,6 +222,7 @@ module afa_reorder_store
     s2_seq <= s1_seq;
     s2_rows <= row_now;
     s2_hit <= bank_hit;
+    s2_same_key <= same_key;
   end
 
   // Rows as left by the decision one cycle earlier
@@ -227,7 +239,6 @@ module afa_reorder_store
 
   // Last insert, for a lookup that compared keys before it was made
   logic last_insert_valid;
-  logic [1:0] last_insert_bank;
   afa_hit_t last_insert_hit;
 
   // Correct the hits for the decision one cycle earlier
@@ -242,10 +253,7 @@ module afa_reorder_store
         bank_hit_now[b].found = s2_hit[b].found && base_row[b][s2_hit[b].half][s2_hit[b].way].valid;
       end
       if (s2_tag != decide_tag) bank_hit_now[b].found = 1'b0;
-      if (last_insert_valid && (last_insert_bank == 2'(b))
-          && (last_insert_hit.entry.context_id == s2_context)
-          && (last_insert_hit.entry.seq_hi == s2_seq[b][SEQ_W-1:2])
-          && (last_insert_hit.entry.tag == decide_tag)) begin
+      if (last_insert_valid && s2_same_key[b] && (last_insert_hit.entry.tag == decide_tag)) begin
         bank_hit_now[b] = last_insert_hit;
       end
     end
@@ -337,7 +345,6 @@ module afa_reorder_store
     wr_data <= next_wr_data;
     wr_old_row <= wr_row;
     wr_old_data <= wr_data;
-    last_insert_bank <= insert_bank;
     last_insert_hit.found <= 1'b1;
     last_insert_hit.in_stash <= insert_to_stash;
     last_insert_hit.half <= insert_half;
