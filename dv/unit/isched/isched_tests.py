@@ -405,3 +405,27 @@ async def one_voq_line_rate(dut):
     assert sends[-1] - sends[0] == 7, "backlog did not leave at one cell a cycle"
     env.check()
     await check_counters(env)
+
+
+@cocotb.test()
+async def shared_stream_turns(dut):
+    """Two VOQs of one stream take turns by packet instead of one chaining its whole backlog."""
+    env = IschedEnv(dut, "shared-stream")
+    env.set_group_dest(5, env.group_dest[3])
+    await env.start()
+    first, second = 3 * 8 + 2, 5 * 8 + 2
+    packets = {voq: [env.add_packet(voq, 4) for _ in range(30)] for voq in (first, second)}
+    await env.wait_until(env.idle, 200, "backlogs queued")
+    env.grant(first, 30 * 4)
+    await env.wait_cycles(20)
+    env.grant(second, 30 * 4)
+    await env.wait_until(lambda: all(p.sent for p in packets[first] + packets[second]), 2000,
+                         "both backlogs sent")
+    first_sends, second_sends = sends_of(env, first), sends_of(env, second)
+    before = sum(1 for c in first_sends if c < second_sends[0])
+    env.log.info(f"{before} cells of VOQ {first} left before VOQ {second} got its first turn")
+    assert before < 30, "one VOQ kept the stream for its whole backlog"
+    turns = sum(1 for c in second_sends if first_sends[0] < c < first_sends[-1])
+    env.log.info(f"VOQ {second} sent {turns} cells while VOQ {first} was still sending")
+    assert turns >= 10, "the stream did not alternate between its VOQs"
+    env.check()
