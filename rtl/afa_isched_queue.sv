@@ -15,28 +15,28 @@ module afa_isched_queue
     afa_qevt_if.sink qevt,
 
     // Second read port for the start pipeline
-    input  logic               lookup_read,
-    input  logic [ VOQ_IW-1:0] lookup_voq,
-    output logic [COUNT_W-1:0] lookup_enqueued,
-    output logic [ EOPS_W-1:0] lookup_eops,
+    input  logic                 lookup_read,
+    input  logic [   VOQ_IW-1:0] lookup_voq,
+    output logic [  COUNT_W-1:0] lookup_enqueued,
+    output logic [   EOPS_W-1:0] lookup_eops,
     output logic [LENGTHS_W-1:0] lookup_lengths,
 
     // Write of the previous cycle, for readers that bypass the RAM
-    output logic               last_write_valid,
-    output logic [ VOQ_IW-1:0] last_write_voq,
-    output logic [COUNT_W-1:0] last_write_enqueued,
-    output logic [ EOPS_W-1:0] last_write_eops,
+    output logic                 last_write_valid,
+    output logic [   VOQ_IW-1:0] last_write_voq,
+    output logic [  COUNT_W-1:0] last_write_enqueued,
+    output logic [   EOPS_W-1:0] last_write_eops,
     output logic [LENGTHS_W-1:0] last_write_lengths,
 
     // Unicast arrival as written this cycle
-    output logic               arrive_valid,
-    output logic [ VOQ_IW-1:0] arrive_voq,
-    output logic               arrive_sop,
-    output logic               arrive_eop,
+    output logic                   arrive_valid,
+    output logic [     VOQ_IW-1:0] arrive_voq,
+    output logic                   arrive_sop,
+    output logic                   arrive_eop,
     output logic [PKT_UNITS_W-1:0] arrive_units,
-    output logic [COUNT_W-1:0] arrive_enqueued,
-    output logic [ EOPS_W-1:0] arrive_eops,
-    output logic [LENGTHS_W-1:0] arrive_lengths
+    output logic [    COUNT_W-1:0] arrive_enqueued,
+    output logic [     EOPS_W-1:0] arrive_eops,
+    output logic [  LENGTHS_W-1:0] arrive_lengths
 );
 
   localparam int unsigned LANE_W = EOPS_W + LENGTHS_W;

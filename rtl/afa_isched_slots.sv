@@ -3,7 +3,7 @@
 module afa_isched_slots
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ     = SIZE_FULL,
+    parameter  afa_size_t   SZ        = SIZE_FULL,
     parameter  int unsigned EOPS_W    = 16,
     parameter  int unsigned LENGTHS   = 8,
     localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
@@ -44,7 +44,7 @@ module afa_isched_slots
     input logic [PKT_UNITS_W-1:0] arrive_units,
     input logic [    COUNT_W-1:0] arrive_enqueued,
     input logic [     EOPS_W-1:0] arrive_eops,
-    input logic [   LENGTHS_W-1:0] arrive_lengths,
+    input logic [  LENGTHS_W-1:0] arrive_lengths,
     input logic                   credit_write_valid,
     input logic [     VOQ_IW-1:0] credit_write_voq,
     input logic [    COUNT_W-1:0] credit_write_value,
@@ -98,23 +98,23 @@ module afa_isched_slots
   localparam int unsigned NEED_W = PKT_UNITS_W + 1;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 abandon;
-    logic [VOQ_IW-1:0]    voq;
-    logic [ADAPTER_W-1:0] dest;
-    logic [COUNT_W-1:0]   dequeued;
-    logic [EOPS_W-1:0]    deq_eops;
-    logic [COUNT_W-1:0]   enqueued;
-    logic [EOPS_W-1:0]    enq_eops;
-    logic                 known;
-    logic [CELLS_W-1:0]   total;
-    logic [2:0]           last_units;
-    logic [CELLS_W-1:0]   sent;
-    logic                 between;
-    logic [COUNT_W-1:0]   credit;
+    logic                                valid;
+    logic                                abandon;
+    logic [VOQ_IW-1:0]                   voq;
+    logic [ADAPTER_W-1:0]                dest;
+    logic [COUNT_W-1:0]                  dequeued;
+    logic [EOPS_W-1:0]                   deq_eops;
+    logic [COUNT_W-1:0]                  enqueued;
+    logic [EOPS_W-1:0]                   enq_eops;
+    logic                                known;
+    logic [CELLS_W-1:0]                  total;
+    logic [2:0]                          last_units;
+    logic [CELLS_W-1:0]                  sent;
+    logic                                between;
+    logic [COUNT_W-1:0]                  credit;
     logic [LENGTHS-1:0][PKT_UNITS_W-1:0] lengths;
-    logic [EOPS_W-1:0]    ann_next;
-    logic [PKT_UNITS_W-1:0] ann_units;
+    logic [EOPS_W-1:0]                   ann_next;
+    logic [PKT_UNITS_W-1:0]              ann_units;
   } slot_t;
 
   typedef struct packed {
@@ -140,6 +140,7 @@ module afa_isched_slots
   logic [SLOTS-1:0] check_valid;
   logic [SLOTS-1:0][VOQ_IW-1:0] check_voq;
   logic [SLOTS-1:0][ADAPTER_W-1:0] check_dest;
+  logic [SLOTS-1:0] check_length_differs;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot status
@@ -344,6 +345,17 @@ module afa_isched_slots
       check_valid[s] = slot[s].valid;
       check_voq[s]   = slot[s].voq;
       check_dest[s]  = slot[s].dest;
+    end
+  end
+
+  // Compare each announcement with the length kept from the arrivals
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [EOPS_W-1:0] complete;
+      complete = slot[s].enq_eops - slot[s].ann_next;
+      check_length_differs[s] = slot[s].valid && head_valid && !head_mcast
+          && head_voq == slot[s].voq && complete != '0 && complete <= EOPS_W'(LENGTHS)
+          && slot[s].lengths[slot[s].ann_next[SLOT_W-1:0]] != head_units;
     end
   end
 

@@ -3,14 +3,14 @@
 module afa_isched_start
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ       = SIZE_FULL,
-    parameter  int unsigned EOPS_W   = 16,
-    parameter  int unsigned LENGTHS  = 8,
-    localparam int unsigned VOQ_IW   = $clog2(SZ.voqs),
+    parameter  afa_size_t   SZ        = SIZE_FULL,
+    parameter  int unsigned EOPS_W    = 16,
+    parameter  int unsigned LENGTHS   = 8,
+    localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
     localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W,
-    localparam int unsigned GROUPS   = SZ.voqs / 8,
-    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    localparam int unsigned SLOT_W   = $clog2(LENGTHS)
+    localparam int unsigned GROUPS    = SZ.voqs / 8,
+    localparam int unsigned GROUP_IW  = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned SLOT_W    = $clog2(LENGTHS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,14 +29,14 @@ module afa_isched_start
     output logic [ MC_GROUP_W-1:0] head_group,
 
     // Events that can enable a start
-    input logic               arrive_valid,
-    input logic [ VOQ_IW-1:0] arrive_voq,
-    input logic               arrive_sop,
-    input logic [COUNT_W-1:0] arrive_enqueued,
-    input logic [ EOPS_W-1:0] arrive_eops,
+    input logic                 arrive_valid,
+    input logic [   VOQ_IW-1:0] arrive_voq,
+    input logic                 arrive_sop,
+    input logic [  COUNT_W-1:0] arrive_enqueued,
+    input logic [   EOPS_W-1:0] arrive_eops,
     input logic [LENGTHS_W-1:0] arrive_lengths,
-    input logic               credit_wake_valid,
-    input logic [ VOQ_IW-1:0] credit_wake_voq,
+    input logic                 credit_wake_valid,
+    input logic [   VOQ_IW-1:0] credit_wake_voq,
 
     // Slot retire and flush completion
     input logic                 retire_valid,
@@ -62,26 +62,26 @@ module afa_isched_start
     output logic [COUNT_W-1:0] lookup_dequeued,
 
     // Table read ports and last writes
-    output logic               table_read,
-    output logic [ VOQ_IW-1:0] table_voq,
-    input  logic [COUNT_W-1:0] table_credit,
-    input  logic [COUNT_W-1:0] table_enqueued,
-    input  logic [ EOPS_W-1:0] table_enq_eops,
+    output logic                 table_read,
+    output logic [   VOQ_IW-1:0] table_voq,
+    input  logic [  COUNT_W-1:0] table_credit,
+    input  logic [  COUNT_W-1:0] table_enqueued,
+    input  logic [   EOPS_W-1:0] table_enq_eops,
     input  logic [LENGTHS_W-1:0] table_lengths,
-    input  logic [COUNT_W-1:0] table_dequeued,
-    input  logic [ EOPS_W-1:0] table_deq_eops,
-    input  logic               credit_write_valid,
-    input  logic [ VOQ_IW-1:0] credit_write_voq,
-    input  logic [COUNT_W-1:0] credit_write_value,
-    input  logic               arrival_write_valid,
-    input  logic [ VOQ_IW-1:0] arrival_write_voq,
-    input  logic [COUNT_W-1:0] arrival_write_enqueued,
-    input  logic [ EOPS_W-1:0] arrival_write_eops,
+    input  logic [  COUNT_W-1:0] table_dequeued,
+    input  logic [   EOPS_W-1:0] table_deq_eops,
+    input  logic                 credit_write_valid,
+    input  logic [   VOQ_IW-1:0] credit_write_voq,
+    input  logic [  COUNT_W-1:0] credit_write_value,
+    input  logic                 arrival_write_valid,
+    input  logic [   VOQ_IW-1:0] arrival_write_voq,
+    input  logic [  COUNT_W-1:0] arrival_write_enqueued,
+    input  logic [   EOPS_W-1:0] arrival_write_eops,
     input  logic [LENGTHS_W-1:0] arrival_write_lengths,
-    input  logic               sched_write_valid,
-    input  logic [ VOQ_IW-1:0] sched_write_voq,
-    input  logic [COUNT_W-1:0] sched_write_dequeued,
-    input  logic [ EOPS_W-1:0] sched_write_eops,
+    input  logic                 sched_write_valid,
+    input  logic [   VOQ_IW-1:0] sched_write_voq,
+    input  logic [  COUNT_W-1:0] sched_write_dequeued,
+    input  logic [   EOPS_W-1:0] sched_write_eops,
 
     // Slot allocation
     output logic                   alloc_valid,
@@ -494,8 +494,7 @@ module afa_isched_start
   end
 
   // Hand announcements of a VOQ in a slot to the slot, which passes on the next one at retire
-  assign head_set = head_unicast
-      && (!active[head_voq] || (retire_valid && retire_voq == head_voq));
+  assign head_set = head_unicast && (!active[head_voq] || (retire_valid && retire_voq == head_voq));
 
   // Update the per-VOQ bits, a set in the same cycle wins over a clear
   always_ff @(posedge clk) begin

@@ -37,7 +37,8 @@ module afa_isched_check
     input logic [SZ.voqs-1:0] active,
     input logic [SLOTS-1:0] slot_valid,
     input logic [SLOTS-1:0][VOQ_IW-1:0] slot_voq,
-    input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest
+    input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest,
+    input logic [SLOTS-1:0] slot_length_differs
 );
 
   logic [255:0] dest_ok_before;
@@ -81,6 +82,10 @@ module afa_isched_check
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4)
   else $error("dequeue FIFO overflow");
 
+  // Announce the same length that arrived with the end of packet
+  assert property (@(posedge clk) disable iff (!rst_n) slot_length_differs == '0)
+  else $error("announced length differs from the arrival's, slots %b", slot_length_differs);
+
   // Allow one slot per VOQ and per stream, each marked active
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -106,30 +111,31 @@ endmodule
 bind afa_isched afa_isched_check #(
     .SZ(SZ)
 ) u_isched_check (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .deq_valid        (deq.valid),
-    .deq_ready        (deq.ready),
-    .deq_op           (deq.op),
-    .deq_mcast        (deq.mcast),
-    .deq_voq          (deq.voq),
-    .deq_link         (deq.link),
-    .pick_valid       (pick.valid),
-    .pick_mcast       (pick.mcast),
-    .pick_dest        (pick.dest),
-    .pick_mc_link     (pick.mc_link),
-    .dest_ok          (pick.dest_ok),
-    .link_ok          (pick.link_ok),
-    .credit_valid     (credit_rx.valid),
-    .credit_ready     (credit_rx.ready),
-    .credit_payload   (credit_rx.payload),
-    .flush_to_credit  (flush_done_valid),
-    .credit_flush_held(u_credit.flush_held),
-    .flush_op_valid   (flush_op_valid),
-    .slots_flush_held (flush_slot_busy),
-    .fifo_count       (u_slots.fifo_count),
-    .active           (u_start.active),
-    .slot_valid       (u_slots.check_valid),
-    .slot_voq         (u_slots.check_voq),
-    .slot_dest        (u_slots.check_dest)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .deq_valid          (deq.valid),
+    .deq_ready          (deq.ready),
+    .deq_op             (deq.op),
+    .deq_mcast          (deq.mcast),
+    .deq_voq            (deq.voq),
+    .deq_link           (deq.link),
+    .pick_valid         (pick.valid),
+    .pick_mcast         (pick.mcast),
+    .pick_dest          (pick.dest),
+    .pick_mc_link       (pick.mc_link),
+    .dest_ok            (pick.dest_ok),
+    .link_ok            (pick.link_ok),
+    .credit_valid       (credit_rx.valid),
+    .credit_ready       (credit_rx.ready),
+    .credit_payload     (credit_rx.payload),
+    .flush_to_credit    (flush_done_valid),
+    .credit_flush_held  (u_credit.flush_held),
+    .flush_op_valid     (flush_op_valid),
+    .slots_flush_held   (flush_slot_busy),
+    .fifo_count         (u_slots.fifo_count),
+    .active             (u_start.active),
+    .slot_valid         (u_slots.check_valid),
+    .slot_voq           (u_slots.check_voq),
+    .slot_dest          (u_slots.check_dest),
+    .slot_length_differs(u_slots.check_length_differs)
 );
