@@ -2,7 +2,9 @@
 
 module afa_reorder_tb
   import afa_pkg::*;
-(
+#(
+    parameter bit FULL_SIZE = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -86,7 +88,7 @@ module afa_reorder_tb
   assign reg_rdata = regs.rdata;
 
   afa_reorder #(
-      .SZ(SIZE_SMALL)
+      .SZ(FULL_SIZE ? SIZE_FULL : SIZE_SMALL)
   ) u_reorder (
       .clk   (clk),
       .rst_n (rst_n),

@@ -300,7 +300,8 @@ async def start_context(bench, source, tclass, first_seq):
     """Open a context at a known sequence with one packet and let the skew hold expire."""
     bench.send(bench.packet_cells(source, tclass, first_seq, [1]))
     await bench.wait_sent()
-    await bench.wait_cycles(bench.skew + 100)
+    # The full-size timer scan visits a context every 128 cycles, so the start may begin that late
+    await bench.wait_cycles(bench.skew + 300)
 
 
 def skewed(cells, rng, skew):

@@ -19,6 +19,19 @@ def test_reorder():
     )
 
 
+def test_reorder_full_size():
+    runner.run(
+        name="reorder_unit_full",
+        file_lists=["dv/unit/reorder/afa_reorder_tb.f"],
+        toplevel="afa_reorder_tb",
+        test_module="reorder_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
+        testcase=["random_skew", "four_wide_drain", "gap_skip_several", "peer_reset_overtake",
+                  "hot_context"],
+    )
+
+
 def test_reach():
     runner.run(
         name="reach_unit",
