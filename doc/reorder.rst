@@ -11,10 +11,17 @@ Reorder engine
 --------------
 
 Descriptors arrive from ``afa_ebuf`` on ``rdesc`` with the cell already stored, and decisions leave
-on ``rel`` in the order they are made. One operation a cycle passes through a two-stage engine. In
-the first cycle the context RAM and the reorder store are read. In the second cycle the engine
-decides, and the new context state and store rows are written back through a two-deep bypass, so
-back-to-back operations on one context see each other's results.
+on ``rel`` in the order they are made. One operation a cycle passes through three stages:
+
+#. The operation is selected and the context RAM and the four store banks are read.
+#. The keys of the four looked-up sequence numbers are compared with the ways of both rows of each
+   bank and with the stash. Writes that the RAM read missed are merged first.
+#. The engine decides. Hits are corrected for the decision made one cycle earlier (an entry it
+   removed, or the entry it inserted), and the context is taken from that decision when it touched
+   the same context. The new context state and store rows are written back, and the releases are
+   registered once more before they enter the release queue.
+
+So back-to-back operations on one context always see each other's results, with no stall.
 
 An operation is one of the following:
 
@@ -264,10 +271,14 @@ order per context.
      - duplicates behind the window, a whole, a broken and an unfinished multicast packet
    * - ``random_loss``
      - six contexts with skew and 2 percent random loss
+   * - ``hot_context``
+     - one context taking a skewed cell every cycle, with 70 percent release backpressure
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, and the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``.
 The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bits, a generation
 step only with a changed epoch, and a stable beacon while it waits.
 
-Run both with ``python -m pytest -q dv/unit/reorder``.
+``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake`` and
+``hot_context`` also run at ``SIZE_FULL``. Run everything with ``python -m pytest -q
+dv/unit/reorder``. All tests passed at the time of writing.
