@@ -153,7 +153,6 @@ module afa_isched_slots
   logic [SLOTS-1:0] slot_unreachable;
   logic [SLOTS-1:0] slot_live;
   logic flush_conflict;
-  logic [31:0] link_ok_padded;
 
   // Next packet of each slot's VOQ
   logic [SLOTS-1:0][EOPS_W-1:0] look_index;
@@ -179,20 +178,10 @@ module afa_isched_slots
   logic [SLOT_IW-1:0] between_index;
   logic [7:0] class_request;
 
-  // Multicast queues, one per class
-  logic [7:0] mc_known;
-  logic [7:0][PKT_UNITS_W-1:0] mc_units;
-  logic [7:0][MC_GROUP_W-1:0] mc_group;
-  logic mc_active;
-  logic [2:0] mc_class;
-  logic [CELLS_W-1:0] mc_total;
-  logic [CELLS_W-1:0] mc_sent;
-  logic [5:0] mc_bucket;
-  logic [LINK_W-1:0] mc_link;
+  // Multicast lane
   logic mc_send_ok;
-  logic [2:0] mc_pointer;
-  logic mc_start;
-  logic [2:0] mc_start_class;
+  logic [2:0] mc_class;
+  logic [LINK_W-1:0] mc_link;
 
   // Issue choice
   logic deq_space;
@@ -256,12 +245,6 @@ module afa_isched_slots
 
   function automatic logic [CELLS_W-1:0] packet_cells(input logic [PKT_UNITS_W-1:0] unit_count);
     return CELLS_W'((unit_count + PKT_UNITS_W'(3)) >> 2);
-  endfunction
-
-  // Multicast flow hash of (group, class) into the 64 buckets
-  function automatic logic [5:0] mc_hash(input logic [MC_GROUP_W-1:0] group_id,
-                                         input logic [2:0] class_id);
-    return group_id[5:0] ^ group_id[11:6] ^ {group_id[12], class_id, 2'b00};
   endfunction
 
   // Find what each slot can do
@@ -435,11 +418,24 @@ module afa_isched_slots
   assign unicast_index = class_index[class_grant];
 
   // Weigh multicast against unicast
-  assign mc_link = pick.mc_bucket_link[mc_bucket];
-  assign link_ok_padded = 32'(pick.link_ok);
-  assign mc_send_ok = mc_active && link_ok_padded[mc_link];
+  afa_isched_mcast u_mcast (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .head_valid (head_valid),
+      .head_mcast (head_mcast),
+      .head_class (head_voq[2:0]),
+      .head_units (head_units),
+      .head_group (head_group),
+      .bucket_link(pick.mc_bucket_link),
+      .link_ok    (pick.link_ok),
+      .send_ok    (mc_send_ok),
+      .send_class (mc_class),
+      .send_link  (mc_link),
+      .sent       (issue == ISSUE_MCAST)
+  );
+
   assign lane_request = {mc_send_ok, class_grant_valid && unicast_found};
-  assign lane_weight = {mc_weight, 4'd1};
+  assign lane_weight  = {mc_weight, 4'd1};
 
   afa_isched_wrr #(
       .N(2),
@@ -606,53 +602,6 @@ module afa_isched_slots
   assign retire_empty = !retire_killed && !retire_more;
   assign retire_announced = !retire_killed
       && slot[retire_index].ann_next == slot[retire_index].deq_eops + EOPS_W'(1);
-
-  // Multicast packets start only once complete, so every cell is queued
-  always_comb begin
-    mc_start = 1'b0;
-    mc_start_class = mc_pointer;
-    for (int step = 7; step >= 0; step--) begin
-      logic [2:0] candidate;
-      candidate = mc_pointer + 3'(step);
-      if (mc_known[candidate]) begin
-        mc_start = !mc_active;
-        mc_start_class = candidate;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mc_known   <= '0;
-      mc_active  <= 1'b0;
-      mc_pointer <= '0;
-    end else begin
-      if (issue == ISSUE_MCAST && mc_sent + CELLS_W'(1) == mc_total) begin
-        mc_active <= 1'b0;
-        mc_known[mc_class] <= 1'b0;
-      end
-      if (mc_start) begin
-        mc_active  <= 1'b1;
-        mc_pointer <= mc_start_class + 3'd1;
-      end
-      if (head_valid && head_mcast) mc_known[head_voq[2:0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_valid && head_mcast) begin
-      mc_units[head_voq[2:0]] <= head_units;
-      mc_group[head_voq[2:0]] <= head_group;
-    end
-    if (mc_start) begin
-      mc_class  <= mc_start_class;
-      mc_total  <= packet_cells(mc_units[mc_start_class]);
-      mc_sent   <= '0;
-      mc_bucket <= mc_hash(mc_group[mc_start_class], mc_start_class);
-    end else if (issue == ISSUE_MCAST) begin
-      mc_sent <= mc_sent + CELLS_W'(1);
-    end
-  end
 
   // Hold a flush until a dequeue cycle is free
   assign flush_slot_busy = flush_held;

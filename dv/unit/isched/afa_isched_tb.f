@@ -14,6 +14,7 @@ rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv
 rtl/afa_isched_age.sv
 rtl/afa_isched_start.sv
+rtl/afa_isched_mcast.sv
 rtl/afa_isched_slots.sv
 rtl/afa_isched.sv
 dv/unit/isched/afa_isched_tb.sv
