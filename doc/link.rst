@@ -31,7 +31,9 @@ Link receiver
 A received word counts only while ``rx_valid`` and ``pcs_ok`` are both high. The receiver frames
 cells by the control flag and the header length, then checks the header CRC-16 and the payload
 CRC-32 in a pipeline. Only whole good cells enter the receive FIFO, so a bad cell leaves no words
-behind. At most one error is counted per received word, as follows.
+behind. The cell assembly reads words from the FIFO into the cell register while their cell is
+still being checked and drops them when the receiver drops the cell. On the mesh testbench a
+full cell of 16 payload words reached the receive arbiter 6 cycles after its last word. At most one error is counted per received word, as follows.
 
 .. list-table::
    :header-rows: 1
