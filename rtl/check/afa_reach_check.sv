@@ -28,6 +28,10 @@ module afa_reach_check
     input logic [CTRL_PAYLOAD_W-1:0] tx_payload
 );
 
+  // Rows learned only for present links
+  assert property (@(posedge clk) disable iff (!rst_n) rx_take |-> 32'(rx_link) < SZ.links)
+  else $error("row learned for absent link %0d", rx_link);
+
   // Rows replaced whole in one cycle
   for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
     assert property (@(posedge clk) disable iff (!rst_n)
