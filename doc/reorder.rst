@@ -273,6 +273,9 @@ order per context.
      - six contexts with skew and 2 percent random loss
    * - ``hot_context``
      - one context taking a skewed cell every cycle, with 70 percent release backpressure
+   * - ``reset_mid_traffic``
+     - a core reset while descriptors are offered, a register read in the first cycle after it, and
+       a fresh start of the context
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, and the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``.

@@ -171,9 +171,10 @@ class Bench:
             await RisingEdge(self.dut.clk)
         assert not self.schedule, f"{len(self.schedule)} descriptors never accepted"
 
-    async def read_register(self, address):
+    async def read_register(self, address, wait_edge=True):
         dut = self.dut
-        await RisingEdge(dut.clk)
+        if wait_edge:
+            await RisingEdge(dut.clk)
         dut.reg_req.value = 1
         dut.reg_write.value = 0
         dut.reg_addr.value = address
@@ -570,4 +571,42 @@ async def hot_context(dut):
     await bench.wait_cycles(600)
     model = bench.check()
     assert model.counts["gap_timeouts"] == 0
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A core reset in mid-traffic takes nothing in or out, and the unit starts clean after it."""
+    bench = Bench(dut, "reset_mid_traffic")
+    await bench.start()
+    await start_context(bench, 2, 2, 700)
+    bench.send(skewed(bench.packet_cells(2, 2, 701, [3] * 40), bench.rng, 10))
+    await bench.wait_cycles(40)
+
+    # Hold reset for a few cycles while descriptors are still offered
+    dut.rst_n.value = 0
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.rdesc_ready.value), "descriptor taken in reset"
+        assert not int(dut.rel_valid.value), "release offered in reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.schedule.clear()
+    bench.accepted.clear()
+    bench.released.clear()
+    dut._log.info("reset released at cycle %d", bench.cycle)
+
+    # A register read in the first cycle after reset sees cleared counters
+    released = await bench.read_register(REG_RELEASED, wait_edge=False)
+    assert released == 0, f"RELEASED {released} after reset"
+
+    # The context starts unknown again and resynchronizes on the new traffic
+    await bench.wait_cycles(200)
+    cells = bench.packet_cells(2, 2, 900, [2] * 30)
+    bench.send(skewed(cells, bench.rng, 10))
+    await bench.wait_sent()
+    await bench.wait_cycles(SKEW_HOLD + 400)
+    model = bench.check()
+    assert model.counts["resyncs"] == 1
     await bench.check_counters(model)
