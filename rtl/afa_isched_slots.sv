@@ -189,6 +189,9 @@ module afa_isched_slots
   logic [VOQ_IW-1:0] flush_held_voq;
   logic [COUNT_W-1:0] flush_held_enqueued;
   logic [EOPS_W-1:0] flush_held_eops;
+  logic flush_arrival;
+  logic [COUNT_W-1:0] flush_enqueued;
+  logic [EOPS_W-1:0] flush_eops;
   logic kill_found;
   logic [SLOT_IW-1:0] kill_index;
   logic free_found;
@@ -612,11 +615,19 @@ module afa_isched_slots
     else if (issue == ISSUE_FLUSH || (flush_held && flush_conflict)) flush_held <= 1'b0;
   end
 
+  // Add cells that arrive while the flush waits, because the ingress buffer frees them too
+  assign flush_arrival = flush_held && arrive_valid && arrive_voq == flush_held_voq;
+  assign flush_enqueued = flush_arrival ? arrive_enqueued : flush_held_enqueued;
+  assign flush_eops = flush_arrival ? arrive_eops : flush_held_eops;
+
   always_ff @(posedge clk) begin
     if (flush_op_valid) begin
       flush_held_voq <= flush_op_voq;
       flush_held_enqueued <= flush_op_enqueued;
       flush_held_eops <= flush_op_eops;
+    end else begin
+      flush_held_enqueued <= flush_enqueued;
+      flush_held_eops <= flush_eops;
     end
   end
 
@@ -627,7 +638,7 @@ module afa_isched_slots
 
   always_ff @(posedge clk) begin
     flush_done_voq <= flush_held_voq;
-    flush_done_enqueued <= flush_held_enqueued;
+    flush_done_enqueued <= flush_enqueued;
   end
 
   // Stage 1 picks the link and writes the dequeued count
@@ -654,8 +665,8 @@ module afa_isched_slots
         stage1_op <= DEQ_FLUSH;
         stage1_voq <= flush_held_voq;
         table_write_voq <= flush_held_voq;
-        table_write_dequeued <= flush_held_enqueued;
-        table_write_eops <= flush_held_eops;
+        table_write_dequeued <= flush_enqueued;
+        table_write_eops <= flush_eops;
       end
       ISSUE_FREE: begin
         stage1_op <= DEQ_FREE;

@@ -429,3 +429,39 @@ async def shared_stream_turns(dut):
     env.log.info(f"VOQ {second} sent {turns} cells while VOQ {first} was still sending")
     assert turns >= 10, "the stream did not alternate between its VOQs"
     env.check()
+
+
+@cocotb.test()
+async def flush_takes_waiting_arrivals(dut):
+    """Cells that arrive while a flush waits for the dequeue FIFO are flushed with it."""
+    env = IschedEnv(dut, "flush-waiting-arrivals")
+    await env.start(age_out=200)
+    dest = 4
+    aged, busy = dest * 8 + 1, 9 * 8 + 0
+    env.reachable &= ~(1 << dest)
+    env.dest_ok &= ~(1 << dest)
+    await env.wait_until(lambda: sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) >= 8, 400,
+                         "age-out flush of the lost destination")
+
+    env.log.info("filling the dequeue FIFO while the ingress buffer takes nothing")
+    env.ready_probability = 0.0
+    env.grant(busy, 100)
+    env.add_packet(busy, 40)
+    await env.wait_cycles(40)
+    flushes_before = sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH)
+    env.arrival_probability = 0.25
+    env.add_packet(aged, 60)
+    await env.wait_until(env.idle, 200, "cells of the aged VOQ queued")
+    env.arrival_probability = 1.0
+    await env.wait_cycles(20)
+    assert sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) == flushes_before
+
+    env.log.info("releasing the dequeue FIFO")
+    env.ready_probability = 1.0
+    await env.wait_until(lambda: sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) > flushes_before,
+                         100, "flush of the aged VOQ")
+    await env.drain()
+    dequeued = await env.read(DEQUEUED_TABLE + aged)
+    env.log.info(f"Q of the aged VOQ {dequeued}, E {env.model.voq[aged].E}")
+    assert dequeued == env.model.voq[aged].E
+    env.check()
