@@ -465,3 +465,21 @@ async def flush_takes_waiting_arrivals(dut):
     env.log.info(f"Q of the aged VOQ {dequeued}, E {env.model.voq[aged].E}")
     assert dequeued == env.model.voq[aged].E
     env.check()
+
+
+@cocotb.test()
+async def backlog_deeper_than_length_list(dut):
+    """Past eight complete packets, starts wait for announcements until the list covers the rest."""
+    env = IschedEnv(dut, "deep-backlog")
+    await env.start()
+    voq = 60
+    packets = [env.add_packet(voq, env.rng.randint(1, 4)) for _ in range(20)]
+    await env.wait_until(env.idle, 100, "backlog queued")
+    env.grant(voq, sum(p.units for p in packets))
+    await env.wait_until(lambda: packets[-1].sent == 1, 1000, "backlog sent")
+    sends = sends_of(env, voq)
+    env.log.info(f"20 packets in {sends[-1] - sends[0] + 1} cycles, the last eight in "
+                 f"{sends[-1] - sends[-8] + 1}")
+    assert sends[-1] - sends[-8] == 7, "the last eight packets did not leave back to back"
+    await env.wait_cycles(30)
+    env.check()
