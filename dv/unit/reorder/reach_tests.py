@@ -188,3 +188,32 @@ async def mesh_beacons(dut):
         assert (header >> 16) & 0xFFFFFFFF == crc, f"beacon CRC 0x{(header >> 16) & 0xFFFFFFFF:08x}, want 0x{crc:08x}"
         assert header >> 125 == 5, "beacon cell type"
         assert (header >> 117) & 0xFF == 6, "beacon source"
+
+
+@cocotb.test()
+async def reset_clears(dut):
+    """A core reset clears the rows, the reachable bits and the peer state, and stops beacons."""
+    bench = ReachBench(dut)
+    await bench.start(mesh=True)
+    await bench.send_row(2, 0x00F0)
+    await bench.seen(7, 1)
+    await bench.seen(7, 0)
+    await bench.cycles(3)
+    await ReadOnly()
+    assert int(dut.link_mask.value) != 0 and int(dut.peer_generation.value) != 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.tx_valid.value), "beacon offered in reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.link_mask.value) == 0, "rows survived reset"
+    assert int(dut.reachable.value) == 0, "reachable bits survived reset"
+    assert int(dut.peer_generation.value) == 0, "generations survived reset"
+    await RisingEdge(dut.clk)
+    resets = await bench.read_register(0x000)
+    assert resets == 0, f"PEER_RESETS {resets} after reset"
+    dut._log.info("reset cleared the table and the peer state")

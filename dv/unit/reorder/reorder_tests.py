@@ -64,6 +64,7 @@ class Bench:
         self.accepted = []
         self.released = []
         self.hold_cycles = 0
+        self.event_counts = [0, 0, 0, 0]
         self.generation = [0] * 256
         self.cells = {}
         self.next_buffer = 1
@@ -159,6 +160,9 @@ class Bench:
                 })
             if int(dut.hold.value):
                 self.hold_cycles += 1
+            events = int(dut.events.value)
+            for bit in range(4):
+                self.event_counts[bit] += (events >> bit) & 1
 
     async def wait_cycles(self, count):
         target = self.cycle + count
@@ -295,6 +299,11 @@ class Bench:
         released = await self.read_register(REG_RELEASED)
         delivered = sum(1 for item in self.released if item["action"] == "deliver")
         assert released == delivered, f"RELEASED {released}, delivered {delivered}"
+
+        # Event pulses, one per counted occurrence
+        pulses = dict(zip(("gap_timeouts", "open_timeouts", "resyncs"), self.event_counts[:3]))
+        for name, count in pulses.items():
+            assert count == model.counts[name], f"{name} events {count}, model {model.counts[name]}"
 
 
 async def start_context(bench, source, tclass, first_seq):
@@ -595,6 +604,7 @@ async def reset_mid_traffic(dut):
     bench.schedule.clear()
     bench.accepted.clear()
     bench.released.clear()
+    bench.event_counts = [0, 0, 0, 0]
     dut._log.info("reset released at cycle %d", bench.cycle)
 
     # A register read in the first cycle after reset sees cleared counters
