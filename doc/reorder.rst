@@ -278,7 +278,8 @@ order per context.
        a fresh start of the context
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
-bump and ``PEER_RESETS``, and the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``.
+bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,
+and what a core reset clears.
 The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bits, a generation
 step only with a changed epoch, and a stable beacon while it waits.
 

@@ -32,6 +32,7 @@ module afa_isched_start
     input logic                 arrive_valid,
     input logic [   VOQ_IW-1:0] arrive_voq,
     input logic                 arrive_sop,
+    input logic                 arrive_eop,
     input logic [  COUNT_W-1:0] arrive_enqueued,
     input logic [   EOPS_W-1:0] arrive_eops,
     input logic [LENGTHS_W-1:0] arrive_lengths,
@@ -113,15 +114,23 @@ module afa_isched_start
   // Stage 0 finds one candidate group per class in flops, stage 1 picks the class and clears the
   // candidate bit, stage 2 reads the count tables, stages 3 and 4 each fold in the table writes of
   // the cycle before, and stage 4 decides. Bypasses are by VOQ at stages 3 and 4: C from the credit
-  // lane, E and its end-of-packet count from the arrival lane, Q and its end-of-packet count from
-  // the issue stage, and the head length from announcements. The arrival and announcement of the
-  // deciding cycle go straight into the new slot. Any write in the deciding cycle that can allow a
-  // start also sets the candidate bit, so the VOQ is decided again.
+  // lane, E, its end-of-packet count and the list of the last eight packet lengths from the arrival
+  // lane, Q and its end-of-packet count from the issue stage, and the announced head length. The
+  // head length comes from the list while the head is among the last eight complete packets, and
+  // from its announcement otherwise. The arrival and announcement of the deciding cycle go
+  // straight into the new slot. Any write in the deciding cycle that can allow a start also sets
+  // the candidate bit, so the VOQ is decided again.
+  //
+  // This pipeline starts only the first packet of a run. The slot then starts each following
+  // packet of its VOQ itself, in the cycle it issues the last cell of the one before, so back-to-
+  // back packets of one VOQ leave at one cell a cycle. Announcements of a VOQ held by a slot go to
+  // the slot, and head_known is set again from the slot at retire.
   //
   // Stalls: a start that meets a full slot table, a busy stream or an unreachable destination sets
   // its candidate bit again. A flush waits while another is in stages 2 to 4 or held by the slots,
   // and a register read waits for the one before it. The slots count each cell in the cycle it is
-  // picked, so back-to-back cells of one VOQ need no bypass.
+  // picked, so back-to-back cells of one VOQ need no bypass. A slot that has chained packets waits
+  // after its last one until their late announcements have arrived, and only then retires.
 
   typedef enum logic [1:0] {
     OP_START,
@@ -506,7 +515,7 @@ module afa_isched_start
       empty <= '1;
     end else begin
       if (stage1_take_start) start_candidate[stage1_start_voq] <= 1'b0;
-      if (arrive_valid && empty[arrive_voq]) start_candidate[arrive_voq] <= 1'b1;
+      if (arrive_valid && (empty[arrive_voq] || arrive_eop)) start_candidate[arrive_voq] <= 1'b1;
       if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
       if (head_unicast) start_candidate[head_voq] <= 1'b1;
       if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;
