@@ -85,7 +85,7 @@ module afa_tb_mesh
     end
   end
 
-  // Link i of A transmits into link i of B and back
+  // Cross link i of A with link i of B
 
   afa_top #(
       .SZ(SIZE_SMALL)

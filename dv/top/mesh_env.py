@@ -30,8 +30,9 @@ VOQS_PER_GROUP = 8
 SYSTEM_SIZE = 2
 WORD_BITS = 128
 WORD_MASK = (1 << WORD_BITS) - 1
+QUIET_DRAIN_CYCLES = 4000
 
-# Short timers so that bring-up and recovery fit the run time
+# Shorten the timers so that bring-up and recovery fit the run time
 TIMERS = {
     regs.CSR_REFRESH_CYCLES: 200,
     regs.CSR_LINK_UP_CYCLES: 200,
@@ -41,7 +42,7 @@ TIMERS = {
     regs.CSR_GAP_TIMEOUT: 600,
 }
 
-# Class weights 1 to 8, different per unit to shake out class mix-ups
+# Give each unit its own class weights to expose a class mix-up between units
 ISCHED_WEIGHTS = 0x87654321
 EBUF_WEIGHTS = 0x12345678
 ESCHED_WEIGHTS = 0x21436587
@@ -151,13 +152,13 @@ class Adapter:
             await self.write(address, value)
         await self.write(regs.CSR_ADAPTER, me | SYSTEM_SIZE << 8)
 
-        # System ports of both adapters
+        # Map the system ports of both adapters
         for dest in range(SYSTEM_SIZE):
             for port in range(PORTS):
                 await self.write(regs.sysport_address(dest << 5 | port),
                                  1 << 11 | voq_base(dest, port))
 
-        # Groups toward both adapters, flows from both at this egress
+        # Point groups at both adapters and flows back at both sources
         for dest in range(SYSTEM_SIZE):
             for port in range(PORTS):
                 group = voq_base(dest, port) // VOQS_PER_GROUP
@@ -171,7 +172,7 @@ class Adapter:
                             | port << 20 | tclass << 25)
                     await self.write(regs.flow_address(flow), word)
 
-        # Multicast ports and weights
+        # Set multicast ports and weights
         for group in range(8):
             await self.write(regs.mc_port_address(group), 1 << 5 | mc_port_of(group))
         await self.write(regs.ISCHED_CLASS_WEIGHT, ISCHED_WEIGHTS)
@@ -193,8 +194,10 @@ class Packet:
         self.data = bytes(data)
         self.mcast = mcast
         self.mc_group = mc_group
-        self.tuser = s_tuser(adapter=dest, port=port, tclass=tclass, mcast=mcast,
-                             mc_group=mc_group)
+        if mcast:
+            self.tuser = s_tuser(tclass=tclass, mcast=1, mc_group=mc_group)
+        else:
+            self.tuser = s_tuser(adapter=dest, port=port, tclass=tclass)
 
     def stream(self):
         return (self.source, self.dest, self.port, self.tclass)
@@ -236,7 +239,7 @@ class MeshEnv:
         self.loss_allowed = False
         self.skipped = []
 
-    # Clocks, reset and monitors
+    # Start clocks and monitors
     async def start(self):
         dut = self.dut
         for adapter in self.adapters:
@@ -300,7 +303,7 @@ class MeshEnv:
                 raise AssertionError(f"{what} not reached within {limit} cycles")
             await self.cycles(16)
 
-    # Bring-up of both adapters
+    # Bring both adapters up
     async def bring_up(self):
         for adapter in self.adapters:
             adapter.presetn.value = 1
@@ -335,11 +338,18 @@ class MeshEnv:
                                          f"LINK_UP {up:#x} reach rows {rows} after {limit} cycles")
                 await self.cycles(50)
 
-    # Traffic and scoreboard
+    # Offer and check packets
     def packet(self, source, dest, port, tclass, size):
         self.ident += 1
         data = self.rng.randbytes(size)
         return Packet(self.ident, source, dest, port, tclass, data)
+
+    def multicast(self, source, dest, group, tclass, size):
+        """Multicast packet from source, expected only at dest on the group's MC_PORT port."""
+        self.ident += 1
+        data = self.rng.randbytes(size)
+        return Packet(self.ident, source, dest, mc_port_of(group), tclass, data, mcast=1,
+                      mc_group=group)
 
     def send(self, packet):
         self.expected[packet.stream()].append(packet)
@@ -373,7 +383,7 @@ class MeshEnv:
                 queue.popleft()
             return
         queue.popleft()
-        if user["error"] or user["mcast"] or user["mc_group"]:
+        if user["error"] or user["mcast"] != packet.mcast or user["mc_group"] != packet.mc_group:
             self.errors.append(f"{packet}: tuser {user}")
         packet.delivered_cycle = self.cycle
         packet.first_cycle = frame.first_cycle
@@ -396,8 +406,17 @@ class MeshEnv:
         """Wait until every packet sent has been delivered or the limit passes."""
         start = self.cycle
         last = -1
+        delivered = len(self.delivered)
+        quiet_since = self.cycle
         while self.outstanding():
             if self.cycle - start > limit:
+                break
+
+            # Stop early where losses are allowed and nothing has arrived for a while
+            if len(self.delivered) != delivered:
+                delivered = len(self.delivered)
+                quiet_since = self.cycle
+            elif self.loss_allowed and self.cycle - quiet_since > QUIET_DRAIN_CYCLES:
                 break
             count = self.outstanding()
             if count != last and (self.cycle - start) % 2000 < 64:
@@ -445,7 +464,7 @@ class MeshEnv:
             self.log.error("not delivered: %s", packet)
         assert not self.errors, f"{len(self.errors)} delivery errors, first: {self.errors[0]}"
         assert not missing, f"{len(missing)} of {self.sent} packets not delivered"
-        # A cut link may frame a partial cell, elsewhere no word may be dropped
+        # Allow CRC errors only after a link cut, which can frame a partial cell
         for side, adapter in enumerate(self.adapters):
             errors = [await adapter.read(regs.link_counter_address(link, 2))
                       for link in range(LINKS)]

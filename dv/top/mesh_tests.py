@@ -172,11 +172,9 @@ async def latency(dut):
         assert egress <= EGRESS_TARGET, f"{size} B: egress latency {egress} cycles"
 
 
-@cocotb.test()
-async def link_cut(dut):
-    env = await setup(dut, "link_cut", 120000)
+async def link_fault(env, cut_link, cut, restore):
+    """Offer traffic both ways across a fault on one link and check delivery resumes."""
     rng = env.rng
-    cut_link = 3
     env.loss_allowed = True
 
     async def offer(count, phase):
@@ -187,15 +185,14 @@ async def link_cut(dut):
             await env.cycles(rng.randint(5, 40))
         env.log.info("cycle %d: %s traffic offered", env.cycle, phase)
 
-    await offer(40, "before the cut")
+    await offer(40, "before the fault")
     before = env.sent
-    env.pcs_ok = [mask & ~(1 << cut_link) for mask in env.pcs_ok]
+    cut()
     env.drive_links()
-    env.log.info("cycle %d: link %d cut in both directions", env.cycle, cut_link)
-    await offer(40, "during the cut")
+    await offer(40, "during the fault")
     cut_cells = list(env.link_cells[0]), list(env.link_cells[1])
 
-    env.pcs_ok = [mask | 1 << cut_link for mask in env.pcs_ok]
+    restore()
     env.drive_links()
     env.log.info("cycle %d: link %d restored", env.cycle, cut_link)
     await env.wait_running()
@@ -209,31 +206,100 @@ async def link_cut(dut):
                      cut_link)
         assert used > 0, f"adapter {side} never used link {cut_link} again"
     lost = env.lost
-    env.log.info("%d packets lost around the cut: %s", len(lost), [p.ident for p in lost])
+    env.log.info("%d packets lost around the fault: %s", len(lost), [p.ident for p in lost])
     late = [p for p in lost if p.ident > restored or p.ident <= before - 20]
-    assert not late, f"packets lost away from the cut: {late}"
-    assert len(lost) <= 24, f"{len(lost)} packets lost for one link cut"
+    assert not late, f"packets lost away from the fault: {late}"
     await env.finish(2000)
+    return lost
+
+
+@cocotb.test()
+async def link_cut(dut):
+    env = await setup(dut, "link_cut", 120000)
+    link = 3
+
+    def cut():
+        env.pcs_ok = [mask & ~(1 << link) for mask in env.pcs_ok]
+        env.log.info("cycle %d: link %d cut in both directions", env.cycle, link)
+
+    def restore():
+        env.pcs_ok = [mask | 1 << link for mask in env.pcs_ok]
+
+    lost = await link_fault(env, link, cut, restore)
+    assert len(lost) <= 24, f"{len(lost)} packets lost for one link cut"
+
+
+@cocotb.test()
+async def link_words_lost(dut):
+    env = await setup(dut, "link_words_lost", 120000)
+    link = 5
+
+    # Stop the words from A to B only, so that A learns of the fault from its reach row alone
+    def cut():
+        env.rx_valid[1] &= ~(1 << link)
+        env.log.info("cycle %d: words on link %d from A to B lost", env.cycle, link)
+
+    def restore():
+        env.rx_valid[1] |= 1 << link
+
+    await link_fault(env, link, cut, restore)
 
 
 @cocotb.test()
 async def slow_egress(dut):
     env = await setup(dut, "slow_egress", 60000)
-    a, b = env.adapters
+    b = env.adapters[1]
     b.sink.set_pause_generator(random_pause(env, 80))
     rng = env.rng
 
-    # Offer more than PORT_THRESHOLD cells to one port of B, which drains at a fifth of a beat
-    for index in range(120):
-        env.send(env.packet(0, 1, 0, rng.randrange(CLASSES), rng.randint(1000, 4000)))
+    # Offer about 370 cells to one port of B, which drains at a fifth of a beat a cycle. That is
+    # well past PORT_THRESHOLD (128) at the egress but inside the ingress buffer above RESERVE.
+    for index in range(80):
+        env.send(env.packet(0, 1, 0, rng.randrange(CLASSES), rng.randint(800, 1500)))
         if index % 40 == 39:
             env.log.info("cycle %d: %d packets offered toward a slow port", env.cycle, index + 1)
-    await env.cycles(3000)
-    queued = 0
-    for voq in range(voq_base(1, 0), voq_base(1, 0) + CLASSES):
-        credit = await a.read(regs.credit_address(voq))
-        dequeued = await a.read(regs.dequeued_address(voq))
-        queued += (credit - dequeued) & 0xFFFFFF
-    env.log.info("cycle %d: %d packets outstanding, %d credit units unspent at A", env.cycle,
-                 env.outstanding(), queued)
-    await env.finish(40000)
+    for _ in range(4):
+        if not env.outstanding():
+            break
+        await env.cycles(1000)
+        free = await b.read(regs.EBUF_FREE_BUFFERS)
+        env.log.info("cycle %d: %d packets outstanding, %d egress buffers free at B", env.cycle,
+                     env.outstanding(), free)
+    dropped = await env.adapters[0].read(regs.PKT_IN_DROP_RESERVE)
+    assert dropped == 0, f"{dropped} packets dropped at the ingress reserve, offer fewer"
+    await env.finish(20000)
+
+
+@cocotb.test()
+async def multicast(dut):
+    env = await setup(dut, "multicast", 30000)
+    for index, size in enumerate((60, 256, 700, 2500, 9216, 130)):
+        source = index % 2
+        env.send(env.multicast(source, 1 - source, index, (5 * index) % CLASSES, size))
+    await env.finish(8000)
+
+
+@cocotb.test()
+async def ingress_overload(dut):
+    env = await setup(dut, "ingress_overload", 60000)
+    a, b = env.adapters
+    b.sink.set_pause_generator(random_pause(env, 80))
+    env.loss_allowed = True
+    rng = env.rng
+
+    # Offer about 1,200 cells, more than the 512 ingress buffers, so that admission drops some
+    for index in range(120):
+        env.send(env.packet(0, 1, 0, rng.randrange(CLASSES), rng.randint(1000, 4000)))
+    env.log.info("cycle %d: 120 packets offered toward a slow port", env.cycle)
+    await env.drain(30000)
+    dropped = 0
+    for name, address in (("DROP_RESERVE", regs.PKT_IN_DROP_RESERVE),
+                          ("DROP_DEPTH", regs.PKT_IN_DROP_DEPTH)):
+        count = await a.read(address)
+        env.log.info("%s %d", name, count)
+        dropped += count
+    lost = env.lost
+    env.log.info("%d packets not delivered, %d dropped at admission", len(lost), dropped)
+    assert dropped > 0, "the offer never reached the ingress reserve"
+    assert len(lost) == dropped, f"{len(lost)} packets missing but {dropped} dropped at admission"
+    await env.finish(2000)
