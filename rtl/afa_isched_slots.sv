@@ -171,6 +171,8 @@ module afa_isched_slots
   logic [SLOTS-1:0] covers_maximum;
   logic [SLOTS-1:0] stale;
   logic [SLOTS-1:0] stream_shared;
+  logic [SLOT_IW-1:0] share_index;
+  logic share_found;
   logic [SLOTS-1:0] chain_ok;
   logic issue_chain;
   logic issue_retire;
@@ -266,6 +268,18 @@ module afa_isched_slots
     end
   end
 
+  // Chaining
+  //
+  // A slot starts the next packet of its VOQ in the cycle it issues the last cell of the current
+  // one, when C - Q after that cell covers the next packet's length, or a maximum packet, and no
+  // other VOQ waits for the stream. The length comes from the list of the last eight lengths of
+  // the VOQ (copied at allocation and replaced by each arrival), from an end of packet arriving in
+  // that cycle, or from an announcement. The ingress buffer announces a chained packet only after
+  // the one before has left, so each slot numbers the announcements of its VOQ by end-of-packet
+  // count and waits between packets, sending nothing, until every announcement due has arrived.
+  // A waiting slot can still chain a packet that arrives, and when no start is possible it
+  // retires in a cycle with no other retire.
+
   // Look up the length of the packet being learned or the one after the current packet
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -277,7 +291,8 @@ module afa_isched_slots
       look_known[s] = look_listed[s] || slot[s].ann_next == look_index[s] + EOPS_W'(1);
       look_units[s] = look_listed[s] ? slot[s].lengths[look_index[s][SLOT_W-1:0]] :
           slot[s].ann_units;
-      // The end of that packet arriving now is taken at once, to save a cycle
+
+      // Take the end of that packet arriving now at once, to save a cycle
       look_arrival[s] = arrive_valid && arrive_eop && arrive_voq == slot[s].voq
           && slot[s].enq_eops == look_index[s];
       take_known[s] = look_known[s] || look_arrival[s];
@@ -308,21 +323,26 @@ module afa_isched_slots
     end
   end
 
-  // Give way at the next packet boundary when another VOQ waits for the stream
+  // Give way at the next packet boundary when another VOQ waits for the stream. One slot is
+  // checked a cycle to keep the compare with every group's destination small, so a slot sees a
+  // waiting VOQ within SLOTS cycles.
+  always_comb begin
+    share_found = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group.dest[g] == slot[share_index].dest
+          && stream_waiting[8*g+int'(slot[share_index].voq[2:0])]
+          && VOQ_IW'(8 * g) != {slot[share_index].voq[VOQ_IW-1:3], 3'b000})
+        share_found = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      share_index   <= '0;
       stream_shared <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic shared;
-        shared = 1'b0;
-        for (int g = 0; g < GROUPS; g++) begin
-          if (group.dest[g] == slot[s].dest && stream_waiting[8*g+int'(slot[s].voq[2:0])]
-              && VOQ_IW'(8 * g) != {slot[s].voq[VOQ_IW-1:3], 3'b000})
-            shared = 1'b1;
-        end
-        stream_shared[s] <= shared;
-      end
+      share_index <= share_index + SLOT_IW'(1);
+      stream_shared[share_index] <= share_found;
     end
   end
 
