@@ -1,0 +1,54 @@
+# Aedicule-FA on ASAP7
+
+AFA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# Build size, SMALL for timing and layout
+AFA_SIZE ?= SMALL
+
+# Unit to build alone (pkt_in, ibuf ...), the whole top when empty
+AFA_UNIT ?=
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(if $(AFA_UNIT),afa_$(AFA_UNIT),afa_top)
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
+
+# Sources
+export VERILOG_FILES = $(addprefix $(AFA_ROOT)/,$(shell cat $(AFA_ROOT)/rtl/afa_top.f))
+export SDC_FILE = $(AFA_ROOT)/syn/constraint.sdc
+export VERILOG_TOP_PARAMS = SZ afa_pkg::SIZE_$(AFA_SIZE)
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+# Skip FSM extraction. On the flattened reduced top it ran for over 30 minutes without finishing,
+# and the state machines keep their encoding as written.
+export SYNTH_ARGS = -noabc -nofsm
+
+# Raise the flow's memory limit for one constant table. Yosys turns the 16 x 1,024-bit shift table
+# of afa_pkt_in_crc into a ROM, which is then mapped to logic. Every RAM goes through the wrappers.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# A unit alone keeps its interface ports, which slang flattens into ports named like qevt.valid
+export SYNTH_SLANG_ARGS = $(if $(AFA_UNIT),--allow-toplevel-iface-ports)
+
+# Leave adders to ABC, not the platform's full-adder cells
+export ADDER_MAP_FILE :=
+
+# Memory macros used by the RAM wrappers
+AFA_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(AFA_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(AFA_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners, slow for setup and fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
