@@ -47,34 +47,6 @@ FLOW_JOBS ?= 4
 FLOW_DESIGN = afa_top_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
 SYN_WORK ?= $(CURDIR)/build/syn
 PNR_WORK ?= $(CURDIR)/build/syn_pnr
-FLOW = nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(FLOW_JOBS)
-
-.PHONY: pnr
-
-# Synthesize and time the netlist at the slow corner
-synth:
-	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@echo "synth: yosys through the flow, report in $(SYN_WORK)/reports"
-	$(FLOW) WORK_HOME=$(SYN_WORK) synth
-	@echo "synth: timing the netlist"
-	$(FLOW) WORK_HOME=$(SYN_WORK) RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl \
-	  RUN_LOG_NAME_STEM=timing_synth run > /dev/null
-	@cat $(SYN_WORK)/reports/asap7/$(FLOW_DESIGN)/base/timing_synth_summary.txt
-
-# Place and route to the final report (outside CI, hours)
-pnr:
-	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@echo "pnr: flow to finish, logs in $(PNR_WORK)/logs"
-	$(FLOW) WORK_HOME=$(PNR_WORK) finish
-
-# OpenROAD flow on ASAP7, reduced size unless AFA_SIZE=FULL
-AFA_SIZE ?= SMALL
-export AFA_SIZE
-FLOW_JOBS ?= 4
-FLOW_DESIGN = afa_top_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
-SYN_WORK ?= $(CURDIR)/build/syn
-PNR_WORK ?= $(CURDIR)/build/syn_pnr
 PNR_UNITS ?= pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr
 FLOW = nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(FLOW_JOBS)
