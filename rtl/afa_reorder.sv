@@ -216,13 +216,17 @@ module afa_reorder
     if (ctx_wr_valid && (ctx_wr_addr == s1_addr)) ctx_s1 = ctx_wr_data;
   end
 
+  // Compare the address with the decision in progress a cycle early
+  logic ctx_same_as_decision;
+
   always_ff @(posedge clk) begin
     ctx_s2_read <= ctx_s1;
+    ctx_same_as_decision <= s2_valid && (s2_addr == s1_addr);
   end
 
   always_comb begin
     ctx_now = ctx_s2_read;
-    if (ctx_wr_valid && (ctx_wr_addr == s2_addr)) ctx_now = ctx_wr_data;
+    if (ctx_wr_valid && ctx_same_as_decision) ctx_now = ctx_wr_data;
   end
 
   // Descriptor store
