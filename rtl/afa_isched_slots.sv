@@ -325,7 +325,7 @@ module afa_isched_slots
 
   // Give way at the next packet boundary when another VOQ waits for the stream. One slot is
   // checked a cycle to keep the compare with every group's destination small, so a slot sees a
-  // waiting VOQ within SLOTS cycles.
+  // waiting VOQ within SLOTS cycles. A new slot starts clear of its previous owner's result.
   always_comb begin
     share_found = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
@@ -343,6 +343,7 @@ module afa_isched_slots
     end else begin
       share_index <= share_index + SLOT_IW'(1);
       stream_shared[share_index] <= share_found;
+      if (alloc_valid && alloc_accept) stream_shared[spare_index] <= 1'b0;
     end
   end
 

@@ -515,7 +515,7 @@ module afa_isched_start
       empty <= '1;
     end else begin
       if (stage1_take_start) start_candidate[stage1_start_voq] <= 1'b0;
-      if (arrive_valid && (empty[arrive_voq] || arrive_eop)) start_candidate[arrive_voq] <= 1'b1;
+      if (arrive_valid && empty[arrive_voq]) start_candidate[arrive_voq] <= 1'b1;
       if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
       if (head_unicast) start_candidate[head_voq] <= 1'b1;
       if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;

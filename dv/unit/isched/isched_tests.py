@@ -428,6 +428,25 @@ async def shared_stream_turns(dut):
     turns = sum(1 for c in second_sends if first_sends[0] < c < first_sends[-1])
     env.log.info(f"VOQ {second} sent {turns} cells while VOQ {first} was still sending")
     assert turns >= 10, "the stream did not alternate between its VOQs"
+
+    env.log.info("packets arriving without credit on one VOQ do not hold up the other")
+    env.grant(first, 30 * 4)
+    await env.wait_cycles(10)
+    first_arrival = len(env.enqueue_log)
+    packets = {first: [], second: []}
+    for _ in range(30):
+        for voq in (first, second):
+            packets[voq].append(env.add_packet(voq, 4))
+    await env.wait_until(lambda: all(p.sent for p in packets[first]), 500, "credited VOQ sent")
+    arrivals = [c for c, v in env.enqueue_log[first_arrival:] if v == first]
+    sends = sends_of(env, first)[-30:]
+    expected = line_rate_span(arrivals)
+    env.log.info(f"30 cells in {sends[-1] - sends[0] + 1} cycles beside a VOQ without credit, "
+                 f"{expected + 1} expected")
+    assert sends[-1] - sends[0] <= expected + 8, "a VOQ without credit slowed its stream"
+    assert not any(p.sent for p in packets[second]), "a VOQ sent without credit"
+    env.grant(second, 30 * 4)
+    await env.wait_until(lambda: all(p.sent for p in packets[second]), 500, "second VOQ sent")
     env.check()
 
 
