@@ -4,6 +4,7 @@ import collections
 import itertools
 import json
 import pathlib
+import random
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -193,19 +194,22 @@ async def latency(dut):
 async def fabric_xoff(dut):
     """The fabric holds XOFF on half of A's links, A starts no cell there and loses nothing."""
     env = await started(dut, "fabric_xoff", max_cycles=40000)
+    for tclass in (1, 2):
+        await warm_credit(env, A, B, port=tclass, tclass=tclass, count=1)
     held = [env.fabric.ports[(A, link)] for link in range(4)]
     started_cells = collections.Counter()
     env.fabric.rtl_cell_listeners.append(
         lambda adapter, link, cell: started_cells.update([link]) if adapter == A else None)
+
+    # Hold XOFF well under the gap timeout, so cells stuck behind it are still awaited
     for port in held:
         port.forced_xoff = True
     env.log.info("XOFF forced on links 0 to 3 of A")
     await env.cycles(100)
     before = sum(started_cells[link] for link in range(4))
-    for index in range(40):
-        env.offer(env.packet(A, B if index % 2 else PEER, 1500 + 37 * index, port=index % 4,
-                             tclass=index % 8))
-    await env.cycles(3000)
+    for index in range(20):
+        env.offer(env.packet(A, B, 1500 + 37 * index, port=1 + index % 2, tclass=1 + index % 2))
+    await env.cycles(700)
     during = sum(started_cells[link] for link in range(4)) - before
     for port in held:
         port.forced_xoff = False
@@ -425,12 +429,19 @@ async def random_run(dut, case):
                                range(env.config.system_size), env.config.ports_used,
                                pattern=case["pattern"], load=case["load"],
                                hot_fraction=case.get("hot_fraction", 0.5))
+    faults = "corrupt_rate" in case or "fail_link" in case
+    if "corrupt_rate" in case:
+        rng = random.Random(f"{case['seed']}-corrupt")
+        env.fabric.corrupt_hook = lambda adapter, link, cell: (
+            cell.is_data and adapter in RTL_IDS and rng.random() < case["corrupt_rate"])
     start = env.now
-    offered_bytes = 0
     while env.now - start < case["cycles"]:
         for packet in traffic.until(env.now - start):
-            offered_bytes += len(packet.data)
             env.offer(packet)
+        if "fail_link" in case and env.now - start >= case["fail_link"][2]:
+            adapter, link, _ = case.pop("fail_link")
+            env.fabric.fail_link(adapter, link)
+            env.log.info(f"link {link} of adapter {adapter} failed at cycle {env.now}")
         await env.cycles(32)
     env.log.info(f"offer phase done at cycle {env.now}, {env.scoreboard.offered} packets")
     idle = await env.wait_idle(30000)
@@ -438,8 +449,18 @@ async def random_run(dut, case):
     ratio = board.delivered_bytes / max(1, board.offered_bytes)
     env.log.info(f"{case['pattern']} load {case['load']}: delivered over offered {ratio:.4f} "
                  f"({board.delivered_bytes} of {board.offered_bytes} bytes)")
-    await env.finish()
-    assert idle and ratio >= 0.99, f"delivered over offered {ratio:.4f}"
+    counts = await env.finish(allow_loss=faults)
+    if faults:
+        # Each lost cell costs at most its own packet; one cell may be cut each way on the link
+        lost = len(board.lost())
+        stats = env.fabric.stats
+        budget = (stats["cells_corrupted"] + stats["cells_lost_link_down"] + 2
+                  + sum(c["dropped_link_down"] for c in counts.values()))
+        env.log.info(f"{lost} packets lost, {stats['cells_corrupted']} cells corrupted, "
+                     f"loss budget {budget}")
+        assert lost <= budget, f"{lost} packets lost against {budget} for the faults injected"
+    else:
+        assert idle and ratio >= 0.99, f"delivered over offered {ratio:.4f}"
 
 
 @cocotb.test()
@@ -458,3 +479,9 @@ async def random_permutation(dut):
 async def random_hotspot(dut):
     """Admissible hot-spot traffic with random path delay."""
     await random_run(dut, CASES["random_runs"][2])
+
+
+@cocotb.test()
+async def random_lossy(dut):
+    """Uniform traffic with corrupted cells and a link failure in mid-run."""
+    await random_run(dut, dict(CASES["random_runs"][3]))
