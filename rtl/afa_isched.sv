@@ -240,7 +240,6 @@ module afa_isched
       .arrive_valid          (arrive_valid),
       .arrive_voq            (arrive_voq),
       .arrive_sop            (arrive_sop),
-      .arrive_eop            (arrive_eop),
       .arrive_enqueued       (arrive_enqueued),
       .arrive_eops           (arrive_eops),
       .arrive_lengths        (arrive_lengths),

@@ -32,7 +32,6 @@ module afa_isched_start
     input logic                 arrive_valid,
     input logic [   VOQ_IW-1:0] arrive_voq,
     input logic                 arrive_sop,
-    input logic                 arrive_eop,
     input logic [  COUNT_W-1:0] arrive_enqueued,
     input logic [   EOPS_W-1:0] arrive_eops,
     input logic [LENGTHS_W-1:0] arrive_lengths,
