@@ -402,7 +402,7 @@ Credit cell (``cell_type`` 4), sent by the destination to a source adapter:
      - Meaning
    * - [7:0]
      - ``session``
-     - the source's session echoed from the last status adopted for its flows
+     - the source session stored in the flows of every entry, which all share one session
    * - [15:8]
      - ``valid``
      - entry *i* is present when bit *i* is set
