@@ -124,6 +124,10 @@ The engine compares the generation stored in each context with ``peer.generation
 whenever it touches the context. On a change the open packet is discarded, the context expects
 sequence number 0, its tag is incremented and a purge walk drops the cells held under the old tag.
 The new sequence space runs at once, because entries of the old tag never match a lookup.
+``afa_reach`` changes the generation two cycles after the cell is reported on ``peer.seen_*``, and
+``afa_reorder`` samples it in the cycle after it takes a descriptor. So the first cell of a new
+epoch must be reported at least one cycle before its descriptor is offered on ``rdesc``, or that
+cell is judged against the old sequence space.
 
 The start of a context is unknown after the adapter's own reset and after four out-of-window cells
 in a row. The first three of those cells are dropped, the fourth is held as the first arrival, and
