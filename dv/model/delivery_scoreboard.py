@@ -87,7 +87,9 @@ class Scoreboard:
         return "matches no packet offered on that stream (corrupt or misrouted)"
 
     def outstanding(self):
-        return sum(len(q) for q in self.expected.values())
+        """Packets still owed, leaving out those that must be dropped."""
+        return sum(1 for key, queue in self.expected.items() for packet in queue
+                   if (key, packet.ident) not in self.must_drop)
 
     def lost(self):
         """Packets never delivered, excluding those that were meant to be dropped."""

@@ -369,13 +369,21 @@ class PairEnv:
         data = bytes(rng.getrandbits(8) for _ in range(length))
         return Packet(data=data, dest=dest, port=port, tclass=tclass, source=source, **fields)
 
-    async def wait_idle(self, limit=20000):
-        """Wait until every source has sent its packets and the scoreboard owes nothing."""
+    async def wait_idle(self, limit=20000, quiet=None):
+        """Wait until the sources are empty and nothing is owed, or, with quiet set, until
+        nothing has been delivered for that many cycles, because lost packets stay owed."""
         start = self.now
+        last_count = -1
+        last_change = self.now
         while self.now - start < limit:
             busy = any(not rtl.source.idle() for rtl in self.rtl)
             if not busy and self.scoreboard.outstanding() == 0:
                 return True
+            if self.scoreboard.delivered != last_count:
+                last_count = self.scoreboard.delivered
+                last_change = self.now
+            elif quiet is not None and not busy and self.now - last_change >= quiet:
+                return False
             await self.cycles(128)
         return False
 

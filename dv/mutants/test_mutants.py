@@ -1,0 +1,56 @@
+"""Run each mutant of the table against its test and expect the test to fail."""
+
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+import pytest
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+
+# Units whose own tests pass, so their mutants run in CI
+UNITS_IN_CI = set()
+
+
+def rows():
+    """Yield the table rows as dictionaries."""
+    fields = ["id", "seed", "kind", "path", "line", "old", "new", "test"]
+    for text in TABLE.read_text().splitlines():
+        if text and not text.startswith("#"):
+            yield dict(zip(fields, text.split("\t")))
+
+
+def unit_of(row):
+    """Return the unit whose test catches the mutant."""
+    test = pathlib.PurePosixPath(row["test"])
+    return test.name if test.parent.name == "unit" else "top"
+
+
+SELECTED = [row for row in rows() if unit_of(row) in UNITS_IN_CI]
+
+
+@pytest.mark.parametrize("row", SELECTED, ids=[row["id"] for row in SELECTED])
+def test_mutant_is_caught(row):
+    # Apply the mutant to a private copy of rtl/
+    work = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["path"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    assert lines[number].strip() == row["old"], f"{row['id']}: line {row['line']} has changed"
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+
+    # Run the mutant's test against the copy
+    print(f"mutant {row['id']}: {row['path']}:{row['line']} -> {row['new']}", flush=True)
+    env = dict(os.environ, AFA_RTL_ROOT=str(work), AFA_BUILD_TAG="_" + row["id"])
+    result = subprocess.run(
+        [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", str(ROOT / row["test"])],
+        cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+    output = result.stdout + result.stderr
+    assert "%Error" not in output, f"{row['id']} does not build:\n{output[-3000:]}"
+    assert result.returncode != 0, f"{row['id']} survived its test {row['test']}"
