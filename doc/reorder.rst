@@ -124,10 +124,11 @@ The engine compares the generation stored in each context with ``peer.generation
 whenever it touches the context. On a change the open packet is discarded, the context expects
 sequence number 0, its tag is incremented and a purge walk drops the cells held under the old tag.
 The new sequence space runs at once, because entries of the old tag never match a lookup.
-``afa_reach`` changes the generation two cycles after the cell is reported on ``peer.seen_*``, and
-``afa_reorder`` samples it in the cycle after it takes a descriptor. So the first cell of a new
-epoch must be reported at least one cycle before its descriptor is offered on ``rdesc``, or that
-cell is judged against the old sequence space.
+``afa_reach`` changes the generation in the cycle after the cell is reported on ``peer.seen_*``,
+and ``afa_reorder`` samples it in the cycle after it takes a descriptor. So the first cell of a new
+epoch must be reported no later than its descriptor is offered on ``rdesc``, or that cell is judged
+against the old sequence space. In the adapter the report comes one cycle ahead of the
+descriptor.
 
 The start of a context is unknown after the adapter's own reset and after four out-of-window cells
 in a row. The first three of those cells are dropped, the fourth is held as the first arrival, and
@@ -211,7 +212,7 @@ registered and is set when a link in ``link_mask[d]`` is up and set in ``ACTIVE_
 
 Every good cell is reported on ``peer.seen_*``. The first cell from a peer after this adapter's
 reset records its epoch. A later cell with a different epoch records the new epoch, increments the
-peer's 3-bit ``generation`` and counts one in ``PEER_RESETS``, two cycles after it is reported.
+peer's 3-bit ``generation`` and counts one in ``PEER_RESETS``, one cycle after it is reported.
 
 In mesh mode, while ``running`` is set, a beacon naming this adapter is queued once per
 ``REFRESH_CYCLES`` cycles for every link that is present, up and active, and sent on

@@ -126,22 +126,14 @@ module afa_reach
     end
   end
 
-  // Register the observed source and epoch
+  // Observed source and epoch, already registered in afa_rxarb
   logic seen_valid;
   logic [ADAPTER_W-1:0] seen_source;
   logic seen_epoch;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seen_valid  <= 1'b0;
-      seen_source <= '0;
-      seen_epoch  <= 1'b0;
-    end else begin
-      seen_valid  <= peer.seen_valid;
-      seen_source <= peer.seen_source;
-      seen_epoch  <= peer.seen_epoch;
-    end
-  end
+  assign seen_valid  = peer.seen_valid;
+  assign seen_source = peer.seen_source;
+  assign seen_epoch  = peer.seen_epoch;
 
   // Per-peer epoch and generation
   logic [ADAPTERS-1:0] peer_known;
