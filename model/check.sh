@@ -1,11 +1,9 @@
 #!/usr/bin/env bash
 # Model-check one configuration
-#
-# usage: check.sh NAME MODEL [expect=pass|fail] [CONST=VALUE ...]
-# Each CONST=VALUE replaces that constant of MODEL before rumur runs.
 
 set -euo pipefail
 
+# Name, model, optional expect=pass or expect=fail, then CONST=VALUE overrides
 name=$1
 model=$2
 shift 2

@@ -17,7 +17,7 @@ const
   EGRESS_RESETS: 1;
   APB_RESETS: 1;
 
-  -- rule choices, 1 is the rule as specified in doc/credit.rst
+  -- rule variants, 1 selects the current rule
   ECHO_PER_FLOW: 1;
   APB_KEEPS_SESSION: 1;
   NO_BEHIND_ADOPTION: 1;
@@ -200,7 +200,7 @@ begin
   return source[v].arrived[0] = source[v].size[0];
 end;
 
--- Shift one VOQ's counts so Q is zero; every rule compares counts only by difference
+-- Shift one VOQ's counts so Q is zero, which loses nothing because rules compare only differences
 procedure normalize(v: voq_t);
 var base: count_t;
 begin

@@ -11,7 +11,7 @@ const
   LAG: 2;
   DRAIN_CYCLES: 24;
 
-  -- bypasses, 1 is the pipeline as specified in doc/credit.rst
+  -- bypasses and lock timing, 1 selects the current pipeline
   PICK_BYPASS_WRITE: 1;
   PICK_BYPASS_WRITTEN: 1;
   CREDIT_BYPASS_WRITE: 1;
@@ -56,7 +56,6 @@ type
     valid: boolean;
     voq: voq_t;
     dequeue: dequeue_t;
-    release: boolean;
   end;
 
   credit_op_t: record
@@ -231,7 +230,6 @@ begin
   w.valid := false;
   undefine w.voq;
   undefine w.dequeue;
-  undefine w.release;
 end;
 
 procedure clear_credit_write(var w: credit_write_t);
@@ -309,7 +307,6 @@ begin
       d.started := true;
       next_write.valid := true;
       next_write.voq := v;
-      next_write.release := false;
       true_lock.held := true;
       true_lock.voq := v;
       if a.complete[h] & d.sent = a.size[h] then
@@ -317,10 +314,9 @@ begin
         d.sent := 0;
         d.done := (d.done + 1) % 4;
         true_done[v] := (true_done[v] + 1) % 4;
-        -- the finished slot keeps no state the next packet could see
+        -- clear the finished slot, which nothing reads again, to keep the state space small
         arrival_ram[v].size[h] := 1;
         arrival_ram[v].idle[h] := false;
-        next_write.release := true;
         true_lock.held := false;
         undefine true_lock.voq;
       endif;

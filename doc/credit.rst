@@ -1,0 +1,384 @@
+Credit protocol
+---------------
+
+A unicast packet leaves its VOQ only against credit granted by the destination adapter. The
+source keeps three cumulative counts per VOQ and the destination keeps two per flow. Status cells
+carry the source's counts to the destination, and credit cells carry the destination's grant back.
+Every message carries whole counts rather than increments, so a lost, repeated or reordered cell
+costs only the wait for the next one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Count
+     - Held by
+     - Meaning
+   * - E
+     - ``afa_req``, per VOQ
+     - units enqueued, advanced by ``cell_units`` of each enqueued cell
+   * - Q
+     - ``afa_isched``, per VOQ
+     - units dequeued, advanced by ``cell_units`` of each picked cell
+   * - C
+     - ``afa_isched`` and ``afa_req``, per VOQ
+     - the newest G accepted from a credit cell
+   * - R
+     - ``afa_esched``, per flow
+     - the newest E seen in a status cell, the flow's request
+   * - G
+     - ``afa_esched``, per flow
+     - units granted to the flow
+
+Counts are in units of 64 bytes and are ``COUNT_W`` (24) bits wide. They wrap, so they are only
+ever compared by serial arithmetic: a is newer than b when (a − b) mod 2\ :sup:`24` is neither 0
+nor 2\ :sup:`23` or more (``afa_pkg::count_newer``). Where this section writes a difference such as
+C − Q, it is the signed serial difference. A count never moves backwards. A message whose count is
+not newer than the one held is ignored.
+
+Sessions
+~~~~~~~~
+
+``SESSION`` is an 8-bit number in the APB domain. It is incremented each time the core leaves
+reset, and the core samples it (``cfg.session``) only at that moment. Bit 0 is the epoch bit of
+every cell header, which ``afa_reach`` and ``afa_reorder`` use. The credit protocol uses the whole
+number: a status cell carries the source's session, and a credit cell echoes it back.
+
+An APB reset alone must not change ``SESSION``. When ``presetn`` rises, ``SESSION`` is loaded from
+``cfg.session``, so it reads the session in use and the next core reset moves to a number that the
+peers have not seen. If ``SESSION`` were cleared instead, a later core reset could reuse the session
+in use, and a credit meant for the previous session would be accepted (case
+``credit_apb_reset_session``).
+
+Two core resets that a peer never sees are harmless, because the session still differs from the
+one the peer stored. Only 256 unseen resets would wrap it. After a power-up the count restarts, so
+if a peer may still hold state from before the power-up, write ``SESSION`` with a number not used
+before it (for example one kept by software across power cycles) before you release ``rst_n``.
+
+Status cells
+~~~~~~~~~~~~
+
+``afa_req`` sends a status cell for an aligned group of eight VOQs with (E, C) of each VOQ and the
+source's session. A group is sent by the paced scanner once per refresh period while one of its
+VOQs changed or has credit outstanding (E newer than C), and at once through the priority queue when
+one of its VOQs goes from idle to backlogged.
+
+At the destination each entry applies to flow ``first_flow`` + *i*. The flow adopts the status
+(R := E, G := C, and the status session is stored) when one of these holds:
+
+* the flow has not been synchronized since reset or since its ``FLOW`` entry was written;
+* the status session differs from the stored session;
+* C is newer than G.
+
+Otherwise R := E when E is newer, and the resend rule below is checked. A C behind G is not a
+reason to adopt. A status can trail the credits in flight by as many grants as the destination
+makes in one round trip, which at 800 Gb/s and 1 us of fabric delay is about 100 credits, so
+adopting on a lag of a few credits would roll G back in normal operation (case
+``credit_behind_rollback``). A C behind G is what a lost credit looks like, and the resend rule
+handles it. Every reset of the source changes the session, so no consistency test on C is needed to
+detect one.
+
+C can be ahead of G in the stored session only after the destination was reset and adopted a
+status taken before the source received credits still in flight. That adoption corrects G.
+
+Grants and the idle budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port's shaper earns one credit of 32 units at its configured rate. A credit goes to a flow of
+that port whose R is newer than its G, and raises G by 32. G therefore ends at most 31 units ahead
+of R. Credit granted beyond R is idle credit, which the source may spend at any time, so the
+destination limits it. Idle credit is the sum, over the flows whose G is newer than R, of
+(G − R + 144). The 144 covers the overdraft of an idle start. A grant that would make G newer than
+R and the sum larger than ``IDLE_BUDGET`` sets G to R instead. A grant never raises the sum above
+the budget. After a destination reset, adoption can restore idle credit that the destination had
+forgotten, so the sum can exceed the budget until it drains, and no further idle credit is granted
+meanwhile.
+
+Credit cells and the session echo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A credit cell carries up to eight (VOQ, G) entries for one source and one session. Each entry
+echoes the session stored in its own flow, and entries of flows whose stored sessions differ are
+never packed into one cell. After a source reset some flows of that source have adopted the new
+session while others still hold the old one and keep granting against the old R. Their credits must
+echo the old session so the source ignores them. An echo taken from the last status adopted for the
+source would give those credits the new session (case ``credit_echo_per_flow``).
+
+``afa_isched`` accepts an entry when the cell's session equals ``cfg.session`` and G is newer than
+C. It then sets C := G, counts ``CREDITS_ACCEPTED`` and passes the new C to ``afa_req`` on
+``cevt``. Any other entry is counted in ``CREDITS_IGNORED``. The session check is what stops a
+credit of the previous session from giving a VOQ emptied by a reset a credit far beyond its
+backlog (case ``credit_stale_after_source_reset``).
+
+Start rule
+~~~~~~~~~~
+
+The head packet of a unicast VOQ may start when one of these holds:
+
+a. it is complete (announced on ``afa_head_if``) and C − Q is at least its ``pkt_units``;
+b. it is still arriving and C − Q is at least a maximum packet (144 units);
+c. its first cell arrived while the VOQ held nothing queued or in flight (E equal to Q) and
+   C − Q is above 0. This is the idle start.
+
+A started packet runs to its end as its cells arrive and never waits for credit in mid-flight. The
+next packet of the VOQ again needs (a), (b) or (c). After an idle start Q can pass C, by less than
+one maximum packet.
+
+Resend
+~~~~~~
+
+A credit is sent again only when a status shows a C older than a G that had been sent at least one
+refresh period before the status arrived. The resend carries the flow's current G. A status that
+crosses a credit in flight therefore causes no resend, and a lost credit is resent after the first
+status that arrives one refresh period after it. Statuses keep coming while credit is outstanding,
+so the loss is always seen.
+
+Resets
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Event
+     - Effect on the protocol
+   * - source core reset
+     - E, Q and C of every VOQ restart at 0 and the session moves on. The source sends nothing
+       until the quiet timer expires, so its cells of the previous session arrive before any of the
+       new one. Each flow adopts the next status of the new session.
+   * - destination core reset
+     - Every flow becomes unsynchronized and grants nothing until it adopts a status. Credits
+       already in flight are still accepted, and the next status that shows C ahead of G corrects
+       G.
+   * - APB reset alone
+     - No effect. ``SESSION`` keeps the session in use.
+
+Bounds
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bound
+     - Reason
+   * - C − Q is at most (E − Q) + 32
+     - G stays within 31 units of R, R never passes E, and the session check keeps credits of a
+       previous session out
+   * - Q − C is below 144
+     - only an idle start can overdraw, by less than one maximum packet
+   * - idle credit at or below ``IDLE_BUDGET``
+     - grants are cut at the budget, except after a destination reset as described above
+
+``afa_isched`` state pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-VOQ tables of ``afa_isched`` are RAMs behind ``afa_ram_1r1w``. An operation issues the
+read of its VOQ's entry in one cycle (read), uses the data in the next (compute) and writes the
+result in the cycle after that (write). A read in the cycle of a write to the same address returns
+the old word. Each table has a single writer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Table
+     - Written by
+     - Read by
+   * - C
+     - credit path
+     - credit path, pick path
+   * - Q, started, cells sent, packets done
+     - pick path
+     - pick path, enqueue path (idle flag)
+   * - arrival: E, packet lengths, complete and idle flags
+     - enqueue and head events
+     - pick path
+   * - stream lock
+     - pick path, in its compute stage
+     - pick path
+
+A path that reads a table and writes it back must see its own two newest writes to the same VOQ.
+The read of a value written one cycle earlier is not yet in the RAM, and the read of a value
+written in the same cycle returns the old word. These bypasses are required:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bypass
+     - Without it
+   * - pick path, write stage to compute stage (same VOQ one cycle apart)
+     - a pick one cycle after a pick of the same VOQ reads the old Q and takes the same cell again
+   * - pick path, last cycle's write to compute stage (same VOQ two cycles apart)
+     - the same, for picks two cycles apart
+   * - credit path, write stage to compute stage
+     - an older G arriving in the next cycle is compared with the old C, accepted, and lowers C
+   * - credit path, last cycle's write to compute stage
+     - the same, for credits two cycles apart
+
+The stream lock is a flop set and cleared in the compute stage of the pick that starts or ends a
+packet, so the next cycle's pick sees it. Updated in the write stage, it lets the other VOQ of the
+stream start a packet in between (case ``credit_pipe_stream_lock``).
+
+The other cross reads need no bypass, because every value they read only grows and an older value
+only makes the decision more cautious. The pick path may read C from the RAM without the credit
+path's writes, which delays a start by at most two cycles after a credit. It may read the arrival
+table one cycle old, which hides a cell for one cycle. The enqueue path may compute the idle flag
+from a Q that lags picks in flight, which can only miss an idle start, never grant a false one.
+
+Model checking
+~~~~~~~~~~~~~~
+
+Two rumur models in ``model/`` check these rules. ``make model`` generates, compiles and runs each
+configuration through ``model/check.sh`` and fails on a violation, a deadlock or a run that does not
+finish within 300 seconds.
+
+``credit_msg.m`` is the message model. One source with one or two VOQs sends status cells to one
+destination with one flow per VOQ, and the destination sends credit cells back. It models the
+enqueue of packets cell by cell, the start rule with the idle start, dequeue, the status triggers,
+adoption, grants with the idle budget, packing with the session echo, the resend rule, core resets
+of either adapter with the quiet period, and an APB reset. The fabric holds a bounded number of
+cells, and can lose, delay and reorder them until losses and resets stop.
+
+``isched_pipe.m`` is the pipeline model. It clocks the read, compute and write stages of the pick
+path and the credit path cycle by cycle, with the tables above and exactly the bypasses listed.
+Any VOQ may be proposed for a pick in any cycle, and a credit from a pool of grants, resends and
+reordered credits may arrive in the same cycle. Enqueue events arrive between cycles.
+
+The models check:
+
+* C − Q never above the backlog plus one credit, and Q − C below one maximum packet;
+* idle credit within the budget while the destination has not been reset, and no grant that
+  passes it;
+* the destination's G never below the C that the source holds or will receive in the same session,
+  so no credit is ever used that the destination does not count;
+* no message that its receiver does not expect: a credit that would carry C past the backlog plus
+  one credit, and a status of the stored session with C ahead of G before any destination reset;
+* no deadlock (rumur's stuck-state check, with an explicit rest state once everything drained);
+* no starvation: in the message model, from every reachable state, once losses and resets stop,
+  a state with every VOQ drained is reachable (rumur ``liveness``); in the pipeline model every VOQ
+  drains within 24 cycles under a fair schedule once losses and new packets stop;
+* in the pipeline, no second pick of a cell already taken, no pick of a cell not yet enqueued, no
+  start without credit outside the idle start, no interleaving of two packets in a stream, and no
+  C that moves backwards.
+
+Each configuration and its run time as measured by ``make model`` (rumur 2025.02.02, 2 threads,
+``cc -O2 -mcx16``, on a shared 8-core machine with a load average near 16). The run times include
+the liveness proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 15 15
+
+   * - Run
+     - Configuration
+     - States
+     - Time
+   * - ``msg_one``
+     - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
+       cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
+     - 1,627,600
+     - 99 s
+   * - ``msg_pair``
+     - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
+       in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
+     - 1,144,116
+     - 79 s
+   * - ``pipe_one``
+     - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
+     - 238,540
+     - 8 s
+   * - ``pipe_pair``
+     - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
+     - 1,690,993
+     - 87 s
+
+``make model`` then runs nine variants that must fail, each with one rule or one bypass taken back
+to its earlier form. Each fails in under 10 seconds with the counterexample listed below. All 13
+runs took 7 minutes 27 seconds including compilation.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* One source, one destination and one port: no class weights, shaper rates, ``port_full``,
+  multicast, reachability, link slots, abandon or flush, and no ``FLOW`` table writes.
+* Status groups of one VOQ, and credit cells of at most two entries.
+* Refresh timing is reduced to one flag per flow that records whether G has been unchanged for a
+  refresh period since it was sent. The model resends no earlier than the rule does.
+* The idle sum is exact. A sum a few cycles old, which lets closely spaced grants pass the budget by
+  their own idle credit, is not covered.
+* Counts of 3 and 4 bits with bounded fabric delay: no message falls more than 2 units (1 in
+  ``msg_pair``) behind Q, which stands for the 24-bit counts that no real delay can wrap.
+* Sessions are abstract values. A reset takes a session that no cell, flow or adapter still holds,
+  except after an APB reset in the variant that clears ``SESSION``. Wrap after 256 unseen resets
+  and software writes to ``SESSION`` are not covered.
+* ``msg_pair`` has no APB reset and only one source reset, and ``pipe_pair`` only one credit in
+  flight. Both were cut down to stay under five minutes. ``msg_one`` and ``pipe_one`` cover those
+  cases for one VOQ.
+* The pipeline model proposes any VOQ instead of modelling the weighted round robin and the ready
+  flops, reads the arrival table in the compute stage (one cycle later than the RTL may, which the
+  argument above shows is safe), and has one stream.
+
+Decisions made for the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A core reset clears E, Q and C to 0, and ``afa_req`` starts with no changed group, so a VOQ that
+  stays empty sends no status after a reset. Its flow keeps the old state until the VOQ is next
+  backlogged, and its credits echo the old session and are ignored.
+* The quiet period is taken as: an adapter that was reset sends nothing until every cell it sent
+  before the reset has been delivered or lost.
+* The bound checked is the one stated, the backlog plus one credit. The grant rule alone would
+  allow 31 units, which the models do not check.
+* The budget invariant is checked only before any destination reset, because adoption after one
+  restores idle credit that was granted before it. The grant assertion is checked always.
+* Counts are shifted after every step so that Q is 0. Every rule compares counts only by
+  difference, so this loses nothing and removes the absolute offset from the state.
+
+Counterexamples and tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier rules that the models rejected, and the missing bypasses, are written as directed
+cases in ``dv/tests/cases/``. Each lists the messages in order and the expected outcome. Each case
+is to be replayed by the directed test named in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 22 24
+
+   * - Case
+     - Variant that fails
+     - Property that fails first
+     - Replayed by
+   * - ``credit_stale_after_source_reset``
+     - ``cx_no_session``
+     - destination G covers the source
+     - ``dv/unit/isched`` test ``credit_cases``
+   * - ``credit_apb_reset_session``
+     - ``cx_apb_clears_session``
+     - destination G covers the source
+     - ``dv/unit/csr`` test ``apb_reset_keeps_session``
+   * - ``credit_echo_per_flow``
+     - ``cx_echo_per_source``
+     - destination G covers the source
+     - ``dv/unit/ebuf`` esched test ``credit_cases``
+   * - ``credit_behind_rollback``
+     - ``cx_behind_adoption``
+     - destination G covers the source
+     - ``dv/unit/ebuf`` esched test ``credit_cases``
+   * - ``credit_pipe_back_to_back``
+     - ``cx_no_pick_bypass_write``
+     - second pick of a cell already taken
+     - ``dv/unit/isched`` test ``credit_cases``
+   * - ``credit_pipe_pick_gap``
+     - ``cx_no_pick_bypass_written``
+     - second pick of a cell already taken
+     - ``dv/unit/isched`` test ``credit_cases``
+   * - ``credit_pipe_credit_reorder``
+     - ``cx_no_credit_bypass_write``, ``cx_no_credit_bypass_written``
+     - credit count moved backwards
+     - ``dv/unit/isched`` test ``credit_cases``
+   * - ``credit_pipe_stream_lock``
+     - ``cx_lock_in_write``
+     - two packets interleave in a stream
+     - ``dv/unit/isched`` test ``credit_cases``
