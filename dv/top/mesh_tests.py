@@ -3,7 +3,7 @@
 import cocotb
 
 import afa_regs as regs
-from mesh_env import CLASSES, PORTS, MeshEnv, voq_base
+from mesh_env import CLASSES, LINKS, PORTS, MeshEnv, voq_base
 
 SIZES = (1, 64, 192, 256, 257, 1500, 4096, 9216)
 PACK_MAX_BYTES = 192
@@ -30,17 +30,18 @@ def random_pause(env, busy_percent):
 @cocotb.test()
 async def single_packets(dut):
     env = await setup(dut, "single_packets", 60000)
-    cases = [(size, source, index % PORTS, (index + source) % CLASSES)
-             for index, size in enumerate(SIZES) for source in (0, 1)]
-    for size, source, port, tclass in cases:
-        packet = env.packet(source, 1 - source, port, tclass, size)
-        env.send(packet)
-        await env.drain(4000)
-        if env.outstanding() or env.errors:
-            env.log.error("%s failed, stopping the sweep", packet)
-            break
-        env.log.info("%s delivered, %d cycles from first to last beat out", packet,
-                     packet.delivered_cycle - packet.first_cycle)
+    for index, size in enumerate(SIZES):
+        for source in (0, 1):
+            port = index % PORTS
+            tclass = (index + source) % CLASSES
+            packet = env.packet(source, 1 - source, port, tclass, size)
+            env.send(packet)
+            await env.drain(4000)
+            if env.outstanding() or env.errors:
+                env.log.error("%s failed", packet)
+                break
+            env.log.info("%s delivered, %d cycles from first to last beat out", packet,
+                         packet.delivered_cycle - packet.first_cycle)
     await env.finish(2000)
 
 
