@@ -121,10 +121,6 @@ class Flow:
         self.sent = collections.deque()      # (time, G) of credit sends
 
 
-class Counters(collections.Counter):
-    pass
-
-
 class AdapterModel:
     """Transaction-level adapter, used as reference and as a peer on the fabric model."""
 
@@ -139,7 +135,7 @@ class AdapterModel:
         self.depth_limit = 256
         self.reserve = 40
         self.delivered = []
-        self.counters = Counters()
+        self.counters = collections.Counter()
         self.reset(0)
 
     # State after a core reset

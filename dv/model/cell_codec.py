@@ -169,9 +169,8 @@ def idle_word(fc):
 IDLE_WORDS = (idle_word(0), idle_word(1), idle_word(2), idle_word(3))
 
 
-def join_payload(words, length):
-    data = b"".join(w.to_bytes(WORD_BYTES, "little") for w in words)
-    return data
+def join_payload(words):
+    return b"".join(w.to_bytes(WORD_BYTES, "little") for w in words)
 
 
 def check_cell(header, words):
@@ -189,7 +188,7 @@ def check_cell(header, words):
         return faults
     if len(words) != payload_words(cell.length):
         faults.append(f"{len(words)} payload words for length {cell.length}")
-    data = join_payload(words, cell.length)
+    data = join_payload(words)
     if zlib.crc32(data) != cell.crc32:
         faults.append("payload crc32")
     if any(data[cell.length:]):
@@ -201,7 +200,7 @@ def check_cell(header, words):
 
 def decode_cell(header, words):
     cell = unpack_header(header)
-    cell.payload = join_payload(words, cell.length)[:cell.length]
+    cell.payload = join_payload(words)[:cell.length]
     return cell
 
 

@@ -117,7 +117,6 @@ class RtlAdapter:
         self.source.log.setLevel(logging.WARNING)
         self.sink.log.setLevel(logging.WARNING)
         self.in_reset = True
-        self.session = 0
 
     async def read(self, addr, error_expected=False):
         return await self.apb.read(addr, error_expected=error_expected)
