@@ -371,7 +371,8 @@ async def run_stream(env, voq, name, sizes, extra_credit):
     measured = len(sends) / (sends[-1] - sends[0] + 1)
     env.log.info(f"{name}: {len(packets)} packets, {len(sends)} cells, {measured:.3f} cells a "
                  f"cycle, {expected:.3f} expected")
-    gaps = [(k, sends[k] - sends[k - 1] - 1) for k in range(1, len(sends)) if sends[k] - sends[k - 1] > 1]
+    gaps = [(k, sends[k] - sends[k - 1] - 1) for k in range(1, len(sends))
+            if sends[k] - sends[k - 1] > 1]
     if gaps:
         env.log.info(f"{name}: idle cycles after cell (index, cycles): {gaps[:12]}")
     assert measured >= 0.99 * expected, f"{name} stream at {measured:.3f} cells a cycle"
