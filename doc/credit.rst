@@ -279,24 +279,24 @@ the liveness proof.
      - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
        cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
      - 1,627,600
-     - 99 s
+     - 92 s
    * - ``msg_pair``
      - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
        in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
      - 1,144,116
-     - 79 s
+     - 82 s
    * - ``pipe_one``
      - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
      - 238,540
-     - 8 s
+     - 12 s
    * - ``pipe_pair``
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
-     - 87 s
+     - 85 s
 
 ``make model`` then runs nine variants that must fail, each with one rule or one bypass taken back
-to its earlier form. Each fails in under 10 seconds with the counterexample listed below. All 13
-runs took 7 minutes 27 seconds including compilation.
+to its earlier form. Each fails within 12 seconds with the counterexample listed below. All 13
+runs took 7 minutes 41 seconds including compilation.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
