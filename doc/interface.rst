@@ -116,12 +116,14 @@ value, so you must program the tables again. The APB-side ``SESSION`` register i
 the core samples it. The adapter then sends nothing but idle words until you set
 ``CONTROL.enable`` and the quiet timer (``QUIET_CYCLES``) has expired, which ``STATUS.running``
 shows. The quiet time is longer than any fabric path, so no cell of the previous session can arrive
-after a cell of the new one. ``s_axis_tready`` rises with ``STATUS.running``. The first APB access
+after a cell of the new one. ``s_axis_tready`` rises with ``STATUS.running``, and once the ingress buffer has cleared its queue
+tables (one queue a cycle, 2,056 cycles at full size), whichever comes later. The first APB access
 after reset ends is served normally.
 
 While ``presetn`` is low, ``PREADY`` is low and an access in flight is abandoned. Traffic,
 configuration and counters are untouched because they live in the core domain. The session number
-in use does not change, because the core samples it only when the core leaves reset.
+in use does not change, because the core samples it only when the core leaves reset, and
+``SESSION`` is loaded again from the core's value when ``presetn`` rises.
 
 Top-level ports
 ---------------
