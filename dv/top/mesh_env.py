@@ -32,6 +32,9 @@ WORD_BITS = 128
 WORD_MASK = (1 << WORD_BITS) - 1
 QUIET_DRAIN_CYCLES = 4000
 
+# Whether the adapters were left running with nothing in flight by a passing test
+SYSTEM_STATE = {"clean": False}
+
 # Shorten the timers so that bring-up and recovery fit the run time
 TIMERS = {
     regs.CSR_REFRESH_CYCLES: 200,
@@ -217,10 +220,16 @@ class MeshEnv:
         self.log.setLevel(logging.INFO)
         self.rng = random.Random(name)
 
+        # Reuse adapters that the previous test left running and clean, and reset them otherwise
+        self.reused = SYSTEM_STATE["clean"]
+        SYSTEM_STATE["clean"] = False
+
         # Hold resets and clocks low before the drivers first touch the bus, because the
         # checkers are only disabled by a reset that is already low at the first evaluation
-        for signal in (dut.clk, dut.pclk, dut.a_rst_n, dut.b_rst_n, dut.a_presetn, dut.b_presetn):
-            signal.value = Immediate(0)
+        if not self.reused:
+            for signal in (dut.clk, dut.pclk, dut.a_rst_n, dut.b_rst_n, dut.a_presetn,
+                           dut.b_presetn):
+                signal.value = Immediate(0)
         self.adapters = [Adapter(self, "a", 0), Adapter(self, "b", 1)]
         self.cycle = 0
         self.max_cycles = max_cycles
@@ -238,16 +247,20 @@ class MeshEnv:
         self.tracing = False
         self.loss_allowed = False
         self.skipped = []
+        self.crc_baseline = [[0] * LINKS, [0] * LINKS]
 
     # Start clocks and monitors
     async def start(self):
         dut = self.dut
         for adapter in self.adapters:
-            adapter.rst_n.value = 0
-            adapter.presetn.value = 0
-            adapter.rx_valid.value = 0
-            adapter.pcs_ok.value = 0
             adapter.m_tready.value = 1
+            if not self.reused:
+                adapter.rst_n.value = 0
+                adapter.presetn.value = 0
+                adapter.rx_valid.value = 0
+                adapter.pcs_ok.value = 0
+        if self.reused:
+            self.drive_links()
         await Timer(1, "ns")
 
         Clock(dut.clk, CLK_PS, unit="ps").start()
@@ -304,7 +317,15 @@ class MeshEnv:
             await self.cycles(16)
 
     # Bring both adapters up
-    async def bring_up(self):
+    async def bring_up(self, fresh=False):
+        if self.reused and not fresh:
+            await self.wait_running()
+            self.crc_baseline = [await self.crc_errors(side) for side in (0, 1)]
+            self.log.info("adapters left running by the previous test, reused at cycle %d",
+                          self.cycle)
+            return
+        if self.reused:
+            await self.reset()
         for adapter in self.adapters:
             adapter.presetn.value = 1
         await self.cycles(10)
@@ -320,6 +341,17 @@ class MeshEnv:
             await adapter.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE | regs.CONTROL_MESH)
         await self.wait_running()
         self.log.info("both adapters running with every link up at cycle %d", self.cycle)
+
+    async def reset(self):
+        """Reset both cores and APB sides of adapters that were left running."""
+        for adapter in self.adapters:
+            adapter.rst_n.value = 0
+            adapter.presetn.value = 0
+        await self.cycles(20)
+
+    async def crc_errors(self, side):
+        adapter = self.adapters[side]
+        return [await adapter.read(regs.link_counter_address(link, 2)) for link in range(LINKS)]
 
     async def wait_running(self, links=ALL_LINKS, limit=20000):
         start = self.cycle
@@ -465,9 +497,13 @@ class MeshEnv:
         assert not self.errors, f"{len(self.errors)} delivery errors, first: {self.errors[0]}"
         assert not missing, f"{len(missing)} of {self.sent} packets not delivered"
         # Allow CRC errors only after a link cut, which can frame a partial cell
-        for side, adapter in enumerate(self.adapters):
-            errors = [await adapter.read(regs.link_counter_address(link, 2))
-                      for link in range(LINKS)]
+        for side in (0, 1):
+            errors = [count - base for count, base in zip(await self.crc_errors(side),
+                                                          self.crc_baseline[side])]
             assert self.loss_allowed or not any(errors), f"adapter {side} CRC_ERRORS {errors}"
         self.log.info("%d packets sent, %d delivered whole and in order by cycle %d", self.sent,
                       self.sent - len(self.lost), self.cycle)
+
+        # Let the APB host close its last access before the test ends and its task is killed
+        await self.cycles(20)
+        SYSTEM_STATE["clean"] = True

@@ -3,7 +3,7 @@
 import cocotb
 
 import afa_regs as regs
-from mesh_env import CLASSES, LINKS, PORTS, MeshEnv, voq_base
+from mesh_env import CLASSES, PORTS, MeshEnv, voq_base
 
 SIZES = (1, 64, 192, 256, 257, 1500, 4096, 9216)
 PACK_MAX_BYTES = 192
@@ -13,10 +13,10 @@ INGRESS_TARGET = 48
 EGRESS_TARGET = 40
 
 
-async def setup(dut, name, max_cycles):
+async def setup(dut, name, max_cycles, fresh=False):
     env = MeshEnv(dut, name, max_cycles)
     await env.start()
-    await env.bring_up()
+    await env.bring_up(fresh)
     return env
 
 
@@ -30,18 +30,17 @@ def random_pause(env, busy_percent):
 @cocotb.test()
 async def single_packets(dut):
     env = await setup(dut, "single_packets", 60000)
-    for index, size in enumerate(SIZES):
-        for source in (0, 1):
-            port = index % PORTS
-            tclass = (index + source) % CLASSES
-            packet = env.packet(source, 1 - source, port, tclass, size)
-            env.send(packet)
-            await env.drain(4000)
-            if env.outstanding() or env.errors:
-                env.log.error("%s failed", packet)
-                break
-            env.log.info("%s delivered, %d cycles from first to last beat out", packet,
-                         packet.delivered_cycle - packet.first_cycle)
+    cases = [(size, source, index % PORTS, (index + source) % CLASSES)
+             for index, size in enumerate(SIZES) for source in (0, 1)]
+    for size, source, port, tclass in cases:
+        packet = env.packet(source, 1 - source, port, tclass, size)
+        env.send(packet)
+        await env.drain(4000)
+        if env.outstanding() or env.errors:
+            env.log.error("%s failed, stopping the sweep", packet)
+            break
+        env.log.info("%s delivered, %d cycles from first to last beat out", packet,
+                     packet.delivered_cycle - packet.first_cycle)
     await env.finish(2000)
 
 
@@ -162,7 +161,8 @@ async def measure_latency(env, size, port, tclass):
 
 @cocotb.test()
 async def latency(dut):
-    env = await setup(dut, "latency", 40000)
+    # Start from reset, because traffic of earlier tests may have used up the idle credit budget
+    env = await setup(dut, "latency", 40000, fresh=True)
     results = []
     for size, port, tclass in ((64, 1, 2), (1024, 2, 4), (1500, 3, 6)):
         results.append((size,) + await measure_latency(env, size, port, tclass))
@@ -252,6 +252,8 @@ async def slow_egress(dut):
     b.sink.set_pause_generator(random_pause(env, 80))
     rng = env.rng
 
+    dropped_before = await env.adapters[0].read(regs.PKT_IN_DROP_RESERVE)
+
     # Offer about 370 cells to one port of B, which drains at a fifth of a beat a cycle. That is
     # well past PORT_THRESHOLD (128) at the egress but inside the ingress buffer above RESERVE.
     for index in range(80):
@@ -265,7 +267,7 @@ async def slow_egress(dut):
         free = await b.read(regs.EBUF_FREE_BUFFERS)
         env.log.info("cycle %d: %d packets outstanding, %d egress buffers free at B", env.cycle,
                      env.outstanding(), free)
-    dropped = await env.adapters[0].read(regs.PKT_IN_DROP_RESERVE)
+    dropped = await env.adapters[0].read(regs.PKT_IN_DROP_RESERVE) - dropped_before
     assert dropped == 0, f"{dropped} packets dropped at the ingress reserve, offer fewer"
     await env.finish(20000)
 
@@ -287,6 +289,9 @@ async def ingress_overload(dut):
     env.loss_allowed = True
     rng = env.rng
 
+    before = {address: await a.read(address)
+              for address in (regs.PKT_IN_DROP_RESERVE, regs.PKT_IN_DROP_DEPTH)}
+
     # Offer about 1,200 cells, more than the 512 ingress buffers, so that admission drops some
     for index in range(120):
         env.send(env.packet(0, 1, 0, rng.randrange(CLASSES), rng.randint(1000, 4000)))
@@ -295,7 +300,7 @@ async def ingress_overload(dut):
     dropped = 0
     for name, address in (("DROP_RESERVE", regs.PKT_IN_DROP_RESERVE),
                           ("DROP_DEPTH", regs.PKT_IN_DROP_DEPTH)):
-        count = await a.read(address)
+        count = await a.read(address) - before[address]
         env.log.info("%s %d", name, count)
         dropped += count
     lost = env.lost
