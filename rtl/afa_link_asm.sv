@@ -36,6 +36,7 @@ module afa_link_asm
 
   // Read words of a cell still being checked, and drop them when the receiver rewinds.
   // A dropped cell's last word is never written, so a cell read to its end is committed.
+  // No word is read in a rewind cycle, because the write pointer may fall below it.
   assign ahead = read_pointer - commit_pointer;
   assign read_ahead = ahead != '0 && !ahead[ADDR_W];
   assign discard = rewind && read_ahead;
@@ -47,7 +48,7 @@ module afa_link_asm
       fifo_header.length
   ) : issue_left;
   assign issue_header = issue_count == '0;
-  assign fifo_read = (!word_held || capture) && (read_pointer != write_pointer) && !discard;
+  assign fifo_read = (!word_held || capture) && (read_pointer != write_pointer) && !rewind;
   assign fifo_address = read_pointer[ADDR_W-1:0];
 
   // Issue reads one word a cycle
