@@ -35,6 +35,8 @@ access during core reset   ``PSLVERR`` with read data 0, except ``SESSION`` and 
 core reset mid-access      the access ends with ``PSLVERR``
 core reset ends            core registers at their reset values, ``SESSION`` + 1 in both domains
 APB reset mid-access       the access is abandoned, the core drops it if it has not finished
+APB reset alone            ``SESSION`` reads the session in use (``cfg.session``)
+both resets overlap        ``SESSION`` restarts at 0 and the core leaves reset with session 1
 first access after either  served normally
 =========================  =====================================================================
 
@@ -43,11 +45,28 @@ request it sees in reset with an error, so the APB side needs no view of ``rst_n
 After an APB reset the APB side waits 8 ``pclk`` cycles and for the core to be idle before it raises
 a new request, so a request cut by the reset is finished or dropped first.
 
+Session
+-------
+
 The core loads ``cfg.session`` with the synchronized ``SESSION`` plus one while ``rst_n`` is low.
 The APB side adds one to ``SESSION`` when it sees ``rst_n`` rise, a software write in the same cycle
 taking precedence. Both therefore agree when a core reset lasts at least three ``pclk`` cycles and
 ``SESSION`` is not written as the reset ends. Release ``presetn`` before ``rst_n`` at power-on for
-the same reason. An APB reset alone clears ``SESSION`` to 0 but leaves ``cfg.session`` as it is.
+the same reason.
+
+An APB reset alone must not change ``SESSION``. While ``presetn`` is low, ``SESSION`` is loaded
+from ``cfg.session`` through a synchronizer that keeps running in the APB reset, so when
+``presetn`` rises it reads the session in use and the next core reset moves to a number the peers
+have not seen. ``cfg.session`` changes only during a core reset, and it is taken only after the
+core has been seen out of reset for two ``pclk`` samples.
+
+If the core is in reset when ``presetn`` rises, the APB side cannot tell the event from a power-on,
+because the core's session is being recomputed from ``SESSION`` and neither domain holds a value
+it can trust. ``SESSION`` is then cleared to 0, and the core leaves reset with session 1. The same
+happens when a core reset starts and ends inside one APB reset. Hold ``presetn`` low for at least
+four ``pclk`` cycles with ``pclk`` running, so the synchronizers have settled. If a peer may still
+hold state of an earlier session, write ``SESSION`` with a number not used before you release
+``rst_n``, as after a power-up.
 
 Timing of the mode bits
 -----------------------
@@ -66,17 +85,19 @@ Tests
 ``dv/unit/csr`` drives the unit with the cocotbext-apb host, a core clock of 2,352 ps and a
 ``pclk`` of 10 ns, and stands in for the ten units with answers after random delays.
 
-===================  =========================================================================
-Test                 Checks
-===================  =========================================================================
-test_registers       reset values, random writes with strobes, ``cfg`` fields, unused offsets
-test_unit_windows    every window, read-merge-write of partial writes, windows 11 to 15
-test_unit_timeout    ``PSLVERR`` after 256 core cycles with the request held that long
-test_interrupts      event latching, masks into ``irq``, W1C with strobes
-test_inject          one arm pulse per arming write, target and double-bit fields
-test_running         ``cfg.running`` 100 to 104 cycles after enable with ``QUIET_CYCLES`` = 100
-test_core_reset      ``PSLVERR`` in and across a core reset, first access after it, session count
-test_apb_reset       APB reset in a slow write, first access after it, core state untouched
-===================  =========================================================================
+=============================  ========================================================================
+Test                           Checks
+=============================  ========================================================================
+test_registers                 reset values, random writes with strobes, ``cfg`` fields, unused offsets
+test_unit_windows              every window, read-merge-write of partial writes, windows 11 to 15
+test_unit_timeout              ``PSLVERR`` after 256 core cycles with the request held that long
+test_interrupts                event latching, masks into ``irq``, W1C with strobes
+test_inject                    one arm pulse per arming write, target and double-bit fields
+test_running                   ``cfg.running`` 100 to 104 cycles after enable with ``QUIET_CYCLES`` = 100
+test_core_reset                ``PSLVERR`` in and across a core reset, first access after it, session count
+test_apb_reset                 APB reset in a slow write, first access after it, core state untouched
+test_apb_reset_keeps_session   case ``credit_apb_reset_session``, written and wrapped sessions, and
+                               resets that overlap
+=============================  ========================================================================
 
 Every test passes.

@@ -87,6 +87,7 @@ module afa_csr
       .bridge_error(bridge_error),
       .core_rst_n  (rst_n),
       .core_running(cfg.running),
+      .core_session(cfg.session),
       .session     (session)
   );
 

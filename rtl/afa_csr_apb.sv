@@ -27,6 +27,7 @@ module afa_csr_apb
     input  logic                  bridge_error,
     input  logic                  core_rst_n,
     input  logic                  core_running,
+    input  logic [ SESSION_W-1:0] core_session,
     output logic [ SESSION_W-1:0] session
 );
 
@@ -49,7 +50,10 @@ module afa_csr_apb
   logic       [$clog2(DRAIN_CYCLES+1)-1:0] drain;
   logic                                    ack_sync;
   logic                                    core_rst_n_sync;
+  logic                                    core_rst_n_last;
   logic                                    core_rst_n_seen;
+  logic                                    core_up;
+  logic       [             SESSION_W-1:0] core_session_sync;
   logic                                    running_sync;
   logic                                    local_access;
   logic       [                      13:0] word;
@@ -66,16 +70,32 @@ module afa_csr_apb
       .sync_out(ack_sync)
   );
 
-  // Reset to "out of reset" so that an APB reset alone never counts as a core reset exit
+  // Keep these running through an APB reset, which loads SESSION from the core's session
   afa_sync #(
       .WIDTH      (1),
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_rst_sync (
       .clk     (pclk),
-      .rst_n   (presetn),
+      .rst_n   (1'b1),
       .async_in(core_rst_n),
       .sync_out(core_rst_n_sync)
   );
+
+  afa_sync #(
+      .WIDTH      (SESSION_W),
+      .RESET_VALUE('0)
+  ) u_session_sync (
+      .clk     (pclk),
+      .rst_n   (1'b1),
+      .async_in(core_session),
+      .sync_out(core_session_sync)
+  );
+
+  // Trust the session bus only once the core has been seen out of reset for two samples. It
+  // changes only during a core reset, and the extra sample covers bits that settle a cycle apart.
+  always_ff @(posedge pclk) core_rst_n_last <= core_rst_n_sync;
+
+  assign core_up = core_rst_n_sync && core_rst_n_last;
 
   afa_sync #(
       .WIDTH      (1),
@@ -109,8 +129,10 @@ module afa_csr_apb
       prdata          <= '0;
       pslverr         <= 1'b0;
       bridge_req      <= 1'b0;
-      session         <= '0;
-      core_rst_n_seen <= 1'b1;
+      core_rst_n_seen <= core_up;
+
+      // Keep the session in use, or start again from 0 with the core in reset as at power-on
+      session         <= core_up ? core_session_sync : '0;
     end else begin
       if (drain != '0) drain <= drain - 1'b1;
       core_rst_n_seen <= core_rst_n_sync;

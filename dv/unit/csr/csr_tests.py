@@ -293,6 +293,118 @@ async def test_apb_reset(dut):
         assert len(unit.writes) - writes_before <= 1, "abandoned write repeated"
         assert dut.cfg_running.value == 1 and dut.cfg_enable.value == 1
         assert unsigned(dut.cfg_session) == core_session
-        assert await env.apb.read(address(0, SESSION)) == 0
+        assert await env.apb.read(address(0, SESSION)) == core_session
         assert await env.apb.read(address(0, STATUS)) == 1
+    env.check_errors()
+
+
+async def apb_reset_pulse(env, cycles=3):
+    env.dut.presetn.value = 0
+    env.apb_idle()
+    await env.apb_cycles(cycles)
+    env.dut.presetn.value = 1
+    await env.apb_cycles(2)
+
+
+async def core_reset_pulse(env, cycles=4):
+    await RisingEdge(env.dut.clk)
+    env.dut.rst_n.value = 0
+    await env.apb_cycles(cycles)
+    await RisingEdge(env.dut.clk)
+    env.dut.rst_n.value = 1
+    await env.apb_cycles(4)
+
+
+async def read_session(env):
+    return await env.apb.read(address(0, SESSION))
+
+
+@cocotb.test()
+async def test_apb_reset_keeps_session(dut):
+    """An APB reset alone keeps SESSION, so the next core reset takes a session not used yet."""
+    env = CsrEnv(dut, "apb_reset_session")
+    await env.start()
+    await env.apb.write(address(0, QUIET_CYCLES), 20)
+
+    # Bring the source up with session 1 and traffic enabled
+    assert await read_session(env) == 1
+    assert unsigned(dut.cfg_session) == 1
+    await env.apb.write(address(0, CONTROL), 1)
+    await env.core_cycles(40)
+    assert dut.cfg_running.value == 1
+
+    # Pulse presetn alone and read SESSION back
+    dut._log.info("APB reset alone with session 1 in use")
+    await apb_reset_pulse(env)
+    session = await read_session(env)
+    assert session == 1, f"SESSION reads {session} after an APB reset, expected the session in use 1"
+    assert unsigned(dut.cfg_session) == 1
+    assert dut.cfg_running.value == 1 and dut.cfg_enable.value == 1, "traffic stopped"
+    assert await env.apb.read(address(0, STATUS)) == 1
+
+    # Reset the core and check it moves to session 2
+    dut._log.info("core reset after the APB reset")
+    await core_reset_pulse(env)
+    await env.apb.write(address(0, QUIET_CYCLES), 20)
+    await env.apb.write(address(0, CONTROL), 1)
+    for _ in range(20):
+        if await env.apb.read(address(0, STATUS)) == 1:
+            break
+        await env.core_cycles(10)
+    else:
+        raise AssertionError("STATUS.running never read 1 after the core reset")
+    assert unsigned(dut.cfg_session) == 2, f"session in use {unsigned(dut.cfg_session)}, expected 2"
+    assert unsigned(dut.cfg_session) & 1 == 0, "epoch bit is not 0"
+    assert await read_session(env) == 2
+
+    # Keep a written session and a wrapped one across APB resets
+    for written in (0x7E, 0xFF):
+        dut._log.info("APB reset with session 0x%02x written before the core reset", written)
+        await env.apb.write(address(0, SESSION), written)
+        await core_reset_pulse(env)
+        in_use = (written + 1) & 0xFF
+        assert unsigned(dut.cfg_session) == in_use
+        for _ in range(2):
+            await apb_reset_pulse(env)
+            session = await read_session(env)
+            assert session == in_use, f"SESSION 0x{session:x}, expected 0x{in_use:x}"
+            assert unsigned(dut.cfg_session) == in_use
+        await core_reset_pulse(env)
+        assert unsigned(dut.cfg_session) == (in_use + 1) & 0xFF
+        assert await read_session(env) == (in_use + 1) & 0xFF
+
+    # Reset the core inside the APB reset and release it first
+    dut._log.info("core reset inside an APB reset")
+    await env.apb.write(address(0, SESSION), 0x40)
+    await core_reset_pulse(env)
+    assert unsigned(dut.cfg_session) == 0x41
+    dut.presetn.value = 0
+    env.apb_idle()
+    await env.apb_cycles(3)
+    await core_reset_pulse(env)
+    dut.presetn.value = 1
+    await env.apb_cycles(2)
+    session = await read_session(env)
+    assert session == unsigned(dut.cfg_session) == 1, \
+        f"SESSION 0x{session:x}, cfg.session 0x{unsigned(dut.cfg_session):x}, expected 1 for both"
+
+    # Release presetn while the core is still in reset
+    dut._log.info("presetn rises while the core is in reset")
+    await env.apb.write(address(0, SESSION), 0x90)
+    await core_reset_pulse(env)
+    assert unsigned(dut.cfg_session) == 0x91
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await env.apb_cycles(4)
+    await apb_reset_pulse(env)
+    assert await env.apb.read(address(0, STATUS)) == 0x2
+    session = await read_session(env)
+    assert session == 0, f"SESSION 0x{session:x} with the core in reset, expected 0"
+    await env.apb_cycles(4)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await env.apb_cycles(4)
+    session = await read_session(env)
+    assert session == unsigned(dut.cfg_session) == 1, \
+        f"SESSION 0x{session:x}, cfg.session 0x{unsigned(dut.cfg_session):x}, expected 1 for both"
     env.check_errors()
