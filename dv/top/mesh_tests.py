@@ -172,24 +172,26 @@ async def latency(dut):
         assert egress <= EGRESS_TARGET, f"{size} B: egress latency {egress} cycles"
 
 
+async def offer(env, count, phase):
+    """Offer paced traffic between the two adapters, both ways."""
+    rng = env.rng
+    for _ in range(count):
+        source = rng.randrange(2)
+        env.send(env.packet(source, 1 - source, rng.randrange(PORTS), rng.randrange(CLASSES),
+                            rng.randint(64, 3000)))
+        await env.cycles(rng.randint(5, 40))
+    env.log.info("cycle %d: %s traffic offered", env.cycle, phase)
+
+
 async def link_fault(env, cut_link, cut, restore):
     """Offer traffic both ways across a fault on one link and check delivery resumes."""
-    rng = env.rng
     env.loss_allowed = True
 
-    async def offer(count, phase):
-        for _ in range(count):
-            source = rng.randrange(2)
-            env.send(env.packet(source, 1 - source, rng.randrange(PORTS), rng.randrange(CLASSES),
-                                rng.randint(64, 3000)))
-            await env.cycles(rng.randint(5, 40))
-        env.log.info("cycle %d: %s traffic offered", env.cycle, phase)
-
-    await offer(40, "before the fault")
+    await offer(env, 40, "before the fault")
     before = env.sent
     cut()
     env.drive_links()
-    await offer(40, "during the fault")
+    await offer(env, 40, "during the fault")
     cut_cells = list(env.link_cells[0]), list(env.link_cells[1])
 
     restore()
@@ -197,7 +199,7 @@ async def link_fault(env, cut_link, cut, restore):
     env.log.info("cycle %d: link %d restored", env.cycle, cut_link)
     await env.wait_running()
     restored = env.sent
-    await offer(60, "after the link came back")
+    await offer(env, 60, "after the link came back")
     await env.drain(40000)
 
     for side in (0, 1):
@@ -307,4 +309,33 @@ async def ingress_overload(dut):
     env.log.info("%d packets not delivered, %d dropped at admission", len(lost), dropped)
     assert dropped > 0, "the offer never reached the ingress reserve"
     assert len(lost) == dropped, f"{len(lost)} packets missing but {dropped} dropped at admission"
+    await env.finish(2000)
+
+
+@cocotb.test()
+async def peer_reset(dut):
+    env = await setup(dut, "peer_reset", 80000)
+    env.loss_allowed = True
+    b = env.adapters[1]
+    await offer(env, 30, "before the reset of B")
+    before = env.sent
+
+    # Reset the core of B alone, then program it again as software would
+    b.rst_n.value = 0
+    await env.cycles(20)
+    b.rst_n.value = 1
+    env.log.info("cycle %d: core of B reset", env.cycle)
+    await env.cycles(20)
+    await b.write_tables()
+    await b.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE | regs.CONTROL_MESH)
+    await env.wait_running()
+    resumed = env.sent
+    env.log.info("cycle %d: B running again", env.cycle)
+
+    await offer(env, 60, "after the reset of B")
+    await env.drain(30000)
+    lost = env.lost
+    env.log.info("%d packets lost around the reset: %s", len(lost), [p.ident for p in lost])
+    late = [p for p in lost if p.ident > resumed or p.ident <= before - 20]
+    assert not late, f"packets lost away from the reset: {late}"
     await env.finish(2000)
