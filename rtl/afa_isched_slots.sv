@@ -170,6 +170,8 @@ module afa_isched_slots
   logic [SLOTS-1:0] covers_next;
   logic [SLOTS-1:0] covers_maximum;
   logic [SLOTS-1:0] stale;
+  logic [SLOTS-1:0] awaiting;
+  logic [SLOTS-1:0] linger;
   logic [SLOTS-1:0] stream_shared;
   logic [SLOT_IW-1:0] share_index;
   logic share_found;
@@ -277,6 +279,7 @@ module afa_isched_slots
   // that cycle, or from an announcement. The ingress buffer announces a chained packet only after
   // the one before has left, so each slot numbers the announcements of its VOQ by end-of-packet
   // count and waits between packets, sending nothing, until every announcement due has arrived.
+  // It also waits for the announcement of a complete next packet whose length has left the list.
   // A waiting slot can still chain a packet that arrives, and when no start is possible it
   // retires in a cycle with no other retire.
 
@@ -301,6 +304,11 @@ module afa_isched_slots
       // Announcements still due for packets already started
       unannounced = look_index[s] - slot[s].ann_next;
       stale[s] = !unannounced[EOPS_W-1] && unannounced != '0;
+
+      // Wait for the announcement of a complete next packet that fell out of the list
+      awaiting[s] = look_complete[s] != '0 && !look_known[s] && !slot[s].abandon
+          && !stream_shared[s];
+      linger[s] = stale[s] || awaiting[s];
     end
   end
 
@@ -517,13 +525,13 @@ module afa_isched_slots
   // announcements of packets already started are still due, or retire
   assign issue_chain = issue == ISSUE_UNICAST && slot_eop[issue_index] && chain_ok[issue_index];
   assign issue_retire = issue == ISSUE_KILL || ((issue == ISSUE_UNICAST || issue == ISSUE_FREE)
-      && slot_eop[issue_index] && !issue_chain && !stale[issue_index]);
+      && slot_eop[issue_index] && !issue_chain && !linger[issue_index]);
 
   always_comb begin
     between_found = 1'b0;
     between_index = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot[s].valid && slot[s].between && !chain_ok[s] && !stale[s]) begin
+      if (slot[s].valid && slot[s].between && !chain_ok[s] && !linger[s]) begin
         between_found = 1'b1;
         between_index = SLOT_IW'(s);
       end
@@ -576,7 +584,7 @@ module afa_isched_slots
           slot[issue_index].total <= packet_cells(take_units[issue_index]);
           slot[issue_index].last_units <= last_cell_units(take_units[issue_index][1:0]);
         end else if (slot_eop[issue_index]) begin
-          if (stale[issue_index]) slot[issue_index].between <= 1'b1;
+          if (linger[issue_index]) slot[issue_index].between <= 1'b1;
           else slot[issue_index].valid <= 1'b0;
         end
       end
