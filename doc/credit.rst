@@ -152,6 +152,9 @@ Resets
        G.
    * - APB reset alone
      - No effect. ``SESSION`` keeps the session in use.
+   * - APB reset while the core is in reset
+     - As after a power-up. ``SESSION`` restarts at 0 and the core leaves reset with session 1, so
+       write ``SESSION`` before you release ``rst_n`` if a peer may hold an earlier session.
 
 Bounds
 ~~~~~~
@@ -339,8 +342,13 @@ Counterexamples and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The earlier rules that the models rejected, and the missing bypasses, are written as directed
-cases in ``dv/tests/cases/``. Each lists the messages in order and the expected outcome. Each case
-is to be replayed by the directed test named in the table.
+cases in ``dv/tests/cases/``. Each lists the messages in order and the expected outcome, and each
+is replayed by the directed test named in the table, through the unit testbench. The scheduler
+tests drive legal cells, so a cell that is not the last of its packet is full (4 units) where the
+case writes 1 unit, and two credits one cycle apart travel as two entries of one credit cell. The
+stream case uses VOQ 0 and VOQ 8 of two groups with one destination, because VOQ 1 has another
+class.
+``test_isched_credit_cases`` and ``test_esched_credit_cases`` are the pytest entries.
 
 .. list-table::
    :header-rows: 1
@@ -353,32 +361,32 @@ is to be replayed by the directed test named in the table.
    * - ``credit_stale_after_source_reset``
      - ``cx_no_session``
      - destination G covers the source
-     - ``dv/unit/isched`` test ``credit_cases``
+     - ``dv/unit/isched/credit_case_tests.py``, test ``credit_stale_after_source_reset``
    * - ``credit_apb_reset_session``
      - ``cx_apb_clears_session``
      - destination G covers the source
-     - ``dv/unit/csr`` test ``apb_reset_keeps_session``
+     - ``dv/unit/csr/csr_tests.py``, test ``test_apb_reset_keeps_session``
    * - ``credit_echo_per_flow``
      - ``cx_echo_per_source``
      - destination G covers the source
-     - ``dv/unit/ebuf`` esched test ``credit_cases``
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_echo_per_flow``
    * - ``credit_behind_rollback``
      - ``cx_behind_adoption``
      - destination G covers the source
-     - ``dv/unit/ebuf`` esched test ``credit_cases``
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_behind_rollback``
    * - ``credit_pipe_back_to_back``
      - ``cx_no_pick_bypass_write``
      - second pick of a cell already taken
-     - ``dv/unit/isched`` test ``credit_cases``
+     - ``dv/unit/isched/credit_case_tests.py``, test ``credit_pipe_back_to_back``
    * - ``credit_pipe_pick_gap``
      - ``cx_no_pick_bypass_written``
      - second pick of a cell already taken
-     - ``dv/unit/isched`` test ``credit_cases``
+     - ``dv/unit/isched/credit_case_tests.py``, test ``credit_pipe_pick_gap``
    * - ``credit_pipe_credit_reorder``
      - ``cx_no_credit_bypass_write``, ``cx_no_credit_bypass_written``
      - credit count moved backwards
-     - ``dv/unit/isched`` test ``credit_cases``
+     - ``dv/unit/isched/credit_case_tests.py``, test ``credit_pipe_credit_reorder``
    * - ``credit_pipe_stream_lock``
      - ``cx_lock_in_write``
      - two packets interleave in a stream
-     - ``dv/unit/isched`` test ``credit_cases``
+     - ``dv/unit/isched/credit_case_tests.py``, test ``credit_pipe_stream_lock``
