@@ -44,7 +44,7 @@ model:
 AFA_SIZE ?= SMALL
 export AFA_SIZE
 FLOW_JOBS ?= 4
-FLOW_DESIGN = afa_top_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
+FLOW_DESIGN = $(if $(AFA_UNIT),afa_$(AFA_UNIT),afa_top)_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
 SYN_WORK ?= $(CURDIR)/build/syn
 PNR_WORK ?= $(CURDIR)/build/syn_pnr
 PNR_UNITS ?= pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr

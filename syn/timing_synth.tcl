@@ -72,7 +72,7 @@ foreach path_end $path_ends {
 
 # Write the summary
 set summary [open $report_dir/timing_synth_summary.txt w]
-puts $summary "Synthesis timing, corner $corner, clk [get_property [get_clocks clk] period] ps"
+puts $summary "Synthesis timing, corner $corner, clk [format %.0f [get_property [get_clocks clk] period]] ps"
 puts $summary "Endpoints [llength $path_ends], worst slack\
   [format %.0f [get_property [lindex $path_ends 0] slack]] ps,\
   total negative slack [format %.0f $total_negative] ps"
