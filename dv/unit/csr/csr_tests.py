@@ -337,7 +337,7 @@ async def test_apb_reset_keeps_session(dut):
     dut._log.info("APB reset alone with session 1 in use")
     await apb_reset_pulse(env)
     session = await read_session(env)
-    assert session == 1, f"SESSION reads {session} after an APB reset, expected the session in use 1"
+    assert session == 1, f"SESSION reads {session} after an APB reset, expected 1"
     assert unsigned(dut.cfg_session) == 1
     assert dut.cfg_running.value == 1 and dut.cfg_enable.value == 1, "traffic stopped"
     assert await env.apb.read(address(0, STATUS)) == 1

@@ -48,7 +48,7 @@ class CaseBench:
         self.errors = []
         self.in_reset = False
 
-    # Set-up
+    # Start the bench
 
     async def start(self, session):
         dut = self.dut
@@ -103,7 +103,7 @@ class CaseBench:
         """First cycle that can still be scheduled."""
         return self.cycle + 1
 
-    # Stimulus on an exact schedule
+    # Schedule stimulus by cycle
 
     def enqueue(self, cycle, voq, packet, index, units, sop, eop, pkt_units=0):
         assert cycle not in self.qevts, f"two enqueues in cycle {cycle}"
@@ -129,7 +129,7 @@ class CaseBench:
             if self.in_reset:
                 continue
 
-            # Enqueue event
+            # Drive the enqueue event
             event = self.qevts.pop(self.cycle, None)
             dut.qevt_valid.value = int(event is not None)
             if event is not None:
@@ -146,7 +146,7 @@ class CaseBench:
                 self.queues.setdefault(voq, deque()).append(Cell(packet, index, units, sop, eop))
                 self.packet_queued[packet] = self.packet_queued.get(packet, 0) + 1
 
-            # Head announcement
+            # Drive the head announcement
             head = self.heads.pop(self.cycle, None)
             dut.head_valid.value = int(head is not None)
             if head is not None:
@@ -156,7 +156,7 @@ class CaseBench:
                 dut.head_pkt_units.value = head[1]
                 dut.head_mc_group.value = 0
 
-            # Credit cell, held until taken
+            # Hold a credit cell until it is taken
             if self.credits and self.credits[0][0] <= self.cycle:
                 _, session, entries = self.credits[0]
                 dut.credit_valid.value = 1
@@ -215,7 +215,7 @@ class CaseBench:
         self.errors.append(text)
         self.log.error(text)
 
-    # Register access
+    # Access registers
 
     async def read(self, addr):
         dut = self.dut
@@ -234,7 +234,7 @@ class CaseBench:
                 return value
         raise AssertionError(f"register {addr:#x} never acknowledged")
 
-    # Results
+    # Collect results
 
     def sends(self, voq=None):
         return [d for d in self.deqs if d[1] == DEQ_SEND and (voq is None or d[2] == voq)]
@@ -259,7 +259,7 @@ async def credit_pipe_back_to_back(dut):
     bench = CaseBench(dut)
     await bench.start(session=5)
 
-    # Schedule one single-cell packet and a credit of one full unit of 32
+    # Schedule one single-cell packet and one credit of 32 units
     base = bench.now()
     bench.enqueue(base, 0, "p1", 0, 1, sop=True, eop=True, pkt_units=1)
     bench.announce(base + 1, 0, 1)
@@ -341,7 +341,7 @@ async def credit_pipe_stream_lock(dut):
     """Two VOQs of one stream starting a few cycles apart do not interleave their packets."""
     bench = CaseBench(dut)
 
-    # Put VOQ 0 and VOQ 8 in one stream: same destination, class 0
+    # Give VOQ 8 the destination of VOQ 0, so both are class 0 of one stream
     first, second = 0, 8
     bench.group_dest[second // 8] = bench.group_dest[first // 8]
     await bench.start(session=5)
