@@ -481,6 +481,12 @@ async def random_hotspot(dut):
 
 
 @cocotb.test()
+async def random_sixteen(dut):
+    """Uniform traffic in a system of 16 adapters, 14 of them Python peers."""
+    await random_run(dut, CASES["random_runs"][4])
+
+
+@cocotb.test()
 async def random_lossy(dut):
     """Uniform traffic with corrupted cells and a link failure in mid-run."""
     await random_run(dut, dict(CASES["random_runs"][3]))
