@@ -78,6 +78,8 @@ in the staging buffer itself sets ``m_axis_tuser.error`` on the last beat of its
 packet is also counted in ``ECC_DROPS``. A single cell with ``offset2`` set leaves as two or three
 packets, each shifted to byte 0, with the lengths given in the interface specification.
 ``m_axis_tuser.mc_group`` is 0 for unicast packets.
+A core reset while a packet is leaving ends its beats without ``tlast``, so the receiver must
+discard the beats it has collected when ``rst_n`` falls.
 
 ``ECC_CORRECTED`` counts corrected data words and next pointers taken from their second copy.
 ``INJECT_EBUF_DATA`` flips bit 0 (and bit 1 for a double error) of the first word of the next cell
