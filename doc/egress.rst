@@ -116,10 +116,10 @@ status session, when any of the following holds:
 
 * it has not been synchronized since reset or since its ``FLOW`` entry was written;
 * the status session differs from the stored one;
-* C is newer than G;
-* C is behind G by more than 128 units (four credits).
+* C is newer than G.
 
-Otherwise R takes E when E is newer. Each adoption is counted in ``ADOPTIONS``.
+Otherwise R takes E when E is newer. Each adoption is counted in ``ADOPTIONS``. A C behind G never
+causes an adoption, as the credit protocol section explains.
 
 Grants
 ~~~~~~

@@ -247,7 +247,6 @@ module afa_esched_flow
     logic [2:0] offset;
     logic [COUNT_W-1:0] enqueued;
     logic [COUNT_W-1:0] credit;
-    logic [COUNT_W-1:0] lead;
     logic unsynced;
     logic newer_old;
     logic older_old;
@@ -264,12 +263,13 @@ module afa_esched_flow
         apply_flow[b]
     )] && config_rdata[b].source == apply_source;
 
-    // Adopt when C is ahead of G or behind it by more than can be in flight
-    assign lead = current[b].granted - credit;
+    // Adopt when C is ahead of G. A C behind G is a credit in flight or a lost one, which the
+    // resend rule handles, so it never rolls G back.
     assign unsynced = !flow_synced[flow_bit(
         apply_flow[b]
-    )] || current[b].session != apply_session || lead[COUNT_W-1] ||
-        (lead > COUNT_W'(IN_FLIGHT_UNITS));
+    )] || current[b].session != apply_session || count_newer(
+        credit, current[b].granted
+    );
 
     // Compare C with the newest G sent at least one refresh period ago
     assign newer_old = !count_newer(current[b].newer_time, age_limit);

@@ -5,7 +5,6 @@ package afa_esched_pkg;
 
   localparam int unsigned TIME_W = COUNT_W;
   localparam int unsigned BANKS = 8;
-  localparam int unsigned IN_FLIGHT_UNITS = 4 * CREDIT_UNITS;
   localparam int unsigned IDLE_W = 32;
 
   // Flow table entry in the layout of the FLOW register above its valid bit
