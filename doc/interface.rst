@@ -106,7 +106,8 @@ own clock. Either can be asserted alone.
 While ``rst_n`` is low:
 
 * ``s_axis_tready`` is low and no beat is accepted.
-* ``m_axis_tvalid`` is low.
+* ``m_axis_tvalid`` is low. A packet that was leaving on ``m_axis`` when ``rst_n`` fell ends
+  without ``tlast``, and the receiver must discard its beats.
 * Every link sends idle words with XOFF clear, and received words are ignored.
 * An APB access to any register other than ``SESSION`` and ``STATUS`` completes with ``PSLVERR``
   set and read data 0. Those two are served in the APB domain.
