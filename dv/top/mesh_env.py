@@ -130,7 +130,6 @@ class Adapter:
         self.s_tvalid = getattr(dut, f"{prefix}_s_axis_tvalid")
         self.s_tready = getattr(dut, f"{prefix}_s_axis_tready")
         self.s_tlast = getattr(dut, f"{prefix}_s_axis_tlast")
-        self.s_tuser = getattr(dut, f"{prefix}_s_axis_tuser")
         self.m_tready = getattr(dut, f"{prefix}_m_axis_tready")
         self.apb = ApbMaster(ApbBus.from_prefix(dut, prefix), dut.pclk)
         self.apb.return_int = True
