@@ -44,24 +44,28 @@ model:
 AFA_SIZE ?= SMALL
 export AFA_SIZE
 FLOW_JOBS ?= 4
-FLOW_DESIGN = $(if $(AFA_UNIT),afa_$(AFA_UNIT),afa_top)_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
+FLOW_SIZE = $(shell echo $(AFA_SIZE) | tr A-Z a-z)
+AFA_UNITS = pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr
+SYNTH_UNITS ?= $(if $(AFA_UNIT),$(AFA_UNIT),$(AFA_UNITS))
+PNR_UNITS ?= $(AFA_UNITS)
 SYN_WORK ?= $(CURDIR)/build/syn
 PNR_WORK ?= $(CURDIR)/build/syn_pnr
-PNR_UNITS ?= pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr
 FLOW = nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(FLOW_JOBS)
 
 .PHONY: pnr
 
-# Synthesize and time the netlist at the slow corner
+# Synthesize unit by unit (or SYNTH_UNITS=top) and time each netlist at the slow corner
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@echo "synth: yosys through the flow, report in $(SYN_WORK)/reports"
-	$(FLOW) WORK_HOME=$(SYN_WORK) synth
-	@echo "synth: timing the netlist"
-	$(FLOW) WORK_HOME=$(SYN_WORK) RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl \
-	  RUN_LOG_NAME_STEM=timing_synth run > /dev/null
-	@cat $(SYN_WORK)/reports/asap7/$(FLOW_DESIGN)/base/timing_synth_summary.txt
+	@for unit in $(SYNTH_UNITS); do \
+	  echo "synth: afa_$$unit, reports in $(SYN_WORK)/reports/asap7/afa_$${unit}_$(FLOW_SIZE)"; \
+	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit synth || exit 1; \
+	  echo "synth: timing afa_$$unit"; \
+	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit RUN_LOG_NAME_STEM=timing_synth \
+	    RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl run > /dev/null || exit 1; \
+	  cat $(SYN_WORK)/reports/asap7/afa_$${unit}_$(FLOW_SIZE)/base/timing_synth_summary.txt; \
+	done
 
 # Place and route unit by unit to the final report (outside CI, hours)
 pnr:

@@ -5,11 +5,12 @@ AFA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 # Build size, SMALL for timing and layout
 AFA_SIZE ?= SMALL
 
-# Unit to build alone (pkt_in, ibuf ...), the whole top when empty
+# Unit to build alone (pkt_in, ibuf ...), the whole top when empty or top
 AFA_UNIT ?=
+AFA_ALONE = $(filter-out top,$(AFA_UNIT))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(if $(AFA_UNIT),afa_$(AFA_UNIT),afa_top)
+export DESIGN_NAME = $(if $(AFA_ALONE),afa_$(AFA_ALONE),afa_top)
 export DESIGN_NICKNAME = $(DESIGN_NAME)_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
 
 # Sources
@@ -28,7 +29,7 @@ export SYNTH_ARGS = -noabc -nofsm
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 # A unit alone keeps its interface ports, which slang flattens into ports named like qevt.valid
-export SYNTH_SLANG_ARGS = $(if $(AFA_UNIT),--allow-toplevel-iface-ports)
+export SYNTH_SLANG_ARGS = $(if $(AFA_ALONE),--allow-toplevel-iface-ports)
 
 # Leave adders to ABC, not the platform's full-adder cells
 export ADDER_MAP_FILE :=
@@ -48,7 +49,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement. A unit alone has thousands of ports (afa_reach has 9,036), so its die is
 # sized for the pins, not the cells, and the pins use two layers in each direction.
-export CORE_UTILIZATION ?= $(if $(AFA_UNIT),10,40)
+export CORE_UTILIZATION ?= $(if $(AFA_ALONE),10,40)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export CORE_ASPECT_RATIO = 1
