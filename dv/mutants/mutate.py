@@ -18,12 +18,17 @@ OPERATORS = [
 
 UNIT_TESTS = {
     "csr": "dv/unit/csr",
-    "ebuf": "dv/unit/ebuf",
+    "ebuf": "dv/unit/ebuf/test_ebuf.py",
+    "esched": "dv/unit/ebuf/test_esched.py",
     "ibuf": "dv/unit/ibuf",
-    "isched": "dv/unit/isched",
+    "isched": "dv/unit/isched/test_isched.py",
     "link": "dv/unit/link",
     "pkt_in": "dv/unit/pkt_in",
-    "reorder": "dv/unit/reorder",
+    "reach": "dv/unit/reorder/test_reorder.py::test_reach",
+    "reorder": "dv/unit/reorder/test_reorder.py::test_reorder",
+    "req": "dv/unit/req",
+    "rxarb": "dv/unit/rxarb",
+    "spray": "dv/unit/spray",
 }
 
 

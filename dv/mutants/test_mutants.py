@@ -1,0 +1,50 @@
+"""Run each mutant of the table against its test and expect the test to fail."""
+
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+import pytest
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+
+# Mutants that do not run in CI, with the reason
+WAIVED = {}
+
+
+def rows():
+    """Yield the table rows as dictionaries."""
+    fields = ["id", "seed", "kind", "path", "line", "old", "new", "test"]
+    for text in TABLE.read_text().splitlines():
+        if text and not text.startswith("#"):
+            yield dict(zip(fields, text.split("\t")))
+
+
+SELECTED = [row for row in rows() if row["id"] not in WAIVED]
+
+
+@pytest.mark.parametrize("row", SELECTED, ids=[row["id"] for row in SELECTED])
+def test_mutant_is_caught(row):
+    # Apply the mutant to a private copy of rtl/
+    work = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["path"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    assert lines[number].strip() == row["old"], f"{row['id']}: line {row['line']} has changed"
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+
+    # Run the mutant's test against the copy
+    print(f"mutant {row['id']}: {row['path']}:{row['line']} -> {row['new']}", flush=True)
+    env = dict(os.environ, AFA_RTL_ROOT=str(work), AFA_BUILD_TAG="_" + row["id"])
+    result = subprocess.run(
+        [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
+        cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
+    output = result.stdout + result.stderr
+    assert "%Error" not in output, f"{row['id']} does not build:\n{output[-3000:]}"
+    assert result.returncode != 0, f"{row['id']} survived its test {row['test']}"
