@@ -32,11 +32,12 @@ Flow configuration
    * - Corners
      - ``CORNER = WC``, ``CORNERS = WC BC``, each corner's library list including the macros
    * - Floorplan
-     - ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.55``, ``MACRO_PLACE_HALO = 2 2``
+     - ``CORE_UTILIZATION = 40`` (10 for a unit alone), ``PLACE_DENSITY = 0.55``,
+       ``MACRO_PLACE_HALO = 2 2``
 
 The RAM wrappers in ``rtl/lib`` map every array above 4,096 bits onto the four macros when
-``SYNTHESIS`` is defined, so the flow sees only macros and flops. Two settings differ from the
-ORFS defaults for a reason you will meet again:
+``SYNTHESIS`` is defined, so the flow meets no larger array. Two settings differ from the ORFS
+defaults:
 
 - FSM extraction is skipped (``-nofsm``). On the flattened reduced top it ran for over 30 minutes
   without finishing. The state machines keep the encoding written in the RTL.
