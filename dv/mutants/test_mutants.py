@@ -46,5 +46,7 @@ def test_mutant_is_caught(row):
         [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
     output = result.stdout + result.stderr
-    assert "%Error" not in output, f"{row['id']} does not build:\n{output[-3000:]}"
     assert result.returncode != 0, f"{row['id']} survived its test {row['test']}"
+
+    # Count a failure only once the simulation ran, so a build error is no kill
+    assert "+verilator+rand+reset" in output, f"{row['id']} does not build:\n{output[-3000:]}"
