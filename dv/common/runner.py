@@ -3,13 +3,25 @@
 import os
 import pathlib
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 # A mutant run points RTL paths at a patched copy and builds in its own folder
 RTL_ROOT = pathlib.Path(os.environ.get("AFA_RTL_ROOT", ROOT))
 BUILD_TAG = os.environ.get("AFA_BUILD_TAG", "")
+
+
+class TopLevelVerilator(Verilator):
+    """Verilator runner that makes only the toplevel's own signals visible to cocotb."""
+
+    def _build_command(self):
+        # Replace the blanket --public-flat-rw, which multiplies the generated C++ of large designs
+        commands = super()._build_command()
+        verilate = commands[0]
+        index = verilate.index("--public-flat-rw")
+        commands[0] = verilate[:index] + ["--public-depth", "1"] + verilate[index + 1:]
+        return commands
 
 
 def read_file_list(path):
@@ -31,7 +43,7 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         sources += read_file_list(file_list)
     sources += [pathlib.Path(s) for s in extra_sources]
     build_dir = ROOT / "build" / (name + BUILD_TAG)
-    runner = get_runner("verilator")
+    runner = TopLevelVerilator()
     runner.build(
         sources=sources,
         hdl_toplevel=toplevel,
