@@ -27,5 +27,5 @@ def test_link():
         toplevel="afa_link_tb",
         test_module="test_link_cases",
         test_dir=HERE,
-        extra_sources=[ROOT / path for path in SOURCES] + [HERE / "afa_link_tb.sv"],
+        extra_sources=[runner.RTL_ROOT / path for path in SOURCES] + [HERE / "afa_link_tb.sv"],
     )

@@ -28,5 +28,5 @@ def test_rxarb():
         toplevel="afa_rxarb_tb",
         test_module="test_rxarb_cases",
         test_dir=HERE,
-        extra_sources=[ROOT / path for path in SOURCES] + [HERE / "afa_rxarb_tb.sv"],
+        extra_sources=[runner.RTL_ROOT / path for path in SOURCES] + [HERE / "afa_rxarb_tb.sv"],
     )

@@ -34,5 +34,5 @@ def test_spray():
         toplevel="afa_spray_tb",
         test_module="test_spray_cases",
         test_dir=HERE,
-        extra_sources=[ROOT / path for path in SOURCES] + [HERE / "afa_spray_tb.sv"],
+        extra_sources=[runner.RTL_ROOT / path for path in SOURCES] + [HERE / "afa_spray_tb.sv"],
     )
