@@ -217,3 +217,31 @@ async def reset_clears(dut):
     resets = await bench.read_register(0x000)
     assert resets == 0, f"PEER_RESETS {resets} after reset"
     dut._log.info("reset cleared the table and the peer state")
+
+
+@cocotb.test()
+async def row_timeout_exact(dut):
+    """A row lasts the cycle it is written plus REACH_TIMEOUT cycles without a cell, then clears."""
+    bench = ReachBench(dut)
+    await bench.start()
+    await bench.send_row(2, 0x0120)
+
+    # Watch the row from its first cycle until it clears
+    present = 0
+    for _ in range(REACH_TIMEOUT + 8):
+        await ReadOnly()
+        if not link_masks(dut)[5] & (1 << 2):
+            break
+        present += 1
+        await RisingEdge(dut.clk)
+    dut._log.info("row of link 2 held for %d cycles with REACH_TIMEOUT %d", present, REACH_TIMEOUT)
+    assert present == REACH_TIMEOUT + 1, f"row held {present} cycles, want {REACH_TIMEOUT + 1}"
+
+    # Refresh exactly at the last cycle of the row, the cell wins over the timeout
+    await RisingEdge(dut.clk)
+    await bench.send_row(3, 0x0040)
+    await bench.cycles(REACH_TIMEOUT)
+    await bench.send_row(3, 0x0040)
+    await ReadOnly()
+    assert link_masks(dut)[6] == 1 << 3, "row lost although refreshed in its last cycle"
+    dut._log.info("refresh in the last cycle kept the row of link 3")
