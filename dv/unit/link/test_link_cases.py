@@ -328,3 +328,47 @@ async def test_reset_in_traffic(dut):
     assert [c.payload for c in bench.tx_seen.cells] == [c.padded() for c in cells]
     dut._log.info("%d cells received after reset, %d errors from the cut cell",
                   len(bench.received), bench.expected_rx.errors)
+
+
+@cocotb.test()
+async def test_word_loss_timing(dut):
+    """A gap of 63 empty cycles keeps the link up, 64 take it down exactly three cycles later."""
+    bench = await start(dut, link_up_cycles=100)
+    await bench.bring_up()
+
+    async def gap(empty, pcs=False):
+        # Leave out words for a number of cycles, then send idle words again
+        start_cycle = bench.cycle
+        if pcs:
+            bench.far.pcs_ok = False
+        else:
+            bench.far.valid = False
+        await bench.cycles(empty)
+        bench.far.pcs_ok = True
+        bench.far.valid = True
+        await bench.cycles(8)
+        return start_cycle
+
+    # Count cycles as the bench does, up_history[c] is up in the cycle the bench drives as c
+    first = await gap(1, pcs=True)
+    history = bench.up_history
+    dut._log.info("pcs_ok low for one cycle: up %s", history[first:first + 5])
+    assert history[first + 1] == 1 and history[first + 2] == 0, "down not two cycles after pcs_ok"
+    await bench.bring_up()
+
+    # One word short of the loss limit
+    first = await gap(63)
+    history = bench.up_history
+    dut._log.info("63 empty cycles: up %s", history[first + 60:first + 70])
+    assert all(history[first:]), "link went down after 63 empty cycles"
+
+    # Exactly the loss limit
+    first = await gap(64)
+    history = bench.up_history
+    last_empty = first + 63
+    dut._log.info("64 empty cycles: up %s", history[last_empty - 2:last_empty + 6])
+    assert all(history[first:last_empty + 3]), "link went down before the loss time"
+    assert history[last_empty + 3] == 0, "link not down three cycles after the 64th empty cycle"
+    assert bench.counter("down_count") == 2
+    await bench.bring_up()
+    dut._log.info("word loss timing checked, %d link events", bench.events)
