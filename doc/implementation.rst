@@ -147,8 +147,8 @@ Results
 -------
 
 Each row is one unit at the reduced size, synthesized with the configuration above and timed at
-the WC corner before placement, with inputs 20% into the period. The time is the wall time of the
-two Yosys steps on a shared machine at ``nice -n 10``.
+the WC corner before placement, with inputs 20% into the period. Cells and area include the memory
+macros. The time is the wall time of the two Yosys steps on a shared machine at ``nice -n 10``.
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +160,12 @@ two Yosys steps on a shared machine at ``nice -n 10``.
      - Worst slack (ps)
      - Failing endpoints
      - Yosys (min)
+   * - ``afa_ibuf``
+     - 195,490
+     - 87,630
+     - 1,064
+     - 0
+     - 13.1
    * - ``afa_req``
      - 61,619
      - 8,602
@@ -172,6 +178,12 @@ two Yosys steps on a shared machine at ``nice -n 10``.
      - 619
      - 0
      - 8.8
+   * - ``afa_link``
+     - 72,944
+     - 11,644
+     - 205
+     - 0
+     - 3.5
    * - ``afa_reach``
      - 20,083
      - 2,291
@@ -185,26 +197,28 @@ two Yosys steps on a shared machine at ``nice -n 10``.
      - 0
      - 0.6
 
-``afa_csr`` and ``afa_spray`` were measured by ``make synth AFA_UNIT=csr`` and
-``make synth AFA_UNIT=spray``. ``afa_req`` and ``afa_reach`` were measured before the target took
+``afa_csr``, ``afa_spray``, ``afa_link`` and ``afa_ibuf`` were measured by
+``make synth AFA_UNIT=<unit>``. ``afa_req`` and ``afa_reach`` were measured before the target took
 its present form, by the ORFS ``synth`` and ``run`` targets with the same configuration and timing
 script (``AFA_UNIT=req``, and for ``afa_reach`` the synthesis step of ``make pnr``).
 
 Every failing path found so far is a CRC-32 computed in one cycle: ``stage2_crc`` in
 ``afa_req_build`` (256 bits a cycle, a chain of about 67 XOR cells) and ``beacon_crc`` in
 ``afa_reach`` (128 bits behind a decoder and a word multiplexer). ``afa_pkg::crc32_update`` is a
-bit-serial loop and maps to a chain rather than a tree.
+bit-serial loop and maps to a chain rather than a tree. Both paths start at ``cfg``. The
+``afa_reach`` path fails only with the 471 ps port budget, and from the ``afa_csr`` flop inside the
+top it has about +100 ps.
 
 What was not run
 ----------------
 
 - Synthesis of the whole reduced top. It was stopped after 40 minutes, in ABC.
 - Synthesis of the full-size build, at the top or per unit.
-- Synthesis and timing of ``afa_pkt_in``, ``afa_ibuf``, ``afa_isched``, ``afa_link``,
-  ``afa_rxarb``, ``afa_reorder``, ``afa_ebuf`` and ``afa_esched``. Their runs were started and had
-  not finished when this table was written.
+- Synthesis and timing of ``afa_pkt_in``, ``afa_isched``, ``afa_rxarb``, ``afa_reorder``,
+  ``afa_ebuf`` and ``afa_esched``. The runs of ``afa_rxarb`` and ``afa_ebuf`` had started and not
+  finished when this table was written, and the others had not started.
 - Timing at the BC corner and hold checks. The synthesis report covers setup at WC only.
 - ``make pnr`` was started for ``afa_reach``, ``afa_link`` and ``afa_rxarb`` on a copy of the
-  repository. No unit has reached the final report yet, so there is no routed result, DRC count or
-  post-route slack.
+  repository. ``afa_reach`` had reached detailed placement when this was written, so there is no
+  routed result, DRC count or post-route slack yet.
 - The simulation of a synthesized netlist in Icarus.
