@@ -330,6 +330,8 @@ class IschedEnv:
         """Reset the core and start every stand-in and the model afresh."""
         errors = self.model.errors
         self.dut.rst_n.value = 0
+        self.dut.reg_req.value = 0
+        self.reg_request = None
         await FallingEdge(self.dut.clk)
         self.in_reset = True
         await self.wait_cycles(cycles)

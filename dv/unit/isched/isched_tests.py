@@ -503,3 +503,33 @@ async def backlog_deeper_than_length_list(dut):
     assert sends[-1] - sends[-8] == 7, "the last eight packets did not leave back to back"
     await env.wait_cycles(30)
     env.check()
+
+
+@cocotb.test()
+async def short_reset_during_table_read(dut):
+    """A one-cycle reset that cuts off a CREDIT read leaves no answer behind for later reads."""
+    env = IschedEnv(dut, "short-reset-during-table-read")
+    await env.start()
+
+    # Place the reset at each cycle of the read's trip through the start pipeline
+    for offset in range(7):
+        voq = 8 * offset + 5
+        env.grant(voq, 60 + offset)
+        await env.wait_until(lambda: not env.credit_cells, 200, "credit intake")
+        await env.wait_cycles(10)
+        assert await env.read(CREDIT_TABLE + voq) == 60 + offset, f"C of VOQ {voq} before reset"
+
+        env.reg_request = (CREDIT_TABLE + voq, False, 0)
+        env.reg_result = None
+        await env.wait_cycles(offset)
+        await env.core_reset(cycles=0)
+
+        # Nothing may answer a read that the reset abandoned
+        for _ in range(30):
+            await env.wait_cycles(1)
+            assert not int(dut.reg_ack.value), f"register ack with no request, reset at offset {offset}"
+        assert await env.read(FLUSHES) == 0, f"FLUSHES after reset at offset {offset}"
+        value = await env.read(CREDIT_TABLE + voq)
+        assert value == 0, f"C of VOQ {voq} reads {value} after reset at offset {offset}"
+        env.log.info(f"reset at offset {offset} of the read, no stray answer")
+    env.check()
