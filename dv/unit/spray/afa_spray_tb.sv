@@ -37,6 +37,7 @@ module afa_spray_tb
     output logic                              loop_valid,
     input  logic                              loop_ready,
     output logic [                WORD_W-1:0] loop_header,
+    output logic [                CELL_W-1:0] loop_payload,
     input  logic                              reg_req,
     input  logic                              reg_write,
     input  logic [            REG_ADDR_W-1:0] reg_addr,
@@ -113,6 +114,7 @@ module afa_spray_tb
   assign loop_valid     = loopback.valid;
   assign loopback.ready = loop_ready;
   assign loop_header    = loopback.header;
+  assign loop_payload   = loopback.payload;
 
   assign regs.req       = reg_req;
   assign regs.write     = reg_write;

@@ -334,3 +334,56 @@ async def test_mesh_loopback(dut):
         for name, value in want.items():
             assert got[name] == value, f"loopback {name} {got[name]} != {value}"
     dut._log.info("%d loopback cells in sequence", len(bench.loop_seen))
+
+
+@cocotb.test()
+async def test_loopback_control_under_backpressure(dut):
+    """Status cells for the adapter itself leave the stalled loopback lane whole and in order."""
+    rng = random.Random("spray-loopback-control")
+    bench = SprayBench(dut, rng, mesh=True)
+    await bench.start()
+    bench.set_masks([0 if d == ADAPTER_ID else (1 << LINKS) - 1 for d in range(ADAPTERS)])
+    dut.link_up.value = (1 << LINKS) - 1
+    control_mask = (1 << 512) - 1
+
+    taken = deque()
+    seen = 0
+    offered = None
+    stall = 0
+    for cycle in range(1200):
+        await FallingEdge(dut.clk)
+
+        # Offer status cells to the adapter itself back to back
+        if offered is None and cycle < 1150:
+            header = ((3 << 125) | (ADAPTER_ID << 117) | (ADAPTER_ID << 104)
+                      | rng.getrandbits(64))
+            offered = (header, rng.getrandbits(512))
+        dut.status_valid.value = int(offered is not None)
+        if offered:
+            dut.status_header.value = offered[0]
+            dut.status_payload.value = offered[1]
+
+        # Stall the loopback lane in runs of up to eight cycles
+        if stall:
+            stall -= 1
+        elif cycle < 1150 and rng.random() < 0.4:
+            stall = rng.randrange(1, 9)
+        dut.loop_ready.value = int(stall == 0)
+
+        await ReadOnly()
+
+        # Every cell on the lane must be the oldest one taken, payload included
+        if int(dut.loop_valid.value) and not stall:
+            assert taken, f"cycle {cycle}: loopback cell with no status cell taken"
+            header, payload = taken.popleft()
+            assert int(dut.loop_header.value) == header, f"cycle {cycle}: loopback header differs"
+            got = int(dut.loop_payload.value) & control_mask
+            assert got == payload, f"cycle {cycle}: loopback payload differs"
+            seen += 1
+        if offered and int(dut.status_ready.value):
+            taken.append(offered)
+            offered = None
+
+    dut._log.info("%d status cells looped back under a stalled lane", seen)
+    assert not taken, f"{len(taken)} status cells never left the loopback lane"
+    assert seen > 150
