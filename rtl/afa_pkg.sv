@@ -308,26 +308,56 @@ package afa_pkg;
   localparam int unsigned EVENT_W = 4;
 
   // Header CRC-16, polynomial 0x1021, initial value 0xFFFF, over header bits [127:16] from bit 127
-  function automatic logic [15:0] crc16_header(input logic [111:0] bits);
+  localparam logic [15:0] CRC16_POLY = 16'h1021;
+  localparam int unsigned CRC16_BITS = 112;
+
+  // Build the parallel CRC-16 table, bit 112 of each mask standing for the initial value
+  function automatic logic [15:0][CRC16_BITS:0] crc16_table();
+    logic [15:0][CRC16_BITS:0] state;
+    logic [CRC16_BITS:0] feedback;
+    for (int j = 0; j < 16; j++) state[j] = (CRC16_BITS + 1)'(1) << CRC16_BITS;
+    for (int i = CRC16_BITS - 1; i >= 0; i--) begin
+      feedback = state[15] ^ ((CRC16_BITS + 1)'(1) << i);
+      for (int j = 15; j > 0; j--) state[j] = state[j-1] ^ (CRC16_POLY[j] ? feedback : '0);
+      state[0] = CRC16_POLY[0] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  localparam logic [15:0][CRC16_BITS:0] CRC16_TABLE = crc16_table();
+
+  // Compute each CRC bit as one XOR tree, because a bit-serial chain is too deep for one cycle
+  function automatic logic [15:0] crc16_header(input logic [CRC16_BITS-1:0] bits);
     logic [15:0] crc;
-    logic        feedback;
-    crc = 16'hFFFF;
-    for (int i = 111; i >= 0; i--) begin
-      feedback = crc[15] ^ bits[i];
-      crc = {crc[14:0], 1'b0};
-      if (feedback) crc = crc ^ 16'h1021;
+    for (int j = 0; j < 16; j++) begin
+      crc[j] = (^(CRC16_TABLE[j][CRC16_BITS-1:0] & bits)) ^ CRC16_TABLE[j][CRC16_BITS];
     end
     return crc;
   endfunction
 
-  // Reflected CRC-32 update over whole bytes, byte 0 at bits [7:0]
-  function automatic logic [31:0] crc32_update(input logic [31:0] crc_in, input logic [127:0] word);
-    logic [31:0] crc;
-    crc = crc_in;
-    for (int i = 0; i < 128; i++) begin
-      if (crc[0] ^ word[i]) crc = (crc >> 1) ^ 32'hEDB88320;
-      else crc = crc >> 1;
+  // Reflected CRC-32 update over one word, byte 0 at bits [7:0]
+  localparam logic [31:0] CRC32_POLY = 32'hEDB88320;
+  localparam int unsigned CRC32_INPUTS = 32 + WORD_W;
+
+  // Build the parallel CRC-32 table, one mask over {word, crc} per output bit
+  function automatic logic [31:0][CRC32_INPUTS-1:0] crc32_table();
+    logic [31:0][CRC32_INPUTS-1:0] state;
+    logic [CRC32_INPUTS-1:0] feedback;
+    for (int j = 0; j < 32; j++) state[j] = CRC32_INPUTS'(1) << j;
+    for (int i = 0; i < WORD_W; i++) begin
+      feedback = state[0] ^ (CRC32_INPUTS'(1) << (32 + i));
+      for (int j = 0; j < 31; j++) state[j] = state[j+1] ^ (CRC32_POLY[j] ? feedback : '0);
+      state[31] = CRC32_POLY[31] ? feedback : '0;
     end
+    return state;
+  endfunction
+
+  localparam logic [31:0][CRC32_INPUTS-1:0] CRC32_TABLE = crc32_table();
+
+  function automatic logic [31:0] crc32_update(input logic [31:0] crc_in,
+                                               input logic [WORD_W-1:0] word);
+    logic [31:0] crc;
+    for (int j = 0; j < 32; j++) crc[j] = ^(CRC32_TABLE[j] &{word, crc_in});
     return crc;
   endfunction
 

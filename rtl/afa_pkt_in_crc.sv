@@ -13,7 +13,6 @@ module afa_pkt_in_crc
     output afa_cell_meta_t              out_meta
 );
 
-  localparam logic [31:0] CRC32_POLY = 32'hEDB88320;
   localparam int unsigned MAX_SHIFT_WORDS = CELL_WORDS - MIN_CELL_WORDS;
 
   typedef logic [MAX_SHIFT_WORDS:0][31:0][31:0] shift_table_t;
