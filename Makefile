@@ -21,7 +21,7 @@ lint: | build
 	@echo "lint: slang afa_top"
 	@slang --quiet --top afa_top -f $(TOP_F) -f $(CHECK_F)
 	@echo "lint: verible format"
-	@verible-verilog-format --verify $(RTL_SV) > build/lint_format.log 2>&1 || \
+	@verible-verilog-format --verify --inplace $(RTL_SV) > build/lint_format.log 2>&1 || \
 	  { cat build/lint_format.log; exit 1; }
 
 build:
