@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. Every finding below changed the design as stated.
 
-The last column names the test or run that covers each finding. A test marked not yet written does not exist in this repository yet and is listed in the known issues of the README.
+The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -18,99 +18,99 @@ The last column names the test or run that covers each finding. A test marked no
      - high
      - With four links down every link is busy about 96 percent of the time and XOFF travelled only in idle words, so a receive FIFO overflowed and cells failed CRC.
      - XOFF rides in every cell header as well as in idle words, and the receive FIFO holds the flow-control round trip plus one cell.
-     - not yet written
+     - ``link`` unit ``test_fifo_no_overflow`` and ``test_xoff_stops_next_cell``; top ``fabric_xoff``. The sustained near-full load with four links down is not yet written.
    * - O2
      - high
      - In a four-adapter mesh a quarter of uniform traffic is for the adapter itself, which no link reaches, so those VOQs aged out.
      - A loopback lane from the spray into the egress cell path in mesh mode. Mesh throughput is reported against each peer's share of the links.
-     - not yet written
+     - top mesh ``loopback`` and ``random_traffic``
    * - O3
      - critical
      - With 20 free buffers in bank 0, 40 in bank 1 and a 36-cell packet being read from bank 1, the 21st arriving cell found no buffer and the packet was delivered short.
      - When the bank opposite the read has no free buffer, the read yields for one cycle.
-     - not yet written
+     - ``ibuf`` unit ``bank_yield_nearly_full``; ``ebuf`` unit ``bank_yield_near_full``
    * - O4
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - not yet written
+     - ``isched`` unit ``multicast_pinned_link``. Multicast beside full unicast load on a backpressured link is not yet written.
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
      - A credit is resent only when a status shows C below a G sent one refresh period before that status arrived, and credits are packed eight to a cell.
-     - not yet written
+     - ``esched`` unit ``resend_after_lost_credit`` and ``statuses_during_grants``; ``make model``. No resend under loss-free load at 1 us of delay is asserted at the top: not yet written.
    * - L1
      - critical
      - A peer reset let the peer take the old E as a huge backlog, or ignore a rebased E forever; two quick resets or an APB reset could hide or fake an epoch change.
      - The egress flow adopts R := E and G := C whenever it is unsynchronized or inconsistent, nobody rebases, and the core samples the session only when it leaves reset.
-     - not yet written
+     - top ``peer_reset_under_load``, ``core_reset_alone`` and ``apb_reset_alone``; top mesh ``peer_reset``; ``make model`` (message model with resets)
    * - L2
      - critical
      - A destination removed in mid-packet left a cell with no eligible link blocking the single data lane, and the flush waited behind it.
      - Link slots are reserved at pick time, packets in progress to an unreachable destination are abandoned and their cells freed, and flushes use a free path.
-     - not yet written
+     - top ``destination_removed``; ``isched`` unit ``abandon_and_flush``
    * - L3
      - high
      - A 20,000-byte packet was only poisoned at its end and took more buffers than the one-packet reserve.
      - The packet is cut at 9,216 bytes, the cell at the limit is poisoned and ends it, and the rest is discarded without buffers.
-     - not yet written
+     - ``pkt_in`` unit ``test_sizes`` (over-length packets). Over-length at a nearly full buffer is not yet written.
    * - L4
      - high
      - A lost last cell of a burst's last packet started no timer, stranded 35 buffers and delayed the next packet by a full timeout.
      - An open packet with nothing held is reclaimed by its own timeout, and the context resumes at the next start of packet.
-     - not yet written
+     - top ``link_fail_mid_packet``; ``reorder`` unit ``slow_open_packet`` and ``random_loss``
    * - L5
      - high
      - An uncorrectable next pointer stopped its VOQ, which held its whole (destination, class) stream and leaked buffers until reset.
      - Each next pointer is stored twice with its own SECDED, and a double error in one copy is repaired from the other.
-     - not yet written
+     - ``ibuf`` unit ``pointer_copy_repaired``
    * - B1
      - critical
      - Dequeue and enqueue needed three or four accesses to two single-port banks per cell, at most 0.67 cells a cycle against 0.94 needed.
      - Next pointers live in their own 1R1W RAM and cell metadata is written in the data row.
-     - not yet written
+     - ``ibuf`` unit ``stream_one_voq``; ``isched`` unit ``one_voq_line_rate``
    * - B2
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.
      - A packet starts only when its credit covers it, or a maximum packet while it is still arriving, and idle credit is capped by a budget that also counts one maximum packet per idle-start flow.
-     - not yet written
+     - top ``random_hotspot``. The onset from many sources with 9,216-byte packets is not yet written.
    * - B3
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.
      - Two-choice placement, a small stash, and link flow control instead of a drop.
-     - not yet written
+     - ``reorder`` unit ``stash_overflow_hold``. Two microseconds of skew plus a gap hold at full rate is not yet written.
    * - B4
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.
      - The scanner is paced to one sweep per refresh period, resends are limited as in O5 and credits are packed. The throughput target is measured at 16 adapters and the 256-adapter load is reported beside it.
-     - not yet written
+     - ``req`` unit ``refresh_under_load``. The link load at 16 and 256 adapters with four links down is not yet written.
    * - B5
      - medium
      - Enqueues read and wrote E almost every cycle, so status reads starved and refreshes slipped to 10 us.
      - New counts arrive as events, the count tables are written only by events and read eight wide, and the per-group flags are flops.
-     - not yet written
+     - ``req`` unit ``refresh_under_load``
    * - R1
      - critical
      - A credit still in flight after a source reset made C jump to 300,032 units on an empty VOQ, about 19 MB of credit, and the next status made the egress adopt it.
      - Status cells carry an 8-bit session number that changes at every core reset, credit cells echo it, and the source ignores any credit whose echo is not its current session.
-     - not yet written
+     - ``isched`` credit cases (``test_isched_credit_cases``), ``csr`` unit ``apb_reset_keeps_session``, ``make model``
    * - R2
      - high
      - With class weights 15 to 1 and 128 light-class streams, each stream sent a cell every 4.8 us, and a gap timer running on an open packet with nothing held discarded every multi-cell packet of that class.
      - The gap timer runs only while a later cell is held. An open packet with nothing held has its own timeout of 64 us by default.
-     - not yet written
+     - ``reorder`` unit ``slow_open_packet``
    * - R3
      - high
      - An empty VOQ holds at most 2 KiB of credit, so a 4 KiB packet could not start until a new credit crossed the fabric, far beyond the 48-cycle latency target.
      - A packet that arrives at an empty VOQ holding any credit starts at once and may overdraw by less than one maximum packet. The egress budget counts that overdraft for every flow that holds idle credit.
-     - not yet written
+     - ``isched`` unit ``idle_start_and_overdraft``; top ``latency`` and mesh ``latency`` (ingress latency of an empty VOQ holding credit)
    * - R4
      - high
      - An uncorrectable word found in the 30th buffer of a 9,216-byte packet while it was being sent left 29 beats delivered.
      - Each packet is read and checked whole into an output staging buffer before its first beat, so a bad packet is discarded whole.
-     - not yet written
+     - ``ebuf`` unit ``ecc_errors``; top ``double_bit_error``
    * - R5
      - medium
      - After a timeout with nothing held, the context resynchronized on the first start of packet to arrive, so a packet overtaken by a faster path was dropped as a duplicate.
      - The context keeps its expected sequence number after a timeout and expects 0 after a seen sender reset. Where neither is known it holds arrivals for the maximum skew and begins at the lowest start of packet.
-     - not yet written
+     - ``reorder`` unit ``peer_reset_overtake``
