@@ -257,6 +257,9 @@ class PairEnv:
     def assert_core_reset(self, rtl):
         rtl.in_reset = True
         rtl.rst_n.value = 0
+
+        # Discard the packet cut by the reset, which ends without tlast
+        rtl.sink.drop_partial = True
         for port in self.fabric.rtl_ports[rtl.adapter_id]:
             port.rx_header = None
             port.rx_remaining = 0

@@ -6,7 +6,7 @@ import pathlib
 import sys
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_results
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "common"))
@@ -51,7 +51,7 @@ def build_once():
         print(f"building {TOPLEVEL} into {BUILD_DIR}")
 
         # Same options as runner.run so that the two builds behave alike
-        get_runner("verilator").build(
+        runner.TopLevelVerilator().build(
             sources=sources(),
             hdl_toplevel=TOPLEVEL,
             build_dir=BUILD_DIR,
@@ -70,7 +70,7 @@ def test_top(group):
     results = BUILD_DIR / f"results_{group}.xml"
     work_dir = BUILD_DIR / f"run_{group}"
     print(f"running {', '.join(GROUPS[group])}")
-    get_runner("verilator").test(
+    runner.TopLevelVerilator().test(
         hdl_toplevel=TOPLEVEL,
         hdl_toplevel_lang="verilog",
         test_module="pair_tests",
