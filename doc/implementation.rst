@@ -204,8 +204,9 @@ script (``AFA_UNIT=req``, and for ``afa_reach`` the synthesis step of ``make pnr
 
 Every failing path found so far is a CRC-32 computed in one cycle: ``stage2_crc`` in
 ``afa_req_build`` (256 bits a cycle, a chain of about 67 XOR cells) and ``beacon_crc`` in
-``afa_reach`` (128 bits behind a decoder and a word multiplexer). ``afa_pkg::crc32_update`` is a
-bit-serial loop and maps to a chain rather than a tree. Both paths start at ``cfg``. The
+``afa_reach`` (128 bits behind a decoder and a word multiplexer). ``afa_pkg::crc32_update`` was then a
+bit-serial loop and mapped to a chain rather than a tree. It has since been rewritten as XOR trees,
+and these two units have not been timed again. Both paths start at ``cfg``. The
 ``afa_reach`` path fails only with the 471 ps port budget, and from the ``afa_csr`` flop inside the
 top it has about +100 ps.
 
