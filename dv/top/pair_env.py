@@ -44,6 +44,8 @@ class WatchdogError(Exception):
 class WideAxiStreamSink(AxiStreamSink):
     """AxiStreamSink that samples each wide signal once per beat instead of once per byte lane."""
 
+    reset_n = None
+
     def flush(self):
         """Forget the frame in progress and every frame received so far."""
         self.drop_partial = True
@@ -59,10 +61,12 @@ class WideAxiStreamSink(AxiStreamSink):
         while True:
             pause_sample = bool(self.pause)
             await clock_edge
-            if self.drop_partial:
+            # Drop a packet cut by a core reset, and take no beat during the reset
+            in_reset = self.reset_n is not None and not self.reset_n.value
+            if self.drop_partial or in_reset:
                 frame = None
                 self.drop_partial = False
-            if bus.tready.value and bus.tvalid.value:
+            if not in_reset and bus.tready.value and bus.tvalid.value:
                 if frame is None:
                     frame = AxiStreamFrame(bytearray(), [], [], [], [])
                     frame.sim_time_start = get_sim_time()
@@ -114,6 +118,7 @@ class RtlAdapter:
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, f"{prefix}_s_axis"), dut.clk)
         self.sink = WideAxiStreamSink(AxiStreamBus.from_prefix(dut, f"{prefix}_m_axis"), dut.clk)
         self.sink.keep_errors = []
+        self.sink.reset_n = self.rst_n
         self.source.log.setLevel(logging.WARNING)
         self.sink.log.setLevel(logging.WARNING)
         self.in_reset = True
@@ -160,8 +165,8 @@ class PairEnv:
     # Clocks, pump and watchdog
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLK_PS, unit="ps").start()
-        Clock(dut.pclk, PCLK_PS, unit="ps").start()
+
+        # Hold both resets before the first clock edge, so checkers never see random state
         for rtl in self.rtl:
             rtl.rst_n.value = 0
             rtl.presetn.value = 0
@@ -170,6 +175,8 @@ class PairEnv:
             rtl.rx_ctrl.value = 0
             rtl.rx_valid.value = 0
             rtl.pcs_ok.value = 0
+        Clock(dut.clk, CLK_PS, unit="ps").start()
+        Clock(dut.pclk, PCLK_PS, unit="ps").start()
         cocotb.start_soon(self.pump())
         cocotb.start_soon(self.collect())
         await ClockCycles(dut.clk, 8)
