@@ -63,5 +63,6 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2"],
+        results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(test_dir)])},
     )

@@ -12,7 +12,10 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 
 # Mutants that do not run in CI, with the reason
-WAIVED = {}
+WAIVED = {
+    "m26": "equivalent: the loop pass at index REACH is overwritten right after the loop, "
+           "proved by syn/eqy/afa_spray_ctrl_m26.eqy",
+}
 
 
 def rows():
