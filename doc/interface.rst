@@ -360,7 +360,8 @@ the packet.
 Control cells
 -------------
 
-Status, credit and reachability cells are 64 bytes long. Their payload is a 512-bit vector, byte
+Status, credit and reachability cells are 64 bytes long, with ``sop`` and ``eop`` both set,
+because each is a whole message. Their payload is a 512-bit vector, byte
 *k* at bits [8k+7:8k].
 
 Status cell (``cell_type`` 3), sent by the source adapter to the destination of a VOQ group:

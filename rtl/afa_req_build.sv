@@ -215,6 +215,8 @@ module afa_req_build
     stage3_header.source = adapter_id;
     stage3_header.dest = DEST_W'(stage3_dest);
     stage3_header.epoch = session[0];
+    stage3_header.sop = 1'b1;
+    stage3_header.eop = 1'b1;
     stage3_header.length = LEN_W'(64);
     stage3_header.crc32 = stage3_crc;
   end

@@ -262,7 +262,7 @@ def parse_reach(payload):
 
 
 def control_cell(cell_type, source, dest, payload, epoch=0):
-    return Cell(cell_type=cell_type, source=source, dest=dest, epoch=epoch,
+    return Cell(cell_type=cell_type, source=source, dest=dest, epoch=epoch, sop=1, eop=1,
                 length=CTRL_LENGTH, payload=payload).seal()
 
 

@@ -11,10 +11,18 @@ import pytest
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 
-# Mutants that do not run in CI, with the reason
+# Mutants that do not run in CI: proved equivalent, or waived with the reason
 WAIVED = {
+    "m20": "equivalent: the extra loop pass only reaches an entry that does not exist, "
+           "proved by Yosys equivalence passes (syn/eqy/mutant_eqy.py --equiv)",
+    "m21": "equivalent: the extra byte strobe is past the end of the word, "
+           "proved by eqy (syn/eqy/mutant_eqy.py)",
+    "m24": "waived: a stash insert always finds room, because an arrival is only taken with "
+           "three free stash entries and at most two operations are ahead of it",
     "m26": "equivalent: the loop pass at index REACH is overwritten right after the loop, "
-           "proved by syn/eqy/afa_spray_ctrl_m26.eqy",
+           "proved by eqy (syn/eqy/afa_spray_ctrl_m26.eqy)",
+    "m27": "equivalent: the extra decoder only reaches a word that does not exist, "
+           "proved by Yosys equivalence passes (syn/eqy/mutant_eqy.py --equiv)",
 }
 
 

@@ -188,6 +188,7 @@ async def mesh_beacons(dut):
         assert (header >> 16) & 0xFFFFFFFF == crc, f"beacon CRC 0x{(header >> 16) & 0xFFFFFFFF:08x}, want 0x{crc:08x}"
         assert header >> 125 == 5, "beacon cell type"
         assert (header >> 117) & 0xFF == 6, "beacon source"
+        assert (header >> 82) & 3 == 3, "beacon sop and eop"
 
 
 @cocotb.test()
