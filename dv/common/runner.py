@@ -13,14 +13,17 @@ BUILD_TAG = os.environ.get("AFA_BUILD_TAG", "")
 
 
 class TopLevelVerilator(Verilator):
-    """Verilator runner that makes only the toplevel's own signals visible to cocotb."""
+    """Verilator runner that makes only the upper levels of the design visible to cocotb."""
+
+    public_depth = 1
 
     def _build_command(self):
         # Replace the blanket --public-flat-rw, which multiplies the generated C++ of large designs
         commands = super()._build_command()
         verilate = commands[0]
         index = verilate.index("--public-flat-rw")
-        commands[0] = verilate[:index] + ["--public-depth", "1"] + verilate[index + 1:]
+        commands[0] = (verilate[:index] + ["--public-depth", str(self.public_depth)]
+                       + verilate[index + 1:])
         return commands
 
 
@@ -36,7 +39,8 @@ def read_file_list(path):
 
 
 def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
-        extra_sources=(), build_args=(), testcase=None, seed=None, timescale=("1ns", "1ps")):
+        extra_sources=(), build_args=(), testcase=None, seed=None, timescale=("1ns", "1ps"),
+        public_depth=1):
     """Build toplevel from file lists into build/<name> and run test_module against it."""
     sources = []
     for file_list in file_lists:
@@ -44,6 +48,7 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
     sources += [pathlib.Path(s) for s in extra_sources]
     build_dir = ROOT / "build" / (name + BUILD_TAG)
     runner = TopLevelVerilator()
+    runner.public_depth = public_depth
     runner.build(
         sources=sources,
         hdl_toplevel=toplevel,

@@ -16,4 +16,5 @@ def test_ebuf():
         toplevel="afa_ebuf_tb",
         test_module="ebuf_tests",
         test_dir=HERE,
+        public_depth=2,
     )
