@@ -8,6 +8,7 @@ import sys
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
@@ -137,6 +138,12 @@ class PairEnv:
                  fabric_args=None, mc_groups=None, timers=None):
         self.dut = dut
         self.name = name
+
+        # Hold clocks and resets low before any driver touches the bus, because the checkers
+        # are only disabled by a reset that is already low at the first evaluation
+        for signal in (dut.clk, dut.pclk, dut.a_rst_n, dut.b_rst_n, dut.a_presetn,
+                       dut.b_presetn):
+            signal.value = Immediate(0)
         self.log = logging.getLogger(f"cocotb.{name}")
         self.log.setLevel(logging.INFO)
         self.config = SystemConfig(system_size=system_size, plane_count=plane_count,

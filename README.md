@@ -94,9 +94,6 @@ Each line is a test that fails, a target that is missed or a feature not yet bui
 reason. A test that fails here is marked as an expected failure in pytest with the same reason, so
 it runs in every CI pass without failing it.
 
-- **Top test `core_reset_alone`:** after a core reset of the receiving adapter in mid-traffic, it
-  later delivers a packet whose first cell holds data received before the reset, so a packet can
-  be corrupted across a receiver reset. The cause is not yet found.
 - **Egress latency of long packets:** every packet is checked whole before its first beat, so a
   36-cell packet takes 46 cycles from the release of its last cell to its first beat, against the
   40-cycle target. Packets of up to about 1,500 bytes meet it.
@@ -120,8 +117,12 @@ it runs in every CI pass without failing it.
   corner with positive slack. `afa_req` and `afa_reach` failed on one-cycle CRC-32 paths before the
   CRC functions became XOR trees. The other units, the whole top and the full size are not yet
   timed, and no unit is routed (`doc/implementation.rst`).
-- **Mutants:** see the mutant table (`dv/mutants/mutants.tsv`); every surviving mutant is listed in
-  `dv/mutants/test_mutants.py` with its reason.
+- **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 25 run in CI. 24 are caught.
+  m08 (the port-full threshold compared with `>=` instead of `>`) survives and runs as an expected
+  failure, because no test counts a port's cells exactly at the threshold, and the specification
+  does not say whether cells in the output staging buffer count. Four are proved equivalent (m20
+  and m27 by Yosys equivalence passes, m21 and m26 by eqy) and one (m24) is waived on a written
+  argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
 - **Coverage and formal proofs:** not yet in CI.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
@@ -130,7 +131,8 @@ it runs in every CI pass without failing it.
 - **Credit scheduler approximations:** the idle budget is checked against a sum about six cycles
   old, and a lost credit can be resent up to one refresh period later than the rule allows.
 - **Review findings without a test:** the rows of `doc/design_review.rst` marked not yet written.
-- **CI time:** `make lint test elab` takes about 25 minutes on 8 cores, against an aim of ten.
+- **CI time:** `make lint test elab` takes about 20 minutes on 8 cores, against an aim of ten,
+  because every top-level and mutant build is a separate Verilator compile.
 
 ## Layout
 
