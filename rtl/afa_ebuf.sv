@@ -82,8 +82,23 @@ module afa_ebuf
   logic pop_enable;
   logic popped_valid;
   afa_ebuf_packet_t popped;
-  logic stage_write;
-  logic [STAGE_W-1:0] stage_waddr;
+  logic link_valid;
+  afa_ebuf_link_t link;
+  logic adopt;
+  logic copy_valid;
+  logic [EBUF_W-1:0] copy_buffer;
+  logic copy_take;
+  logic copies_idle;
+  logic early_queued;
+  logic commit_ready;
+  logic [EBUF_W-1:0] early_head;
+  logic marker_taken;
+  logic early_done;
+  logic spent_valid;
+  logic [EBUF_W-1:0] spent_buffer;
+  logic spent_take;
+  logic row_write;
+  logic [STAGE_ADDR_W-1:0] stage_waddr;
   logic [CODE_W-1:0] stage_wdata;
   logic commit_valid;
   afa_ebuf_commit_t commit;
@@ -102,6 +117,7 @@ module afa_ebuf
   logic [5:0] mc_rdata;
   logic admit_drop;
   logic poison_drop;
+  logic mc_unmapped_drop;
   logic ecc_drop;
   logic tx_packet;
   logic [6:0] corrected_words;
@@ -232,27 +248,50 @@ module afa_ebuf
   afa_ebuf_release #(
       .SZ(SZ)
   ) u_release (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rel           (rel),
-      .free_total    (free_total),
-      .reserve       (reserve),
-      .discard_room  (discard_room),
-      .mc_start      (mc_start),
-      .mc_write      (mc_write),
-      .mc_addr       (mc_addr),
-      .mc_wdata      (mc_wdata),
-      .mc_done       (mc_done),
-      .mc_rdata      (mc_rdata),
-      .ptr_write     (ptr_write),
-      .ptr_waddr     (ptr_waddr),
-      .ptr_wdata     (ptr_wdata),
-      .discard_valid (discard_valid),
-      .discard       (discard),
-      .complete_valid(complete_valid),
-      .complete      (complete),
-      .admit_drop    (admit_drop),
-      .poison_drop   (poison_drop)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rel             (rel),
+      .free_total      (free_total),
+      .reserve         (reserve),
+      .discard_room    (discard_room),
+      .mc_start        (mc_start),
+      .mc_write        (mc_write),
+      .mc_addr         (mc_addr),
+      .mc_wdata        (mc_wdata),
+      .mc_done         (mc_done),
+      .mc_rdata        (mc_rdata),
+      .ptr_write       (ptr_write),
+      .ptr_waddr       (ptr_waddr),
+      .ptr_wdata       (ptr_wdata),
+      .discard_valid   (discard_valid),
+      .discard         (discard),
+      .complete_valid  (complete_valid),
+      .complete        (complete),
+      .link_valid      (link_valid),
+      .link            (link),
+      .admit_drop      (admit_drop),
+      .poison_drop     (poison_drop),
+      .mc_unmapped_drop(mc_unmapped_drop)
+  );
+
+  afa_ebuf_early u_early (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_valid  (link_valid),
+      .link        (link),
+      .adopt       (adopt),
+      .copy_valid  (copy_valid),
+      .copy_buffer (copy_buffer),
+      .copy_take   (copy_take),
+      .copies_idle (copies_idle),
+      .early_queued(early_queued),
+      .commit_ready(commit_ready),
+      .early_head  (early_head),
+      .marker_taken(marker_taken),
+      .early_done  (early_done),
+      .spent_valid (spent_valid),
+      .spent_buffer(spent_buffer),
+      .spent_take  (spent_take)
   );
 
   afa_ebuf_queue #(
@@ -296,7 +335,19 @@ module afa_ebuf
       .data_code      (data_code),
       .free_push      (release_push),
       .free_buffer    (release_buffer),
-      .stage_write    (stage_write),
+      .adopt          (adopt),
+      .copy_valid     (copy_valid),
+      .copy_buffer    (copy_buffer),
+      .copy_take      (copy_take),
+      .copies_idle    (copies_idle),
+      .early_queued   (early_queued),
+      .commit_ready   (commit_ready),
+      .early_head     (early_head),
+      .marker_taken   (marker_taken),
+      .spent_valid    (spent_valid),
+      .spent_buffer   (spent_buffer),
+      .spent_take     (spent_take),
+      .row_write      (row_write),
       .stage_waddr    (stage_waddr),
       .stage_wdata    (stage_wdata),
       .commit_valid   (commit_valid),
@@ -309,13 +360,14 @@ module afa_ebuf
   afa_ebuf_out u_out (
       .clk          (clk),
       .rst_n        (rst_n),
-      .stage_write  (stage_write),
+      .row_write    (row_write),
       .stage_waddr  (stage_waddr),
       .stage_wdata  (stage_wdata),
       .commit_valid (commit_valid),
       .commit       (commit),
       .release_rows (release_rows),
       .packet_done  (packet_done),
+      .early_done   (early_done),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),
@@ -329,25 +381,26 @@ module afa_ebuf
   afa_ebuf_regs #(
       .SZ(SZ)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs           (regs),
-      .free_total     (free_total),
-      .tx_packet      (tx_packet),
-      .poison_drop    (poison_drop),
-      .ecc_drop       (ecc_drop),
-      .admit_drop     (admit_drop),
-      .corrected_words(corrected_words),
-      .reserve        (reserve),
-      .port_threshold (port_threshold),
-      .class_weight   (class_weight),
-      .mc_start       (mc_start),
-      .mc_write       (mc_write),
-      .mc_addr        (mc_addr),
-      .mc_wdata       (mc_wdata),
-      .mc_done        (mc_done),
-      .mc_rdata       (mc_rdata),
-      .events         (events)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs            (regs),
+      .free_total      (free_total),
+      .tx_packet       (tx_packet),
+      .poison_drop     (poison_drop),
+      .mc_unmapped_drop(mc_unmapped_drop),
+      .ecc_drop        (ecc_drop),
+      .admit_drop      (admit_drop),
+      .corrected_words (corrected_words),
+      .reserve         (reserve),
+      .port_threshold  (port_threshold),
+      .class_weight    (class_weight),
+      .mc_start        (mc_start),
+      .mc_write        (mc_write),
+      .mc_addr         (mc_addr),
+      .mc_wdata        (mc_wdata),
+      .mc_done         (mc_done),
+      .mc_rdata        (mc_rdata),
+      .events          (events)
   );
 
 endmodule

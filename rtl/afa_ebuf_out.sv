@@ -4,23 +4,24 @@ module afa_ebuf_out
   import afa_pkg::*;
   import afa_ebuf_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              stage_write,
-    input  logic             [   STAGE_W-1:0] stage_waddr,
-    input  logic             [    CODE_W-1:0] stage_wdata,
-    input  logic                              commit_valid,
-    input  afa_ebuf_commit_t                  commit,
-    output logic             [   CELLS_W-1:0] release_rows,
-    output logic                              packet_done,
-    output logic                              m_axis_tvalid,
-    input  logic                              m_axis_tready,
-    output logic             [    CELL_W-1:0] m_axis_tdata,
-    output logic             [CELL_BYTES-1:0] m_axis_tkeep,
-    output logic                              m_axis_tlast,
-    output logic             [          31:0] m_axis_tuser,
-    output logic                              tx_packet,
-    output logic                              ecc_drop
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                row_write,
+    input  logic             [STAGE_ADDR_W-1:0] stage_waddr,
+    input  logic             [      CODE_W-1:0] stage_wdata,
+    input  logic                                commit_valid,
+    input  afa_ebuf_commit_t                    commit,
+    output logic             [     CELLS_W-1:0] release_rows,
+    output logic                                packet_done,
+    output logic                                early_done,
+    output logic                                m_axis_tvalid,
+    input  logic                                m_axis_tready,
+    output logic             [      CELL_W-1:0] m_axis_tdata,
+    output logic             [  CELL_BYTES-1:0] m_axis_tkeep,
+    output logic                                m_axis_tlast,
+    output logic             [            31:0] m_axis_tuser,
+    output logic                                tx_packet,
+    output logic                                ecc_drop
 );
 
   typedef struct packed {
@@ -34,6 +35,7 @@ module afa_ebuf_out
   logic pending;
   afa_ebuf_commit_t entry;
   logic [STAGE_W-1:0] read_row;
+  logic [STAGE_ADDR_W-1:0] read_address;
   logic [CELLS_W-1:0] beat_index;
 
   // Sequencer
@@ -80,14 +82,14 @@ module afa_ebuf_out
   );
 
   afa_ram_1r1w #(
-      .DEPTH(STAGE_ROWS),
+      .DEPTH(STAGE_ROWS + EARLY_ROWS),
       .WIDTH(CODE_W)
   ) u_stage (
       .clk  (clk),
       .read (issue),
-      .raddr(read_row),
+      .raddr(read_address),
       .rdata(read_code),
-      .write(stage_write),
+      .write(row_write),
       .waddr(stage_waddr),
       .wdata(stage_wdata)
   );
@@ -143,10 +145,16 @@ module afa_ebuf_out
     skip = pending && advance && entry.bad;
     issue = pending && advance && !entry.bad;
     packet_done = skip || (issue && final_beat);
-    if (skip) release_rows = entry.rows;
+    if (entry.early) release_rows = '0;
+    else if (skip) release_rows = entry.rows;
     else if (issue && (!packed_cell || final_beat)) release_rows = CELLS_W'(1);
     else release_rows = '0;
   end
+
+  // Early packets sit in their own rows past the ring, one row a beat
+  assign read_address = entry.early ? STAGE_ADDR_W'(STAGE_ROWS + 32'(beat_index)) :
+      STAGE_ADDR_W'(read_row);
+  assign early_done = packet_done && entry.early;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,6 +8,9 @@ package afa_ebuf_pkg;
   localparam int unsigned CODE_W = ECC_WORDS * 72;
   localparam int unsigned STAGE_ROWS = 128;
   localparam int unsigned STAGE_W = $clog2(STAGE_ROWS);
+  localparam int unsigned EARLY_ROWS = MAX_PKT_CELLS;
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_ROWS + EARLY_ROWS);
+  localparam int unsigned OPEN_W = CONTEXT_W + 1;
   localparam int unsigned PACKETS_IN_FLIGHT = 8;
   localparam int unsigned POINTER_CODE_W = EBUF_W + 6;
 
@@ -34,11 +37,21 @@ package afa_ebuf_pkg;
     logic [CELLS_W-1:0] cells;
   } afa_ebuf_chain_t;
 
-  // Packet whose cells sit in the staging buffer
+  // Packet whose cells sit in the staging buffer, early ones in the early rows
   typedef struct packed {
     afa_ebuf_packet_t   packet;
     logic [CELLS_W-1:0] rows;
     logic               bad;
+    logic               early;
   } afa_ebuf_commit_t;
+
+  // What a release did to the open packet of its context
+  typedef struct packed {
+    logic [OPEN_W-1:0] open_index;
+    logic [EBUF_W-1:0] buffer;
+    logic              first;
+    logic              last;
+    logic              drop;
+  } afa_ebuf_link_t;
 
 endpackage

@@ -7,36 +7,48 @@ module afa_ebuf_read
     parameter afa_size_t SZ = SIZE_FULL,
     localparam int unsigned INDEX_W = $clog2(SZ.ebufs / 2)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           discard_valid,
-    input  afa_ebuf_chain_t                discard,
-    output logic                           discard_room,
-    input  logic                           pick_fire,
-    output logic                           pop_enable,
-    input  logic                           popped_valid,
-    input  afa_ebuf_packet_t               popped,
-    output logic                           ptr_read,
-    output logic             [ EBUF_W-1:0] ptr_raddr,
-    input  logic             [ EBUF_W-1:0] ptr_next,
-    input  logic                           ptr_corrected,
-    input  logic                           ptr_broken,
-    output logic                           read_request,
-    output logic                           read_bank,
-    input  logic                           read_yield,
-    output logic                           data_read,
-    output logic             [INDEX_W-1:0] data_read_index,
-    input  logic             [ CODE_W-1:0] data_code,
-    output logic                           free_push,
-    output logic             [ EBUF_W-1:0] free_buffer,
-    output logic                           stage_write,
-    output logic             [STAGE_W-1:0] stage_waddr,
-    output logic             [ CODE_W-1:0] stage_wdata,
-    output logic                           commit_valid,
-    output afa_ebuf_commit_t               commit,
-    input  logic             [CELLS_W-1:0] release_rows,
-    input  logic                           packet_done,
-    output logic             [        6:0] corrected_words
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                discard_valid,
+    input  afa_ebuf_chain_t                     discard,
+    output logic                                discard_room,
+    input  logic                                pick_fire,
+    output logic                                pop_enable,
+    input  logic                                popped_valid,
+    input  afa_ebuf_packet_t                    popped,
+    output logic                                ptr_read,
+    output logic             [      EBUF_W-1:0] ptr_raddr,
+    input  logic             [      EBUF_W-1:0] ptr_next,
+    input  logic                                ptr_corrected,
+    input  logic                                ptr_broken,
+    output logic                                read_request,
+    output logic                                read_bank,
+    input  logic                                read_yield,
+    output logic                                data_read,
+    output logic             [     INDEX_W-1:0] data_read_index,
+    input  logic             [      CODE_W-1:0] data_code,
+    output logic                                free_push,
+    output logic             [      EBUF_W-1:0] free_buffer,
+    input  logic                                adopt,
+    input  logic                                copy_valid,
+    input  logic             [      EBUF_W-1:0] copy_buffer,
+    output logic                                copy_take,
+    output logic                                copies_idle,
+    input  logic                                early_queued,
+    input  logic                                commit_ready,
+    input  logic             [      EBUF_W-1:0] early_head,
+    output logic                                marker_taken,
+    input  logic                                spent_valid,
+    input  logic             [      EBUF_W-1:0] spent_buffer,
+    output logic                                spent_take,
+    output logic                                row_write,
+    output logic             [STAGE_ADDR_W-1:0] stage_waddr,
+    output logic             [      CODE_W-1:0] stage_wdata,
+    output logic                                commit_valid,
+    output afa_ebuf_commit_t                    commit,
+    input  logic             [     CELLS_W-1:0] release_rows,
+    input  logic                                packet_done,
+    output logic             [             6:0] corrected_words
 );
 
   localparam int unsigned DISCARD_DEPTH = 8;
@@ -44,11 +56,15 @@ module afa_ebuf_read
   localparam int unsigned FLIGHT_W = $clog2(PACKETS_IN_FLIGHT + 1);
   localparam int unsigned ROWS_W = STAGE_W + 1;
 
+  // An early entry copies one cell of the open packet into the early rows. A marker entry
+  // commits the early packet in its place among the walked packets.
   typedef struct packed {
     logic [EBUF_W-1:0] buffer;
     logic              last;
     logic              data;
     logic              broken;
+    logic              early;
+    logic              marker;
   } address_t;
 
   // Queues between the stages
@@ -76,14 +92,25 @@ module afa_ebuf_read
   logic walk_data;
   logic [CELLS_W-1:0] walk_remaining;
   logic can_emit;
+  logic walk_want;
+  logic walk_early;
+  logic walk_normal;
+  logic chain_pop;
+  logic [CELLS_W-1:0] chain_cells;
+  logic [2:0] copies_in_flight;
+  logic entry_free;
 
   // Data read pipeline
   logic fetch_valid;
   logic fetch_last;
   logic fetch_broken;
+  logic fetch_early;
+  logic fetch_marker;
   logic check_valid;
   logic check_last;
   logic check_broken;
+  logic check_early;
+  logic check_marker;
   logic check_bad;
   logic [CODE_W-1:0] check_code;
   logic [ECC_WORDS-1:0] word_uncorrectable;
@@ -93,6 +120,10 @@ module afa_ebuf_read
   logic [CELLS_W-1:0] packet_rows;
   logic packet_bad;
   logic [CELLS_W-1:0] commit_rows;
+  logic [CELLS_W-1:0] early_rows;
+  logic early_bad;
+  logic stage_write;
+  logic [CELLS_W-1:0] ring_rows;
 
   // Staging reservation
   logic [ROWS_W:0] rows_used;
@@ -170,45 +201,77 @@ module afa_ebuf_read
   // Walk buffer chains, discards first. The next pointer goes from the RAM through its decoder
   // straight to the next read address, which is the longest path of the unit but gives one cell
   // a cycle. The RAM keeps its read data while no read is issued, so a stalled walk resumes.
+  // An early packet is already staged and needs no walk, only a marker that commits it.
   assign can_emit = address_count < ($bits(address_count))'(ADDRESS_DEPTH);
+  assign walk_early = walk_any && walk_head.head == early_head && early_queued;
+  assign walk_normal = walk_any && !walk_early;
 
   always_comb begin
-    discard_pop  = 1'b0;
-    walk_pop     = 1'b0;
-    flight_push  = 1'b0;
-    address_push = 1'b0;
-    address_in   = '{buffer: ptr_next, last: 1'b0, data: walk_data, broken: 1'b0};
-    ptr_read     = 1'b0;
-    ptr_raddr    = ptr_next;
+    discard_pop = 1'b0;
+    walk_pop = 1'b0;
+    chain_pop = 1'b0;
+    flight_push = 1'b0;
+    marker_taken = 1'b0;
+    walk_want = 1'b1;
+    chain_cells = discard_head.cells;
+    address_in = '{
+        buffer: ptr_next,
+        last: 1'b0,
+        data: walk_data,
+        broken: 1'b0,
+        early: 1'b0,
+        marker: 1'b0
+    };
+    ptr_raddr = ptr_next;
 
     if (walk_active) begin
-      address_push = can_emit;
-      address_in.last = (walk_remaining == CELLS_W'(1)) || ptr_broken;
+      address_in.last   = (walk_remaining == CELLS_W'(1)) || ptr_broken;
       address_in.broken = ptr_broken;
-      ptr_read = can_emit && !address_in.last;
     end else if (discard_any) begin
-      address_push = can_emit;
+      chain_pop = 1'b1;
       discard_pop = can_emit;
-      address_in = '{
-          buffer: discard_head.head,
-          last: discard_head.cells == CELLS_W'(1),
-          data: 1'b0,
-          broken: 1'b0
-      };
-      ptr_read = can_emit && !address_in.last;
+      address_in.buffer = discard_head.head;
+      address_in.last = discard_head.cells == CELLS_W'(1);
+      address_in.data = 1'b0;
       ptr_raddr = discard_head.head;
-    end else if (walk_any) begin
-      address_push = can_emit;
+    end else if (walk_early && commit_ready) begin
       walk_pop = can_emit;
       flight_push = can_emit;
+      marker_taken = can_emit;
       address_in = '{
           buffer: walk_head.head,
-          last: walk_head.cells == CELLS_W'(1),
+          last: 1'b1,
           data: 1'b1,
-          broken: 1'b0
+          broken: 1'b0,
+          early: 1'b1,
+          marker: 1'b1
       };
-      ptr_read = can_emit && !address_in.last;
+    end else if (walk_normal) begin
+      chain_pop = 1'b1;
+      walk_pop = can_emit;
+      flight_push = can_emit;
+      chain_cells = walk_head.cells;
+      address_in.buffer = walk_head.head;
+      address_in.last = walk_head.cells == CELLS_W'(1);
+      address_in.data = 1'b1;
       ptr_raddr = walk_head.head;
+    end else begin
+      walk_want = 1'b0;
+    end
+
+    // Early copies take the slots the walker leaves
+    copy_take = copy_valid && can_emit && !walk_want;
+    address_push = can_emit && (walk_want || copy_valid);
+    ptr_read = can_emit && walk_want && !address_in.last && !address_in.marker;
+    if (copy_take) begin
+      address_in = '{
+          buffer: copy_buffer,
+          last: 1'b0,
+          data: 1'b1,
+          broken: 1'b0,
+          early: 1'b1,
+          marker: 1'b0
+      };
     end
   end
 
@@ -217,26 +280,30 @@ module afa_ebuf_read
       walk_active    <= 1'b0;
       walk_data      <= 1'b0;
       walk_remaining <= '0;
-    end else if (address_push) begin
+    end else if (address_push && !copy_take) begin
       if (walk_active) begin
         walk_remaining <= walk_remaining - 1'b1;
         if (address_in.last) walk_active <= 1'b0;
-      end else begin
+      end else if (chain_pop) begin
         walk_active    <= !address_in.last;
         walk_data      <= address_in.data;
-        walk_remaining <= (address_in.data ? walk_head.cells : discard_head.cells) - 1'b1;
+        walk_remaining <= chain_cells - 1'b1;
       end
     end
   end
 
   // Read data, yielding the bank when the arriving cell needs it
-  assign read_request = (address_count != '0) && address_head.data && !address_head.broken;
+  assign read_request = (address_count != '0) && address_head.data && !address_head.broken &&
+      !address_head.marker;
   assign read_bank = address_head.buffer[0];
   assign address_pop = (address_count != '0) && !(read_request && read_yield);
   assign data_read = address_pop && read_request;
   assign data_read_index = address_head.buffer[INDEX_W:1];
-  assign free_push = address_pop && !address_head.broken;
-  assign free_buffer = address_head.buffer;
+  // Buffers of an early packet are freed in cycles that free nothing else
+  assign entry_free = address_pop && !address_head.broken && !address_head.early;
+  assign spent_take = spent_valid && !entry_free;
+  assign free_push = entry_free || spent_take;
+  assign free_buffer = entry_free ? address_head.buffer : spent_buffer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,11 +318,15 @@ module afa_ebuf_read
   always_ff @(posedge clk) begin
     fetch_last      <= address_head.last;
     fetch_broken    <= address_head.broken;
+    fetch_early     <= address_head.early;
+    fetch_marker    <= address_head.marker;
     check_last      <= fetch_last;
     check_broken    <= fetch_broken;
+    check_early     <= fetch_early;
+    check_marker    <= fetch_marker;
     check_bad       <= fetch_broken || (|word_uncorrectable);
     check_code      <= data_code;
-    check_corrected <= (fetch_valid && !fetch_broken) ? word_corrected : '0;
+    check_corrected <= (fetch_valid && !fetch_broken && !fetch_marker) ? word_corrected : '0;
   end
 
   // Check every word, correction is left to the output side
@@ -268,13 +339,18 @@ module afa_ebuf_read
     );
   end
 
-  // Fill staging rows and commit whole packets
-  assign stage_write = check_valid && !check_broken;
-  assign stage_waddr = write_row;
+  // Fill staging rows and commit whole packets, early cells go to the rows past the ring
+  assign row_write = check_valid && !check_broken && !check_marker;
+  assign stage_write = row_write && !check_early;
+  assign stage_waddr = check_early ? STAGE_ADDR_W'(STAGE_ROWS + 32'(early_rows)) :
+      STAGE_ADDR_W'(write_row);
   assign stage_wdata = check_code;
   assign commit_rows = packet_rows + CELLS_W'(stage_write);
   assign commit_valid = check_valid && check_last;
-  assign commit = '{packet: flight_head, rows: commit_rows, bad: packet_bad || check_bad};
+  assign ring_rows = check_marker ? '0 : commit_rows;
+  assign commit = check_marker ?
+      '{packet: flight_head, rows: early_rows, bad: early_bad, early: 1'b1} :
+      '{packet: flight_head, rows: commit_rows, bad: packet_bad || check_bad, early: 1'b0};
   assign flight_pop = commit_valid;
 
   always_ff @(posedge clk) begin
@@ -282,17 +358,36 @@ module afa_ebuf_read
       write_row   <= '0;
       packet_rows <= '0;
       packet_bad  <= 1'b0;
+      early_rows  <= '0;
+      early_bad   <= 1'b0;
     end else begin
       if (stage_write) write_row <= write_row + 1'b1;
-      if (commit_valid) begin
+      if (commit_valid && !check_early) begin
         packet_rows <= '0;
         packet_bad  <= 1'b0;
-      end else if (check_valid) begin
+      end else if (check_valid && !check_early) begin
         packet_rows <= commit_rows;
         packet_bad  <= packet_bad || check_bad;
       end
+      if (adopt) begin
+        early_rows <= '0;
+        early_bad  <= 1'b0;
+      end else if (check_valid && check_early && !check_marker) begin
+        early_rows <= early_rows + 1'b1;
+        early_bad  <= early_bad || check_bad;
+      end
     end
   end
+
+  // Count early copies between the address FIFO and the staging rows
+  always_ff @(posedge clk) begin
+    if (!rst_n) copies_in_flight <= '0;
+    else
+      copies_in_flight <= copies_in_flight + 3'(copy_take) -
+          3'(check_valid && check_early && !check_marker);
+  end
+
+  assign copies_idle = copies_in_flight == '0;
 
   // Reserve a maximum packet at each pick and return the difference when its size is known
   always_ff @(posedge clk) begin
@@ -303,7 +398,7 @@ module afa_ebuf_read
       rows_used <= rows_used
           + (pick_fire ? (ROWS_W + 1)'(MAX_PKT_CELLS) : '0)
           - (popped_valid ? (ROWS_W + 1)'(MAX_PKT_CELLS - 32'(popped.cells)) : '0)
-          - (commit_valid ? (ROWS_W + 1)'(flight_head.cells - commit_rows) : '0)
+          - (commit_valid ? (ROWS_W + 1)'(flight_head.cells - ring_rows) : '0)
           - (ROWS_W + 1)'(release_rows);
       packets <= packets + FLIGHT_W'(pick_fire) - FLIGHT_W'(packet_done);
     end
@@ -318,7 +413,7 @@ module afa_ebuf_read
     else
       corrected_words <= 7'($countones(
           check_corrected
-      )) + 7'(walk_active && address_push && ptr_corrected);
+      )) + 7'(walk_active && address_push && !copy_take && ptr_corrected);
   end
 
 endmodule

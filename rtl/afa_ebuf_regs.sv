@@ -11,6 +11,7 @@ module afa_ebuf_regs
     input  logic           [      EBUF_W:0] free_total,
     input  logic                            tx_packet,
     input  logic                            poison_drop,
+    input  logic                            mc_unmapped_drop,
     input  logic                            ecc_drop,
     input  logic                            admit_drop,
     input  logic           [           6:0] corrected_words,
@@ -30,16 +31,17 @@ module afa_ebuf_regs
   localparam logic [REG_ADDR_W-1:0] TABLE_BASE = 16'h1000;
 
   typedef enum logic [REG_ADDR_W-1:0] {
-    REG_FREE_BUFFERS   = 16'h000,
-    REG_RESERVE        = 16'h001,
-    REG_PORT_THRESHOLD = 16'h002,
-    REG_CLASS_WEIGHT   = 16'h003,
-    REG_TX_PACKETS_LO  = 16'h010,
-    REG_TX_PACKETS_HI  = 16'h011,
-    REG_POISON_DROPS   = 16'h012,
-    REG_ECC_DROPS      = 16'h013,
-    REG_ADMIT_DROPS    = 16'h014,
-    REG_ECC_CORRECTED  = 16'h015
+    REG_FREE_BUFFERS      = 16'h000,
+    REG_RESERVE           = 16'h001,
+    REG_PORT_THRESHOLD    = 16'h002,
+    REG_CLASS_WEIGHT      = 16'h003,
+    REG_TX_PACKETS_LO     = 16'h010,
+    REG_TX_PACKETS_HI     = 16'h011,
+    REG_POISON_DROPS      = 16'h012,
+    REG_ECC_DROPS         = 16'h013,
+    REG_ADMIT_DROPS       = 16'h014,
+    REG_ECC_CORRECTED     = 16'h015,
+    REG_MC_UNMAPPED_DROPS = 16'h016
   } ebuf_reg_e;
 
   logic [63:0] tx_packets;
@@ -48,6 +50,7 @@ module afa_ebuf_regs
   logic [31:0] ecc_drops;
   logic [31:0] admit_drops;
   logic [31:0] ecc_corrected;
+  logic [31:0] mc_unmapped_drops;
   logic table_access;
   logic waiting;
   logic [REG_DATA_W-1:0] read_value;
@@ -60,17 +63,18 @@ module afa_ebuf_regs
 
   always_comb begin
     unique case (regs.addr)
-      REG_FREE_BUFFERS:   read_value = 32'(free_total);
-      REG_RESERVE:        read_value = 32'(reserve);
-      REG_PORT_THRESHOLD: read_value = 32'(port_threshold);
-      REG_CLASS_WEIGHT:   read_value = class_weight;
-      REG_TX_PACKETS_LO:  read_value = tx_packets[31:0];
-      REG_TX_PACKETS_HI:  read_value = tx_packets_hi;
-      REG_POISON_DROPS:   read_value = poison_drops;
-      REG_ECC_DROPS:      read_value = ecc_drops;
-      REG_ADMIT_DROPS:    read_value = admit_drops;
-      REG_ECC_CORRECTED:  read_value = ecc_corrected;
-      default:            read_value = '0;
+      REG_FREE_BUFFERS:      read_value = 32'(free_total);
+      REG_RESERVE:           read_value = 32'(reserve);
+      REG_PORT_THRESHOLD:    read_value = 32'(port_threshold);
+      REG_CLASS_WEIGHT:      read_value = class_weight;
+      REG_TX_PACKETS_LO:     read_value = tx_packets[31:0];
+      REG_TX_PACKETS_HI:     read_value = tx_packets_hi;
+      REG_POISON_DROPS:      read_value = poison_drops;
+      REG_ECC_DROPS:         read_value = ecc_drops;
+      REG_ADMIT_DROPS:       read_value = admit_drops;
+      REG_ECC_CORRECTED:     read_value = ecc_corrected;
+      REG_MC_UNMAPPED_DROPS: read_value = mc_unmapped_drops;
+      default:               read_value = '0;
     endcase
   end
 
@@ -119,19 +123,21 @@ module afa_ebuf_regs
   // Count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_packets    <= '0;
-      poison_drops  <= '0;
-      ecc_drops     <= '0;
-      admit_drops   <= '0;
-      ecc_corrected <= '0;
-      events        <= '0;
+      tx_packets        <= '0;
+      poison_drops      <= '0;
+      ecc_drops         <= '0;
+      admit_drops       <= '0;
+      ecc_corrected     <= '0;
+      mc_unmapped_drops <= '0;
+      events            <= '0;
     end else begin
-      tx_packets    <= tx_packets + 64'(tx_packet);
-      poison_drops  <= poison_drops + 32'(poison_drop);
-      ecc_drops     <= ecc_drops + 32'(ecc_drop);
-      admit_drops   <= admit_drops + 32'(admit_drop);
-      ecc_corrected <= ecc_corrected + 32'(corrected_words);
-      events        <= {corrected_words != '0, admit_drop, ecc_drop, poison_drop};
+      tx_packets        <= tx_packets + 64'(tx_packet);
+      poison_drops      <= poison_drops + 32'(poison_drop);
+      ecc_drops         <= ecc_drops + 32'(ecc_drop);
+      admit_drops       <= admit_drops + 32'(admit_drop);
+      ecc_corrected     <= ecc_corrected + 32'(corrected_words);
+      mc_unmapped_drops <= mc_unmapped_drops + 32'(mc_unmapped_drop);
+      events            <= {corrected_words != '0, admit_drop, ecc_drop, poison_drop};
     end
   end
 

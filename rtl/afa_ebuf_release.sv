@@ -25,8 +25,11 @@ module afa_ebuf_release
     output afa_ebuf_chain_t                   discard,
     output logic                              complete_valid,
     output afa_ebuf_packet_t                  complete,
+    output logic                              link_valid,
+    output afa_ebuf_link_t                    link,
     output logic                              admit_drop,
-    output logic                              poison_drop
+    output logic                              poison_drop,
+    output logic                              mc_unmapped_drop
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts + MC_CONTEXTS;
@@ -94,7 +97,11 @@ module afa_ebuf_release
   logic complete_poisoned;
   logic admit_drop_now;
   logic poison_drop_now;
+  logic unmapped_now;
   afa_ebuf_packet_t complete_now_packet;
+  logic link_now;
+  logic link_now_first;
+  logic link_now_drop;
 
   assign rel.ready = sweep_done && discard_room;
   assign accept = rel.valid && rel.ready;
@@ -213,6 +220,9 @@ module afa_ebuf_release
     complete_now      = 1'b0;
     complete_poisoned = 1'b0;
     admit_drop_now    = 1'b0;
+    link_now          = 1'b0;
+    link_now_first    = 1'b0;
+    link_now_drop     = 1'b0;
 
     unique case (stage_op)
       REL_DELIVER: begin
@@ -223,6 +233,8 @@ module afa_ebuf_release
           discard_now_chain = '{head: state.head, cells: grown_cells};
           next_open         = 1'b0;
           next_refusing     = 1'b0;
+          link_now          = 1'b1;
+          link_now_drop     = 1'b1;
         end else if (stage_meta.sop) begin
           next_refusing = 1'b0;
           if (!admit) begin
@@ -240,6 +252,8 @@ module afa_ebuf_release
             };
           end else begin
             next_open = 1'b1;
+            link_now = 1'b1;
+            link_now_first = 1'b1;
             next_state = '{
                 head: stage_buffer,
                 tail: stage_buffer,
@@ -249,6 +263,7 @@ module afa_ebuf_release
           end
         end else if (is_open) begin
           ptr_write         = 1'b1;
+          link_now          = 1'b1;
           next_state.tail   = stage_buffer;
           next_state.cells  = grown_cells;
           next_state.poison = grown_poison;
@@ -268,6 +283,8 @@ module afa_ebuf_release
         if (is_open) begin
           ptr_write = stage_has_buffer;
           discard_now = 1'b1;
+          link_now = 1'b1;
+          link_now_drop = 1'b1;
           discard_now_chain = '{
               head: state.head,
               cells: stage_has_buffer ? grown_cells : state.cells
@@ -286,6 +303,7 @@ module afa_ebuf_release
       discard_now    = 1'b0;
       complete_now   = 1'b0;
       admit_drop_now = 1'b0;
+      link_now       = 1'b0;
     end
   end
 
@@ -306,6 +324,8 @@ module afa_ebuf_release
   end
 
   assign poison_drop_now = complete_now && complete_poisoned;
+  assign unmapped_now = complete_now && !complete_poisoned && stage_meta.mcast &&
+      !mc_table_rdata.valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,19 +333,21 @@ module afa_ebuf_release
       context_refusing <= '0;
       discard_valid    <= 1'b0;
       complete_valid   <= 1'b0;
+      link_valid       <= 1'b0;
       admit_drop       <= 1'b0;
       poison_drop      <= 1'b0;
+      mc_unmapped_drop <= 1'b0;
     end else begin
       if (stage_valid) begin
         context_open[stage_context]     <= next_open;
         context_refusing[stage_context] <= next_refusing;
       end
-      discard_valid <= discard_now || (complete_now &&
-          (complete_poisoned || (stage_meta.mcast && !mc_table_rdata.valid)));
-      complete_valid <= complete_now && !complete_poisoned &&
-          !(stage_meta.mcast && !mc_table_rdata.valid);
+      discard_valid <= discard_now || poison_drop_now || unmapped_now;
+      complete_valid <= complete_now && !poison_drop_now && !unmapped_now;
+      link_valid <= link_now;
       admit_drop <= admit_drop_now;
       poison_drop <= poison_drop_now;
+      mc_unmapped_drop <= unmapped_now;
     end
   end
 
@@ -334,6 +356,13 @@ module afa_ebuf_release
     '{head: next_state.head, cells: next_state.cells}
     : discard_now_chain;
     complete <= complete_now_packet;
+    link <= '{
+        open_index: OPEN_W'(stage_context),
+        buffer: stage_buffer,
+        first: link_now_first,
+        last: complete_now && !poison_drop_now && !unmapped_now,
+        drop: link_now_drop || poison_drop_now || unmapped_now
+    };
   end
 
 endmodule
