@@ -347,6 +347,9 @@ Window 9, afa_ebuf
    * - ``0x015``
      - ``ECC_CORRECTED``
      - counter
+   * - ``0x016``
+     - ``MC_UNMAPPED_DROPS``
+     - multicast packets dropped because their group has no valid ``MC_PORT`` entry
    * - ``0x1000 + group``
      - ``MC_PORT``
      - [5] valid, [4:0] egress port of a multicast group

@@ -85,15 +85,21 @@ module afa_ebuf
   logic link_valid;
   afa_ebuf_link_t link;
   logic adopt;
+  logic [SLOT_W-1:0] adopt_slot;
   logic copy_valid;
   logic [EBUF_W-1:0] copy_buffer;
+  logic [SLOT_W-1:0] copy_slot;
   logic copy_take;
-  logic copies_idle;
-  logic early_queued;
+  logic copy_checked;
+  logic [SLOT_W-1:0] checked_slot;
+  logic [EBUF_W-1:0] walk_head_buffer;
+  logic walk_early;
   logic commit_ready;
-  logic [EBUF_W-1:0] early_head;
+  logic copies_done;
+  logic [SLOT_W-1:0] match_slot;
   logic marker_taken;
   logic early_done;
+  logic [SLOT_W-1:0] done_slot;
   logic spent_valid;
   logic [EBUF_W-1:0] spent_buffer;
   logic spent_take;
@@ -280,19 +286,26 @@ module afa_ebuf
       .link_valid  (link_valid),
       .link        (link),
       .adopt       (adopt),
+      .adopt_slot  (adopt_slot),
       .copy_valid  (copy_valid),
       .copy_buffer (copy_buffer),
+      .copy_slot   (copy_slot),
       .copy_take   (copy_take),
-      .copies_idle (copies_idle),
-      .early_queued(early_queued),
+      .copy_checked(copy_checked),
+      .checked_slot(checked_slot),
+      .walk_head   (walk_head_buffer),
+      .walk_early  (walk_early),
       .commit_ready(commit_ready),
-      .early_head  (early_head),
+      .copies_done (copies_done),
+      .match_slot  (match_slot),
       .marker_taken(marker_taken),
       .early_done  (early_done),
+      .done_slot   (done_slot),
       .spent_valid (spent_valid),
       .spent_buffer(spent_buffer),
       .spent_take  (spent_take)
   );
+
 
   afa_ebuf_queue #(
       .SZ(SZ)
@@ -313,48 +326,53 @@ module afa_ebuf
   afa_ebuf_read #(
       .SZ(SZ)
   ) u_read (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .discard_valid  (discard_valid),
-      .discard        (discard),
-      .discard_room   (discard_room),
-      .pick_fire      (pick_fire),
-      .pop_enable     (pop_enable),
-      .popped_valid   (popped_valid),
-      .popped         (popped),
-      .ptr_read       (ptr_read),
-      .ptr_raddr      (ptr_raddr),
-      .ptr_next       (ptr_next),
-      .ptr_corrected  (ptr_corrected),
-      .ptr_broken     (ptr_broken),
-      .read_request   (read_request),
-      .read_bank      (read_bank),
-      .read_yield     (read_yield),
-      .data_read      (data_read),
-      .data_read_index(data_read_index),
-      .data_code      (data_code),
-      .free_push      (release_push),
-      .free_buffer    (release_buffer),
-      .adopt          (adopt),
-      .copy_valid     (copy_valid),
-      .copy_buffer    (copy_buffer),
-      .copy_take      (copy_take),
-      .copies_idle    (copies_idle),
-      .early_queued   (early_queued),
-      .commit_ready   (commit_ready),
-      .early_head     (early_head),
-      .marker_taken   (marker_taken),
-      .spent_valid    (spent_valid),
-      .spent_buffer   (spent_buffer),
-      .spent_take     (spent_take),
-      .row_write      (row_write),
-      .stage_waddr    (stage_waddr),
-      .stage_wdata    (stage_wdata),
-      .commit_valid   (commit_valid),
-      .commit         (commit),
-      .release_rows   (release_rows),
-      .packet_done    (packet_done),
-      .corrected_words(corrected_words)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .discard_valid   (discard_valid),
+      .discard         (discard),
+      .discard_room    (discard_room),
+      .pick_fire       (pick_fire),
+      .pop_enable      (pop_enable),
+      .popped_valid    (popped_valid),
+      .popped          (popped),
+      .ptr_read        (ptr_read),
+      .ptr_raddr       (ptr_raddr),
+      .ptr_next        (ptr_next),
+      .ptr_corrected   (ptr_corrected),
+      .ptr_broken      (ptr_broken),
+      .read_request    (read_request),
+      .read_bank       (read_bank),
+      .read_yield      (read_yield),
+      .data_read       (data_read),
+      .data_read_index (data_read_index),
+      .data_code       (data_code),
+      .free_push       (release_push),
+      .free_buffer     (release_buffer),
+      .adopt           (adopt),
+      .adopt_slot      (adopt_slot),
+      .copy_valid      (copy_valid),
+      .copy_buffer     (copy_buffer),
+      .copy_slot       (copy_slot),
+      .copy_take       (copy_take),
+      .copy_checked    (copy_checked),
+      .checked_slot    (checked_slot),
+      .walk_head_buffer(walk_head_buffer),
+      .walk_early      (walk_early),
+      .commit_ready    (commit_ready),
+      .copies_done     (copies_done),
+      .match_slot      (match_slot),
+      .marker_taken    (marker_taken),
+      .spent_valid     (spent_valid),
+      .spent_buffer    (spent_buffer),
+      .spent_take      (spent_take),
+      .row_write       (row_write),
+      .stage_waddr     (stage_waddr),
+      .stage_wdata     (stage_wdata),
+      .commit_valid    (commit_valid),
+      .commit          (commit),
+      .release_rows    (release_rows),
+      .packet_done     (packet_done),
+      .corrected_words (corrected_words)
   );
 
   afa_ebuf_out u_out (
@@ -368,6 +386,7 @@ module afa_ebuf
       .release_rows (release_rows),
       .packet_done  (packet_done),
       .early_done   (early_done),
+      .done_slot    (done_slot),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),

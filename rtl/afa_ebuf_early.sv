@@ -1,4 +1,4 @@
-// Egress early staging of one open packet
+// Egress early staging slots
 
 module afa_ebuf_early
   import afa_pkg::*;
@@ -9,132 +9,108 @@ module afa_ebuf_early
     input  logic                        link_valid,
     input  afa_ebuf_link_t              link,
     output logic                        adopt,
+    output logic           [SLOT_W-1:0] adopt_slot,
     output logic                        copy_valid,
     output logic           [EBUF_W-1:0] copy_buffer,
+    output logic           [SLOT_W-1:0] copy_slot,
     input  logic                        copy_take,
-    input  logic                        copies_idle,
-    output logic                        early_queued,
+    input  logic                        copy_checked,
+    input  logic           [SLOT_W-1:0] checked_slot,
+    input  logic           [EBUF_W-1:0] walk_head,
+    output logic                        walk_early,
     output logic                        commit_ready,
-    output logic           [EBUF_W-1:0] early_head,
+    output logic                        copies_done,
+    output logic           [SLOT_W-1:0] match_slot,
     input  logic                        marker_taken,
     input  logic                        early_done,
+    input  logic           [SLOT_W-1:0] done_slot,
     output logic                        spent_valid,
     output logic           [EBUF_W-1:0] spent_buffer,
     input  logic                        spent_take
 );
 
-  localparam int unsigned COPY_DEPTH = 8;
-  localparam int unsigned COPY_COUNT_W = $clog2(COPY_DEPTH + 1);
+  logic [EARLY_SLOTS-1:0] adopt_enable;
+  logic [EARLY_SLOTS-1:0] slot_adopt;
+  logic [EARLY_SLOTS-1:0] slot_copy_valid;
+  logic [EARLY_SLOTS-1:0][EBUF_W-1:0] slot_copy_buffer;
+  logic [EARLY_SLOTS-1:0] slot_copy_take;
+  logic [EARLY_SLOTS-1:0][2:0] copies_in_flight;
+  logic [EARLY_SLOTS-1:0] slot_queued;
+  logic [EARLY_SLOTS-1:0] slot_commit_ready;
+  logic [EARLY_SLOTS-1:0][EBUF_W-1:0] slot_head;
+  logic [EARLY_SLOTS-1:0] slot_match;
+  logic [EARLY_SLOTS-1:0] slot_spent_valid;
+  logic [EARLY_SLOTS-1:0][EBUF_W-1:0] slot_spent_buffer;
+  logic [SLOT_W-1:0] spent_slot;
 
-  typedef enum logic [2:0] {
-    EARLY_IDLE,
-    EARLY_FOLLOW,
-    EARLY_QUEUED,
-    EARLY_OUT,
-    EARLY_DRAIN
-  } early_state_e;
+  for (genvar i = 0; i < EARLY_SLOTS; i++) begin : g_slot
+    // The lowest free slot takes a new packet
+    if (i == 0) begin : g_first
+      assign adopt_enable[i] = 1'b1;
+    end else begin : g_next
+      assign adopt_enable[i] = !(|slot_adopt[i-1:0]);
+    end
 
-  early_state_e state;
-  logic [OPEN_W-1:0] open_index;
-  logic [CELLS_W-1:0] cells;
-  logic ours;
-  logic cancel;
-  logic push;
-  logic pop;
-  logic pending;
-  logic [COPY_COUNT_W-1:0] pending_count;
-  logic [CELLS_W-1:0] member_index;
+    assign slot_copy_take[i] = copy_take && copy_slot == SLOT_W'(i);
+    assign slot_match[i] = slot_queued[i] && slot_head[i] == walk_head;
 
-  // Buffers of the followed packet, freed after its marker without a chain walk
-  logic [EARLY_ROWS-1:0][EBUF_W-1:0] members;
-  logic [CELLS_W-1:0] spent_index;
-  logic [CELLS_W-1:0] spent_left;
+    afa_ebuf_early_slot u_slot (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .link_valid  (link_valid),
+        .link        (link),
+        .adopt_enable(adopt_enable[i]),
+        .adopt       (slot_adopt[i]),
+        .copy_valid  (slot_copy_valid[i]),
+        .copy_buffer (slot_copy_buffer[i]),
+        .copy_take   (slot_copy_take[i]),
+        .copies_idle (copies_in_flight[i] == '0),
+        .early_queued(slot_queued[i]),
+        .commit_ready(slot_commit_ready[i]),
+        .early_head  (slot_head[i]),
+        .marker_taken(marker_taken && match_slot == SLOT_W'(i)),
+        .early_done  (early_done && done_slot == SLOT_W'(i)),
+        .spent_valid (slot_spent_valid[i]),
+        .spent_buffer(slot_spent_buffer[i]),
+        .spent_take  (spent_take && spent_slot == SLOT_W'(i))
+    );
 
-  assign ours = link_valid && link.open_index == open_index;
-  assign adopt = state == EARLY_IDLE && !spent_valid && link_valid && link.first;
-
-  // Give up when the packet ends without being queued, outgrows the early rows, or the copies
-  // fall a whole FIFO behind the reader. Its buffers are still linked, so the packet then takes
-  // the normal path.
-  assign cancel = state == EARLY_FOLLOW && ours &&
-      (link.drop || cells == CELLS_W'(EARLY_ROWS) || pending_count == COPY_COUNT_W'(COPY_DEPTH));
-
-  assign push = adopt || (state == EARLY_FOLLOW && ours && !cancel);
-  assign pop = pending && (copy_take || state == EARLY_DRAIN);
-
-  assign member_index = adopt ? '0 : cells;
-
-  always_ff @(posedge clk) begin
-    if (push) members[member_index] <= link.buffer;
-  end
-
-  afa_ebuf_fifo #(
-      .DEPTH(COPY_DEPTH),
-      .WIDTH(EBUF_W)
-  ) u_copies (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (push),
-      .wdata(link.buffer),
-      .pop  (pop),
-      .valid(pending),
-      .rdata(copy_buffer),
-      .count(pending_count)
-  );
-
-  assign copy_valid   = pending && state != EARLY_DRAIN;
-  assign early_queued = state == EARLY_QUEUED;
-  assign spent_valid  = spent_left != '0;
-  assign spent_buffer = members[spent_index];
-  assign commit_ready = early_queued && !pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state       <= EARLY_IDLE;
-      open_index  <= '0;
-      cells       <= '0;
-      early_head  <= '0;
-      spent_index <= '0;
-      spent_left  <= '0;
-    end else begin
-      if (spent_take) begin
-        spent_index <= spent_index + 1'b1;
-        spent_left  <= spent_left - 1'b1;
-      end
-
-      unique case (state)
-        EARLY_IDLE: begin
-          if (adopt) begin
-            state      <= EARLY_FOLLOW;
-            open_index <= link.open_index;
-            early_head <= link.buffer;
-            cells      <= CELLS_W'(1);
-          end
-        end
-        EARLY_FOLLOW: begin
-          if (cancel) begin
-            state <= EARLY_DRAIN;
-          end else if (ours) begin
-            cells <= cells + 1'b1;
-            if (link.last) state <= EARLY_QUEUED;
-          end
-        end
-        EARLY_QUEUED: begin
-          if (marker_taken) begin
-            state       <= EARLY_OUT;
-            spent_index <= '0;
-            spent_left  <= cells;
-          end
-        end
-        EARLY_OUT: begin
-          if (early_done) state <= EARLY_IDLE;
-        end
-        default: begin
-          // Wait until no copy of the abandoned packet is left in the read pipeline
-          if (!pending && copies_idle) state <= EARLY_IDLE;
-        end
-      endcase
+    // Count copies between the address FIFO and the staging rows
+    always_ff @(posedge clk) begin
+      if (!rst_n) copies_in_flight[i] <= '0;
+      else
+        copies_in_flight[i] <= copies_in_flight[i] + 3'(slot_copy_take[i]) -
+            3'(copy_checked && checked_slot == SLOT_W'(i));
     end
   end
+
+  // Pick the lowest slot for each shared resource. Copies of a packet that is already queued go
+  // first, because its marker waits for them.
+  always_comb begin
+    adopt       = |slot_adopt;
+    adopt_slot  = '0;
+    copy_valid  = |slot_copy_valid;
+    copy_slot   = '0;
+    walk_early  = |slot_match;
+    match_slot  = '0;
+    spent_valid = |slot_spent_valid;
+    spent_slot  = '0;
+    for (int i = EARLY_SLOTS - 1; i >= 0; i--) begin
+      if (slot_adopt[i]) adopt_slot = SLOT_W'(i);
+      if (slot_copy_valid[i]) copy_slot = SLOT_W'(i);
+    end
+    for (int i = EARLY_SLOTS - 1; i >= 0; i--) begin
+      if (slot_copy_valid[i] && slot_queued[i]) copy_slot = SLOT_W'(i);
+    end
+    for (int i = EARLY_SLOTS - 1; i >= 0; i--) begin
+      if (slot_match[i]) match_slot = SLOT_W'(i);
+      if (slot_spent_valid[i]) spent_slot = SLOT_W'(i);
+    end
+  end
+
+  assign copy_buffer  = slot_copy_buffer[copy_slot];
+  assign commit_ready = slot_commit_ready[match_slot];
+  assign copies_done  = commit_ready && copies_in_flight[match_slot] == '0;
+  assign spent_buffer = slot_spent_buffer[spent_slot];
 
 endmodule

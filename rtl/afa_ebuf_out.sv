@@ -14,6 +14,7 @@ module afa_ebuf_out
     output logic             [     CELLS_W-1:0] release_rows,
     output logic                                packet_done,
     output logic                                early_done,
+    output logic             [      SLOT_W-1:0] done_slot,
     output logic                                m_axis_tvalid,
     input  logic                                m_axis_tready,
     output logic             [      CELL_W-1:0] m_axis_tdata,
@@ -82,7 +83,7 @@ module afa_ebuf_out
   );
 
   afa_ram_1r1w #(
-      .DEPTH(STAGE_ROWS + EARLY_ROWS),
+      .DEPTH(STAGE_ROWS + EARLY_SLOTS * EARLY_ROWS),
       .WIDTH(CODE_W)
   ) u_stage (
       .clk  (clk),
@@ -152,9 +153,11 @@ module afa_ebuf_out
   end
 
   // Early packets sit in their own rows past the ring, one row a beat
-  assign read_address = entry.early ? STAGE_ADDR_W'(STAGE_ROWS + 32'(beat_index)) :
+  assign read_address = entry.early ?
+      STAGE_ADDR_W'(STAGE_ROWS + 32'(entry.slot) * EARLY_ROWS + 32'(beat_index)) :
       STAGE_ADDR_W'(read_row);
   assign early_done = packet_done && entry.early;
+  assign done_slot = entry.slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

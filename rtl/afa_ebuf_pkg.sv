@@ -9,7 +9,9 @@ package afa_ebuf_pkg;
   localparam int unsigned STAGE_ROWS = 128;
   localparam int unsigned STAGE_W = $clog2(STAGE_ROWS);
   localparam int unsigned EARLY_ROWS = MAX_PKT_CELLS;
-  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_ROWS + EARLY_ROWS);
+  localparam int unsigned EARLY_SLOTS = 3;
+  localparam int unsigned SLOT_W = $clog2(EARLY_SLOTS);
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_ROWS + EARLY_SLOTS * EARLY_ROWS);
   localparam int unsigned OPEN_W = CONTEXT_W + 1;
   localparam int unsigned PACKETS_IN_FLIGHT = 8;
   localparam int unsigned POINTER_CODE_W = EBUF_W + 6;
@@ -43,6 +45,7 @@ package afa_ebuf_pkg;
     logic [CELLS_W-1:0] rows;
     logic               bad;
     logic               early;
+    logic [SLOT_W-1:0]  slot;
   } afa_ebuf_commit_t;
 
   // What a release did to the open packet of its context

@@ -30,13 +30,18 @@ module afa_ebuf_read
     output logic                                free_push,
     output logic             [      EBUF_W-1:0] free_buffer,
     input  logic                                adopt,
+    input  logic             [      SLOT_W-1:0] adopt_slot,
     input  logic                                copy_valid,
     input  logic             [      EBUF_W-1:0] copy_buffer,
+    input  logic             [      SLOT_W-1:0] copy_slot,
     output logic                                copy_take,
-    output logic                                copies_idle,
-    input  logic                                early_queued,
+    output logic                                copy_checked,
+    output logic             [      SLOT_W-1:0] checked_slot,
+    output logic             [      EBUF_W-1:0] walk_head_buffer,
+    input  logic                                walk_early,
     input  logic                                commit_ready,
-    input  logic             [      EBUF_W-1:0] early_head,
+    input  logic                                copies_done,
+    input  logic             [      SLOT_W-1:0] match_slot,
     output logic                                marker_taken,
     input  logic                                spent_valid,
     input  logic             [      EBUF_W-1:0] spent_buffer,
@@ -65,6 +70,7 @@ module afa_ebuf_read
     logic              broken;
     logic              early;
     logic              marker;
+    logic [SLOT_W-1:0] slot;
   } address_t;
 
   // Queues between the stages
@@ -73,12 +79,12 @@ module afa_ebuf_read
   afa_ebuf_chain_t discard_head;
   logic [$clog2(DISCARD_DEPTH+1)-1:0] discard_count;
 
-  logic walk_pop;
   logic walk_any;
   afa_ebuf_packet_t walk_head;
 
   logic flight_push;
   logic flight_pop;
+  logic [$clog2(PACKETS_IN_FLIGHT+1)-1:0] flight_count;
   afa_ebuf_packet_t flight_head;
 
   logic address_push;
@@ -93,11 +99,12 @@ module afa_ebuf_read
   logic [CELLS_W-1:0] walk_remaining;
   logic can_emit;
   logic walk_want;
-  logic walk_early;
   logic walk_normal;
+  logic walk_pop_chain;
+  logic check_commit;
+  logic direct_commit;
   logic chain_pop;
   logic [CELLS_W-1:0] chain_cells;
-  logic [2:0] copies_in_flight;
   logic entry_free;
 
   // Data read pipeline
@@ -106,11 +113,13 @@ module afa_ebuf_read
   logic fetch_broken;
   logic fetch_early;
   logic fetch_marker;
+  logic [SLOT_W-1:0] fetch_slot;
   logic check_valid;
   logic check_last;
   logic check_broken;
   logic check_early;
   logic check_marker;
+  logic [SLOT_W-1:0] check_slot;
   logic check_bad;
   logic [CODE_W-1:0] check_code;
   logic [ECC_WORDS-1:0] word_uncorrectable;
@@ -120,8 +129,8 @@ module afa_ebuf_read
   logic [CELLS_W-1:0] packet_rows;
   logic packet_bad;
   logic [CELLS_W-1:0] commit_rows;
-  logic [CELLS_W-1:0] early_rows;
-  logic early_bad;
+  logic [EARLY_SLOTS-1:0][CELLS_W-1:0] early_rows;
+  logic [EARLY_SLOTS-1:0] early_bad;
   logic stage_write;
   logic [CELLS_W-1:0] ring_rows;
 
@@ -130,9 +139,8 @@ module afa_ebuf_read
   logic [FLIGHT_W-1:0] packets;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The packet credit bounds these FIFOs, and the check only needs the decoder flags
+  // The packet credit bounds this FIFO, and the check only needs the decoder flags
   logic [$clog2(PACKETS_IN_FLIGHT+1)-1:0] walk_count;
-  logic [$clog2(PACKETS_IN_FLIGHT+1)-1:0] flight_count;
   logic flight_any;
   logic address_any;
   logic [CELL_W-1:0] check_data;
@@ -164,7 +172,7 @@ module afa_ebuf_read
       .rst_n(rst_n),
       .push (popped_valid),
       .wdata(popped),
-      .pop  (walk_pop),
+      .pop  (walk_pop_chain || direct_commit),
       .valid(walk_any),
       .rdata(walk_head),
       .count(walk_count)
@@ -203,12 +211,16 @@ module afa_ebuf_read
   // a cycle. The RAM keeps its read data while no read is issued, so a stalled walk resumes.
   // An early packet is already staged and needs no walk, only a marker that commits it.
   assign can_emit = address_count < ($bits(address_count))'(ADDRESS_DEPTH);
-  assign walk_early = walk_any && walk_head.head == early_head && early_queued;
+  assign walk_head_buffer = walk_head.head;
   assign walk_normal = walk_any && !walk_early;
+
+  // Commit an early packet straight away when no walked packet is ahead of it, and with a marker
+  // behind the walked packets otherwise. The direct commit spares the marker its read slot.
+  assign direct_commit = walk_early && copies_done && flight_count == '0;
 
   always_comb begin
     discard_pop = 1'b0;
-    walk_pop = 1'b0;
+    walk_pop_chain = 1'b0;
     chain_pop = 1'b0;
     flight_push = 1'b0;
     marker_taken = 1'b0;
@@ -220,7 +232,8 @@ module afa_ebuf_read
         data: walk_data,
         broken: 1'b0,
         early: 1'b0,
-        marker: 1'b0
+        marker: 1'b0,
+        slot: '0
     };
     ptr_raddr = ptr_next;
 
@@ -234,8 +247,8 @@ module afa_ebuf_read
       address_in.last = discard_head.cells == CELLS_W'(1);
       address_in.data = 1'b0;
       ptr_raddr = discard_head.head;
-    end else if (walk_early && commit_ready) begin
-      walk_pop = can_emit;
+    end else if (walk_any && walk_early && commit_ready && flight_count != '0) begin
+      walk_pop_chain = can_emit;
       flight_push = can_emit;
       marker_taken = can_emit;
       address_in = '{
@@ -244,11 +257,12 @@ module afa_ebuf_read
           data: 1'b1,
           broken: 1'b0,
           early: 1'b1,
-          marker: 1'b1
+          marker: 1'b1,
+          slot: match_slot
       };
     end else if (walk_normal) begin
       chain_pop = 1'b1;
-      walk_pop = can_emit;
+      walk_pop_chain = can_emit;
       flight_push = can_emit;
       chain_cells = walk_head.cells;
       address_in.buffer = walk_head.head;
@@ -258,6 +272,8 @@ module afa_ebuf_read
     end else begin
       walk_want = 1'b0;
     end
+
+    if (direct_commit) marker_taken = 1'b1;
 
     // Early copies take the slots the walker leaves
     copy_take = copy_valid && can_emit && !walk_want;
@@ -270,7 +286,8 @@ module afa_ebuf_read
           data: 1'b1,
           broken: 1'b0,
           early: 1'b1,
-          marker: 1'b0
+          marker: 1'b0,
+          slot: copy_slot
       };
     end
   end
@@ -320,10 +337,12 @@ module afa_ebuf_read
     fetch_broken    <= address_head.broken;
     fetch_early     <= address_head.early;
     fetch_marker    <= address_head.marker;
+    fetch_slot      <= address_head.slot;
     check_last      <= fetch_last;
     check_broken    <= fetch_broken;
     check_early     <= fetch_early;
     check_marker    <= fetch_marker;
+    check_slot      <= fetch_slot;
     check_bad       <= fetch_broken || (|word_uncorrectable);
     check_code      <= data_code;
     check_corrected <= (fetch_valid && !fetch_broken && !fetch_marker) ? word_corrected : '0;
@@ -342,16 +361,38 @@ module afa_ebuf_read
   // Fill staging rows and commit whole packets, early cells go to the rows past the ring
   assign row_write = check_valid && !check_broken && !check_marker;
   assign stage_write = row_write && !check_early;
-  assign stage_waddr = check_early ? STAGE_ADDR_W'(STAGE_ROWS + 32'(early_rows)) :
+  assign stage_waddr = check_early ?
+      STAGE_ADDR_W'(STAGE_ROWS + 32'(check_slot) * EARLY_ROWS + 32'(early_rows[check_slot])) :
       STAGE_ADDR_W'(write_row);
   assign stage_wdata = check_code;
   assign commit_rows = packet_rows + CELLS_W'(stage_write);
-  assign commit_valid = check_valid && check_last;
+  assign check_commit = check_valid && check_last;
+  assign commit_valid = check_commit || direct_commit;
   assign ring_rows = check_marker ? '0 : commit_rows;
-  assign commit = check_marker ?
-      '{packet: flight_head, rows: early_rows, bad: early_bad, early: 1'b1} :
-      '{packet: flight_head, rows: commit_rows, bad: packet_bad || check_bad, early: 1'b0};
-  assign flight_pop = commit_valid;
+  assign commit = direct_commit ?
+      '{
+          packet: walk_head,
+          rows: early_rows[match_slot],
+          bad: early_bad[match_slot],
+          early: 1'b1,
+          slot: match_slot
+      }
+      : check_marker ?
+      '{
+          packet: flight_head,
+          rows: early_rows[check_slot],
+          bad: early_bad[check_slot],
+          early: 1'b1,
+          slot: check_slot
+      } :
+      '{
+          packet: flight_head,
+          rows: commit_rows,
+          bad: packet_bad || check_bad,
+          early: 1'b0,
+          slot: '0
+      };
+  assign flight_pop = check_commit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -359,35 +400,29 @@ module afa_ebuf_read
       packet_rows <= '0;
       packet_bad  <= 1'b0;
       early_rows  <= '0;
-      early_bad   <= 1'b0;
+      early_bad   <= '0;
     end else begin
       if (stage_write) write_row <= write_row + 1'b1;
-      if (commit_valid && !check_early) begin
+      if (check_commit && !check_early) begin
         packet_rows <= '0;
         packet_bad  <= 1'b0;
       end else if (check_valid && !check_early) begin
         packet_rows <= commit_rows;
         packet_bad  <= packet_bad || check_bad;
       end
+      if (copy_checked) begin
+        early_rows[check_slot] <= early_rows[check_slot] + 1'b1;
+        early_bad[check_slot]  <= early_bad[check_slot] || check_bad;
+      end
       if (adopt) begin
-        early_rows <= '0;
-        early_bad  <= 1'b0;
-      end else if (check_valid && check_early && !check_marker) begin
-        early_rows <= early_rows + 1'b1;
-        early_bad  <= early_bad || check_bad;
+        early_rows[adopt_slot] <= '0;
+        early_bad[adopt_slot]  <= 1'b0;
       end
     end
   end
 
-  // Count early copies between the address FIFO and the staging rows
-  always_ff @(posedge clk) begin
-    if (!rst_n) copies_in_flight <= '0;
-    else
-      copies_in_flight <= copies_in_flight + 3'(copy_take) -
-          3'(check_valid && check_early && !check_marker);
-  end
-
-  assign copies_idle = copies_in_flight == '0;
+  assign copy_checked = check_valid && check_early && !check_marker;
+  assign checked_slot = check_slot;
 
   // Reserve a maximum packet at each pick and return the difference when its size is known
   always_ff @(posedge clk) begin
@@ -398,7 +433,8 @@ module afa_ebuf_read
       rows_used <= rows_used
           + (pick_fire ? (ROWS_W + 1)'(MAX_PKT_CELLS) : '0)
           - (popped_valid ? (ROWS_W + 1)'(MAX_PKT_CELLS - 32'(popped.cells)) : '0)
-          - (commit_valid ? (ROWS_W + 1)'(flight_head.cells - ring_rows) : '0)
+          - (check_commit ? (ROWS_W + 1)'(flight_head.cells - ring_rows) : '0)
+          - (direct_commit ? (ROWS_W + 1)'(walk_head.cells) : '0)
           - (ROWS_W + 1)'(release_rows);
       packets <= packets + FLIGHT_W'(pick_fire) - FLIGHT_W'(packet_done);
     end

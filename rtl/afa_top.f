@@ -32,6 +32,7 @@ rtl/afa_ebuf_data.sv
 rtl/afa_ebuf_ptr.sv
 rtl/afa_ebuf_release.sv
 rtl/afa_ebuf_queue.sv
+rtl/afa_ebuf_early_slot.sv
 rtl/afa_ebuf_early.sv
 rtl/afa_ebuf_read.sv
 rtl/afa_ebuf_out.sv

@@ -154,6 +154,7 @@ EBUF_POISON_DROPS = address(WIN_EBUF, 0x012)
 EBUF_ECC_DROPS = address(WIN_EBUF, 0x013)
 EBUF_ADMIT_DROPS = address(WIN_EBUF, 0x014)
 EBUF_ECC_CORRECTED = address(WIN_EBUF, 0x015)
+EBUF_MC_UNMAPPED_DROPS = address(WIN_EBUF, 0x016)
 
 
 def mc_port_address(group):

@@ -24,7 +24,12 @@ module afa_ebuf_check
     input logic [    CELL_W-1:0] m_axis_tdata,
     input logic [CELL_BYTES-1:0] m_axis_tkeep,
     input logic                  m_axis_tlast,
-    input logic [          31:0] m_axis_tuser
+    input logic [          31:0] m_axis_tuser,
+    input logic                  commit_valid,
+    input logic                  commit_early,
+    input logic                  commit_bad,
+    input logic [           5:0] commit_rows,
+    input logic [           5:0] commit_cells
 );
 
   localparam int unsigned INDEX_W = $clog2(SZ.ebufs);
@@ -108,6 +113,11 @@ module afa_ebuf_check
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tlast |-> &m_axis_tkeep);
 
+  // An early packet commits with every one of its cells staged
+  a_early_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_early && !commit_bad |-> commit_rows == commit_cells);
+
   // Descriptors hold still until taken
   a_rdesc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,5 +149,10 @@ bind afa_ebuf afa_ebuf_check #(
     .m_axis_tdata  (m_axis_tdata),
     .m_axis_tkeep  (m_axis_tkeep),
     .m_axis_tlast  (m_axis_tlast),
-    .m_axis_tuser  (m_axis_tuser)
+    .m_axis_tuser  (m_axis_tuser),
+    .commit_valid  (commit_valid),
+    .commit_early  (commit.early),
+    .commit_bad    (commit.bad),
+    .commit_rows   (commit.rows),
+    .commit_cells  (commit.packet.cells)
 );

@@ -2,7 +2,9 @@
 
 module afa_ebuf_tb
   import afa_pkg::*;
-(
+#(
+    parameter bit FULL_SIZE = 1'b0
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            inject_arm,
@@ -79,7 +81,7 @@ module afa_ebuf_tb
   assign reg_rdata = regs.rdata;
 
   afa_ebuf #(
-      .SZ(SIZE_SMALL)
+      .SZ(FULL_SIZE ? SIZE_FULL : SIZE_SMALL)
   ) u_ebuf (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -20,6 +20,7 @@ POISON_DROPS = 0x012
 ECC_DROPS = 0x013
 ADMIT_DROPS = 0x014
 ECC_CORRECTED = 0x015
+MC_UNMAPPED_DROPS = 0x016
 MC_PORT = 0x1000
 
 INJECT_EBUF_DATA = 4
@@ -55,6 +56,8 @@ class EbufEnv:
         self.held = []
         self.admit_pending = {}
         self.last_release = 0
+        self.eop_releases = []
+        self.ebufs = EBUFS
 
     async def start(self):
         dut = self.dut
@@ -72,8 +75,15 @@ class EbufEnv:
         cocotb.start_soon(self.drive_ready())
         cocotb.start_soon(self.collect_output())
         # Wait for the multicast table sweep after reset
-        for _ in range(80):
+        for _ in range(20_000):
             await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rel_ready.value):
+                break
+        await RisingEdge(dut.clk)
+        assert int(dut.rel_ready.value), "rel.ready never rose after reset"
+        self.ebufs = await self.reg_read(FREE_BUFFERS)
+        dut._log.info("%d egress buffers free after reset", self.ebufs)
 
     async def reset(self, cycles=5):
         """Pulse the core reset and forget everything in flight."""
@@ -172,6 +182,7 @@ class EbufEnv:
                 self.apply(op, context, cell)
                 if cell is not None and cell.eop:
                     self.last_release = self.cycle
+                    self.eop_releases.append(self.cycle)
 
     def apply(self, op, context, cell):
         # The admission outcome of a start of packet is checked by counts, not predicted
@@ -263,7 +274,7 @@ class EbufEnv:
             await self.clocks(64)
             free = await self.reg_read(FREE_BUFFERS)
             busy = self.releases or int(self.dut.m_axis_tvalid.value)
-            if free == EBUFS and not busy:
+            if free == self.ebufs and not busy:
                 quiet += 1
                 if quiet >= 2:
                     return

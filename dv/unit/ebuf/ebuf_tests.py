@@ -5,10 +5,14 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS, FREE_BUFFERS,
                       INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
-                      POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO, EbufEnv)
+                      MC_UNMAPPED_DROPS, POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO,
+                      EbufEnv)
 from ebuf_model import REL_ABORT, REL_DELIVER, REL_DROP, Cell, packed_cell, split_cells
 
 PORTS = 4
+
+# Egress latency target from the last cell of a packet to its first output beat
+LATENCY_LIMIT = 40
 
 
 def random_bytes(rng, length):
@@ -226,6 +230,13 @@ async def ecc_errors(dut):
     await env.inject(INJECT_EBUF_DATA, False)
     await env.send_all(packets[2])
 
+    # Keep the early staging slots busy so that packets 3 and 4 are walked through their pointers
+    env.ready_probability = 0.0
+    fillers = [split_cells(random_bytes(env.rng, 600), 9, 1, 3) for _ in range(3)]
+    for filler in fillers:
+        await env.send_all(filler)
+    await env.clocks(20)
+
     # Double-bit errors in one pointer copy of packets 3 and 4
     await env.send(packets[3][0])
     await env.inject(INJECT_EBUF_PTR_A, True)
@@ -233,11 +244,13 @@ async def ecc_errors(dut):
     await env.send(packets[4][0])
     await env.inject(INJECT_EBUF_PTR_B, True)
     await env.send_all(packets[4][1:])
+    await env.clocks(20)
+    env.ready_probability = 1.0
     await env.send_all(packets[5])
     await env.drain()
 
     env.compare(allow_missing=1)
-    sent = [p["data"] for p in env.output]
+    sent = [p["data"] for p in env.output if p["port"] == 2]
     wanted = [b"".join(c.payload for c in packet) for packet in packets]
     assert wanted[1] not in sent, "packet with an uncorrectable word was sent"
     assert sent == wanted[:1] + wanted[2:], "repaired packets not delivered intact"
@@ -322,16 +335,34 @@ async def port_full_threshold(dut):
 
 @cocotb.test()
 async def latency_and_throughput(dut):
-    """Release-to-first-beat latency of short and long packets, and the output beat rate."""
+    """Release-to-first-beat latency from 64 to 9,216 bytes and of packed cells, and the beat rate."""
     env = EbufEnv(dut, "latency-rate")
     await env.start()
-    for cells in (1, 4, 36):
-        await env.send_all(split_cells(random_bytes(env.rng, 256 * cells), 1, 0, 0))
+    cases = [(f"{size:,}-byte packet", split_cells(random_bytes(env.rng, size), 1, 0, 0))
+             for size in (64, 1500, 4096, 9216)]
+    bodies = [random_bytes(env.rng, size) for size in (60, 100, 90)]
+    cases.append(("packed cell of three", [packed_cell(bodies, 1, 0, 0)]))
+    for name, cells in cases:
+        first = len(env.output)
+        await env.send_all(cells)
         await env.drain()
-        latency = env.output[-1]["first"] - env.last_release
-        dut._log.info("%d-cell packet: %d cycles from its last release to its first beat",
-                      cells, latency)
-        assert latency > 0
+        latency = env.output[first]["first"] - env.last_release
+        dut._log.info("%s: %d cycles from its last release to its first beat", name, latency)
+        assert 0 < latency <= LATENCY_LIMIT, f"{name}: latency {latency} cycles"
+
+    # Back-to-back 9,216-byte packets from one source at one cell a cycle
+    first = len(env.output)
+    releases = len(env.eop_releases)
+    train = []
+    for _ in range(6):
+        train += split_cells(random_bytes(env.rng, 9216), 5, 2, 1)
+    await env.send_all(train)
+    await env.drain()
+    latencies = [packet["first"] - release
+                 for packet, release in zip(env.output[first:], env.eop_releases[releases:])]
+    dut._log.info("back-to-back 9,216-byte packets: latencies %s cycles", latencies)
+    assert len(latencies) == 6
+    assert max(latencies) <= LATENCY_LIMIT, "a back-to-back packet missed the latency target"
 
     # Hold twelve 36-cell packets, then release them together
     env.auto_release = False
@@ -354,6 +385,96 @@ async def latency_and_throughput(dut):
     rate = 12 * 36 / cycles
     dut._log.info("12 packets of 36 cells in %d cycles, %.2f beats a cycle", cycles, rate)
     assert rate >= 0.9, "output does not keep up one beat a cycle"
+
+
+@cocotb.test()
+async def early_staged_ecc_error(dut):
+    """A double-bit error in the last cell of an early-staged 36-cell packet drops it whole."""
+    env = EbufEnv(dut, "early-ecc")
+    await env.start()
+    adopted = 0
+    markers = 0
+
+    async def watch():
+        nonlocal adopted, markers
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            adopted += int(dut.u_ebuf.adopt.value)
+            markers += int(dut.u_ebuf.marker_taken.value)
+
+    cocotb.start_soon(watch())
+    bad = split_cells(random_bytes(env.rng, 9216), 6, 3, 2)
+    good = split_cells(random_bytes(env.rng, 9216), 6, 3, 2)
+    await env.send_all(bad[:-1])
+    await env.inject(INJECT_EBUF_DATA, True)
+    await env.send(bad[-1])
+    await env.send_all(good)
+    await env.drain()
+    sent = [p["data"] for p in env.output]
+    dut._log.info("%d packets out, %d adopted early, %d committed from early rows", len(sent),
+                  adopted, markers)
+    assert adopted == 2 and markers == 2, "the packets were not staged early"
+    assert sent == [b"".join(c.payload for c in good)], "wrong packets left the output"
+    drops = await env.reg_read(ECC_DROPS)
+    dut._log.info("ECC_DROPS %d", drops)
+    assert drops == 1
+
+
+@cocotb.test()
+async def port_full_at_threshold(dut):
+    """port_full stays low with a port's queued cells at PORT_THRESHOLD and rises at one more."""
+    env = EbufEnv(dut, "port-full-exact")
+    await env.start()
+    await env.reg_write(PORT_THRESHOLD, 6)
+    env.ready_probability = 0.0
+
+    # Fill the output path with packets of port 1 so the arbiter takes nothing more
+    await env.send_all([Cell(source=1, tclass=0, port=1, payload=b"f" * 64) for _ in range(20)])
+    await env.clocks(60)
+    assert int(dut.port_full.value) == 1 << 1, "port 1 should hold more than 6 queued cells"
+
+    # Queue exactly six cells on port 2, then one more
+    await env.send_all(split_cells(random_bytes(env.rng, 700), 2, 1, 2))
+    await env.send_all(split_cells(random_bytes(env.rng, 520), 3, 1, 2))
+    await env.clocks(40)
+    full = int(dut.port_full.value)
+    dut._log.info("six cells queued on port 2: port_full 0x%x", full)
+    assert not full & (1 << 2), "port_full set with the count equal to the threshold"
+    await env.send(Cell(source=2, tclass=1, port=2, payload=b"s" * 30))
+    await env.clocks(40)
+    full = int(dut.port_full.value)
+    dut._log.info("seven cells queued on port 2: port_full 0x%x", full)
+    assert full & (1 << 2), "port_full not set one cell above the threshold"
+
+    env.ready_probability = 1.0
+    await env.drain()
+    assert int(dut.port_full.value) == 0
+    env.compare()
+
+
+@cocotb.test()
+async def multicast_unmapped_counted(dut):
+    """A multicast packet whose group has no MC_PORT entry is dropped and counted."""
+    env = EbufEnv(dut, "mcast-unmapped")
+    await env.start()
+    await env.reg_write(MC_PORT + 4, 0x20 | 3)
+    env.model.mc_port[4] = 3
+    mapped = split_cells(random_bytes(env.rng, 800), 7, 2, 0, mcast=True, group=4, entry=0)
+    lost = split_cells(random_bytes(env.rng, 1200), 7, 2, 0, mcast=True, group=12, entry=1)
+    single = split_cells(random_bytes(env.rng, 90), 8, 2, 0, mcast=True, group=13, entry=2)
+    poisoned = split_cells(random_bytes(env.rng, 600), 8, 2, 0, mcast=True, group=12, entry=3)
+    poisoned[1].poison = True
+    await env.send_all(interleave(env.rng, [mapped, lost, single, poisoned]))
+    await env.drain()
+    env.compare()
+    unmapped = await env.reg_read(MC_UNMAPPED_DROPS)
+    poison = await env.reg_read(POISON_DROPS)
+    dut._log.info("%d packets out, MC_UNMAPPED_DROPS %d, POISON_DROPS %d", len(env.output),
+                  unmapped, poison)
+    assert len(env.output) == 1 and env.output[0]["port"] == 3
+    assert unmapped == 2, "unmapped multicast packets not counted"
+    assert poison == 1, "a poisoned multicast packet counts as poisoned only"
 
 
 @cocotb.test()
