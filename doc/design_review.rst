@@ -73,7 +73,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.
      - A packet starts only when its credit covers it, or a maximum packet while it is still arriving, and idle credit is capped by a budget that also counts one maximum packet per idle-start flow.
-     - top ``random_hotspot``. The onset from many sources with 9,216-byte packets is not yet written.
+     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the same 32 packets (1,152 cells) exceed the 512 egress buffers, so a reduced build needs a smaller ``IDLE_BUDGET``. The top-level onset with Python peers is not yet written.
    * - B3
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.

@@ -3,7 +3,9 @@ Egress buffer and credit scheduler
 
 ``afa_ebuf`` stores every data cell that arrives from the fabric, assembles packets as
 ``afa_reorder`` releases their cells, queues complete packets per egress port and class, and sends
-each packet on ``m_axis`` only after all of its cells have been read and checked. ``afa_esched``
+each packet on ``m_axis`` only after all of its cells have been read and checked. Long packets are
+copied into the staging buffer while they arrive, so the wait after the last cell does not grow
+with the packet. ``afa_esched``
 keeps the egress side of the credit protocol: it applies status cells to its flow table, grants
 credit at each port's shaped rate and sends credit cells back to the sources. This guide gives the
 rules you need to drive and check both blocks beyond the interface specification.
@@ -47,16 +49,18 @@ multicast entry, so up to eight multicast packets can be open at once.
        stops refusing.
 
 A complete packet with a poisoned cell, or with more than 36 cells, is freed and counted in
-``POISON_DROPS``. A multicast packet whose group has no valid ``MC_PORT`` entry is freed without
-being counted. Every other complete packet is queued.
+``POISON_DROPS``. A multicast packet whose group has no valid ``MC_PORT`` entry is freed and counted
+in ``MC_UNMAPPED_DROPS``, unless it is also poisoned, in which case only ``POISON_DROPS`` counts it.
+Every other complete packet is queued.
 
 Output queues
 -------------
 
 A packet is queued on the port in its header (unicast) or on the port of its group in ``MC_PORT``
-(multicast), in the queue of its class. ``port_full[p]`` is set while the queues of port *p* hold
-more than ``PORT_THRESHOLD`` cells. Cells already taken into the output staging buffer no longer
-count.
+(multicast), in the queue of its class. ``port_full[p]`` follows the rule of the interface
+specification: it is set while the cells waiting in the queues of port *p* exceed
+``PORT_THRESHOLD``. A packet's cells count from its enqueue until the arbiter takes it, also when an
+early slot has already copied them.
 
 The output arbiter takes ports in round-robin order. Inside a port it serves a class for up to
 ``CLASS_WEIGHT`` packets in a row (a weight of 0 counts as 1) and then moves to the next class that
@@ -66,12 +70,42 @@ packets.
 Staging and output
 ------------------
 
-A packet is read cell by cell, one cell a cycle, into a 128-cell staging buffer, and every 64-bit
-word is checked on the way. The packet is offered to the output only when its last cell has been
-checked. A packet with an uncorrectable word is discarded whole and counted in ``ECC_DROPS``. At
-most eight packets are between the arbiter and the end of their output, and a packet is taken from
-its queue only when the staging buffer has room for a maximum packet, so a packet never waits for
-room halfway.
+Every packet is placed in the staging buffer, and every 64-bit word is checked, before its first
+beat. The staging buffer has a ring of 128 rows for packets read after they are complete and three
+early slots of 36 rows each. A packet with an uncorrectable word is discarded whole and counted in
+``ECC_DROPS``.
+
+Early staging
+~~~~~~~~~~~~~
+
+When a packet of more than one cell opens and an early slot is free, the lowest free slot takes it.
+The slot copies each cell of the packet into its own rows as ``afa_reorder`` releases it, checking
+the words on the way. The packet is still queued when it is complete and taken by the output
+arbiter like any other, so early staging never changes the order of output or the weights. When
+the arbiter takes the packet its cells are already checked. It is offered to the output as soon as
+the copy of its last cell has been checked, or behind the packets read before it when there are
+any. Its buffers are freed after that, in cycles in which the reader frees no other buffer.
+
+Copies use only the read cycles that the reads of complete packets leave free, because a complete
+packet must not wait behind an open one. Copies of a packet that is already queued go before copies
+of open packets. A slot gives its packet up when the packet is dropped, when it grows past 36
+cells, or when eight of its copies wait for the reader. Such a packet is read after it is complete,
+as below. A slot is free again once its packet has left the output and its buffers are free. A
+slot stays with its packet however slowly the cells arrive, so three slow long packets can keep
+every slot busy.
+
+Reading after completion
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet that no slot took is read cell by cell, one cell a cycle, into the ring rows when the
+arbiter takes it. It is offered to the output only when its last cell has been checked, so its
+latency grows by one cycle per cell. This is the path of single-cell packets, of a packet that opens
+while all three slots are busy, and of a packet that a slot gave up. At most eight packets are
+between the arbiter and the end of their output, and a packet is taken from its queue only when the
+ring has room for a maximum packet, so a packet never waits for room halfway.
+
+Output
+~~~~~~
 
 The words are corrected as they leave the staging buffer. A word that has become uncorrectable
 in the staging buffer itself sets ``m_axis_tuser.error`` on the last beat of its packet, and that
@@ -82,6 +116,8 @@ A core reset while a packet is leaving ends its beats without ``tlast``, so the 
 discard the beats it has collected when ``rst_n`` falls.
 
 ``ECC_CORRECTED`` counts corrected data words and next pointers taken from their second copy.
+The next pointers of an early-staged packet are never read, so an error in one of them is neither
+used nor counted.
 ``INJECT_EBUF_DATA`` flips bit 0 (and bit 1 for a double error) of the first word of the next cell
 written. ``INJECT_EBUF_PTR_A`` and ``INJECT_EBUF_PTR_B`` do the same to one copy of the next
 pointer written.
@@ -167,7 +203,8 @@ Unit tests
 
 The testbenches in ``dv/unit/ebuf`` check ``afa_ebuf`` against a Python model of the release and
 unpacking rules, and ``afa_esched`` against values worked out from the rules above. Both run at
-``SIZE_SMALL`` with the checkers bound.
+``SIZE_SMALL`` with the checkers bound, except ``credit_overshoot_onset``, which builds ``afa_ebuf``
+at ``SIZE_FULL``.
 
 .. list-table::
    :header-rows: 1
@@ -194,8 +231,26 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
      - abort, refusal at the reserve, ``MC_PORT`` and interleaved multicast packets
    * - ``port_full_threshold``
      - ``port_full`` set with the output stalled and cleared after draining
+   * - ``port_full_at_threshold``
+     - ``port_full`` low with a port's queued cells equal to ``PORT_THRESHOLD``, high at one more
+   * - ``multicast_unmapped_counted``
+     - multicast packets of groups without an ``MC_PORT`` entry dropped and counted in
+       ``MC_UNMAPPED_DROPS``, a poisoned one counted in ``POISON_DROPS`` only
    * - ``latency_and_throughput``
-     - release-to-first-beat latency and the output beat rate
+     - release-to-first-beat latency from 64 to 9,216 bytes, of packed cells and of back-to-back
+       9,216-byte packets, each at most 40 cycles, and the output beat rate
+   * - ``latency_with_slots_busy``
+     - expected to fail: a 9,216-byte packet that opens while three long packets are open misses
+       the 40-cycle target
+   * - ``early_slot_give_up``
+     - early packets aborted, cut by a new start, poisoned or longer than 36 cells, and four long
+       packets interleaved, with every buffer returned
+   * - ``early_staged_ecc_error``
+     - a double-bit error in the last cell of an early-staged 9,216-byte packet drops it whole and
+       counts it in ``ECC_DROPS``, and the next packet leaves
+   * - ``credit_overshoot_onset``
+     - at full size, 32 sources each start a 9,216-byte packet toward one port at once, and every
+       cell is taken and delivered
    * - ``reset_in_mid_traffic``
      - no port active during reset, all buffers free and packets whole afterwards
    * - ``random_release_stress``
@@ -211,7 +266,8 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
    * - ``statuses_during_grants``
      - statuses from four sources between grants: G rises by 32 to R, no resend
 
-Measured in the unit testbench with ``m_axis_tready`` high:
+Measured by ``make test`` in the unit test ``latency_and_throughput``, with ``m_axis_tready``
+high and each packet sent alone unless noted:
 
 .. list-table::
    :header-rows: 1
@@ -219,13 +275,25 @@ Measured in the unit testbench with ``m_axis_tready`` high:
 
    * - Packet
      - Cycles from the release of its last cell to its first beat
-   * - 1 cell
+   * - 64 bytes
      - 11
-   * - 4 cells
-     - 14
-   * - 36 cells
-     - 46
+   * - 1,500 bytes
+     - 10
+   * - 4,096 bytes
+     - 10
+   * - 9,216 bytes
+     - 10
+   * - packed cell of three packets
+     - 11
+   * - six 9,216-byte packets from one source, back to back at one cell a cycle
+     - 10 each
 
-Twelve 36-cell packets left at 1.00 beat a cycle. Because a packet is read whole before its first
-beat, the release-to-beat latency grows by one cycle per cell, and a 36-cell packet alone exceeds
-the 40-cycle egress budget.
+The same test releases twelve held 36-cell packets together, and they leave at 1.00 beat a cycle.
+A 36-cell packet that takes the path of reading after completion needs about 46 cycles, and that
+case is not measured by the unit tests.
+
+The unit test ``credit_overshoot_onset`` runs at full size. The 32 sources that the default
+``IDLE_BUDGET`` admits (4,608 units at 144 units a packet) each start a 9,216-byte packet toward one
+port, with their cells interleaved one at a time. With the output stalled, all 1,152 cells are taken
+without a refused arrival, and every packet is delivered once the output runs. A second onset with
+the output ready 30 percent of the time gives the same result.

@@ -210,6 +210,21 @@ first beat is sent, so a packet that lost a cell, carries a poisoned cell or hol
 ECC word is discarded and counted, never sent. ``error`` is therefore never expected in operation.
 It is reserved for an uncorrectable word that appears in the output staging buffer itself.
 
+Egress queues and port_full
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A complete packet waits in the output queue of its egress port and class until the output arbiter
+takes it. ``afa_ebuf`` tells the credit scheduler that port *p* is full (``port_full[p]``) while the
+cells waiting in the queues of port *p* exceed ``PORT_THRESHOLD``. A count equal to the threshold is
+not full. A full port earns no credit.
+
+The count holds exactly the cells of the port's packets that are queued and not yet taken by the
+arbiter. A packet's cells join the count when its last cell is released and leave it when the
+arbiter takes the packet. Cells of a packet that is still open never count, even when they have
+already been copied into the output staging buffer, and neither do cells of a packet that the
+arbiter has taken, whether it is being read, waits in the staging buffer or is leaving on
+``m_axis``. A packed cell counts as one cell. ``port_full`` follows the count one cycle later.
+
 Admission and queueing
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -216,7 +216,7 @@ module afa_ebuf_read
 
   // Commit an early packet straight away when no walked packet is ahead of it, and with a marker
   // behind the walked packets otherwise. The direct commit spares the marker its read slot.
-  assign direct_commit = walk_early && copies_done && flight_count == '0;
+  assign direct_commit = walk_any && walk_early && copies_done && flight_count == '0;
 
   always_comb begin
     discard_pop = 1'b0;

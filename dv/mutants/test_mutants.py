@@ -35,10 +35,7 @@ def rows():
 
 
 # Mutants that still survive, each a known issue with its reason
-SURVIVORS = {
-    "m08": "no test counts the cells of a port exactly at PORT_THRESHOLD, because the "
-           "specification does not say whether cells in the output staging buffer count",
-}
+SURVIVORS = {}
 
 SELECTED = [
     pytest.param(row, marks=pytest.mark.xfail(reason=SURVIVORS[row["id"]], strict=False))

@@ -387,6 +387,78 @@ async def latency_and_throughput(dut):
     assert rate >= 0.9, "output does not keep up one beat a cycle"
 
 
+@cocotb.test(expect_fail=True)
+async def latency_with_slots_busy(dut):
+    """Latency of a 9,216-byte packet that opens while three other long packets are open.
+
+    Expected to fail: every early slot follows one of the open packets, so this packet is read only
+    after it is complete and takes about 46 cycles against the 40-cycle target.
+    """
+    env = EbufEnv(dut, "latency-slots-busy")
+    await env.start()
+    others = [split_cells(random_bytes(env.rng, 1000), source, 4, 3) for source in (20, 21, 22)]
+    for packet in others:
+        await env.send(packet[0])
+    await env.clocks(20)
+    await env.send_all(split_cells(random_bytes(env.rng, 9216), 1, 0, 0))
+    for _ in range(400):
+        if env.output:
+            break
+        await env.clocks(1)
+    assert len(env.output) == 1, "the 9,216-byte packet did not leave"
+    latency = env.output[0]["first"] - env.last_release
+    dut._log.info("9,216-byte packet with three long packets open: %d cycles", latency)
+    for packet in others:
+        await env.send_all(packet[1:])
+    await env.drain()
+    env.compare()
+    assert len(env.output) == 4
+    assert latency <= LATENCY_LIMIT, f"latency {latency} cycles with every early slot busy"
+
+
+@cocotb.test()
+async def early_slot_give_up(dut):
+    """Packets that an early slot gives up are dropped or read after completion, never lost."""
+    env = EbufEnv(dut, "early-give-up")
+    await env.start()
+
+    # An early packet aborted after three cells, then its context starts again
+    env.auto_release = False
+    aborted = split_cells(random_bytes(env.rng, 2000), 5, 1, 2)
+    await env.send_all(aborted[:3])
+    await env.clocks(10)
+    for buffer, cell in env.held:
+        env.release(REL_DELIVER, buffer, cell)
+    env.held = []
+    env.release(REL_ABORT, 0, aborted[0], has_buffer=False)
+    env.auto_release = True
+    await env.send_all(split_cells(random_bytes(env.rng, 2000), 5, 1, 2))
+
+    # A start of packet inside an open early packet drops both
+    lost = split_cells(random_bytes(env.rng, 1500), 6, 1, 2)
+    await env.send_all(lost[:3])
+    await env.send_all(split_cells(random_bytes(env.rng, 1500), 6, 1, 2))
+
+    # A 37-cell packet is poisoned at the limit, a poisoned early packet is dropped at its end
+    over = split_cells(random_bytes(env.rng, 256 * 37), 7, 1, 2)
+    await env.send_all(over)
+    poisoned = split_cells(random_bytes(env.rng, 3000), 8, 1, 2)
+    poisoned[4].poison = True
+    await env.send_all(poisoned)
+
+    # Four long packets interleaved, so one of them takes the path after completion
+    await env.send_all(interleave(env.rng, [
+        split_cells(random_bytes(env.rng, 9216), source, 2, source % PORTS)
+        for source in (9, 10, 11, 12)]))
+    await env.drain()
+    env.compare()
+    drops = await env.reg_read(POISON_DROPS)
+    dut._log.info("%d packets out, %d expected, poison drops %d", len(env.output),
+                  env.model.expected_count(), drops)
+    assert len(env.output) == env.model.expected_count() == 5
+    assert drops == env.model.poison_drops == 2
+
+
 @cocotb.test()
 async def early_staged_ecc_error(dut):
     """A double-bit error in the last cell of an early-staged 36-cell packet drops it whole."""

@@ -18,3 +18,15 @@ def test_ebuf():
         test_dir=HERE,
         public_depth=2,
     )
+
+
+def test_ebuf_full_size():
+    runner.run(
+        name="ebuf_unit_full",
+        file_lists=["dv/unit/ebuf/afa_ebuf_tb.f"],
+        toplevel="afa_ebuf_tb",
+        test_module="ebuf_onset_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
+        public_depth=2,
+    )
