@@ -48,6 +48,7 @@ async def credit_overshoot_onset(dut):
 
     for phase, ready in (("output stalled", 0.0), ("output at 0.3", 0.3)):
         env.ready_probability = ready
+        peak = 0
         first = len(env.output)
         packets = [split_cells(random_bytes(env.rng, MAX_PACKET_BYTES), source, source % 8,
                                HOT_PORT) for source in range(1, sources + 1)]

@@ -396,7 +396,7 @@ async def latency_with_slots_busy(dut):
     """
     env = EbufEnv(dut, "latency-slots-busy")
     await env.start()
-    others = [split_cells(random_bytes(env.rng, 1000), source, 4, 3) for source in (20, 21, 22)]
+    others = [split_cells(random_bytes(env.rng, 1000), source, 4, 3) for source in (13, 14, 15)]
     for packet in others:
         await env.send(packet[0])
     await env.clocks(20)
