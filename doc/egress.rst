@@ -78,29 +78,31 @@ early slots of 36 rows each. A packet with an uncorrectable word is discarded wh
 Early staging
 ~~~~~~~~~~~~~
 
-When a packet of more than one cell opens and an early slot is free, the lowest free slot takes it.
-The slot copies each cell of the packet into its own rows as ``afa_reorder`` releases it, checking
-the words on the way. The packet is still queued when it is complete and taken by the output
-arbiter like any other, so early staging never changes the order of output or the weights. When
-the arbiter takes the packet its cells are already checked. It is offered to the output as soon as
-the copy of its last cell has been checked, or behind the packets read before it when there are
-any. Its buffers are freed after that, in cycles in which the reader frees no other buffer.
+Each early slot follows one open packet. When a cell joins a packet that no slot follows, that
+will go on (not its last cell) and that has at most 35 cells so far, the lowest free slot takes the
+packet. Cells linked before that moment are read through the packet's pointer chain into the
+slot's first rows, and every later cell is copied into the next row as ``afa_reorder`` releases it.
+The words are checked on the way. The packet is still queued when it is complete and taken by the
+output arbiter like any other, so early staging never changes the order of output or the weights.
+When the arbiter takes the packet its cells are already checked. It is offered to the output as
+soon as the copy of its last cell has been checked, or behind the packets read before it when
+there are any. Its buffers are freed after that, in cycles in which the reader frees no other
+buffer.
 
 Copies use only the read cycles that the reads of complete packets leave free, because a complete
 packet must not wait behind an open one. Copies of a packet that is already queued go before copies
-of open packets. A slot gives its packet up when the packet is dropped, when it grows past 36
-cells, or when eight of its copies wait for the reader. Such a packet is read after it is complete,
-as below. A slot is free again once its packet has left the output and its buffers are free. A
-slot stays with its packet however slowly the cells arrive, so three slow long packets can keep
-every slot busy.
+of open packets. A slot gives its packet up when the packet is dropped or grows past 36 cells, and
+when no cell has joined it for 32 cycles while a packet that no slot follows needs a slot. A packet
+that is given up is read after it is complete, as below, unless a slot takes it again. A slot is
+free again once its packet has left the output and its buffers are free.
 
 Reading after completion
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A packet that no slot took is read cell by cell, one cell a cycle, into the ring rows when the
 arbiter takes it. It is offered to the output only when its last cell has been checked, so its
-latency grows by one cycle per cell. This is the path of single-cell packets, of a packet that opens
-while all three slots are busy, and of a packet that a slot gave up. At most eight packets are
+latency grows by one cycle per cell. This is the path of single-cell packets and of packets that
+complete while all three slots follow packets that are still active. At most eight packets are
 between the arbiter and the end of their output, and a packet is taken from its queue only when the
 ring has room for a maximum packet, so a packet never waits for room halfway.
 
@@ -116,8 +118,8 @@ A core reset while a packet is leaving ends its beats without ``tlast``, so the 
 discard the beats it has collected when ``rst_n`` falls.
 
 ``ECC_CORRECTED`` counts corrected data words and next pointers taken from their second copy.
-The next pointers of an early-staged packet are never read, so an error in one of them is neither
-used nor counted.
+The next pointers between cells that an early slot copied as they were released are never read,
+so an error in one of them is neither used nor counted.
 ``INJECT_EBUF_DATA`` flips bit 0 (and bit 1 for a double error) of the first word of the next cell
 written. ``INJECT_EBUF_PTR_A`` and ``INJECT_EBUF_PTR_B`` do the same to one copy of the next
 pointer written.
@@ -239,9 +241,11 @@ at ``SIZE_FULL``.
    * - ``latency_and_throughput``
      - release-to-first-beat latency from 64 to 9,216 bytes, of packed cells and of back-to-back
        9,216-byte packets, each at most 40 cycles, and the output beat rate
-   * - ``latency_with_slots_busy``
-     - expected to fail: a 9,216-byte packet that opens while three long packets are open misses
-       the 40-cycle target
+   * - ``latency_with_stale_slots``
+     - a 9,216-byte packet within 40 cycles while three idle open packets hold every slot
+   * - ``latency_with_active_slots``
+     - expected to fail: a 9,216-byte packet that completes while three active packets hold every
+       slot misses the 40-cycle target
    * - ``early_slot_give_up``
      - early packets aborted, cut by a new start, poisoned or longer than 36 cells, and four long
        packets interleaved, with every buffer returned
@@ -289,8 +293,10 @@ high and each packet sent alone unless noted:
      - 10 each
 
 The same test releases twelve held 36-cell packets together, and they leave at 1.00 beat a cycle.
-A 36-cell packet that takes the path of reading after completion needs about 46 cycles, and that
-case is not measured by the unit tests.
+A 9,216-byte packet that opens while three open packets without a cell for 20 cycles hold every
+slot takes 22 cycles (``latency_with_stale_slots``). One that completes while three slowly active
+packets hold every slot is read after completion and takes 46 cycles, against the 40-cycle target
+(``latency_with_active_slots``, an expected failure).
 
 The unit test ``credit_overshoot_onset`` runs at full size. The 32 sources that the default
 ``IDLE_BUDGET`` admits (4,608 units at 144 units a packet) each start a 9,216-byte packet toward one

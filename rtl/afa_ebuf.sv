@@ -90,6 +90,15 @@ module afa_ebuf
   logic [EBUF_W-1:0] copy_buffer;
   logic [SLOT_W-1:0] copy_slot;
   logic copy_take;
+  logic catchup_valid;
+  afa_ebuf_chain_t catchup;
+  logic [SLOT_W-1:0] catchup_slot;
+  logic catchup_take;
+  logic catchup_push;
+  logic [EBUF_W-1:0] catchup_buffer;
+  logic [SLOT_W-1:0] push_slot;
+  logic catchup_busy;
+  logic [SLOT_W-1:0] busy_slot;
   logic copy_checked;
   logic [SLOT_W-1:0] checked_slot;
   logic [EBUF_W-1:0] walk_head_buffer;
@@ -281,29 +290,38 @@ module afa_ebuf
   );
 
   afa_ebuf_early u_early (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .link_valid  (link_valid),
-      .link        (link),
-      .adopt       (adopt),
-      .adopt_slot  (adopt_slot),
-      .copy_valid  (copy_valid),
-      .copy_buffer (copy_buffer),
-      .copy_slot   (copy_slot),
-      .copy_take   (copy_take),
-      .copy_checked(copy_checked),
-      .checked_slot(checked_slot),
-      .walk_head   (walk_head_buffer),
-      .walk_early  (walk_early),
-      .commit_ready(commit_ready),
-      .copies_done (copies_done),
-      .match_slot  (match_slot),
-      .marker_taken(marker_taken),
-      .early_done  (early_done),
-      .done_slot   (done_slot),
-      .spent_valid (spent_valid),
-      .spent_buffer(spent_buffer),
-      .spent_take  (spent_take)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_valid    (link_valid),
+      .link          (link),
+      .adopt         (adopt),
+      .adopt_slot    (adopt_slot),
+      .copy_valid    (copy_valid),
+      .copy_buffer   (copy_buffer),
+      .copy_slot     (copy_slot),
+      .copy_take     (copy_take),
+      .catchup_valid (catchup_valid),
+      .catchup       (catchup),
+      .catchup_slot  (catchup_slot),
+      .catchup_take  (catchup_take),
+      .catchup_push  (catchup_push),
+      .catchup_buffer(catchup_buffer),
+      .push_slot     (push_slot),
+      .catchup_busy  (catchup_busy),
+      .busy_slot     (busy_slot),
+      .copy_checked  (copy_checked),
+      .checked_slot  (checked_slot),
+      .walk_head     (walk_head_buffer),
+      .walk_early    (walk_early),
+      .commit_ready  (commit_ready),
+      .copies_done   (copies_done),
+      .match_slot    (match_slot),
+      .marker_taken  (marker_taken),
+      .early_done    (early_done),
+      .done_slot     (done_slot),
+      .spent_valid   (spent_valid),
+      .spent_buffer  (spent_buffer),
+      .spent_take    (spent_take)
   );
 
 
@@ -354,6 +372,15 @@ module afa_ebuf
       .copy_buffer     (copy_buffer),
       .copy_slot       (copy_slot),
       .copy_take       (copy_take),
+      .catchup_valid   (catchup_valid),
+      .catchup         (catchup),
+      .catchup_slot    (catchup_slot),
+      .catchup_take    (catchup_take),
+      .catchup_push    (catchup_push),
+      .catchup_buffer  (catchup_buffer),
+      .push_slot       (push_slot),
+      .catchup_busy    (catchup_busy),
+      .busy_slot       (busy_slot),
       .copy_checked    (copy_checked),
       .checked_slot    (checked_slot),
       .walk_head_buffer(walk_head_buffer),

@@ -4,32 +4,48 @@ module afa_ebuf_early
   import afa_pkg::*;
   import afa_ebuf_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        link_valid,
-    input  afa_ebuf_link_t              link,
-    output logic                        adopt,
-    output logic           [SLOT_W-1:0] adopt_slot,
-    output logic                        copy_valid,
-    output logic           [EBUF_W-1:0] copy_buffer,
-    output logic           [SLOT_W-1:0] copy_slot,
-    input  logic                        copy_take,
-    input  logic                        copy_checked,
-    input  logic           [SLOT_W-1:0] checked_slot,
-    input  logic           [EBUF_W-1:0] walk_head,
-    output logic                        walk_early,
-    output logic                        commit_ready,
-    output logic                        copies_done,
-    output logic           [SLOT_W-1:0] match_slot,
-    input  logic                        marker_taken,
-    input  logic                        early_done,
-    input  logic           [SLOT_W-1:0] done_slot,
-    output logic                        spent_valid,
-    output logic           [EBUF_W-1:0] spent_buffer,
-    input  logic                        spent_take
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         link_valid,
+    input  afa_ebuf_link_t               link,
+    output logic                         adopt,
+    output logic            [SLOT_W-1:0] adopt_slot,
+    output logic                         copy_valid,
+    output logic            [EBUF_W-1:0] copy_buffer,
+    output logic            [SLOT_W-1:0] copy_slot,
+    input  logic                         copy_take,
+    output logic                         catchup_valid,
+    output afa_ebuf_chain_t              catchup,
+    output logic            [SLOT_W-1:0] catchup_slot,
+    input  logic                         catchup_take,
+    input  logic                         catchup_push,
+    input  logic            [EBUF_W-1:0] catchup_buffer,
+    input  logic            [SLOT_W-1:0] push_slot,
+    input  logic                         catchup_busy,
+    input  logic            [SLOT_W-1:0] busy_slot,
+    input  logic                         copy_checked,
+    input  logic            [SLOT_W-1:0] checked_slot,
+    input  logic            [EBUF_W-1:0] walk_head,
+    output logic                         walk_early,
+    output logic                         commit_ready,
+    output logic                         copies_done,
+    output logic            [SLOT_W-1:0] match_slot,
+    input  logic                         marker_taken,
+    input  logic                         early_done,
+    input  logic            [SLOT_W-1:0] done_slot,
+    output logic                         spent_valid,
+    output logic            [EBUF_W-1:0] spent_buffer,
+    input  logic                         spent_take
 );
 
   logic [EARLY_SLOTS-1:0] adopt_enable;
+  logic [EARLY_SLOTS-1:0] give_up;
+  logic [EARLY_SLOTS-1:0] claims;
+  logic [EARLY_SLOTS-1:0] stale;
+  logic contention;
+  logic [EARLY_SLOTS-1:0] slot_catchup_valid;
+  afa_ebuf_chain_t [EARLY_SLOTS-1:0] slot_catchup;
+  logic [EARLY_SLOTS-1:0] slot_catchup_push;
   logic [EARLY_SLOTS-1:0] slot_adopt;
   logic [EARLY_SLOTS-1:0] slot_copy_valid;
   logic [EARLY_SLOTS-1:0][EBUF_W-1:0] slot_copy_buffer;
@@ -44,57 +60,76 @@ module afa_ebuf_early
   logic [SLOT_W-1:0] spent_slot;
 
   for (genvar i = 0; i < EARLY_SLOTS; i++) begin : g_slot
-    // The lowest free slot takes a new packet
+    // The lowest free slot takes a packet that no slot follows, and the lowest stale slot makes
+    // room when none is free
     if (i == 0) begin : g_first
-      assign adopt_enable[i] = 1'b1;
+      assign adopt_enable[i] = !(|claims);
+      assign give_up[i] = contention && stale[i];
     end else begin : g_next
-      assign adopt_enable[i] = !(|slot_adopt[i-1:0]);
+      assign adopt_enable[i] = !(|claims) && !(|slot_adopt[i-1:0]);
+      assign give_up[i] = contention && stale[i] && !(|stale[i-1:0]);
     end
+
+    assign slot_catchup_push[i] = catchup_push && push_slot == SLOT_W'(i);
 
     assign slot_copy_take[i] = copy_take && copy_slot == SLOT_W'(i);
     assign slot_match[i] = slot_queued[i] && slot_head[i] == walk_head;
 
     afa_ebuf_early_slot u_slot (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .link_valid  (link_valid),
-        .link        (link),
-        .adopt_enable(adopt_enable[i]),
-        .adopt       (slot_adopt[i]),
-        .copy_valid  (slot_copy_valid[i]),
-        .copy_buffer (slot_copy_buffer[i]),
-        .copy_take   (slot_copy_take[i]),
-        .copies_idle (copies_in_flight[i] == '0),
-        .early_queued(slot_queued[i]),
-        .commit_ready(slot_commit_ready[i]),
-        .early_head  (slot_head[i]),
-        .marker_taken(marker_taken && match_slot == SLOT_W'(i)),
-        .early_done  (early_done && done_slot == SLOT_W'(i)),
-        .spent_valid (slot_spent_valid[i]),
-        .spent_buffer(slot_spent_buffer[i]),
-        .spent_take  (spent_take && spent_slot == SLOT_W'(i))
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .link_valid    (link_valid),
+        .link          (link),
+        .adopt_enable  (adopt_enable[i]),
+        .give_up       (give_up[i]),
+        .adopt         (slot_adopt[i]),
+        .claims        (claims[i]),
+        .stale         (stale[i]),
+        .catchup_valid (slot_catchup_valid[i]),
+        .catchup       (slot_catchup[i]),
+        .catchup_take  (catchup_take && catchup_slot == SLOT_W'(i)),
+        .catchup_push  (slot_catchup_push[i]),
+        .catchup_buffer(catchup_buffer),
+        .catchup_busy  (catchup_busy && busy_slot == SLOT_W'(i)),
+        .copy_valid    (slot_copy_valid[i]),
+        .copy_buffer   (slot_copy_buffer[i]),
+        .copy_take     (slot_copy_take[i]),
+        .copies_idle   (copies_in_flight[i] == '0),
+        .early_queued  (slot_queued[i]),
+        .commit_ready  (slot_commit_ready[i]),
+        .early_head    (slot_head[i]),
+        .marker_taken  (marker_taken && match_slot == SLOT_W'(i)),
+        .early_done    (early_done && done_slot == SLOT_W'(i)),
+        .spent_valid   (slot_spent_valid[i]),
+        .spent_buffer  (slot_spent_buffer[i]),
+        .spent_take    (spent_take && spent_slot == SLOT_W'(i))
     );
 
     // Count copies between the address FIFO and the staging rows
     always_ff @(posedge clk) begin
       if (!rst_n) copies_in_flight[i] <= '0;
       else
-        copies_in_flight[i] <= copies_in_flight[i] + 3'(slot_copy_take[i]) -
+        copies_in_flight[i] <= copies_in_flight[i] + 3'(slot_copy_take[i] || slot_catchup_push[i]) -
             3'(copy_checked && checked_slot == SLOT_W'(i));
     end
   end
 
+  assign contention = link_valid && !link.last && !link.drop &&
+      link.index < CELLS_W'(EARLY_ROWS - 1) && !(|claims) && !(|slot_adopt);
+
   // Pick the lowest slot for each shared resource. Copies of a packet that is already queued go
   // first, because its marker waits for them.
   always_comb begin
-    adopt       = |slot_adopt;
-    adopt_slot  = '0;
-    copy_valid  = |slot_copy_valid;
-    copy_slot   = '0;
-    walk_early  = |slot_match;
-    match_slot  = '0;
-    spent_valid = |slot_spent_valid;
-    spent_slot  = '0;
+    adopt         = |slot_adopt;
+    adopt_slot    = '0;
+    copy_valid    = |slot_copy_valid;
+    copy_slot     = '0;
+    walk_early    = |slot_match;
+    match_slot    = '0;
+    spent_valid   = |slot_spent_valid;
+    spent_slot    = '0;
+    catchup_valid = |slot_catchup_valid;
+    catchup_slot  = '0;
     for (int i = EARLY_SLOTS - 1; i >= 0; i--) begin
       if (slot_adopt[i]) adopt_slot = SLOT_W'(i);
       if (slot_copy_valid[i]) copy_slot = SLOT_W'(i);
@@ -105,12 +140,14 @@ module afa_ebuf_early
     for (int i = EARLY_SLOTS - 1; i >= 0; i--) begin
       if (slot_match[i]) match_slot = SLOT_W'(i);
       if (slot_spent_valid[i]) spent_slot = SLOT_W'(i);
+      if (slot_catchup_valid[i]) catchup_slot = SLOT_W'(i);
     end
   end
 
-  assign copy_buffer  = slot_copy_buffer[copy_slot];
+  assign copy_buffer = slot_copy_buffer[copy_slot];
   assign commit_ready = slot_commit_ready[match_slot];
-  assign copies_done  = commit_ready && copies_in_flight[match_slot] == '0;
+  assign copies_done = commit_ready && copies_in_flight[match_slot] == '0;
   assign spent_buffer = slot_spent_buffer[spent_slot];
+  assign catchup = slot_catchup[catchup_slot];
 
 endmodule

@@ -50,11 +50,12 @@ package afa_ebuf_pkg;
 
   // What a release did to the open packet of its context
   typedef struct packed {
-    logic [OPEN_W-1:0] open_index;
-    logic [EBUF_W-1:0] buffer;
-    logic              first;
-    logic              last;
-    logic              drop;
+    logic [OPEN_W-1:0]  open_index;
+    logic [EBUF_W-1:0]  buffer;
+    logic [EBUF_W-1:0]  head;
+    logic [CELLS_W-1:0] index;
+    logic               last;
+    logic               drop;
   } afa_ebuf_link_t;
 
 endpackage

@@ -43,6 +43,15 @@ module afa_ebuf_read
     input  logic                                copies_done,
     input  logic             [      SLOT_W-1:0] match_slot,
     output logic                                marker_taken,
+    input  logic                                catchup_valid,
+    input  afa_ebuf_chain_t                     catchup,
+    input  logic             [      SLOT_W-1:0] catchup_slot,
+    output logic                                catchup_take,
+    output logic                                catchup_push,
+    output logic             [      EBUF_W-1:0] catchup_buffer,
+    output logic             [      SLOT_W-1:0] push_slot,
+    output logic                                catchup_busy,
+    output logic             [      SLOT_W-1:0] busy_slot,
     input  logic                                spent_valid,
     input  logic             [      EBUF_W-1:0] spent_buffer,
     output logic                                spent_take,
@@ -96,6 +105,8 @@ module afa_ebuf_read
   // Walker
   logic walk_active;
   logic walk_data;
+  logic walk_catchup;
+  logic [SLOT_W-1:0] walk_slot;
   logic [CELLS_W-1:0] walk_remaining;
   logic can_emit;
   logic walk_want;
@@ -226,14 +237,15 @@ module afa_ebuf_read
     marker_taken = 1'b0;
     walk_want = 1'b1;
     chain_cells = discard_head.cells;
+    catchup_take = 1'b0;
     address_in = '{
         buffer: ptr_next,
         last: 1'b0,
         data: walk_data,
         broken: 1'b0,
-        early: 1'b0,
+        early: walk_catchup,
         marker: 1'b0,
-        slot: '0
+        slot: walk_slot
     };
     ptr_raddr = ptr_next;
 
@@ -246,6 +258,7 @@ module afa_ebuf_read
       address_in.buffer = discard_head.head;
       address_in.last = discard_head.cells == CELLS_W'(1);
       address_in.data = 1'b0;
+      address_in.early = 1'b0;
       ptr_raddr = discard_head.head;
     end else if (walk_any && walk_early && commit_ready && flight_count != '0) begin
       walk_pop_chain = can_emit;
@@ -268,7 +281,18 @@ module afa_ebuf_read
       address_in.buffer = walk_head.head;
       address_in.last = walk_head.cells == CELLS_W'(1);
       address_in.data = 1'b1;
+      address_in.early = 1'b0;
       ptr_raddr = walk_head.head;
+    end else if (catchup_valid) begin
+      chain_pop = 1'b1;
+      catchup_take = can_emit;
+      chain_cells = catchup.cells;
+      address_in.buffer = catchup.head;
+      address_in.last = catchup.cells == CELLS_W'(1);
+      address_in.data = 1'b1;
+      address_in.early = 1'b1;
+      address_in.slot = catchup_slot;
+      ptr_raddr = catchup.head;
     end else begin
       walk_want = 1'b0;
     end
@@ -296,6 +320,8 @@ module afa_ebuf_read
     if (!rst_n) begin
       walk_active    <= 1'b0;
       walk_data      <= 1'b0;
+      walk_catchup   <= 1'b0;
+      walk_slot      <= '0;
       walk_remaining <= '0;
     end else if (address_push && !copy_take) begin
       if (walk_active) begin
@@ -304,10 +330,19 @@ module afa_ebuf_read
       end else if (chain_pop) begin
         walk_active    <= !address_in.last;
         walk_data      <= address_in.data;
+        walk_catchup   <= address_in.early;
+        walk_slot      <= address_in.slot;
         walk_remaining <= chain_cells - 1'b1;
       end
     end
   end
+
+  // Tell the slots which catch-up entries went in and which walk is still going
+  assign catchup_push = address_push && !copy_take && address_in.early && !address_in.marker;
+  assign catchup_buffer = address_in.buffer;
+  assign push_slot = address_in.slot;
+  assign catchup_busy = walk_active && walk_catchup;
+  assign busy_slot = walk_slot;
 
   // Read data, yielding the bank when the arriving cell needs it
   assign read_request = (address_count != '0) && address_head.data && !address_head.broken &&
@@ -366,7 +401,8 @@ module afa_ebuf_read
       STAGE_ADDR_W'(write_row);
   assign stage_wdata = check_code;
   assign commit_rows = packet_rows + CELLS_W'(stage_write);
-  assign check_commit = check_valid && check_last;
+  // The last entry of a catch-up walk ends the walk but commits nothing
+  assign check_commit = check_valid && check_last && (!check_early || check_marker);
   assign commit_valid = check_commit || direct_commit;
   assign ring_rows = check_marker ? '0 : commit_rows;
   assign commit = direct_commit ?

@@ -359,7 +359,8 @@ module afa_ebuf_release
     link <= '{
         open_index: OPEN_W'(stage_context),
         buffer: stage_buffer,
-        first: link_now_first,
+        head: link_now_first ? stage_buffer : state.head,
+        index: link_now_first ? '0 : state.cells,
         last: complete_now && !poison_drop_now && !unmapped_now,
         drop: link_now_drop || poison_drop_now || unmapped_now
     };

@@ -387,14 +387,10 @@ async def latency_and_throughput(dut):
     assert rate >= 0.9, "output does not keep up one beat a cycle"
 
 
-@cocotb.test(expect_fail=True)
-async def latency_with_slots_busy(dut):
-    """Latency of a 9,216-byte packet that opens while three other long packets are open.
-
-    Expected to fail: every early slot follows one of the open packets, so this packet is read only
-    after it is complete and takes about 46 cycles against the 40-cycle target.
-    """
-    env = EbufEnv(dut, "latency-slots-busy")
+@cocotb.test()
+async def latency_with_stale_slots(dut):
+    """A 9,216-byte packet that opens while three idle open packets hold every early slot."""
+    env = EbufEnv(dut, "latency-stale-slots")
     await env.start()
     others = [split_cells(random_bytes(env.rng, 1000), source, 4, 3) for source in (13, 14, 15)]
     for packet in others:
@@ -407,9 +403,45 @@ async def latency_with_slots_busy(dut):
         await env.clocks(1)
     assert len(env.output) == 1, "the 9,216-byte packet did not leave"
     latency = env.output[0]["first"] - env.last_release
-    dut._log.info("9,216-byte packet with three long packets open: %d cycles", latency)
+    dut._log.info("9,216-byte packet with three idle packets open: %d cycles", latency)
     for packet in others:
         await env.send_all(packet[1:])
+    await env.drain()
+    env.compare()
+    assert len(env.output) == 4
+    assert latency <= LATENCY_LIMIT, f"latency {latency} cycles with every early slot taken"
+
+
+@cocotb.test(expect_fail=True)
+async def latency_with_active_slots(dut):
+    """A 9,216-byte packet that opens while three slowly active packets hold every early slot.
+
+    Expected to fail: a slot gives its packet up only after 32 cycles without a cell, so none is
+    free for this packet, which is read after it is complete and misses the 40-cycle target.
+    """
+    env = EbufEnv(dut, "latency-active-slots")
+    await env.start()
+    slow = [split_cells(random_bytes(env.rng, 256 * 30), source, 4, 3) for source in (13, 14, 15)]
+    fast = split_cells(random_bytes(env.rng, 9216), 1, 0, 0)
+    for packet in slow:
+        await env.send(packet.pop(0))
+
+    # One cell of a slow packet after every eight cells of the fast one
+    cells = []
+    for index, cell in enumerate(fast):
+        cells.append(cell)
+        if index % 8 == 7:
+            cells.append(slow[(index // 8) % 3].pop(0))
+    await env.send_all(cells)
+    for _ in range(400):
+        if env.output:
+            break
+        await env.clocks(1)
+    assert len(env.output) == 1, "the 9,216-byte packet did not leave"
+    latency = env.output[0]["first"] - env.last_release
+    dut._log.info("9,216-byte packet with three active packets open: %d cycles", latency)
+    for packet in slow:
+        await env.send_all(packet)
     await env.drain()
     env.compare()
     assert len(env.output) == 4
