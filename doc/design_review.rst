@@ -107,8 +107,8 @@ The last column names the test or run that covers each finding. Where a case is 
    * - R4
      - high
      - An uncorrectable word found in the 30th buffer of a 9,216-byte packet while it was being sent left 29 beats delivered.
-     - Each packet is read and checked whole into an output staging buffer before its first beat, so a bad packet is discarded whole.
-     - ``ebuf`` unit ``ecc_errors``; top ``double_bit_error``
+     - Each packet is checked whole in an output staging buffer before its first beat, so a bad packet is discarded whole. Long packets are copied into the staging buffer while they arrive, so the check does not add to the egress latency.
+     - ``ebuf`` unit ``ecc_errors`` and ``early_staged_ecc_error`` (the error in the last cell of a packet staged while it arrived); top ``double_bit_error``
    * - R5
      - medium
      - After a timeout with nothing held, the context resynchronized on the first start of packet to arrive, so a packet overtaken by a faster path was dropped as a duplicate.
