@@ -335,7 +335,7 @@ async def port_full_threshold(dut):
 
 @cocotb.test()
 async def latency_and_throughput(dut):
-    """Release-to-first-beat latency from 64 to 9,216 bytes and of packed cells, and the beat rate."""
+    """Release-to-first-beat latency from 64 to 9,216 bytes, of packed cells, and the beat rate."""
     env = EbufEnv(dut, "latency-rate")
     await env.start()
     cases = [(f"{size:,}-byte packet", split_cells(random_bytes(env.rng, size), 1, 0, 0))
