@@ -5,8 +5,8 @@ import heapq
 import random
 
 from cell_codec import (
-    CELL_MCAST, CELL_REACH, IDLE_WORDS, WORD_MASK, check_cell, control_cell, decode_cell,
-    header_ok, payload_words, reach_payload, unpack_header,
+    CELL_MCAST, CELL_REACH, CELL_UNICAST, IDLE_WORDS, WORD_MASK, check_cell, control_cell,
+    decode_cell, header_ok, payload_words, reach_payload, unpack_header,
 )
 
 XOFF_ALLOWANCE = 40
@@ -36,6 +36,20 @@ class Port:
         self.rx_remaining = 0
         self.rx_start = 0
         self.corrupt_next = False
+        self.line = "ok"              # words toward the adapter while down: pcs, silent or idle
+        self.restore_at = None
+        self.shadow = None            # cell the adapter sends on a down link, for the path record
+
+
+class CellPath:
+    """Links that one data cell used and where it was lost."""
+
+    def __init__(self, cell, uplink, now):
+        self.cell = cell
+        self.uplink = uplink
+        self.sent = now
+        self.downlinks = []           # (adapter, link, cycle the first word left)
+        self.lost = []                # (reason, adapter, link, cycle)
 
 
 class ClosFabric:
@@ -73,6 +87,9 @@ class ClosFabric:
         self.rtl_cell_listeners = []
         self.rtl_delivery_listeners = []
         self.failed_middles = set()
+        self.rtl_start_listeners = []
+        self.paths = None
+        self.restoring = []
         for adapter in range(config.system_size):
             for link in range(self.links):
                 plane = link % self.planes
@@ -94,20 +111,67 @@ class ClosFabric:
         return int(port.forced_xoff or port.backlog >= self.xoff_threshold)
 
     # Knobs
-    def fail_link(self, adapter, link):
+    def fail_link(self, adapter, link, line="pcs", now=0):
+        """Take a link out of service. Toward an RTL adapter the line then drops pcs_ok and
+        rx_valid (pcs), drops rx_valid only (silent), or keeps sending idle words (idle)."""
         port = self.ports[(adapter, link)]
         port.up = False
+        port.line = line
+        port.restore_at = None
+        if port in self.restoring:
+            self.restoring.remove(port)
         self.stats["cells_lost_link_down"] += len(port.queue) + bool(port.words)
         for _, _, cell in port.queue:
             self.release_backlog(cell)
+            self.note_lost(cell, "link down", port, now)
+        if port.words:
+            self.note_lost(port.words[0][2], "link down", port, now)
         port.queue = []
         port.control.clear()
         port.words.clear()
+        if port.rx_header is not None and line != "idle":
+            port.shadow = (port.rx_header, list(port.rx_words), port.rx_remaining, port.rx_start)
         port.rx_header = None
         port.rx_remaining = 0
 
-    def restore_link(self, adapter, link):
-        self.ports[(adapter, link)].up = True
+    def restore_link(self, adapter, link, hold=0, now=0):
+        """Return a link to service, after hold cycles of idle words when hold is set."""
+        port = self.ports[(adapter, link)]
+        port.shadow = None
+        if hold:
+            port.line = "idle"
+            port.restore_at = now + hold
+            self.restoring.append(port)
+            return
+        port.up = True
+        port.line = "ok"
+        port.restore_at = None
+        if port in self.restoring:
+            self.restoring.remove(port)
+
+    def record_paths(self):
+        """Keep, for every data cell, the links it used and where it was lost."""
+        self.paths = collections.defaultdict(list)
+
+    def path_key(self, cell):
+        return (cell.cell_type, cell.source, cell.dest, cell.tclass, cell.seq)
+
+    def note_sent(self, cell, adapter, link, now):
+        if self.paths is None or not cell.is_data:
+            return None
+        path = CellPath(cell, (adapter, link), now)
+        self.paths[self.path_key(cell)].append(path)
+        return path
+
+    def note_lost(self, cell, reason, port, now):
+        path = cell.meta.get("path")
+        if path is not None:
+            path.lost.append((reason, port.adapter, port.link, now))
+
+    def note_downlink(self, cell, port, now):
+        path = cell.meta.get("path")
+        if path is not None:
+            path.downlinks.append((port.adapter, port.link, now))
 
     def set_delay(self, min_delay, max_delay, jitter):
         self.min_delay, self.max_delay, self.jitter = min_delay, max_delay, jitter
@@ -122,8 +186,11 @@ class ClosFabric:
     def inject(self, adapter, link, cell, now):
         """A whole cell from an adapter enters its ingress element."""
         source = self.ports[(adapter, link)]
-        if not source.up:
+        path = self.note_sent(cell, adapter, link, now)
+        if not source.up and source.line != "idle":
             self.stats["cells_in_on_down_link"] += 1
+            if path is not None:
+                path.lost.append(("uplink down", adapter, link, now))
             return
         if cell.cell_type == CELL_REACH:
             return
@@ -131,7 +198,11 @@ class ClosFabric:
             self.ingress_hook(adapter, link, cell, now)
         if self.drop_hook and self.drop_hook(adapter, link, cell):
             self.stats["cells_dropped"] += 1
+            if path is not None:
+                path.lost.append(("dropped", adapter, link, now))
             return
+        if path is not None:
+            cell.meta["path"] = path
         self.stats["cells_in"] += 1
         for dest in self.destinations(cell):
             self.route(source, dest, cell, now)
@@ -142,6 +213,7 @@ class ClosFabric:
         middles = [m for m in range(self.middles) if (source.plane, m) not in self.failed_middles]
         if not candidates or not middles:
             self.stats["cells_unreachable"] += 1
+            self.note_lost(cell, "unreachable", source, now)
             return
         if cell.cell_type == CELL_MCAST:
             # Pin a multicast flow to one path so its cells stay in order
@@ -190,6 +262,11 @@ class ClosFabric:
 
     # Per-cycle work
     def step(self, now):
+        for port in [p for p in self.restoring if now >= p.restore_at]:
+            self.restoring.remove(port)
+            port.up = True
+            port.line = "ok"
+            port.restore_at = None
         if now >= self.next_reach:
             self.next_reach = now + self.reach_period
             self.send_reach(now)
@@ -214,8 +291,10 @@ class ClosFabric:
             if cell is None:
                 return
             port.busy_until = max(port.busy_until, now) + 1 + payload_words(cell.length)
+            self.note_downlink(cell, port, now)
             if self.corrupt_hook and self.corrupt_hook(port.adapter, port.link, cell):
                 self.stats["cells_corrupted"] += 1
+                self.note_lost(cell, "corrupted", port, now)
                 continue
             model.receive(cell, port.link, port.busy_until)
 
@@ -227,20 +306,23 @@ class ClosFabric:
         pcs = 0
         for port in self.rtl_ports[adapter]:
             link = port.link
-            if not port.up:
+            if not port.up and port.line != "idle":
+                pcs |= (port.line == "silent") << link
                 continue
             valid |= 1 << link
             pcs |= 1 << link
-            if not port.words:
+            if not port.words and port.up:
                 cell = self.next_for(port, now, port.adapter_xoff)
                 if cell is not None:
                     words = cell.words(fc=self.fabric_xoff(port))
                     if "raw" in cell.meta:
                         words[1:] = cell.meta["raw"][1]
+                    self.note_downlink(cell, port, now)
                     if self.corrupt_hook and self.corrupt_hook(adapter, link, cell):
                         index = self.rng.randrange(1, len(words))
                         words[index] ^= 1 << self.rng.randrange(128)
                         self.stats["cells_corrupted"] += 1
+                        self.note_lost(cell, "corrupted", port, now)
                     port.words.extend((word, i == 0, cell) for i, word in enumerate(words))
             if port.words:
                 word, is_ctrl, cell = port.words.popleft()
@@ -262,7 +344,7 @@ class ClosFabric:
     def rtl_idle(self, adapter, idle_mask, xoff_mask, now):
         """Fast path: every link of the adapter sent an idle word."""
         for port in self.rtl_ports[adapter]:
-            if port.rx_remaining and port.up:
+            if port.rx_remaining and (port.up or port.line == "idle"):
                 self.framing(port, "idle word inside a cell", now)
             self.note_xoff(port, xoff_mask >> port.link & 1, now)
 
@@ -284,14 +366,20 @@ class ClosFabric:
         """Words from one RTL adapter this cycle."""
         for port in self.rtl_ports[adapter]:
             link = port.link
+            word = (data >> (128 * link)) & WORD_MASK
+            is_ctrl = ctrl >> link & 1
+            if is_ctrl and word not in IDLE_WORD_SET:
+                for listener in self.rtl_start_listeners:
+                    listener(adapter, link, word, now)
 
             # Ignore a failed link, whose transmitter may cut the cell in progress
-            if not port.up:
+            if not port.up and port.line != "idle":
                 port.rx_header = None
                 port.rx_remaining = 0
+                if self.paths is not None:
+                    self.shadow_word(port, word, is_ctrl, now)
                 continue
-            word = (data >> (128 * link)) & WORD_MASK
-            if ctrl >> link & 1:
+            if is_ctrl:
                 if word in IDLE_WORD_SET:
                     if port.rx_remaining:
                         self.framing(port, "idle word inside a cell", now)
@@ -344,5 +432,30 @@ class ClosFabric:
         self.stats["rtl_cells"] += 1
         for listener in self.rtl_cell_listeners:
             listener(port.adapter, port.link, cell)
-        if port.up:
+        if port.up or port.line == "idle":
             self.inject(port.adapter, port.link, cell, now)
+
+    def shadow_word(self, port, word, is_ctrl, now):
+        """Assemble what an RTL adapter sends on a down link, to record the cells lost there."""
+        if is_ctrl:
+            port.shadow = None
+            if word in IDLE_WORD_SET or not header_ok(word):
+                return
+            header = unpack_header(word)
+            if header.cell_type in (CELL_UNICAST, CELL_MCAST) and 0 < header.length <= 256:
+                port.shadow = (word, [], payload_words(header.length), now)
+            return
+        if port.shadow is None:
+            return
+        header, words, remaining, start = port.shadow
+        words.append(word)
+        if remaining > 1:
+            port.shadow = (header, words, remaining - 1, start)
+            return
+        port.shadow = None
+        if check_cell(header, words):
+            return
+        cell = decode_cell(header, words)
+        self.stats["cells_in_on_down_link"] += 1
+        path = self.note_sent(cell, port.adapter, port.link, start)
+        path.lost.append(("uplink down", port.adapter, port.link, now))

@@ -37,6 +37,15 @@ FAST_TIMERS = {
     regs.CSR_QUIET_CYCLES: 300,
 }
 
+# Timers that a test sets are given to the Python peers too
+PEER_TIMERS = {
+    regs.CSR_REFRESH_CYCLES: "refresh",
+    regs.CSR_GAP_TIMEOUT: "gap_timeout",
+    regs.CSR_OPEN_TIMEOUT: "open_timeout",
+    regs.CSR_SKEW_HOLD: "skew_hold",
+    regs.CSR_REACH_TIMEOUT: "reach_timeout",
+}
+
 
 class WatchdogError(Exception):
     pass
@@ -148,6 +157,9 @@ class PairEnv:
         self.log.setLevel(logging.INFO)
         self.config = SystemConfig(system_size=system_size, plane_count=plane_count,
                                    mc_groups=mc_groups or {})
+        for addr, value in (timers or {}).items():
+            if addr in PEER_TIMERS:
+                self.config.timers[PEER_TIMERS[addr]] = value
         self.rtl = [RtlAdapter(dut, "a", RTL_IDS[0]), RtlAdapter(dut, "b", RTL_IDS[1])]
         self.fabric = ClosFabric(self.config, seed=seed or f"{name}-fabric", rtl_adapters=RTL_IDS,
                                  **(fabric_args or {}))
