@@ -18,7 +18,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - With four links down every link is busy about 96 percent of the time and XOFF travelled only in idle words, so a receive FIFO overflowed and cells failed CRC.
      - XOFF rides in every cell header as well as in idle words, and the receive FIFO holds the flow-control round trip plus one cell.
-     - ``link`` unit ``test_fifo_no_overflow`` and ``test_xoff_stops_next_cell``; top ``fabric_xoff``. The sustained near-full load with four links down is not yet written.
+     - ``link`` unit ``test_fifo_no_overflow`` and ``test_xoff_stops_next_cell``; top ``fabric_xoff`` and ``sustained_link_load``
    * - O2
      - high
      - In a four-adapter mesh a quarter of uniform traffic is for the adapter itself, which no link reaches, so those VOQs aged out.
@@ -38,7 +38,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
      - A credit is resent only when a status shows C below a G sent one refresh period before that status arrived, and credits are packed eight to a cell.
-     - ``esched`` unit ``resend_after_lost_credit`` and ``statuses_during_grants``; ``make model``. No resend under loss-free load at 1 us of delay is asserted at the top: not yet written.
+     - ``esched`` unit ``resend_after_lost_credit`` and ``statuses_during_grants``; ``make model``. No resend under loss-free load at 1 us of delay is asserted by top ``no_resend_at_one_microsecond``, which fails (known issue).
    * - L1
      - critical
      - A peer reset let the peer take the old E as a huge backlog, or ignore a rebased E forever; two quick resets or an APB reset could hide or fake an epoch change.
@@ -53,7 +53,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A 20,000-byte packet was only poisoned at its end and took more buffers than the one-packet reserve.
      - The packet is cut at 9,216 bytes, the cell at the limit is poisoned and ends it, and the rest is discarded without buffers.
-     - ``pkt_in`` unit ``test_sizes`` (over-length packets). Over-length at a nearly full buffer is not yet written.
+     - ``pkt_in`` unit ``test_sizes`` (over-length packets); top ``over_length_near_full``
    * - L4
      - high
      - A lost last cell of a burst's last packet started no timer, stranded 35 buffers and delayed the next packet by a full timeout.
@@ -78,7 +78,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.
      - Two-choice placement, a small stash, and link flow control instead of a drop.
-     - ``reorder`` unit ``stash_overflow_hold``. Two microseconds of skew plus a gap hold at full rate is not yet written.
+     - ``reorder`` unit ``stash_overflow_hold``; top ``skew_and_gap_hold`` (at the reduced build's line rate)
    * - B4
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.

@@ -223,6 +223,11 @@ async def link_fault(dut, name, mode):
     link = 5
     link_up = env.timers[regs.CSR_LINK_UP_CYCLES]
     starts = start_watch(env, A, link)
+    share = collections.Counter()
+    share_from = [None]
+    env.fabric.rtl_start_listeners.append(
+        lambda adapter, number, word, now: share.update([number])
+        if adapter == A and share_from[0] is not None and now >= share_from[0] else None)
     stop = [False]
     traffic = cocotb.start_soon(mixed_traffic(env, stop, (A, B) + PEERS, (A, B) + PEERS, (1, 6),
                                               gap=24, seed=name))
@@ -268,7 +273,10 @@ async def link_fault(dut, name, mode):
         env.fabric.restore_link(A, link, hold=link_up + 64, now=restore_at)
         env.log.info(f"link {link} restored at cycle {restore_at}")
     rejoin_from = restore_at + link_up
-    await env.cycles(max(0, rejoin_from - env.now) + 800)
+    await env.cycles(max(0, rejoin_from - env.now) + 100)
+    share_from[0] = env.now
+    await env.cycles(700)
+    shares = [share[number] for number in range(LINKS)]
     stop[0] = True
     await traffic
     await env.wait_idle(12000, quiet=3000)
@@ -292,6 +300,9 @@ async def link_fault(dut, name, mode):
     assert down_count == 1, f"DOWN_COUNT of link {link} rose by {down_count}"
     assert up >> link & 1, f"LINK_UP {up:#x}: link {link} did not come back"
     assert rejoined and rejoined[0] - rejoin_from <= 400, "link did not rejoin the spray set"
+    env.log.info(f"cells started per link in 700 cycles after the rejoin: {shares}")
+    assert shares[link] >= sum(shares) / LINKS / 2, \
+        f"the returned link carried {shares[link]} of {sum(shares)} cells after the rejoin"
     if mode == "corrupt":
         assert counts[A]["crc_errors"] >= BURST_ERRORS, "corrupt cells not counted at A"
     env.log.info(f"{mode}: {streams} streams recovered, slowest in {worst} cycles")
