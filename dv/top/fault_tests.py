@@ -612,12 +612,36 @@ async def status_corrupted(dut):
 
 
 # Design review rows
-@cocotb.test()
-async def no_resend_at_one_microsecond(dut):
-    """Loss-free uniform load with 1 us of fabric delay sends no credit twice."""
-    delay = REFRESH
-    env = await started(dut, "no_resend_at_one_microsecond", max_cycles=40000,
+def watch_resends(env):
+    """Log every credit an RTL adapter sends again with a G it already sent."""
+    sent = {}
+    statuses = collections.defaultdict(list)
+
+    def delivered(adapter, link, cell, now):
+        if cell.cell_type == CELL_STATUS and adapter in RTL_IDS:
+            message = parse_status(cell.payload)
+            for index, (_, credit) in enumerate(message["entries"]):
+                statuses[(cell.source, adapter, message["first_voq"] + index)].append((now, credit))
+
+    def ingress(adapter, link, cell, now):
+        if cell.cell_type != CELL_CREDIT or adapter not in RTL_IDS:
+            return
+        for voq, granted in parse_credit(cell.payload)["entries"]:
+            key = (cell.dest, adapter, voq)
+            if key in sent and sent[key][1] == granted:
+                env.log.info(f"credit G {granted} for VOQ {voq} of {cell.dest} sent again at "
+                             f"{now}, first at {sent[key][0]}, last statuses (arrival, C) "
+                             f"{statuses[key][-2:]}")
+            sent[key] = (now, granted)
+
+    env.fabric.rtl_delivery_listeners.append(delivered)
+    env.fabric.ingress_hook = ingress
+
+
+async def no_resend_run(dut, name, delay):
+    env = await started(dut, name, max_cycles=40000,
                         fabric_args={"min_delay": delay, "max_delay": delay, "jitter": 0})
+    watch_resends(env)
     traffic = TrafficGenerator("resend-heron", range(4), range(4), env.config.ports_used,
                                load=0.3)
     start = env.now
@@ -632,6 +656,21 @@ async def no_resend_at_one_microsecond(dut):
     credits = {adapter: counts[adapter]["credits_sent"] for adapter in RTL_IDS}
     env.log.info(f"{delay}-cycle fabric delay: RESENDS {resends} with {credits} credits granted, "
                  f"the reference model peers resent {model}")
+    return resends, model
+
+
+@cocotb.test()
+async def no_resend_at_one_microsecond(dut):
+    """Loss-free uniform load with 1 us of fabric delay sends no credit twice."""
+    resends, _ = await no_resend_run(dut, "no_resend_at_one_microsecond", REFRESH)
+    assert not any(resends.values()), f"RESENDS {resends} under loss-free load"
+
+
+@cocotb.test()
+async def no_resend_within_refresh(dut):
+    """With the round trip under one refresh period no status can show a missing credit."""
+    resends, model = await no_resend_run(dut, "no_resend_within_refresh", 150)
+    assert not any(model.values()), f"the reference model resent {model}, the case is invalid"
     assert not any(resends.values()), f"RESENDS {resends} under loss-free load"
 
 

@@ -17,6 +17,7 @@ GROUPS = {
                      "credit_lost", "credit_corrupted", "status_corrupted"],
     "review": ["sustained_link_load", "over_length_near_full", "skew_and_gap_hold"],
     "resend_rule": ["no_resend_at_one_microsecond"],
+    "resend_early": ["no_resend_within_refresh"],
     "bucket_rule": ["multicast_bucket_next_link"],
 }
 
@@ -25,6 +26,8 @@ KNOWN_FAILURES = {
     "resend_rule": "the resend rule of doc/credit.rst fires whenever the status round trip "
                    "exceeds one refresh period, so with 425 cycles each way the RTL and the "
                    "reference model both resend about once per credit",
+    "resend_early": "a status that crosses credits still in flight makes the egress resend, "
+                    "although none of them was sent a refresh period before the status arrived",
     "bucket_rule": "the buckets of a lost link are spread over the remaining links instead of "
                    "moving to the next link in the set as doc/link.rst states",
 }
