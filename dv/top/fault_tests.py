@@ -10,7 +10,8 @@ import afa_regs as regs
 from pair_env import LINKS, RTL_IDS, PairEnv
 from adapter_model import segment, split_packed
 from cell_codec import (
-    CELL_CREDIT, CELL_MCAST, CELL_STATUS, CELL_UNICAST, parse_credit, parse_status,
+    CELL_BYTES, CELL_CREDIT, CELL_MCAST, CELL_STATUS, CELL_UNICAST, CREDIT_UNITS, PACK_MAX_BYTES,
+    UNIT_BYTES, parse_credit, parse_status,
 )
 from system_config import VOQS_PER_GROUP, SystemConfig
 from traffic_patterns import LINE_BYTES_PER_CYCLE, TrafficGenerator
@@ -18,7 +19,7 @@ from traffic_patterns import LINE_BYTES_PER_CYCLE, TrafficGenerator
 A, B = RTL_IDS
 PEERS = (2, 3)
 REFRESH = 425
-CREDIT_BYTES = 2048
+CREDIT_BYTES = CREDIT_UNITS * UNIT_BYTES
 EXCLUDE_TARGET = 32
 SILENCE_CYCLES = 64
 BURST_ERRORS = 4
@@ -87,7 +88,7 @@ class PathAudit:
         dest, source, _, tclass, mcast, group = key
         cell_type = CELL_MCAST if mcast else CELL_UNICAST
         address = group if mcast else dest
-        if len(packet.data) <= 192 and not mcast:
+        if len(packet.data) <= PACK_MAX_BYTES and not mcast:
             chunks = [packet.data]
         else:
             chunks = [cell.payload[:cell.length] for cell in segment(packet)]
@@ -146,7 +147,7 @@ class PathAudit:
                 continue
             cell_type = CELL_MCAST if mcast else CELL_UNICAST
             address = key[5] if mcast else dest
-            chunk = data if len(data) <= 192 and not mcast else data[:256]
+            chunk = data if len(data) <= PACK_MAX_BYTES and not mcast else data[:CELL_BYTES]
             path = self.index.get((cell_type, source, address, tclass, chunk))
             if path is None or path.cell.seq <= after:
                 continue
@@ -434,11 +435,11 @@ LOSS_PORT, LOSS_CLASS = 1, 2
 LOSS_PACKET = 1024
 LOSS_GAP = 48
 LOSS_AT = 3000
+LOSS_WINDOW = (2500, 6500)
+baseline_runs = {}
 
 # Bound taken for "at once": a status cell is built and framed within the ingress latency target
 PRIORITY_BOUND = 48
-LOSS_WINDOW = (2500, 6500)
-baseline_runs = {}
 
 
 class EgressMeter:
@@ -847,10 +848,12 @@ async def skew_and_gap_hold(dut):
     fabric.drop_hook = drop
     meter = EgressMeter(env, env.rtl[1], None, None, None)
     stash = []
+    free = []
 
     async def watch_stash():
         while True:
             stash.append(await env.rtl[1].read(regs.REORDER_STASH_USED))
+            free.append(await env.rtl[1].read(regs.EBUF_FREE_BUFFERS))
             await env.cycles(32)
 
     # Offer B the reduced build's line rate, a third from each source, ports in turn
@@ -890,7 +893,8 @@ async def skew_and_gap_hold(dut):
             reached.append(packet)
     env.log.info(f"cells dropped {[(s, d[:2]) for s, d in dropped.items()]}, lost packets that "
                  f"reached B {[p.ident for p in reached]}, refused at the source {dict(refused)}, "
-                 f"HOLD_CYCLES at B {hold}, most STASH_USED seen {max(stash)}, "
+                 f"HOLD_CYCLES at B {hold}, most STASH_USED seen {max(stash)}, fewest free egress "
+                 f"buffers {min(free)}, "
                  f"{rate * len(sources):.1f} bytes a cycle offered until {offered_until}, "
                  f"{carried:.1f} carried before the gap")
     counts = await env.finish(allow_loss=True)
