@@ -217,36 +217,37 @@ def exclusion(starts, down_at, until):
     return max(late) - down_at if late else 0
 
 
-async def link_fault(dut, name, mode):
-    """One link of A fails under load, recovers, and rejoins the spray set."""
+async def link_fault(dut, name, mode, adapter, link):
+    """One link of an RTL adapter fails under load, recovers, and rejoins the spray set."""
     env = await started(dut, name, timers=FAULT_TIMERS, max_cycles=40000)
     env.fabric.record_paths()
-    link = 5
+    rtl = env.rtl_of(adapter)
     link_up = env.timers[regs.CSR_LINK_UP_CYCLES]
-    starts = start_watch(env, A, link)
+    starts = start_watch(env, adapter, link)
     share = collections.Counter()
     share_from = [None]
     env.fabric.rtl_start_listeners.append(
-        lambda adapter, number, word, now: share.update([number])
-        if adapter == A and share_from[0] is not None and now >= share_from[0] else None)
+        lambda source, number, word, now: share.update([number])
+        if source == adapter and share_from[0] is not None and now >= share_from[0] else None)
     stop = [False]
     traffic = cocotb.start_soon(mixed_traffic(env, stop, (A, B) + PEERS, (A, B) + PEERS, (1, 6),
                                               gap=24, seed=name))
     await env.cycles(1500)
-    down_before = await env.rtl[0].read(regs.link_counter_address(link, 3))
+    down_before = await rtl.read(regs.link_counter_address(link, 3))
 
     # Fail the link and note the cycle at which the link layer must report it
     fail_at = env.now
     corrupted = []
     if mode == "pcs":
-        env.fabric.fail_link(A, link, line="pcs", now=fail_at)
+        env.fabric.fail_link(adapter, link, line="pcs", now=fail_at)
         down_at = fail_at
     elif mode == "silent":
-        env.fabric.fail_link(A, link, line="silent", now=fail_at)
+        env.fabric.fail_link(adapter, link, line="silent", now=fail_at)
         down_at = fail_at + SILENCE_CYCLES
     else:
-        def corrupt(adapter, number, cell):
-            if (adapter, number) == (A, link) and cell.is_data and len(corrupted) < BURST_ERRORS:
+        def corrupt(target, number, cell):
+            if (target, number) == (adapter, link) and cell.is_data \
+                    and len(corrupted) < BURST_ERRORS:
                 corrupted.append(cell)
                 return True
             return False
@@ -254,24 +255,24 @@ async def link_fault(dut, name, mode):
         ends = []
         env.fabric.corrupt_hook = corrupt
         env.fabric.rtl_delivery_listeners.append(
-            lambda adapter, number, cell, now: ends.append(now)
-            if (adapter, number) == (A, link) and cell in corrupted else None)
+            lambda target, number, cell, now: ends.append(now)
+            if (target, number) == (adapter, link) and cell in corrupted else None)
         while len(ends) < BURST_ERRORS:
             await env.cycles(1)
         env.fabric.corrupt_hook = None
         down_at = ends[-1]
-    env.log.info(f"link {link} of A failed by {mode} at cycle {fail_at}, down indication due at "
+    env.log.info(f"link {link} of adapter {adapter} failed by {mode} at cycle {fail_at}, down indication due at "
                  f"cycle {down_at}")
 
     # Hold the failure past the recovery bound, then restore the link
     await env.cycles(down_at - env.now + FAULT_GAP + REFRESH + 400)
-    up = await env.rtl[0].read(regs.LINK_UP)
+    up = await rtl.read(regs.LINK_UP)
     if mode == "corrupt":
         restore_at = down_at
     else:
         assert not up >> link & 1, f"LINK_UP {up:#x} still shows link {link} during the failure"
         restore_at = env.now
-        env.fabric.restore_link(A, link, hold=link_up + 64, now=restore_at)
+        env.fabric.restore_link(adapter, link, hold=link_up + 64, now=restore_at)
         env.log.info(f"link {link} restored at cycle {restore_at}")
     rejoin_from = restore_at + link_up
     await env.cycles(max(0, rejoin_from - env.now) + 100)
@@ -286,14 +287,14 @@ async def link_fault(dut, name, mode):
     excluded = exclusion(starts, down_at, rejoin_from)
     early = [time for time, *_ in starts if down_at + EXCLUDE_TARGET < time < rejoin_from]
     rejoined = [time for time, *_ in starts if time >= rejoin_from]
-    up = await env.rtl[0].read(regs.LINK_UP)
-    down_count = await env.rtl[0].read(regs.link_counter_address(link, 3)) - down_before
+    up = await rtl.read(regs.LINK_UP)
+    down_count = await rtl.read(regs.link_counter_address(link, 3)) - down_before
     env.log.info(f"last cell started {excluded} cycles after the down indication (target "
                  f"{EXCLUDE_TARGET}), first cell after the clean period at "
                  f"{rejoined[0] - rejoin_from if rejoined else None} cycles, DOWN_COUNT "
                  f"+{down_count}")
 
-    problems, worst, streams = await audit_failure(env, {(A, link)}, fail_at)
+    problems, worst, streams = await audit_failure(env, {(adapter, link)}, fail_at)
     counts = await env.finish(allow_loss=True)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
     assert excluded <= EXCLUDE_TARGET and not early, \
@@ -305,26 +306,26 @@ async def link_fault(dut, name, mode):
     assert shares[link] >= sum(shares) / LINKS / 2, \
         f"the returned link carried {shares[link]} of {sum(shares)} cells after the rejoin"
     if mode == "corrupt":
-        assert counts[A]["crc_errors"] >= BURST_ERRORS, "corrupt cells not counted at A"
+        assert counts[adapter]["crc_errors"] >= BURST_ERRORS, "corrupt cells not counted"
     env.log.info(f"{mode}: {streams} streams recovered, slowest in {worst} cycles")
 
 
 @cocotb.test()
 async def link_fault_pcs(dut):
     """pcs_ok of a link falls under load: exclusion, recovery, loss and rejoin."""
-    await link_fault(dut, "link_fault_pcs", "pcs")
+    await link_fault(dut, "link_fault_pcs", "pcs", A, 5)
 
 
 @cocotb.test()
 async def link_fault_lost_words(dut):
     """A link stops delivering words under load: exclusion, recovery, loss and rejoin."""
-    await link_fault(dut, "link_fault_lost_words", "silent")
+    await link_fault(dut, "link_fault_lost_words", "silent", B, 2)
 
 
 @cocotb.test()
 async def link_fault_corrupt(dut):
     """Four corrupt cells take a link down under load, and it rejoins after the clean period."""
-    await link_fault(dut, "link_fault_corrupt", "corrupt")
+    await link_fault(dut, "link_fault_corrupt", "corrupt", A, 5)
 
 
 def next_in_set(link, up_mask):
