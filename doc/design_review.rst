@@ -38,7 +38,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
      - A credit is resent only when a status shows C below a G sent one refresh period before that status arrived, and credits are packed eight to a cell.
-     - ``esched`` unit ``resend_after_lost_credit`` and ``statuses_during_grants``; ``make model``. No resend under loss-free load at 1 us of delay is asserted by top ``no_resend_at_one_microsecond``, which fails (known issue).
+     - ``esched`` unit ``resend_after_lost_credit`` and ``statuses_during_grants``; ``make model``; top ``credit_resent_after_loss``. No resend under loss-free load at 1 us of delay is asserted by top ``no_resend_at_one_microsecond``, which fails (known issue).
    * - L1
      - critical
      - A peer reset let the peer take the old E as a huge backlog, or ignore a rebased E forever; two quick resets or an APB reset could hide or fake an epoch change.

@@ -11,7 +11,7 @@ from pair_env import LINKS, RTL_IDS, PairEnv
 from adapter_model import segment, split_packed
 from cell_codec import (
     CELL_BYTES, CELL_CREDIT, CELL_MCAST, CELL_STATUS, CELL_UNICAST, CREDIT_UNITS, PACK_MAX_BYTES,
-    UNIT_BYTES, parse_credit, parse_status,
+    UNIT_BYTES, parse_credit, parse_status, units_of,
 )
 from system_config import VOQS_PER_GROUP, SystemConfig
 from traffic_patterns import LINE_BYTES_PER_CYCLE, TrafficGenerator
@@ -442,6 +442,10 @@ baseline_runs = {}
 # Bound taken for "at once": a status cell is built and framed within the ingress latency target
 PRIORITY_BOUND = 48
 
+# A lost credit is resent after the first status that arrives a refresh period after it, and
+# statuses come once a period; allow two fabric crossings and the burst's last packet on top
+RESEND_BOUND = 2 * REFRESH + 300
+
 
 class EgressMeter:
     """Counts the bytes of one stream leaving an RTL adapter's m_axis, beat by beat."""
@@ -587,6 +591,43 @@ async def priority_status_at_once(dut):
     assert all(d is not None and d <= PRIORITY_BOUND for d in delays), \
         f"status {delays} cycles after the VOQ became backlogged, bound {PRIORITY_BOUND}"
     assert priority >= len(delays), f"PRIORITY_SENT {priority}"
+
+
+@cocotb.test()
+async def credit_resent_after_loss(dut):
+    """The credit that covers the end of a burst is lost, and the egress sends it again."""
+    env = await started(dut, "credit_resent_after_loss", max_cycles=20000)
+    port, tclass, count = 3, 4, 8
+    voq = env.config.voq_base(B, port) + tclass
+    packets = [env.packet(A, B, LOSS_PACKET, port=port, tclass=tclass, seed=f"resend-{index}")
+               for index in range(count)]
+    units = sum(units_of(len(packet.data)) for packet in packets)
+    lost = []
+
+    def drop(adapter, link, cell):
+        if lost or cell.cell_type != CELL_CREDIT or (cell.source, cell.dest) != (B, A):
+            return False
+        granted = dict(parse_credit(cell.payload)["entries"]).get(voq)
+        if granted is not None and granted >= units:
+            lost.append(env.now)
+            return True
+        return False
+
+    env.fabric.drop_hook = drop
+    for packet in packets:
+        env.offer(packet)
+    while not lost and env.now < 20000:
+        await env.cycles(16)
+    assert lost, "no credit covering the burst was seen"
+    env.log.info(f"credit covering {units} units lost at cycle {lost[0]}")
+    assert await env.wait_idle(6 * REFRESH), "the burst was not delivered after the lost credit"
+    done = max(time for (key, _), (_, time) in env.scoreboard.history.items() if key[0] == B)
+    counts = await env.finish()
+    env.log.info(f"burst delivered {done - lost[0]} cycles after the loss, RESENDS at B "
+                 f"{counts[B]['resends']}")
+    assert counts[B]["resends"] >= 1, "the lost credit was recovered without a resend"
+    assert done - lost[0] <= RESEND_BOUND, \
+        f"burst delivered {done - lost[0]} cycles after the loss, bound {RESEND_BOUND}"
 
 
 @cocotb.test()

@@ -13,8 +13,8 @@ import runner  # noqa: E402  (dv/common joins the path with test_top)
 GROUPS = {
     "link_faults": ["link_fault_pcs", "link_fault_lost_words", "link_fault_corrupt",
                     "multicast_pinned_link"],
-    "control_loss": ["control_baseline", "priority_status_at_once", "status_lost",
-                     "credit_lost", "credit_corrupted", "status_corrupted"],
+    "control_loss": ["control_baseline", "priority_status_at_once", "credit_resent_after_loss",
+                     "status_lost", "credit_lost", "credit_corrupted", "status_corrupted"],
     "review": ["sustained_link_load", "over_length_near_full", "skew_and_gap_hold"],
     "resend_rule": ["no_resend_at_one_microsecond"],
     "resend_early": ["no_resend_within_refresh"],
