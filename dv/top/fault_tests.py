@@ -732,7 +732,8 @@ def load_words(env, adapter, links, window):
 @cocotb.test()
 async def sustained_link_load(dut):
     """Near-full load on four links with the other four down and the egress throttled, by its
-    output and by the release of a gap: no receive overflow and no CRC drop."""
+    output and by the release of a gap: no receive overflow and no CRC drop. In the last part the
+    fabric raises XOFF on A's busy links, which reaches A inside cell headers."""
     env = await started(dut, "sustained_link_load", max_cycles=60000)
     env.fabric.record_paths()
     down = (4, 5, 6, 7)
@@ -767,6 +768,18 @@ async def sustained_link_load(dut):
 
     env.fabric.drop_hook = drop
 
+    # Count the fabric's XOFF that reaches A in a header, while a cell is on the link
+    fabric_xoff = collections.Counter()
+    note_sent_xoff = env.fabric.note_sent_xoff
+
+    def count_sent_xoff(port, xoff, now):
+        if xoff and not port.sent_xoff and port.adapter == A and port.words:
+            fabric_xoff["header"] += 1
+        note_sent_xoff(port, xoff, now)
+
+    env.fabric.note_sent_xoff = count_sent_xoff
+    held = [env.fabric.ports[(A, link)] for link in up]
+
     # Offer each RTL adapter's four links about 90 percent of the payload they carry
     rate = 0.9 * len(up) * 16 * 256 / (256 + 16)
     rng = random.Random("sustained-larch")
@@ -779,7 +792,14 @@ async def sustained_link_load(dut):
                 credit[source] -= length
                 env.offer(env.packet(source, dest, length, port=rng.randrange(4), tclass=0,
                                      seed=f"sustained-{env.ident}"))
+
+        # Hold XOFF on each of A's links for 64 cycles in every 256, one link after another
+        phase = env.now - window[1]
+        for index, port in enumerate(held):
+            port.forced_xoff = phase >= 0 and (phase - 64 * index) % 256 < 64
         await env.cycles(16)
+    for port in held:
+        port.forced_xoff = False
     load = sum(words.values()) / (window[1] - window[0]) / len(up)
     for rtl in env.rtl:
         rtl.sink.set_pause_generator(None)
@@ -792,6 +812,7 @@ async def sustained_link_load(dut):
     counts = await env.finish(allow_loss=True)
     env.log.info(f"A sent cells on links {up} for {load:.3f} of the cycles from {window[0]} to "
                  f"{window[1]}, headers with XOFF from A {header_xoff[A]} and B {header_xoff[B]}, "
+                 f"XOFF raised toward A inside a cell {fabric_xoff['header']} times, "
                  f"{len(reached)} lost packets left their ingress, {refused} did not")
     for adapter in RTL_IDS:
         assert counts[adapter]["crc_errors"] == 0, f"adapter {adapter} counted CRC errors"
@@ -799,6 +820,7 @@ async def sustained_link_load(dut):
     refusals = sum(counts[a]["drop_depth"] + counts[a]["drop_reserve"] for a in RTL_IDS)
     assert refused <= refusals, f"{refused} packets never left the ingress, {refusals} counted"
     assert load >= 0.85, f"link load {load:.3f}, the run did not reach near-full load"
+    assert fabric_xoff["header"] > 0, "the fabric's XOFF never reached A inside a cell"
     assert len(reached) == 1 and dropped[0] in reached[0].data, \
         f"{len(reached)} packets lost after leaving their ingress, only the dropped cell's may be"
 
