@@ -217,8 +217,9 @@ def exclusion(starts, down_at, until):
     return max(late) - down_at if late else 0
 
 
-async def link_fault(dut, name, mode, adapter, link):
-    """One link of an RTL adapter fails under load, recovers, and rejoins the spray set."""
+async def link_fault(dut, name, mode, adapter, link, flap=False):
+    """One link of an RTL adapter fails under load, recovers, and rejoins the spray set. With
+    flap set, pcs_ok returns for less than LINK_UP_CYCLES and falls again before the repair."""
     env = await started(dut, name, timers=FAULT_TIMERS, max_cycles=40000)
     env.fabric.record_paths()
     rtl = env.rtl_of(adapter)
@@ -271,6 +272,12 @@ async def link_fault(dut, name, mode, adapter, link):
         restore_at = down_at
     else:
         assert not up >> link & 1, f"LINK_UP {up:#x} still shows link {link} during the failure"
+        if flap:
+            env.fabric.restore_link(adapter, link, hold=link_up + 64, now=env.now)
+            await env.cycles(link_up // 2)
+            env.fabric.fail_link(adapter, link, line=mode, now=env.now)
+            env.log.info(f"link {link} came back for {link_up // 2} cycles and failed again")
+            await env.cycles(100)
         restore_at = env.now
         env.fabric.restore_link(adapter, link, hold=link_up + 64, now=restore_at)
         env.log.info(f"link {link} restored at cycle {restore_at}")
@@ -320,6 +327,13 @@ async def link_fault_pcs(dut):
 async def link_fault_lost_words(dut):
     """A link stops delivering words under load: exclusion, recovery, loss and rejoin."""
     await link_fault(dut, "link_fault_lost_words", "silent", B, 2)
+
+
+@cocotb.test()
+async def link_fault_flap(dut):
+    """pcs_ok returns for half the clean period and falls again: the link stays out until a
+    full clean period after the last repair."""
+    await link_fault(dut, "link_fault_flap", "pcs", B, 6, flap=True)
 
 
 @cocotb.test()

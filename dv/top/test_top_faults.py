@@ -11,8 +11,8 @@ import runner  # noqa: E402  (dv/common joins the path with test_top)
 
 # Cocotb tests of fault_tests, one entry per group so that xdist can run them side by side
 GROUPS = {
-    "link_faults": ["link_fault_pcs", "link_fault_lost_words", "link_fault_corrupt",
-                    "multicast_pinned_link"],
+    "link_faults": ["link_fault_pcs", "link_fault_lost_words", "link_fault_flap",
+                    "link_fault_corrupt", "multicast_pinned_link"],
     "control_loss": ["control_baseline", "priority_status_at_once", "credit_resent_after_loss",
                      "status_lost", "credit_lost", "credit_corrupted", "status_corrupted"],
     "review": ["sustained_link_load", "over_length_near_full", "skew_and_gap_hold"],
