@@ -115,9 +115,12 @@ active link is dropped at once. Reachability cells go on the link they name and 
 that link is down. In mesh mode status and credit cells for the adapter itself take the loopback
 lane.
 
-Each of the 64 multicast buckets names one link. When that link leaves the set of up and active
-links, the bucket is moved to the next link in the set, one bucket a cycle. A bucket written by
-software keeps its value until its link is lost.
+Each of the 64 multicast buckets names one link, bucket *b* link *b* mod ``links`` after reset.
+When a bucket's link leaves the set of up and active links, the bucket is moved, one bucket a
+cycle and the lowest-numbered bucket first. Each moved bucket takes the next link of the set after
+the link that took the previous moved bucket (after reset, after link 0), so the buckets of a lost
+link are spread over the links that remain. A bucket written by software keeps its value until its
+link is lost.
 
 Receive arbiter
 ---------------
