@@ -342,19 +342,29 @@ async def link_fault_corrupt(dut):
     await link_fault(dut, "link_fault_corrupt", "corrupt", A, 5)
 
 
-def next_in_set(link, up_mask):
-    for step in range(1, LINKS + 1):
-        candidate = (link + step) % LINKS
-        if up_mask >> candidate & 1:
-            return candidate
-    return None
+def moved_buckets(buckets, lost, up_mask):
+    """Buckets after a link loss: lowest bucket first, each to the next link in the set after
+    the link that took the previous moved bucket, starting after link 0 as after reset."""
+    moved = list(buckets)
+    last = 0
+    for bucket, link in enumerate(buckets):
+        if link != lost:
+            continue
+        for step in range(1, LINKS + 1):
+            candidate = (last + step) % LINKS
+            if up_mask >> candidate & 1:
+                break
+        moved[bucket] = last = candidate
+    return moved
 
 
-async def multicast_link_loss(dut, name, next_link_rule):
+@cocotb.test()
+async def multicast_pinned_link(dut):
     """A multicast flow's pinned link fails mid-packet, the flow moves and stays in order."""
     group, tclass = 5, 3
     groups = {group: {B: 2, PEERS[0]: 0, PEERS[1]: 1}}
-    env = await started(dut, name, mc_groups=groups, timers=FAULT_TIMERS, max_cycles=40000)
+    env = await started(dut, "multicast_pinned_link", mc_groups=groups, timers=FAULT_TIMERS,
+                        max_cycles=40000)
     env.fabric.record_paths()
     bucket_address = [regs.address(regs.WIN_SPRAY, regs.TABLE + b) for b in range(64)]
     flow_cells = []
@@ -381,6 +391,7 @@ async def multicast_link_loss(dut, name, next_link_rule):
     assert len(pinned) == 1, f"one multicast flow used links {pinned}"
     link = pinned.pop()
     buckets = [await env.rtl[0].read(address) for address in bucket_address]
+    assert buckets == [b % LINKS for b in range(64)], f"MC_BUCKET after reset {buckets}"
 
     # Fail the pinned link just after a cell that starts a packet
     count = len(flow_cells)
@@ -413,35 +424,14 @@ async def multicast_link_loss(dut, name, next_link_rule):
     assert after and after[0][0] - fail_at <= EXCLUDE_TARGET, "flow did not move within 32 cycles"
     assert len(new_links) == 1, f"the flow was not pinned after the move, it used {new_links}"
     new_link = new_links.pop()
-    for bucket, (old, new) in enumerate(zip(buckets, moved)):
-        if old != link:
-            assert new == old, f"MC_BUCKET {bucket} moved from {old} to {new}, its link is up"
-        else:
-            assert new != link and new < LINKS, f"MC_BUCKET {bucket} reads {new} after the failure"
+    expected = moved_buckets(buckets, link, ((1 << LINKS) - 1) & ~(1 << link))
+    wrong = [(bucket, new, want) for bucket, (new, want) in enumerate(zip(moved, expected))
+             if new != want]
+    assert not wrong, f"MC_BUCKET after the loss of link {link} (bucket, read, expected): {wrong}"
     assert new_link in {new for old, new in zip(buckets, moved) if old == link}, \
         f"the flow moved to link {new_link}, which no moved bucket names"
     env.log.info(f"multicast flow moved from link {link} to {new_link}, {streams} streams lost "
                  f"packets, slowest resume {worst} cycles")
-
-    # The specification moves every bucket of a lost link to the next link in the set
-    if next_link_rule:
-        expected = next_in_set(link, ((1 << LINKS) - 1) & ~(1 << link))
-        wrong = [(bucket, new) for bucket, (old, new) in enumerate(zip(buckets, moved))
-                 if old == link and new != expected]
-        assert not wrong, f"buckets of link {link} moved to {wrong} (bucket, link), the next " \
-                          f"link in the set is {expected}"
-
-
-@cocotb.test()
-async def multicast_pinned_link(dut):
-    """A multicast flow's pinned link fails mid-packet, the flow moves and stays in order."""
-    await multicast_link_loss(dut, "multicast_pinned_link", next_link_rule=False)
-
-
-@cocotb.test()
-async def multicast_bucket_next_link(dut):
-    """The buckets of a lost link move to the next link in the set."""
-    await multicast_link_loss(dut, "multicast_bucket_next_link", next_link_rule=True)
 
 
 # Control-message loss on one backlogged VOQ

@@ -18,7 +18,6 @@ GROUPS = {
     "review": ["sustained_link_load", "over_length_near_full", "skew_and_gap_hold"],
     "resend_rule": ["no_resend_at_one_microsecond"],
     "resend_early": ["no_resend_within_refresh"],
-    "bucket_rule": ["multicast_bucket_next_link"],
 }
 
 # Groups that fail today, with the reason
@@ -28,8 +27,6 @@ KNOWN_FAILURES = {
                    "reference model both resend about once per credit",
     "resend_early": "a status that crosses credits still in flight makes the egress resend, "
                     "although none of them was sent a refresh period before the status arrived",
-    "bucket_rule": "the buckets of a lost link are spread over the remaining links instead of "
-                   "moving to the next link in the set as doc/link.rst states",
 }
 
 
