@@ -930,7 +930,7 @@ async def skew_and_gap_hold(dut):
     budget = {source: 0.0 for source in sources}
     turn = collections.Counter()
     start = env.now
-    while env.now - start < 9000:
+    while env.now - start < 10000:
         for source in sources:
             budget[source] += rate * 16
             while budget[source] > 0:
@@ -939,7 +939,7 @@ async def skew_and_gap_hold(dut):
                 env.offer(env.packet(source, B, length, port=turn[source] % 4, tclass=0,
                                      seed=f"skew-{env.ident}"))
                 turn[source] += 1
-        if env.now - start >= 3000 and not armed[0]:
+        if env.now - start >= 4500 and not armed[0]:
             armed[0] = True
             watcher = cocotb.start_soon(watch_stash())
         await env.cycles(16)
@@ -947,7 +947,7 @@ async def skew_and_gap_hold(dut):
     watcher.cancel()
     await env.wait_idle(40000, quiet=4000)
     hold = await env.rtl[1].read(regs.REORDER_HOLD_CYCLES)
-    carried = (meter.bytes_by(3000) - meter.bytes_by(1500)) / 1500
+    carried = (meter.bytes_by(4500) - meter.bytes_by(2500)) / 2000
 
     # Packets that never reached a link were refused at their ingress while the links were held
     audit = PathAudit(env)
