@@ -971,6 +971,8 @@ async def skew_and_gap_hold(dut):
         model = env.peers[peer].counters
         refusals[peer] = model["drop_depth"] + model["drop_reserve"]
     assert len(dropped) == len(sources), f"cells dropped from {sorted(dropped)} only"
+    assert carried >= 0.9 * LINE_BYTES_PER_CYCLE, \
+        f"{carried:.1f} bytes a cycle carried, the run did not reach the line rate"
     assert counts[B]["gap_timeouts"] >= 1, "the gaps were not timed out at B"
     for source in sources:
         assert refused[source] <= refusals[source], \
