@@ -40,9 +40,10 @@ module afa_ibuf
   localparam logic [REG_ADDR_W-1:0] ADDR_POINTER_REPAIRED = 'h012;
 
   typedef struct packed {
-    logic             mcast;
-    logic [VOQ_W-1:0] voq;
-    afa_ibuf_packet_t packet;
+    logic                   mcast;
+    logic [VOQ_W-1:0]       voq;
+    afa_ibuf_packet_t       packet;
+    logic [PKT_COUNT_W-1:0] number;
   } announcement_t;
 
   // Table clear
@@ -134,10 +135,12 @@ module afa_ibuf
   logic                                                          direct_mcast;
   logic                 [                 VOQ_W-1:0]             direct_voq;
   afa_ibuf_packet_t                                              direct_packet;
+  logic                 [           PKT_COUNT_W-1:0]             direct_number;
   logic                                                          announce_valid;
   logic                                                          announce_mcast;
   logic                 [                 VOQ_W-1:0]             announce_voq;
   afa_ibuf_packet_t                                              announce_packet;
+  logic                 [           PKT_COUNT_W-1:0]             announce_number;
   announcement_t        [        ANNOUNCE_DEPTH-1:0]             announce_fifo;
   logic                 [$clog2(ANNOUNCE_DEPTH)-1:0]             announce_write;
   logic                 [$clog2(ANNOUNCE_DEPTH)-1:0]             announce_read;
@@ -240,7 +243,8 @@ module afa_ibuf
       .direct_valid   (direct_valid),
       .direct_mcast   (direct_mcast),
       .direct_voq     (direct_voq),
-      .direct_packet  (direct_packet)
+      .direct_packet  (direct_packet),
+      .direct_number  (direct_number)
   );
 
   afa_ibuf_deq #(
@@ -288,7 +292,8 @@ module afa_ibuf
       .announce_valid    (announce_valid),
       .announce_mcast    (announce_mcast),
       .announce_voq      (announce_voq),
-      .announce_packet   (announce_packet)
+      .announce_packet   (announce_packet),
+      .announce_number   (announce_number)
   );
 
   afa_ibuf_flush #(
@@ -347,7 +352,8 @@ module afa_ibuf
       .lost     (link_lost)
   );
 
-  // Length and group of a packet, kept at its first buffer
+  // Length and group of a packet beyond the lookahead, kept at the last buffer of the packet one
+  // lookahead before it
   afa_ram_1r1w #(
       .DEPTH(SZ.ibufs),
       .WIDTH($bits(afa_ibuf_packet_t))
@@ -411,20 +417,23 @@ module afa_ibuf
       announce_fifo[announce_write] <= '{
           mcast: announce_mcast,
           voq: announce_voq,
-          packet: announce_packet
+          packet: announce_packet,
+          number: announce_number
       };
     end
     if (direct_valid) begin
       announce_fifo[announce_write+1'(announce_valid)] <= '{
           mcast: direct_mcast,
           voq: direct_voq,
-          packet: direct_packet
+          packet: direct_packet,
+          number: direct_number
       };
     end
     head.mcast     <= announce_fifo[announce_read].mcast;
     head.voq       <= announce_fifo[announce_read].voq;
     head.pkt_units <= announce_fifo[announce_read].packet.pkt_units;
     head.mc_group  <= announce_fifo[announce_read].packet.mc_group;
+    head.number    <= announce_fifo[announce_read].number;
   end
 
   // Error counts

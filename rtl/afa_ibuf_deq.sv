@@ -26,8 +26,10 @@ module afa_ibuf_deq
     output logic       read_active,
     output logic       read_bank,
 
-    // Commits of both pipelines
+    // Commits of both pipelines, the lane of this cycle's enqueue is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input  afa_ibuf_enq_commit_t               enq_now,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  afa_ibuf_enq_commit_t               enq_last,
     output afa_ibuf_deq_commit_t               deq_last,
     output logic                               flush_now,
@@ -72,11 +74,12 @@ module afa_ibuf_deq
     output afa_ibuf_flush_t flush_entry,
 
     // Cell out and head announcements
-           afa_icell_if.source             icell,
-    output logic                           announce_valid,
-    output logic                           announce_mcast,
-    output logic               [VOQ_W-1:0] announce_voq,
-    output afa_ibuf_packet_t               announce_packet
+           afa_icell_if.source                   icell,
+    output logic                                 announce_valid,
+    output logic                                 announce_mcast,
+    output logic               [      VOQ_W-1:0] announce_voq,
+    output afa_ibuf_packet_t                     announce_packet,
+    output logic               [PKT_COUNT_W-1:0] announce_number
 );
 
   localparam int unsigned FLUSH_DEPTH = 4;
@@ -103,8 +106,7 @@ module afa_ibuf_deq
     afa_ibuf_link_t                head;
     logic                          successor;
     logic                          announce;
-    afa_ibuf_head_t                next_head;
-    afa_ibuf_link_t                next_first;
+    logic [TOTAL_W-1:0]            ann_number;
     afa_ibuf_head_t [LANES-1:0]    flush_head;
     afa_ibuf_link_t [LANES-1:0]    flush_first;
     logic [LANES-1:0][TOTAL_W-1:0] flush_cells;
@@ -138,7 +140,7 @@ module afa_ibuf_deq
   logic                 [TOTAL_W-1:0] index;
   logic                 [TOTAL_W-1:0] queued;
   logic                 [TOTAL_W-1:0] done_after;
-  logic                 [ LANE_W-1:0] next_lane;
+  logic                 [TOTAL_W-1:0] lookahead;
   logic                               commit;
   logic                               state_write;
   afa_ibuf_count_t                    next_own;
@@ -261,22 +263,18 @@ module afa_ibuf_deq
         || (enq_now.valid && QADDR_W'(enq_now.queue_id) == stage_1.queue_id
             && enq_now.index == index + TOTAL_W'(LANES));
     done_after = view.own.packets + TOTAL_W'(next_1.head.eop);
-    next_1.announce = next_1.head.eop
-        && (view.enqueued.packets != done_after
-            || (enq_now.valid && QADDR_W'(enq_now.queue_id) == stage_1.queue_id
-                && enq_now.entry.eop && enq_now.packets == done_after));
 
-    // The next packet starts in the next lane, where a lane successor may still be on its way
-    next_lane = next_1.lane + 1'b1;
-    next_1.next_head = view.head[next_lane];
-    next_1.next_first = view.first[next_lane];
-    if (enq_now.valid && QADDR_W'(enq_now.queue_id) == stage_1.queue_id && enq_now.to_empty
-        && enq_now.lane == next_lane) begin
-      next_1.next_first = enq_now.entry;
-    end
+    // The end of a packet announces the packet one lookahead later, which the enqueue side stored
+    // at this cell's buffer if it was complete before this cycle or completes in it
+    lookahead = stage_1.mcast ? TOTAL_W'(1) : TOTAL_W'(HEAD_LOOKAHEAD);
+    next_1.ann_number = view.own.packets + lookahead;
+    next_1.announce = next_1.head.eop
+        && (view.enqueued.packets - done_after >= lookahead
+            || (enq_now.valid && QADDR_W'(enq_now.queue_id) == stage_1.queue_id
+                && enq_now.entry.eop && enq_now.packets == next_1.ann_number));
 
     // Split the cells of a flushed queue over its lanes
-    next_1.flush_head  = view.head;
+    next_1.flush_head = view.head;
     next_1.flush_first = view.first;
     for (int l = 0; l < LANES; l++) begin
       logic [LANE_W-1:0] offset;
@@ -361,14 +359,10 @@ module afa_ibuf_deq
       for (int k = 3; k <= STAGES; k++) begin
         stage[k] <= stage[k-1];
         stage[k].flush_head <= snoop_flush(stage[k-1].queue_id, stage[k-1].flush_head);
-        stage[k].next_head <= snoop_next(
-            stage[k-1].queue_id, stage[k-1].lane, stage[k-1].next_head
-        );
       end
     end else begin
       for (int k = 2; k <= STAGES; k++) begin
         stage[k].flush_head <= snoop_flush(stage[k].queue_id, stage[k].flush_head);
-        stage[k].next_head  <= snoop_next(stage[k].queue_id, stage[k].lane, stage[k].next_head);
       end
     end
   end
@@ -384,31 +378,17 @@ module afa_ibuf_deq
     return heads;
   endfunction
 
-  // Carry the head of the next lane into a command that announces the next packet
-  function automatic afa_ibuf_head_t snoop_next(input logic [QADDR_W-1:0] queue_id,
-                                                input logic [LANE_W-1:0] lane,
-                                                input afa_ibuf_head_t current);
-    afa_ibuf_head_t head;
-    head = current;
-    if (head_write.valid && !head_write.flush && QADDR_W'(head_write.queue_id) == queue_id
-        && head_write.lane == lane + 1'b1) begin
-      head = head_write.head;
-    end
-    return head;
-  endfunction
-
   // Read the data row of a sent cell
   assign read_active = stage[2].valid && stage[2].op == DEQ_SEND && stage[2].active;
   assign read_bank = stage[2].head.buffer[0];
   assign data_read = read_active && advance;
   assign data_row = stage[2].head.buffer[BUF_AW-1:1];
 
-  // Read the next pointer and the next packet, and free the buffer
+  // Read the next pointer and the packet stored at this cell, and free the buffer
   assign link_read = stage[3].valid && stage[3].active && stage[3].successor && advance;
   assign link_addr = stage[3].head.buffer[BUF_AW-1:0];
   assign packet_read = stage[3].valid && stage[3].active && stage[3].announce && advance;
-  assign packet_addr = stage[3].next_head.valid ? stage[3].next_head.entry.buffer[BUF_AW-1:0]
-                                                : stage[3].next_first.buffer[BUF_AW-1:0];
+  assign packet_addr = stage[3].head.buffer[BUF_AW-1:0];
   assign free_push = stage[3].valid && stage[3].active && advance;
   assign free_buffer = stage[3].head.buffer[BUF_AW-1:0];
 
@@ -431,6 +411,13 @@ module afa_ibuf_deq
   assign announce_mcast = stage[4].mcast;
   assign announce_voq = stage[4].voq;
   assign announce_packet = packet_entry;
+  assign announce_number = PKT_COUNT_W'(stage[4].ann_number);
+
+  // Report a flush in step with the enqueue event of a cell that stayed queued
+  always_ff @(posedge clk) begin
+    if (!rst_n) deq.flushed <= 1'b0;
+    else deq.flushed <= flush_now;
+  end
 
   // Write the lane head, or clear every lane of a flushed queue
   always_comb begin

@@ -78,7 +78,8 @@ module afa_ibuf_enq
     output logic                               direct_valid,
     output logic                               direct_mcast,
     output logic             [      VOQ_W-1:0] direct_voq,
-    output afa_ibuf_packet_t                   direct_packet
+    output afa_ibuf_packet_t                   direct_packet,
+    output logic             [PKT_COUNT_W-1:0] direct_number
 );
 
   // Own-state bypass record
@@ -89,6 +90,7 @@ module afa_ibuf_enq
   } own_commit_t;
 
   localparam int unsigned READY_MARGIN = 8;
+  localparam int unsigned AHEAD_W = $clog2(HEAD_LOOKAHEAD);
 
   logic                              accept;
   logic                [QADDR_W-1:0] accept_queue;
@@ -109,6 +111,9 @@ module afa_ibuf_enq
   logic                              flush_hit;
   logic                              to_empty;
   logic                              direct;
+  logic                [TOTAL_W-1:0] complete_ahead;
+  logic                [TOTAL_W-1:0] lookahead;
+  logic                [AHEAD_W-1:0] end_slot;
   logic                [        2:0] cell_units;
   logic                              bank;
   logic                [ IBUF_W-1:0] buffer;
@@ -157,7 +162,15 @@ module afa_ibuf_enq
     // A flush committing in this cycle takes only older cells, so this cell starts a fresh lane
     to_empty = ahead < TOTAL_W'(LANES) || flush_hit;
     cell_units = 3'((10'(meta_1.length) + 10'd63) >> 6);
-    direct = meta_1.eop && (state.count.packets == dequeued.packets || flush_hit);
+  end
+
+  // Announce a packet now when it is within the lookahead of the head, or else store it at the
+  // last buffer of the packet one lookahead earlier, whose dequeue announces it
+  always_comb begin
+    lookahead = meta_1.mcast ? TOTAL_W'(1) : TOTAL_W'(HEAD_LOOKAHEAD);
+    end_slot = meta_1.mcast ? '0 : state.count.packets[AHEAD_W-1:0];
+    complete_ahead = state.count.packets - dequeued.packets;
+    direct = meta_1.eop && (complete_ahead < lookahead || flush_hit);
   end
 
   // Write to the bank not being read, or yield the read when that bank is empty
@@ -189,7 +202,7 @@ module afa_ibuf_enq
     next_state.count.cells = state.count.cells + 1'b1;
     next_state.count.packets = state.count.packets + TOTAL_W'(meta_1.eop);
     next_state.enqueued = state.enqueued + COUNT_W'(cell_units);
-    if (meta_1.sop) next_state.first = buffer;
+    if (meta_1.eop) next_state.ends[end_slot] = buffer;
   end
 
   assign enq_now = '{
@@ -287,7 +300,7 @@ module afa_ibuf_enq
     );
   end
 
-  // Link behind the lane tail and record a packet that waits behind an earlier one
+  // Link behind the lane tail and record a packet beyond the lookahead
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_write   <= 1'b0;
@@ -305,7 +318,7 @@ module afa_ibuf_enq
   always_ff @(posedge clk) begin
     link_addr       <= tail_rdata[lane].buffer[BUF_AW-1:0];
     link_entry      <= entry;
-    packet_addr     <= next_state.first[BUF_AW-1:0];
+    packet_addr     <= state.ends[end_slot][BUF_AW-1:0];
     packet_entry    <= '{pkt_units: meta_1.pkt_units, mc_group: meta_1.mc_group};
     event_mcast     <= meta_1.mcast;
     event_voq       <= meta_1.voq;
@@ -317,6 +330,7 @@ module afa_ibuf_enq
     direct_mcast    <= meta_1.mcast;
     direct_voq      <= meta_1.voq;
     direct_packet   <= '{pkt_units: meta_1.pkt_units, mc_group: meta_1.mc_group};
+    direct_number   <= PKT_COUNT_W'(state.count.packets);
   end
 
 endmodule

@@ -30,10 +30,11 @@ package afa_ibuf_pkg;
     logic [TOTAL_W-1:0] packets;
   } afa_ibuf_count_t;
 
+  // Last-cell buffers of the latest packets, by packet count modulo the lookahead
   typedef struct packed {
-    afa_ibuf_count_t    count;
-    logic [COUNT_W-1:0] enqueued;
-    logic [IBUF_W-1:0]  first;
+    afa_ibuf_count_t                       count;
+    logic [COUNT_W-1:0]                    enqueued;
+    logic [HEAD_LOOKAHEAD-1:0][IBUF_W-1:0] ends;
   } afa_ibuf_enq_state_t;
 
   typedef struct packed {
@@ -41,7 +42,7 @@ package afa_ibuf_pkg;
     afa_ibuf_link_t entry;
   } afa_ibuf_head_t;
 
-  // Packet announced when it reaches the head
+  // Packet announced when it comes within the lookahead of the head
   typedef struct packed {
     logic [PKT_UNITS_W-1:0] pkt_units;
     logic [MC_GROUP_W-1:0]  mc_group;

@@ -2,6 +2,7 @@
 
 module afa_isched
   import afa_pkg::*;
+  import afa_isched_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
@@ -96,6 +97,7 @@ module afa_isched
   logic [VOQ_IW-1:0] head_voq;
   logic [PKT_UNITS_W-1:0] head_units;
   logic [MC_GROUP_W-1:0] head_group;
+  logic [PKT_COUNT_W-1:0] head_number;
   logic alloc_valid;
   logic [VOQ_IW-1:0] alloc_voq;
   logic [ADAPTER_W-1:0] alloc_dest;
@@ -105,7 +107,7 @@ module afa_isched
   logic [EOPS_W-1:0] alloc_enq_eops;
   logic alloc_known;
   logic [PKT_UNITS_W-1:0] alloc_units;
-  logic alloc_announced;
+  afa_isched_ring_t alloc_ring;
   logic [COUNT_W-1:0] alloc_credit;
   logic [LENGTHS_W-1:0] alloc_lengths;
   logic alloc_accept;
@@ -120,10 +122,10 @@ module afa_isched
   logic [ADAPTER_W-1:0] retire_dest;
   logic retire_more;
   logic retire_empty;
-  logic retire_announced;
   logic flush_done_valid;
   logic [VOQ_IW-1:0] flush_done_voq;
   logic [COUNT_W-1:0] flush_done_enqueued;
+  logic flush_done_more;
 
   // Age-out
   logic [255:0] reachable;
@@ -231,12 +233,12 @@ module afa_isched
       .group                 (group),
       .head                  (head),
       .dest_startable        (dest_startable),
-      .dest_aged             (dest_aged),
       .head_valid            (head_valid),
       .head_mcast            (head_mcast),
       .head_voq              (head_voq),
       .head_units            (head_units),
       .head_group            (head_group),
+      .head_number           (head_number),
       .arrive_valid          (arrive_valid),
       .arrive_voq            (arrive_voq),
       .arrive_sop            (arrive_sop),
@@ -250,9 +252,9 @@ module afa_isched
       .retire_dest           (retire_dest),
       .retire_more           (retire_more),
       .retire_empty          (retire_empty),
-      .retire_announced      (retire_announced),
       .flush_done_valid      (flush_done_valid),
       .flush_done_voq        (flush_done_voq),
+      .flush_done_more       (flush_done_more),
       .flush_request_valid   (flush_request_valid),
       .flush_request_voq     (flush_request_voq),
       .flush_request_ready   (flush_request_ready),
@@ -291,7 +293,7 @@ module afa_isched
       .alloc_enq_eops        (alloc_enq_eops),
       .alloc_known           (alloc_known),
       .alloc_units           (alloc_units),
-      .alloc_announced       (alloc_announced),
+      .alloc_ring            (alloc_ring),
       .alloc_credit          (alloc_credit),
       .alloc_lengths         (alloc_lengths),
       .alloc_accept          (alloc_accept),
@@ -326,7 +328,7 @@ module afa_isched
       .alloc_enq_eops     (alloc_enq_eops),
       .alloc_known        (alloc_known),
       .alloc_units        (alloc_units),
-      .alloc_announced    (alloc_announced),
+      .alloc_ring         (alloc_ring),
       .alloc_credit       (alloc_credit),
       .alloc_lengths      (alloc_lengths),
       .alloc_accept       (alloc_accept),
@@ -345,6 +347,7 @@ module afa_isched
       .head_voq           (head_voq),
       .head_units         (head_units),
       .head_group         (head_group),
+      .head_number        (head_number),
       .flush_op_valid     (flush_op_valid),
       .flush_op_voq       (flush_op_voq),
       .flush_op_enqueued  (flush_op_enqueued),
@@ -355,10 +358,10 @@ module afa_isched
       .retire_dest        (retire_dest),
       .retire_more        (retire_more),
       .retire_empty       (retire_empty),
-      .retire_announced   (retire_announced),
       .flush_done_valid   (flush_done_valid),
       .flush_done_voq     (flush_done_voq),
       .flush_done_enqueued(flush_done_enqueued),
+      .flush_done_more    (flush_done_more),
       .lookup_read        (table_read),
       .lookup_voq         (table_voq),
       .lookup_dequeued    (table_dequeued),

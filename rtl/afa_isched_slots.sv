@@ -2,6 +2,7 @@
 
 module afa_isched_slots
   import afa_pkg::*;
+  import afa_isched_pkg::*;
 #(
     parameter  afa_size_t   SZ        = SIZE_FULL,
     parameter  int unsigned EOPS_W    = 16,
@@ -23,19 +24,19 @@ module afa_isched_slots
     input logic [SZ.voqs-1:0] stream_waiting,
 
     // Slot allocation
-    input  logic                   alloc_valid,
-    input  logic [     VOQ_IW-1:0] alloc_voq,
-    input  logic [  ADAPTER_W-1:0] alloc_dest,
-    input  logic [    COUNT_W-1:0] alloc_dequeued,
-    input  logic [     EOPS_W-1:0] alloc_deq_eops,
-    input  logic [    COUNT_W-1:0] alloc_enqueued,
-    input  logic [     EOPS_W-1:0] alloc_enq_eops,
-    input  logic                   alloc_known,
-    input  logic [PKT_UNITS_W-1:0] alloc_units,
-    input  logic                   alloc_announced,
-    input  logic [    COUNT_W-1:0] alloc_credit,
-    input  logic [  LENGTHS_W-1:0] alloc_lengths,
-    output logic                   alloc_accept,
+    input  logic                               alloc_valid,
+    input  logic             [     VOQ_IW-1:0] alloc_voq,
+    input  logic             [  ADAPTER_W-1:0] alloc_dest,
+    input  logic             [    COUNT_W-1:0] alloc_dequeued,
+    input  logic             [     EOPS_W-1:0] alloc_deq_eops,
+    input  logic             [    COUNT_W-1:0] alloc_enqueued,
+    input  logic             [     EOPS_W-1:0] alloc_enq_eops,
+    input  logic                               alloc_known,
+    input  logic             [PKT_UNITS_W-1:0] alloc_units,
+    input  afa_isched_ring_t                   alloc_ring,
+    input  logic             [    COUNT_W-1:0] alloc_credit,
+    input  logic             [  LENGTHS_W-1:0] alloc_lengths,
+    output logic                               alloc_accept,
 
     // Arrivals, credits and announcements
     input logic                   arrive_valid,
@@ -53,6 +54,7 @@ module afa_isched_slots
     input logic [     VOQ_IW-1:0] head_voq,
     input logic [PKT_UNITS_W-1:0] head_units,
     input logic [ MC_GROUP_W-1:0] head_group,
+    input logic [PKT_COUNT_W-1:0] head_number,
 
     // Flush operation
     input  logic               flush_op_valid,
@@ -67,10 +69,10 @@ module afa_isched_slots
     output logic [ADAPTER_W-1:0] retire_dest,
     output logic                 retire_more,
     output logic                 retire_empty,
-    output logic                 retire_announced,
     output logic                 flush_done_valid,
     output logic [   VOQ_IW-1:0] flush_done_voq,
     output logic [  COUNT_W-1:0] flush_done_enqueued,
+    output logic                 flush_done_more,
 
     // Dequeued count table
     input  logic               lookup_read,
@@ -113,8 +115,7 @@ module afa_isched_slots
     logic                                between;
     logic [COUNT_W-1:0]                  credit;
     logic [LENGTHS-1:0][PKT_UNITS_W-1:0] lengths;
-    logic [EOPS_W-1:0]                   ann_next;
-    logic [PKT_UNITS_W-1:0]              ann_units;
+    afa_isched_ring_t                    ring;
   } slot_t;
 
   typedef struct packed {
@@ -127,6 +128,7 @@ module afa_isched_slots
   typedef enum logic [2:0] {
     ISSUE_NONE,
     ISSUE_FLUSH,
+    ISSUE_FLUSH_DONE,
     ISSUE_KILL,
     ISSUE_FREE,
     ISSUE_UNICAST,
@@ -169,9 +171,7 @@ module afa_isched_slots
   logic [SLOTS-1:0] next_present;
   logic [SLOTS-1:0] covers_next;
   logic [SLOTS-1:0] covers_maximum;
-  logic [SLOTS-1:0] stale;
   logic [SLOTS-1:0] awaiting;
-  logic [SLOTS-1:0] linger;
   logic [SLOTS-1:0] stream_shared;
   logic [SLOT_IW-1:0] share_index;
   logic share_found;
@@ -190,6 +190,9 @@ module afa_isched_slots
   // Issue choice
   logic deq_space;
   logic flush_held;
+  logic flush_waiting;
+  logic flush_report;
+  logic flush_arrival_now;
   logic [VOQ_IW-1:0] flush_held_voq;
   logic [COUNT_W-1:0] flush_held_enqueued;
   logic [EOPS_W-1:0] flush_held_eops;
@@ -276,24 +279,24 @@ module afa_isched_slots
   // one, when C - Q after that cell covers the next packet's length, or a maximum packet, and no
   // other VOQ waits for the stream. The length comes from the list of the last eight lengths of
   // the VOQ (copied at allocation and replaced by each arrival), from an end of packet arriving in
-  // that cycle, or from an announcement. The ingress buffer announces a chained packet only after
-  // the one before has left, so each slot numbers the announcements of its VOQ by end-of-packet
-  // count and waits between packets, sending nothing, until every announcement due has arrived.
-  // It also waits for the announcement of a complete next packet whose length has left the list.
-  // A waiting slot can still chain a packet that arrives, and when no start is possible it
-  // retires in a cycle with no other retire.
+  // that cycle, or from the ring of announced lengths (copied at allocation and written by each
+  // announcement of the VOQ). The ingress buffer announces each packet once it is within
+  // HEAD_LOOKAHEAD packets of its head, which is further ahead than the round trip from an issue
+  // to the announcement it causes, so a backlog of any depth keeps the ring ahead of the slot. A
+  // slot whose complete next packet is in neither waits between packets, sending nothing, for its
+  // announcement. A waiting slot can still chain a packet that arrives, and when no start is
+  // possible it retires in a cycle with no other retire.
 
   // Look up the length of the packet being learned or the one after the current packet
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic [EOPS_W-1:0] unannounced;
       look_index[s] = (slot[s].between || !slot[s].known) ? slot[s].deq_eops :
           slot[s].deq_eops + EOPS_W'(1);
       look_complete[s] = slot[s].enq_eops - look_index[s];
       look_listed[s] = look_complete[s] != '0 && look_complete[s] <= EOPS_W'(LENGTHS);
-      look_known[s] = look_listed[s] || slot[s].ann_next == look_index[s] + EOPS_W'(1);
+      look_known[s] = look_listed[s] || ring_hit(slot[s].ring, PKT_COUNT_W'(look_index[s]));
       look_units[s] = look_listed[s] ? slot[s].lengths[look_index[s][SLOT_W-1:0]] :
-          slot[s].ann_units;
+          ring_units(slot[s].ring, look_index[s][AHEAD_W-1:0]);
 
       // Take the end of that packet arriving now at once, to save a cycle
       look_arrival[s] = arrive_valid && arrive_eop && arrive_voq == slot[s].voq
@@ -301,14 +304,9 @@ module afa_isched_slots
       take_known[s] = look_known[s] || look_arrival[s];
       take_units[s] = look_arrival[s] ? arrive_units : look_units[s];
 
-      // Announcements still due for packets already started
-      unannounced = look_index[s] - slot[s].ann_next;
-      stale[s] = !unannounced[EOPS_W-1] && unannounced != '0;
-
       // Wait for the announcement of a complete next packet that fell out of the list
       awaiting[s] = look_complete[s] != '0 && !look_known[s] && !slot[s].abandon
           && !stream_shared[s];
-      linger[s] = stale[s] || awaiting[s];
     end
   end
 
@@ -367,10 +365,10 @@ module afa_isched_slots
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic [EOPS_W-1:0] complete;
-      complete = slot[s].enq_eops - slot[s].ann_next;
+      complete = slot[s].enq_eops - EOPS_W'(head_number);
       check_length_differs[s] = slot[s].valid && head_valid && !head_mcast
           && head_voq == slot[s].voq && complete != '0 && complete <= EOPS_W'(LENGTHS)
-          && slot[s].lengths[slot[s].ann_next[SLOT_W-1:0]] != head_units;
+          && slot[s].lengths[head_number[SLOT_W-1:0]] != head_units;
     end
   end
 
@@ -408,7 +406,9 @@ module afa_isched_slots
     end
   end
 
-  assign alloc_accept = spare_found && !stream_busy;
+  // A VOQ whose flush is on its way through the ingress buffer takes no slot
+  assign alloc_accept = spare_found && !stream_busy
+      && !(flush_waiting && alloc_voq == flush_held_voq);
 
   // Choose the class by weight, then the stream round robin
   afa_isched_wrr #(
@@ -488,7 +488,9 @@ module afa_isched_slots
   always_comb begin
     issue = ISSUE_NONE;
     issue_index = '0;
-    if (kill_found) begin
+    if (flush_report && flush_waiting) begin
+      issue = ISSUE_FLUSH_DONE;
+    end else if (kill_found) begin
       issue = ISSUE_KILL;
       issue_index = kill_index;
     end else if (deq_space) begin
@@ -521,17 +523,17 @@ module afa_isched_slots
   assign issue_dequeued = next_dequeued[issue_index];
   assign issue_deq_eops = next_deq_eops[issue_index];
 
-  // Chain the next packet into the slot at the end of the current one, or wait there while
-  // announcements of packets already started are still due, or retire
+  // Chain the next packet into the slot at the end of the current one, or wait there for the
+  // announcement of a complete next packet, or retire
   assign issue_chain = issue == ISSUE_UNICAST && slot_eop[issue_index] && chain_ok[issue_index];
   assign issue_retire = issue == ISSUE_KILL || ((issue == ISSUE_UNICAST || issue == ISSUE_FREE)
-      && slot_eop[issue_index] && !issue_chain && !linger[issue_index]);
+      && slot_eop[issue_index] && !issue_chain && !awaiting[issue_index]);
 
   always_comb begin
     between_found = 1'b0;
     between_index = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot[s].valid && slot[s].between && !chain_ok[s] && !linger[s]) begin
+      if (slot[s].valid && slot[s].between && !chain_ok[s] && !awaiting[s]) begin
         between_found = 1'b1;
         between_index = SLOT_IW'(s);
       end
@@ -555,10 +557,8 @@ module afa_isched_slots
         end
         if (slot[s].valid && credit_write_valid && credit_write_voq == slot[s].voq)
           slot[s].credit <= credit_write_value;
-        if (slot[s].valid && head_valid && !head_mcast && head_voq == slot[s].voq) begin
-          slot[s].ann_next  <= slot[s].ann_next + EOPS_W'(1);
-          slot[s].ann_units <= head_units;
-        end
+        if (slot[s].valid && head_valid && !head_mcast && head_voq == slot[s].voq)
+          slot[s].ring <= ring_put(slot[s].ring, head_number, head_units);
         if (slot[s].valid && !slot[s].between && !slot[s].known && take_known[s]) begin
           slot[s].known <= 1'b1;
           slot[s].total <= packet_cells(take_units[s]);
@@ -584,7 +584,7 @@ module afa_isched_slots
           slot[issue_index].total <= packet_cells(take_units[issue_index]);
           slot[issue_index].last_units <= last_cell_units(take_units[issue_index][1:0]);
         end else if (slot_eop[issue_index]) begin
-          if (linger[issue_index]) slot[issue_index].between <= 1'b1;
+          if (awaiting[issue_index]) slot[issue_index].between <= 1'b1;
           else slot[issue_index].valid <= 1'b0;
         end
       end
@@ -608,8 +608,7 @@ module afa_isched_slots
         slot[spare_index].between <= 1'b0;
         slot[spare_index].credit <= alloc_credit;
         slot[spare_index].lengths <= alloc_lengths;
-        slot[spare_index].ann_next <= alloc_deq_eops + EOPS_W'(alloc_announced);
-        slot[spare_index].ann_units <= alloc_units;
+        slot[spare_index].ring <= alloc_ring;
       end
     end
   end
@@ -632,11 +631,15 @@ module afa_isched_slots
   assign retire_more = !retire_killed
       && (slot[retire_index].enqueued != slot[retire_index].dequeued || retire_arrival);
   assign retire_empty = !retire_killed && !retire_more;
-  assign retire_announced = !retire_killed
-      && slot[retire_index].ann_next == slot[retire_index].deq_eops + EOPS_W'(1);
 
-  // Hold a flush until a dequeue cycle is free
-  assign flush_slot_busy = flush_held;
+  // Flushes
+  //
+  // A flush is held until a dequeue cycle is free, issued, and then waits for the ingress buffer
+  // to report it on deq.flushed. The buffer frees every cell whose enqueue event came before the
+  // report, so the arrivals of the VOQ are added to the flushed count until the cycle before the
+  // report, and Q is set to that count when the report comes. An arrival in the report cycle
+  // stays queued.
+  assign flush_slot_busy = flush_held || flush_waiting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) flush_held <= 1'b0;
@@ -644,8 +647,20 @@ module afa_isched_slots
     else if (issue == ISSUE_FLUSH || (flush_held && flush_conflict)) flush_held <= 1'b0;
   end
 
-  // Add cells that arrive while the flush waits, because the ingress buffer frees them too
-  assign flush_arrival = flush_held && arrive_valid && arrive_voq == flush_held_voq;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_waiting <= 1'b0;
+      flush_report  <= 1'b0;
+    end else begin
+      if (issue == ISSUE_FLUSH) flush_waiting <= 1'b1;
+      else if (issue == ISSUE_FLUSH_DONE) flush_waiting <= 1'b0;
+      flush_report <= deq.flushed;
+    end
+  end
+
+  // Add cells that arrive until the report, because the ingress buffer frees them too
+  assign flush_arrival_now = arrive_valid && arrive_voq == flush_held_voq;
+  assign flush_arrival = (flush_held || (flush_waiting && !flush_report)) && flush_arrival_now;
   assign flush_enqueued = flush_arrival ? arrive_enqueued : flush_held_enqueued;
   assign flush_eops = flush_arrival ? arrive_eops : flush_held_eops;
 
@@ -662,12 +677,13 @@ module afa_isched_slots
 
   always_ff @(posedge clk) begin
     if (!rst_n) flush_done_valid <= 1'b0;
-    else flush_done_valid <= issue == ISSUE_FLUSH;
+    else flush_done_valid <= issue == ISSUE_FLUSH_DONE;
   end
 
   always_ff @(posedge clk) begin
     flush_done_voq <= flush_held_voq;
-    flush_done_enqueued <= flush_enqueued;
+    flush_done_enqueued <= flush_held_enqueued;
+    flush_done_more <= flush_arrival_now;
   end
 
   // Stage 1 picks the link and writes the dequeued count
@@ -680,7 +696,7 @@ module afa_isched_slots
       stage1_valid <= issue == ISSUE_FLUSH || issue == ISSUE_FREE || issue == ISSUE_UNICAST
           || issue == ISSUE_MCAST;
       stage1_pick <= issue == ISSUE_UNICAST || issue == ISSUE_MCAST;
-      table_write <= issue == ISSUE_FLUSH || issue == ISSUE_KILL || issue == ISSUE_FREE
+      table_write <= issue == ISSUE_FLUSH_DONE || issue == ISSUE_KILL || issue == ISSUE_FREE
           || issue == ISSUE_UNICAST;
     end
   end
@@ -691,11 +707,13 @@ module afa_isched_slots
     stage1_mc_link <= mc_link;
     case (issue)
       ISSUE_FLUSH: begin
-        stage1_op <= DEQ_FLUSH;
+        stage1_op  <= DEQ_FLUSH;
         stage1_voq <= flush_held_voq;
+      end
+      ISSUE_FLUSH_DONE: begin
         table_write_voq <= flush_held_voq;
-        table_write_dequeued <= flush_enqueued;
-        table_write_eops <= flush_eops;
+        table_write_dequeued <= flush_held_enqueued;
+        table_write_eops <= flush_held_eops;
       end
       ISSUE_FREE: begin
         stage1_op <= DEQ_FREE;

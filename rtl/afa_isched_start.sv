@@ -2,6 +2,7 @@
 
 module afa_isched_start
   import afa_pkg::*;
+  import afa_isched_pkg::*;
 #(
     parameter  afa_size_t   SZ        = SIZE_FULL,
     parameter  int unsigned EOPS_W    = 16,
@@ -19,7 +20,6 @@ module afa_isched_start
     afa_group_if.user group,
     afa_head_if.sink head,
     input logic [255:0] dest_startable,
-    input logic [255:0] dest_aged,
 
     // Registered head announcement, for the slots
     output logic                   head_valid,
@@ -27,6 +27,7 @@ module afa_isched_start
     output logic [     VOQ_IW-1:0] head_voq,
     output logic [PKT_UNITS_W-1:0] head_units,
     output logic [ MC_GROUP_W-1:0] head_group,
+    output logic [PKT_COUNT_W-1:0] head_number,
 
     // Events that can enable a start
     input logic                 arrive_valid,
@@ -44,9 +45,9 @@ module afa_isched_start
     input logic [ADAPTER_W-1:0] retire_dest,
     input logic                 retire_more,
     input logic                 retire_empty,
-    input logic                 retire_announced,
     input logic                 flush_done_valid,
     input logic [   VOQ_IW-1:0] flush_done_voq,
+    input logic                 flush_done_more,
 
     // Flush requests from the age-out logic
     input  logic              flush_request_valid,
@@ -84,19 +85,19 @@ module afa_isched_start
     input  logic [   EOPS_W-1:0] sched_write_eops,
 
     // Slot allocation
-    output logic                   alloc_valid,
-    output logic [     VOQ_IW-1:0] alloc_voq,
-    output logic [  ADAPTER_W-1:0] alloc_dest,
-    output logic [    COUNT_W-1:0] alloc_dequeued,
-    output logic [     EOPS_W-1:0] alloc_deq_eops,
-    output logic [    COUNT_W-1:0] alloc_enqueued,
-    output logic [     EOPS_W-1:0] alloc_enq_eops,
-    output logic                   alloc_known,
-    output logic [PKT_UNITS_W-1:0] alloc_units,
-    output logic                   alloc_announced,
-    output logic [    COUNT_W-1:0] alloc_credit,
-    output logic [  LENGTHS_W-1:0] alloc_lengths,
-    input  logic                   alloc_accept,
+    output logic                               alloc_valid,
+    output logic             [     VOQ_IW-1:0] alloc_voq,
+    output logic             [  ADAPTER_W-1:0] alloc_dest,
+    output logic             [    COUNT_W-1:0] alloc_dequeued,
+    output logic             [     EOPS_W-1:0] alloc_deq_eops,
+    output logic             [    COUNT_W-1:0] alloc_enqueued,
+    output logic             [     EOPS_W-1:0] alloc_enq_eops,
+    output logic                               alloc_known,
+    output logic             [PKT_UNITS_W-1:0] alloc_units,
+    output afa_isched_ring_t                   alloc_ring,
+    output logic             [    COUNT_W-1:0] alloc_credit,
+    output logic             [  LENGTHS_W-1:0] alloc_lengths,
+    input  logic                               alloc_accept,
 
     // VOQs waiting for a stream held by another VOQ
     output logic [SZ.voqs-1:0] stream_waiting,
@@ -114,16 +115,16 @@ module afa_isched_start
   // candidate bit, stage 2 reads the count tables, stages 3 and 4 each fold in the table writes of
   // the cycle before, and stage 4 decides. Bypasses are by VOQ at stages 3 and 4: C from the credit
   // lane, E, its end-of-packet count and the list of the last eight packet lengths from the arrival
-  // lane, Q and its end-of-packet count from the issue stage, and the announced head length. The
-  // head length comes from the list while the head is among the last eight complete packets, and
-  // from its announcement otherwise. The arrival and announcement of the deciding cycle go
-  // straight into the new slot. Any write in the deciding cycle that can allow a start also sets
-  // the candidate bit, so the VOQ is decided again.
+  // lane, Q and its end-of-packet count from the issue stage, and the ring of announced lengths.
+  // The head length comes from the list while the head is among the last eight complete packets,
+  // and from the ring otherwise. The arrival and announcement of the deciding cycle go straight
+  // into the new slot. Any write in the deciding cycle that can allow a start also sets the
+  // candidate bit, so the VOQ is decided again.
   //
   // This pipeline starts only the first packet of a run. The slot then starts each following
   // packet of its VOQ itself, in the cycle it issues the last cell of the one before, so back-to-
-  // back packets of one VOQ leave at one cell a cycle. Announcements of a VOQ held by a slot go to
-  // the slot, and head_known is set again from the slot at retire.
+  // back packets of one VOQ leave at one cell a cycle. Every announcement is written to the ring
+  // by packet number, whether or not a slot holds the VOQ, so nothing is handed back at retire.
   //
   // Stalls: a start that meets a full slot table, a busy stream or an unreachable destination sets
   // its candidate bit again. A flush waits while another is in stages 2 to 4 or held by the slots,
@@ -140,7 +141,6 @@ module afa_isched_start
   // Per-VOQ state bits
   logic [SZ.voqs-1:0] start_candidate;
   logic [SZ.voqs-1:0] active;
-  logic [SZ.voqs-1:0] head_known;
   logic [SZ.voqs-1:0] idle_start;
   logic [SZ.voqs-1:0] empty;
   logic [SZ.voqs-1:0] stream_blocked;
@@ -175,17 +175,20 @@ module afa_isched_start
   op_e stage4_op;
   logic [VOQ_IW-1:0] stage4_voq;
 
-  logic [PKT_UNITS_W-1:0] head_units_rdata;
+  afa_isched_ring_t ring_rdata;
+  logic [SZ.voqs-1:0] ring_written;
+  logic ring_read_written;
   logic last_head_valid;
   logic [VOQ_IW-1:0] last_head_voq;
   logic [PKT_UNITS_W-1:0] last_head_units;
+  logic [PKT_COUNT_W-1:0] last_head_number;
 
   logic [COUNT_W-1:0] stage3_credit;
   logic [COUNT_W-1:0] stage3_enqueued;
   logic [EOPS_W-1:0] stage3_enq_eops;
   logic [COUNT_W-1:0] stage3_dequeued;
   logic [EOPS_W-1:0] stage3_deq_eops;
-  logic [PKT_UNITS_W-1:0] stage3_units;
+  afa_isched_ring_t stage3_ring;
   logic [LENGTHS_W-1:0] stage3_lengths;
 
   logic [COUNT_W-1:0] stage4_credit_q;
@@ -193,7 +196,7 @@ module afa_isched_start
   logic [EOPS_W-1:0] stage4_enq_eops_q;
   logic [COUNT_W-1:0] stage4_dequeued_q;
   logic [EOPS_W-1:0] stage4_deq_eops_q;
-  logic [PKT_UNITS_W-1:0] stage4_units_q;
+  afa_isched_ring_t stage4_ring_q;
   logic [LENGTHS_W-1:0] stage4_lengths_q;
 
   logic [COUNT_W-1:0] stage4_credit;
@@ -201,7 +204,7 @@ module afa_isched_start
   logic [EOPS_W-1:0] stage4_enq_eops;
   logic [COUNT_W-1:0] stage4_dequeued;
   logic [EOPS_W-1:0] stage4_deq_eops;
-  logic [PKT_UNITS_W-1:0] stage4_units;
+  afa_isched_ring_t stage4_ring;
   logic [LENGTHS_W-1:0] stage4_lengths;
 
   logic [COUNT_W-1:0] credit_margin;
@@ -211,12 +214,13 @@ module afa_isched_start
   logic length_listed;
   logic length_known;
   logic [PKT_UNITS_W-1:0] length_units;
+  logic [PKT_UNITS_W-1:0] ring_length;
+  logic [PKT_UNITS_W-1:0] alloc_ring_length;
   logic alloc_arrival;
   logic alloc_head;
   logic [EOPS_W-1:0] alloc_complete;
   logic [LENGTHS-1:0][PKT_UNITS_W-1:0] alloc_length_list;
   logic alloc_listed;
-  logic head_set;
   logic rule_complete;
   logic rule_arriving;
   logic rule_idle;
@@ -236,27 +240,48 @@ module afa_isched_start
 
   always_ff @(posedge clk) begin
     head_mcast <= head.mcast;
-    head_voq   <= VOQ_IW'(head.voq);
+    head_voq <= VOQ_IW'(head.voq);
     head_units <= head.pkt_units;
     head_group <= head.mc_group;
+    head_number <= head.number;
   end
 
-  // Announcements for an aged destination belong to flushed packets
+  // Keep every unicast announcement, a late one of a flushed packet only fills an unused entry
   logic head_unicast;
-  assign head_unicast = head_valid && !head_mcast && !dest_aged[group.dest[head_voq[VOQ_IW-1:3]]];
+  assign head_unicast = head_valid && !head_mcast;
 
-  afa_ram_1r1w #(
-      .DEPTH(SZ.voqs),
-      .WIDTH(PKT_UNITS_W)
-  ) u_head_units (
-      .clk  (clk),
-      .read (table_read),
-      .raddr(table_voq),
-      .rdata(head_units_rdata),
-      .write(head_unicast),
-      .waddr(head_voq),
-      .wdata(head_units)
-  );
+  // One RAM per ring entry, the first write of a VOQ clears its other entries
+  afa_isched_ahead_t head_entry;
+  assign head_entry = '{
+          valid: 1'b1,
+          tag: head_number[PKT_COUNT_W-1:AHEAD_W],
+          pkt_units: head_units
+      };
+
+  for (genvar e = 0; e < HEAD_LOOKAHEAD; e++) begin : g_ring
+    logic entry_hit;
+    assign entry_hit = head_number[AHEAD_W-1:0] == AHEAD_W'(e);
+
+    afa_ram_1r1w #(
+        .DEPTH(SZ.voqs),
+        .WIDTH($bits(afa_isched_ahead_t))
+    ) u_ring (
+        .clk  (clk),
+        .read (table_read),
+        .raddr(table_voq),
+        .rdata(ring_rdata[e]),
+        .write(head_unicast && (entry_hit || !ring_written[head_voq])),
+        .waddr(head_voq),
+        .wdata(entry_hit ? head_entry : '0)
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_written <= '0;
+    else if (head_unicast) ring_written[head_voq] <= 1'b1;
+  end
+
+  always_ff @(posedge clk) ring_read_written <= ring_written[table_voq];
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_head_valid <= 1'b0;
@@ -264,8 +289,9 @@ module afa_isched_start
   end
 
   always_ff @(posedge clk) begin
-    last_head_voq   <= head_voq;
-    last_head_units <= head_units;
+    last_head_voq    <= head_voq;
+    last_head_units  <= head_units;
+    last_head_number <= head_number;
   end
 
   // Register group eligibility, one cycle behind reachability
@@ -396,7 +422,7 @@ module afa_isched_start
     stage3_enq_eops = table_enq_eops;
     stage3_dequeued = table_dequeued;
     stage3_deq_eops = table_deq_eops;
-    stage3_units = head_units_rdata;
+    stage3_ring = ring_read_written ? ring_rdata : '0;
     stage3_lengths = table_lengths;
     if (credit_write_valid && credit_write_voq == stage3_voq) stage3_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage3_voq) begin
@@ -408,7 +434,8 @@ module afa_isched_start
       stage3_dequeued = sched_write_dequeued;
       stage3_deq_eops = sched_write_eops;
     end
-    if (last_head_valid && last_head_voq == stage3_voq) stage3_units = last_head_units;
+    if (last_head_valid && last_head_voq == stage3_voq)
+      stage3_ring = ring_put(stage3_ring, last_head_number, last_head_units);
   end
 
   always_ff @(posedge clk) begin
@@ -417,7 +444,7 @@ module afa_isched_start
     stage4_enq_eops_q <= stage3_enq_eops;
     stage4_dequeued_q <= stage3_dequeued;
     stage4_deq_eops_q <= stage3_deq_eops;
-    stage4_units_q <= stage3_units;
+    stage4_ring_q <= stage3_ring;
     stage4_lengths_q <= stage3_lengths;
   end
 
@@ -428,7 +455,7 @@ module afa_isched_start
     stage4_enq_eops = stage4_enq_eops_q;
     stage4_dequeued = stage4_dequeued_q;
     stage4_deq_eops = stage4_deq_eops_q;
-    stage4_units = stage4_units_q;
+    stage4_ring = stage4_ring_q;
     stage4_lengths = stage4_lengths_q;
     if (credit_write_valid && credit_write_voq == stage4_voq) stage4_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage4_voq) begin
@@ -440,16 +467,18 @@ module afa_isched_start
       stage4_dequeued = sched_write_dequeued;
       stage4_deq_eops = sched_write_eops;
     end
-    if (last_head_valid && last_head_voq == stage4_voq) stage4_units = last_head_units;
+    if (last_head_valid && last_head_voq == stage4_voq)
+      stage4_ring = ring_put(stage4_ring, last_head_number, last_head_units);
   end
 
-  // Take the head length from the arrival list, or else from its announcement
+  // Take the head length from the arrival list, or else from the ring
   assign complete_count = stage4_enq_eops - stage4_deq_eops;
   assign stage4_length_list = stage4_lengths;
   assign length_listed = complete_count != '0 && complete_count <= EOPS_W'(LENGTHS);
-  assign length_known = length_listed || head_known[stage4_voq];
+  assign length_known = length_listed || ring_hit(stage4_ring, PKT_COUNT_W'(stage4_deq_eops));
+  assign ring_length = ring_units(stage4_ring, stage4_deq_eops[AHEAD_W-1:0]);
   assign length_units = length_listed ? stage4_length_list[stage4_deq_eops[SLOT_W-1:0]] :
-      stage4_units;
+      ring_length;
 
   // Apply the start rule
   assign credit_margin = stage4_credit - stage4_dequeued;
@@ -474,14 +503,15 @@ module afa_isched_start
   assign alloc_enq_eops = alloc_arrival ? arrive_eops : stage4_enq_eops;
   assign alloc_lengths = alloc_arrival ? arrive_lengths : stage4_lengths;
   assign alloc_credit = stage4_credit;
-  assign alloc_announced = head_known[stage4_voq] || alloc_head;
+  assign alloc_ring = alloc_head ? ring_put(stage4_ring, head_number, head_units) : stage4_ring;
 
   assign alloc_complete = alloc_enq_eops - stage4_deq_eops;
   assign alloc_length_list = alloc_lengths;
   assign alloc_listed = alloc_complete != '0 && alloc_complete <= EOPS_W'(LENGTHS);
-  assign alloc_known = alloc_listed || alloc_announced;
+  assign alloc_known = alloc_listed || ring_hit(alloc_ring, PKT_COUNT_W'(stage4_deq_eops));
+  assign alloc_ring_length = ring_units(alloc_ring, stage4_deq_eops[AHEAD_W-1:0]);
   assign alloc_units = alloc_listed ? alloc_length_list[stage4_deq_eops[SLOT_W-1:0]] :
-      alloc_head ? head_units : stage4_units;
+      alloc_ring_length;
 
   assign start_now = alloc_valid && alloc_accept;
   assign start_retry = stage4_valid && stage4_op == OP_START && rule_met && !start_now;
@@ -501,15 +531,11 @@ module afa_isched_start
     lookup_dequeued <= stage4_dequeued;
   end
 
-  // Hand announcements of a VOQ in a slot to the slot, which passes on the next one at retire
-  assign head_set = head_unicast && (!active[head_voq] || (retire_valid && retire_voq == head_voq));
-
   // Update the per-VOQ bits, a set in the same cycle wins over a clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_candidate <= '0;
       active <= '0;
-      head_known <= '0;
       idle_start <= '0;
       empty <= '1;
     end else begin
@@ -518,21 +544,18 @@ module afa_isched_start
       if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
       if (head_unicast) start_candidate[head_voq] <= 1'b1;
       if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;
+      if (flush_done_valid && flush_done_more) start_candidate[flush_done_voq] <= 1'b1;
       if (start_retry) start_candidate[stage4_voq] <= 1'b1;
 
       if (retire_valid) active[retire_voq] <= 1'b0;
       if (start_now) active[stage4_voq] <= 1'b1;
-
-      if (retire_valid) head_known[retire_voq] <= retire_announced;
-      if (flush_done_valid) head_known[flush_done_voq] <= 1'b0;
-      if (head_set) head_known[head_voq] <= 1'b1;
 
       if (start_now) idle_start[stage4_voq] <= 1'b0;
       if (flush_done_valid) idle_start[flush_done_voq] <= 1'b0;
       if (arrive_valid && arrive_sop && empty[arrive_voq]) idle_start[arrive_voq] <= 1'b1;
 
       if (retire_valid && retire_empty) empty[retire_voq] <= 1'b1;
-      if (flush_done_valid) empty[flush_done_voq] <= 1'b1;
+      if (flush_done_valid && !flush_done_more) empty[flush_done_voq] <= 1'b1;
       if (arrive_valid) empty[arrive_voq] <= 1'b0;
     end
   end

@@ -98,6 +98,10 @@ package afa_pkg;
   localparam int unsigned CREDIT_UNITS = 32;
   localparam int unsigned MAX_PKT_UNITS = 144;
 
+  // Head announcements run this many packets ahead of a unicast queue's head
+  localparam int unsigned HEAD_LOOKAHEAD = 16;
+  localparam int unsigned PKT_COUNT_W = 16;
+
   // Register bus
   localparam int unsigned REG_ADDR_W = 16;
   localparam int unsigned REG_DATA_W = 32;

@@ -51,6 +51,7 @@ rtl/afa_ibuf_enq.sv
 rtl/afa_ibuf_deq.sv
 rtl/afa_ibuf_flush.sv
 rtl/afa_ibuf.sv
+rtl/afa_isched_pkg.sv
 rtl/afa_isched_wrr.sv
 rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv

@@ -32,6 +32,8 @@ module afa_isched_check
     input logic credit_flush_held,
     input logic flush_op_valid,
     input logic slots_flush_held,
+    input logic deq_flushed,
+    input logic flush_waiting,
     input logic [2:0] fifo_count,
 
     input logic [SZ.voqs-1:0] active,
@@ -78,6 +80,10 @@ module afa_isched_check
 
   assert property (@(posedge clk) disable iff (!rst_n) flush_op_valid |-> !slots_flush_held)
   else $error("flush operation while one was waiting");
+
+  // Expect a flush report only for the flush on its way
+  assert property (@(posedge clk) disable iff (!rst_n) deq_flushed |-> flush_waiting)
+  else $error("flush reported with no flush waiting for it");
 
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4)
   else $error("dequeue FIFO overflow");
@@ -132,6 +138,8 @@ bind afa_isched afa_isched_check #(
     .credit_flush_held  (u_credit.flush_held),
     .flush_op_valid     (flush_op_valid),
     .slots_flush_held   (flush_slot_busy),
+    .deq_flushed        (deq.flushed),
+    .flush_waiting      (u_slots.flush_waiting),
     .fifo_count         (u_slots.fifo_count),
     .active             (u_start.active),
     .slot_valid         (u_slots.check_valid),

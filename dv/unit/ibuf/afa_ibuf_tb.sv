@@ -36,6 +36,7 @@ module afa_ibuf_tb
     output logic [      VOQ_W-1:0] head_voq,
     output logic [PKT_UNITS_W-1:0] head_pkt_units,
     output logic [ MC_GROUP_W-1:0] head_mc_group,
+    output logic [PKT_COUNT_W-1:0] head_number,
 
     input  logic              deq_valid,
     output logic              deq_ready,
@@ -43,6 +44,7 @@ module afa_ibuf_tb
     input  logic              deq_mcast,
     input  logic [ VOQ_W-1:0] deq_voq,
     input  logic [LINK_W-1:0] deq_link,
+    output logic              deq_flushed,
 
     output logic                              icell_valid,
     output logic [                CELL_W-1:0] icell_data,
@@ -103,6 +105,7 @@ module afa_ibuf_tb
   assign head_voq = head.voq;
   assign head_pkt_units = head.pkt_units;
   assign head_mc_group = head.mc_group;
+  assign head_number = head.number;
 
   assign deq.valid = deq_valid;
   assign deq.op = afa_deq_op_e'(deq_op);
@@ -110,6 +113,7 @@ module afa_ibuf_tb
   assign deq.voq = deq_voq;
   assign deq.link = deq_link;
   assign deq_ready = deq.ready;
+  assign deq_flushed = deq.flushed;
 
   assign icell_valid = icell.valid;
   assign icell_data = icell.data;

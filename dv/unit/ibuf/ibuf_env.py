@@ -43,6 +43,10 @@ class IbufEnv:
         self.deq_stall_cycles = 0
         self.enq_stall_cycles = 0
         self.icell_cycles = []
+        self.head_log = []
+        self.qevt_log = []
+        self.flushed_cycles = []
+        self.command_log = []
         self.errors = []
         self.reg_request = None
         self.reg_result = None
@@ -90,7 +94,7 @@ class IbufEnv:
     def sample(self):
         dut = self.dut
         names = ("enq_ready", "deq_ready", "icell_valid", "qevt_valid", "head_valid",
-                 "adm_answer_valid", "regs_ack", "events")
+                 "adm_answer_valid", "regs_ack", "events", "deq_flushed")
         sample = {name: int(getattr(dut, name).value) for name in names}
         if sample["icell_valid"]:
             sample["icell"] = (int(dut.icell_data.value), unpack_meta(int(dut.icell_meta.value)),
@@ -105,7 +109,8 @@ class IbufEnv:
             }
         if sample["head_valid"]:
             sample["head"] = (int(dut.head_mcast.value), int(dut.head_voq.value),
-                              int(dut.head_pkt_units.value), int(dut.head_mc_group.value))
+                              int(dut.head_pkt_units.value), int(dut.head_mc_group.value),
+                              int(dut.head_number.value))
         if sample["adm_answer_valid"]:
             sample["adm"] = (int(dut.adm_answer_over_limit.value), int(dut.adm_free_low.value))
         sample["free_low"] = int(dut.adm_free_low.value)
@@ -145,18 +150,22 @@ class IbufEnv:
                         self.fail(f"enqueue event {name} = {event[name]}, expected {value}")
                 key = queue_of(event["mcast"], event["voq"])
                 self.seen[key] = self.seen.get(key, 0) + 1
+                self.qevt_log.append((self.cycle, key, event["enqueued"]))
+        if sample["deq_flushed"]:
+            self.flushed_cycles.append(self.cycle)
         if "head" in sample:
-            mcast, voq, units, group = sample["head"]
+            mcast, voq, units, group, number = sample["head"]
             key = queue_of(mcast, voq)
             expected = self.model.expected_heads.get(key)
             if not expected:
                 self.fail(f"head announcement for {key} with none expected")
             else:
-                want_units, want_group = expected.popleft()
-                if units != want_units or (mcast and group != want_group):
-                    self.fail(f"head of {key}: units {units} group {group}, "
-                              f"expected {want_units} {want_group}")
+                want_units, want_group, want_number = expected.popleft()
+                if units != want_units or (mcast and group != want_group) or number != want_number:
+                    self.fail(f"head of {key}: units {units} group {group} number {number}, "
+                              f"expected {want_units} {want_group} {want_number}")
             self.seen_heads[key] = self.seen_heads.get(key, 0) + 1
+            self.head_log.append((self.cycle, key, number))
         if "adm" in sample:
             self.adm_answers.append(sample["adm"])
         for bit in range(4):
@@ -196,6 +205,7 @@ class IbufEnv:
                     dut.deq_voq.value = voq
                     dut.deq_link.value = link
                     key = queue_of(mcast, voq)
+                    self.command_log.append((self.cycle, op, key, self.model.queue(key).enqueued))
                     if op == DEQ_FLUSH:
                         self.consumed[key] = self.driven.get(key, 0)
                     else:

@@ -7,6 +7,9 @@ VOQS = 128
 MC_QUEUES = 8
 BUFFERS = 512
 COUNT_MASK = (1 << 24) - 1
+PACKET_COUNT_MASK = (1 << 16) - 1
+# Unicast packets are announced this many packets ahead of the head, multicast only at the head
+HEAD_LOOKAHEAD = 16
 
 DEQ_SEND = 0
 DEQ_FREE = 1
@@ -59,6 +62,7 @@ class Packet:
     complete: bool = False
     announced: bool = False
     cells_left: int = 0
+    number: int = 0
 
 
 @dataclass
@@ -66,10 +70,12 @@ class QueueState:
     cells: deque = field(default_factory=deque)
     packets: deque = field(default_factory=deque)
     enqueued: int = 0
+    completed: int = 0
+    done: int = 0
 
 
 class IbufModel:
-    """Cells per queue in arrival order, cumulative E, and head-packet announcements."""
+    """Cells per queue in arrival order, cumulative E, and announcements ahead of the head."""
 
     def __init__(self):
         self.queues = {}
@@ -104,6 +110,8 @@ class IbufModel:
             packet.complete = True
             packet.units = meta["pkt_units"]
             packet.mc_group = meta["mc_group"]
+            packet.number = state.completed
+            state.completed += 1
         self._announce(key)
 
     def dequeue(self, op, mcast, voq, link):
@@ -113,6 +121,7 @@ class IbufModel:
             self.queued -= len(state.cells)
             state.cells.clear()
             state.packets.clear()
+            state.done = state.completed
             return
         cell = state.cells.popleft()
         self.queued -= 1
@@ -122,12 +131,16 @@ class IbufModel:
         packet.cells_left -= 1
         if packet.complete and packet.cells_left == 0:
             state.packets.popleft()
+            state.done += 1
         self._announce(key)
 
     def _announce(self, key):
         state = self.queues[key]
-        if state.packets:
-            head = state.packets[0]
-            if head.complete and not head.announced:
-                head.announced = True
-                self.expected_heads[key].append((head.units, head.mc_group))
+        lookahead = 1 if key[0] == "mc" else HEAD_LOOKAHEAD
+        for packet in state.packets:
+            if not packet.complete or packet.number - state.done >= lookahead:
+                break
+            if not packet.announced:
+                packet.announced = True
+                self.expected_heads[key].append(
+                    (packet.units, packet.mc_group, packet.number & PACKET_COUNT_MASK))

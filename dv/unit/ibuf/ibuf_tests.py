@@ -1,11 +1,13 @@
 """Ingress buffer unit tests."""
 
+import itertools
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from ibuf_env import (ECC_CORRECTED, ECC_UNCORRECTABLE, FREE_BUFFERS, INJECT_IBUF_DATA,
                       INJECT_IBUF_PTR_A, INJECT_IBUF_PTR_B, POINTER_REPAIRED, IbufEnv)
-from ibuf_model import BUFFERS, queue_of
+from ibuf_model import BUFFERS, DEQ_FLUSH, DEQ_SEND, HEAD_LOOKAHEAD, queue_of
 
 
 async def setup(dut, seed):
@@ -317,7 +319,7 @@ async def reset_mid_traffic(dut):
 
 @cocotb.test()
 async def head_announcements_back_to_back(dut):
-    """Single-cell packets sent one a cycle announce every next packet from its lane head."""
+    """Single-cell packets sent one a cycle announce every packet, the deep ones as they move up."""
     env = await setup(dut, "heads_back_to_back")
     for _ in range(40):
         env.enq_source.extend(env.make_packet(0, 21, 1))
@@ -328,4 +330,71 @@ async def head_announcements_back_to_back(dut):
     await env.drain()
     dut._log.info("%d packets announced", env.seen_heads[queue_of(0, 21)])
     assert env.seen_heads[queue_of(0, 21)] == 46
+    env.check_clean()
+
+
+@cocotb.test()
+async def announcements_run_ahead(dut):
+    """A unicast packet is announced once it is within the lookahead of the head, at a fixed delay."""
+    env = await setup(dut, "announcements_ahead")
+    voq = 45
+    key = queue_of(0, voq)
+    sizes = []
+    while sum(sizes) < 300:
+        sizes.append(env.rng.choice((1, 1, 2)))
+        env.enq_source.extend(env.make_packet(0, voq, sizes[-1]))
+    await env.drain()
+    early = env.seen_heads.get(key, 0)
+    dut._log.info("%d packets in %d cells queued, %d announced before any dequeue", len(sizes),
+                  sum(sizes), early)
+    assert early == HEAD_LOOKAHEAD, f"{early} packets announced ahead of the head"
+
+    dut._log.info("dequeuing one cell a cycle")
+    env.deq_source.extend(env.send(0, voq, 2) for _ in range(sum(sizes)))
+    await env.drain()
+    assert env.seen_heads[key] == len(sizes), "not every packet was announced"
+
+    # Packet n + HEAD_LOOKAHEAD is announced six cycles after the dequeue ending packet n is taken
+    sends = [cycle for cycle, op, k, _ in env.command_log if op == DEQ_SEND and k == key]
+    ends = list(itertools.accumulate(sizes))
+    heads = {number: cycle for cycle, k, number in env.head_log if k == key}
+    delays = [heads[n + HEAD_LOOKAHEAD] - sends[ends[n] - 1]
+              for n in range(len(sizes) - HEAD_LOOKAHEAD)]
+    dut._log.info("announcement %d to %d cycles after the dequeue that brings it within reach",
+                  min(delays), max(delays))
+    assert set(delays) == {6}, f"announcement delays {sorted(set(delays))}"
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def flush_report_window(dut):
+    """deq.flushed separates the enqueue events of the cells a flush freed from those it left."""
+    env = await setup(dut, "flush_report")
+    for offset in range(8):
+        voq = 100 + offset
+        key = queue_of(0, voq)
+        env.enq_source.extend(env.make_packet(0, voq, 3) + env.make_packet(0, voq, 2))
+        await env.drain()
+
+        # One cell a cycle for eight cycles, the flush in any one of them
+        env.enq_source.extend(cell for _ in range(4) for cell in env.make_packet(0, voq, 2))
+        env.deq_source.extend([None] * offset + [env.flush(0, voq)])
+        await env.drain()
+        flush_cycle, model_e = [(c, e) for c, op, k, e in env.command_log
+                                if op == DEQ_FLUSH and k == key][0]
+        report = [c for c in env.flushed_cycles if c > flush_cycle][0]
+        events = [(c, e) for c, k, e in env.qevt_log if k == key]
+        before = [e for c, e in events if c < report]
+        left = [e for c, e in events if c >= report]
+        dut._log.info("flush driven in cycle %d, report in cycle %d, E %d at the report, "
+                      "%d cells left", flush_cycle, report, before[-1], len(left))
+        assert report == flush_cycle + 2, "deq.flushed not two cycles after the flush was taken"
+        assert before[-1] == model_e, f"E {before[-1]} before the report, {model_e} flushed"
+        assert len(left) == env.available(key), "cells left do not match the report"
+
+        # The cells left are sent, the freed ones never
+        env.deq_source.extend(env.send(0, voq, 3) for _ in range(env.available(key)))
+        await env.drain()
+        await expect_free(env, BUFFERS)
     env.check_clean()

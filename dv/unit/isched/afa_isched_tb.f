@@ -9,6 +9,7 @@ rtl/if/afa_qevt_if.sv
 rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
+rtl/afa_isched_pkg.sv
 rtl/afa_isched_wrr.sv
 rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv

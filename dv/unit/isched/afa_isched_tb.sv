@@ -3,7 +3,10 @@
 module afa_isched_tb
   import afa_pkg::*;
 #(
-    parameter afa_size_t SZ = SIZE_SMALL
+    parameter afa_size_t SZ = SIZE_SMALL,
+    // Number the announcements of each VOQ here and report no flush, for a stand-in buffer that
+    // drives neither head_number nor deq_flushed
+    parameter bit COUNT_HEADS = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +29,7 @@ module afa_isched_tb
     input logic [      VOQ_W-1:0] head_voq,
     input logic [PKT_UNITS_W-1:0] head_pkt_units,
     input logic [ MC_GROUP_W-1:0] head_mc_group,
+    input logic [PKT_COUNT_W-1:0] head_number,
 
     output logic              deq_valid,
     input  logic              deq_ready,
@@ -33,6 +37,7 @@ module afa_isched_tb
     output logic              deq_mcast,
     output logic [ VOQ_W-1:0] deq_voq,
     output logic [LINK_W-1:0] deq_link,
+    input  logic              deq_flushed,
 
     input  logic [        255:0] dest_ok,
     input  logic [MAX_LINKS-1:0] link_ok,
@@ -102,6 +107,15 @@ module afa_isched_tb
   assign head.voq = head_voq;
   assign head.pkt_units = head_pkt_units;
   assign head.mc_group = head_mc_group;
+  logic [SZ.voqs-1:0][PKT_COUNT_W-1:0] head_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_count <= '0;
+    else if (head_valid && !head_mcast && 32'(head_voq) < SZ.voqs)
+      head_count[head_voq] <= head_count[head_voq] + 1'b1;
+  end
+
+  assign head.number = COUNT_HEADS ? head_count[head_voq] : head_number;
 
   assign deq_valid = deq.valid;
   assign deq.ready = deq_ready;
@@ -109,6 +123,7 @@ module afa_isched_tb
   assign deq_mcast = deq.mcast;
   assign deq_voq = deq.voq;
   assign deq_link = deq.link;
+  assign deq.flushed = COUNT_HEADS ? 1'b0 : deq_flushed;
 
   // Stand-in for the link choice, answered in the same cycle
   assign pick.dest_ok = dest_ok;

@@ -14,6 +14,10 @@ GROUPS = VOQS // 8
 ADAPTERS = 16
 SESSION = 0x5A
 HEAD_DELAY = 3
+DEQUEUE_HEAD_DELAY = 6
+# Unicast packets are announced this many packets ahead of the head, multicast at the head
+HEAD_LOOKAHEAD = 16
+PACKET_COUNT_MASK = (1 << 16) - 1
 WATCHDOG_CYCLES = 60_000
 
 # WIN_ISCHED word offsets
@@ -59,7 +63,16 @@ class IschedEnv:
         self.arrival_probability = 1.0
         self.ingress = deque()
         self.queues = {}
+        self.packet_lists = {}
+        self.completed = {}
+        self.done = {}
         self.announcements = []
+        self.flush_delay = 1
+        self.flush_hold = 0
+        self.flush_hold_left = 0
+        self.flush_presented = None
+        self.pending_flushes = []
+        self.flush_windows = []
         self.credit_cells = deque()
         self.picks = deque()
         self.deq_log = []
@@ -82,7 +95,8 @@ class IschedEnv:
         dut.age_out_cycles.value = age_out
         dut.mesh_mode.value = 0
         dut.adapter_id.value = 0
-        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready"):
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready",
+                     "deq_flushed"):
             getattr(dut, name).value = 0
         self.drive_static()
         dut.rst_n.value = 0
@@ -215,35 +229,75 @@ class IschedEnv:
                     self.model.error(f"DEQ_SEND link {link} does not match its pick {pick_link}")
                 if not mcast and dest != self.group_dest[voq // 8]:
                     self.model.error(f"pick destination {dest} is not that of VOQ {voq}")
-        self.model.dequeue(op, voq, mcast)
         key = ("m" if mcast else "u", voq)
-        queue = self.queues.setdefault(key, deque())
         if op == DEQ_FLUSH:
-            queue.clear()
+            # The stand-in buffer runs a flush flush_delay cycles after taking it
+            self.pending_flushes.append((self.cycle + self.flush_delay, voq,
+                                         self.prev.get("presented")))
             return
+        self.model.dequeue(op, voq, mcast)
+        queue = self.queues.setdefault(key, deque())
         if not queue:
             self.model.error(f"dequeue from empty queue {key}")
             return
         packet, index = queue.popleft()
         packet.ibuf_sent = getattr(packet, "ibuf_sent", 0) + 1
-        if index == packet.cells - 1 and queue:
-            following = queue[0][0]
-            if following.arrived == following.cells:
-                self.schedule_announcement(following)
+        if index == packet.cells - 1:
+            self.packet_lists[key].remove(packet)
+            self.done[key] += 1
+            self.announce_ready(key, DEQUEUE_HEAD_DELAY)
 
-    def schedule_announcement(self, packet):
-        self.announcements.append((self.cycle + HEAD_DELAY, packet))
+    def run_flushes(self):
+        """Free every cell whose enqueue event came before this cycle and report it."""
+        self.dut.deq_flushed.value = 0
+        due = [f for f in self.pending_flushes if f[0] <= self.cycle]
+        if not due:
+            return
+        entry = due[0]
+        self.pending_flushes.remove(entry)
+        voq = entry[1]
+        self.flush_windows.append((voq, entry[2], self.cycle))
+        key = ("u", voq)
+        self.model.dequeue(DEQ_FLUSH, voq, False)
+        self.queues.setdefault(key, deque()).clear()
+        packets = self.packet_lists.setdefault(key, [])
+        packets[:] = [p for p in packets if p.arrived < p.cells]
+        self.done[key] = self.completed.get(key, 0)
+        self.dut.deq_flushed.value = 1
+
+    def announce_ready(self, key, delay):
+        """Announce every complete packet within the lookahead of the head, in order."""
+        lookahead = 1 if key[0] == "m" else HEAD_LOOKAHEAD
+        for packet in self.packet_lists.get(key, []):
+            if packet.arrived < packet.cells or packet.number - self.done[key] >= lookahead:
+                break
+            if not getattr(packet, "head_sent", False):
+                packet.head_sent = True
+                self.announcements.append((self.cycle + delay, packet))
 
     def drive(self):
         dut = self.dut
         # Dequeue handshake of the next edge
         deq_valid = int(dut.deq_valid.value)
         ready = self.rng.random() < self.ready_probability
+        # Hold each flush at the handshake for flush_hold cycles
+        if deq_valid and int(dut.deq_op.value) == DEQ_FLUSH:
+            if self.flush_presented is None:
+                self.flush_presented = self.cycle
+                self.flush_hold_left = self.flush_hold
+            if self.flush_hold_left:
+                self.flush_hold_left -= 1
+                ready = False
         dut.deq_ready.value = int(ready)
         self.prev["deq"] = None
         if deq_valid and ready:
             self.prev["deq"] = (int(dut.deq_op.value), int(dut.deq_mcast.value),
                                 int(dut.deq_voq.value), int(dut.deq_link.value))
+            if self.prev["deq"][0] == DEQ_FLUSH:
+                self.prev["presented"] = self.flush_presented
+                self.flush_presented = None
+
+        self.run_flushes()
 
         # Credit cells
         self.prev["credit"] = None
@@ -274,6 +328,7 @@ class IschedEnv:
             dut.head_voq.value = packet.voq
             dut.head_pkt_units.value = packet.units
             dut.head_mc_group.value = packet.group
+            dut.head_number.value = packet.number & PACKET_COUNT_MASK
             if not packet.mcast:
                 self.model.announce(packet)
 
@@ -296,7 +351,10 @@ class IschedEnv:
         dut = self.dut
         key = ("m" if packet.mcast else "u", packet.voq)
         queue = self.queues.setdefault(key, deque())
-        head_before = queue[0][0] if queue else None
+        packets = self.packet_lists.setdefault(key, [])
+        self.done.setdefault(key, 0)
+        if index == 0:
+            packets.append(packet)
         if packet.mcast:
             packet.arrived += 1
         else:
@@ -312,9 +370,10 @@ class IschedEnv:
         dut.qevt_cell_units.value = cell_units(packet.units, index)
         dut.qevt_pkt_units.value = packet.units if eop else 0
         dut.qevt_enqueued.value = 0 if packet.mcast else self.model.voq[packet.voq].E
-        # A complete packet that is already at the head is announced at once
-        if eop and (head_before is None or head_before is packet):
-            self.schedule_announcement(packet)
+        if eop:
+            packet.number = self.completed.get(key, 0)
+            self.completed[key] = packet.number + 1
+            self.announce_ready(key, HEAD_DELAY)
 
     # Core reset in mid-traffic
 
@@ -323,7 +382,7 @@ class IschedEnv:
         for name in ("deq_valid", "pick_valid", "cevt_valid", "credit_ready"):
             if int(getattr(dut, name).value):
                 self.model.error(f"{name} high during reset")
-        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req"):
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_flushed"):
             getattr(dut, name).value = 0
 
     async def core_reset(self, cycles=4):
@@ -340,6 +399,11 @@ class IschedEnv:
         self.model.group_dest = dict(enumerate(self.group_dest))
         self.ingress.clear()
         self.queues.clear()
+        self.packet_lists.clear()
+        self.completed.clear()
+        self.done.clear()
+        self.pending_flushes.clear()
+        self.flush_presented = None
         self.announcements.clear()
         self.credit_cells.clear()
         self.picks.clear()
@@ -355,7 +419,8 @@ class IschedEnv:
     # Checks at the end of a test
 
     def idle(self):
-        return not self.ingress and not self.announcements and not self.credit_cells
+        return (not self.ingress and not self.announcements and not self.credit_cells
+                and not self.pending_flushes)
 
     async def drain(self, timeout=5000):
         await self.wait_until(lambda: self.idle() and all(

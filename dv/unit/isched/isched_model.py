@@ -5,6 +5,7 @@ from collections import deque
 COUNT_MOD = 1 << 24
 HALF = 1 << 23
 MAX_PKT_UNITS = 144
+HEAD_LOOKAHEAD = 16
 FULL_CELL_UNITS = 4
 DEQ_SEND, DEQ_FREE, DEQ_FLUSH = 0, 1, 2
 
@@ -90,12 +91,12 @@ class SchedulerModel:
         state.E = (state.E + units) % COUNT_MOD
 
     def announce(self, packet):
-        """The ingress buffer names a complete packet whose predecessors have all left."""
+        """The ingress buffer names a complete packet within the lookahead of its head."""
         state = self.voq[packet.voq]
         earlier = [p for p in state.packets if p.id < packet.id]
-        if packet.arrived != packet.cells or earlier:
+        if packet.arrived != packet.cells or len(earlier) >= HEAD_LOOKAHEAD:
             self.error(f"announcement of packet {packet.id} of VOQ {packet.voq} before it "
-                       "reached the head complete")
+                       "was complete within the lookahead of the head")
             return
         packet.announced = True
 

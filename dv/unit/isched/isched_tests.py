@@ -487,21 +487,109 @@ async def flush_takes_waiting_arrivals(dut):
     env.check()
 
 
+async def run_deep_backlog(env, voq, name, next_units, backlog=1000, window=2000):
+    """Queue a backlog on one VOQ, credit it, keep it fed at one cell a cycle and measure."""
+    env.log.info(f"{name}: queueing {backlog} packets on VOQ {voq} before any credit")
+    queued = [env.add_packet(voq, next_units()) for _ in range(backlog)]
+    await env.wait_until(env.idle, 40 * backlog, f"{name} backlog queued")
+    assert not sends_of(env, voq), f"{name}: packets left without credit"
+
+    # Keep the backlog deep while the window is measured
+    feed = []
+    while sum(p.cells for p in feed) < window:
+        feed.append(env.add_packet(voq, next_units()))
+    env.grant(voq, sum(p.units for p in queued + feed))
+    await env.wait_until(lambda: sends_of(env, voq), 200, f"{name} first cell")
+    first = sends_of(env, voq)[0]
+    await env.wait_cycles(window + 10)
+    sent = [c for c in sends_of(env, voq) if c < first + window]
+    rate = len(sent) / window
+    sent_packets = sum(1 for p in queued + feed if p.sent == p.cells)
+    backlog_left = len(queued) + len(feed) - sent_packets
+    env.log.info(f"{name}: {len(sent)} cells in {window} cycles, {rate:.4f} cells a cycle, "
+                 f"{backlog_left} packets still queued")
+    gaps = [(k, sent[k] - sent[k - 1] - 1) for k in range(1, len(sent)) if sent[k] - sent[k - 1] > 1]
+    if gaps:
+        env.log.info(f"{name}: idle cycles after cell (index, cycles): {gaps[:12]}")
+    assert backlog_left >= 0.9 * backlog, f"{name}: the backlog ran down during the window"
+    assert rate >= 0.99, f"{name}: {rate:.4f} cells a cycle behind a backlog of {backlog} packets"
+
+    await env.wait_until(lambda: feed[-1].sent == feed[-1].cells, 4 * window + 1000,
+                         f"{name} backlog sent")
+    await env.wait_cycles(30)
+    env.check()
+    assert await env.read(DEQUEUED_TABLE + voq) == env.model.voq[voq].Q
+    return rate
+
+
 @cocotb.test()
 async def backlog_deeper_than_length_list(dut):
-    """Past eight complete packets, starts wait for announcements until the list covers the rest."""
-    env = IschedEnv(dut, "deep-backlog")
+    """Single-cell packets of 200 bytes behind a backlog of 1,000 leave at one cell a cycle."""
+    env = IschedEnv(dut, "deep-backlog-200-bytes")
     await env.start()
-    voq = 60
-    packets = [env.add_packet(voq, env.rng.randint(1, 4)) for _ in range(20)]
-    await env.wait_until(env.idle, 100, "backlog queued")
-    env.grant(voq, sum(p.units for p in packets))
-    await env.wait_until(lambda: packets[-1].sent == 1, 1000, "backlog sent")
-    sends = sends_of(env, voq)
-    env.log.info(f"20 packets in {sends[-1] - sends[0] + 1} cycles, the last eight in "
-                 f"{sends[-1] - sends[-8] + 1}")
-    assert sends[-1] - sends[-8] == 7, "the last eight packets did not leave back to back"
-    await env.wait_cycles(30)
+    await run_deep_backlog(env, 60, "200-byte packets", lambda: 4)
+
+
+@cocotb.test()
+async def backlog_two_cell_packets(dut):
+    """Two-cell packets of 257 bytes behind a backlog of 1,000 leave at one cell a cycle."""
+    env = IschedEnv(dut, "deep-backlog-257-bytes")
+    await env.start()
+    await run_deep_backlog(env, 61, "257-byte packets", lambda: 5)
+
+
+@cocotb.test()
+async def backlog_mixed_sizes(dut):
+    """Packets of mixed sizes behind a backlog of 1,000 leave at one cell a cycle."""
+    env = IschedEnv(dut, "deep-backlog-mixed")
+    await env.start()
+    rng = env.rng
+    sizes = [1, 2, 3, 4, 4, 4, 5, 5, 8, 12, 20, 36]
+    await run_deep_backlog(env, 62, "mixed sizes", lambda: rng.choice(sizes))
+
+
+@cocotb.test()
+async def flush_window_arrivals(dut):
+    """Cells enqueued while a flush is on its way to the buffer are counted in Q."""
+    env = IschedEnv(dut, "flush-window")
+    await env.start(age_out=200)
+    dest = 5
+    voq = dest * 8 + 3
+    env.reachable &= ~(1 << dest)
+    env.dest_ok &= ~(1 << dest)
+    await env.wait_until(lambda: sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) >= 8, 400,
+                         "age-out flush of the lost destination")
+    base = sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH)
+
+    # Arrivals every cycle, with the buffer taking each flush late and running it later still
+    window_cells = []
+    for hold, delay in ((0, 1), (2, 1), (0, 4), (3, 3), (1, 6)):
+        env.flush_hold, env.flush_delay = hold, delay
+        env.log.info(f"each flush held {hold} cycles at the handshake and run {delay} cycles later")
+        first_window = len(env.flush_windows)
+        first_arrival = len(env.enqueue_log)
+        for _ in range(60):
+            env.add_packet(voq, env.rng.choice((4, 4, 2, 7)))
+        await env.wait_until(env.idle, 400, "arrivals and flushes of the round")
+        arrivals = [c for c, v in env.enqueue_log[first_arrival:] if v == voq]
+        assert arrivals[-1] - arrivals[0] == len(arrivals) - 1, "arrivals were not back to back"
+        for _, presented, run in env.flush_windows[first_window:]:
+            inside = [c for c in arrivals if presented <= c < run]
+            window_cells.append(len(inside))
+            if arrivals[0] <= presented and run <= arrivals[-1]:
+                assert len(inside) == run - presented, "a cycle of the flush window had no enqueue"
+        env.log.info(f"{len(env.flush_windows) - first_window} flushes, cells enqueued between "
+                     f"presenting and running each: {window_cells[-8:]}")
+
+    env.log.info("waiting for the last flush of the lost destination's VOQ")
+    await env.wait_until(lambda: not env.queues[("u", voq)] and not env.pending_flushes, 400,
+                         "every cell flushed")
+    assert sum(window_cells) >= 40, "too few cells enqueued inside flush windows"
+    await env.wait_cycles(40)
+    dequeued = await env.read(DEQUEUED_TABLE + voq)
+    env.log.info(f"Q {dequeued}, E {env.model.voq[voq].E}, cells in flush windows {window_cells}")
+    assert dequeued == env.model.voq[voq].E, "Q differs from E after the flushes"
+    assert sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) > base
     env.check()
 
 

@@ -16,4 +16,5 @@ def test_isched_credit_cases():
         toplevel="afa_isched_tb",
         test_module="credit_case_tests",
         test_dir=HERE,
+        parameters={"COUNT_HEADS": 1},
     )

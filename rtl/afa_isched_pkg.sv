@@ -1,0 +1,43 @@
+// Ingress scheduler types
+
+package afa_isched_pkg;
+  import afa_pkg::*;
+
+  localparam int unsigned AHEAD_W = $clog2(HEAD_LOOKAHEAD);
+  localparam int unsigned TAG_W = PKT_COUNT_W - AHEAD_W;
+
+  // Announced length of one packet, tagged with the upper bits of its packet number
+  typedef struct packed {
+    logic                   valid;
+    logic [TAG_W-1:0]       tag;
+    logic [PKT_UNITS_W-1:0] pkt_units;
+  } afa_isched_ahead_t;
+
+  // Announced lengths of a VOQ, by packet number modulo the lookahead
+  typedef afa_isched_ahead_t [HEAD_LOOKAHEAD-1:0] afa_isched_ring_t;
+
+  function automatic logic ring_hit(input afa_isched_ring_t ring,
+                                    input logic [PKT_COUNT_W-1:0] number);
+    return ring[number[AHEAD_W-1:0]].valid
+        && ring[number[AHEAD_W-1:0]].tag == number[PKT_COUNT_W-1:AHEAD_W];
+  endfunction
+
+  function automatic logic [PKT_UNITS_W-1:0] ring_units(input afa_isched_ring_t ring,
+                                                        input logic [AHEAD_W-1:0] index);
+    return ring[index].pkt_units;
+  endfunction
+
+  function automatic afa_isched_ring_t ring_put(input afa_isched_ring_t ring,
+                                                input logic [PKT_COUNT_W-1:0] number,
+                                                input logic [PKT_UNITS_W-1:0] pkt_units);
+    afa_isched_ring_t result;
+    result = ring;
+    result[number[AHEAD_W-1:0]] = '{
+        valid: 1'b1,
+        tag: number[PKT_COUNT_W-1:AHEAD_W],
+        pkt_units: pkt_units
+    };
+    return result;
+  endfunction
+
+endpackage
