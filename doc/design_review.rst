@@ -48,7 +48,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - A destination removed in mid-packet left a cell with no eligible link blocking the single data lane, and the flush waited behind it.
      - Link slots are reserved at pick time, packets in progress to an unreachable destination are abandoned and their cells freed, and flushes use a free path.
-     - top ``destination_removed``; ``isched`` unit ``abandon_and_flush``
+     - top ``destination_removed``; ``isched`` unit ``abandon_and_flush`` and ``flush_window_arrivals``; ``ibuf`` unit ``flush_report_window``
    * - L3
      - high
      - A 20,000-byte packet was only poisoned at its end and took more buffers than the one-packet reserve.
@@ -68,7 +68,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - Dequeue and enqueue needed three or four accesses to two single-port banks per cell, at most 0.67 cells a cycle against 0.94 needed.
      - Next pointers live in their own 1R1W RAM and cell metadata is written in the data row.
-     - ``ibuf`` unit ``stream_one_voq``; ``isched`` unit ``one_voq_line_rate``
+     - ``ibuf`` unit ``stream_one_voq`` and ``announcements_run_ahead``; ``isched`` unit ``one_voq_line_rate``, ``backlog_deeper_than_length_list``, ``backlog_two_cell_packets`` and ``backlog_mixed_sizes``
    * - B2
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.

@@ -3,7 +3,7 @@ Ingress buffer
 
 ``afa_ibuf`` stores every cell that ``afa_pkt_in`` hands over until ``afa_isched`` sends or frees
 it. It keeps one queue per VOQ and one multicast queue per class, tells ``afa_req`` and
-``afa_isched`` about every enqueued cell and every complete packet that reaches the head of its
+``afa_isched`` about every enqueued cell and every complete packet that comes near the head of its
 queue, and answers the admission query of ``afa_pkt_in``. This guide gives the rules you need to
 drive and check the unit beyond the interface specification.
 
@@ -52,17 +52,33 @@ meaning.
 Head announcements
 ------------------
 
-A complete packet is announced on ``head`` once, when it is at the head of its queue. That is when
-its last cell is enqueued while every earlier packet of the queue has been fully dequeued, or when
-the last cell of the packet before it is dequeued while it is already complete. ``pkt_units`` and
-``mc_group`` are taken from the descriptor of the packet's last cell.
+Every complete packet is announced on ``head`` once, ahead of its dequeue, so the scheduler always
+knows the lengths of the next packets of a queue it serves. The packets of a queue are numbered by
+their complete packets from reset, and ``head.number`` carries the number (16 bits, wrapping). A
+flush does not change the numbering. ``pkt_units`` and ``mc_group`` are taken from the descriptor
+of the packet's last cell.
 
-The packet table holds the length and group of every complete packet that waits behind another,
-at the buffer of its first cell. It is written when the last cell arrives and read when the packet
-before it leaves. Announcements from the two sides pass through an eight-entry queue, the dequeue
-side first when both arrive in one cycle. An announcement caused by an enqueue appears four cycles
-after the cell is accepted, and one caused by a dequeue six cycles after the command is accepted,
-later only while announcements queue up.
+A unicast packet is announced once it is complete and fewer than ``HEAD_LOOKAHEAD`` (16) earlier
+packets of its queue are still queued. That is when its last cell is enqueued while at most 15
+earlier packets wait, or when the last cell of the packet 16 before it is dequeued while it is
+already complete. A multicast packet is announced only at the head, that is with a lookahead of 1.
+Announcements of one queue come in packet order, except that a read yield can let an announcement
+from the enqueue side pass the one before it from the dequeue side. ``afa_isched`` places each
+announcement by its number, so the order does not matter to it.
+
+The packet table holds the length and group of every complete packet that is deeper than the
+lookahead when its last cell arrives. The entry is kept at the buffer of the last cell of the packet
+one lookahead before it, so the dequeue of that cell reads it. The enqueue side keeps, per queue,
+the last-cell buffers of the latest 16 packets for this (one for a multicast queue). Announcements
+from the two sides pass through an eight-entry queue, the dequeue side first when both arrive in
+one cycle. An announcement caused by an enqueue appears four cycles after the cell is accepted, and
+one caused by a dequeue six cycles after the command is accepted, later only while announcements
+queue up.
+
+The two sides can together produce two announcements a cycle, one a cycle each, while the
+interface carries one. The queue absorbs short bursts. A sustained burst, such as a deep queue of
+single-cell packets dequeued at full rate while single-cell packets arrive at full rate for many
+shallow queues, would overflow it, and the checker reports that. No test reaches it.
 
 Dequeue
 -------
@@ -71,6 +87,14 @@ A command accepted in cycle *t* is committed in cycle *t* + 1, and for ``DEQ_SEN
 appears on ``icell`` in cycle *t* + 4, plus one cycle for every yield in between. Cells leave in
 command order, with the link of their command. ``deq.ready`` is low only in a yield cycle, during
 the table clear, and while four flushes are waiting for the free path.
+
+For ``DEQ_FLUSH``, ``deq.flushed`` is high for one cycle, in cycle *t* + 2 plus one cycle for every
+yield in between. The flush frees every cell whose ``qevt`` event was presented before that cycle.
+A cell whose event is presented in that cycle or later stays queued. ``afa_isched`` adds the
+arrivals of the flushed VOQ to Q up to the cycle before the report, so a flush counts every cell it
+frees, including cells enqueued while the command waited in the scheduler's dequeue FIFO, at
+``deq.ready`` or in a yield. After any flush Q therefore equals E as far as the flush reached, and
+``FREE_BUFFERS`` returns every freed buffer once the free path has walked the queue.
 
 .. list-table::
    :header-rows: 1
@@ -84,8 +108,9 @@ the table clear, and while four flushes are waiting for the free path.
    * - ``DEQ_FREE``
      - The head cell is removed and its buffer freed without a read.
    * - ``DEQ_FLUSH``
-     - Every cell enqueued before the command is removed from the queue at once and handed to the
-       free path. A cell enqueued in the same cycle stays queued.
+     - Every cell enqueued before the command is committed is removed from the queue at once and
+       handed to the free path, and ``deq.flushed`` reports it. A cell enqueued in the same cycle
+       as the commit stays queued.
 
 A send or free of an empty queue is ignored, and the checker reports it as a protocol error. The
 scheduler only learns of a cell from its ``qevt`` event, so an enqueue and a dequeue of one queue in
@@ -170,10 +195,11 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/ibuf``) drives the reduced build against a Python model of the queues
-written from this guide and the interface specification. The checker ``afa_ibuf_check`` is bound in
+written from this guide and the interface specification. The model checks every announcement's
+length, group and number. The checker ``afa_ibuf_check`` is bound in
 and checks buffer conservation (free + queued + in flight = ``ibufs``), buffer ownership on every
 pop, push and write, bank steering, the yield condition, and the handshakes. The following tests
-were run, all passing.
+were run, all passing. No test runs a flush across a read yield.
 
 .. list-table::
    :header-rows: 1
@@ -204,7 +230,16 @@ were run, all passing.
      - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
    * - ``head_announcements_back_to_back``
      - 40 single-cell packets and 6 three-cell packets of one VOQ sent one a cycle, every packet
-       announced with its length
+       announced with its length and number
+   * - ``announcements_run_ahead``
+     - 227 packets of one and two cells (300 cells) queued on one VOQ, exactly 16 announced before
+       any dequeue, then one dequeue a cycle, and every packet *n* + 16 announced exactly six
+       cycles after the dequeue of the last cell of packet *n* is accepted
+   * - ``flush_report_window``
+     - eight runs of eight enqueues of one VOQ, one a cycle, each with a flush accepted in a
+       different cycle of the run, ``deq.flushed`` two cycles after acceptance, E at the report equal to the model's
+       E at the flush, exactly the cells with later events left and sent, and every buffer free
+       afterwards
    * - ``reset_mid_traffic``
      - core reset with 199 cells queued, both ready signals low in the first cycle after it, a
        register read in that cycle, then every buffer free and the queues working

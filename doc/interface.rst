@@ -224,6 +224,15 @@ A packet longer than 9,216 bytes is cut at 9,216 bytes. Its 36th cell is poisone
 packet, and its further beats are accepted and discarded without taking buffers. A packet with
 ``abort_packet`` set has its last cell poisoned. A poisoned packet is never delivered.
 
+The scheduler starts a packet only when it knows the packet's length or has a maximum packet of
+credit. For every unicast VOQ it holds the lengths of the last eight complete packets that arrived
+and of every packet that the ingress buffer has announced. The ingress buffer announces a packet
+once it is complete and fewer than 16 earlier packets of its VOQ are still queued
+(``HEAD_LOOKAHEAD``), so the lookahead holds the next 16 packets of the VOQ, whatever the depth of
+its backlog. Sixteen packets last longer than the round trip from a dequeue to the announcement it
+causes, so a VOQ whose credit covers its backlog starts one cell every cycle behind a backlog of any
+depth and any mix of packet sizes.
+
 Packing
 ~~~~~~~
 
@@ -479,6 +488,11 @@ This section gives the outcome wherever two requests can meet on one address or 
 * The enqueue and the dequeue of one VOQ in the same cycle are both served. A dequeue of a VOQ whose
   only cell is being enqueued in that cycle is not issued, because the scheduler only sees a cell
   after its enqueue event.
+* A flush of an aged-out VOQ and enqueues of that VOQ: the flush frees every cell enqueued before
+  the ingress buffer runs it, including cells enqueued after the scheduler issued it, and every
+  freed cell is counted in Q. A cell enqueued in the cycle the flush runs, or later, stays queued
+  and is flushed in turn. After any flush, Q equals E for the cells the flush reached, and
+  ``FREE_BUFFERS`` is back to its value without them once the free path has walked the queue.
 
 Register map
 ------------
