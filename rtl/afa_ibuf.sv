@@ -28,7 +28,9 @@ module afa_ibuf
   localparam int unsigned ROWS = SZ.ibufs / 2;
   localparam int unsigned ROW_AW = $clog2(ROWS);
   localparam int unsigned BUF_AW = $clog2(SZ.ibufs);
-  localparam int unsigned ANNOUNCE_DEPTH = 8;
+  // Room for the dequeue side's announcements plus one direct one per multicast class
+  localparam int unsigned ANNOUNCE_DEPTH = 16;
+  localparam int unsigned ANNOUNCE_AW = $clog2(ANNOUNCE_DEPTH);
   localparam logic [15:0] RESERVE_DEFAULT = 16'd40;
   localparam logic [15:0] DEPTH_LIMIT_DEFAULT = (SZ.ibufs > 1024) ? 16'd1024 : 16'(SZ.ibufs / 2);
 
@@ -131,6 +133,7 @@ module afa_ibuf
   logic                 [           PKT_UNITS_W-1:0]             event_pkt_units;
   logic                 [                       2:0]             event_units;
   logic                 [               COUNT_W-1:0]             event_enqueued;
+  logic                                                          event_ahead;
   logic                                                          direct_valid;
   logic                                                          direct_mcast;
   logic                 [                 VOQ_W-1:0]             direct_voq;
@@ -240,6 +243,7 @@ module afa_ibuf
       .event_pkt_units(event_pkt_units),
       .event_units    (event_units),
       .event_enqueued (event_enqueued),
+      .event_ahead    (event_ahead),
       .direct_valid   (direct_valid),
       .direct_mcast   (direct_mcast),
       .direct_voq     (direct_voq),
@@ -395,6 +399,7 @@ module afa_ibuf
   assign qevt.cell_units = event_units;
   assign qevt.pkt_units = event_pkt_units;
   assign qevt.enqueued = event_enqueued;
+  assign qevt.ahead = event_ahead;
 
   // Head announcements, the dequeue side first when both arrive together
   always_ff @(posedge clk) begin
@@ -404,10 +409,10 @@ module afa_ibuf
       announce_count <= '0;
       head.valid     <= 1'b0;
     end else begin
-      announce_write <= announce_write + 3'(announce_valid) + 3'(direct_valid);
-      announce_read <= announce_read + 1'(announce_count != '0);
-      announce_count <= announce_count + 4'(announce_valid) + 4'(direct_valid)
-          - 4'(announce_count != '0);
+      announce_write <= announce_write + ANNOUNCE_AW'(announce_valid) + ANNOUNCE_AW'(direct_valid);
+      announce_read <= announce_read + ANNOUNCE_AW'(announce_count != '0);
+      announce_count <= announce_count + (ANNOUNCE_AW + 1)'(announce_valid)
+          + (ANNOUNCE_AW + 1)'(direct_valid) - (ANNOUNCE_AW + 1)'(announce_count != '0);
       head.valid <= announce_count != '0;
     end
   end
@@ -422,7 +427,7 @@ module afa_ibuf
       };
     end
     if (direct_valid) begin
-      announce_fifo[announce_write+1'(announce_valid)] <= '{
+      announce_fifo[announce_write+ANNOUNCE_AW'(announce_valid)] <= '{
           mcast: direct_mcast,
           voq: direct_voq,
           packet: direct_packet,

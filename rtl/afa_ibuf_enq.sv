@@ -75,6 +75,7 @@ module afa_ibuf_enq
     output logic             [            2:0] event_units,
     output logic             [PKT_UNITS_W-1:0] event_pkt_units,
     output logic             [    COUNT_W-1:0] event_enqueued,
+    output logic                               event_ahead,
     output logic                               direct_valid,
     output logic                               direct_mcast,
     output logic             [      VOQ_W-1:0] direct_voq,
@@ -164,8 +165,9 @@ module afa_ibuf_enq
     cell_units = 3'((10'(meta_1.length) + 10'd63) >> 6);
   end
 
-  // Announce a packet now when it is within the lookahead of the head, or else store it at the
-  // last buffer of the packet one lookahead earlier, whose dequeue announces it
+  // A packet within the lookahead of the head is known to the scheduler from its enqueue event,
+  // and a multicast one is announced at once. A deeper packet is stored at the last buffer of the
+  // packet one lookahead earlier, whose dequeue announces it.
   always_comb begin
     lookahead = meta_1.mcast ? TOTAL_W'(1) : TOTAL_W'(HEAD_LOOKAHEAD);
     end_slot = meta_1.mcast ? '0 : state.count.packets[AHEAD_W-1:0];
@@ -311,7 +313,7 @@ module afa_ibuf_enq
       link_write   <= valid_1 && !to_empty;
       packet_write <= valid_1 && meta_1.eop && !direct;
       event_valid  <= valid_1;
-      direct_valid <= valid_1 && direct;
+      direct_valid <= valid_1 && direct && meta_1.mcast;
     end
   end
 
@@ -327,6 +329,7 @@ module afa_ibuf_enq
     event_pkt_units <= meta_1.pkt_units;
     event_units     <= cell_units;
     event_enqueued  <= next_state.enqueued;
+    event_ahead     <= meta_1.eop && direct && !meta_1.mcast;
     direct_mcast    <= meta_1.mcast;
     direct_voq      <= meta_1.voq;
     direct_packet   <= '{pkt_units: meta_1.pkt_units, mc_group: meta_1.mc_group};

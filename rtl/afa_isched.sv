@@ -26,8 +26,6 @@ module afa_isched
 
   localparam int unsigned VOQ_IW = $clog2(SZ.voqs);
   localparam int unsigned EOPS_W = 16;
-  localparam int unsigned LENGTHS = 8;
-  localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W;
 
   localparam logic [REG_ADDR_W-1:0] ADDR_CLASS_WEIGHT = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] ADDR_MC_WEIGHT = 16'h0001;
@@ -67,7 +65,7 @@ module afa_isched
   logic [VOQ_IW-1:0] arrival_write_voq;
   logic [COUNT_W-1:0] arrival_write_enqueued;
   logic [EOPS_W-1:0] arrival_write_eops;
-  logic [LENGTHS_W-1:0] arrival_write_lengths;
+  afa_isched_ring_t arrival_write_ring;
   logic arrive_valid;
   logic [VOQ_IW-1:0] arrive_voq;
   logic arrive_sop;
@@ -75,7 +73,8 @@ module afa_isched
   logic [PKT_UNITS_W-1:0] arrive_units;
   logic [COUNT_W-1:0] arrive_enqueued;
   logic [EOPS_W-1:0] arrive_eops;
-  logic [LENGTHS_W-1:0] arrive_lengths;
+  afa_isched_ring_t arrive_ring;
+  logic arrive_ahead;
 
   // Table reads of the start pipeline
   logic table_read;
@@ -83,7 +82,7 @@ module afa_isched
   logic [COUNT_W-1:0] table_credit;
   logic [COUNT_W-1:0] table_enqueued;
   logic [EOPS_W-1:0] table_enq_eops;
-  logic [LENGTHS_W-1:0] table_lengths;
+  afa_isched_ring_t table_arrived;
   logic [COUNT_W-1:0] table_dequeued;
   logic [EOPS_W-1:0] table_deq_eops;
   logic sched_write_valid;
@@ -109,7 +108,6 @@ module afa_isched
   logic [PKT_UNITS_W-1:0] alloc_units;
   afa_isched_ring_t alloc_ring;
   logic [COUNT_W-1:0] alloc_credit;
-  logic [LENGTHS_W-1:0] alloc_lengths;
   logic alloc_accept;
   logic [SZ.voqs-1:0] stream_waiting;
   logic flush_op_valid;
@@ -178,9 +176,8 @@ module afa_isched
   );
 
   afa_isched_queue #(
-      .SZ     (SZ),
-      .EOPS_W (EOPS_W),
-      .LENGTHS(LENGTHS)
+      .SZ    (SZ),
+      .EOPS_W(EOPS_W)
   ) u_queue (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -189,12 +186,12 @@ module afa_isched
       .lookup_voq         (table_voq),
       .lookup_enqueued    (table_enqueued),
       .lookup_eops        (table_enq_eops),
-      .lookup_lengths     (table_lengths),
+      .lookup_ring        (table_arrived),
       .last_write_valid   (arrival_write_valid),
       .last_write_voq     (arrival_write_voq),
       .last_write_enqueued(arrival_write_enqueued),
       .last_write_eops    (arrival_write_eops),
-      .last_write_lengths (arrival_write_lengths),
+      .last_write_ring    (arrival_write_ring),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
       .arrive_sop         (arrive_sop),
@@ -202,7 +199,8 @@ module afa_isched
       .arrive_units       (arrive_units),
       .arrive_enqueued    (arrive_enqueued),
       .arrive_eops        (arrive_eops),
-      .arrive_lengths     (arrive_lengths)
+      .arrive_ahead       (arrive_ahead),
+      .arrive_ring        (arrive_ring)
   );
 
   afa_isched_age #(
@@ -223,9 +221,8 @@ module afa_isched
   );
 
   afa_isched_start #(
-      .SZ     (SZ),
-      .EOPS_W (EOPS_W),
-      .LENGTHS(LENGTHS)
+      .SZ    (SZ),
+      .EOPS_W(EOPS_W)
   ) u_start (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -242,9 +239,10 @@ module afa_isched
       .arrive_valid          (arrive_valid),
       .arrive_voq            (arrive_voq),
       .arrive_sop            (arrive_sop),
+      .arrive_eop            (arrive_eop),
       .arrive_enqueued       (arrive_enqueued),
       .arrive_eops           (arrive_eops),
-      .arrive_lengths        (arrive_lengths),
+      .arrive_ring           (arrive_ring),
       .credit_wake_valid     (credit_wake_valid),
       .credit_wake_voq       (credit_wake_voq),
       .retire_valid          (retire_valid),
@@ -269,7 +267,7 @@ module afa_isched
       .table_credit          (table_credit),
       .table_enqueued        (table_enqueued),
       .table_enq_eops        (table_enq_eops),
-      .table_lengths         (table_lengths),
+      .table_arrived         (table_arrived),
       .table_dequeued        (table_dequeued),
       .table_deq_eops        (table_deq_eops),
       .credit_write_valid    (credit_write_valid),
@@ -279,7 +277,7 @@ module afa_isched
       .arrival_write_voq     (arrival_write_voq),
       .arrival_write_enqueued(arrival_write_enqueued),
       .arrival_write_eops    (arrival_write_eops),
-      .arrival_write_lengths (arrival_write_lengths),
+      .arrival_write_ring    (arrival_write_ring),
       .sched_write_valid     (sched_write_valid),
       .sched_write_voq       (sched_write_voq),
       .sched_write_dequeued  (sched_write_dequeued),
@@ -295,7 +293,6 @@ module afa_isched
       .alloc_units           (alloc_units),
       .alloc_ring            (alloc_ring),
       .alloc_credit          (alloc_credit),
-      .alloc_lengths         (alloc_lengths),
       .alloc_accept          (alloc_accept),
       .stream_waiting        (stream_waiting),
       .flush_op_valid        (flush_op_valid),
@@ -305,9 +302,8 @@ module afa_isched
   );
 
   afa_isched_slots #(
-      .SZ     (SZ),
-      .EOPS_W (EOPS_W),
-      .LENGTHS(LENGTHS)
+      .SZ    (SZ),
+      .EOPS_W(EOPS_W)
   ) u_slots (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -330,7 +326,6 @@ module afa_isched
       .alloc_units        (alloc_units),
       .alloc_ring         (alloc_ring),
       .alloc_credit       (alloc_credit),
-      .alloc_lengths      (alloc_lengths),
       .alloc_accept       (alloc_accept),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
@@ -338,7 +333,7 @@ module afa_isched
       .arrive_units       (arrive_units),
       .arrive_enqueued    (arrive_enqueued),
       .arrive_eops        (arrive_eops),
-      .arrive_lengths     (arrive_lengths),
+      .arrive_ahead       (arrive_ahead),
       .credit_write_valid (credit_write_valid),
       .credit_write_voq   (credit_write_voq),
       .credit_write_value (credit_write_value),

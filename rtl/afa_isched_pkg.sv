@@ -40,4 +40,18 @@ package afa_isched_pkg;
     return result;
   endfunction
 
+  // Take for each entry the arrived length of the packet due there, or else the announced one. The
+  // packet due at entry i is the one numbered from first up to first + HEAD_LOOKAHEAD - 1.
+  function automatic afa_isched_ring_t ring_merge(input afa_isched_ring_t arrived,
+                                                  input afa_isched_ring_t announced,
+                                                  input logic [PKT_COUNT_W-1:0] first);
+    afa_isched_ring_t result;
+    logic [TAG_W-1:0] tag;
+    for (int i = 0; i < HEAD_LOOKAHEAD; i++) begin
+      tag = first[PKT_COUNT_W-1:AHEAD_W] + TAG_W'(AHEAD_W'(i) < first[AHEAD_W-1:0]);
+      result[i] = (arrived[i].valid && arrived[i].tag == tag) ? arrived[i] : announced[i];
+    end
+    return result;
+  endfunction
+
 endpackage

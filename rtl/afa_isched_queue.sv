@@ -2,12 +2,11 @@
 
 module afa_isched_queue
   import afa_pkg::*;
+  import afa_isched_pkg::*;
 #(
-    parameter  afa_size_t   SZ        = SIZE_FULL,
-    parameter  int unsigned EOPS_W    = 16,
-    parameter  int unsigned LENGTHS   = 8,
-    localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
-    localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W
+    parameter  afa_size_t   SZ     = SIZE_FULL,
+    parameter  int unsigned EOPS_W = 16,
+    localparam int unsigned VOQ_IW = $clog2(SZ.voqs)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,46 +14,46 @@ module afa_isched_queue
     afa_qevt_if.sink qevt,
 
     // Second read port for the start pipeline
-    input  logic                 lookup_read,
-    input  logic [   VOQ_IW-1:0] lookup_voq,
-    output logic [  COUNT_W-1:0] lookup_enqueued,
-    output logic [   EOPS_W-1:0] lookup_eops,
-    output logic [LENGTHS_W-1:0] lookup_lengths,
+    input  logic                           lookup_read,
+    input  logic             [ VOQ_IW-1:0] lookup_voq,
+    output logic             [COUNT_W-1:0] lookup_enqueued,
+    output logic             [ EOPS_W-1:0] lookup_eops,
+    output afa_isched_ring_t               lookup_ring,
 
     // Write of the previous cycle, for readers that bypass the RAM
-    output logic                 last_write_valid,
-    output logic [   VOQ_IW-1:0] last_write_voq,
-    output logic [  COUNT_W-1:0] last_write_enqueued,
-    output logic [   EOPS_W-1:0] last_write_eops,
-    output logic [LENGTHS_W-1:0] last_write_lengths,
+    output logic                           last_write_valid,
+    output logic             [ VOQ_IW-1:0] last_write_voq,
+    output logic             [COUNT_W-1:0] last_write_enqueued,
+    output logic             [ EOPS_W-1:0] last_write_eops,
+    output afa_isched_ring_t               last_write_ring,
 
     // Unicast arrival as written this cycle
-    output logic                   arrive_valid,
-    output logic [     VOQ_IW-1:0] arrive_voq,
-    output logic                   arrive_sop,
-    output logic                   arrive_eop,
-    output logic [PKT_UNITS_W-1:0] arrive_units,
-    output logic [    COUNT_W-1:0] arrive_enqueued,
-    output logic [     EOPS_W-1:0] arrive_eops,
-    output logic [  LENGTHS_W-1:0] arrive_lengths
+    output logic                               arrive_valid,
+    output logic             [     VOQ_IW-1:0] arrive_voq,
+    output logic                               arrive_sop,
+    output logic                               arrive_eop,
+    output logic                               arrive_ahead,
+    output logic             [PKT_UNITS_W-1:0] arrive_units,
+    output logic             [    COUNT_W-1:0] arrive_enqueued,
+    output logic             [     EOPS_W-1:0] arrive_eops,
+    output afa_isched_ring_t                   arrive_ring
 );
 
-  localparam int unsigned LANE_W = EOPS_W + LENGTHS_W;
+  localparam int unsigned LANE_W = EOPS_W + $bits(afa_isched_ring_t);
   localparam int unsigned ENTRY_W = COUNT_W + LANE_W;
-  localparam int unsigned SLOT_W = $clog2(LENGTHS);
 
   logic stage0_valid;
   logic [VOQ_IW-1:0] stage0_voq;
   logic stage0_sop;
   logic stage0_eop;
+  logic stage0_ahead;
   logic [COUNT_W-1:0] stage0_enqueued;
   logic [PKT_UNITS_W-1:0] stage0_units;
 
   logic [LANE_W-1:0] lane_rdata;
   logic [ENTRY_W-1:0] lookup_rdata;
   logic [EOPS_W-1:0] old_eops;
-  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] old_lengths;
-  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] new_lengths;
+  afa_isched_ring_t old_ring;
 
   // RAM contents are unknown after reset, so entries never written read as zero
   logic [SZ.voqs-1:0] written;
@@ -71,11 +70,12 @@ module afa_isched_queue
     stage0_voq <= VOQ_IW'(qevt.voq);
     stage0_sop <= qevt.sop;
     stage0_eop <= qevt.eop;
+    stage0_ahead <= qevt.eop && qevt.ahead;
     stage0_enqueued <= qevt.enqueued;
     stage0_units <= qevt.pkt_units;
   end
 
-  // Count the queued ends of packet and keep the last lengths, indexed by end-of-packet count
+  // Count the queued ends of packet and keep the lengths of packets that are never announced
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
       .WIDTH(LANE_W)
@@ -86,7 +86,7 @@ module afa_isched_queue
       .rdata(lane_rdata),
       .write(arrive_valid),
       .waddr(arrive_voq),
-      .wdata({arrive_eops, arrive_lengths})
+      .wdata({arrive_eops, arrive_ring})
   );
 
   afa_ram_1r1w #(
@@ -99,7 +99,7 @@ module afa_isched_queue
       .rdata(lookup_rdata),
       .write(arrive_valid),
       .waddr(arrive_voq),
-      .wdata({arrive_enqueued, arrive_eops, arrive_lengths})
+      .wdata({arrive_enqueued, arrive_eops, arrive_ring})
   );
 
   always_ff @(posedge clk) begin
@@ -113,33 +113,31 @@ module afa_isched_queue
   end
 
   assign lookup_enqueued = lookup_written ? lookup_rdata[ENTRY_W-1:LANE_W] : '0;
-  assign lookup_eops = lookup_written ? lookup_rdata[LANE_W-1:LENGTHS_W] : '0;
-  assign lookup_lengths = lookup_rdata[LENGTHS_W-1:0];
+  assign lookup_eops = lookup_written ? lookup_rdata[LANE_W-1:$bits(afa_isched_ring_t)] : '0;
+  assign lookup_ring = lookup_written ? lookup_rdata[$bits(afa_isched_ring_t)-1:0] : '0;
 
   always_comb begin
     if (last_write_valid && last_write_voq == stage0_voq) begin
       old_eops = last_write_eops;
-      old_lengths = last_write_lengths;
+      old_ring = last_write_ring;
     end else begin
-      old_eops = lane_written ? lane_rdata[LANE_W-1:LENGTHS_W] : '0;
-      old_lengths = lane_rdata[LENGTHS_W-1:0];
+      old_eops = lane_written ? lane_rdata[LANE_W-1:$bits(afa_isched_ring_t)] : '0;
+      old_ring = lane_written ? lane_rdata[$bits(afa_isched_ring_t)-1:0] : '0;
     end
   end
 
-  // Put the packet length in the entry of its end-of-packet count
-  always_comb begin
-    new_lengths = old_lengths;
-    if (stage0_eop) new_lengths[old_eops[SLOT_W-1:0]] = stage0_units;
-  end
-
+  // Put the length of a packet within the lookahead at its packet number
   assign arrive_valid = stage0_valid;
   assign arrive_voq = stage0_voq;
   assign arrive_sop = stage0_sop;
   assign arrive_eop = stage0_eop;
+  assign arrive_ahead = stage0_ahead;
   assign arrive_units = stage0_units;
   assign arrive_enqueued = stage0_enqueued;
   assign arrive_eops = old_eops + EOPS_W'(stage0_eop);
-  assign arrive_lengths = new_lengths;
+  assign arrive_ring = stage0_ahead ? ring_put(
+      old_ring, PKT_COUNT_W'(old_eops), stage0_units
+  ) : old_ring;
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_write_valid <= 1'b0;
@@ -150,7 +148,7 @@ module afa_isched_queue
     last_write_voq <= arrive_voq;
     last_write_enqueued <= arrive_enqueued;
     last_write_eops <= arrive_eops;
-    last_write_lengths <= arrive_lengths;
+    last_write_ring <= arrive_ring;
   end
 
 endmodule

@@ -4,12 +4,10 @@ module afa_isched_slots
   import afa_pkg::*;
   import afa_isched_pkg::*;
 #(
-    parameter  afa_size_t   SZ        = SIZE_FULL,
-    parameter  int unsigned EOPS_W    = 16,
-    parameter  int unsigned LENGTHS   = 8,
-    localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
-    localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W,
-    localparam int unsigned GROUPS    = SZ.voqs / 8
+    parameter  afa_size_t   SZ     = SIZE_FULL,
+    parameter  int unsigned EOPS_W = 16,
+    localparam int unsigned VOQ_IW = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS = SZ.voqs / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +33,6 @@ module afa_isched_slots
     input  logic             [PKT_UNITS_W-1:0] alloc_units,
     input  afa_isched_ring_t                   alloc_ring,
     input  logic             [    COUNT_W-1:0] alloc_credit,
-    input  logic             [  LENGTHS_W-1:0] alloc_lengths,
     output logic                               alloc_accept,
 
     // Arrivals, credits and announcements
@@ -45,7 +42,7 @@ module afa_isched_slots
     input logic [PKT_UNITS_W-1:0] arrive_units,
     input logic [    COUNT_W-1:0] arrive_enqueued,
     input logic [     EOPS_W-1:0] arrive_eops,
-    input logic [  LENGTHS_W-1:0] arrive_lengths,
+    input logic                   arrive_ahead,
     input logic                   credit_write_valid,
     input logic [     VOQ_IW-1:0] credit_write_voq,
     input logic [    COUNT_W-1:0] credit_write_value,
@@ -96,26 +93,24 @@ module afa_isched_slots
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned ENTRY_W = COUNT_W + EOPS_W;
   localparam logic [COUNT_W-1:0] FULL_CELL_UNITS = COUNT_W'(CELL_BYTES / UNIT_BYTES);
-  localparam int unsigned SLOT_W = $clog2(LENGTHS);
   localparam int unsigned NEED_W = PKT_UNITS_W + 1;
 
   typedef struct packed {
-    logic                                valid;
-    logic                                abandon;
-    logic [VOQ_IW-1:0]                   voq;
-    logic [ADAPTER_W-1:0]                dest;
-    logic [COUNT_W-1:0]                  dequeued;
-    logic [EOPS_W-1:0]                   deq_eops;
-    logic [COUNT_W-1:0]                  enqueued;
-    logic [EOPS_W-1:0]                   enq_eops;
-    logic                                known;
-    logic [CELLS_W-1:0]                  total;
-    logic [2:0]                          last_units;
-    logic [CELLS_W-1:0]                  sent;
-    logic                                between;
-    logic [COUNT_W-1:0]                  credit;
-    logic [LENGTHS-1:0][PKT_UNITS_W-1:0] lengths;
-    afa_isched_ring_t                    ring;
+    logic                 valid;
+    logic                 abandon;
+    logic [VOQ_IW-1:0]    voq;
+    logic [ADAPTER_W-1:0] dest;
+    logic [COUNT_W-1:0]   dequeued;
+    logic [EOPS_W-1:0]    deq_eops;
+    logic [COUNT_W-1:0]   enqueued;
+    logic [EOPS_W-1:0]    enq_eops;
+    logic                 known;
+    logic [CELLS_W-1:0]   total;
+    logic [2:0]           last_units;
+    logic [CELLS_W-1:0]   sent;
+    logic                 between;
+    logic [COUNT_W-1:0]   credit;
+    afa_isched_ring_t     ring;
   } slot_t;
 
   typedef struct packed {
@@ -142,7 +137,7 @@ module afa_isched_slots
   logic [SLOTS-1:0] check_valid;
   logic [SLOTS-1:0][VOQ_IW-1:0] check_voq;
   logic [SLOTS-1:0][ADAPTER_W-1:0] check_dest;
-  logic [SLOTS-1:0] check_length_differs;
+  logic [SLOTS-1:0] check_known_twice;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot status
@@ -159,7 +154,7 @@ module afa_isched_slots
   // Next packet of each slot's VOQ
   logic [SLOTS-1:0][EOPS_W-1:0] look_index;
   logic [SLOTS-1:0][EOPS_W-1:0] look_complete;
-  logic [SLOTS-1:0] look_listed;
+  afa_isched_ring_t [SLOTS-1:0] ring_next;
   logic [SLOTS-1:0] look_known;
   logic [SLOTS-1:0][PKT_UNITS_W-1:0] look_units;
   logic [SLOTS-1:0] look_arrival;
@@ -277,15 +272,15 @@ module afa_isched_slots
   //
   // A slot starts the next packet of its VOQ in the cycle it issues the last cell of the current
   // one, when C - Q after that cell covers the next packet's length, or a maximum packet, and no
-  // other VOQ waits for the stream. The length comes from the list of the last eight lengths of
-  // the VOQ (copied at allocation and replaced by each arrival), from an end of packet arriving in
-  // that cycle, or from the ring of announced lengths (copied at allocation and written by each
-  // announcement of the VOQ). The ingress buffer announces each packet once it is within
-  // HEAD_LOOKAHEAD packets of its head, which is further ahead than the round trip from an issue
-  // to the announcement it causes, so a backlog of any depth keeps the ring ahead of the slot. A
-  // slot whose complete next packet is in neither waits between packets, sending nothing, for its
-  // announcement. A waiting slot can still chain a packet that arrives, and when no start is
-  // possible it retires in a cycle with no other retire.
+  // other VOQ waits for the stream. The length comes from an end of packet arriving in that cycle
+  // or from the slot's ring of lengths by packet number. The ring is copied at allocation and
+  // written by every arrival within the lookahead and every announcement of the VOQ. The ingress
+  // buffer tells each packet's length once it is within HEAD_LOOKAHEAD packets of its head, which
+  // is further ahead than the round trip from an issue to the announcement it causes, so a backlog
+  // of any depth keeps the ring ahead of the slot. A slot whose complete next packet is not in the
+  // ring waits between packets, sending nothing, for its announcement. A waiting slot can still
+  // chain a packet that arrives, and when no start is possible it retires in a cycle with no other
+  // retire.
 
   // Look up the length of the packet being learned or the one after the current packet
   always_comb begin
@@ -293,10 +288,8 @@ module afa_isched_slots
       look_index[s] = (slot[s].between || !slot[s].known) ? slot[s].deq_eops :
           slot[s].deq_eops + EOPS_W'(1);
       look_complete[s] = slot[s].enq_eops - look_index[s];
-      look_listed[s] = look_complete[s] != '0 && look_complete[s] <= EOPS_W'(LENGTHS);
-      look_known[s] = look_listed[s] || ring_hit(slot[s].ring, PKT_COUNT_W'(look_index[s]));
-      look_units[s] = look_listed[s] ? slot[s].lengths[look_index[s][SLOT_W-1:0]] :
-          ring_units(slot[s].ring, look_index[s][AHEAD_W-1:0]);
+      look_known[s] = ring_hit(slot[s].ring, PKT_COUNT_W'(look_index[s]));
+      look_units[s] = ring_units(slot[s].ring, look_index[s][AHEAD_W-1:0]);
 
       // Take the end of that packet arriving now at once, to save a cycle
       look_arrival[s] = arrive_valid && arrive_eop && arrive_voq == slot[s].voq
@@ -361,14 +354,23 @@ module afa_isched_slots
     end
   end
 
-  // Compare each announcement with the length kept from the arrivals
+  // Write arrivals within the lookahead and announcements into the ring. An arrival wins an entry
+  // over an announcement in the same cycle, whose packet is then one lookahead older and done.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic [EOPS_W-1:0] complete;
-      complete = slot[s].enq_eops - EOPS_W'(head_number);
-      check_length_differs[s] = slot[s].valid && head_valid && !head_mcast
-          && head_voq == slot[s].voq && complete != '0 && complete <= EOPS_W'(LENGTHS)
-          && slot[s].lengths[head_number[SLOT_W-1:0]] != head_units;
+      ring_next[s] = slot[s].ring;
+      if (head_valid && !head_mcast && head_voq == slot[s].voq)
+        ring_next[s] = ring_put(ring_next[s], head_number, head_units);
+      if (arrive_valid && arrive_ahead && arrive_voq == slot[s].voq)
+        ring_next[s] = ring_put(ring_next[s], PKT_COUNT_W'(arrive_eops - EOPS_W'(1)), arrive_units);
+    end
+  end
+
+  // Expect no packet to be both announced and known from its arrival
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      check_known_twice[s] = slot[s].valid && head_valid && !head_mcast
+          && head_voq == slot[s].voq && ring_hit(slot[s].ring, head_number);
     end
   end
 
@@ -553,12 +555,10 @@ module afa_isched_slots
         if (slot[s].valid && arrive_valid && arrive_voq == slot[s].voq) begin
           slot[s].enqueued <= arrive_enqueued;
           slot[s].enq_eops <= arrive_eops;
-          slot[s].lengths  <= arrive_lengths;
         end
         if (slot[s].valid && credit_write_valid && credit_write_voq == slot[s].voq)
           slot[s].credit <= credit_write_value;
-        if (slot[s].valid && head_valid && !head_mcast && head_voq == slot[s].voq)
-          slot[s].ring <= ring_put(slot[s].ring, head_number, head_units);
+        if (slot[s].valid) slot[s].ring <= ring_next[s];
         if (slot[s].valid && !slot[s].between && !slot[s].known && take_known[s]) begin
           slot[s].known <= 1'b1;
           slot[s].total <= packet_cells(take_units[s]);
@@ -607,7 +607,6 @@ module afa_isched_slots
         slot[spare_index].sent <= '0;
         slot[spare_index].between <= 1'b0;
         slot[spare_index].credit <= alloc_credit;
-        slot[spare_index].lengths <= alloc_lengths;
         slot[spare_index].ring <= alloc_ring;
       end
     end

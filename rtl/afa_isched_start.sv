@@ -4,14 +4,11 @@ module afa_isched_start
   import afa_pkg::*;
   import afa_isched_pkg::*;
 #(
-    parameter  afa_size_t   SZ        = SIZE_FULL,
-    parameter  int unsigned EOPS_W    = 16,
-    parameter  int unsigned LENGTHS   = 8,
-    localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
-    localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W,
-    localparam int unsigned GROUPS    = SZ.voqs / 8,
-    localparam int unsigned GROUP_IW  = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    localparam int unsigned SLOT_W    = $clog2(LENGTHS)
+    parameter  afa_size_t   SZ       = SIZE_FULL,
+    parameter  int unsigned EOPS_W   = 16,
+    localparam int unsigned VOQ_IW   = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS   = SZ.voqs / 8,
+    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,14 +27,15 @@ module afa_isched_start
     output logic [PKT_COUNT_W-1:0] head_number,
 
     // Events that can enable a start
-    input logic                 arrive_valid,
-    input logic [   VOQ_IW-1:0] arrive_voq,
-    input logic                 arrive_sop,
-    input logic [  COUNT_W-1:0] arrive_enqueued,
-    input logic [   EOPS_W-1:0] arrive_eops,
-    input logic [LENGTHS_W-1:0] arrive_lengths,
-    input logic                 credit_wake_valid,
-    input logic [   VOQ_IW-1:0] credit_wake_voq,
+    input logic                           arrive_valid,
+    input logic             [ VOQ_IW-1:0] arrive_voq,
+    input logic                           arrive_sop,
+    input logic                           arrive_eop,
+    input logic             [COUNT_W-1:0] arrive_enqueued,
+    input logic             [ EOPS_W-1:0] arrive_eops,
+    input afa_isched_ring_t               arrive_ring,
+    input logic                           credit_wake_valid,
+    input logic             [ VOQ_IW-1:0] credit_wake_voq,
 
     // Slot retire and flush completion
     input logic                 retire_valid,
@@ -63,26 +61,26 @@ module afa_isched_start
     output logic [COUNT_W-1:0] lookup_dequeued,
 
     // Table read ports and last writes
-    output logic                 table_read,
-    output logic [   VOQ_IW-1:0] table_voq,
-    input  logic [  COUNT_W-1:0] table_credit,
-    input  logic [  COUNT_W-1:0] table_enqueued,
-    input  logic [   EOPS_W-1:0] table_enq_eops,
-    input  logic [LENGTHS_W-1:0] table_lengths,
-    input  logic [  COUNT_W-1:0] table_dequeued,
-    input  logic [   EOPS_W-1:0] table_deq_eops,
-    input  logic                 credit_write_valid,
-    input  logic [   VOQ_IW-1:0] credit_write_voq,
-    input  logic [  COUNT_W-1:0] credit_write_value,
-    input  logic                 arrival_write_valid,
-    input  logic [   VOQ_IW-1:0] arrival_write_voq,
-    input  logic [  COUNT_W-1:0] arrival_write_enqueued,
-    input  logic [   EOPS_W-1:0] arrival_write_eops,
-    input  logic [LENGTHS_W-1:0] arrival_write_lengths,
-    input  logic                 sched_write_valid,
-    input  logic [   VOQ_IW-1:0] sched_write_voq,
-    input  logic [  COUNT_W-1:0] sched_write_dequeued,
-    input  logic [   EOPS_W-1:0] sched_write_eops,
+    output logic                           table_read,
+    output logic             [ VOQ_IW-1:0] table_voq,
+    input  logic             [COUNT_W-1:0] table_credit,
+    input  logic             [COUNT_W-1:0] table_enqueued,
+    input  logic             [ EOPS_W-1:0] table_enq_eops,
+    input  afa_isched_ring_t               table_arrived,
+    input  logic             [COUNT_W-1:0] table_dequeued,
+    input  logic             [ EOPS_W-1:0] table_deq_eops,
+    input  logic                           credit_write_valid,
+    input  logic             [ VOQ_IW-1:0] credit_write_voq,
+    input  logic             [COUNT_W-1:0] credit_write_value,
+    input  logic                           arrival_write_valid,
+    input  logic             [ VOQ_IW-1:0] arrival_write_voq,
+    input  logic             [COUNT_W-1:0] arrival_write_enqueued,
+    input  logic             [ EOPS_W-1:0] arrival_write_eops,
+    input  afa_isched_ring_t               arrival_write_ring,
+    input  logic                           sched_write_valid,
+    input  logic             [ VOQ_IW-1:0] sched_write_voq,
+    input  logic             [COUNT_W-1:0] sched_write_dequeued,
+    input  logic             [ EOPS_W-1:0] sched_write_eops,
 
     // Slot allocation
     output logic                               alloc_valid,
@@ -96,7 +94,6 @@ module afa_isched_start
     output logic             [PKT_UNITS_W-1:0] alloc_units,
     output afa_isched_ring_t                   alloc_ring,
     output logic             [    COUNT_W-1:0] alloc_credit,
-    output logic             [  LENGTHS_W-1:0] alloc_lengths,
     input  logic                               alloc_accept,
 
     // VOQs waiting for a stream held by another VOQ
@@ -114,11 +111,10 @@ module afa_isched_start
   // Stage 0 finds one candidate group per class in flops, stage 1 picks the class and clears the
   // candidate bit, stage 2 reads the count tables, stages 3 and 4 each fold in the table writes of
   // the cycle before, and stage 4 decides. Bypasses are by VOQ at stages 3 and 4: C from the credit
-  // lane, E, its end-of-packet count and the list of the last eight packet lengths from the arrival
-  // lane, Q and its end-of-packet count from the issue stage, and the ring of announced lengths.
-  // The head length comes from the list while the head is among the last eight complete packets,
-  // and from the ring otherwise. The arrival and announcement of the deciding cycle go straight
-  // into the new slot. Any write in the deciding cycle that can allow a start also sets the
+  // lane, E, its end-of-packet count and the ring of lengths that arrived within the lookahead from
+  // the arrival lane, Q and its end-of-packet count from the issue stage, and the ring of announced
+  // lengths. The head length comes from either ring, and the new slot takes the two merged. The
+  // arrival and announcement of the deciding cycle go straight into the new slot. Any write in the deciding cycle that can allow a start also sets the
   // candidate bit, so the VOQ is decided again.
   //
   // This pipeline starts only the first packet of a run. The slot then starts each following
@@ -189,7 +185,7 @@ module afa_isched_start
   logic [COUNT_W-1:0] stage3_dequeued;
   logic [EOPS_W-1:0] stage3_deq_eops;
   afa_isched_ring_t stage3_ring;
-  logic [LENGTHS_W-1:0] stage3_lengths;
+  afa_isched_ring_t stage3_arrived;
 
   logic [COUNT_W-1:0] stage4_credit_q;
   logic [COUNT_W-1:0] stage4_enqueued_q;
@@ -197,7 +193,7 @@ module afa_isched_start
   logic [COUNT_W-1:0] stage4_dequeued_q;
   logic [EOPS_W-1:0] stage4_deq_eops_q;
   afa_isched_ring_t stage4_ring_q;
-  logic [LENGTHS_W-1:0] stage4_lengths_q;
+  afa_isched_ring_t stage4_arrived_q;
 
   logic [COUNT_W-1:0] stage4_credit;
   logic [COUNT_W-1:0] stage4_enqueued;
@@ -205,22 +201,19 @@ module afa_isched_start
   logic [COUNT_W-1:0] stage4_dequeued;
   logic [EOPS_W-1:0] stage4_deq_eops;
   afa_isched_ring_t stage4_ring;
-  logic [LENGTHS_W-1:0] stage4_lengths;
+  afa_isched_ring_t stage4_arrived;
 
   logic [COUNT_W-1:0] credit_margin;
   logic present;
-  logic [EOPS_W-1:0] complete_count;
-  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] stage4_length_list;
-  logic length_listed;
+  logic [PKT_COUNT_W-1:0] head_packet;
+  logic length_arrived;
   logic length_known;
   logic [PKT_UNITS_W-1:0] length_units;
-  logic [PKT_UNITS_W-1:0] ring_length;
-  logic [PKT_UNITS_W-1:0] alloc_ring_length;
+  afa_isched_ring_t alloc_arrived;
+  afa_isched_ring_t alloc_announced;
+  logic alloc_from_arrival;
   logic alloc_arrival;
   logic alloc_head;
-  logic [EOPS_W-1:0] alloc_complete;
-  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] alloc_length_list;
-  logic alloc_listed;
   logic rule_complete;
   logic rule_arriving;
   logic rule_idle;
@@ -423,12 +416,12 @@ module afa_isched_start
     stage3_dequeued = table_dequeued;
     stage3_deq_eops = table_deq_eops;
     stage3_ring = ring_read_written ? ring_rdata : '0;
-    stage3_lengths = table_lengths;
+    stage3_arrived = table_arrived;
     if (credit_write_valid && credit_write_voq == stage3_voq) stage3_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage3_voq) begin
       stage3_enqueued = arrival_write_enqueued;
       stage3_enq_eops = arrival_write_eops;
-      stage3_lengths  = arrival_write_lengths;
+      stage3_arrived  = arrival_write_ring;
     end
     if (sched_write_valid && sched_write_voq == stage3_voq) begin
       stage3_dequeued = sched_write_dequeued;
@@ -445,7 +438,7 @@ module afa_isched_start
     stage4_dequeued_q <= stage3_dequeued;
     stage4_deq_eops_q <= stage3_deq_eops;
     stage4_ring_q <= stage3_ring;
-    stage4_lengths_q <= stage3_lengths;
+    stage4_arrived_q <= stage3_arrived;
   end
 
   // Add the writes of the next cycle
@@ -456,12 +449,12 @@ module afa_isched_start
     stage4_dequeued = stage4_dequeued_q;
     stage4_deq_eops = stage4_deq_eops_q;
     stage4_ring = stage4_ring_q;
-    stage4_lengths = stage4_lengths_q;
+    stage4_arrived = stage4_arrived_q;
     if (credit_write_valid && credit_write_voq == stage4_voq) stage4_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage4_voq) begin
       stage4_enqueued = arrival_write_enqueued;
       stage4_enq_eops = arrival_write_eops;
-      stage4_lengths  = arrival_write_lengths;
+      stage4_arrived  = arrival_write_ring;
     end
     if (sched_write_valid && sched_write_voq == stage4_voq) begin
       stage4_dequeued = sched_write_dequeued;
@@ -471,14 +464,13 @@ module afa_isched_start
       stage4_ring = ring_put(stage4_ring, last_head_number, last_head_units);
   end
 
-  // Take the head length from the arrival list, or else from the ring
-  assign complete_count = stage4_enq_eops - stage4_deq_eops;
-  assign stage4_length_list = stage4_lengths;
-  assign length_listed = complete_count != '0 && complete_count <= EOPS_W'(LENGTHS);
-  assign length_known = length_listed || ring_hit(stage4_ring, PKT_COUNT_W'(stage4_deq_eops));
-  assign ring_length = ring_units(stage4_ring, stage4_deq_eops[AHEAD_W-1:0]);
-  assign length_units = length_listed ? stage4_length_list[stage4_deq_eops[SLOT_W-1:0]] :
-      ring_length;
+  // Take the head length from either ring
+  assign head_packet = PKT_COUNT_W'(stage4_deq_eops);
+  assign length_arrived = ring_hit(stage4_arrived, head_packet);
+  assign length_known = length_arrived || ring_hit(stage4_ring, head_packet);
+  assign length_units = ring_units(
+      length_arrived ? stage4_arrived : stage4_ring, head_packet[AHEAD_W-1:0]
+  );
 
   // Apply the start rule
   assign credit_margin = stage4_credit - stage4_dequeued;
@@ -501,17 +493,17 @@ module afa_isched_start
   assign alloc_head = head_unicast && head_voq == stage4_voq;
   assign alloc_enqueued = alloc_arrival ? arrive_enqueued : stage4_enqueued;
   assign alloc_enq_eops = alloc_arrival ? arrive_eops : stage4_enq_eops;
-  assign alloc_lengths = alloc_arrival ? arrive_lengths : stage4_lengths;
   assign alloc_credit = stage4_credit;
-  assign alloc_ring = alloc_head ? ring_put(stage4_ring, head_number, head_units) : stage4_ring;
-
-  assign alloc_complete = alloc_enq_eops - stage4_deq_eops;
-  assign alloc_length_list = alloc_lengths;
-  assign alloc_listed = alloc_complete != '0 && alloc_complete <= EOPS_W'(LENGTHS);
-  assign alloc_known = alloc_listed || ring_hit(alloc_ring, PKT_COUNT_W'(stage4_deq_eops));
-  assign alloc_ring_length = ring_units(alloc_ring, stage4_deq_eops[AHEAD_W-1:0]);
-  assign alloc_units = alloc_listed ? alloc_length_list[stage4_deq_eops[SLOT_W-1:0]] :
-      alloc_ring_length;
+  assign alloc_arrived = alloc_arrival ? arrive_ring : stage4_arrived;
+  assign alloc_announced = alloc_head ? ring_put(
+      stage4_ring, head_number, head_units
+  ) : stage4_ring;
+  assign alloc_ring = ring_merge(alloc_arrived, alloc_announced, head_packet);
+  assign alloc_from_arrival = ring_hit(alloc_arrived, head_packet);
+  assign alloc_known = alloc_from_arrival || ring_hit(alloc_announced, head_packet);
+  assign alloc_units = ring_units(
+      alloc_from_arrival ? alloc_arrived : alloc_announced, head_packet[AHEAD_W-1:0]
+  );
 
   assign start_now = alloc_valid && alloc_accept;
   assign start_retry = stage4_valid && stage4_op == OP_START && rule_met && !start_now;
@@ -540,7 +532,7 @@ module afa_isched_start
       empty <= '1;
     end else begin
       if (stage1_take_start) start_candidate[stage1_start_voq] <= 1'b0;
-      if (arrive_valid && empty[arrive_voq]) start_candidate[arrive_voq] <= 1'b1;
+      if (arrive_valid && (empty[arrive_voq] || arrive_eop)) start_candidate[arrive_voq] <= 1'b1;
       if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
       if (head_unicast) start_candidate[head_voq] <= 1'b1;
       if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;

@@ -42,7 +42,7 @@ module afa_ibuf_check
     input logic        [        2:0] flushes_in_flight,
     input logic        [        2:0] flush_queued,
     input logic                      walk_busy,
-    input logic        [        3:0] announce_count
+    input logic        [        4:0] announce_count
 );
 
   localparam int unsigned TALLY_W = BUF_AW + 2;
@@ -191,7 +191,7 @@ module afa_ibuf_check
   else $error("transfer accepted while the queue tables are cleared");
 
   property announcements_fit;
-    @(posedge clk) disable iff (!rst_n) announce_count <= 4'd8;
+    @(posedge clk) disable iff (!rst_n) announce_count <= 5'd16;
   endproperty
   assert property (announcements_fit)
   else $error("head announcement queue overflowed");

@@ -40,7 +40,7 @@ module afa_isched_check
     input logic [SLOTS-1:0] slot_valid,
     input logic [SLOTS-1:0][VOQ_IW-1:0] slot_voq,
     input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest,
-    input logic [SLOTS-1:0] slot_length_differs
+    input logic [SLOTS-1:0] slot_known_twice
 );
 
   logic [255:0] dest_ok_before;
@@ -89,8 +89,12 @@ module afa_isched_check
   else $error("dequeue FIFO overflow");
 
   // Announce the same length that arrived with the end of packet
-  assert property (@(posedge clk) disable iff (!rst_n) slot_length_differs == '0)
-  else $error("announced length differs from the arrival's, slots %b", slot_length_differs);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_known_twice == '0)
+  else
+    $error(
+        "packet announced although its length arrived within the lookahead, slots %b",
+        slot_known_twice
+    );
 
   // Allow one slot per VOQ and per stream, each marked active
   always_ff @(posedge clk) begin
@@ -117,33 +121,33 @@ endmodule
 bind afa_isched afa_isched_check #(
     .SZ(SZ)
 ) u_isched_check (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .deq_valid          (deq.valid),
-    .deq_ready          (deq.ready),
-    .deq_op             (deq.op),
-    .deq_mcast          (deq.mcast),
-    .deq_voq            (deq.voq),
-    .deq_link           (deq.link),
-    .pick_valid         (pick.valid),
-    .pick_mcast         (pick.mcast),
-    .pick_dest          (pick.dest),
-    .pick_mc_link       (pick.mc_link),
-    .dest_ok            (pick.dest_ok),
-    .link_ok            (pick.link_ok),
-    .credit_valid       (credit_rx.valid),
-    .credit_ready       (credit_rx.ready),
-    .credit_payload     (credit_rx.payload),
-    .flush_to_credit    (flush_done_valid),
-    .credit_flush_held  (u_credit.flush_held),
-    .flush_op_valid     (flush_op_valid),
-    .slots_flush_held   (flush_slot_busy),
-    .deq_flushed        (deq.flushed),
-    .flush_waiting      (u_slots.flush_waiting),
-    .fifo_count         (u_slots.fifo_count),
-    .active             (u_start.active),
-    .slot_valid         (u_slots.check_valid),
-    .slot_voq           (u_slots.check_voq),
-    .slot_dest          (u_slots.check_dest),
-    .slot_length_differs(u_slots.check_length_differs)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .deq_valid        (deq.valid),
+    .deq_ready        (deq.ready),
+    .deq_op           (deq.op),
+    .deq_mcast        (deq.mcast),
+    .deq_voq          (deq.voq),
+    .deq_link         (deq.link),
+    .pick_valid       (pick.valid),
+    .pick_mcast       (pick.mcast),
+    .pick_dest        (pick.dest),
+    .pick_mc_link     (pick.mc_link),
+    .dest_ok          (pick.dest_ok),
+    .link_ok          (pick.link_ok),
+    .credit_valid     (credit_rx.valid),
+    .credit_ready     (credit_rx.ready),
+    .credit_payload   (credit_rx.payload),
+    .flush_to_credit  (flush_done_valid),
+    .credit_flush_held(u_credit.flush_held),
+    .flush_op_valid   (flush_op_valid),
+    .slots_flush_held (flush_slot_busy),
+    .deq_flushed      (deq.flushed),
+    .flush_waiting    (u_slots.flush_waiting),
+    .fifo_count       (u_slots.fifo_count),
+    .active           (u_start.active),
+    .slot_valid       (u_slots.check_valid),
+    .slot_voq         (u_slots.check_voq),
+    .slot_dest        (u_slots.check_dest),
+    .slot_known_twice (u_slots.check_known_twice)
 );

@@ -15,6 +15,8 @@ interface afa_qevt_if;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PKT_UNITS_W-1:0] pkt_units;  // eop only
   logic [    COUNT_W-1:0] enqueued;  // new cumulative E, unicast only
+  // Unicast eop only, the packet is within the lookahead of its head and is never announced
+  logic                   ahead;
 
   modport source(
       output valid,
@@ -24,7 +26,8 @@ interface afa_qevt_if;
       output eop,
       output cell_units,
       output pkt_units,
-      output enqueued
+      output enqueued,
+      output ahead
   );
   modport sink(
       input valid,
@@ -34,6 +37,7 @@ interface afa_qevt_if;
       input eop,
       input cell_units,
       input pkt_units,
-      input enqueued
+      input enqueued,
+      input ahead
   );
 endinterface

@@ -30,6 +30,7 @@ module afa_ibuf_tb
     output logic [            2:0] qevt_cell_units,
     output logic [PKT_UNITS_W-1:0] qevt_pkt_units,
     output logic [    COUNT_W-1:0] qevt_enqueued,
+    output logic                   qevt_ahead,
 
     output logic                   head_valid,
     output logic                   head_mcast,
@@ -99,6 +100,7 @@ module afa_ibuf_tb
   assign qevt_cell_units = qevt.cell_units;
   assign qevt_pkt_units = qevt.pkt_units;
   assign qevt_enqueued = qevt.enqueued;
+  assign qevt_ahead = qevt.ahead;
 
   assign head_valid = head.valid;
   assign head_mcast = head.mcast;

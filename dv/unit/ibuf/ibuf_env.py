@@ -105,7 +105,7 @@ class IbufEnv:
                 "sop": int(dut.qevt_sop.value), "eop": int(dut.qevt_eop.value),
                 "cell_units": int(dut.qevt_cell_units.value),
                 "pkt_units": int(dut.qevt_pkt_units.value),
-                "enqueued": int(dut.qevt_enqueued.value),
+                "enqueued": int(dut.qevt_enqueued.value), "ahead": int(dut.qevt_ahead.value),
             }
         if sample["head_valid"]:
             sample["head"] = (int(dut.head_mcast.value), int(dut.head_voq.value),
@@ -150,7 +150,7 @@ class IbufEnv:
                         self.fail(f"enqueue event {name} = {event[name]}, expected {value}")
                 key = queue_of(event["mcast"], event["voq"])
                 self.seen[key] = self.seen.get(key, 0) + 1
-                self.qevt_log.append((self.cycle, key, event["enqueued"]))
+                self.qevt_log.append((self.cycle, key, event["enqueued"], event["ahead"]))
         if sample["deq_flushed"]:
             self.flushed_cycles.append(self.cycle)
         if "head" in sample:
@@ -178,6 +178,7 @@ class IbufEnv:
     # Drive inputs for the next clock edge
     def drive(self, sample):
         dut = self.dut
+        self.model.cycle = self.cycle
         dut.enq_valid.value = 0
         dut.deq_valid.value = 0
         dut.adm_query_valid.value = 0

@@ -8,7 +8,8 @@ MC_QUEUES = 8
 BUFFERS = 512
 COUNT_MASK = (1 << 24) - 1
 PACKET_COUNT_MASK = (1 << 16) - 1
-# Unicast packets are announced this many packets ahead of the head, multicast only at the head
+# A unicast packet within this many packets of the head is told by its enqueue event, a deeper
+# one is announced when it comes within reach; multicast packets are announced at the head
 HEAD_LOOKAHEAD = 16
 
 DEQ_SEND = 0
@@ -61,6 +62,7 @@ class Packet:
     mc_group: int = 0
     complete: bool = False
     announced: bool = False
+    ahead: bool = False
     cells_left: int = 0
     number: int = 0
 
@@ -72,12 +74,14 @@ class QueueState:
     enqueued: int = 0
     completed: int = 0
     done: int = 0
+    last_dequeue: tuple = (-1, 0, False)
 
 
 class IbufModel:
     """Cells per queue in arrival order, cumulative E, and announcements ahead of the head."""
 
     def __init__(self):
+        self.cycle = 0
         self.queues = {}
         self.expected_cells = deque()
         self.expected_events = deque()
@@ -112,11 +116,17 @@ class IbufModel:
             packet.mc_group = meta["mc_group"]
             packet.number = state.completed
             state.completed += 1
+            # The enqueue side sees a dequeue of the same cycle only when it is a flush
+            cycle, done_before, flush = state.last_dequeue
+            done = done_before if cycle == self.cycle and not flush else state.done
+            packet.ahead = key[0] == "uc" and packet.number - done < HEAD_LOOKAHEAD
+        self.expected_events[-1]["ahead"] = int(meta["eop"] and packet.ahead)
         self._announce(key)
 
     def dequeue(self, op, mcast, voq, link):
         key = queue_of(mcast, voq)
         state = self.queue(key)
+        state.last_dequeue = (self.cycle, state.done, op == DEQ_FLUSH)
         if op == DEQ_FLUSH:
             self.queued -= len(state.cells)
             state.cells.clear()
@@ -140,7 +150,7 @@ class IbufModel:
         for packet in state.packets:
             if not packet.complete or packet.number - state.done >= lookahead:
                 break
-            if not packet.announced:
+            if not packet.announced and not packet.ahead:
                 packet.announced = True
                 self.expected_heads[key].append(
                     (packet.units, packet.mc_group, packet.number & PACKET_COUNT_MASK))

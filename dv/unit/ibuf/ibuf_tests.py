@@ -319,8 +319,9 @@ async def reset_mid_traffic(dut):
 
 @cocotb.test()
 async def head_announcements_back_to_back(dut):
-    """Single-cell packets sent one a cycle announce every packet, the deep ones as they move up."""
+    """Single-cell packets sent one a cycle, the first 16 told on enqueue and the rest announced."""
     env = await setup(dut, "heads_back_to_back")
+    key = queue_of(0, 21)
     for _ in range(40):
         env.enq_source.extend(env.make_packet(0, 21, 1))
     for _ in range(6):
@@ -328,14 +329,15 @@ async def head_announcements_back_to_back(dut):
     await env.drain()
     env.deq_source.extend(env.send(0, 21, 6) for _ in range(58))
     await env.drain()
-    dut._log.info("%d packets announced", env.seen_heads[queue_of(0, 21)])
-    assert env.seen_heads[queue_of(0, 21)] == 46
+    ahead = sum(1 for _, k, _, told in env.qevt_log if k == key and told)
+    dut._log.info("%d packets told on enqueue, %d announced", ahead, env.seen_heads[key])
+    assert ahead == HEAD_LOOKAHEAD and env.seen_heads[key] == 46 - HEAD_LOOKAHEAD
     env.check_clean()
 
 
 @cocotb.test()
 async def announcements_run_ahead(dut):
-    """A unicast packet is announced once it is within the lookahead of the head, at a fixed delay."""
+    """A deep unicast packet is announced when it comes within the lookahead, at a fixed delay."""
     env = await setup(dut, "announcements_ahead")
     voq = 45
     key = queue_of(0, voq)
@@ -344,15 +346,16 @@ async def announcements_run_ahead(dut):
         sizes.append(env.rng.choice((1, 1, 2)))
         env.enq_source.extend(env.make_packet(0, voq, sizes[-1]))
     await env.drain()
-    early = env.seen_heads.get(key, 0)
-    dut._log.info("%d packets in %d cells queued, %d announced before any dequeue", len(sizes),
-                  sum(sizes), early)
-    assert early == HEAD_LOOKAHEAD, f"{early} packets announced ahead of the head"
+    ahead = sum(1 for _, k, _, told in env.qevt_log if k == key and told)
+    dut._log.info("%d packets in %d cells queued, %d told on enqueue, %d announced", len(sizes),
+                  sum(sizes), ahead, env.seen_heads.get(key, 0))
+    assert ahead == HEAD_LOOKAHEAD and not env.seen_heads.get(key), \
+        "packets within the lookahead not told on enqueue, or deeper ones announced early"
 
     dut._log.info("dequeuing one cell a cycle")
     env.deq_source.extend(env.send(0, voq, 2) for _ in range(sum(sizes)))
     await env.drain()
-    assert env.seen_heads[key] == len(sizes), "not every packet was announced"
+    assert env.seen_heads[key] == len(sizes) - HEAD_LOOKAHEAD, "not every deep packet announced"
 
     # Packet n + HEAD_LOOKAHEAD is announced six cycles after the dequeue ending packet n is taken
     sends = [cycle for cycle, op, k, _ in env.command_log if op == DEQ_SEND and k == key]
@@ -384,7 +387,7 @@ async def flush_report_window(dut):
         flush_cycle, model_e = [(c, e) for c, op, k, e in env.command_log
                                 if op == DEQ_FLUSH and k == key][0]
         report = [c for c in env.flushed_cycles if c > flush_cycle][0]
-        events = [(c, e) for c, k, e in env.qevt_log if k == key]
+        events = [(c, e) for c, k, e, _ in env.qevt_log if k == key]
         before = [e for c, e in events if c < report]
         left = [e for c, e in events if c >= report]
         dut._log.info("flush driven in cycle %d, report in cycle %d, E %d at the report, "
@@ -397,4 +400,38 @@ async def flush_report_window(dut):
         env.deq_source.extend(env.send(0, voq, 3) for _ in range(env.available(key)))
         await env.drain()
         await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def announcements_keep_up(dut):
+    """A deep VOQ dequeued at full rate beside arrivals for many shallow queues loses no announcement."""
+    env = await setup(dut, "announcements_keep_up")
+    deep = queue_of(0, 50)
+    for _ in range(180):
+        env.enq_source.extend(env.make_packet(0, 50, 1))
+    await env.drain()
+
+    # Single-cell packets for twelve shallow VOQs and every multicast class, one a cycle
+    dut._log.info("dequeuing the deep VOQ one cell a cycle while 180 packets arrive elsewhere")
+    for index in range(180):
+        if index % 6 == 5:
+            env.enq_source.extend(env.make_packet(1, index % 8, 1, mc_group=index))
+        else:
+            env.enq_source.extend(env.make_packet(0, 51 + index % 12, 1))
+    env.deq_source.extend(env.send(0, 50, 1) for _ in range(180))
+    await env.drain()
+    sends = [cycle for cycle, op, k, _ in env.command_log if op == DEQ_SEND and k == deep]
+    heads = {number: cycle for cycle, k, number in env.head_log if k == deep}
+    delays = [heads[n + HEAD_LOOKAHEAD] - sends[n] for n in range(180 - HEAD_LOOKAHEAD)]
+    dut._log.info("deep announcements %d to %d cycles after their dequeue, %d heads in all",
+                  min(delays), max(delays), len(env.head_log))
+    assert max(delays) <= 6 + 8, "announcements of the deep VOQ fell behind"
+
+    # Empty every queue
+    for key, count in list(env.seen.items()):
+        env.deq_source.extend(env.send(int(key[0] == "mc"), key[1], 2)
+                              for _ in range(env.available(key)))
+    await env.drain()
+    await expect_free(env, BUFFERS)
     env.check_clean()

@@ -4,8 +4,8 @@ module afa_isched_tb
   import afa_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_SMALL,
-    // Number the announcements of each VOQ here and report no flush, for a stand-in buffer that
-    // drives neither head_number nor deq_flushed
+    // Number the announcements of each VOQ here, and report no flush and no arrival within the
+    // lookahead, for a stand-in buffer that announces every packet at the head
     parameter bit COUNT_HEADS = 1'b0
 ) (
     input logic clk,
@@ -23,6 +23,7 @@ module afa_isched_tb
     input logic [            2:0] qevt_cell_units,
     input logic [PKT_UNITS_W-1:0] qevt_pkt_units,
     input logic [    COUNT_W-1:0] qevt_enqueued,
+    input logic                   qevt_ahead,
 
     input logic                   head_valid,
     input logic                   head_mcast,
@@ -101,6 +102,7 @@ module afa_isched_tb
   assign qevt.cell_units = qevt_cell_units;
   assign qevt.pkt_units = qevt_pkt_units;
   assign qevt.enqueued = qevt_enqueued;
+  assign qevt.ahead = COUNT_HEADS ? 1'b0 : qevt_ahead;
 
   assign head.valid = head_valid;
   assign head.mcast = head_mcast;

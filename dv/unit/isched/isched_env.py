@@ -15,7 +15,8 @@ ADAPTERS = 16
 SESSION = 0x5A
 HEAD_DELAY = 3
 DEQUEUE_HEAD_DELAY = 6
-# Unicast packets are announced this many packets ahead of the head, multicast at the head
+# A unicast packet within this many packets of the head is told by its enqueue event, a deeper
+# one is announced when it comes within reach; multicast packets are announced at the head
 HEAD_LOOKAHEAD = 16
 PACKET_COUNT_MASK = (1 << 16) - 1
 WATCHDOG_CYCLES = 60_000
@@ -95,8 +96,8 @@ class IschedEnv:
         dut.age_out_cycles.value = age_out
         dut.mesh_mode.value = 0
         dut.adapter_id.value = 0
-        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready",
-                     "deq_flushed"):
+        for name in ("qevt_valid", "qevt_ahead", "head_valid", "credit_valid", "reg_req",
+                     "deq_ready", "deq_flushed"):
             getattr(dut, name).value = 0
         self.drive_static()
         dut.rst_n.value = 0
@@ -275,6 +276,14 @@ class IschedEnv:
                 packet.head_sent = True
                 self.announcements.append((self.cycle + delay, packet))
 
+    def arrives_ahead(self, key, packet):
+        """A unicast packet completing within the lookahead is told by its enqueue event."""
+        if key[0] == "m" or packet.number - self.done[key] >= HEAD_LOOKAHEAD:
+            return False
+        packet.head_sent = True
+        packet.ahead = True
+        return True
+
     def drive(self):
         dut = self.dut
         # Dequeue handshake of the next edge
@@ -370,9 +379,11 @@ class IschedEnv:
         dut.qevt_cell_units.value = cell_units(packet.units, index)
         dut.qevt_pkt_units.value = packet.units if eop else 0
         dut.qevt_enqueued.value = 0 if packet.mcast else self.model.voq[packet.voq].E
+        dut.qevt_ahead.value = 0
         if eop:
             packet.number = self.completed.get(key, 0)
             self.completed[key] = packet.number + 1
+            dut.qevt_ahead.value = int(self.arrives_ahead(key, packet))
             self.announce_ready(key, HEAD_DELAY)
 
     # Core reset in mid-traffic

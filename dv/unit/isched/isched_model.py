@@ -98,6 +98,10 @@ class SchedulerModel:
             self.error(f"announcement of packet {packet.id} of VOQ {packet.voq} before it "
                        "was complete within the lookahead of the head")
             return
+        if getattr(packet, "ahead", False):
+            self.error(f"announcement of packet {packet.id} of VOQ {packet.voq}, which was "
+                       "told by its enqueue event")
+            return
         packet.announced = True
 
     def credit_cell(self, session, entries):
