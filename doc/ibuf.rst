@@ -3,8 +3,8 @@ Ingress buffer
 
 ``afa_ibuf`` stores every cell that ``afa_pkt_in`` hands over until ``afa_isched`` sends or frees
 it. It keeps one queue per VOQ and one multicast queue per class, tells ``afa_req`` and
-``afa_isched`` about every enqueued cell and every complete packet that comes near the head of its
-queue, and answers the admission query of ``afa_pkt_in``. This guide gives the rules you need to
+``afa_isched`` about every enqueued cell and the length of every complete packet before it reaches
+the head of its queue, and answers the admission query of ``afa_pkt_in``. This guide gives the rules you need to
 drive and check the unit beyond the interface specification.
 
 Buffers and banks
@@ -46,39 +46,49 @@ Enqueue
 admission reserve keeps the buffer far from that limit, so ``afa_pkt_in`` never sees it in
 operation. A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is
 presented in cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new
-cumulative E of the queue. E is kept for multicast queues too, but only the unicast value has a
-meaning.
+cumulative E of the queue, and on the last cell of a packet ``pkt_units`` and ``ahead`` (described
+below). E is kept for multicast queues too, but only the unicast value has a meaning.
 
-Head announcements
-------------------
+Packet lengths ahead of the head
+--------------------------------
 
-Every complete packet is announced on ``head`` once, ahead of its dequeue, so the scheduler always
-knows the lengths of the next packets of a queue it serves. The packets of a queue are numbered by
-their complete packets from reset, and ``head.number`` carries the number (16 bits, wrapping). A
-flush does not change the numbering. ``pkt_units`` and ``mc_group`` are taken from the descriptor
-of the packet's last cell.
+The scheduler learns the length of every complete packet once, before it reaches the head of its
+queue, so it always knows the next packets of a queue it serves. The packets of a queue are
+numbered by complete packets from reset (16 bits, wrapping), and a flush does not change the
+numbering. A unicast packet is within the lookahead when fewer than ``HEAD_LOOKAHEAD`` (16) earlier
+packets of its queue are still queued, and a multicast packet only when it is at the head.
 
-A unicast packet is announced once it is complete and fewer than ``HEAD_LOOKAHEAD`` (16) earlier
-packets of its queue are still queued. That is when its last cell is enqueued while at most 15
-earlier packets wait, or when the last cell of the packet 16 before it is dequeued while it is
-already complete. A multicast packet is announced only at the head, that is with a lookahead of 1.
-Announcements of one queue come in packet order, except that a read yield can let an announcement
-from the enqueue side pass the one before it from the dequeue side. ``afa_isched`` places each
-announcement by its number, so the order does not matter to it.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-The packet table holds the length and group of every complete packet that is deeper than the
-lookahead when its last cell arrives. The entry is kept at the buffer of the last cell of the packet
-one lookahead before it, so the dequeue of that cell reads it. The enqueue side keeps, per queue,
-the last-cell buffers of the latest 16 packets for this (one for a multicast queue). Announcements
-from the two sides pass through an eight-entry queue, the dequeue side first when both arrive in
-one cycle. An announcement caused by an enqueue appears four cycles after the cell is accepted, and
-one caused by a dequeue six cycles after the command is accepted, later only while announcements
-queue up.
+   * - Case
+     - How the length is told
+   * - Unicast packet within the lookahead when its last cell is enqueued
+     - ``qevt.ahead`` is set on the event of its last cell, which carries ``pkt_units``. The
+       packet is never announced on ``head``.
+   * - Unicast packet deeper than that
+     - Announced on ``head`` with its number when the last cell of the packet 16 before it is
+       dequeued
+   * - Multicast packet at the head when its last cell is enqueued
+     - Announced on ``head`` at once
+   * - Multicast packet behind another
+     - Announced on ``head`` when the last cell of the packet before it is dequeued
 
-The two sides can together produce two announcements a cycle, one a cycle each, while the
-interface carries one. The queue absorbs short bursts. A sustained burst, such as a deep queue of
-single-cell packets dequeued at full rate while single-cell packets arrive at full rate for many
-shallow queues, would overflow it, and the checker reports that. No test reaches it.
+``head.number`` carries the packet's number, and ``pkt_units`` and ``mc_group`` are taken from the
+descriptor of its last cell. The enqueue and dequeue sides decide against counts from before the
+cycle, so a packet whose last cell is enqueued in the cycle that the dequeue of the packet 16
+before it commits is announced by the dequeue side.
+
+The packet table holds the length and group of every packet that is announced later, at the buffer
+of the last cell of the packet one lookahead before it (one packet for a multicast queue), so the
+dequeue of that cell reads it. The enqueue side keeps, per queue, the last-cell buffers of the
+latest 16 packets for this. Announcements pass through a 16-entry queue, the dequeue side first
+when both sides announce in one cycle. Unicast announcements come only from dequeues, at most one
+a cycle, and the enqueue side announces at most one multicast packet per class beyond those that
+dequeues have made room for, so the queue cannot overflow. An announcement caused by an enqueue
+appears four cycles after the cell is accepted, and one caused by a dequeue six cycles after the
+command is accepted, later only while announcements queue up.
 
 Dequeue
 -------
@@ -119,8 +129,8 @@ the same cycle never touch the same cell and are both served.
 The free path walks the lanes of a flushed queue and returns one buffer a cycle. It reads next
 pointers only in cycles that the dequeue pipeline leaves free, and it returns a buffer only to a
 bank that the dequeue pipeline is not returning a buffer to in that cycle, so a flush never costs a
-dequeue cycle. Cells of a packet that arrive after the flush stay in the queue, and they are
-announced as a packet when its last cell arrives.
+dequeue cycle. Cells of a packet that arrive after the flush stay in the queue, and the packet's
+length is told like any other when its last cell arrives.
 
 Admission
 ---------
@@ -195,8 +205,8 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/ibuf``) drives the reduced build against a Python model of the queues
-written from this guide and the interface specification. The model checks every announcement's
-length, group and number. The checker ``afa_ibuf_check`` is bound in
+written from this guide and the interface specification. The model checks every event's ``ahead``
+flag and every announcement's length, group and number. The checker ``afa_ibuf_check`` is bound in
 and checks buffer conservation (free + queued + in flight = ``ibufs``), buffer ownership on every
 pop, push and write, bank steering, the yield condition, and the handshakes. The following tests
 were run, all passing. No test runs a flush across a read yield.
@@ -223,18 +233,24 @@ were run, all passing. No test runs a flush across a read yield.
    * - ``flush_frees_queue``
      - flush of a partly sent queue returns every buffer, and the queue works afterwards
    * - ``head_announcements``
-     - only the head packet is announced, the next one when the head packet's last cell leaves
+     - only the head packet of a multicast queue is announced, the next one when the head
+       packet's last cell leaves
    * - ``admission_answers``
      - depth answer two cycles after the query, ``free_low`` against ``RESERVE``
    * - ``stream_one_voq``
      - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
    * - ``head_announcements_back_to_back``
-     - 40 single-cell packets and 6 three-cell packets of one VOQ sent one a cycle, every packet
-       announced with its length and number
+     - 40 single-cell packets and 6 three-cell packets of one VOQ sent one a cycle, the first 16
+       packets told by ``ahead`` and the other 30 announced with length and number
    * - ``announcements_run_ahead``
-     - 227 packets of one and two cells (300 cells) queued on one VOQ, exactly 16 announced before
-       any dequeue, then one dequeue a cycle, and every packet *n* + 16 announced exactly six
-       cycles after the dequeue of the last cell of packet *n* is accepted
+     - 227 packets of one and two cells (300 cells) queued on one VOQ, exactly 16 told by
+       ``ahead`` and none announced before any dequeue, then one dequeue a cycle, and every packet
+       *n* + 16 announced exactly six cycles after the dequeue of the last cell of packet *n* is
+       accepted
+   * - ``announcements_keep_up``
+     - 180 single-cell packets of one VOQ dequeued one a cycle while 180 single-cell packets
+       arrive for twelve other VOQs and four multicast classes, every deep packet announced 6 to
+       14 cycles after its dequeue (6 to 10 measured), and the queue never overflows
    * - ``flush_report_window``
      - eight runs of eight enqueues of one VOQ, one a cycle, each with a flush accepted in a
        different cycle of the run, ``deq.flushed`` two cycles after acceptance, E at the report equal to the model's

@@ -225,13 +225,13 @@ packet, and its further beats are accepted and discarded without taking buffers.
 ``abort_packet`` set has its last cell poisoned. A poisoned packet is never delivered.
 
 The scheduler starts a packet only when it knows the packet's length or has a maximum packet of
-credit. For every unicast VOQ it holds the lengths of the last eight complete packets that arrived
-and of every packet that the ingress buffer has announced. The ingress buffer announces a packet
-once it is complete and fewer than 16 earlier packets of its VOQ are still queued
-(``HEAD_LOOKAHEAD``), so the lookahead holds the next 16 packets of the VOQ, whatever the depth of
-its backlog. Sixteen packets last longer than the round trip from a dequeue to the announcement it
-causes, so a VOQ whose credit covers its backlog starts one cell every cycle behind a backlog of any
-depth and any mix of packet sizes.
+credit. For every unicast VOQ it holds a lookahead of packet lengths by packet number. A packet
+that is complete while fewer than 16 earlier packets of its VOQ are queued (``HEAD_LOOKAHEAD``)
+enters it with its enqueue event, and a deeper one when the ingress buffer dequeues the last cell
+of the packet 16 before it. The lookahead therefore holds the next 16 packets of the VOQ whatever
+the depth of its backlog. Sixteen packets last longer than the round trip from a dequeue to the
+announcement it causes, so a VOQ whose credit covers its backlog starts one cell every cycle behind
+a backlog of any depth and any mix of packet sizes.
 
 Packing
 ~~~~~~~
