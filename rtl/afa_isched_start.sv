@@ -114,8 +114,8 @@ module afa_isched_start
   // lane, E, its end-of-packet count and the ring of lengths that arrived within the lookahead from
   // the arrival lane, Q and its end-of-packet count from the issue stage, and the ring of announced
   // lengths. The head length comes from either ring, and the new slot takes the two merged. The
-  // arrival and announcement of the deciding cycle go straight into the new slot. Any write in the deciding cycle that can allow a start also sets the
-  // candidate bit, so the VOQ is decided again.
+  // arrival and announcement of the deciding cycle go straight into the new slot. Any write in the
+  // deciding cycle that can allow a start also sets the candidate bit, so the VOQ is decided again.
   //
   // This pipeline starts only the first packet of a run. The slot then starts each following
   // packet of its VOQ itself, in the cycle it issues the last cell of the one before, so back-to-
