@@ -2,6 +2,7 @@
 
 module afa_isched
   import afa_pkg::*;
+  import afa_isched_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
@@ -25,8 +26,6 @@ module afa_isched
 
   localparam int unsigned VOQ_IW = $clog2(SZ.voqs);
   localparam int unsigned EOPS_W = 16;
-  localparam int unsigned LENGTHS = 8;
-  localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W;
 
   localparam logic [REG_ADDR_W-1:0] ADDR_CLASS_WEIGHT = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] ADDR_MC_WEIGHT = 16'h0001;
@@ -66,7 +65,7 @@ module afa_isched
   logic [VOQ_IW-1:0] arrival_write_voq;
   logic [COUNT_W-1:0] arrival_write_enqueued;
   logic [EOPS_W-1:0] arrival_write_eops;
-  logic [LENGTHS_W-1:0] arrival_write_lengths;
+  afa_isched_ring_t arrival_write_ring;
   logic arrive_valid;
   logic [VOQ_IW-1:0] arrive_voq;
   logic arrive_sop;
@@ -74,7 +73,8 @@ module afa_isched
   logic [PKT_UNITS_W-1:0] arrive_units;
   logic [COUNT_W-1:0] arrive_enqueued;
   logic [EOPS_W-1:0] arrive_eops;
-  logic [LENGTHS_W-1:0] arrive_lengths;
+  afa_isched_ring_t arrive_ring;
+  logic arrive_ahead;
 
   // Table reads of the start pipeline
   logic table_read;
@@ -82,7 +82,7 @@ module afa_isched
   logic [COUNT_W-1:0] table_credit;
   logic [COUNT_W-1:0] table_enqueued;
   logic [EOPS_W-1:0] table_enq_eops;
-  logic [LENGTHS_W-1:0] table_lengths;
+  afa_isched_ring_t table_arrived;
   logic [COUNT_W-1:0] table_dequeued;
   logic [EOPS_W-1:0] table_deq_eops;
   logic sched_write_valid;
@@ -96,6 +96,7 @@ module afa_isched
   logic [VOQ_IW-1:0] head_voq;
   logic [PKT_UNITS_W-1:0] head_units;
   logic [MC_GROUP_W-1:0] head_group;
+  logic [PKT_COUNT_W-1:0] head_number;
   logic alloc_valid;
   logic [VOQ_IW-1:0] alloc_voq;
   logic [ADAPTER_W-1:0] alloc_dest;
@@ -105,9 +106,8 @@ module afa_isched
   logic [EOPS_W-1:0] alloc_enq_eops;
   logic alloc_known;
   logic [PKT_UNITS_W-1:0] alloc_units;
-  logic alloc_announced;
+  afa_isched_ring_t alloc_ring;
   logic [COUNT_W-1:0] alloc_credit;
-  logic [LENGTHS_W-1:0] alloc_lengths;
   logic alloc_accept;
   logic [SZ.voqs-1:0] stream_waiting;
   logic flush_op_valid;
@@ -120,10 +120,10 @@ module afa_isched
   logic [ADAPTER_W-1:0] retire_dest;
   logic retire_more;
   logic retire_empty;
-  logic retire_announced;
   logic flush_done_valid;
   logic [VOQ_IW-1:0] flush_done_voq;
   logic [COUNT_W-1:0] flush_done_enqueued;
+  logic flush_done_more;
 
   // Age-out
   logic [255:0] reachable;
@@ -176,9 +176,8 @@ module afa_isched
   );
 
   afa_isched_queue #(
-      .SZ     (SZ),
-      .EOPS_W (EOPS_W),
-      .LENGTHS(LENGTHS)
+      .SZ    (SZ),
+      .EOPS_W(EOPS_W)
   ) u_queue (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -187,12 +186,12 @@ module afa_isched
       .lookup_voq         (table_voq),
       .lookup_enqueued    (table_enqueued),
       .lookup_eops        (table_enq_eops),
-      .lookup_lengths     (table_lengths),
+      .lookup_ring        (table_arrived),
       .last_write_valid   (arrival_write_valid),
       .last_write_voq     (arrival_write_voq),
       .last_write_enqueued(arrival_write_enqueued),
       .last_write_eops    (arrival_write_eops),
-      .last_write_lengths (arrival_write_lengths),
+      .last_write_ring    (arrival_write_ring),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
       .arrive_sop         (arrive_sop),
@@ -200,7 +199,8 @@ module afa_isched
       .arrive_units       (arrive_units),
       .arrive_enqueued    (arrive_enqueued),
       .arrive_eops        (arrive_eops),
-      .arrive_lengths     (arrive_lengths)
+      .arrive_ahead       (arrive_ahead),
+      .arrive_ring        (arrive_ring)
   );
 
   afa_isched_age #(
@@ -221,9 +221,8 @@ module afa_isched
   );
 
   afa_isched_start #(
-      .SZ     (SZ),
-      .EOPS_W (EOPS_W),
-      .LENGTHS(LENGTHS)
+      .SZ    (SZ),
+      .EOPS_W(EOPS_W)
   ) u_start (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -231,18 +230,19 @@ module afa_isched
       .group                 (group),
       .head                  (head),
       .dest_startable        (dest_startable),
-      .dest_aged             (dest_aged),
       .head_valid            (head_valid),
       .head_mcast            (head_mcast),
       .head_voq              (head_voq),
       .head_units            (head_units),
       .head_group            (head_group),
+      .head_number           (head_number),
       .arrive_valid          (arrive_valid),
       .arrive_voq            (arrive_voq),
       .arrive_sop            (arrive_sop),
+      .arrive_eop            (arrive_eop),
       .arrive_enqueued       (arrive_enqueued),
       .arrive_eops           (arrive_eops),
-      .arrive_lengths        (arrive_lengths),
+      .arrive_ring           (arrive_ring),
       .credit_wake_valid     (credit_wake_valid),
       .credit_wake_voq       (credit_wake_voq),
       .retire_valid          (retire_valid),
@@ -250,9 +250,9 @@ module afa_isched
       .retire_dest           (retire_dest),
       .retire_more           (retire_more),
       .retire_empty          (retire_empty),
-      .retire_announced      (retire_announced),
       .flush_done_valid      (flush_done_valid),
       .flush_done_voq        (flush_done_voq),
+      .flush_done_more       (flush_done_more),
       .flush_request_valid   (flush_request_valid),
       .flush_request_voq     (flush_request_voq),
       .flush_request_ready   (flush_request_ready),
@@ -267,7 +267,7 @@ module afa_isched
       .table_credit          (table_credit),
       .table_enqueued        (table_enqueued),
       .table_enq_eops        (table_enq_eops),
-      .table_lengths         (table_lengths),
+      .table_arrived         (table_arrived),
       .table_dequeued        (table_dequeued),
       .table_deq_eops        (table_deq_eops),
       .credit_write_valid    (credit_write_valid),
@@ -277,7 +277,7 @@ module afa_isched
       .arrival_write_voq     (arrival_write_voq),
       .arrival_write_enqueued(arrival_write_enqueued),
       .arrival_write_eops    (arrival_write_eops),
-      .arrival_write_lengths (arrival_write_lengths),
+      .arrival_write_ring    (arrival_write_ring),
       .sched_write_valid     (sched_write_valid),
       .sched_write_voq       (sched_write_voq),
       .sched_write_dequeued  (sched_write_dequeued),
@@ -291,9 +291,8 @@ module afa_isched
       .alloc_enq_eops        (alloc_enq_eops),
       .alloc_known           (alloc_known),
       .alloc_units           (alloc_units),
-      .alloc_announced       (alloc_announced),
+      .alloc_ring            (alloc_ring),
       .alloc_credit          (alloc_credit),
-      .alloc_lengths         (alloc_lengths),
       .alloc_accept          (alloc_accept),
       .stream_waiting        (stream_waiting),
       .flush_op_valid        (flush_op_valid),
@@ -303,9 +302,8 @@ module afa_isched
   );
 
   afa_isched_slots #(
-      .SZ     (SZ),
-      .EOPS_W (EOPS_W),
-      .LENGTHS(LENGTHS)
+      .SZ    (SZ),
+      .EOPS_W(EOPS_W)
   ) u_slots (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -326,9 +324,8 @@ module afa_isched
       .alloc_enq_eops     (alloc_enq_eops),
       .alloc_known        (alloc_known),
       .alloc_units        (alloc_units),
-      .alloc_announced    (alloc_announced),
+      .alloc_ring         (alloc_ring),
       .alloc_credit       (alloc_credit),
-      .alloc_lengths      (alloc_lengths),
       .alloc_accept       (alloc_accept),
       .arrive_valid       (arrive_valid),
       .arrive_voq         (arrive_voq),
@@ -336,7 +333,7 @@ module afa_isched
       .arrive_units       (arrive_units),
       .arrive_enqueued    (arrive_enqueued),
       .arrive_eops        (arrive_eops),
-      .arrive_lengths     (arrive_lengths),
+      .arrive_ahead       (arrive_ahead),
       .credit_write_valid (credit_write_valid),
       .credit_write_voq   (credit_write_voq),
       .credit_write_value (credit_write_value),
@@ -345,6 +342,7 @@ module afa_isched
       .head_voq           (head_voq),
       .head_units         (head_units),
       .head_group         (head_group),
+      .head_number        (head_number),
       .flush_op_valid     (flush_op_valid),
       .flush_op_voq       (flush_op_voq),
       .flush_op_enqueued  (flush_op_enqueued),
@@ -355,10 +353,10 @@ module afa_isched
       .retire_dest        (retire_dest),
       .retire_more        (retire_more),
       .retire_empty       (retire_empty),
-      .retire_announced   (retire_announced),
       .flush_done_valid   (flush_done_valid),
       .flush_done_voq     (flush_done_voq),
       .flush_done_enqueued(flush_done_enqueued),
+      .flush_done_more    (flush_done_more),
       .lookup_read        (table_read),
       .lookup_voq         (table_voq),
       .lookup_dequeued    (table_dequeued),

@@ -1,11 +1,13 @@
 """Ingress buffer unit tests."""
 
+import itertools
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from ibuf_env import (ECC_CORRECTED, ECC_UNCORRECTABLE, FREE_BUFFERS, INJECT_IBUF_DATA,
                       INJECT_IBUF_PTR_A, INJECT_IBUF_PTR_B, POINTER_REPAIRED, IbufEnv)
-from ibuf_model import BUFFERS, queue_of
+from ibuf_model import BUFFERS, DEQ_FLUSH, DEQ_SEND, HEAD_LOOKAHEAD, queue_of
 
 
 async def setup(dut, seed):
@@ -317,8 +319,9 @@ async def reset_mid_traffic(dut):
 
 @cocotb.test()
 async def head_announcements_back_to_back(dut):
-    """Single-cell packets sent one a cycle announce every next packet from its lane head."""
+    """Single-cell packets sent one a cycle, the first 16 told on enqueue and the rest announced."""
     env = await setup(dut, "heads_back_to_back")
+    key = queue_of(0, 21)
     for _ in range(40):
         env.enq_source.extend(env.make_packet(0, 21, 1))
     for _ in range(6):
@@ -326,6 +329,109 @@ async def head_announcements_back_to_back(dut):
     await env.drain()
     env.deq_source.extend(env.send(0, 21, 6) for _ in range(58))
     await env.drain()
-    dut._log.info("%d packets announced", env.seen_heads[queue_of(0, 21)])
-    assert env.seen_heads[queue_of(0, 21)] == 46
+    ahead = sum(1 for _, k, _, told in env.qevt_log if k == key and told)
+    dut._log.info("%d packets told on enqueue, %d announced", ahead, env.seen_heads[key])
+    assert ahead == HEAD_LOOKAHEAD and env.seen_heads[key] == 46 - HEAD_LOOKAHEAD
+    env.check_clean()
+
+
+@cocotb.test()
+async def announcements_run_ahead(dut):
+    """A deep unicast packet is announced when it comes within the lookahead, at a fixed delay."""
+    env = await setup(dut, "announcements_ahead")
+    voq = 45
+    key = queue_of(0, voq)
+    sizes = []
+    while sum(sizes) < 300:
+        sizes.append(env.rng.choice((1, 1, 2)))
+        env.enq_source.extend(env.make_packet(0, voq, sizes[-1]))
+    await env.drain()
+    ahead = sum(1 for _, k, _, told in env.qevt_log if k == key and told)
+    dut._log.info("%d packets in %d cells queued, %d told on enqueue, %d announced", len(sizes),
+                  sum(sizes), ahead, env.seen_heads.get(key, 0))
+    assert ahead == HEAD_LOOKAHEAD and not env.seen_heads.get(key), \
+        "packets within the lookahead not told on enqueue, or deeper ones announced early"
+
+    dut._log.info("dequeuing one cell a cycle")
+    env.deq_source.extend(env.send(0, voq, 2) for _ in range(sum(sizes)))
+    await env.drain()
+    assert env.seen_heads[key] == len(sizes) - HEAD_LOOKAHEAD, "not every deep packet announced"
+
+    # Packet n + HEAD_LOOKAHEAD is announced six cycles after the dequeue ending packet n is taken
+    sends = [cycle for cycle, op, k, _ in env.command_log if op == DEQ_SEND and k == key]
+    ends = list(itertools.accumulate(sizes))
+    heads = {number: cycle for cycle, k, number in env.head_log if k == key}
+    delays = [heads[n + HEAD_LOOKAHEAD] - sends[ends[n] - 1]
+              for n in range(len(sizes) - HEAD_LOOKAHEAD)]
+    dut._log.info("announcement %d to %d cycles after the dequeue that brings it within reach",
+                  min(delays), max(delays))
+    assert set(delays) == {6}, f"announcement delays {sorted(set(delays))}"
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def flush_report_window(dut):
+    """deq.flushed separates the enqueue events of the cells a flush freed from those it left."""
+    env = await setup(dut, "flush_report")
+    for offset in range(8):
+        voq = 100 + offset
+        key = queue_of(0, voq)
+        env.enq_source.extend(env.make_packet(0, voq, 3) + env.make_packet(0, voq, 2))
+        await env.drain()
+
+        # One cell a cycle for eight cycles, the flush in any one of them
+        env.enq_source.extend(cell for _ in range(4) for cell in env.make_packet(0, voq, 2))
+        env.deq_source.extend([None] * offset + [env.flush(0, voq)])
+        await env.drain()
+        flush_cycle, model_e = [(c, e) for c, op, k, e in env.command_log
+                                if op == DEQ_FLUSH and k == key][0]
+        report = [c for c in env.flushed_cycles if c > flush_cycle][0]
+        events = [(c, e) for c, k, e, _ in env.qevt_log if k == key]
+        before = [e for c, e in events if c < report]
+        left = [e for c, e in events if c >= report]
+        dut._log.info("flush driven in cycle %d, report in cycle %d, E %d at the report, "
+                      "%d cells left", flush_cycle, report, before[-1], len(left))
+        assert report == flush_cycle + 2, "deq.flushed not two cycles after the flush was taken"
+        assert before[-1] == model_e, f"E {before[-1]} before the report, {model_e} flushed"
+        assert len(left) == env.available(key), "cells left do not match the report"
+
+        # The cells left are sent, the freed ones never
+        env.deq_source.extend(env.send(0, voq, 3) for _ in range(env.available(key)))
+        await env.drain()
+        await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def announcements_keep_up(dut):
+    """A deep VOQ dequeued at full rate beside arrivals for many shallow queues loses no announcement."""
+    env = await setup(dut, "announcements_keep_up")
+    deep = queue_of(0, 50)
+    for _ in range(180):
+        env.enq_source.extend(env.make_packet(0, 50, 1))
+    await env.drain()
+
+    # Single-cell packets for twelve shallow VOQs and every multicast class, one a cycle
+    dut._log.info("dequeuing the deep VOQ one cell a cycle while 180 packets arrive elsewhere")
+    for index in range(180):
+        if index % 6 == 5:
+            env.enq_source.extend(env.make_packet(1, index % 8, 1, mc_group=index))
+        else:
+            env.enq_source.extend(env.make_packet(0, 51 + index % 12, 1))
+    env.deq_source.extend(env.send(0, 50, 1) for _ in range(180))
+    await env.drain()
+    sends = [cycle for cycle, op, k, _ in env.command_log if op == DEQ_SEND and k == deep]
+    heads = {number: cycle for cycle, k, number in env.head_log if k == deep}
+    delays = [heads[n + HEAD_LOOKAHEAD] - sends[n] for n in range(180 - HEAD_LOOKAHEAD)]
+    dut._log.info("deep announcements %d to %d cycles after their dequeue, %d heads in all",
+                  min(delays), max(delays), len(env.head_log))
+    assert max(delays) <= 6 + 8, "announcements of the deep VOQ fell behind"
+
+    # Empty every queue
+    for key, count in list(env.seen.items()):
+        env.deq_source.extend(env.send(int(key[0] == "mc"), key[1], 2)
+                              for _ in range(env.available(key)))
+    await env.drain()
+    await expect_free(env, BUFFERS)
     env.check_clean()
