@@ -309,6 +309,10 @@ Window 8, afa_reorder
    * - ``0x006``
      - ``RESYNCS``
      - counter
+   * - ``0x007``
+     - ``MC_TABLE_DROPS``
+     - counter of multicast packets discarded because their first cell found the reassembly
+       table full
 
 Window 9, afa_ebuf
 ~~~~~~~~~~~~~~~~~~

@@ -146,9 +146,10 @@ Multicast cells are not sequenced. They are reassembled in an eight-entry associ
 by (source, class, packet tag), and ``context_id`` of their releases is the entry number. A start
 of packet takes a free entry, and a start of packet that finds its own key discards the old packet
 first. A cell with the next cell index is delivered, and the end of packet frees the entry. A cell
-with another index discards the packet and is dropped. A cell with no entry, or a start of packet
-with no free entry, is dropped. An entry that sees no cell for ``GAP_TIMEOUT`` cycles discards its
-packet.
+with another index discards the packet and is dropped. A cell with no entry is dropped. A start of
+packet that finds no free entry is dropped and counted in ``MC_TABLE_DROPS``, one-cell packets
+included, and the rest of its packet is then dropped for want of an entry. An entry that sees no
+cell for ``GAP_TIMEOUT`` cycles discards its packet.
 
 Reorder registers and events
 ----------------------------
@@ -183,6 +184,9 @@ Window ``WIN_REORDER`` (8). Writes are ignored.
    * - 0x006
      - ``RESYNCS``
      - contexts that began after a skew hold
+   * - 0x007
+     - ``MC_TABLE_DROPS``
+     - multicast packets discarded because their start found the table full
 
 .. list-table::
    :header-rows: 1
@@ -274,6 +278,9 @@ order per context.
        restart found by out-of-window cells
    * - ``duplicates_and_multicast``
      - duplicates behind the window, a whole, a broken and an unfinished multicast packet
+   * - ``mc_table_full``
+     - eight open multicast packets fill the table, three later starts of one, three and five cells
+       are dropped and counted in ``MC_TABLE_DROPS``, and a start after the table drains is taken
    * - ``random_loss``
      - six contexts with skew and 2 percent random loss
    * - ``hot_context``

@@ -37,13 +37,14 @@ module afa_reorder
   localparam int unsigned EVENT_HOLD = 3;
 
   typedef enum logic [REG_ADDR_W-1:0] {
-    REG_RELEASED      = 16'h0000,
-    REG_DUPLICATES    = 16'h0001,
-    REG_GAP_TIMEOUTS  = 16'h0002,
-    REG_OPEN_TIMEOUTS = 16'h0003,
-    REG_STASH_USED    = 16'h0004,
-    REG_HOLD_CYCLES   = 16'h0005,
-    REG_RESYNCS       = 16'h0006
+    REG_RELEASED       = 16'h0000,
+    REG_DUPLICATES     = 16'h0001,
+    REG_GAP_TIMEOUTS   = 16'h0002,
+    REG_OPEN_TIMEOUTS  = 16'h0003,
+    REG_STASH_USED     = 16'h0004,
+    REG_HOLD_CYCLES    = 16'h0005,
+    REG_RESYNCS        = 16'h0006,
+    REG_MC_TABLE_DROPS = 16'h0007
   } reg_addr_e;
 
   function automatic afa_timer_kind_e timer_kind(input afa_ctx_mode_e mode, input logic held,
@@ -306,21 +307,23 @@ module afa_reorder
   // Multicast reassembly
   afa_release_t [LOOKUP_WIDTH-1:0] mc_release;
   logic [LOOKUP_WIDTH-1:0] mc_release_valid;
+  logic mc_table_full_drop;
 
   afa_reorder_mcast u_mcast (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .timeout      (cfg.gap_timeout_cycles),
-      .op_valid     (s2_valid),
-      .op_kind      (s2_op.kind),
-      .op_index     (MC_INDEX_W'(s2_op.context_id)),
-      .op_buffer    (s2_op.buffer),
-      .op_meta      (s2_op.meta),
-      .release_entry(mc_release),
-      .release_valid(mc_release_valid),
-      .expired_valid(mc_timer_valid),
-      .expired_index(mc_timer_index)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .timeout        (cfg.gap_timeout_cycles),
+      .op_valid       (s2_valid),
+      .op_kind        (s2_op.kind),
+      .op_index       (MC_INDEX_W'(s2_op.context_id)),
+      .op_buffer      (s2_op.buffer),
+      .op_meta        (s2_op.meta),
+      .release_entry  (mc_release),
+      .release_valid  (mc_release_valid),
+      .table_full_drop(mc_table_full_drop),
+      .expired_valid  (mc_timer_valid),
+      .expired_index  (mc_timer_index)
   );
 
   // Context and timer write-back
@@ -471,6 +474,7 @@ module afa_reorder
   logic [REG_DATA_W-1:0] open_timeouts;
   logic [REG_DATA_W-1:0] hold_cycles;
   logic [REG_DATA_W-1:0] resyncs;
+  logic [REG_DATA_W-1:0] mc_table_drops;
   logic unicast_counts;
 
   assign unicast_counts = s2_unicast;
@@ -483,6 +487,7 @@ module afa_reorder
       open_timeouts <= '0;
       hold_cycles <= '0;
       resyncs <= '0;
+      mc_table_drops <= '0;
     end else begin
       if (release_pop && (rel.op == REL_DELIVER)) released <= released + 1'b1;
       if (unicast_counts && count_duplicate) duplicates <= duplicates + 1'b1;
@@ -490,6 +495,7 @@ module afa_reorder
       if (unicast_counts && count_open_timeout) open_timeouts <= open_timeouts + 1'b1;
       if (hold) hold_cycles <= hold_cycles + 1'b1;
       if (unicast_counts && count_resync) resyncs <= resyncs + 1'b1;
+      if (mc_table_full_drop) mc_table_drops <= mc_table_drops + 1'b1;
     end
   end
 
@@ -526,6 +532,7 @@ module afa_reorder
           REG_STASH_USED: regs.rdata <= REG_DATA_W'(stash_used);
           REG_HOLD_CYCLES: regs.rdata <= hold_cycles;
           REG_RESYNCS: regs.rdata <= resyncs;
+          REG_MC_TABLE_DROPS: regs.rdata <= mc_table_drops;
           default: regs.rdata <= '0;
         endcase
       end

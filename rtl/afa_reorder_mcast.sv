@@ -17,6 +17,7 @@ module afa_reorder_mcast
     input  afa_rx_meta_t                    op_meta,
     output afa_release_t [LOOKUP_WIDTH-1:0] release_entry,
     output logic         [LOOKUP_WIDTH-1:0] release_valid,
+    output logic                            table_full_drop,
 
     // Entry past its timeout
     output logic                  expired_valid,
@@ -91,6 +92,7 @@ module afa_reorder_mcast
     abort_meta.mcast = 1'b1;
     abort_meta.source = op_meta.source;
     abort_meta.tclass = op_meta.tclass;
+    table_full_drop = 1'b0;
 
     if (op_valid && (op_kind == OP_MCAST)) begin
       release_entry[1].op = REL_DROP;
@@ -118,6 +120,8 @@ module afa_reorder_mcast
               next_cell: cell_index + 1'b1,
               stamp: now
           };
+        end else begin
+          table_full_drop = 1'b1;
         end
       end else if (match && (table_entry[match_index].next_cell == cell_index)) begin
         release_entry[1].op = REL_DELIVER;

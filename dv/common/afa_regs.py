@@ -143,6 +143,7 @@ REORDER_OPEN_TIMEOUTS = address(WIN_REORDER, 0x003)
 REORDER_STASH_USED = address(WIN_REORDER, 0x004)
 REORDER_HOLD_CYCLES = address(WIN_REORDER, 0x005)
 REORDER_RESYNCS = address(WIN_REORDER, 0x006)
+REORDER_MC_TABLE_DROPS = address(WIN_REORDER, 0x007)
 
 # Window 9, afa_ebuf
 EBUF_FREE_BUFFERS = address(WIN_EBUF, 0x000)
@@ -203,6 +204,7 @@ COUNTERS = {
     "gap_timeouts": REORDER_GAP_TIMEOUTS,
     "open_timeouts": REORDER_OPEN_TIMEOUTS,
     "resyncs": REORDER_RESYNCS,
+    "mc_table_drops": REORDER_MC_TABLE_DROPS,
     "ebuf_free": EBUF_FREE_BUFFERS,
     "tx_packets": EBUF_TX_PACKETS,
     "poison_drops": EBUF_POISON_DROPS,

@@ -6,6 +6,7 @@ SEQ_MOD = 1 << 16
 WINDOW = 4096
 OUT_OF_WINDOW_RESYNC = 4
 CLASSES = 8
+MC_ENTRIES = 8
 
 
 @dataclass
@@ -51,7 +52,8 @@ class ReorderModel:
         self.contexts = {}
         self.multicast = {}
         self.releases = []
-        self.counts = {"duplicates": 0, "gap_timeouts": 0, "open_timeouts": 0, "resyncs": 0}
+        self.counts = {"duplicates": 0, "gap_timeouts": 0, "open_timeouts": 0, "resyncs": 0,
+                       "mc_table_drops": 0}
         self.now = 0
 
     # Output helpers
@@ -240,6 +242,11 @@ class ReorderModel:
         key = ("mc", cell.source, cell.tclass, tag)
         entry = self.multicast.get(key)
         if cell.sop:
+            if entry is None and len(self.multicast) >= MC_ENTRIES:
+                # A start with no free entry discards the packet, one-cell packets included
+                self.emit("drop", key, cell)
+                self.counts["mc_table_drops"] += 1
+                return
             if entry is not None:
                 self.emit("abort", key)
             self.emit("deliver", key, cell)

@@ -21,6 +21,7 @@ REG_OPEN_TIMEOUTS = 0x003
 REG_STASH_USED = 0x004
 REG_HOLD_CYCLES = 0x005
 REG_RESYNCS = 0x006
+REG_MC_TABLE_DROPS = 0x007
 
 
 def pack_meta(cell):
@@ -291,7 +292,8 @@ class Bench:
 
     async def check_counters(self, model, names=("duplicates", "gap_timeouts", "open_timeouts", "resyncs")):
         addresses = {"duplicates": REG_DUPLICATES, "gap_timeouts": REG_GAP_TIMEOUTS,
-                     "open_timeouts": REG_OPEN_TIMEOUTS, "resyncs": REG_RESYNCS}
+                     "open_timeouts": REG_OPEN_TIMEOUTS, "resyncs": REG_RESYNCS,
+                     "mc_table_drops": REG_MC_TABLE_DROPS}
         for name in names:
             value = await self.read_register(addresses[name])
             self.dut._log.info("counter %s = %d (model %d)", name, value, model.counts[name])
@@ -534,6 +536,41 @@ async def duplicates_and_multicast(dut):
     model = bench.check()
     assert model.counts["duplicates"] == 2
     await bench.check_counters(model)
+
+
+@cocotb.test()
+async def mc_table_full(dut):
+    """Starts that find the multicast table full are discarded whole and counted."""
+    bench = Bench(dut, "mc_table_full")
+    await bench.start()
+
+    def multicast(source, tclass, tag, first, last, count):
+        return [bench.cell(source, tclass, (tag << 6) | index, index == 0, index == count - 1,
+                           mcast=True, mc_group=9) for index in range(first, last)]
+
+    # Open one packet in every table entry
+    opened = [(source, source % CLASSES, 20 + source) for source in range(8)]
+    bench.send([cell for source, tclass, tag in opened for cell in multicast(source, tclass, tag, 0, 2, 4)])
+    await bench.wait_sent()
+    dut._log.info("eight multicast packets open")
+
+    # Packets of every length that start now find no entry
+    refused = [multicast(10 + index, 3, 40 + index, 0, length, length)
+               for index, length in enumerate((1, 3, 5))]
+    bench.send([cell for packet in refused for cell in packet])
+    await bench.wait_sent()
+
+    # The open packets finish, and a packet started afterwards finds an entry again
+    bench.send([cell for source, tclass, tag in opened for cell in multicast(source, tclass, tag, 2, 4, 4)])
+    bench.send(multicast(12, 6, 60, 0, 3, 3))
+    await bench.wait_sent()
+    await bench.wait_cycles(200)
+    model = bench.check()
+    assert model.counts["mc_table_drops"] == 3, f"model counted {model.counts['mc_table_drops']} table drops"
+    await bench.check_counters(model, names=("mc_table_drops", "duplicates", "gap_timeouts"))
+    delivered = sum(1 for item in bench.released if item["action"] == "deliver")
+    dut._log.info("%d multicast cells delivered, 3 packets refused", delivered)
+    assert delivered == 8 * 4 + 3
 
 
 @cocotb.test()
