@@ -8,4 +8,5 @@ rtl/check/afa_ibuf_check.sv
 rtl/check/afa_reach_check.sv
 rtl/check/afa_esched_check.sv
 rtl/check/afa_isched_check.sv
+rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv

@@ -89,6 +89,9 @@ module afa_ibuf_deq
     logic [VOQ_W-1:0]   voq;
     logic [LINK_W-1:0]  link;
     logic [QADDR_W-1:0] queue_id;
+    logic               walk;
+    logic               by_buffer;
+    logic [IBUF_W-1:0]  buffer;
   } command_t;
 
   typedef struct packed {
@@ -98,6 +101,10 @@ module afa_ibuf_deq
     logic [VOQ_W-1:0]              voq;
     logic [LINK_W-1:0]             link;
     logic [QADDR_W-1:0]            queue_id;
+    logic                          walk;
+    logic                          by_buffer;
+    logic                          release_cell;
+    logic [IBUF_W-1:0]             target;
     logic                          active;
     logic [LANE_W-1:0]             lane;
     afa_ibuf_link_t                head;
@@ -187,11 +194,14 @@ module afa_ibuf_deq
 
   always_ff @(posedge clk) begin
     if (advance && accept) begin
-      stage_1.op       <= deq.op;
-      stage_1.mcast    <= deq.mcast;
-      stage_1.voq      <= deq.voq;
-      stage_1.link     <= deq.link;
-      stage_1.queue_id <= accept_queue;
+      stage_1.op        <= deq.op;
+      stage_1.mcast     <= deq.mcast;
+      stage_1.voq       <= deq.voq;
+      stage_1.link      <= deq.link;
+      stage_1.queue_id  <= accept_queue;
+      stage_1.walk      <= deq.mcast && deq.walk;
+      stage_1.by_buffer <= deq.mcast && deq.by_buffer;
+      stage_1.buffer    <= deq.buffer;
     end
     held <= view;
   end
@@ -248,12 +258,20 @@ module afa_ibuf_deq
         voq: stage_1.voq,
         link: stage_1.link,
         queue_id: stage_1.queue_id,
+        walk: stage_1.walk,
+        by_buffer: stage_1.by_buffer,
         default: '0
     };
     next_1.lane = index[LANE_W-1:0];
     next_1.head = view.head[next_1.lane].valid ? view.head[next_1.lane].entry
                                                : view.first[next_1.lane];
-    next_1.active = stage_1.op != DEQ_FLUSH && queued != '0;
+    next_1.active = stage_1.op != DEQ_FLUSH && queued != '0 && (stage_1.walk || !stage_1.by_buffer);
+
+    // The cell read and freed is the head, or the walked buffer named by the command
+    next_1.release_cell = stage_1.op != DEQ_FLUSH
+        && (stage_1.by_buffer || (next_1.active && !stage_1.walk));
+    next_1.target = stage_1.by_buffer ? stage_1.buffer : next_1.head.buffer;
+
     // Both pipelines commit against counts from before this cycle. An enqueue of the lane successor
     // or of the next last cell in this same cycle is matched here, because the enqueue side links
     // it behind this cell instead of making it a lane head.
@@ -398,10 +416,14 @@ module afa_ibuf_deq
   endfunction
 
   // Read the data row of a sent cell
-  assign read_active = stage[2].valid && stage[2].op == DEQ_SEND && stage[2].active;
-  assign read_bank = stage[2].head.buffer[0];
+  assign read_active = stage[2].valid && stage[2].op == DEQ_SEND && stage[2].release_cell;
+  assign read_bank = stage[2].target[0];
   assign data_read = read_active && advance;
-  assign data_row = stage[2].head.buffer[BUF_AW-1:1];
+  assign data_row = stage[2].target[BUF_AW-1:1];
+
+  // Report a walked multicast cell
+  assign deq.walked = stage[2].valid && stage[2].walk && stage[2].active && advance;
+  assign deq.walked_buffer = stage[2].head.buffer;
 
   // Read the next pointer and the next packet, and free the buffer
   assign link_read = stage[3].valid && stage[3].active && stage[3].successor && advance;
@@ -409,8 +431,8 @@ module afa_ibuf_deq
   assign packet_read = stage[3].valid && stage[3].active && stage[3].announce && advance;
   assign packet_addr = stage[3].next_head.valid ? stage[3].next_head.entry.buffer[BUF_AW-1:0]
                                                 : stage[3].next_first.buffer[BUF_AW-1:0];
-  assign free_push = stage[3].valid && stage[3].active && advance;
-  assign free_buffer = stage[3].head.buffer[BUF_AW-1:0];
+  assign free_push = stage[3].valid && stage[3].release_cell && advance;
+  assign free_buffer = stage[3].target[BUF_AW-1:0];
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -422,7 +444,8 @@ module afa_ibuf_deq
   end
 
   // Send the cell
-  assign icell.valid = stage[4].valid && stage[4].op == DEQ_SEND && stage[4].active && advance;
+  assign icell.valid = stage[4].valid && stage[4].op == DEQ_SEND && stage[4].release_cell
+      && advance;
   assign icell.data = cell_4;
   assign icell.meta = meta_4;
   assign icell.link = stage[4].link;

@@ -8,7 +8,7 @@ module afa_isched
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only identity, mode, session and the age-out time are used here
+    // Only identity, mode, session, the age-out time and the skew hold are used here
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     afa_qevt_if.sink qevt,
@@ -311,6 +311,7 @@ module afa_isched
       .rst_n              (rst_n),
       .class_weight       (class_weight),
       .mc_weight          (mc_weight),
+      .mc_settle_cycles   (cfg.skew_hold_cycles),
       .pick               (pick),
       .deq                (deq),
       .group              (group),

@@ -14,6 +14,7 @@ module afa_isched_slots
     input logic rst_n,
     input logic [7:0][3:0] class_weight,
     input logic [3:0] mc_weight,
+    input logic [15:0] mc_settle_cycles,
 
     afa_pick_if.scheduler pick,
     afa_deq_if.source deq,
@@ -122,6 +123,9 @@ module afa_isched_slots
     logic              mcast;
     logic [VOQ_IW-1:0] voq;
     logic [LINK_W-1:0] link;
+    logic              walk;
+    logic              by_buffer;
+    logic [IBUF_W-1:0] buffer;
   } deq_entry_t;
 
   typedef enum logic [2:0] {
@@ -183,9 +187,14 @@ module afa_isched_slots
   logic [7:0] class_request;
 
   // Multicast lane
-  logic mc_send_ok;
+  logic mc_request;
+  logic mc_walk;
   logic [2:0] mc_class;
+  logic mc_send;
+  logic mc_send_free;
+  logic [IBUF_W-1:0] mc_buffer;
   logic [LINK_W-1:0] mc_link;
+  logic mc_pick;
 
   // Issue choice
   logic deq_space;
@@ -237,6 +246,12 @@ module afa_isched_slots
   logic [VOQ_IW-1:0] stage1_voq;
   logic [ADAPTER_W-1:0] stage1_dest;
   logic [LINK_W-1:0] stage1_mc_link;
+  logic stage1_walk;
+  logic stage1_by_buffer;
+  logic [IBUF_W-1:0] stage1_buffer;
+
+  // The multicast lane reads the buffer of its send from RAM during stage 1
+  assign stage1_buffer = mc_buffer;
   logic table_write;
   logic [VOQ_IW-1:0] table_write_voq;
   logic [COUNT_W-1:0] table_write_dequeued;
@@ -450,24 +465,34 @@ module afa_isched_slots
   assign unicast_index = class_index[class_grant];
 
   // Weigh multicast against unicast
-  afa_isched_mcast u_mcast (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .head_valid (head_valid),
-      .head_mcast (head_mcast),
-      .head_class (head_voq[2:0]),
-      .head_units (head_units),
-      .head_group (head_group),
-      .bucket_link(pick.mc_bucket_link),
-      .link_ok    (pick.link_ok),
-      .send_ok    (mc_send_ok),
-      .send_class (mc_class),
-      .send_link  (mc_link),
-      .sent       (issue == ISSUE_MCAST)
+  afa_isched_mcast #(
+      .SZ(SZ)
+  ) u_mcast (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head_valid   (head_valid),
+      .head_mcast   (head_mcast),
+      .head_class   (head_voq[2:0]),
+      .head_units   (head_units),
+      .head_group   (head_group),
+      .bucket_link  (pick.mc_bucket_link),
+      .link_ok      (pick.link_ok),
+      .settle_cycles(mc_settle_cycles),
+      .request      (mc_request),
+      .walk         (mc_walk),
+      .walk_class   (mc_class),
+      .send         (mc_send),
+      .send_free    (mc_send_free),
+      .send_buffer  (mc_buffer),
+      .send_link    (mc_link),
+      .granted      (issue == ISSUE_MCAST),
+      .walked       (deq.walked),
+      .walked_buffer(deq.walked_buffer)
   );
 
-  assign lane_request = {mc_send_ok, class_grant_valid && unicast_found};
-  assign lane_weight  = {mc_weight, 4'd1};
+  assign mc_pick = mc_send && !mc_send_free;
+  assign lane_request = {mc_request, class_grant_valid && unicast_found};
+  assign lane_weight = {mc_weight, 4'd1};
 
   afa_isched_wrr #(
       .N(2),
@@ -679,7 +704,7 @@ module afa_isched_slots
     end else begin
       stage1_valid <= issue == ISSUE_FLUSH || issue == ISSUE_FREE || issue == ISSUE_UNICAST
           || issue == ISSUE_MCAST;
-      stage1_pick <= issue == ISSUE_UNICAST || issue == ISSUE_MCAST;
+      stage1_pick <= issue == ISSUE_UNICAST || (issue == ISSUE_MCAST && mc_pick);
       table_write <= issue == ISSUE_FLUSH || issue == ISSUE_KILL || issue == ISSUE_FREE
           || issue == ISSUE_UNICAST;
     end
@@ -689,6 +714,8 @@ module afa_isched_slots
     stage1_mcast <= issue == ISSUE_MCAST;
     stage1_dest <= issue_slot.dest;
     stage1_mc_link <= mc_link;
+    stage1_walk <= issue == ISSUE_MCAST && mc_walk;
+    stage1_by_buffer <= issue == ISSUE_MCAST && mc_send;
     case (issue)
       ISSUE_FLUSH: begin
         stage1_op <= DEQ_FLUSH;
@@ -705,7 +732,7 @@ module afa_isched_slots
         table_write_eops <= issue_deq_eops;
       end
       ISSUE_MCAST: begin
-        stage1_op <= DEQ_SEND;
+        stage1_op <= mc_send_free ? DEQ_FREE : DEQ_SEND;
         stage1_voq <= VOQ_IW'(mc_class);
         table_write_voq <= issue_slot.voq;
         table_write_dequeued <= issue_dequeued;
@@ -793,12 +820,18 @@ module afa_isched_slots
           fifo[i].mcast <= stage1_mcast;
           fifo[i].voq <= stage1_voq;
           fifo[i].link <= stage1_pick ? pick.link : '0;
+          fifo[i].walk <= stage1_walk;
+          fifo[i].by_buffer <= stage1_by_buffer;
+          fifo[i].buffer <= stage1_buffer;
         end
       end else if (fifo_push && 32'(fifo_count) == i) begin
         fifo[i].op <= stage1_op;
         fifo[i].mcast <= stage1_mcast;
         fifo[i].voq <= stage1_voq;
         fifo[i].link <= stage1_pick ? pick.link : '0;
+        fifo[i].walk <= stage1_walk;
+        fifo[i].by_buffer <= stage1_by_buffer;
+        fifo[i].buffer <= stage1_buffer;
       end
     end
   end
@@ -808,6 +841,9 @@ module afa_isched_slots
   assign deq.mcast = fifo[0].mcast;
   assign deq.voq = VOQ_W'(fifo[0].voq);
   assign deq.link = fifo[0].link;
+  assign deq.walk = fifo[0].walk;
+  assign deq.by_buffer = fifo[0].by_buffer;
+  assign deq.buffer = fifo[0].buffer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -816,8 +852,8 @@ module afa_isched_slots
       abandon_started <= 1'b0;
       voq_flushed <= 1'b0;
     end else begin
-      cell_sent <= issue == ISSUE_UNICAST || issue == ISSUE_MCAST;
-      cell_abandoned <= issue == ISSUE_FREE;
+      cell_sent <= issue == ISSUE_UNICAST || (issue == ISSUE_MCAST && mc_pick);
+      cell_abandoned <= issue == ISSUE_FREE || (issue == ISSUE_MCAST && mc_send && mc_send_free);
       abandon_started <= |(slot_unreachable & slot_live);
       voq_flushed <= issue == ISSUE_FLUSH;
     end

@@ -37,6 +37,8 @@ module afa_ibuf_check
     input logic                      deq_commit,
     input afa_deq_op_e               deq_op,
     input logic        [TOTAL_W-1:0] deq_queued,
+    input logic                      deq_walk,
+    input logic                      deq_by_buffer,
     input logic                      deq_free,
     input logic                      walk_free,
     input logic        [        2:0] flushes_in_flight,
@@ -52,9 +54,18 @@ module afa_ibuf_check
   logic [TALLY_W-1:0] sent_in_flight;
   logic [TALLY_W-1:0] flushed_in_flight;
   logic [TALLY_W-1:0] flushed_now;
+  logic [TALLY_W-1:0] walked_out;
+  logic popped_now;
   logic sent_now;
+  logic walked_now;
+  logic named_now;
 
-  assign sent_now = deq_commit && deq_op != DEQ_FLUSH && deq_queued != '0;
+  // A multicast walk takes a cell off its queue, a later command names its buffer to send or free
+  assign popped_now = deq_commit && deq_op != DEQ_FLUSH && deq_queued != '0
+      && (deq_walk || !deq_by_buffer);
+  assign walked_now = popped_now && deq_walk;
+  assign named_now = deq_commit && deq_op != DEQ_FLUSH && deq_by_buffer;
+  assign sent_now = (popped_now && !deq_walk) || named_now;
   assign flushed_now = (deq_commit && deq_op == DEQ_FLUSH) ? TALLY_W'(deq_queued) : '0;
 
   // Tally cells queued and cells taken from a queue but not yet freed
@@ -63,8 +74,10 @@ module afa_ibuf_check
       queued            <= '0;
       sent_in_flight    <= '0;
       flushed_in_flight <= '0;
+      walked_out        <= '0;
     end else begin
-      queued <= queued + TALLY_W'(data_write) - TALLY_W'(sent_now) - flushed_now;
+      queued <= queued + TALLY_W'(data_write) - TALLY_W'(popped_now) - flushed_now;
+      walked_out <= walked_out + TALLY_W'(walked_now) - TALLY_W'(named_now);
       sent_in_flight <= sent_in_flight + TALLY_W'(sent_now) - TALLY_W'(deq_free);
       flushed_in_flight <= flushed_in_flight + flushed_now - TALLY_W'(walk_free);
     end
@@ -73,7 +86,8 @@ module afa_ibuf_check
   // Every buffer is free, queued or on its way to the free list
   property buffers_conserved;
     @(posedge clk) disable iff (!rst_n)
-      32'(free_total) + 32'(queued) + 32'(sent_in_flight) + 32'(flushed_in_flight) == SZ.ibufs;
+      32'(free_total) + 32'(queued) + 32'(sent_in_flight) + 32'(flushed_in_flight)
+          + 32'(walked_out) == SZ.ibufs;
   endproperty
   assert property (buffers_conserved)
   else
@@ -173,7 +187,8 @@ module afa_ibuf_check
   else $error("dequeue held off without a yield or a full free path");
 
   property deq_on_queued_cell;
-    @(posedge clk) disable iff (!rst_n) deq_commit && deq_op != DEQ_FLUSH |-> deq_queued != '0;
+    @(posedge clk) disable iff (!rst_n)
+      deq_commit && deq_op != DEQ_FLUSH && (deq_walk || !deq_by_buffer) |-> deq_queued != '0;
   endproperty
   assert property (deq_on_queued_cell)
   else $error("send or free issued for an empty queue");
@@ -224,6 +239,8 @@ bind afa_ibuf afa_ibuf_check #(
     .deq_commit       (u_deq.commit),
     .deq_op           (u_deq.stage_1.op),
     .deq_queued       (u_deq.queued),
+    .deq_walk         (u_deq.stage_1.walk),
+    .deq_by_buffer    (u_deq.stage_1.by_buffer),
     .deq_free         (deq_free),
     .walk_free        (walk_free),
     .flushes_in_flight(u_deq.flushes_in_flight),

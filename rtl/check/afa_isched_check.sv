@@ -16,6 +16,9 @@ module afa_isched_check
     input logic                     deq_mcast,
     input logic        [ VOQ_W-1:0] deq_voq,
     input logic        [LINK_W-1:0] deq_link,
+    input logic                     deq_walk,
+    input logic                     deq_by_buffer,
+    input logic        [IBUF_W-1:0] deq_buffer,
 
     input logic                 pick_valid,
     input logic                 pick_mcast,
@@ -52,7 +55,7 @@ module afa_isched_check
   // Hold a dequeue command until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid && !deq_ready |=> deq_valid && $stable(
-      {deq_op, deq_mcast, deq_voq, deq_link}
+      {deq_op, deq_mcast, deq_voq, deq_link, deq_walk, deq_by_buffer, deq_buffer}
   ))
   else $error("dequeue command changed before it was taken");
 
@@ -119,6 +122,9 @@ bind afa_isched afa_isched_check #(
     .deq_mcast          (deq.mcast),
     .deq_voq            (deq.voq),
     .deq_link           (deq.link),
+    .deq_walk           (deq.walk),
+    .deq_by_buffer      (deq.by_buffer),
+    .deq_buffer         (deq.buffer),
     .pick_valid         (pick.valid),
     .pick_mcast         (pick.mcast),
     .pick_dest          (pick.dest),

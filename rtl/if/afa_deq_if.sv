@@ -11,6 +11,38 @@ interface afa_deq_if;
   logic        [ VOQ_W-1:0] voq;
   logic        [LINK_W-1:0] link;
 
-  modport source(output valid, output op, output mcast, output voq, output link, input ready);
-  modport sink(input valid, input op, input mcast, input voq, input link, output ready);
+  // A multicast walk pops the head cell and reports its buffer rather than sending it. A command
+  // with by_buffer sends or frees the given buffer and leaves the queue alone unless it also walks.
+  logic                     walk;
+  logic                     by_buffer;
+  logic        [IBUF_W-1:0] buffer;
+  logic                     walked;
+  logic        [IBUF_W-1:0] walked_buffer;
+
+  modport source(
+      output valid,
+      output op,
+      output mcast,
+      output voq,
+      output link,
+      output walk,
+      output by_buffer,
+      output buffer,
+      input ready,
+      input walked,
+      input walked_buffer
+  );
+  modport sink(
+      input valid,
+      input op,
+      input mcast,
+      input voq,
+      input link,
+      input walk,
+      input by_buffer,
+      input buffer,
+      output ready,
+      output walked,
+      output walked_buffer
+  );
 endinterface

@@ -43,6 +43,11 @@ module afa_ibuf_tb
     input  logic              deq_mcast,
     input  logic [ VOQ_W-1:0] deq_voq,
     input  logic [LINK_W-1:0] deq_link,
+    input  logic              deq_walk,
+    input  logic              deq_by_buffer,
+    input  logic [IBUF_W-1:0] deq_buffer,
+    output logic              deq_walked,
+    output logic [IBUF_W-1:0] deq_walked_buffer,
 
     output logic                              icell_valid,
     output logic [                CELL_W-1:0] icell_data,
@@ -109,6 +114,11 @@ module afa_ibuf_tb
   assign deq.mcast = deq_mcast;
   assign deq.voq = deq_voq;
   assign deq.link = deq_link;
+  assign deq.walk = deq_walk;
+  assign deq.by_buffer = deq_by_buffer;
+  assign deq.buffer = deq_buffer;
+  assign deq_walked = deq.walked;
+  assign deq_walked_buffer = deq.walked_buffer;
   assign deq_ready = deq.ready;
 
   assign icell_valid = icell.valid;

@@ -61,6 +61,7 @@ class IbufEnv:
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         for name in ("enq_valid", "deq_valid", "adm_query_valid", "regs_req", "inject_arm",
                      "enq_data", "enq_meta", "deq_op", "deq_mcast", "deq_voq", "deq_link",
+                     "deq_walk", "deq_by_buffer", "deq_buffer",
                      "adm_query_mcast", "adm_query_voq", "regs_write", "regs_addr",
                      "regs_wdata", "inject_target", "inject_double"):
             getattr(dut, name).value = 0

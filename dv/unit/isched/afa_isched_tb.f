@@ -19,3 +19,4 @@ rtl/afa_isched_slots.sv
 rtl/afa_isched.sv
 dv/unit/isched/afa_isched_tb.sv
 rtl/check/afa_isched_check.sv
+rtl/check/afa_isched_mcast_check.sv

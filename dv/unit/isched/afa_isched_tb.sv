@@ -3,7 +3,7 @@
 module afa_isched_tb
   import afa_pkg::*;
 #(
-    parameter afa_size_t SZ = SIZE_SMALL
+    parameter bit FULL_SIZE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,6 +11,7 @@ module afa_isched_tb
     input logic [23:0] age_out_cycles,
     input logic mesh_mode,
     input logic [ADAPTER_W-1:0] adapter_id,
+    input logic [15:0] skew_hold_cycles,
 
     input logic                   qevt_valid,
     input logic                   qevt_mcast,
@@ -33,6 +34,11 @@ module afa_isched_tb
     output logic              deq_mcast,
     output logic [ VOQ_W-1:0] deq_voq,
     output logic [LINK_W-1:0] deq_link,
+    output logic              deq_walk,
+    output logic              deq_by_buffer,
+    output logic [IBUF_W-1:0] deq_buffer,
+    input  logic              deq_walked,
+    input  logic [IBUF_W-1:0] deq_walked_buffer,
 
     input  logic [        255:0] dest_ok,
     input  logic [MAX_LINKS-1:0] link_ok,
@@ -63,8 +69,13 @@ module afa_isched_tb
     output logic                  reg_ack,
     output logic [REG_DATA_W-1:0] reg_rdata,
 
-    output logic [EVENT_W-1:0] events
+    output logic [EVENT_W-1:0] events,
+    output logic [        5:0] link_count
 );
+
+  localparam afa_size_t SZ = FULL_SIZE ? SIZE_FULL : SIZE_SMALL;
+
+  assign link_count = 6'(SZ.links);
 
   afa_cfg_t cfg;
   afa_qevt_if qevt ();
@@ -83,6 +94,7 @@ module afa_isched_tb
     cfg.age_out_cycles = age_out_cycles;
     cfg.mesh_mode = mesh_mode;
     cfg.adapter_id = adapter_id;
+    cfg.skew_hold_cycles = skew_hold_cycles;
     cfg.refresh_cycles = 16'd425;
     cfg.running = 1'b1;
     cfg.enable = 1'b1;
@@ -109,6 +121,11 @@ module afa_isched_tb
   assign deq_mcast = deq.mcast;
   assign deq_voq = deq.voq;
   assign deq_link = deq.link;
+  assign deq_walk = deq.walk;
+  assign deq_by_buffer = deq.by_buffer;
+  assign deq_buffer = deq.buffer;
+  assign deq.walked = deq_walked;
+  assign deq.walked_buffer = deq_walked_buffer;
 
   // Stand-in for the link choice, answered in the same cycle
   assign pick.dest_ok = dest_ok;

@@ -7,13 +7,16 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from isched_model import DEQ_FLUSH, DEQ_SEND, Packet, SchedulerModel, cell_units
+from isched_model import DEQ_FLUSH, DEQ_FREE, DEQ_SEND, Packet, SchedulerModel, cell_units
 
 VOQS = 128
 GROUPS = VOQS // 8
 ADAPTERS = 16
 SESSION = 0x5A
 HEAD_DELAY = 3
+WALK_DELAY = 2
+TX_SLOTS = 4
+BUFFERS = 1 << 14
 WATCHDOG_CYCLES = 60_000
 
 # WIN_ISCHED word offsets
@@ -41,6 +44,51 @@ def credit_payload(session, entries):
         valid |= 1 << i
         value |= ((granted << 16) | voq) << (32 + 40 * i)
     return value | (valid << 8)
+
+
+class LinkModel:
+    """Transmit slots and serial cell transmission of every link, with XOFF per link."""
+
+    def __init__(self, count):
+        self.count = count
+        self.slots = [0] * count
+        self.queued = [deque() for _ in range(count)]
+        self.busy_until = [0] * count
+        self.transmitting = [False] * count
+        self.xoff = set()
+        self.down = set()
+        self.cycle = 0
+        self.reserved = 0
+        self.cells_sent = [0] * count
+        self.ok = (1 << count) - 1
+
+    def reserve(self, link):
+        self.reserved |= 1 << link
+
+    def transmit(self, link, units):
+        self.queued[link].append(1 + 4 * units)
+
+    def step(self):
+        """Advance a cycle and return link_ok for the next, keeping a spare slot as afa_spray does."""
+        self.cycle += 1
+        ok = 0
+        for link in range(self.count):
+            if (self.reserved >> link) & 1:
+                self.slots[link] += 1
+                assert self.slots[link] <= TX_SLOTS, f"link {link} reserved past its slots"
+            # A slot is held until its cell has left the link
+            if self.transmitting[link] and self.cycle >= self.busy_until[link]:
+                self.transmitting[link] = False
+                self.cells_sent[link] += 1
+                self.slots[link] -= 1
+            if not self.transmitting[link] and self.queued[link] and link not in self.xoff:
+                self.busy_until[link] = self.cycle + self.queued[link].popleft()
+                self.transmitting[link] = True
+            if self.slots[link] <= TX_SLOTS - 2 and link not in self.down:
+                ok |= 1 << link
+        self.reserved = 0
+        self.ok = ok
+        return ok
 
 
 class IschedEnv:
@@ -72,6 +120,15 @@ class IschedEnv:
         self.prev = {"deq": None, "credit": None, "dest_ok": self.dest_ok, "link_ok": self.link_ok}
         self.mc_groups = {}
         self.in_reset = False
+        # Multicast walk ahead: buffers handed out by walks and cells sent per flow
+        self.next_buffer = 0
+        self.walk_reports = deque()
+        self.walked = {}
+        self.walk_log = []
+        self.mc_sent = {}
+        self.mc_freed = []
+        self.links = None
+        self.skew_hold = 0
 
     # Set-up
 
@@ -82,7 +139,9 @@ class IschedEnv:
         dut.age_out_cycles.value = age_out
         dut.mesh_mode.value = 0
         dut.adapter_id.value = 0
-        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready"):
+        dut.skew_hold_cycles.value = self.skew_hold
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready",
+                     "deq_walked"):
             getattr(dut, name).value = 0
         self.drive_static()
         dut.rst_n.value = 0
@@ -107,6 +166,14 @@ class IschedEnv:
         for b, link in enumerate(self.bucket_link):
             links |= link << (5 * b)
         dut.mc_bucket_link.value = links
+
+    def drive_buckets(self):
+        links = 0
+        for b, link in enumerate(self.bucket_link):
+            links |= link << (5 * b)
+        if links != self.prev.get("buckets"):
+            self.dut.mc_bucket_link.value = links
+            self.prev["buckets"] = links
 
     def set_group_dest(self, group, dest):
         self.group_dest[group] = dest
@@ -175,7 +242,10 @@ class IschedEnv:
     def resolve_handshakes(self):
         deq = self.prev["deq"]
         if deq is not None:
-            self.take_dequeue(*deq)
+            if deq[1]:
+                self.take_multicast(*deq)
+            else:
+                self.take_dequeue(*deq[:4])
         credit = self.prev["credit"]
         if credit is not None:
             self.credit_cells.popleft()
@@ -195,6 +265,8 @@ class IschedEnv:
                 self.model.error(f"pick for destination {dest} without dest_ok in the cycle before")
             self.picks.append((mcast, dest, link))
             self.pick_log.append((self.cycle, mcast, dest, link))
+            if self.links is not None:
+                self.links.reserve(link)
         if int(dut.cevt_valid.value):
             entry = (int(dut.cevt_voq.value), int(dut.cevt_credit.value), int(dut.cevt_flushed.value))
             self.cevt_log.append((self.cycle,) + entry)
@@ -231,6 +303,56 @@ class IschedEnv:
             if following.arrived == following.cells:
                 self.schedule_announcement(following)
 
+    def take_multicast(self, op, mcast, voq, link, walk, by_buffer, buffer):
+        """Stand-in for the ingress buffer's multicast walk and sends by buffer."""
+        if not walk and not by_buffer:
+            self.model.error(f"multicast command on class {voq} neither walks nor names a buffer")
+        if walk:
+            queue = self.queues.setdefault(("m", voq), deque())
+            if not queue:
+                self.model.error(f"walk of empty multicast queue {voq}")
+            else:
+                packet, index = queue.popleft()
+                number = self.next_buffer
+                self.next_buffer = (self.next_buffer + 1) % BUFFERS
+                self.walked[number] = (packet, index)
+                self.walk_reports.append((self.cycle + WALK_DELAY, number))
+                self.walk_log.append((self.cycle, voq, packet.id, index))
+                if index == packet.cells - 1 and queue:
+                    following = queue[0][0]
+                    if following.arrived == following.cells:
+                        self.schedule_announcement(following)
+        if not by_buffer:
+            return
+        if buffer not in self.walked:
+            self.model.error(f"multicast {('send', 'free')[op == DEQ_FREE]} of buffer {buffer} "
+                             "that no walk handed out")
+            return
+        packet, index = self.walked.pop(buffer)
+        self.deq_log.append((self.cycle, op, 1, packet.voq, link))
+        if op == DEQ_FREE:
+            self.mc_freed.append((self.cycle, packet.id, index))
+            packet.sent += 1
+            return
+        if not self.picks:
+            self.model.error(f"multicast send of buffer {buffer} without a pick")
+            return
+        pick_mcast, _, pick_link = self.picks.popleft()
+        if not pick_mcast or link != pick_link:
+            self.model.error(f"multicast send on link {link} does not match its pick {pick_link}")
+        pinned = self.bucket_link[mc_bucket(packet.group, packet.voq)]
+        if link != pinned:
+            self.model.error(f"flow ({packet.group:#x}, {packet.voq}) sent on link {link}, pinned to {pinned}")
+        flow = (packet.group, packet.voq)
+        sent = self.mc_sent.setdefault(flow, [])
+        if sent and sent[-1][1:3] >= (packet.id, index):
+            self.model.error(f"flow {flow}: cell {index} of packet {packet.id} sent after "
+                             f"cell {sent[-1][2]} of packet {sent[-1][1]}")
+        sent.append((self.cycle, packet.id, index, link))
+        packet.sent += 1
+        if self.links is not None:
+            self.links.transmit(link, cell_units(packet.units, index))
+
     def schedule_announcement(self, packet):
         self.announcements.append((self.cycle + HEAD_DELAY, packet))
 
@@ -243,7 +365,16 @@ class IschedEnv:
         self.prev["deq"] = None
         if deq_valid and ready:
             self.prev["deq"] = (int(dut.deq_op.value), int(dut.deq_mcast.value),
-                                int(dut.deq_voq.value), int(dut.deq_link.value))
+                                int(dut.deq_voq.value), int(dut.deq_link.value),
+                                int(dut.deq_walk.value), int(dut.deq_by_buffer.value),
+                                int(dut.deq_buffer.value))
+
+        # Buffers of walked cells, reported in order
+        dut.deq_walked.value = 0
+        if self.walk_reports and self.walk_reports[0][0] <= self.cycle:
+            _, number = self.walk_reports.popleft()
+            dut.deq_walked.value = 1
+            dut.deq_walked_buffer.value = number
 
         # Credit cells
         self.prev["credit"] = None
@@ -285,7 +416,10 @@ class IschedEnv:
             dut.reg_addr.value = addr
             dut.reg_wdata.value = data
 
-        # Reachability and link eligibility for the next cycle
+        # Reachability, link eligibility and the bucket table for the next cycle
+        if self.links is not None:
+            self.link_ok = self.links.step()
+        self.drive_buckets()
         self.prev["dest_ok"] = self.dest_ok
         self.prev["link_ok"] = self.link_ok
         dut.reachable.value = self.reachable
@@ -349,13 +483,19 @@ class IschedEnv:
         self.enqueue_log.clear()
         self.prev["deq"] = None
         self.prev["credit"] = None
+        self.walk_reports.clear()
+        self.walked.clear()
+        self.mc_sent.clear()
+        self.mc_freed.clear()
+        self.walk_log.clear()
         self.dut.rst_n.value = 1
         self.in_reset = False
 
     # Checks at the end of a test
 
     def idle(self):
-        return not self.ingress and not self.announcements and not self.credit_cells
+        return (not self.ingress and not self.announcements and not self.credit_cells
+                and not self.walk_reports and not self.walked)
 
     async def drain(self, timeout=5000):
         await self.wait_until(lambda: self.idle() and all(
@@ -366,3 +506,31 @@ class IschedEnv:
         assert not self.model.errors, f"{len(self.model.errors)} errors, first: {self.model.errors[0]}"
         pending = self.model.pending_cevts()
         assert pending == 0, f"{pending} expected credit events never seen"
+
+
+# Checks shared by the test modules
+
+async def check_counters(env):
+    sent = sum(1 for _, op, *_ in env.deq_log if op == DEQ_SEND)
+    assert await env.read(CELLS_SENT) == sent, "CELLS_SENT differs from the dequeues seen"
+    assert await env.read(CREDITS_ACCEPTED) == env.model.accepted
+    assert await env.read(CREDITS_IGNORED) == env.model.ignored
+
+
+def groups_by_link(env, tclass, count):
+    """Multicast groups of a class sorted by the link their bucket is pinned to."""
+    table = {}
+    for group in range(count):
+        table.setdefault(env.bucket_link[mc_bucket(group, tclass)], []).append(group)
+    return table
+
+
+def check_multicast_delivered(env, packets):
+    """Every cell of every packet sent once, in order within each flow."""
+    for packet in packets:
+        assert packet.sent == packet.cells, f"multicast packet {packet.id} sent {packet.sent} of {packet.cells}"
+    sent = sum(len(cells) for cells in env.mc_sent.values())
+    assert sent == sum(p.cells for p in packets), f"{sent} multicast cells sent"
+    for flow, cells in env.mc_sent.items():
+        order = [(number, index) for _, number, index, _ in cells]
+        assert order == sorted(order), f"flow {flow} out of order"

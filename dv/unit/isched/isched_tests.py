@@ -2,20 +2,14 @@
 
 import cocotb
 
-from isched_env import (ABANDONED_CELLS, CELLS_SENT, CLASS_WEIGHT, CREDIT_TABLE, CREDITS_ACCEPTED,
-                        CREDITS_IGNORED, DEQUEUED_TABLE, FLUSHES, MC_WEIGHT, IschedEnv, mc_bucket)
+from isched_env import (ABANDONED_CELLS, CELLS_SENT, CLASS_WEIGHT, CREDIT_TABLE,
+                        DEQUEUED_TABLE, FLUSHES, MC_WEIGHT, IschedEnv, LinkModel,
+                        check_counters, check_multicast_delivered, groups_by_link, mc_bucket)
 from isched_model import DEQ_FLUSH, DEQ_FREE, DEQ_SEND, MAX_PKT_UNITS
 
 
 def sends_of(env, voq):
     return [c for c, op, mcast, v, _ in env.deq_log if op == DEQ_SEND and not mcast and v == voq]
-
-
-async def check_counters(env):
-    sent = sum(1 for _, op, *_ in env.deq_log if op == DEQ_SEND)
-    assert await env.read(CELLS_SENT) == sent, "CELLS_SENT differs from the dequeues seen"
-    assert await env.read(CREDITS_ACCEPTED) == env.model.accepted
-    assert await env.read(CREDITS_IGNORED) == env.model.ignored
 
 
 @cocotb.test()
@@ -532,4 +526,99 @@ async def short_reset_during_table_read(dut):
         value = await env.read(CREDIT_TABLE + voq)
         assert value == 0, f"C of VOQ {voq} reads {value} after reset at offset {offset}"
         env.log.info(f"reset at offset {offset} of the read, no stray answer")
+    env.check()
+
+
+@cocotb.test()
+async def multicast_link_xoff(dut):
+    """A link held in XOFF holds only its own flow, which resumes in order when released."""
+    env = IschedEnv(dut, "multicast-link-xoff")
+    env.links = LinkModel(8)
+    await env.start()
+    held_link = 3
+    table = groups_by_link(env, 2, 256)
+    held = table[held_link][0]
+    same_class = table[5][0]
+    other_flows = [(4, groups_by_link(env, 4, 256)[link][0]) for link in (1, 6, 7)]
+
+    # The held flow's backlog fits its descriptor FIFO, so its class keeps walking
+    env.links.xoff.add(held_link)
+    held_packets = [env.add_packet(2, 12, mcast=True, group=held) for _ in range(2)]
+    others = []
+    for round_index in range(12):
+        others.append(env.add_packet(2, 16, mcast=True, group=same_class))
+        for tclass, group in other_flows:
+            others.append(env.add_packet(tclass, 4 * (1 + round_index % 4), mcast=True, group=group))
+        if round_index == 1:
+            held_packets.append(env.add_packet(2, 8, mcast=True, group=held))
+    start = env.cycle
+    per_link = {}
+    for packet in others:
+        link = env.bucket_link[mc_bucket(packet.group, packet.voq)]
+        per_link[link] = per_link.get(link, 0) + packet.cells
+    # Each other link needs 17 cycles a cell, allow 10 percent and the time to queue them
+    bound = max(per_link.values()) * 17 * 11 // 10 + 300
+    env.log.info(f"held link {held_link}, others {per_link}, bound {bound} cycles")
+    await env.wait_until(lambda: all(p.sent == p.cells for p in others), bound,
+                         "flows on free links while one link is held")
+    env.log.info(f"other flows finished in {env.cycle - start} cycles")
+    assert env.links.cells_sent[held_link] == 0, "a cell left the link in XOFF"
+    dispatched = sum(p.sent for p in held_packets)
+    assert dispatched <= 3, f"{dispatched} cells of the held flow dispatched, only 3 slots were free"
+
+    env.links.xoff.clear()
+    await env.wait_until(lambda: all(p.sent == p.cells for p in held_packets), 400,
+                         "held flow after release")
+    order = [(number, index) for _, number, index, _ in env.mc_sent[(held, 2)]]
+    env.log.info(f"held flow resumed with {len(order)} cells")
+    assert order == [(p.id, i) for p in held_packets for i in range(p.cells)]
+    await env.wait_cycles(30)
+    check_multicast_delivered(env, held_packets + others)
+    env.check()
+    await check_counters(env)
+
+
+@cocotb.test()
+async def multicast_link_lost(dut):
+    """A lost link's flows move to another link, its queued cells are freed, order is kept."""
+    env = IschedEnv(dut, "multicast-link-lost")
+    env.links = LinkModel(8)
+    env.skew_hold = 150
+    await env.start()
+    lost_link, new_link = 2, 6
+    table = groups_by_link(env, 1, 256)
+    moved = table[lost_link][0]
+    steady = table[4][0]
+    first = [env.add_packet(1, 16, mcast=True, group=moved) for _ in range(3)]
+    first += [env.add_packet(1, 16, mcast=True, group=steady) for _ in range(3)]
+    await env.wait_cycles(20)
+
+    # The link goes down with cells queued for it, and afa_spray moves its buckets a little later
+    env.links.down.add(lost_link)
+    env.links.xoff.add(lost_link)
+    await env.wait_cycles(12)
+    env.bucket_link = [new_link if link == lost_link else link for link in env.bucket_link]
+    moved_at = env.cycle
+    env.log.info(f"link {lost_link} lost, its buckets moved to link {new_link} at cycle {moved_at}")
+    later = [env.add_packet(1, 16, mcast=True, group=moved) for _ in range(3)]
+    await env.wait_until(lambda: all(p.sent == p.cells for p in first + later), 2000,
+                         "every cell sent or freed")
+    freed = len(env.mc_freed)
+    moved_cells = env.mc_sent[(moved, 1)]
+    env.log.info(f"{freed} cells freed, moved flow sent {len(moved_cells)} cells")
+    assert freed > 0, "no queued cell of the lost link was freed"
+    assert all(link == new_link for cycle, number, _, link in moved_cells if number in
+               {p.id for p in later}), "moved flow not on its new link"
+    for packet in later:
+        assert sum(1 for _, number, _, _ in moved_cells if number == packet.id) == packet.cells
+
+    # The new link waits out the skew hold before it sends anything
+    first_after = min(cycle for cycle, _, _, link in moved_cells if link == new_link)
+    env.log.info(f"moved flow's first cell on link {new_link} at cycle {first_after}")
+    assert first_after >= moved_at + env.skew_hold, "moved flow sent before the skew hold ran out"
+    early = [cycle for cells in env.mc_sent.values() for cycle, _, _, link in cells
+             if link == new_link and moved_at + 4 < cycle < moved_at + env.skew_hold]
+    assert not early, f"link {new_link} sent during the skew hold at cycles {early[:4]}"
+    abandoned = await env.read(ABANDONED_CELLS)
+    assert abandoned == freed, f"ABANDONED_CELLS {abandoned}, {freed} multicast cells freed"
     env.check()

@@ -17,3 +17,14 @@ def test_isched():
         test_module="isched_tests",
         test_dir=HERE,
     )
+
+
+def test_isched_multicast_rate_full_size():
+    runner.run(
+        name="isched_unit_full",
+        file_lists=["dv/unit/isched/afa_isched_tb.f"],
+        toplevel="afa_isched_tb",
+        test_module="isched_mcast_rate_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
+    )
