@@ -43,6 +43,7 @@ class IbufEnv:
         self.deq_stall_cycles = 0
         self.enq_stall_cycles = 0
         self.icell_cycles = []
+        self.walk_reports = []
         self.errors = []
         self.reg_request = None
         self.reg_result = None
@@ -91,7 +92,7 @@ class IbufEnv:
     def sample(self):
         dut = self.dut
         names = ("enq_ready", "deq_ready", "icell_valid", "qevt_valid", "head_valid",
-                 "adm_answer_valid", "regs_ack", "events")
+                 "adm_answer_valid", "regs_ack", "events", "deq_walked")
         sample = {name: int(getattr(dut, name).value) for name in names}
         if sample["icell_valid"]:
             sample["icell"] = (int(dut.icell_data.value), unpack_meta(int(dut.icell_meta.value)),
@@ -104,6 +105,8 @@ class IbufEnv:
                 "pkt_units": int(dut.qevt_pkt_units.value),
                 "enqueued": int(dut.qevt_enqueued.value),
             }
+        if sample["deq_walked"]:
+            sample["walked_buffer"] = int(dut.deq_walked_buffer.value)
         if sample["head_valid"]:
             sample["head"] = (int(dut.head_mcast.value), int(dut.head_voq.value),
                               int(dut.head_pkt_units.value), int(dut.head_mc_group.value))
@@ -135,6 +138,11 @@ class IbufEnv:
                         self.fail(f"cell data differs for VOQ {cell.meta['voq']}")
                     if meta != cell.meta:
                         self.fail(f"cell descriptor differs: {meta} != {cell.meta}")
+        if "walked_buffer" in sample:
+            self.walk_reports.append(sample["walked_buffer"])
+            error = self.model.walk_reported(sample["walked_buffer"])
+            if error:
+                self.fail(error)
         if "qevt" in sample:
             event = sample["qevt"]
             if not self.model.expected_events:
@@ -190,18 +198,22 @@ class IbufEnv:
                     self.deq_source.popleft()
                 elif self.can_issue(command):
                     self.deq_source.popleft()
-                    op, mcast, voq, link = command
+                    op, mcast, voq, link, *walk_fields = command
+                    walk, by_buffer, buffer = walk_fields or (0, 0, 0)
                     dut.deq_valid.value = 1
                     dut.deq_op.value = op
                     dut.deq_mcast.value = mcast
                     dut.deq_voq.value = voq
                     dut.deq_link.value = link
+                    dut.deq_walk.value = walk
+                    dut.deq_by_buffer.value = by_buffer
+                    dut.deq_buffer.value = buffer
                     key = queue_of(mcast, voq)
                     if op == DEQ_FLUSH:
                         self.consumed[key] = self.driven.get(key, 0)
-                    else:
+                    elif walk or not by_buffer:
                         self.consumed[key] = self.consumed.get(key, 0) + 1
-                    self.model.dequeue(op, mcast, voq, link)
+                    self.model.dequeue(op, mcast, voq, link, walk, by_buffer, buffer)
             else:
                 self.deq_stall_cycles += 1
         if self.enq_generator is not None and not self.enq_source:
@@ -234,8 +246,8 @@ class IbufEnv:
 
     def can_issue(self, command):
         """A send or free is issued only for a cell whose enqueue event was seen."""
-        op, mcast, voq, _ = command
-        if op == DEQ_FLUSH:
+        op, mcast, voq, _, *walk_fields = command
+        if op == DEQ_FLUSH or (walk_fields and walk_fields[1] and not walk_fields[0]):
             return True
         return self.available(queue_of(mcast, voq)) > 0
 
@@ -316,6 +328,17 @@ class IbufEnv:
     @staticmethod
     def send(mcast, voq, link=0):
         return (DEQ_SEND, mcast, voq, link)
+
+    @staticmethod
+    def walk(tclass, buffer=None, link=0, free=False):
+        """Walk a multicast queue, and send or free an earlier walked buffer with it."""
+        op = DEQ_FREE if free else DEQ_SEND
+        return (op, 1, tclass, link, 1, int(buffer is not None), buffer or 0)
+
+    @staticmethod
+    def by_buffer(tclass, buffer, link=0, free=False):
+        """Send or free a walked buffer, leaving the queue alone."""
+        return (DEQ_FREE if free else DEQ_SEND, 1, tclass, link, 0, 1, buffer)
 
     @staticmethod
     def free(mcast, voq):

@@ -77,6 +77,9 @@ class IbufModel:
         self.expected_events = deque()
         self.expected_heads = {}
         self.queued = 0
+        # Multicast cells walked off their queue, first waiting for the buffer report
+        self.walk_pending = deque()
+        self.walked = {}
 
     def queue(self, key):
         if key not in self.queues:
@@ -106,9 +109,34 @@ class IbufModel:
             packet.mc_group = meta["mc_group"]
         self._announce(key)
 
-    def dequeue(self, op, mcast, voq, link):
+    def walk_reported(self, buffer):
+        """Pair a reported buffer with the oldest walked cell."""
+        if not self.walk_pending:
+            return f"walked buffer {buffer} reported with no walk outstanding"
+        if buffer in self.walked:
+            return f"buffer {buffer} reported twice by walks"
+        self.walked[buffer] = self.walk_pending.popleft()
+        return None
+
+    def dequeue(self, op, mcast, voq, link, walk=0, by_buffer=0, buffer=0):
         key = queue_of(mcast, voq)
         state = self.queue(key)
+        if mcast and by_buffer:
+            cell = self.walked.pop(buffer)
+            if op == DEQ_SEND:
+                self.expected_cells.append((cell, link))
+            if not walk:
+                return
+        if mcast and walk:
+            cell = state.cells.popleft()
+            self.queued -= 1
+            self.walk_pending.append(cell)
+            packet = state.packets[0]
+            packet.cells_left -= 1
+            if packet.complete and packet.cells_left == 0:
+                state.packets.popleft()
+            self._announce(key)
+            return
         if op == DEQ_FLUSH:
             self.queued -= len(state.cells)
             state.cells.clear()

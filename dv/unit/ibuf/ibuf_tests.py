@@ -329,3 +329,43 @@ async def head_announcements_back_to_back(dut):
     dut._log.info("%d packets announced", env.seen_heads[queue_of(0, 21)])
     assert env.seen_heads[queue_of(0, 21)] == 46
     env.check_clean()
+
+
+@cocotb.test()
+async def multicast_walk_ahead(dut):
+    """Walks take multicast cells off their queue, later commands send or free them by buffer."""
+    env = await setup(dut, "multicast_walk_ahead")
+    rng = env.rng
+    for index in range(6):
+        env.enq_source.extend(env.make_packet(1, 3, rng.randint(1, 3), mc_group=100 + index))
+    for index in range(4):
+        env.enq_source.extend(env.make_packet(1, 5, 2, mc_group=200 + index))
+    await env.drain()
+    class_3 = env.available(queue_of(1, 3))
+    dut._log.info("%d cells in class 3, 8 in class 5", class_3)
+
+    # Walk ahead without sending, one a cycle across both queues
+    env.deq_source.extend(env.walk(3) for _ in range(class_3 - 4))
+    env.deq_source.extend(env.walk(5) for _ in range(3))
+    await env.drain()
+    walked = list(env.walk_reports)
+    assert len(walked) == class_3 - 1, f"{len(walked)} walks reported"
+    assert len(set(walked)) == len(walked), "a buffer was reported twice"
+    await expect_free(env, BUFFERS - class_3 - 8)
+
+    # Walk the rest while sending earlier buffers out of queue order, then free two
+    later = walked[::-1]
+    env.deq_source.extend(env.walk(3, later.pop(0), link=index + 1) for index in range(4))
+    env.deq_source.extend(env.walk(5, later.pop(0), link=9) for _ in range(5))
+    env.deq_source.extend(env.by_buffer(3, later.pop(0), free=True) for _ in range(2))
+    await env.drain()
+    walked = list(env.walk_reports)
+    later += walked[len(walked) - 9:]
+    env.deq_source.extend(env.by_buffer(5, buffer, link=20) for buffer in later)
+    await env.drain()
+    dut._log.info("%d walks reported, %d cells sent by buffer", len(walked), len(env.icell_cycles))
+    assert len(walked) == class_3 + 8
+    assert len(env.icell_cycles) == class_3 + 8 - 2
+    assert env.seen_heads[queue_of(1, 3)] == 6 and env.seen_heads[queue_of(1, 5)] == 4
+    await expect_free(env, BUFFERS)
+    env.check_clean()
