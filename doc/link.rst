@@ -102,8 +102,11 @@ Cell build
 ----------
 
 A unicast cell gets the next sequence number of its (destination, class), starting at 0 after
-reset. A multicast cell gets its class's packet tag in ``seq[15:6]`` and its index in the packet in
-``seq[5:0]``, and the tag advances after the cell with ``eop``. The header carries the adapter's
+reset. A multicast cell gets a packet tag in ``seq[15:6]`` and its index in the packet in
+``seq[5:0]``. The tag is the cell's link in bits [9:5] and a packet count kept per (class, link) in
+bits [4:0], which advances after the cell with ``eop``. Packets of one class leave on several links
+at once but one after another on each link, so the tag tells apart every packet of a class that can
+be open at the receiver. The header carries the adapter's
 identity and ``SESSION[0]`` as the epoch. A cell whose link is down when it reaches the data lane is
 dropped and counted in ``DROPPED_LINK_DOWN``, and still uses its sequence number so that the
 receiver sees the gap.
@@ -197,5 +200,7 @@ build with the checkers bound. They compare the design with Python models writte
      - every pick, ``dest_ok``, ``link_ok`` and control link against the model while links fail
    * - spray loopback
      - mesh cells for the adapter itself in sequence on the loopback lane
+   * - spray multicast numbering
+     - packets of two classes interleaved over eight links, tag and cell index of every header
    * - receive arbiter
      - routing, drops, one data cell a cycle shared evenly, peer reports and the link window

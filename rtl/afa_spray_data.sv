@@ -31,54 +31,62 @@ module afa_spray_data
   localparam int unsigned CLASS_INDEX_W = $clog2(SZ.classes);
   localparam int unsigned STREAMS = SZ.adapters * SZ.classes;
   localparam int unsigned STREAM_W = ADAPTER_INDEX_W + CLASS_INDEX_W;
-  localparam int unsigned TAG_W = 10;
   localparam int unsigned INDEX_W = 6;
+  localparam int unsigned LINK_IW = $clog2(SZ.links);
+  localparam int unsigned TAG_COUNT_W = 5;
 
   // Stage A: sequence lookup
-  logic           [     STREAM_W-1:0]              stream_a;
-  logic           [   SZ.classes-1:0][  TAG_W-1:0] mc_tag;
-  logic           [   SZ.classes-1:0][INDEX_W-1:0] mc_index;
-  logic           [CLASS_INDEX_W-1:0]              class_a;
-  logic           [      INDEX_W-1:0]              index_a;
-  logic           [      STREAMS-1:0]              stream_known;
+  logic           [     STREAM_W-1:0] stream_a;
+  logic           [CLASS_INDEX_W-1:0] class_a;
+  logic           [      INDEX_W-1:0] index_a;
+  logic           [      STREAMS-1:0] stream_known;
 
   // Stage B: header build and hand-off
-  logic                                            valid_b;
-  logic           [       CELL_W-1:0]              data_b;
+  logic                               valid_b;
+  logic           [       CELL_W-1:0] data_b;
   /* verilator lint_off UNUSEDSIGNAL */
   // The queue number and packet units are not carried in the header
-  afa_cell_meta_t                                  meta_b;
+  afa_cell_meta_t                     meta_b;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [       LINK_W-1:0]              link_b;
-  logic           [     STREAM_W-1:0]              stream_b;
-  logic                                            known_b;
-  logic           [        SEQ_W-1:0]              mc_seq_b;
-  logic           [        SEQ_W-1:0]              ram_seq;
-  logic           [        SEQ_W-1:0]              unicast_seq;
-  logic           [        SEQ_W-1:0]              seq_b;
-  logic                                            last_write_valid;
-  logic           [     STREAM_W-1:0]              last_write_stream;
-  logic           [        SEQ_W-1:0]              last_write_seq;
-  logic                                            seq_write;
-  afa_header_t                                     header_b;
-  logic                                            to_loop;
-  logic                                            to_link;
+  logic           [       LINK_W-1:0] link_b;
+  logic           [     STREAM_W-1:0] stream_b;
+  logic                               known_b;
+  logic           [        SEQ_W-1:0] mc_seq_b;
+  logic           [        SEQ_W-1:0] ram_seq;
+  logic           [        SEQ_W-1:0] unicast_seq;
+  logic           [        SEQ_W-1:0] seq_b;
+  logic                               last_write_valid;
+  logic           [     STREAM_W-1:0] last_write_stream;
+  logic           [        SEQ_W-1:0] last_write_seq;
+  logic                               seq_write;
+  afa_header_t                        header_b;
+  logic                               to_loop;
+  logic                               to_link;
 
   assign class_a  = cell_meta.tclass[CLASS_INDEX_W-1:0];
   assign stream_a = {cell_meta.dest[ADAPTER_INDEX_W-1:0], class_a};
-  assign index_a  = cell_meta.sop ? '0 : mc_index[class_a];
 
-  // Number multicast cells by packet tag and cell index
+  // Number multicast cells per (class, link). Packets of one class leave on several links at once
+  // but never interleave on one link, so the tag carries the link to stay unique per class.
+  logic [SZ.classes-1:0][SZ.links-1:0][TAG_COUNT_W-1:0] mc_count;
+  logic [SZ.classes-1:0][SZ.links-1:0][INDEX_W-1:0] mc_index;
+  logic [LINK_IW-1:0] link_a;
+  logic mc_link_ok;
+
+  assign link_a = LINK_IW'(cell_link);
+  assign mc_link_ok = 32'(cell_link) < SZ.links;
+  assign index_a = cell_meta.sop ? '0 : mc_index[class_a][link_a];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mc_tag   <= '0;
+      mc_count <= '0;
       mc_index <= '0;
-    end else if (cell_valid && cell_meta.mcast) begin
+    end else if (cell_valid && cell_meta.mcast && mc_link_ok) begin
       if (cell_meta.eop) begin
-        mc_tag[class_a]   <= mc_tag[class_a] + 1'b1;
-        mc_index[class_a] <= '0;
+        mc_count[class_a][link_a] <= mc_count[class_a][link_a] + 1'b1;
+        mc_index[class_a][link_a] <= '0;
       end else begin
-        mc_index[class_a] <= index_a + 1'b1;
+        mc_index[class_a][link_a] <= index_a + 1'b1;
       end
     end
   end
@@ -108,7 +116,7 @@ module afa_spray_data
     link_b   <= cell_link;
     stream_b <= stream_a;
     known_b  <= stream_known[stream_a];
-    mc_seq_b <= {mc_tag[class_a], index_a};
+    mc_seq_b <= {cell_link, mc_count[class_a][link_a], index_a};
   end
 
   // The RAM returns the old value for a write in the read cycle, so the last write is bypassed

@@ -387,3 +387,66 @@ async def test_loopback_control_under_backpressure(dut):
     dut._log.info("%d status cells looped back under a stalled lane", seen)
     assert not taken, f"{len(taken)} status cells never left the loopback lane"
     assert seen > 150
+
+
+@cocotb.test()
+async def test_multicast_numbering(dut):
+    """Multicast packets of one class interleaved over links are numbered per (class, link)."""
+    rng = random.Random("spray-multicast-numbering")
+    bench = SprayBench(dut, rng)
+    await bench.start()
+    dut.link_up.value = (1 << LINKS) - 1
+
+    # Packets of two classes, each class with one packet open on every link it uses
+    open_packets = {}
+    for tclass in (2, 6):
+        for link in range(LINKS):
+            open_packets[(tclass, link)] = deque(rng.randint(1, 5) for _ in range(6))
+    count = {key: 0 for key in open_packets}
+    index = {key: 0 for key in open_packets}
+    expected = {link: deque() for link in range(LINKS)}
+    seen = 0
+    sent = 0
+    while any(open_packets.values()):
+        key = rng.choice([k for k, packets in open_packets.items() if packets])
+        tclass, link = key
+        cells = open_packets[key][0]
+        sop, eop = index[key] == 0, index[key] == cells - 1
+        await FallingEdge(dut.clk)
+        dut.icell_valid.value = 1
+        dut.icell_link.value = link
+        dut.icell_meta.value = pack_meta(mcast=1, mc_group=0x155, tclass=tclass, sop=int(sop),
+                                         eop=int(eop), length=256)
+        dut.icell_data.value = rng.getrandbits(512)
+        expected[link].append((tclass, (link << 11) | (count[key] << 6) | index[key], sop, eop))
+        sent += 1
+        index[key] += 1
+        if eop:
+            open_packets[key].popleft()
+            count[key] = (count[key] + 1) % 32
+            index[key] = 0
+        seen += await take_multicast_headers(dut, expected)
+    await FallingEdge(dut.clk)
+    dut.icell_valid.value = 0
+    for _ in range(4):
+        seen += await take_multicast_headers(dut, expected)
+        await FallingEdge(dut.clk)
+    dut._log.info("%d multicast cells numbered over %d links", seen, LINKS)
+    assert seen == sent and all(not cells for cells in expected.values())
+
+
+async def take_multicast_headers(dut, expected):
+    """Check the multicast header handed to a link in this cycle against the expected numbering."""
+    await ReadOnly()
+    data_valid = int(dut.data_valid.value)
+    if not data_valid:
+        return 0
+    link = data_valid.bit_length() - 1
+    assert data_valid == 1 << link, f"cells on several links at once: {data_valid:x}"
+    header = unpack_header(int(dut.data_header.value))
+    assert expected[link], f"multicast cell on link {link} with none expected"
+    tclass, seq, sop, eop = expected[link].popleft()
+    assert header["cell_type"] == 2 and header["dest"] == 0x155
+    assert (header["tclass"], header["seq"], header["sop"], header["eop"]) == (tclass, seq, sop, eop), (
+        f"link {link}: class {header['tclass']} seq {header['seq']:#06x}, expected {tclass} {seq:#06x}")
+    return 1
