@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. Every finding below changed the design as stated.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane. Every finding below changed the design as stated.
 
 The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
@@ -33,7 +33,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - ``isched`` unit ``multicast_pinned_link``. Multicast beside full unicast load on a backpressured link is not yet written.
+     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``. Multicast beside full unicast load on a backpressured link is not yet written.
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
@@ -114,3 +114,18 @@ The last column names the test or run that covers each finding. Where a case is 
      - After a timeout with nothing held, the context resynchronized on the first start of packet to arrive, so a packet overtaken by a faster path was dropped as a duplicate.
      - The context keeps its expected sequence number after a timeout and expects 0 after a seen sender reset. Where neither is known it holds arrivals for the maximum skew and begins at the lowest start of packet.
      - ``reorder`` unit ``peer_reset_overtake``
+   * - M1
+     - high
+     - Multicast was sent one packet at a time on its pinned link, so all multicast ran at one link's rate (about 0.06 cells a cycle), and a packet waiting for a backpressured link held every other multicast packet.
+     - The scheduler walks each class queue ahead and queues every cell's buffer on its link, up to 16 cells a link, and a dequeue command carries one walk and one send by buffer. Packets of one class then leave on several links at once, so the spray numbers multicast cells per (class, link) and puts the link in the packet tag.
+     - ``isched`` unit ``multicast_rate_all_links`` (full size) and ``multicast_link_xoff``; ``ibuf`` unit ``multicast_walk_ahead``; ``spray`` unit ``test_multicast_numbering``
+   * - M2
+     - high
+     - When a lost link's buckets moved, the next cells of a flow could leave on the new link while earlier cells of the flow waited in the old link's queue or were still in the fabric, and arrive first.
+     - Cells queued for a link that holds no bucket are freed unsent and counted in ``ABANDONED_CELLS``. A link that takes over a bucket sends no multicast for ``SKEW_HOLD`` cycles.
+     - ``isched`` unit ``multicast_link_lost``
+   * - M3
+     - medium
+     - A start of a multicast packet that found the eight-entry reassembly table full was dropped without a trace.
+     - The drop is counted in ``MC_TABLE_DROPS``.
+     - ``reorder`` unit ``mc_table_full``

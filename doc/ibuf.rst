@@ -87,6 +87,20 @@ the table clear, and while four flushes are waiting for the free path.
      - Every cell enqueued before the command is removed from the queue at once and handed to the
        free path. A cell enqueued in the same cycle stays queued.
 
+A multicast command can also use ``walk`` and ``by_buffer``, and then works as follows.
+
+* With ``walk`` set, the head cell of the class queue is taken off the queue and its buffer number
+  appears on ``deq.walked_buffer`` with ``deq.walked`` in cycle *t* + 2 (later by any yield). The
+  cell is neither read nor freed. Walk reports come in command order, and head announcements follow
+  walks exactly as they follow sends.
+* With ``by_buffer`` set, the cell in ``deq.buffer``, which an earlier walk reported, is read and
+  sent on ``icell`` with ``DEQ_SEND`` or freed unread with ``DEQ_FREE``. The queue is left alone
+  unless ``walk`` is also set.
+
+One command can carry both, so a walk and a send by buffer share a cycle. The scheduler must name
+every walked buffer exactly once in a later send or free, and walk only a queue that holds a
+complete packet.
+
 A send or free of an empty queue is ignored, and the checker reports it as a protocol error. The
 scheduler only learns of a cell from its ``qevt`` event, so an enqueue and a dequeue of one queue in
 the same cycle never touch the same cell and are both served.
@@ -171,7 +185,7 @@ Verification
 
 The unit testbench (``dv/unit/ibuf``) drives the reduced build against a Python model of the queues
 written from this guide and the interface specification. The checker ``afa_ibuf_check`` is bound in
-and checks buffer conservation (free + queued + in flight = ``ibufs``), buffer ownership on every
+and checks buffer conservation (free + queued + walked + in flight = ``ibufs``), buffer ownership on every
 pop, push and write, bank steering, the yield condition, and the handshakes. The following tests
 were run, all passing.
 
@@ -205,6 +219,10 @@ were run, all passing.
    * - ``head_announcements_back_to_back``
      - 40 single-cell packets and 6 three-cell packets of one VOQ sent one a cycle, every packet
        announced with its length
+   * - ``multicast_walk_ahead``
+     - two multicast queues walked ahead, the walked cells sent by buffer in reverse order beside
+       further walks and two freed, every cell, link and announcement against the model and every
+       buffer free at the end
    * - ``reset_mid_traffic``
      - core reset with 199 cells queued, both ready signals low in the first cycle after it, a
        register read in that cycle, then every buffer free and the queues working

@@ -353,9 +353,33 @@ four out-of-window cells in a row, which follow a sender reset that the epoch bi
 are held for ``SKEW_HOLD`` from the first one, and the context then begins at the lowest held start
 of packet. This keeps packets that arrive out of order after a reset.
 
-Multicast cells are not sequenced per (destination, class). They travel in order on one pinned
-link and are reassembled by (source, class, packet tag). A missing cell index or a timeout discards
-the packet.
+Multicast cells
+~~~~~~~~~~~~~~~
+
+Multicast cells are not sequenced per (destination, class). Each (group, class) flow is hashed to
+one of the 64 buckets of ``MC_BUCKET``, and every cell of the flow leaves on the link of its bucket,
+in order. Multicast takes no credit. It competes with unicast for the dequeue lane by
+``MC_WEIGHT``, and a multicast cell is sent only when its link has a free transmit slot, so it never
+waits in the shared data lane.
+
+Packets pinned to different links are sent in parallel, so multicast as a whole is limited by the
+dequeue lane of one cell a cycle rather than by the rate of one link. The scheduler takes cells off the class queue ahead of sending them and queues each
+cell on its link, up to 16 cells a link. A packet waiting for a busy or backpressured link
+therefore holds back only the packets behind it on the same link, and the other packets of its
+class once 16 cells wait for that link.
+
+The packet tag of a multicast cell (``seq[15:6]``) holds the link in bits [9:5] and a packet count
+per (class, link) in bits [4:0], so every packet of one (source, class) that can be open at the
+receiver has its own tag. The receiver reassembles by (source, class, packet tag). A missing cell
+index or a timeout discards the packet, and a start of packet that finds the reassembly table full
+is discarded and counted in ``MC_TABLE_DROPS``.
+
+When a link leaves the set, ``afa_spray`` moves its buckets to other links. Cells already queued
+for the lost link are freed unsent and counted in ``ABANDONED_CELLS``, and the packets they belong
+to are discarded at the receiver. A link that takes over a bucket sends no multicast cell for
+``SKEW_HOLD`` cycles, so cells of the moved flows still in the fabric on the old path arrive first
+and no flow is reordered. If you write ``MC_BUCKET`` while multicast traffic runs, the moved flows
+take the same hold.
 
 Control cells
 -------------

@@ -204,7 +204,8 @@ Window 4, afa_isched
      - counter
    * - ``0x014``
      - ``ABANDONED_CELLS``
-     - counter
+     - counter of cells freed unsent, from packets abandoned toward an unreachable destination and
+       from multicast cells queued for a lost link
    * - ``0x1000 + voq``
      - ``CREDIT``
      - RO, C of the VOQ
