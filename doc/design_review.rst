@@ -126,6 +126,6 @@ The last column names the test or run that covers each finding. Where a case is 
      - ``isched`` unit ``multicast_link_lost``
    * - M3
      - medium
-     - A start of a multicast packet that found the eight-entry reassembly table full was dropped without a trace.
-     - The drop is counted in ``MC_TABLE_DROPS``.
+     - With packets of one class sent on several links at once, a receiver can hold far more open multicast packets than the eight reassembly entries, and a start that found the table full was dropped without a trace.
+     - The reassembly table and the egress buffer's multicast packets grow to 32 entries, and a start that still finds the table full is counted in ``MC_TABLE_DROPS``.
      - ``reorder`` unit ``mc_table_full``

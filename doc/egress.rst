@@ -23,7 +23,7 @@ Release decisions
 
 ``afa_ebuf`` keeps one open packet per unicast context (``context_id``) and one per multicast
 reassembly entry. For a release with ``meta.mcast`` set, bits [2:0] of ``context_id`` name the
-multicast entry, so up to eight multicast packets can be open at once.
+multicast entry, so up to 32 multicast packets can be open at once.
 
 .. list-table::
    :header-rows: 1

@@ -142,7 +142,7 @@ After a core reset the context RAM, the store and the timer lanes are cleared by
 Multicast reassembly
 --------------------
 
-Multicast cells are not sequenced. They are reassembled in an eight-entry associative table keyed
+Multicast cells are not sequenced. They are reassembled in a 32-entry associative table keyed
 by (source, class, packet tag), and ``context_id`` of their releases is the entry number. A start
 of packet takes a free entry, and a start of packet that finds its own key discards the old packet
 first. A cell with the next cell index is delivered, and the end of packet frees the entry. A cell
@@ -279,7 +279,7 @@ order per context.
    * - ``duplicates_and_multicast``
      - duplicates behind the window, a whole, a broken and an unfinished multicast packet
    * - ``mc_table_full``
-     - eight open multicast packets fill the table, three later starts of one, three and five cells
+     - 32 open multicast packets fill the table, three later starts of one, three and five cells
        are dropped and counted in ``MC_TABLE_DROPS``, and a start after the table drains is taken
    * - ``random_loss``
      - six contexts with skew and 2 percent random loss

@@ -12,7 +12,7 @@ package afa_ebuf_pkg;
   localparam int unsigned POINTER_CODE_W = EBUF_W + 6;
 
   // Multicast releases name their reassembly entry in the low bits of context_id
-  localparam int unsigned MC_CONTEXTS = 8;
+  localparam int unsigned MC_CONTEXTS = 32;
 
   // Complete packet as queued for output
   typedef struct packed {

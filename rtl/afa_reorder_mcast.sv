@@ -65,12 +65,25 @@ module afa_reorder_mcast
     end
   end
 
-  // Timeout scan
+  // Timeout scan over flags a cycle old, the timer operation checks the entry again
+  logic [MC_ENTRIES-1:0] entry_expired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_expired <= '0;
+    end else begin
+      for (int e = 0; e < MC_ENTRIES; e++) begin
+        entry_expired[e] <= table_entry[e].valid
+            && ((now - table_entry[e].stamp) >= TIME_W'(timeout));
+      end
+    end
+  end
+
   always_comb begin
     expired_valid = 1'b0;
     expired_index = '0;
     for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
-      if (table_entry[e].valid && ((now - table_entry[e].stamp) >= TIME_W'(timeout))) begin
+      if (entry_expired[e]) begin
         expired_valid = 1'b1;
         expired_index = MC_INDEX_W'(e);
       end

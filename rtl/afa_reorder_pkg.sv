@@ -8,8 +8,10 @@ package afa_reorder_pkg;
   localparam int unsigned TAG_W = 3;
   localparam int unsigned TIME_W = 21;
   localparam int unsigned HELD_W = 13;
-  localparam int unsigned MC_ENTRIES = 8;
-  localparam int unsigned MC_INDEX_W = 3;
+  // Multicast packets of one source leave on many links at once, so many can be open here. The
+  // egress buffer keeps one open packet per entry and must match (afa_ebuf_pkg::MC_CONTEXTS).
+  localparam int unsigned MC_ENTRIES = 32;
+  localparam int unsigned MC_INDEX_W = 5;
   localparam int unsigned MC_TAG_W = 10;
   localparam int unsigned MC_CELL_W = 6;
   localparam int unsigned OOW_W = 3;

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from reorder_model import CLASSES, SEQ_MOD, WINDOW, Cell, ReorderModel, packets
+from reorder_model import CLASSES, MC_ENTRIES, SEQ_MOD, WINDOW, Cell, ReorderModel, packets
 
 GAP_TIMEOUT = 1700
 OPEN_TIMEOUT = 27200
@@ -549,10 +549,10 @@ async def mc_table_full(dut):
                            mcast=True, mc_group=9) for index in range(first, last)]
 
     # Open one packet in every table entry
-    opened = [(source, source % CLASSES, 20 + source) for source in range(8)]
+    opened = [(index % 16, index // 16, 20 + index) for index in range(MC_ENTRIES)]
     bench.send([cell for source, tclass, tag in opened for cell in multicast(source, tclass, tag, 0, 2, 4)])
     await bench.wait_sent()
-    dut._log.info("eight multicast packets open")
+    dut._log.info("%d multicast packets open", MC_ENTRIES)
 
     # Packets of every length that start now find no entry
     refused = [multicast(10 + index, 3, 40 + index, 0, length, length)
@@ -570,7 +570,7 @@ async def mc_table_full(dut):
     await bench.check_counters(model, names=("mc_table_drops", "duplicates", "gap_timeouts"))
     delivered = sum(1 for item in bench.released if item["action"] == "deliver")
     dut._log.info("%d multicast cells delivered, 3 packets refused", delivered)
-    assert delivered == 8 * 4 + 3
+    assert delivered == MC_ENTRIES * 4 + 3
 
 
 @cocotb.test()
