@@ -249,9 +249,6 @@ module afa_isched_slots
   logic stage1_walk;
   logic stage1_by_buffer;
   logic [IBUF_W-1:0] stage1_buffer;
-
-  // The multicast lane reads the buffer of its send from RAM during stage 1
-  assign stage1_buffer = mc_buffer;
   logic table_write;
   logic [VOQ_IW-1:0] table_write_voq;
   logic [COUNT_W-1:0] table_write_dequeued;
@@ -732,7 +729,7 @@ module afa_isched_slots
         table_write_eops <= issue_deq_eops;
       end
       ISSUE_MCAST: begin
-        stage1_op <= mc_send_free ? DEQ_FREE : DEQ_SEND;
+        stage1_op <= (mc_send && mc_send_free) ? DEQ_FREE : DEQ_SEND;
         stage1_voq <= VOQ_IW'(mc_class);
         table_write_voq <= issue_slot.voq;
         table_write_dequeued <= issue_dequeued;
@@ -754,6 +751,9 @@ module afa_isched_slots
       end
     endcase
   end
+
+  // The multicast lane reads the buffer of its send from RAM during stage 1
+  assign stage1_buffer = mc_buffer;
 
   assign pick.valid = stage1_pick;
   assign pick.mcast = stage1_mcast;
