@@ -185,9 +185,9 @@ Verification
 
 The unit testbench (``dv/unit/ibuf``) drives the reduced build against a Python model of the queues
 written from this guide and the interface specification. The checker ``afa_ibuf_check`` is bound in
-and checks buffer conservation (free + queued + walked + in flight = ``ibufs``), buffer ownership on every
-pop, push and write, bank steering, the yield condition, and the handshakes. The following tests
-were run, all passing.
+and checks buffer conservation (free + queued + walked + in flight = ``ibufs``), buffer ownership
+on every pop, push and write, bank steering, the yield condition, and the handshakes. The following
+tests were run, all passing.
 
 .. list-table::
    :header-rows: 1

@@ -106,10 +106,9 @@ reset. A multicast cell gets a packet tag in ``seq[15:6]`` and its index in the 
 ``seq[5:0]``. The tag is the cell's link in bits [9:5] and a packet count kept per (class, link) in
 bits [4:0], which advances after the cell with ``eop``. Packets of one class leave on several links
 at once but one after another on each link, so the tag tells apart every packet of a class that can
-be open at the receiver. The header carries the adapter's
-identity and ``SESSION[0]`` as the epoch. A cell whose link is down when it reaches the data lane is
-dropped and counted in ``DROPPED_LINK_DOWN``, and still uses its sequence number so that the
-receiver sees the gap.
+be open at the receiver. The header carries the adapter's identity and ``SESSION[0]`` as the epoch.
+A cell whose link is down when it reaches the data lane is dropped and counted in
+``DROPPED_LINK_DOWN``, and still uses its sequence number so that the receiver sees the gap.
 
 Status and credit cells go to an eligible link with a free control buffer that is not taking a data
 cell in the same cycle. Among those the link with the fewest reserved slots is chosen, and ties
