@@ -97,9 +97,10 @@ A multicast command can also use ``walk`` and ``by_buffer``, and then works as f
   sent on ``icell`` with ``DEQ_SEND`` or freed unread with ``DEQ_FREE``. The queue is left alone
   unless ``walk`` is also set.
 
-One command can carry both, so a walk and a send by buffer share a cycle. The scheduler must name
-every walked buffer exactly once in a later send or free, and walk only a queue that holds a
-complete packet.
+One command can carry both, so a walk and a send by buffer share a cycle. ``deq.walked_eop`` gives
+the ``eop`` bit of the walked cell. The scheduler must name every walked buffer exactly once in a
+later send or free, and walk only cells of complete packets, which it counts from the ``qevt``
+events.
 
 A send or free of an empty queue is ignored, and the checker reports it as a protocol error. The
 scheduler only learns of a cell from its ``qevt`` event, so an enqueue and a dequeue of one queue in

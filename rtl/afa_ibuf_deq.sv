@@ -424,6 +424,7 @@ module afa_ibuf_deq
   // Report a walked multicast cell
   assign deq.walked = stage[2].valid && stage[2].walk && stage[2].active && advance;
   assign deq.walked_buffer = stage[2].head.buffer;
+  assign deq.walked_eop = stage[2].head.eop;
 
   // Read the next pointer and the next packet, and free the buffer
   assign link_read = stage[3].valid && stage[3].active && stage[3].successor && advance;

@@ -3,25 +3,31 @@
 module afa_isched_mcast
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ        = SIZE_FULL,
-    parameter  int unsigned DEPTH     = 16,
-    localparam int unsigned LINKS     = SZ.links,
-    localparam int unsigned LINK_IW   = $clog2(LINKS),
-    localparam int unsigned DEPTH_W   = $clog2(DEPTH),
-    localparam int unsigned CELLS_W   = 6,
-    localparam int unsigned PENDING   = 8,
-    localparam int unsigned PENDING_W = $clog2(PENDING),
-    localparam int unsigned BUCKETS   = 64
+    parameter  afa_size_t   SZ         = SIZE_FULL,
+    parameter  int unsigned DEPTH      = 32,
+    parameter  int unsigned STAGE      = 16,
+    localparam int unsigned LINKS      = SZ.links,
+    localparam int unsigned LINK_IW    = $clog2(LINKS),
+    localparam int unsigned DEPTH_W    = $clog2(DEPTH),
+    localparam int unsigned STAGE_W    = $clog2(STAGE),
+    localparam int unsigned CELL_CNT_W = IBUF_W + 1,
+    localparam int unsigned PENDING    = 8,
+    localparam int unsigned PENDING_W  = $clog2(PENDING),
+    localparam int unsigned BUCKETS    = 64
 ) (
     input logic clk,
     input logic rst_n,
 
+    // Multicast enqueue events, the VOQ field carries the class
+    input logic               event_valid,
+    input logic [CLASS_W-1:0] event_class,
+    input logic               event_eop,
+
     // Announcements, multicast ones carry the class in the VOQ field
-    input logic                   head_valid,
-    input logic                   head_mcast,
-    input logic [    CLASS_W-1:0] head_class,
-    input logic [PKT_UNITS_W-1:0] head_units,
-    input logic [ MC_GROUP_W-1:0] head_group,
+    input logic                  head_valid,
+    input logic                  head_mcast,
+    input logic [   CLASS_W-1:0] head_class,
+    input logic [MC_GROUP_W-1:0] head_group,
 
     input logic [  BUCKETS-1:0][LINK_W-1:0] bucket_link,
     input logic [MAX_LINKS-1:0]             link_ok,
@@ -41,15 +47,31 @@ module afa_isched_mcast
 
     // Buffers of walked cells, in command order
     input logic              walked,
-    input logic [IBUF_W-1:0] walked_buffer
+    input logic [IBUF_W-1:0] walked_buffer,
+    input logic              walked_eop
 );
 
-  // Packet being walked in each class queue
-  logic [7:0] known;
-  logic [7:0][5:0] bucket;
-  logic [7:0][5:0] bucket_next;
+  // Complete cells of each class queue, counted from the enqueue events
+  logic [7:0][CELL_CNT_W-1:0] enqueued_cells;
+  logic [7:0][CELL_CNT_W-1:0] complete_cells;
+  logic [7:0][CELL_CNT_W-1:0] walked_cells;
+
+  // Walked cells wait per class until the announcement of their packet names the bucket
+  logic [7:0][STAGE_W-1:0] stage_read;
+  logic [7:0][STAGE_W-1:0] stage_write;
+  logic [7:0][STAGE_W:0] stage_filled;
+  logic [7:0][STAGE_W:0] stage_claimed;
+  logic [7:0][STAGE-1:0] stage_eop;
+  logic [7:0][STAGE-1:0][5:0] announced;
+  logic [7:0][STAGE_W-1:0] announce_read;
+  logic [7:0][STAGE_W-1:0] announce_write;
+  logic [7:0][STAGE_W:0] announce_count;
   logic [7:0][LINK_W-1:0] class_link;
-  logic [7:0][CELLS_W-1:0] remaining;
+  logic [7:0] announce_arrive;
+  logic [7:0] announce_leave;
+  logic [7:0][STAGE_W-1:0] announce_next;
+  logic [7:0][5:0] head_bucket;
+  logic [5:0] new_bucket;
 
   // Per-link descriptor FIFOs, kept in one RAM addressed by link and position
   logic [LINKS-1:0][DEPTH_W-1:0] read_pointer;
@@ -65,32 +87,49 @@ module afa_isched_mcast
   logic [LINKS-1:0] settling;
   logic [15:0] settle_left;
 
-  // Links of walks not yet reported
-  logic [PENDING-1:0][LINK_IW-1:0] pending;
+  // Classes of walks not yet reported
+  logic [PENDING-1:0][CLASS_W-1:0] pending;
   logic [PENDING_W-1:0] pending_write;
   logic [PENDING_W-1:0] pending_read;
   logic [PENDING_W:0] pending_count;
-  logic [LINK_IW-1:0] report_link;
+  logic [CLASS_W-1:0] report_class;
 
   // Choices of this cycle
   logic [7:0] walk_ok;
   logic [2:0] walk_pointer;
+  logic [7:0] move_ok;
+  logic [2:0] move_pointer;
+  logic move;
+  logic [CLASS_W-1:0] move_class;
+  logic [LINK_IW-1:0] move_link;
+  logic move_last;
   logic [LINKS-1:0] send_ok;
   logic [LINK_IW-1:0] send_pointer;
   logic [LINK_IW-1:0] send_index;
-  logic [LINK_IW-1:0] walk_index;
   logic walk_granted;
   logic send_granted;
 
-  function automatic logic [CELLS_W-1:0] packet_cells(input logic [PKT_UNITS_W-1:0] unit_count);
-    return CELLS_W'((unit_count + PKT_UNITS_W'(3)) >> 2);
-  endfunction
+  // Move writes the link FIFO a cycle after the staging read
+  logic moving;
+  logic [LINK_IW-1:0] moving_link;
+  logic [IBUF_W-1:0] moving_buffer;
 
   // Hash (group, class) into the 64 buckets
   function automatic logic [5:0] flow_hash(input logic [MC_GROUP_W-1:0] group_id,
                                            input logic [2:0] class_id);
     return group_id[5:0] ^ group_id[11:6] ^ {group_id[12], class_id, 2'b00};
   endfunction
+
+  // Count the cells of complete packets from the enqueue events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enqueued_cells <= '0;
+      complete_cells <= '0;
+    end else if (event_valid) begin
+      enqueued_cells[event_class] <= enqueued_cells[event_class] + CELL_CNT_W'(1);
+      if (event_eop) complete_cells[event_class] <= enqueued_cells[event_class] + CELL_CNT_W'(1);
+    end
+  end
 
   // Find the links that still hold a bucket. A link without one has lost its flows to other
   // links, so its queued cells are freed unsent to keep every flow in order.
@@ -135,27 +174,11 @@ module afa_isched_mcast
 
   always_ff @(posedge clk) bucket_last <= bucket_link;
 
-  // Look up the link of each class's packet a cycle ahead, to keep the bucket table off the walk
-  // choice. A cell walked on a link that has just lost its bucket is freed like the others there.
+  // Walk any complete cell of a class ahead of its packet's announcement. One staging entry is
+  // kept spare, which bounds the announced packets that wait to STAGE.
   always_comb begin
     for (int c = 0; c < 8; c++) begin
-      bucket_next[c] = (head_valid && head_mcast && head_class == 3'(c)) ?
-          flow_hash(head_group, head_class) : bucket[c];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < 8; c++) begin
-      bucket[c] <= bucket_next[c];
-      class_link[c] <= bucket_link[bucket_next[c]];
-    end
-  end
-
-  // Walk a class whose packet's link has room
-  always_comb begin
-    for (int c = 0; c < 8; c++) begin
-      walk_ok[c] = known[c] && 32'(class_link[c]) < LINKS
-          && 32'(claimed[LINK_IW'(class_link[c])]) < DEPTH;
+      walk_ok[c] = complete_cells[c] != walked_cells[c] && 32'(stage_claimed[c]) < STAGE - 1;
     end
   end
 
@@ -179,7 +202,74 @@ module afa_isched_mcast
     walk_class = found_high ? first_high : first_any;
   end
 
-  assign walk_index = LINK_IW'(class_link[walk_class]);
+  // Queue the bucket of every announced packet of a class. A packet is announced only once the
+  // packet before it has been walked, so every waiting packet but the newest has a cell staged.
+  always_comb begin
+    new_bucket = flow_hash(head_group, head_class);
+    for (int c = 0; c < 8; c++) begin
+      announce_arrive[c] = head_valid && head_mcast && head_class == 3'(c);
+      announce_leave[c] = move && move_last && move_class == 3'(c);
+      announce_next[c] = announce_read[c] + STAGE_W'(announce_leave[c]);
+      head_bucket[c] = (announce_arrive[c] && announce_write[c] == announce_next[c]) ? new_bucket
+          : announced[c][announce_next[c]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      announce_read  <= '0;
+      announce_write <= '0;
+      announce_count <= '0;
+    end else begin
+      for (int c = 0; c < 8; c++) begin
+        announce_read[c] <= announce_next[c];
+        if (announce_arrive[c]) announce_write[c] <= announce_write[c] + STAGE_W'(1);
+        announce_count[c] <= announce_count[c] + (STAGE_W + 1)'(announce_arrive[c])
+            - (STAGE_W + 1)'(announce_leave[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid && head_mcast) announced[head_class][announce_write[head_class]] <= new_bucket;
+  end
+
+  // Look up the link of the packet each class moves next, registered from the next queue head. A
+  // cell moved to a link that has just lost its bucket is freed like the others there.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 8; c++) class_link[c] <= bucket_link[head_bucket[c]];
+  end
+
+  // Move staged cells of an announced packet to the link FIFO, one a cycle
+  always_comb begin
+    for (int c = 0; c < 8; c++) begin
+      move_ok[c] = stage_filled[c] != '0 && announce_count[c] != '0 && 32'(class_link[c]) < LINKS
+          && 32'(claimed[LINK_IW'(class_link[c])]) < DEPTH;
+    end
+  end
+
+  always_comb begin
+    logic found_high;
+    logic [2:0] first_high;
+    logic [2:0] first_any;
+    found_high = 1'b0;
+    first_high = '0;
+    first_any  = '0;
+    for (int c = 7; c >= 0; c--) begin
+      if (move_ok[c]) begin
+        first_any = 3'(c);
+        if (3'(c) >= move_pointer) begin
+          found_high = 1'b1;
+          first_high = 3'(c);
+        end
+      end
+    end
+    move = |move_ok;
+    move_class = found_high ? first_high : first_any;
+  end
+
+  assign move_link = LINK_IW'(class_link[move_class]);
+  assign move_last = stage_eop[move_class][stage_read[move_class]];
 
   // Send from a link with a free slot, or free the cells of a link that lost its flows
   always_comb begin
@@ -214,44 +304,77 @@ module afa_isched_mcast
 
   assign walk_granted = granted && walk;
   assign send_granted = granted && send;
-  assign report_link = pending[pending_read];
+  assign report_class = pending[pending_read];
 
-  // Track the packet of each class
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      known <= '0;
-      walk_pointer <= '0;
-    end else begin
-      if (walk_granted) begin
-        if (remaining[walk_class] == CELLS_W'(1)) known[walk_class] <= 1'b0;
-        walk_pointer <= walk_class + 3'd1;
-      end
-      if (head_valid && head_mcast) known[head_class] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_granted) remaining[walk_class] <= remaining[walk_class] - CELLS_W'(1);
-    if (head_valid && head_mcast) begin
-      remaining[head_class] <= packet_cells(head_units);
-    end
-  end
-
-  // Remember the link of each walk until its buffer is reported
+  // Remember the class of each walk until its buffer is reported
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_write <= '0;
       pending_read  <= '0;
       pending_count <= '0;
+      walked_cells  <= '0;
+      walk_pointer  <= '0;
     end else begin
       pending_write <= pending_write + PENDING_W'(walk_granted);
       pending_read  <= pending_read + PENDING_W'(walked);
       pending_count <= pending_count + (PENDING_W + 1)'(walk_granted) - (PENDING_W + 1)'(walked);
+      if (walk_granted) begin
+        walked_cells[walk_class] <= walked_cells[walk_class] + CELL_CNT_W'(1);
+        walk_pointer <= walk_class + 3'd1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_granted) pending[pending_write] <= walk_index;
+    if (walk_granted) pending[pending_write] <= walk_class;
+  end
+
+  // Fill and drain the staging FIFOs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_read <= '0;
+      stage_write <= '0;
+      stage_filled <= '0;
+      stage_claimed <= '0;
+      move_pointer <= '0;
+    end else begin
+      for (int c = 0; c < 8; c++) begin
+        logic reported;
+        logic taken;
+        logic walked_here;
+        reported = walked && report_class == 3'(c);
+        taken = move && move_class == 3'(c);
+        walked_here = walk_granted && walk_class == 3'(c);
+        if (reported) stage_write[c] <= stage_write[c] + STAGE_W'(1);
+        if (taken) stage_read[c] <= stage_read[c] + STAGE_W'(1);
+        stage_filled[c]  <= stage_filled[c] + (STAGE_W + 1)'(reported) - (STAGE_W + 1)'(taken);
+        stage_claimed[c] <= stage_claimed[c] + (STAGE_W + 1)'(walked_here) - (STAGE_W + 1)'(taken);
+      end
+      if (move) move_pointer <= move_class + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walked) stage_eop[report_class][stage_write[report_class]] <= walked_eop;
+  end
+
+  afa_ram_1r1w #(
+      .DEPTH(8 * STAGE),
+      .WIDTH(IBUF_W)
+  ) u_stage (
+      .clk  (clk),
+      .read (move),
+      .raddr({move_class, stage_read[move_class]}),
+      .rdata(moving_buffer),
+      .write(walked),
+      .waddr({report_class, stage_write[report_class]}),
+      .wdata(walked_buffer)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) moving <= 1'b0;
+    else moving <= move;
+    moving_link <= move_link;
   end
 
   // Fill and drain the descriptor FIFOs
@@ -264,16 +387,16 @@ module afa_isched_mcast
       send_pointer <= '0;
     end else begin
       for (int l = 0; l < LINKS; l++) begin
-        logic reported;
+        logic written;
         logic taken;
-        logic walked_here;
-        reported = walked && report_link == LINK_IW'(l);
+        logic moved_here;
+        written = moving && moving_link == LINK_IW'(l);
         taken = send_granted && send_index == LINK_IW'(l);
-        walked_here = walk_granted && walk_index == LINK_IW'(l);
-        if (reported) write_pointer[l] <= write_pointer[l] + DEPTH_W'(1);
+        moved_here = move && move_link == LINK_IW'(l);
+        if (written) write_pointer[l] <= write_pointer[l] + DEPTH_W'(1);
         if (taken) read_pointer[l] <= read_pointer[l] + DEPTH_W'(1);
-        filled[l]  <= filled[l] + (DEPTH_W + 1)'(reported) - (DEPTH_W + 1)'(taken);
-        claimed[l] <= claimed[l] + (DEPTH_W + 1)'(walked_here) - (DEPTH_W + 1)'(taken);
+        filled[l]  <= filled[l] + (DEPTH_W + 1)'(written) - (DEPTH_W + 1)'(taken);
+        claimed[l] <= claimed[l] + (DEPTH_W + 1)'(moved_here) - (DEPTH_W + 1)'(taken);
       end
       if (send_granted) begin
         send_pointer <= (32'(send_index) == LINKS - 1) ? '0 : send_index + LINK_IW'(1);
@@ -289,9 +412,9 @@ module afa_isched_mcast
       .read (send_granted),
       .raddr({send_index, read_pointer[send_index]}),
       .rdata(send_buffer),
-      .write(walked),
-      .waddr({report_link, write_pointer[report_link]}),
-      .wdata(walked_buffer)
+      .write(moving),
+      .waddr({moving_link, write_pointer[moving_link]}),
+      .wdata(moving_buffer)
   );
 
 endmodule

@@ -16,6 +16,11 @@ module afa_isched_slots
     input logic [3:0] mc_weight,
     input logic [15:0] mc_settle_cycles,
 
+    // Multicast enqueue events
+    input logic       mc_event_valid,
+    input logic [2:0] mc_event_class,
+    input logic       mc_event_eop,
+
     afa_pick_if.scheduler pick,
     afa_deq_if.source deq,
     afa_group_if.user group,
@@ -467,10 +472,12 @@ module afa_isched_slots
   ) u_mcast (
       .clk          (clk),
       .rst_n        (rst_n),
+      .event_valid  (mc_event_valid),
+      .event_class  (mc_event_class),
+      .event_eop    (mc_event_eop),
       .head_valid   (head_valid),
       .head_mcast   (head_mcast),
       .head_class   (head_voq[2:0]),
-      .head_units   (head_units),
       .head_group   (head_group),
       .bucket_link  (pick.mc_bucket_link),
       .link_ok      (pick.link_ok),
@@ -484,7 +491,8 @@ module afa_isched_slots
       .send_link    (mc_link),
       .granted      (issue == ISSUE_MCAST),
       .walked       (deq.walked),
-      .walked_buffer(deq.walked_buffer)
+      .walked_buffer(deq.walked_buffer),
+      .walked_eop   (deq.walked_eop)
   );
 
   assign mc_pick = mc_send && !mc_send_free;

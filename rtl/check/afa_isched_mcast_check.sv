@@ -3,15 +3,19 @@
 module afa_isched_mcast_check
   import afa_pkg::*;
 #(
-    parameter  int unsigned LINKS   = 24,
-    parameter  int unsigned DEPTH   = 8,
-    parameter  int unsigned PENDING = 8,
-    localparam int unsigned DEPTH_W = $clog2(DEPTH)
+    parameter  int unsigned LINKS      = 24,
+    parameter  int unsigned DEPTH      = 16,
+    parameter  int unsigned STAGE      = 16,
+    parameter  int unsigned PENDING    = 8,
+    parameter  int unsigned CELL_CNT_W = IBUF_W + 1,
+    localparam int unsigned DEPTH_W    = $clog2(DEPTH),
+    localparam int unsigned STAGE_W    = $clog2(STAGE)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [7:0] known,
+    input logic [7:0][CELL_CNT_W-1:0] complete_cells,
+    input logic [7:0][CELL_CNT_W-1:0] walked_cells,
     input logic walk,
     input logic [CLASS_W-1:0] walk_class,
     input logic send,
@@ -19,8 +23,13 @@ module afa_isched_mcast_check
     input logic [LINK_W-1:0] send_link,
     input logic granted,
     input logic walked,
+    input logic move,
+    input logic [CLASS_W-1:0] move_class,
     input logic [$clog2(PENDING):0] pending_count,
     input logic [MAX_LINKS-1:0] link_ok,
+    input logic [7:0][STAGE_W:0] stage_filled,
+    input logic [7:0][STAGE_W:0] stage_claimed,
+    input logic [7:0][STAGE_W:0] announce_count,
     input logic [LINKS-1:0][DEPTH_W:0] filled,
     input logic [LINKS-1:0][DEPTH_W:0] claimed
 );
@@ -34,6 +43,15 @@ module afa_isched_mcast_check
         assert (filled[l] <= claimed[l])
         else $error("link %0d holds %0d descriptors, %0d claimed", l, filled[l], claimed[l]);
       end
+      for (int c = 0; c < 8; c++) begin
+        assert (32'(stage_claimed[c]) < STAGE)
+        else $error("class %0d staging claimed past its depth", c);
+        assert (stage_filled[c] <= stage_claimed[c])
+        else
+          $error("class %0d stages %0d cells, %0d claimed", c, stage_filled[c], stage_claimed[c]);
+        assert (32'(announce_count[c]) <= STAGE)
+        else $error("class %0d has more announced packets waiting than its queue holds", c);
+      end
     end
   end
 
@@ -44,9 +62,14 @@ module afa_isched_mcast_check
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count) <= PENDING)
   else $error("more walks outstanding than the pending queue holds");
 
-  // Walk only a class whose packet was announced
-  assert property (@(posedge clk) disable iff (!rst_n) granted && walk |-> known[walk_class])
-  else $error("walk of class %0d without an announced packet", walk_class);
+  // Walk only cells of complete packets, and move only staged cells of announced packets
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted && walk |-> complete_cells[walk_class] != walked_cells[walk_class])
+  else $error("walk of class %0d past its last complete packet", walk_class);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      move |-> stage_filled[move_class] != '0 && announce_count[move_class] != '0)
+  else $error("move of class %0d without a staged cell of an announced packet", move_class);
 
   // Send only on a link with a free slot
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -58,20 +81,27 @@ endmodule
 bind afa_isched_mcast afa_isched_mcast_check #(
     .LINKS  (LINKS),
     .DEPTH  (DEPTH),
+    .STAGE  (STAGE),
     .PENDING(PENDING)
 ) u_isched_mcast_check (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .known        (known),
-    .walk         (walk),
-    .walk_class   (walk_class),
-    .send         (send),
-    .send_free    (send_free),
-    .send_link    (send_link),
-    .granted      (granted),
-    .walked       (walked),
-    .pending_count(pending_count),
-    .link_ok      (link_ok),
-    .filled       (filled),
-    .claimed      (claimed)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .complete_cells(complete_cells),
+    .walked_cells  (walked_cells),
+    .walk          (walk),
+    .walk_class    (walk_class),
+    .send          (send),
+    .send_free     (send_free),
+    .send_link     (send_link),
+    .granted       (granted),
+    .walked        (walked),
+    .move          (move),
+    .move_class    (move_class),
+    .pending_count (pending_count),
+    .link_ok       (link_ok),
+    .stage_filled  (stage_filled),
+    .stage_claimed (stage_claimed),
+    .announce_count(announce_count),
+    .filled        (filled),
+    .claimed       (claimed)
 );

@@ -18,6 +18,7 @@ interface afa_deq_if;
   logic        [IBUF_W-1:0] buffer;
   logic                     walked;
   logic        [IBUF_W-1:0] walked_buffer;
+  logic                     walked_eop;
 
   modport source(
       output valid,
@@ -30,7 +31,8 @@ interface afa_deq_if;
       output buffer,
       input ready,
       input walked,
-      input walked_buffer
+      input walked_buffer,
+      input walked_eop
   );
   modport sink(
       input valid,
@@ -43,6 +45,7 @@ interface afa_deq_if;
       input buffer,
       output ready,
       output walked,
-      output walked_buffer
+      output walked_buffer,
+      output walked_eop
   );
 endinterface

@@ -48,6 +48,7 @@ module afa_ibuf_tb
     input  logic [IBUF_W-1:0] deq_buffer,
     output logic              deq_walked,
     output logic [IBUF_W-1:0] deq_walked_buffer,
+    output logic              deq_walked_eop,
 
     output logic                              icell_valid,
     output logic [                CELL_W-1:0] icell_data,
@@ -119,6 +120,7 @@ module afa_ibuf_tb
   assign deq.buffer = deq_buffer;
   assign deq_walked = deq.walked;
   assign deq_walked_buffer = deq.walked_buffer;
+  assign deq_walked_eop = deq.walked_eop;
   assign deq_ready = deq.ready;
 
   assign icell_valid = icell.valid;

@@ -107,6 +107,7 @@ class IbufEnv:
             }
         if sample["deq_walked"]:
             sample["walked_buffer"] = int(dut.deq_walked_buffer.value)
+            sample["walked_eop"] = int(dut.deq_walked_eop.value)
         if sample["head_valid"]:
             sample["head"] = (int(dut.head_mcast.value), int(dut.head_voq.value),
                               int(dut.head_pkt_units.value), int(dut.head_mc_group.value))
@@ -140,7 +141,7 @@ class IbufEnv:
                         self.fail(f"cell descriptor differs: {meta} != {cell.meta}")
         if "walked_buffer" in sample:
             self.walk_reports.append(sample["walked_buffer"])
-            error = self.model.walk_reported(sample["walked_buffer"])
+            error = self.model.walk_reported(sample["walked_buffer"], sample["walked_eop"])
             if error:
                 self.fail(error)
         if "qevt" in sample:

@@ -109,13 +109,16 @@ class IbufModel:
             packet.mc_group = meta["mc_group"]
         self._announce(key)
 
-    def walk_reported(self, buffer):
+    def walk_reported(self, buffer, eop):
         """Pair a reported buffer with the oldest walked cell."""
         if not self.walk_pending:
             return f"walked buffer {buffer} reported with no walk outstanding"
         if buffer in self.walked:
             return f"buffer {buffer} reported twice by walks"
-        self.walked[buffer] = self.walk_pending.popleft()
+        cell = self.walk_pending.popleft()
+        self.walked[buffer] = cell
+        if eop != cell.meta["eop"]:
+            return f"walked buffer {buffer} reported with eop {eop}, the cell has {cell.meta['eop']}"
         return None
 
     def dequeue(self, op, mcast, voq, link, walk=0, by_buffer=0, buffer=0):

@@ -39,6 +39,7 @@ module afa_isched_tb
     output logic [IBUF_W-1:0] deq_buffer,
     input  logic              deq_walked,
     input  logic [IBUF_W-1:0] deq_walked_buffer,
+    input  logic              deq_walked_eop,
 
     input  logic [        255:0] dest_ok,
     input  logic [MAX_LINKS-1:0] link_ok,
@@ -126,6 +127,7 @@ module afa_isched_tb
   assign deq_buffer = deq.buffer;
   assign deq.walked = deq_walked;
   assign deq.walked_buffer = deq_walked_buffer;
+  assign deq.walked_eop = deq_walked_eop;
 
   // Stand-in for the link choice, answered in the same cycle
   assign pick.dest_ok = dest_ok;

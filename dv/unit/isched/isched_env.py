@@ -316,7 +316,7 @@ class IschedEnv:
                 number = self.next_buffer
                 self.next_buffer = (self.next_buffer + 1) % BUFFERS
                 self.walked[number] = (packet, index)
-                self.walk_reports.append((self.cycle + WALK_DELAY, number))
+                self.walk_reports.append((self.cycle + WALK_DELAY, number, index == packet.cells - 1))
                 self.walk_log.append((self.cycle, voq, packet.id, index))
                 if index == packet.cells - 1 and queue:
                     following = queue[0][0]
@@ -372,9 +372,10 @@ class IschedEnv:
         # Buffers of walked cells, reported in order
         dut.deq_walked.value = 0
         if self.walk_reports and self.walk_reports[0][0] <= self.cycle:
-            _, number = self.walk_reports.popleft()
+            _, number, eop = self.walk_reports.popleft()
             dut.deq_walked.value = 1
             dut.deq_walked_buffer.value = number
+            dut.deq_walked_eop.value = int(eop)
 
         # Credit cells
         self.prev["credit"] = None

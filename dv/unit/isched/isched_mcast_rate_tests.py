@@ -5,10 +5,9 @@ import cocotb
 from isched_env import IschedEnv, LinkModel, check_counters, check_multicast_delivered
 
 
-@cocotb.test()
-async def multicast_rate_all_links(dut):
-    """Multicast flows hashed over every link, no unicast, offered at one cell a cycle."""
-    env = IschedEnv(dut, "multicast-rate-all-links")
+async def measure_rate(dut, name, classes, cells):
+    """Offer multicast flows hashed over every link at one cell a cycle and measure the rate."""
+    env = IschedEnv(dut, name)
     links = int(dut.link_count.value)
     env.bucket_link = [b % links for b in range(64)]
     env.links = LinkModel(links)
@@ -16,11 +15,10 @@ async def multicast_rate_all_links(dut):
     rng = env.rng
     packets = []
     while sum(p.cells for p in packets) < 3600:
-        tclass = rng.randrange(8)
-        packets.append(env.add_packet(tclass, 4 * rng.randint(1, 4), mcast=True,
+        packets.append(env.add_packet(rng.choice(classes), 4 * rng.randint(*cells), mcast=True,
                                       group=rng.randrange(256)))
-    env.log.info(f"{len(packets)} multicast packets, {sum(p.cells for p in packets)} cells, "
-                 f"{links} links, 17 cycles a full cell on a link")
+    env.log.info(f"{len(packets)} multicast packets of {cells[0]} to {cells[1]} cells in classes "
+                 f"{classes}, {links} links, 17 cycles a full cell on a link")
 
     # Measure while the ingress still offers a cell every cycle
     start = env.cycle + 400
@@ -42,3 +40,15 @@ async def multicast_rate_all_links(dut):
     assert not env.mc_freed, f"{len(env.mc_freed)} multicast cells freed with every link up"
     env.check()
     await check_counters(env)
+
+
+@cocotb.test()
+async def multicast_rate_all_links(dut):
+    """Flows of every class hashed over every link, packets of one to four cells."""
+    await measure_rate(dut, "multicast-rate-all-links", list(range(8)), (1, 4))
+
+
+@cocotb.test()
+async def multicast_rate_one_class(dut):
+    """Flows of one class hashed over every link, so a single class queue feeds every link."""
+    await measure_rate(dut, "multicast-rate-one-class", [3], (1, 4))
