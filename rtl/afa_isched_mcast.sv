@@ -3,17 +3,17 @@
 module afa_isched_mcast
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ         = SIZE_FULL,
-    parameter  int unsigned DEPTH      = 32,
-    parameter  int unsigned STAGE      = 16,
-    localparam int unsigned LINKS      = SZ.links,
-    localparam int unsigned LINK_IW    = $clog2(LINKS),
-    localparam int unsigned DEPTH_W    = $clog2(DEPTH),
-    localparam int unsigned STAGE_W    = $clog2(STAGE),
-    localparam int unsigned CELL_CNT_W = IBUF_W + 1,
-    localparam int unsigned PENDING    = 8,
-    localparam int unsigned PENDING_W  = $clog2(PENDING),
-    localparam int unsigned BUCKETS    = 64
+    parameter  afa_size_t   SZ           = SIZE_FULL,
+    parameter  int unsigned DEPTH        = 32,
+    parameter  int unsigned STAGE        = 16,
+    localparam int unsigned LINKS        = SZ.links,
+    localparam int unsigned LINK_IW      = $clog2(LINKS),
+    localparam int unsigned DEPTH_W      = $clog2(DEPTH),
+    localparam int unsigned STAGE_W      = $clog2(STAGE),
+    localparam int unsigned CELL_COUNT_W = IBUF_W + 1,
+    localparam int unsigned PENDING      = 8,
+    localparam int unsigned PENDING_W    = $clog2(PENDING),
+    localparam int unsigned BUCKETS      = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,9 +52,9 @@ module afa_isched_mcast
 );
 
   // Complete cells of each class queue, counted from the enqueue events
-  logic [7:0][CELL_CNT_W-1:0] enqueued_cells;
-  logic [7:0][CELL_CNT_W-1:0] complete_cells;
-  logic [7:0][CELL_CNT_W-1:0] walked_cells;
+  logic [7:0][CELL_COUNT_W-1:0] enqueued_cells;
+  logic [7:0][CELL_COUNT_W-1:0] complete_cells;
+  logic [7:0][CELL_COUNT_W-1:0] walked_cells;
 
   // Walked cells wait per class until the announcement of their packet names the bucket
   logic [7:0][STAGE_W-1:0] stage_read;
@@ -126,8 +126,8 @@ module afa_isched_mcast
       enqueued_cells <= '0;
       complete_cells <= '0;
     end else if (event_valid) begin
-      enqueued_cells[event_class] <= enqueued_cells[event_class] + CELL_CNT_W'(1);
-      if (event_eop) complete_cells[event_class] <= enqueued_cells[event_class] + CELL_CNT_W'(1);
+      enqueued_cells[event_class] <= enqueued_cells[event_class] + CELL_COUNT_W'(1);
+      if (event_eop) complete_cells[event_class] <= enqueued_cells[event_class] + CELL_COUNT_W'(1);
     end
   end
 
@@ -319,7 +319,7 @@ module afa_isched_mcast
       pending_read  <= pending_read + PENDING_W'(walked);
       pending_count <= pending_count + (PENDING_W + 1)'(walk_granted) - (PENDING_W + 1)'(walked);
       if (walk_granted) begin
-        walked_cells[walk_class] <= walked_cells[walk_class] + CELL_CNT_W'(1);
+        walked_cells[walk_class] <= walked_cells[walk_class] + CELL_COUNT_W'(1);
         walk_pointer <= walk_class + 3'd1;
       end
     end

@@ -3,19 +3,19 @@
 module afa_isched_mcast_check
   import afa_pkg::*;
 #(
-    parameter  int unsigned LINKS      = 24,
-    parameter  int unsigned DEPTH      = 16,
-    parameter  int unsigned STAGE      = 16,
-    parameter  int unsigned PENDING    = 8,
-    parameter  int unsigned CELL_CNT_W = IBUF_W + 1,
-    localparam int unsigned DEPTH_W    = $clog2(DEPTH),
-    localparam int unsigned STAGE_W    = $clog2(STAGE)
+    parameter  int unsigned LINKS        = 24,
+    parameter  int unsigned DEPTH        = 16,
+    parameter  int unsigned STAGE        = 16,
+    parameter  int unsigned PENDING      = 8,
+    parameter  int unsigned CELL_COUNT_W = IBUF_W + 1,
+    localparam int unsigned DEPTH_W      = $clog2(DEPTH),
+    localparam int unsigned STAGE_W      = $clog2(STAGE)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [7:0][CELL_CNT_W-1:0] complete_cells,
-    input logic [7:0][CELL_CNT_W-1:0] walked_cells,
+    input logic [7:0][CELL_COUNT_W-1:0] complete_cells,
+    input logic [7:0][CELL_COUNT_W-1:0] walked_cells,
     input logic walk,
     input logic [CLASS_W-1:0] walk_class,
     input logic send,
