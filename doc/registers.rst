@@ -204,7 +204,8 @@ Window 4, afa_isched
      - counter
    * - ``0x014``
      - ``ABANDONED_CELLS``
-     - counter
+     - counter of cells freed unsent, from packets abandoned toward an unreachable destination and
+       from multicast cells queued for a lost link
    * - ``0x1000 + voq``
      - ``CREDIT``
      - RO, C of the VOQ
@@ -309,6 +310,10 @@ Window 8, afa_reorder
    * - ``0x006``
      - ``RESYNCS``
      - counter
+   * - ``0x007``
+     - ``MC_TABLE_DROPS``
+     - counter of multicast packets discarded because their first cell found the reassembly
+       table full
 
 Window 9, afa_ebuf
 ~~~~~~~~~~~~~~~~~~
