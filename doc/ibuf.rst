@@ -275,6 +275,16 @@ tests were run, all passing. No test runs a flush across a read yield.
      - two multicast queues walked ahead, the walked cells sent by buffer in reverse order beside
        further walks and two freed, every cell, link and announcement against the model and every
        buffer free at the end
+   * - ``announcements_beside_walks``
+     - twelve rounds in which a 200-packet VOQ announces one packet a cycle while a single-cell
+       packet arrives for each of the eight empty multicast classes, then each class is walked
+       empty with a send by buffer in every walk, every announcement against the model and every
+       deep one at most 22 cycles after its dequeue (6 to 12 measured)
+   * - ``flush_beside_walks``
+     - four flushes of a VOQ that takes a cell every cycle, each between a walk that sends by
+       buffer and a second such walk followed by a send or free by buffer, ``deq.flushed`` two
+       cycles after acceptance, E at the report equal to the model's, and every buffer free at the
+       end
    * - ``reset_mid_traffic``
      - core reset with 199 cells queued, both ready signals low in the first cycle after it, a
        register read in that cycle, then every buffer free and the queues working

@@ -1,6 +1,7 @@
 """Ingress buffer unit tests."""
 
 import itertools
+from collections import deque
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -473,5 +474,115 @@ async def multicast_walk_ahead(dut):
     assert len(walked) == class_3 + 8
     assert len(env.icell_cycles) == class_3 + 8 - 2
     assert env.seen_heads[queue_of(1, 3)] == 6 and env.seen_heads[queue_of(1, 5)] == 4
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def announcements_beside_walks(dut):
+    """Multicast announcements at enqueue and after walks share the queue with deep unicast ones."""
+    env = await setup(dut, "announcements_beside_walks")
+    deep = queue_of(0, 50)
+    for _ in range(200):
+        env.enq_source.extend(env.make_packet(0, 50, 1))
+    await env.drain()
+
+    # Fill every empty class while the deep VOQ announces one packet a cycle, then walk each class
+    # empty again, sending an earlier walked cell by buffer with each walk
+    rounds = 12
+    for round_index in range(rounds):
+        for tclass in range(8):
+            env.enq_source.extend(env.make_packet(1, tclass, 1, mc_group=16 * round_index + tclass))
+        env.enq_source.extend([None] * 8)
+    plan = deque()
+    for _ in range(rounds):
+        plan.extend([None] * 8)
+        plan.extend(range(8))
+    # Take walk reports by position, because a freed buffer can be walked again
+    taken = [0]
+
+    def next_command(env):
+        if not plan:
+            return
+        step = plan.popleft()
+        if step is None:
+            env.deq_source.append(env.send(0, 50, 1))
+            return
+        buffer = None
+        if taken[0] < len(env.walk_reports):
+            buffer = env.walk_reports[taken[0]]
+            taken[0] += 1
+        env.deq_source.append(env.walk(step, buffer, link=2 + step))
+
+    # Count announcements the model expects and the buffer has not given yet, pipeline included
+    peak = 0
+    env.deq_generator = next_command
+    start = env.cycle
+    while plan or env.deq_source or env.enq_source:
+        await RisingEdge(dut.clk)
+        peak = max(peak, sum(len(heads) for heads in env.model.expected_heads.values()))
+    env.deq_generator = None
+    await env.drain()
+    dut._log.info("%d rounds in %d cycles, at most %d announcements outstanding",
+                  rounds, env.cycle - start, peak)
+
+    sends = [cycle for cycle, op, key, _ in env.command_log if op == DEQ_SEND and key == deep]
+    heads = {number: cycle for cycle, key, number in env.head_log if key == deep}
+    delays = [heads[n + HEAD_LOOKAHEAD] - sends[n] for n in range(8 * rounds)]
+    dut._log.info("deep announcements %d to %d cycles after their dequeue", min(delays),
+                  max(delays))
+    assert max(delays) <= 6 + 16, "a deep announcement waited longer than the queue is deep"
+    for tclass in range(8):
+        assert env.seen_heads[queue_of(1, tclass)] == rounds, f"class {tclass} announcements"
+
+    # Send the walked cells still held, then empty the deep VOQ
+    held = env.walk_reports[taken[0]:]
+    env.deq_source.extend(env.by_buffer(0, buffer, link=7) for buffer in held)
+    env.deq_source.extend(env.send(0, 50, 1) for _ in range(env.available(deep)))
+    await env.drain()
+    assert len(env.icell_cycles) == 200 + 8 * rounds
+    await expect_free(env, BUFFERS)
+    env.check_clean()
+
+
+@cocotb.test()
+async def flush_beside_walks(dut):
+    """A flush reported between walks and sends by buffer leaves every buffer accounted for."""
+    env = await setup(dut, "flush_beside_walks")
+    voq = 60
+    key = queue_of(0, voq)
+    for tclass in (1, 2):
+        for index in range(4):
+            env.enq_source.extend(env.make_packet(1, tclass, 3, mc_group=0x40 * tclass + index))
+    env.enq_source.extend(env.make_packet(0, voq, 3) + env.make_packet(0, voq, 4))
+    await env.drain()
+    env.deq_source.extend(env.walk(1) for _ in range(6))
+    await env.drain()
+
+    # Place the flush between two walks that carry sends by buffer, and follow it with a send or
+    # free by buffer alone, while its VOQ takes a new cell every cycle
+    for offset in range(4):
+        held = list(env.model.walked)
+        env.enq_source.extend(cell for _ in range(3) for cell in env.make_packet(0, voq, 2))
+        env.deq_source.extend([env.walk(1, held[0], link=4)] + [None] * offset
+                              + [env.flush(0, voq), env.walk(2, held[1], link=5),
+                                 env.by_buffer(1, held[2], free=offset == 3)])
+        await env.drain()
+        flush_cycle, model_e = [(c, e) for c, op, k, e in env.command_log
+                                if op == DEQ_FLUSH and k == key][-1]
+        report = [c for c in env.flushed_cycles if c > flush_cycle][0]
+        before = [e for c, k, e, _ in env.qevt_log if k == key and c < report]
+        dut._log.info("flush in cycle %d beside walks, report in cycle %d, %d cells left",
+                      flush_cycle, report, env.available(key))
+        assert report == flush_cycle + 2, "deq.flushed not two cycles after the flush was taken"
+        assert before[-1] == model_e, f"E {before[-1]} before the report, {model_e} flushed"
+
+    # Send what is left and check that no buffer went missing
+    env.deq_source.extend(env.by_buffer(2, buffer, link=6) for buffer in list(env.model.walked))
+    env.deq_source.extend(env.send(0, voq, 3) for _ in range(env.available(key)))
+    for tclass in (1, 2):
+        env.deq_source.extend(env.send(1, tclass, 3)
+                              for _ in range(env.available(queue_of(1, tclass))))
+    await env.drain()
     await expect_free(env, BUFFERS)
     env.check_clean()
