@@ -48,7 +48,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - A destination removed in mid-packet left a cell with no eligible link blocking the single data lane, and the flush waited behind it.
      - Link slots are reserved at pick time, packets in progress to an unreachable destination are abandoned and their cells freed, and flushes use a free path.
-     - top ``destination_removed``; ``isched`` unit ``abandon_and_flush`` and ``flush_window_arrivals``; ``ibuf`` unit ``flush_report_window``
+     - top ``destination_removed``; ``isched`` unit ``abandon_and_flush``, ``flush_window_arrivals`` and ``flush_beside_multicast``; ``ibuf`` unit ``flush_report_window`` and ``flush_beside_walks``
    * - L3
      - high
      - A 20,000-byte packet was only poisoned at its end and took more buffers than the one-packet reserve.
@@ -118,7 +118,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - Multicast was sent one packet at a time on its pinned link, so all multicast ran at one link's rate (about 0.06 cells a cycle), and a packet waiting for a backpressured link held every other multicast packet.
      - The scheduler walks the cells of complete packets off each class queue without waiting for the head announcement, stages them per class until the announcement names the packet's group, and queues every cell's buffer on its link, up to 32 cells a link. A dequeue command carries one walk and one send by buffer. Packets of one class then leave on several links at once, so the spray numbers multicast cells per (class, link) and puts the link in the packet tag.
-     - ``isched`` unit ``multicast_rate_all_links`` and ``multicast_rate_one_class`` (full size), ``multicast_link_xoff``; ``ibuf`` unit ``multicast_walk_ahead``; ``spray`` unit ``test_multicast_numbering``
+     - ``isched`` unit ``multicast_rate_all_links`` and ``multicast_rate_one_class`` (full size), ``multicast_link_xoff``; ``ibuf`` unit ``multicast_walk_ahead`` and ``announcements_beside_walks``; ``spray`` unit ``test_multicast_numbering``
    * - M2
      - high
      - When a lost link's buckets moved, the next cells of a flow could leave on the new link while earlier cells of the flow waited in the old link's queue or were still in the fabric, and arrive first.

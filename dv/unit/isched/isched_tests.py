@@ -588,6 +588,48 @@ async def flush_window_arrivals(dut):
 
 
 @cocotb.test()
+async def flush_beside_multicast(dut):
+    """Flush reports meet multicast walks and sends by buffer, and neither loses a count."""
+    env = IschedEnv(dut, "flush-beside-multicast")
+    await env.start(age_out=200)
+    await env.write(MC_WEIGHT, 4)
+    dest = 6
+    voq = dest * 8 + 1
+    env.reachable &= ~(1 << dest)
+    env.dest_ok &= ~(1 << dest)
+    await env.wait_until(lambda: sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) >= 8, 400,
+                         "age-out flush of the lost destination")
+
+    # Interleave the lost VOQ's arrivals with multicast packets of two classes
+    multicast = []
+    for hold, delay in ((0, 1), (2, 3), (1, 5)):
+        env.flush_hold, env.flush_delay = hold, delay
+        first_window = len(env.flush_windows)
+        for index in range(24):
+            env.add_packet(voq, env.rng.choice((4, 2, 7)))
+            tclass = (1, 6)[index % 2]
+            multicast.append(env.add_packet(tclass, env.rng.choice((4, 8, 12)), mcast=True,
+                                            group=0x30 + index % 5))
+        await env.wait_until(env.idle, 1500, "arrivals, flushes and multicast of the round")
+        runs = [run for _, _, run in env.flush_windows[first_window:]]
+        env.log.info(f"flushes held {hold} and run {delay} cycles later, reported in cycles {runs}")
+
+    # Count multicast commands taken within two cycles of a flush report
+    reports = [run for _, _, run in env.flush_windows]
+    commands = [c for c, *_ in env.walk_log] + [c for c, op, mcast, *_ in env.deq_log if mcast]
+    beside = sum(1 for c in commands if any(abs(c - run) <= 2 for run in reports))
+    await env.wait_cycles(40)
+    dequeued = await env.read(DEQUEUED_TABLE + voq)
+    env.log.info(f"{len(reports)} flush reports, {beside} multicast walks and sends by buffer beside them, "
+                 f"Q {dequeued}, E {env.model.voq[voq].E}")
+    assert beside > 0, "no multicast command met a flush report"
+    assert dequeued == env.model.voq[voq].E, "Q differs from E after the flushes"
+    check_multicast_delivered(env, multicast)
+    env.check()
+    await check_counters(env)
+
+
+@cocotb.test()
 async def short_reset_during_table_read(dut):
     """A one-cycle reset that cuts off a CREDIT read leaves no answer behind for later reads."""
     env = IschedEnv(dut, "short-reset-during-table-read")
