@@ -84,11 +84,13 @@ The packet table holds the length and group of every packet that is announced la
 of the last cell of the packet one lookahead before it (one packet for a multicast queue), so the
 dequeue of that cell reads it. The enqueue side keeps, per queue, the last-cell buffers of the
 latest 16 packets for this. Announcements pass through a 16-entry queue, the dequeue side first
-when both sides announce in one cycle. Unicast announcements come only from dequeues, at most one
-a cycle, and the enqueue side announces at most one multicast packet per class beyond those that
-dequeues have made room for, so the queue cannot overflow. An announcement caused by an enqueue
-appears four cycles after the cell is accepted, and one caused by a dequeue six cycles after the
-command is accepted, later only while announcements queue up.
+when both sides announce in one cycle. The dequeue side announces at most one packet a cycle,
+after a dequeue or a multicast walk, and it makes every unicast announcement. The enqueue side
+announces a multicast packet only when every earlier packet of its class has been dequeued or
+walked, which is at most one packet per class beyond those that the dequeue side has made room
+for, so the queue cannot overflow. An announcement caused by an enqueue appears four cycles after
+the cell is accepted, and one caused by a dequeue or walk six cycles after the command is
+accepted, later only while announcements queue up.
 
 Dequeue
 -------
