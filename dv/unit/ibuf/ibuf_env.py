@@ -47,6 +47,7 @@ class IbufEnv:
         self.qevt_log = []
         self.flushed_cycles = []
         self.command_log = []
+        self.walk_reports = []
         self.errors = []
         self.reg_request = None
         self.reg_result = None
@@ -65,6 +66,7 @@ class IbufEnv:
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         for name in ("enq_valid", "deq_valid", "adm_query_valid", "regs_req", "inject_arm",
                      "enq_data", "enq_meta", "deq_op", "deq_mcast", "deq_voq", "deq_link",
+                     "deq_walk", "deq_by_buffer", "deq_buffer",
                      "adm_query_mcast", "adm_query_voq", "regs_write", "regs_addr",
                      "regs_wdata", "inject_target", "inject_double"):
             getattr(dut, name).value = 0
@@ -94,7 +96,7 @@ class IbufEnv:
     def sample(self):
         dut = self.dut
         names = ("enq_ready", "deq_ready", "icell_valid", "qevt_valid", "head_valid",
-                 "adm_answer_valid", "regs_ack", "events", "deq_flushed")
+                 "adm_answer_valid", "regs_ack", "events", "deq_flushed", "deq_walked")
         sample = {name: int(getattr(dut, name).value) for name in names}
         if sample["icell_valid"]:
             sample["icell"] = (int(dut.icell_data.value), unpack_meta(int(dut.icell_meta.value)),
@@ -107,6 +109,9 @@ class IbufEnv:
                 "pkt_units": int(dut.qevt_pkt_units.value),
                 "enqueued": int(dut.qevt_enqueued.value), "ahead": int(dut.qevt_ahead.value),
             }
+        if sample["deq_walked"]:
+            sample["walked_buffer"] = int(dut.deq_walked_buffer.value)
+            sample["walked_eop"] = int(dut.deq_walked_eop.value)
         if sample["head_valid"]:
             sample["head"] = (int(dut.head_mcast.value), int(dut.head_voq.value),
                               int(dut.head_pkt_units.value), int(dut.head_mc_group.value),
@@ -139,6 +144,11 @@ class IbufEnv:
                         self.fail(f"cell data differs for VOQ {cell.meta['voq']}")
                     if meta != cell.meta:
                         self.fail(f"cell descriptor differs: {meta} != {cell.meta}")
+        if "walked_buffer" in sample:
+            self.walk_reports.append(sample["walked_buffer"])
+            error = self.model.walk_reported(sample["walked_buffer"], sample["walked_eop"])
+            if error:
+                self.fail(error)
         if "qevt" in sample:
             event = sample["qevt"]
             if not self.model.expected_events:
@@ -199,19 +209,23 @@ class IbufEnv:
                     self.deq_source.popleft()
                 elif self.can_issue(command):
                     self.deq_source.popleft()
-                    op, mcast, voq, link = command
+                    op, mcast, voq, link, *walk_fields = command
+                    walk, by_buffer, buffer = walk_fields or (0, 0, 0)
                     dut.deq_valid.value = 1
                     dut.deq_op.value = op
                     dut.deq_mcast.value = mcast
                     dut.deq_voq.value = voq
                     dut.deq_link.value = link
+                    dut.deq_walk.value = walk
+                    dut.deq_by_buffer.value = by_buffer
+                    dut.deq_buffer.value = buffer
                     key = queue_of(mcast, voq)
                     self.command_log.append((self.cycle, op, key, self.model.queue(key).enqueued))
                     if op == DEQ_FLUSH:
                         self.consumed[key] = self.driven.get(key, 0)
-                    else:
+                    elif walk or not by_buffer:
                         self.consumed[key] = self.consumed.get(key, 0) + 1
-                    self.model.dequeue(op, mcast, voq, link)
+                    self.model.dequeue(op, mcast, voq, link, walk, by_buffer, buffer)
             else:
                 self.deq_stall_cycles += 1
         if self.enq_generator is not None and not self.enq_source:
@@ -244,8 +258,8 @@ class IbufEnv:
 
     def can_issue(self, command):
         """A send or free is issued only for a cell whose enqueue event was seen."""
-        op, mcast, voq, _ = command
-        if op == DEQ_FLUSH:
+        op, mcast, voq, _, *walk_fields = command
+        if op == DEQ_FLUSH or (walk_fields and walk_fields[1] and not walk_fields[0]):
             return True
         return self.available(queue_of(mcast, voq)) > 0
 
@@ -326,6 +340,17 @@ class IbufEnv:
     @staticmethod
     def send(mcast, voq, link=0):
         return (DEQ_SEND, mcast, voq, link)
+
+    @staticmethod
+    def walk(tclass, buffer=None, link=0, free=False):
+        """Walk a multicast queue, and send or free an earlier walked buffer with it."""
+        op = DEQ_FREE if free else DEQ_SEND
+        return (op, 1, tclass, link, 1, int(buffer is not None), buffer or 0)
+
+    @staticmethod
+    def by_buffer(tclass, buffer, link=0, free=False):
+        """Send or free a walked buffer, leaving the queue alone."""
+        return (DEQ_FREE if free else DEQ_SEND, 1, tclass, link, 0, 1, buffer)
 
     @staticmethod
     def free(mcast, voq):

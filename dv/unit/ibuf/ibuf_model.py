@@ -87,6 +87,9 @@ class IbufModel:
         self.expected_events = deque()
         self.expected_heads = {}
         self.queued = 0
+        # Multicast cells walked off their queue, first waiting for the buffer report
+        self.walk_pending = deque()
+        self.walked = {}
 
     def queue(self, key):
         if key not in self.queues:
@@ -123,10 +126,39 @@ class IbufModel:
         self.expected_events[-1]["ahead"] = int(meta["eop"] and packet.ahead)
         self._announce(key)
 
-    def dequeue(self, op, mcast, voq, link):
+    def walk_reported(self, buffer, eop):
+        """Pair a reported buffer with the oldest walked cell."""
+        if not self.walk_pending:
+            return f"walked buffer {buffer} reported with no walk outstanding"
+        if buffer in self.walked:
+            return f"buffer {buffer} reported twice by walks"
+        cell = self.walk_pending.popleft()
+        self.walked[buffer] = cell
+        if eop != cell.meta["eop"]:
+            return f"walked buffer {buffer} reported with eop {eop}, the cell has {cell.meta['eop']}"
+        return None
+
+    def dequeue(self, op, mcast, voq, link, walk=0, by_buffer=0, buffer=0):
         key = queue_of(mcast, voq)
         state = self.queue(key)
         state.last_dequeue = (self.cycle, state.done, op == DEQ_FLUSH)
+        if mcast and by_buffer:
+            cell = self.walked.pop(buffer)
+            if op == DEQ_SEND:
+                self.expected_cells.append((cell, link))
+            if not walk:
+                return
+        if mcast and walk:
+            cell = state.cells.popleft()
+            self.queued -= 1
+            self.walk_pending.append(cell)
+            packet = state.packets[0]
+            packet.cells_left -= 1
+            if packet.complete and packet.cells_left == 0:
+                state.packets.popleft()
+                state.done += 1
+            self._announce(key)
+            return
         if op == DEQ_FLUSH:
             self.queued -= len(state.cells)
             state.cells.clear()
