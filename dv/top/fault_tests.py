@@ -187,14 +187,17 @@ async def audit_failure(env, failed, fail_at, cut_allowance=1):
         if first is None:
             problems.append(f"stream {stream}: nothing delivered past the gap")
             continue
-        resume = first[0] - fail_at
+        # Count from the later of the failure and the first send past the gap, because a stream
+        # whose source sends nothing for a while cannot resume before its next packet exists
+        resume = first[0] - max(fail_at, first[2])
         worst = max(worst, resume)
         env.log.info(f"stream {source}->{dest} class {tclass} mcast {mcast}: gap up to sequence "
                      f"{max(seqs)}, packet {first[1]} (sent at {first[2]}) delivered "
-                     f"{resume} cycles after the failure, bound {bound}")
+                     f"{first[0] - fail_at} cycles after the failure, {resume} after the later "
+                     f"of the failure and its send, bound {bound}")
         if resume > bound:
             problems.append(f"stream {source}->{dest} class {tclass} resumed {resume} cycles "
-                            f"after the failure, bound {bound}")
+                            f"after the failure or its next send, bound {bound}")
     env.log.info(f"{len(streams)} streams lost packets, slowest resume {worst} cycles")
     return problems, worst, len(streams)
 
