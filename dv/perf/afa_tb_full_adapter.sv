@@ -1,0 +1,166 @@
+// Full-size adapter with its testbench link adapter, packet source and sink
+
+module afa_tb_full_adapter
+  import afa_pkg::*;
+  import afa_tb_pattern_pkg::*;
+#(
+    parameter int unsigned LINKS  = SIZE_FULL.links,
+    parameter int unsigned SLOTS  = 4,
+    parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W
+) (
+    input logic clk,
+    input logic pclk,
+    input logic rst_n,
+    input logic presetn,
+
+    // Packets
+    input  logic [   SLOTS-1:0][DESC_W-1:0] desc,
+    output logic [         7:0]             desc_level,
+    input  logic                            m_axis_tready,
+    output logic [RECORD_W-1:0]             record,
+    output logic [        63:0]             bytes_accepted,
+    output logic [        31:0]             packets_accepted,
+    output logic [        63:0]             bytes_delivered,
+    output logic [        31:0]             packets_delivered,
+
+    // Cells
+    input  logic [LINKS-1:0]             link_up,
+    input  logic [LINKS-1:0]             fabric_xoff,
+    output logic [SLOTS-1:0][SLOT_W-1:0] cell_out,
+    input  logic [SLOTS-1:0][SLOT_W-1:0] cell_in,
+    output logic [     63:0]             summary,
+    output logic [      7:0]             errors,
+    output logic [     31:0]             error_info,
+
+    // Configuration and status
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [REG_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    output logic                  pready,
+    output logic [REG_DATA_W-1:0] prdata,
+    output logic                  pslverr,
+    output logic                  irq
+);
+
+  logic                              s_tvalid;
+  logic                              s_tready;
+  logic [    CELL_W-1:0]             s_tdata;
+  logic [CELL_BYTES-1:0]             s_tkeep;
+  logic                              s_tlast;
+  logic [          31:0]             s_tuser;
+  logic                              m_tvalid;
+  logic [    CELL_W-1:0]             m_tdata;
+  logic [CELL_BYTES-1:0]             m_tkeep;
+  logic                              m_tlast;
+  logic [          31:0]             m_tuser;
+  logic [     LINKS-1:0][WORD_W-1:0] tx_data;
+  logic [     LINKS-1:0]             tx_ctrl;
+  logic [     LINKS-1:0][WORD_W-1:0] rx_data;
+  logic [     LINKS-1:0]             rx_ctrl;
+  logic [     LINKS-1:0]             rx_valid;
+  logic [     LINKS-1:0]             pcs_ok;
+  logic [     LINKS-1:0]             rx_ready;
+  logic [     LINKS-1:0]             adapter_xoff;
+  logic [     SLOTS-1:0]             out_valid;
+
+  afa_top #(
+      .SZ(SIZE_FULL)
+  ) u_top (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pclk         (pclk),
+      .presetn      (presetn),
+      .s_axis_tvalid(s_tvalid),
+      .s_axis_tready(s_tready),
+      .s_axis_tdata (s_tdata),
+      .s_axis_tkeep (s_tkeep),
+      .s_axis_tlast (s_tlast),
+      .s_axis_tuser (s_tuser),
+      .m_axis_tvalid(m_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_tdata),
+      .m_axis_tkeep (m_tkeep),
+      .m_axis_tlast (m_tlast),
+      .m_axis_tuser (m_tuser),
+      .link_tx_data (tx_data),
+      .link_tx_ctrl (tx_ctrl),
+      .link_rx_data (rx_data),
+      .link_rx_ctrl (rx_ctrl),
+      .link_rx_valid(rx_valid),
+      .link_pcs_ok  (pcs_ok),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .irq          (irq)
+  );
+
+  afa_tb_packet_source #(
+      .SLOTS(SLOTS)
+  ) u_source (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .desc            (desc),
+      .desc_level      (desc_level),
+      .tvalid          (s_tvalid),
+      .tready          (s_tready),
+      .tdata           (s_tdata),
+      .tkeep           (s_tkeep),
+      .tlast           (s_tlast),
+      .tuser           (s_tuser),
+      .bytes_accepted  (bytes_accepted),
+      .packets_accepted(packets_accepted)
+  );
+
+  afa_tb_packet_sink u_sink (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tvalid           (m_tvalid),
+      .tready           (m_axis_tready),
+      .tdata            (m_tdata),
+      .tkeep            (m_tkeep),
+      .tlast            (m_tlast),
+      .tuser            (m_tuser),
+      .record           (record),
+      .bytes_delivered  (bytes_delivered),
+      .packets_delivered(packets_delivered)
+  );
+
+  afa_tb_cell_link #(
+      .LINKS(LINKS),
+      .SLOTS(SLOTS)
+  ) u_link (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tx_data     (tx_data),
+      .tx_ctrl     (tx_ctrl),
+      .rx_data     (rx_data),
+      .rx_ctrl     (rx_ctrl),
+      .rx_valid    (rx_valid),
+      .pcs_ok      (pcs_ok),
+      .link_up     (link_up),
+      .fabric_xoff (fabric_xoff),
+      .cell_out    (cell_out),
+      .cell_in     (cell_in),
+      .rx_ready    (rx_ready),
+      .adapter_xoff(adapter_xoff),
+      .errors      (errors),
+      .error_info  (error_info)
+  );
+
+  // Summarize what the testbench polls every cycle
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) out_valid[s] = cell_out[s][0];
+  end
+
+  assign summary = {8'd0, errors != '0, record[0], 2'(0), out_valid, adapter_xoff, rx_ready};
+
+endmodule

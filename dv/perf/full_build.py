@@ -1,0 +1,54 @@
+"""Shared build of the full-size testbench"""
+
+import fcntl
+import pathlib
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+
+import runner  # noqa: E402
+
+NAME = "top_full"
+BUILD_DIR = ROOT / "build" / NAME
+TEST_DIR = ROOT / "dv" / "perf"
+TOPLEVEL = "afa_tb_full"
+FILE_LISTS = ("rtl/afa_top.f", "rtl/afa_check.f")
+TESTBENCH = ("afa_tb_pattern_pkg.sv", "afa_tb_cell_link.sv", "afa_tb_packet_source.sv",
+             "afa_tb_packet_sink.sv", "afa_tb_full_adapter.sv", "afa_tb_full.sv")
+
+
+def sources():
+    files = []
+    for file_list in FILE_LISTS:
+        files += runner.read_file_list(file_list)
+    return files + [TEST_DIR / name for name in TESTBENCH]
+
+
+def build_once():
+    """Build the full-size testbench once for every entry, under a lock."""
+    BUILD_DIR.parent.mkdir(parents=True, exist_ok=True)
+    with open(BUILD_DIR.parent / f"{NAME}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = BUILD_DIR / "build.stamp"
+        newest = max(path.stat().st_mtime for path in sources())
+        if stamp.exists() and stamp.stat().st_mtime >= newest:
+            return
+        print(f"building {TOPLEVEL} into {BUILD_DIR}", flush=True)
+
+        # Same options as the pair build, with the wide testbench buses allowed
+        runner.TopLevelVerilator().build(
+            sources=sources(),
+            hdl_toplevel=TOPLEVEL,
+            build_dir=BUILD_DIR,
+            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                        "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
+                        "-O2", "-CFLAGS", "-O1"],
+            timescale=("1ns", "1ps"),
+            waves=False,
+        )
+        stamp.touch()
+
+
+if __name__ == "__main__":
+    build_once()

@@ -1,0 +1,684 @@
+"""Full-size performance environment"""
+
+import collections
+import logging
+import pathlib
+import random
+import sys
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+
+import afa_regs as regs  # noqa: E402
+from adapter_model import AdapterModel, Packet  # noqa: E402
+from cell_codec import (  # noqa: E402
+    CELL_CREDIT, CELL_REACH, CELL_STATUS, CONTROL_TYPES, MAX_PKT_UNITS, CREDIT_UNITS,
+    count_diff, count_newer, parse_m_tuser, payload_words, reach_payload, control_cell, s_tuser,
+)
+from clos_fabric import ClosFabric  # noqa: E402
+from system_config import SystemConfig, flow_word, group_word, sysport_word  # noqa: E402
+
+CLK_PS = 2352
+PCLK_PS = 4000
+CLOCK_HZ = 425e6
+RTL_IDS = (0, 1)
+SLOTS = 4
+WORD_MASK = (1 << 128) - 1
+LINKS = 24
+ALL_LINKS = (1 << LINKS) - 1
+
+# Full-size table sizes, with the port count the tests configure
+FULL = {
+    "links": 24, "adapters": 256, "ports": 32, "classes": 8, "voqs": 2048, "ibufs": 16384,
+    "ebufs": 6144, "contexts": 2048, "flows": 2048, "sysports": 8192, "mc_groups": 8192,
+}
+
+# 800 Gb/s in bytes a cycle, and the most the 256-byte packet interface carries
+LINE_BYTES = 800e9 / 8 / CLOCK_HZ
+BEAT_BYTES = 256
+
+# Credits per 65,536 cycles that earn 256 bytes a cycle, the egress interface's maximum
+EGRESS_CREDITS = 65536 * BEAT_BYTES // (CREDIT_UNITS * 64)
+
+FAST_TIMERS = {
+    regs.CSR_LINK_UP_CYCLES: 300,
+    regs.CSR_QUIET_CYCLES: 300,
+}
+
+MARK = 0xA5F0
+_MIX = (np.uint64(0x9E3779B97F4A7C15), np.uint64(0xBF58476D1CE4E5B9),
+        np.uint64(0x94D049BB133111EB))
+
+
+def pattern_bytes(ident, length):
+    """Packet bytes of one ident, the same function as pattern_beat in afa_tb_pattern_pkg."""
+    count = (length + 7) // 8
+    x = np.arange(count, dtype=np.uint64) | np.uint64((ident & 0xFFFFFFFF) << 32)
+    with np.errstate(over="ignore"):
+        x = x + _MIX[0]
+        x = (x ^ (x >> np.uint64(30))) * _MIX[1]
+        x = (x ^ (x >> np.uint64(27))) * _MIX[2]
+        x = x ^ (x >> np.uint64(31))
+    x[0] = np.uint64((ident & 0xFFFFFFFF) | (length & 0xFFFF) << 32 | MARK << 48)
+    return x.astype("<u8").tobytes()[:length]
+
+
+def gbps(bytes_per_cycle):
+    return bytes_per_cycle * 8 * CLOCK_HZ / 1e9
+
+
+class PerfPeer(AdapterModel):
+    """Reference adapter as a peer, with indexed credit grants and slower reorder timers."""
+
+    timer_period = 64
+
+    def reset(self, now):
+        super().reset(now)
+        self.port_flows = collections.defaultdict(list)
+        for flow_id, entry in self.flow_table.items():
+            self.port_flows[entry.port].append(flow_id)
+        self.last_timers = now
+
+    def run_timers(self, now):
+        # Walk the reorder contexts every timer_period cycles, far below the microsecond timeouts
+        if now - self.last_timers >= self.timer_period:
+            self.last_timers = now
+            super().run_timers(now)
+
+    def grant(self, now, elapsed):
+        # Same rule as AdapterModel.grant over the flows of each port only
+        rate = self.config.port_rate
+        for port in range(self.config.ports_used):
+            self.shaper[port] = min(self.shaper[port] + rate * elapsed, 2 * 65536)
+            while self.shaper[port] >= 65536:
+                backlog = [flow_id for flow_id in self.port_flows[port]
+                           if flow_id in self.flows and self.flows[flow_id].synced
+                           and count_newer(self.flows[flow_id].requested,
+                                           self.flows[flow_id].granted)]
+                if not backlog:
+                    self.shaper[port] = min(self.shaper[port], 65536)
+                    break
+                self.shaper[port] -= 65536
+                start = self.flow_rr[port]
+                backlog.sort(key=lambda f: (f - start - 1) % 4096)
+                flow_id = backlog[0]
+                self.flow_rr[port] = flow_id
+                flow = self.flows[flow_id]
+                new_grant = (flow.granted + CREDIT_UNITS) & 0xFFFFFF
+                over = count_diff(new_grant, flow.requested)
+                if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > \
+                        self.config.idle_budget:
+                    new_grant = flow.requested
+                flow.granted = new_grant
+                flow.sent.append((now, new_grant))
+                entry = self.flow_table[flow_id]
+                self.pending_credit[(entry.source, flow.session)][entry.source_voq] = new_grant
+                self.counters["credits_sent"] += 1
+
+
+class CellFabric(ClosFabric):
+    """Clos fabric model that exchanges whole cells with the RTL adapters."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.busy_ports = set()
+        self.control_words = collections.Counter()
+        self.data_words = collections.Counter()
+
+    def route(self, source, dest, cell, now):
+        super().route(source, dest, cell, now)
+        for link in range(source.plane, self.links, self.planes):
+            port = self.ports.get((dest, link))
+            if port is not None and port.queue:
+                self.busy_ports.add(port)
+
+    def send_reach(self, now):
+        # Write the rows straight into the peers' tables, and send cells to the RTL adapters only
+        rows = {plane: self.reach_bits(plane) for plane in range(self.planes)}
+        for (adapter, link), port in self.ports.items():
+            if not port.up:
+                continue
+            if adapter in self.models:
+                self.models[adapter].reach_rows[link] = (rows[port.plane], now)
+            elif adapter in self.rtl_ports:
+                payload = reach_payload(rows[port.plane], sender=port.element)
+                port.control.append(control_cell(CELL_REACH, 0, port.adapter, payload))
+
+    def step(self, now, tick_models=True):
+        if now >= self.next_reach:
+            self.next_reach = now + self.reach_period
+            self.send_reach(now)
+        for port in list(self.busy_ports):
+            model = self.models.get(port.adapter)
+            if model is None:
+                self.busy_ports.discard(port)
+                continue
+            self.deliver_model(port, model, now)
+            if not port.queue:
+                self.busy_ports.discard(port)
+        if tick_models:
+            period = self.model_period
+            for adapter, model in self.models.items():
+                if (now + adapter) % period == 0:
+                    model.tick(now, self.xoff)
+
+    def cell_from_rtl(self, adapter, link, header, words, now):
+        """One whole cell from an RTL adapter: check it and route it."""
+        port = self.ports[(adapter, link)]
+        if not port.up:
+            return
+        port.rx_header = header
+        port.rx_words = words
+        port.rx_start = now - len(words)
+        kind = header >> 125
+        size = 1 + len(words)
+        if kind in CONTROL_TYPES:
+            self.control_words[("tx", adapter)] += size
+        else:
+            self.data_words[("tx", adapter)] += size
+        self.rtl_cell(port, now)
+
+    def cell_to_rtl(self, port, now):
+        """The next cell for one RTL link as a slot value, or None."""
+        cell = self.next_for(port, now, port.adapter_xoff)
+        if cell is None:
+            return None
+        words = cell.words(fc=0)
+        if "raw" in cell.meta:
+            words[1:] = cell.meta["raw"][1]
+        if self.corrupt_hook and self.corrupt_hook(port.adapter, port.link, cell):
+            index = self.rng.randrange(1, len(words))
+            words[index] ^= 1 << self.rng.randrange(128)
+            self.stats["cells_corrupted"] += 1
+        if cell.cell_type in CONTROL_TYPES:
+            self.control_words[("rx", port.adapter)] += len(words)
+        else:
+            self.data_words[("rx", port.adapter)] += len(words)
+        payload = 0
+        for index, word in enumerate(words[1:]):
+            payload |= word << (128 * index)
+        return (1 | port.link << 1 | (len(words) - 1) << 6 | words[0] << 11 | payload << 139)
+
+
+class RtlAdapter:
+    """Handles of one full-size adapter and its testbench link adapter."""
+
+    def __init__(self, dut, prefix, adapter_id):
+        logging.getLogger(f"cocotb.apb_host.{prefix}").setLevel(logging.WARNING)
+        self.prefix = prefix
+        self.adapter_id = adapter_id
+        self.rst_n = getattr(dut, f"{prefix}_rst_n")
+        self.presetn = getattr(dut, f"{prefix}_presetn")
+        self.summary = getattr(dut, f"{prefix}_summary")
+        self.cell_out = [getattr(dut, f"{prefix}_cell_out{s}") for s in range(SLOTS)]
+        self.cell_in = [getattr(dut, f"{prefix}_cell_in{s}") for s in range(SLOTS)]
+        self.desc = getattr(dut, f"{prefix}_desc")
+        self.desc_level = getattr(dut, f"{prefix}_desc_level")
+        self.record = getattr(dut, f"{prefix}_record")
+        self.link_up = getattr(dut, f"{prefix}_link_up")
+        self.fabric_xoff = getattr(dut, f"{prefix}_fabric_xoff")
+        self.m_tready = getattr(dut, f"{prefix}_m_axis_tready")
+        self.errors = getattr(dut, f"{prefix}_errors")
+        self.error_info = getattr(dut, f"{prefix}_error_info")
+        self.bytes_accepted = getattr(dut, f"{prefix}_bytes_accepted")
+        self.bytes_delivered = getattr(dut, f"{prefix}_bytes_delivered")
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, prefix), dut.pclk)
+        self.apb.return_int = True
+        self.apb.log.setLevel(logging.WARNING)
+        self.in_reset = True
+        self.pending = collections.deque()
+        self.slots_valid = [False] * SLOTS
+        self.xoff_written = -1
+        self.up_written = -1
+        self.desc_written = False
+        self.error_seen = False
+
+    async def read(self, addr):
+        return await self.apb.read(addr)
+
+    async def write(self, addr, value):
+        await self.apb.write(addr, value)
+
+
+class Stream:
+    __slots__ = ("owed", "delivered")
+
+    def __init__(self):
+        self.owed = collections.deque()
+        self.delivered = 0
+
+
+class PerfScoreboard:
+    """Packets owed per (destination, source, port, class) stream, in offer order."""
+
+    def __init__(self, log):
+        self.log = log
+        self.streams = collections.defaultdict(Stream)
+        self.errors = []
+        self.lost = []
+        self.offered_packets = 0
+        self.offered_bytes = 0
+        self.delivered_packets = 0
+        self.delivered_bytes = 0
+        self.delivered_to = collections.Counter()
+        self.offered_to = collections.Counter()
+
+    def offer(self, packet):
+        key = (packet.dest, packet.source, packet.port, packet.tclass)
+        self.streams[key].owed.append((packet.ident, len(packet.data), packet.time))
+        self.offered_packets += 1
+        self.offered_bytes += len(packet.data)
+        self.offered_to[packet.dest] += len(packet.data)
+
+    def deliver(self, dest, source, port, tclass, ident, length, faults, now):
+        if faults:
+            self.errors.append(f"cycle {now}: packet {ident} from {source} to {dest}: {faults}")
+            return
+        owed = self.streams[(dest, source, port, tclass)].owed
+        position = next((i for i, item in enumerate(owed) if item[0] == ident), None)
+        if position is None:
+            self.errors.append(f"cycle {now}: packet {ident} from {source} to {dest} port {port} "
+                               f"class {tclass} not owed (duplicate, misrouted or out of order)")
+            return
+        for _ in range(position):
+            self.lost.append(((dest, source, port, tclass), owed.popleft()))
+        _, owed_length, _ = owed.popleft()
+        if owed_length != length:
+            self.errors.append(f"cycle {now}: packet {ident} delivered with {length} bytes, "
+                               f"offered with {owed_length}")
+        self.delivered_packets += 1
+        self.delivered_bytes += length
+        self.delivered_to[dest] += length
+
+    def outstanding(self):
+        return sum(len(s.owed) for s in self.streams.values())
+
+
+class PerfEnv:
+    """Two full-size RTL adapters and reference peers joined by the Clos fabric model."""
+
+    def __init__(self, dut, name, system_size=16, plane_count=4, ports=4, seed=None,
+                 fabric_args=None, model_period=16, shaper_rate=None, max_cycles=400000):
+        self.dut = dut
+        self.name = name
+        for signal in (dut.clk, dut.pclk, dut.a_rst_n, dut.b_rst_n, dut.a_presetn,
+                       dut.b_presetn):
+            signal.value = Immediate(0)
+        self.log = logging.getLogger(f"cocotb.{name}")
+        self.log.setLevel(logging.INFO)
+        size = dict(FULL)
+        size["ports"] = ports
+        self.config = SystemConfig(system_size=system_size, size=size, plane_count=plane_count)
+        ports_used = self.config.ports_used
+        self.config.shaper_rate = shaper_rate or EGRESS_CREDITS // ports_used
+        self.rtl = [RtlAdapter(dut, "a", RTL_IDS[0]), RtlAdapter(dut, "b", RTL_IDS[1])]
+        args = {"element_ports": 6, "middles": 3, "model_period": model_period}
+        args.update(fabric_args or {})
+        self.fabric = CellFabric(self.config, seed=seed or f"{name}-fabric", rtl_adapters=RTL_IDS,
+                                 **args)
+        self.peers = {}
+        for adapter in range(len(RTL_IDS), system_size):
+            model = PerfPeer(adapter, self.config)
+            self.fabric.attach(model)
+            self.peers[adapter] = model
+        self.scoreboard = PerfScoreboard(self.log.info)
+        self.now = 0
+        self.max_cycles = max_cycles
+        self.ident = 0
+        self.errors = []
+        self.cycle_hooks = []
+        self.stopped = False
+
+    # Clocks, pump and bring-up
+    async def start(self):
+        dut = self.dut
+        for rtl in self.rtl:
+            rtl.rst_n.value = 0
+            rtl.presetn.value = 0
+            rtl.m_tready.value = 1
+            rtl.link_up.value = ALL_LINKS
+            rtl.fabric_xoff.value = 0
+            rtl.desc.value = 0
+            for handle in rtl.cell_in:
+                handle.value = 0
+        Clock(dut.clk, CLK_PS, unit="ps").start()
+        Clock(dut.pclk, PCLK_PS, unit="ps").start()
+        cocotb.start_soon(self.pump())
+        await ClockCycles(dut.clk, 8)
+
+    async def bring_up(self):
+        await self.start()
+        for rtl in self.rtl:
+            rtl.presetn.value = 1
+        await ClockCycles(self.dut.clk, 4)
+        for rtl in self.rtl:
+            rtl.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+        for rtl in self.rtl:
+            rtl.in_reset = False
+        self.log.info("resets released, configuring both adapters")
+        await cocotb.triggers.gather(*(self.configure(rtl) for rtl in self.rtl))
+        self.log.info(f"tables written at cycle {self.now}")
+        for rtl in self.rtl:
+            await rtl.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE)
+        await cocotb.triggers.gather(*(self.wait_running(rtl) for rtl in self.rtl))
+        self.log.info(f"bring-up done at cycle {self.now}")
+
+    async def configure(self, rtl):
+        config = self.config
+        await rtl.write(regs.CSR_ADAPTER, rtl.adapter_id | config.system_size << 8)
+        await rtl.write(regs.CSR_PLANES, config.plane_count | config.size["classes"] << 8)
+        await rtl.write(regs.CSR_ACTIVE_LINKS, ALL_LINKS)
+        for addr, value in FAST_TIMERS.items():
+            await rtl.write(addr, value)
+        for sysport, base in config.sysport_table().items():
+            await rtl.write(regs.sysport_address(sysport), sysport_word(base))
+        for group, (dest, first_flow) in config.groups_of(rtl.adapter_id).items():
+            await rtl.write(regs.group_address(group), group_word(dest, first_flow))
+        for flow, entry in config.flow_table(rtl.adapter_id).items():
+            await rtl.write(regs.flow_address(flow), flow_word(entry))
+        for port in range(config.ports_used):
+            await rtl.write(regs.shaper_address(port), config.port_rate)
+
+    async def wait_running(self, rtl, limit=20000):
+        start = self.now
+        status = links = 0
+        while self.now - start < limit:
+            status = await rtl.read(regs.CSR_STATUS)
+            links = await rtl.read(regs.LINK_UP)
+            if status & regs.STATUS_RUNNING and links & ALL_LINKS == ALL_LINKS:
+                self.log.info(f"adapter {rtl.adapter_id} running at cycle {self.now}")
+                return
+            await ClockCycles(self.dut.clk, 64)
+        raise AssertionError(f"adapter {rtl.adapter_id} not running with every link up after "
+                             f"{limit} cycles (STATUS {status:#x}, LINK_UP {links:#x})")
+
+    def fail_link(self, adapter, link):
+        self.fabric.fail_link(adapter, link)
+        self.log.info(f"cycle {self.now}: link {link} of adapter {adapter} failed")
+
+    async def pump(self):
+        """Exchange whole cells, packet records and descriptors with the testbench each cycle."""
+        clock_edge = RisingEdge(self.dut.clk)
+        fabric = self.fabric
+        ports = fabric.rtl_ports
+        while True:
+            await clock_edge
+            self.now += 1
+            now = self.now
+            if now > self.max_cycles:
+                raise AssertionError(f"{self.name}: watchdog expired after {now} cycles")
+            summaries = []
+            for rtl in self.rtl:
+                if rtl.in_reset:
+                    summaries.append(0)
+                    continue
+                summary = rtl.summary.value.to_unsigned()
+                summaries.append(summary)
+                xoff = summary >> 24 & ALL_LINKS
+                for port in ports[rtl.adapter_id]:
+                    port.adapter_xoff = xoff >> port.link & 1
+                valid = summary >> 48 & 0xF
+                for slot in range(SLOTS):
+                    if valid >> slot & 1:
+                        value = rtl.cell_out[slot].value.to_unsigned()
+                        link = value >> 1 & 31
+                        count = value >> 6 & 31
+                        header = value >> 11 & WORD_MASK
+                        payload = value >> 139
+                        words = [payload >> (128 * i) & WORD_MASK for i in range(count)]
+                        fabric.cell_from_rtl(rtl.adapter_id, link, header, words, now)
+                if summary >> 54 & 1:
+                    self.on_record(rtl, rtl.record.value.to_unsigned(), now)
+                if summary >> 55 & 1 and not rtl.error_seen:
+                    rtl.error_seen = True
+                    self.errors.append(f"cycle {now}: adapter {rtl.adapter_id} link check "
+                                       f"{rtl.errors.value.to_unsigned():#x}, info "
+                                       f"{rtl.error_info.value.to_unsigned():#x}")
+
+            fabric.step(now)
+
+            for rtl, summary in zip(self.rtl, summaries):
+                if rtl.in_reset:
+                    continue
+                self.feed_links(rtl, summary & ALL_LINKS, now)
+                self.feed_descriptors(rtl)
+            for hook in self.cycle_hooks:
+                hook(now)
+
+    def feed_links(self, rtl, ready, now):
+        fabric = self.fabric
+        up = 0
+        xoff = 0
+        slot = 0
+        start = now % LINKS
+        for step in range(LINKS):
+            port = fabric.rtl_ports[rtl.adapter_id][(start + step) % LINKS]
+            if not port.up:
+                continue
+            up |= 1 << port.link
+            xoff |= fabric.fabric_xoff(port) << port.link
+            if slot < SLOTS and ready >> port.link & 1 and (port.control or port.queue):
+                value = fabric.cell_to_rtl(port, now)
+                if value is not None:
+                    rtl.cell_in[slot].value = value
+                    rtl.slots_valid[slot] = True
+                    slot += 1
+        for index in range(slot, SLOTS):
+            if rtl.slots_valid[index]:
+                rtl.cell_in[index].value = 0
+                rtl.slots_valid[index] = False
+        if up != rtl.up_written:
+            rtl.link_up.value = up
+            rtl.up_written = up
+        if xoff != rtl.xoff_written:
+            rtl.fabric_xoff.value = xoff
+            rtl.xoff_written = xoff
+
+    def feed_descriptors(self, rtl):
+        if rtl.pending:
+            level = rtl.desc_level.value.to_unsigned()
+            room = min(SLOTS, 48 - level)
+            value = 0
+            for slot in range(max(0, room)):
+                if not rtl.pending:
+                    break
+                packet = rtl.pending.popleft()
+                tuser = s_tuser(adapter=packet.dest, port=packet.port, tclass=packet.tclass)
+                desc = 1 | (packet.ident & 0xFFFFFFFF) << 1 | tuser << 33 | len(packet.data) << 65
+                value |= desc << (81 * slot)
+            rtl.desc.value = value
+            rtl.desc_written = value != 0
+        elif rtl.desc_written:
+            rtl.desc.value = 0
+            rtl.desc_written = False
+
+    # Packets
+    def offer(self, packet):
+        """Send a packet from its source, RTL or peer, and record what it owes."""
+        self.ident += 1
+        packet.ident = self.ident
+        packet.time = self.now
+        self.scoreboard.offer(packet)
+        if packet.source in RTL_IDS:
+            self.rtl[RTL_IDS.index(packet.source)].pending.append(packet)
+        else:
+            packet.data = pattern_bytes(packet.ident, len(packet.data))
+            self.peers[packet.source].offer(packet, self.now)
+
+    def make_packet(self, source, dest, length, port=0, tclass=0):
+        return Packet(data=bytes(length), dest=dest, port=port, tclass=tclass, source=source)
+
+    def on_record(self, rtl, record, now):
+        ident = record >> 1 & 0xFFFFFFFF
+        length = record >> 33 & 0xFFFF
+        first = record >> 49 & 0xFFFFFFFF
+        last = record >> 81 & 0xFFFFFFFF
+        mismatch = record >> 113 & 1
+        keep_error = record >> 114 & 1
+        fields = parse_m_tuser(first)
+        faults = []
+        if mismatch:
+            faults.append("data differs from its pattern")
+        if keep_error:
+            faults.append("tkeep not contiguous from byte 0")
+        if parse_m_tuser(last)["error"]:
+            faults.append("tuser.error set")
+        self.scoreboard.deliver(rtl.adapter_id, fields["source"], fields["port"], fields["tclass"],
+                                ident, length, faults, now)
+
+    def collect_peers(self):
+        for adapter, model in self.peers.items():
+            for item in model.delivered:
+                data = item.data
+                ident = int.from_bytes(data[:4], "little") if len(data) >= 8 else -1
+                faults = []
+                if item.error:
+                    faults.append("error flag")
+                if data != pattern_bytes(ident, len(data)):
+                    faults.append("data differs from its pattern")
+                self.scoreboard.deliver(adapter, item.source, item.port, item.tclass, ident,
+                                        len(data), faults, item.time)
+            model.delivered.clear()
+
+    # Counters and checks
+    async def counters(self, rtl):
+        values = {}
+        for name, addr in regs.COUNTERS.items():
+            values[name] = await rtl.read(addr)
+        values["crc_errors"] = 0
+        for link in range(LINKS):
+            values["crc_errors"] += await rtl.read(regs.link_counter_address(link, 2))
+        return values
+
+    async def finish(self):
+        """Read the counters and fail on any fault, loss or counted drop."""
+        problems = list(self.errors) + list(self.fabric.errors) + list(self.scoreboard.errors)
+        counts = {}
+        for rtl in self.rtl:
+            counts[rtl.adapter_id] = await self.counters(rtl)
+            shown = {k: v for k, v in counts[rtl.adapter_id].items() if v}
+            self.log.info(f"adapter {rtl.adapter_id} counters: {shown}")
+            for name in regs.PACKET_DROPS + regs.LOSS_EVENTS:
+                if counts[rtl.adapter_id][name] and name != "dropped_link_down":
+                    problems.append(f"adapter {rtl.adapter_id} counted {name} "
+                                    f"{counts[rtl.adapter_id][name]}")
+        self.log.info(f"fabric: {dict(self.fabric.stats)}")
+        for adapter, model in self.peers.items():
+            for name in ("gap_timeouts", "open_timeouts", "poison_drops", "dropped_cells",
+                         "drop_reserve", "drop_depth"):
+                if model.counters[name]:
+                    problems.append(f"peer {adapter} counted {name} {model.counters[name]}")
+        for name in ("cells_unreachable", "cells_dropped", "cells_corrupted"):
+            if self.fabric.stats[name]:
+                problems.append(f"fabric {name} {self.fabric.stats[name]}")
+        lost = self.scoreboard.lost
+        if lost:
+            key, (ident, length, time) = lost[0]
+            problems.append(f"{len(lost)} packets never delivered, first {ident} from {key[1]} "
+                            f"to {key[0]}, {length} bytes, offered at cycle {time}")
+        for text in problems[:20]:
+            self.log.error(text)
+        return problems, counts
+
+
+class Traffic:
+    """Admissible packet streams of the RTL adapters and the peers that feed them."""
+
+    def __init__(self, env, pattern, sizes, seed, load=1.0, start=0, low_rate_peers=0,
+                 low_rate=0.0, low_sizes=(200, 200)):
+        self.env = env
+        self.rng = random.Random(seed)
+        self.pattern = pattern
+        size = env.config.system_size
+        self.main = list(range(size - low_rate_peers))
+        self.low_peers = list(range(size - low_rate_peers, size))
+        self.ports = env.config.ports_used
+        low, high = sizes
+        mean = (low + high) / 2
+        beats = sum((s + BEAT_BYTES - 1) // BEAT_BYTES for s in range(low, high + 1))
+        beats /= high - low + 1
+
+        # Offer 800 Gb/s, or the interface maximum where one beat a packet limits it
+        self.line = min(LINE_BYTES, mean / beats)
+        self.limited = mean / beats < LINE_BYTES
+        self.rates = self.matrix(load)
+        self.sizes = {key: sizes for key in self.rates}
+        for peer in self.low_peers:
+            for adapter in RTL_IDS:
+                for key in ((peer, adapter), (adapter, peer)):
+                    self.rates[key] = low_rate
+                    self.sizes[key] = low_sizes
+        self.check_admissible(self.rates)
+        self.next_time = {}
+        self.port_cycle = collections.Counter()
+        for key, rate in self.rates.items():
+            first, last = self.sizes[key]
+            self.next_time[key] = start + self.rng.random() * (first + last) / 2 / (rate * self.line)
+
+    def matrix(self, load):
+        """Rates as fractions of line rate, for the pairs that touch an RTL adapter."""
+        size = len(self.main)
+        a, b = RTL_IDS
+        peers = [p for p in self.main if p not in RTL_IDS]
+        rates = {}
+        if self.pattern == "uniform":
+            for source in self.main:
+                for dest in self.main:
+                    if source != dest and (source in RTL_IDS or dest in RTL_IDS):
+                        rates[(source, dest)] = load / (size - 1)
+        elif self.pattern == "permutation":
+            # A to B, B to the first peer, the second peer to A, the other peers among themselves
+            rates = {(a, b): load, (b, peers[0]): load, (peers[1], a): load}
+        elif self.pattern == "hotspot":
+            # A is hot: half of B's load goes to A, and the peers fill A's column to line rate
+            for dest in self.main:
+                if dest != a:
+                    rates[(a, dest)] = load / (size - 1)
+            rates[(b, a)] = load / 2
+            for dest in peers:
+                rates[(b, dest)] = load / 2 / len(peers)
+            for source in peers:
+                rates[(source, a)] = load / 2 / len(peers)
+                rates[(source, b)] = load / 2 / len(peers) / (size - 2)
+        else:
+            raise ValueError(self.pattern)
+        return rates
+
+    def check_admissible(self, rates):
+        """Condition (1): no row and no column of the rate matrix above line rate."""
+        rows = collections.Counter()
+        columns = collections.Counter()
+        for (source, dest), rate in rates.items():
+            rows[source] += rate
+            columns[dest] += rate
+        worst = max(list(rows.values()) + list(columns.values()))
+        assert worst <= 1.0 + 1e-9, f"traffic not admissible, a row or column at {worst:.3f}"
+
+    def offered_rate(self, adapter):
+        return sum(r for (s, _), r in self.rates.items() if s == adapter) * self.line
+
+    def due(self, now):
+        """Packets whose offer time has come."""
+        packets = []
+        for key, when in self.next_time.items():
+            if when > now:
+                continue
+            source, dest = key
+            low, high = self.sizes[key]
+            rate = self.rates[key] * self.line
+            while when <= now:
+                length = self.rng.randint(low, high)
+                port = self.port_cycle[key] % self.ports
+                self.port_cycle[key] += 1
+                tclass = self.rng.randrange(4)
+                packets.append(self.env.make_packet(source, dest, length, port, tclass))
+                when += length / rate
+            self.next_time[key] = when
+        return packets
