@@ -6,7 +6,7 @@ TOP_F := rtl/afa_top.f
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab model perf synth clean
 
 all: lint test elab
 
@@ -35,6 +35,11 @@ test: | build
 elab: | build
 	@test -n "$$FLOW_HOME" || { echo "elab: FLOW_HOME is not set"; exit 1; }
 	yosys -q -l build/elab.log -c syn/elab.tcl
+
+# Throughput and control-load cases on the full-size pair (outside CI), PERF_CASES to pick some
+PERF_CASES ?=
+perf: | build
+	$(PYTHON) dv/perf/run_perf.py --jobs 2 $(PERF_CASES)
 
 # Model-check the credit protocol (outside CI)
 model:

@@ -74,15 +74,13 @@ def gbps(bytes_per_cycle):
 
 
 class PerfPeer(AdapterModel):
-    """Reference adapter as a peer, with indexed credit grants and slower reorder timers."""
+    """Reference adapter as a peer, granting over the flows it has heard from, with slower reorder
+    timers."""
 
     timer_period = 64
 
     def reset(self, now):
         super().reset(now)
-        self.port_flows = collections.defaultdict(list)
-        for flow_id, entry in self.flow_table.items():
-            self.port_flows[entry.port].append(flow_id)
         self.last_timers = now
 
     def run_timers(self, now):
@@ -92,15 +90,14 @@ class PerfPeer(AdapterModel):
             super().run_timers(now)
 
     def grant(self, now, elapsed):
-        # Same rule as AdapterModel.grant over the flows of each port only
+        # Apply the rule of AdapterModel.grant to the flows that have had a status
         rate = self.config.port_rate
         for port in range(self.config.ports_used):
             self.shaper[port] = min(self.shaper[port] + rate * elapsed, 2 * 65536)
             while self.shaper[port] >= 65536:
-                backlog = [flow_id for flow_id in self.port_flows[port]
-                           if flow_id in self.flows and self.flows[flow_id].synced
-                           and count_newer(self.flows[flow_id].requested,
-                                           self.flows[flow_id].granted)]
+                backlog = [flow_id for flow_id, flow in self.flows.items()
+                           if self.flow_table[flow_id].port == port and flow.synced
+                           and count_newer(flow.requested, flow.granted)]
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
                     break
@@ -333,7 +330,8 @@ class PerfEnv:
         self.ident = 0
         self.errors = []
         self.cycle_hooks = []
-        self.stopped = False
+        self.samples = []
+        self.xoff_cycles = collections.Counter()
 
     # Clocks, pump and bring-up
     async def start(self):
@@ -422,6 +420,10 @@ class PerfEnv:
                 summary = rtl.summary.value.to_unsigned()
                 summaries.append(summary)
                 xoff = summary >> 24 & ALL_LINKS
+                if xoff:
+                    self.xoff_cycles[("adapter", rtl.adapter_id)] += bin(xoff).count("1")
+                if rtl.xoff_written > 0:
+                    self.xoff_cycles[("fabric", rtl.adapter_id)] += bin(rtl.xoff_written).count("1")
                 for port in ports[rtl.adapter_id]:
                     port.adapter_xoff = xoff >> port.link & 1
                 valid = summary >> 48 & 0xF

@@ -4,6 +4,7 @@ import json
 import os
 import pathlib
 
+import afa_regs as regs
 import cocotb
 from cocotb.triggers import ClockCycles
 
@@ -41,13 +42,27 @@ async def drain(env, limit, quiet=3000):
     return False
 
 
-def snapshot(env):
+WINDOW_COUNTERS = {name: regs.COUNTERS[name] for name in (
+    "credits_sent", "credit_cells", "cells_sent", "credits_accepted", "status_sent", "resends",
+    "released")}
+WINDOW_COUNTERS["hold_cycles"] = regs.REORDER_HOLD_CYCLES
+
+
+async def snapshot(env):
+    """Counters read over APB, then every rate counter at one cycle."""
+    values = {}
+    for rtl in env.rtl:
+        for name in WINDOW_COUNTERS:
+            values[f"{name}_{rtl.adapter_id}"] = await rtl.read(WINDOW_COUNTERS[name])
     board = env.scoreboard
-    values = {"cycle": env.now, "offered": board.offered_bytes, "delivered": board.delivered_bytes}
+    env.collect_peers()
+    values.update({"cycle": env.now, "offered": board.offered_bytes,
+                   "delivered": board.delivered_bytes})
     for rtl in env.rtl:
         values[f"accepted_{rtl.adapter_id}"] = rtl.bytes_accepted.value.to_unsigned()
         values[f"out_{rtl.adapter_id}"] = rtl.bytes_delivered.value.to_unsigned()
         values[f"toward_{rtl.adapter_id}"] = board.offered_to[rtl.adapter_id]
+    values["xoff"] = {f"{k[0]}_{k[1]}": v for k, v in env.xoff_cycles.items()}
     values["words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.control_words.items()}
     values["data_words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.data_words.items()}
     return values
@@ -63,13 +78,17 @@ def link_load(env, begin, end, adapter, links_up):
         data = end["data_words"].get(key, 0) - begin["data_words"].get(key, 0)
         result[f"control_{direction}"] = control / (cycles * links_up)
         result[f"data_{direction}"] = data / (cycles * links_up)
+    for side in ("adapter", "fabric"):
+        key = f"{side}_{adapter}"
+        result[f"xoff_{side}"] = (end["xoff"].get(key, 0) - begin["xoff"].get(key, 0)) / (cycles * links_up)
     return result
 
 
 async def throughput_case(dut, case):
     name = case["name"]
     env = PerfEnv(dut, name, system_size=case.get("system_size", 16),
-                  model_period=case.get("model_period", 16), seed=f"{name}-fabric")
+                  model_period=case.get("model_period", 16), seed=f"{name}-fabric",
+                  shaper_rate=case.get("shaper_rate"), fabric_args=case.get("fabric"))
     await env.bring_up()
     for link in case["failed_links"]:
         env.fail_link(RTL_IDS[0], link)
@@ -83,12 +102,12 @@ async def throughput_case(dut, case):
     env.log.info(f"{name}: {case['pattern']} traffic, {case['sizes']} bytes, line "
                  f"{gbps(traffic.line):.0f} Gb/s ({'interface maximum' if traffic.limited else '800 Gb/s'}), "
                  f"failed links {case['failed_links']}, warm-up {warmup}, window {window}")
-    offer = cocotb.start_soon(drive(env, traffic, start + warmup + window))
+    offer = cocotb.start_soon(drive(env, traffic, start + warmup + window + 2000))
     progress = cocotb.start_soon(report_progress(env, start))
     await ClockCycles(dut.clk, warmup)
-    begin = snapshot(env)
+    begin = await snapshot(env)
     await ClockCycles(dut.clk, window)
-    end = snapshot(env)
+    end = await snapshot(env)
     await offer
     drained = await drain(env, case.get("drain", 40000))
     progress.cancel()
@@ -121,6 +140,9 @@ async def throughput_case(dut, case):
             gbps((end[f"out_{adapter}"] - begin[f"out_{adapter}"]) / cycles), 1)
         load = link_load(env, begin, end, adapter, links_up if adapter == RTL_IDS[0] else 24)
         result.update({f"{key}_{adapter}": round(value, 4) for key, value in load.items()})
+        for counter in WINDOW_COUNTERS:
+            result[f"window_{counter}_{adapter}"] = (end[f"{counter}_{adapter}"]
+                                                     - begin[f"{counter}_{adapter}"])
         result[f"counters_{adapter}"] = {k: v for k, v in counts[adapter].items() if v}
     env.log.info(f"PERF_RESULT {json.dumps(result)}")
     out = os.environ.get("AFA_PERF_RESULT")
@@ -130,11 +152,19 @@ async def throughput_case(dut, case):
 
 
 async def report_progress(env, start):
+    """Log progress and the free buffers of both adapters, to show which queue grows."""
     while True:
         await ClockCycles(env.dut.clk, 2000)
         board = env.scoreboard
+        free = []
+        for rtl in env.rtl:
+            ibuf = await rtl.read(regs.IBUF_FREE_BUFFERS)
+            ebuf = await rtl.read(regs.EBUF_FREE_BUFFERS)
+            free.append(f"{rtl.prefix.upper()} ibuf {ibuf} ebuf {ebuf}")
+            env.samples.append((env.now, rtl.adapter_id, ibuf, ebuf))
         env.log.info(f"cycle {env.now}: offered {board.offered_packets} packets, delivered "
-                     f"{board.delivered_packets}, owed {board.outstanding()}")
+                     f"{board.delivered_packets}, owed {board.outstanding()}, free buffers "
+                     + ", ".join(free))
 
 
 def case_named(name):
@@ -148,6 +178,11 @@ def case_named(name):
 async def throughput(dut):
     """One throughput case, named by AFA_PERF_CASE, with its window shortened by AFA_PERF_WINDOW."""
     case = case_named(os.environ["AFA_PERF_CASE"])
+    if os.environ.get("AFA_PERF_DELAY"):
+        low, high, jitter = (int(v) for v in os.environ["AFA_PERF_DELAY"].split(","))
+        case["fabric"] = {"min_delay": low, "max_delay": high, "jitter": jitter}
+    if os.environ.get("AFA_PERF_SHAPER"):
+        case["shaper_rate"] = int(os.environ["AFA_PERF_SHAPER"])
     if os.environ.get("AFA_PERF_WINDOW"):
         case["window"] = int(os.environ["AFA_PERF_WINDOW"])
         case["warmup"] = min(case["warmup"], int(os.environ["AFA_PERF_WINDOW"]))

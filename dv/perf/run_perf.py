@@ -1,0 +1,85 @@
+"""Run the throughput cases on the full-size build and print a table"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import pathlib
+import subprocess
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import full_build  # noqa: E402
+
+CASES = json.loads((HERE.parent / "tests" / "cases" / "perf_cases.json").read_text())
+OUT = full_build.ROOT / "build" / "perf"
+
+
+def run_case(name, window):
+    """Run one case in its own simulator process and return its result."""
+    result = OUT / f"{name}.json"
+    result.unlink(missing_ok=True)
+    log = OUT / f"{name}.log"
+    env = dict(os.environ, AFA_PERF_CASE=name, AFA_PERF_RESULT=str(result))
+    if window:
+        env["AFA_PERF_WINDOW"] = str(window)
+    code = (f"import sys; sys.path.insert(0, {str(HERE)!r}); import test_perf; "
+            f"test_perf.run('perf_{name}', ['throughput'])")
+    with open(log, "w") as handle:
+        subprocess.run([sys.executable, "-c", code], env=env, stdout=handle,
+                       stderr=subprocess.STDOUT, check=False)
+    if not result.exists():
+        return {"case": name, "problems": [f"no result, see {log}"]}
+    return json.loads(result.read_text())
+
+
+def row(result):
+    if "ratio" not in result:
+        return f"{result['case']:<22} not run to the end: {result['problems'][0]}"
+    verdict = "pass" if result["ratio"] >= 0.99 and not result["problems"] else "FAIL"
+    return (f"{result['case']:<22} {result['line_gbps']:>6.0f} {result['window_start']:>7} "
+            f"{result['window_cycles']:>6} {result['in_0_gbps']:>6.1f} {result['in_1_gbps']:>6.1f} "
+            f"{result['out_0_offered_gbps']:>6.1f} {result['out_0_gbps']:>6.1f} "
+            f"{result['out_1_offered_gbps']:>6.1f} {result['out_1_gbps']:>6.1f} "
+            f"{result['ratio']:>6.3f} {result['control_tx_0']:>6.3f} {result['control_rx_0']:>6.3f} "
+            f"{verdict}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("cases", nargs="*", help="case names, every case when none is given")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--window", type=int, default=0, help="shorten every window to this")
+    args = parser.parse_args()
+    names = args.cases or [case["name"] for case in CASES["throughput"]]
+    OUT.mkdir(parents=True, exist_ok=True)
+    full_build.build_once()
+    print(f"running {len(names)} cases, {args.jobs} at a time, logs in {OUT}", flush=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = {pool.submit(run_case, name, args.window): name for name in names}
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results[result["case"]] = result
+            print(f"done {result['case']}: ratio {result.get('ratio', 'none')}", flush=True)
+    (OUT / "results.json").write_text(json.dumps([results[n] for n in names], indent=1) + "\n")
+
+    # Print the table in case order, rates in Gb/s and link loads in words per link and cycle
+    print()
+    print(f"{'case':<22} {'line':>6} {'start':>7} {'cycles':>6} {'A in':>6} {'B in':>6} "
+          f"{'A want':>6} {'A out':>6} {'B want':>6} {'B out':>6} {'ratio':>6} {'ctl tx':>6} "
+          f"{'ctl rx':>6}")
+    for name in names:
+        print(row(results[name]))
+    failed = [n for n in names if row(results[n]).split()[-1] != "pass"]
+    print(f"\n{len(names) - len(failed)} of {len(names)} cases delivered at least 0.99 with no "
+          f"loss or counted drop")
+    for name in failed:
+        for problem in results[name].get("problems", [])[:2]:
+            print(f"{name}: {problem}")
+
+
+if __name__ == "__main__":
+    main()
