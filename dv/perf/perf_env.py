@@ -5,6 +5,7 @@ import logging
 import pathlib
 import random
 import sys
+import zlib
 
 import cocotb
 import numpy as np
@@ -18,8 +19,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 import afa_regs as regs  # noqa: E402
 from adapter_model import AdapterModel, Packet  # noqa: E402
 from cell_codec import (  # noqa: E402
-    CELL_CREDIT, CELL_REACH, CELL_STATUS, CONTROL_TYPES, MAX_PKT_UNITS, CREDIT_UNITS,
-    count_diff, count_newer, parse_m_tuser, payload_words, reach_payload, control_cell, s_tuser,
+    CELL_REACH, CONTROL_TYPES, CREDIT_UNITS, MAX_PKT_UNITS, control_cell, count_diff, count_newer,
+    join_payload, parse_m_tuser, reach_payload, s_tuser,
 )
 from clos_fabric import ClosFabric  # noqa: E402
 from system_config import SystemConfig, flow_word, group_word, sysport_word  # noqa: E402
@@ -125,6 +126,7 @@ class CellFabric(ClosFabric):
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.busy_ports = set()
+        self.tamper_hook = None
         self.control_words = collections.Counter()
         self.data_words = collections.Counter()
 
@@ -193,6 +195,12 @@ class CellFabric(ClosFabric):
             index = self.rng.randrange(1, len(words))
             words[index] ^= 1 << self.rng.randrange(128)
             self.stats["cells_corrupted"] += 1
+        if self.tamper_hook and self.tamper_hook(port.adapter, port.link, cell):
+            # Change a payload bit under a matching CRC-32, so only the packet check can see it
+            words[1] ^= 1 << 64
+            crc = zlib.crc32(join_payload(words[1:]))
+            words[0] = words[0] & ~(0xFFFFFFFF << 16) | crc << 16
+            self.stats["cells_tampered"] += 1
         if cell.cell_type in CONTROL_TYPES:
             self.control_words[("rx", port.adapter)] += len(words)
         else:
@@ -622,7 +630,8 @@ class Traffic:
         self.port_cycle = collections.Counter()
         for key, rate in self.rates.items():
             first, last = self.sizes[key]
-            self.next_time[key] = start + self.rng.random() * (first + last) / 2 / (rate * self.line)
+            mean_gap = (first + last) / 2 / (rate * self.line)
+            self.next_time[key] = start + self.rng.random() * mean_gap
 
     def matrix(self, load):
         """Rates as fractions of line rate, for the pairs that touch an RTL adapter."""

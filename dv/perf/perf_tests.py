@@ -80,13 +80,14 @@ def link_load(env, begin, end, adapter, links_up):
         result[f"data_{direction}"] = data / (cycles * links_up)
     for side in ("adapter", "fabric"):
         key = f"{side}_{adapter}"
-        result[f"xoff_{side}"] = (end["xoff"].get(key, 0) - begin["xoff"].get(key, 0)) / (cycles * links_up)
+        cycles_held = end["xoff"].get(key, 0) - begin["xoff"].get(key, 0)
+        result[f"xoff_{side}"] = cycles_held / (cycles * links_up)
     return result
 
 
 async def throughput_case(dut, case):
     name = case["name"]
-    env = PerfEnv(dut, name, system_size=case.get("system_size", 16),
+    env = PerfEnv(dut, name, system_size=case.get("system_size", 16), ports=case.get("ports", 4),
                   model_period=case.get("model_period", 16), seed=f"{name}-fabric",
                   shaper_rate=case.get("shaper_rate"), fabric_args=case.get("fabric"))
     await env.bring_up()
@@ -95,13 +96,15 @@ async def throughput_case(dut, case):
     traffic = Traffic(env, case["pattern"], tuple(case["sizes"]), seed=case["seed"],
                       load=case.get("load", 1.0), start=env.now,
                       low_rate_peers=case.get("low_rate_peers", 0),
-                      low_rate=case.get("low_rate", 0.0))
+                      low_rate=case.get("low_rate", 0.0),
+                      low_sizes=tuple(case.get("low_sizes", (200, 200))))
     warmup = case["warmup"]
     window = case["window"]
     start = env.now
+    limit = "interface maximum" if traffic.limited else "800 Gb/s"
     env.log.info(f"{name}: {case['pattern']} traffic, {case['sizes']} bytes, line "
-                 f"{gbps(traffic.line):.0f} Gb/s ({'interface maximum' if traffic.limited else '800 Gb/s'}), "
-                 f"failed links {case['failed_links']}, warm-up {warmup}, window {window}")
+                 f"{gbps(traffic.line):.0f} Gb/s ({limit}), failed links {case['failed_links']}, "
+                 f"warm-up {warmup}, window {window}")
     offer = cocotb.start_soon(drive(env, traffic, start + warmup + window + 2000))
     progress = cocotb.start_soon(report_progress(env, start))
     await ClockCycles(dut.clk, warmup)
@@ -176,13 +179,11 @@ def case_named(name):
 
 @cocotb.test()
 async def throughput(dut):
-    """One throughput case, named by AFA_PERF_CASE, with its window shortened by AFA_PERF_WINDOW."""
+    """One case named by AFA_PERF_CASE, its window shortened by AFA_PERF_WINDOW and its fields
+    replaced by the JSON object in AFA_PERF_OVERRIDE."""
     case = case_named(os.environ["AFA_PERF_CASE"])
-    if os.environ.get("AFA_PERF_DELAY"):
-        low, high, jitter = (int(v) for v in os.environ["AFA_PERF_DELAY"].split(","))
-        case["fabric"] = {"min_delay": low, "max_delay": high, "jitter": jitter}
-    if os.environ.get("AFA_PERF_SHAPER"):
-        case["shaper_rate"] = int(os.environ["AFA_PERF_SHAPER"])
+    if os.environ.get("AFA_PERF_OVERRIDE"):
+        case.update(json.loads(os.environ["AFA_PERF_OVERRIDE"]))
     if os.environ.get("AFA_PERF_WINDOW"):
         case["window"] = int(os.environ["AFA_PERF_WINDOW"])
         case["warmup"] = min(case["warmup"], int(os.environ["AFA_PERF_WINDOW"]))
@@ -215,6 +216,42 @@ async def single_packets(dut):
         env.log.info(f"{len(sizes)} sizes delivered from {source} to {dest}")
     problems, _ = await env.finish()
     assert not problems, problems[0]
+
+
+@cocotb.test()
+async def checks_catch_faults(dut):
+    """A wrong length and a changed byte under a good CRC-32 are both reported."""
+    env = PerfEnv(dut, "checks_catch_faults", seed="checks-catch-faults-fabric")
+    await env.bring_up()
+    a, b = RTL_IDS
+
+    # Offer 1,000 bytes to the scoreboard and send 1,001
+    packet = env.make_packet(a, b, 1000)
+    env.offer(packet)
+    packet.data = bytes(1001)
+    await wait_errors(env, 1)
+    assert "offered with 1000" in env.scoreboard.errors[0], env.scoreboard.errors
+
+    # Change one bit of the next data cell toward B after its CRC-32 was computed
+    def tamper(adapter, link, cell):
+        if adapter == b and cell.is_data and env.fabric.stats["cells_tampered"] == 0:
+            return True
+        return False
+
+    env.fabric.tamper_hook = tamper
+    env.offer(env.make_packet(2, b, 600))
+    await wait_errors(env, 2)
+    assert "differs from its pattern" in env.scoreboard.errors[1], env.scoreboard.errors
+    env.log.info(f"both faults reported: {env.scoreboard.errors}")
+
+
+async def wait_errors(env, count, limit=3200):
+    for _ in range(limit // 32):
+        await ClockCycles(env.dut.clk, 32)
+        env.collect_peers()
+        if len(env.scoreboard.errors) >= count:
+            return
+    raise AssertionError(f"fault not reported within {limit} cycles: {env.scoreboard.errors}")
 
 
 @cocotb.test()

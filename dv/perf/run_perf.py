@@ -43,8 +43,8 @@ def row(result):
             f"{result['window_cycles']:>6} {result['in_0_gbps']:>6.1f} {result['in_1_gbps']:>6.1f} "
             f"{result['out_0_offered_gbps']:>6.1f} {result['out_0_gbps']:>6.1f} "
             f"{result['out_1_offered_gbps']:>6.1f} {result['out_1_gbps']:>6.1f} "
-            f"{result['ratio']:>6.3f} {result['control_tx_0']:>6.3f} {result['control_rx_0']:>6.3f} "
-            f"{verdict}")
+            f"{result['ratio']:>6.3f} {result['control_tx_0']:>6.3f} "
+            f"{result['control_rx_0']:>6.3f} {verdict}")
 
 
 def main():

@@ -1,0 +1,291 @@
+Performance
+===========
+
+Throughput is measured on two full-size adapters (``afa_pkg::SIZE_FULL``, 24 links and full
+buffers) joined by the Python model of the three-stage Clos fabric, with reference-model adapters
+as the other peers. A testbench link adapter in SystemVerilog (``dv/perf/afa_tb_cell_link.sv``)
+collects the link words of each adapter into whole cells and sends whole cells back word by word,
+so Python handles one object per cell. Packets enter through a testbench source that builds the
+beats from a descriptor, and leave through a sink that compares every byte with the same pattern
+and reports one record per packet. The fabric model keeps its behaviour: stacked planes of
+ingress, middle and egress elements, a fixed delay per path with jitter, link failure, cell
+corruption and drop, and XOFF in both directions. It also keeps its checks of every cell an RTL
+adapter sends (framing and XOFF in the link adapter, header CRC-16, payload CRC-32 against
+``zlib.crc32``, padding and control-cell length in Python).
+
+Running the cases
+-----------------
+
+.. code-block:: sh
+
+   make perf                                      # every case, two at a time
+   make perf PERF_CASES="uniform-mix-up"          # one case
+   python3 dv/perf/run_perf.py --window 3000 uniform-mix-up
+
+The first run builds ``build/top_full`` with Verilator (about 5 minutes on the shared 8-core
+machine) and later runs reuse it until a source changes. A 16-adapter case takes about one minute
+and prints a table. The cases, their seeds and windows are in ``dv/tests/cases/perf_cases.json``,
+and each case leaves its log and a JSON result in ``build/perf``.
+
+``make test`` runs two entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
+tests (``single_packets``, ``checks_catch_faults``, ``short_random``) and ``uniform-mix-up`` with a
+3,000-cycle window.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Adapters
+     - 16: RTL adapters A (0) and B (1), reference peers 2 to 15
+   * - Links and planes
+     - 24 links, 4 planes, link *l* in plane *l* mod 4
+   * - Fabric elements
+     - 6 adapter links per element, 3 middle elements per plane, path delay 20 to 60 cycles plus 0
+       to 8 cycles of jitter, XOFF at 24 waiting cells from one link
+   * - Ports, classes
+     - 4 ports per adapter, classes 0 to 3, ports taken in turn per (source, destination)
+   * - Shaper
+     - 2,048 credits per 65,536 cycles per port, so the four ports earn 256 bytes a cycle, the
+       egress interface's maximum
+   * - Warm-up and window
+     - 6,000 cycles of traffic, then a window of at least 20,000 cycles
+   * - Timers
+     - ``LINK_UP_CYCLES`` and ``QUIET_CYCLES`` 300, the rest at reset values
+
+The traffic meets the admissible-traffic condition (1) of *Load-Balanced Multipath Self-routing
+Switching Structure by Concentrators* (Section IV): no row and no column of the rate matrix is above
+line rate, which the testbench checks before it starts. Line rate is 800 Gb/s (235.3 bytes a
+cycle). For fixed 200-byte packets it is the interface maximum instead, one packet a cycle or 680
+Gb/s, because a packet of *n* bytes takes ceil(*n*/256) beats. Packets of 200 to 9,216 bytes
+(``mix``, uniform in length) and fixed 9,216-byte packets are offered at 800 Gb/s. Only the pairs
+that touch an RTL adapter are simulated, because traffic between two peers never reaches A or B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Pattern
+     - Rates, as fractions of line rate
+   * - ``uniform``
+     - A and B send 1/15 to each other adapter, and every peer sends 1/15 to A and to B
+   * - ``permutation``
+     - A to B, B to peer 2 and peer 3 to A, each at 1
+   * - ``hotspot``
+     - A is the hot destination: B sends 1/2 to A and 1/2 spread over the peers, each peer sends
+       1/28 to A and 1/392 to B, and A sends 1/15 to each other adapter
+
+Each case runs with all links up (``up``), with links 0, 4, 8 and 12 of A failed, all in plane 0
+(``plane``), and with links 0, 5, 10 and 15 of A failed, one per plane (``spread``). A link fails
+in both directions before the traffic starts.
+
+Results
+-------
+
+A case passes when at least 0.99 of the bytes offered during the window are delivered during the
+window, no packet is lost, and no drop, gap timeout or fabric loss is counted. The ratio counts
+every destination, peers included. "In" is the rate ``s_axis`` accepted, "out" the rate offered
+toward the adapter and the rate its ``m_axis`` delivered, all in Gb/s over the window. Every window
+started at cycle 19,052 and ran 20,267 cycles. The figures were measured with ``make perf``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 14 9 27
+
+   * - Case
+     - In A / B
+     - Out A
+     - Out B
+     - Ratio
+     - First problem
+   * - ``uniform-mix-up``
+     - 798 / 800
+     - 803 / 628
+     - 797 / 625
+     - 0.874
+     - short of 0.99
+   * - ``uniform-mix-plane``
+     - 800 / 801
+     - 797 / 49
+     - 799 / 284
+     - 0.548
+     - 3,271 gap timeouts at A
+   * - ``uniform-mix-spread``
+     - 800 / 802
+     - 800 / 630
+     - 800 / 628
+     - 0.874
+     - short of 0.99
+   * - ``uniform-9216-up``
+     - 801 / 800
+     - 802 / 630
+     - 801 / 641
+     - 0.860
+     - 17 gap timeouts at A
+   * - ``uniform-9216-plane``
+     - 801 / 801
+     - 796 / 56
+     - 798 / 299
+     - 0.553
+     - 3,314 gap timeouts at A
+   * - ``uniform-9216-spread``
+     - 800 / 801
+     - 802 / 620
+     - 798 / 642
+     - 0.863
+     - 14 gap timeouts at B
+   * - ``uniform-200-*``
+     - not measured
+     -
+     -
+     -
+     - assertion, see below
+   * - ``permutation-mix-up``
+     - 800 / 800
+     - 800 / 638
+     - 800 / 616
+     - 0.711
+     - short of 0.99
+   * - ``permutation-mix-plane``
+     - 800 / 800
+     - 801 / 567
+     - 800 / 598
+     - 0.711
+     - 237 gap timeouts at A
+   * - ``permutation-mix-spread``
+     - 800 / 800
+     - 800 / 641
+     - 800 / 620
+     - 0.713
+     - short of 0.99
+   * - ``permutation-9216-up``
+     - 800 / 800
+     - 801 / 648
+     - 799 / 630
+     - 0.712
+     - short of 0.99
+   * - ``permutation-9216-plane``
+     - 800 / 800
+     - 799 / 452
+     - 801 / 628
+     - 0.640
+     - 351 gap timeouts at A
+   * - ``permutation-9216-spread``
+     - 800 / 800
+     - 799 / 653
+     - 799 / 632
+     - 0.738
+     - short of 0.99
+   * - ``permutation-200-up``
+     - 680 / 680
+     - 680 / 503
+     - 680 / 291
+     - 0.532
+     - 5,106 ``DROP_DEPTH`` at A
+   * - ``permutation-200-plane``
+     - 680 / 680
+     - 680 / 487
+     - 680 / 292
+     - 0.524
+     - 4,550 ``DROP_DEPTH`` at A
+   * - ``permutation-200-spread``
+     - 680 / 680
+     - 680 / 507
+     - 680 / 291
+     - 0.534
+     - 344 ``DROP_DEPTH`` at A
+   * - ``hotspot-mix-up``
+     - 797 / 798
+     - 804 / 622
+     - 76 / 77
+     - 0.905
+     - short of 0.99
+   * - ``hotspot-mix-plane``
+     - 800 / 799
+     - 798 / 70
+     - 82 / 76
+     - 0.580
+     - 2,851 gap timeouts at A
+   * - ``hotspot-mix-spread``
+     - 800 / 798
+     - 803 / 626
+     - 78 / 78
+     - 0.901
+     - short of 0.99
+   * - ``hotspot-9216-up``
+     - 801 / 800
+     - 802 / 625
+     - 80 / 77
+     - 0.892
+     - short of 0.99
+   * - ``hotspot-9216-plane``
+     - 799 / 802
+     - 796 / 68
+     - 76 / 71
+     - 0.560
+     - 2,826 gap timeouts at A
+   * - ``hotspot-9216-spread``
+     - 801 / 798
+     - 799 / 623
+     - 90 / 80
+     - 0.892
+     - short of 0.99
+   * - ``hotspot-200-*``
+     - not measured
+     -
+     -
+     -
+     - assertion, see below
+
+No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``,
+but no adapter delivers more than 653 Gb/s on ``m_axis``. In the ``up`` cases the receiving
+adapter sends XOFF on 50 to 61 percent of its link cycles, while its reorder store never holds
+(``HOLD_CYCLES`` stays 0) and its egress buffer keeps about 300 cells. It releases 0.72 to 0.75
+cells a cycle. The limit therefore lies between the link receive FIFOs and the egress buffer write,
+and it does not move with the shaper rate (2,048 to 7,526), with the path skew (every path 40 cycles
+without jitter) or with the number of sources. The backlog then builds in the sender's ingress
+buffer and in the fabric model, where a few cells wait past the gap timeout (``uniform-9216-up``).
+
+With four links failed in one plane, each source still sends a quarter of its cells for A through
+that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
+and A's output falls to 49 to 70 Gb/s with thousands of gap timeouts. Four failures spread over
+the planes cost nothing beyond the shortfall above.
+
+Every 200-byte case with more than one destination per source stops on the assertion "head
+announcement queue overflowed" in ``afa_ibuf_check`` within 1,000 cycles of the start of traffic,
+so these six cases give no figure. In the permutation cases the ingress VOQs fill and drop
+(``DROP_DEPTH``).
+
+Control load
+------------
+
+The control share is the fraction of link word slots that carry status, credit and reachability
+cells (header and payload words), averaged over A's working links and the window. Design review row
+B4 asks for it at 16 and at 256 adapters with 4 links down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Case
+     - A sends
+     - A receives
+     - Window (cycles)
+   * - ``uniform-mix-spread``, 16 adapters, links 0, 5, 10, 15 of A down
+     - 0.107
+     - 0.104
+     - 20,267 from 19,052
+   * - ``control-256-spread``, 256 adapters
+     - not measured
+     - not measured
+     -
+
+The 256-adapter case (``control-256-spread``) runs uniform traffic at 0.9 of line rate between the
+16 adapters of the table above, while 240 further peers exchange 200-byte packets with A and B at
+1/2,400 of line rate each way, so that A and B keep status and credit state for every peer. It stops
+on the assertion "announced length differs from the arrival's" in ``afa_isched_check`` of B about
+700 cycles after its traffic starts, so no figure was taken.
