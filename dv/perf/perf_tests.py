@@ -1,0 +1,274 @@
+"""Full-size top-level and throughput tests"""
+
+import json
+import os
+import pathlib
+
+import afa_regs as regs
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from perf_env import RTL_IDS, PerfEnv, Traffic, gbps
+
+CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+                    / "perf_cases.json").read_text())
+
+
+async def drive(env, traffic, stop_at):
+    """Offer the traffic's packets until cycle stop_at, and collect the peers' output."""
+    while env.now < stop_at:
+        for packet in traffic.due(env.now):
+            env.offer(packet)
+        env.collect_peers()
+        await ClockCycles(env.dut.clk, 8)
+
+
+async def drain(env, limit, quiet=3000):
+    """Wait until nothing is owed, or until nothing has been delivered for quiet cycles."""
+    start = env.now
+    last = -1
+    last_change = env.now
+    while env.now - start < limit:
+        env.collect_peers()
+        busy = any(rtl.pending for rtl in env.rtl)
+        if not busy and env.scoreboard.outstanding() == 0:
+            return True
+        if env.scoreboard.delivered_packets != last:
+            last = env.scoreboard.delivered_packets
+            last_change = env.now
+        elif not busy and env.now - last_change >= quiet:
+            return False
+        await ClockCycles(env.dut.clk, 64)
+    return False
+
+
+WINDOW_COUNTERS = {name: regs.COUNTERS[name] for name in (
+    "credits_sent", "credit_cells", "cells_sent", "credits_accepted", "status_sent", "resends",
+    "released")}
+WINDOW_COUNTERS["hold_cycles"] = regs.REORDER_HOLD_CYCLES
+
+
+async def snapshot(env):
+    """Counters read over APB, then every rate counter at one cycle."""
+    values = {}
+    for rtl in env.rtl:
+        for name in WINDOW_COUNTERS:
+            values[f"{name}_{rtl.adapter_id}"] = await rtl.read(WINDOW_COUNTERS[name])
+    board = env.scoreboard
+    env.collect_peers()
+    values.update({"cycle": env.now, "offered": board.offered_bytes,
+                   "delivered": board.delivered_bytes})
+    for rtl in env.rtl:
+        values[f"accepted_{rtl.adapter_id}"] = rtl.bytes_accepted.value.to_unsigned()
+        values[f"out_{rtl.adapter_id}"] = rtl.bytes_delivered.value.to_unsigned()
+        values[f"toward_{rtl.adapter_id}"] = board.offered_to[rtl.adapter_id]
+    values["xoff"] = {f"{k[0]}_{k[1]}": v for k, v in env.xoff_cycles.items()}
+    values["words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.control_words.items()}
+    values["data_words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.data_words.items()}
+    return values
+
+
+def link_load(env, begin, end, adapter, links_up):
+    """Control and data words on one adapter's links over the window, per link and cycle."""
+    cycles = end["cycle"] - begin["cycle"]
+    result = {}
+    for direction in ("tx", "rx"):
+        key = f"{direction}_{adapter}"
+        control = end["words"].get(key, 0) - begin["words"].get(key, 0)
+        data = end["data_words"].get(key, 0) - begin["data_words"].get(key, 0)
+        result[f"control_{direction}"] = control / (cycles * links_up)
+        result[f"data_{direction}"] = data / (cycles * links_up)
+    for side in ("adapter", "fabric"):
+        key = f"{side}_{adapter}"
+        cycles_held = end["xoff"].get(key, 0) - begin["xoff"].get(key, 0)
+        result[f"xoff_{side}"] = cycles_held / (cycles * links_up)
+    return result
+
+
+async def throughput_case(dut, case):
+    name = case["name"]
+    env = PerfEnv(dut, name, system_size=case.get("system_size", 16), ports=case.get("ports", 4),
+                  model_period=case.get("model_period", 16), seed=f"{name}-fabric",
+                  shaper_rate=case.get("shaper_rate"), fabric_args=case.get("fabric"))
+    await env.bring_up()
+    for link in case["failed_links"]:
+        env.fail_link(RTL_IDS[0], link)
+    traffic = Traffic(env, case["pattern"], tuple(case["sizes"]), seed=case["seed"],
+                      load=case.get("load", 1.0), start=env.now,
+                      low_rate_peers=case.get("low_rate_peers", 0),
+                      low_rate=case.get("low_rate", 0.0),
+                      low_sizes=tuple(case.get("low_sizes", (200, 200))))
+    warmup = case["warmup"]
+    window = case["window"]
+    start = env.now
+    limit = "interface maximum" if traffic.limited else "800 Gb/s"
+    env.log.info(f"{name}: {case['pattern']} traffic, {case['sizes']} bytes, line "
+                 f"{gbps(traffic.line):.0f} Gb/s ({limit}), failed links {case['failed_links']}, "
+                 f"warm-up {warmup}, window {window}")
+    offer = cocotb.start_soon(drive(env, traffic, start + warmup + window + 2000))
+    progress = cocotb.start_soon(report_progress(env, start))
+    await ClockCycles(dut.clk, warmup)
+    begin = await snapshot(env)
+    await ClockCycles(dut.clk, window)
+    end = await snapshot(env)
+    await offer
+    drained = await drain(env, case.get("drain", 40000))
+    progress.cancel()
+    problems, counts = await env.finish()
+    if not drained:
+        problems.append(f"{env.scoreboard.outstanding()} packets still owed after the drain")
+
+    # Rates over the window
+    cycles = end["cycle"] - begin["cycle"]
+    offered = (end["offered"] - begin["offered"]) / cycles
+    delivered = (end["delivered"] - begin["delivered"]) / cycles
+    links_up = 24 - len(case["failed_links"])
+    result = {
+        "case": name, "pattern": case["pattern"], "sizes": case["sizes"],
+        "failed_links": case["failed_links"], "system_size": env.config.system_size,
+        "window_start": begin["cycle"], "window_cycles": cycles,
+        "line_gbps": round(gbps(traffic.line), 1), "interface_limited": traffic.limited,
+        "offered_gbps": round(gbps(offered), 1), "delivered_gbps": round(gbps(delivered), 1),
+        "ratio": round(delivered / offered, 4) if offered else 0.0,
+        "problems": problems[:5], "drained": drained,
+    }
+    for rtl in env.rtl:
+        adapter = rtl.adapter_id
+        result[f"in_{adapter}_offered_gbps"] = round(gbps(traffic.offered_rate(adapter)), 1)
+        result[f"in_{adapter}_gbps"] = round(
+            gbps((end[f"accepted_{adapter}"] - begin[f"accepted_{adapter}"]) / cycles), 1)
+        result[f"out_{adapter}_offered_gbps"] = round(
+            gbps((end[f"toward_{adapter}"] - begin[f"toward_{adapter}"]) / cycles), 1)
+        result[f"out_{adapter}_gbps"] = round(
+            gbps((end[f"out_{adapter}"] - begin[f"out_{adapter}"]) / cycles), 1)
+        load = link_load(env, begin, end, adapter, links_up if adapter == RTL_IDS[0] else 24)
+        result.update({f"{key}_{adapter}": round(value, 4) for key, value in load.items()})
+        for counter in WINDOW_COUNTERS:
+            result[f"window_{counter}_{adapter}"] = (end[f"{counter}_{adapter}"]
+                                                     - begin[f"{counter}_{adapter}"])
+        result[f"counters_{adapter}"] = {k: v for k, v in counts[adapter].items() if v}
+    env.log.info(f"PERF_RESULT {json.dumps(result)}")
+    out = os.environ.get("AFA_PERF_RESULT")
+    if out:
+        pathlib.Path(out).write_text(json.dumps(result, indent=1) + "\n")
+    return result
+
+
+async def report_progress(env, start):
+    """Log progress and the free buffers of both adapters, to show which queue grows."""
+    while True:
+        await ClockCycles(env.dut.clk, 2000)
+        board = env.scoreboard
+        free = []
+        for rtl in env.rtl:
+            ibuf = await rtl.read(regs.IBUF_FREE_BUFFERS)
+            ebuf = await rtl.read(regs.EBUF_FREE_BUFFERS)
+            free.append(f"{rtl.prefix.upper()} ibuf {ibuf} ebuf {ebuf}")
+            env.samples.append((env.now, rtl.adapter_id, ibuf, ebuf))
+        env.log.info(f"cycle {env.now}: offered {board.offered_packets} packets, delivered "
+                     f"{board.delivered_packets}, owed {board.outstanding()}, free buffers "
+                     + ", ".join(free))
+
+
+def case_named(name):
+    for case in CASES["throughput"]:
+        if case["name"] == name:
+            return dict(case)
+    raise KeyError(name)
+
+
+@cocotb.test()
+async def throughput(dut):
+    """One case named by AFA_PERF_CASE, its window shortened by AFA_PERF_WINDOW and its fields
+    replaced by the JSON object in AFA_PERF_OVERRIDE."""
+    case = case_named(os.environ["AFA_PERF_CASE"])
+    if os.environ.get("AFA_PERF_OVERRIDE"):
+        case.update(json.loads(os.environ["AFA_PERF_OVERRIDE"]))
+    if os.environ.get("AFA_PERF_WINDOW"):
+        case["window"] = int(os.environ["AFA_PERF_WINDOW"])
+        case["warmup"] = min(case["warmup"], int(os.environ["AFA_PERF_WINDOW"]))
+    result = await throughput_case(dut, case)
+    assert not result["problems"], f"{case['name']}: {result['problems'][0]}"
+    assert result["ratio"] >= 0.99, (f"{case['name']}: delivered {result['ratio']:.4f} of offered "
+                                     f"over {result['window_cycles']} cycles")
+
+
+@cocotb.test()
+async def single_packets(dut):
+    """One packet at a time of each size between the RTL adapters and a peer."""
+    env = PerfEnv(dut, "single_packets", seed="single-packets-fabric")
+    await env.bring_up()
+    a, b = RTL_IDS
+    sizes = CASES["single_sizes"]
+    routes = [(a, b), (b, a), (a, 2), (2, a)]
+    for source, dest in routes:
+        for index, length in enumerate(sizes):
+            packet = env.make_packet(source, dest, length, port=index % 4, tclass=index % 8)
+            env.offer(packet)
+            delivered = env.scoreboard.delivered_packets
+            for _ in range(100):
+                await ClockCycles(dut.clk, 32)
+                env.collect_peers()
+                if env.scoreboard.delivered_packets > delivered or env.scoreboard.errors:
+                    break
+            assert env.scoreboard.delivered_packets > delivered, (
+                f"{length}-byte packet from {source} to {dest} not delivered in 3,200 cycles")
+        env.log.info(f"{len(sizes)} sizes delivered from {source} to {dest}")
+    problems, _ = await env.finish()
+    assert not problems, problems[0]
+
+
+@cocotb.test()
+async def checks_catch_faults(dut):
+    """A wrong length and a changed byte under a good CRC-32 are both reported."""
+    env = PerfEnv(dut, "checks_catch_faults", seed="checks-catch-faults-fabric")
+    await env.bring_up()
+    a, b = RTL_IDS
+
+    # Offer 1,000 bytes to the scoreboard and send 1,001
+    packet = env.make_packet(a, b, 1000)
+    env.offer(packet)
+    packet.data = bytes(1001)
+    await wait_errors(env, 1)
+    assert "offered with 1000" in env.scoreboard.errors[0], env.scoreboard.errors
+
+    # Change one bit of the next data cell toward B after its CRC-32 was computed
+    def tamper(adapter, link, cell):
+        if adapter == b and cell.is_data and env.fabric.stats["cells_tampered"] == 0:
+            return True
+        return False
+
+    env.fabric.tamper_hook = tamper
+    env.offer(env.make_packet(2, b, 600))
+    await wait_errors(env, 2)
+    assert "differs from its pattern" in env.scoreboard.errors[1], env.scoreboard.errors
+    env.log.info(f"both faults reported: {env.scoreboard.errors}")
+
+
+async def wait_errors(env, count, limit=3200):
+    for _ in range(limit // 32):
+        await ClockCycles(env.dut.clk, 32)
+        env.collect_peers()
+        if len(env.scoreboard.errors) >= count:
+            return
+    raise AssertionError(f"fault not reported within {limit} cycles: {env.scoreboard.errors}")
+
+
+@cocotb.test()
+async def short_random(dut):
+    """Admissible uniform traffic at part load with mixed sizes, every packet checked."""
+    case = dict(CASES["short_random"])
+    env = PerfEnv(dut, "short_random", seed="short-random-fabric")
+    await env.bring_up()
+    traffic = Traffic(env, "uniform", tuple(case["sizes"]), seed=case["seed"], load=case["load"],
+                      start=env.now)
+    progress = cocotb.start_soon(report_progress(env, env.now))
+    await drive(env, traffic, env.now + case["cycles"])
+    drained = await drain(env, 20000)
+    progress.cancel()
+    problems, _ = await env.finish()
+    board = env.scoreboard
+    env.log.info(f"offered {board.offered_packets} packets, delivered {board.delivered_packets}")
+    assert board.offered_packets >= case["min_packets"], "too few packets offered"
+    assert drained, f"{board.outstanding()} packets still owed"
+    assert not problems, problems[0]
