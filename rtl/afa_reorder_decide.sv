@@ -107,6 +107,8 @@ module afa_reorder_decide
   logic [2:0] slots;
   logic [SEQ_W-1:0] gather_offset;
   logic walk_valid;
+  logic [1:0] run_first;
+  logic [LOOKUP_WIDTH-1:0] in_walk;
   logic run_going;
   logic gap_seen;
   logic beyond_found;
@@ -153,6 +155,8 @@ module afa_reorder_decide
     slots = '0;
     gather_offset = '0;
     walk_valid = 1'b0;
+    run_first = '0;
+    in_walk = '0;
     run_going = 1'b1;
     gap_seen = 1'b0;
     beyond_found = 1'b0;
@@ -352,11 +356,17 @@ module afa_reorder_decide
 
         // Restart the walk when held cells follow with none located
         if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && !ctx.next_known && !ctx.walking) begin
-          ctx.walking = 1'b1;
+          ctx.walking  = 1'b1;
           ctx.walk_pos = ctx.expected;
-          follow_valid = 1'b1;
-          follow_op.kind = OP_SCAN;
-          follow_op.pos = ctx.expected;
+          if (ctx.expected == arrival_seq + 1'b1) begin
+            // The walk starts inside this lookup, so take its first step now and save a scan
+            walk_valid = 1'b1;
+            run_first  = 2'd1;
+          end else begin
+            follow_valid   = 1'b1;
+            follow_op.kind = OP_SCAN;
+            follow_op.pos  = ctx.expected;
+          end
         end
       end
 
@@ -364,99 +374,6 @@ module afa_reorder_decide
       OP_SCAN: begin
         walk_valid = (ctx.mode == MODE_RUN) && ctx.walking && (ctx.walk_pos == op.pos)
             && ((op.pos == ctx.expected) || seq_ahead(op.pos, ctx.expected));
-        if (walk_valid) begin
-          ctx_write   = 1'b1;
-          ctx.walking = 1'b0;
-
-          // Release the run of held cells from the expected one
-          if (op.pos == ctx.expected) begin
-            for (int i = 0; i < LOOKUP_WIDTH; i++) begin
-              cell_fits = (32'(slots) + ((ctx.open && hit[i].entry.sop) ? 2 : 1)) <= LOOKUP_WIDTH;
-              if (run_going && hit[i].found && cell_fits) begin
-                remove[i] = 1'b1;
-                if (position_first_sop[i]) ctx.sop_known = 1'b0;
-                if (ctx.open && hit[i].entry.sop) begin
-                  release_entry[slots[1:0]] =
-                      make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-                  release_valid[slots[1:0]] = 1'b1;
-                  slots = slots + 1'b1;
-                end
-                release_entry[slots[1:0]] = make_release(
-                  (ctx.open || hit[i].entry.sop) ? REL_DELIVER : REL_DROP,
-                  1'b1,
-                  hit[i].entry.buffer,
-                  context_id,
-                  held_meta(
-                    hit[i].entry, op.pos + SEQ_W'(i))
-                );
-                release_valid[slots[1:0]] = 1'b1;
-                slots = slots + 1'b1;
-                if (ctx.open || hit[i].entry.sop) ctx.open = !hit[i].entry.eop;
-                ctx.expected = ctx.expected + 1'b1;
-                ctx.held = ctx.held - 1'b1;
-              end else if (run_going) begin
-                run_going = 1'b0;
-                gap_seen  = !hit[i].found;
-              end
-            end
-            if (ctx.held == '0) ctx.stamp = now;
-          end else begin
-            gap_seen = 1'b1;
-          end
-
-          // First held cell past the gap in this lookup
-          if (gap_seen) begin
-            for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
-              if (hit[i].found && !remove[i] && position_ahead[i]) begin
-                beyond_found = 1'b1;
-                beyond_seq = op.pos + SEQ_W'(i);
-                beyond_stamp = hit[i].entry.stamp;
-                beyond_old = position_old[i];
-                beyond_before_sop = position_before_sop[i];
-              end
-            end
-          end
-
-          // Gaps before the first held sop of a resynchronized start are skipped without a timeout
-          skip_now = beyond_found && (beyond_old || beyond_before_sop);
-
-          if (ctx.held == '0) begin
-            ctx.next_known = 1'b0;
-          end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
-            // Run cut short, or no room for the abort yet
-            ctx.walking = 1'b1;
-            ctx.walk_pos = ctx.expected;
-            ctx.next_known = 1'b0;
-          end else if (skip_now) begin
-            // Held cell already past the timeout, skip the gap at once
-            count_gap_timeout = !beyond_before_sop;
-            if (!beyond_before_sop) ctx.sop_known = 1'b0;
-            if (ctx.open) begin
-              release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-              release_valid[slots[1:0]] = 1'b1;
-              slots = slots + 1'b1;
-            end
-            ctx.open = 1'b0;
-            ctx.expected = beyond_seq;
-            ctx.walking = 1'b1;
-            ctx.walk_pos = beyond_seq;
-            ctx.next_known = 1'b0;
-          end else if (beyond_found) begin
-            ctx.next_known = 1'b1;
-            ctx.next_held = beyond_seq;
-            ctx.stamp = beyond_stamp;
-          end else if (seq_ahead(next_pos, ctx.expected)) begin
-            ctx.walking = 1'b1;
-            ctx.walk_pos = next_pos;
-            ctx.next_known = 1'b0;
-          end
-
-          if (ctx.walking) begin
-            follow_valid   = 1'b1;
-            follow_op.kind = OP_SCAN;
-            follow_op.pos  = ctx.walk_pos;
-          end
-        end
       end
 
       // Discard held cells of an abandoned tag
@@ -534,6 +451,101 @@ module afa_reorder_decide
       default: begin
       end
     endcase
+
+    // Walk from the expected cell, releasing the run of held cells, or look past a gap
+    if (walk_valid) begin
+      ctx_write   = 1'b1;
+      ctx.walking = 1'b0;
+      for (int i = 0; i < LOOKUP_WIDTH; i++) in_walk[i] = i >= 32'(run_first);
+
+      // Release the run of held cells from the expected one
+      if ((op.pos + SEQ_W'(run_first)) == ctx.expected) begin
+        for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+          cell_fits = (32'(slots) + ((ctx.open && hit[i].entry.sop) ? 2 : 1)) <= LOOKUP_WIDTH;
+          if (run_going && in_walk[i] && hit[i].found && cell_fits) begin
+            remove[i] = 1'b1;
+            if (position_first_sop[i]) ctx.sop_known = 1'b0;
+            if (ctx.open && hit[i].entry.sop) begin
+              release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+              release_valid[slots[1:0]] = 1'b1;
+              slots = slots + 1'b1;
+            end
+            release_entry[slots[1:0]] = make_release(
+              (ctx.open || hit[i].entry.sop) ? REL_DELIVER : REL_DROP,
+              1'b1,
+              hit[i].entry.buffer,
+              context_id,
+              held_meta(
+                hit[i].entry, op.pos + SEQ_W'(i))
+            );
+            release_valid[slots[1:0]] = 1'b1;
+            slots = slots + 1'b1;
+            if (ctx.open || hit[i].entry.sop) ctx.open = !hit[i].entry.eop;
+            ctx.expected = ctx.expected + 1'b1;
+            ctx.held = ctx.held - 1'b1;
+          end else if (run_going && in_walk[i]) begin
+            run_going = 1'b0;
+            gap_seen  = !hit[i].found;
+          end
+        end
+        if (ctx.held == '0) ctx.stamp = now;
+      end else begin
+        gap_seen = 1'b1;
+      end
+
+      // First held cell past the gap in this lookup
+      if (gap_seen) begin
+        for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
+          if (in_walk[i] && hit[i].found && !remove[i] && position_ahead[i]) begin
+            beyond_found = 1'b1;
+            beyond_seq = op.pos + SEQ_W'(i);
+            beyond_stamp = hit[i].entry.stamp;
+            beyond_old = position_old[i];
+            beyond_before_sop = position_before_sop[i];
+          end
+        end
+      end
+
+      // Gaps before the first held sop of a resynchronized start are skipped without a timeout
+      skip_now = beyond_found && (beyond_old || beyond_before_sop);
+
+      if (ctx.held == '0) begin
+        ctx.next_known = 1'b0;
+      end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
+        // Run cut short, or no room for the abort yet
+        ctx.walking = 1'b1;
+        ctx.walk_pos = ctx.expected;
+        ctx.next_known = 1'b0;
+      end else if (skip_now) begin
+        // Held cell already past the timeout, skip the gap at once
+        count_gap_timeout = !beyond_before_sop;
+        if (!beyond_before_sop) ctx.sop_known = 1'b0;
+        if (ctx.open) begin
+          release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
+          release_valid[slots[1:0]] = 1'b1;
+          slots = slots + 1'b1;
+        end
+        ctx.open = 1'b0;
+        ctx.expected = beyond_seq;
+        ctx.walking = 1'b1;
+        ctx.walk_pos = beyond_seq;
+        ctx.next_known = 1'b0;
+      end else if (beyond_found) begin
+        ctx.next_known = 1'b1;
+        ctx.next_held = beyond_seq;
+        ctx.stamp = beyond_stamp;
+      end else if (seq_ahead(next_pos, ctx.expected)) begin
+        ctx.walking = 1'b1;
+        ctx.walk_pos = next_pos;
+        ctx.next_known = 1'b0;
+      end
+
+      if (ctx.walking) begin
+        follow_valid   = 1'b1;
+        follow_op.kind = OP_SCAN;
+        follow_op.pos  = ctx.walk_pos;
+      end
+    end
 
     insert_entry.tag = ctx.tag;
     ctx_out = ctx;

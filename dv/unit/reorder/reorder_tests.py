@@ -620,3 +620,37 @@ async def reset_mid_traffic(dut):
     model = bench.check()
     assert model.counts["resyncs"] == 1
     await bench.check_counters(model)
+
+
+
+@cocotb.test()
+async def line_rate_skew(dut):
+    """Sixteen contexts of long packets, each cell overtaken by up to three later ones, one a cycle."""
+    bench = Bench(dut, "line_rate_skew")
+    await bench.start()
+    contexts = [(source, source % CLASSES) for source in range(16)]
+    for source, tclass in contexts:
+        await start_context(bench, source, tclass, 4000 + 100 * source)
+
+    # Interleave the contexts cell by cell, as a permutation of sprayed cells arrives
+    streams = [skewed(bench.packet_cells(source, tclass, 4001 + 100 * source, [36] * 4),
+                      bench.rng, 4) for source, tclass in contexts]
+    merged = []
+    while any(streams):
+        for stream in streams:
+            if stream:
+                merged.append(stream.pop(0))
+    dut._log.info("offering %d cells over %d contexts back to back", len(merged), len(contexts))
+    start = bench.cycle
+    taken = len(bench.accepted)
+    bench.send(merged)
+    await bench.wait_sent()
+    span = bench.cycle - start
+    rate = (len(bench.accepted) - taken) / span
+    dut._log.info("took %d cells in %d cycles, %.3f a cycle, %d stalls", len(merged), span, rate,
+                  bench.stall_cycles)
+    assert rate >= 0.99, f"arrivals taken at {rate:.3f} a cycle, below 0.99"
+    await bench.wait_cycles(400)
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 0
+    await bench.check_counters(model)
