@@ -42,6 +42,7 @@ module afa_isched_credit
   afa_credit_entry_t [ENTRIES-1:0] held_entry;
   logic [ENTRIES-1:0] held_pending;
   logic held_session_ok;
+  logic held_last;
 
   // Flush waiting for the lane
   logic flush_held;
@@ -81,9 +82,10 @@ module afa_isched_credit
   logic [COUNT_W-1:0] lookup_rdata;
 
   assign rx_payload = afa_credit_payload_t'(credit_rx.payload[CTRL_PAYLOAD_W-1:0]);
-  assign credit_rx.ready = rst_n && !held;
+  assign credit_rx.ready = rst_n && (!held || held_last);
 
-  // Accept a cell only when the previous one is done
+  // Accept the next cell in the cycle the last entry of the held one enters the lane, so a cell
+  // of one entry costs one cycle and credit cells never wait behind a bubble at the link head
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= 1'b0;
@@ -132,6 +134,9 @@ module afa_isched_credit
       end
     end
   end
+
+  assign held_last = held && !flush_held && entry_found
+      && ((held_pending & ~(ENTRIES'(1) << entry_index)) == '0);
 
   // Flushes go first, they are rare
   always_comb begin

@@ -41,6 +41,30 @@ async def credit_intake(dut):
 
 
 @cocotb.test()
+async def credit_intake_rate(dut):
+    """Credit cells are taken back to back, one entry a cycle with no gap between cells."""
+    env = IschedEnv(dut, "credit-intake-rate")
+    await env.start()
+    for entries_per_cell, cells in ((1, 120), (3, 40), (8, 15)):
+        for index in range(cells):
+            entries = [((index * entries_per_cell + k) % 64, 16 * (index + 1) + k)
+                       for k in range(entries_per_cell)]
+            env.send_credit(entries)
+        # Time from the first cell taken to the last, which spans the entries of all but the last
+        await env.wait_until(lambda: len(env.credit_cells) < cells, 100, "first credit cell taken")
+        first = env.cycle
+        await env.wait_until(lambda: not env.credit_cells, 4000, "credit cells taken")
+        span = env.cycle - first
+        rate = (cells - 1) * entries_per_cell / span
+        env.log.info(f"{cells} cells of {entries_per_cell} entries taken in {span} cycles, "
+                     f"{rate:.3f} entries a cycle")
+        assert rate >= 0.99, f"{entries_per_cell}-entry cells taken at {rate:.3f} entries a cycle"
+        await env.wait_cycles(20)
+        env.check()
+    await check_counters(env)
+
+
+@cocotb.test()
 async def start_rule_complete(dut):
     """A complete head packet waits until C - Q covers it."""
     env = IschedEnv(dut, "start-complete")
