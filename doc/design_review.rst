@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. Every finding below changed the design as stated.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane. Every finding below changed the design as stated.
 
 The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
@@ -33,7 +33,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - ``isched`` unit ``multicast_pinned_link``. Multicast beside full unicast load on a backpressured link is not yet written.
+     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``. Multicast beside full unicast load on a backpressured link is not yet written.
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
@@ -48,7 +48,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - A destination removed in mid-packet left a cell with no eligible link blocking the single data lane, and the flush waited behind it.
      - Link slots are reserved at pick time, packets in progress to an unreachable destination are abandoned and their cells freed, and flushes use a free path.
-     - top ``destination_removed``; ``isched`` unit ``abandon_and_flush`` and ``flush_window_arrivals``; ``ibuf`` unit ``flush_report_window``
+     - top ``destination_removed``; ``isched`` unit ``abandon_and_flush``, ``flush_window_arrivals`` and ``flush_beside_multicast``; ``ibuf`` unit ``flush_report_window`` and ``flush_beside_walks``
    * - L3
      - high
      - A 20,000-byte packet was only poisoned at its end and took more buffers than the one-packet reserve.
@@ -73,7 +73,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.
      - A packet starts only when its credit covers it, or a maximum packet while it is still arriving, and idle credit is capped by a budget that also counts one maximum packet per idle-start flow.
-     - top ``random_hotspot``. The onset from many sources with 9,216-byte packets is not yet written.
+     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the same 32 packets (1,152 cells) exceed the 512 egress buffers, so a reduced build needs a smaller ``IDLE_BUDGET``. The top-level onset with Python peers is not yet written.
    * - B3
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.
@@ -107,10 +107,25 @@ The last column names the test or run that covers each finding. Where a case is 
    * - R4
      - high
      - An uncorrectable word found in the 30th buffer of a 9,216-byte packet while it was being sent left 29 beats delivered.
-     - Each packet is read and checked whole into an output staging buffer before its first beat, so a bad packet is discarded whole.
-     - ``ebuf`` unit ``ecc_errors``; top ``double_bit_error``
+     - Each packet is checked whole in an output staging buffer before its first beat, so a bad packet is discarded whole. Long packets are copied into the staging buffer while they arrive, so the check does not add to the egress latency.
+     - ``ebuf`` unit ``ecc_errors`` and ``early_staged_ecc_error`` (the error in the last cell of a packet staged while it arrived); top ``double_bit_error``
    * - R5
      - medium
      - After a timeout with nothing held, the context resynchronized on the first start of packet to arrive, so a packet overtaken by a faster path was dropped as a duplicate.
      - The context keeps its expected sequence number after a timeout and expects 0 after a seen sender reset. Where neither is known it holds arrivals for the maximum skew and begins at the lowest start of packet.
      - ``reorder`` unit ``peer_reset_overtake``
+   * - M1
+     - high
+     - Multicast was sent one packet at a time on its pinned link, so all multicast ran at one link's rate (about 0.06 cells a cycle), and a packet waiting for a backpressured link held every other multicast packet.
+     - The scheduler walks the cells of complete packets off each class queue without waiting for the head announcement, stages them per class until the announcement names the packet's group, and queues every cell's buffer on its link, up to 32 cells a link. A dequeue command carries one walk and one send by buffer. Packets of one class then leave on several links at once, so the spray numbers multicast cells per (class, link) and puts the link in the packet tag.
+     - ``isched`` unit ``multicast_rate_all_links`` and ``multicast_rate_one_class`` (full size), ``multicast_link_xoff``; ``ibuf`` unit ``multicast_walk_ahead`` and ``announcements_beside_walks``; ``spray`` unit ``test_multicast_numbering``
+   * - M2
+     - high
+     - When a lost link's buckets moved, the next cells of a flow could leave on the new link while earlier cells of the flow waited in the old link's queue or were still in the fabric, and arrive first.
+     - Cells queued for a link that holds no bucket are freed unsent and counted in ``ABANDONED_CELLS``. A link that takes over a bucket sends no multicast for ``SKEW_HOLD`` cycles.
+     - ``isched`` unit ``multicast_link_lost``
+   * - M3
+     - medium
+     - With packets of one class sent on several links at once, a receiver can hold far more open multicast packets than the eight reassembly entries, and a start that found the table full was dropped without a trace.
+     - The reassembly table and the egress buffer's multicast packets grow to 32 entries, and a start that still finds the table full is counted in ``MC_TABLE_DROPS``.
+     - ``reorder`` unit ``mc_table_full``
