@@ -110,6 +110,11 @@ C. It then sets C := G, counts ``CREDITS_ACCEPTED`` and passes the new C to ``af
 credit of the previous session from giving a VOQ emptied by a reset a credit far beyond its
 backlog (case ``credit_stale_after_source_reset``).
 
+``afa_isched`` checks one entry a cycle, accepted or ignored, and takes the next credit cell in the
+cycle the last entry of the previous one is checked. A credit cell of n entries therefore occupies
+the intake for n cycles (unit test ``credit_intake_rate``). A credit cell that waits there stays at
+the head of its link receive FIFO and holds back the data cells behind it.
+
 Start rule
 ~~~~~~~~~~
 

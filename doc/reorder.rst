@@ -36,9 +36,17 @@ arrivals. An arrival is taken only while the release queue has room for two oper
 stash has at least two free entries.
 
 A cell that is next in sequence is released in the decision cycle. A later cell is held. When the
-expected cell arrives and cells are held behind it, a scan releases up to four held cells in one
-cycle and queues the next scan, so a long run of held cells drains at the ``rel`` rate of one cell
-a cycle.
+expected cell arrives and cells are held behind it, the same decision also releases the held cells
+among the next three sequence numbers, which its own lookup has already read. Only when the run
+goes past them is a scan queued, which releases up to four held cells in one cycle and queues the
+next scan, so a long run of held cells drains at the ``rel`` rate of one cell a cycle.
+
+Each held cell costs its own arrival and a share of a scan, and scans go before arrivals. With
+cells sprayed over paths of different delay most cells arrive ahead of a gap, so the unit then
+takes fewer than one arrival a cycle. In the full-size ``permutation-9216-up`` case of ``make perf``,
+counters added for that run showed 88 percent of arrivals held and about 0.78 arrivals a cycle, with
+every cycle either busy or waiting for room in the release queue. That is below the 0.92 cells a
+cycle of 800 Gb/s.
 
 Per-cell outcome
 ~~~~~~~~~~~~~~~~
@@ -288,6 +296,9 @@ order per context.
    * - ``reset_mid_traffic``
      - a core reset while descriptors are offered, a register read in the first cycle after it, and
        a fresh start of the context
+   * - ``line_rate_skew``
+     - sixteen contexts of 36-cell packets interleaved cell by cell, each cell overtaken by up to
+       three later ones, offered one a cycle, must be taken at 0.99 arrivals a cycle or more
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,
