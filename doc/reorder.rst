@@ -306,6 +306,6 @@ and what a core reset clears.
 The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bits, a generation
 step only with a changed epoch, and a stable beacon while it waits.
 
-``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake`` and
-``hot_context`` also run at ``SIZE_FULL``. Run everything with ``python -m pytest -q
+``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake``,
+``hot_context`` and ``line_rate_skew`` also run at ``SIZE_FULL``. Run everything with ``python -m pytest -q
 dv/unit/reorder``. All tests passed at the time of writing.

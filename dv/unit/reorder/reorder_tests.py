@@ -680,12 +680,13 @@ async def line_rate_skew(dut):
     dut._log.info("offering %d cells over %d contexts back to back", len(merged), len(contexts))
     start = bench.cycle
     taken = len(bench.accepted)
+    stalls = bench.stall_cycles
     bench.send(merged)
     await bench.wait_sent()
     span = bench.cycle - start
     rate = (len(bench.accepted) - taken) / span
     dut._log.info("took %d cells in %d cycles, %.3f a cycle, %d stalls", len(merged), span, rate,
-                  bench.stall_cycles)
+                  bench.stall_cycles - stalls)
     assert rate >= 0.99, f"arrivals taken at {rate:.3f} a cycle, below 0.99"
     await bench.wait_cycles(400)
     model = bench.check()
