@@ -307,5 +307,5 @@ The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bit
 step only with a changed epoch, and a stable beacon while it waits.
 
 ``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake``,
-``hot_context`` and ``line_rate_skew`` also run at ``SIZE_FULL``. Run everything with ``python -m pytest -q
-dv/unit/reorder``. All tests passed at the time of writing.
+``hot_context`` and ``line_rate_skew`` also run at ``SIZE_FULL``. Run everything with
+``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing.
