@@ -60,8 +60,9 @@ Status cells
 
 ``afa_req`` sends a status cell for an aligned group of eight VOQs with (E, C) of each VOQ and the
 source's session. A group is sent by the paced scanner once per refresh period while one of its
-VOQs changed or has credit outstanding (E newer than C), and at once through the priority queue when
-one of its VOQs goes from idle to backlogged.
+VOQs changed or has credit outstanding (E newer than C), at a visit where one of its VOQs is
+dormant (see `Idle credit reclaim`_), and at once through the priority queue when one of its VOQs
+goes from idle to backlogged.
 
 At the destination each entry applies to flow ``first_flow`` + *i*. The flow adopts the status
 (R := E, G := C, and the status session is stored) when one of these holds:
@@ -133,6 +134,85 @@ crosses a credit in flight therefore causes no resend, and a lost credit is rese
 status that arrives one refresh period after it. Statuses keep coming while credit is outstanding,
 so the loss is always seen.
 
+Idle credit reclaim
+~~~~~~~~~~~~~~~~~~~
+
+A VOQ that stops sending keeps the idle credit it was last granted, and the destination keeps
+charging it against ``IDLE_BUDGET``. Without a way back, enough short-lived flows would use up the
+budget, after which no empty VOQ holds credit and the idle start never applies. The source
+therefore gives idle credit back once a VOQ has stayed quiet for ``IDLE_FORFEIT`` refresh periods
+(N below). N = 0 disables the rule.
+
+``afa_req`` keeps a dormancy count per VOQ. Every enqueue of the VOQ clears it, and every visit of
+its group by the paced scanner advances it. The VOQ is dormant at the visit where the count reaches
+N, and the count then starts again, so a VOQ that stays quiet is dormant again every N visits. At
+a dormant visit the source forfeits the surplus C − E when C is newer than E and no packet of the
+VOQ is open (its last enqueued cell ended a packet). Forfeiting advances E and Q together by C − E.
+Afterwards E equals C, and C − Q equals the backlog E − Q, which is 0 for an empty VOQ. Counts
+still only move forwards, and E never passes the C the source holds.
+
+A group with a dormant VOQ is sent at that visit, and a group whose VOQ forfeited is sent at the
+next visit, so the destination sees E equal to C within one refresh period of the forfeit. It then
+applies the status as any other: R := E, so G − R falls to the credit still in flight (normally 0)
+and the flow's idle credit leaves the sum. Only one VOQ of a group forfeits at one visit. Another
+dormant VOQ of the same group stays dormant and forfeits at the next visit.
+
+The destination needs no new rule. It grants only to a flow whose R is newer than its G, and after
+a forfeit R equals G, so the flow gets nothing until its VOQ is enqueued again, which ends the
+dormancy. The grant that answers that request leaves at most 31 units of idle credit, which is
+forfeited again N periods after the VOQ goes quiet. Idle credit is therefore only ever held by flows
+that were enqueued or credited within the reclaim time below, and flows that stay dormant cannot use
+up the budget again. The price is that the first packet after a forfeit waits for a status round
+trip instead of starting idle, so the ingress latency target applies to a VOQ that was last enqueued
+less than N refresh periods earlier.
+
+These cases meet on the forfeit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - enqueue up to the point where ``afa_isched`` applies the forfeit
+     - The forfeit of that VOQ is cancelled and the VOQ keeps its credit. Its count was cleared by
+       the enqueue.
+   * - enqueue after the forfeit is applied
+     - The packet finds C − Q at 0 (or at its backlog) and waits for a grant. The status it
+       triggers shows E newer than C, which is an ordinary request.
+   * - credit in flight when the forfeit happens
+     - It is accepted as usual (G newer than C) and raises C above E again. That surplus is
+       forfeited at the next dormant visit, N periods later.
+   * - status after the forfeit lost
+     - The next dormant visit, N periods later, sends the group again with E equal to C.
+   * - a packet open for N periods (a stalled packet)
+     - No forfeit. The started packet may still need its credit, and the overdraft bound must hold.
+   * - source core reset
+     - E, Q, C, the forfeited amount and the counts restart at 0. A VOQ that stays empty sends its
+       group at its first dormant visit, and the flow adopts (E, C) = (0, 0) of the new session, which
+       frees idle credit of the previous session as well.
+   * - destination core reset
+     - Each flow adopts the next status, as before. A dormant VOQ sends one every N periods, so even a
+       quiet flow is synchronized again.
+
+The session rule is untouched, because a forfeit changes no session and E never passes the G of the
+same session. The overdraft bound is untouched, because no packet is open and C − Q stays at the
+backlog.
+
+The idle credit of a VOQ that stays empty returns to the budget within (N + 9) refresh periods after
+the later of its last enqueue and its last accepted credit, plus the one-way fabric delay of the
+status. Each lost status adds N periods. The 9 periods are: one until the first visit after the
+enqueue, up to seven for the other VOQs of its group, and one to send the group after the forfeit.
+
+In the RTL the forfeited total F of each VOQ is held by ``afa_isched`` beside C. The start rule uses
+C − F wherever it uses C, and ``afa_req`` reports E + F in status cells, which is the same as
+advancing E and Q by F. C stays the cumulative grant, so credit cells are compared with it as
+before. ``afa_req`` asks for a forfeit with the E it read for the dormant visit, and ``afa_isched``
+applies it in its credit lane within four cycles. Any enqueue of the VOQ seen from the read of E to
+that write cancels it, so every start decided before the write only used cells already counted in
+that E, and those are covered by C − F afterwards as well. ``afa_isched`` returns the new F to
+``afa_req`` with the C of the VOQ on ``cevt``.
+
 Resets
 ~~~~~~
 
@@ -172,6 +252,8 @@ Bounds
      - only an idle start can overdraw, by less than one maximum packet
    * - idle credit at or below ``IDLE_BUDGET``
      - grants are cut at the budget, except after a destination reset as described above
+   * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
+     - see `Idle credit reclaim`_
 
 ``afa_isched`` state pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -476,6 +476,9 @@ This section gives the outcome wherever two requests can meet on one address or 
 * Two APB accesses never overlap, because the bridge holds ``PREADY`` low until the core answers.
 * Events from several units in one cycle set their interrupt status bits together. A write of one
   to a status bit in the same cycle as a new event of that bit leaves the bit set.
+* An enqueue of a VOQ that meets the forfeit of its idle credit cancels the forfeit when
+  ``afa_isched`` sees the enqueue before it applies the forfeit, and the VOQ keeps its credit.
+  Otherwise the credit is forfeited and the new packet waits for a grant (see the credit section).
 * The enqueue and the dequeue of one VOQ in the same cycle are both served. A dequeue of a VOQ whose
   only cell is being enqueued in that cycle is not issued, because the scheduler only sees a cell
   after its enqueue event.
