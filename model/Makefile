@@ -29,6 +29,8 @@ counterexamples:
 	$(CHECK) cx_apb_clears_session credit_msg.m expect=fail $(MSG_ONE) APB_KEEPS_SESSION=0
 	$(CHECK) cx_echo_per_source credit_msg.m expect=fail $(MSG_PAIR) ECHO_PER_FLOW=0
 	$(CHECK) cx_behind_adoption credit_msg.m expect=fail $(MSG_ONE) NO_BEHIND_ADOPTION=0
+	$(CHECK) cx_no_forfeit credit_msg.m expect=fail $(MSG_ONE) FORFEIT=0
+	$(CHECK) cx_forfeit_no_repeat credit_msg.m expect=fail $(MSG_ONE) FORFEIT_REPEATS=0
 	$(CHECK) cx_no_pick_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITE=0
 	$(CHECK) cx_no_pick_bypass_written isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITTEN=0
 	$(CHECK) cx_no_credit_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) CREDIT_BYPASS_WRITE=0

@@ -22,6 +22,8 @@ const
   APB_KEEPS_SESSION: 1;
   NO_BEHIND_ADOPTION: 1;
   SOURCE_CHECKS_SESSION: 1;
+  FORFEIT: 1;
+  FORFEIT_REPEATS: 1;
 
 type
   count_t: 0..COUNT_MOD-1;
@@ -193,6 +195,13 @@ begin
     endif;
   endfor;
   return true;
+end;
+
+-- The last enqueued packet has all its cells
+function none_open(v: voq_t): boolean;
+begin
+  return source[v].packets = 0
+         | source[v].arrived[source[v].packets - 1] = source[v].size[source[v].packets - 1];
 end;
 
 function complete_head(v: voq_t): boolean;
@@ -368,9 +377,11 @@ ruleset v: voq_t do
     normalize(v);
   end;
 
+  -- A dormant VOQ sends its status again every IDLE_FORFEIT periods
   rule "send status"
     !source_quiet
-    & (source[v].changed | newer(source[v].E, source[v].C))
+    & (source[v].changed | newer(source[v].E, source[v].C)
+       | (FORFEIT = 1 & FORFEIT_REPEATS = 1 & none_open(v)))
     & status_count() < STATUS_SLOTS
   ==>
   var placed: boolean;
@@ -387,6 +398,21 @@ ruleset v: voq_t do
       endif;
     endfor;
     source[v].changed := false;
+  end;
+end;
+
+-- A dormant VOQ gives back the credit beyond its backlog by advancing E and Q to C
+ruleset v: voq_t do
+  rule "forfeit idle credit"
+    FORFEIT = 1 & none_open(v) & newer(source[v].C, source[v].E)
+  ==>
+  var d: diff_t;
+  begin
+    d := sdiff(source[v].C, source[v].E);
+    source[v].E := plus(source[v].E, d);
+    source[v].Q := plus(source[v].Q, d);
+    source[v].changed := true;
+    normalize(v);
   end;
 end;
 
@@ -614,3 +640,7 @@ invariant "egress G covers the source"
 -- Once losses and resets stop, every backlog can drain
 liveness "backlog drains"
   !calm | drained();
+
+-- Once losses and resets stop, the idle credit of drained VOQs can return to the budget
+liveness "idle credit returns"
+  !calm | (drained() & idle_sum() = 0);

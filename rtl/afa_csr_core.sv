@@ -49,6 +49,7 @@ module afa_csr_core
   localparam logic [13:0] WORD_AGE_OUT = 14'h00E;
   localparam logic [13:0] WORD_QUIET = 14'h00F;
   localparam logic [13:0] WORD_PACK_HOLD = 14'h010;
+  localparam logic [13:0] WORD_IDLE_FORFEIT = 14'h011;
   localparam logic [13:0] WORD_IRQ_STATUS0 = 14'h014;
   localparam logic [13:0] WORD_IRQ_STATUS1 = 14'h015;
   localparam logic [13:0] WORD_IRQ_MASK0 = 14'h016;
@@ -95,6 +96,7 @@ module afa_csr_core
   logic        [                      23:0] age_out_cycles;
   logic        [                      19:0] quiet_cycles;
   logic        [                       3:0] pack_hold_cycles;
+  logic        [                       7:0] idle_forfeit;
   logic        [            REG_DATA_W-1:0] irq_status0;
   logic        [             STATUS1_W-1:0] irq_status1;
   logic        [            REG_DATA_W-1:0] irq_mask0;
@@ -161,6 +163,7 @@ module afa_csr_core
       WORD_AGE_OUT: local_rdata = REG_DATA_W'(age_out_cycles);
       WORD_QUIET: local_rdata = REG_DATA_W'(quiet_cycles);
       WORD_PACK_HOLD: local_rdata = REG_DATA_W'(pack_hold_cycles);
+      WORD_IDLE_FORFEIT: local_rdata = REG_DATA_W'(idle_forfeit);
       WORD_IRQ_STATUS0: local_rdata = irq_status0;
       WORD_IRQ_STATUS1: local_rdata = REG_DATA_W'(irq_status1);
       WORD_IRQ_MASK0: local_rdata = irq_mask0;
@@ -293,6 +296,7 @@ module afa_csr_core
       age_out_cycles       <= 24'd42500;
       quiet_cycles         <= 20'd1700;
       pack_hold_cycles     <= 4'd2;
+      idle_forfeit         <= 8'd4;
       irq_mask0            <= '0;
       irq_mask1            <= '0;
       inject_target        <= INJECT_NONE;
@@ -315,6 +319,7 @@ module afa_csr_core
         WORD_AGE_OUT: age_out_cycles <= local_next[23:0];
         WORD_QUIET: quiet_cycles <= local_next[19:0];
         WORD_PACK_HOLD: pack_hold_cycles <= local_next[3:0];
+        WORD_IDLE_FORFEIT: idle_forfeit <= local_next[7:0];
         WORD_IRQ_MASK0: irq_mask0 <= local_next;
         WORD_IRQ_MASK1: irq_mask1 <= local_next[STATUS1_W-1:0];
         WORD_INJECT: {inject_double, inject_target} <= local_next[3:0];
@@ -391,6 +396,7 @@ module afa_csr_core
     cfg.reach_timeout_cycles = reach_timeout_cycles;
     cfg.age_out_cycles       = age_out_cycles;
     cfg.pack_hold_cycles     = pack_hold_cycles;
+    cfg.idle_forfeit         = idle_forfeit;
     inject.arm               = inject_arm;
     inject.target            = afa_inject_target_e'(inject_target);
     inject.double_bit        = inject_double;

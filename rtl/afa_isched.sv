@@ -35,6 +35,9 @@ module afa_isched
   localparam logic [REG_ADDR_W-1:0] ADDR_CREDITS_IGNORED = 16'h0012;
   localparam logic [REG_ADDR_W-1:0] ADDR_FLUSHES = 16'h0013;
   localparam logic [REG_ADDR_W-1:0] ADDR_ABANDONED_CELLS = 16'h0014;
+  localparam logic [REG_ADDR_W-1:0] ADDR_FORFEITS = 16'h0015;
+  localparam logic [REG_ADDR_W-1:0] ADDR_FORFEITS_CANCELLED = 16'h0016;
+  localparam logic [REG_ADDR_W-1:0] ADDR_FORFEITED_UNITS = 16'h0017;
   localparam logic [3:0] TABLE_CREDIT = 4'h1;
   localparam logic [3:0] TABLE_DEQUEUED = 4'h2;
 
@@ -50,6 +53,9 @@ module afa_isched
   logic [REG_DATA_W-1:0] credits_ignored_count;
   logic [REG_DATA_W-1:0] flushes_count;
   logic [REG_DATA_W-1:0] abandoned_count;
+  logic [REG_DATA_W-1:0] forfeits_count;
+  logic [REG_DATA_W-1:0] forfeits_cancelled_count;
+  logic [REG_DATA_W-1:0] forfeited_units_count;
 
   // Credit lane
   logic credit_write_valid;
@@ -60,6 +66,9 @@ module afa_isched
   logic credit_accepted;
   logic credit_ignored;
   logic credit_session_mismatch;
+  logic forfeit_applied;
+  logic forfeit_cancelled;
+  logic [COUNT_W-1:0] forfeit_units;
 
   // Arrival lane
   logic arrival_write_valid;
@@ -162,6 +171,11 @@ module afa_isched
       .flush_valid      (flush_done_valid),
       .flush_voq        (flush_done_voq),
       .flush_enqueued   (flush_done_enqueued),
+      .forfeit_valid    (group.forfeit_valid && 32'(group.forfeit_voq) < SZ.voqs),
+      .forfeit_voq      (VOQ_IW'(group.forfeit_voq)),
+      .forfeit_enqueued (group.forfeit_enqueued),
+      .enqueue_valid    (qevt.valid && !qevt.mcast),
+      .enqueue_voq      (VOQ_IW'(qevt.voq)),
       .lookup_read      (table_read),
       .lookup_voq       (table_voq),
       .lookup_credit    (table_credit),
@@ -172,7 +186,10 @@ module afa_isched
       .wake_voq         (credit_wake_voq),
       .accepted         (credit_accepted),
       .ignored          (credit_ignored),
-      .session_mismatch (credit_session_mismatch)
+      .session_mismatch (credit_session_mismatch),
+      .forfeit_applied  (forfeit_applied),
+      .forfeit_cancelled(forfeit_cancelled),
+      .forfeit_units    (forfeit_units)
   );
 
   afa_isched_queue #(
@@ -381,12 +398,20 @@ module afa_isched
       credits_ignored_count <= '0;
       flushes_count <= '0;
       abandoned_count <= '0;
+      forfeits_count <= '0;
+      forfeits_cancelled_count <= '0;
+      forfeited_units_count <= '0;
     end else begin
       if (cell_sent) cells_sent_count <= cells_sent_count + 1'b1;
       if (credit_accepted) credits_accepted_count <= credits_accepted_count + 1'b1;
       if (credit_ignored) credits_ignored_count <= credits_ignored_count + 1'b1;
       if (voq_flushed) flushes_count <= flushes_count + 1'b1;
       if (cell_abandoned) abandoned_count <= abandoned_count + 1'b1;
+      if (forfeit_applied) begin
+        forfeits_count <= forfeits_count + 1'b1;
+        forfeited_units_count <= forfeited_units_count + REG_DATA_W'(forfeit_units);
+      end
+      if (forfeit_cancelled) forfeits_cancelled_count <= forfeits_cancelled_count + 1'b1;
     end
   end
 
@@ -439,6 +464,9 @@ module afa_isched
               ADDR_CREDITS_IGNORED: regs.rdata <= credits_ignored_count;
               ADDR_FLUSHES: regs.rdata <= flushes_count;
               ADDR_ABANDONED_CELLS: regs.rdata <= abandoned_count;
+              ADDR_FORFEITS: regs.rdata <= forfeits_count;
+              ADDR_FORFEITS_CANCELLED: regs.rdata <= forfeits_cancelled_count;
+              ADDR_FORFEITED_UNITS: regs.rdata <= forfeited_units_count;
               default: regs.rdata <= '0;
             endcase
           end

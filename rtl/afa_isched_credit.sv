@@ -18,24 +18,40 @@ module afa_isched_credit
     input logic [ VOQ_IW-1:0] flush_voq,
     input logic [COUNT_W-1:0] flush_enqueued,
 
+    // Forfeit of the credit beyond E, cancelled by an enqueue of the VOQ
+    input logic               forfeit_valid,
+    input logic [ VOQ_IW-1:0] forfeit_voq,
+    input logic [COUNT_W-1:0] forfeit_enqueued,
+    input logic               enqueue_valid,
+    input logic [ VOQ_IW-1:0] enqueue_voq,
+
     // Second read port for the start pipeline
     input  logic               lookup_read,
     input  logic [ VOQ_IW-1:0] lookup_voq,
     output logic [COUNT_W-1:0] lookup_credit,
 
-    // Write of the previous cycle, for readers that bypass the RAM
+    // Write of the previous cycle, C less the forfeited units, for readers that bypass the RAM
     output logic               last_write_valid,
     output logic [ VOQ_IW-1:0] last_write_voq,
     output logic [COUNT_W-1:0] last_write_credit,
 
-    output logic              wake_valid,
-    output logic [VOQ_IW-1:0] wake_voq,
-    output logic              accepted,
-    output logic              ignored,
-    output logic              session_mismatch
+    output logic               wake_valid,
+    output logic [ VOQ_IW-1:0] wake_voq,
+    output logic               accepted,
+    output logic               ignored,
+    output logic               session_mismatch,
+    output logic               forfeit_applied,
+    output logic               forfeit_cancelled,
+    output logic [COUNT_W-1:0] forfeit_units
 );
 
   localparam int unsigned ENTRIES = 8;
+
+  // C and the forfeited total F, as kept by the lane
+  typedef struct packed {
+    logic [COUNT_W-1:0] credit;
+    logic [COUNT_W-1:0] forfeited;
+  } lane_entry_t;
 
   // Held credit cell
   logic held;
@@ -48,11 +64,18 @@ module afa_isched_credit
   logic [VOQ_IW-1:0] flush_held_voq;
   logic [COUNT_W-1:0] flush_held_enqueued;
 
+  // Enqueue of the previous cycle
+  logic enqueue_last_valid;
+  logic [VOQ_IW-1:0] enqueue_last_voq;
+
   // Lane stage 0
   logic entry_found;
   logic [$clog2(ENTRIES)-1:0] entry_index;
   logic stage0_valid;
+  logic stage0_entry;
   logic stage0_flush;
+  logic stage0_forfeit;
+  logic stage0_cancel;
   logic stage0_take;
   logic [VOQ_IW-1:0] stage0_voq;
   logic [COUNT_W-1:0] stage0_value;
@@ -60,14 +83,21 @@ module afa_isched_credit
   // Lane stage 1
   logic stage1_valid;
   logic stage1_flush;
+  logic stage1_forfeit;
+  logic stage1_cancel;
   logic stage1_take;
   logic [VOQ_IW-1:0] stage1_voq;
   logic [COUNT_W-1:0] stage1_value;
-  logic [COUNT_W-1:0] stage1_ram_credit;
-  logic [COUNT_W-1:0] stage1_old_credit;
+  lane_entry_t stage1_ram;
+  lane_entry_t stage1_old;
+  logic [COUNT_W-1:0] stage1_usable;
+  logic [COUNT_W-1:0] stage1_flush_target;
   logic stage1_write;
-  logic [COUNT_W-1:0] stage1_new_credit;
+  lane_entry_t stage1_new;
+  logic [COUNT_W-1:0] stage1_new_usable;
   logic stage1_accept;
+  logic stage1_forfeit_apply;
+  lane_entry_t last_write_entry;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The reserved payload bits are ignored
@@ -93,7 +123,7 @@ module afa_isched_credit
       held <= |rx_payload.valid;
       held_pending <= rx_payload.valid;
       held_session_ok <= (rx_payload.session == session);
-    end else if (stage0_valid && !stage0_flush) begin
+    end else if (stage0_entry) begin
       held_pending[entry_index] <= 1'b0;
       if ((held_pending & ~(ENTRIES'(1) << entry_index)) == '0) held <= 1'b0;
     end
@@ -133,11 +163,27 @@ module afa_isched_credit
     end
   end
 
-  // Flushes go first, they are rare
+  // Remember the last enqueue, it may fall between the read of E and the forfeit
+  always_ff @(posedge clk) begin
+    if (!rst_n) enqueue_last_valid <= 1'b0;
+    else enqueue_last_valid <= enqueue_valid;
+  end
+
+  always_ff @(posedge clk) enqueue_last_voq <= enqueue_voq;
+
+  // Forfeits go first so they are written two cycles after the decision, then the rare flushes
   always_comb begin
-    stage0_flush = flush_held;
-    stage0_valid = flush_held || (held && entry_found);
-    if (flush_held) begin
+    stage0_forfeit = forfeit_valid;
+    stage0_flush = !forfeit_valid && flush_held;
+    stage0_entry = !forfeit_valid && !flush_held && held && entry_found;
+    stage0_valid = forfeit_valid || flush_held || (held && entry_found);
+    stage0_cancel = (enqueue_valid && enqueue_voq == forfeit_voq)
+        || (enqueue_last_valid && enqueue_last_voq == forfeit_voq);
+    if (forfeit_valid) begin
+      stage0_voq   = forfeit_voq;
+      stage0_value = forfeit_enqueued;
+      stage0_take  = 1'b1;
+    end else if (flush_held) begin
       stage0_voq   = flush_held_voq;
       stage0_value = flush_held_enqueued;
       stage0_take  = 1'b1;
@@ -150,33 +196,36 @@ module afa_isched_credit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage1_valid <= 1'b0;
-      stage1_flush <= 1'b0;
-      stage1_take  <= 1'b0;
+      stage1_valid   <= 1'b0;
+      stage1_flush   <= 1'b0;
+      stage1_forfeit <= 1'b0;
+      stage1_take    <= 1'b0;
     end else begin
-      stage1_valid <= stage0_valid;
-      stage1_flush <= stage0_flush;
-      stage1_take  <= stage0_take;
+      stage1_valid   <= stage0_valid;
+      stage1_flush   <= stage0_flush;
+      stage1_forfeit <= stage0_forfeit;
+      stage1_take    <= stage0_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage1_voq   <= stage0_voq;
+    stage1_voq <= stage0_voq;
     stage1_value <= stage0_value;
+    stage1_cancel <= stage0_cancel;
   end
 
-  // Keep C, one copy per reader
+  // Keep C with F for the lane, and C - F for the start pipeline
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
-      .WIDTH(COUNT_W)
+      .WIDTH($bits(lane_entry_t))
   ) u_credit_lane (
       .clk  (clk),
       .read (stage0_valid),
       .raddr(stage0_voq),
-      .rdata(stage1_ram_credit),
+      .rdata(stage1_ram),
       .write(stage1_write),
       .waddr(stage1_voq),
-      .wdata(stage1_new_credit)
+      .wdata(stage1_new)
   );
 
   afa_ram_1r1w #(
@@ -189,7 +238,7 @@ module afa_isched_credit
       .rdata(lookup_rdata),
       .write(stage1_write),
       .waddr(stage1_voq),
-      .wdata(stage1_new_credit)
+      .wdata(stage1_new_usable)
   );
 
   always_ff @(posedge clk) begin
@@ -206,19 +255,28 @@ module afa_isched_credit
 
   // Bypass the write of the previous cycle
   always_comb begin
-    if (last_write_valid && last_write_voq == stage1_voq) stage1_old_credit = last_write_credit;
-    else if (lane_written) stage1_old_credit = stage1_ram_credit;
-    else stage1_old_credit = '0;
+    if (last_write_valid && last_write_voq == stage1_voq) stage1_old = last_write_entry;
+    else if (lane_written) stage1_old = stage1_ram;
+    else stage1_old = '0;
   end
 
-  // Apply a newer G, or raise C to E on a flush
+  assign stage1_usable = stage1_old.credit - stage1_old.forfeited;
+  assign stage1_flush_target = stage1_value + stage1_old.forfeited;
+
+  // Apply a newer G, raise C to E + F on a flush, or forfeit the credit beyond E
   always_comb begin
-    stage1_accept = stage1_valid && !stage1_flush && stage1_take &&
-        count_newer(stage1_value, stage1_old_credit);
-    stage1_write = stage1_accept || (stage1_valid && stage1_flush);
-    if (stage1_flush && !count_newer(stage1_value, stage1_old_credit))
-      stage1_new_credit = stage1_old_credit;
-    else stage1_new_credit = stage1_value;
+    stage1_accept = stage1_valid && !stage1_flush && !stage1_forfeit && stage1_take &&
+        count_newer(stage1_value, stage1_old.credit);
+    stage1_forfeit_apply = stage1_valid && stage1_forfeit && !stage1_cancel
+        && !(enqueue_valid && enqueue_voq == stage1_voq)
+        && count_newer(stage1_usable, stage1_value);
+    stage1_write = stage1_accept || stage1_forfeit_apply || (stage1_valid && stage1_flush);
+    stage1_new = stage1_old;
+    if (stage1_accept) stage1_new.credit = stage1_value;
+    if (stage1_flush && count_newer(stage1_flush_target, stage1_old.credit))
+      stage1_new.credit = stage1_flush_target;
+    if (stage1_forfeit_apply) stage1_new.forfeited = stage1_old.credit - stage1_value;
+    stage1_new_usable = stage1_new.credit - stage1_new.forfeited;
   end
 
   always_ff @(posedge clk) begin
@@ -230,22 +288,31 @@ module afa_isched_credit
       accepted <= 1'b0;
       ignored <= 1'b0;
       session_mismatch <= 1'b0;
+      forfeit_applied <= 1'b0;
+      forfeit_cancelled <= 1'b0;
     end else begin
       last_write_valid <= stage1_write;
       cevt.valid <= stage1_write;
       cevt.flushed <= stage1_flush;
       wake_valid <= stage1_accept;
       accepted <= stage1_accept;
-      ignored <= stage1_valid && !stage1_flush && !stage1_accept;
-      session_mismatch <= stage0_valid && !stage0_flush && !held_session_ok;
+      ignored <= stage1_valid && !stage1_flush && !stage1_forfeit && !stage1_accept;
+      session_mismatch <= stage0_entry && !held_session_ok;
+      forfeit_applied <= stage1_forfeit_apply;
+      forfeit_cancelled <= stage1_valid && stage1_forfeit && !stage1_forfeit_apply && count_newer(
+          stage1_usable, stage1_value
+      );
     end
   end
 
   always_ff @(posedge clk) begin
     last_write_voq <= stage1_voq;
-    last_write_credit <= stage1_new_credit;
+    last_write_entry <= stage1_new;
+    last_write_credit <= stage1_new_usable;
     cevt.voq <= VOQ_W'(stage1_voq);
-    cevt.credit <= stage1_new_credit;
+    cevt.credit <= stage1_new.credit;
+    cevt.forfeited <= stage1_new.forfeited;
+    forfeit_units <= stage1_usable - stage1_value;
     wake_voq <= stage1_voq;
   end
 

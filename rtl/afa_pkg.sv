@@ -273,6 +273,7 @@ package afa_pkg;
     logic [19:0]          reach_timeout_cycles;
     logic [23:0]          age_out_cycles;
     logic [3:0]           pack_hold_cycles;
+    logic [7:0]           idle_forfeit;          // refresh periods before idle credit is forfeited
   } afa_cfg_t;
 
   // Dequeue and release operations

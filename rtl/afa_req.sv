@@ -8,11 +8,11 @@ module afa_req
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only identity, mode, session, running and the refresh time are used here
+    // Only identity, mode, session, running, the refresh time and the forfeit time are used here
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    // Start, end and packet length of an enqueue do not matter for status
+    // Only the end of packet marks an open packet, start and length do not matter for status
     afa_qevt_if.sink qevt,
     /* verilator lint_on UNUSEDSIGNAL */
     afa_cevt_if.sink cevt,
@@ -35,9 +35,12 @@ module afa_req
 
   localparam logic [REG_ADDR_W-1:0] ADDR_STATUS_SENT = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] ADDR_PRIORITY_SENT = 16'h0001;
+  localparam logic [REG_ADDR_W-1:0] ADDR_FORFEIT_REQUESTS = 16'h0002;
+  localparam logic [REG_ADDR_W-1:0] ADDR_FORFEITS_DEFERRED = 16'h0003;
   localparam logic [3:0] TABLE_GROUP = 4'h1;
 
   localparam int unsigned EVENT_PRIORITY_FULL = 0;
+  localparam int unsigned DORMANT_W = 8;
 
   // Group table
   logic [GROUPS-1:0] group_valid;
@@ -48,10 +51,12 @@ module afa_req
   logic enqueue_valid;
   logic [VOQ_IW-1:0] enqueue_voq;
   logic [COUNT_W-1:0] enqueue_count;
+  logic enqueue_eop;
   logic credit_valid;
   logic credit_flushed;
   logic [VOQ_IW-1:0] credit_voq;
   logic [COUNT_W-1:0] credit_count;
+  logic [COUNT_W-1:0] credit_forfeited;
   logic [GROUP_IW-1:0] enqueue_group;
   logic [GROUP_IW-1:0] credit_group;
 
@@ -88,9 +93,39 @@ module afa_req
   logic build_done;
   logic [GROUP_IW-1:0] build_done_group;
   logic [7:0] build_outstanding;
+  logic [7:0][COUNT_W-1:0] build_enqueued;
+  logic [7:0] build_surplus;
   logic status_sent;
   logic [REG_DATA_W-1:0] status_sent_count;
   logic [REG_DATA_W-1:0] priority_sent_count;
+
+  // Dormancy counts and forfeit requests
+  logic [SZ.voqs-1:0] touched;
+  logic [GROUPS-1:0] due;
+  logic [GROUPS-1:0] dormant_written;
+  logic open_valid;
+  logic [VOQ_IW-1:0] open_voq;
+  logic last_enqueue_valid;
+  logic [VOQ_IW-1:0] last_enqueue_voq;
+  logic visit_valid;
+  logic [GROUP_IW-1:0] visit_group;
+  logic [7:0] visit_touched;
+  logic [7:0][DORMANT_W-1:0] dormant_rdata;
+  logic [7:0][DORMANT_W-1:0] dormant_old;
+  logic [7:0][DORMANT_W-1:0] dormant_advanced;
+  logic [7:0][DORMANT_W-1:0] dormant_new;
+  logic [7:0] dormant;
+  logic [7:0] recent;
+  logic [7:0] candidate;
+  logic [7:0] served;
+  logic [7:0] deferred;
+  logic pick_found;
+  logic [2:0] pick_index;
+  logic forfeit_request;
+  logic [VOQ_IW-1:0] forfeit_request_voq;
+  logic [COUNT_W-1:0] forfeit_request_enqueued;
+  logic [REG_DATA_W-1:0] forfeit_requests_count;
+  logic [REG_DATA_W-1:0] forfeits_deferred_count;
 
   // Register the count events
   always_ff @(posedge clk) begin
@@ -106,9 +141,11 @@ module afa_req
   always_ff @(posedge clk) begin
     enqueue_voq <= VOQ_IW'(qevt.voq);
     enqueue_count <= qevt.enqueued;
+    enqueue_eop <= qevt.eop;
     credit_voq <= VOQ_IW'(cevt.voq);
     credit_flushed <= cevt.flushed;
     credit_count <= cevt.credit;
+    credit_forfeited <= cevt.forfeited;
   end
 
   assign enqueue_group = GROUP_IW'(enqueue_voq[VOQ_IW-1:3]);
@@ -156,7 +193,7 @@ module afa_req
     else
       build_valid = scan_visit && sendable(
         scan_group
-      ) && (changed[scan_group] || outstanding_group[scan_group]);
+      ) && (changed[scan_group] || outstanding_group[scan_group] || due[scan_group]);
   end
 
   always_ff @(posedge clk) begin
@@ -206,6 +243,121 @@ module afa_req
     end
   end
 
+  // Track the one packet the ingress can have open
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid <= 1'b0;
+      last_enqueue_valid <= 1'b0;
+    end else begin
+      last_enqueue_valid <= enqueue_valid;
+      if (enqueue_valid && !enqueue_eop) open_valid <= 1'b1;
+      else if (enqueue_valid && enqueue_voq == open_voq) open_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_enqueue_voq <= enqueue_voq;
+    if (enqueue_valid && !enqueue_eop) open_voq <= enqueue_voq;
+  end
+
+  // Mark enqueues between visits, a set in the same cycle wins over the clear of a visit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touched <= '0;
+      visit_valid <= 1'b0;
+    end else begin
+      visit_valid <= scan_visit;
+      if (scan_visit) touched[8*scan_group+:8] <= '0;
+      if (enqueue_valid) touched[enqueue_voq] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_visit) begin
+      visit_group   <= scan_group;
+      visit_touched <= touched[8*scan_group+:8];
+    end
+  end
+
+  // Dormancy counts, read at the visit and written back the cycle after
+  afa_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH(8 * DORMANT_W)
+  ) u_dormant (
+      .clk  (clk),
+      .read (scan_visit),
+      .raddr(scan_group),
+      .rdata(dormant_rdata),
+      .write(visit_valid),
+      .waddr(visit_group),
+      .wdata(dormant_new)
+  );
+
+  // The visit's status build has E, C and F in the same cycle. A VOQ enqueued since the E it
+  // reads keeps its credit, so an enqueue in this or the last cycle rules it out.
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      logic [VOQ_IW-1:0] voq;
+      voq = VOQ_IW'({visit_group, 3'(i)});
+      dormant_old[i] = dormant_written[visit_group] ? dormant_rdata[i] : '0;
+      dormant_advanced[i] = (dormant_old[i] >= cfg.idle_forfeit) ? cfg.idle_forfeit :
+          dormant_old[i] + 1'b1;
+      dormant[i] = cfg.idle_forfeit != '0 && !visit_touched[i]
+          && dormant_advanced[i] == cfg.idle_forfeit;
+      recent[i] = (enqueue_valid && enqueue_voq == voq)
+          || (last_enqueue_valid && last_enqueue_voq == voq);
+      candidate[i] = dormant[i] && build_done && build_surplus[i] && !recent[i]
+          && !(open_valid && open_voq == voq);
+    end
+  end
+
+  // Forfeit one VOQ a visit, the lowest first
+  always_comb begin
+    pick_found = 1'b0;
+    pick_index = '0;
+    for (int i = 7; i >= 0; i--) begin
+      if (candidate[i]) begin
+        pick_found = 1'b1;
+        pick_index = 3'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      served[i]   = build_done && (!candidate[i] || pick_index == 3'(i));
+      deferred[i] = dormant[i] && !served[i];
+      if (visit_touched[i]) dormant_new[i] = '0;
+      else if (dormant[i]) dormant_new[i] = deferred[i] ? cfg.idle_forfeit : '0;
+      else dormant_new[i] = dormant_advanced[i];
+    end
+  end
+
+  // Force the next visit's build while a VOQ could be dormant there
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due <= '0;
+      dormant_written <= '0;
+    end else if (visit_valid) begin
+      dormant_written[visit_group] <= 1'b1;
+      due[visit_group] <= 1'b0;
+      for (int i = 0; i < 8; i++) begin
+        if (cfg.idle_forfeit != '0 && {1'b0, dormant_new[i]} + 9'd1 >= {1'b0, cfg.idle_forfeit})
+          due[visit_group] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) forfeit_request <= 1'b0;
+    else forfeit_request <= visit_valid && pick_found;
+  end
+
+  always_ff @(posedge clk) begin
+    forfeit_request_voq <= VOQ_IW'({visit_group, pick_index});
+    forfeit_request_enqueued <= build_enqueued[pick_index];
+  end
+
   afa_req_build #(
       .SZ(SZ)
   ) u_build (
@@ -219,6 +371,7 @@ module afa_req
       .credit_write     (credit_valid),
       .credit_voq       (credit_voq),
       .credit_value     (credit_count),
+      .forfeited_value  (credit_forfeited),
       .build_valid      (build_valid),
       .build_group      (build_group),
       .build_dest       (group_dest[build_group]),
@@ -227,11 +380,13 @@ module afa_req
       .build_done       (build_done),
       .build_done_group (build_done_group),
       .build_outstanding(build_outstanding),
+      .build_enqueued   (build_enqueued),
+      .build_surplus    (build_surplus),
       .status_tx        (status_tx),
       .status_sent      (status_sent)
   );
 
-  // Export the group table
+  // Export the group table and the forfeit requests
   always_comb begin
     group.valid = '0;
     group.dest  = '0;
@@ -241,14 +396,23 @@ module afa_req
     end
   end
 
+  assign group.forfeit_valid = forfeit_request;
+  assign group.forfeit_voq = VOQ_W'(forfeit_request_voq);
+  assign group.forfeit_enqueued = forfeit_request_enqueued;
+
   // Count cells and raise events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_sent_count <= '0;
       priority_sent_count <= '0;
+      forfeit_requests_count <= '0;
+      forfeits_deferred_count <= '0;
       events <= '0;
     end else begin
       if (status_sent) status_sent_count <= status_sent_count + 1'b1;
+      if (forfeit_request) forfeit_requests_count <= forfeit_requests_count + 1'b1;
+      if (visit_valid)
+        forfeits_deferred_count <= forfeits_deferred_count + REG_DATA_W'($countones(deferred));
       if (build_valid && build_from_priority) priority_sent_count <= priority_sent_count + 1'b1;
       events <= '0;
       events[EVENT_PRIORITY_FULL] <= priority_dropped;
@@ -287,6 +451,10 @@ module afa_req
           regs.rdata <= status_sent_count;
         end else if (regs.addr == ADDR_PRIORITY_SENT) begin
           regs.rdata <= priority_sent_count;
+        end else if (regs.addr == ADDR_FORFEIT_REQUESTS) begin
+          regs.rdata <= forfeit_requests_count;
+        end else if (regs.addr == ADDR_FORFEITS_DEFERRED) begin
+          regs.rdata <= forfeits_deferred_count;
         end
       end
     end

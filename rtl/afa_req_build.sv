@@ -20,6 +20,7 @@ module afa_req_build
     input logic               credit_write,
     input logic [ VOQ_IW-1:0] credit_voq,
     input logic [COUNT_W-1:0] credit_value,
+    input logic [COUNT_W-1:0] forfeited_value,
 
     // Build request, taken only while there is room for the cell
     input  logic                 build_valid,
@@ -28,10 +29,12 @@ module afa_req_build
     input  logic [   FLOW_W-1:0] build_first_flow,
     output logic                 build_room,
 
-    // Outstanding credit of the group just read
-    output logic                build_done,
-    output logic [GROUP_IW-1:0] build_done_group,
-    output logic [         7:0] build_outstanding,
+    // Outstanding credit of the group just read, with E and the surplus for forfeits
+    output logic                             build_done,
+    output logic [GROUP_IW-1:0]              build_done_group,
+    output logic [         7:0]              build_outstanding,
+    output logic [         7:0][COUNT_W-1:0] build_enqueued,
+    output logic [         7:0]              build_surplus,
 
     afa_ctl_if.source status_tx,
     output logic status_sent
@@ -43,6 +46,7 @@ module afa_req_build
   // Count banks, one per VOQ of a group, so a group reads in one cycle
   logic [7:0][COUNT_W-1:0] enqueued_rdata;
   logic [7:0][COUNT_W-1:0] credit_rdata;
+  logic [7:0][COUNT_W-1:0] forfeited_rdata;
   logic [SZ.voqs-1:0] enqueued_written;
   logic [SZ.voqs-1:0] credit_written;
   logic [7:0] enqueued_valid_rdata;
@@ -54,6 +58,7 @@ module afa_req_build
   logic last_credit_write;
   logic [VOQ_IW-1:0] last_credit_voq;
   logic [COUNT_W-1:0] last_credit_value;
+  logic [COUNT_W-1:0] last_forfeited_value;
 
   // Pipeline
   logic stage1_valid;
@@ -62,6 +67,8 @@ module afa_req_build
   logic [FLOW_W-1:0] stage1_first_flow;
   logic [7:0][COUNT_W-1:0] stage1_enqueued;
   logic [7:0][COUNT_W-1:0] stage1_credit;
+  logic [7:0][COUNT_W-1:0] stage1_forfeited;
+  logic [7:0][COUNT_W-1:0] stage1_reported;
   afa_status_payload_t stage1_payload;
 
   logic stage2_valid;
@@ -108,6 +115,19 @@ module afa_req_build
         .waddr(GROUP_IW'(credit_voq[VOQ_IW-1:3])),
         .wdata(credit_value)
     );
+
+    afa_ram_1r1w #(
+        .DEPTH(GROUPS),
+        .WIDTH(COUNT_W)
+    ) u_forfeited (
+        .clk  (clk),
+        .read (build_valid),
+        .raddr(build_group),
+        .rdata(forfeited_rdata[i]),
+        .write(credit_write && credit_voq[2:0] == 3'(i)),
+        .waddr(GROUP_IW'(credit_voq[VOQ_IW-1:3])),
+        .wdata(forfeited_value)
+    );
   end
 
   // RAM contents are unknown after reset, so entries never written read as zero
@@ -143,6 +163,7 @@ module afa_req_build
     last_enqueued_value <= enqueued_value;
     last_credit_voq <= credit_voq;
     last_credit_value <= credit_value;
+    last_forfeited_value <= forfeited_value;
   end
 
   // Merge the writes made in the read cycle
@@ -162,11 +183,15 @@ module afa_req_build
   always_comb begin
     for (int i = 0; i < 8; i++) begin
       stage1_enqueued[i] = enqueued_valid_rdata[i] ? enqueued_rdata[i] : '0;
-      stage1_credit[i]   = credit_valid_rdata[i] ? credit_rdata[i] : '0;
+      stage1_credit[i] = credit_valid_rdata[i] ? credit_rdata[i] : '0;
+      stage1_forfeited[i] = credit_valid_rdata[i] ? forfeited_rdata[i] : '0;
       if (last_enqueued_write && last_enqueued_voq == VOQ_IW'({stage1_group, 3'(i)}))
         stage1_enqueued[i] = last_enqueued_value;
-      if (last_credit_write && last_credit_voq == VOQ_IW'({stage1_group, 3'(i)}))
+      if (last_credit_write && last_credit_voq == VOQ_IW'({stage1_group, 3'(i)})) begin
         stage1_credit[i] = last_credit_value;
+        stage1_forfeited[i] = last_forfeited_value;
+      end
+      stage1_reported[i] = stage1_enqueued[i] + stage1_forfeited[i];
     end
   end
 
@@ -176,11 +201,14 @@ module afa_req_build
     stage1_payload.first_voq = VOQ_W'({stage1_group, 3'b000});
     stage1_payload.session = session;
     for (int i = 0; i < 8; i++) begin
-      stage1_payload.entry[i].enqueued = stage1_enqueued[i];
+      stage1_payload.entry[i].enqueued = stage1_reported[i];
       stage1_payload.entry[i].credit = stage1_credit[i];
-      build_outstanding[i] = count_newer(stage1_enqueued[i], stage1_credit[i]);
+      build_outstanding[i] = count_newer(stage1_reported[i], stage1_credit[i]);
+      build_surplus[i] = count_newer(stage1_credit[i], stage1_reported[i]);
     end
   end
+
+  assign build_enqueued = stage1_enqueued;
 
   assign build_done = stage1_valid;
   assign build_done_group = stage1_group;

@@ -28,6 +28,12 @@ module afa_isched_check
     input logic credit_ready,
     input logic [CTRL_PAYLOAD_W-1:0] credit_payload,
 
+    input logic forfeit_valid,
+    input logic forfeit_in_lane,
+    input logic forfeit_written,
+    input logic [COUNT_W-1:0] usable_before,
+    input logic [COUNT_W-1:0] usable_after,
+
     input logic flush_to_credit,
     input logic credit_flush_held,
     input logic flush_op_valid,
@@ -71,6 +77,15 @@ module afa_isched_check
       credit_payload
   ))
   else $error("credit cell changed before it was taken");
+
+  // Write a forfeit in the cycle after its request, and never raise the usable credit with it
+  assert property (@(posedge clk) disable iff (!rst_n) forfeit_valid |=> forfeit_in_lane)
+  else $error("forfeit request not in the credit lane one cycle later");
+
+  assert property (@(posedge clk) disable iff (!rst_n) forfeit_written |-> !count_newer(
+      usable_after, usable_before
+  ))
+  else $error("forfeit raised C - F");
 
   // Never overfill the holding registers
   assert property (@(posedge clk) disable iff (!rst_n) flush_to_credit |-> !credit_flush_held)
@@ -128,6 +143,11 @@ bind afa_isched afa_isched_check #(
     .credit_valid       (credit_rx.valid),
     .credit_ready       (credit_rx.ready),
     .credit_payload     (credit_rx.payload),
+    .forfeit_valid      (group.forfeit_valid && 32'(group.forfeit_voq) < SZ.voqs),
+    .forfeit_in_lane    (u_credit.stage1_valid && u_credit.stage1_forfeit),
+    .forfeit_written    (u_credit.stage1_forfeit_apply),
+    .usable_before      (u_credit.stage1_usable),
+    .usable_after       (u_credit.stage1_new_usable),
     .flush_to_credit    (flush_done_valid),
     .credit_flush_held  (u_credit.flush_held),
     .flush_op_valid     (flush_op_valid),

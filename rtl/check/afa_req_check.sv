@@ -17,7 +17,11 @@ module afa_req_check
     input logic [GROUP_IW:0] visits_owed,
     input logic [2:0] fifo_count,
     input logic build_valid,
-    input logic build_room
+    input logic build_room,
+    input logic [7:0] idle_forfeit,
+    input logic forfeit_request,
+    input logic visit_valid,
+    input logic [7:0][7:0] dormant_new
 );
 
   // Hold and format status cells
@@ -58,20 +62,39 @@ module afa_req_check
   assert property (@(posedge clk) disable iff (!rst_n) build_valid |-> build_room)
   else $error("status build started without room for the cell");
 
+  // Forfeit only when enabled, and keep each count within IDLE_FORFEIT
+  assert property (@(posedge clk) disable iff (!rst_n) forfeit_request |-> $past(
+      idle_forfeit
+  ) != '0)
+  else $error("forfeit requested with IDLE_FORFEIT at 0");
+
+  always_ff @(posedge clk) begin
+    if (rst_n && visit_valid) begin
+      for (int i = 0; i < 8; i++) begin
+        assert (dormant_new[i] <= idle_forfeit)
+        else $error("dormancy count %0d above IDLE_FORFEIT", dormant_new[i]);
+      end
+    end
+  end
+
 endmodule
 
 bind afa_req afa_req_check #(
     .SZ(SZ)
 ) u_req_check (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .status_valid  (status_tx.valid),
-    .status_ready  (status_tx.ready),
-    .status_header (status_tx.header),
-    .status_payload(status_tx.payload),
-    .priority_count(priority_count),
-    .visits_owed   (visits_owed),
-    .fifo_count    (u_build.fifo_count),
-    .build_valid   (build_valid),
-    .build_room    (build_room)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .status_valid   (status_tx.valid),
+    .status_ready   (status_tx.ready),
+    .status_header  (status_tx.header),
+    .status_payload (status_tx.payload),
+    .priority_count (priority_count),
+    .visits_owed    (visits_owed),
+    .fifo_count     (u_build.fifo_count),
+    .build_valid    (build_valid),
+    .build_room     (build_room),
+    .idle_forfeit   (cfg.idle_forfeit),
+    .forfeit_request(forfeit_request),
+    .visit_valid    (visit_valid),
+    .dormant_new    (dormant_new)
 );

@@ -50,10 +50,14 @@ module afa_isched_tb
     output logic               cevt_valid,
     output logic [  VOQ_W-1:0] cevt_voq,
     output logic [COUNT_W-1:0] cevt_credit,
+    output logic [COUNT_W-1:0] cevt_forfeited,
     output logic               cevt_flushed,
 
     input logic [            255:0] group_valid,
     input logic [256*ADAPTER_W-1:0] group_dest,
+    input logic                     forfeit_valid,
+    input logic [        VOQ_W-1:0] forfeit_voq,
+    input logic [      COUNT_W-1:0] forfeit_enqueued,
     input logic [            255:0] reachable,
 
     input  logic                  reg_req,
@@ -134,10 +138,14 @@ module afa_isched_tb
   assign cevt_valid = cevt.valid;
   assign cevt_voq = cevt.voq;
   assign cevt_credit = cevt.credit;
+  assign cevt_forfeited = cevt.forfeited;
   assign cevt_flushed = cevt.flushed;
 
   assign group.valid = group_valid;
   assign group.dest = group_dest;
+  assign group.forfeit_valid = forfeit_valid;
+  assign group.forfeit_voq = forfeit_voq;
+  assign group.forfeit_enqueued = forfeit_enqueued;
   assign reach.reachable = reachable;
   assign reach.link_mask = '0;
 

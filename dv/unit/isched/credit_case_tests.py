@@ -15,6 +15,11 @@ ADAPTERS = 16
 RUN_CYCLES = 40
 WATCHDOG_CYCLES = 20_000
 
+# WIN_ISCHED forfeit counters
+FORFEITS = 0x015
+FORFEITS_CANCELLED = 0x016
+FORFEITED_UNITS = 0x017
+
 
 class Cell:
     def __init__(self, packet, index, units, sop, eop):
@@ -35,6 +40,7 @@ class CaseBench:
         self.group_dest = [group % ADAPTERS for group in range(GROUPS)]
         self.qevts = {}
         self.heads = {}
+        self.forfeits = {}
         self.credits = deque()
         self.credit_shown = False
         self.queues = {}
@@ -64,7 +70,7 @@ class CaseBench:
         dut.dest_ok.value = (1 << 256) - 1
         dut.link_ok.value = (1 << 24) - 1
         dut.mc_bucket_link.value = 0
-        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req"):
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "forfeit_valid"):
             getattr(dut, name).value = 0
         self.drive_groups()
         await self.reset(session)
@@ -91,6 +97,7 @@ class CaseBench:
         self.enqueued.clear()
         self.qevts.clear()
         self.heads.clear()
+        self.forfeits.clear()
         dut.rst_n.value = 1
         self.in_reset = False
         self.log.info("core reset done, session %d", session)
@@ -118,6 +125,10 @@ class CaseBench:
 
     def credit(self, cycle, session, entries):
         self.credits.append((cycle, session, list(entries)))
+
+    def forfeit(self, cycle, voq, enqueued):
+        assert cycle not in self.forfeits, f"two forfeit requests in cycle {cycle}"
+        self.forfeits[cycle] = (voq, enqueued)
 
     async def drive(self):
         dut = self.dut
@@ -156,6 +167,14 @@ class CaseBench:
                 dut.head_pkt_units.value = head[1]
                 dut.head_mc_group.value = 0
 
+            # Drive the forfeit request as afa_req does, for one cycle
+            request = self.forfeits.pop(self.cycle, None)
+            dut.forfeit_valid.value = int(request is not None)
+            if request is not None:
+                self.log.info("cycle %d: forfeit VOQ %d beyond E %d", self.cycle, *request)
+                dut.forfeit_voq.value = request[0]
+                dut.forfeit_enqueued.value = request[1]
+
             # Hold a credit cell until it is taken
             if self.credits and self.credits[0][0] <= self.cycle:
                 _, session, entries = self.credits[0]
@@ -182,7 +201,7 @@ class CaseBench:
                 self.picks.append((self.cycle, int(dut.pick_dest.value)))
             if int(dut.cevt_valid.value):
                 self.cevts.append((self.cycle, int(dut.cevt_voq.value),
-                                   int(dut.cevt_credit.value)))
+                                   int(dut.cevt_credit.value), int(dut.cevt_forfeited.value)))
             if self.credit_shown and int(dut.credit_ready.value):
                 _, session, entries = self.credits.popleft()
                 self.log.info("cycle %d: credit cell session %d %s", self.cycle, session, entries)
@@ -240,7 +259,10 @@ class CaseBench:
         return [d for d in self.deqs if d[1] == DEQ_SEND and (voq is None or d[2] == voq)]
 
     def cevts_of(self, voq):
-        return [(cycle, credit) for cycle, v, credit in self.cevts if v == voq]
+        return [(cycle, credit) for cycle, v, credit, _ in self.cevts if v == voq]
+
+    def counts_of(self, voq):
+        return [(credit, forfeited) for _, v, credit, forfeited in self.cevts if v == voq]
 
     def check(self):
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
@@ -408,3 +430,126 @@ async def credit_stale_after_source_reset(dut):
     await bench.expect_register(DEQUEUED_TABLE + 0, "DEQUEUED[0]", 1)
     await bench.expect_register(CREDIT_TABLE + 0, "CREDIT[0]", 32)
     await bench.expect_register(CREDITS_ACCEPTED, "CREDITS_ACCEPTED", 1)
+
+
+async def single_cell_sent(bench, voq, packet, credit):
+    """Queue a 1-unit packet on voq with a credit of G, and wait until it has left."""
+    base = bench.now()
+    bench.enqueue(base, voq, packet, 0, 1, sop=True, eop=True, pkt_units=1)
+    bench.announce(base + 1, voq, 1)
+    bench.credit(base + 2, 5, [(voq, credit)])
+    await bench.wait_cycles(3 + RUN_CYCLES)
+
+
+@cocotb.test()
+async def forfeit_surplus_returned(dut):
+    """A forfeit gives back C - E, so an empty VOQ loses its idle start until its next credit."""
+    bench = CaseBench(dut)
+    await bench.start(session=5)
+
+    # Send one 1-unit packet on VOQ 0 and VOQ 1, each against a 32-unit credit
+    await single_cell_sent(bench, 0, "a1", 32)
+    await single_cell_sent(bench, 1, "b1", 32)
+    assert len(bench.sends(0)) == 1 and len(bench.sends(1)) == 1, "first packets not sent"
+
+    # Forfeit the 31 units left on VOQ 0 only
+    bench.forfeit(bench.now(), 0, 1)
+    await bench.wait_cycles(8)
+    assert bench.counts_of(0)[-1] == (32, 31), f"cevt of VOQ 0 {bench.counts_of(0)}"
+    await bench.expect_register(CREDIT_TABLE + 0, "CREDIT[0]", 1)
+    await bench.expect_register(CREDIT_TABLE + 1, "CREDIT[1]", 32)
+
+    # Queue a second packet on both, only the VOQ that kept its credit starts it
+    base = bench.now()
+    bench.enqueue(base, 0, "a2", 0, 1, sop=True, eop=True, pkt_units=1)
+    bench.enqueue(base + 1, 1, "b2", 0, 1, sop=True, eop=True, pkt_units=1)
+    bench.announce(base + 1, 0, 1)
+    bench.announce(base + 2, 1, 1)
+    await bench.wait_cycles(2 + RUN_CYCLES)
+    assert len(bench.sends(1)) == 2, "VOQ 1 lost its idle start without a forfeit"
+    assert len(bench.sends(0)) == 1, "VOQ 0 started on forfeited credit"
+
+    # Grant the next credit, which counts from the same C as before the forfeit
+    bench.credit(bench.now(), 5, [(0, 64)])
+    await bench.wait_cycles(RUN_CYCLES)
+    bench.check()
+    assert len(bench.sends(0)) == 2, "VOQ 0 not sent after its next credit"
+    assert bench.counts_of(0)[-1] == (64, 31), f"cevt of VOQ 0 {bench.counts_of(0)}"
+    await bench.expect_register(CREDIT_TABLE + 0, "CREDIT[0]", 33)
+    await bench.expect_register(DEQUEUED_TABLE + 0, "DEQUEUED[0]", 2)
+    await bench.expect_register(FORFEITS, "FORFEITS", 1)
+    await bench.expect_register(FORFEITED_UNITS, "FORFEITED_UNITS", 31)
+
+
+@cocotb.test()
+async def forfeit_enqueue_race(dut):
+    """An enqueue from one cycle before to one cycle after the request cancels the forfeit."""
+    bench = CaseBench(dut)
+    await bench.start(session=5)
+    offsets = [-2, -1, 0, 1, 2]
+
+    # Leave 31 units of idle credit on VOQs 0 to 4
+    for voq in range(len(offsets)):
+        await single_cell_sent(bench, voq, f"first{voq}", 32)
+
+    # Meet each forfeit request with an enqueue at its own offset
+    base = bench.now() + 4
+    for voq, offset in enumerate(offsets):
+        request = base + 20 * voq
+        bench.forfeit(request, voq, 1)
+        bench.enqueue(request + offset, voq, f"second{voq}", 0, 1, sop=True, eop=True,
+                      pkt_units=1)
+        bench.announce(request + offset + 1, voq, 1)
+    await bench.wait_cycles(20 * len(offsets) + RUN_CYCLES)
+
+    # Check the cancelled forfeits left the credit for the new packet
+    bench.check()
+    for voq, offset in enumerate(offsets):
+        sent = len(bench.sends(voq))
+        counts = bench.counts_of(voq)
+        dut._log.info("offset %+d: VOQ %d sent %d packets, cevt %s", offset, voq, sent, counts)
+        if -1 <= offset <= 1:
+            assert sent == 2, f"offset {offset}: the enqueue did not cancel the forfeit"
+            assert counts[-1] == (32, 0), f"offset {offset}: cevt {counts}"
+        else:
+            assert sent == 1, f"offset {offset}: packet started on forfeited credit"
+            assert counts[-1] == (32, 31), f"offset {offset}: cevt {counts}"
+    await bench.expect_register(FORFEITS, "FORFEITS", 2)
+    await bench.expect_register(FORFEITS_CANCELLED, "FORFEITS_CANCELLED", 3)
+
+
+@cocotb.test()
+async def forfeit_then_credit_in_flight(dut):
+    """A credit that arrives after a forfeit is accepted, and the next forfeit returns it."""
+    bench = CaseBench(dut)
+    await bench.start(session=5)
+    await single_cell_sent(bench, 0, "p1", 32)
+
+    # Forfeit, then deliver the credit that was in flight meanwhile
+    bench.forfeit(bench.now(), 0, 1)
+    await bench.wait_cycles(8)
+    bench.credit(bench.now(), 5, [(0, 64)])
+    await bench.wait_cycles(RUN_CYCLES)
+    assert bench.counts_of(0) == [(32, 0), (32, 31), (64, 31)], f"cevt {bench.counts_of(0)}"
+    await bench.expect_register(CREDIT_TABLE + 0, "CREDIT[0]", 33)
+    await bench.expect_register(CREDITS_ACCEPTED, "CREDITS_ACCEPTED", 2)
+
+    # The returned surplus allows an idle start again
+    base = bench.now()
+    bench.enqueue(base, 0, "p2", 0, 1, sop=True, eop=True, pkt_units=1)
+    bench.announce(base + 1, 0, 1)
+    await bench.wait_cycles(2 + RUN_CYCLES)
+    assert len(bench.sends(0)) == 2, "idle start refused with a credit accepted after the forfeit"
+
+    # Forfeit again beyond E 2, and a request beyond a newer E than C does nothing
+    bench.forfeit(bench.now(), 0, 2)
+    await bench.wait_cycles(8)
+    bench.forfeit(bench.now(), 0, 2)
+    await bench.wait_cycles(8)
+    bench.check()
+    assert bench.counts_of(0)[-1] == (64, 62), f"cevt {bench.counts_of(0)}"
+    assert len(bench.counts_of(0)) == 4, f"cevt {bench.counts_of(0)}"
+    await bench.expect_register(CREDIT_TABLE + 0, "CREDIT[0]", 2)
+    await bench.expect_register(FORFEITS, "FORFEITS", 2)
+    await bench.expect_register(FORFEITS_CANCELLED, "FORFEITS_CANCELLED", 0)
+    await bench.expect_register(FORFEITED_UNITS, "FORFEITED_UNITS", 62)

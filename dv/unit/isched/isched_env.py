@@ -82,7 +82,8 @@ class IschedEnv:
         dut.age_out_cycles.value = age_out
         dut.mesh_mode.value = 0
         dut.adapter_id.value = 0
-        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready"):
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_ready",
+                     "forfeit_valid"):
             getattr(dut, name).value = 0
         self.drive_static()
         dut.rst_n.value = 0

@@ -11,21 +11,27 @@ module afa_req_tb
     input logic [ADAPTER_W-1:0] adapter_id,
     input logic [SESSION_W-1:0] session,
     input logic [15:0] refresh_cycles,
+    input logic [7:0] idle_forfeit,
 
     input logic               qevt_valid,
     input logic               qevt_mcast,
     input logic [  VOQ_W-1:0] qevt_voq,
     input logic [COUNT_W-1:0] qevt_enqueued,
+    input logic               qevt_eop,
 
     input logic               cevt_valid,
     input logic [  VOQ_W-1:0] cevt_voq,
     input logic [COUNT_W-1:0] cevt_credit,
+    input logic [COUNT_W-1:0] cevt_forfeited,
     input logic               cevt_flushed,
 
     input logic [255:0] reachable,
 
     output logic [            255:0] group_valid,
     output logic [256*ADAPTER_W-1:0] group_dest,
+    output logic                     forfeit_valid,
+    output logic [        VOQ_W-1:0] forfeit_voq,
+    output logic [      COUNT_W-1:0] forfeit_enqueued,
 
     output logic                      status_valid,
     input  logic                      status_ready,
@@ -57,13 +63,14 @@ module afa_req_tb
     cfg.adapter_id = adapter_id;
     cfg.session = session;
     cfg.refresh_cycles = refresh_cycles;
+    cfg.idle_forfeit = idle_forfeit;
   end
 
   assign qevt.valid = qevt_valid;
   assign qevt.mcast = qevt_mcast;
   assign qevt.voq = qevt_voq;
   assign qevt.sop = 1'b1;
-  assign qevt.eop = 1'b1;
+  assign qevt.eop = qevt_eop;
   assign qevt.cell_units = 3'd4;
   assign qevt.pkt_units = '0;
   assign qevt.enqueued = qevt_enqueued;
@@ -71,12 +78,16 @@ module afa_req_tb
   assign cevt.valid = cevt_valid;
   assign cevt.voq = cevt_voq;
   assign cevt.credit = cevt_credit;
+  assign cevt.forfeited = cevt_forfeited;
   assign cevt.flushed = cevt_flushed;
 
   assign reach.reachable = reachable;
   assign reach.link_mask = '0;
   assign group_valid = group.valid;
   assign group_dest = group.dest;
+  assign forfeit_valid = group.forfeit_valid;
+  assign forfeit_voq = group.forfeit_voq;
+  assign forfeit_enqueued = group.forfeit_enqueued;
 
   assign status_valid = status_tx.valid;
   assign status_tx.ready = status_ready;

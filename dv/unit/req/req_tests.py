@@ -14,6 +14,8 @@ SESSION = 0x37
 GROUP_TABLE = 0x1000
 STATUS_SENT = 0x000
 PRIORITY_SENT = 0x001
+FORFEIT_REQUESTS = 0x002
+FORFEITS_DEFERRED = 0x003
 WATCHDOG_CYCLES = 40_000
 LATENCY = 16
 MASK24 = (1 << 24) - 1
@@ -24,14 +26,21 @@ def field(value, low, width):
 
 
 class ReqEnv:
-    def __init__(self, dut, seed, refresh):
+    def __init__(self, dut, seed, refresh, idle_forfeit=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
         self.refresh = refresh
+        self.idle_forfeit = idle_forfeit
+        self.answer_forfeits = True
         self.cycle = 0
         self.enqueued = [[(0, 0)] for _ in range(VOQS)]
         self.credit = [[(0, 0)] for _ in range(VOQS)]
+        self.forfeited = [0] * VOQS
+        self.reported = [[(0, 0)] for _ in range(VOQS)]
+        self.requests = []
+        self.pending_answer = []
+        self.scheduled_enqueue = {}
         self.group_dest = [g + 1 for g in range(GROUPS)]
         self.group_valid = [True] * GROUPS
         self.reachable = (1 << 256) - 1
@@ -61,6 +70,10 @@ class ReqEnv:
         await self.wait_cycles(cycles)
         self.enqueued = [[(self.cycle, 0)] for _ in range(VOQS)]
         self.credit = [[(self.cycle, 0)] for _ in range(VOQS)]
+        self.forfeited = [0] * VOQS
+        self.reported = [[(self.cycle, 0)] for _ in range(VOQS)]
+        self.requests.clear()
+        self.pending_answer.clear()
         self.cells.clear()
         dut.rst_n.value = 1
         self.in_reset = False
@@ -71,9 +84,12 @@ class ReqEnv:
         dut.adapter_id.value = ADAPTER
         dut.session.value = SESSION
         dut.refresh_cycles.value = self.refresh
+        dut.idle_forfeit.value = self.idle_forfeit
         dut.running.value = 0
-        for name in ("qevt_valid", "qevt_mcast", "cevt_valid", "cevt_flushed", "reg_req"):
+        for name in ("qevt_valid", "qevt_mcast", "cevt_valid", "cevt_flushed", "reg_req",
+                     "cevt_forfeited"):
             getattr(dut, name).value = 0
+        dut.qevt_eop.value = 1
         dut.reachable.value = self.reachable
         dut.status_ready.value = 1
         dut.rst_n.value = 0
@@ -100,11 +116,28 @@ class ReqEnv:
                 return self.reg_result
         raise AssertionError(f"register {addr:#x} never acknowledged")
 
-    def enqueue(self, voq, units=4):
-        self.pending_enqueue.append((voq, units))
+    def enqueue(self, voq, units=4, eop=True):
+        self.pending_enqueue.append((voq, units, eop))
+
+    def enqueue_at(self, cycle, voq, units=1):
+        """Drive an enqueue in the loop iteration of the given cycle."""
+        assert cycle > self.cycle, f"cycle {cycle} already passed"
+        self.scheduled_enqueue[cycle] = (voq, units, True)
 
     def give_credit(self, voq, value):
-        self.pending_credit.append((voq, value))
+        self.pending_credit.append((voq, value, self.forfeited[voq]))
+
+    def report(self, voq, cycle):
+        value = (self.enqueued[voq][-1][1] + self.forfeited[voq]) & MASK24
+        self.reported[voq].append((cycle, value))
+
+    def answer(self, voq, enqueued):
+        """Apply a forfeit as afa_isched does, two cycles after the request."""
+        credit = self.credit[voq][-1][1]
+        usable = (credit - self.forfeited[voq]) & MASK24
+        if 0 < (usable - enqueued) & MASK24 < (1 << 23):
+            self.pending_answer.append((self.cycle + 2, voq, credit,
+                                        (credit - enqueued) & MASK24))
 
     def error(self, text):
         self.errors.append(text)
@@ -140,21 +173,40 @@ class ReqEnv:
                 dut.reg_wdata.value = data
             dut.running.value = self.running
             dut.reachable.value = self.reachable
+            if int(dut.forfeit_valid.value):
+                voq = int(dut.forfeit_voq.value)
+                enqueued = int(dut.forfeit_enqueued.value)
+                self.requests.append((self.cycle, voq, enqueued))
+                self.log.info(f"cycle {self.cycle}: forfeit request VOQ {voq} beyond E {enqueued}")
+                if self.answer_forfeits:
+                    self.answer(voq, enqueued)
             dut.qevt_valid.value = 0
-            if self.pending_enqueue:
-                voq, units = self.pending_enqueue.pop(0)
+            event = self.scheduled_enqueue.pop(self.cycle, None)
+            if event is None and self.pending_enqueue:
+                event = self.pending_enqueue.pop(0)
+            if event is not None:
+                voq, units, eop = event
                 value = (self.enqueued[voq][-1][1] + units) & MASK24
                 self.enqueued[voq].append((self.cycle + 1, value))
+                self.report(voq, self.cycle + 1)
                 dut.qevt_valid.value = 1
                 dut.qevt_voq.value = voq
                 dut.qevt_enqueued.value = value
+                dut.qevt_eop.value = int(eop)
             dut.cevt_valid.value = 0
+            if self.pending_answer and self.pending_answer[0][0] <= self.cycle:
+                _, voq, value, forfeited = self.pending_answer.pop(0)
+                self.pending_credit.insert(0, (voq, value, forfeited))
             if self.pending_credit:
-                voq, value = self.pending_credit.pop(0)
+                voq, value, forfeited = self.pending_credit.pop(0)
                 self.credit[voq].append((self.cycle + 1, value))
+                if forfeited != self.forfeited[voq]:
+                    self.forfeited[voq] = forfeited
+                    self.report(voq, self.cycle + 1)
                 dut.cevt_valid.value = 1
                 dut.cevt_voq.value = voq
                 dut.cevt_credit.value = value
+                dut.cevt_forfeited.value = forfeited
 
     @staticmethod
     def held_within(history, value, start, end):
@@ -192,7 +244,7 @@ class ReqEnv:
             voq = 8 * group + i
             e = field(payload, 32 + 48 * i, 24)
             c = field(payload, 32 + 48 * i + 24, 24)
-            if not self.held_within(self.enqueued[voq], e, cycle - LATENCY, cycle):
+            if not self.held_within(self.reported[voq], e, cycle - LATENCY, cycle):
                 self.error(f"status E of VOQ {voq} is {e}, never held recently")
             if not self.held_within(self.credit[voq], c, cycle - LATENCY, cycle):
                 self.error(f"status C of VOQ {voq} is {c}, never held recently")
@@ -232,7 +284,7 @@ async def status_content(dut):
         last = [p for _, grp, p in env.cells if grp == g][-1]
         for i in range(8):
             voq = 8 * g + i
-            assert field(last, 32 + 48 * i, 24) == env.enqueued[voq][-1][1]
+            assert field(last, 32 + 48 * i, 24) == env.reported[voq][-1][1]
             assert field(last, 56 + 48 * i, 24) == env.credit[voq][-1][1]
     assert await env.reg_access(STATUS_SENT) == len(env.cells)
     env.check()
@@ -331,4 +383,127 @@ async def reset_in_traffic(dut):
     for g in range(GROUPS):
         assert env.cells_of(g), f"group {g} not sent after reset"
     assert await env.reg_access(STATUS_SENT) == len(env.cells)
+    env.check()
+
+
+def entry(payload, i):
+    """(E, C) of entry i of a status payload."""
+    return field(payload, 32 + 48 * i, 24), field(payload, 56 + 48 * i, 24)
+
+
+def statuses_of(env, group):
+    return [(cycle, payload) for cycle, g, payload in env.cells if g == group]
+
+
+@cocotb.test()
+async def dormancy_boundary(dut):
+    """A VOQ forfeits at the visit where it has been quiet for IDLE_FORFEIT periods, not before."""
+    refresh, periods = 200, 3
+    env = ReqEnv(dut, "dormancy-boundary", refresh, idle_forfeit=periods)
+    await env.start()
+    voq, group = 17, 2
+
+    # Give VOQ 17 one unit queued and a 32-unit credit, then leave it quiet
+    await env.wait_cycles(refresh // 2)
+    last = env.cycle + 5
+    env.enqueue_at(last, voq, 1)
+    await env.wait_cycles(8)
+    env.give_credit(voq, 32)
+
+    # One period short of the forfeit nothing is asked, at it the request carries E 1
+    await env.wait_cycles(last + periods * refresh - env.cycle)
+    assert not env.requests, f"forfeit asked early: {env.requests}"
+    await env.wait_cycles(refresh + 4)
+    assert [(v, e) for _, v, e in env.requests] == [(voq, 1)], f"requests {env.requests}"
+    delay = env.requests[0][0] - last
+    env.log.info(f"forfeit asked {delay} cycles after the last enqueue")
+    assert periods * refresh < delay <= (periods + 1) * refresh + 3, f"forfeit after {delay}"
+
+    # The next visit shows the flow settled, E + F equal to C
+    await env.wait_cycles(refresh + 20)
+    cycle, payload = statuses_of(env, group)[-1]
+    assert cycle > env.requests[0][0], "no status after the forfeit"
+    assert entry(payload, voq % 8) == (32, 32), f"status entry {entry(payload, voq % 8)}"
+    assert await env.reg_access(FORFEIT_REQUESTS) == 1
+    env.check()
+
+
+@cocotb.test()
+async def forfeit_races(dut):
+    """An enqueue up to the decision keeps the credit, a credit after the forfeit is returned."""
+    refresh, periods = 200, 2
+    env = ReqEnv(dut, "forfeit-races", refresh, idle_forfeit=periods)
+    await env.start()
+    first, second = 17, 25
+
+    # Leave 31 units of surplus on two VOQs of different groups and learn their forfeit times
+    for voq in (first, second):
+        env.enqueue(voq, 1)
+        env.give_credit(voq, 32)
+    await env.wait_cycles((periods + 2) * refresh)
+    times = {v: c for c, v, _ in env.requests}
+    assert set(times) == {first, second}, f"requests {env.requests}"
+
+    # Deliver a credit that was in flight, the next dormant visit returns it
+    for voq in (first, second):
+        env.give_credit(voq, 64)
+    await env.wait_cycles(20)
+
+    # Enqueue on the first VOQ in the cycle of its decision, on the second one cycle later
+    for voq, lead in ((first, 2), (second, 1)):
+        env.enqueue_at(times[voq] + periods * refresh - lead, voq, 1)
+    await env.wait_cycles(max(times.values()) + periods * refresh + 20 - env.cycle)
+    later = [(c - times[v], v, e) for c, v, e in env.requests if c > times[v]]
+    env.log.info(f"requests after the first forfeits: {later}")
+    assert [v for _, v, _ in later] == [second], f"requests {later}"
+    assert later[0][0] == periods * refresh and later[0][2] == 1, f"requests {later}"
+
+    # The second VOQ's new cell is a request again, the first keeps its credit
+    await env.wait_cycles(refresh + 20)
+    _, payload = statuses_of(env, first // 8)[-1]
+    assert entry(payload, first % 8) == (33, 64), f"first VOQ {entry(payload, first % 8)}"
+    _, payload = statuses_of(env, second // 8)[-1]
+    assert entry(payload, second % 8) == (65, 64), f"second VOQ {entry(payload, second % 8)}"
+    env.check()
+
+
+@cocotb.test()
+async def forfeit_status_repeated(dut):
+    """A dormant VOQ sends its group every IDLE_FORFEIT periods or sooner, repeating lost ones."""
+    refresh, periods = 200, 2
+    env = ReqEnv(dut, "forfeit-repeated", refresh, idle_forfeit=periods)
+    await env.start()
+    voq, group = 42, 5
+    env.enqueue(voq, 1)
+    env.give_credit(voq, 32)
+    await env.wait_cycles((periods + 3) * refresh)
+    assert env.requests, "no forfeit"
+
+    # Count the statuses of the settled group over eight periods
+    start = env.cycle
+    await env.wait_cycles(8 * refresh)
+    sent = [(c, entry(p, voq % 8)) for c, p in statuses_of(env, group) if c > start]
+    env.log.info(f"statuses of group {group}: {sent}")
+    assert len(sent) >= 8 // periods, f"{len(sent)} statuses in eight periods"
+    assert all(e == (32, 32) for _, e in sent), f"statuses {sent}"
+    gaps = [b - a for (a, _), (b, _) in zip(sent, sent[1:])]
+    assert max(gaps) <= periods * refresh, f"gaps between statuses {gaps}"
+    assert len(env.requests) == 1, f"requests {env.requests}"
+    env.check()
+
+
+@cocotb.test()
+async def no_forfeit_while_open(dut):
+    """A VOQ whose packet is still arriving keeps its credit however long it waits."""
+    refresh, periods = 200, 2
+    env = ReqEnv(dut, "forfeit-open", refresh, idle_forfeit=periods)
+    await env.start()
+    env.enqueue(9, 4, eop=False)
+    env.give_credit(9, 160)
+    await env.wait_cycles((periods + 4) * refresh)
+    assert not env.requests, f"forfeit of an open packet: {env.requests}"
+    env.enqueue(9, 1, eop=True)
+    await env.wait_cycles((periods + 2) * refresh)
+    assert [(v, e) for _, v, e in env.requests] == [(9, 5)], f"requests {env.requests}"
+    assert await env.reg_access(FORFEIT_REQUESTS) == 1
     env.check()
