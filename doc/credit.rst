@@ -91,9 +91,15 @@ of R. Credit granted beyond R is idle credit, which the source may spend at any 
 destination limits it. Idle credit is the sum, over the flows whose G is newer than R, of
 (G − R + 144). The 144 covers the overdraft of an idle start. A grant that would make G newer than
 R and the sum larger than ``IDLE_BUDGET`` sets G to R instead. A grant never raises the sum above
-the budget. After a destination reset, adoption can restore idle credit that the destination had
-forgotten, so the sum can exceed the budget until it drains, and no further idle credit is granted
-meanwhile.
+the budget, including grants decided in consecutive cycles: the check counts every grant already
+decided, and a status can only lower the sum. The one exception is adoption. After a destination
+reset, or after a ``FLOW`` entry is written, adoption can restore idle credit that the destination
+had forgotten, so the sum can exceed the budget until it drains, and no further idle credit is
+granted meanwhile. Outside those cases the data that sources may send beyond their requests is
+bounded by ``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by
+default, against 1.5 MiB).
+
+``IDLE_TOTAL`` reads the sum and ``IDLE_PEAK`` the highest sum since reset.
 
 Credit cells and the session echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -128,11 +134,19 @@ one maximum packet.
 Resend
 ~~~~~~
 
-A credit is sent again only when a status shows a C older than a G that had been sent at least one
-refresh period before the status arrived. The resend carries the flow's current G. A status that
-crosses a credit in flight therefore causes no resend, and a lost credit is resent after the first
-status that arrives one refresh period after it. Statuses keep coming while credit is outstanding,
-so the loss is always seen.
+The destination cannot keep the send time of every credit, so it measures the age of a credit in
+ticks of half a refresh period (``REFRESH_CYCLES`` / 2, rounded up). Each flow keeps G as it stood
+at the start of the current tick and of the two before it. A status that arrives in tick *p* makes
+the flow send its current G again when the status shows a C older than G as it stood at the start
+of tick *p* − 2.
+
+Every credit counted in that G was sent at least two ticks, so at least one refresh period, before
+the status arrived. A status that crosses a credit in flight therefore causes no resend. A credit
+sent in tick *j* is counted from tick *j* + 3, so a lost credit is resent by the first status that
+arrives one and a half refresh periods after it was sent, or by an earlier one from one refresh
+period on. This holds however many credits the flow was sent in between. Statuses keep coming
+while credit is outstanding, so the loss is always seen, and a lost credit costs its VOQ at most
+one and a half refresh periods plus one status interval.
 
 Idle credit reclaim
 ~~~~~~~~~~~~~~~~~~~
@@ -251,7 +265,8 @@ Bounds
    * - Q − C is below 144
      - only an idle start can overdraw, by less than one maximum packet
    * - idle credit at or below ``IDLE_BUDGET``
-     - grants are cut at the budget, except after a destination reset as described above
+     - grants are cut at the budget against a sum that counts every grant already decided, except
+       after adoption as described above
    * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
      - see `Idle credit reclaim`_
 

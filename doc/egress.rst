@@ -133,8 +133,10 @@ goes to the back of its list.
 
 A grant raises G by 32 units. When G would then pass R and the idle credit of all flows, the sum of
 G − R + 144 over the flows whose G is ahead of R, would pass ``IDLE_BUDGET``, G is set to R
-instead. The budget is checked against a sum that is six cycles old, so grants that follow each
-other closely may pass the budget by the idle credit of those few grants.
+instead. The sum counts each grant from the cycle after its decision and each status change six
+cycles after it is applied. A status can only lower the sum, except by adoption, so grants in
+consecutive cycles never pass the budget together. ``IDLE_TOTAL``, ``IDLE_PEAK`` and
+``BUDGET_CUTS`` show the sum, its highest value and the cut grants.
 
 A status cell and a grant never update the flow table in the same cycle. A status cell waits for
 two cycles when a grant is picked, so the grant is computed from the state before the status.
@@ -142,11 +144,11 @@ two cycles when a grant is picked, so the grant is computed from the state befor
 Resend
 ~~~~~~
 
-For each flow the scheduler keeps the last G it sent, with its time, and the G sent before it once
-that one is a refresh period old. A status whose C is older than the newest of these two values
-that was sent at least ``REFRESH_CYCLES`` before the status arrived makes the flow send its current
-G again, and ``RESENDS`` counts it. A credit lost in the fabric is therefore resent after the first
-status that arrives one refresh period after it was sent, and a status that crosses a credit in
+For each flow the scheduler keeps G as it stood at the start of the current tick and of the two
+before it, where a tick is half of ``REFRESH_CYCLES``, rounded up. A status whose C is older than G
+at the start of the tick before the previous one makes the flow send its current G again, and
+``RESENDS`` counts it. A credit lost in the fabric is therefore resent by the first status that
+arrives one and a half refresh periods after it was sent, and a status that crosses a credit in
 flight causes no resend.
 
 Credit cells
@@ -210,6 +212,13 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
      - no resend of a credit in flight, one resend after a lost credit
    * - ``statuses_during_grants``
      - statuses from four sources between grants: G rises by 32 to R, no resend
+   * - ``idle_budget_many_flows``
+     - sixteen last grants in consecutive cycles, exactly the flows that fit keep idle credit and
+       ``IDLE_PEAK`` stays within ``IDLE_BUDGET``
+   * - ``resend_limits``
+     - no resend for a lost credit less than a refresh period old, one at 1.5 periods
+   * - ``resend_after_two_lost_credits``
+     - the first of two lost credits sent 0.5 to 1 period apart is resent on its own age
 
 Measured in the unit testbench with ``m_axis_tready`` high:
 

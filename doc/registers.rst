@@ -174,6 +174,13 @@ Window 3, afa_req
    * - ``0x001``
      - ``PRIORITY_SENT``
      - status cells sent from the idle-to-backlogged queue
+   * - ``0x002``
+     - ``FORFEIT_REQUESTS``
+     - forfeits of idle credit asked of ``afa_isched``
+   * - ``0x003``
+     - ``FORFEITS_DEFERRED``
+     - dormant VOQs left for the next visit because another VOQ of the group forfeited or the
+       group could not be sent
    * - ``0x1000 + group``
      - ``GROUP``
      - [0] valid, [8:1] destination adapter, [19:9] first remote flow; 256 groups (voqs/8), flops cleared by reset
@@ -209,9 +216,18 @@ Window 4, afa_isched
    * - ``0x014``
      - ``ABANDONED_CELLS``
      - counter
+   * - ``0x015``
+     - ``FORFEITS``
+     - forfeits of idle credit applied
+   * - ``0x016``
+     - ``FORFEITS_CANCELLED``
+     - forfeits dropped because the VOQ was enqueued meanwhile
+   * - ``0x017``
+     - ``FORFEITED_UNITS``
+     - units of credit forfeited, wraps
    * - ``0x1000 + voq``
      - ``CREDIT``
-     - RO, C of the VOQ
+     - RO, C of the VOQ less the units it forfeited, so ``CREDIT`` − ``DEQUEUED`` is its credit
    * - ``0x2000 + voq``
      - ``DEQUEUED``
      - RO, Q of the VOQ
@@ -383,6 +399,15 @@ Window 10, afa_esched
    * - ``0x013``
      - ``ADOPTIONS``
      - counter
+   * - ``0x014``
+     - ``IDLE_TOTAL``
+     - RO, idle credit of all flows in units, as checked against ``IDLE_BUDGET``
+   * - ``0x015``
+     - ``IDLE_PEAK``
+     - RO, highest ``IDLE_TOTAL`` since reset
+   * - ``0x016``
+     - ``BUDGET_CUTS``
+     - grants cut to R − G at ``IDLE_BUDGET``
    * - ``0x1000 + flow``
      - ``FLOW``
      - [0] valid, [8:1] source adapter, [19:9] source VOQ, [24:20] port, [27:25] class; valid bits cleared by reset

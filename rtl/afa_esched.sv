@@ -26,7 +26,9 @@ module afa_esched
   localparam int unsigned PORT_INDEX_W = (SZ.ports > 1) ? $clog2(SZ.ports) : 1;
   localparam int unsigned LIST_W = $clog2(SZ.ports * SZ.classes);
 
-  logic [TIME_W-1:0] now;
+  logic [TIME_W-1:0] tick;
+  logic [15:0] tick_phase;
+  logic [15:0] tick_length;
   logic status_valid;
   logic status_ready;
   logic sweep_done;
@@ -58,6 +60,7 @@ module afa_esched
   logic [3:0] resends;
   logic granted;
   logic cut;
+  logic [IDLE_W-1:0] idle_level;
   logic cell_sent;
   logic flow_start;
   logic flow_write;
@@ -69,9 +72,19 @@ module afa_esched
   logic flow_done;
   logic [31:0] flow_rdata;
 
+  // Count ticks of half a refresh period, rounded up so two ticks cover a whole period
+  assign tick_length = (cfg.refresh_cycles < 16'd2) ? 16'd1 : 16'((17'(cfg.refresh_cycles) + 17'd1) >> 1);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) now <= '0;
-    else now <= now + 1'b1;
+    if (!rst_n) begin
+      tick <= '0;
+      tick_phase <= '0;
+    end else if (tick_phase + 1'b1 >= tick_length) begin
+      tick <= tick + 1'b1;
+      tick_phase <= '0;
+    end else begin
+      tick_phase <= tick_phase + 1'b1;
+    end
   end
 
   // Only status cells are expected here, anything else is taken and dropped
@@ -118,9 +131,8 @@ module afa_esched
   ) u_flow (
       .clk           (clk),
       .rst_n         (rst_n),
-      .refresh_cycles(cfg.refresh_cycles),
       .idle_budget   (idle_budget),
-      .now           (now),
+      .tick          (tick),
       .status_valid  (status_valid),
       .status_ready  (status_ready),
       .status_source (status_rx.header.source),
@@ -142,6 +154,7 @@ module afa_esched
       .resends       (resends),
       .granted       (granted),
       .cut           (cut),
+      .idle_level    (idle_level),
       .flow_start    (flow_start),
       .flow_write    (flow_write),
       .flow_index    (flow_index),
@@ -173,6 +186,7 @@ module afa_esched
       .resends     (resends),
       .granted     (granted),
       .cut         (cut),
+      .idle_level  (idle_level),
       .cell_sent   (cell_sent),
       .idle_budget (idle_budget),
       .class_weight(class_weight),

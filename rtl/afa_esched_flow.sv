@@ -9,9 +9,8 @@ module afa_esched_flow
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
-    input  logic                [         15:0]             refresh_cycles,
     input  logic                [   IDLE_W-1:0]             idle_budget,
-    input  logic                [   TIME_W-1:0]             now,
+    input  logic                [   TIME_W-1:0]             tick,
     input  logic                                            status_valid,
     output logic                                            status_ready,
     input  logic                [ADAPTER_W-1:0]             status_source,
@@ -36,6 +35,7 @@ module afa_esched_flow
     output logic                [          3:0]             resends,
     output logic                                            granted,
     output logic                                            cut,
+    output logic                [   IDLE_W-1:0]             idle_level,
     input  logic                                            flow_start,
     input  logic                                            flow_write,
     input  logic                [   FLOW_W-1:0]             flow_index,
@@ -94,7 +94,6 @@ module afa_esched_flow
   afa_flow_state_t [BANKS-1:0] applied;
 
   // Grant stages
-  logic [TIME_W-1:0] age_limit;
   logic decide_valid;
   logic [FLOW_W-1:0] decide_flow;
   logic [2:0] decide_bank;
@@ -102,13 +101,17 @@ module afa_esched_flow
   logic decide_ok;
   logic decide_cut;
   logic [COUNT_W-1:0] over;
+  logic over_idle;
   logic [IDLE_W-1:0] headroom;
+  logic [IDLE_W-1:0] room;
+  logic [IDLE_W-1:0] decide_idle;
+  logic [IDLE_W-1:0] grant_idle;
+  logic [IDLE_W-1:0] budget_limit;
   logic grant_valid;
   logic [FLOW_W-1:0] grant_flow;
   logic [2:0] grant_bank;
   logic grant_ok;
   logic grant_cut;
-  logic grant_newer_old;
   logic grant_live;
   afa_flow_state_t grant_state;
   afa_flow_config_t grant_config;
@@ -236,22 +239,13 @@ module afa_esched_flow
     end
   end
 
-  // Times at or before this limit are a refresh period old
-  always_ff @(posedge clk) begin
-    if (!rst_n) age_limit <= '0;
-    else age_limit <= now + 1'b1 - TIME_W'(refresh_cycles);
-  end
-
   // Apply one status entry per bank
   for (genvar b = 0; b < BANKS; b++) begin : g_apply
     logic [2:0] offset;
     logic [COUNT_W-1:0] enqueued;
     logic [COUNT_W-1:0] credit;
     logic unsynced;
-    logic newer_old;
-    logic older_old;
-    logic newer_ahead;
-    logic older_ahead;
+    afa_flow_state_t rolled;
     logic backlog;
 
     assign offset = 3'(b) - apply_first[2:0];
@@ -271,29 +265,25 @@ module afa_esched_flow
         credit, current[b].granted
     );
 
-    // Compare C with the newest G sent at least one refresh period ago
-    assign newer_old = !count_newer(current[b].newer_time, age_limit);
-    assign older_old = !count_newer(current[b].older_time, age_limit);
-    assign newer_ahead = count_newer(current[b].newer_granted, credit);
-    assign older_ahead = count_newer(current[b].older_granted, credit);
+    // Compare C with G as it stood at the start of the tick before the previous one
+    assign rolled = roll_ticks(current[b], tick);
 
     assign lane_adopt[b] = lane_ok[b] && unsynced;
-    assign lane_resend[b] = lane_ok[b] && !unsynced &&
-        ((newer_old && newer_ahead) || (!newer_old && older_old && older_ahead));
+    assign lane_resend[b] = lane_ok[b] && !unsynced && count_newer(
+        rolled.granted_at_earlier, credit
+    );
 
     always_comb begin
-      applied[b] = current[b];
+      applied[b] = rolled;
       if (unsynced) begin
         applied[b].requested = enqueued;
         applied[b].granted = credit;
         applied[b].session = apply_session;
-        applied[b].older_granted = credit;
-        applied[b].older_time = age_limit;
-        applied[b].newer_granted = credit;
-        applied[b].newer_time = age_limit;
-      end else begin
-        if (count_newer(enqueued, current[b].requested)) applied[b].requested = enqueued;
-        if (lane_resend[b]) applied[b] = record_send(applied[b], now, newer_old);
+        applied[b].granted_at_tick = credit;
+        applied[b].granted_at_previous = credit;
+        applied[b].granted_at_earlier = credit;
+      end else if (count_newer(enqueued, current[b].requested)) begin
+        applied[b].requested = enqueued;
       end
     end
 
@@ -333,32 +323,44 @@ module afa_esched_flow
       decide_state.requested, decide_state.granted
   );
 
-  // Cut the credit to R - G when its idle part would pass the budget
+  // Cut the credit to R - G when its idle part would pass the budget. The headroom already
+  // counts every grant decided two or more cycles ago, and the grant of the previous cycle is
+  // taken off here, so closely spaced grants cannot pass the budget together.
   assign over = decide_state.granted - decide_state.requested + COUNT_W'(CREDIT_UNITS);
-  assign decide_cut = (over != '0) && !over[COUNT_W-1] && (IDLE_W'(over) > headroom);
+  assign over_idle = (over != '0) && !over[COUNT_W-1];
+  assign room = (headroom > grant_idle) ? headroom - grant_idle : '0;
+  assign decide_cut = over_idle && (IDLE_W'(over) > room);
+  assign decide_idle = (decide_ok && over_idle && !decide_cut) ?
+      IDLE_W'(over) + IDLE_W'(MAX_PKT_UNITS) : '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) headroom <= '0;
-    else if (idle_total + IDLE_W'(MAX_PKT_UNITS) >= idle_budget) headroom <= '0;
-    else headroom <= idle_budget - idle_total - IDLE_W'(MAX_PKT_UNITS);
+    if (!rst_n) begin
+      budget_limit <= '0;
+      headroom <= '0;
+      grant_idle <= '0;
+    end else begin
+      budget_limit <= (idle_budget > IDLE_W'(MAX_PKT_UNITS)) ?
+          idle_budget - IDLE_W'(MAX_PKT_UNITS) : '0;
+      if (idle_total + grant_idle >= budget_limit) headroom <= '0;
+      else headroom <= budget_limit - idle_total - grant_idle;
+      grant_idle <= decide_valid ? decide_idle : '0;
+    end
   end
 
   always_ff @(posedge clk) begin
-    grant_flow      <= decide_flow;
-    grant_ok        <= decide_ok;
-    grant_cut       <= decide_cut;
-    grant_config    <= config_rdata[decide_bank];
-    grant_state     <= decide_state;
-    grant_newer_old <= !count_newer(decide_state.newer_time, age_limit);
+    grant_flow   <= decide_flow;
+    grant_ok     <= decide_ok;
+    grant_cut    <= decide_cut;
+    grant_config <= config_rdata[decide_bank];
+    grant_state  <= decide_state;
   end
 
   assign grant_bank = grant_flow[2:0];
 
   always_comb begin
-    grant_next = grant_state;
+    grant_next = roll_ticks(grant_state, tick);
     grant_next.granted = grant_cut ? grant_state.requested :
         grant_state.granted + COUNT_W'(CREDIT_UNITS);
-    grant_next = record_send(grant_next, now, grant_newer_old);
   end
 
   assign grant_live = grant_valid && grant_ok;
@@ -396,16 +398,16 @@ module afa_esched_flow
         idle_write[b]   <= 1'b0;
       end else begin
         bypass_valid[b] <= state_write[b];
-        idle_write[b]   <= sweep_done && state_write[b];
+        idle_write[b]   <= sweep_done && state_write[b] && !grant_here;
       end
     end
 
+    // A grant's own change of the sum is counted by grant_idle
     always_ff @(posedge clk) begin
       bypass_row[b]   <= write_row[b];
       bypass_state[b] <= state_wdata[b];
-      if (grant_here) idle_old[b] <= '{grant_state.requested, grant_state.granted};
-      else idle_old[b] <= '{current[b].requested, current[b].granted};
-      idle_new[b] <= '{state_wdata[b].requested, state_wdata[b].granted};
+      idle_old[b]     <= '{current[b].requested, current[b].granted};
+      idle_new[b]     <= '{state_wdata[b].requested, state_wdata[b].granted};
     end
   end
 
@@ -450,7 +452,7 @@ module afa_esched_flow
     end
   end
 
-  // Sum the idle credit changes over three stages
+  // Sum the status changes over three stages, grants join in one
   for (genvar b = 0; b < BANKS; b++) begin : g_idle
     always_ff @(posedge clk) begin
       if (!rst_n) idle_delta[b] <= '0;
@@ -469,9 +471,11 @@ module afa_esched_flow
     end else begin
       for (int i = 0; i < 4; i++) idle_pair[i] <= idle_delta[2*i] + idle_delta[2*i+1];
       idle_sum   <= idle_pair[0] + idle_pair[1] + idle_pair[2] + idle_pair[3];
-      idle_total <= idle_total + idle_sum;
+      idle_total <= idle_total + idle_sum + grant_idle;
     end
   end
+
+  assign idle_level = idle_total;
 
   // Report
   always_ff @(posedge clk) begin

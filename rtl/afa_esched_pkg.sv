@@ -15,15 +15,15 @@ package afa_esched_pkg;
     logic [ADAPTER_W-1:0] source;
   } afa_flow_config_t;
 
-  // Flow state, with the last two credit checkpoints for the resend rule
+  // Flow state, with G as it stood at the start of the last three ticks for the resend rule
   typedef struct packed {
     logic [COUNT_W-1:0]   requested;
     logic [COUNT_W-1:0]   granted;
     logic [SESSION_W-1:0] session;
-    logic [COUNT_W-1:0]   older_granted;
-    logic [TIME_W-1:0]    older_time;
-    logic [COUNT_W-1:0]   newer_granted;
-    logic [TIME_W-1:0]    newer_time;
+    logic [TIME_W-1:0]    tick;
+    logic [COUNT_W-1:0]   granted_at_tick;
+    logic [COUNT_W-1:0]   granted_at_previous;
+    logic [COUNT_W-1:0]   granted_at_earlier;
   } afa_flow_state_t;
 
   // Credit entries for one source
@@ -44,17 +44,27 @@ package afa_esched_pkg;
     return '0;
   endfunction
 
-  // Record the G just sent, and keep the previous one once it is a refresh period old
-  function automatic afa_flow_state_t record_send(
-      input afa_flow_state_t state, input logic [TIME_W-1:0] now, input logic promote);
+  // Move the tick checkpoints to the current tick, G has not changed since the stored tick
+  function automatic afa_flow_state_t roll_ticks(input afa_flow_state_t state,
+                                                 input logic [TIME_W-1:0] tick);
     afa_flow_state_t next;
+    logic [TIME_W-1:0] elapsed;
     next = state;
-    if (promote) begin
-      next.older_granted = state.newer_granted;
-      next.older_time    = state.newer_time;
+    elapsed = tick - state.tick;
+    if (elapsed >= TIME_W'(3)) begin
+      next.granted_at_tick     = state.granted;
+      next.granted_at_previous = state.granted;
+      next.granted_at_earlier  = state.granted;
+    end else if (elapsed == TIME_W'(2)) begin
+      next.granted_at_tick     = state.granted;
+      next.granted_at_previous = state.granted;
+      next.granted_at_earlier  = state.granted_at_tick;
+    end else if (elapsed == TIME_W'(1)) begin
+      next.granted_at_tick     = state.granted;
+      next.granted_at_previous = state.granted_at_tick;
+      next.granted_at_earlier  = state.granted_at_previous;
     end
-    next.newer_granted = state.granted;
-    next.newer_time    = now;
+    next.tick = tick;
     return next;
   endfunction
 

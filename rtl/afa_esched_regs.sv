@@ -13,6 +13,7 @@ module afa_esched_regs
     input  logic           [         3:0]       resends,
     input  logic                                granted,
     input  logic                                cut,
+    input  logic           [  IDLE_W-1:0]       idle_level,
     input  logic                                cell_sent,
     output logic           [  IDLE_W-1:0]       idle_budget,
     output logic           [        31:0]       class_weight,
@@ -37,13 +38,18 @@ module afa_esched_regs
     REG_CREDITS_SENT = 16'h010,
     REG_CREDIT_CELLS = 16'h011,
     REG_RESENDS      = 16'h012,
-    REG_ADOPTIONS    = 16'h013
+    REG_ADOPTIONS    = 16'h013,
+    REG_IDLE_TOTAL   = 16'h014,
+    REG_IDLE_PEAK    = 16'h015,
+    REG_BUDGET_CUTS  = 16'h016
   } esched_reg_e;
 
   logic [31:0] credits_sent;
   logic [31:0] credit_cells;
   logic [31:0] resend_count;
   logic [31:0] adoption_count;
+  logic [31:0] cut_count;
+  logic [IDLE_W-1:0] idle_peak;
   logic flow_access;
   logic rate_access;
   logic [PORT_INDEX_W-1:0] rate_port;
@@ -68,6 +74,9 @@ module afa_esched_regs
         REG_CREDIT_CELLS: read_value = credit_cells;
         REG_RESENDS:      read_value = resend_count;
         REG_ADOPTIONS:    read_value = adoption_count;
+        REG_IDLE_TOTAL:   read_value = 32'(idle_level);
+        REG_IDLE_PEAK:    read_value = 32'(idle_peak);
+        REG_BUDGET_CUTS:  read_value = cut_count;
         default:          read_value = '0;
       endcase
     end
@@ -120,8 +129,12 @@ module afa_esched_regs
       credit_cells   <= '0;
       resend_count   <= '0;
       adoption_count <= '0;
+      cut_count      <= '0;
+      idle_peak      <= '0;
       events         <= '0;
     end else begin
+      cut_count <= cut_count + 32'(cut);
+      if (idle_level > idle_peak) idle_peak <= idle_level;
       credits_sent   <= credits_sent + 32'(granted);
       credit_cells   <= credit_cells + 32'(cell_sent);
       resend_count   <= resend_count + 32'(resends);

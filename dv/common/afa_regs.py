@@ -38,6 +38,7 @@ CSR_REACH_TIMEOUT = address(WIN_CSR, 0x00D)
 CSR_AGE_OUT = address(WIN_CSR, 0x00E)
 CSR_QUIET_CYCLES = address(WIN_CSR, 0x00F)
 CSR_PACK_HOLD = address(WIN_CSR, 0x010)
+CSR_IDLE_FORFEIT = address(WIN_CSR, 0x011)
 CSR_IRQ_STATUS0 = address(WIN_CSR, 0x014)
 CSR_IRQ_STATUS1 = address(WIN_CSR, 0x015)
 CSR_IRQ_MASK0 = address(WIN_CSR, 0x016)
@@ -89,6 +90,8 @@ IBUF_POINTER_REPAIRED = address(WIN_IBUF, 0x012)
 # Window 3, afa_req
 REQ_STATUS_SENT = address(WIN_REQ, 0x000)
 REQ_PRIORITY_SENT = address(WIN_REQ, 0x001)
+REQ_FORFEIT_REQUESTS = address(WIN_REQ, 0x002)
+REQ_FORFEITS_DEFERRED = address(WIN_REQ, 0x003)
 
 
 def group_address(group):
@@ -103,6 +106,9 @@ ISCHED_CREDITS_ACCEPTED = address(WIN_ISCHED, 0x011)
 ISCHED_CREDITS_IGNORED = address(WIN_ISCHED, 0x012)
 ISCHED_FLUSHES = address(WIN_ISCHED, 0x013)
 ISCHED_ABANDONED_CELLS = address(WIN_ISCHED, 0x014)
+ISCHED_FORFEITS = address(WIN_ISCHED, 0x015)
+ISCHED_FORFEITS_CANCELLED = address(WIN_ISCHED, 0x016)
+ISCHED_FORFEITED_UNITS = address(WIN_ISCHED, 0x017)
 
 
 def credit_address(voq):
@@ -167,6 +173,9 @@ ESCHED_CREDITS_SENT = address(WIN_ESCHED, 0x010)
 ESCHED_CREDIT_CELLS = address(WIN_ESCHED, 0x011)
 ESCHED_RESENDS = address(WIN_ESCHED, 0x012)
 ESCHED_ADOPTIONS = address(WIN_ESCHED, 0x013)
+ESCHED_IDLE_TOTAL = address(WIN_ESCHED, 0x014)
+ESCHED_IDLE_PEAK = address(WIN_ESCHED, 0x015)
+ESCHED_BUDGET_CUTS = address(WIN_ESCHED, 0x016)
 
 
 def flow_address(flow):
@@ -212,6 +221,12 @@ COUNTERS = {
     "credit_cells": ESCHED_CREDIT_CELLS,
     "resends": ESCHED_RESENDS,
     "adoptions": ESCHED_ADOPTIONS,
+    "forfeit_requests": REQ_FORFEIT_REQUESTS,
+    "forfeits": ISCHED_FORFEITS,
+    "forfeits_cancelled": ISCHED_FORFEITS_CANCELLED,
+    "forfeited_units": ISCHED_FORFEITED_UNITS,
+    "idle_peak": ESCHED_IDLE_PEAK,
+    "budget_cuts": ESCHED_BUDGET_CUTS,
 }
 
 # Packet-level drops that the ingress and egress count

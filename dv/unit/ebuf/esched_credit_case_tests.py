@@ -2,7 +2,8 @@
 
 import cocotb
 
-from esched_tests import ADOPTIONS, CREDIT_UNITS, RESENDS, SHAPER_RATE, EschedEnv
+from esched_tests import (ADOPTIONS, BUDGET_CUTS, CREDIT_UNITS, IDLE_BUDGET, IDLE_TOTAL,
+                          MAX_PKT_UNITS, REFRESH, RESENDS, SHAPER_RATE, EschedEnv)
 
 COUNT_MOD = 1 << 24
 HALF = 1 << 23
@@ -139,3 +140,113 @@ async def credit_echo_per_flow(dut):
     assert source.credit.get(0, 0) == 0, "source took a credit of the previous session"
     assert source.credit.get(8) == CREDIT_UNITS
     assert source.ignored == 1
+
+
+async def idle_flows(env, flows, budget):
+    """Configure flows on port 0 at full rate, one class each, under an idle budget."""
+    for index, flow in enumerate(flows):
+        await env.add_flow(flow, SOURCE, flow, 0, index)
+    await env.reg_access(SHAPER_RATE + 0, 65535)
+    await env.reg_access(IDLE_BUDGET, budget)
+    env.dut.running.value = 1
+
+
+async def status(env, flow, enqueued, credit):
+    """Status of one flow from the source, in session 5."""
+    await env.send_status(SOURCE, flow, 5, [(enqueued, credit)] + EMPTY_ENTRIES)
+    await env.clocks(30)
+
+
+def last_grant(env, flow):
+    sent = env.grants(flow)
+    return sent[-1][1] if sent else None
+
+
+@cocotb.test()
+async def credit_idle_never_returned(dut):
+    """Idle credit held by quiet flows blocks a new flow until their statuses show E equal to C."""
+    env = EschedEnv(dut, "idle-never-returned")
+    await env.start()
+    quiet_a, quiet_b, active = 0, 8, 16
+    per_flow = 24 + MAX_PKT_UNITS
+    await idle_flows(env, (quiet_a, quiet_b, active), 2 * per_flow + 50)
+
+    # Two flows ask for 8 units each and keep 24 units of idle credit
+    await status(env, quiet_a, 108, 100)
+    await status(env, quiet_b, 208, 200)
+    assert (last_grant(env, quiet_a), last_grant(env, quiet_b)) == (132, 232)
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 2 * per_flow)
+
+    # A third flow is cut to its request while the budget is held
+    await status(env, active, 308, 300)
+    assert last_grant(env, active) == 308, f"active flow G {last_grant(env, active)}"
+
+    # One period short of the forfeit the quiet flows still show C above E
+    await status(env, quiet_a, 108, 132)
+    await status(env, quiet_b, 208, 232)
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 2 * per_flow)
+    await status(env, active, 316, 308)
+    assert last_grant(env, active) == 316, "grant not cut while the budget is held"
+
+    # At the forfeit their statuses show E equal to C and the budget is free again
+    await status(env, quiet_a, 132, 132)
+    await status(env, quiet_b, 232, 232)
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 0)
+    await status(env, active, 324, 316)
+    assert last_grant(env, active) == 348, f"active flow G {last_grant(env, active)}"
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", per_flow)
+    await expect_register(env, BUDGET_CUTS, "BUDGET_CUTS", 2)
+    await expect_register(env, RESENDS, "RESENDS", 0)
+
+
+@cocotb.test()
+async def credit_forfeit_status_lost(dut):
+    """A lost status after a forfeit keeps the budget held until the status is repeated."""
+    env = EschedEnv(dut, "forfeit-status-lost")
+    await env.start()
+    quiet, active = 0, 8
+    per_flow = 24 + MAX_PKT_UNITS
+    await idle_flows(env, (quiet, active), per_flow + 20)
+    await status(env, quiet, 108, 100)
+    assert last_grant(env, quiet) == 132
+
+    # The status that shows the forfeit (E 132, C 132) is lost, so the budget stays held
+    await status(env, active, 308, 300)
+    assert last_grant(env, active) == 308, "grant not cut while the quiet flow holds the budget"
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", per_flow)
+
+    # The status repeated IDLE_FORFEIT periods later frees it
+    await env.clocks(2 * REFRESH)
+    await status(env, quiet, 132, 132)
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 0)
+    await status(env, active, 316, 308)
+    assert last_grant(env, active) == 340, f"active flow G {last_grant(env, active)}"
+
+
+@cocotb.test()
+async def credit_forfeit_races(dut):
+    """Statuses of the forfeit races as the egress sees them: a credit in flight, an enqueue."""
+    env = EschedEnv(dut, "forfeit-races")
+    await env.start()
+    flow = 0
+    per_flow = 24 + MAX_PKT_UNITS
+    await idle_flows(env, (flow,), 4 * per_flow)
+    await status(env, flow, 108, 100)
+    assert last_grant(env, flow) == 132
+
+    # While the credit is in flight the source has nothing to forfeit and the idle credit stays
+    await status(env, flow, 108, 100)
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", per_flow)
+    await expect_register(env, RESENDS, "RESENDS", 0)
+
+    # The credit lands and is forfeited, then a cell enqueued after the forfeit asks for a grant
+    await status(env, flow, 132, 132)
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 0)
+    await status(env, flow, 133, 132)
+    assert last_grant(env, flow) == 164, f"G {last_grant(env, flow)}"
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 31 + MAX_PKT_UNITS)
+
+    # An enqueue that beat the forfeit leaves C above E, which is held as idle credit as before
+    await status(env, flow, 133, 164)
+    await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 31 + MAX_PKT_UNITS)
+    await expect_register(env, ADOPTIONS, "ADOPTIONS", 1)

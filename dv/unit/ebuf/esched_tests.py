@@ -19,12 +19,17 @@ CREDITS_SENT = 0x010
 CREDIT_CELLS = 0x011
 RESENDS = 0x012
 ADOPTIONS = 0x013
+IDLE_TOTAL = 0x014
+IDLE_PEAK = 0x015
+BUDGET_CUTS = 0x016
 FLOW = 0x1000
 SHAPER_RATE = 0x2000
 
 ADAPTER_ID = 7
 SESSION = 0x35
 REFRESH = 425
+TICK = (REFRESH + 1) // 2
+MAX_PKT_UNITS = 144
 
 
 def field(value, lsb, width):
@@ -261,8 +266,8 @@ async def resend_after_lost_credit(dut):
     assert len(env.grants(300)) == 1, "resent a credit still in flight"
     assert await env.reg_access(RESENDS) == 0
 
-    # The credit was lost: a status a refresh period later still shows the old C
-    while env.cycle < sent_at + REFRESH + 50:
+    # The credit was lost: a status one and a half refresh periods later still shows the old C
+    while env.cycle < sent_at + 3 * TICK + 50:
         await env.clocks(10)
     await env.send_status(2, 24, 0x50, entries)
     await env.clocks(100)
@@ -330,3 +335,103 @@ async def statuses_during_grants(dut):
     dut._log.info("%d credit cells, %d resends, %d adoptions", len(env.cells), resends, adoptions)
     assert resends == 0, "credit resent without loss"
     assert adoptions == 32
+
+
+@cocotb.test()
+async def idle_budget_many_flows(dut):
+    """Sixteen flows whose last grants fall in consecutive cycles stay within the idle budget."""
+    env = EschedEnv(dut, "idle-many")
+    await env.start()
+    flows = list(range(32, 48))
+    for index, flow in enumerate(flows):
+        await env.add_flow(flow, 9, 200 + index, index % 4, index // 4)
+    for port in range(4):
+        await env.reg_access(SHAPER_RATE + port, 65535)
+    budget = 400
+    await env.reg_access(IDLE_BUDGET, budget)
+
+    # Every flow asks for 8 units, so each full credit leaves 24 + 144 units of idle credit
+    await env.send_status(9, 32, 0x44, [(5000 + 8, 5000)] * 8)
+    await env.send_status(9, 40, 0x44, [(5000 + 8, 5000)] * 8)
+    await env.clocks(20)
+    dut.running.value = 1
+    await env.clocks(200)
+
+    # Check how many flows kept idle credit and that the sum never passed the budget
+    cycles = sorted(env.grants(200 + i)[-1][0] for i in range(len(flows)))
+    final = [env.grants(200 + i)[-1][1] - 5000 for i in range(len(flows))]
+    dut._log.info("credit cells at cycles %s", cycles)
+    dut._log.info("credit over the last status per flow: %s", final)
+    per_flow = 24 + MAX_PKT_UNITS
+    fits = budget // per_flow
+    assert sorted(final) == [8] * (len(flows) - fits) + [32] * fits, \
+        f"{final.count(32)} flows kept idle credit, {fits} fit in {budget}"
+    total = await env.reg_access(IDLE_TOTAL)
+    peak = await env.reg_access(IDLE_PEAK)
+    cuts = await env.reg_access(BUDGET_CUTS)
+    dut._log.info("IDLE_TOTAL %d, IDLE_PEAK %d, BUDGET_CUTS %d", total, peak, cuts)
+    assert total == fits * per_flow
+    assert peak <= budget, f"idle credit reached {peak} against a budget of {budget}"
+    assert cuts == len(flows) - fits
+
+
+@cocotb.test()
+async def resend_limits(dut):
+    """No resend for a credit sent less than a refresh period ago, always one after 1.5 periods."""
+    env = EschedEnv(dut, "resend-limits")
+    await env.start()
+    await env.add_flow(24, 2, 300, 3, 1)
+    await env.reg_access(SHAPER_RATE + 3, 20000)
+    entries = [(7000 + 32, 7000)] + [(0, 0)] * 7
+    await env.send_status(2, 24, 0x50, entries)
+    dut.running.value = 1
+    await env.clocks(100)
+    assert [g for _, g in env.grants(300)] == [7032]
+    sent_at = env.grants(300)[0][0]
+
+    # A status just short of one refresh period after the lost credit
+    await env.clocks(sent_at + REFRESH - 20 - env.cycle)
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(20)
+    assert len(env.grants(300)) == 1, "resent a credit sent less than a refresh period ago"
+
+    # A status one and a half refresh periods after it
+    await env.clocks(sent_at + 3 * TICK + 5 - env.cycle)
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(50)
+    assert [g for _, g in env.grants(300)] == [7032, 7032], "lost credit not resent"
+    assert await env.reg_access(RESENDS) == 1
+
+
+@cocotb.test()
+async def resend_after_two_lost_credits(dut):
+    """The first of two lost credits is resent on its own age, not on the age of the second."""
+    env = EschedEnv(dut, "resend-two-lost")
+    await env.start()
+    await env.add_flow(24, 2, 300, 3, 1)
+    await env.reg_access(SHAPER_RATE + 3, 218)
+    entries = [(7000 + 64, 7000)] + [(0, 0)] * 7
+    await env.send_status(2, 24, 0x50, entries)
+    dut.running.value = 1
+    while len(env.grants(300)) < 2:
+        await env.clocks(10)
+    (first, g1), (second, g2) = env.grants(300)
+    dut._log.info("credits G %d at cycle %d and G %d at cycle %d, both lost", g1, first, g2, second)
+    assert (g1, g2) == (7032, 7064)
+    assert REFRESH // 2 + 10 < second - first < REFRESH, "the case needs grants 0.5 to 1 period apart"
+
+    # Within a refresh period of the first credit nothing is resent
+    await env.clocks(first + REFRESH - 20 - env.cycle)
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(20)
+    assert len(env.grants(300)) == 2, "resent a credit sent less than a refresh period ago"
+
+    # 1.5 periods after the first credit, still less than one after the second
+    await env.clocks(first + 3 * TICK + 5 - env.cycle)
+    assert env.cycle < second + REFRESH
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(50)
+    sent = [g for _, g in env.grants(300)]
+    dut._log.info("G sent: %s", sent)
+    assert sent == [7032, 7064, 7064], "first lost credit not resent within the rule"
+    assert await env.reg_access(RESENDS) == 1
