@@ -217,15 +217,18 @@ The idle credit of a VOQ that stays empty returns to the budget within (N + 9) r
 the later of its last enqueue and its last accepted credit, plus the one-way fabric delay of the
 status. Each lost status adds N periods. The 9 periods are: one until the first visit after the
 enqueue, up to seven for the other VOQs of its group, and one to send the group after the forfeit.
+With the default N of 8 and a refresh period of 1 us that is 17 us.
 
 In the RTL the forfeited total F of each VOQ is held by ``afa_isched`` beside C. The start rule uses
 C − F wherever it uses C, and ``afa_req`` reports E + F in status cells, which is the same as
 advancing E and Q by F. C stays the cumulative grant, so credit cells are compared with it as
 before. ``afa_req`` asks for a forfeit with the E it read for the dormant visit, and ``afa_isched``
-applies it in its credit lane within four cycles. Any enqueue of the VOQ seen from the read of E to
-that write cancels it, so every start decided before the write only used cells already counted in
-that E, and those are covered by C − F afterwards as well. ``afa_isched`` returns the new F to
-``afa_req`` with the C of the VOQ on ``cevt``.
+writes it in its credit lane two cycles after the decision, ahead of flushes and credit entries.
+Any enqueue of the VOQ from the cycle after the one whose E was read up to that write cancels it,
+so every start decided before the write only used cells already counted in that E, and those are
+covered by C − F afterwards as well. A start of a later cell is decided at least six cycles after
+its enqueue and reads C − F after the write. ``afa_isched`` returns the new F to ``afa_req`` with
+the C of the VOQ on ``cevt``.
 
 Resets
 ~~~~~~
@@ -337,8 +340,9 @@ finish within 300 seconds.
 ``credit_msg.m`` is the message model. One source with one or two VOQs sends status cells to one
 destination with one flow per VOQ, and the destination sends credit cells back. It models the
 enqueue of packets cell by cell, the start rule with the idle start, dequeue, the status triggers,
-adoption, grants with the idle budget, packing with the session echo, the resend rule, core resets
-of either adapter with the quiet period, and an APB reset. The fabric holds a bounded number of
+adoption, grants with the idle budget, packing with the session echo, the resend rule, the forfeit
+of idle credit with its repeated status, core resets of either adapter with the quiet period, and
+an APB reset. The fabric holds a bounded number of
 cells, and can lose, delay and reorder them until losses and resets stop.
 
 ``isched_pipe.m`` is the pipeline model. It clocks the read, compute and write stages of the pick
@@ -359,6 +363,8 @@ The models check:
 * no starvation: in the message model, from every reachable state, once losses and resets stop,
   a state with every VOQ drained is reachable (rumur ``liveness``); in the pipeline model every VOQ
   drains within 24 cycles under a fair schedule once losses and new packets stop;
+* idle credit returns: in the message model, from every reachable state, once losses and resets
+  stop, a state is reachable with every VOQ drained and no idle credit charged against the budget;
 * in the pipeline, no second pick of a cell already taken, no pick of a cell not yet enqueued, no
   start without credit outside the idle start, no interleaving of two packets in a stream, and no
   C that moves backwards.
@@ -406,8 +412,13 @@ What the models leave out
 * Status groups of one VOQ, and credit cells of at most two entries.
 * Refresh timing is reduced to one flag per flow that records whether G has been unchanged for a
   refresh period since it was sent. The model resends no earlier than the rule does.
-* The idle sum is exact. A sum a few cycles old, which lets closely spaced grants pass the budget by
-  their own idle credit, is not covered.
+* The idle sum is exact, as the RTL's is for grants. The RTL adds a status change to the sum six
+  cycles late, which only lowers it except by adoption, and this delay is not modelled.
+* Dormancy is not counted. A VOQ with no open packet may forfeit at any time, and may send its
+  status at any time, which covers every forfeit and repeat the RTL can make. The request from
+  ``afa_req`` to ``afa_isched`` and its cancellation by an enqueue are not modelled. The argument in
+  `Idle credit reclaim`_ and the ``isched`` case ``forfeit_enqueue_race`` cover them, and the
+  pipeline model has no forfeit write.
 * Counts of 3 and 4 bits with bounded fabric delay: no message falls more than 2 units (1 in
   ``msg_pair``) behind Q, which stands for the 24-bit counts that no real delay can wrap.
 * Sessions are abstract values. A reset takes a session that no cell, flow or adapter still holds,
@@ -423,9 +434,15 @@ What the models leave out
 Decisions made for the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A core reset clears E, Q and C to 0, and ``afa_req`` starts with no changed group, so a VOQ that
-  stays empty sends no status after a reset. Its flow keeps the old state until the VOQ is next
-  backlogged, and its credits echo the old session and are ignored.
+* A core reset clears E, Q and C to 0, and ``afa_req`` starts with no changed group. A VOQ that
+  stays empty sends its group only at its dormant visits. Until then its flow keeps the old state,
+  and its credits echo the old session and are ignored. With ``IDLE_FORFEIT`` at 0 it sends none.
+* The forfeit takes C − E, not C − Q. For an empty VOQ the two are equal, and a VOQ that still holds
+  a backlog it cannot send (its destination unreachable, say) keeps exactly the credit for it.
+* A VOQ with an open packet never forfeits, so a started packet never loses the credit it was
+  started on. The ingress has at most one packet open, so ``afa_req`` keeps one register for it.
+* The repeated status is what makes idle credit return under loss. Without it, one lost status
+  after a forfeit leaves the flow charged for good, which ``cx_forfeit_no_repeat`` shows.
 * The quiet period is taken as: an adapter that was reset sends nothing until every cell it sent
   before the reset has been delivered or lost.
 * The bound checked is the one stated, the backlog plus one credit. The grant rule alone would
@@ -487,3 +504,13 @@ class.
      - ``cx_lock_in_write``
      - two packets interleave in a stream
      - ``dv/unit/isched/credit_case_tests.py``, test ``credit_pipe_stream_lock``
+   * - ``credit_idle_never_returned``
+     - ``cx_no_forfeit``
+     - idle credit returns (liveness)
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_idle_never_returned``; the
+       source side in ``dv/unit/req/req_tests.py``, test ``dormancy_boundary``
+   * - ``credit_forfeit_status_lost``
+     - ``cx_forfeit_no_repeat``
+     - idle credit returns (liveness)
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_forfeit_status_lost``; the
+       repeat in ``dv/unit/req/req_tests.py``, test ``forfeit_status_repeated``

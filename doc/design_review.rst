@@ -114,3 +114,18 @@ The last column names the test or run that covers each finding. Where a case is 
      - After a timeout with nothing held, the context resynchronized on the first start of packet to arrive, so a packet overtaken by a faster path was dropped as a duplicate.
      - The context keeps its expected sequence number after a timeout and expects 0 after a seen sender reset. Where neither is known it holds arrivals for the maximum skew and begins at the lowest start of packet.
      - ``reorder`` unit ``peer_reset_overtake``
+   * - R6
+     - high
+     - Sixty-four VOQs each sent one packet and went quiet. Each kept up to 31 units of idle credit plus its 144-unit overdraft allowance, the budget was used up for good, and after that no empty VOQ held credit, so the 48-cycle ingress latency held only on a fresh system.
+     - A VOQ quiet for ``IDLE_FORFEIT`` refresh periods with no open packet forfeits C − E by advancing E and Q to C, so its next status settles the flow. An enqueue between the read of E and the write of the forfeit cancels it, and a dormant VOQ sends its group every ``IDLE_FORFEIT`` periods, which repeats a lost status.
+     - ``req`` unit ``dormancy_boundary``, ``forfeit_races``, ``forfeit_status_repeated`` and ``no_forfeit_while_open``; ``isched`` credit cases ``forfeit_surplus_returned``, ``forfeit_enqueue_race`` and ``forfeit_then_credit_in_flight``; ``esched`` credit cases ``credit_idle_never_returned``, ``credit_forfeit_status_lost`` and ``credit_forfeit_races``; ``make model`` (``cx_no_forfeit``, ``cx_forfeit_no_repeat``). The top-level test of 64 quiet VOQs is not yet written.
+   * - R7
+     - medium
+     - The idle budget was checked against a sum about six cycles old. Sixteen flows whose last grants fell in consecutive cycles under a budget of 400 units left eight of them with idle credit, 1,344 units.
+     - Each grant's idle credit joins the sum the cycle after its decision and the previous cycle's grant is taken off the headroom, so no grant raises the sum above the budget. Only adoption after a destination reset or a ``FLOW`` write can.
+     - ``esched`` unit ``idle_budget_many_flows`` (``IDLE_PEAK`` within ``IDLE_BUDGET``)
+   * - R8
+     - medium
+     - Two credits sent 300 cycles apart were both lost. The resend rule kept only the newest send time once a second credit followed within a refresh period, so the first loss was not resent until a period after the second credit.
+     - Each flow keeps G at the start of the last three half-period ticks, and a status resends when its C is older than G two ticks back. A lost credit is resent by the first status 1.5 refresh periods after it was sent, however many credits followed it.
+     - ``esched`` unit ``resend_limits`` and ``resend_after_two_lost_credits``

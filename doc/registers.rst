@@ -74,7 +74,7 @@ Window 0, afa_csr
    * - ``0x011``
      - ``IDLE_FORFEIT``
      - [7:0] refresh periods a VOQ stays quiet before it forfeits its idle credit, 0 never,
-       default 4
+       default 8
    * - ``0x014``
      - ``IRQ_STATUS0``
      - W1C, bit 4*(w-1)+i = events_<unit of window w>[i] for windows 1..8

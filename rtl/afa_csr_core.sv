@@ -296,7 +296,7 @@ module afa_csr_core
       age_out_cycles       <= 24'd42500;
       quiet_cycles         <= 20'd1700;
       pack_hold_cycles     <= 4'd2;
-      idle_forfeit         <= 8'd4;
+      idle_forfeit         <= 8'd8;
       irq_mask0            <= '0;
       irq_mask1            <= '0;
       inject_target        <= INJECT_NONE;

@@ -81,7 +81,7 @@
 #define AFA_DEFAULT_AGE_OUT       42500u
 #define AFA_DEFAULT_QUIET         1700u
 #define AFA_DEFAULT_PACK_HOLD     2u
-#define AFA_DEFAULT_IDLE_FORFEIT  4u
+#define AFA_DEFAULT_IDLE_FORFEIT  8u
 
 /* Injection targets */
 #define AFA_INJECT_NONE       0u

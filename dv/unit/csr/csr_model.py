@@ -18,7 +18,7 @@ CORE_REGISTERS = {
     0x00E: ("AGE_OUT", 42500, 0xFFFFFF),
     0x00F: ("QUIET_CYCLES", 1700, 0xFFFFF),
     0x010: ("PACK_HOLD", 2, 0xF),
-    0x011: ("IDLE_FORFEIT", 4, 0xFF),
+    0x011: ("IDLE_FORFEIT", 8, 0xFF),
     0x016: ("IRQ_MASK0", 0, 0xFFFFFFFF),
     0x017: ("IRQ_MASK1", 0, 0xFF),
     0x018: ("INJECT", 0, 0xF),
