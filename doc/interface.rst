@@ -387,7 +387,8 @@ Status cell (``cell_type`` 3), sent by the source adapter to the destination of 
      - 0
    * - [32+48i+23 : 32+48i]
      - E\ :sub:`i`
-     - cumulative enqueued count of VOQ ``first_voq`` + i, for i = 0 to 7
+     - cumulative enqueued count of VOQ ``first_voq`` + i, for i = 0 to 7, advanced by any idle
+       credit the VOQ forfeited (see the credit section)
    * - [32+48i+47 : 32+48i+24]
      - C\ :sub:`i`
      - cumulative credit count of the same VOQ

@@ -246,6 +246,8 @@ module afa_esched_flow
     logic [COUNT_W-1:0] credit;
     logic unsynced;
     afa_flow_state_t rolled;
+    logic [TIME_W-1:0] elapsed;
+    logic [3:0] ahead;
     logic backlog;
 
     assign offset = 3'(b) - apply_first[2:0];
@@ -265,13 +267,18 @@ module afa_esched_flow
         credit, current[b].granted
     );
 
-    // Compare C with G as it stood at the start of the tick before the previous one
+    // Compare C with G as it stood at the start of the tick before the previous one. Each stored
+    // value is compared at once and the tick count picks the result, to keep one adder deep.
     assign rolled = roll_ticks(current[b], tick);
+    assign elapsed = tick - current[b].tick;
+    assign ahead[0] = count_newer(current[b].granted_at_earlier, credit);
+    assign ahead[1] = count_newer(current[b].granted_at_previous, credit);
+    assign ahead[2] = count_newer(current[b].granted_at_tick, credit);
+    assign ahead[3] = count_newer(current[b].granted, credit);
 
     assign lane_adopt[b] = lane_ok[b] && unsynced;
-    assign lane_resend[b] = lane_ok[b] && !unsynced && count_newer(
-        rolled.granted_at_earlier, credit
-    );
+    assign lane_resend[b] = lane_ok[b] && !unsynced
+        && ahead[(elapsed >= TIME_W'(3)) ? 2'd3 : 2'(elapsed)];
 
     always_comb begin
       applied[b] = rolled;

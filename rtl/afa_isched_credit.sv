@@ -92,6 +92,11 @@ module afa_isched_credit
   lane_entry_t stage1_old;
   logic [COUNT_W-1:0] stage1_usable;
   logic [COUNT_W-1:0] stage1_flush_target;
+  logic [COUNT_W-1:0] stage1_accept_usable;
+  logic [COUNT_W-1:0] stage1_surplus;
+  logic [COUNT_W-1:0] stage1_behind;
+  logic stage1_has_surplus;
+  logic stage1_raise;
   logic stage1_write;
   lane_entry_t stage1_new;
   logic [COUNT_W-1:0] stage1_new_usable;
@@ -260,23 +265,36 @@ module afa_isched_credit
     else stage1_old = '0;
   end
 
+  // Work out every candidate value side by side, each within one adder of the bypass
   assign stage1_usable = stage1_old.credit - stage1_old.forfeited;
   assign stage1_flush_target = stage1_value + stage1_old.forfeited;
+  assign stage1_accept_usable = stage1_value - stage1_old.forfeited;
+  assign stage1_surplus = stage1_old.credit - stage1_old.forfeited - stage1_value;
+  assign stage1_behind = stage1_value + stage1_old.forfeited - stage1_old.credit;
+  assign stage1_has_surplus = stage1_surplus != '0 && !stage1_surplus[COUNT_W-1];
+  assign stage1_raise = stage1_behind != '0 && !stage1_behind[COUNT_W-1];
 
   // Apply a newer G, raise C to E + F on a flush, or forfeit the credit beyond E
   always_comb begin
     stage1_accept = stage1_valid && !stage1_flush && !stage1_forfeit && stage1_take &&
         count_newer(stage1_value, stage1_old.credit);
     stage1_forfeit_apply = stage1_valid && stage1_forfeit && !stage1_cancel
-        && !(enqueue_valid && enqueue_voq == stage1_voq)
-        && count_newer(stage1_usable, stage1_value);
+        && !(enqueue_valid && enqueue_voq == stage1_voq) && stage1_has_surplus;
     stage1_write = stage1_accept || stage1_forfeit_apply || (stage1_valid && stage1_flush);
     stage1_new = stage1_old;
-    if (stage1_accept) stage1_new.credit = stage1_value;
-    if (stage1_flush && count_newer(stage1_flush_target, stage1_old.credit))
+    stage1_new_usable = stage1_usable;
+    if (stage1_accept) begin
+      stage1_new.credit = stage1_value;
+      stage1_new_usable = stage1_accept_usable;
+    end
+    if (stage1_flush && stage1_raise) begin
       stage1_new.credit = stage1_flush_target;
-    if (stage1_forfeit_apply) stage1_new.forfeited = stage1_old.credit - stage1_value;
-    stage1_new_usable = stage1_new.credit - stage1_new.forfeited;
+      stage1_new_usable = stage1_value;
+    end
+    if (stage1_forfeit_apply) begin
+      stage1_new.forfeited = stage1_old.credit - stage1_value;
+      stage1_new_usable = stage1_value;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -299,9 +317,8 @@ module afa_isched_credit
       ignored <= stage1_valid && !stage1_flush && !stage1_forfeit && !stage1_accept;
       session_mismatch <= stage0_entry && !held_session_ok;
       forfeit_applied <= stage1_forfeit_apply;
-      forfeit_cancelled <= stage1_valid && stage1_forfeit && !stage1_forfeit_apply && count_newer(
-          stage1_usable, stage1_value
-      );
+      forfeit_cancelled <= stage1_valid && stage1_forfeit && !stage1_forfeit_apply
+          && stage1_has_surplus;
     end
   end
 
@@ -312,7 +329,7 @@ module afa_isched_credit
     cevt.voq <= VOQ_W'(stage1_voq);
     cevt.credit <= stage1_new.credit;
     cevt.forfeited <= stage1_new.forfeited;
-    forfeit_units <= stage1_usable - stage1_value;
+    forfeit_units <= stage1_surplus;
     wake_voq <= stage1_voq;
   end
 

@@ -105,12 +105,19 @@ module afa_req
   logic [GROUPS-1:0] dormant_written;
   logic open_valid;
   logic [VOQ_IW-1:0] open_voq;
-  logic last_enqueue_valid;
-  logic [VOQ_IW-1:0] last_enqueue_voq;
+  logic [1:0] last_enqueue_valid;
+  logic [1:0][VOQ_IW-1:0] last_enqueue_voq;
   logic visit_valid;
   logic [GROUP_IW-1:0] visit_group;
   logic [7:0] visit_touched;
+  logic decide_valid;
+  logic [GROUP_IW-1:0] decide_group;
+  logic [7:0] decide_touched;
+  logic decide_built;
+  logic [7:0] decide_surplus;
+  logic [7:0][COUNT_W-1:0] decide_enqueued;
   logic [7:0][DORMANT_W-1:0] dormant_rdata;
+  logic [7:0][DORMANT_W-1:0] decide_rdata;
   logic [7:0][DORMANT_W-1:0] dormant_old;
   logic [7:0][DORMANT_W-1:0] dormant_advanced;
   logic [7:0][DORMANT_W-1:0] dormant_new;
@@ -243,20 +250,20 @@ module afa_req
     end
   end
 
-  // Track the one packet the ingress can have open
+  // Track the one packet the ingress can have open, and the last two enqueues
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_valid <= 1'b0;
-      last_enqueue_valid <= 1'b0;
+      last_enqueue_valid <= '0;
     end else begin
-      last_enqueue_valid <= enqueue_valid;
+      last_enqueue_valid <= {last_enqueue_valid[0], enqueue_valid};
       if (enqueue_valid && !enqueue_eop) open_valid <= 1'b1;
       else if (enqueue_valid && enqueue_voq == open_voq) open_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_enqueue_voq <= enqueue_voq;
+    last_enqueue_voq <= {last_enqueue_voq[0], enqueue_voq};
     if (enqueue_valid && !enqueue_eop) open_voq <= enqueue_voq;
   end
 
@@ -279,7 +286,8 @@ module afa_req
     end
   end
 
-  // Dormancy counts, read at the visit and written back the cycle after
+  // Dormancy counts, read at the visit and written back two cycles later. The scanner comes back
+  // to a group only after visiting every other one, so there is no hazard on the write.
   afa_ram_1r1w #(
       .DEPTH(GROUPS),
       .WIDTH(8 * DORMANT_W)
@@ -288,25 +296,40 @@ module afa_req
       .read (scan_visit),
       .raddr(scan_group),
       .rdata(dormant_rdata),
-      .write(visit_valid),
-      .waddr(visit_group),
+      .write(decide_valid),
+      .waddr(decide_group),
       .wdata(dormant_new)
   );
 
-  // The visit's status build has E, C and F in the same cycle. A VOQ enqueued since the E it
-  // reads keeps its credit, so an enqueue in this or the last cycle rules it out.
+  // Register the visit's counts, E and surplus from the status build
+  always_ff @(posedge clk) begin
+    if (!rst_n) decide_valid <= 1'b0;
+    else decide_valid <= visit_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    decide_group <= visit_group;
+    decide_touched <= visit_touched;
+    decide_built <= build_done;
+    decide_surplus <= build_surplus;
+    decide_enqueued <= build_enqueued;
+    decide_rdata <= dormant_rdata;
+  end
+
+  // E was read at the visit, so an enqueue from the visit to this cycle keeps the VOQ's credit
   always_comb begin
     for (int i = 0; i < 8; i++) begin
       logic [VOQ_IW-1:0] voq;
-      voq = VOQ_IW'({visit_group, 3'(i)});
-      dormant_old[i] = dormant_written[visit_group] ? dormant_rdata[i] : '0;
+      voq = VOQ_IW'({decide_group, 3'(i)});
+      dormant_old[i] = dormant_written[decide_group] ? decide_rdata[i] : '0;
       dormant_advanced[i] = (dormant_old[i] >= cfg.idle_forfeit) ? cfg.idle_forfeit :
           dormant_old[i] + 1'b1;
-      dormant[i] = cfg.idle_forfeit != '0 && !visit_touched[i]
+      dormant[i] = cfg.idle_forfeit != '0 && !decide_touched[i]
           && dormant_advanced[i] == cfg.idle_forfeit;
       recent[i] = (enqueue_valid && enqueue_voq == voq)
-          || (last_enqueue_valid && last_enqueue_voq == voq);
-      candidate[i] = dormant[i] && build_done && build_surplus[i] && !recent[i]
+          || (last_enqueue_valid[0] && last_enqueue_voq[0] == voq)
+          || (last_enqueue_valid[1] && last_enqueue_voq[1] == voq);
+      candidate[i] = dormant[i] && decide_built && decide_surplus[i] && !recent[i]
           && !(open_valid && open_voq == voq);
     end
   end
@@ -325,7 +348,7 @@ module afa_req
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      served[i]   = build_done && (!candidate[i] || pick_index == 3'(i));
+      served[i]   = decide_built && (!candidate[i] || pick_index == 3'(i));
       deferred[i] = dormant[i] && !served[i];
       if (visit_touched[i]) dormant_new[i] = '0;
       else if (dormant[i]) dormant_new[i] = deferred[i] ? cfg.idle_forfeit : '0;
@@ -338,24 +361,24 @@ module afa_req
     if (!rst_n) begin
       due <= '0;
       dormant_written <= '0;
-    end else if (visit_valid) begin
-      dormant_written[visit_group] <= 1'b1;
-      due[visit_group] <= 1'b0;
+    end else if (decide_valid) begin
+      dormant_written[decide_group] <= 1'b1;
+      due[decide_group] <= 1'b0;
       for (int i = 0; i < 8; i++) begin
         if (cfg.idle_forfeit != '0 && {1'b0, dormant_new[i]} + 9'd1 >= {1'b0, cfg.idle_forfeit})
-          due[visit_group] <= 1'b1;
+          due[decide_group] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) forfeit_request <= 1'b0;
-    else forfeit_request <= visit_valid && pick_found;
+    else forfeit_request <= decide_valid && pick_found;
   end
 
   always_ff @(posedge clk) begin
-    forfeit_request_voq <= VOQ_IW'({visit_group, pick_index});
-    forfeit_request_enqueued <= build_enqueued[pick_index];
+    forfeit_request_voq <= VOQ_IW'({decide_group, pick_index});
+    forfeit_request_enqueued <= decide_enqueued[pick_index];
   end
 
   afa_req_build #(
@@ -411,7 +434,7 @@ module afa_req
     end else begin
       if (status_sent) status_sent_count <= status_sent_count + 1'b1;
       if (forfeit_request) forfeit_requests_count <= forfeit_requests_count + 1'b1;
-      if (visit_valid)
+      if (decide_valid)
         forfeits_deferred_count <= forfeits_deferred_count + REG_DATA_W'($countones(deferred));
       if (build_valid && build_from_priority) priority_sent_count <= priority_sent_count + 1'b1;
       events <= '0;

@@ -69,6 +69,7 @@ module afa_req_build
   logic [7:0][COUNT_W-1:0] stage1_credit;
   logic [7:0][COUNT_W-1:0] stage1_forfeited;
   logic [7:0][COUNT_W-1:0] stage1_reported;
+  logic [7:0][COUNT_W-1:0] stage1_ahead;
   afa_status_payload_t stage1_payload;
 
   logic stage2_valid;
@@ -192,6 +193,7 @@ module afa_req_build
         stage1_forfeited[i] = last_forfeited_value;
       end
       stage1_reported[i] = stage1_enqueued[i] + stage1_forfeited[i];
+      stage1_ahead[i] = stage1_enqueued[i] + stage1_forfeited[i] - stage1_credit[i];
     end
   end
 
@@ -203,8 +205,9 @@ module afa_req_build
     for (int i = 0; i < 8; i++) begin
       stage1_payload.entry[i].enqueued = stage1_reported[i];
       stage1_payload.entry[i].credit = stage1_credit[i];
-      build_outstanding[i] = count_newer(stage1_reported[i], stage1_credit[i]);
-      build_surplus[i] = count_newer(stage1_credit[i], stage1_reported[i]);
+      // Compare E + F with C in one three-operand sum to keep the path to one adder
+      build_outstanding[i] = stage1_ahead[i] != '0 && !stage1_ahead[i][COUNT_W-1];
+      build_surplus[i] = stage1_ahead[i][COUNT_W-1] && stage1_ahead[i][COUNT_W-2:0] != '0;
     end
   end
 

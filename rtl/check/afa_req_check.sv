@@ -95,6 +95,6 @@ bind afa_req afa_req_check #(
     .build_room     (build_room),
     .idle_forfeit   (cfg.idle_forfeit),
     .forfeit_request(forfeit_request),
-    .visit_valid    (visit_valid),
+    .visit_valid    (decide_valid),
     .dormant_new    (dormant_new)
 );
