@@ -41,6 +41,7 @@ class ReqEnv:
         self.requests = []
         self.pending_answer = []
         self.scheduled_enqueue = {}
+        self.open_voq = None
         self.group_dest = [g + 1 for g in range(GROUPS)]
         self.group_valid = [True] * GROUPS
         self.reachable = (1 << 256) - 1
@@ -125,7 +126,7 @@ class ReqEnv:
         self.scheduled_enqueue[cycle] = (voq, units, True)
 
     def give_credit(self, voq, value):
-        self.pending_credit.append((voq, value, self.forfeited[voq]))
+        self.pending_credit.append((voq, value, None))
 
     def report(self, voq, cycle):
         value = (self.enqueued[voq][-1][1] + self.forfeited[voq]) & MASK24
@@ -177,6 +178,7 @@ class ReqEnv:
                 voq = int(dut.forfeit_voq.value)
                 enqueued = int(dut.forfeit_enqueued.value)
                 self.requests.append((self.cycle, voq, enqueued))
+                self.check_request(voq, enqueued)
                 self.log.info(f"cycle {self.cycle}: forfeit request VOQ {voq} beyond E {enqueued}")
                 if self.answer_forfeits:
                     self.answer(voq, enqueued)
@@ -193,12 +195,15 @@ class ReqEnv:
                 dut.qevt_voq.value = voq
                 dut.qevt_enqueued.value = value
                 dut.qevt_eop.value = int(eop)
+                self.open_voq = None if eop else voq
             dut.cevt_valid.value = 0
             if self.pending_answer and self.pending_answer[0][0] <= self.cycle:
                 _, voq, value, forfeited = self.pending_answer.pop(0)
                 self.pending_credit.insert(0, (voq, value, forfeited))
             if self.pending_credit:
                 voq, value, forfeited = self.pending_credit.pop(0)
+                if forfeited is None:
+                    forfeited = self.forfeited[voq]
                 self.credit[voq].append((self.cycle + 1, value))
                 if forfeited != self.forfeited[voq]:
                     self.forfeited[voq] = forfeited
@@ -207,6 +212,23 @@ class ReqEnv:
                 dut.cevt_voq.value = voq
                 dut.cevt_credit.value = value
                 dut.cevt_forfeited.value = forfeited
+
+    def check_request(self, voq, enqueued):
+        """A forfeit names a quiet VOQ with no open packet and its E, below C - F.
+
+        An enqueue that reaches afa_req after the decision, one cycle before the request is seen,
+        does not stop it, because afa_isched cancels the forfeit.
+        """
+        history = [(cycle, value) for cycle, value in self.enqueued[voq] if cycle < self.cycle]
+        if history[-1][1] != enqueued:
+            self.error(f"forfeit of VOQ {voq} beyond E {enqueued}, E is {history[-1][1]}")
+        if len(history) > 1 and history[-1][0] > self.cycle - self.refresh * self.idle_forfeit:
+            self.error(f"forfeit of VOQ {voq} enqueued at cycle {history[-1][0]}")
+        if self.open_voq == voq and len(history) == len(self.enqueued[voq]):
+            self.error(f"forfeit of VOQ {voq} while its packet is open")
+        usable = (self.credit[voq][-1][1] - self.forfeited[voq]) & MASK24
+        if not 0 < (usable - enqueued) & MASK24 < (1 << 23):
+            self.error(f"forfeit of VOQ {voq} with C - F {usable} not beyond E {enqueued}")
 
     @staticmethod
     def held_within(history, value, start, end):
@@ -506,4 +528,43 @@ async def no_forfeit_while_open(dut):
     await env.wait_cycles((periods + 2) * refresh)
     assert [(v, e) for _, v, e in env.requests] == [(9, 5)], f"requests {env.requests}"
     assert await env.reg_access(FORFEIT_REQUESTS) == 1
+    env.check()
+
+
+@cocotb.test()
+async def forfeit_random(dut):
+    """Random enqueues and credits, then quiet: every surplus is forfeited within N + 9 periods."""
+    refresh, periods = 200, 2
+    env = ReqEnv(dut, "forfeit-random", refresh, idle_forfeit=periods)
+    await env.start()
+    rng = env.rng
+    voqs = [8 * g + i for g in (1, 2, 6, 9, 13) for i in range(0, 8, 2)] + [19, 21, 23]
+
+    # Drive packets one at a time as the ingress does, and credits at random
+    for step in range(10 * refresh):
+        if rng.random() < 0.15:
+            voq = env.open_voq if env.open_voq is not None else rng.choice(voqs)
+            env.enqueue(voq, rng.randint(1, 4), eop=rng.random() < 0.7)
+        if rng.random() < 0.1:
+            voq = rng.choice(voqs)
+            env.give_credit(voq, (env.credit[voq][-1][1] + rng.randint(1, 40)) & MASK24)
+        if step % (2 * refresh) == 0:
+            env.log.info(f"step {step}: {len(env.requests)} forfeits, {len(env.cells)} statuses")
+        await env.wait_cycles(1)
+    if env.open_voq is not None:
+        env.enqueue(env.open_voq, 1, eop=True)
+    quiet = env.cycle + 2
+
+    # Wait out the stated reclaim time and check no VOQ still holds a surplus
+    await env.wait_cycles((periods + 9) * refresh + 20)
+    env.log.info(f"{len(env.requests)} forfeits, {len(env.cells)} statuses")
+    for voq in voqs:
+        reported = env.reported[voq][-1][1]
+        credit = env.credit[voq][-1][1]
+        assert not 0 < (credit - reported) & MASK24 < (1 << 23), \
+            f"VOQ {voq} keeps C {credit} beyond E + F {reported} after {env.cycle - quiet} cycles"
+        _, payload = statuses_of(env, voq // 8)[-1]
+        assert entry(payload, voq % 8) == (reported, credit), f"VOQ {voq} last status"
+    assert env.requests, "no forfeit at all"
+    assert await env.reg_access(FORFEIT_REQUESTS) == len(env.requests)
     env.check()
