@@ -9,6 +9,7 @@ export MODEL_LIMIT ?= 300
 MSG_ONE := VOQS=1 STATUS_SLOTS=1 CREDIT_SLOTS=2
 MSG_PAIR := VOQS=2 COUNT_MOD=8 COUNT_HALF=4 BACKLOG=1 LAG=1 STATUS_SLOTS=1 CREDIT_SLOTS=1 \
 	SOURCE_RESETS=1 APB_RESETS=0
+MSG_CALM := VOQS=1 STATUS_SLOTS=1 CREDIT_SLOTS=2 SOURCE_RESETS=0 EGRESS_RESETS=0 APB_RESETS=0
 PIPE_ONE := VOQS=1 BACKLOG=3 POOL=3
 PIPE_PAIR := VOQS=2 POOL=1
 
@@ -29,8 +30,8 @@ counterexamples:
 	$(CHECK) cx_apb_clears_session credit_msg.m expect=fail $(MSG_ONE) APB_KEEPS_SESSION=0
 	$(CHECK) cx_echo_per_source credit_msg.m expect=fail $(MSG_PAIR) ECHO_PER_FLOW=0
 	$(CHECK) cx_behind_adoption credit_msg.m expect=fail $(MSG_ONE) NO_BEHIND_ADOPTION=0
-	$(CHECK) cx_no_forfeit credit_msg.m expect=fail $(MSG_ONE) FORFEIT=0
-	$(CHECK) cx_forfeit_no_repeat credit_msg.m expect=fail $(MSG_ONE) FORFEIT_REPEATS=0
+	$(CHECK) cx_no_forfeit credit_msg.m expect=fail $(MSG_CALM) FORFEIT=0
+	$(CHECK) cx_forfeit_no_repeat credit_msg.m expect=fail $(MSG_CALM) FORFEIT_REPEATS=0
 	$(CHECK) cx_no_pick_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITE=0
 	$(CHECK) cx_no_pick_bypass_written isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITTEN=0
 	$(CHECK) cx_no_credit_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) CREDIT_BYPASS_WRITE=0
