@@ -370,8 +370,8 @@ The models check:
   C that moves backwards.
 
 Each configuration and its run time as measured by ``make model`` (rumur 2025.02.02, 2 threads,
-``cc -O2 -mcx16``, on a shared 8-core machine with a load average near 16). The run times include
-the liveness proof.
+``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 7 and 17). The run times
+include the liveness proofs.
 
 .. list-table::
    :header-rows: 1
@@ -384,25 +384,34 @@ the liveness proof.
    * - ``msg_one``
      - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
        cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
-     - 1,627,600
-     - 92 s
+     - 2,408,756
+     - 142 s
    * - ``msg_pair``
      - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
        in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
-     - 1,144,116
-     - 82 s
+     - 1,452,744
+     - 61 s
    * - ``pipe_one``
      - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
      - 238,540
-     - 12 s
+     - 7 s
    * - ``pipe_pair``
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
-     - 85 s
+     - 41 s
 
-``make model`` then runs nine variants that must fail, each with one rule or one bypass taken back
-to its earlier form. Each fails within 12 seconds with the counterexample listed below. All 13
-runs took 7 minutes 41 seconds including compilation.
+``make model`` then runs eleven variants that must fail, each with one rule or one bypass taken
+back to its earlier form. Each fails within 7 seconds with the counterexample listed below. The two
+forfeit variants run with one VOQ and no resets, where the liveness proof fails in a second. All 15
+runs took 5 minutes 43 seconds including compilation.
+
+With the forfeit the message model passes every property above, so forfeiting C − E by advancing E
+and Q breaks none of the bounds, the budget, the session rule or the overdraft rule, under loss,
+reordering and resets. It found two things. Without the forfeit, idle credit that a drained VOQ
+holds is never returned (``cx_no_forfeit``), which is the defect the rule removes. With the forfeit
+but no repeated status, a single lost status after the forfeit leaves the flow charged for good
+(``cx_forfeit_no_repeat``), which is why a dormant VOQ sends its group every ``IDLE_FORFEIT``
+periods.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
