@@ -28,8 +28,8 @@ turned into warnings. Note that such a mutant does not elaborate in the normal s
 | Mutant | Mutated line | Top | Proven equal signals | Result |
 |--------|--------------|-----|----------------------|--------|
 | m20 | `rtl/afa_req_build.sv:185`, loop to `i <= 8` | `afa_req_build` | 7,095 | equivalent |
-| m21 | `rtl/afa_csr_core.sv:134`, loop to `byte_index <= 4` | `afa_csr_core` | 883 | equivalent |
+| m21 | `rtl/afa_csr_core.sv:136`, loop to `byte_index <= 4` | `afa_csr_core` | 899 | equivalent |
 | m27 | `rtl/afa_ibuf_data.sv:98`, loop to `w <= ROW_WORDS` | `afa_ibuf_data` | 30,786 | equivalent |
-| m29 | `rtl/afa_csr_core.sv:214`, `bridge_ack <= 1'b0` | `afa_csr_core` | 1 unproven | not equivalent, as expected |
+| m29 | `rtl/afa_csr_core.sv:217`, `bridge_ack <= 1'b0` | `afa_csr_core` | 1 unproven | not equivalent, as expected |
 
 m21 was also proven with eqy (sby strategy, bit-level partitions) in four minutes.
