@@ -163,7 +163,7 @@ N, and the count then starts again, so a VOQ that stays quiet is dormant again e
 a dormant visit the source forfeits the surplus C − E when C is newer than E and no packet of the
 VOQ is open (its last enqueued cell ended a packet). Forfeiting advances E and Q together by C − E.
 Afterwards E equals C, and C − Q equals the backlog E − Q, which is 0 for an empty VOQ. Counts
-still only move forwards, and E never passes the C the source holds.
+still only move forwards, and a forfeit never moves E past the C the source holds.
 
 A group with a dormant VOQ is sent at that visit, and a group whose VOQ forfeited is sent at the
 next visit, so the destination sees E equal to C within one refresh period of the forfeit. It then
@@ -209,8 +209,8 @@ These cases meet on the forfeit:
      - Each flow adopts the next status, as before. A dormant VOQ sends one every N periods, so even a
        quiet flow is synchronized again.
 
-The session rule is untouched, because a forfeit changes no session and E never passes the G of the
-same session. The overdraft bound is untouched, because no packet is open and C − Q stays at the
+The session rule is untouched, because a forfeit changes no session and never moves E past the G of
+the same session. The overdraft bound is untouched, because no packet is open and C − Q stays at the
 backlog.
 
 The idle credit of a VOQ that stays empty returns to the budget within (N + 9) refresh periods after
