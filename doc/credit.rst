@@ -140,8 +140,9 @@ at the start of the current tick and of the two before it. A status that arrives
 the flow send its current G again when the status shows a C older than G as it stood at the start
 of tick *p* − 2.
 
-Every credit counted in that G was sent at least two ticks, so at least one refresh period, before
-the status arrived. A status that crosses a credit in flight therefore causes no resend. A credit
+A G counts from the cycle its grant is decided, not from when its credit cell leaves, so a credit
+cell held behind other control cells ages while it waits. Every credit counted in that G was
+granted at least two ticks, so at least one refresh period, before the status arrived. A status that crosses a credit in flight therefore causes no resend. A credit
 sent in tick *j* is counted from tick *j* + 3, so a lost credit is resent by the first status that
 arrives one and a half refresh periods after it was sent, or by an earlier one from one refresh
 period on. This holds however many credits the flow was sent in between. Statuses keep coming
