@@ -60,8 +60,9 @@ Status cells
 
 ``afa_req`` sends a status cell for an aligned group of eight VOQs with (E, C) of each VOQ and the
 source's session. A group is sent by the paced scanner once per refresh period while one of its
-VOQs changed or has credit outstanding (E newer than C), and at once through the priority queue when
-one of its VOQs goes from idle to backlogged.
+VOQs changed or has credit outstanding (E newer than C), at a visit where one of its VOQs is
+dormant (see `Idle credit reclaim`_), and at once through the priority queue when one of its VOQs
+goes from idle to backlogged.
 
 At the destination each entry applies to flow ``first_flow`` + *i*. The flow adopts the status
 (R := E, G := C, and the status session is stored) when one of these holds:
@@ -90,9 +91,15 @@ of R. Credit granted beyond R is idle credit, which the source may spend at any 
 destination limits it. Idle credit is the sum, over the flows whose G is newer than R, of
 (G − R + 144). The 144 covers the overdraft of an idle start. A grant that would make G newer than
 R and the sum larger than ``IDLE_BUDGET`` sets G to R instead. A grant never raises the sum above
-the budget. After a destination reset, adoption can restore idle credit that the destination had
-forgotten, so the sum can exceed the budget until it drains, and no further idle credit is granted
-meanwhile.
+the budget, including grants decided in consecutive cycles: the check counts every grant already
+decided, and a status can only lower the sum. The one exception is adoption. After a destination
+reset, or after a ``FLOW`` entry is written, adoption can restore idle credit that the destination
+had forgotten, so the sum can exceed the budget until it drains, and no further idle credit is
+granted meanwhile. Outside those cases the data that sources may send beyond their requests is
+bounded by ``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by
+default, against 1.5 MiB).
+
+``IDLE_TOTAL`` reads the sum and ``IDLE_PEAK`` the highest sum since reset.
 
 Credit cells and the session echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -132,11 +139,102 @@ one maximum packet.
 Resend
 ~~~~~~
 
-A credit is sent again only when a status shows a C older than a G that had been sent at least one
-refresh period before the status arrived. The resend carries the flow's current G. A status that
-crosses a credit in flight therefore causes no resend, and a lost credit is resent after the first
-status that arrives one refresh period after it. Statuses keep coming while credit is outstanding,
-so the loss is always seen.
+The destination cannot keep the send time of every credit, so it measures the age of a credit in
+ticks of half a refresh period (``REFRESH_CYCLES`` / 2, rounded up). Each flow keeps G as it stood
+at the start of the current tick and of the two before it. A status that arrives in tick *p* makes
+the flow send its current G again when the status shows a C older than G as it stood at the start
+of tick *p* − 2.
+
+A G counts from the cycle its grant is decided, not from when its credit cell leaves, so a credit
+cell held behind other control cells ages while it waits. Every credit counted in that G was
+granted at least two ticks, so at least one refresh period, before the status arrived. A status that crosses a credit in flight therefore causes no resend. A credit
+sent in tick *j* is counted from tick *j* + 3, so a lost credit is resent by the first status that
+arrives one and a half refresh periods after it was sent, or by an earlier one from one refresh
+period on. This holds however many credits the flow was sent in between. Statuses keep coming
+while credit is outstanding, so the loss is always seen, and a lost credit costs its VOQ at most
+one and a half refresh periods plus one status interval.
+
+Idle credit reclaim
+~~~~~~~~~~~~~~~~~~~
+
+A VOQ that stops sending keeps the idle credit it was last granted, and the destination keeps
+charging it against ``IDLE_BUDGET``. Without a way back, enough short-lived flows would use up the
+budget, after which no empty VOQ holds credit and the idle start never applies. The source
+therefore gives idle credit back once a VOQ has stayed quiet for ``IDLE_FORFEIT`` refresh periods
+(N below). N = 0 disables the rule.
+
+``afa_req`` keeps a dormancy count per VOQ. Every enqueue of the VOQ clears it, and every visit of
+its group by the paced scanner advances it. The VOQ is dormant at the visit where the count reaches
+N, and the count then starts again, so a VOQ that stays quiet is dormant again every N visits. At
+a dormant visit the source forfeits the surplus C − E when C is newer than E and no packet of the
+VOQ is open (its last enqueued cell ended a packet). Forfeiting advances E and Q together by C − E.
+Afterwards E equals C, and C − Q equals the backlog E − Q, which is 0 for an empty VOQ. Counts
+still only move forwards, and a forfeit never moves E past the C the source holds.
+
+A group with a dormant VOQ is sent at that visit, and a group whose VOQ forfeited is sent at the
+next visit, so the destination sees E equal to C within one refresh period of the forfeit. It then
+applies the status as any other: R := E, so G − R falls to the credit still in flight (normally 0)
+and the flow's idle credit leaves the sum. Only one VOQ of a group forfeits at one visit. Another
+dormant VOQ of the same group stays dormant and forfeits at the next visit.
+
+The destination needs no new rule. It grants only to a flow whose R is newer than its G, and after
+a forfeit R equals G, so the flow gets nothing until its VOQ is enqueued again, which ends the
+dormancy. The grant that answers that request leaves at most 31 units of idle credit, which is
+forfeited again N periods after the VOQ goes quiet. Idle credit is therefore only ever held by flows
+that were enqueued or credited within the reclaim time below, and flows that stay dormant cannot use
+up the budget again. The price is that the first packet after a forfeit waits for a status round
+trip instead of starting idle, so the ingress latency target applies to a VOQ that was last enqueued
+less than N refresh periods earlier.
+
+These cases meet on the forfeit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - enqueue up to the point where ``afa_isched`` applies the forfeit
+     - The forfeit of that VOQ is cancelled and the VOQ keeps its credit. Its count was cleared by
+       the enqueue.
+   * - enqueue after the forfeit is applied
+     - The packet finds C − Q at 0 (or at its backlog) and waits for a grant. The status it
+       triggers shows E newer than C, which is an ordinary request.
+   * - credit in flight when the forfeit happens
+     - It is accepted as usual (G newer than C) and raises C above E again. That surplus is
+       forfeited at the next dormant visit, N periods later.
+   * - status after the forfeit lost
+     - The next dormant visit, N periods later, sends the group again with E equal to C.
+   * - a packet open for N periods (a stalled packet)
+     - No forfeit. The started packet may still need its credit, and the overdraft bound must hold.
+   * - source core reset
+     - E, Q, C, the forfeited amount and the counts restart at 0. A VOQ that stays empty sends its
+       group at its first dormant visit, and the flow adopts (E, C) = (0, 0) of the new session, which
+       frees idle credit of the previous session as well.
+   * - destination core reset
+     - Each flow adopts the next status, as before. A dormant VOQ sends one every N periods, so even a
+       quiet flow is synchronized again.
+
+The session rule is untouched, because a forfeit changes no session and never moves E past the G of
+the same session. The overdraft bound is untouched, because no packet is open and C − Q stays at the
+backlog.
+
+The idle credit of a VOQ that stays empty returns to the budget within (N + 9) refresh periods after
+the later of its last enqueue and its last accepted credit, plus the one-way fabric delay of the
+status. Each lost status adds N periods. The 9 periods are: one until the first visit after the
+enqueue, up to seven for the other VOQs of its group, and one to send the group after the forfeit.
+With the default N of 8 and a refresh period of 1 us that is 17 us.
+
+In the RTL the forfeited total F of each VOQ is held by ``afa_isched`` beside C. The start rule uses
+C − F wherever it uses C, and ``afa_req`` reports E + F in status cells, which is the same as
+advancing E and Q by F. C stays the cumulative grant, so credit cells are compared with it as
+before. ``afa_req`` asks for a forfeit with the E it read for the dormant visit, and ``afa_isched``
+writes it in its credit lane two cycles after the decision, ahead of flushes and credit entries.
+Any enqueue of the VOQ from the cycle after the one whose E was read up to that write cancels it,
+so every start decided before the write only used cells already counted in that E, and those are
+covered by C − F afterwards as well. A start of a later cell is decided at least six cycles after
+its enqueue and reads C − F after the write. ``afa_isched`` returns the new F to ``afa_req`` with
+the C of the VOQ on ``cevt``.
 
 Resets
 ~~~~~~
@@ -176,7 +274,10 @@ Bounds
    * - Q − C is below 144
      - only an idle start can overdraw, by less than one maximum packet
    * - idle credit at or below ``IDLE_BUDGET``
-     - grants are cut at the budget, except after a destination reset as described above
+     - grants are cut at the budget against a sum that counts every grant already decided, except
+       after adoption as described above
+   * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
+     - see `Idle credit reclaim`_
 
 ``afa_isched`` state pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,8 +346,9 @@ finish within 300 seconds.
 ``credit_msg.m`` is the message model. One source with one or two VOQs sends status cells to one
 destination with one flow per VOQ, and the destination sends credit cells back. It models the
 enqueue of packets cell by cell, the start rule with the idle start, dequeue, the status triggers,
-adoption, grants with the idle budget, packing with the session echo, the resend rule, core resets
-of either adapter with the quiet period, and an APB reset. The fabric holds a bounded number of
+adoption, grants with the idle budget, packing with the session echo, the resend rule, the forfeit
+of idle credit with its repeated status, core resets of either adapter with the quiet period, and
+an APB reset. The fabric holds a bounded number of
 cells, and can lose, delay and reorder them until losses and resets stop.
 
 ``isched_pipe.m`` is the pipeline model. It clocks the read, compute and write stages of the pick
@@ -267,13 +369,15 @@ The models check:
 * no starvation: in the message model, from every reachable state, once losses and resets stop,
   a state with every VOQ drained is reachable (rumur ``liveness``); in the pipeline model every VOQ
   drains within 24 cycles under a fair schedule once losses and new packets stop;
+* idle credit returns: in the message model, from every reachable state, once losses and resets
+  stop, a state is reachable with every VOQ drained and no idle credit charged against the budget;
 * in the pipeline, no second pick of a cell already taken, no pick of a cell not yet enqueued, no
   start without credit outside the idle start, no interleaving of two packets in a stream, and no
   C that moves backwards.
 
 Each configuration and its run time as measured by ``make model`` (rumur 2025.02.02, 2 threads,
-``cc -O2 -mcx16``, on a shared 8-core machine with a load average near 16). The run times include
-the liveness proof.
+``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 7 and 17). The run times
+include the liveness proofs.
 
 .. list-table::
    :header-rows: 1
@@ -286,25 +390,34 @@ the liveness proof.
    * - ``msg_one``
      - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
        cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
-     - 1,627,600
-     - 92 s
+     - 2,408,756
+     - 142 s
    * - ``msg_pair``
      - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
        in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
-     - 1,144,116
-     - 82 s
+     - 1,452,744
+     - 61 s
    * - ``pipe_one``
      - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
      - 238,540
-     - 12 s
+     - 7 s
    * - ``pipe_pair``
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
-     - 85 s
+     - 41 s
 
-``make model`` then runs nine variants that must fail, each with one rule or one bypass taken back
-to its earlier form. Each fails within 12 seconds with the counterexample listed below. All 13
-runs took 7 minutes 41 seconds including compilation.
+``make model`` then runs eleven variants that must fail, each with one rule or one bypass taken
+back to its earlier form. Each fails within 7 seconds with the counterexample listed below. The two
+forfeit variants run with one VOQ and no resets, where the liveness proof fails in a second. All 15
+runs took 5 minutes 43 seconds including compilation.
+
+With the forfeit the message model passes every property above, so forfeiting C − E by advancing E
+and Q breaks none of the bounds, the budget, the session rule or the overdraft rule, under loss,
+reordering and resets. It found two things. Without the forfeit, idle credit that a drained VOQ
+holds is never returned (``cx_no_forfeit``), which is the defect the rule removes. With the forfeit
+but no repeated status, a single lost status after the forfeit leaves the flow charged for good
+(``cx_forfeit_no_repeat``), which is why a dormant VOQ sends its group every ``IDLE_FORFEIT``
+periods.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -314,8 +427,13 @@ What the models leave out
 * Status groups of one VOQ, and credit cells of at most two entries.
 * Refresh timing is reduced to one flag per flow that records whether G has been unchanged for a
   refresh period since it was sent. The model resends no earlier than the rule does.
-* The idle sum is exact. A sum a few cycles old, which lets closely spaced grants pass the budget by
-  their own idle credit, is not covered.
+* The idle sum is exact, as the RTL's is for grants. The RTL adds a status change to the sum six
+  cycles late, which only lowers it except by adoption, and this delay is not modelled.
+* Dormancy is not counted. A VOQ with no open packet may forfeit at any time, and may send its
+  status at any time, which covers every forfeit and repeat the RTL can make. The request from
+  ``afa_req`` to ``afa_isched`` and its cancellation by an enqueue are not modelled. The argument in
+  `Idle credit reclaim`_ and the ``isched`` case ``forfeit_enqueue_race`` cover them, and the
+  pipeline model has no forfeit write.
 * Counts of 3 and 4 bits with bounded fabric delay: no message falls more than 2 units (1 in
   ``msg_pair``) behind Q, which stands for the 24-bit counts that no real delay can wrap.
 * Sessions are abstract values. A reset takes a session that no cell, flow or adapter still holds,
@@ -331,9 +449,15 @@ What the models leave out
 Decisions made for the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* A core reset clears E, Q and C to 0, and ``afa_req`` starts with no changed group, so a VOQ that
-  stays empty sends no status after a reset. Its flow keeps the old state until the VOQ is next
-  backlogged, and its credits echo the old session and are ignored.
+* A core reset clears E, Q and C to 0, and ``afa_req`` starts with no changed group. A VOQ that
+  stays empty sends its group only at its dormant visits. Until then its flow keeps the old state,
+  and its credits echo the old session and are ignored. With ``IDLE_FORFEIT`` at 0 it sends none.
+* The forfeit takes C − E, not C − Q. For an empty VOQ the two are equal, and a VOQ that still holds
+  a backlog it cannot send (its destination unreachable, say) keeps exactly the credit for it.
+* A VOQ with an open packet never forfeits, so a started packet never loses the credit it was
+  started on. The ingress has at most one packet open, so ``afa_req`` keeps one register for it.
+* The repeated status is what makes idle credit return under loss. Without it, one lost status
+  after a forfeit leaves the flow charged for good, which ``cx_forfeit_no_repeat`` shows.
 * The quiet period is taken as: an adapter that was reset sends nothing until every cell it sent
   before the reset has been delivered or lost.
 * The bound checked is the one stated, the backlog plus one credit. The grant rule alone would
@@ -395,3 +519,13 @@ class.
      - ``cx_lock_in_write``
      - two packets interleave in a stream
      - ``dv/unit/isched/credit_case_tests.py``, test ``credit_pipe_stream_lock``
+   * - ``credit_idle_never_returned``
+     - ``cx_no_forfeit``
+     - idle credit returns (liveness)
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_idle_never_returned``; the
+       source side in ``dv/unit/req/req_tests.py``, test ``dormancy_boundary``
+   * - ``credit_forfeit_status_lost``
+     - ``cx_forfeit_no_repeat``
+     - idle credit returns (liveness)
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_forfeit_status_lost``; the
+       repeat in ``dv/unit/req/req_tests.py``, test ``forfeit_status_repeated``
