@@ -66,6 +66,7 @@ module afa_isched_mcast
   logic [7:0][STAGE_W-1:0] announce_read;
   logic [7:0][STAGE_W-1:0] announce_write;
   logic [7:0][STAGE_W:0] announce_count;
+  logic [7:0][5:0] class_bucket;
   logic [7:0][LINK_W-1:0] class_link;
   logic [7:0] announce_arrive;
   logic [7:0] announce_leave;
@@ -74,11 +75,51 @@ module afa_isched_mcast
   logic [5:0] new_bucket;
 
   // Per-link descriptor FIFOs, kept in one RAM addressed by link and position
+  typedef struct packed {
+    logic [5:0]         bucket;
+    logic [CLASS_W-1:0] tclass;
+    logic               last;
+    logic [IBUF_W-1:0]  buffer;
+  } entry_t;
+
   logic [LINKS-1:0][DEPTH_W-1:0] read_pointer;
   logic [LINKS-1:0][DEPTH_W-1:0] write_pointer;
   logic [LINKS-1:0][DEPTH_W:0] filled;
   logic [LINKS-1:0][DEPTH_W:0] claimed;
   logic [LINKS-1:0] pinned;
+  logic [LINKS-1:0] pinned_last;
+  entry_t read_entry;
+  entry_t write_entry;
+
+  // Packets with a cell sent on a link and their last cell not yet sent, per link and class
+  logic [LINKS-1:0][7:0] open;
+  logic sent;
+  logic [LINK_IW-1:0] sent_link;
+
+  // Link each class's packet in progress was queued on, so a packet never spans two FIFOs
+  logic [7:0] lock_valid;
+  logic [7:0][LINK_W-1:0] lock_link;
+  logic [7:0][LINK_W-1:0] move_target;
+
+  // Relink of the FIFO of a link that lost its last bucket
+  logic [LINKS-1:0] relink_due;
+  logic [1:0] bucket_changed;
+  logic move_pause;
+  logic drain_active;
+  logic [LINK_IW-1:0] drain_link;
+  logic [LINK_IW-1:0] due_link;
+  logic [DEPTH_W:0] drain_left;
+  logic drain_fetch;
+  logic fetched;
+  logic drain_done;
+  logic [7:0] seen;
+  logic [7:0] lock_here;
+  logic abandon;
+  logic [LINK_W-1:0] relink_target;
+  logic hold_valid;
+  logic hold_write;
+  entry_t hold_entry;
+  logic [LINK_IW-1:0] hold_link;
 
   // Links that took over moved buckets, held while the fabric settles
   logic [BUCKETS-1:0][LINK_W-1:0] bucket_last;
@@ -113,6 +154,9 @@ module afa_isched_mcast
   logic moving;
   logic [LINK_IW-1:0] moving_link;
   logic [IBUF_W-1:0] moving_buffer;
+  logic [5:0] moving_bucket;
+  logic [CLASS_W-1:0] moving_class;
+  logic moving_last;
 
   // Hash (group, class) into the 64 buckets
   function automatic logic [5:0] flow_hash(input logic [MC_GROUP_W-1:0] group_id,
@@ -131,12 +175,13 @@ module afa_isched_mcast
     end
   end
 
-  // Find the links that still hold a bucket. A link without one has lost its flows to other
-  // links, so its queued cells are freed unsent to keep every flow in order.
+  // Find the links that still hold a bucket
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pinned <= '0;
+      pinned_last <= '0;
     end else begin
+      pinned_last <= pinned;
       pinned <= '0;
       for (int b = 0; b < BUCKETS; b++) begin
         if (32'(bucket_link[b]) < LINKS) pinned[LINK_IW'(bucket_link[b])] <= 1'b1;
@@ -234,17 +279,22 @@ module afa_isched_mcast
     if (head_valid && head_mcast) announced[head_class][announce_write[head_class]] <= new_bucket;
   end
 
-  // Look up the link of the packet each class moves next, registered from the next queue head. A
-  // cell moved to a link that has just lost its bucket is freed like the others there.
+  // Look up the bucket and link of the packet each class moves next, registered from the next
+  // queue head. A cell moved to a link that has just lost its bucket is relinked with the others.
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 8; c++) class_link[c] <= bucket_link[head_bucket[c]];
+    for (int c = 0; c < 8; c++) begin
+      class_bucket[c] <= head_bucket[c];
+      class_link[c]   <= bucket_link[head_bucket[c]];
+    end
   end
 
-  // Move staged cells of an announced packet to the link FIFO, one a cycle
+  // Move staged cells of an announced packet to the link FIFO, one a cycle. Moves wait while a
+  // relink is due, because a moved flow's later cells must queue behind its relinked ones.
   always_comb begin
     for (int c = 0; c < 8; c++) begin
-      move_ok[c] = stage_filled[c] != '0 && announce_count[c] != '0 && 32'(class_link[c]) < LINKS
-          && 32'(claimed[LINK_IW'(class_link[c])]) < DEPTH;
+      move_target[c] = lock_valid[c] ? lock_link[c] : class_link[c];
+      move_ok[c] = stage_filled[c] != '0 && announce_count[c] != '0 && 32'(move_target[c]) < LINKS
+          && 32'(claimed[LINK_IW'(move_target[c])]) < DEPTH;
     end
   end
 
@@ -264,17 +314,19 @@ module afa_isched_mcast
         end
       end
     end
-    move = |move_ok;
+    move = |move_ok && !move_pause;
     move_class = found_high ? first_high : first_any;
   end
 
-  assign move_link = LINK_IW'(class_link[move_class]);
+  assign move_link = LINK_IW'(move_target[move_class]);
   assign move_last = stage_eop[move_class][stage_read[move_class]];
 
-  // Send from a link with a free slot, or free the cells of a link that lost its flows
+  // Send from a link with a free slot, or free the abandoned cells left on a link without a
+  // bucket. A relink owns the descriptor RAM's read port, so nothing is sent meanwhile.
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
-      send_ok[l] = filled[l] != '0 && ((link_ok[l] && !settling[l]) || !pinned[l]);
+      send_ok[l] = filled[l] != '0 && !drain_active
+          && ((pinned[l] && link_ok[l] && !settling[l]) || (!pinned[l] && !relink_due[l]));
     end
   end
 
@@ -374,7 +426,105 @@ module afa_isched_mcast
   always_ff @(posedge clk) begin
     if (!rst_n) moving <= 1'b0;
     else moving <= move;
-    moving_link <= move_link;
+    moving_link   <= move_link;
+    moving_bucket <= class_bucket[move_class];
+    moving_class  <= move_class;
+    moving_last   <= move_last;
+  end
+
+  // Lock each class to the link of its packet in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_valid <= '0;
+    end else if (move) begin
+      lock_valid[move_class] <= !move_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      lock_link[move_class] <= LINK_W'(move_link);
+    end else if (fetched && !abandon && lock_here[read_entry.tclass]) begin
+      lock_link[read_entry.tclass] <= relink_target;
+    end
+  end
+
+  // Start a relink once a link holds no bucket, one link at a time
+  always_comb begin
+    due_link = '0;
+    for (int l = LINKS - 1; l >= 0; l--) begin
+      if (relink_due[l]) due_link = LINK_IW'(l);
+    end
+  end
+
+  assign move_pause = bucket_changed != '0 || relink_due != '0 || drain_active;
+  assign drain_fetch = drain_active && drain_left != '0 && filled[drain_link] != '0 && !fetched
+      && (!hold_valid || hold_write);
+  assign drain_done = drain_active && drain_left == '0 && !fetched && !hold_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      relink_due <= '0;
+      bucket_changed <= '0;
+      drain_active <= 1'b0;
+      drain_link <= '0;
+      drain_left <= '0;
+      fetched <= 1'b0;
+      seen <= '0;
+      lock_here <= '0;
+    end else begin
+      bucket_changed <= {bucket_changed[0], bucket_last_valid && bucket_last != bucket_link};
+      relink_due <= (relink_due | (pinned_last & ~pinned)) & ~(LINKS'(drain_done) << drain_link);
+      fetched <= drain_fetch;
+      if (drain_fetch) drain_left <= drain_left - (DEPTH_W + 1)'(1);
+      if (fetched && read_entry.last) seen[read_entry.tclass] <= 1'b1;
+      if (drain_done) begin
+        drain_active <= 1'b0;
+      end else if (!drain_active && relink_due != '0 && !moving) begin
+        drain_active <= 1'b1;
+        drain_link <= due_link;
+        drain_left <= claimed[due_link];
+        seen <= '0;
+        for (int c = 0; c < 8; c++) begin
+          lock_here[c] <= lock_valid[c] && lock_link[c] == LINK_W'(due_link);
+        end
+      end
+    end
+  end
+
+  // Free the rest of a packet already started on the lost link, because its tag names that link.
+  // Every other cell goes to the link its bucket names now.
+  assign abandon = open[drain_link][read_entry.tclass] && !seen[read_entry.tclass];
+  assign relink_target = abandon ? LINK_W'(drain_link) : bucket_link[read_entry.bucket];
+  assign hold_write = hold_valid && 32'(claimed[hold_link]) < DEPTH;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_valid <= 1'b0;
+    else if (fetched) hold_valid <= 1'b1;
+    else if (hold_write) hold_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetched) begin
+      hold_entry <= read_entry;
+      hold_link  <= LINK_IW'(relink_target);
+    end
+  end
+
+  // Track packets in progress on each link from the sent descriptors
+  always_ff @(posedge clk) begin
+    if (!rst_n) sent <= 1'b0;
+    else sent <= send_granted && !send_free;
+    sent_link <= send_index;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= '0;
+    end else begin
+      if (sent) open[sent_link][read_entry.tclass] <= !read_entry.last;
+      if (drain_done) open[drain_link] <= '0;
+    end
   end
 
   // Fill and drain the descriptor FIFOs
@@ -389,14 +539,15 @@ module afa_isched_mcast
       for (int l = 0; l < LINKS; l++) begin
         logic written;
         logic taken;
-        logic moved_here;
-        written = moving && moving_link == LINK_IW'(l);
-        taken = send_granted && send_index == LINK_IW'(l);
-        moved_here = move && move_link == LINK_IW'(l);
+        logic claimed_here;
+        written = (moving && moving_link == LINK_IW'(l)) || (hold_write && hold_link == LINK_IW'(l));
+        taken = (send_granted && send_index == LINK_IW'(l))
+            || (drain_fetch && drain_link == LINK_IW'(l));
+        claimed_here = (move && move_link == LINK_IW'(l)) || (hold_write && hold_link == LINK_IW'(l));
         if (written) write_pointer[l] <= write_pointer[l] + DEPTH_W'(1);
         if (taken) read_pointer[l] <= read_pointer[l] + DEPTH_W'(1);
         filled[l]  <= filled[l] + (DEPTH_W + 1)'(written) - (DEPTH_W + 1)'(taken);
-        claimed[l] <= claimed[l] + (DEPTH_W + 1)'(moved_here) - (DEPTH_W + 1)'(taken);
+        claimed[l] <= claimed[l] + (DEPTH_W + 1)'(claimed_here) - (DEPTH_W + 1)'(taken);
       end
       if (send_granted) begin
         send_pointer <= (32'(send_index) == LINKS - 1) ? '0 : send_index + LINK_IW'(1);
@@ -404,17 +555,27 @@ module afa_isched_mcast
     end
   end
 
+  // The relink reads only while nothing is sent, and writes only while nothing is moved
+  always_comb begin
+    if (hold_write) write_entry = hold_entry;
+    else write_entry = '{moving_bucket, moving_class, moving_last, moving_buffer};
+  end
+
   afa_ram_1r1w #(
       .DEPTH((1 << LINK_IW) * DEPTH),
-      .WIDTH(IBUF_W)
+      .WIDTH($bits(entry_t))
   ) u_descriptor (
-      .clk  (clk),
-      .read (send_granted),
-      .raddr({send_index, read_pointer[send_index]}),
-      .rdata(send_buffer),
-      .write(moving),
-      .waddr({moving_link, write_pointer[moving_link]}),
-      .wdata(moving_buffer)
+      .clk(clk),
+      .read(send_granted || drain_fetch),
+      .raddr(drain_fetch ? {drain_link, read_pointer[drain_link]}
+                         : {send_index, read_pointer[send_index]}),
+      .rdata(read_entry),
+      .write(moving || hold_write),
+      .waddr(hold_write ? {hold_link, write_pointer[hold_link]}
+                        : {moving_link, write_pointer[moving_link]}),
+      .wdata(write_entry)
   );
+
+  assign send_buffer = read_entry.buffer;
 
 endmodule

@@ -31,7 +31,12 @@ module afa_isched_mcast_check
     input logic [7:0][STAGE_W:0] stage_claimed,
     input logic [7:0][STAGE_W:0] announce_count,
     input logic [LINKS-1:0][DEPTH_W:0] filled,
-    input logic [LINKS-1:0][DEPTH_W:0] claimed
+    input logic [LINKS-1:0][DEPTH_W:0] claimed,
+    input logic [LINKS-1:0] relink_due,
+    input logic drain_active,
+    input logic drain_fetch,
+    input logic hold_write,
+    input logic moving
 );
 
   // Keep every FIFO within its claims and its depth
@@ -76,6 +81,16 @@ module afa_isched_mcast_check
       granted && send && !send_free |-> link_ok[send_link])
   else $error("multicast send on link %0d without link_ok", send_link);
 
+  // Keep a relink apart from moves and sends, which share its FIFOs and RAM ports
+  assert property (@(posedge clk) disable iff (!rst_n) move |-> !drain_active && relink_due == '0)
+  else $error("move of class %0d while a relink is due", move_class);
+
+  assert property (@(posedge clk) disable iff (!rst_n) drain_fetch |-> !(granted && send))
+  else $error("relink read beside a multicast send");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_write |-> !moving)
+  else $error("relink write beside a moved cell");
+
 endmodule
 
 bind afa_isched_mcast afa_isched_mcast_check #(
@@ -103,5 +118,10 @@ bind afa_isched_mcast afa_isched_mcast_check #(
     .stage_claimed (stage_claimed),
     .announce_count(announce_count),
     .filled        (filled),
-    .claimed       (claimed)
+    .claimed       (claimed),
+    .relink_due    (relink_due),
+    .drain_active  (drain_active),
+    .drain_fetch   (drain_fetch),
+    .hold_write    (hold_write),
+    .moving        (moving)
 );

@@ -708,47 +708,123 @@ async def multicast_link_xoff(dut):
     await check_counters(env)
 
 
-@cocotb.test()
-async def multicast_link_lost(dut):
-    """A lost link's flows move to another link, its queued cells are freed, order is kept."""
-    env = IschedEnv(dut, "multicast-link-lost")
+def spray_moves(buckets, lost, links):
+    """Buckets in the order afa_spray moves them off a lost link: lowest bucket first, each to
+    the next link of the set after the link that took the one before, starting after link 0."""
+    moves = []
+    last = 0
+    for bucket, link in enumerate(buckets):
+        if link != lost:
+            continue
+        last = next(candidate for candidate in ((last + step) % links for step in range(1, links + 1))
+                    if candidate != lost)
+        moves.append((bucket, last))
+    return moves
+
+
+def check_relinked(env, packets, lost_link):
+    """A packet with a cell sent on the lost link loses the rest of its cells, freed. Every other
+    packet is sent whole, in order, on the link its bucket names now. Returns the packets of each
+    kind."""
+    started, relinked = [], []
+    for packet in packets:
+        flow = (packet.group, packet.voq)
+        cells = [(index, link) for _, number, index, link in env.mc_sent.get(flow, [])
+                 if number == packet.id]
+        freed = sorted(index for _, number, index in env.mc_freed if number == packet.id)
+        on_lost = [index for index, link in cells if link == lost_link]
+        if on_lost:
+            assert [index for index, _ in cells] == on_lost == list(range(len(on_lost))), \
+                f"packet {packet.id} started on link {lost_link} but went on elsewhere: {cells}"
+            assert freed == list(range(len(on_lost), packet.cells)), \
+                f"packet {packet.id}: {len(on_lost)} cells sent on the lost link, freed {freed}"
+            started.append(packet)
+        else:
+            want = env.bucket_link[mc_bucket(packet.group, packet.voq)]
+            assert not freed, f"packet {packet.id} freed cells {freed} with none on the lost link"
+            assert cells == [(index, want) for index in range(packet.cells)], \
+                f"packet {packet.id} should go whole on link {want}, sent {cells}"
+            relinked.append(packet)
+    return started, relinked
+
+
+async def lose_link_with_backlog(env, lost_link, spread):
+    """Queue packets on a link held in XOFF so that some are in progress, take the link down and
+    move its buckets, at once or one a cycle, while more packets of its flows arrive."""
     env.links = LinkModel(8)
     env.skew_hold = 150
     await env.start()
-    lost_link, new_link = 2, 6
-    table = groups_by_link(env, 1, 256)
-    moved = table[lost_link][0]
-    steady = table[4][0]
-    first = [env.add_packet(1, 16, mcast=True, group=moved) for _ in range(3)]
-    first += [env.add_packet(1, 16, mcast=True, group=steady) for _ in range(3)]
-    await env.wait_cycles(20)
+    table_one = groups_by_link(env, 1, 256)
+    table_five = groups_by_link(env, 5, 256)
+    lost_flows = [(1, table_one[lost_link][0]), (1, table_one[lost_link][1]),
+                  (5, table_five[lost_link][0])]
+    steady = (1, table_one[4][0])
 
-    # The link goes down with cells queued for it, and afa_spray moves its buckets a little later
-    env.links.down.add(lost_link)
+    # Backlog on the held link, the first packet of each flow longer than the free slots
     env.links.xoff.add(lost_link)
-    await env.wait_cycles(12)
-    env.bucket_link = [new_link if link == lost_link else link for link in env.bucket_link]
-    moved_at = env.cycle
-    env.log.info(f"link {lost_link} lost, its buckets moved to link {new_link} at cycle {moved_at}")
-    later = [env.add_packet(1, 16, mcast=True, group=moved) for _ in range(3)]
-    await env.wait_until(lambda: all(p.sent == p.cells for p in first + later), 2000,
-                         "every cell sent or freed")
-    freed = len(env.mc_freed)
-    moved_cells = env.mc_sent[(moved, 1)]
-    env.log.info(f"{freed} cells freed, moved flow sent {len(moved_cells)} cells")
-    assert freed > 0, "no queued cell of the lost link was freed"
-    assert all(link == new_link for cycle, number, _, link in moved_cells if number in
-               {p.id for p in later}), "moved flow not on its new link"
-    for packet in later:
-        assert sum(1 for _, number, _, _ in moved_cells if number == packet.id) == packet.cells
+    packets = []
+    for round_index in range(4):
+        for tclass, group in lost_flows:
+            units = 32 if round_index == 0 else 4 * (1 + (round_index + tclass) % 4)
+            packets.append(env.add_packet(tclass, units, mcast=True, group=group))
+        packets.append(env.add_packet(steady[0], 8, mcast=True, group=steady[1]))
+    await env.wait_cycles(120)
+    sent_before = {p.id: p.sent for p in packets}
+    env.log.info(f"link {lost_link} held with cells sent {sent_before}")
 
-    # The new link waits out the skew hold before it sends anything
-    first_after = min(cycle for cycle, _, _, link in moved_cells if link == new_link)
-    env.log.info(f"moved flow's first cell on link {new_link} at cycle {first_after}")
-    assert first_after >= moved_at + env.skew_hold, "moved flow sent before the skew hold ran out"
-    early = [cycle for cells in env.mc_sent.values() for cycle, _, _, link in cells
-             if link == new_link and moved_at + 4 < cycle < moved_at + env.skew_hold]
-    assert not early, f"link {new_link} sent during the skew hold at cycles {early[:4]}"
+    # Link down first, buckets later, and more packets arrive while they move
+    env.links.down.add(lost_link)
+    await env.wait_cycles(3)
+    moves = spray_moves(env.bucket_link, lost_link, 8)
+    if spread:
+        moves_at = []
+        for number, (bucket, link) in enumerate(moves):
+            env.bucket_link[bucket] = link
+            moves_at.append(env.cycle)
+            if number % 3 == 1:
+                for tclass, group in lost_flows:
+                    packets.append(env.add_packet(tclass, 8, mcast=True, group=group))
+            await env.wait_cycles(1)
+    else:
+        for bucket, link in moves:
+            env.bucket_link[bucket] = link
+        moves_at = [env.cycle]
+    env.log.info(f"buckets of link {lost_link} moved {moves} at cycles {moves_at}")
+    for round_index in range(3):
+        for tclass, group in lost_flows:
+            packets.append(env.add_packet(tclass, 4 * (1 + round_index), mcast=True, group=group))
+    await env.wait_until(lambda: all(p.sent == p.cells for p in packets), 3000,
+                         "every cell sent or freed")
+    await env.wait_cycles(30)
+
+    # Expected outcome from the relink rule, and the skew hold on every link that took a bucket
+    started, relinked = check_relinked(env, packets, lost_link)
+    env.log.info(f"{len(started)} packets had started on link {lost_link} and lost "
+                 f"{len(env.mc_freed)} cells, {len(relinked)} went whole on their new links")
+    assert started, "no packet was in progress on the lost link"
+    queued = [p for p in relinked if p.id in sent_before and (p.voq, p.group) != steady]
+    assert len(queued) >= 6, f"only {len(queued)} packets were queued behind the lost link's"
+    gained = {link for _, link in moves}
+    early = [(cycle, link) for cells in env.mc_sent.values() for cycle, _, _, link in cells
+             if link in gained and moves_at[0] + 4 < cycle < moves_at[-1] + env.skew_hold]
+    assert not early, f"links that took a bucket sent during the skew hold: {early[:4]}"
     abandoned = await env.read(ABANDONED_CELLS)
-    assert abandoned == freed, f"ABANDONED_CELLS {abandoned}, {freed} multicast cells freed"
+    assert abandoned == len(env.mc_freed), \
+        f"ABANDONED_CELLS {abandoned}, {len(env.mc_freed)} multicast cells freed"
     env.check()
+
+
+@cocotb.test()
+async def multicast_link_lost(dut):
+    """A lost link's buckets move at once: the packets in progress on it lose their remaining
+    cells, and every packet queued behind them goes whole and in order to its flow's new link."""
+    env = IschedEnv(dut, "multicast-link-lost")
+    await lose_link_with_backlog(env, 2, spread=False)
+
+
+@cocotb.test()
+async def multicast_link_lost_spread(dut):
+    """A lost link's buckets move one a cycle after the link goes down, spread over the other
+    links, while its flows keep sending. No moved flow overtakes its relinked cells."""
+    env = IschedEnv(dut, "multicast-link-lost-spread")
+    await lose_link_with_backlog(env, 3, spread=True)
