@@ -399,12 +399,21 @@ receiver has its own tag. The receiver reassembles by (source, class, packet tag
 index or a timeout discards the packet, and a start of packet that finds the reassembly table full
 is discarded and counted in ``MC_TABLE_DROPS``.
 
-When a link leaves the set, ``afa_spray`` moves its buckets to other links. Cells already queued
-for the lost link are freed unsent and counted in ``ABANDONED_CELLS``, and the packets they belong
-to are discarded at the receiver. A link that takes over a bucket sends no multicast cell for
-``SKEW_HOLD`` cycles, so cells of the moved flows still in the fabric on the old path arrive first
-and no flow is reordered. If you write ``MC_BUCKET`` while multicast traffic runs, the moved flows
-take the same hold.
+When a link leaves the set, ``afa_spray`` moves its buckets to other links, and once the link
+holds no bucket the scheduler relinks the cells queued for it. A packet that already has a cell on
+the lost link cannot be completed elsewhere, because its packet tag names that link. Its remaining
+cells are freed unsent and counted in ``ABANDONED_CELLS``, and the receiver discards the packet.
+Every other queued cell moves, in order, to the link that its flow's bucket names now, so only
+packets with a cell on the lost link are lost. The relink takes two cycles for each queued cell,
+and a cell whose new link queue is full waits for room. From the first moved bucket until the
+relink ends no cell joins a link queue, and while the relink runs no multicast cell is sent, so the
+later cells of a moved flow cannot overtake the relinked ones.
+
+A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles, so cells of the
+moved flows still in the fabric on the old path arrive first and no flow is reordered. If you write
+``MC_BUCKET`` while multicast traffic runs, the moved flows take the same hold. Cells of a moved
+flow that are already queued for its old link still leave on that link, unless the write leaves
+the link without a bucket, in which case it is relinked as above.
 
 Control cells
 -------------

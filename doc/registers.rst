@@ -205,7 +205,7 @@ Window 4, afa_isched
    * - ``0x014``
      - ``ABANDONED_CELLS``
      - counter of cells freed unsent, from packets abandoned toward an unreachable destination and
-       from multicast cells queued for a lost link
+       from multicast packets that had already started on a lost link
    * - ``0x1000 + voq``
      - ``CREDIT``
      - RO, C of the VOQ

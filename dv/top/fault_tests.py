@@ -162,13 +162,18 @@ async def audit_failure(env, failed, fail_at, cut_allowance=1):
     since = fail_at - LINK_WINDOW
     problems, unseen, streams = audit.check_losses(failed, since)
     dropped = 0
+    abandoned = 0
     for rtl in env.rtl:
         dropped += await rtl.read(regs.SPRAY_DROPPED_LINK_DOWN)
+        abandoned += await rtl.read(regs.ISCHED_ABANDONED_CELLS)
+    # The multicast packet in progress on a lost link has its remaining cells freed unsent and
+    # counted in ABANDONED_CELLS (doc/interface.rst, Multicast cells), so they count as dropped
     env.log.info(f"{unseen} lost cells never reached a link, {dropped} counted in "
-                 f"DROPPED_LINK_DOWN, {cut_allowance} may be cut in progress")
-    if unseen > dropped + cut_allowance:
+                 f"DROPPED_LINK_DOWN, {abandoned} in ABANDONED_CELLS, {cut_allowance} may be cut "
+                 f"in progress")
+    if unseen > dropped + abandoned + cut_allowance:
         problems.append(f"{unseen} lost cells never reached a link, but only {dropped} were "
-                        f"counted as dropped for a lost link")
+                        f"counted as dropped for a lost link and {abandoned} as abandoned")
 
     # Resume of every stream that lost a packet
     bound = FAULT_GAP + REFRESH
