@@ -406,8 +406,8 @@ cells are freed unsent and counted in ``ABANDONED_CELLS``, and the receiver disc
 Every other queued cell moves, in order, to the link that its flow's bucket names now, so only
 packets with a cell on the lost link are lost. The relink takes two cycles for each queued cell,
 and a cell whose new link queue is full waits for room. From the first moved bucket until the
-relink ends no cell joins a link queue, and while the relink runs no multicast cell is sent, so the
-later cells of a moved flow cannot overtake the relinked ones.
+relink ends no cell joins a link queue, so the later cells of a moved flow cannot overtake the
+relinked ones. Each relink read takes the place of a multicast send.
 
 A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles, so cells of the
 moved flows still in the fabric on the old path arrive first and no flow is reordered. If you write

@@ -322,11 +322,13 @@ module afa_isched_mcast
   assign move_last = stage_eop[move_class][stage_read[move_class]];
 
   // Send from a link with a free slot, or free the abandoned cells left on a link without a
-  // bucket. A relink owns the descriptor RAM's read port, so nothing is sent meanwhile.
+  // bucket. A relink read takes the descriptor RAM's read port, so nothing is sent in its cycle.
+  // Sends go on while a relinked cell waits for room, because they make that room.
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
-      send_ok[l] = filled[l] != '0 && !drain_active
-          && ((pinned[l] && link_ok[l] && !settling[l]) || (!pinned[l] && !relink_due[l]));
+      send_ok[l] = filled[l] != '0 && !drain_fetch
+          && ((pinned[l] && link_ok[l] && !settling[l])
+          || (!pinned[l] && !pinned_last[l] && !relink_due[l]));
     end
   end
 

@@ -852,3 +852,50 @@ async def multicast_link_lost_spread(dut):
     links, while its flows keep sending. No moved flow overtakes its relinked cells."""
     env = IschedEnv(dut, "multicast-link-lost-spread")
     await lose_link_with_backlog(env, 3, spread=True)
+
+
+@cocotb.test()
+async def multicast_link_lost_full_target(dut):
+    """The relinked cells find their new link's queue full during its skew hold. The relink waits
+    for room while that link sends, and every packet still leaves whole and in order."""
+    env = IschedEnv(dut, "multicast-link-lost-full-target")
+    env.links = LinkModel(8)
+    env.skew_hold = 100
+    await env.start()
+    lost_link, new_link = 2, 6
+    lost_group = groups_by_link(env, 1, 256)[lost_link][0]
+    full_group = groups_by_link(env, 2, 256)[new_link][0]
+
+    # Fill the new link's queue while both links are held
+    env.links.xoff.update((lost_link, new_link))
+    full = [env.add_packet(2, 16, mcast=True, group=full_group) for _ in range(10)]
+    lost = [env.add_packet(1, 16, mcast=True, group=lost_group) for _ in range(4)]
+    await env.wait_cycles(150)
+    env.log.info(f"cells sent before the loss: held flow {[p.sent for p in full]}, lost flow "
+                 f"{[p.sent for p in lost]}")
+
+    # Lose the link, move its buckets to the full link, and release that link during its hold
+    env.links.down.add(lost_link)
+    await env.wait_cycles(2)
+    env.bucket_link = [new_link if link == lost_link else link for link in env.bucket_link]
+    moved_at = env.cycle
+    lost += [env.add_packet(1, 8, mcast=True, group=lost_group) for _ in range(3)]
+    await env.wait_cycles(40)
+    env.links.xoff.discard(new_link)
+    await env.wait_until(lambda: all(p.sent == p.cells for p in full + lost), 4000,
+                         "every cell sent or freed")
+    await env.wait_cycles(30)
+
+    # Expected outcome from the relink rule, and the held flow untouched
+    started, relinked = check_relinked(env, lost, lost_link)
+    env.log.info(f"{len(started)} packets started on link {lost_link}, {len(relinked)} relinked "
+                 f"to link {new_link}, first relinked cell at cycle "
+                 f"{min(c for c, n, _, _ in env.mc_sent[(lost_group, 1)] if n == relinked[0].id)}, "
+                 f"buckets moved at {moved_at}")
+    assert started and len(relinked) >= 5, "the loss did not leave packets started and queued"
+    order = [(number, index) for _, number, index, _ in env.mc_sent[(full_group, 2)]]
+    assert order == [(p.id, i) for p in full for i in range(p.cells)], "held flow out of order"
+    abandoned = await env.read(ABANDONED_CELLS)
+    assert abandoned == len(env.mc_freed), \
+        f"ABANDONED_CELLS {abandoned}, {len(env.mc_freed)} multicast cells freed"
+    env.check()
