@@ -122,7 +122,8 @@ When a bucket's link leaves the set of up and active links, the bucket is moved,
 cycle and the lowest-numbered bucket first. Each moved bucket takes the next link of the set after
 the link that took the previous moved bucket (after reset, after link 0), so the buckets of a lost
 link are spread over the links that remain. A bucket written by software keeps its value until its
-link is lost.
+link is lost. The scheduler then moves the multicast cells already queued for the lost link to the
+links that their buckets name, as described under multicast cells in the interface specification.
 
 Receive arbiter
 ---------------
