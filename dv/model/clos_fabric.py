@@ -6,7 +6,7 @@ import random
 
 from cell_codec import (
     CELL_MCAST, CELL_REACH, CELL_UNICAST, IDLE_WORDS, WORD_MASK, check_cell, control_cell,
-    decode_cell, header_ok, payload_words, reach_payload, unpack_header,
+    decode_cell, header_ok, join_payload, payload_words, reach_payload, unpack_header,
 )
 
 XOFF_ALLOWANCE = 40
@@ -39,6 +39,7 @@ class Port:
         self.line = "ok"              # words toward the adapter while down: pcs, silent or idle
         self.restore_at = None
         self.shadow = None            # cell the adapter sends on a down link, for the path record
+        self.adapter_down = None      # (since, until) while the adapter alone has the link down
 
 
 class CellPath:
@@ -50,6 +51,7 @@ class CellPath:
         self.sent = now
         self.downlinks = []           # (adapter, link, cycle the first word left)
         self.lost = []                # (reason, adapter, link, cycle)
+        self.cut = False              # payload holds only the words sent before the cut
 
 
 class ClosFabric:
@@ -148,6 +150,11 @@ class ClosFabric:
         port.restore_at = None
         if port in self.restoring:
             self.restoring.remove(port)
+
+    def adapter_link_down(self, adapter, link, since, until):
+        """The RTL adapter has taken a link down from since until until while the fabric keeps
+        the line working, so the cell it is sending there may end early with idle words."""
+        self.ports[(adapter, link)].adapter_down = (since, until)
 
     def record_paths(self):
         """Keep, for every data cell, the links it used and where it was lost."""
@@ -344,8 +351,11 @@ class ClosFabric:
     def rtl_idle(self, adapter, idle_mask, xoff_mask, now):
         """Fast path: every link of the adapter sent an idle word."""
         for port in self.rtl_ports[adapter]:
-            if port.rx_remaining and (port.up or port.line == "idle"):
-                self.framing(port, "idle word inside a cell", now)
+            if not port.up and port.line != "idle":
+                if port.shadow is not None:
+                    self.shadow_word(port, IDLE_WORDS[0], True, now)
+            elif port.rx_remaining:
+                self.idle_inside_cell(port, now)
             self.note_xoff(port, xoff_mask >> port.link & 1, now)
 
     def note_xoff(self, port, xoff, now):
@@ -355,6 +365,32 @@ class ClosFabric:
         if xoff and not port.sent_xoff:
             port.sent_xoff_since = now
         port.sent_xoff = xoff
+
+    def idle_inside_cell(self, port, now):
+        """An idle word cuts the cell in progress, which is a fault unless the adapter has
+        taken the link down."""
+        window = port.adapter_down
+        if window is None or not window[0] <= now < window[1]:
+            self.framing(port, "idle word inside a cell", now)
+            return
+        self.cut_cell(port, port.rx_header, port.rx_words, port.rx_start, now)
+        port.rx_header = None
+        port.rx_remaining = 0
+        port.rx_words = []
+
+    def cut_cell(self, port, header, words, start, now):
+        """Record a data cell that the adapter's transmitter cut as lost on its link."""
+        if header is None or not header_ok(header):
+            return
+        cell = unpack_header(header)
+        if cell.cell_type not in (CELL_UNICAST, CELL_MCAST):
+            return
+        cell.payload = join_payload(words)[:cell.length]
+        self.stats["cells_cut"] += 1
+        path = self.note_sent(cell, port.adapter, port.link, start)
+        if path is not None:
+            path.cut = True
+            path.lost.append(("cut", port.adapter, port.link, now))
 
     def framing(self, port, text, now):
         self.errors.append(f"cycle {now} adapter {port.adapter} link {port.link}: {text}")
@@ -382,7 +418,7 @@ class ClosFabric:
             if is_ctrl:
                 if word in IDLE_WORD_SET:
                     if port.rx_remaining:
-                        self.framing(port, "idle word inside a cell", now)
+                        self.idle_inside_cell(port, now)
                     self.note_xoff(port, IDLE_WORD_SET[word], now)
                     continue
                 if port.rx_remaining:
@@ -438,6 +474,8 @@ class ClosFabric:
     def shadow_word(self, port, word, is_ctrl, now):
         """Assemble what an RTL adapter sends on a down link, to record the cells lost there."""
         if is_ctrl:
+            if port.shadow is not None:
+                self.cut_cell(port, port.shadow[0], port.shadow[1], port.shadow[3], now)
             port.shadow = None
             if word in IDLE_WORD_SET or not header_ok(word):
                 return
