@@ -11,7 +11,7 @@ from pair_env import LINKS, RTL_IDS, PairEnv
 from adapter_model import segment, split_packed
 from cell_codec import (
     CELL_BYTES, CELL_CREDIT, CELL_MCAST, CELL_STATUS, CELL_UNICAST, CREDIT_UNITS, PACK_MAX_BYTES,
-    UNIT_BYTES, parse_credit, parse_status, units_of,
+    UNIT_BYTES, WORD_BYTES, parse_credit, parse_status, units_of,
 )
 from system_config import VOQS_PER_GROUP, SystemConfig
 from traffic_patterns import LINE_BYTES_PER_CYCLE, TrafficGenerator
@@ -63,25 +63,48 @@ class PathAudit:
     def __init__(self, env):
         self.env = env
         self.index = {}
+        self.cut = []
         self.seen = collections.defaultdict(set)
         for paths in env.fabric.paths.values():
             for path in paths:
                 cell = path.cell
+
+                # Keep cut cells apart, because only the words sent before the cut are known
+                if path.cut:
+                    self.cut.append(path)
+                    continue
                 self.seen[(cell.cell_type, cell.source, cell.dest, cell.tclass)].add(cell.seq)
                 for part in self.parts(cell):
                     self.index[(cell.cell_type, cell.source, cell.dest, cell.tclass, part)] = path
 
     @staticmethod
-    def parts(cell):
-        data = cell.payload[:cell.length]
+    def spans(cell):
+        """Offset and length of each packet in a cell."""
+        lengths = [cell.length]
         if cell.cell_type == CELL_UNICAST and cell.sop and cell.eop and cell.offset2:
-            parts = []
-            position = 0
-            for length in split_packed(cell.length, cell.offset2, cell.offset3):
-                parts.append(data[position:position + length])
-                position += length
-            return parts
-        return [data]
+            lengths = split_packed(cell.length, cell.offset2, cell.offset3)
+        position = 0
+        for length in lengths:
+            yield position, length
+            position += length
+
+    def parts(self, cell):
+        data = cell.payload[:cell.length]
+        return [data[position:position + length] for position, length in self.spans(cell)]
+
+    def cut_path(self, index_key):
+        """Cut cell whose words sent before the cut begin the chunk of index_key, if any."""
+        cell_type, source, address, tclass, chunk = index_key
+        for path in self.cut:
+            cell = path.cell
+            if (cell.cell_type, cell.source, cell.dest, cell.tclass) != index_key[:4]:
+                continue
+            for position, length in self.spans(cell):
+                sent = cell.payload[position:position + length]
+                if length == len(chunk) and len(sent) >= min(WORD_BYTES, length) \
+                        and chunk.startswith(sent):
+                    return path
+        return None
 
     def cells_of(self, key, packet):
         """Index key and recorded path of each cell of a packet, None where no link carried it."""
@@ -93,7 +116,8 @@ class PathAudit:
         else:
             chunks = [cell.payload[:cell.length] for cell in segment(packet)]
         keys = [(cell_type, source, address, tclass, chunk) for chunk in chunks]
-        return [(index_key, self.index.get(index_key)) for index_key in keys]
+        return [(index_key, self.index.get(index_key) or self.cut_path(index_key))
+                for index_key in keys]
 
     @staticmethod
     def on_links(path, failed, since):
@@ -113,7 +137,7 @@ class PathAudit:
 
     def check_losses(self, failed, since):
         """Every lost packet had a cell on a failed link. Returns the problems, the cells that
-        no link carried, and the sequence numbers of the lost packets of each stream."""
+        no link carried, and the marks of the lost cells of each stream."""
         log = self.env.log
         problems = []
         unseen = set()
@@ -125,7 +149,7 @@ class PathAudit:
             hit = [path for path in paths if self.on_links(path, failed, since)]
             unseen.update(missing)
             stream = (key[1], key[0], key[3], key[4])
-            streams[stream].update(path.cell.seq for path in paths)
+            streams[stream].update(self.mark(path) for path in paths)
             if missing:
                 streams[stream].add(None)
             if not hit and not missing:
@@ -138,8 +162,17 @@ class PathAudit:
                          f"delivered on {path.downlinks}, lost {path.lost}")
         return problems, len(unseen), streams
 
+    @staticmethod
+    def mark(path):
+        """Place of a cell in its stream: the sequence number of a unicast cell, the send cycle
+        of a multicast cell."""
+        # Multicast packet tags carry the link and a 5-bit count, so they do not order a flow
+        if path.cell.cell_type == CELL_MCAST:
+            return path.sent
+        return path.cell.seq
+
     def first_past(self, stream, after):
-        """Delivery cycle of the first packet of a stream whose cells follow sequence after."""
+        """Delivery cycle of the first packet of a stream whose cells follow mark after."""
         source, dest, tclass, mcast = stream
         best = None
         for (key, data), (ident, time) in self.env.scoreboard.history.items():
@@ -149,7 +182,7 @@ class PathAudit:
             address = key[5] if mcast else dest
             chunk = data if len(data) <= PACK_MAX_BYTES and not mcast else data[:CELL_BYTES]
             path = self.index.get((cell_type, source, address, tclass, chunk))
-            if path is None or path.cell.seq <= after:
+            if path is None or self.mark(path) <= after:
                 continue
             if best is None or time < best[0]:
                 best = (time, ident, path.sent)
@@ -196,8 +229,9 @@ async def audit_failure(env, failed, fail_at, cut_allowance=1):
         # whose source sends nothing for a while cannot resume before its next packet exists
         resume = first[0] - max(fail_at, first[2])
         worst = max(worst, resume)
-        env.log.info(f"stream {source}->{dest} class {tclass} mcast {mcast}: gap up to sequence "
-                     f"{max(seqs)}, packet {first[1]} (sent at {first[2]}) delivered "
+        env.log.info(f"stream {source}->{dest} class {tclass} mcast {mcast}: gap up to "
+                     f"{'cycle' if mcast else 'sequence'} {max(seqs)}, packet {first[1]} (sent at "
+                     f"{first[2]}) delivered "
                      f"{first[0] - fail_at} cycles after the failure, {resume} after the later "
                      f"of the failure and its send, bound {bound}")
         if resume > bound:
@@ -262,10 +296,18 @@ async def link_fault(dut, name, mode, adapter, link, flap=False):
             return False
 
         ends = []
+
+        # Tell the fabric when the adapter takes the link down, because its transmitter may
+        # then cut the cell in progress while the fabric still keeps the line up
+        def delivered(target, number, cell, now):
+            if (target, number) != (adapter, link) or cell not in corrupted:
+                return
+            ends.append(now)
+            if len(ends) == BURST_ERRORS:
+                env.fabric.adapter_link_down(adapter, link, now, now + link_up)
+
         env.fabric.corrupt_hook = corrupt
-        env.fabric.rtl_delivery_listeners.append(
-            lambda target, number, cell, now: ends.append(now)
-            if (target, number) == (adapter, link) and cell in corrupted else None)
+        env.fabric.rtl_delivery_listeners.append(delivered)
         while len(ends) < BURST_ERRORS:
             await env.cycles(1)
         env.fabric.corrupt_hook = None
@@ -374,6 +416,7 @@ async def multicast_pinned_link(dut):
     env = await started(dut, "multicast_pinned_link", mc_groups=groups, timers=FAULT_TIMERS,
                         max_cycles=40000)
     env.fabric.record_paths()
+    skew_hold = env.config.timers["skew_hold"]
     bucket_address = [regs.address(regs.WIN_SPRAY, regs.TABLE + b) for b in range(64)]
     flow_cells = []
     env.fabric.rtl_start_listeners.append(
@@ -405,6 +448,7 @@ async def multicast_pinned_link(dut):
     count = len(flow_cells)
     while not (len(flow_cells) > count and flow_cells[-1][2]):
         await env.cycles(1)
+    started_at = flow_cells[-1][0]
     await env.cycles(8)
     fail_at = env.now
     env.fabric.fail_link(A, link, line="pcs", now=fail_at)
@@ -425,11 +469,35 @@ async def multicast_pinned_link(dut):
                  f"{after[0][1] if after else None} at {after[0][0] - fail_at if after else None} "
                  f"cycles")
     problems, worst, streams = await audit_failure(env, {(A, link)}, fail_at)
+
+    # Find the lost packets of the flow and the one started on the link just before the failure
+    audit = PathAudit(env)
+    lost = {}
+    for key, packet in env.scoreboard.lost():
+        if key[4] and key[1] == A:
+            paths = [path for _, path in audit.cells_of(key, packet) if path is not None]
+            lost[packet.ident] = any(path.uplink == (A, link) and path.sent == started_at
+                                     for path in paths)
+    env.log.info(f"flow packets lost {sorted(lost)}, the packet started at cycle {started_at} "
+                 f"{'among them' if any(lost.values()) else 'not among them'}")
     await env.finish(allow_loss=True)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+    # Check the exclusion of the failed link, then the hold of the new link
     assert not late or max(late) - fail_at <= EXCLUDE_TARGET, \
         f"flow cells started on the failed link {max(late) - fail_at} cycles after the failure"
-    assert after and after[0][0] - fail_at <= EXCLUDE_TARGET, "flow did not move within 32 cycles"
+    assert after, "the flow sent nothing on another link after the failure"
+
+    # The bucket move is not seen at the ports. It falls between the down indication and 32
+    # cycles later, so the first cell on the new link may come SKEW_HOLD after the earliest move
+    # and must come within 32 cycles of the hold that follows the latest one.
+    first = after[0][0] - fail_at
+    assert skew_hold <= first <= skew_hold + 2 * EXCLUDE_TARGET, \
+        f"first flow cell on the new link {first} cycles after the failure, expected from " \
+        f"{skew_hold} to {skew_hold + 2 * EXCLUDE_TARGET}"
+    assert len(lost) == 1 and all(lost.values()), \
+        f"the flow lost packets {sorted(lost)}, only the one started at cycle {started_at} " \
+        f"on link {link} may be lost"
     assert len(new_links) == 1, f"the flow was not pinned after the move, it used {new_links}"
     new_link = new_links.pop()
     expected = moved_buckets(buckets, link, ((1 << LINKS) - 1) & ~(1 << link))
