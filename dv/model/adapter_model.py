@@ -97,6 +97,7 @@ class Voq:
         self.enqueued = 0
         self.credit = 0
         self.dequeued = 0
+        self.empty_periods = 0
 
 
 class Context:
@@ -242,6 +243,7 @@ class AdapterModel:
             cell.meta["voq"] = voq
         queue.packets.append([cells, units, idle_start])
         queue.cells += len(cells)
+        queue.empty_periods = 0
         queue.enqueued = (queue.enqueued + units) & COUNT_MASK
         group = voq // VOQS_PER_GROUP
         self.group_changed.add(group)
@@ -291,7 +293,28 @@ class AdapterModel:
         self.ctrl_fifo.append(control_cell(CELL_STATUS, self.adapter_id, dest, payload, self.epoch))
         self.counters["status_sent"] += 1
 
+    def forfeit_idle_credit(self):
+        """Give up the idle credit of VOQs that stayed empty for the configured periods."""
+        periods = self.config.timers["forfeit"]
+        for voq, queue in self.voqs.items():
+            idle = count_diff(queue.credit, queue.dequeued)
+            if queue.packets or queue.enqueued != queue.dequeued or idle <= 0 or not periods:
+                queue.empty_periods = 0
+                continue
+            queue.empty_periods += 1
+            if queue.empty_periods < periods:
+                continue
+
+            # Advance E and Q together so the next status settles the flow at the egress
+            queue.enqueued = (queue.enqueued + idle) & COUNT_MASK
+            queue.dequeued = queue.enqueued
+            queue.empty_periods = 0
+            self.group_changed.add(voq // VOQS_PER_GROUP)
+            self.counters["forfeits"] += 1
+            self.counters["forfeited_units"] += idle
+
     def refresh(self, now):
+        self.forfeit_idle_credit()
         outstanding = set()
         for voq, queue in self.voqs.items():
             if count_newer(queue.enqueued, queue.credit):

@@ -212,3 +212,51 @@ def test_status_cells_carry_counts():
     assert message["first_voq"] == adapter.config.voq_base(2, 1)
     assert message["first_flow"] == adapter.config.flow_base(0, 1)
     assert message["entries"][3] == (11, 0)
+
+
+def test_idle_credit_forfeit():
+    adapter, _ = model()
+    adapter.running_at = 0
+    periods = adapter.config.timers["forfeit"]
+    voq = adapter.config.voq_base(1, 2) + 3
+    adapter.offer(Packet(data=b"f" * 1000, dest=1, port=2, tclass=3), 0)
+    give_credit(adapter, voq, 40)
+    adapter.start_packets(1)
+    queue = adapter.voqs[voq]
+    assert (queue.enqueued, queue.dequeued, queue.credit) == (16, 16, 40)
+
+    # Hold the credit while the VOQ has been empty for fewer periods than the setting
+    for _ in range(periods - 1):
+        adapter.refresh(0)
+    assert (queue.enqueued, queue.dequeued) == (16, 16)
+    adapter.ctrl_fifo.clear()
+    adapter.refresh(0)
+    print("idle credit forfeited after", periods, "empty refresh periods")
+    assert (queue.enqueued, queue.dequeued, queue.credit) == (40, 40, 40)
+    assert adapter.counters["forfeited_units"] == 24
+    status = [c for c in adapter.ctrl_fifo if c.cell_type == CELL_STATUS]
+    assert len(status) == 1 and parse_status(status[0].payload)["entries"][3] == (40, 40)
+
+    # Start counting again after an enqueue, and never forfeit an overdraft
+    give_credit(adapter, voq, 60)
+    for _ in range(periods - 1):
+        adapter.refresh(0)
+    adapter.offer(Packet(data=b"g" * 2000, dest=1, port=2, tclass=3), 5)
+    adapter.start_packets(6)
+    assert (queue.enqueued, queue.dequeued) == (72, 72)
+    for _ in range(2 * periods):
+        adapter.refresh(0)
+    assert adapter.counters["forfeits"] == 1 and queue.credit == 60
+
+
+def test_forfeit_disabled():
+    adapter, _ = model()
+    adapter.config.timers["forfeit"] = 0
+    voq = adapter.config.voq_base(1, 0)
+    adapter.offer(Packet(data=b"h" * 100, dest=1, port=0), 0)
+    adapter.offer(Packet(data=b"i" * 300, dest=1, port=0), 1)
+    give_credit(adapter, voq, 32)
+    adapter.start_packets(2)
+    for _ in range(20):
+        adapter.refresh(0)
+    assert adapter.voqs[voq].enqueued == 7 and adapter.counters["forfeits"] == 0

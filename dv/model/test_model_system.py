@@ -110,3 +110,41 @@ def test_multicast_reaches_every_member():
     print(board.summary())
     assert board.errors == [] and board.lost() == []
     assert board.delivered == 18
+
+
+@pytest.mark.parametrize("forfeit", [0, 4])
+def test_quiet_flows_return_idle_credit(forfeit):
+    models = system(f"forfeit-{forfeit}-fabric")
+    models.config.timers["forfeit"] = forfeit
+    refresh = models.config.timers["refresh"]
+    models.run(WARMUP)
+    dest = models.adapters[1]
+    ports = models.config.ports_used
+    for source in (0, 2, 3):
+        for port in range(ports):
+            for tclass in range(8):
+                models.offer(Packet(data=bytes([tclass]) * 1000, dest=1, port=port,
+                                    tclass=tclass, source=source))
+    peak = 0
+    for _ in range(200):
+        if not models.scoreboard.outstanding():
+            break
+        models.run(128)
+        peak = max(peak, dest.idle_credit())
+    print("peak idle credit at the destination during the burst", peak)
+    assert peak > models.config.idle_budget - 200
+
+    # Wait past the forfeit bound, then send once more on one VOQ
+    models.run((max(forfeit, 1) + 2) * refresh)
+    idle = dest.idle_credit()
+    models.offer(Packet(data=b"n" * 1000, dest=1, port=1, tclass=5, source=0))
+    models.drain()
+    models.run(2 * refresh)
+    queue = models.adapters[0].voqs[models.config.voq_base(1, 1) + 5]
+    held = queue.credit - queue.dequeued
+    print(f"forfeit {forfeit}: idle credit {idle} before the packet, VOQ holds {held} after it")
+    assert models.scoreboard.errors == [] and models.scoreboard.lost() == []
+    if forfeit:
+        assert idle == 0 and held > 0
+    else:
+        assert idle > models.config.idle_budget - 200 and held == 0
