@@ -8,7 +8,7 @@ from cell_codec import (
     CREDIT_UNITS, MAX_PKT_BYTES, MAX_PKT_CELLS, MAX_PKT_UNITS, OUT_OF_WINDOW_RESYNC,
     PACK_MAX_BYTES, REORDER_WINDOW, SEQ_MASK, COUNT_MASK, Cell, control_cell, count_diff,
     count_newer, credit_payload, parse_credit, parse_reach, parse_status, payload_words,
-    status_payload, units_of,
+    reach_payload, status_payload, units_of,
 )
 from system_config import VOQS_PER_GROUP
 
@@ -137,6 +137,7 @@ class AdapterModel:
         self.reserve = 40
         self.delivered = []
         self.counters = collections.Counter()
+        self.mesh = False
         self.reset(0)
 
     # State after a core reset
@@ -158,6 +159,7 @@ class AdapterModel:
         self.link_busy = [0] * self.links
         self.link_rr = 0
         self.reach_rows = [(0, -1)] * self.links
+        self.beacon_links = set()
         self.group_changed = set()
         self.group_priority_sent = {}
         self.next_refresh = now + config.timers["refresh"]
@@ -314,6 +316,8 @@ class AdapterModel:
             self.counters["forfeited_units"] += idle
 
     def refresh(self, now):
+        if self.mesh:
+            self.beacon_links = set(range(self.links))
         self.forfeit_idle_credit()
         outstanding = set()
         for voq, queue in self.voqs.items():
@@ -647,6 +651,10 @@ class AdapterModel:
         self.link_rr = (self.link_rr + 1) % self.links
 
     def next_cell(self, link, now):
+        if link in self.beacon_links:
+            self.beacon_links.discard(link)
+            payload = reach_payload(1 << self.adapter_id, sender=self.adapter_id, from_adapter=1)
+            return control_cell(CELL_REACH, self.adapter_id, 0, payload, self.epoch)
         for index, cell in enumerate(self.ctrl_fifo):
             if self.reaches(link, cell.dest, now):
                 del self.ctrl_fifo[index]

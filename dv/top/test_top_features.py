@@ -1,0 +1,83 @@
+"""Top-level feature test entries"""
+
+import os
+import pathlib
+import sys
+
+import pytest
+from cocotb_tools.runner import get_results
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+sys.path.insert(0, str(ROOT / "dv" / "top"))
+
+import runner  # noqa: E402
+import test_top  # noqa: E402
+
+# Cocotb tests of feature_tests, one group per pytest entry so that xdist runs them side by side
+GROUPS = {
+    "forfeit": ["idle_credit_reclaimed"],
+    "overshoot": ["credit_overshoot_onset"],
+    "line_rate": ["one_voq_line_rate"],
+    "flush": ["flush_accounting"],
+    "mc_lane": ["multicast_beside_unicast", "multicast_hashed_order"],
+    "mc_drops": ["multicast_table_drops", "multicast_unmapped_drops"],
+    "egress_jumbo": ["egress_latency_jumbo"],
+    "modes_size": ["system_size_two", "system_size_256", "classes_one", "classes_four"],
+    "modes_links": ["planes_one", "planes_four", "active_links_with_holes",
+                    "mode_change_while_disabled", "active_links_under_traffic"],
+}
+
+# Groups that fail on the RTL of this branch, with the reason
+PENDING = {
+    "forfeit": "the ingress never forfeits idle credit, so quiet VOQs keep the egress idle "
+               "budget and a new empty VOQ gets no credit",
+    "line_rate": "behind more than eight complete packets each start waits for a head "
+                 "announcement, so one VOQ sends about 0.09 cells a cycle",
+    "mc_drops": "MC_TABLE_DROPS and MC_UNMAPPED_DROPS are not implemented",
+    "egress_jumbo": "a 9,216-byte packet is checked whole after its last cell arrives, "
+                    "62 to 64 cycles against 40",
+}
+
+
+def entry(group):
+    marks = []
+    if group in PENDING:
+        marks.append(pytest.mark.xfail(reason=PENDING[group], strict=False))
+    return pytest.param(group, marks=marks)
+
+
+@pytest.mark.parametrize("group", [entry(group) for group in sorted(GROUPS)])
+def test_top_features(group):
+    test_top.build_once()
+    build_dir = test_top.BUILD_DIR
+    results = build_dir / f"results_features_{group}.xml"
+    print(f"running {', '.join(GROUPS[group])}")
+    results.unlink(missing_ok=True)
+
+    # The runner exits when a test fails; the results file still says which
+    try:
+        run(group, build_dir, results)
+    except SystemExit as error:
+        print(f"simulation of group {group} exited with {error.code}")
+    assert results.exists(), f"group {group} wrote no results"
+    total, failed = get_results(results)
+    assert total == len(GROUPS[group]), f"{total} of {len(GROUPS[group])} tests ran"
+    assert failed == 0, f"{failed} of {total} tests failed in group {group}"
+
+
+def run(group, build_dir, results):
+    runner.TopLevelVerilator().test(
+        hdl_toplevel=test_top.TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        test_module="feature_tests",
+        testcase=GROUPS[group],
+        build_dir=build_dir,
+        test_dir=build_dir / f"run_features_{group}",
+        results_xml=str(results),
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"),
+                                                  str(test_top.TEST_DIR),
+                                                  str(ROOT / "dv" / "model")])},
+        timescale=("1ns", "1ps"),
+    )
