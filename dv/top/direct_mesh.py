@@ -1,5 +1,7 @@
 """Direct mesh links between adapters"""
 
+import heapq
+
 from clos_fabric import ClosFabric
 from cell_codec import CELL_MCAST, CELL_REACH
 
@@ -80,5 +82,4 @@ class MeshFabric(ClosFabric):
         copy.meta["from"] = path
         source.backlog += 1
         self.order += 1
-        target.queue.append((ready, self.order, copy))
-        target.queue.sort(key=lambda item: (item[0], item[1]))
+        heapq.heappush(target.queue, (ready, self.order, copy))

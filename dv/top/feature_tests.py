@@ -7,6 +7,7 @@ import cocotb
 
 import afa_regs as regs
 from pair_env import ALL_LINKS, LINKS, RTL_IDS, PairEnv
+from direct_mesh import MeshFabric, mesh_wiring
 from adapter_model import segment
 from cell_codec import (
     CELL_MCAST, CELL_STATUS, CELL_UNICAST, COUNT_MASK, count_diff, parse_status, payload_words,
@@ -60,6 +61,39 @@ class FeatureEnv(PairEnv):
             lambda adapter, link, cell: cells.append((adapter, link, cell))
             if cell.cell_type in (CELL_UNICAST, CELL_MCAST) else None)
         return cells
+
+
+class MeshPairEnv(FeatureEnv):
+    """Both RTL adapters and Python peers joined link to link in direct mesh mode."""
+
+    def __init__(self, dut, name, mesh_size, **args):
+        super().__init__(dut, name, system_size=mesh_size, plane_count=1, **args)
+        self.wiring = mesh_wiring(mesh_size)
+        self.fabric = MeshFabric(self.config, self.wiring, seed=f"{name}-mesh",
+                                 rtl_adapters=RTL_IDS)
+        for model in self.peers.values():
+            model.mesh = True
+            self.fabric.attach(model)
+        self.fabric.rtl_cell_listeners.append(self.on_rtl_cell)
+        self.fabric.rtl_delivery_listeners.append(self.on_rtl_delivery)
+
+    async def enable(self, rtl):
+        await rtl.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE | regs.CONTROL_MESH)
+
+    async def bring_up(self):
+        await super().bring_up()
+
+        # Wait until every link's row names the peer at its far end
+        for rtl in self.rtl:
+            start = self.now
+            while True:
+                rows = [await rtl.read(regs.reach_row_address(link, 0)) for link in range(LINKS)]
+                peers = [self.wiring[(rtl.adapter_id, link)][0] for link in range(LINKS)]
+                if all(row >> peer & 1 for row, peer in zip(rows, peers)):
+                    break
+                assert self.now - start < 10000, f"adapter {rtl.adapter_id} reach rows {rows}"
+                await self.cycles(64)
+        self.log.info(f"mesh of {self.config.system_size} learned at cycle {self.now}")
 
 
 async def started(dut, name, **args):
@@ -670,3 +704,52 @@ async def active_links_under_traffic(dut):
     assert not late, f"cells on removed links after the change: {late[:4]}"
     assert lost <= dropped, f"{lost} packets lost for {dropped} cells dropped on removed links"
     assert rejoined, "restored links carried no cell"
+
+
+# Direct mesh of two to four adapters
+
+async def mesh_run(dut, size):
+    env = MeshPairEnv(dut, f"mesh_{size}", size, max_cycles=60000)
+    await env.bring_up()
+    cells = env.watch_cells()
+    adapters = list(range(size))
+    rng = random.Random(f"mesh-{size}")
+    for index in range(30 * size):
+        source = rng.choice(adapters)
+        dest = rng.choice(adapters if source in RTL_IDS else [a for a in adapters if a != source])
+        env.offer(env.packet(source, dest, rng.randint(193, 4000), port=rng.randrange(4),
+                             tclass=rng.randrange(8), seed=f"mesh-{size}-{index}"))
+        await env.cycles(30)
+    assert await env.wait_idle(20000), f"mesh of {size}: traffic not delivered"
+
+    # Every RTL cell left on a link wired to its destination, spread over all of them
+    used = collections.defaultdict(set)
+    for adapter, link, cell in cells:
+        if cell.cell_type == CELL_UNICAST:
+            used[(adapter, cell.dest)].add(link)
+    for (adapter, dest), links in sorted(used.items()):
+        wired = {link for link in range(LINKS) if env.wiring[(adapter, link)][0] == dest}
+        env.log.info(f"adapter {adapter} to {dest}: links {sorted(links)} of {sorted(wired)}")
+        assert links == wired, f"adapter {adapter} to {dest} used links {sorted(links)}"
+    loopback = [cell for adapter, link, cell in cells if cell.dest == adapter]
+    await env.finish()
+    assert not loopback, "cells for the adapter itself left on a link"
+    assert len(used) >= 2 * (size - 1), f"only {sorted(used)} pairs carried cells"
+
+
+@cocotb.test()
+async def mesh_two(dut):
+    """Two RTL adapters in direct mesh, all eight links between them."""
+    await mesh_run(dut, 2)
+
+
+@cocotb.test()
+async def mesh_three(dut):
+    """Three adapters in direct mesh, four links to each peer."""
+    await mesh_run(dut, 3)
+
+
+@cocotb.test()
+async def mesh_four(dut):
+    """Four adapters in direct mesh, two or three links to each peer."""
+    await mesh_run(dut, 4)

@@ -24,6 +24,7 @@ GROUPS = {
     "mc_drops": ["multicast_table_drops", "multicast_unmapped_drops"],
     "egress_jumbo": ["egress_latency_jumbo"],
     "modes_size": ["system_size_two", "system_size_256", "classes_one", "classes_four"],
+    "mesh": ["mesh_two", "mesh_three", "mesh_four"],
     "modes_links": ["planes_one", "planes_four", "active_links_with_holes",
                     "mode_change_while_disabled", "active_links_under_traffic"],
 }
