@@ -33,7 +33,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - ``isched`` unit ``multicast_pinned_link``. Multicast beside full unicast load on a backpressured link is not yet written.
+     - ``isched`` unit ``multicast_pinned_link``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF)
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
@@ -73,7 +73,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.
      - A packet starts only when its credit covers it, or a maximum packet while it is still arriving, and idle credit is capped by a budget that also counts one maximum packet per idle-start flow.
-     - top ``random_hotspot``. The onset from many sources with 9,216-byte packets is not yet written.
+     - top ``random_hotspot`` and ``credit_overshoot_onset`` (14 Python sources start a 9,216-byte packet each toward one port at once, 11 of them on idle credit, with no egress drop)
    * - B3
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.

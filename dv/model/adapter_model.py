@@ -97,7 +97,8 @@ class Voq:
         self.enqueued = 0
         self.credit = 0
         self.dequeued = 0
-        self.empty_periods = 0
+        self.quiet_visits = 0
+        self.forfeit_pending = False
 
 
 class Context:
@@ -245,7 +246,8 @@ class AdapterModel:
             cell.meta["voq"] = voq
         queue.packets.append([cells, units, idle_start])
         queue.cells += len(cells)
-        queue.empty_periods = 0
+        queue.quiet_visits = 0
+        queue.forfeit_pending = False
         queue.enqueued = (queue.enqueued + units) & COUNT_MASK
         group = voq // VOQS_PER_GROUP
         self.group_changed.add(group)
@@ -295,37 +297,60 @@ class AdapterModel:
         self.ctrl_fifo.append(control_cell(CELL_STATUS, self.adapter_id, dest, payload, self.epoch))
         self.counters["status_sent"] += 1
 
-    def forfeit_idle_credit(self):
-        """Give up the idle credit of VOQs that stayed empty for the configured periods."""
-        periods = self.config.timers["forfeit"]
-        for voq, queue in self.voqs.items():
-            idle = count_diff(queue.credit, queue.dequeued)
-            if queue.packets or queue.enqueued != queue.dequeued or idle <= 0 or not periods:
-                queue.empty_periods = 0
-                continue
-            queue.empty_periods += 1
-            if queue.empty_periods < periods:
-                continue
+    def dormant_visit(self):
+        """Advance every VOQ's quiet count at a scanner visit.
 
-            # Advance E and Q together so the next status settles the flow at the egress
-            queue.enqueued = (queue.enqueued + idle) & COUNT_MASK
-            queue.dequeued = queue.enqueued
-            queue.empty_periods = 0
-            self.group_changed.add(voq // VOQS_PER_GROUP)
-            self.counters["forfeits"] += 1
-            self.counters["forfeited_units"] += idle
+        Returns the groups holding a dormant VOQ and the one VOQ per group that forfeits."""
+        periods = self.config.timers["forfeit"]
+        groups = set()
+        forfeits = {}
+        if not periods:
+            return groups, forfeits
+        for group in sorted(self.groups):
+            for voq in range(group * VOQS_PER_GROUP, (group + 1) * VOQS_PER_GROUP):
+                queue = self.voqs[voq]
+                dormant = queue.forfeit_pending
+                if not dormant:
+                    queue.quiet_visits += 1
+                    if queue.quiet_visits >= periods:
+                        queue.quiet_visits = 0
+                        dormant = True
+                if not dormant:
+                    continue
+                groups.add(group)
+
+                # Only one VOQ of a group forfeits at a visit, the others wait for the next
+                surplus = count_newer(queue.credit, queue.enqueued)
+                queue.forfeit_pending = surplus and group in forfeits
+                if surplus and group not in forfeits:
+                    forfeits[group] = voq
+        return groups, forfeits
+
+    def forfeit(self, voq):
+        """Advance E and Q together by the surplus C - E."""
+        queue = self.voqs[voq]
+        surplus = count_diff(queue.credit, queue.enqueued)
+        queue.enqueued = queue.credit
+        queue.dequeued = (queue.dequeued + surplus) & COUNT_MASK
+        self.group_changed.add(voq // VOQS_PER_GROUP)
+        self.counters["forfeits"] += 1
+        self.counters["forfeited_units"] += surplus
 
     def refresh(self, now):
         if self.mesh:
             self.beacon_links = set(range(self.links))
-        self.forfeit_idle_credit()
+        dormant, forfeits = self.dormant_visit()
         outstanding = set()
         for voq, queue in self.voqs.items():
             if count_newer(queue.enqueued, queue.credit):
                 outstanding.add(voq // VOQS_PER_GROUP)
-        for group in sorted(self.group_changed | outstanding):
+        for group in sorted(self.group_changed | outstanding | dormant):
             self.send_status(group, now)
         self.group_changed = set()
+
+        # A forfeited group goes out again at the next visit with E equal to C
+        for voq in forfeits.values():
+            self.forfeit(voq)
 
     def on_credit(self, cell):
         message = parse_credit(cell.payload)

@@ -214,6 +214,14 @@ def test_status_cells_carry_counts():
     assert message["entries"][3] == (11, 0)
 
 
+def statuses_of(adapter, voq):
+    first = voq - voq % 8
+    cells = [c for c in adapter.ctrl_fifo if c.cell_type == CELL_STATUS
+             and parse_status(c.payload)["first_voq"] == first]
+    adapter.ctrl_fifo.clear()
+    return [parse_status(c.payload)["entries"][voq - first] for c in cells]
+
+
 def test_idle_credit_forfeit():
     adapter, _ = model()
     adapter.running_at = 0
@@ -225,28 +233,63 @@ def test_idle_credit_forfeit():
     queue = adapter.voqs[voq]
     assert (queue.enqueued, queue.dequeued, queue.credit) == (16, 16, 40)
 
-    # Hold the credit while the VOQ has been empty for fewer periods than the setting
+    # Hold the credit until the visit where the quiet count reaches the setting
     for _ in range(periods - 1):
         adapter.refresh(0)
     assert (queue.enqueued, queue.dequeued) == (16, 16)
     adapter.ctrl_fifo.clear()
     adapter.refresh(0)
-    print("idle credit forfeited after", periods, "empty refresh periods")
+    print("idle credit forfeited at visit", periods, "after the last enqueue")
     assert (queue.enqueued, queue.dequeued, queue.credit) == (40, 40, 40)
     assert adapter.counters["forfeited_units"] == 24
-    status = [c for c in adapter.ctrl_fifo if c.cell_type == CELL_STATUS]
-    assert len(status) == 1 and parse_status(status[0].payload)["entries"][3] == (40, 40)
+    assert statuses_of(adapter, voq) == [(16, 40)]
+    adapter.refresh(0)
+    assert statuses_of(adapter, voq) == [(40, 40)]
 
-    # Start counting again after an enqueue, and never forfeit an overdraft
+    # A credit in flight raises C again, and it is forfeited N visits after the last forfeit
+    give_credit(adapter, voq, 50)
+    for _ in range(periods - 2):
+        adapter.refresh(0)
+    assert queue.enqueued == 40
+    adapter.refresh(0)
+    assert (queue.enqueued, queue.dequeued) == (50, 50)
+
+    # An enqueue restarts the count, and an overdraft is never forfeited
     give_credit(adapter, voq, 60)
     for _ in range(periods - 1):
         adapter.refresh(0)
     adapter.offer(Packet(data=b"g" * 2000, dest=1, port=2, tclass=3), 5)
     adapter.start_packets(6)
-    assert (queue.enqueued, queue.dequeued) == (72, 72)
+    assert (queue.enqueued, queue.dequeued) == (82, 82)
     for _ in range(2 * periods):
         adapter.refresh(0)
-    assert adapter.counters["forfeits"] == 1 and queue.credit == 60
+    assert adapter.counters["forfeits"] == 2 and queue.credit == 60
+
+
+def test_one_forfeit_per_group_visit():
+    adapter, _ = model()
+    adapter.running_at = 0
+    periods = adapter.config.timers["forfeit"]
+    first = adapter.config.voq_base(2, 0)
+    for tclass in (1, 4):
+        adapter.offer(Packet(data=b"k" * 1000, dest=2, port=0, tclass=tclass), 0)
+        give_credit(adapter, first + tclass, 32)
+    adapter.start_packets(1)
+    for _ in range(periods):
+        adapter.refresh(0)
+    held = [adapter.voqs[first + t].credit - adapter.voqs[first + t].dequeued for t in (1, 4)]
+    print("after the dormant visit the VOQs hold", held)
+    assert held == [0, 16]
+    adapter.refresh(0)
+    assert [adapter.voqs[first + t].enqueued for t in (1, 4)] == [32, 32]
+
+    # Quiet groups are sent at every dormant visit even with nothing to forfeit
+    adapter.ctrl_fifo.clear()
+    for _ in range(periods):
+        adapter.refresh(0)
+    sent = {parse_status(c.payload)["first_voq"] for c in adapter.ctrl_fifo
+            if c.cell_type == CELL_STATUS}
+    assert sent == {group * 8 for group in adapter.groups}
 
 
 def test_forfeit_disabled():

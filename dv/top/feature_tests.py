@@ -21,7 +21,7 @@ EGRESS_TARGET = 40
 LINE_RATE_TARGET = 0.99
 
 # Registers added with the forfeit rule and the multicast drop counters
-CSR_FORFEIT = regs.address(regs.WIN_CSR, 0x011)
+CSR_IDLE_FORFEIT = regs.address(regs.WIN_CSR, 0x011)
 REORDER_MC_TABLE_DROPS = regs.address(regs.WIN_REORDER, 0x007)
 EBUF_MC_UNMAPPED_DROPS = regs.address(regs.WIN_EBUF, 0x016)
 MC_TABLE_ENTRIES = 8
@@ -49,7 +49,7 @@ class FeatureEnv(PairEnv):
         await rtl.write(regs.CSR_PLANES, self.config.plane_count | self.class_count << 8)
         await rtl.write(regs.CSR_ACTIVE_LINKS, self.active_links)
         if self.forfeit is not None:
-            await rtl.write(CSR_FORFEIT, self.forfeit)
+            await rtl.write(CSR_IDLE_FORFEIT, self.forfeit)
         for adapter, group in self.mc_unmapped:
             if adapter == rtl.adapter_id:
                 await rtl.write(regs.mc_port_address(group), 0)
@@ -191,8 +191,8 @@ async def idle_credit_reclaimed(dut):
     env.log.info(f"idle credit held by A's quiet VOQs after the burst: {held}")
     assert sum(held) > 0, "A's quiet VOQs hold no idle credit, so none is there to reclaim"
 
-    # Wait past the forfeit bound: the periods, one period of phase, and a round trip
-    bound = (periods + 1) * refresh + 2 * env.fabric.max_delay + 2 * env.fabric.jitter
+    # Wait past the reclaim bound of N + 9 refresh periods and a one-way path delay
+    bound = (periods + 9) * refresh + env.fabric.max_delay + env.fabric.jitter
     await env.cycles(bound)
     held = []
     for _, port, tclass in quiet[:31]:
@@ -262,7 +262,7 @@ async def credit_overshoot_onset(dut):
 
 @cocotb.test()
 async def one_voq_line_rate(dut):
-    """One VOQ behind a deep backlog of 200-byte packets sends at the links' cell rate."""
+    """In a permutation, one VOQ behind a deep backlog of 200-byte packets keeps the link rate."""
     env = await started(dut, "one_voq_line_rate", max_cycles=40000)
     port, tclass = 2, 3
     voq_key = (A, B, tclass)
@@ -285,8 +285,14 @@ async def one_voq_line_rate(dut):
             credit -= 1
             offered += 1
             env.offer(env.packet(A, B, 200, port=port, tclass=tclass, seed=f"rate-{offered}"))
+        if step == 1200:
+            offered_by_window = offered
+
+        # Run the rest of the permutation at a light load
         if step % 40 == 0:
-            env.offer(env.packet(B, A, 1200, port=1, tclass=1, seed=f"back-{step}"))
+            for source, dest in ((B, A), (PEER, 3), (3, PEER)):
+                env.offer(env.packet(source, dest, 1200, port=1, tclass=1,
+                                     seed=f"perm-{source}-{step}"))
         await env.cycles(1)
 
     # Measure 2,000 cycles once the backlog is built
@@ -294,7 +300,7 @@ async def one_voq_line_rate(dut):
                   if (adapter, cell.dest, cell.tclass) == voq_key)
     window = [t for t in sent if start + 1200 <= t < start + 3200]
     rate = len(window) / 2000
-    backlog = offered - len([t for t in sent if t < start + 1200])
+    backlog = offered_by_window - len([t for t in sent if t < start + 1200])
     env.log.info(f"{offered} packets offered, backlog {backlog} at the window start, "
                  f"{rate:.3f} cells a cycle over 2,000 cycles ({rate / link_rate:.3f} of the "
                  f"link limit)")
