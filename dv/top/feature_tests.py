@@ -269,6 +269,8 @@ async def one_voq_line_rate(dut):
 
     # Let the egress earn credit faster than the links can carry it
     await env.rtl[1].write(regs.shaper_address(port), 16384)
+    rate_word = await env.rtl[1].read(regs.shaper_address(port))
+    assert rate_word == 16384, f"SHAPER_RATE of port {port} at B reads {rate_word}"
     await warm(env, A, B, port, tclass)
     cells = env.watch_cells()
 
@@ -296,6 +298,8 @@ async def one_voq_line_rate(dut):
         await env.cycles(1)
 
     # Measure 2,000 cycles once the backlog is built
+    credit, dequeued = await voq_counts(env.rtl[0], env.config.voq_base(B, port) + tclass)
+    env.log.info(f"the VOQ holds C - Q = {count_diff(credit, dequeued)} units at the end of the run")
     sent = sorted(cell.meta["start"] for adapter, _, cell in cells
                   if (adapter, cell.dest, cell.tclass) == voq_key)
     window = [t for t in sent if start + 1200 <= t < start + 3200]
