@@ -192,14 +192,30 @@ async def idle_credit_reclaimed(dut):
     assert sum(held) > 0, "A's quiet VOQs hold no idle credit, so none is there to reclaim"
 
     # Wait past the reclaim bound of N + 9 refresh periods and a one-way path delay
+    reported = {}
+
+    def status_to_b(adapter, link, cell, now):
+        if adapter == A and cell.cell_type == CELL_STATUS and cell.dest == B:
+            message = parse_status(cell.payload)
+            for index, counts in enumerate(message["entries"]):
+                reported[message["first_voq"] + index] = counts
+
+    env.fabric.ingress_hook = status_to_b
     bound = (periods + 9) * refresh + env.fabric.max_delay + env.fabric.jitter
     await env.cycles(bound)
+    env.fabric.ingress_hook = None
+    quiet_voqs = [env.config.voq_base(B, port) + tclass for _, port, tclass in quiet[:31]]
+    unsettled = {voq: reported.get(voq) for voq in quiet_voqs
+                 if reported.get(voq) is None or reported[voq][0] != reported[voq][1]}
+    env.log.info(f"last status of A's quiet VOQs: {len(quiet_voqs) - len(unsettled)} show E "
+                 f"equal to C, others {unsettled}")
     held = []
     for _, port, tclass in quiet[:31]:
         credit, dequeued = await voq_counts(env.rtl[0], env.config.voq_base(B, port) + tclass)
         held.append(count_diff(credit, dequeued))
     env.log.info(f"idle credit held by A's quiet VOQs {bound} cycles later: {held}")
     assert not any(units > 0 for units in held), "a quiet VOQ of A kept its idle credit"
+    assert not unsettled, "a quiet VOQ's last status did not show E equal to C"
 
     # A VOQ that sends now must hold idle credit after it drains
     voq = env.config.voq_base(B, measured[0]) + measured[1]
@@ -211,6 +227,49 @@ async def idle_credit_reclaimed(dut):
     env.log.info(f"ingress latency {ingress} cycles (target {INGRESS_TARGET})")
     await env.finish()
     assert ingress <= INGRESS_TARGET, f"ingress latency {ingress} cycles"
+
+
+@cocotb.test()
+async def forfeit_skips_open_packet(dut):
+    """A packet stalled in mid-arrival for longer than the forfeit time keeps its VOQ's credit."""
+    periods = 2
+    env = await started(dut, "forfeit_skips_open_packet", forfeit=periods, max_cycles=40000)
+    refresh = env.config.timers["refresh"]
+    port, tclass = 1, 6
+    voq = env.config.voq_base(B, port) + tclass
+    rtl = env.rtl[0]
+    warm_packet = env.packet(A, B, 1000, port=port, tclass=tclass, seed="open-warm")
+    enqueued = packet_units(env, warm_packet)
+    env.offer(warm_packet)
+    assert await env.wait_idle(8000), "warm-up packet not delivered"
+    credit, dequeued = await voq_counts(rtl, voq)
+    env.log.info(f"VOQ {voq} holds C {credit} Q {dequeued}, E {enqueued} from the model")
+    assert dequeued == enqueued and count_diff(credit, dequeued) > 0, "no idle credit to keep"
+
+    # Stall the source after the first beat, past N + 1 scanner visits
+    beats = []
+
+    def stall(now):
+        if rtl.s_tvalid.value and rtl.s_tready.value:
+            beats.append(now)
+            rtl.source.pause = True
+
+    env.cycle_hooks.append(stall)
+    packet = env.packet(A, B, 2000, port=port, tclass=tclass, seed="open-stalled")
+    enqueued += packet_units(env, packet)
+    env.offer(packet)
+    await env.cycles((periods + 2) * refresh)
+    env.cycle_hooks.remove(stall)
+    credit_open, dequeued_open = await voq_counts(rtl, voq)
+    env.log.info(f"{len(beats)} beats taken, then {periods + 2} periods stalled: "
+                 f"C {credit_open} Q {dequeued_open}")
+    rtl.source.pause = False
+    assert await env.wait_idle(8000), "stalled packet not delivered"
+    credit_end, dequeued_end = await voq_counts(rtl, voq)
+    env.log.info(f"after the packet C {credit_end} Q {dequeued_end}, E {enqueued} from the model")
+    await env.finish()
+    assert dequeued_end == enqueued, f"Q {dequeued_end} against E {enqueued}: credit forfeited " \
+                                     f"while the packet was open"
 
 
 @cocotb.test()
