@@ -230,6 +230,48 @@ async def idle_credit_reclaimed(dut):
 
 
 @cocotb.test()
+async def forfeit_after_source_reset(dut):
+    """Idle credit that A held before its core reset returns to B's budget after the reset."""
+    periods = 4
+    env = await started(dut, "forfeit_after_source_reset", forfeit=periods, max_cycles=60000)
+    refresh = env.config.timers["refresh"]
+    rtl = env.rtl[0]
+    for port in range(env.config.ports_used):
+        for tclass in range(8):
+            env.offer(env.packet(A, B, 1000, port=port, tclass=tclass, seed=f"before-{port}"))
+    assert await env.wait_idle(20000), "A's packets not delivered"
+    held = 0
+    for port in range(env.config.ports_used):
+        for tclass in range(8):
+            credit, dequeued = await voq_counts(rtl, env.config.voq_base(B, port) + tclass)
+            held += max(0, count_diff(credit, dequeued))
+    env.log.info(f"A's VOQs toward B hold {held} units of idle credit before the reset")
+    assert held >= 20 * 16, "B's idle budget is not taken by A's flows"
+
+    # Reset A's core before any of its VOQs forfeits
+    env.assert_core_reset(rtl)
+    await env.cycles(20)
+    await env.release_core_reset(rtl)
+    await env.configure(rtl)
+    await env.enable(rtl)
+    await env.wait_running(rtl)
+    env.log.info(f"A running again at cycle {env.now}")
+
+    # A fresh VOQ of peer 2 holds idle credit once A's old flows settle at B
+    await env.cycles((periods + 9) * refresh + env.fabric.max_delay + env.fabric.jitter)
+    peer = env.peers[PEER]
+    voq = env.config.voq_base(B, 2) + 5
+    env.offer(env.packet(PEER, B, 1000, port=2, tclass=5, seed="fresh"))
+    assert await env.wait_idle(8000), "peer packet not delivered"
+    await env.cycles(2 * refresh)
+    queue = peer.voqs[voq]
+    idle = count_diff(queue.credit, queue.dequeued)
+    env.log.info(f"peer {PEER} VOQ {voq} holds C {queue.credit} Q {queue.dequeued} after one packet")
+    await env.finish()
+    assert idle > 0, "the peer's fresh VOQ got no idle credit, A's old flows still hold B's budget"
+
+
+@cocotb.test()
 async def forfeit_skips_open_packet(dut):
     """A packet stalled in mid-arrival for longer than the forfeit time keeps its VOQ's credit."""
     periods = 2

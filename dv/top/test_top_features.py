@@ -16,7 +16,8 @@ import test_top  # noqa: E402
 
 # Cocotb tests of feature_tests, one group per pytest entry so that xdist runs them side by side
 GROUPS = {
-    "forfeit": ["idle_credit_reclaimed", "forfeit_skips_open_packet"],
+    "forfeit": ["idle_credit_reclaimed", "forfeit_after_source_reset",
+                "forfeit_skips_open_packet"],
     "overshoot": ["credit_overshoot_onset"],
     "line_rate": ["one_voq_line_rate"],
     "flush": ["flush_accounting"],
