@@ -102,7 +102,7 @@ async def started(dut, name, **args):
     return env
 
 
-def packet_units(env, packet):
+def packet_units(packet):
     return sum(units_of(cell.length) for cell in segment(packet))
 
 
@@ -266,7 +266,8 @@ async def forfeit_after_source_reset(dut):
     await env.cycles(2 * refresh)
     queue = peer.voqs[voq]
     idle = count_diff(queue.credit, queue.dequeued)
-    env.log.info(f"peer {PEER} VOQ {voq} holds C {queue.credit} Q {queue.dequeued} after one packet")
+    env.log.info(f"peer {PEER} VOQ {voq} holds C {queue.credit} Q {queue.dequeued} after one "
+                 f"packet")
     await env.finish()
     assert idle > 0, "the peer's fresh VOQ got no idle credit, A's old flows still hold B's budget"
 
@@ -281,7 +282,7 @@ async def forfeit_skips_open_packet(dut):
     voq = env.config.voq_base(B, port) + tclass
     rtl = env.rtl[0]
     warm_packet = env.packet(A, B, 1000, port=port, tclass=tclass, seed="open-warm")
-    enqueued = packet_units(env, warm_packet)
+    enqueued = packet_units(warm_packet)
     env.offer(warm_packet)
     assert await env.wait_idle(8000), "warm-up packet not delivered"
     credit, dequeued = await voq_counts(rtl, voq)
@@ -298,7 +299,7 @@ async def forfeit_skips_open_packet(dut):
 
     env.cycle_hooks.append(stall)
     packet = env.packet(A, B, 2000, port=port, tclass=tclass, seed="open-stalled")
-    enqueued += packet_units(env, packet)
+    enqueued += packet_units(packet)
     env.offer(packet)
     await env.cycles((periods + 2) * refresh)
     env.cycle_hooks.remove(stall)
@@ -400,7 +401,8 @@ async def one_voq_line_rate(dut):
 
     # Measure 2,000 cycles once the backlog is built
     credit, dequeued = await voq_counts(env.rtl[0], env.config.voq_base(B, port) + tclass)
-    env.log.info(f"the VOQ holds C - Q = {count_diff(credit, dequeued)} units at the end of the run")
+    env.log.info(f"the VOQ holds C - Q = {count_diff(credit, dequeued)} units at the end of the "
+                 f"run")
     sent = sorted(cell.meta["start"] for adapter, _, cell in cells
                   if (adapter, cell.dest, cell.tclass) == voq_key)
     window = [t for t in sent if start + 1200 <= t < start + 3200]
@@ -435,7 +437,7 @@ async def flush_accounting(dut):
     enqueued = 0
     for index in range(1):
         packet = env.packet(A, gone, 1000, port=port, tclass=tclass, seed=f"flush-warm-{index}")
-        enqueued += packet_units(env, packet)
+        enqueued += packet_units(packet)
         env.offer(packet)
     assert await env.wait_idle(8000), "warm-up packets not delivered"
     await env.cycles(2 * env.config.timers["refresh"])
@@ -456,7 +458,7 @@ async def flush_accounting(dut):
     enqueued = base
     for index, length in enumerate((3000, 2000)):
         packet = env.packet(A, gone, length, port=port, tclass=tclass, seed=f"flush-{index}")
-        enqueued += packet_units(env, packet)
+        enqueued += packet_units(packet)
         env.offer(packet, expect_drop=True)
 
     # Keep other destinations busy through the age-out
