@@ -4,8 +4,8 @@ import random
 
 from adapter_model import AdapterModel, Packet, pack, segment, split_packed
 from cell_codec import (
-    CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload, control_cell,
-    parse_status, status_payload,
+    CELL_REACH, CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload,
+    control_cell, parse_reach, parse_status, status_payload,
 )
 from system_config import SystemConfig
 
@@ -303,3 +303,16 @@ def test_forfeit_disabled():
     for _ in range(20):
         adapter.refresh(0)
     assert adapter.voqs[voq].enqueued == 7 and adapter.counters["forfeits"] == 0
+
+
+def test_mesh_beacons():
+    adapter, sent = model(adapter=2)
+    adapter.running_at = 0
+    adapter.mesh = True
+    adapter.refresh(0)
+    adapter.transmit(0, None)
+    beacons = [c for c in sent if c.cell_type == CELL_REACH]
+    assert len(beacons) == adapter.links
+    reach = parse_reach(beacons[0].payload)
+    print("beacon", reach)
+    assert reach["reach"] == 1 << 2 and reach["sender"] == 2 and reach["from_adapter"] == 1
