@@ -275,7 +275,7 @@ async def forfeit_after_source_reset(dut):
 @cocotb.test()
 async def forfeit_skips_open_packet(dut):
     """A packet stalled in mid-arrival for longer than the forfeit time keeps its VOQ's credit."""
-    periods = 2
+    periods = 4
     env = await started(dut, "forfeit_skips_open_packet", forfeit=periods, max_cycles=40000)
     refresh = env.config.timers["refresh"]
     port, tclass = 1, 6
@@ -288,6 +288,17 @@ async def forfeit_skips_open_packet(dut):
     credit, dequeued = await voq_counts(rtl, voq)
     env.log.info(f"VOQ {voq} holds C {credit} Q {dequeued}, E {enqueued} from the model")
     assert dequeued == enqueued and count_diff(credit, dequeued) > 0, "no idle credit to keep"
+
+    # Record the E that A reports for the VOQ from here on
+    reported = []
+
+    def status_of(adapter, link, cell, now):
+        if adapter == A and cell.cell_type == CELL_STATUS and cell.dest == B:
+            message = parse_status(cell.payload)
+            if message["first_voq"] <= voq < message["first_voq"] + 8:
+                reported.append(message["entries"][voq - message["first_voq"]][0])
+
+    env.fabric.ingress_hook = status_of
 
     # Stall the source after the first beat, past N + 1 scanner visits
     beats = []
@@ -303,16 +314,19 @@ async def forfeit_skips_open_packet(dut):
     env.offer(packet)
     await env.cycles((periods + 2) * refresh)
     env.cycle_hooks.remove(stall)
-    credit_open, dequeued_open = await voq_counts(rtl, voq)
-    env.log.info(f"{len(beats)} beats taken, then {periods + 2} periods stalled: "
-                 f"C {credit_open} Q {dequeued_open}")
+    env.log.info(f"{len(beats)} beats taken, then {periods + 2} periods stalled, E reported "
+                 f"{reported}")
     rtl.source.pause = False
     assert await env.wait_idle(8000), "stalled packet not delivered"
+    await env.cycles(refresh + 100)
+    env.fabric.ingress_hook = None
     credit_end, dequeued_end = await voq_counts(rtl, voq)
-    env.log.info(f"after the packet C {credit_end} Q {dequeued_end}, E {enqueued} from the model")
+    env.log.info(f"after the packet C {credit_end} Q {dequeued_end}, E reported {reported}, "
+                 f"E {enqueued} from the model")
     await env.finish()
-    assert dequeued_end == enqueued, f"Q {dequeued_end} against E {enqueued}: credit forfeited " \
-                                     f"while the packet was open"
+    assert dequeued_end == enqueued, f"Q {dequeued_end} against E {enqueued}"
+    assert reported and max(reported, key=lambda e: count_diff(e, enqueued)) == enqueued, \
+        f"E reported {reported}, credit forfeited while the packet was open"
 
 
 @cocotb.test()
