@@ -165,7 +165,7 @@ async def warm(env, source, dest, port, tclass, length=1000, seed="warm"):
 @cocotb.test()
 async def idle_credit_reclaimed(dut):
     """64 VOQs send once and go quiet, their idle credit returns and a new VOQ meets 48 cycles."""
-    periods = 4
+    periods = 8
     env = await started(dut, "idle_credit_reclaimed", forfeit=periods, max_cycles=60000)
     refresh = env.config.timers["refresh"]
     ports = env.config.ports_used
@@ -175,21 +175,21 @@ async def idle_credit_reclaimed(dut):
     quiet += [(PEER, port, tclass) for port in range(ports) for tclass in range(8)]
     quiet += [(3, 0, 0)]
     assert len(quiet) == 64
-    # Let A's flows take the idle budget of B first, then fill it past its end
+
+    # Let A's flows take the idle budget of B first, then send the rest
     for source, port, tclass in quiet[:31]:
         env.offer(env.packet(source, B, 1000, port=port, tclass=tclass, seed=f"quiet-{source}"))
     assert await env.wait_idle(20000), "A's quiet VOQs did not deliver their packets"
-    await env.cycles(refresh)
-    for source, port, tclass in quiet[31:]:
-        env.offer(env.packet(source, B, 1000, port=port, tclass=tclass, seed=f"quiet-{source}"))
-    assert await env.wait_idle(20000), "the peers' quiet VOQs did not deliver their packets"
-    env.log.info(f"64 VOQs delivered one packet each by cycle {env.now}")
     held = []
     for _, port, tclass in quiet[:31]:
         credit, dequeued = await voq_counts(env.rtl[0], env.config.voq_base(B, port) + tclass)
         held.append(count_diff(credit, dequeued))
-    env.log.info(f"idle credit held by A's quiet VOQs after the burst: {held}")
-    assert sum(held) > 0, "A's quiet VOQs hold no idle credit, so none is there to reclaim"
+    env.log.info(f"idle credit held by A's quiet VOQs at cycle {env.now}: {held}")
+    assert sum(held) >= 20 * 16, "A's quiet VOQs hold too little idle credit to fill B's budget"
+    for source, port, tclass in quiet[31:]:
+        env.offer(env.packet(source, B, 1000, port=port, tclass=tclass, seed=f"quiet-{source}"))
+    assert await env.wait_idle(20000), "the peers' quiet VOQs did not deliver their packets"
+    env.log.info(f"64 VOQs delivered one packet each by cycle {env.now}")
 
     # Wait past the reclaim bound of N + 9 refresh periods and a one-way path delay
     reported = {}
@@ -232,7 +232,7 @@ async def idle_credit_reclaimed(dut):
 @cocotb.test()
 async def forfeit_after_source_reset(dut):
     """Idle credit that A held before its core reset returns to B's budget after the reset."""
-    periods = 4
+    periods = 8
     env = await started(dut, "forfeit_after_source_reset", forfeit=periods, max_cycles=60000)
     refresh = env.config.timers["refresh"]
     rtl = env.rtl[0]
@@ -261,15 +261,18 @@ async def forfeit_after_source_reset(dut):
     await env.cycles((periods + 9) * refresh + env.fabric.max_delay + env.fabric.jitter)
     peer = env.peers[PEER]
     voq = env.config.voq_base(B, 2) + 5
-    env.offer(env.packet(PEER, B, 1000, port=2, tclass=5, seed="fresh"))
+    fresh = env.packet(PEER, B, 1000, port=2, tclass=5, seed="fresh")
+    env.offer(fresh)
     assert await env.wait_idle(8000), "peer packet not delivered"
-    await env.cycles(2 * refresh)
+    await env.cycles(refresh)
     queue = peer.voqs[voq]
-    idle = count_diff(queue.credit, queue.dequeued)
+
+    # The peer may forfeit its surplus meanwhile, so compare C with the packet's own units
+    surplus = count_diff(queue.credit, packet_units(fresh))
     env.log.info(f"peer {PEER} VOQ {voq} holds C {queue.credit} Q {queue.dequeued} after one "
-                 f"packet")
+                 f"packet, granted {surplus} units beyond it")
     await env.finish()
-    assert idle > 0, "the peer's fresh VOQ got no idle credit, A's old flows still hold B's budget"
+    assert surplus > 0, "the peer's fresh VOQ got no idle credit, A's old flows still hold B's budget"
 
 
 @cocotb.test()
