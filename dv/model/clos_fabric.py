@@ -39,6 +39,8 @@ class Port:
         self.line = "ok"              # words toward the adapter while down: pcs, silent or idle
         self.restore_at = None
         self.shadow = None            # cell the adapter sends on a down link, for the path record
+        self.corrupted_ends = collections.deque()
+        self.cut_allowed_until = -1   # the adapter may cut a cell while its link goes down
 
 
 class CellPath:
@@ -323,6 +325,7 @@ class ClosFabric:
                         words[index] ^= 1 << self.rng.randrange(128)
                         self.stats["cells_corrupted"] += 1
                         self.note_lost(cell, "corrupted", port, now)
+                        self.note_error_burst(port, now + len(words))
                     port.words.extend((word, i == 0, cell) for i, word in enumerate(words))
             if port.words:
                 word, is_ctrl, cell = port.words.popleft()
@@ -356,7 +359,22 @@ class ClosFabric:
             port.sent_xoff_since = now
         port.sent_xoff = xoff
 
+    def note_error_burst(self, port, end):
+        """Four cells dropped within 1,024 cycles take the adapter's link down at once."""
+        port.corrupted_ends.append(end)
+        while port.corrupted_ends and port.corrupted_ends[0] <= end - 1024:
+            port.corrupted_ends.popleft()
+        if len(port.corrupted_ends) >= 4:
+            port.cut_allowed_until = end + 64
+
     def framing(self, port, text, now):
+        # A link that the adapter takes down may cut the cell it was sending
+        if text == "idle word inside a cell" and now <= port.cut_allowed_until:
+            self.stats["cells_cut_link_down"] += 1
+            port.rx_header = None
+            port.rx_remaining = 0
+            port.rx_words = []
+            return
         self.errors.append(f"cycle {now} adapter {port.adapter} link {port.link}: {text}")
         port.rx_header = None
         port.rx_remaining = 0
