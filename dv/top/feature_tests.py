@@ -379,45 +379,61 @@ async def credit_overshoot_onset(dut):
 
 # Ingress line rate behind a backlog
 
+def paced(rate):
+    """Yield how many packets to offer in each cycle for a mean rate below one a cycle."""
+    budget = 0.0
+    while True:
+        budget += rate
+        count = int(budget)
+        budget -= count
+        yield count
+
+
 @cocotb.test()
 async def one_voq_line_rate(dut):
     """In a permutation, one VOQ behind a deep backlog of 200-byte packets keeps the link rate."""
     env = await started(dut, "one_voq_line_rate", max_cycles=40000)
     port, tclass = 2, 3
-    voq_key = (A, B, tclass)
+    voq_key = (A, PEER, tclass)
 
-    # Let the egress earn credit faster than the links can carry it
-    await env.rtl[1].write(regs.shaper_address(port), 16384)
-    rate_word = await env.rtl[1].read(regs.shaper_address(port))
-    assert rate_word == 16384, f"SHAPER_RATE of port {port} at B reads {rate_word}"
-    await warm(env, A, B, port, tclass)
+    # Send to a Python peer, whose egress earns credit faster than the links carry it, so only
+    # the ingress of A is measured
+    env.config.shaper_rate = 16384
+
+    # Allow a request that covers a status interval and a round trip at the link rate. With the
+    # reduced build's default of 256 cells the VOQ runs out of credit before each refresh.
+    depth = env.config.size["ibufs"] - 64
+    await env.rtl[0].write(regs.IBUF_DEPTH_LIMIT, depth)
+    await warm(env, A, PEER, port, tclass)
     cells = env.watch_cells()
 
-    # Offer 200-byte packets slightly faster than eight links carry 14-word cells
+    # Build a backlog slightly faster than eight links carry 14-word cells, then hold it at the
+    # link rate so that the depth limit drops nothing
     link_rate = LINKS / (1 + payload_words(200))
     offer_rate = min(1.0, 1.08 * link_rate)
-    env.log.info(f"link limit {link_rate:.3f} cells a cycle, offering {offer_rate:.3f}")
-    credit = 0.0
+    env.log.info(f"link limit {link_rate:.3f} cells a cycle, offering {offer_rate:.3f}, "
+                 f"DEPTH_LIMIT {depth}")
     start = env.now
     offered = 0
+    offered_by_window = 0
+    pace = paced(offer_rate)
     for step in range(3600):
-        credit += offer_rate
-        while credit >= 1:
-            credit -= 1
+        for _ in range(next(pace)):
             offered += 1
-            env.offer(env.packet(A, B, 200, port=port, tclass=tclass, seed=f"rate-{offered}"))
+            env.offer(env.packet(A, PEER, 200, port=port, tclass=tclass, seed=f"rate-{offered}"))
         if step == 1200:
             offered_by_window = offered
+            pace = paced(link_rate)
 
         # Run the rest of the permutation at a light load
         if step % 40 == 0:
-            for source, dest in ((B, A), (PEER, 3), (3, PEER)):
+            for source, dest in ((PEER, A), (B, 3), (3, B)):
                 env.offer(env.packet(source, dest, 1200, port=1, tclass=1,
                                      seed=f"perm-{source}-{step}"))
         await env.cycles(1)
 
     # Measure 2,000 cycles once the backlog is built
-    credit, dequeued = await voq_counts(env.rtl[0], env.config.voq_base(B, port) + tclass)
+    credit, dequeued = await voq_counts(env.rtl[0], env.config.voq_base(PEER, port) + tclass)
     env.log.info(f"the VOQ holds C - Q = {count_diff(credit, dequeued)} units at the end of the "
                  f"run")
     sent = sorted(cell.meta["start"] for adapter, _, cell in cells
@@ -432,6 +448,44 @@ async def one_voq_line_rate(dut):
     assert rate >= LINE_RATE_TARGET * min(1.0, link_rate), \
         f"{rate:.3f} cells a cycle against {LINE_RATE_TARGET * min(1.0, link_rate):.3f}"
     assert await env.wait_idle(20000), "line-rate packets not delivered"
+    await env.finish()
+
+
+@cocotb.test()
+async def egress_small_packet_rate(dut):
+    """B's output keeps up with one stream of 200-byte packets at 0.9 of what its links carry."""
+    env = await started(dut, "egress_small_packet_rate", max_cycles=40000)
+    port, tclass = 1, 2
+    link_rate = LINKS / (1 + payload_words(200))
+    load = 0.9 * link_rate
+    await env.rtl[1].write(regs.shaper_address(port), 16384)
+    env.peers[PEER].depth_limit = env.config.size["ibufs"]
+    await warm(env, PEER, B, port, tclass, seed="small-warm")
+    outputs = []
+    rtl_b = env.rtl[1]
+
+    def watch(now):
+        if rtl_b.m_tvalid.value and rtl_b.m_tready.value and rtl_b.sink.bus.tlast.value:
+            outputs.append(now)
+
+    # Offer one permutation stream from peer 2, so one context and one output queue carry it
+    env.cycle_hooks.append(watch)
+    env.log.info(f"offering {load:.3f} packets a cycle of 200 bytes from peer {PEER} to B")
+    start = env.now
+    pace = paced(load)
+    index = 0
+    for _ in range(3000):
+        for _ in range(next(pace)):
+            env.offer(env.packet(PEER, B, 200, port=port, tclass=tclass, seed=f"small-{index}"))
+            index += 1
+        await env.cycles(1)
+    window = [t for t in outputs if start + 1000 <= t < start + 3000]
+    rate = len(window) / 2000
+    env.log.info(f"B sent {rate:.3f} packets a cycle over cycles 1,000 to 3,000 of the run "
+                 f"({index} offered, {load:.3f} a cycle)")
+    env.cycle_hooks.remove(watch)
+    assert rate >= LINE_RATE_TARGET * load, f"{rate:.3f} packets a cycle against {load:.3f}"
+    assert await env.wait_idle(20000), "small packets not delivered"
     await env.finish()
 
 
@@ -519,6 +573,66 @@ async def flush_accounting(dut):
     assert statuses[0][0] == dequeued_after, f"status E {statuses[0][0]} Q {dequeued_after}"
     assert free == reset_free, f"FREE_BUFFERS {free} after the flush, reset value {reset_free}"
     assert counts[A]["abandoned_cells"] == 0, "cells abandoned though no packet had started"
+
+
+@cocotb.test()
+async def flush_with_arrivals(dut):
+    """Packets keep arriving for a removed destination through its age-out flush."""
+    age_out = 6000
+    env = await started(dut, "flush_with_arrivals", max_cycles=60000,
+                        timers={regs.CSR_AGE_OUT: age_out})
+    rtl = env.rtl[0]
+    gone = 3
+    port, tclass = 2, 4
+    voq = env.config.voq_base(gone, port) + tclass
+    reset_free = env.config.size["ibufs"]
+    await warm(env, A, gone, port, tclass, seed="arrivals-warm")
+    _, base = await voq_counts(rtl, voq)
+    for link in range(LINKS):
+        env.fabric.fail_link(gone, link)
+    removed_at = env.now
+    env.log.info(f"adapter {gone} removed at cycle {removed_at}, Q {base}")
+
+    # Offer one 1,000-byte packet every 100 cycles until well past the age-out
+    size = 1000
+    units = packet_units(env.packet(A, gone, size))
+    offered = 0
+    while env.now - removed_at < age_out + 1500:
+        env.offer(env.packet(A, gone, size, port=port, tclass=tclass, seed=f"arrival-{offered}"),
+                  expect_drop=True)
+        offered += 1
+        env.offer(env.packet(A, B, 700, port=port, tclass=tclass, seed=f"other-{offered}"))
+        await env.cycles(100)
+    await env.cycles(2 * age_out)
+    assert await env.wait_idle(8000), "traffic to B not delivered"
+    _, dequeued = await voq_counts(rtl, voq)
+    free = await rtl.read(regs.IBUF_FREE_BUFFERS)
+    flushes = await rtl.read(regs.ISCHED_FLUSHES)
+
+    # Restore the destination and take E from the VOQ's next status
+    statuses = []
+
+    def status_of(adapter, link, cell, now):
+        if adapter == A and cell.cell_type == CELL_STATUS and cell.dest == gone:
+            message = parse_status(cell.payload)
+            if message["first_voq"] <= voq < message["first_voq"] + 8:
+                statuses.append(message["entries"][voq - message["first_voq"]][0])
+
+    env.fabric.ingress_hook = status_of
+    for link in range(LINKS):
+        env.fabric.restore_link(gone, link)
+    await env.cycles(3 * env.config.timers["refresh"])
+    env.fabric.ingress_hook = None
+    admitted = count_diff(dequeued, base) / units
+    env.log.info(f"{offered} packets offered to the removed destination, Q advanced by "
+                 f"{admitted} packets, FLUSHES {flushes}, FREE_BUFFERS {free}, E in status "
+                 f"{statuses[:3]}")
+    await env.finish()
+    assert flushes >= 1, "no flush counted"
+    assert free == reset_free, f"FREE_BUFFERS {free}, reset value {reset_free}"
+    assert admitted == int(admitted) and 0 < admitted <= offered, \
+        f"Q advanced by {count_diff(dequeued, base)} units, not whole packets of {units}"
+    assert statuses and statuses[0] == dequeued, f"E in status {statuses[:1]} against Q {dequeued}"
 
 
 # Multicast

@@ -20,7 +20,8 @@ GROUPS = {
                 "forfeit_skips_open_packet"],
     "overshoot": ["credit_overshoot_onset"],
     "line_rate": ["one_voq_line_rate"],
-    "flush": ["flush_accounting"],
+    "egress_rate": ["egress_small_packet_rate"],
+    "flush": ["flush_accounting", "flush_with_arrivals"],
     "mc_lane": ["multicast_beside_unicast", "multicast_hashed_order"],
     "mc_drops": ["multicast_table_drops", "multicast_unmapped_drops"],
     "egress_jumbo": ["egress_latency_jumbo"],
@@ -34,8 +35,8 @@ GROUPS = {
 PENDING = {
     "forfeit": "the ingress never forfeits idle credit, so quiet VOQs keep the egress idle "
                "budget and a new empty VOQ gets no credit",
-    "line_rate": "behind more than eight complete packets each start waits for a head "
-                 "announcement, so one VOQ sends about 0.09 cells a cycle",
+    "egress_rate": "one (source, class) stream of single-cell packets leaves B at about one "
+                   "packet every three cycles, 0.33 against the 0.51 offered",
     "mc_drops": "MC_TABLE_DROPS and MC_UNMAPPED_DROPS are not implemented",
     "egress_jumbo": "a 9,216-byte packet is checked whole after its last cell arrives, "
                     "62 to 64 cycles against 40",
