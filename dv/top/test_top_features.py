@@ -23,7 +23,8 @@ GROUPS = {
     "egress_rate": ["egress_small_packet_rate"],
     "flush": ["flush_accounting", "flush_with_arrivals"],
     "mc_lane": ["multicast_beside_unicast", "multicast_hashed_order"],
-    "mc_drops": ["multicast_table_drops", "multicast_unmapped_drops"],
+    "mc_table": ["multicast_table_drops"],
+    "mc_unmapped": ["multicast_unmapped_drops"],
     "egress_jumbo": ["egress_latency_jumbo"],
     "modes_size": ["system_size_two", "system_size_256", "classes_one", "classes_four"],
     "mesh": ["mesh_two", "mesh_three", "mesh_four"],
@@ -37,7 +38,8 @@ PENDING = {
                "budget and a new empty VOQ gets no credit",
     "egress_rate": "one (source, class) stream of single-cell packets leaves B at about one "
                    "packet every three cycles, 0.33 against the 0.51 offered",
-    "mc_drops": "MC_TABLE_DROPS and MC_UNMAPPED_DROPS are not implemented",
+    "mc_table": "MC_TABLE_DROPS is not implemented",
+    "mc_unmapped": "MC_UNMAPPED_DROPS is not implemented",
     "egress_jumbo": "a 9,216-byte packet is checked whole after its last cell arrives, "
                     "62 to 64 cycles against 40",
 }
