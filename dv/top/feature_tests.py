@@ -730,7 +730,7 @@ async def multicast_table_drops(dut):
     sources = [PEER, 3, A]
 
     # Open eight packets at B by dropping their end-of-packet cells in the fabric
-    opened = [env.packet(sources[index % 2], 0, 700, tclass=index, mcast=1, mc_group=3,
+    opened = [env.packet(sources[index % 2], 0, 700, tclass=index // 2 % 8, mcast=1, mc_group=3,
                          seed=f"open-{index}") for index in range(MC_TABLE_ENTRIES)]
     dropped_keys = {(packet.source, packet.tclass) for packet in opened}
     env.fabric.drop_hook = lambda adapter, link, cell: (
