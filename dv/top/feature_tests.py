@@ -332,19 +332,18 @@ async def forfeit_skips_open_packet(dut):
         f"E reported {reported}, credit forfeited while the packet was open"
 
 
-@cocotb.test()
-async def credit_overshoot_onset(dut):
-    """Every Python peer starts a 9,216-byte packet on idle credit toward one port of A."""
-    env = await started(dut, "credit_overshoot_onset", system_size=16, forfeit=16,
-                        max_cycles=60000)
+async def overshoot_run(dut, name, sized_budget):
+    env = await started(dut, name, system_size=16, forfeit=16, max_cycles=60000)
     rtl = env.rtl[0]
     ebufs = env.config.size["ebufs"]
     reserve = await rtl.read(regs.EBUF_RESERVE)
 
     # Size the idle budget to the egress buffer above its reserve, 4 units a buffer
-    budget = (ebufs - reserve) * 4
-    await rtl.write(regs.ESCHED_IDLE_BUDGET, budget)
-    env.log.info(f"IDLE_BUDGET of A set to {budget} units for {ebufs} egress buffers")
+    budget = await rtl.read(regs.ESCHED_IDLE_BUDGET)
+    if sized_budget:
+        budget = (ebufs - reserve) * 4
+        await rtl.write(regs.ESCHED_IDLE_BUDGET, budget)
+    env.log.info(f"IDLE_BUDGET of A {budget} units for {ebufs} egress buffers")
     peers = sorted(env.peers)
     for peer in peers:
         env.offer(env.packet(peer, A, 1000, port=0, tclass=peer % 8, seed=f"warm-{peer}"))
@@ -375,6 +374,18 @@ async def credit_overshoot_onset(dut):
     assert len(on_idle) >= len(holding) >= 8, "too few sources started on idle credit"
     assert counts[A]["admit_drops"] == 0, "egress buffer refused a packet"
     assert counts[A]["gap_timeouts"] == counts[A]["crc_errors"] == 0, "cells lost at A"
+
+
+@cocotb.test()
+async def credit_overshoot_onset(dut):
+    """Python peers start 9,216-byte packets on idle credit toward one port of A at once."""
+    await overshoot_run(dut, "credit_overshoot_onset", sized_budget=True)
+
+
+@cocotb.test()
+async def credit_overshoot_default_budget(dut):
+    """The same onset with the reset IDLE_BUDGET, which lets every peer start at once."""
+    await overshoot_run(dut, "credit_overshoot_default_budget", sized_budget=False)
 
 
 # Ingress line rate behind a backlog

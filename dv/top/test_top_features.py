@@ -18,7 +18,7 @@ import test_top  # noqa: E402
 GROUPS = {
     "forfeit": ["idle_credit_reclaimed", "forfeit_after_source_reset",
                 "forfeit_skips_open_packet"],
-    "overshoot": ["credit_overshoot_onset"],
+    "overshoot": ["credit_overshoot_onset", "credit_overshoot_default_budget"],
     "line_rate": ["one_voq_line_rate"],
     "egress_rate": ["egress_small_packet_rate"],
     "flush": ["flush_accounting", "flush_with_arrivals"],
