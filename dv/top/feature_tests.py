@@ -20,10 +20,9 @@ INGRESS_TARGET = 48
 EGRESS_TARGET = 40
 LINE_RATE_TARGET = 0.99
 
-# Registers added with the forfeit rule and the multicast drop counters
+# Registers added with the forfeit rule and the multicast table counter
 CSR_IDLE_FORFEIT = regs.address(regs.WIN_CSR, 0x011)
 REORDER_MC_TABLE_DROPS = regs.address(regs.WIN_REORDER, 0x007)
-EBUF_MC_UNMAPPED_DROPS = regs.address(regs.WIN_EBUF, 0x016)
 MC_TABLE_ENTRIES = 8
 
 
@@ -779,7 +778,7 @@ async def multicast_unmapped_drops(dut):
         await env.cycles(100)
     await env.cycles(3000)
     await env.wait_idle(6000)
-    drops = await env.rtl[1].read(EBUF_MC_UNMAPPED_DROPS)
+    drops = await env.rtl[1].read(regs.EBUF_MC_UNMAPPED_DROPS)
     env.log.info(f"MC_UNMAPPED_DROPS at B {drops} for {count} packets")
     await env.finish()
     assert drops == count, f"MC_UNMAPPED_DROPS {drops}, {count} expected"

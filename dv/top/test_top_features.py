@@ -39,9 +39,6 @@ PENDING = {
     "egress_rate": "one (source, class) stream of single-cell packets leaves B at about one "
                    "packet every three cycles, 0.33 against the 0.51 offered",
     "mc_table": "MC_TABLE_DROPS is not implemented",
-    "mc_unmapped": "MC_UNMAPPED_DROPS is not implemented",
-    "egress_jumbo": "a 9,216-byte packet is checked whole after its last cell arrives, "
-                    "62 to 64 cycles against 40",
 }
 
 
