@@ -73,7 +73,7 @@ packets of its queue are still queued, and a multicast packet only when it is at
    * - Multicast packet at the head when its last cell is enqueued
      - Announced on ``head`` at once
    * - Multicast packet behind another
-     - Announced on ``head`` when the last cell of the packet before it is dequeued
+     - Announced on ``head`` when the last cell of the packet before it is dequeued or walked
 
 ``head.number`` carries the packet's number, and ``pkt_units`` and ``mc_group`` are taken from the
 descriptor of its last cell. The enqueue and dequeue sides decide against counts from before the
@@ -84,11 +84,13 @@ The packet table holds the length and group of every packet that is announced la
 of the last cell of the packet one lookahead before it (one packet for a multicast queue), so the
 dequeue of that cell reads it. The enqueue side keeps, per queue, the last-cell buffers of the
 latest 16 packets for this. Announcements pass through a 16-entry queue, the dequeue side first
-when both sides announce in one cycle. Unicast announcements come only from dequeues, at most one
-a cycle, and the enqueue side announces at most one multicast packet per class beyond those that
-dequeues have made room for, so the queue cannot overflow. An announcement caused by an enqueue
-appears four cycles after the cell is accepted, and one caused by a dequeue six cycles after the
-command is accepted, later only while announcements queue up.
+when both sides announce in one cycle. The dequeue side announces at most one packet a cycle,
+after a dequeue or a multicast walk, and it makes every unicast announcement. The enqueue side
+announces a multicast packet only when every earlier packet of its class has been dequeued or
+walked, which is at most one packet per class beyond those that the dequeue side has made room
+for, so the queue cannot overflow. An announcement caused by an enqueue appears four cycles after
+the cell is accepted, and one caused by a dequeue or walk six cycles after the command is
+accepted, later only while announcements queue up.
 
 Dequeue
 -------
@@ -121,6 +123,21 @@ frees, including cells enqueued while the command waited in the scheduler's dequ
      - Every cell enqueued before the command is committed is removed from the queue at once and
        handed to the free path, and ``deq.flushed`` reports it. A cell enqueued in the same cycle
        as the commit stays queued.
+
+A multicast command can also use ``walk`` and ``by_buffer``, and then works as follows.
+
+* With ``walk`` set, the head cell of the class queue is taken off the queue and its buffer number
+  appears on ``deq.walked_buffer`` with ``deq.walked`` in cycle *t* + 2 (later by any yield). The
+  cell is neither read nor freed. Walk reports come in command order, and head announcements follow
+  walks exactly as they follow sends.
+* With ``by_buffer`` set, the cell in ``deq.buffer``, which an earlier walk reported, is read and
+  sent on ``icell`` with ``DEQ_SEND`` or freed unread with ``DEQ_FREE``. The queue is left alone
+  unless ``walk`` is also set.
+
+One command can carry both, so a walk and a send by buffer share a cycle. ``deq.walked_eop`` gives
+the ``eop`` bit of the walked cell. The scheduler must name every walked buffer exactly once in a
+later send or free, and walk only cells of complete packets, which it counts from the ``qevt``
+events.
 
 A send or free of an empty queue is ignored, and the checker reports it as a protocol error. The
 scheduler only learns of a cell from its ``qevt`` event, so an enqueue and a dequeue of one queue in
@@ -207,9 +224,9 @@ Verification
 The unit testbench (``dv/unit/ibuf``) drives the reduced build against a Python model of the queues
 written from this guide and the interface specification. The model checks every event's ``ahead``
 flag and every announcement's length, group and number. The checker ``afa_ibuf_check`` is bound in
-and checks buffer conservation (free + queued + in flight = ``ibufs``), buffer ownership on every
-pop, push and write, bank steering, the yield condition, and the handshakes. The following tests
-were run, all passing. No test runs a flush across a read yield.
+and checks buffer conservation (free + queued + walked + in flight = ``ibufs``), buffer ownership
+on every pop, push and write, bank steering, the yield condition, and the handshakes. The following
+tests were run, all passing. No test runs a flush across a read yield.
 
 .. list-table::
    :header-rows: 1
@@ -256,6 +273,20 @@ were run, all passing. No test runs a flush across a read yield.
        different cycle of the run, ``deq.flushed`` two cycles after acceptance, E at the report equal to the model's
        E at the flush, exactly the cells with later events left and sent, and every buffer free
        afterwards
+   * - ``multicast_walk_ahead``
+     - two multicast queues walked ahead, the walked cells sent by buffer in reverse order beside
+       further walks and two freed, every cell, link and announcement against the model and every
+       buffer free at the end
+   * - ``announcements_beside_walks``
+     - twelve rounds in which a 200-packet VOQ announces one packet a cycle while a single-cell
+       packet arrives for each of the eight empty multicast classes, then each class is walked
+       empty with a send by buffer in every walk, every announcement against the model and every
+       deep one at most 22 cycles after its dequeue (6 to 12 measured)
+   * - ``flush_beside_walks``
+     - four flushes of a VOQ that takes a cell every cycle, each between a walk that sends by
+       buffer and a second such walk followed by a send or free by buffer, ``deq.flushed`` two
+       cycles after acceptance, E at the report equal to the model's, and every buffer free at the
+       end
    * - ``reset_mid_traffic``
      - core reset with 199 cells queued, both ready signals low in the first cycle after it, a
        register read in that cycle, then every buffer free and the queues working

@@ -17,6 +17,7 @@ module afa_reorder_mcast
     input  afa_rx_meta_t                    op_meta,
     output afa_release_t [LOOKUP_WIDTH-1:0] release_entry,
     output logic         [LOOKUP_WIDTH-1:0] release_valid,
+    output logic                            table_full_drop,
 
     // Entry past its timeout
     output logic                  expired_valid,
@@ -64,12 +65,25 @@ module afa_reorder_mcast
     end
   end
 
-  // Timeout scan
+  // Timeout scan over flags a cycle old, the timer operation checks the entry again
+  logic [MC_ENTRIES-1:0] entry_expired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_expired <= '0;
+    end else begin
+      for (int e = 0; e < MC_ENTRIES; e++) begin
+        entry_expired[e] <= table_entry[e].valid
+            && ((now - table_entry[e].stamp) >= TIME_W'(timeout));
+      end
+    end
+  end
+
   always_comb begin
     expired_valid = 1'b0;
     expired_index = '0;
     for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
-      if (table_entry[e].valid && ((now - table_entry[e].stamp) >= TIME_W'(timeout))) begin
+      if (entry_expired[e]) begin
         expired_valid = 1'b1;
         expired_index = MC_INDEX_W'(e);
       end
@@ -91,6 +105,7 @@ module afa_reorder_mcast
     abort_meta.mcast = 1'b1;
     abort_meta.source = op_meta.source;
     abort_meta.tclass = op_meta.tclass;
+    table_full_drop = 1'b0;
 
     if (op_valid && (op_kind == OP_MCAST)) begin
       release_entry[1].op = REL_DROP;
@@ -118,6 +133,8 @@ module afa_reorder_mcast
               next_cell: cell_index + 1'b1,
               stamp: now
           };
+        end else begin
+          table_full_drop = 1'b1;
         end
       end else if (match && (table_entry[match_index].next_cell == cell_index)) begin
         release_entry[1].op = REL_DELIVER;

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from isched_model import DEQ_FLUSH, DEQ_SEND, Packet, SchedulerModel, cell_units
+from isched_model import DEQ_FLUSH, DEQ_FREE, DEQ_SEND, Packet, SchedulerModel, cell_units
 
 VOQS = 128
 GROUPS = VOQS // 8
@@ -19,6 +19,9 @@ DEQUEUE_HEAD_DELAY = 6
 # one is announced when it comes within reach; multicast packets are announced at the head
 HEAD_LOOKAHEAD = 16
 PACKET_COUNT_MASK = (1 << 16) - 1
+WALK_DELAY = 2
+TX_SLOTS = 4
+BUFFERS = 1 << 14
 WATCHDOG_CYCLES = 60_000
 
 # WIN_ISCHED word offsets
@@ -48,6 +51,51 @@ def credit_payload(session, entries):
     return value | (valid << 8)
 
 
+class LinkModel:
+    """Transmit slots and serial cell transmission of every link, with XOFF per link."""
+
+    def __init__(self, count):
+        self.count = count
+        self.slots = [0] * count
+        self.queued = [deque() for _ in range(count)]
+        self.busy_until = [0] * count
+        self.transmitting = [False] * count
+        self.xoff = set()
+        self.down = set()
+        self.cycle = 0
+        self.reserved = 0
+        self.cells_sent = [0] * count
+        self.ok = (1 << count) - 1
+
+    def reserve(self, link):
+        self.reserved |= 1 << link
+
+    def transmit(self, link, units):
+        self.queued[link].append(1 + 4 * units)
+
+    def step(self):
+        """Advance a cycle and return link_ok for the next, keeping a spare slot as afa_spray does."""
+        self.cycle += 1
+        ok = 0
+        for link in range(self.count):
+            if (self.reserved >> link) & 1:
+                self.slots[link] += 1
+                assert self.slots[link] <= TX_SLOTS, f"link {link} reserved past its slots"
+            # A slot is held until its cell has left the link
+            if self.transmitting[link] and self.cycle >= self.busy_until[link]:
+                self.transmitting[link] = False
+                self.cells_sent[link] += 1
+                self.slots[link] -= 1
+            if not self.transmitting[link] and self.queued[link] and link not in self.xoff:
+                self.busy_until[link] = self.cycle + self.queued[link].popleft()
+                self.transmitting[link] = True
+            if self.slots[link] <= TX_SLOTS - 2 and link not in self.down:
+                ok |= 1 << link
+        self.reserved = 0
+        self.ok = ok
+        return ok
+
+
 class IschedEnv:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -68,6 +116,7 @@ class IschedEnv:
         self.completed = {}
         self.done = {}
         self.announcements = []
+        self.announce_due = {}
         self.flush_delay = 1
         self.flush_hold = 0
         self.flush_hold_left = 0
@@ -86,6 +135,15 @@ class IschedEnv:
         self.prev = {"deq": None, "credit": None, "dest_ok": self.dest_ok, "link_ok": self.link_ok}
         self.mc_groups = {}
         self.in_reset = False
+        # Multicast walk ahead: buffers handed out by walks and cells sent per flow
+        self.next_buffer = 0
+        self.walk_reports = deque()
+        self.walked = {}
+        self.walk_log = []
+        self.mc_sent = {}
+        self.mc_freed = []
+        self.links = None
+        self.skew_hold = 0
 
     # Set-up
 
@@ -96,8 +154,9 @@ class IschedEnv:
         dut.age_out_cycles.value = age_out
         dut.mesh_mode.value = 0
         dut.adapter_id.value = 0
+        dut.skew_hold_cycles.value = self.skew_hold
         for name in ("qevt_valid", "qevt_ahead", "head_valid", "credit_valid", "reg_req",
-                     "deq_ready", "deq_flushed"):
+                     "deq_ready", "deq_flushed", "deq_walked"):
             getattr(dut, name).value = 0
         self.drive_static()
         dut.rst_n.value = 0
@@ -122,6 +181,14 @@ class IschedEnv:
         for b, link in enumerate(self.bucket_link):
             links |= link << (5 * b)
         dut.mc_bucket_link.value = links
+
+    def drive_buckets(self):
+        links = 0
+        for b, link in enumerate(self.bucket_link):
+            links |= link << (5 * b)
+        if links != self.prev.get("buckets"):
+            self.dut.mc_bucket_link.value = links
+            self.prev["buckets"] = links
 
     def set_group_dest(self, group, dest):
         self.group_dest[group] = dest
@@ -190,7 +257,10 @@ class IschedEnv:
     def resolve_handshakes(self):
         deq = self.prev["deq"]
         if deq is not None:
-            self.take_dequeue(*deq)
+            if deq[1]:
+                self.take_multicast(*deq)
+            else:
+                self.take_dequeue(*deq[:4])
         credit = self.prev["credit"]
         if credit is not None:
             self.credit_cells.popleft()
@@ -210,6 +280,8 @@ class IschedEnv:
                 self.model.error(f"pick for destination {dest} without dest_ok in the cycle before")
             self.picks.append((mcast, dest, link))
             self.pick_log.append((self.cycle, mcast, dest, link))
+            if self.links is not None:
+                self.links.reserve(link)
         if int(dut.cevt_valid.value):
             entry = (int(dut.cevt_voq.value), int(dut.cevt_credit.value), int(dut.cevt_flushed.value))
             self.cevt_log.append((self.cycle,) + entry)
@@ -274,7 +346,11 @@ class IschedEnv:
                 break
             if not getattr(packet, "head_sent", False):
                 packet.head_sent = True
-                self.announcements.append((self.cycle + delay, packet))
+                # Keep each queue's announcements in order, as the buffer's announcement FIFO does,
+                # because a walk can reach the next packet before a slower announcement is due
+                due = max(self.cycle + delay, self.announce_due.get(key, 0))
+                self.announce_due[key] = due
+                self.announcements.append((due, packet))
 
     def arrives_ahead(self, key, packet):
         """A unicast packet completing within the lookahead is told by its enqueue event."""
@@ -283,6 +359,56 @@ class IschedEnv:
         packet.head_sent = True
         packet.ahead = True
         return True
+
+    def take_multicast(self, op, mcast, voq, link, walk, by_buffer, buffer):
+        """Stand-in for the ingress buffer's multicast walk and sends by buffer."""
+        if not walk and not by_buffer:
+            self.model.error(f"multicast command on class {voq} neither walks nor names a buffer")
+        if walk:
+            queue = self.queues.setdefault(("m", voq), deque())
+            if not queue:
+                self.model.error(f"walk of empty multicast queue {voq}")
+            else:
+                packet, index = queue.popleft()
+                number = self.next_buffer
+                self.next_buffer = (self.next_buffer + 1) % BUFFERS
+                self.walked[number] = (packet, index)
+                self.walk_reports.append((self.cycle + WALK_DELAY, number, index == packet.cells - 1))
+                self.walk_log.append((self.cycle, voq, packet.id, index))
+                if index == packet.cells - 1:
+                    self.packet_lists[("m", voq)].remove(packet)
+                    self.done[("m", voq)] += 1
+                    self.announce_ready(("m", voq), DEQUEUE_HEAD_DELAY)
+        if not by_buffer:
+            return
+        if buffer not in self.walked:
+            self.model.error(f"multicast {('send', 'free')[op == DEQ_FREE]} of buffer {buffer} "
+                             "that no walk handed out")
+            return
+        packet, index = self.walked.pop(buffer)
+        self.deq_log.append((self.cycle, op, 1, packet.voq, link))
+        if op == DEQ_FREE:
+            self.mc_freed.append((self.cycle, packet.id, index))
+            packet.sent += 1
+            return
+        if not self.picks:
+            self.model.error(f"multicast send of buffer {buffer} without a pick")
+            return
+        pick_mcast, _, pick_link = self.picks.popleft()
+        if not pick_mcast or link != pick_link:
+            self.model.error(f"multicast send on link {link} does not match its pick {pick_link}")
+        pinned = self.bucket_link[mc_bucket(packet.group, packet.voq)]
+        if link != pinned:
+            self.model.error(f"flow ({packet.group:#x}, {packet.voq}) sent on link {link}, pinned to {pinned}")
+        flow = (packet.group, packet.voq)
+        sent = self.mc_sent.setdefault(flow, [])
+        if sent and sent[-1][1:3] >= (packet.id, index):
+            self.model.error(f"flow {flow}: cell {index} of packet {packet.id} sent after "
+                             f"cell {sent[-1][2]} of packet {sent[-1][1]}")
+        sent.append((self.cycle, packet.id, index, link))
+        packet.sent += 1
+        if self.links is not None:
+            self.links.transmit(link, cell_units(packet.units, index))
 
     def drive(self):
         dut = self.dut
@@ -301,12 +427,22 @@ class IschedEnv:
         self.prev["deq"] = None
         if deq_valid and ready:
             self.prev["deq"] = (int(dut.deq_op.value), int(dut.deq_mcast.value),
-                                int(dut.deq_voq.value), int(dut.deq_link.value))
+                                int(dut.deq_voq.value), int(dut.deq_link.value),
+                                int(dut.deq_walk.value), int(dut.deq_by_buffer.value),
+                                int(dut.deq_buffer.value))
             if self.prev["deq"][0] == DEQ_FLUSH:
                 self.prev["presented"] = self.flush_presented
                 self.flush_presented = None
 
         self.run_flushes()
+
+        # Buffers of walked cells, reported in order
+        dut.deq_walked.value = 0
+        if self.walk_reports and self.walk_reports[0][0] <= self.cycle:
+            _, number, eop = self.walk_reports.popleft()
+            dut.deq_walked.value = 1
+            dut.deq_walked_buffer.value = number
+            dut.deq_walked_eop.value = int(eop)
 
         # Credit cells
         self.prev["credit"] = None
@@ -349,7 +485,10 @@ class IschedEnv:
             dut.reg_addr.value = addr
             dut.reg_wdata.value = data
 
-        # Reachability and link eligibility for the next cycle
+        # Reachability, link eligibility and the bucket table for the next cycle
+        if self.links is not None:
+            self.link_ok = self.links.step()
+        self.drive_buckets()
         self.prev["dest_ok"] = self.dest_ok
         self.prev["link_ok"] = self.link_ok
         dut.reachable.value = self.reachable
@@ -393,7 +532,8 @@ class IschedEnv:
         for name in ("deq_valid", "pick_valid", "cevt_valid", "credit_ready"):
             if int(getattr(dut, name).value):
                 self.model.error(f"{name} high during reset")
-        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_flushed"):
+        for name in ("qevt_valid", "head_valid", "credit_valid", "reg_req", "deq_flushed",
+                     "deq_walked"):
             getattr(dut, name).value = 0
 
     async def core_reset(self, cycles=4):
@@ -416,6 +556,7 @@ class IschedEnv:
         self.pending_flushes.clear()
         self.flush_presented = None
         self.announcements.clear()
+        self.announce_due.clear()
         self.credit_cells.clear()
         self.picks.clear()
         self.deq_log.clear()
@@ -424,6 +565,11 @@ class IschedEnv:
         self.enqueue_log.clear()
         self.prev["deq"] = None
         self.prev["credit"] = None
+        self.walk_reports.clear()
+        self.walked.clear()
+        self.mc_sent.clear()
+        self.mc_freed.clear()
+        self.walk_log.clear()
         self.dut.rst_n.value = 1
         self.in_reset = False
 
@@ -431,7 +577,7 @@ class IschedEnv:
 
     def idle(self):
         return (not self.ingress and not self.announcements and not self.credit_cells
-                and not self.pending_flushes)
+                and not self.pending_flushes and not self.walk_reports and not self.walked)
 
     async def drain(self, timeout=5000):
         await self.wait_until(lambda: self.idle() and all(
@@ -442,3 +588,31 @@ class IschedEnv:
         assert not self.model.errors, f"{len(self.model.errors)} errors, first: {self.model.errors[0]}"
         pending = self.model.pending_cevts()
         assert pending == 0, f"{pending} expected credit events never seen"
+
+
+# Checks shared by the test modules
+
+async def check_counters(env):
+    sent = sum(1 for _, op, *_ in env.deq_log if op == DEQ_SEND)
+    assert await env.read(CELLS_SENT) == sent, "CELLS_SENT differs from the dequeues seen"
+    assert await env.read(CREDITS_ACCEPTED) == env.model.accepted
+    assert await env.read(CREDITS_IGNORED) == env.model.ignored
+
+
+def groups_by_link(env, tclass, count):
+    """Multicast groups of a class sorted by the link their bucket is pinned to."""
+    table = {}
+    for group in range(count):
+        table.setdefault(env.bucket_link[mc_bucket(group, tclass)], []).append(group)
+    return table
+
+
+def check_multicast_delivered(env, packets):
+    """Every cell of every packet sent once, in order within each flow."""
+    for packet in packets:
+        assert packet.sent == packet.cells, f"multicast packet {packet.id} sent {packet.sent} of {packet.cells}"
+    sent = sum(len(cells) for cells in env.mc_sent.values())
+    assert sent == sum(p.cells for p in packets), f"{sent} multicast cells sent"
+    for flow, cells in env.mc_sent.items():
+        order = [(number, index) for _, number, index, _ in cells]
+        assert order == sorted(order), f"flow {flow} out of order"
