@@ -20,10 +20,9 @@ INGRESS_TARGET = 48
 EGRESS_TARGET = 40
 LINE_RATE_TARGET = 0.99
 
-# Registers added with the forfeit rule and the multicast table counter
+# Register added with the forfeit rule
 CSR_IDLE_FORFEIT = regs.address(regs.WIN_CSR, 0x011)
-REORDER_MC_TABLE_DROPS = regs.address(regs.WIN_REORDER, 0x007)
-MC_TABLE_ENTRIES = 8
+MC_TABLE_ENTRIES = 32
 
 
 class FeatureEnv(PairEnv):
@@ -745,13 +744,23 @@ async def multicast_table_drops(dut):
     dropped_keys = {(packet.source, packet.tclass) for packet in opened}
     env.fabric.drop_hook = lambda adapter, link, cell: (
         cell.cell_type == CELL_MCAST and cell.eop and (adapter, cell.tclass) in dropped_keys)
+    starts = []
+    env.fabric.rtl_delivery_listeners.append(
+        lambda adapter, link, cell, now: starts.append(now)
+        if adapter == B and cell.cell_type == CELL_MCAST and cell.sop else None)
     for packet in opened:
         env.offer(packet, expect_drop=True)
-    await env.cycles(600)
+
+    # Send the victim only once every opened packet has started at B
+    limit = env.now + env.config.timers["gap_timeout"] // 2
+    while len(starts) < MC_TABLE_ENTRIES and env.now < limit:
+        await env.cycles(8)
+    env.log.info(f"{len(starts)} multicast packets opened at B by cycle {env.now}")
+    assert len(starts) == MC_TABLE_ENTRIES, "not every packet reached B"
     victim = env.packet(A, 0, 500, tclass=0, mcast=1, mc_group=3, seed="victim")
     env.offer(victim, expect_drop=True)
     await env.cycles(600)
-    table_drops = await env.rtl[1].read(REORDER_MC_TABLE_DROPS)
+    table_drops = await env.rtl[1].read(regs.REORDER_MC_TABLE_DROPS)
     env.log.info(f"MC_TABLE_DROPS at B {table_drops} with {MC_TABLE_ENTRIES} packets open")
 
     # After the gap timeout frees the table, multicast runs again

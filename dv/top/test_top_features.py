@@ -38,7 +38,6 @@ PENDING = {
                "budget and a new empty VOQ gets no credit",
     "egress_rate": "one (source, class) stream of single-cell packets leaves B at about one "
                    "packet every three cycles, 0.33 against the 0.51 offered",
-    "mc_table": "MC_TABLE_DROPS is not implemented",
 }
 
 
