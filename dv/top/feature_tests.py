@@ -415,6 +415,10 @@ async def one_voq_line_rate(dut):
     await env.rtl[0].write(regs.IBUF_DEPTH_LIMIT, depth)
     await warm(env, A, PEER, port, tclass)
     cells = env.watch_cells()
+    control = []
+    env.fabric.rtl_cell_listeners.append(
+        lambda adapter, link, cell: control.append(cell.meta["start"])
+        if adapter == A and not cell.is_data else None)
 
     # Build a backlog slightly faster than eight links carry 14-word cells, then hold it at the
     # link rate so that the depth limit drops nothing
@@ -449,13 +453,17 @@ async def one_voq_line_rate(dut):
                   if (adapter, cell.dest, cell.tclass) == voq_key)
     window = [t for t in sent if start + 1200 <= t < start + 3200]
     rate = len(window) / 2000
+
+    # Leave the link words taken by A's status and credit cells out of the limit
+    control_words = sum(1 + payload_words(64) for t in control if start + 1200 <= t < start + 3200)
+    limit = min(1.0, (LINKS * 2000 - control_words) / (1 + payload_words(200)) / 2000)
     backlog = offered_by_window - len([t for t in sent if t < start + 1200])
     env.log.info(f"{offered} packets offered, backlog {backlog} at the window start, "
-                 f"{rate:.3f} cells a cycle over 2,000 cycles ({rate / link_rate:.3f} of the "
-                 f"link limit)")
+                 f"{rate:.3f} cells a cycle over 2,000 cycles, {rate / limit:.3f} of the "
+                 f"{limit:.3f} the links carry beside {control_words} words of control cells")
     assert backlog > 40, f"backlog of {backlog} packets is too shallow to measure"
-    assert rate >= LINE_RATE_TARGET * min(1.0, link_rate), \
-        f"{rate:.3f} cells a cycle against {LINE_RATE_TARGET * min(1.0, link_rate):.3f}"
+    assert rate >= LINE_RATE_TARGET * limit, \
+        f"{rate:.3f} cells a cycle against {LINE_RATE_TARGET * limit:.3f}"
     assert await env.wait_idle(20000), "line-rate packets not delivered"
     await env.finish()
 
