@@ -156,7 +156,8 @@ class IschedEnv:
         dut.adapter_id.value = 0
         dut.skew_hold_cycles.value = self.skew_hold
         for name in ("qevt_valid", "qevt_ahead", "head_valid", "credit_valid", "reg_req",
-                     "deq_ready", "deq_flushed", "deq_walked"):
+                     "deq_ready", "deq_flushed", "deq_walked",
+                     "forfeit_valid"):
             getattr(dut, name).value = 0
         self.drive_static()
         dut.rst_n.value = 0
