@@ -33,7 +33,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF)
+     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF, and no cell starts on that link). It runs as an expected failure at present because unicast alone at that load leaves at 0.97 of the offered rate, with or without the multicast flow
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.

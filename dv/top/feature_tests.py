@@ -19,9 +19,6 @@ PEER = 2
 INGRESS_TARGET = 48
 EGRESS_TARGET = 40
 LINE_RATE_TARGET = 0.99
-
-# Register added with the forfeit rule
-CSR_IDLE_FORFEIT = regs.address(regs.WIN_CSR, 0x011)
 MC_TABLE_ENTRIES = 32
 
 
@@ -47,7 +44,7 @@ class FeatureEnv(PairEnv):
         await rtl.write(regs.CSR_PLANES, self.config.plane_count | self.class_count << 8)
         await rtl.write(regs.CSR_ACTIVE_LINKS, self.active_links)
         if self.forfeit is not None:
-            await rtl.write(CSR_IDLE_FORFEIT, self.forfeit)
+            await rtl.write(regs.CSR_IDLE_FORFEIT, self.forfeit)
         for adapter, group in self.mc_unmapped:
             if adapter == rtl.adapter_id:
                 await rtl.write(regs.mc_port_address(group), 0)
@@ -215,6 +212,14 @@ async def idle_credit_reclaimed(dut):
     assert not any(units > 0 for units in held), "a quiet VOQ of A kept its idle credit"
     assert not unsettled, "a quiet VOQ's last status did not show E equal to C"
 
+    # B's idle sum went up to its budget and is back at zero
+    budget = await env.rtl[1].read(regs.ESCHED_IDLE_BUDGET)
+    peak = await env.rtl[1].read(regs.ESCHED_IDLE_PEAK)
+    total = await env.rtl[1].read(regs.ESCHED_IDLE_TOTAL)
+    env.log.info(f"B's IDLE_PEAK {peak} and IDLE_TOTAL {total} against IDLE_BUDGET {budget}")
+    assert budget - 176 < peak <= budget, f"IDLE_PEAK {peak} against IDLE_BUDGET {budget}"
+    assert total == 0, f"IDLE_TOTAL {total} after every flow went quiet"
+
     # A VOQ that sends now must hold idle credit after it drains
     voq = env.config.voq_base(B, measured[0]) + measured[1]
     await warm(env, A, B, *measured)
@@ -368,7 +373,10 @@ async def overshoot_run(dut, name, sized_budget):
     on_idle = [p for p, t in first_cells.items() if t - onset < 4 * env.fabric.min_delay]
     env.log.info(f"{len(on_idle)} peers started on idle credit within "
                  f"{4 * env.fabric.min_delay} cycles of the onset")
+    peak = await rtl.read(regs.ESCHED_IDLE_PEAK)
+    env.log.info(f"A's IDLE_PEAK {peak} against IDLE_BUDGET {budget}")
     counts = await env.finish()
+    assert 0 < peak <= budget, f"IDLE_PEAK {peak} against IDLE_BUDGET {budget}"
     assert len(on_idle) >= len(holding) >= 8, "too few sources started on idle credit"
     assert counts[A]["admit_drops"] == 0, "egress buffer refused a packet"
     assert counts[A]["gap_timeouts"] == counts[A]["crc_errors"] == 0, "cells lost at A"

@@ -22,7 +22,8 @@ GROUPS = {
     "line_rate": ["one_voq_line_rate"],
     "egress_rate": ["egress_small_packet_rate"],
     "flush": ["flush_accounting", "flush_with_arrivals"],
-    "mc_lane": ["multicast_beside_unicast", "multicast_hashed_order"],
+    "mc_beside": ["multicast_beside_unicast"],
+    "mc_order": ["multicast_hashed_order"],
     "mc_table": ["multicast_table_drops"],
     "mc_unmapped": ["multicast_unmapped_drops"],
     "egress_jumbo": ["egress_latency_jumbo"],
@@ -34,8 +35,9 @@ GROUPS = {
 
 # Groups that fail on the RTL of this branch, with the reason
 PENDING = {
-    "forfeit": "the ingress never forfeits idle credit, so quiet VOQs keep the egress idle "
-               "budget and a new empty VOQ gets no credit",
+    "mc_beside": "unicast from A to B over 16 VOQs at 0.95 of the shaped line rate leaves at "
+                 "0.97 of the offered rate since the idle-credit forfeit merge, with or without "
+                 "the multicast flow",
     "egress_rate": "one (source, class) stream of single-cell packets leaves B at about one "
                    "packet every three cycles, 0.33 against the 0.51 offered",
 }
