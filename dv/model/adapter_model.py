@@ -8,7 +8,7 @@ from cell_codec import (
     CREDIT_UNITS, MAX_PKT_BYTES, MAX_PKT_CELLS, MAX_PKT_UNITS, OUT_OF_WINDOW_RESYNC,
     PACK_MAX_BYTES, REORDER_WINDOW, SEQ_MASK, COUNT_MASK, Cell, control_cell, count_diff,
     count_newer, credit_payload, parse_credit, parse_reach, parse_status, payload_words,
-    status_payload, units_of,
+    reach_payload, status_payload, units_of,
 )
 from system_config import VOQS_PER_GROUP
 
@@ -97,6 +97,8 @@ class Voq:
         self.enqueued = 0
         self.credit = 0
         self.dequeued = 0
+        self.quiet_visits = 0
+        self.forfeit_pending = False
 
 
 class Context:
@@ -136,6 +138,7 @@ class AdapterModel:
         self.reserve = 40
         self.delivered = []
         self.counters = collections.Counter()
+        self.mesh = False
         self.reset(0)
 
     # State after a core reset
@@ -157,6 +160,7 @@ class AdapterModel:
         self.link_busy = [0] * self.links
         self.link_rr = 0
         self.reach_rows = [(0, -1)] * self.links
+        self.beacon_links = set()
         self.group_changed = set()
         self.group_priority_sent = {}
         self.next_refresh = now + config.timers["refresh"]
@@ -242,6 +246,8 @@ class AdapterModel:
             cell.meta["voq"] = voq
         queue.packets.append([cells, units, idle_start])
         queue.cells += len(cells)
+        queue.quiet_visits = 0
+        queue.forfeit_pending = False
         queue.enqueued = (queue.enqueued + units) & COUNT_MASK
         group = voq // VOQS_PER_GROUP
         self.group_changed.add(group)
@@ -291,14 +297,60 @@ class AdapterModel:
         self.ctrl_fifo.append(control_cell(CELL_STATUS, self.adapter_id, dest, payload, self.epoch))
         self.counters["status_sent"] += 1
 
+    def dormant_visit(self):
+        """Advance every VOQ's quiet count at a scanner visit.
+
+        Returns the groups holding a dormant VOQ and the one VOQ per group that forfeits."""
+        periods = self.config.timers["forfeit"]
+        groups = set()
+        forfeits = {}
+        if not periods:
+            return groups, forfeits
+        for group in sorted(self.groups):
+            for voq in range(group * VOQS_PER_GROUP, (group + 1) * VOQS_PER_GROUP):
+                queue = self.voqs[voq]
+                dormant = queue.forfeit_pending
+                if not dormant:
+                    queue.quiet_visits += 1
+                    if queue.quiet_visits >= periods:
+                        queue.quiet_visits = 0
+                        dormant = True
+                if not dormant:
+                    continue
+                groups.add(group)
+
+                # Only one VOQ of a group forfeits at a visit, the others wait for the next
+                surplus = count_newer(queue.credit, queue.enqueued)
+                queue.forfeit_pending = surplus and group in forfeits
+                if surplus and group not in forfeits:
+                    forfeits[group] = voq
+        return groups, forfeits
+
+    def forfeit(self, voq):
+        """Advance E and Q together by the surplus C - E."""
+        queue = self.voqs[voq]
+        surplus = count_diff(queue.credit, queue.enqueued)
+        queue.enqueued = queue.credit
+        queue.dequeued = (queue.dequeued + surplus) & COUNT_MASK
+        self.group_changed.add(voq // VOQS_PER_GROUP)
+        self.counters["forfeits"] += 1
+        self.counters["forfeited_units"] += surplus
+
     def refresh(self, now):
+        if self.mesh:
+            self.beacon_links = set(range(self.links))
+        dormant, forfeits = self.dormant_visit()
         outstanding = set()
         for voq, queue in self.voqs.items():
             if count_newer(queue.enqueued, queue.credit):
                 outstanding.add(voq // VOQS_PER_GROUP)
-        for group in sorted(self.group_changed | outstanding):
+        for group in sorted(self.group_changed | outstanding | dormant):
             self.send_status(group, now)
         self.group_changed = set()
+
+        # A forfeited group goes out again at the next visit with E equal to C
+        for voq in forfeits.values():
+            self.forfeit(voq)
 
     def on_credit(self, cell):
         message = parse_credit(cell.payload)
@@ -624,6 +676,10 @@ class AdapterModel:
         self.link_rr = (self.link_rr + 1) % self.links
 
     def next_cell(self, link, now):
+        if link in self.beacon_links:
+            self.beacon_links.discard(link)
+            payload = reach_payload(1 << self.adapter_id, sender=self.adapter_id, from_adapter=1)
+            return control_cell(CELL_REACH, self.adapter_id, 0, payload, self.epoch)
         for index, cell in enumerate(self.ctrl_fifo):
             if self.reaches(link, cell.dest, now):
                 del self.ctrl_fifo[index]

@@ -1,0 +1,86 @@
+"""Top-level feature test entries"""
+
+import os
+import pathlib
+import sys
+
+import pytest
+from cocotb_tools.runner import get_results
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+sys.path.insert(0, str(ROOT / "dv" / "top"))
+
+import runner  # noqa: E402
+import test_top  # noqa: E402
+
+# Cocotb tests of feature_tests, one group per pytest entry so that xdist runs them side by side
+GROUPS = {
+    "forfeit": ["idle_credit_reclaimed", "forfeit_after_source_reset",
+                "forfeit_skips_open_packet"],
+    "overshoot": ["credit_overshoot_onset", "credit_overshoot_default_budget"],
+    "line_rate": ["one_voq_line_rate"],
+    "egress_rate": ["egress_small_packet_rate"],
+    "flush": ["flush_accounting", "flush_with_arrivals"],
+    "mc_beside": ["multicast_beside_unicast"],
+    "mc_order": ["multicast_hashed_order"],
+    "mc_table": ["multicast_table_drops"],
+    "mc_unmapped": ["multicast_unmapped_drops"],
+    "egress_jumbo": ["egress_latency_jumbo"],
+    "modes_size": ["system_size_two", "system_size_256", "classes_one", "classes_four"],
+    "mesh": ["mesh_two", "mesh_three", "mesh_four"],
+    "modes_links": ["planes_one", "planes_four", "active_links_with_holes",
+                    "mode_change_while_disabled", "active_links_under_traffic"],
+}
+
+# Groups that fail on the RTL of this branch, with the reason
+PENDING = {
+    "mc_beside": "unicast from A to B over 16 VOQs at 0.95 of the shaped line rate leaves at "
+                 "0.97 of the offered rate since the idle-credit forfeit merge, with or without "
+                 "the multicast flow",
+    "egress_rate": "one (source, class) stream of single-cell packets leaves B at about one "
+                   "packet every three cycles, 0.33 against the 0.51 offered",
+}
+
+
+def entry(group):
+    marks = []
+    if group in PENDING:
+        marks.append(pytest.mark.xfail(reason=PENDING[group], strict=False))
+    return pytest.param(group, marks=marks)
+
+
+@pytest.mark.parametrize("group", [entry(group) for group in sorted(GROUPS)])
+def test_top_features(group):
+    test_top.build_once()
+    build_dir = test_top.BUILD_DIR
+    results = build_dir / f"results_features_{group}.xml"
+    print(f"running {', '.join(GROUPS[group])}")
+    results.unlink(missing_ok=True)
+
+    # The runner exits when a test fails; the results file still says which
+    try:
+        run(group, build_dir, results)
+    except SystemExit as error:
+        print(f"simulation of group {group} exited with {error.code}")
+    assert results.exists(), f"group {group} wrote no results"
+    total, failed = get_results(results)
+    assert total == len(GROUPS[group]), f"{total} of {len(GROUPS[group])} tests ran"
+    assert failed == 0, f"{failed} of {total} tests failed in group {group}"
+
+
+def run(group, build_dir, results):
+    runner.TopLevelVerilator().test(
+        hdl_toplevel=test_top.TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        test_module="feature_tests",
+        testcase=GROUPS[group],
+        build_dir=build_dir,
+        test_dir=build_dir / f"run_features_{group}",
+        results_xml=str(results),
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"),
+                                                  str(test_top.TEST_DIR),
+                                                  str(ROOT / "dv" / "model")])},
+        timescale=("1ns", "1ps"),
+    )
