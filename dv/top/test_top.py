@@ -64,25 +64,37 @@ def build_once():
         stamp.touch()
 
 
+def run_group(test_module, tag, group, tests):
+    """Run one group of cocotb tests of test_module on the shared pair build and check them."""
+    build_once()
+    results = BUILD_DIR / f"results{tag}_{group}.xml"
+    results.unlink(missing_ok=True)
+    print(f"running {', '.join(tests)}")
+
+    # The runner exits when a test fails; the results file still says which
+    try:
+        runner.TopLevelVerilator().test(
+            hdl_toplevel=TOPLEVEL,
+            hdl_toplevel_lang="verilog",
+            test_module=test_module,
+            testcase=tests,
+            build_dir=BUILD_DIR,
+            test_dir=BUILD_DIR / f"run{tag}_{group}",
+            results_xml=str(results),
+            plusargs=["+verilator+rand+reset+2"],
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"),
+                                                      str(TEST_DIR),
+                                                      str(ROOT / "dv" / "model")])},
+            timescale=("1ns", "1ps"),
+        )
+    except SystemExit as error:
+        print(f"simulation of group {group} exited with {error.code}")
+    assert results.exists(), f"group {group} wrote no results"
+    total, failed = get_results(results)
+    assert total == len(tests), f"{total} of {len(tests)} tests ran"
+    assert failed == 0, f"{failed} of {total} tests failed in group {group}"
+
+
 @pytest.mark.parametrize("group", sorted(GROUPS))
 def test_top(group):
-    build_once()
-    results = BUILD_DIR / f"results_{group}.xml"
-    work_dir = BUILD_DIR / f"run_{group}"
-    print(f"running {', '.join(GROUPS[group])}")
-    runner.TopLevelVerilator().test(
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module="pair_tests",
-        testcase=GROUPS[group],
-        build_dir=BUILD_DIR,
-        test_dir=work_dir,
-        results_xml=str(results),
-        plusargs=["+verilator+rand+reset+2"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(TEST_DIR),
-                                                  str(ROOT / "dv" / "model")])},
-        timescale=("1ns", "1ps"),
-    )
-    total, failed = get_results(results)
-    assert total == len(GROUPS[group]), f"{total} of {len(GROUPS[group])} tests ran"
-    assert failed == 0, f"{failed} of {total} tests failed in group {group}"
+    run_group("pair_tests", "", group, GROUPS[group])

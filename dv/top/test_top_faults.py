@@ -1,13 +1,8 @@
 """Top-level fault test entries"""
 
-import os
-
 import pytest
-from cocotb_tools.runner import get_results
 
-from test_top import BUILD_DIR, ROOT, TEST_DIR, TOPLEVEL, build_once
-
-import runner  # noqa: E402  (dv/common joins the path with test_top)
+from test_top import run_group
 
 # Cocotb tests of fault_tests, one entry per group so that xdist can run them side by side
 GROUPS = {
@@ -40,23 +35,4 @@ def group_params():
 
 @pytest.mark.parametrize("group", group_params())
 def test_top_faults(group):
-    build_once()
-    results = BUILD_DIR / f"results_faults_{group}.xml"
-    work_dir = BUILD_DIR / f"run_faults_{group}"
-    print(f"running {', '.join(GROUPS[group])}")
-    runner.TopLevelVerilator().test(
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module="fault_tests",
-        testcase=GROUPS[group],
-        build_dir=BUILD_DIR,
-        test_dir=work_dir,
-        results_xml=str(results),
-        plusargs=["+verilator+rand+reset+2"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(TEST_DIR),
-                                                  str(ROOT / "dv" / "model")])},
-        timescale=("1ns", "1ps"),
-    )
-    total, failed = get_results(results)
-    assert total == len(GROUPS[group]), f"{total} of {len(GROUPS[group])} tests ran"
-    assert failed == 0, f"{failed} of {total} tests failed in group {group}"
+    run_group("fault_tests", "_faults", group, GROUPS[group])

@@ -1,17 +1,12 @@
 """Top-level feature test entries"""
 
-import os
 import pathlib
 import sys
 
 import pytest
-from cocotb_tools.runner import get_results
 
-ROOT = pathlib.Path(__file__).resolve().parents[2]
-sys.path.insert(0, str(ROOT / "dv" / "common"))
-sys.path.insert(0, str(ROOT / "dv" / "top"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-import runner  # noqa: E402
 import test_top  # noqa: E402
 
 # Cocotb tests of feature_tests, one group per pytest entry so that xdist runs them side by side
@@ -52,35 +47,4 @@ def entry(group):
 
 @pytest.mark.parametrize("group", [entry(group) for group in sorted(GROUPS)])
 def test_top_features(group):
-    test_top.build_once()
-    build_dir = test_top.BUILD_DIR
-    results = build_dir / f"results_features_{group}.xml"
-    print(f"running {', '.join(GROUPS[group])}")
-    results.unlink(missing_ok=True)
-
-    # The runner exits when a test fails; the results file still says which
-    try:
-        run(group, build_dir, results)
-    except SystemExit as error:
-        print(f"simulation of group {group} exited with {error.code}")
-    assert results.exists(), f"group {group} wrote no results"
-    total, failed = get_results(results)
-    assert total == len(GROUPS[group]), f"{total} of {len(GROUPS[group])} tests ran"
-    assert failed == 0, f"{failed} of {total} tests failed in group {group}"
-
-
-def run(group, build_dir, results):
-    runner.TopLevelVerilator().test(
-        hdl_toplevel=test_top.TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module="feature_tests",
-        testcase=GROUPS[group],
-        build_dir=build_dir,
-        test_dir=build_dir / f"run_features_{group}",
-        results_xml=str(results),
-        plusargs=["+verilator+rand+reset+2"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"),
-                                                  str(test_top.TEST_DIR),
-                                                  str(ROOT / "dv" / "model")])},
-        timescale=("1ns", "1ps"),
-    )
+    test_top.run_group("feature_tests", "_features", group, GROUPS[group])
