@@ -38,16 +38,16 @@ two-instance top-level tests.
 | Unit | What works today |
 | --- | --- |
 | `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning |
-| `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, flush free path, head-packet announcements |
-| `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table |
-| `afa_isched` | credit intake with session check, start rules with the idle-start overdraft, class weights, stream lock, one cell a cycle from one VOQ, link slot reservation, multicast by pinned link, abandon and flush of unreachable destinations |
+| `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
+| `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups |
+| `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock, one cell a cycle from one VOQ behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts, banked two-choice reorder store with stash and hold, gap and open-packet timeouts, resynchronization after resets, multicast reassembly |
-| `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, weighted output arbiter, whole-packet check before the first beat, unpacking to lane zero |
-| `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget, packed credit cells with per-flow session echo, resend rule |
+| `afa_reorder` | 2,048 contexts, banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, weighted output arbiter, three early staging slots that copy open packets as their cells are released, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
+| `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, resend rule in half-period ticks |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
 
 ## Build and test
@@ -67,15 +67,18 @@ make lint test elab
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches, the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
+| `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make synth`, `make pnr` | synthesis with timing, and place and route, in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
 `bash .ci/run` installs the Python packages and runs `make lint test elab`.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
-512 buffers each way); five reorder tests also run at full size. The top-level tests connect two
-`afa_top` instances at the reduced size, either through a Python model of a three-stage Clos
-fabric with Python peer adapters (`dv/top/test_top.py`) or back to back in direct mesh mode
-(`dv/top/test_mesh.py`). `dv/README.rst` describes the environment.
+512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
+tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
+Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py` and
+`test_top_features.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). A short
+version of the full-size environment of `make perf` also runs in `make test`
+(`dv/perf/test_perf.py`). `dv/README.rst` describes the environment.
 
 ## Measured results
 
