@@ -27,9 +27,13 @@ machine) and later runs reuse it until a source changes. A 16-adapter case takes
 and prints a table. The cases, their seeds and windows are in ``dv/tests/cases/perf_cases.json``,
 and each case leaves its log and a JSON result in ``build/perf``.
 
-``make test`` runs two entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
-tests (``single_packets``, ``checks_catch_faults``, ``short_random``) and ``uniform-mix-up`` with a
-3,000-cycle window.
+To repeat a case with some of its fields changed, set ``AFA_PERF_OVERRIDE`` to a JSON object,
+for example ``AFA_PERF_OVERRIDE='{"shaper_rate": 7526}'`` or
+``AFA_PERF_OVERRIDE='{"fabric": {"min_delay": 40, "max_delay": 40, "jitter": 0}}'``.
+
+``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
+tests (``single_packets``, ``checks_catch_faults``, ``short_random``), and ``uniform-mix-up``,
+``uniform-200-up`` and ``control-256-spread`` with a 3,000-cycle window as expected failures.
 
 Configuration
 -------------
@@ -247,7 +251,10 @@ adapter sends XOFF on 50 to 61 percent of its link cycles, while its reorder sto
 (``HOLD_CYCLES`` stays 0) and its egress buffer keeps about 300 cells. It releases 0.72 to 0.75
 cells a cycle. The limit therefore lies between the link receive FIFOs and the egress buffer write,
 and it does not move with the shaper rate (2,048 to 7,526), with the path skew (every path 40 cycles
-without jitter) or with the number of sources. The backlog then builds in the sender's ingress
+without jitter), with the number of sources, with 2 or 8 ports instead of 4, or with a system of
+32 or 64 adapters. With one port per adapter (``{"ports": 1}``) it is far worse: ``uniform-mix-up``
+delivers 138 and 142 Gb/s, with XOFF on 82 percent of link cycles. A system of 256 adapters has
+one port per adapter, because 2,048 VOQs allow eight classes for each destination only. The backlog then builds in the sender's ingress
 buffer and in the fabric model, where a few cells wait past the gap timeout (``uniform-9216-up``).
 
 With four links failed in one plane, each source still sends a quarter of its cells for A through
@@ -275,17 +282,27 @@ B4 asks for it at 16 and at 256 adapters with 4 links down.
      - A sends
      - A receives
      - Window (cycles)
-   * - ``uniform-mix-spread``, 16 adapters, links 0, 5, 10, 15 of A down
+   * - ``uniform-mix-spread``, 16 adapters
      - 0.107
      - 0.104
      - 20,267 from 19,052
+   * - ``control-64-spread``, 64 adapters
+     - 0.197
+     - 0.167
+     - 20,268 from 55,636
    * - ``control-256-spread``, 256 adapters
      - not measured
      - not measured
      -
 
+In every row links 0, 5, 10 and 15 of A are down and the data traffic is uniform with 200 to 9,216
+bytes at 800 Gb/s between the adapters of the system (0.9 of it among the first 16 at 256). At 64
+adapters A's 20 working links also carry 0.742 of their word slots as data words, so they are busy
+in 94 percent of cycles while A delivers 562 Gb/s.
+
 The 256-adapter case (``control-256-spread``) runs uniform traffic at 0.9 of line rate between the
 16 adapters of the table above, while 240 further peers exchange 200-byte packets with A and B at
 1/2,400 of line rate each way, so that A and B keep status and credit state for every peer. It stops
 on the assertion "announced length differs from the arrival's" in ``afa_isched_check`` of B about
-700 cycles after its traffic starts, so no figure was taken.
+700 cycles after its traffic starts, so no figure was taken. The same assertion stops a system of
+128 adapters, and it does not fire at 16, 32 or 64.

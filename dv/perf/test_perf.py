@@ -14,9 +14,19 @@ import runner  # noqa: E402
 
 ROOT = full_build.ROOT
 
-# Short CI version of one throughput case
-SHORT_CASE = "uniform-mix-up"
+# Short CI versions of throughput cases, each an expected failure with its reason
 SHORT_WINDOW = 3000
+SHORT_CASES = [
+    pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
+        reason="the receive side of a full-size adapter takes about 0.73 cells a cycle, so an "
+               "adapter delivers 620 to 650 Gb/s of 800 offered", strict=False)),
+    pytest.param("uniform-200-up", marks=pytest.mark.xfail(
+        reason="afa_ibuf_check fires 'head announcement queue overflowed' under 200-byte packets "
+               "at one packet a cycle to many destinations", strict=False)),
+    pytest.param("control-256-spread", marks=pytest.mark.xfail(
+        reason="afa_isched_check fires 'announced length differs from the arrival's' at system "
+               "size 256", strict=False)),
+]
 
 
 def run(label, testcases, extra_env=None):
@@ -49,10 +59,9 @@ def test_full_top():
     assert failed == 0, f"{failed} of {total} full-size top tests failed"
 
 
-@pytest.mark.xfail(reason="the receive side of a full-size adapter takes about 0.73 cells a cycle, "
-                   "so an adapter delivers 620 to 650 Gb/s of 800 offered", strict=False)
-def test_throughput_short():
-    total, failed = run("throughput_short", ["throughput"],
-                        {"AFA_PERF_CASE": SHORT_CASE, "AFA_PERF_WINDOW": str(SHORT_WINDOW)})
+@pytest.mark.parametrize("case", SHORT_CASES)
+def test_throughput_short(case):
+    total, failed = run(f"short_{case}", ["throughput"],
+                        {"AFA_PERF_CASE": case, "AFA_PERF_WINDOW": str(SHORT_WINDOW)})
     assert total == 1, "the throughput test did not run"
-    assert failed == 0, f"{SHORT_CASE} with a {SHORT_WINDOW}-cycle window failed"
+    assert failed == 0, f"{case} with a {SHORT_WINDOW}-cycle window failed"
