@@ -8,7 +8,7 @@ package afa_tb_pattern_pkg;
   localparam int unsigned RECORD_W = 1 + 32 + 16 + 32 + 32 + 2;
   localparam logic [15:0] MARK = 16'hA5F0;
 
-  // Mix a 64-bit word, the same function as pattern_word in perf_env.py
+  // Mix a 64-bit word, as pattern_bytes in perf_env.py does
   function automatic logic [63:0] mix64(input logic [63:0] value);
     logic [63:0] x;
     x = value + 64'h9E3779B97F4A7C15;
