@@ -28,7 +28,9 @@ module afa_ibuf
   localparam int unsigned ROWS = SZ.ibufs / 2;
   localparam int unsigned ROW_AW = $clog2(ROWS);
   localparam int unsigned BUF_AW = $clog2(SZ.ibufs);
-  localparam int unsigned ANNOUNCE_DEPTH = 8;
+  // Room for the dequeue side's announcements plus one direct one per multicast class
+  localparam int unsigned ANNOUNCE_DEPTH = 16;
+  localparam int unsigned ANNOUNCE_AW = $clog2(ANNOUNCE_DEPTH);
   localparam logic [15:0] RESERVE_DEFAULT = 16'd40;
   localparam logic [15:0] DEPTH_LIMIT_DEFAULT = (SZ.ibufs > 1024) ? 16'd1024 : 16'(SZ.ibufs / 2);
 
@@ -40,9 +42,10 @@ module afa_ibuf
   localparam logic [REG_ADDR_W-1:0] ADDR_POINTER_REPAIRED = 'h012;
 
   typedef struct packed {
-    logic             mcast;
-    logic [VOQ_W-1:0] voq;
-    afa_ibuf_packet_t packet;
+    logic                   mcast;
+    logic [VOQ_W-1:0]       voq;
+    afa_ibuf_packet_t       packet;
+    logic [PKT_COUNT_W-1:0] number;
   } announcement_t;
 
   // Table clear
@@ -130,14 +133,17 @@ module afa_ibuf
   logic                 [           PKT_UNITS_W-1:0]             event_pkt_units;
   logic                 [                       2:0]             event_units;
   logic                 [               COUNT_W-1:0]             event_enqueued;
+  logic                                                          event_ahead;
   logic                                                          direct_valid;
   logic                                                          direct_mcast;
   logic                 [                 VOQ_W-1:0]             direct_voq;
   afa_ibuf_packet_t                                              direct_packet;
+  logic                 [           PKT_COUNT_W-1:0]             direct_number;
   logic                                                          announce_valid;
   logic                                                          announce_mcast;
   logic                 [                 VOQ_W-1:0]             announce_voq;
   afa_ibuf_packet_t                                              announce_packet;
+  logic                 [           PKT_COUNT_W-1:0]             announce_number;
   announcement_t        [        ANNOUNCE_DEPTH-1:0]             announce_fifo;
   logic                 [$clog2(ANNOUNCE_DEPTH)-1:0]             announce_write;
   logic                 [$clog2(ANNOUNCE_DEPTH)-1:0]             announce_read;
@@ -237,10 +243,12 @@ module afa_ibuf
       .event_pkt_units(event_pkt_units),
       .event_units    (event_units),
       .event_enqueued (event_enqueued),
+      .event_ahead    (event_ahead),
       .direct_valid   (direct_valid),
       .direct_mcast   (direct_mcast),
       .direct_voq     (direct_voq),
-      .direct_packet  (direct_packet)
+      .direct_packet  (direct_packet),
+      .direct_number  (direct_number)
   );
 
   afa_ibuf_deq #(
@@ -288,7 +296,8 @@ module afa_ibuf
       .announce_valid    (announce_valid),
       .announce_mcast    (announce_mcast),
       .announce_voq      (announce_voq),
-      .announce_packet   (announce_packet)
+      .announce_packet   (announce_packet),
+      .announce_number   (announce_number)
   );
 
   afa_ibuf_flush #(
@@ -347,7 +356,8 @@ module afa_ibuf
       .lost     (link_lost)
   );
 
-  // Length and group of a packet, kept at its first buffer
+  // Length and group of a packet beyond the lookahead, kept at the last buffer of the packet one
+  // lookahead before it
   afa_ram_1r1w #(
       .DEPTH(SZ.ibufs),
       .WIDTH($bits(afa_ibuf_packet_t))
@@ -389,6 +399,7 @@ module afa_ibuf
   assign qevt.cell_units = event_units;
   assign qevt.pkt_units = event_pkt_units;
   assign qevt.enqueued = event_enqueued;
+  assign qevt.ahead = event_ahead;
 
   // Head announcements, the dequeue side first when both arrive together
   always_ff @(posedge clk) begin
@@ -398,10 +409,10 @@ module afa_ibuf
       announce_count <= '0;
       head.valid     <= 1'b0;
     end else begin
-      announce_write <= announce_write + 3'(announce_valid) + 3'(direct_valid);
-      announce_read <= announce_read + 1'(announce_count != '0);
-      announce_count <= announce_count + 4'(announce_valid) + 4'(direct_valid)
-          - 4'(announce_count != '0);
+      announce_write <= announce_write + ANNOUNCE_AW'(announce_valid) + ANNOUNCE_AW'(direct_valid);
+      announce_read <= announce_read + ANNOUNCE_AW'(announce_count != '0);
+      announce_count <= announce_count + (ANNOUNCE_AW + 1)'(announce_valid)
+          + (ANNOUNCE_AW + 1)'(direct_valid) - (ANNOUNCE_AW + 1)'(announce_count != '0);
       head.valid <= announce_count != '0;
     end
   end
@@ -411,20 +422,23 @@ module afa_ibuf
       announce_fifo[announce_write] <= '{
           mcast: announce_mcast,
           voq: announce_voq,
-          packet: announce_packet
+          packet: announce_packet,
+          number: announce_number
       };
     end
     if (direct_valid) begin
-      announce_fifo[announce_write+1'(announce_valid)] <= '{
+      announce_fifo[announce_write+ANNOUNCE_AW'(announce_valid)] <= '{
           mcast: direct_mcast,
           voq: direct_voq,
-          packet: direct_packet
+          packet: direct_packet,
+          number: direct_number
       };
     end
     head.mcast     <= announce_fifo[announce_read].mcast;
     head.voq       <= announce_fifo[announce_read].voq;
     head.pkt_units <= announce_fifo[announce_read].packet.pkt_units;
     head.mc_group  <= announce_fifo[announce_read].packet.mc_group;
+    head.number    <= announce_fifo[announce_read].number;
   end
 
   // Error counts

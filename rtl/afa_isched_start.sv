@@ -2,15 +2,13 @@
 
 module afa_isched_start
   import afa_pkg::*;
+  import afa_isched_pkg::*;
 #(
-    parameter  afa_size_t   SZ        = SIZE_FULL,
-    parameter  int unsigned EOPS_W    = 16,
-    parameter  int unsigned LENGTHS   = 8,
-    localparam int unsigned VOQ_IW    = $clog2(SZ.voqs),
-    localparam int unsigned LENGTHS_W = LENGTHS * PKT_UNITS_W,
-    localparam int unsigned GROUPS    = SZ.voqs / 8,
-    localparam int unsigned GROUP_IW  = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    localparam int unsigned SLOT_W    = $clog2(LENGTHS)
+    parameter  afa_size_t   SZ       = SIZE_FULL,
+    parameter  int unsigned EOPS_W   = 16,
+    localparam int unsigned VOQ_IW   = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS   = SZ.voqs / 8,
+    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +17,6 @@ module afa_isched_start
     afa_group_if.user group,
     afa_head_if.sink head,
     input logic [255:0] dest_startable,
-    input logic [255:0] dest_aged,
 
     // Registered head announcement, for the slots
     output logic                   head_valid,
@@ -27,16 +24,18 @@ module afa_isched_start
     output logic [     VOQ_IW-1:0] head_voq,
     output logic [PKT_UNITS_W-1:0] head_units,
     output logic [ MC_GROUP_W-1:0] head_group,
+    output logic [PKT_COUNT_W-1:0] head_number,
 
     // Events that can enable a start
-    input logic                 arrive_valid,
-    input logic [   VOQ_IW-1:0] arrive_voq,
-    input logic                 arrive_sop,
-    input logic [  COUNT_W-1:0] arrive_enqueued,
-    input logic [   EOPS_W-1:0] arrive_eops,
-    input logic [LENGTHS_W-1:0] arrive_lengths,
-    input logic                 credit_wake_valid,
-    input logic [   VOQ_IW-1:0] credit_wake_voq,
+    input logic                           arrive_valid,
+    input logic             [ VOQ_IW-1:0] arrive_voq,
+    input logic                           arrive_sop,
+    input logic                           arrive_eop,
+    input logic             [COUNT_W-1:0] arrive_enqueued,
+    input logic             [ EOPS_W-1:0] arrive_eops,
+    input afa_isched_ring_t               arrive_ring,
+    input logic                           credit_wake_valid,
+    input logic             [ VOQ_IW-1:0] credit_wake_voq,
 
     // Slot retire and flush completion
     input logic                 retire_valid,
@@ -44,9 +43,9 @@ module afa_isched_start
     input logic [ADAPTER_W-1:0] retire_dest,
     input logic                 retire_more,
     input logic                 retire_empty,
-    input logic                 retire_announced,
     input logic                 flush_done_valid,
     input logic [   VOQ_IW-1:0] flush_done_voq,
+    input logic                 flush_done_more,
 
     // Flush requests from the age-out logic
     input  logic              flush_request_valid,
@@ -62,41 +61,40 @@ module afa_isched_start
     output logic [COUNT_W-1:0] lookup_dequeued,
 
     // Table read ports and last writes
-    output logic                 table_read,
-    output logic [   VOQ_IW-1:0] table_voq,
-    input  logic [  COUNT_W-1:0] table_credit,
-    input  logic [  COUNT_W-1:0] table_enqueued,
-    input  logic [   EOPS_W-1:0] table_enq_eops,
-    input  logic [LENGTHS_W-1:0] table_lengths,
-    input  logic [  COUNT_W-1:0] table_dequeued,
-    input  logic [   EOPS_W-1:0] table_deq_eops,
-    input  logic                 credit_write_valid,
-    input  logic [   VOQ_IW-1:0] credit_write_voq,
-    input  logic [  COUNT_W-1:0] credit_write_value,
-    input  logic                 arrival_write_valid,
-    input  logic [   VOQ_IW-1:0] arrival_write_voq,
-    input  logic [  COUNT_W-1:0] arrival_write_enqueued,
-    input  logic [   EOPS_W-1:0] arrival_write_eops,
-    input  logic [LENGTHS_W-1:0] arrival_write_lengths,
-    input  logic                 sched_write_valid,
-    input  logic [   VOQ_IW-1:0] sched_write_voq,
-    input  logic [  COUNT_W-1:0] sched_write_dequeued,
-    input  logic [   EOPS_W-1:0] sched_write_eops,
+    output logic                           table_read,
+    output logic             [ VOQ_IW-1:0] table_voq,
+    input  logic             [COUNT_W-1:0] table_credit,
+    input  logic             [COUNT_W-1:0] table_enqueued,
+    input  logic             [ EOPS_W-1:0] table_enq_eops,
+    input  afa_isched_ring_t               table_arrived,
+    input  logic             [COUNT_W-1:0] table_dequeued,
+    input  logic             [ EOPS_W-1:0] table_deq_eops,
+    input  logic                           credit_write_valid,
+    input  logic             [ VOQ_IW-1:0] credit_write_voq,
+    input  logic             [COUNT_W-1:0] credit_write_value,
+    input  logic                           arrival_write_valid,
+    input  logic             [ VOQ_IW-1:0] arrival_write_voq,
+    input  logic             [COUNT_W-1:0] arrival_write_enqueued,
+    input  logic             [ EOPS_W-1:0] arrival_write_eops,
+    input  afa_isched_ring_t               arrival_write_ring,
+    input  logic                           sched_write_valid,
+    input  logic             [ VOQ_IW-1:0] sched_write_voq,
+    input  logic             [COUNT_W-1:0] sched_write_dequeued,
+    input  logic             [ EOPS_W-1:0] sched_write_eops,
 
     // Slot allocation
-    output logic                   alloc_valid,
-    output logic [     VOQ_IW-1:0] alloc_voq,
-    output logic [  ADAPTER_W-1:0] alloc_dest,
-    output logic [    COUNT_W-1:0] alloc_dequeued,
-    output logic [     EOPS_W-1:0] alloc_deq_eops,
-    output logic [    COUNT_W-1:0] alloc_enqueued,
-    output logic [     EOPS_W-1:0] alloc_enq_eops,
-    output logic                   alloc_known,
-    output logic [PKT_UNITS_W-1:0] alloc_units,
-    output logic                   alloc_announced,
-    output logic [    COUNT_W-1:0] alloc_credit,
-    output logic [  LENGTHS_W-1:0] alloc_lengths,
-    input  logic                   alloc_accept,
+    output logic                               alloc_valid,
+    output logic             [     VOQ_IW-1:0] alloc_voq,
+    output logic             [  ADAPTER_W-1:0] alloc_dest,
+    output logic             [    COUNT_W-1:0] alloc_dequeued,
+    output logic             [     EOPS_W-1:0] alloc_deq_eops,
+    output logic             [    COUNT_W-1:0] alloc_enqueued,
+    output logic             [     EOPS_W-1:0] alloc_enq_eops,
+    output logic                               alloc_known,
+    output logic             [PKT_UNITS_W-1:0] alloc_units,
+    output afa_isched_ring_t                   alloc_ring,
+    output logic             [    COUNT_W-1:0] alloc_credit,
+    input  logic                               alloc_accept,
 
     // VOQs waiting for a stream held by another VOQ
     output logic [SZ.voqs-1:0] stream_waiting,
@@ -113,17 +111,16 @@ module afa_isched_start
   // Stage 0 finds one candidate group per class in flops, stage 1 picks the class and clears the
   // candidate bit, stage 2 reads the count tables, stages 3 and 4 each fold in the table writes of
   // the cycle before, and stage 4 decides. Bypasses are by VOQ at stages 3 and 4: C from the credit
-  // lane, E, its end-of-packet count and the list of the last eight packet lengths from the arrival
-  // lane, Q and its end-of-packet count from the issue stage, and the announced head length. The
-  // head length comes from the list while the head is among the last eight complete packets, and
-  // from its announcement otherwise. The arrival and announcement of the deciding cycle go
-  // straight into the new slot. Any write in the deciding cycle that can allow a start also sets
-  // the candidate bit, so the VOQ is decided again.
+  // lane, E, its end-of-packet count and the ring of lengths that arrived within the lookahead from
+  // the arrival lane, Q and its end-of-packet count from the issue stage, and the ring of announced
+  // lengths. The head length comes from either ring, and the new slot takes the two merged. The
+  // arrival and announcement of the deciding cycle go straight into the new slot. Any write in the
+  // deciding cycle that can allow a start also sets the candidate bit, so the VOQ is decided again.
   //
   // This pipeline starts only the first packet of a run. The slot then starts each following
   // packet of its VOQ itself, in the cycle it issues the last cell of the one before, so back-to-
-  // back packets of one VOQ leave at one cell a cycle. Announcements of a VOQ held by a slot go to
-  // the slot, and head_known is set again from the slot at retire.
+  // back packets of one VOQ leave at one cell a cycle. Every announcement is written to the ring
+  // by packet number, whether or not a slot holds the VOQ, so nothing is handed back at retire.
   //
   // Stalls: a start that meets a full slot table, a busy stream or an unreachable destination sets
   // its candidate bit again. A flush waits while another is in stages 2 to 4 or held by the slots,
@@ -140,7 +137,6 @@ module afa_isched_start
   // Per-VOQ state bits
   logic [SZ.voqs-1:0] start_candidate;
   logic [SZ.voqs-1:0] active;
-  logic [SZ.voqs-1:0] head_known;
   logic [SZ.voqs-1:0] idle_start;
   logic [SZ.voqs-1:0] empty;
   logic [SZ.voqs-1:0] stream_blocked;
@@ -175,48 +171,49 @@ module afa_isched_start
   op_e stage4_op;
   logic [VOQ_IW-1:0] stage4_voq;
 
-  logic [PKT_UNITS_W-1:0] head_units_rdata;
+  afa_isched_ring_t ring_rdata;
+  logic [SZ.voqs-1:0] ring_written;
+  logic ring_read_written;
   logic last_head_valid;
   logic [VOQ_IW-1:0] last_head_voq;
   logic [PKT_UNITS_W-1:0] last_head_units;
+  logic [PKT_COUNT_W-1:0] last_head_number;
 
   logic [COUNT_W-1:0] stage3_credit;
   logic [COUNT_W-1:0] stage3_enqueued;
   logic [EOPS_W-1:0] stage3_enq_eops;
   logic [COUNT_W-1:0] stage3_dequeued;
   logic [EOPS_W-1:0] stage3_deq_eops;
-  logic [PKT_UNITS_W-1:0] stage3_units;
-  logic [LENGTHS_W-1:0] stage3_lengths;
+  afa_isched_ring_t stage3_ring;
+  afa_isched_ring_t stage3_arrived;
 
   logic [COUNT_W-1:0] stage4_credit_q;
   logic [COUNT_W-1:0] stage4_enqueued_q;
   logic [EOPS_W-1:0] stage4_enq_eops_q;
   logic [COUNT_W-1:0] stage4_dequeued_q;
   logic [EOPS_W-1:0] stage4_deq_eops_q;
-  logic [PKT_UNITS_W-1:0] stage4_units_q;
-  logic [LENGTHS_W-1:0] stage4_lengths_q;
+  afa_isched_ring_t stage4_ring_q;
+  afa_isched_ring_t stage4_arrived_q;
 
   logic [COUNT_W-1:0] stage4_credit;
   logic [COUNT_W-1:0] stage4_enqueued;
   logic [EOPS_W-1:0] stage4_enq_eops;
   logic [COUNT_W-1:0] stage4_dequeued;
   logic [EOPS_W-1:0] stage4_deq_eops;
-  logic [PKT_UNITS_W-1:0] stage4_units;
-  logic [LENGTHS_W-1:0] stage4_lengths;
+  afa_isched_ring_t stage4_ring;
+  afa_isched_ring_t stage4_arrived;
 
   logic [COUNT_W-1:0] credit_margin;
   logic present;
-  logic [EOPS_W-1:0] complete_count;
-  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] stage4_length_list;
-  logic length_listed;
+  logic [PKT_COUNT_W-1:0] head_packet;
+  logic length_arrived;
   logic length_known;
   logic [PKT_UNITS_W-1:0] length_units;
+  afa_isched_ring_t alloc_arrived;
+  afa_isched_ring_t alloc_announced;
+  logic alloc_from_arrival;
   logic alloc_arrival;
   logic alloc_head;
-  logic [EOPS_W-1:0] alloc_complete;
-  logic [LENGTHS-1:0][PKT_UNITS_W-1:0] alloc_length_list;
-  logic alloc_listed;
-  logic head_set;
   logic rule_complete;
   logic rule_arriving;
   logic rule_idle;
@@ -236,27 +233,48 @@ module afa_isched_start
 
   always_ff @(posedge clk) begin
     head_mcast <= head.mcast;
-    head_voq   <= VOQ_IW'(head.voq);
+    head_voq <= VOQ_IW'(head.voq);
     head_units <= head.pkt_units;
     head_group <= head.mc_group;
+    head_number <= head.number;
   end
 
-  // Announcements for an aged destination belong to flushed packets
+  // Keep every unicast announcement, a late one of a flushed packet only fills an unused entry
   logic head_unicast;
-  assign head_unicast = head_valid && !head_mcast && !dest_aged[group.dest[head_voq[VOQ_IW-1:3]]];
+  assign head_unicast = head_valid && !head_mcast;
 
-  afa_ram_1r1w #(
-      .DEPTH(SZ.voqs),
-      .WIDTH(PKT_UNITS_W)
-  ) u_head_units (
-      .clk  (clk),
-      .read (table_read),
-      .raddr(table_voq),
-      .rdata(head_units_rdata),
-      .write(head_unicast),
-      .waddr(head_voq),
-      .wdata(head_units)
-  );
+  // One RAM per ring entry, the first write of a VOQ clears its other entries
+  afa_isched_ahead_t head_entry;
+  assign head_entry = '{
+          valid: 1'b1,
+          tag: head_number[PKT_COUNT_W-1:AHEAD_W],
+          pkt_units: head_units
+      };
+
+  for (genvar e = 0; e < HEAD_LOOKAHEAD; e++) begin : g_ring
+    logic entry_hit;
+    assign entry_hit = head_number[AHEAD_W-1:0] == AHEAD_W'(e);
+
+    afa_ram_1r1w #(
+        .DEPTH(SZ.voqs),
+        .WIDTH($bits(afa_isched_ahead_t))
+    ) u_ring (
+        .clk  (clk),
+        .read (table_read),
+        .raddr(table_voq),
+        .rdata(ring_rdata[e]),
+        .write(head_unicast && (entry_hit || !ring_written[head_voq])),
+        .waddr(head_voq),
+        .wdata(entry_hit ? head_entry : '0)
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_written <= '0;
+    else if (head_unicast) ring_written[head_voq] <= 1'b1;
+  end
+
+  always_ff @(posedge clk) ring_read_written <= ring_written[table_voq];
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_head_valid <= 1'b0;
@@ -264,8 +282,9 @@ module afa_isched_start
   end
 
   always_ff @(posedge clk) begin
-    last_head_voq   <= head_voq;
-    last_head_units <= head_units;
+    last_head_voq    <= head_voq;
+    last_head_units  <= head_units;
+    last_head_number <= head_number;
   end
 
   // Register group eligibility, one cycle behind reachability
@@ -396,19 +415,20 @@ module afa_isched_start
     stage3_enq_eops = table_enq_eops;
     stage3_dequeued = table_dequeued;
     stage3_deq_eops = table_deq_eops;
-    stage3_units = head_units_rdata;
-    stage3_lengths = table_lengths;
+    stage3_ring = ring_read_written ? ring_rdata : '0;
+    stage3_arrived = table_arrived;
     if (credit_write_valid && credit_write_voq == stage3_voq) stage3_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage3_voq) begin
       stage3_enqueued = arrival_write_enqueued;
       stage3_enq_eops = arrival_write_eops;
-      stage3_lengths  = arrival_write_lengths;
+      stage3_arrived  = arrival_write_ring;
     end
     if (sched_write_valid && sched_write_voq == stage3_voq) begin
       stage3_dequeued = sched_write_dequeued;
       stage3_deq_eops = sched_write_eops;
     end
-    if (last_head_valid && last_head_voq == stage3_voq) stage3_units = last_head_units;
+    if (last_head_valid && last_head_voq == stage3_voq)
+      stage3_ring = ring_put(stage3_ring, last_head_number, last_head_units);
   end
 
   always_ff @(posedge clk) begin
@@ -417,8 +437,8 @@ module afa_isched_start
     stage4_enq_eops_q <= stage3_enq_eops;
     stage4_dequeued_q <= stage3_dequeued;
     stage4_deq_eops_q <= stage3_deq_eops;
-    stage4_units_q <= stage3_units;
-    stage4_lengths_q <= stage3_lengths;
+    stage4_ring_q <= stage3_ring;
+    stage4_arrived_q <= stage3_arrived;
   end
 
   // Add the writes of the next cycle
@@ -428,28 +448,29 @@ module afa_isched_start
     stage4_enq_eops = stage4_enq_eops_q;
     stage4_dequeued = stage4_dequeued_q;
     stage4_deq_eops = stage4_deq_eops_q;
-    stage4_units = stage4_units_q;
-    stage4_lengths = stage4_lengths_q;
+    stage4_ring = stage4_ring_q;
+    stage4_arrived = stage4_arrived_q;
     if (credit_write_valid && credit_write_voq == stage4_voq) stage4_credit = credit_write_value;
     if (arrival_write_valid && arrival_write_voq == stage4_voq) begin
       stage4_enqueued = arrival_write_enqueued;
       stage4_enq_eops = arrival_write_eops;
-      stage4_lengths  = arrival_write_lengths;
+      stage4_arrived  = arrival_write_ring;
     end
     if (sched_write_valid && sched_write_voq == stage4_voq) begin
       stage4_dequeued = sched_write_dequeued;
       stage4_deq_eops = sched_write_eops;
     end
-    if (last_head_valid && last_head_voq == stage4_voq) stage4_units = last_head_units;
+    if (last_head_valid && last_head_voq == stage4_voq)
+      stage4_ring = ring_put(stage4_ring, last_head_number, last_head_units);
   end
 
-  // Take the head length from the arrival list, or else from its announcement
-  assign complete_count = stage4_enq_eops - stage4_deq_eops;
-  assign stage4_length_list = stage4_lengths;
-  assign length_listed = complete_count != '0 && complete_count <= EOPS_W'(LENGTHS);
-  assign length_known = length_listed || head_known[stage4_voq];
-  assign length_units = length_listed ? stage4_length_list[stage4_deq_eops[SLOT_W-1:0]] :
-      stage4_units;
+  // Take the head length from either ring
+  assign head_packet = PKT_COUNT_W'(stage4_deq_eops);
+  assign length_arrived = ring_hit(stage4_arrived, head_packet);
+  assign length_known = length_arrived || ring_hit(stage4_ring, head_packet);
+  assign length_units = ring_units(
+      length_arrived ? stage4_arrived : stage4_ring, head_packet[AHEAD_W-1:0]
+  );
 
   // Apply the start rule
   assign credit_margin = stage4_credit - stage4_dequeued;
@@ -472,16 +493,17 @@ module afa_isched_start
   assign alloc_head = head_unicast && head_voq == stage4_voq;
   assign alloc_enqueued = alloc_arrival ? arrive_enqueued : stage4_enqueued;
   assign alloc_enq_eops = alloc_arrival ? arrive_eops : stage4_enq_eops;
-  assign alloc_lengths = alloc_arrival ? arrive_lengths : stage4_lengths;
   assign alloc_credit = stage4_credit;
-  assign alloc_announced = head_known[stage4_voq] || alloc_head;
-
-  assign alloc_complete = alloc_enq_eops - stage4_deq_eops;
-  assign alloc_length_list = alloc_lengths;
-  assign alloc_listed = alloc_complete != '0 && alloc_complete <= EOPS_W'(LENGTHS);
-  assign alloc_known = alloc_listed || alloc_announced;
-  assign alloc_units = alloc_listed ? alloc_length_list[stage4_deq_eops[SLOT_W-1:0]] :
-      alloc_head ? head_units : stage4_units;
+  assign alloc_arrived = alloc_arrival ? arrive_ring : stage4_arrived;
+  assign alloc_announced = alloc_head ? ring_put(
+      stage4_ring, head_number, head_units
+  ) : stage4_ring;
+  assign alloc_ring = ring_merge(alloc_arrived, alloc_announced, head_packet);
+  assign alloc_from_arrival = ring_hit(alloc_arrived, head_packet);
+  assign alloc_known = alloc_from_arrival || ring_hit(alloc_announced, head_packet);
+  assign alloc_units = ring_units(
+      alloc_from_arrival ? alloc_arrived : alloc_announced, head_packet[AHEAD_W-1:0]
+  );
 
   assign start_now = alloc_valid && alloc_accept;
   assign start_retry = stage4_valid && stage4_op == OP_START && rule_met && !start_now;
@@ -501,38 +523,31 @@ module afa_isched_start
     lookup_dequeued <= stage4_dequeued;
   end
 
-  // Hand announcements of a VOQ in a slot to the slot, which passes on the next one at retire
-  assign head_set = head_unicast && (!active[head_voq] || (retire_valid && retire_voq == head_voq));
-
   // Update the per-VOQ bits, a set in the same cycle wins over a clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_candidate <= '0;
       active <= '0;
-      head_known <= '0;
       idle_start <= '0;
       empty <= '1;
     end else begin
       if (stage1_take_start) start_candidate[stage1_start_voq] <= 1'b0;
-      if (arrive_valid && empty[arrive_voq]) start_candidate[arrive_voq] <= 1'b1;
+      if (arrive_valid && (empty[arrive_voq] || arrive_eop)) start_candidate[arrive_voq] <= 1'b1;
       if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
       if (head_unicast) start_candidate[head_voq] <= 1'b1;
       if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;
+      if (flush_done_valid && flush_done_more) start_candidate[flush_done_voq] <= 1'b1;
       if (start_retry) start_candidate[stage4_voq] <= 1'b1;
 
       if (retire_valid) active[retire_voq] <= 1'b0;
       if (start_now) active[stage4_voq] <= 1'b1;
-
-      if (retire_valid) head_known[retire_voq] <= retire_announced;
-      if (flush_done_valid) head_known[flush_done_voq] <= 1'b0;
-      if (head_set) head_known[head_voq] <= 1'b1;
 
       if (start_now) idle_start[stage4_voq] <= 1'b0;
       if (flush_done_valid) idle_start[flush_done_voq] <= 1'b0;
       if (arrive_valid && arrive_sop && empty[arrive_voq]) idle_start[arrive_voq] <= 1'b1;
 
       if (retire_valid && retire_empty) empty[retire_voq] <= 1'b1;
-      if (flush_done_valid) empty[flush_done_voq] <= 1'b1;
+      if (flush_done_valid && !flush_done_more) empty[flush_done_voq] <= 1'b1;
       if (arrive_valid) empty[arrive_voq] <= 1'b0;
     end
   end
