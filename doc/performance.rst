@@ -94,7 +94,9 @@ A case passes when at least 0.99 of the bytes offered during the window are deli
 window, no packet is lost, and no drop, gap timeout or fabric loss is counted. The ratio counts
 every destination, peers included. "In" is the rate ``s_axis`` accepted, "out" the rate offered
 toward the adapter and the rate its ``m_axis`` delivered, all in Gb/s over the window. Every window
-started at cycle 19,052 and ran 20,267 cycles. The figures were measured with ``make perf``.
+started at cycle 19,052 and ran 20,267 cycles, except that of ``uniform-mix-oneport`` (one port per
+adapter, shorter bring-up), which started at cycle 9,831 and ran 20,269 cycles. The figures were
+measured with ``make perf``.
 
 .. list-table::
    :header-rows: 1
@@ -108,164 +110,193 @@ started at cycle 19,052 and ran 20,267 cycles. The figures were measured with ``
      - First problem
    * - ``uniform-mix-up``
      - 798 / 800
-     - 803 / 628
-     - 797 / 625
-     - 0.874
+     - 803 / 623
+     - 797 / 630
+     - 0.877
      - short of 0.99
    * - ``uniform-mix-plane``
      - 800 / 801
-     - 797 / 49
-     - 799 / 284
-     - 0.548
-     - 3,271 gap timeouts at A
+     - 797 / 52
+     - 799 / 282
+     - 0.554
+     - 3,389 gap timeouts at A
    * - ``uniform-mix-spread``
      - 800 / 802
-     - 800 / 630
-     - 800 / 628
-     - 0.874
+     - 800 / 623
+     - 800 / 623
+     - 0.868
+     - short of 0.99
+   * - ``uniform-200-up``
+     - 680 / 680
+     - 680 / 500
+     - 680 / 499
+     - 0.802
+     - short of 0.99
+   * - ``uniform-200-plane``
+     - 680 / 680
+     - 680 / 352
+     - 680 / 292
+     - 0.655
+     - 3,261 gap timeouts at A
+   * - ``uniform-200-spread``
+     - 680 / 680
+     - 680 / 505
+     - 680 / 496
+     - 0.803
      - short of 0.99
    * - ``uniform-9216-up``
      - 801 / 800
-     - 802 / 630
-     - 801 / 641
-     - 0.860
-     - 17 gap timeouts at A
+     - 802 / 637
+     - 801 / 632
+     - 0.857
+     - 44 gap timeouts at A
    * - ``uniform-9216-plane``
      - 801 / 801
-     - 796 / 56
-     - 798 / 299
-     - 0.553
-     - 3,314 gap timeouts at A
+     - 796 / 47
+     - 798 / 277
+     - 0.542
+     - 3,072 gap timeouts at A
    * - ``uniform-9216-spread``
      - 800 / 801
-     - 802 / 620
-     - 798 / 642
-     - 0.863
-     - 14 gap timeouts at B
-   * - ``uniform-200-*``
-     - not measured
-     -
-     -
-     -
-     - assertion, see below
+     - 802 / 627
+     - 798 / 631
+     - 0.859
+     - 24 gap timeouts at B
    * - ``permutation-mix-up``
      - 800 / 800
      - 800 / 638
-     - 800 / 616
-     - 0.711
+     - 800 / 619
+     - 0.705
      - short of 0.99
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 567
-     - 800 / 598
-     - 0.711
-     - 237 gap timeouts at A
+     - 801 / 270
+     - 800 / 602
+     - 0.596
+     - 988 gap timeouts at A
    * - ``permutation-mix-spread``
      - 800 / 800
-     - 800 / 641
-     - 800 / 620
-     - 0.713
-     - short of 0.99
-   * - ``permutation-9216-up``
-     - 800 / 800
-     - 801 / 648
-     - 799 / 630
-     - 0.712
-     - short of 0.99
-   * - ``permutation-9216-plane``
-     - 800 / 800
-     - 799 / 452
-     - 801 / 628
-     - 0.640
-     - 351 gap timeouts at A
-   * - ``permutation-9216-spread``
-     - 800 / 800
-     - 799 / 653
-     - 799 / 632
-     - 0.738
+     - 800 / 635
+     - 800 / 626
+     - 0.716
      - short of 0.99
    * - ``permutation-200-up``
      - 680 / 680
-     - 680 / 503
-     - 680 / 291
-     - 0.532
-     - 5,106 ``DROP_DEPTH`` at A
+     - 680 / 496
+     - 680 / 496
+     - 0.653
+     - short of 0.99
    * - ``permutation-200-plane``
      - 680 / 680
      - 680 / 487
-     - 680 / 292
-     - 0.524
-     - 4,550 ``DROP_DEPTH`` at A
+     - 680 / 489
+     - 0.691
+     - 211 gap timeouts at A
    * - ``permutation-200-spread``
      - 680 / 680
-     - 680 / 507
-     - 680 / 291
-     - 0.534
-     - 344 ``DROP_DEPTH`` at A
+     - 680 / 506
+     - 680 / 496
+     - 0.682
+     - short of 0.99
+   * - ``permutation-9216-up``
+     - 800 / 800
+     - 801 / 650
+     - 799 / 632
+     - 0.708
+     - short of 0.99
+   * - ``permutation-9216-plane``
+     - 800 / 800
+     - 799 / 93
+     - 801 / 631
+     - 0.484
+     - 1,220 gap timeouts at A
+   * - ``permutation-9216-spread``
+     - 800 / 800
+     - 799 / 655
+     - 799 / 645
+     - 0.754
+     - short of 0.99
    * - ``hotspot-mix-up``
      - 797 / 798
-     - 804 / 622
-     - 76 / 77
-     - 0.905
+     - 804 / 612
+     - 76 / 75
+     - 0.900
      - short of 0.99
    * - ``hotspot-mix-plane``
      - 800 / 799
-     - 798 / 70
-     - 82 / 76
-     - 0.580
-     - 2,851 gap timeouts at A
+     - 798 / 71
+     - 82 / 73
+     - 0.585
+     - 2,796 gap timeouts at A
    * - ``hotspot-mix-spread``
      - 800 / 798
-     - 803 / 626
-     - 78 / 78
+     - 803 / 622
+     - 78 / 80
      - 0.901
+     - short of 0.99
+   * - ``hotspot-200-up``
+     - 680 / 680
+     - 680 / 404
+     - 70 / 69
+     - 0.838
+     - short of 0.99
+   * - ``hotspot-200-plane``
+     - 680 / 680
+     - 680 / 316
+     - 70 / 69
+     - 0.783
+     - 2,697 gap timeouts at A
+   * - ``hotspot-200-spread``
+     - 680 / 680
+     - 680 / 403
+     - 70 / 70
+     - 0.838
      - short of 0.99
    * - ``hotspot-9216-up``
      - 801 / 800
      - 802 / 625
      - 80 / 77
-     - 0.892
+     - 0.896
      - short of 0.99
    * - ``hotspot-9216-plane``
      - 799 / 802
-     - 796 / 68
+     - 796 / 46
      - 76 / 71
-     - 0.560
-     - 2,826 gap timeouts at A
+     - 0.541
+     - 2,494 gap timeouts at A
    * - ``hotspot-9216-spread``
      - 801 / 798
-     - 799 / 623
-     - 90 / 80
-     - 0.892
+     - 799 / 618
+     - 90 / 79
+     - 0.887
      - short of 0.99
-   * - ``hotspot-200-*``
-     - not measured
-     -
-     -
-     -
-     - assertion, see below
+   * - ``uniform-mix-oneport``
+     - 800 / 799
+     - 804 / 143
+     - 801 / 140
+     - 0.358
+     - 90 gap timeouts at A
 
 No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``,
-but no adapter delivers more than 653 Gb/s on ``m_axis``. In the ``up`` cases the receiving
-adapter sends XOFF on 50 to 61 percent of its link cycles, while its reorder store never holds
-(``HOLD_CYCLES`` stays 0) and its egress buffer keeps about 300 cells. It releases 0.72 to 0.75
-cells a cycle. The limit therefore lies between the link receive FIFOs and the egress buffer write,
-and it does not move with the shaper rate (2,048 to 7,526), with the path skew (every path 40 cycles
-without jitter), with the number of sources, with 2 or 8 ports instead of 4, or with a system of
-32 or 64 adapters. With one port per adapter (``{"ports": 1}``) it is far worse: ``uniform-mix-up``
-delivers 138 and 142 Gb/s, with XOFF on 82 percent of link cycles. A system of 256 adapters has
-one port per adapter, because 2,048 VOQs allow eight classes for each destination only. The backlog then builds in the sender's ingress
-buffer and in the fabric model, where a few cells wait past the gap timeout (``uniform-9216-up``).
+but no adapter delivers more than 655 Gb/s on ``m_axis``, and at most 506 Gb/s with 200-byte
+packets. In the ``up`` cases the receiving adapter sends XOFF on 48 to 61 percent of its link
+cycles, while its reorder store never holds (``HOLD_CYCLES`` stays 0) and its egress buffer keeps
+about 300 cells. It releases 0.72 to 0.76 cells a cycle. The limit therefore lies between the link
+receive FIFOs and the egress buffer write. It does not move with the shaper rate (2,048 to 7,526),
+with the path skew (every path 40 cycles without jitter), with the number of sources, with 2 or 8
+ports instead of 4, or with a system of 32 or 64 adapters. The backlog builds in the sender's
+ingress buffer and in the fabric model, where some cells wait past the gap timeout
+(``uniform-9216-up``).
+
+With one port per adapter (``uniform-mix-oneport``) an adapter delivers only 140 to 143 Gb/s, with
+XOFF on 82 percent of link cycles. A system of 256 adapters has one port per adapter, because 2,048
+VOQs allow eight classes for each destination only.
 
 With four links failed in one plane, each source still sends a quarter of its cells for A through
 that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
-and A's output falls to 49 to 70 Gb/s with thousands of gap timeouts. Four failures spread over
-the planes cost nothing beyond the shortfall above.
-
-Every 200-byte case with more than one destination per source stops on the assertion "head
-announcement queue overflowed" in ``afa_ibuf_check`` within 1,000 cycles of the start of traffic,
-so these six cases give no figure. In the permutation cases the ingress VOQs fill and drop
-(``DROP_DEPTH``).
+and A's output falls to 46 to 93 Gb/s in six of the nine cases and to 270 to 487 Gb/s in the
+others, with up to 3,389 gap timeouts. Four failures spread over the planes cost nothing beyond
+the shortfall above.
 
 Control load
 ------------
@@ -283,26 +314,23 @@ B4 asks for it at 16 and at 256 adapters with 4 links down.
      - A receives
      - Window (cycles)
    * - ``uniform-mix-spread``, 16 adapters
-     - 0.107
+     - 0.106
      - 0.104
      - 20,267 from 19,052
    * - ``control-64-spread``, 64 adapters
-     - 0.197
-     - 0.167
+     - 0.198
+     - 0.169
      - 20,268 from 55,636
    * - ``control-256-spread``, 256 adapters
-     - not measured
-     - not measured
-     -
+     - 0.087
+     - 0.204
+     - 20,267 from 55,268
 
 In every row links 0, 5, 10 and 15 of A are down and the data traffic is uniform with 200 to 9,216
-bytes at 800 Gb/s between the adapters of the system (0.9 of it among the first 16 at 256). At 64
-adapters A's 20 working links also carry 0.742 of their word slots as data words, so they are busy
-in 94 percent of cycles while A delivers 562 Gb/s.
-
-The 256-adapter case (``control-256-spread``) runs uniform traffic at 0.9 of line rate between the
-16 adapters of the table above, while 240 further peers exchange 200-byte packets with A and B at
-1/2,400 of line rate each way, so that A and B keep status and credit state for every peer. It stops
-on the assertion "announced length differs from the arrival's" in ``afa_isched_check`` of B about
-700 cycles after its traffic starts, so no figure was taken. The same assertion stops a system of
-128 adapters, and it does not fire at 16, 32 or 64.
+bytes at 800 Gb/s between the adapters of the system. At 256 adapters 0.9 of line rate is offered
+among the first 16, and 240 further peers exchange 200-byte packets with A and B at 1/2,400 of line
+rate each way, so that A and B keep status and credit state for every peer. At 64 adapters A's 20
+working links also carry 0.748 of their word slots as data words, so they are busy in 95 percent of
+cycles while A delivers 569 Gb/s. The 256-adapter figure was taken while A and B delivered only 234
+and 238 Gb/s (one port per adapter, see above), so it shows the control load of a system whose
+data flow is far below the target.

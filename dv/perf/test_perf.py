@@ -21,11 +21,11 @@ SHORT_CASES = [
         reason="the receive side of a full-size adapter takes about 0.73 cells a cycle, so an "
                "adapter delivers 620 to 650 Gb/s of 800 offered", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
-        reason="afa_ibuf_check fires 'head announcement queue overflowed' under 200-byte packets "
-               "at one packet a cycle to many destinations", strict=False)),
+        reason="with 200-byte packets at one a cycle an adapter delivers about 500 Gb/s of 680 "
+               "offered, for the same receive limit", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="afa_isched_check fires 'announced length differs from the arrival's' at system "
-               "size 256", strict=False)),
+        reason="at 256 adapters, one port per adapter, an adapter delivers about 235 Gb/s of 800 "
+               "offered and packets are lost to gap timeouts", strict=False)),
 ]
 
 
