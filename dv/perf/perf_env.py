@@ -557,6 +557,21 @@ class PerfEnv:
                                         len(data), faults, item.time)
             model.delivered.clear()
 
+    def peer_summary(self):
+        """Credit counters of the peers and what their VOQs toward A and B hold and may send."""
+        totals = collections.Counter()
+        for model in self.peers.values():
+            for name in ("credits_accepted", "credits_ignored", "status_sent", "drop_depth"):
+                totals[name] += model.counters[name]
+            for voq, queue in model.voqs.items():
+                dest = model.groups.get(voq // 8, (None,))[0]
+                if dest in RTL_IDS:
+                    totals["cells_waiting"] += queue.cells
+                    totals["units_credited_unused"] += max(0, count_diff(queue.credit,
+                                                                         queue.dequeued))
+            totals["cells_to_send"] += sum(len(fifo) for fifo in model.tx_fifo.values())
+        return dict(totals)
+
     # Counters and checks
     async def counters(self, rtl):
         values = {}
@@ -580,6 +595,7 @@ class PerfEnv:
                     problems.append(f"adapter {rtl.adapter_id} counted {name} "
                                     f"{counts[rtl.adapter_id][name]}")
         self.log.info(f"fabric: {dict(self.fabric.stats)}")
+        self.log.info(f"peers: {self.peer_summary()}")
         for adapter, model in self.peers.items():
             for name in ("gap_timeouts", "open_timeouts", "poison_drops", "dropped_cells",
                          "drop_reserve", "drop_depth"):

@@ -167,7 +167,7 @@ async def report_progress(env, start):
             env.samples.append((env.now, rtl.adapter_id, ibuf, ebuf))
         env.log.info(f"cycle {env.now}: offered {board.offered_packets} packets, delivered "
                      f"{board.delivered_packets}, owed {board.outstanding()}, free buffers "
-                     + ", ".join(free))
+                     + ", ".join(free) + f", peers {env.peer_summary()}")
 
 
 def case_named(name):
