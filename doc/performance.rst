@@ -289,8 +289,7 @@ ingress buffer and in the fabric model, where some cells wait past the gap timeo
 (``uniform-9216-up``).
 
 With one port per adapter (``uniform-mix-oneport``) an adapter delivers only 140 to 143 Gb/s, with
-XOFF on 82 percent of link cycles. A system of 256 adapters has one port per adapter, because 2,048
-VOQs allow eight classes for each destination only.
+XOFF on 82 percent of link cycles.
 
 With four links failed in one plane, each source still sends a quarter of its cells for A through
 that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
@@ -331,6 +330,11 @@ bytes at 800 Gb/s between the adapters of the system. At 256 adapters 0.9 of lin
 among the first 16, and 240 further peers exchange 200-byte packets with A and B at 1/2,400 of line
 rate each way, so that A and B keep status and credit state for every peer. At 64 adapters A's 20
 working links also carry 0.748 of their word slots as data words, so they are busy in 95 percent of
-cycles while A delivers 569 Gb/s. The 256-adapter figure was taken while A and B delivered only 234
-and 238 Gb/s (one port per adapter, see above), so it shows the control load of a system whose
-data flow is far below the target.
+cycles while A delivers 569 Gb/s.
+
+The 256-adapter figure was taken while A and B delivered only 234 and 238 Gb/s. Each of the 240
+low-rate flows needs 4 credit units for a 200-byte packet, but every grant spends one of the port's
+earned credits, and together they take nearly all of them, so the peers' VOQs toward A and B wait
+for credit. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
+4,269-cycle window) A delivers 621 Gb/s and control cells take 0.048 of the sent and 0.055 of the
+received link words.

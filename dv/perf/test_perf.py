@@ -24,8 +24,8 @@ SHORT_CASES = [
         reason="with 200-byte packets at one a cycle an adapter delivers about 500 Gb/s of 680 "
                "offered, for the same receive limit", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="at 256 adapters, one port per adapter, an adapter delivers about 235 Gb/s of 800 "
-               "offered and packets are lost to gap timeouts", strict=False)),
+        reason="at 256 adapters the 200-byte packets of 240 low-rate flows take a whole credit each "
+               "and starve the rest, so an adapter delivers about 235 Gb/s", strict=False)),
 ]
 
 
