@@ -82,8 +82,38 @@ module afa_ebuf
   logic pop_enable;
   logic popped_valid;
   afa_ebuf_packet_t popped;
-  logic stage_write;
-  logic [STAGE_W-1:0] stage_waddr;
+  logic link_valid;
+  afa_ebuf_link_t link;
+  logic adopt;
+  logic [SLOT_W-1:0] adopt_slot;
+  logic copy_valid;
+  logic [EBUF_W-1:0] copy_buffer;
+  logic [SLOT_W-1:0] copy_slot;
+  logic copy_take;
+  logic catchup_valid;
+  afa_ebuf_chain_t catchup;
+  logic [SLOT_W-1:0] catchup_slot;
+  logic catchup_take;
+  logic catchup_push;
+  logic [EBUF_W-1:0] catchup_buffer;
+  logic [SLOT_W-1:0] push_slot;
+  logic catchup_busy;
+  logic [SLOT_W-1:0] busy_slot;
+  logic copy_checked;
+  logic [SLOT_W-1:0] checked_slot;
+  logic [EBUF_W-1:0] walk_head_buffer;
+  logic walk_early;
+  logic commit_ready;
+  logic copies_done;
+  logic [SLOT_W-1:0] match_slot;
+  logic marker_taken;
+  logic early_done;
+  logic [SLOT_W-1:0] done_slot;
+  logic spent_valid;
+  logic [EBUF_W-1:0] spent_buffer;
+  logic spent_take;
+  logic row_write;
+  logic [STAGE_ADDR_W-1:0] stage_waddr;
   logic [CODE_W-1:0] stage_wdata;
   logic commit_valid;
   afa_ebuf_commit_t commit;
@@ -102,6 +132,7 @@ module afa_ebuf
   logic [5:0] mc_rdata;
   logic admit_drop;
   logic poison_drop;
+  logic mc_unmapped_drop;
   logic ecc_drop;
   logic tx_packet;
   logic [6:0] corrected_words;
@@ -232,28 +263,67 @@ module afa_ebuf
   afa_ebuf_release #(
       .SZ(SZ)
   ) u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rel             (rel),
+      .free_total      (free_total),
+      .reserve         (reserve),
+      .discard_room    (discard_room),
+      .mc_start        (mc_start),
+      .mc_write        (mc_write),
+      .mc_addr         (mc_addr),
+      .mc_wdata        (mc_wdata),
+      .mc_done         (mc_done),
+      .mc_rdata        (mc_rdata),
+      .ptr_write       (ptr_write),
+      .ptr_waddr       (ptr_waddr),
+      .ptr_wdata       (ptr_wdata),
+      .discard_valid   (discard_valid),
+      .discard         (discard),
+      .complete_valid  (complete_valid),
+      .complete        (complete),
+      .link_valid      (link_valid),
+      .link            (link),
+      .admit_drop      (admit_drop),
+      .poison_drop     (poison_drop),
+      .mc_unmapped_drop(mc_unmapped_drop)
+  );
+
+  afa_ebuf_early u_early (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rel           (rel),
-      .free_total    (free_total),
-      .reserve       (reserve),
-      .discard_room  (discard_room),
-      .mc_start      (mc_start),
-      .mc_write      (mc_write),
-      .mc_addr       (mc_addr),
-      .mc_wdata      (mc_wdata),
-      .mc_done       (mc_done),
-      .mc_rdata      (mc_rdata),
-      .ptr_write     (ptr_write),
-      .ptr_waddr     (ptr_waddr),
-      .ptr_wdata     (ptr_wdata),
-      .discard_valid (discard_valid),
-      .discard       (discard),
-      .complete_valid(complete_valid),
-      .complete      (complete),
-      .admit_drop    (admit_drop),
-      .poison_drop   (poison_drop)
+      .link_valid    (link_valid),
+      .link          (link),
+      .adopt         (adopt),
+      .adopt_slot    (adopt_slot),
+      .copy_valid    (copy_valid),
+      .copy_buffer   (copy_buffer),
+      .copy_slot     (copy_slot),
+      .copy_take     (copy_take),
+      .catchup_valid (catchup_valid),
+      .catchup       (catchup),
+      .catchup_slot  (catchup_slot),
+      .catchup_take  (catchup_take),
+      .catchup_push  (catchup_push),
+      .catchup_buffer(catchup_buffer),
+      .push_slot     (push_slot),
+      .catchup_busy  (catchup_busy),
+      .busy_slot     (busy_slot),
+      .copy_checked  (copy_checked),
+      .checked_slot  (checked_slot),
+      .walk_head     (walk_head_buffer),
+      .walk_early    (walk_early),
+      .commit_ready  (commit_ready),
+      .copies_done   (copies_done),
+      .match_slot    (match_slot),
+      .marker_taken  (marker_taken),
+      .early_done    (early_done),
+      .done_slot     (done_slot),
+      .spent_valid   (spent_valid),
+      .spent_buffer  (spent_buffer),
+      .spent_take    (spent_take)
   );
+
 
   afa_ebuf_queue #(
       .SZ(SZ)
@@ -274,48 +344,76 @@ module afa_ebuf
   afa_ebuf_read #(
       .SZ(SZ)
   ) u_read (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .discard_valid  (discard_valid),
-      .discard        (discard),
-      .discard_room   (discard_room),
-      .pick_fire      (pick_fire),
-      .pop_enable     (pop_enable),
-      .popped_valid   (popped_valid),
-      .popped         (popped),
-      .ptr_read       (ptr_read),
-      .ptr_raddr      (ptr_raddr),
-      .ptr_next       (ptr_next),
-      .ptr_corrected  (ptr_corrected),
-      .ptr_broken     (ptr_broken),
-      .read_request   (read_request),
-      .read_bank      (read_bank),
-      .read_yield     (read_yield),
-      .data_read      (data_read),
-      .data_read_index(data_read_index),
-      .data_code      (data_code),
-      .free_push      (release_push),
-      .free_buffer    (release_buffer),
-      .stage_write    (stage_write),
-      .stage_waddr    (stage_waddr),
-      .stage_wdata    (stage_wdata),
-      .commit_valid   (commit_valid),
-      .commit         (commit),
-      .release_rows   (release_rows),
-      .packet_done    (packet_done),
-      .corrected_words(corrected_words)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .discard_valid   (discard_valid),
+      .discard         (discard),
+      .discard_room    (discard_room),
+      .pick_fire       (pick_fire),
+      .pop_enable      (pop_enable),
+      .popped_valid    (popped_valid),
+      .popped          (popped),
+      .ptr_read        (ptr_read),
+      .ptr_raddr       (ptr_raddr),
+      .ptr_next        (ptr_next),
+      .ptr_corrected   (ptr_corrected),
+      .ptr_broken      (ptr_broken),
+      .read_request    (read_request),
+      .read_bank       (read_bank),
+      .read_yield      (read_yield),
+      .data_read       (data_read),
+      .data_read_index (data_read_index),
+      .data_code       (data_code),
+      .free_push       (release_push),
+      .free_buffer     (release_buffer),
+      .adopt           (adopt),
+      .adopt_slot      (adopt_slot),
+      .copy_valid      (copy_valid),
+      .copy_buffer     (copy_buffer),
+      .copy_slot       (copy_slot),
+      .copy_take       (copy_take),
+      .catchup_valid   (catchup_valid),
+      .catchup         (catchup),
+      .catchup_slot    (catchup_slot),
+      .catchup_take    (catchup_take),
+      .catchup_push    (catchup_push),
+      .catchup_buffer  (catchup_buffer),
+      .push_slot       (push_slot),
+      .catchup_busy    (catchup_busy),
+      .busy_slot       (busy_slot),
+      .copy_checked    (copy_checked),
+      .checked_slot    (checked_slot),
+      .walk_head_buffer(walk_head_buffer),
+      .walk_early      (walk_early),
+      .commit_ready    (commit_ready),
+      .copies_done     (copies_done),
+      .match_slot      (match_slot),
+      .marker_taken    (marker_taken),
+      .spent_valid     (spent_valid),
+      .spent_buffer    (spent_buffer),
+      .spent_take      (spent_take),
+      .row_write       (row_write),
+      .stage_waddr     (stage_waddr),
+      .stage_wdata     (stage_wdata),
+      .commit_valid    (commit_valid),
+      .commit          (commit),
+      .release_rows    (release_rows),
+      .packet_done     (packet_done),
+      .corrected_words (corrected_words)
   );
 
   afa_ebuf_out u_out (
       .clk          (clk),
       .rst_n        (rst_n),
-      .stage_write  (stage_write),
+      .row_write    (row_write),
       .stage_waddr  (stage_waddr),
       .stage_wdata  (stage_wdata),
       .commit_valid (commit_valid),
       .commit       (commit),
       .release_rows (release_rows),
       .packet_done  (packet_done),
+      .early_done   (early_done),
+      .done_slot    (done_slot),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),
@@ -329,25 +427,26 @@ module afa_ebuf
   afa_ebuf_regs #(
       .SZ(SZ)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs           (regs),
-      .free_total     (free_total),
-      .tx_packet      (tx_packet),
-      .poison_drop    (poison_drop),
-      .ecc_drop       (ecc_drop),
-      .admit_drop     (admit_drop),
-      .corrected_words(corrected_words),
-      .reserve        (reserve),
-      .port_threshold (port_threshold),
-      .class_weight   (class_weight),
-      .mc_start       (mc_start),
-      .mc_write       (mc_write),
-      .mc_addr        (mc_addr),
-      .mc_wdata       (mc_wdata),
-      .mc_done        (mc_done),
-      .mc_rdata       (mc_rdata),
-      .events         (events)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs            (regs),
+      .free_total      (free_total),
+      .tx_packet       (tx_packet),
+      .poison_drop     (poison_drop),
+      .mc_unmapped_drop(mc_unmapped_drop),
+      .ecc_drop        (ecc_drop),
+      .admit_drop      (admit_drop),
+      .corrected_words (corrected_words),
+      .reserve         (reserve),
+      .port_threshold  (port_threshold),
+      .class_weight    (class_weight),
+      .mc_start        (mc_start),
+      .mc_write        (mc_write),
+      .mc_addr         (mc_addr),
+      .mc_wdata        (mc_wdata),
+      .mc_done         (mc_done),
+      .mc_rdata        (mc_rdata),
+      .events          (events)
   );
 
 endmodule

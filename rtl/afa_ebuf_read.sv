@@ -7,36 +7,62 @@ module afa_ebuf_read
     parameter afa_size_t SZ = SIZE_FULL,
     localparam int unsigned INDEX_W = $clog2(SZ.ebufs / 2)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           discard_valid,
-    input  afa_ebuf_chain_t                discard,
-    output logic                           discard_room,
-    input  logic                           pick_fire,
-    output logic                           pop_enable,
-    input  logic                           popped_valid,
-    input  afa_ebuf_packet_t               popped,
-    output logic                           ptr_read,
-    output logic             [ EBUF_W-1:0] ptr_raddr,
-    input  logic             [ EBUF_W-1:0] ptr_next,
-    input  logic                           ptr_corrected,
-    input  logic                           ptr_broken,
-    output logic                           read_request,
-    output logic                           read_bank,
-    input  logic                           read_yield,
-    output logic                           data_read,
-    output logic             [INDEX_W-1:0] data_read_index,
-    input  logic             [ CODE_W-1:0] data_code,
-    output logic                           free_push,
-    output logic             [ EBUF_W-1:0] free_buffer,
-    output logic                           stage_write,
-    output logic             [STAGE_W-1:0] stage_waddr,
-    output logic             [ CODE_W-1:0] stage_wdata,
-    output logic                           commit_valid,
-    output afa_ebuf_commit_t               commit,
-    input  logic             [CELLS_W-1:0] release_rows,
-    input  logic                           packet_done,
-    output logic             [        6:0] corrected_words
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                discard_valid,
+    input  afa_ebuf_chain_t                     discard,
+    output logic                                discard_room,
+    input  logic                                pick_fire,
+    output logic                                pop_enable,
+    input  logic                                popped_valid,
+    input  afa_ebuf_packet_t                    popped,
+    output logic                                ptr_read,
+    output logic             [      EBUF_W-1:0] ptr_raddr,
+    input  logic             [      EBUF_W-1:0] ptr_next,
+    input  logic                                ptr_corrected,
+    input  logic                                ptr_broken,
+    output logic                                read_request,
+    output logic                                read_bank,
+    input  logic                                read_yield,
+    output logic                                data_read,
+    output logic             [     INDEX_W-1:0] data_read_index,
+    input  logic             [      CODE_W-1:0] data_code,
+    output logic                                free_push,
+    output logic             [      EBUF_W-1:0] free_buffer,
+    input  logic                                adopt,
+    input  logic             [      SLOT_W-1:0] adopt_slot,
+    input  logic                                copy_valid,
+    input  logic             [      EBUF_W-1:0] copy_buffer,
+    input  logic             [      SLOT_W-1:0] copy_slot,
+    output logic                                copy_take,
+    output logic                                copy_checked,
+    output logic             [      SLOT_W-1:0] checked_slot,
+    output logic             [      EBUF_W-1:0] walk_head_buffer,
+    input  logic                                walk_early,
+    input  logic                                commit_ready,
+    input  logic                                copies_done,
+    input  logic             [      SLOT_W-1:0] match_slot,
+    output logic                                marker_taken,
+    input  logic                                catchup_valid,
+    input  afa_ebuf_chain_t                     catchup,
+    input  logic             [      SLOT_W-1:0] catchup_slot,
+    output logic                                catchup_take,
+    output logic                                catchup_push,
+    output logic             [      EBUF_W-1:0] catchup_buffer,
+    output logic             [      SLOT_W-1:0] push_slot,
+    output logic                                catchup_busy,
+    output logic             [      SLOT_W-1:0] busy_slot,
+    input  logic                                spent_valid,
+    input  logic             [      EBUF_W-1:0] spent_buffer,
+    output logic                                spent_take,
+    output logic                                row_write,
+    output logic             [STAGE_ADDR_W-1:0] stage_waddr,
+    output logic             [      CODE_W-1:0] stage_wdata,
+    output logic                                commit_valid,
+    output afa_ebuf_commit_t                    commit,
+    input  logic             [     CELLS_W-1:0] release_rows,
+    input  logic                                packet_done,
+    output logic             [             6:0] corrected_words
 );
 
   localparam int unsigned DISCARD_DEPTH = 8;
@@ -44,11 +70,16 @@ module afa_ebuf_read
   localparam int unsigned FLIGHT_W = $clog2(PACKETS_IN_FLIGHT + 1);
   localparam int unsigned ROWS_W = STAGE_W + 1;
 
+  // An early entry copies one cell of the open packet into the early rows. A marker entry
+  // commits the early packet in its place among the walked packets.
   typedef struct packed {
     logic [EBUF_W-1:0] buffer;
     logic              last;
     logic              data;
     logic              broken;
+    logic              early;
+    logic              marker;
+    logic [SLOT_W-1:0] slot;
   } address_t;
 
   // Queues between the stages
@@ -57,12 +88,12 @@ module afa_ebuf_read
   afa_ebuf_chain_t discard_head;
   logic [$clog2(DISCARD_DEPTH+1)-1:0] discard_count;
 
-  logic walk_pop;
   logic walk_any;
   afa_ebuf_packet_t walk_head;
 
   logic flight_push;
   logic flight_pop;
+  logic [$clog2(PACKETS_IN_FLIGHT+1)-1:0] flight_count;
   afa_ebuf_packet_t flight_head;
 
   logic address_push;
@@ -74,16 +105,32 @@ module afa_ebuf_read
   // Walker
   logic walk_active;
   logic walk_data;
+  logic walk_catchup;
+  logic [SLOT_W-1:0] walk_slot;
   logic [CELLS_W-1:0] walk_remaining;
   logic can_emit;
+  logic walk_want;
+  logic walk_normal;
+  logic walk_pop_chain;
+  logic check_commit;
+  logic direct_commit;
+  logic chain_pop;
+  logic [CELLS_W-1:0] chain_cells;
+  logic entry_free;
 
   // Data read pipeline
   logic fetch_valid;
   logic fetch_last;
   logic fetch_broken;
+  logic fetch_early;
+  logic fetch_marker;
+  logic [SLOT_W-1:0] fetch_slot;
   logic check_valid;
   logic check_last;
   logic check_broken;
+  logic check_early;
+  logic check_marker;
+  logic [SLOT_W-1:0] check_slot;
   logic check_bad;
   logic [CODE_W-1:0] check_code;
   logic [ECC_WORDS-1:0] word_uncorrectable;
@@ -93,15 +140,18 @@ module afa_ebuf_read
   logic [CELLS_W-1:0] packet_rows;
   logic packet_bad;
   logic [CELLS_W-1:0] commit_rows;
+  logic [EARLY_SLOTS-1:0][CELLS_W-1:0] early_rows;
+  logic [EARLY_SLOTS-1:0] early_bad;
+  logic stage_write;
+  logic [CELLS_W-1:0] ring_rows;
 
   // Staging reservation
   logic [ROWS_W:0] rows_used;
   logic [FLIGHT_W-1:0] packets;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The packet credit bounds these FIFOs, and the check only needs the decoder flags
+  // The packet credit bounds this FIFO, and the check only needs the decoder flags
   logic [$clog2(PACKETS_IN_FLIGHT+1)-1:0] walk_count;
-  logic [$clog2(PACKETS_IN_FLIGHT+1)-1:0] flight_count;
   logic flight_any;
   logic address_any;
   logic [CELL_W-1:0] check_data;
@@ -133,7 +183,7 @@ module afa_ebuf_read
       .rst_n(rst_n),
       .push (popped_valid),
       .wdata(popped),
-      .pop  (walk_pop),
+      .pop  (walk_pop_chain || direct_commit),
       .valid(walk_any),
       .rdata(walk_head),
       .count(walk_count)
@@ -170,45 +220,99 @@ module afa_ebuf_read
   // Walk buffer chains, discards first. The next pointer goes from the RAM through its decoder
   // straight to the next read address, which is the longest path of the unit but gives one cell
   // a cycle. The RAM keeps its read data while no read is issued, so a stalled walk resumes.
+  // An early packet is already staged and needs no walk, only a marker that commits it.
   assign can_emit = address_count < ($bits(address_count))'(ADDRESS_DEPTH);
+  assign walk_head_buffer = walk_head.head;
+  assign walk_normal = walk_any && !walk_early;
+
+  // Commit an early packet straight away when no walked packet is ahead of it, and with a marker
+  // behind the walked packets otherwise. The direct commit spares the marker its read slot.
+  assign direct_commit = walk_any && walk_early && copies_done && flight_count == '0;
 
   always_comb begin
-    discard_pop  = 1'b0;
-    walk_pop     = 1'b0;
-    flight_push  = 1'b0;
-    address_push = 1'b0;
-    address_in   = '{buffer: ptr_next, last: 1'b0, data: walk_data, broken: 1'b0};
-    ptr_read     = 1'b0;
-    ptr_raddr    = ptr_next;
+    discard_pop = 1'b0;
+    walk_pop_chain = 1'b0;
+    chain_pop = 1'b0;
+    flight_push = 1'b0;
+    marker_taken = 1'b0;
+    walk_want = 1'b1;
+    chain_cells = discard_head.cells;
+    catchup_take = 1'b0;
+    address_in = '{
+        buffer: ptr_next,
+        last: 1'b0,
+        data: walk_data,
+        broken: 1'b0,
+        early: walk_catchup,
+        marker: 1'b0,
+        slot: walk_slot
+    };
+    ptr_raddr = ptr_next;
 
     if (walk_active) begin
-      address_push = can_emit;
-      address_in.last = (walk_remaining == CELLS_W'(1)) || ptr_broken;
+      address_in.last   = (walk_remaining == CELLS_W'(1)) || ptr_broken;
       address_in.broken = ptr_broken;
-      ptr_read = can_emit && !address_in.last;
     end else if (discard_any) begin
-      address_push = can_emit;
+      chain_pop = 1'b1;
       discard_pop = can_emit;
-      address_in = '{
-          buffer: discard_head.head,
-          last: discard_head.cells == CELLS_W'(1),
-          data: 1'b0,
-          broken: 1'b0
-      };
-      ptr_read = can_emit && !address_in.last;
+      address_in.buffer = discard_head.head;
+      address_in.last = discard_head.cells == CELLS_W'(1);
+      address_in.data = 1'b0;
+      address_in.early = 1'b0;
       ptr_raddr = discard_head.head;
-    end else if (walk_any) begin
-      address_push = can_emit;
-      walk_pop = can_emit;
+    end else if (walk_any && walk_early && commit_ready && flight_count != '0) begin
+      walk_pop_chain = can_emit;
       flight_push = can_emit;
+      marker_taken = can_emit;
       address_in = '{
           buffer: walk_head.head,
-          last: walk_head.cells == CELLS_W'(1),
+          last: 1'b1,
           data: 1'b1,
-          broken: 1'b0
+          broken: 1'b0,
+          early: 1'b1,
+          marker: 1'b1,
+          slot: match_slot
       };
-      ptr_read = can_emit && !address_in.last;
+    end else if (walk_normal) begin
+      chain_pop = 1'b1;
+      walk_pop_chain = can_emit;
+      flight_push = can_emit;
+      chain_cells = walk_head.cells;
+      address_in.buffer = walk_head.head;
+      address_in.last = walk_head.cells == CELLS_W'(1);
+      address_in.data = 1'b1;
+      address_in.early = 1'b0;
       ptr_raddr = walk_head.head;
+    end else if (catchup_valid) begin
+      chain_pop = 1'b1;
+      catchup_take = can_emit;
+      chain_cells = catchup.cells;
+      address_in.buffer = catchup.head;
+      address_in.last = catchup.cells == CELLS_W'(1);
+      address_in.data = 1'b1;
+      address_in.early = 1'b1;
+      address_in.slot = catchup_slot;
+      ptr_raddr = catchup.head;
+    end else begin
+      walk_want = 1'b0;
+    end
+
+    if (direct_commit) marker_taken = 1'b1;
+
+    // Early copies take the slots the walker leaves
+    copy_take = copy_valid && can_emit && !walk_want;
+    address_push = can_emit && (walk_want || copy_valid);
+    ptr_read = can_emit && walk_want && !address_in.last && !address_in.marker;
+    if (copy_take) begin
+      address_in = '{
+          buffer: copy_buffer,
+          last: 1'b0,
+          data: 1'b1,
+          broken: 1'b0,
+          early: 1'b1,
+          marker: 1'b0,
+          slot: copy_slot
+      };
     end
   end
 
@@ -216,27 +320,42 @@ module afa_ebuf_read
     if (!rst_n) begin
       walk_active    <= 1'b0;
       walk_data      <= 1'b0;
+      walk_catchup   <= 1'b0;
+      walk_slot      <= '0;
       walk_remaining <= '0;
-    end else if (address_push) begin
+    end else if (address_push && !copy_take) begin
       if (walk_active) begin
         walk_remaining <= walk_remaining - 1'b1;
         if (address_in.last) walk_active <= 1'b0;
-      end else begin
+      end else if (chain_pop) begin
         walk_active    <= !address_in.last;
         walk_data      <= address_in.data;
-        walk_remaining <= (address_in.data ? walk_head.cells : discard_head.cells) - 1'b1;
+        walk_catchup   <= address_in.early;
+        walk_slot      <= address_in.slot;
+        walk_remaining <= chain_cells - 1'b1;
       end
     end
   end
 
+  // Tell the slots which catch-up entries went in and which walk is still going
+  assign catchup_push = address_push && !copy_take && address_in.early && !address_in.marker;
+  assign catchup_buffer = address_in.buffer;
+  assign push_slot = address_in.slot;
+  assign catchup_busy = walk_active && walk_catchup;
+  assign busy_slot = walk_slot;
+
   // Read data, yielding the bank when the arriving cell needs it
-  assign read_request = (address_count != '0) && address_head.data && !address_head.broken;
+  assign read_request = (address_count != '0) && address_head.data && !address_head.broken &&
+      !address_head.marker;
   assign read_bank = address_head.buffer[0];
   assign address_pop = (address_count != '0) && !(read_request && read_yield);
   assign data_read = address_pop && read_request;
   assign data_read_index = address_head.buffer[INDEX_W:1];
-  assign free_push = address_pop && !address_head.broken;
-  assign free_buffer = address_head.buffer;
+  // Buffers of an early packet are freed in cycles that free nothing else
+  assign entry_free = address_pop && !address_head.broken && !address_head.early;
+  assign spent_take = spent_valid && !entry_free;
+  assign free_push = entry_free || spent_take;
+  assign free_buffer = entry_free ? address_head.buffer : spent_buffer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,11 +370,17 @@ module afa_ebuf_read
   always_ff @(posedge clk) begin
     fetch_last      <= address_head.last;
     fetch_broken    <= address_head.broken;
+    fetch_early     <= address_head.early;
+    fetch_marker    <= address_head.marker;
+    fetch_slot      <= address_head.slot;
     check_last      <= fetch_last;
     check_broken    <= fetch_broken;
+    check_early     <= fetch_early;
+    check_marker    <= fetch_marker;
+    check_slot      <= fetch_slot;
     check_bad       <= fetch_broken || (|word_uncorrectable);
     check_code      <= data_code;
-    check_corrected <= (fetch_valid && !fetch_broken) ? word_corrected : '0;
+    check_corrected <= (fetch_valid && !fetch_broken && !fetch_marker) ? word_corrected : '0;
   end
 
   // Check every word, correction is left to the output side
@@ -268,31 +393,72 @@ module afa_ebuf_read
     );
   end
 
-  // Fill staging rows and commit whole packets
-  assign stage_write = check_valid && !check_broken;
-  assign stage_waddr = write_row;
+  // Fill staging rows and commit whole packets, early cells go to the rows past the ring
+  assign row_write = check_valid && !check_broken && !check_marker;
+  assign stage_write = row_write && !check_early;
+  assign stage_waddr = check_early ?
+      STAGE_ADDR_W'(STAGE_ROWS + 32'(check_slot) * EARLY_ROWS + 32'(early_rows[check_slot])) :
+      STAGE_ADDR_W'(write_row);
   assign stage_wdata = check_code;
   assign commit_rows = packet_rows + CELLS_W'(stage_write);
-  assign commit_valid = check_valid && check_last;
-  assign commit = '{packet: flight_head, rows: commit_rows, bad: packet_bad || check_bad};
-  assign flight_pop = commit_valid;
+  // The last entry of a catch-up walk ends the walk but commits nothing
+  assign check_commit = check_valid && check_last && (!check_early || check_marker);
+  assign commit_valid = check_commit || direct_commit;
+  assign ring_rows = check_marker ? '0 : commit_rows;
+  assign commit = direct_commit ?
+      '{
+          packet: walk_head,
+          rows: early_rows[match_slot],
+          bad: early_bad[match_slot],
+          early: 1'b1,
+          slot: match_slot
+      }
+      : check_marker ?
+      '{
+          packet: flight_head,
+          rows: early_rows[check_slot],
+          bad: early_bad[check_slot],
+          early: 1'b1,
+          slot: check_slot
+      } :
+      '{
+          packet: flight_head,
+          rows: commit_rows,
+          bad: packet_bad || check_bad,
+          early: 1'b0,
+          slot: '0
+      };
+  assign flight_pop = check_commit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_row   <= '0;
       packet_rows <= '0;
       packet_bad  <= 1'b0;
+      early_rows  <= '0;
+      early_bad   <= '0;
     end else begin
       if (stage_write) write_row <= write_row + 1'b1;
-      if (commit_valid) begin
+      if (check_commit && !check_early) begin
         packet_rows <= '0;
         packet_bad  <= 1'b0;
-      end else if (check_valid) begin
+      end else if (check_valid && !check_early) begin
         packet_rows <= commit_rows;
         packet_bad  <= packet_bad || check_bad;
       end
+      if (copy_checked) begin
+        early_rows[check_slot] <= early_rows[check_slot] + 1'b1;
+        early_bad[check_slot]  <= early_bad[check_slot] || check_bad;
+      end
+      if (adopt) begin
+        early_rows[adopt_slot] <= '0;
+        early_bad[adopt_slot]  <= 1'b0;
+      end
     end
   end
+
+  assign copy_checked = check_valid && check_early && !check_marker;
+  assign checked_slot = check_slot;
 
   // Reserve a maximum packet at each pick and return the difference when its size is known
   always_ff @(posedge clk) begin
@@ -303,7 +469,8 @@ module afa_ebuf_read
       rows_used <= rows_used
           + (pick_fire ? (ROWS_W + 1)'(MAX_PKT_CELLS) : '0)
           - (popped_valid ? (ROWS_W + 1)'(MAX_PKT_CELLS - 32'(popped.cells)) : '0)
-          - (commit_valid ? (ROWS_W + 1)'(flight_head.cells - commit_rows) : '0)
+          - (check_commit ? (ROWS_W + 1)'(flight_head.cells - ring_rows) : '0)
+          - (direct_commit ? (ROWS_W + 1)'(walk_head.cells) : '0)
           - (ROWS_W + 1)'(release_rows);
       packets <= packets + FLIGHT_W'(pick_fire) - FLIGHT_W'(packet_done);
     end
@@ -318,7 +485,7 @@ module afa_ebuf_read
     else
       corrected_words <= 7'($countones(
           check_corrected
-      )) + 7'(walk_active && address_push && ptr_corrected);
+      )) + 7'(walk_active && address_push && !copy_take && ptr_corrected);
   end
 
 endmodule
