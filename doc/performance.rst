@@ -110,75 +110,75 @@ measured with ``make perf``.
      - First problem
    * - ``uniform-mix-up``
      - 798 / 800
-     - 803 / 623
-     - 797 / 630
-     - 0.877
+     - 803 / 620
+     - 797 / 627
+     - 0.875
      - short of 0.99
    * - ``uniform-mix-plane``
      - 800 / 801
-     - 797 / 52
-     - 799 / 282
-     - 0.554
-     - 3,389 gap timeouts at A
+     - 797 / 58
+     - 799 / 304
+     - 0.547
+     - 3,319 gap timeouts at A
    * - ``uniform-mix-spread``
      - 800 / 802
+     - 800 / 633
      - 800 / 623
-     - 800 / 623
-     - 0.868
-     - short of 0.99
+     - 0.874
+     - 5 gap timeouts at B
    * - ``uniform-200-up``
      - 680 / 680
-     - 680 / 500
-     - 680 / 499
-     - 0.802
-     - short of 0.99
+     - 680 / 498
+     - 680 / 501
+     - 0.801
+     - 13 gap timeouts at A
    * - ``uniform-200-plane``
      - 680 / 680
-     - 680 / 352
-     - 680 / 292
-     - 0.655
-     - 3,261 gap timeouts at A
+     - 680 / 349
+     - 680 / 288
+     - 0.653
+     - 3,214 gap timeouts at A
    * - ``uniform-200-spread``
      - 680 / 680
-     - 680 / 505
-     - 680 / 496
+     - 680 / 500
+     - 680 / 503
      - 0.803
-     - short of 0.99
+     - 1 gap timeouts at B
    * - ``uniform-9216-up``
      - 801 / 800
-     - 802 / 637
-     - 801 / 632
-     - 0.857
-     - 44 gap timeouts at A
+     - 802 / 634
+     - 801 / 635
+     - 0.856
+     - short of 0.99
    * - ``uniform-9216-plane``
      - 801 / 801
-     - 796 / 47
-     - 798 / 277
-     - 0.542
-     - 3,072 gap timeouts at A
+     - 796 / 51
+     - 798 / 261
+     - 0.540
+     - 3,131 gap timeouts at A
    * - ``uniform-9216-spread``
      - 800 / 801
-     - 802 / 627
-     - 798 / 631
-     - 0.859
-     - 24 gap timeouts at B
+     - 802 / 629
+     - 798 / 635
+     - 0.863
+     - short of 0.99
    * - ``permutation-mix-up``
      - 800 / 800
      - 800 / 638
-     - 800 / 619
+     - 800 / 618
      - 0.705
      - short of 0.99
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 270
-     - 800 / 602
-     - 0.596
-     - 988 gap timeouts at A
+     - 801 / 495
+     - 800 / 599
+     - 0.706
+     - 332 gap timeouts at A
    * - ``permutation-mix-spread``
      - 800 / 800
-     - 800 / 635
-     - 800 / 626
-     - 0.716
+     - 800 / 634
+     - 800 / 628
+     - 0.715
      - short of 0.99
    * - ``permutation-200-up``
      - 680 / 680
@@ -200,39 +200,39 @@ measured with ``make perf``.
      - short of 0.99
    * - ``permutation-9216-up``
      - 800 / 800
-     - 801 / 650
-     - 799 / 632
-     - 0.708
+     - 801 / 648
+     - 799 / 629
+     - 0.706
      - short of 0.99
    * - ``permutation-9216-plane``
      - 800 / 800
-     - 799 / 93
-     - 801 / 631
-     - 0.484
-     - 1,220 gap timeouts at A
+     - 799 / 445
+     - 801 / 621
+     - 0.631
+     - 626 gap timeouts at A
    * - ``permutation-9216-spread``
      - 800 / 800
-     - 799 / 655
+     - 799 / 656
      - 799 / 645
      - 0.754
      - short of 0.99
    * - ``hotspot-mix-up``
      - 797 / 798
-     - 804 / 612
+     - 804 / 614
      - 76 / 75
      - 0.900
      - short of 0.99
    * - ``hotspot-mix-plane``
      - 800 / 799
-     - 798 / 71
-     - 82 / 73
-     - 0.585
-     - 2,796 gap timeouts at A
+     - 798 / 63
+     - 82 / 76
+     - 0.608
+     - 2,821 gap timeouts at A
    * - ``hotspot-mix-spread``
      - 800 / 798
-     - 803 / 622
+     - 803 / 620
      - 78 / 80
-     - 0.901
+     - 0.900
      - short of 0.99
    * - ``hotspot-200-up``
      - 680 / 680
@@ -254,47 +254,49 @@ measured with ``make perf``.
      - short of 0.99
    * - ``hotspot-9216-up``
      - 801 / 800
-     - 802 / 625
+     - 802 / 626
      - 80 / 77
      - 0.896
      - short of 0.99
    * - ``hotspot-9216-plane``
      - 799 / 802
-     - 796 / 46
+     - 796 / 54
      - 76 / 71
-     - 0.541
-     - 2,494 gap timeouts at A
+     - 0.549
+     - 2,498 gap timeouts at A
    * - ``hotspot-9216-spread``
      - 801 / 798
-     - 799 / 618
+     - 799 / 614
      - 90 / 79
-     - 0.887
+     - 0.885
      - short of 0.99
    * - ``uniform-mix-oneport``
      - 800 / 799
-     - 804 / 143
-     - 801 / 140
-     - 0.358
-     - 90 gap timeouts at A
+     - 804 / 142
+     - 801 / 149
+     - 0.361
+     - 61 gap timeouts at A
 
 No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``,
-but no adapter delivers more than 655 Gb/s on ``m_axis``, and at most 506 Gb/s with 200-byte
-packets. In the ``up`` cases the receiving adapter sends XOFF on 48 to 61 percent of its link
+but no adapter delivers more than 656 Gb/s on ``m_axis``, and at most 506 Gb/s with 200-byte
+packets. In the ``up`` cases the receiving adapter sends XOFF on 49 to 65 percent of its link
 cycles, while its reorder store never holds (``HOLD_CYCLES`` stays 0) and its egress buffer keeps
-about 300 cells. It releases 0.72 to 0.76 cells a cycle. The limit therefore lies between the link
-receive FIFOs and the egress buffer write. It does not move with the shaper rate (2,048 to 7,526),
-with the path skew (every path 40 cycles without jitter), with the number of sources, with 2 or 8
-ports instead of 4, or with a system of 32 or 64 adapters. The backlog builds in the sender's
-ingress buffer and in the fabric model, where some cells wait past the gap timeout
-(``uniform-9216-up``).
+about 300 cells. It releases 0.72 to 0.76 cells a cycle whether the cells carry 200 or 256 bytes,
+so the limit is a cell rate. It lies between the link receive FIFOs and the egress buffer write, and
+it does not move with the shaper rate (2,048 to 7,526), with the path skew (every path 40 cycles
+without jitter), with the number of sources, with 2 or 8 ports instead of 4, or with a system of 32
+or 64 adapters. The backlog builds in the sender's ingress buffer and in the fabric model, where
+some cells wait past the gap timeout (``uniform-9216-up``). In ``hotspot-200-up`` A sends no XOFF
+and delivers 404 Gb/s, because 200-byte packets at one a cycle need all of the 256 bytes a cycle of
+credit that its ports earn.
 
-With one port per adapter (``uniform-mix-oneport``) an adapter delivers only 140 to 143 Gb/s, with
+With one port per adapter (``uniform-mix-oneport``) an adapter delivers only 142 to 149 Gb/s, with
 XOFF on 82 percent of link cycles.
 
 With four links failed in one plane, each source still sends a quarter of its cells for A through
 that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
-and A's output falls to 46 to 93 Gb/s in six of the nine cases and to 270 to 487 Gb/s in the
-others, with up to 3,389 gap timeouts. Four failures spread over the planes cost nothing beyond
+and A's output falls to 51 to 63 Gb/s in the uniform and hot-spot cases with mixed or 9,216-byte
+packets and to 316 to 495 Gb/s in the others, with up to 3,319 gap timeouts. Four failures spread over the planes cost nothing beyond
 the shortfall above.
 
 Control load
@@ -313,7 +315,7 @@ B4 asks for it at 16 and at 256 adapters with 4 links down.
      - A receives
      - Window (cycles)
    * - ``uniform-mix-spread``, 16 adapters
-     - 0.106
+     - 0.107
      - 0.104
      - 20,267 from 19,052
    * - ``control-64-spread``, 64 adapters
@@ -322,7 +324,7 @@ B4 asks for it at 16 and at 256 adapters with 4 links down.
      - 20,268 from 55,636
    * - ``control-256-spread``, 256 adapters
      - 0.087
-     - 0.204
+     - 0.205
      - 20,267 from 55,268
 
 In every row links 0, 5, 10 and 15 of A are down and the data traffic is uniform with 200 to 9,216
@@ -330,9 +332,9 @@ bytes at 800 Gb/s between the adapters of the system. At 256 adapters 0.9 of lin
 among the first 16, and 240 further peers exchange 200-byte packets with A and B at 1/2,400 of line
 rate each way, so that A and B keep status and credit state for every peer. At 64 adapters A's 20
 working links also carry 0.748 of their word slots as data words, so they are busy in 95 percent of
-cycles while A delivers 569 Gb/s.
+cycles while A delivers 566 Gb/s.
 
-The 256-adapter figure was taken while A and B delivered only 234 and 238 Gb/s. Each of the 240
+The 256-adapter figure was taken while A and B delivered only 234 and 236 Gb/s. Each of the 240
 low-rate flows needs 4 credit units for a 200-byte packet, but every grant spends one of the port's
 earned credits, and together they take nearly all of them, so the peers' VOQs toward A and B wait
 for credit. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
