@@ -110,193 +110,190 @@ measured with ``make perf``.
      - First problem
    * - ``uniform-mix-up``
      - 798 / 800
-     - 803 / 620
-     - 797 / 627
-     - 0.875
+     - 803 / 664
+     - 797 / 664
+     - 0.884
      - short of 0.99
    * - ``uniform-mix-plane``
      - 800 / 801
-     - 797 / 58
-     - 799 / 304
-     - 0.547
-     - 3,319 gap timeouts at A
+     - 797 / 67
+     - 799 / 337
+     - 0.549
+     - 3,124 gap timeouts at A
    * - ``uniform-mix-spread``
      - 800 / 802
-     - 800 / 633
-     - 800 / 623
-     - 0.874
-     - 5 gap timeouts at B
+     - 800 / 664
+     - 800 / 665
+     - 0.878
+     - short of 0.99
    * - ``uniform-200-up``
      - 680 / 680
-     - 680 / 498
-     - 680 / 501
-     - 0.801
-     - 13 gap timeouts at A
+     - 680 / 558
+     - 680 / 557
+     - 0.873
+     - short of 0.99
    * - ``uniform-200-plane``
      - 680 / 680
-     - 680 / 349
-     - 680 / 288
-     - 0.653
-     - 3,214 gap timeouts at A
+     - 680 / 354
+     - 680 / 430
+     - 0.710
+     - 3,311 gap timeouts at A
    * - ``uniform-200-spread``
      - 680 / 680
-     - 680 / 500
-     - 680 / 503
-     - 0.803
-     - 1 gap timeouts at B
+     - 680 / 559
+     - 680 / 559
+     - 0.874
+     - short of 0.99
    * - ``uniform-9216-up``
      - 801 / 800
-     - 802 / 634
-     - 801 / 635
-     - 0.856
+     - 802 / 663
+     - 801 / 661
+     - 0.863
      - short of 0.99
    * - ``uniform-9216-plane``
      - 801 / 801
-     - 796 / 51
-     - 798 / 261
-     - 0.540
-     - 3,131 gap timeouts at A
+     - 796 / 60
+     - 798 / 306
+     - 0.555
+     - 2,971 gap timeouts at A
    * - ``uniform-9216-spread``
      - 800 / 801
-     - 802 / 629
-     - 798 / 635
-     - 0.863
+     - 802 / 652
+     - 798 / 661
+     - 0.862
      - short of 0.99
    * - ``permutation-mix-up``
      - 800 / 800
-     - 800 / 638
-     - 800 / 618
-     - 0.705
+     - 800 / 654
+     - 800 / 650
+     - 0.746
      - short of 0.99
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 495
-     - 800 / 599
-     - 0.706
-     - 332 gap timeouts at A
+     - 801 / 489
+     - 800 / 617
+     - 0.687
+     - 369 gap timeouts at A
    * - ``permutation-mix-spread``
      - 800 / 800
-     - 800 / 634
-     - 800 / 628
-     - 0.715
+     - 800 / 658
+     - 800 / 653
+     - 0.744
      - short of 0.99
    * - ``permutation-200-up``
      - 680 / 680
-     - 680 / 496
-     - 680 / 496
-     - 0.653
+     - 680 / 519
+     - 680 / 554
+     - 0.797
      - short of 0.99
    * - ``permutation-200-plane``
      - 680 / 680
-     - 680 / 487
-     - 680 / 489
-     - 0.691
-     - 211 gap timeouts at A
+     - 680 / 497
+     - 680 / 547
+     - 0.783
+     - 426 gap timeouts at A
    * - ``permutation-200-spread``
      - 680 / 680
-     - 680 / 506
-     - 680 / 496
-     - 0.682
+     - 680 / 528
+     - 680 / 538
+     - 0.794
      - short of 0.99
    * - ``permutation-9216-up``
      - 800 / 800
-     - 801 / 648
-     - 799 / 629
-     - 0.706
+     - 801 / 661
+     - 799 / 658
+     - 0.737
      - short of 0.99
    * - ``permutation-9216-plane``
      - 800 / 800
-     - 799 / 445
-     - 801 / 621
-     - 0.631
-     - 626 gap timeouts at A
+     - 799 / 521
+     - 801 / 664
+     - 0.754
+     - 316 gap timeouts at A
    * - ``permutation-9216-spread``
      - 800 / 800
-     - 799 / 656
-     - 799 / 645
-     - 0.754
+     - 799 / 681
+     - 799 / 669
+     - 0.780
      - short of 0.99
    * - ``hotspot-mix-up``
      - 797 / 798
-     - 804 / 614
-     - 76 / 75
-     - 0.900
+     - 804 / 662
+     - 76 / 78
+     - 0.914
      - short of 0.99
    * - ``hotspot-mix-plane``
      - 800 / 799
-     - 798 / 63
-     - 82 / 76
-     - 0.608
-     - 2,821 gap timeouts at A
+     - 798 / 66
+     - 82 / 74
+     - 0.563
+     - 2,801 gap timeouts at A
    * - ``hotspot-mix-spread``
      - 800 / 798
-     - 803 / 620
-     - 78 / 80
-     - 0.900
+     - 803 / 653
+     - 78 / 79
+     - 0.902
      - short of 0.99
    * - ``hotspot-200-up``
      - 680 / 680
-     - 680 / 404
+     - 680 / 405
      - 70 / 69
-     - 0.838
+     - 0.839
      - short of 0.99
    * - ``hotspot-200-plane``
      - 680 / 680
      - 680 / 316
-     - 70 / 69
-     - 0.783
-     - 2,697 gap timeouts at A
+     - 70 / 68
+     - 0.784
+     - 2,715 gap timeouts at A
    * - ``hotspot-200-spread``
      - 680 / 680
-     - 680 / 403
-     - 70 / 70
-     - 0.838
+     - 680 / 404
+     - 70 / 69
+     - 0.839
      - short of 0.99
    * - ``hotspot-9216-up``
      - 801 / 800
-     - 802 / 626
-     - 80 / 77
-     - 0.896
+     - 802 / 653
+     - 80 / 76
+     - 0.903
      - short of 0.99
    * - ``hotspot-9216-plane``
      - 799 / 802
-     - 796 / 54
-     - 76 / 71
-     - 0.549
-     - 2,498 gap timeouts at A
+     - 796 / 51
+     - 76 / 70
+     - 0.541
+     - 2,669 gap timeouts at A
    * - ``hotspot-9216-spread``
      - 801 / 798
-     - 799 / 614
+     - 799 / 654
      - 90 / 79
-     - 0.885
+     - 0.894
      - short of 0.99
    * - ``uniform-mix-oneport``
      - 800 / 799
-     - 804 / 142
-     - 801 / 149
-     - 0.361
-     - 61 gap timeouts at A
+     - 804 / 558
+     - 801 / 549
+     - 0.850
+     - 21 gap timeouts at A
 
 No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``,
-but no adapter delivers more than 656 Gb/s on ``m_axis``, and at most 506 Gb/s with 200-byte
-packets. In the ``up`` cases the receiving adapter sends XOFF on 49 to 65 percent of its link
-cycles, while its reorder store never holds (``HOLD_CYCLES`` stays 0) and its egress buffer keeps
-about 300 cells. It releases 0.72 to 0.76 cells a cycle whether the cells carry 200 or 256 bytes,
-so the limit is a cell rate. It lies between the link receive FIFOs and the egress buffer write, and
-it does not move with the shaper rate (2,048 to 7,526), with the path skew (every path 40 cycles
-without jitter), with the number of sources, with 2 or 8 ports instead of 4, or with a system of 32
-or 64 adapters. The backlog builds in the sender's ingress buffer and in the fabric model, where
-some cells wait past the gap timeout (``uniform-9216-up``). In ``hotspot-200-up`` A sends no XOFF
-and delivers 404 Gb/s, because 200-byte packets at one a cycle need all of the 256 bytes a cycle of
-credit that its ports earn.
-
-With one port per adapter (``uniform-mix-oneport``) an adapter delivers only 142 to 149 Gb/s, with
-XOFF on 82 percent of link cycles.
+but no adapter delivers more than 681 Gb/s on ``m_axis``, and at most 559 Gb/s with 200-byte
+packets. In the ``up`` cases the receiving adapter sends XOFF on 45 to 63 percent of its link
+cycles, while its reorder store never holds (``HOLD_CYCLES`` stays 0). It releases 0.75 to 0.82
+cells a cycle whether the cells carry 200 or 256 bytes, so the limit is a cell rate, and it lies
+between the link receive FIFOs and the egress buffer write. Before the receive path was last changed
+it was 0.72 to 0.76 cells a cycle, and it did not move with the shaper rate (2,048 to 7,526), with
+the path skew (every path 40 cycles without jitter), with the number of sources, with 2 or 8 ports
+instead of 4, or with a system of 32 or 64 adapters. The backlog builds in the sender's ingress
+buffer and in the fabric model. In ``hotspot-200-up`` A sends no XOFF and delivers 405 Gb/s,
+because 200-byte packets at one a cycle need all of the 256 bytes a cycle of credit that its ports
+earn. With one port per adapter (``uniform-mix-oneport``) an adapter delivers 549 to 558 Gb/s.
 
 With four links failed in one plane, each source still sends a quarter of its cells for A through
 that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
-and A's output falls to 51 to 63 Gb/s in the uniform and hot-spot cases with mixed or 9,216-byte
-packets and to 316 to 495 Gb/s in the others, with up to 3,319 gap timeouts. Four failures spread over the planes cost nothing beyond
+and A's output falls to 51 to 67 Gb/s in the uniform and hot-spot cases with mixed or 9,216-byte
+packets and to 316 to 521 Gb/s in the others, with up to 3,311 gap timeouts. Four failures spread over the planes cost nothing beyond
 the shortfall above.
 
 Control load
@@ -315,28 +312,30 @@ B4 asks for it at 16 and at 256 adapters with 4 links down.
      - A receives
      - Window (cycles)
    * - ``uniform-mix-spread``, 16 adapters
-     - 0.107
-     - 0.104
+     - 0.110
+     - 0.106
      - 20,267 from 19,052
    * - ``control-64-spread``, 64 adapters
-     - 0.198
-     - 0.169
+     - 0.216
+     - 0.172
      - 20,268 from 55,636
    * - ``control-256-spread``, 256 adapters
-     - 0.087
-     - 0.205
+     - 0.210
+     - 0.241
      - 20,267 from 55,268
 
 In every row links 0, 5, 10 and 15 of A are down and the data traffic is uniform with 200 to 9,216
 bytes at 800 Gb/s between the adapters of the system. At 256 adapters 0.9 of line rate is offered
 among the first 16, and 240 further peers exchange 200-byte packets with A and B at 1/2,400 of line
 rate each way, so that A and B keep status and credit state for every peer. At 64 adapters A's 20
-working links also carry 0.748 of their word slots as data words, so they are busy in 95 percent of
+working links also carry 0.666 of their word slots as data words, so they are busy in 88 percent of
 cycles while A delivers 566 Gb/s.
 
-The 256-adapter figure was taken while A and B delivered only 234 and 236 Gb/s. Each of the 240
-low-rate flows needs 4 credit units for a 200-byte packet, but every grant spends one of the port's
-earned credits, and together they take nearly all of them, so the peers' VOQs toward A and B wait
-for credit. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
-4,269-cycle window) A delivers 621 Gb/s and control cells take 0.048 of the sent and 0.055 of the
-received link words.
+The 256-adapter figure was taken while A and B delivered only 209 and 202 Gb/s, with XOFF on half
+of their link cycles and 0.26 cells a cycle released. Before the receive path was last changed the
+same case delivered 234 and 236 Gb/s with XOFF on 4 percent of link cycles, while the peers' VOQs
+toward A and B waited for credit. Each of the 240 low-rate flows needs 4 credit units for a
+200-byte packet, but every grant spends one of the port's earned credits, and together they took
+nearly all of them. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
+4,269-cycle window, same earlier receive path) A delivered 621 Gb/s and control cells took 0.048
+of the sent and 0.055 of the received link words.

@@ -18,14 +18,14 @@ ROOT = full_build.ROOT
 SHORT_WINDOW = 3000
 SHORT_CASES = [
     pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
-        reason="the receive side of a full-size adapter takes about 0.73 cells a cycle, so an "
-               "adapter delivers 620 to 650 Gb/s of 800 offered", strict=False)),
+        reason="the receive side of a full-size adapter takes about 0.8 cells a cycle, so an "
+               "adapter delivers 650 to 680 Gb/s of 800 offered", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
-        reason="with 200-byte packets at one a cycle an adapter delivers about 500 Gb/s of 680 "
+        reason="with 200-byte packets at one a cycle an adapter delivers about 560 Gb/s of 680 "
                "offered, for the same receive limit", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="at 256 adapters the 200-byte packets of 240 low-rate flows take a whole credit each "
-               "and starve the rest, so an adapter delivers about 235 Gb/s", strict=False)),
+        reason="at 256 adapters with 240 low-rate flows an adapter delivers about 205 Gb/s of 800 "
+               "offered and loses packets to gap timeouts", strict=False)),
 ]
 
 
