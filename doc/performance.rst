@@ -293,8 +293,8 @@ earn. With one port per adapter (``uniform-mix-oneport``) an adapter delivers 54
 With four links failed in one plane, each source still sends a quarter of its cells for A through
 that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
 and A's output falls to 51 to 67 Gb/s in the uniform and hot-spot cases with mixed or 9,216-byte
-packets and to 316 to 521 Gb/s in the others, with up to 3,311 gap timeouts. Four failures spread over the planes cost nothing beyond
-the shortfall above.
+packets and to 316 to 521 Gb/s in the others, with up to 3,311 gap timeouts. Four failures spread
+over the planes cost nothing beyond the shortfall above.
 
 Control load
 ------------
