@@ -33,7 +33,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``. Multicast beside full unicast load on a backpressured link is not yet written.
+     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF, and no cell starts on that link). It runs as an expected failure at present because unicast alone at that load leaves at 0.97 of the offered rate, with or without the multicast flow
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
@@ -73,7 +73,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.
      - A packet starts only when its credit covers it, or a maximum packet while it is still arriving, and idle credit is capped by a budget that also counts one maximum packet per idle-start flow.
-     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the same 32 packets (1,152 cells) exceed the 512 egress buffers, so a reduced build needs a smaller ``IDLE_BUDGET``. The top-level onset with Python peers is not yet written.
+     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the same 32 packets (1,152 cells) exceed the 512 egress buffers, so a reduced build needs a smaller ``IDLE_BUDGET``. Top ``credit_overshoot_onset`` and ``credit_overshoot_default_budget`` on the reduced build: 14 Python sources start a 9,216-byte packet each toward one port of an RTL adapter at once, 11 of them on idle credit with ``IDLE_BUDGET`` sized to the egress buffer and all 14 at the reset value, with no egress drop and every packet delivered.
    * - B3
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.
@@ -122,8 +122,8 @@ The last column names the test or run that covers each finding. Where a case is 
    * - M2
      - high
      - When a lost link's buckets moved, the next cells of a flow could leave on the new link while earlier cells of the flow waited in the old link's queue or were still in the fabric, and arrive first.
-     - Cells queued for a link that holds no bucket are freed unsent and counted in ``ABANDONED_CELLS``. A link that takes over a bucket sends no multicast for ``SKEW_HOLD`` cycles.
-     - ``isched`` unit ``multicast_link_lost``
+     - The cells queued for a link that holds no bucket are relinked in order to the links their buckets name now, and only the packet already started on the lost link is freed and counted in ``ABANDONED_CELLS``. No cell joins a link queue from the first moved bucket until the relink ends. A link that takes over a bucket sends no multicast for ``SKEW_HOLD`` cycles.
+     - ``isched`` unit ``multicast_link_lost`` and ``multicast_link_lost_spread``
    * - M3
      - medium
      - With packets of one class sent on several links at once, a receiver can hold far more open multicast packets than the eight reassembly entries, and a start that found the table full was dropped without a trace.

@@ -4,8 +4,8 @@ import random
 
 from adapter_model import AdapterModel, Packet, pack, segment, split_packed
 from cell_codec import (
-    CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload, control_cell,
-    parse_status, status_payload,
+    CELL_REACH, CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload,
+    control_cell, parse_reach, parse_status, status_payload,
 )
 from system_config import SystemConfig
 
@@ -212,3 +212,107 @@ def test_status_cells_carry_counts():
     assert message["first_voq"] == adapter.config.voq_base(2, 1)
     assert message["first_flow"] == adapter.config.flow_base(0, 1)
     assert message["entries"][3] == (11, 0)
+
+
+def statuses_of(adapter, voq):
+    first = voq - voq % 8
+    cells = [c for c in adapter.ctrl_fifo if c.cell_type == CELL_STATUS
+             and parse_status(c.payload)["first_voq"] == first]
+    adapter.ctrl_fifo.clear()
+    return [parse_status(c.payload)["entries"][voq - first] for c in cells]
+
+
+def test_idle_credit_forfeit():
+    adapter, _ = model()
+    adapter.running_at = 0
+    periods = adapter.config.timers["forfeit"]
+    voq = adapter.config.voq_base(1, 2) + 3
+    adapter.offer(Packet(data=b"f" * 1000, dest=1, port=2, tclass=3), 0)
+    give_credit(adapter, voq, 40)
+    adapter.start_packets(1)
+    queue = adapter.voqs[voq]
+    assert (queue.enqueued, queue.dequeued, queue.credit) == (16, 16, 40)
+
+    # Hold the credit until the visit where the quiet count reaches the setting
+    for _ in range(periods - 1):
+        adapter.refresh(0)
+    assert (queue.enqueued, queue.dequeued) == (16, 16)
+    adapter.ctrl_fifo.clear()
+    adapter.refresh(0)
+    print("idle credit forfeited at visit", periods, "after the last enqueue")
+    assert (queue.enqueued, queue.dequeued, queue.credit) == (40, 40, 40)
+    assert adapter.counters["forfeited_units"] == 24
+    assert statuses_of(adapter, voq) == [(16, 40)]
+    adapter.refresh(0)
+    assert statuses_of(adapter, voq) == [(40, 40)]
+
+    # A credit in flight raises C again, and it is forfeited N visits after the last forfeit
+    give_credit(adapter, voq, 50)
+    for _ in range(periods - 2):
+        adapter.refresh(0)
+    assert queue.enqueued == 40
+    adapter.refresh(0)
+    assert (queue.enqueued, queue.dequeued) == (50, 50)
+
+    # An enqueue restarts the count, and an overdraft is never forfeited
+    give_credit(adapter, voq, 60)
+    for _ in range(periods - 1):
+        adapter.refresh(0)
+    adapter.offer(Packet(data=b"g" * 2000, dest=1, port=2, tclass=3), 5)
+    adapter.start_packets(6)
+    assert (queue.enqueued, queue.dequeued) == (82, 82)
+    for _ in range(2 * periods):
+        adapter.refresh(0)
+    assert adapter.counters["forfeits"] == 2 and queue.credit == 60
+
+
+def test_one_forfeit_per_group_visit():
+    adapter, _ = model()
+    adapter.running_at = 0
+    periods = adapter.config.timers["forfeit"]
+    first = adapter.config.voq_base(2, 0)
+    for tclass in (1, 4):
+        adapter.offer(Packet(data=b"k" * 1000, dest=2, port=0, tclass=tclass), 0)
+        give_credit(adapter, first + tclass, 32)
+    adapter.start_packets(1)
+    for _ in range(periods):
+        adapter.refresh(0)
+    held = [adapter.voqs[first + t].credit - adapter.voqs[first + t].dequeued for t in (1, 4)]
+    print("after the dormant visit the VOQs hold", held)
+    assert held == [0, 16]
+    adapter.refresh(0)
+    assert [adapter.voqs[first + t].enqueued for t in (1, 4)] == [32, 32]
+
+    # Quiet groups are sent at every dormant visit even with nothing to forfeit
+    adapter.ctrl_fifo.clear()
+    for _ in range(periods):
+        adapter.refresh(0)
+    sent = {parse_status(c.payload)["first_voq"] for c in adapter.ctrl_fifo
+            if c.cell_type == CELL_STATUS}
+    assert sent == {group * 8 for group in adapter.groups}
+
+
+def test_forfeit_disabled():
+    adapter, _ = model()
+    adapter.config.timers["forfeit"] = 0
+    voq = adapter.config.voq_base(1, 0)
+    adapter.offer(Packet(data=b"h" * 100, dest=1, port=0), 0)
+    adapter.offer(Packet(data=b"i" * 300, dest=1, port=0), 1)
+    give_credit(adapter, voq, 32)
+    adapter.start_packets(2)
+    for _ in range(20):
+        adapter.refresh(0)
+    assert adapter.voqs[voq].enqueued == 7 and adapter.counters["forfeits"] == 0
+
+
+def test_mesh_beacons():
+    adapter, sent = model(adapter=2)
+    adapter.running_at = 0
+    adapter.mesh = True
+    adapter.refresh(0)
+    adapter.transmit(0, None)
+    beacons = [c for c in sent if c.cell_type == CELL_REACH]
+    assert len(beacons) == adapter.links
+    reach = parse_reach(beacons[0].payload)
+    print("beacon", reach)
+    assert reach["reach"] == 1 << 2 and reach["sender"] == 2 and reach["from_adapter"] == 1
