@@ -27,9 +27,13 @@ machine) and later runs reuse it until a source changes. A 16-adapter case takes
 and prints a table. The cases, their seeds and windows are in ``dv/tests/cases/perf_cases.json``,
 and each case leaves its log and a JSON result in ``build/perf``.
 
-``make test`` runs two entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
-tests (``single_packets``, ``checks_catch_faults``, ``short_random``) and ``uniform-mix-up`` with a
-3,000-cycle window.
+To repeat a case with some of its fields changed, set ``AFA_PERF_OVERRIDE`` to a JSON object,
+for example ``AFA_PERF_OVERRIDE='{"shaper_rate": 7526}'`` or
+``AFA_PERF_OVERRIDE='{"fabric": {"min_delay": 40, "max_delay": 40, "jitter": 0}}'``.
+
+``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
+tests (``single_packets``, ``checks_catch_faults``, ``short_random``), and ``uniform-mix-up``,
+``uniform-200-up`` and ``control-256-spread`` with a 3,000-cycle window as expected failures.
 
 Configuration
 -------------
@@ -90,7 +94,9 @@ A case passes when at least 0.99 of the bytes offered during the window are deli
 window, no packet is lost, and no drop, gap timeout or fabric loss is counted. The ratio counts
 every destination, peers included. "In" is the rate ``s_axis`` accepted, "out" the rate offered
 toward the adapter and the rate its ``m_axis`` delivered, all in Gb/s over the window. Every window
-started at cycle 19,052 and ran 20,267 cycles. The figures were measured with ``make perf``.
+started at cycle 19,052 and ran 20,267 cycles, except that of ``uniform-mix-oneport`` (one port per
+adapter, shorter bring-up), which started at cycle 9,831 and ran 20,269 cycles. The figures were
+measured with ``make perf``.
 
 .. list-table::
    :header-rows: 1
@@ -104,161 +110,191 @@ started at cycle 19,052 and ran 20,267 cycles. The figures were measured with ``
      - First problem
    * - ``uniform-mix-up``
      - 798 / 800
-     - 803 / 628
-     - 797 / 625
-     - 0.874
+     - 803 / 664
+     - 797 / 664
+     - 0.884
      - short of 0.99
    * - ``uniform-mix-plane``
      - 800 / 801
-     - 797 / 49
-     - 799 / 284
-     - 0.548
-     - 3,271 gap timeouts at A
+     - 797 / 67
+     - 799 / 337
+     - 0.549
+     - 3,124 gap timeouts at A
    * - ``uniform-mix-spread``
      - 800 / 802
-     - 800 / 630
-     - 800 / 628
+     - 800 / 664
+     - 800 / 665
+     - 0.878
+     - short of 0.99
+   * - ``uniform-200-up``
+     - 680 / 680
+     - 680 / 558
+     - 680 / 557
+     - 0.873
+     - short of 0.99
+   * - ``uniform-200-plane``
+     - 680 / 680
+     - 680 / 354
+     - 680 / 430
+     - 0.710
+     - 3,311 gap timeouts at A
+   * - ``uniform-200-spread``
+     - 680 / 680
+     - 680 / 559
+     - 680 / 559
      - 0.874
      - short of 0.99
    * - ``uniform-9216-up``
      - 801 / 800
-     - 802 / 630
-     - 801 / 641
-     - 0.860
-     - 17 gap timeouts at A
+     - 802 / 663
+     - 801 / 661
+     - 0.863
+     - short of 0.99
    * - ``uniform-9216-plane``
      - 801 / 801
-     - 796 / 56
-     - 798 / 299
-     - 0.553
-     - 3,314 gap timeouts at A
+     - 796 / 60
+     - 798 / 306
+     - 0.555
+     - 2,971 gap timeouts at A
    * - ``uniform-9216-spread``
      - 800 / 801
-     - 802 / 620
-     - 798 / 642
-     - 0.863
-     - 14 gap timeouts at B
-   * - ``uniform-200-*``
-     - not measured
-     -
-     -
-     -
-     - assertion, see below
+     - 802 / 652
+     - 798 / 661
+     - 0.862
+     - short of 0.99
    * - ``permutation-mix-up``
      - 800 / 800
-     - 800 / 638
-     - 800 / 616
-     - 0.711
+     - 800 / 654
+     - 800 / 650
+     - 0.746
      - short of 0.99
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 567
-     - 800 / 598
-     - 0.711
-     - 237 gap timeouts at A
+     - 801 / 489
+     - 800 / 617
+     - 0.687
+     - 369 gap timeouts at A
    * - ``permutation-mix-spread``
      - 800 / 800
-     - 800 / 641
-     - 800 / 620
-     - 0.713
-     - short of 0.99
-   * - ``permutation-9216-up``
-     - 800 / 800
-     - 801 / 648
-     - 799 / 630
-     - 0.712
-     - short of 0.99
-   * - ``permutation-9216-plane``
-     - 800 / 800
-     - 799 / 452
-     - 801 / 628
-     - 0.640
-     - 351 gap timeouts at A
-   * - ``permutation-9216-spread``
-     - 800 / 800
-     - 799 / 653
-     - 799 / 632
-     - 0.738
+     - 800 / 658
+     - 800 / 653
+     - 0.744
      - short of 0.99
    * - ``permutation-200-up``
      - 680 / 680
-     - 680 / 503
-     - 680 / 291
-     - 0.532
-     - 5,106 ``DROP_DEPTH`` at A
+     - 680 / 519
+     - 680 / 554
+     - 0.797
+     - short of 0.99
    * - ``permutation-200-plane``
      - 680 / 680
-     - 680 / 487
-     - 680 / 292
-     - 0.524
-     - 4,550 ``DROP_DEPTH`` at A
+     - 680 / 497
+     - 680 / 547
+     - 0.783
+     - 426 gap timeouts at A
    * - ``permutation-200-spread``
      - 680 / 680
-     - 680 / 507
-     - 680 / 291
-     - 0.534
-     - 344 ``DROP_DEPTH`` at A
+     - 680 / 528
+     - 680 / 538
+     - 0.794
+     - short of 0.99
+   * - ``permutation-9216-up``
+     - 800 / 800
+     - 801 / 661
+     - 799 / 658
+     - 0.737
+     - short of 0.99
+   * - ``permutation-9216-plane``
+     - 800 / 800
+     - 799 / 521
+     - 801 / 664
+     - 0.754
+     - 316 gap timeouts at A
+   * - ``permutation-9216-spread``
+     - 800 / 800
+     - 799 / 681
+     - 799 / 669
+     - 0.780
+     - short of 0.99
    * - ``hotspot-mix-up``
      - 797 / 798
-     - 804 / 622
-     - 76 / 77
-     - 0.905
+     - 804 / 662
+     - 76 / 78
+     - 0.914
      - short of 0.99
    * - ``hotspot-mix-plane``
      - 800 / 799
-     - 798 / 70
-     - 82 / 76
-     - 0.580
-     - 2,851 gap timeouts at A
+     - 798 / 66
+     - 82 / 74
+     - 0.563
+     - 2,801 gap timeouts at A
    * - ``hotspot-mix-spread``
      - 800 / 798
-     - 803 / 626
-     - 78 / 78
-     - 0.901
+     - 803 / 653
+     - 78 / 79
+     - 0.902
+     - short of 0.99
+   * - ``hotspot-200-up``
+     - 680 / 680
+     - 680 / 405
+     - 70 / 69
+     - 0.839
+     - short of 0.99
+   * - ``hotspot-200-plane``
+     - 680 / 680
+     - 680 / 316
+     - 70 / 68
+     - 0.784
+     - 2,715 gap timeouts at A
+   * - ``hotspot-200-spread``
+     - 680 / 680
+     - 680 / 404
+     - 70 / 69
+     - 0.839
      - short of 0.99
    * - ``hotspot-9216-up``
      - 801 / 800
-     - 802 / 625
-     - 80 / 77
-     - 0.892
+     - 802 / 653
+     - 80 / 76
+     - 0.903
      - short of 0.99
    * - ``hotspot-9216-plane``
      - 799 / 802
-     - 796 / 68
-     - 76 / 71
-     - 0.560
-     - 2,826 gap timeouts at A
+     - 796 / 51
+     - 76 / 70
+     - 0.541
+     - 2,669 gap timeouts at A
    * - ``hotspot-9216-spread``
      - 801 / 798
-     - 799 / 623
-     - 90 / 80
-     - 0.892
+     - 799 / 654
+     - 90 / 79
+     - 0.894
      - short of 0.99
-   * - ``hotspot-200-*``
-     - not measured
-     -
-     -
-     -
-     - assertion, see below
+   * - ``uniform-mix-oneport``
+     - 800 / 799
+     - 804 / 558
+     - 801 / 549
+     - 0.850
+     - 21 gap timeouts at A
 
 No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``,
-but no adapter delivers more than 653 Gb/s on ``m_axis``. In the ``up`` cases the receiving
-adapter sends XOFF on 50 to 61 percent of its link cycles, while its reorder store never holds
-(``HOLD_CYCLES`` stays 0) and its egress buffer keeps about 300 cells. It releases 0.72 to 0.75
-cells a cycle. The limit therefore lies between the link receive FIFOs and the egress buffer write,
-and it does not move with the shaper rate (2,048 to 7,526), with the path skew (every path 40 cycles
-without jitter) or with the number of sources. The backlog then builds in the sender's ingress
-buffer and in the fabric model, where a few cells wait past the gap timeout (``uniform-9216-up``).
+but no adapter delivers more than 681 Gb/s on ``m_axis``, and at most 559 Gb/s with 200-byte
+packets. In the ``up`` cases the receiving adapter sends XOFF on 45 to 63 percent of its link
+cycles, while its reorder store never holds (``HOLD_CYCLES`` stays 0). It releases 0.75 to 0.82
+cells a cycle whether the cells carry 200 or 256 bytes, so the limit is a cell rate, and it lies
+between the link receive FIFOs and the egress buffer write. Before the receive path was last changed
+it was 0.72 to 0.76 cells a cycle, and it did not move with the shaper rate (2,048 to 7,526), with
+the path skew (every path 40 cycles without jitter), with the number of sources, with 2 or 8 ports
+instead of 4, or with a system of 32 or 64 adapters. The backlog builds in the sender's ingress
+buffer and in the fabric model. In ``hotspot-200-up`` A sends no XOFF and delivers 405 Gb/s,
+because 200-byte packets at one a cycle need all of the 256 bytes a cycle of credit that its ports
+earn. With one port per adapter (``uniform-mix-oneport``) an adapter delivers 549 to 558 Gb/s.
 
 With four links failed in one plane, each source still sends a quarter of its cells for A through
 that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
-and A's output falls to 49 to 70 Gb/s with thousands of gap timeouts. Four failures spread over
-the planes cost nothing beyond the shortfall above.
-
-Every 200-byte case with more than one destination per source stops on the assertion "head
-announcement queue overflowed" in ``afa_ibuf_check`` within 1,000 cycles of the start of traffic,
-so these six cases give no figure. In the permutation cases the ingress VOQs fill and drop
-(``DROP_DEPTH``).
+and A's output falls to 51 to 67 Gb/s in the uniform and hot-spot cases with mixed or 9,216-byte
+packets and to 316 to 521 Gb/s in the others, with up to 3,311 gap timeouts. Four failures spread
+over the planes cost nothing beyond the shortfall above.
 
 Control load
 ------------
@@ -275,17 +311,31 @@ B4 asks for it at 16 and at 256 adapters with 4 links down.
      - A sends
      - A receives
      - Window (cycles)
-   * - ``uniform-mix-spread``, 16 adapters, links 0, 5, 10, 15 of A down
-     - 0.107
-     - 0.104
+   * - ``uniform-mix-spread``, 16 adapters
+     - 0.110
+     - 0.106
      - 20,267 from 19,052
+   * - ``control-64-spread``, 64 adapters
+     - 0.216
+     - 0.172
+     - 20,268 from 55,636
    * - ``control-256-spread``, 256 adapters
-     - not measured
-     - not measured
-     -
+     - 0.210
+     - 0.241
+     - 20,267 from 55,268
 
-The 256-adapter case (``control-256-spread``) runs uniform traffic at 0.9 of line rate between the
-16 adapters of the table above, while 240 further peers exchange 200-byte packets with A and B at
-1/2,400 of line rate each way, so that A and B keep status and credit state for every peer. It stops
-on the assertion "announced length differs from the arrival's" in ``afa_isched_check`` of B about
-700 cycles after its traffic starts, so no figure was taken.
+In every row links 0, 5, 10 and 15 of A are down and the data traffic is uniform with 200 to 9,216
+bytes at 800 Gb/s between the adapters of the system. At 256 adapters 0.9 of line rate is offered
+among the first 16, and 240 further peers exchange 200-byte packets with A and B at 1/2,400 of line
+rate each way, so that A and B keep status and credit state for every peer. At 64 adapters A's 20
+working links also carry 0.666 of their word slots as data words, so they are busy in 88 percent of
+cycles while A delivers 566 Gb/s.
+
+The 256-adapter figure was taken while A and B delivered only 209 and 202 Gb/s, with XOFF on half
+of their link cycles and 0.26 cells a cycle released. Before the receive path was last changed the
+same case delivered 234 and 236 Gb/s with XOFF on 4 percent of link cycles, while the peers' VOQs
+toward A and B waited for credit. Each of the 240 low-rate flows needs 4 credit units for a
+200-byte packet, but every grant spends one of the port's earned credits, and together they took
+nearly all of them. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
+4,269-cycle window, same earlier receive path) A delivered 621 Gb/s and control cells took 0.048
+of the sent and 0.055 of the received link words.
