@@ -84,12 +84,17 @@ version of the full-size environment of `make perf` also runs in `make test`
 
 | Figure | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
-| Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes) | `make test` (top `latency`, mesh `latency`) |
-| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 32 cycles (Clos, 600 bytes), 24 to 30 cycles (mesh, 64 to 1,500 bytes), 46 cycles for a 36-cell packet | `make test` (top `latency`, mesh `latency`, `ebuf` unit `latency_and_throughput`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic | at least 99 percent at 800 Gb/s | 100 percent at 0.2 to 0.4 of the reduced build's line rate | `make test` (top `random_*`) |
-| One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle while at most eight complete packets wait | `make test` (`isched` unit `one_voq_line_rate`) |
-| Link exclusion after a link-down indication | within 32 cycles | the cycle after the link reports it | `make test` (`spray` unit `test_slots_and_link_loss`) |
-| Credit protocol model checking | no violation | 4 runs pass, 1.1 to 1.7 million states each | `make model` |
+| Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`) |
+| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells (`ebuf` unit), 29 to 30 cycles at 9,216 bytes and 29 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a long packet that completes while three other long packets are open | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 650 to 681 Gb/s out of each adapter with mixed and 9,216-byte packets at 800 Gb/s offered, 519 to 559 Gb/s with 200-byte packets at the interface's 680 Gb/s, over 20,267-cycle windows | `make perf` |
+| The same with four failed links | at least 99 percent | spread over planes: as with 24 links; all four in one plane: 51 to 521 Gb/s into the adapter that lost them | `make perf` |
+| One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
+| Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
+| Link exclusion after a link-down indication | within 32 cycles | 0 to 3 cycles from the indication to the last cell started on the link | `make test` (top `link_fault_*`, `multicast_pinned_link`) |
+| Stream resume after a link failure | gap timeout plus 1 us | at most 718 cycles against 1,025, counted from the later of the failure and the stream's next cell sent (gap timeout shortened to 600 cycles) | `make test` (top `link_fault_*`) |
+| Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 2,048 bytes for a lost or corrupted status, 0 for a lost or corrupted credit, against 8,269 bytes | `make test` (top `control_loss`) |
+| Control share of link words, four links down | reported | 0.11 at 16 adapters, 0.22 at 64, 0.24 at 256 | `make perf` (`control-*`) |
+| Credit protocol model checking | no violation | 15 runs pass in 5 min 43 s, 11 counter-variants fail as they must | `make model` |
 
 ## Known issues
 
@@ -97,45 +102,59 @@ Each line is a test that fails, a target that is missed or a feature not yet bui
 reason. A test that fails here is marked as an expected failure in pytest with the same reason, so
 it runs in every CI pass without failing it.
 
-- **Egress latency of long packets:** every packet is checked whole before its first beat, so a
-  36-cell packet takes 46 cycles from the release of its last cell to its first beat, against the
-  40-cycle target. Packets of up to about 1,500 bytes meet it.
-- **Throughput at 800 Gb/s:** not measured. The top-level random tests run at 0.2 to 0.4 of the
-  reduced build's line rate for 6,000 to 12,000 cycles, because the Python fabric model runs at
-  about 500 cycles a second. There is no run with 4 links failed and none at 256 adapters.
-- **Deep VOQ backlogs:** `afa_isched` keeps the lengths of the next eight complete packets of a VOQ.
-  Behind a deeper backlog each packet start waits about eight cycles for the ingress buffer's head
-  announcement, so a single stream of small packets (permutation traffic) is expected to fall short
-  of one cell a cycle. This is reasoned from the unit test `backlog_deeper_than_length_list`, not
-  measured at the top.
-- **Flush race:** a cell enqueued after a `DEQ_FLUSH` leaves `afa_isched` but before `afa_ibuf` runs
-  it is freed without being counted in Q.
-- **Multicast:** one multicast packet at a time, started only after its head announcement. A full
-  multicast reassembly table in `afa_reorder`, and a group without an `MC_PORT` entry in
-  `afa_ebuf`, drop the packet without a counter.
-- **Idle credit of dormant flows:** idle credit left on flows that stop sending is never reclaimed,
-  so after enough traffic the idle-credit budget is used up and an empty VOQ no longer holds credit.
-  The 48-cycle ingress latency is then only met on a freshly started system.
-- **Timing:** `make synth` has timed `afa_ibuf`, `afa_spray`, `afa_link` and `afa_csr` at the slow
-  corner with positive slack. `afa_req` and `afa_reach` failed on one-cycle CRC-32 paths before the
-  CRC functions became XOR trees. The other units, the whole top and the full size are not yet
-  timed, and no unit is routed (`doc/implementation.rst`).
-- **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 25 run in CI. 24 are caught.
-  m08 (the port-full threshold compared with `>=` instead of `>`) survives and runs as an expected
-  failure, because no test counts a port's cells exactly at the threshold, and the specification
-  does not say whether cells in the output staging buffer count. Four are proved equivalent (m20
-  and m27 by Yosys equivalence passes, m21 and m26 by eqy) and one (m24) is waived on a written
-  argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
+- **Throughput at 800 Gb/s:** no `make perf` case reaches 99 percent. Every adapter accepts
+  800 Gb/s, but delivers 650 to 681 Gb/s with mixed and 9,216-byte packets, and 519 to 559 Gb/s
+  with 200-byte packets offered at 680 Gb/s. Most cells arrive out of order over paths of 20 to 60
+  cycles, and each held cell costs the reorder store its own lookup cycle besides a share of a
+  release scan, so the receive side carries about 0.8 cells a cycle where 0.92 is needed. The
+  release path needs a store port of its own. The short CI version (`dv/perf/test_perf.py`,
+  `test_throughput_short`) runs as an expected failure.
+- **Four failed links in one plane:** the adapter that lost them gets 51 to 521 Gb/s in
+  `make perf`, with gap timeouts, because the reachability rows say that a plane reaches a
+  destination but not over how many links, so every source still sends a quarter of its cells for
+  that destination into the two links left in that plane. Four failures spread over the planes
+  cost nothing beyond the shortfall above.
+- **256 adapters:** about 205 Gb/s out of each RTL adapter in `control-256-spread`. The receive
+  limit above and 240 low-rate flows that each take a whole credit for a 200-byte packet both bear
+  on it, and they were not separated.
+- **Egress latency with open long packets:** a long packet that completes while three other long
+  packets are still receiving cells takes 46 cycles from its last cell to its first beat, against
+  40, because the three early staging slots are taken (`ebuf` unit `latency_with_active_slots`,
+  expected failure). Every other measured case takes 10 to 30 cycles.
+- **Credit resends in loss-free operation:** a status that crosses credits in flight makes the
+  egress resend (top `no_resend_within_refresh` at 150 cycles each way, expected failure), because
+  a credit counts as sent when it is granted and its cell can leave the egress several hundred
+  cycles later. With 1 us of fabric delay each way the resend rule itself resends about once per
+  credit, because a status round trip then exceeds the 1.5 refresh periods after which a credit
+  counts as lost (top `no_resend_at_one_microsecond`, expected failure, review row O5).
+- **Multicast:** a link held in XOFF holds back the rest of its class once 32 cells wait for it.
+  The multicast rate is measured in the `isched` unit only, not at the top. A flow whose link is
+  lost starts on its new link only after `SKEW_HOLD` (850 cycles by default).
+- **Aged-out destinations:** packets that arrive for a destination after its VOQs aged out are
+  admitted and then flushed, not dropped at admission (top `flush_with_arrivals` checks only that
+  Q equals E and that every buffer returns).
+- **Reduced-build defaults:** the default `IDLE_BUDGET` (4,608 units) exceeds the reduced build's
+  512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
+  period's request at the reduced link rate. The top-level tests that depend on them set both.
+TIMING_LINE
+- **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 25 run in CI and all 25 are
+  caught. Four are proved equivalent (m20 and m27 by Yosys equivalence passes, m21 and m26 by eqy)
+  and one (m24) is waived on a written argument that its condition cannot occur. The reasons are in
+  `dv/mutants/test_mutants.py`.
 - **Coverage and formal proofs:** not yet in CI.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped, and the 3-bit purge tag can repeat after eight peer resets within one purge walk.
-- **Credit scheduler approximations:** the idle budget is checked against a sum about six cycles
-  old, and a lost credit can be resent up to one refresh period later than the rule allows.
-- **Review findings without a test:** the rows of `doc/design_review.rst` marked not yet written.
-- **CI time:** `make lint test elab` takes about 20 minutes on 8 cores, against an aim of ten,
-  because every top-level and mutant build is a separate Verilator compile.
+- **Specification gaps:** `doc/interface.rst` does not yet say what an age-out flush does to C,
+  what happens to packets in flight when `CONTROL.enable` is cleared, what the class count changes
+  and what happens to a packet whose class is at or above it, which plane counts are allowed, and
+  whether `ACTIVE_LINKS` acts on the receive side. The top-level mode tests drain traffic before
+  they clear `CONTROL.enable`, offer only classes below the class count and use plane counts 1, 2
+  and 4.
+- **Oversized file:** `rtl/afa_isched_slots.sv` holds about 850 lines of logic, past the 600 at
+  which a module is split.
+- **CI time:** `make lint test elab` takes about 14 minutes on 8 cores, against an aim of ten.
 
 ## Layout
 
