@@ -136,7 +136,10 @@ it runs in every CI pass without failing it.
 - **Reduced-build defaults:** the default `IDLE_BUDGET` (4,608 units) exceeds the reduced build's
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
-TIMING_LINE
+- **Timing:** at full size, `afa_pkt_in`, `afa_ibuf` and `afa_req` meet 2,353 ps at the slow
+  corner before placement, with high-fanout nets buffered (`make synth AFA_SIZE=FULL`). The
+  full-size `afa_isched` did not finish technology mapping in over an hour, and the other units and
+  the whole top are not yet timed at full size. No unit is routed (`doc/implementation.rst`).
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 25 run in CI and all 25 are
   caught. Four are proved equivalent (m20 and m27 by Yosys equivalence passes, m21 and m26 by eqy)
   and one (m24) is waived on a written argument that its condition cannot occur. The reasons are in
