@@ -44,27 +44,38 @@ model:
 AFA_SIZE ?= SMALL
 export AFA_SIZE
 FLOW_JOBS ?= 4
-FLOW_SIZE = $(shell echo $(AFA_SIZE) | tr A-Z a-z)
 AFA_UNITS = pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr
-SYNTH_UNITS ?= $(if $(AFA_UNIT),$(AFA_UNIT),$(AFA_UNITS))
+SYNTH_UNITS ?= $(if $(AFA_UNIT),$(AFA_UNIT),$(AFA_UNITS) top)
 PNR_UNITS ?= $(AFA_UNITS)
 SYN_WORK ?= $(CURDIR)/build/syn
 PNR_WORK ?= $(CURDIR)/build/syn_pnr
 FLOW = nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(FLOW_JOBS)
 
+# Synthesize units at full size and the top at the reduced size, unless AFA_SIZE is given
+ifeq ($(origin AFA_SIZE),file)
+SYNTH_UNIT_SIZE = FULL
+SYNTH_TOP_SIZE = SMALL
+else
+SYNTH_UNIT_SIZE = $(AFA_SIZE)
+SYNTH_TOP_SIZE = $(AFA_SIZE)
+endif
+
 .PHONY: pnr
 
-# Synthesize unit by unit (or SYNTH_UNITS=top) and time each netlist at the slow corner
+# Synthesize unit by unit, then the top, and time each netlist at the slow corner
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@for unit in $(SYNTH_UNITS); do \
-	  echo "synth: afa_$$unit, reports in $(SYN_WORK)/reports/asap7/afa_$${unit}_$(FLOW_SIZE)"; \
-	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit synth || exit 1; \
-	  echo "synth: timing afa_$$unit"; \
-	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit RUN_LOG_NAME_STEM=timing_synth \
+	  size=$(SYNTH_UNIT_SIZE); \
+	  if [ $$unit = top ]; then size=$(SYNTH_TOP_SIZE); fi; \
+	  design=afa_$${unit}_$${size,,}; \
+	  echo "synth: $$design, reports in $(SYN_WORK)/reports/asap7/$$design"; \
+	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size synth || exit 1; \
+	  echo "synth: timing $$design"; \
+	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size RUN_LOG_NAME_STEM=timing_synth \
 	    RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl run > /dev/null || exit 1; \
-	  cat $(SYN_WORK)/reports/asap7/afa_$${unit}_$(FLOW_SIZE)/base/timing_synth_summary.txt; \
+	  cat $(SYN_WORK)/reports/asap7/$$design/base/timing_synth_summary.txt; \
 	done
 
 # Place and route unit by unit to the final report (outside CI, hours)

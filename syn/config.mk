@@ -28,6 +28,16 @@ export SYNTH_ARGS = -noabc -nofsm
 # of afa_pkt_in_crc into a ROM, which is then mapped to logic. Every RAM goes through the wrappers.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
+# Synthesize the whole top hierarchically. Flattened, the reduced top was still in ABC after
+# 40 minutes. Keeping every module above the size below gives ABC one unit at a time. The first,
+# unflattened pass of this mode has no -nofsm, so syn/no_fsm.tcl marks every wire to keep FSM
+# extraction off there too.
+ifeq ($(AFA_ALONE),)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 20000
+export SYNTH_CANONICALIZE_TCL = $(AFA_ROOT)/syn/no_fsm.tcl
+endif
+
 # A unit alone keeps its interface ports, which slang flattens into ports named like qevt.valid
 export SYNTH_SLANG_ARGS = $(if $(AFA_ALONE),--allow-toplevel-iface-ports)
 

@@ -18,9 +18,10 @@ if { [lsearch -exact $units $design_unit] < 0 } {
 # with no buffer tree, so their delay says nothing about the RTL.
 set_false_path -from [get_ports -quiet {rst_n presetn}]
 
-# Name the unit that owns a pin or port
+# Name the unit that owns a pin or port. A hierarchical netlist separates kept modules with a
+# slash and flattened ones with a dot, so both read as a dot here.
 proc unit_of { name } {
-  set name [string map {\\ {}} $name]
+  set name [string map {\\ {} / .} $name]
   if { [regexp {^g_link\[[0-9]+\]\.g_used\.u_link\.} $name] } {
     return link
   }
