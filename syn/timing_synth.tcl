@@ -3,6 +3,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
+# Buffer the nets of high fanout as layout will. ABC leaves nets such as a macro address that
+# drives hundreds of pins on one gate, and their slew alone costs up to 10 ns. Wires are not
+# modelled before placement.
+puts "timing: buffering"
+repair_design -pre_placement
+
 set corner WC
 set report_dir $::env(REPORTS_DIR)
 set units {pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr}
