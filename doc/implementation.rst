@@ -26,6 +26,9 @@ Flow configuration
      - ``SYNTH_HDL_FRONTEND = slang``, sources from ``rtl/afa_top.f``
    * - Synthesis options
      - ``SYNTH_ARGS = -noabc -nofsm``, empty ``ADDER_MAP_FILE``, ``SYNTH_MEMORY_MAX_BITS = 16384``
+   * - Hierarchy
+     - flat for a unit alone, ``SYNTH_HIERARCHICAL = 1`` with ``SYNTH_MINIMUM_KEEP_SIZE = 20000``
+       for the whole top
    * - Memory macros
      - ``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_256x32`` and ``fakeregfile_128x64``
        in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, ``GDS_ALLOW_EMPTY = fake.*``
@@ -36,14 +39,26 @@ Flow configuration
        ``MACRO_PLACE_HALO = 2 2``
 
 The RAM wrappers in ``rtl/lib`` map every array above 4,096 bits onto the four macros when
-``SYNTHESIS`` is defined, so the flow meets no larger array. Two settings differ from the ORFS
-defaults:
+``SYNTHESIS`` is defined, so the flow meets no larger array. They also map an array of at least
+64 words and 1,024 bits, because a 128 x 64 register file (281 um2) is then far smaller than the
+flops, write enables and read mux of the same array. At full size this moves the 16 timer lanes of
+``afa_reorder`` (128 x 23 bits each) into register files, and at the reduced size most of the queue
+tables. Smaller arrays stay in flops. Simulation always uses the behavioural model.
+
+Three settings differ from the ORFS defaults:
 
 - FSM extraction is skipped (``-nofsm``). On the flattened reduced top it ran for over 30 minutes
-  without finishing. The state machines keep the encoding written in the RTL.
+  without finishing. The state machines keep the encoding written in the RTL. The first pass of a
+  hierarchical synthesis does not take ``SYNTH_ARGS``, so ``syn/no_fsm.tcl`` marks every wire
+  ``fsm_encoding = "none"`` for the top instead.
 - The memory limit is raised to 16,384 bits because Yosys turns the constant shift table of
   ``afa_pkt_in_crc`` (16 entries of 1,024 bits) into a ROM, which is then mapped to logic. Real RAMs
   still go through the wrappers.
+- The whole top is synthesized hierarchically. Flattened, the reduced top was still in ABC after
+  40 minutes. With ``SYNTH_HIERARCHICAL`` Yosys keeps every module estimated above 20,000 NAND2
+  equivalents as its own module (each unit and the larger blocks inside it), so ABC maps one module
+  at a time, and smaller modules are flattened into their parent. No optimization crosses a kept
+  boundary.
 
 A unit built alone keeps its SystemVerilog interface ports. The flow passes
 ``--allow-toplevel-iface-ports`` to slang, which flattens them into ports named like
@@ -79,21 +94,20 @@ needs a timing check.
 Synthesis and timing
 --------------------
 
-``make synth`` runs the ORFS synthesis step on each unit at the reduced size, then times each
-netlist at the slow corner (``WC``) with OpenSTA inside OpenROAD (``syn/timing_synth.tcl``). The
-reduced top did not finish synthesis within 40 minutes on a shared machine (it was still in ABC),
-so the units are built one at a time by default. You choose what is built with ``SYNTH_UNITS``
-(``AFA_UNIT`` for one unit), and ``SYNTH_UNITS=top`` builds the whole top:
+``make synth`` runs the ORFS synthesis step on each of the twelve units at full size, then on the
+whole top at the reduced size, and times each netlist at the slow corner (``WC``) with OpenSTA
+inside OpenROAD (``syn/timing_synth.tcl``). ``AFA_SIZE`` sets one size for every run, and
+``SYNTH_UNITS`` (or ``AFA_UNIT`` for one unit) chooses what is built:
 
 ::
 
-   make synth                         # all twelve units, one after the other
-   make synth AFA_UNIT=req            # one unit
-   make synth SYNTH_UNITS=top         # the reduced top
-   make synth SYNTH_UNITS=top AFA_SIZE=FULL
+   make synth                                  # units at full size, then the reduced top
+   make synth AFA_UNIT=reorder                 # one unit at full size
+   make synth SYNTH_UNITS=top                  # the reduced top
+   make synth SYNTH_UNITS="link top" AFA_SIZE=SMALL
 
 The runs use ``nice -n 10`` and at most four threads (``FLOW_JOBS``). Each design gets its own
-folders under ``build/syn``, named ``afa_<unit>_small`` (``afa_top_small`` for the top):
+folders under ``build/syn`` (``SYN_WORK``), named ``afa_<unit>_full`` or ``afa_top_small``:
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +118,7 @@ folders under ``build/syn``, named ``afa_<unit>_small`` (``afa_top_small`` for t
    * - ``results/asap7/<design>/base/1_2_yosys.v``
      - the netlist
    * - ``reports/asap7/<design>/base/synth_stat.txt``
-     - cell count and area
+     - cell count and area, per kept module for the top
    * - ``reports/asap7/<design>/base/timing_synth_summary.txt``
      - failing endpoints and worst slack per unit, printed at the end of each run
    * - ``reports/asap7/<design>/base/timing_synth_<unit>.txt``
@@ -112,12 +126,16 @@ folders under ``build/syn``, named ``afa_<unit>_small`` (``afa_top_small`` for t
    * - ``logs/asap7/<design>/base/``
      - the Yosys and OpenROAD logs
 
-The timing script sorts every endpoint into a unit by its hierarchical name (``u_ibuf.``,
-``g_link[n].g_used.u_link.`` and so on), and a top-level output by its startpoint. In a unit built
-alone every path belongs to that unit. Before placement the reset nets drive every flop with no
-buffer tree, so the script leaves out the paths that start at ``rst_n`` and ``presetn``. No other
-path is removed. Nets of high fanout are also unbuffered at this point, so expect a path through
-such a net to improve in placement.
+Before timing, the script buffers the netlist with ``repair_design -pre_placement``. ABC leaves
+nets such as a macro address that drives several hundred pins on one gate, and unbuffered these
+showed up to -11 ns of slew alone. No wire delay is modelled before placement, so a path between
+macros that lie far apart will lose more in layout. The reset nets likewise drive every flop with
+no buffer tree, so the script leaves out the paths that start at ``rst_n`` and ``presetn``. No
+other path is removed.
+
+The script sorts every endpoint into a unit by its hierarchical name (``u_ibuf.``,
+``g_link[n].g_used.u_link.`` and so on, with ``/`` read as ``.`` in a hierarchical netlist), and a
+top-level output by its startpoint. In a unit built alone every path belongs to that unit.
 
 Note that a unit built alone sees its inputs 20% of the period after the clock edge. Inside the
 top, most of those inputs (``cfg`` in particular) come straight from a flop of another unit, so a

@@ -16,10 +16,10 @@ module afa_ram_1r1w #(
 
 `ifdef SYNTHESIS
   // Arrays above the flow's memory limit go to macros. So do arrays of at least 64 words and
-  // 2,048 bits, because a macro then takes far less area than the flops and their read mux.
+  // 1,024 bits, because a macro then takes far less area than the flops and their read mux.
   localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam int unsigned SMALL_MACRO_DEPTH = 64;
-  localparam int unsigned SMALL_MACRO_BITS = 2048;
+  localparam int unsigned SMALL_MACRO_BITS = 1024;
   localparam bit USE_MACRO = ((DEPTH * WIDTH) > MACRO_MIN_BITS)
       || ((DEPTH >= SMALL_MACRO_DEPTH) && ((DEPTH * WIDTH) >= SMALL_MACRO_BITS));
 `else
