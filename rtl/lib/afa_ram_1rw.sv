@@ -26,11 +26,13 @@ module afa_ram_1rw #(
 `endif
 
   if (USE_MACRO) begin : g_macro
-    // Pick the macro shape that wastes least for this aspect ratio
+    // Pick the macro shape that wastes least for this aspect ratio. A wide array whose depth is a
+    // multiple of 2,048 also goes on 2048 x 39 tiles, which store as many bits per area as
+    // 256 x 256 and leave an eighth of the macro rows for the read mux to select from.
     localparam bit WIDE = WIDTH > 64;
-    localparam bit DEEP = !WIDE && DEPTH >= 2048;
+    localparam bit DEEP = (DEPTH >= 2048) && (!WIDE || ((DEPTH % 2048) == 0));
     localparam int unsigned MACRO_DEPTH = DEEP ? 2048 : 256;
-    localparam int unsigned MACRO_WIDTH = WIDE ? 256 : (DEEP ? 39 : 32);
+    localparam int unsigned MACRO_WIDTH = DEEP ? 39 : (WIDE ? 256 : 32);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -65,7 +67,7 @@ module afa_ram_1rw #(
 
         assign select = enable && (row == ROW_W'(r));
 
-        if (WIDE) begin : g_256x256
+        if (WIDE && !DEEP) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (select),
