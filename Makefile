@@ -61,7 +61,7 @@ SYNTH_UNIT_SIZE = $(AFA_SIZE)
 SYNTH_TOP_SIZE = $(AFA_SIZE)
 endif
 
-.PHONY: pnr
+.PHONY: pnr synth-stat
 
 # Synthesize unit by unit, then the top, and time each netlist at the slow corner
 synth:
@@ -77,6 +77,13 @@ synth:
 	    RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl run > /dev/null || exit 1; \
 	  cat $(SYN_WORK)/reports/asap7/$$design/base/timing_synth_summary.txt; \
 	done
+
+# Count gates per module before mapping, a quick look at where the cells of a unit go
+synth-stat: | build
+	@test -n "$$FLOW_HOME" || { echo "synth-stat: FLOW_HOME is not set"; exit 1; }
+	@unit=$(if $(AFA_UNIT),$(AFA_UNIT),top); \
+	  out=build/stat_afa_$${unit}_$(shell echo $(AFA_SIZE) | tr A-Z a-z).txt; \
+	  AFA_UNIT=$$unit STAT_FILE=$$out yosys -q -c syn/stat.tcl
 
 # Place and route unit by unit to the final report (outside CI, hours)
 pnr:
