@@ -164,9 +164,70 @@ The final timing at both corners, the routing and the DRC counts are in
 Results
 -------
 
-Each row is one unit at the reduced size, synthesized with the configuration above and timed at
-the WC corner before placement, with inputs 20% into the period. Cells and area include the memory
-macros. The time is the wall time of the two Yosys steps on a shared machine at ``nice -n 10``.
+Full-size units
+~~~~~~~~~~~~~~~
+
+Each row is one unit at full size, synthesized with ``make synth AFA_SIZE=FULL`` at the revision
+before the wrapper changes described above, with the flow configuration above otherwise, and timed
+at the WC corner before placement with inputs 20% into the period. The unbuffered slack is the one
+that run printed. The buffered slack and failing endpoints come from the present
+``syn/timing_synth.tcl`` (``repair_design -pre_placement`` first) run on the same netlist. Cells
+and area include the memory macros. The time is the wall time of the two Yosys steps on a shared
+machine at ``nice -n 10``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 11 12 20 11 11 11 10
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack, unbuffered (ps)
+     - Slack, buffered (ps)
+     - Failing endpoints
+     - Yosys (min)
+   * - ``afa_pkt_in``
+     - 87,606
+     - 19,638
+     - 2 fakeram7_256x256
+     - 781
+     - 840
+     - 0
+     - 2.4
+   * - ``afa_ibuf``
+     - 406,518
+     - 2,028,524
+     - 640 fakeram7_256x256, 835 fakeregfile_128x64
+     - -11,238
+     - 637
+     - 0
+     - 17.2
+   * - ``afa_req``
+     - 111,803
+     - 23,079
+     - 32 fakeregfile_128x64
+     - 414
+     - 592
+     - 0
+     - 6.5
+
+Before buffering, 21,466 endpoints of ``afa_ibuf`` failed, all behind nets that drive the
+address, data or select pins of hundreds of macros from one gate (fanout 320, -11,238 ps). With
+the buffer trees in place its worst path runs from the registered macro row of a data bank through
+the 32-way read mux into the SECDED decoder (+637 ps). The worst paths of ``afa_pkt_in`` (+840 ps)
+and ``afa_req`` (+592 ps) are counter updates. ``afa_req`` meets timing at full size with the
+XOR-tree CRC-32, so its earlier failure at the reduced size is gone.
+
+Reduced-size units
+~~~~~~~~~~~~~~~~~~
+
+These rows were measured at the reduced size before this revision, by
+``make synth AFA_UNIT=<unit>`` with the flow configuration of that time: the RAM wrappers then kept
+every array of up to 4,096 bits in flops, and nets were not buffered before timing. ``afa_req`` and
+``afa_reach`` were measured before their CRC functions became XOR trees, by the ORFS ``synth`` and
+``run`` targets with the same configuration and timing script (``AFA_UNIT=req``, and for
+``afa_reach`` the synthesis step of ``make pnr``).
 
 .. list-table::
    :header-rows: 1
@@ -215,29 +276,79 @@ macros. The time is the wall time of the two Yosys steps on a shared machine at 
      - 0
      - 0.6
 
-``afa_csr``, ``afa_spray``, ``afa_link`` and ``afa_ibuf`` were measured by
-``make synth AFA_UNIT=<unit>``. ``afa_req`` and ``afa_reach`` were measured before the target took
-its present form, by the ORFS ``synth`` and ``run`` targets with the same configuration and timing
-script (``AFA_UNIT=req``, and for ``afa_reach`` the synthesis step of ``make pnr``).
+The two failing units failed on a CRC-32 computed in one cycle (``stage2_crc`` in
+``afa_req_build`` and ``beacon_crc`` in ``afa_reach``), when ``afa_pkg::crc32_update`` was still a
+bit-serial loop that mapped to a chain of XOR cells. At full size ``afa_req`` now meets timing
+with the XOR-tree function (table above).
 
-Every failing path found so far is a CRC-32 computed in one cycle: ``stage2_crc`` in
-``afa_req_build`` (256 bits a cycle, a chain of about 67 XOR cells) and ``beacon_crc`` in
-``afa_reach`` (128 bits behind a decoder and a word multiplexer). ``afa_pkg::crc32_update`` was then a
-bit-serial loop and mapped to a chain rather than a tree. It has since been rewritten as XOR trees,
-and these two units have not been timed again. Both paths start at ``cfg``. The
-``afa_reach`` path fails only with the 471 ps port budget, and from the ``afa_csr`` flop inside the
-top it has about +100 ps.
+Where the cells go
+~~~~~~~~~~~~~~~~~~
+
+A flattened netlist does not show which module its cells come from. ``make synth-stat`` maps a unit
+(``AFA_UNIT``) or the top to simple gates with every module kept and no ABC, in seconds, and lists
+the largest modules. Its gate counts are not mapped cells, but their proportions hold. The figures
+below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Unit
+     - Gates
+     - Where they go
+   * - ``afa_ibuf``
+     - 82,512
+     - The two data banks, 8,192 rows each, now sit on 2048 x 39 macros with a 4-way read mux
+       (7,614 gates a bank). On 256 x 256 macros the 32-way read mux took 76,340 gates a bank and
+       the unit 219,964, which is why the full-size run below shows 406,518 cells. The unit keeps
+       no table in flops. Its largest registers are the two 2,048-bit cell stages of enqueue and
+       dequeue. At the reduced size the queue tables (136 x 15 bits) now go to register files, and
+       the unit falls from 114,633 to 42,449 gates.
+   * - ``afa_link``
+     - 28,785
+     - 22,221 in the transmitter, which holds four cells of 2,048 bits (``TX_SLOTS``) and the cell
+       being sent in flops. The slots are written a whole cell at a time and read a word at a
+       time, and no macro is four words deep, so a RAM would need 32 register files per link.
+       These stay in flops.
+   * - ``afa_rxarb``
+     - 161,312
+     - 148,935 in the two crossbars that select one data cell (2,176 bits) and one control cell
+       (672 bits) from 25 sources each cycle. This is the job of the unit.
+   * - ``afa_reorder``
+     - 148,008
+     - 84,192 in the descriptor store, which registers the rows of all eight bank halves for its
+       write-back merge, and 23,372 in the decision logic. The 16 timer lanes (128 x 23 bits each)
+       were 47,476 flops and are now register files.
+   * - ``afa_spray``
+     - 89,838
+     - 37,783 in the pick logic with its per-destination state for 256 destinations, and 20,284 in
+       the loopback lane, which like a link holds four cells in flops.
+   * - ``afa_pkt_in``
+     - 71,775
+     - 27,288 in segmentation and 27,002 in the payload CRC-32 stage, which folds 2,048 bits a cycle.
+
+
+
+Whole top
+~~~~~~~~~
+
+The whole top has not yet been synthesized in any form. The flattened reduced top was stopped after
+40 minutes in ABC, before this revision. The hierarchical configuration above replaces it, and
+``make synth SYNTH_UNITS=top`` has only been run as far as reading the design
+(``1_1_yosys_canonicalize``, 18 s), which showed the FSM marking in effect. Before mapping, the
+reduced units add up to about 930,000 gates with this revision's wrappers (``make synth-stat
+AFA_SIZE=SMALL`` per unit), 231,000 of them in the eight links and 145,000 in ``afa_reorder``.
 
 What was not run
 ----------------
 
-- Synthesis of the whole reduced top. It was stopped after 40 minutes, in ABC.
-- Synthesis of the full-size build, at the top or per unit.
-- Synthesis and timing of ``afa_pkt_in``, ``afa_isched``, ``afa_rxarb``, ``afa_reorder``,
-  ``afa_ebuf`` and ``afa_esched``. The runs of ``afa_rxarb`` and ``afa_ebuf`` had started and not
-  finished when this table was written, and the others had not started.
+- Synthesis of the whole top, at either size.
+- Full-size synthesis of ``afa_spray``, ``afa_link``, ``afa_rxarb``, ``afa_reach``, ``afa_reorder``,
+  ``afa_ebuf``, ``afa_esched`` and ``afa_csr``, and the timing of ``afa_isched``. The run that
+  measured the table above took @@ISCHED@@ for ``afa_isched`` and had not reached the others.
+- Synthesis of any unit with the wrapper changes of this revision (macros from 1,024 bits and
+  64 words, 2048 x 39 tiles for deep wide arrays). Their effect above is measured before mapping
+  only.
 - Timing at the BC corner and hold checks. The synthesis report covers setup at WC only.
-- ``make pnr`` was started for ``afa_reach``, ``afa_link`` and ``afa_rxarb`` on a copy of the
-  repository. ``afa_reach`` had reached detailed placement when this was written, so there is no
-  routed result, DRC count or post-route slack yet.
-- The simulation of a synthesized netlist in Icarus.
+- ``make pnr`` to a routed result, and the simulation of a synthesized netlist in Icarus.
+
