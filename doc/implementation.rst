@@ -227,7 +227,7 @@ These rows were measured at the reduced size before this revision, by
 every array of up to 4,096 bits in flops, and nets were not buffered before timing. ``afa_req`` and
 ``afa_reach`` were measured before their CRC functions became XOR trees, by the ORFS ``synth`` and
 ``run`` targets with the same configuration and timing script (``AFA_UNIT=req``, and for
-``afa_reach`` the synthesis step of ``make pnr``).
+``afa_reach`` the synthesis step of ``make pnr``). Their memory macros were not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -333,9 +333,9 @@ Whole top
 ~~~~~~~~~
 
 The whole top has not yet been synthesized in any form. The flattened reduced top was stopped after
-40 minutes in ABC, before this revision. The hierarchical configuration above replaces it, and
-``make synth SYNTH_UNITS=top`` has only been run as far as reading the design
-(``1_1_yosys_canonicalize``, 18 s), which showed the FSM marking in effect. Before mapping, the
+40 minutes in ABC, before this revision. The hierarchical configuration above replaces it. With it, only the
+first ORFS step of the top (``do-yosys-canonicalize``, 18 s) has been run, which reads the design
+and showed the FSM marking on 57,404 wires. Before mapping, the
 reduced units add up to about 930,000 gates with this revision's wrappers (``make synth-stat
 AFA_SIZE=SMALL`` per unit), 231,000 of them in the eight links and 145,000 in ``afa_reorder``.
 
