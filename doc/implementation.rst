@@ -43,7 +43,10 @@ The RAM wrappers in ``rtl/lib`` map every array above 4,096 bits onto the four m
 64 words and 1,024 bits, because a 128 x 64 register file (281 um2) is then far smaller than the
 flops, write enables and read mux of the same array. At full size this moves the 16 timer lanes of
 ``afa_reorder`` (128 x 23 bits each) into register files, and at the reduced size most of the queue
-tables. Smaller arrays stay in flops. Simulation always uses the behavioural model.
+tables. Smaller arrays stay in flops. A single-port array whose depth is a multiple of 2,048 goes
+on 2048 x 39 tiles even when it is wide, because they store as many bits per area as 256 x 256 and
+leave the read mux an eighth of the macro rows to select from. Simulation always uses the
+behavioural model.
 
 Three settings differ from the ORFS defaults:
 
