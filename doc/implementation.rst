@@ -347,8 +347,9 @@ What was not run
 
 - Synthesis of the whole top, at either size.
 - Full-size synthesis of ``afa_spray``, ``afa_link``, ``afa_rxarb``, ``afa_reach``, ``afa_reorder``,
-  ``afa_ebuf``, ``afa_esched`` and ``afa_csr``, and the timing of ``afa_isched``. The run that
-  measured the table above took @@ISCHED@@ for ``afa_isched`` and had not reached the others.
+  ``afa_ebuf``, ``afa_esched`` and ``afa_csr``, and the timing of ``afa_isched``. In the run that
+  measured the table above, ``afa_isched`` spent 13 minutes in Yosys before ABC and was still in
+  ABC 100 minutes later, so the run had not reached the units after it.
 - Synthesis of any unit with the wrapper changes of this revision (macros from 1,024 bits and
   64 words, 2048 x 39 tiles for deep wide arrays). Their effect above is measured before mapping
   only.
