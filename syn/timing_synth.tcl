@@ -3,6 +3,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
 
+# Buffer the nets of high fanout as layout will. ABC leaves nets such as a macro address that
+# drives hundreds of pins on one gate, and their slew alone costs up to 10 ns. Wires are not
+# modelled before placement.
+puts "timing: buffering"
+repair_design -pre_placement
+
 set corner WC
 set report_dir $::env(REPORTS_DIR)
 set units {pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr}
@@ -18,9 +24,10 @@ if { [lsearch -exact $units $design_unit] < 0 } {
 # with no buffer tree, so their delay says nothing about the RTL.
 set_false_path -from [get_ports -quiet {rst_n presetn}]
 
-# Name the unit that owns a pin or port
+# Name the unit that owns a pin or port. A hierarchical netlist separates kept modules with a
+# slash and flattened ones with a dot, so both read as a dot here.
 proc unit_of { name } {
-  set name [string map {\\ {}} $name]
+  set name [string map {\\ {} / .} $name]
   if { [regexp {^g_link\[[0-9]+\]\.g_used\.u_link\.} $name] } {
     return link
   }

@@ -14,19 +14,25 @@ module afa_ram_1rw #(
 );
 
 `ifdef SYNTHESIS
-  // Arrays above the flow's memory limit go to macros
+  // Arrays above the flow's memory limit go to macros. So do arrays of at least 64 words and
+  // 1,024 bits, because a macro then takes far less area than the flops and their read mux.
   localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > MACRO_MIN_BITS;
+  localparam int unsigned SMALL_MACRO_DEPTH = 64;
+  localparam int unsigned SMALL_MACRO_BITS = 1024;
+  localparam bit USE_MACRO = ((DEPTH * WIDTH) > MACRO_MIN_BITS)
+      || ((DEPTH >= SMALL_MACRO_DEPTH) && ((DEPTH * WIDTH) >= SMALL_MACRO_BITS));
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
   if (USE_MACRO) begin : g_macro
-    // Pick the macro shape that wastes least for this aspect ratio
+    // Pick the macro shape that wastes least for this aspect ratio. A wide array whose depth is a
+    // multiple of 2,048 also goes on 2048 x 39 tiles, which store as many bits per area as
+    // 256 x 256 and leave an eighth of the macro rows for the read mux to select from.
     localparam bit WIDE = WIDTH > 64;
-    localparam bit DEEP = !WIDE && DEPTH >= 2048;
+    localparam bit DEEP = (DEPTH >= 2048) && (!WIDE || ((DEPTH % 2048) == 0));
     localparam int unsigned MACRO_DEPTH = DEEP ? 2048 : 256;
-    localparam int unsigned MACRO_WIDTH = WIDE ? 256 : (DEEP ? 39 : 32);
+    localparam int unsigned MACRO_WIDTH = DEEP ? 39 : (WIDE ? 256 : 32);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -61,7 +67,7 @@ module afa_ram_1rw #(
 
         assign select = enable && (row == ROW_W'(r));
 
-        if (WIDE) begin : g_256x256
+        if (WIDE && !DEEP) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (select),
