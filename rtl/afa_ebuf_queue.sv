@@ -27,16 +27,19 @@ module afa_ebuf_queue
   localparam int unsigned QUEUE_W = $clog2(QUEUES);
   localparam int unsigned ADDR_W = $clog2(SZ.ebufs);
 
-  // Queue state in flops
+  // Queue state in flops, the second packet kept beside the head
   logic [QUEUES-1:0] nonempty;
+  logic [QUEUES-1:0] plural;
   logic [QUEUES-1:0][EBUF_W-1:0] head;
+  logic [QUEUES-1:0][EBUF_W-1:0] second;
+  logic [QUEUES-1:0][EBUF_W-1:0] before_tail;
   logic [QUEUES-1:0][EBUF_W-1:0] tail;
   logic [PORTS-1:0][EBUF_W:0] port_cells;
 
   // Enqueue
   logic [QUEUE_W-1:0] enqueue_queue;
-  logic enqueue_link;
-  logic pop_last;
+  logic enqueue_same;
+  logic skip_write;
 
   // Arbiter
   logic [QUEUES-1:0] eligible;
@@ -52,9 +55,14 @@ module afa_ebuf_queue
   logic pick_valid;
   logic [QUEUE_W-1:0] pick_queue;
   logic next_valid;
-  logic next_last;
-  logic [QUEUE_W-1:0] next_queue;
-  logic [EBUF_W-1:0] following_head;
+  logic [PORT_INDEX_W-1:0] next_port;
+  logic [EBUF_W-1:0] pick_second;
+  logic pick_single;
+  logic pick_double;
+  logic pick_more;
+  logic fetch_valid;
+  logic [QUEUE_W-1:0] fetch_queue;
+  logic [EBUF_W-1:0] fetch_second;
   afa_ebuf_packet_t descriptor;
 
   function automatic logic [3:0] weight_of(input logic [31:0] weights, input int unsigned c);
@@ -79,27 +87,37 @@ module afa_ebuf_queue
       .wdata(enqueue)
   );
 
+  // Each packet links to the packet two places behind it. A pop reads the link of the head it
+  // takes, which is the second packet one cycle later, so one queue can pop every cycle without
+  // a path from the RAM output back to its read address.
   afa_ram_1r1w #(
       .DEPTH(SZ.ebufs),
       .WIDTH(EBUF_W)
   ) u_link (
       .clk  (clk),
-      .read (pick_valid),
+      .read (pick_valid && pick_more),
       .raddr(head[pick_queue][ADDR_W-1:0]),
-      .rdata(following_head),
-      .write(enqueue_valid && enqueue_link),
-      .waddr(tail[enqueue_queue][ADDR_W-1:0]),
+      .rdata(fetch_second),
+      .write(enqueue_valid && plural[enqueue_queue] && !skip_write),
+      .waddr(before_tail[enqueue_queue][ADDR_W-1:0]),
       .wdata(enqueue.head)
   );
 
-  assign pop_last = pick_valid && (head[pick_queue] == tail[pick_queue]);
-  assign enqueue_link = nonempty[enqueue_queue] && !(pop_last && pick_queue == enqueue_queue);
+  // Size of the popped queue, its second packet may still be on its way from the link RAM
+  assign pick_second = (fetch_valid && fetch_queue == pick_queue) ? fetch_second :
+      second[pick_queue];
+  assign pick_single = !plural[pick_queue];
+  assign pick_double = plural[pick_queue] && pick_second == tail[pick_queue];
+  assign pick_more = plural[pick_queue] && !pick_double;
+  assign enqueue_same = enqueue_valid && pick_valid && enqueue_queue == pick_queue;
 
-  // Exclude queues whose head is still being updated
+  // Skip the link of a head that leaves in the same cycle, the enqueued packet becomes second
+  assign skip_write = enqueue_same && pick_double;
+
+  // A queue in the pop stage can be picked again only when it holds another packet
   always_comb begin
     eligible = nonempty;
-    if (pick_valid) eligible[pick_queue] = 1'b0;
-    if (next_valid) eligible[next_queue] = 1'b0;
+    if (pick_valid) eligible[pick_queue] = plural[pick_queue];
   end
 
   // Pick a class per port by weight
@@ -140,11 +158,9 @@ module afa_ebuf_queue
       remaining     <= '0;
       pick_valid    <= 1'b0;
       next_valid    <= 1'b0;
-      next_last     <= 1'b0;
     end else begin
       pick_valid <= pick_fire;
       next_valid <= pick_valid;
-      next_last  <= pop_last;
       if (pick_fire) begin
         last_port <= pick_port;
         if (pick_class == current_class[pick_port] && remaining[pick_port] != '0) begin
@@ -159,24 +175,45 @@ module afa_ebuf_queue
 
   always_ff @(posedge clk) begin
     if (pick_fire) pick_queue <= QUEUE_W'({pick_port, pick_class});
-    next_queue <= pick_queue;
+    next_port <= pick_queue[QUEUE_W-1-:PORT_INDEX_W];
   end
 
-  // Update queue heads and tails
+  // Update queue flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nonempty <= '0;
+      nonempty    <= '0;
+      plural      <= '0;
+      fetch_valid <= 1'b0;
     end else begin
-      if (pop_last) nonempty[pick_queue] <= 1'b0;
-      if (enqueue_valid) nonempty[enqueue_queue] <= 1'b1;
+      fetch_valid <= pick_valid && pick_more;
+      if (enqueue_valid) begin
+        nonempty[enqueue_queue] <= 1'b1;
+        plural[enqueue_queue]   <= nonempty[enqueue_queue];
+      end
+      if (pick_valid) begin
+        if (pick_single && !enqueue_same) nonempty[pick_queue] <= 1'b0;
+        if (pick_single && enqueue_same) plural[pick_queue] <= 1'b0;
+        if (pick_double && !enqueue_same) plural[pick_queue] <= 1'b0;
+      end
     end
   end
 
+  // Update heads, second packets and tails
   always_ff @(posedge clk) begin
-    if (next_valid && !next_last) head[next_queue] <= following_head;
+    fetch_queue <= pick_queue;
+    if (fetch_valid && !(pick_valid && pick_queue == fetch_queue)) begin
+      second[fetch_queue] <= fetch_second;
+    end
     if (enqueue_valid) begin
       tail[enqueue_queue] <= enqueue.head;
-      if (!enqueue_link) head[enqueue_queue] <= enqueue.head;
+      before_tail[enqueue_queue] <= tail[enqueue_queue];
+      if (!nonempty[enqueue_queue]) head[enqueue_queue] <= enqueue.head;
+      else if (!plural[enqueue_queue]) second[enqueue_queue] <= enqueue.head;
+    end
+    if (pick_valid) begin
+      if (!pick_single) head[pick_queue] <= pick_second;
+      if (pick_single && enqueue_same) head[pick_queue] <= enqueue.head;
+      if (pick_double && enqueue_same) second[pick_queue] <= enqueue.head;
     end
   end
 
@@ -193,7 +230,7 @@ module afa_ebuf_queue
         port_cells[p] <= port_cells[p]
             + ((enqueue_valid && enqueue_queue[QUEUE_W-1-:PORT_INDEX_W] == PORT_INDEX_W'(p))
                ? (EBUF_W + 1)'(enqueue.cells) : '0)
-            - ((next_valid && next_queue[QUEUE_W-1-:PORT_INDEX_W] == PORT_INDEX_W'(p))
+            - ((next_valid && next_port == PORT_INDEX_W'(p))
                ? (EBUF_W + 1)'(descriptor.cells) : '0);
         port_full[p] <= port_cells[p] > port_threshold;
       end
