@@ -70,8 +70,9 @@ module afa_ebuf_read
   localparam int unsigned FLIGHT_W = $clog2(PACKETS_IN_FLIGHT + 1);
   localparam int unsigned ROWS_W = STAGE_W + 1;
 
-  // An early entry copies one cell of the open packet into the early rows. A marker entry
-  // commits the early packet in its place among the walked packets.
+  // An early entry copies one cell of the open packet into the early rows. A marker commits the
+  // early packet in its place among the walked packets, carried by a data entry that commits
+  // nothing or as an entry of its own.
   typedef struct packed {
     logic [EBUF_W-1:0] buffer;
     logic              last;
@@ -80,6 +81,8 @@ module afa_ebuf_read
     logic              early;
     logic              marker;
     logic [SLOT_W-1:0] slot;
+    logic              carry;
+    logic [SLOT_W-1:0] carry_slot;
   } address_t;
 
   // Queues between the stages
@@ -117,6 +120,13 @@ module afa_ebuf_read
   logic chain_pop;
   logic [CELLS_W-1:0] chain_cells;
   logic entry_free;
+  logic marker_defer;
+  logic marker_pending;
+  logic [SLOT_W-1:0] marker_slot;
+  logic entry_commits;
+  logic marker_carry;
+  logic marker_alone;
+  logic carry_commit;
 
   // Data read pipeline
   logic fetch_valid;
@@ -125,12 +135,16 @@ module afa_ebuf_read
   logic fetch_early;
   logic fetch_marker;
   logic [SLOT_W-1:0] fetch_slot;
+  logic fetch_carry;
+  logic [SLOT_W-1:0] fetch_carry_slot;
   logic check_valid;
   logic check_last;
   logic check_broken;
   logic check_early;
   logic check_marker;
   logic [SLOT_W-1:0] check_slot;
+  logic check_carry;
+  logic [SLOT_W-1:0] check_carry_slot;
   logic check_bad;
   logic [CODE_W-1:0] check_code;
   logic [ECC_WORDS-1:0] word_uncorrectable;
@@ -226,7 +240,8 @@ module afa_ebuf_read
   assign walk_normal = walk_any && !walk_early;
 
   // Commit an early packet straight away when no walked packet is ahead of it, and with a marker
-  // behind the walked packets otherwise. The direct commit spares the marker its read slot.
+  // behind the walked packets otherwise. The direct commit spares the marker its read slot, and
+  // so does a marker carried by the next data entry.
   assign direct_commit = walk_any && walk_early && copies_done && flight_count == '0;
 
   always_comb begin
@@ -238,6 +253,7 @@ module afa_ebuf_read
     walk_want = 1'b1;
     chain_cells = discard_head.cells;
     catchup_take = 1'b0;
+    marker_defer = 1'b0;
     address_in = '{
         buffer: ptr_next,
         last: 1'b0,
@@ -245,7 +261,9 @@ module afa_ebuf_read
         broken: 1'b0,
         early: walk_catchup,
         marker: 1'b0,
-        slot: walk_slot
+        slot: walk_slot,
+        carry: 1'b0,
+        carry_slot: '0
     };
     ptr_raddr = ptr_next;
 
@@ -260,19 +278,13 @@ module afa_ebuf_read
       address_in.data = 1'b0;
       address_in.early = 1'b0;
       ptr_raddr = discard_head.head;
-    end else if (walk_any && walk_early && commit_ready && flight_count != '0) begin
+    end else if (walk_any && walk_early && commit_ready && flight_count != '0 && !marker_pending)
+    begin
       walk_pop_chain = can_emit;
       flight_push = can_emit;
       marker_taken = can_emit;
-      address_in = '{
-          buffer: walk_head.head,
-          last: 1'b1,
-          data: 1'b1,
-          broken: 1'b0,
-          early: 1'b1,
-          marker: 1'b1,
-          slot: match_slot
-      };
+      marker_defer = can_emit;
+      walk_want = 1'b0;
     end else if (walk_normal) begin
       chain_pop = 1'b1;
       walk_pop_chain = can_emit;
@@ -311,8 +323,52 @@ module afa_ebuf_read
           broken: 1'b0,
           early: 1'b1,
           marker: 1'b0,
-          slot: copy_slot
+          slot: copy_slot,
+          carry: 1'b0,
+          carry_slot: '0
       };
+    end
+
+    // Place a deferred marker on the next data entry that commits nothing. Before any other
+    // entry, or when nothing else goes, the marker goes alone and the other entry waits.
+    entry_commits = address_in.marker || (address_in.last && !address_in.early);
+    marker_carry  = marker_pending && address_push && address_in.data && !entry_commits;
+    marker_alone  = marker_pending && can_emit && !marker_carry;
+    if (marker_carry) begin
+      address_in.carry = 1'b1;
+      address_in.carry_slot = marker_slot;
+    end
+    if (marker_alone) begin
+      discard_pop = 1'b0;
+      walk_pop_chain = 1'b0;
+      flight_push = 1'b0;
+      catchup_take = 1'b0;
+      copy_take = 1'b0;
+      ptr_read = 1'b0;
+      address_push = 1'b1;
+      address_in = '{
+          buffer: '0,
+          last: 1'b1,
+          data: 1'b1,
+          broken: 1'b0,
+          early: 1'b1,
+          marker: 1'b1,
+          slot: marker_slot,
+          carry: 1'b0,
+          carry_slot: '0
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marker_pending <= 1'b0;
+      marker_slot    <= '0;
+    end else if (marker_defer) begin
+      marker_pending <= 1'b1;
+      marker_slot    <= match_slot;
+    end else if (marker_carry || marker_alone) begin
+      marker_pending <= 1'b0;
     end
   end
 
@@ -323,7 +379,7 @@ module afa_ebuf_read
       walk_catchup   <= 1'b0;
       walk_slot      <= '0;
       walk_remaining <= '0;
-    end else if (address_push && !copy_take) begin
+    end else if (address_push && !copy_take && !marker_alone) begin
       if (walk_active) begin
         walk_remaining <= walk_remaining - 1'b1;
         if (address_in.last) walk_active <= 1'b0;
@@ -368,19 +424,23 @@ module afa_ebuf_read
   end
 
   always_ff @(posedge clk) begin
-    fetch_last      <= address_head.last;
-    fetch_broken    <= address_head.broken;
-    fetch_early     <= address_head.early;
-    fetch_marker    <= address_head.marker;
-    fetch_slot      <= address_head.slot;
-    check_last      <= fetch_last;
-    check_broken    <= fetch_broken;
-    check_early     <= fetch_early;
-    check_marker    <= fetch_marker;
-    check_slot      <= fetch_slot;
-    check_bad       <= fetch_broken || (|word_uncorrectable);
-    check_code      <= data_code;
-    check_corrected <= (fetch_valid && !fetch_broken && !fetch_marker) ? word_corrected : '0;
+    fetch_last       <= address_head.last;
+    fetch_broken     <= address_head.broken;
+    fetch_early      <= address_head.early;
+    fetch_marker     <= address_head.marker;
+    fetch_slot       <= address_head.slot;
+    fetch_carry      <= address_head.carry;
+    fetch_carry_slot <= address_head.carry_slot;
+    check_last       <= fetch_last;
+    check_broken     <= fetch_broken;
+    check_early      <= fetch_early;
+    check_marker     <= fetch_marker;
+    check_slot       <= fetch_slot;
+    check_carry      <= fetch_valid && fetch_carry;
+    check_carry_slot <= fetch_carry_slot;
+    check_bad        <= fetch_broken || (|word_uncorrectable);
+    check_code       <= data_code;
+    check_corrected  <= (fetch_valid && !fetch_broken && !fetch_marker) ? word_corrected : '0;
   end
 
   // Check every word, correction is left to the output side
@@ -403,7 +463,8 @@ module afa_ebuf_read
   assign commit_rows = packet_rows + CELLS_W'(stage_write);
   // The last entry of a catch-up walk ends the walk but commits nothing
   assign check_commit = check_valid && check_last && (!check_early || check_marker);
-  assign commit_valid = check_commit || direct_commit;
+  assign carry_commit = check_valid && check_carry;
+  assign commit_valid = check_commit || direct_commit || carry_commit;
   assign ring_rows = check_marker ? '0 : commit_rows;
   assign commit = direct_commit ?
       '{
@@ -412,6 +473,14 @@ module afa_ebuf_read
           bad: early_bad[match_slot],
           early: 1'b1,
           slot: match_slot
+      }
+      : carry_commit ?
+      '{
+          packet: flight_head,
+          rows: early_rows[check_carry_slot],
+          bad: early_bad[check_carry_slot],
+          early: 1'b1,
+          slot: check_carry_slot
       }
       : check_marker ?
       '{
@@ -428,7 +497,7 @@ module afa_ebuf_read
           early: 1'b0,
           slot: '0
       };
-  assign flight_pop = check_commit;
+  assign flight_pop = check_commit || carry_commit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -471,6 +540,7 @@ module afa_ebuf_read
           - (popped_valid ? (ROWS_W + 1)'(MAX_PKT_CELLS - 32'(popped.cells)) : '0)
           - (check_commit ? (ROWS_W + 1)'(flight_head.cells - ring_rows) : '0)
           - (direct_commit ? (ROWS_W + 1)'(walk_head.cells) : '0)
+          - (carry_commit ? (ROWS_W + 1)'(flight_head.cells) : '0)
           - (ROWS_W + 1)'(release_rows);
       packets <= packets + FLIGHT_W'(pick_fire) - FLIGHT_W'(packet_done);
     end
@@ -485,7 +555,7 @@ module afa_ebuf_read
     else
       corrected_words <= 7'($countones(
           check_corrected
-      )) + 7'(walk_active && address_push && !copy_take && ptr_corrected);
+      )) + 7'(walk_active && address_push && !copy_take && !marker_alone && ptr_corrected);
   end
 
 endmodule
