@@ -387,6 +387,46 @@ async def latency_and_throughput(dut):
     assert rate >= 0.9, "output does not keep up one beat a cycle"
 
 
+async def measure_queue_rate(env, size, count):
+    """Send back-to-back packets of one context to one queue and return cells a cycle out."""
+    cells = []
+    for _ in range(count):
+        cells += split_cells(random_bytes(env.rng, size), 3, 2, 1)
+    per_packet = len(cells) // count
+    first = len(env.output)
+    start = env.cycle
+    await env.send_all(cells)
+    sent = env.cycle - start
+    await env.drain()
+    env.compare()
+    train = env.output[first:]
+    assert len(train) == count, f"{size}-byte packets: {len(train)} of {count} left"
+    cycles = train[-1]["cycle"] - train[0]["first"] + 1
+    rate = count / cycles
+    env.dut._log.info("%d %d-byte packets of %d cells taken in %d cycles, left in %d cycles, "
+                      "%.3f packets and %.3f cells a cycle", count, size, per_packet, sent, cycles,
+                      rate, rate * per_packet)
+    return rate * per_packet
+
+
+@cocotb.test()
+async def one_queue_single_cell_rate(dut):
+    """Single-cell packets of one context and one queue leave at one packet a cycle."""
+    env = EbufEnv(dut, "one-queue-single-cell")
+    await env.start()
+    rate = await measure_queue_rate(env, 200, 1200)
+    assert rate >= 0.99, f"single-cell packets leave at {rate:.3f} a cycle"
+
+
+@cocotb.test()
+async def one_queue_two_cell_rate(dut):
+    """Two-cell packets of one context and one queue leave at one cell a cycle."""
+    env = EbufEnv(dut, "one-queue-two-cell")
+    await env.start()
+    rate = await measure_queue_rate(env, 400, 1000)
+    assert rate >= 0.99, f"two-cell packets leave at {rate:.3f} cells a cycle"
+
+
 @cocotb.test()
 async def latency_with_stale_slots(dut):
     """A 9,216-byte packet that opens while three idle open packets hold every early slot."""
