@@ -67,6 +67,12 @@ The output arbiter takes ports in round-robin order. Inside a port it serves a c
 has a packet, so backlogged classes share a port in proportion to their weights, counted in
 packets.
 
+The arbiter can take one packet every cycle, also from the same queue. Each queue keeps its first
+two packets in flops, and each packet is linked to the packet two places behind it. When the
+arbiter takes a head, the link of that head is read and names the packet that becomes second one
+cycle later, so the next pick never waits for the link RAM. A queue that holds one packet is not
+picked in the cycle after its last pick.
+
 Staging and output
 ------------------
 
@@ -86,8 +92,11 @@ The words are checked on the way. The packet is still queued when it is complete
 output arbiter like any other, so early staging never changes the order of output or the weights.
 When the arbiter takes the packet its cells are already checked. It is offered to the output as
 soon as the copy of its last cell has been checked, or behind the packets read before it when
-there are any. Its buffers are freed after that, in cycles in which the reader frees no other
-buffer.
+there are any. In the second case a marker follows the reads of those packets and commits the
+early packet when it reaches the check stage. The marker rides on the next read that commits no
+packet itself (a cell that is not the last of its packet, or a copy), so it takes a read cycle of
+its own only before the last cell of a packet or when nothing else is read. Its buffers are freed
+after that, in cycles in which the reader frees no other buffer.
 
 Copies use only the read cycles that the reads of complete packets leave free, because a complete
 packet must not wait behind an open one. Copies of a packet that is already queued go before copies
@@ -243,6 +252,12 @@ at ``SIZE_FULL``.
    * - ``latency_and_throughput``
      - release-to-first-beat latency from 64 to 9,216 bytes, of packed cells and of back-to-back
        9,216-byte packets, each at most 40 cycles, and the output beat rate
+   * - ``one_queue_single_cell_rate``
+     - 1,200 back-to-back 200-byte packets of one context to one port and class leave at 0.99
+       packets a cycle or more
+   * - ``one_queue_two_cell_rate``
+     - 1,000 back-to-back 400-byte packets of one context to one port and class leave at 0.99
+       cells a cycle or more, with early and read packets mixed
    * - ``latency_with_stale_slots``
      - a 9,216-byte packet within 40 cycles while three idle open packets hold every slot
    * - ``latency_with_active_slots``
@@ -302,6 +317,24 @@ high and each packet sent alone unless noted:
      - 10 each
 
 The same test releases twelve held 36-cell packets together, and they leave at 1.00 beat a cycle.
+Packets of one context to one port and class, sent back to back at one cell a cycle, leave at the
+following rates from their first beat to the last beat of the train (unit tests
+``one_queue_single_cell_rate`` and ``one_queue_two_cell_rate``, run by ``make test``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Packets
+     - Packets a cycle
+     - Cells a cycle
+   * - 1,200 of 200 bytes (one cell)
+     - 1.000
+     - 1.000
+   * - 1,000 of 400 bytes (two cells)
+     - 0.499
+     - 0.998
+
 A 9,216-byte packet that opens while three open packets without a cell for 20 cycles hold every
 slot takes 22 cycles (``latency_with_stale_slots``). One that completes while three slowly active
 packets hold every slot is read after completion and takes 46 cycles, against the 40-cycle target
