@@ -38,8 +38,9 @@ PENDING = {
     "mc_beside": "unicast from A to B over 16 VOQs at 0.95 of the shaped line rate leaves at "
                  "0.97 of the offered rate since the idle-credit forfeit merge, with or without "
                  "the multicast flow",
-    "egress_rate": "one (source, class) stream of single-cell packets leaves B at about one "
-                   "packet every three cycles, 0.33 against the 0.51 offered",
+    "egress_rate": "one stream of 200-byte packets leaves B at 0.507 packets a cycle against "
+                   "0.509 needed: the source only gets credit for the backlog its last status "
+                   "reported, one status per 425-cycle refresh, and stalls for up to 300 cycles",
 }
 
 
