@@ -127,6 +127,12 @@ it runs in every CI pass without failing it.
   cycles later. With 1 us of fabric delay each way the resend rule itself resends about once per
   credit, because a status round trip then exceeds the 1.5 refresh periods after which a credit
   counts as lost (top `no_resend_at_one_microsecond`, expected failure, review row O5).
+- **One stream of small packets at the top:** a stream of 200-byte packets offered at 0.9 of the
+  reduced build's link rate leaves at 0.507 packets a cycle against the 0.509 required (top
+  `egress_small_packet_rate`, expected failure). The egress buffer itself sends 1.000 packets a
+  cycle (`ebuf` unit `one_queue_single_cell_rate`). The source only holds credit for the backlog
+  its last status reported, one status per refresh period, so its queue stops for part of each
+  period.
 - **Multicast:** a link held in XOFF holds back the rest of its class once 32 cells wait for it.
   The multicast rate is measured in the `isched` unit only, not at the top. A flow whose link is
   lost starts on its new link only after `SKEW_HOLD` (850 cycles by default).
