@@ -435,3 +435,88 @@ async def resend_after_two_lost_credits(dut):
     dut._log.info("G sent: %s", sent)
     assert sent == [7032, 7064, 7064], "first lost credit not resent within the rule"
     assert await env.reg_access(RESENDS) == 1
+
+
+
+async def grant_rate_run(env, load):
+    """Sixteen flows of one source on four ports at SHAPER_RATE 627, statuses once a period.
+
+    Each group's status carries E raised by the units enqueued since the last one and the C the
+    source has seen, which trails the grants by a round trip. Returns the units granted and the
+    units requested after a settling time of 2,000 cycles, over 20,000 cycles.
+    """
+    rate = 627
+    source = 4
+    round_trip = 300
+    for flow in range(16):
+        await env.add_flow(flow, source, flow, flow % 4, flow // 4)
+    for port in range(4):
+        await env.reg_access(SHAPER_RATE + port, rate)
+    env.dut.running.value = 1
+
+    # Enqueue 1,024-byte packets round robin over the VOQs at the given share of the shapers
+    per_cycle = load * 4 * rate * CREDIT_UNITS / 65536
+    enqueued = [1000] * 16
+    if load > 1:
+        enqueued = [1000 + 256] * 16
+    state = {"owed": 0.0, "next": 0}
+
+    def enqueue(cycles):
+        state["owed"] += cycles * per_cycle
+        while state["owed"] >= 16:
+            state["owed"] -= 16
+            enqueued[state["next"]] += 16
+            state["next"] = (state["next"] + 1) % 16
+
+    def credit_seen(voq):
+        sent = [g for at, g in env.grants(voq) if at <= env.cycle - round_trip]
+        return sent[-1] if sent else 1000
+
+    def granted_total():
+        return sum((env.grants(voq) or [(0, 1000)])[-1][1] - 1000 for voq in range(16))
+
+    async def statuses():
+        while True:
+            for first in (0, 8):
+                entries = [(enqueued[flow], credit_seen(flow)) for flow in range(first, first + 8)]
+                await env.send_status(source, first, 0x21, entries)
+            await env.clocks(REFRESH - 2)
+            enqueue(REFRESH)
+
+    cocotb.start_soon(statuses())
+    await env.clocks(2000)
+    granted_before = granted_total()
+    requested_before = sum(enqueued)
+    window = 20000
+    for step in range(window // 1000):
+        await env.clocks(1000)
+        env.dut._log.info("cycle %d of %d, %d units granted", 1000 * (step + 1), window,
+                          granted_total() - granted_before)
+    return granted_total() - granted_before, sum(enqueued) - requested_before, window, rate
+
+
+@cocotb.test()
+async def grant_rate_backlogged_flows(dut):
+    """Sixteen backlogged flows on four ports are granted at least 0.99 of the shaper rates."""
+    env = EschedEnv(dut, "backlogged-rate")
+    await env.start()
+    granted, requested, window, rate = await grant_rate_run(env, 1.25)
+    expected = 4 * window * rate / 65536 * CREDIT_UNITS
+    cuts = await env.reg_access(BUDGET_CUTS)
+    resends = await env.reg_access(RESENDS)
+    dut._log.info("%d units granted in %d cycles against %.0f from the shapers, %d requested, "
+                  "%d cuts, %d resends", granted, window, expected, requested, cuts, resends)
+    assert granted >= 0.99 * expected, f"granted {granted / expected:.3f} of the shaper rate"
+    assert granted <= expected + 4 * 2 * CREDIT_UNITS, "granted beyond the shaper rate"
+    assert cuts == 0 and resends == 0
+
+
+@cocotb.test()
+async def grant_rate_follows_requests(dut):
+    """At 0.95 of the shaper rates every unit requested once a period is granted in time."""
+    env = EschedEnv(dut, "requested-rate")
+    await env.start()
+    granted, requested, window, rate = await grant_rate_run(env, 0.95)
+    dut._log.info("%d units granted in %d cycles against %d requested", granted, window,
+                  requested)
+    assert granted >= 0.99 * requested, f"granted {granted / requested:.3f} of the requests"
