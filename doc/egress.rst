@@ -278,6 +278,12 @@ at ``SIZE_FULL``.
      - no resend for a lost credit less than a refresh period old, one at 1.5 periods
    * - ``resend_after_two_lost_credits``
      - the first of two lost credits sent 0.5 to 1 period apart is resent on its own age
+   * - ``grant_rate_backlogged_flows``
+     - sixteen backlogged flows on four ports with a status a period receive at least 0.99 of the
+       four ``SHAPER_RATE`` settings over 20,000 cycles
+   * - ``grant_rate_follows_requests``
+     - the same flows at 0.95 of the shaper rates are granted at least 0.99 of the units they
+       request over 20,000 cycles
 
 Measured by ``make test`` in the unit test ``latency_and_throughput``, with ``m_axis_tready``
 high and each packet sent alone unless noted:
