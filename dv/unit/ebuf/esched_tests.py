@@ -437,7 +437,6 @@ async def resend_after_two_lost_credits(dut):
     assert await env.reg_access(RESENDS) == 1
 
 
-
 async def grant_rate_run(env, load):
     """Sixteen flows of one source on four ports at SHAPER_RATE 627, statuses once a period.
 
@@ -457,6 +456,8 @@ async def grant_rate_run(env, load):
     # Enqueue 1,024-byte packets round robin over the VOQs at the given share of the shapers
     per_cycle = load * 4 * rate * CREDIT_UNITS / 65536
     enqueued = [1000] * 16
+
+    # Start an overloaded run with a backlog, so no flow waits on its first status
     if load > 1:
         enqueued = [1000 + 256] * 16
     state = {"owed": 0.0, "next": 0}
