@@ -20,8 +20,9 @@ KNOWN_FAILURES = {
     "resend_rule": "the resend rule of doc/credit.rst fires whenever the status round trip "
                    "exceeds one refresh period, so with 425 cycles each way the RTL and the "
                    "reference model both resend about once per credit",
-    "resend_early": "a status that crosses credits still in flight makes the egress resend, "
-                    "although none of them was sent a refresh period before the status arrived",
+    "resend_early": "a credit granted to a source that afa_spray cannot yet route to is dropped "
+                    "while afa_esched counts it as sent, so it is resent 1.5 refresh periods "
+                    "later",
 }
 
 

@@ -121,10 +121,11 @@ it runs in every CI pass without failing it.
   packets are still receiving cells takes 46 cycles from its last cell to its first beat, against
   40, because the three early staging slots are taken (`ebuf` unit `latency_with_active_slots`,
   expected failure). Every other measured case takes 10 to 30 cycles.
-- **Credit resends in loss-free operation:** a status that crosses credits in flight makes the
-  egress resend (top `no_resend_within_refresh` at 150 cycles each way, expected failure), because
-  a credit counts as sent when it is granted and its cell can leave the egress several hundred
-  cycles later. With 1 us of fabric delay each way the resend rule itself resends about once per
+- **Credit resends in loss-free operation:** a credit granted to a source that `afa_spray` cannot
+  yet route to (seen during start-up) is dropped while `afa_esched` counts it as sent, so it is
+  resent 1.5 refresh periods later (top `no_resend_within_refresh` at 150 cycles each way,
+  expected failure). `afa_esched` should grant only to sources it can reach, as `afa_req` does for
+  statuses. With 1 us of fabric delay each way the resend rule itself resends about once per
   credit, because a status round trip then exceeds the 1.5 refresh periods after which a credit
   counts as lost (top `no_resend_at_one_microsecond`, expected failure, review row O5).
 - **One stream of small packets at the top:** a stream of 200-byte packets offered at 0.9 of the
@@ -133,6 +134,12 @@ it runs in every CI pass without failing it.
   cycle (`ebuf` unit `one_queue_single_cell_rate`). The source only holds credit for the backlog
   its last status reported, one status per refresh period, so its queue stops for part of each
   period.
+- **Unicast beside multicast (review row O4):** unicast over 16 VOQs offered at 0.95 of the shaped
+  rate leaves at 0.976 of it over cycles 1,000 to 6,000 of top `multicast_beside_unicast`
+  (expected failure), and at 0.995 over 19,000 cycles. Each busy group is reported once a refresh
+  period and the repeated statuses of dormant groups take status slots, so a port's shaper waits
+  with nothing requested for part of each period. The multicast side of O4 holds: no cell starts
+  on the held link.
 - **Multicast:** a link held in XOFF holds back the rest of its class once 32 cells wait for it.
   The multicast rate is measured in the `isched` unit only, not at the top. A flow whose link is
   lost starts on its new link only after `SKEW_HOLD` (850 cycles by default).
