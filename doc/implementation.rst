@@ -215,6 +215,36 @@ machine at ``nice -n 10``.
      - 0
      - 6.5
 
+Two more units were synthesized at full size with the present wrappers and timing script,
+by ``make synth AFA_SIZE=FULL SYNTH_UNITS=<unit>``, so only the buffered slack exists for them.
+Neither holds a memory macro.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 18 16 18
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Slack, buffered (ps)
+     - Failing endpoints
+     - Yosys (min)
+   * - ``afa_csr``
+     - 4,071
+     - 546
+     - 1,442
+     - 0
+     - 1.4
+   * - ``afa_reach``
+     - 65,277
+     - 8,812
+     - 825
+     - 0
+     - 2.4
+
+``afa_reach``, which failed at -375 ps at the reduced size before its CRC-32 became an XOR tree,
+now meets timing at full size. Its worst path runs from ``cfg`` into the beacon payload.
+
 Before buffering, 21,466 endpoints of ``afa_ibuf`` failed, all behind nets that drive the
 address, data or select pins of hundreds of macros from one gate (fanout 320, -11,238 ps). With
 the buffer trees in place its worst path runs from the registered macro row of a data bank through

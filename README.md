@@ -149,12 +149,13 @@ it runs in every CI pass without failing it.
 - **Reduced-build defaults:** the default `IDLE_BUDGET` (4,608 units) exceeds the reduced build's
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
-- **Timing:** at full size, `afa_pkt_in` (+840 ps), `afa_ibuf` (+637 ps) and `afa_req` (+592 ps)
-  meet 2,353 ps at the slow corner after synthesis, with high-fanout nets buffered before timing
-  (`make synth AFA_SIZE=FULL`). The full-size `afa_isched` did not finish technology mapping in
-  100 minutes. The other eight units have not been timed at full size, the whole top has not been
-  synthesized at either size (it is set up for hierarchical synthesis), the RAM wrappers' new macro
-  mapping has not yet been through synthesis, and no unit is routed (`doc/implementation.rst`).
+- **Timing:** at full size, `afa_pkt_in` (+840 ps), `afa_ibuf` (+637 ps), `afa_req` (+592 ps),
+  `afa_csr` (+1,442 ps) and `afa_reach` (+825 ps) meet 2,353 ps at the slow corner after
+  synthesis, with high-fanout nets buffered before timing (`make synth AFA_SIZE=FULL`). The
+  full-size `afa_isched` did not finish technology mapping in 100 minutes. The other six units have
+  not been timed at full size, the whole top has not been synthesized at either size (it is set up
+  for hierarchical synthesis), no unit whose arrays the RAM wrappers now map to macros has been
+  synthesized since, and no unit is routed (`doc/implementation.rst`).
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 25 run in CI and all 25 are
   caught. Four are proved equivalent (m20 and m27 by Yosys equivalence passes, m21 and m26 by eqy)
   and one (m24) is waived on a written argument that its condition cannot occur. The reasons are in
