@@ -173,7 +173,7 @@ it runs in every CI pass without failing it.
   and 4.
 - **Oversized file:** `rtl/afa_isched_slots.sv` holds about 850 lines of logic, past the 600 at
   which a module is split.
-- **CI time:** `make lint test elab` takes about 14 minutes on 8 cores, against an aim of ten.
+- **CI time:** `bash .ci/run` took about 17 minutes on 8 cores, against an aim of ten.
 
 ## Layout
 
