@@ -158,6 +158,26 @@ module afa_isched_mcast
   logic [CLASS_W-1:0] moving_class;
   logic moving_last;
 
+  // Pick the first requesting class at or above the pointer, else the first at all
+  function automatic logic [2:0] class_pick(input logic [7:0] ready, input logic [2:0] pointer);
+    logic found_high;
+    logic [2:0] first_high;
+    logic [2:0] first_any;
+    found_high = 1'b0;
+    first_high = '0;
+    first_any  = '0;
+    for (int c = 7; c >= 0; c--) begin
+      if (ready[c]) begin
+        first_any = 3'(c);
+        if (3'(c) >= pointer) begin
+          found_high = 1'b1;
+          first_high = 3'(c);
+        end
+      end
+    end
+    return found_high ? first_high : first_any;
+  endfunction
+
   // Hash (group, class) into the 64 buckets
   function automatic logic [5:0] flow_hash(input logic [MC_GROUP_W-1:0] group_id,
                                            input logic [2:0] class_id);
@@ -228,23 +248,8 @@ module afa_isched_mcast
   end
 
   always_comb begin
-    logic found_high;
-    logic [2:0] first_high;
-    logic [2:0] first_any;
-    found_high = 1'b0;
-    first_high = '0;
-    first_any  = '0;
-    for (int c = 7; c >= 0; c--) begin
-      if (walk_ok[c]) begin
-        first_any = 3'(c);
-        if (3'(c) >= walk_pointer) begin
-          found_high = 1'b1;
-          first_high = 3'(c);
-        end
-      end
-    end
     walk = |walk_ok && 32'(pending_count) < PENDING;
-    walk_class = found_high ? first_high : first_any;
+    walk_class = class_pick(walk_ok, walk_pointer);
   end
 
   // Queue the bucket of every announced packet of a class. A packet is announced only once the
@@ -299,23 +304,8 @@ module afa_isched_mcast
   end
 
   always_comb begin
-    logic found_high;
-    logic [2:0] first_high;
-    logic [2:0] first_any;
-    found_high = 1'b0;
-    first_high = '0;
-    first_any  = '0;
-    for (int c = 7; c >= 0; c--) begin
-      if (move_ok[c]) begin
-        first_any = 3'(c);
-        if (3'(c) >= move_pointer) begin
-          found_high = 1'b1;
-          first_high = 3'(c);
-        end
-      end
-    end
     move = |move_ok && !move_pause;
-    move_class = found_high ? first_high : first_any;
+    move_class = class_pick(move_ok, move_pointer);
   end
 
   assign move_link = LINK_IW'(move_target[move_class]);
