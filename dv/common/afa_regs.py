@@ -239,3 +239,13 @@ PACKET_DROPS = ("drop_unmapped", "drop_depth", "drop_reserve", "truncated", "abo
 # Events that each may cost packets: cells dropped on links or timed out in reorder
 LOSS_EVENTS = ("dropped_link_down", "gap_timeouts", "open_timeouts", "abandoned_cells",
                "crc_errors")
+
+
+# Address of an entry of each table that software writes
+TABLE_ADDRESS = {
+    "sysport": sysport_address,
+    "group": group_address,
+    "flow": flow_address,
+    "mc_port": mc_port_address,
+    "shaper": shaper_address,
+}

@@ -90,6 +90,21 @@ class SystemConfig:
     def plane_of(self, link):
         return link % self.plane_count
 
+    def table_writes(self, adapter):
+        """(table, index, word) of every table entry software writes at one adapter, in order."""
+        writes = [("sysport", sysport, sysport_word(base))
+                  for sysport, base in self.sysport_table().items()]
+        writes += [("group", group, group_word(dest, first_flow))
+                   for group, (dest, first_flow) in self.groups_of(adapter).items()]
+        writes += [("flow", flow, flow_word(entry))
+                   for flow, entry in self.flow_table(adapter).items()]
+        for group in self.mc_groups:
+            port = self.mc_port(adapter, group)
+            if port is not None:
+                writes.append(("mc_port", group, mc_port_word(port)))
+        writes += [("shaper", port, self.port_rate) for port in range(self.ports_used)]
+        return writes
+
 
 # Register encodings of the tables above
 

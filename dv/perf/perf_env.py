@@ -23,7 +23,7 @@ from cell_codec import (  # noqa: E402
     join_payload, parse_m_tuser, reach_payload, s_tuser,
 )
 from clos_fabric import ClosFabric  # noqa: E402
-from system_config import SystemConfig, flow_word, group_word, sysport_word  # noqa: E402
+from system_config import SystemConfig  # noqa: E402
 
 CLK_PS = 2352
 PCLK_PS = 4000
@@ -383,14 +383,8 @@ class PerfEnv:
         await rtl.write(regs.CSR_ACTIVE_LINKS, ALL_LINKS)
         for addr, value in FAST_TIMERS.items():
             await rtl.write(addr, value)
-        for sysport, base in config.sysport_table().items():
-            await rtl.write(regs.sysport_address(sysport), sysport_word(base))
-        for group, (dest, first_flow) in config.groups_of(rtl.adapter_id).items():
-            await rtl.write(regs.group_address(group), group_word(dest, first_flow))
-        for flow, entry in config.flow_table(rtl.adapter_id).items():
-            await rtl.write(regs.flow_address(flow), flow_word(entry))
-        for port in range(config.ports_used):
-            await rtl.write(regs.shaper_address(port), config.port_rate)
+        for table, index, word in config.table_writes(rtl.adapter_id):
+            await rtl.write(regs.TABLE_ADDRESS[table](index), word)
 
     async def wait_running(self, rtl, limit=20000):
         start = self.now

@@ -21,9 +21,7 @@ from adapter_model import AdapterModel, Packet  # noqa: E402
 from cell_codec import CELL_UNICAST, parse_m_tuser, s_tuser  # noqa: E402
 from clos_fabric import ClosFabric  # noqa: E402
 from delivery_scoreboard import Scoreboard  # noqa: E402
-from system_config import (  # noqa: E402
-    SystemConfig, flow_word, group_word, mc_port_word, sysport_word,
-)
+from system_config import SystemConfig  # noqa: E402
 
 CLK_PS = 2352
 PCLK_PS = 4000
@@ -317,18 +315,8 @@ class PairEnv:
         await rtl.write(regs.CSR_ACTIVE_LINKS, ALL_LINKS)
         for addr, value in self.timers.items():
             await rtl.write(addr, value)
-        for sysport, base in config.sysport_table().items():
-            await rtl.write(regs.sysport_address(sysport), sysport_word(base))
-        for group, (dest, first_flow) in config.groups_of(rtl.adapter_id).items():
-            await rtl.write(regs.group_address(group), group_word(dest, first_flow))
-        for flow, entry in config.flow_table(rtl.adapter_id).items():
-            await rtl.write(regs.flow_address(flow), flow_word(entry))
-        for group in config.mc_groups:
-            port = config.mc_port(rtl.adapter_id, group)
-            if port is not None:
-                await rtl.write(regs.mc_port_address(group), mc_port_word(port))
-        for port in range(config.ports_used):
-            await rtl.write(regs.shaper_address(port), config.port_rate)
+        for table, index, word in config.table_writes(rtl.adapter_id):
+            await rtl.write(regs.TABLE_ADDRESS[table](index), word)
 
     async def enable(self, rtl):
         await rtl.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE)
