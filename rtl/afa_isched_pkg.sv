@@ -6,6 +6,21 @@ package afa_isched_pkg;
   localparam int unsigned AHEAD_W = $clog2(HEAD_LOOKAHEAD);
   localparam int unsigned TAG_W = PKT_COUNT_W - AHEAD_W;
 
+  // Packets in progress
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_IW = $clog2(SLOTS);
+
+  // Dequeue operation chosen each cycle
+  typedef enum logic [2:0] {
+    ISSUE_NONE,
+    ISSUE_FLUSH,
+    ISSUE_FLUSH_DONE,
+    ISSUE_KILL,
+    ISSUE_FREE,
+    ISSUE_UNICAST,
+    ISSUE_MCAST
+  } issue_e;
+
   // Announced length of one packet, tagged with the upper bits of its packet number
   typedef struct packed {
     logic                   valid;

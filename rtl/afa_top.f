@@ -54,6 +54,7 @@ rtl/afa_ibuf_deq.sv
 rtl/afa_ibuf_flush.sv
 rtl/afa_ibuf.sv
 rtl/afa_isched_pkg.sv
+rtl/if/afa_issue_if.sv
 rtl/afa_isched_wrr.sv
 rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv
@@ -61,6 +62,7 @@ rtl/afa_isched_age.sv
 rtl/afa_isched_start.sv
 rtl/afa_isched_mcast.sv
 rtl/afa_isched_slots.sv
+rtl/afa_isched_issue.sv
 rtl/afa_isched.sv
 rtl/afa_link_tx.sv
 rtl/afa_link_rx.sv

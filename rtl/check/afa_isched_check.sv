@@ -4,7 +4,7 @@ module afa_isched_check
   import afa_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL,
-    parameter int unsigned SLOTS = 16,
+    parameter int unsigned SLOTS = afa_isched_pkg::SLOTS,
     localparam int unsigned VOQ_IW = $clog2(SZ.voqs)
 ) (
     input logic clk,
@@ -169,8 +169,8 @@ bind afa_isched afa_isched_check #(
     .flush_op_valid   (flush_op_valid),
     .slots_flush_held (flush_slot_busy),
     .deq_flushed      (deq.flushed),
-    .flush_waiting    (u_slots.flush_waiting),
-    .fifo_count       (u_slots.fifo_count),
+    .flush_waiting    (u_issue.flush_waiting),
+    .fifo_count       (u_issue.fifo_count),
     .active           (u_start.active),
     .slot_valid       (u_slots.check_valid),
     .slot_voq         (u_slots.check_voq),

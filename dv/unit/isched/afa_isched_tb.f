@@ -10,6 +10,7 @@ rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/afa_isched_pkg.sv
+rtl/if/afa_issue_if.sv
 rtl/afa_isched_wrr.sv
 rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv
@@ -17,6 +18,7 @@ rtl/afa_isched_age.sv
 rtl/afa_isched_start.sv
 rtl/afa_isched_mcast.sv
 rtl/afa_isched_slots.sv
+rtl/afa_isched_issue.sv
 rtl/afa_isched.sv
 dv/unit/isched/afa_isched_tb.sv
 rtl/check/afa_isched_check.sv
