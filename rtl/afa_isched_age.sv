@@ -3,9 +3,12 @@
 module afa_isched_age
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ     = SIZE_FULL,
-    localparam int unsigned VOQ_IW = $clog2(SZ.voqs),
-    localparam int unsigned GROUPS = SZ.voqs / 8
+    parameter  afa_size_t   SZ           = SIZE_FULL,
+    localparam int unsigned VOQ_IW       = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS       = SZ.voqs / 8,
+    localparam int unsigned SWEEP        = (GROUPS < 16) ? GROUPS : 16,
+    localparam int unsigned SWEEP_BLOCKS = GROUPS / SWEEP,
+    localparam int unsigned SWEEP_IW     = (SWEEP_BLOCKS > 1) ? $clog2(SWEEP_BLOCKS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +43,10 @@ module afa_isched_age
   logic tick;
   logic [255:0][TICKS_W-1:0] unreachable_ticks;
   logic [255:0] aged_rise;
+  logic [255:0] aged_now;
+  logic [GROUPS-1:0] group_marked;
+  logic [SWEEP_IW-1:0] sweep_block;
+  logic [SWEEP-1:0] sweep_aged;
   logic [SZ.voqs-1:0] flush_pending;
   logic [CHUNK_IW-1:0] chunk_pointer;
   logic [CHUNK-1:0] chunk_bits;
@@ -81,6 +88,30 @@ module afa_isched_age
       aged_rise[d] = !(d >= SZ.adapters || reachable[d]) && tick && !dest_aged[d]
           && unreachable_ticks[d] == TICKS_W'(AGE_TICKS - 1);
       dest_startable[d] = (d < SZ.adapters) && reachable[d] && !dest_aged[d];
+      aged_now[d] = dest_aged[d] || aged_rise[d];
+    end
+  end
+
+  // Visit SWEEP groups a cycle and mark a group once when its destination has aged. Each visit
+  // reads the destination's state through a 256-way mux, so visiting every group each cycle would
+  // cost one such mux per group. A group is seen within GROUPS / SWEEP cycles, far below the
+  // age-out time.
+  always_comb begin
+    for (int k = 0; k < SWEEP; k++) begin
+      int unsigned g;
+      g = int'(sweep_block) * SWEEP + k;
+      sweep_aged[k] = group.valid[g] && aged_now[group.dest[g]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_marked <= '0;
+      sweep_block  <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++)
+      if (g / SWEEP == int'(sweep_block)) group_marked[g] <= sweep_aged[g%SWEEP];
+      sweep_block <= (sweep_block == SWEEP_IW'(SWEEP_BLOCKS - 1)) ? '0 : sweep_block + SWEEP_IW'(1);
     end
   end
 
@@ -91,7 +122,8 @@ module afa_isched_age
     end else begin
       if (load) flush_pending[load_voq] <= 1'b0;
       for (int g = 0; g < GROUPS; g++)
-      if (group.valid[g] && aged_rise[group.dest[g]]) flush_pending[8*g+:8] <= '1;
+      if (g / SWEEP == int'(sweep_block) && sweep_aged[g%SWEEP] && !group_marked[g])
+        flush_pending[8*g+:8] <= '1;
       if (arrive_valid && dest_aged[group.dest[arrive_voq[VOQ_IW-1:3]]])
         flush_pending[arrive_voq] <= 1'b1;
     end

@@ -4,11 +4,14 @@ module afa_isched_start
   import afa_pkg::*;
   import afa_isched_pkg::*;
 #(
-    parameter  afa_size_t   SZ       = SIZE_FULL,
-    parameter  int unsigned EOPS_W   = 16,
-    localparam int unsigned VOQ_IW   = $clog2(SZ.voqs),
-    localparam int unsigned GROUPS   = SZ.voqs / 8,
-    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
+    parameter  afa_size_t   SZ           = SIZE_FULL,
+    parameter  int unsigned EOPS_W       = 16,
+    localparam int unsigned VOQ_IW       = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS       = SZ.voqs / 8,
+    localparam int unsigned GROUP_IW     = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned SWEEP        = (GROUPS < 16) ? GROUPS : 16,
+    localparam int unsigned SWEEP_BLOCKS = GROUPS / SWEEP,
+    localparam int unsigned SWEEP_IW     = (SWEEP_BLOCKS > 1) ? $clog2(SWEEP_BLOCKS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -141,6 +144,10 @@ module afa_isched_start
   logic [SZ.voqs-1:0] empty;
   logic [SZ.voqs-1:0] stream_blocked;
   logic [GROUPS-1:0] group_ok;
+  logic [SWEEP_IW-1:0] sweep_block;
+  logic [SWEEP-1:0] sweep_ok;
+  logic [GROUP_IW-1:0] stage3_group;
+  logic stage4_group_ok;
 
   // Stage 0, one candidate group per class
   logic [SZ.voqs-1:0] eligible;
@@ -287,12 +294,33 @@ module afa_isched_start
     last_head_number <= head_number;
   end
 
-  // Register group eligibility, one cycle behind reachability
+  // Refresh the group eligibility hint, SWEEP groups a cycle. Each group reads its destination's
+  // state through a 256-way mux, so refreshing every group each cycle would cost one such mux per
+  // group. The hint only steers the search. The start itself checks the exact state of its
+  // group one cycle behind reachability, so a stale hint costs a retry or a few cycles of delay.
+  always_comb begin
+    for (int k = 0; k < SWEEP; k++) begin
+      int unsigned g;
+      g = int'(sweep_block) * SWEEP + k;
+      sweep_ok[k] = group.valid[g] && dest_startable[group.dest[g]];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) group_ok <= '0;
-    else
+    if (!rst_n) begin
+      group_ok <= '0;
+      sweep_block <= '0;
+    end else begin
       for (int g = 0; g < GROUPS; g++)
-      group_ok[g] <= group.valid[g] && dest_startable[group.dest[g]];
+      if (g / SWEEP == int'(sweep_block)) group_ok[g] <= sweep_ok[g%SWEEP];
+      sweep_block <= (sweep_block == SWEEP_IW'(SWEEP_BLOCKS - 1)) ? '0 : sweep_block + SWEEP_IW'(1);
+    end
+  end
+
+  // Check the group of the start exactly, as the hint was when it held every group
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage4_group_ok <= 1'b0;
+    else stage4_group_ok <= group.valid[stage3_group] && dest_startable[group.dest[stage3_group]];
   end
 
   // Find one group per class round robin
@@ -301,29 +329,21 @@ module afa_isched_start
     eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v] && group_ok[v/8];
   end
 
-  always_comb begin
-    for (int c = 0; c < 8; c++) begin
-      logic found_high;
-      logic [GROUP_IW-1:0] first_high;
-      logic found_any;
-      logic [GROUP_IW-1:0] first_any;
-      found_high = 1'b0;
-      first_high = '0;
-      found_any  = 1'b0;
-      first_any  = '0;
-      for (int g = GROUPS - 1; g >= 0; g--) begin
-        if (eligible[8*g+c]) begin
-          found_any = 1'b1;
-          first_any = GROUP_IW'(g);
-          if (GROUP_IW'(g) >= group_pointer[c]) begin
-            found_high = 1'b1;
-            first_high = GROUP_IW'(g);
-          end
-        end
-      end
-      class_found[c] = found_any;
-      class_group[c] = found_high ? first_high : first_any;
+  for (genvar c = 0; c < 8; c++) begin : g_class_find
+    logic [GROUPS-1:0] class_eligible;
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) class_eligible[g] = eligible[8*g+c];
     end
+
+    afa_isched_find #(
+        .N(GROUPS)
+    ) u_find (
+        .request(class_eligible),
+        .pointer(group_pointer[c]),
+        .found  (class_found[c]),
+        .index  (class_group[c])
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -480,10 +500,11 @@ module afa_isched_start
   assign rule_arriving = !credit_margin[COUNT_W-1] && credit_margin >= COUNT_W'(MAX_PKT_UNITS);
   assign rule_idle = idle_start[stage4_voq] && !credit_margin[COUNT_W-1] && credit_margin != '0;
   assign rule_met = present && (rule_complete || rule_arriving || rule_idle);
+  assign stage3_group = GROUP_IW'(stage3_voq[VOQ_IW-1:3]);
   assign stage4_group = GROUP_IW'(stage4_voq[VOQ_IW-1:3]);
 
   // Offer the slot, with this cycle's arrival and announcement folded in
-  assign alloc_valid = stage4_valid && stage4_op == OP_START && rule_met && group_ok[stage4_group]
+  assign alloc_valid = stage4_valid && stage4_op == OP_START && rule_met && stage4_group_ok
       && !active[stage4_voq];
   assign alloc_voq = stage4_voq;
   assign alloc_dest = group.dest[stage4_group];

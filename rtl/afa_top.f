@@ -56,6 +56,7 @@ rtl/afa_ibuf.sv
 rtl/afa_isched_pkg.sv
 rtl/if/afa_issue_if.sv
 rtl/afa_isched_wrr.sv
+rtl/afa_isched_find.sv
 rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv
 rtl/afa_isched_age.sv

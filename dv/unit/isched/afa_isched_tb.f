@@ -12,6 +12,7 @@ rtl/lib/afa_ram_1r1w.sv
 rtl/afa_isched_pkg.sv
 rtl/if/afa_issue_if.sv
 rtl/afa_isched_wrr.sv
+rtl/afa_isched_find.sv
 rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv
 rtl/afa_isched_age.sv
