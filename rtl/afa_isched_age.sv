@@ -46,9 +46,12 @@ module afa_isched_age
   logic [255:0] aged_now;
   logic [GROUPS-1:0] group_marked;
   logic [SWEEP_IW-1:0] sweep_block;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0][ADAPTER_W-1:0] sweep_dest;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0] sweep_valid;
   logic [SWEEP-1:0] sweep_aged;
   logic [SZ.voqs-1:0] flush_pending;
   logic [CHUNK_IW-1:0] chunk_pointer;
+  logic [CHUNKS-1:0][CHUNK-1:0] pending_by_chunk;
   logic [CHUNK-1:0] chunk_bits;
   logic chunk_found;
   logic [$clog2(CHUNK)-1:0] chunk_first;
@@ -96,12 +99,12 @@ module afa_isched_age
   // reads the destination's state through a 256-way mux, so visiting every group each cycle would
   // cost one such mux per group. A group is seen within GROUPS / SWEEP cycles, far below the
   // age-out time.
+  assign sweep_dest  = group.dest[GROUPS-1:0];
+  assign sweep_valid = group.valid[GROUPS-1:0];
+
   always_comb begin
-    for (int k = 0; k < SWEEP; k++) begin
-      int unsigned g;
-      g = int'(sweep_block) * SWEEP + k;
-      sweep_aged[k] = group.valid[g] && aged_now[group.dest[g]];
-    end
+    for (int k = 0; k < SWEEP; k++)
+    sweep_aged[k] = sweep_valid[sweep_block][k] && aged_now[sweep_dest[sweep_block][k]];
   end
 
   always_ff @(posedge clk) begin
@@ -130,11 +133,10 @@ module afa_isched_age
   end
 
   // Scan one chunk of VOQs per cycle
+  assign pending_by_chunk = (CHUNKS * CHUNK)'(flush_pending);
+
   always_comb begin
-    chunk_bits = '0;
-    for (int i = 0; i < CHUNK; i++)
-    if (int'(chunk_pointer) * CHUNK + i < SZ.voqs)
-      chunk_bits[i] = flush_pending[int'(chunk_pointer)*CHUNK+i];
+    chunk_bits  = pending_by_chunk[chunk_pointer];
     chunk_found = 1'b0;
     chunk_first = '0;
     for (int i = CHUNK - 1; i >= 0; i--) begin

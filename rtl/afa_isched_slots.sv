@@ -120,6 +120,7 @@ module afa_isched_slots
   logic [SLOTS-1:0] awaiting;
   logic [SLOTS-1:0] stream_shared;
   logic [SLOT_IW-1:0] share_index;
+  logic [GROUPS-1:0][7:0] waiting_by_group;
   logic share_found;
   logic [SLOTS-1:0] chain_ok;
   logic issue_chain;
@@ -225,11 +226,13 @@ module afa_isched_slots
   // Give way at the next packet boundary when another VOQ waits for the stream. One slot is
   // checked a cycle to keep the compare with every group's destination small, so a slot sees a
   // waiting VOQ within SLOTS cycles. A new slot starts clear of its previous owner's result.
+  assign waiting_by_group = stream_waiting;
+
   always_comb begin
     share_found = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       if (group.dest[g] == slot[share_index].dest
-          && stream_waiting[8*g+int'(slot[share_index].voq[2:0])]
+          && waiting_by_group[g][slot[share_index].voq[2:0]]
           && VOQ_IW'(8 * g) != {slot[share_index].voq[VOQ_IW-1:3], 3'b000})
         share_found = 1'b1;
     end

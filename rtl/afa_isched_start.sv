@@ -142,9 +142,11 @@ module afa_isched_start
   logic [SZ.voqs-1:0] active;
   logic [SZ.voqs-1:0] idle_start;
   logic [SZ.voqs-1:0] empty;
-  logic [SZ.voqs-1:0] stream_blocked;
+  logic [GROUPS-1:0][7:0] stream_blocked;
   logic [GROUPS-1:0] group_ok;
   logic [SWEEP_IW-1:0] sweep_block;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0][ADAPTER_W-1:0] sweep_dest;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0] sweep_valid;
   logic [SWEEP-1:0] sweep_ok;
   logic [GROUP_IW-1:0] stage3_group;
   logic stage4_group_ok;
@@ -298,12 +300,12 @@ module afa_isched_start
   // state through a 256-way mux, so refreshing every group each cycle would cost one such mux per
   // group. The hint only steers the search. The start itself checks the exact state of its
   // group one cycle behind reachability, so a stale hint costs a retry or a few cycles of delay.
+  assign sweep_dest  = group.dest[GROUPS-1:0];
+  assign sweep_valid = group.valid[GROUPS-1:0];
+
   always_comb begin
-    for (int k = 0; k < SWEEP; k++) begin
-      int unsigned g;
-      g = int'(sweep_block) * SWEEP + k;
-      sweep_ok[k] = group.valid[g] && dest_startable[group.dest[g]];
-    end
+    for (int k = 0; k < SWEEP; k++)
+    sweep_ok[k] = sweep_valid[sweep_block][k] && dest_startable[sweep_dest[sweep_block][k]];
   end
 
   always_ff @(posedge clk) begin
@@ -326,7 +328,7 @@ module afa_isched_start
   // Find one group per class round robin
   always_comb begin
     for (int v = 0; v < SZ.voqs; v++)
-    eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v] && group_ok[v/8];
+    eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v/8][v%8] && group_ok[v/8];
   end
 
   for (genvar c = 0; c < 8; c++) begin : g_class_find
@@ -585,9 +587,9 @@ module afa_isched_start
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
         if (retire_valid && group.dest[g] == retire_dest)
-          stream_blocked[8*g+int'(retire_voq[2:0])] <= 1'b0;
+          stream_blocked[g][retire_voq[2:0]] <= 1'b0;
         if (block_valid && group.dest[g] == alloc_dest_index)
-          stream_blocked[8*g+int'(stage4_voq[2:0])] <= 1'b1;
+          stream_blocked[g][stage4_voq[2:0]] <= 1'b1;
       end
     end
   end
