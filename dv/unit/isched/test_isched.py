@@ -28,3 +28,21 @@ def test_isched_multicast_rate_full_size():
         test_dir=HERE,
         parameters={"FULL_SIZE": 1},
     )
+
+
+# Unicast cases whose start eligibility and age-out marks are refreshed 16 groups a cycle at full
+# size, against every group each cycle at the reduced size
+FULL_SIZE_UNICAST = ["start_rule_complete", "stream_lock", "shared_stream_turns",
+                     "abandon_and_flush", "random_traffic", "one_voq_line_rate"]
+
+
+def test_isched_unicast_full_size():
+    runner.run(
+        name="isched_unit_full_unicast",
+        file_lists=["dv/unit/isched/afa_isched_tb.f"],
+        toplevel="afa_isched_tb",
+        test_module="isched_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
+        testcase=FULL_SIZE_UNICAST,
+    )
