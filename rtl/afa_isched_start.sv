@@ -137,6 +137,21 @@ module afa_isched_start
     OP_LOOKUP
   } op_e;
 
+  localparam int unsigned VOQ_LOW_W = VOQ_IW / 2;
+  localparam int unsigned VOQ_HIGH_W = VOQ_IW - VOQ_LOW_W;
+
+  // One-hot of a VOQ, from a decode of each half of its number
+  function automatic logic [SZ.voqs-1:0] voq_bit(input logic enable, input logic [VOQ_IW-1:0] voq);
+    logic [(1<<VOQ_HIGH_W)-1:0] high;
+    logic [(1<<VOQ_LOW_W)-1:0] low;
+    logic [SZ.voqs-1:0] result;
+    for (int h = 0; h < (1 << VOQ_HIGH_W); h++)
+    high[h] = enable && voq[VOQ_IW-1:VOQ_LOW_W] == VOQ_HIGH_W'(h);
+    for (int l = 0; l < (1 << VOQ_LOW_W); l++) low[l] = voq[VOQ_LOW_W-1:0] == VOQ_LOW_W'(l);
+    for (int v = 0; v < SZ.voqs; v++) result[v] = high[v>>VOQ_LOW_W] && low[v%(1<<VOQ_LOW_W)];
+    return result;
+  endfunction
+
   // Per-VOQ state bits
   logic [SZ.voqs-1:0] start_candidate;
   logic [SZ.voqs-1:0] active;
@@ -144,6 +159,15 @@ module afa_isched_start
   logic [SZ.voqs-1:0] empty;
   logic [GROUPS-1:0][7:0] stream_blocked;
   logic [GROUPS-1:0] group_ok;
+  logic [SZ.voqs-1:0] candidate_clear;
+  logic [SZ.voqs-1:0] candidate_set;
+  logic [SZ.voqs-1:0] active_clear;
+  logic [SZ.voqs-1:0] active_set;
+  logic [SZ.voqs-1:0] idle_clear;
+  logic [SZ.voqs-1:0] idle_set;
+  logic [SZ.voqs-1:0] empty_clear;
+  logic [SZ.voqs-1:0] empty_set;
+  logic empty_arrive;
   logic [SWEEP_IW-1:0] sweep_block;
   logic [SWEEP_BLOCKS-1:0][SWEEP-1:0][ADAPTER_W-1:0] sweep_dest;
   logic [SWEEP_BLOCKS-1:0][SWEEP-1:0] sweep_valid;
@@ -280,7 +304,7 @@ module afa_isched_start
 
   always_ff @(posedge clk) begin
     if (!rst_n) ring_written <= '0;
-    else if (head_unicast) ring_written[head_voq] <= 1'b1;
+    else ring_written <= ring_written | voq_bit(head_unicast, head_voq);
   end
 
   always_ff @(posedge clk) ring_read_written <= ring_written[table_voq];
@@ -546,7 +570,35 @@ module afa_isched_start
     lookup_dequeued <= stage4_dequeued;
   end
 
-  // Update the per-VOQ bits, a set in the same cycle wins over a clear
+  // Decode every write of the per-VOQ bits
+  assign candidate_clear = voq_bit(stage1_take_start, stage1_start_voq);
+  assign candidate_set = voq_bit(
+      arrive_valid && (empty_arrive || arrive_eop), arrive_voq
+  ) | voq_bit(
+      credit_wake_valid, credit_wake_voq
+  ) | voq_bit(
+      head_unicast, head_voq
+  ) | voq_bit(
+      retire_valid && retire_more, retire_voq
+  ) | voq_bit(
+      flush_done_valid && flush_done_more, flush_done_voq
+  ) | voq_bit(
+      start_retry, stage4_voq
+  );
+  assign active_clear = voq_bit(retire_valid, retire_voq);
+  assign active_set = voq_bit(start_now, stage4_voq);
+  assign idle_clear = voq_bit(start_now, stage4_voq) | voq_bit(flush_done_valid, flush_done_voq);
+  assign idle_set = voq_bit(arrive_valid && arrive_sop && empty_arrive, arrive_voq);
+  assign empty_set = voq_bit(
+      retire_valid && retire_empty, retire_voq
+  ) | voq_bit(
+      flush_done_valid && !flush_done_more, flush_done_voq
+  );
+  assign empty_clear = voq_bit(arrive_valid, arrive_voq);
+  assign empty_arrive = empty[arrive_voq];
+
+  // Update the per-VOQ bits, a set in the same cycle wins over a clear except for empty, which an
+  // arrival clears
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_candidate <= '0;
@@ -554,24 +606,10 @@ module afa_isched_start
       idle_start <= '0;
       empty <= '1;
     end else begin
-      if (stage1_take_start) start_candidate[stage1_start_voq] <= 1'b0;
-      if (arrive_valid && (empty[arrive_voq] || arrive_eop)) start_candidate[arrive_voq] <= 1'b1;
-      if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
-      if (head_unicast) start_candidate[head_voq] <= 1'b1;
-      if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;
-      if (flush_done_valid && flush_done_more) start_candidate[flush_done_voq] <= 1'b1;
-      if (start_retry) start_candidate[stage4_voq] <= 1'b1;
-
-      if (retire_valid) active[retire_voq] <= 1'b0;
-      if (start_now) active[stage4_voq] <= 1'b1;
-
-      if (start_now) idle_start[stage4_voq] <= 1'b0;
-      if (flush_done_valid) idle_start[flush_done_voq] <= 1'b0;
-      if (arrive_valid && arrive_sop && empty[arrive_voq]) idle_start[arrive_voq] <= 1'b1;
-
-      if (retire_valid && retire_empty) empty[retire_voq] <= 1'b1;
-      if (flush_done_valid && !flush_done_more) empty[flush_done_voq] <= 1'b1;
-      if (arrive_valid) empty[arrive_voq] <= 1'b0;
+      start_candidate <= (start_candidate & ~candidate_clear) | candidate_set;
+      active <= (active & ~active_clear) | active_set;
+      idle_start <= (idle_start & ~idle_clear) | idle_set;
+      empty <= (empty | empty_set) & ~empty_clear;
     end
   end
 
