@@ -130,10 +130,6 @@ module afa_isched_slots
 
   // Issue of this cycle
   logic [SLOT_IW-1:0] issue_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the identity and counts of the chosen slot are read here
-  slot_t issue_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOTS-1:0][COUNT_W-1:0] next_dequeued;
   logic [SLOTS-1:0][EOPS_W-1:0] next_deq_eops;
   logic [SLOT_IW-1:0] retire_index;
@@ -320,7 +316,6 @@ module afa_isched_slots
 
   // Read the chosen slot
   assign issue_index = issue.index;
-  assign issue_slot  = slot[issue_index];
 
   // Add each slot's next cell before the choice, to keep the adder off the arbitration path
   always_comb begin
@@ -331,10 +326,10 @@ module afa_isched_slots
     end
   end
 
-  assign issue.voq = issue_slot.voq;
-  assign issue.dest = issue_slot.dest;
-  assign issue.dequeued = issue_slot.dequeued;
-  assign issue.deq_eops = issue_slot.deq_eops;
+  assign issue.voq = slot[issue_index].voq;
+  assign issue.dest = slot[issue_index].dest;
+  assign issue.dequeued = slot[issue_index].dequeued;
+  assign issue.deq_eops = slot[issue_index].deq_eops;
   assign issue.next_dequeued = next_dequeued[issue_index];
   assign issue.next_deq_eops = next_deq_eops[issue_index];
 
@@ -389,7 +384,7 @@ module afa_isched_slots
       if (issue.op == ISSUE_UNICAST || issue.op == ISSUE_FREE) begin
         slot[issue_index].dequeued <= issue.next_dequeued;
         slot[issue_index].deq_eops <= issue.next_deq_eops;
-        slot[issue_index].sent <= issue_slot.sent + CELLS_W'(1);
+        slot[issue_index].sent <= slot[issue_index].sent + CELLS_W'(1);
         if (issue_chain) begin
           slot[issue_index].sent <= '0;
           slot[issue_index].known <= take_known[issue_index];
