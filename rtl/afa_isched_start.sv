@@ -571,29 +571,25 @@ module afa_isched_start
   end
 
   // Decode every write of the per-VOQ bits
+  always_comb begin
+    candidate_set = voq_bit(arrive_valid && (empty_arrive || arrive_eop), arrive_voq);
+    candidate_set |= voq_bit(credit_wake_valid, credit_wake_voq);
+    candidate_set |= voq_bit(head_unicast, head_voq);
+    candidate_set |= voq_bit(retire_valid && retire_more, retire_voq);
+    candidate_set |= voq_bit(flush_done_valid && flush_done_more, flush_done_voq);
+    candidate_set |= voq_bit(start_retry, stage4_voq);
+  end
+
+  always_comb begin
+    empty_set = voq_bit(retire_valid && retire_empty, retire_voq);
+    empty_set |= voq_bit(flush_done_valid && !flush_done_more, flush_done_voq);
+  end
+
   assign candidate_clear = voq_bit(stage1_take_start, stage1_start_voq);
-  assign candidate_set = voq_bit(
-      arrive_valid && (empty_arrive || arrive_eop), arrive_voq
-  ) | voq_bit(
-      credit_wake_valid, credit_wake_voq
-  ) | voq_bit(
-      head_unicast, head_voq
-  ) | voq_bit(
-      retire_valid && retire_more, retire_voq
-  ) | voq_bit(
-      flush_done_valid && flush_done_more, flush_done_voq
-  ) | voq_bit(
-      start_retry, stage4_voq
-  );
   assign active_clear = voq_bit(retire_valid, retire_voq);
   assign active_set = voq_bit(start_now, stage4_voq);
   assign idle_clear = voq_bit(start_now, stage4_voq) | voq_bit(flush_done_valid, flush_done_voq);
   assign idle_set = voq_bit(arrive_valid && arrive_sop && empty_arrive, arrive_voq);
-  assign empty_set = voq_bit(
-      retire_valid && retire_empty, retire_voq
-  ) | voq_bit(
-      flush_done_valid && !flush_done_more, flush_done_voq
-  );
   assign empty_clear = voq_bit(arrive_valid, arrive_voq);
   assign empty_arrive = empty[arrive_voq];
 
