@@ -359,8 +359,82 @@ below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size 
    * - ``afa_pkt_in``
      - 71,775
      - 27,288 in segmentation and 27,002 in the payload CRC-32 stage, which folds 2,048 bits a cycle.
+   * - ``afa_isched``
+     - 405,191
+     - 173,542 in the start pipeline, 29,464 of them in its eight group searches, and 113,471 in the
+       slot table and the dequeue issue. See the next section.
 
 
+
+``afa_isched`` at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full-size ``afa_isched`` did not finish ABC in 100 minutes (see `What was not run`_). Before
+mapping it held 574,881 gates, and ``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`` took 33
+minutes of wall time to count them. Three kinds of logic made both the count and the run time:
+
+- Each of the 256 VOQ groups read its destination's state through a 256-way mux, once for the start
+  eligibility and once for the age-out flush marks. In ``afa_isched_age`` alone this made up most
+  of 78,129 muxes, which are 19,089 after the change.
+- A bit of a 2,048-bit vector addressed as eight times the group plus a class held in a signal (the
+  stream lock and the stream waiting bits) was elaborated as a shift across the whole vector, once
+  for each group. Each write of the per-VOQ start bits at a VOQ held in a signal became a mux per
+  bit.
+- The start search chose a group for each class through two priority chains, each 256 deep.
+
+The groups now read destination state 16 at a time, the vectors are indexed by group, the per-VOQ
+bits are written through one-hot masks decoded from the two halves of the VOQ number, and the
+search is a tree of pairwise choices (``afa_isched_find``). The table gives the gates before
+mapping from ``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL``, which now takes 5.8 minutes of
+wall time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Module
+     - Before
+     - After
+   * - ``afa_isched_start``, with ``afa_isched_find`` after
+     - 285,300
+     - 173,542
+   * - ``afa_isched_slots``, split into ``afa_isched_slots`` and ``afa_isched_issue`` after
+     - 113,457
+     - 113,471
+   * - ``afa_isched_age``
+     - 99,796
+     - 41,850
+   * - ``afa_isched_mcast``
+     - 26,388
+     - 26,388
+   * - ``afa_isched_credit``
+     - 12,992
+     - 12,992
+   * - ``afa_isched_queue``
+     - 12,666
+     - 12,666
+   * - RAM wrappers, weighted round robins and ``afa_isched`` itself
+     - 24,282
+     - 24,282
+   * - Total
+     - 574,881
+     - 405,191
+
+At full size a group is visited every 16 cycles, so its eligibility hint can be 16 cycles old. The
+hint only steers the search. A start still checks the exact state of its own group, one cycle
+behind reachability as before, so a stale hint costs a refused start or up to 16 cycles of delay
+for a VOQ whose destination has just become reachable. The age-out flush of a group likewise starts
+up to 16 cycles after its destination ages, against a default age-out time of 42,500 cycles. At the
+reduced size every group is visited each cycle and the behaviour is as before. Six unicast cases of
+the ``isched`` unit also run on the full-size build (``test_isched_unicast_full_size``).
+
+Two parts stay in flops. The per-VOQ bits of the start pipeline (candidate, active, idle start,
+empty, stream lock and ring written, 12,288 flops) are read whole by the search every cycle or
+take up to seven writes a cycle, which no 1R1W RAM can serve. The slot table holds 16 packets in
+progress, each with its own ring of 16 packet lengths, and most of its 68,901 muxes write and read
+those rings.
+
+SMALL_PLACEHOLDER
 
 Whole top
 ~~~~~~~~~
@@ -379,7 +453,8 @@ What was not run
 - Full-size synthesis of ``afa_spray``, ``afa_link``, ``afa_rxarb``, ``afa_reach``, ``afa_reorder``,
   ``afa_ebuf``, ``afa_esched`` and ``afa_csr``, and the timing of ``afa_isched``. In the run that
   measured the table above, ``afa_isched`` spent 13 minutes in Yosys before ABC and was still in
-  ABC 100 minutes later, so the run had not reached the units after it.
+  ABC 100 minutes later, so the run had not reached the units after it. The full-size
+  ``afa_isched`` has not been synthesized since the changes described above.
 - Synthesis of any unit with the wrapper changes of this revision (macros from 1,024 bits and
   64 words, 2048 x 39 tiles for deep wide arrays). Their effect above is measured before mapping
   only.

@@ -92,6 +92,13 @@ module afa_isched_slots
   logic [SLOTS-1:0] check_known_twice;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Fields read by slot number
+  logic [SLOTS-1:0][VOQ_IW-1:0] slot_voq;
+  logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest;
+  logic [SLOTS-1:0][COUNT_W-1:0] slot_dequeued;
+  logic [SLOTS-1:0][EOPS_W-1:0] slot_deq_eops;
+  logic [SLOTS-1:0][COUNT_W-1:0] slot_enqueued;
+
   // Slot status
   logic [SLOTS-1:0] slot_available;
   logic [SLOTS-1:0] slot_next_ok;
@@ -133,6 +140,10 @@ module afa_isched_slots
   logic [SLOTS-1:0][COUNT_W-1:0] next_dequeued;
   logic [SLOTS-1:0][EOPS_W-1:0] next_deq_eops;
   logic [SLOT_IW-1:0] retire_index;
+  logic [SLOTS-1:0] issue_step;
+  logic [SLOTS-1:0] issue_kill;
+  logic [SLOTS-1:0] between_drop;
+  logic [SLOTS-1:0] alloc_take;
   logic retire_killed;
   logic retire_arrival;
 
@@ -148,6 +159,17 @@ module afa_isched_slots
   function automatic logic [CELLS_W-1:0] packet_cells(input logic [PKT_UNITS_W-1:0] unit_count);
     return CELLS_W'((unit_count + PKT_UNITS_W'(3)) >> 2);
   endfunction
+
+  // Gather the fields read by slot number, so each read selects among 16 fields
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_voq[s] = slot[s].voq;
+      slot_dest[s] = slot[s].dest;
+      slot_dequeued[s] = slot[s].dequeued;
+      slot_deq_eops[s] = slot[s].deq_eops;
+      slot_enqueued[s] = slot[s].enqueued;
+    end
+  end
 
   // Find what each slot can do
   always_comb begin
@@ -227,9 +249,9 @@ module afa_isched_slots
   always_comb begin
     share_found = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
-      if (group.dest[g] == slot[share_index].dest
-          && waiting_by_group[g][slot[share_index].voq[2:0]]
-          && VOQ_IW'(8 * g) != {slot[share_index].voq[VOQ_IW-1:3], 3'b000})
+      if (group.dest[g] == slot_dest[share_index]
+          && waiting_by_group[g][slot_voq[share_index][2:0]]
+          && VOQ_IW'(8 * g) != {slot_voq[share_index][VOQ_IW-1:3], 3'b000})
         share_found = 1'b1;
     end
   end
@@ -326,10 +348,10 @@ module afa_isched_slots
     end
   end
 
-  assign issue.voq = slot[issue_index].voq;
-  assign issue.dest = slot[issue_index].dest;
-  assign issue.dequeued = slot[issue_index].dequeued;
-  assign issue.deq_eops = slot[issue_index].deq_eops;
+  assign issue.voq = slot_voq[issue_index];
+  assign issue.dest = slot_dest[issue_index];
+  assign issue.dequeued = slot_dequeued[issue_index];
+  assign issue.deq_eops = slot_deq_eops[issue_index];
   assign issue.next_dequeued = next_dequeued[issue_index];
   assign issue.next_deq_eops = next_deq_eops[issue_index];
 
@@ -347,6 +369,17 @@ module afa_isched_slots
         between_found = 1'b1;
         between_index = SLOT_IW'(s);
       end
+    end
+  end
+
+  // Name the slot of each indexed write, so every write below has a constant slot
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      issue_step[s] = (issue.op == ISSUE_UNICAST || issue.op == ISSUE_FREE)
+          && issue_index == SLOT_IW'(s);
+      issue_kill[s] = issue.op == ISSUE_KILL && issue_index == SLOT_IW'(s);
+      between_drop[s] = !issue_retire && between_found && between_index == SLOT_IW'(s);
+      alloc_take[s] = alloc_valid && alloc_accept && spare_index == SLOT_IW'(s);
     end
   end
 
@@ -379,41 +412,41 @@ module afa_isched_slots
           slot[s].last_units <= last_cell_units(take_units[s][1:0]);
         end
         if (slot[s].valid && slot_unreachable[s]) slot[s].abandon <= 1'b1;
-      end
 
-      if (issue.op == ISSUE_UNICAST || issue.op == ISSUE_FREE) begin
-        slot[issue_index].dequeued <= issue.next_dequeued;
-        slot[issue_index].deq_eops <= issue.next_deq_eops;
-        slot[issue_index].sent <= slot[issue_index].sent + CELLS_W'(1);
-        if (issue_chain) begin
-          slot[issue_index].sent <= '0;
-          slot[issue_index].known <= take_known[issue_index];
-          slot[issue_index].total <= packet_cells(take_units[issue_index]);
-          slot[issue_index].last_units <= last_cell_units(take_units[issue_index][1:0]);
-        end else if (slot_eop[issue_index]) begin
-          if (awaiting[issue_index]) slot[issue_index].between <= 1'b1;
-          else slot[issue_index].valid <= 1'b0;
+        if (issue_step[s]) begin
+          slot[s].dequeued <= next_dequeued[s];
+          slot[s].deq_eops <= next_deq_eops[s];
+          slot[s].sent <= slot[s].sent + CELLS_W'(1);
+          if (issue_chain) begin
+            slot[s].sent <= '0;
+            slot[s].known <= take_known[s];
+            slot[s].total <= packet_cells(take_units[s]);
+            slot[s].last_units <= last_cell_units(take_units[s][1:0]);
+          end else if (slot_eop[s]) begin
+            if (awaiting[s]) slot[s].between <= 1'b1;
+            else slot[s].valid <= 1'b0;
+          end
         end
-      end
-      if (issue.op == ISSUE_KILL) slot[issue_index].valid <= 1'b0;
-      if (!issue_retire && between_found) slot[between_index].valid <= 1'b0;
+        if (issue_kill[s]) slot[s].valid <= 1'b0;
+        if (between_drop[s]) slot[s].valid <= 1'b0;
 
-      if (alloc_valid && alloc_accept) begin
-        slot[spare_index].valid <= 1'b1;
-        slot[spare_index].abandon <= 1'b0;
-        slot[spare_index].voq <= alloc_voq;
-        slot[spare_index].dest <= alloc_dest;
-        slot[spare_index].dequeued <= alloc_dequeued;
-        slot[spare_index].deq_eops <= alloc_deq_eops;
-        slot[spare_index].enqueued <= alloc_enqueued;
-        slot[spare_index].enq_eops <= alloc_enq_eops;
-        slot[spare_index].known <= alloc_known;
-        slot[spare_index].total <= packet_cells(alloc_units);
-        slot[spare_index].last_units <= last_cell_units(alloc_units[1:0]);
-        slot[spare_index].sent <= '0;
-        slot[spare_index].between <= 1'b0;
-        slot[spare_index].credit <= alloc_credit;
-        slot[spare_index].ring <= alloc_ring;
+        if (alloc_take[s]) begin
+          slot[s].valid <= 1'b1;
+          slot[s].abandon <= 1'b0;
+          slot[s].voq <= alloc_voq;
+          slot[s].dest <= alloc_dest;
+          slot[s].dequeued <= alloc_dequeued;
+          slot[s].deq_eops <= alloc_deq_eops;
+          slot[s].enqueued <= alloc_enqueued;
+          slot[s].enq_eops <= alloc_enq_eops;
+          slot[s].known <= alloc_known;
+          slot[s].total <= packet_cells(alloc_units);
+          slot[s].last_units <= last_cell_units(alloc_units[1:0]);
+          slot[s].sent <= '0;
+          slot[s].between <= 1'b0;
+          slot[s].credit <= alloc_credit;
+          slot[s].ring <= alloc_ring;
+        end
       end
     end
   end
@@ -430,11 +463,11 @@ module afa_isched_slots
   end
 
   // Judge what is left from the retired slot's registers and this cycle's arrival
-  assign retire_voq = slot[retire_index].voq;
-  assign retire_dest = slot[retire_index].dest;
+  assign retire_voq = slot_voq[retire_index];
+  assign retire_dest = slot_dest[retire_index];
   assign retire_arrival = arrive_valid && arrive_voq == retire_voq;
   assign retire_more = !retire_killed
-      && (slot[retire_index].enqueued != slot[retire_index].dequeued || retire_arrival);
+      && (slot_enqueued[retire_index] != slot_dequeued[retire_index] || retire_arrival);
   assign retire_empty = !retire_killed && !retire_more;
 
   always_ff @(posedge clk) begin
