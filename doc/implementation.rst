@@ -360,8 +360,8 @@ below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size 
      - 71,775
      - 27,288 in segmentation and 27,002 in the payload CRC-32 stage, which folds 2,048 bits a cycle.
    * - ``afa_isched``
-     - 405,191
-     - 173,542 in the start pipeline, 29,464 of them in its eight group searches, and 113,471 in the
+     - 389,056
+     - 173,542 in the start pipeline, 29,464 of them in its eight group searches, and 97,336 in the
        slot table and the dequeue issue. See the next section.
 
 
@@ -384,8 +384,9 @@ minutes of wall time to count them. Three kinds of logic made both the count and
 
 The groups now read destination state 16 at a time, the vectors are indexed by group, the per-VOQ
 bits are written through one-hot masks decoded from the two halves of the VOQ number, and the
-search is a tree of pairwise choices (``afa_isched_find``). The table gives the gates before
-mapping from ``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL``, which now takes 5.8 minutes of
+search is a tree of pairwise choices (``afa_isched_find``), which Yosys ``sat`` proves to choose
+the same group as the priority chain for 16 and for 256 groups. The table gives the gates before
+mapping from ``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL``, which now takes 4.7 minutes of
 wall time on the shared machine.
 
 .. list-table::
@@ -400,7 +401,7 @@ wall time on the shared machine.
      - 173,542
    * - ``afa_isched_slots``, split into ``afa_isched_slots`` and ``afa_isched_issue`` after
      - 113,457
-     - 113,471
+     - 97,336
    * - ``afa_isched_age``
      - 99,796
      - 41,850
@@ -418,7 +419,7 @@ wall time on the shared machine.
      - 24,282
    * - Total
      - 574,881
-     - 405,191
+     - 389,056
 
 At full size a group is visited every 16 cycles, so its eligibility hint can be 16 cycles old. The
 hint only steers the search. A start still checks the exact state of its own group, one cycle
@@ -431,10 +432,36 @@ the ``isched`` unit also run on the full-size build (``test_isched_unicast_full_
 Two parts stay in flops. The per-VOQ bits of the start pipeline (candidate, active, idle start,
 empty, stream lock and ring written, 12,288 flops) are read whole by the search every cycle or
 take up to seven writes a cycle, which no 1R1W RAM can serve. The slot table holds 16 packets in
-progress, each with its own ring of 16 packet lengths, and most of its 68,901 muxes write and read
-those rings.
+progress in 7,675 flops, 5,376 of them in the ring of 16 packet lengths that each slot keeps. It
+grows little with the size (77,967 gates at the reduced size, 85,243 at full size), and at the
+reduced size it is the largest part of the unit.
 
-SMALL_PLACEHOLDER
+At the reduced size ``make synth AFA_UNIT=isched AFA_SIZE=SMALL FLOW_JOBS=1`` maps the unit and
+meets timing at the WC corner before placement. It was run on the RTL with the group visits, the
+group indexing and the tree search, before the decoded per-VOQ writes and the constant-index slot
+writes, which change how the logic is written but not what it does. Yosys ``equiv_induct`` proves
+the decoded writes of ``afa_isched_start`` equivalent to the earlier RTL at both sizes. The proof of
+the slot writes did not finish in 15 minutes, so they rest on the ``isched`` unit tests and the
+top-level ``basic`` and ``one_voq_line_rate`` groups, which pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells, area
+     - 143,983 cells, 27,516 um2
+   * - Worst slack, buffered
+     - +5 ps, 0 failing endpoints of 16,192
+   * - Worst path
+     - from ``pick.dest_ok`` through the send eligibility, the class and lane choices and the
+       issue choice to the registered ``pick.dest``
+   * - Yosys wall time
+     - 57.6 minutes, 28 of them CPU time in ABC, at ``nice -n 10`` on the shared machine
+
+The worst path starts at an input port, which a unit built alone sees 471 ps into the period. In
+the top ``pick.dest_ok`` comes from a flop of ``afa_spray``.
 
 Whole top
 ~~~~~~~~~
