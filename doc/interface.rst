@@ -491,8 +491,8 @@ by an adapter on each of its links:
 =========  ==================  ============================================================
 Bits       Field               Meaning
 =========  ==================  ============================================================
-[255:0]    ``reach``           bit *d* set when destination adapter *d* is reachable through
-                               the link the cell arrived on
+[255:0]    ``reach``           bit *d* set when the link the cell arrived on may carry cells
+                               for destination adapter *d*
 [263:256]  ``sender``          fabric element or adapter number
 [264]      ``from_adapter``    the sender is an adapter (mesh mode)
 [511:265]  reserved            0
@@ -500,6 +500,37 @@ Bits       Field               Meaning
 
 A link's row of the reachability table is replaced whole by each reachability cell. A row that is
 not refreshed within ``REACH_TIMEOUT`` is cleared.
+
+Spraying by plane capacity
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adapter spreads the unicast cells for a destination evenly over its links whose rows name that
+destination, skipping only a link with no free transmit slot. The share of its cells that a source
+sends through each plane therefore follows the number of its links that name the destination in
+that plane. Planes do not exchange cells, so a plane can deliver toward adapter *d* no more than
+*d*'s own working links in that plane carry, and the fabric keeps each source's share within it.
+
+Let *w*\ (*x*, *p*) be the number of working links of adapter *x* in plane *p*. In the rows that a
+fabric sends on the links of adapter *a* in plane *p*, destination *d* is named as follows:
+
+* on min(*w*\ (*a*, *p*), *w*\ (*d*, *p*)) of *a*'s working links in plane *p*, and on no other link;
+* on no link of plane *p* when the plane's middle stage cannot reach *d*.
+
+Which of *a*'s links name *d* is the fabric's choice. It can differ from one destination to the
+next and from one refresh to the next, so the rows of one plane need not be equal.
+
+With every link working, each link of a plane names every adapter that the plane reaches. When
+adapter *d* loses four of its six links in plane 0 at full size, each source finds *d* named on two
+of its six links in that plane and on all six in each other plane. It then sends *d* one cell in
+ten through plane 0, and each of *d*'s 20 working links carries the same load. When a source has
+lost links of its own in a plane, *d* is named on all of the source's remaining links there unless
+*d* has fewer still.
+
+A fabric element sends new rows on every link once per refresh period. For up to one period after
+a link fails or returns, a plane can take more than its share toward the adapter concerned. The
+excess waits in the fabric under its flow control and drains once the new rows arrive. A row that
+names a destination on fewer links than the rule allows costs throughput only. In mesh mode the
+rows come from the adapters' own reachability cells and each names only its sender.
 
 .. include:: credit.rst
 

@@ -87,6 +87,9 @@ that reach the destination, are up, are set in ``ACTIVE_LINKS`` and have a free 
 the lowest eligible link above the last link chosen for that destination, or the lowest eligible
 link when there is none above. The first pick toward a destination after reset takes the lowest
 eligible link. Links are assigned to planes round robin, so this order also interleaves the planes.
+The fabric names a destination in each plane on only as many links as the plane can carry toward
+it (see spraying by plane capacity in ``doc/interface.rst``), so the round robin divides each
+destination's cells among the planes in proportion to that capacity with no weight of its own.
 A pick with no eligible link, which can only follow a change of the link set in the cycle before,
 takes the lowest link with a free slot that is down or inactive, else the lowest link with a free
 slot, and its cell is then dropped or lost on that link. A multicast pick takes the link given

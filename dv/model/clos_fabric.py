@@ -251,20 +251,47 @@ class ClosFabric:
             port = self.ports[origin]
             port.backlog = max(0, port.backlog - 1)
 
-    def reach_bits(self, plane):
-        bits = 0
-        for (adapter, link), port in self.ports.items():
-            if port.plane == plane and port.up:
-                bits |= 1 << adapter
-        if all((plane, m) in self.failed_middles for m in range(self.middles)):
-            bits = 0
-        return bits
+    def reach_rows(self):
+        """Row of every adapter link. A plane names destination d on as many of an adapter's
+        working links in that plane as d has there, so no source sends the plane more of d's
+        cells than d's own links in it carry. The links are taken in link order from a rank
+        that rotates with d, to spread the destinations with fewer links."""
+        working = collections.defaultdict(list)
+        for (adapter, link), port in sorted(self.ports.items()):
+            if port.up:
+                working[(adapter, port.plane)].append(link)
+        rows = collections.defaultdict(int)
+        adapters = range(self.config.system_size)
+        for plane in range(self.planes):
+            if all((plane, m) in self.failed_middles for m in range(self.middles)):
+                continue
+
+            # Destinations with at least k working links in the plane, for each k
+            count = {dest: len(working[(dest, plane)]) for dest in adapters}
+            at_least = [0] * (self.links + 1)
+            for dest, links in count.items():
+                for k in range(links + 1):
+                    at_least[k] |= 1 << dest
+            widest = max(count.values(), default=0)
+            short = [dest for dest in adapters if 0 < count[dest] < widest]
+
+            # Name every destination with enough links everywhere, the others on a few links
+            for adapter in adapters:
+                own = working[(adapter, plane)]
+                for link in own:
+                    rows[(adapter, link)] = at_least[len(own)]
+                for dest in short:
+                    if count[dest] >= len(own):
+                        continue
+                    for rank in range(count[dest]):
+                        rows[(adapter, own[(rank + dest) % len(own)])] |= 1 << dest
+        return rows
 
     def send_reach(self, now):
-        rows = {plane: self.reach_bits(plane) for plane in range(self.planes)}
-        for port in self.ports.values():
+        rows = self.reach_rows()
+        for key, port in self.ports.items():
             if port.up:
-                payload = reach_payload(rows[port.plane], sender=port.element)
+                payload = reach_payload(rows[key], sender=port.element)
                 port.control.append(control_cell(CELL_REACH, 0, port.adapter, payload))
 
     # Per-cycle work

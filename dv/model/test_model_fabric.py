@@ -1,4 +1,8 @@
-"""Fabric model framing checks"""
+"""Fabric model framing and reachability checks"""
+
+import random
+
+import pytest
 
 from cell_codec import CELL_MCAST, CELL_UNICAST, IDLE_WORDS, Cell
 from clos_fabric import ClosFabric
@@ -95,3 +99,54 @@ def test_cut_on_failed_link_is_recorded():
     [path] = cut_paths(model)
     assert path.lost == [("cut", ADAPTER, LINK, 104)]
     assert path.cell.payload == bytes(range(48))
+
+
+def working_links(model, adapter, plane):
+    return [link for link in range(plane, model.links, model.planes)
+            if model.ports[(adapter, link)].up]
+
+
+@pytest.mark.parametrize("planes, failures", [(2, 2), (4, 4), (1, 3)])
+def test_rows_name_each_destination_by_plane_capacity(planes, failures):
+    config = SystemConfig(system_size=8, plane_count=planes)
+    model = ClosFabric(config, seed=f"rows-{planes}", rtl_adapters=(0,))
+    rng = random.Random(f"rows-{planes}-{failures}")
+    for adapter in range(config.system_size):
+        for link in rng.sample(range(model.links), rng.randrange(failures + 1)):
+            model.fail_link(adapter, link)
+    rows = model.reach_rows()
+    checked = 0
+    for plane in range(planes):
+        for source in range(config.system_size):
+            own = working_links(model, source, plane)
+            for dest in range(config.system_size):
+                theirs = working_links(model, dest, plane)
+                named = [link for link in own if rows[(source, link)] >> dest & 1]
+                assert len(named) == min(len(own), len(theirs)), \
+                    f"plane {plane}: {dest} named on {named} of {source}'s links {own}, " \
+                    f"{dest} has {theirs}"
+                checked += 1
+    print(f"{checked} (plane, source, destination) triples as the capacity rule gives")
+    for (adapter, link), port in model.ports.items():
+        assert port.up or not rows[(adapter, link)], f"row on failed link {link} of {adapter}"
+
+
+def test_rows_follow_failures_and_dead_middles():
+    config = SystemConfig(system_size=4, plane_count=2)
+    model = ClosFabric(config, seed="rows-follow", rtl_adapters=(0,))
+    full = model.reach_rows()
+    assert all(row == 0b1111 for row in full.values()), "rows with every link working"
+    for link in (0, 2):
+        model.fail_link(1, link)
+    rows = model.reach_rows()
+    named = {source: [link for link in range(0, model.links, 2) if rows[(source, link)] >> 1 & 1]
+             for source in (0, 2, 3)}
+    print("adapter 1 named on plane-0 links", named)
+    assert all(len(links) == 2 for links in named.values())
+    model.restore_link(1, 0)
+    model.restore_link(1, 2)
+    assert model.reach_rows() == full, "rows did not return with the links"
+    model.failed_middles = {(1, middle) for middle in range(model.middles)}
+    rows = model.reach_rows()
+    assert all(rows[(adapter, link)] == 0 for adapter in range(4) for link in range(1, 8, 2))
+    assert all(rows[(adapter, link)] == 0b1111 for adapter in range(4) for link in range(0, 8, 2))

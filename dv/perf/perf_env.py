@@ -139,14 +139,14 @@ class CellFabric(ClosFabric):
 
     def send_reach(self, now):
         # Write the rows straight into the peers' tables, and send cells to the RTL adapters only
-        rows = {plane: self.reach_bits(plane) for plane in range(self.planes)}
+        rows = self.reach_rows()
         for (adapter, link), port in self.ports.items():
             if not port.up:
                 continue
             if adapter in self.models:
-                self.models[adapter].reach_rows[link] = (rows[port.plane], now)
+                self.models[adapter].reach_rows[link] = (rows[(adapter, link)], now)
             elif adapter in self.rtl_ports:
-                payload = reach_payload(rows[port.plane], sender=port.element)
+                payload = reach_payload(rows[(adapter, link)], sender=port.element)
                 port.control.append(control_cell(CELL_REACH, 0, port.adapter, payload))
 
     def step(self, now, tick_models=True):
