@@ -1057,3 +1057,96 @@ async def skew_and_gap_hold(dut):
     wrong = [p.ident for p in reached if victims.get(p.source, b"\0") not in p.data]
     assert not wrong and len(reached) <= len(sources), \
         f"packets {wrong} reached B and were lost without a dropped cell"
+
+
+@cocotb.test()
+async def plane_capacity(dut):
+    """Two of B's four links in plane 0 fail. Every source then finds B named on as many of its
+    plane-0 links as B has left there, A spreads its cells for B over exactly those links, and
+    B's six working links share the load evenly with nothing lost and no gap timeout."""
+    failed = (0, 2)
+    planes = 2
+    env = await started(dut, "plane_capacity", plane_count=planes, max_cycles=40000)
+    for link in failed:
+        env.fabric.fail_link(B, link, now=env.now)
+    await env.cycles(2 * REFRESH + 200)
+
+    # Rows that A and B hold after the next reachability cells
+    def working(adapter):
+        return [link for link in range(LINKS) if not (adapter == B and link in failed)]
+
+    rows = {}
+    row_problems = []
+    for rtl in env.rtl:
+        rows[rtl.adapter_id] = [await rtl.read(regs.reach_row_address(link, 0)) & 0xFFFF
+                                for link in range(LINKS)]
+    for source, dest in ((A, B), (B, A)):
+        named = [link for link in working(source) if rows[source][link] >> dest & 1]
+        for plane in range(planes):
+            own = sum(1 for link in working(source) if link % planes == plane)
+            theirs = sum(1 for link in working(dest) if link % planes == plane)
+            count = sum(1 for link in named if link % planes == plane)
+            env.log.info(f"adapter {source}: {dest} named on {count} of its {own} links in plane "
+                         f"{plane}, where {dest} has {theirs}")
+            if count != min(own, theirs):
+                row_problems.append(f"adapter {source} rows {rows[source]}: {dest} named on "
+                                    f"{count} plane-{plane} links")
+    named_b = {link for link in range(LINKS) if rows[A][link] >> B & 1}
+
+    # Count A's cells for B per link, and the words B receives per link, inside a window
+    start = env.now
+    window = (start + 1500, start + 6000)
+    cells_for_b = collections.Counter()
+    words_at_b = collections.Counter()
+    env.fabric.rtl_cell_listeners.append(
+        lambda adapter, link, cell: cells_for_b.update([link])
+        if adapter == A and cell.cell_type == CELL_UNICAST and cell.dest == B
+        and window[0] <= cell.meta["start"] < window[1] else None)
+    env.fabric.rtl_delivery_listeners.append(
+        lambda adapter, link, cell, now: words_at_b.update(
+            {link: 1 + max(4, (cell.length + 15) // 16)})
+        if adapter == B and window[0] <= now < window[1] else None)
+
+    # Offer B 0.85 of the reduced line rate, a third from each source, which B's two links left
+    # in plane 0 could not carry if every source still sent half of its cells through that plane
+    sources = (A,) + PEERS
+    rate = 0.85 * LINE_BYTES_PER_CYCLE / len(sources)
+    rng = random.Random("plane-capacity-rowan")
+    budget = {source: 0.0 for source in sources}
+    turn = collections.Counter()
+    while env.now - start < 6000:
+        for source in sources:
+            budget[source] += rate * 16
+            while budget[source] > 0:
+                length = rng.randint(200, 9216)
+                budget[source] -= length
+                env.offer(env.packet(source, B, length, port=turn[source] % 4,
+                                     tclass=turn[source] % 2, seed=f"plane-{env.ident}"))
+                turn[source] += 1
+        await env.cycles(16)
+    drained = await env.wait_idle(20000)
+
+    # Shares inside the window
+    total = sum(cells_for_b.values())
+    per_plane = [sum(n for link, n in cells_for_b.items() if link % planes == plane)
+                 for plane in range(planes)]
+    expected = [sum(1 for link in named_b if link % planes == plane) / len(named_b)
+                for plane in range(planes)]
+    receive = [words_at_b[link] for link in working(B)]
+    mean = sum(receive) / len(receive)
+    env.log.info(f"A's cells for B per link {[cells_for_b[l] for l in range(LINKS)]}, links naming "
+                 f"B {sorted(named_b)}, per plane {per_plane} against shares {expected}")
+    env.log.info(f"words received by B on links {working(B)}: {receive}, mean {mean:.0f}, "
+                 f"{mean / (window[1] - window[0]):.3f} of each link's cycles")
+    counts = await env.finish()
+    assert not row_problems, row_problems[0]
+    assert drained, "packets still owed after the drain"
+    assert counts[B]["gap_timeouts"] == 0, f"{counts[B]['gap_timeouts']} gap timeouts at B"
+    assert total > 300, f"only {total} cells from A to B in the window"
+    stray = {link: n for link, n in cells_for_b.items() if link not in named_b}
+    assert not stray, f"A sent cells for B on links that do not name B: {stray}"
+    for plane in range(planes):
+        assert abs(per_plane[plane] / total - expected[plane]) <= 0.04, \
+            f"plane {plane} took {per_plane[plane]} of A's {total} cells for B"
+    assert max(receive) <= 1.15 * mean and min(receive) >= 0.85 * mean, \
+        f"B's working links received {receive} words"

@@ -8,6 +8,7 @@ from test_top import run_group
 GROUPS = {
     "link_faults": ["link_fault_pcs", "link_fault_lost_words", "link_fault_flap",
                     "link_fault_corrupt", "multicast_pinned_link"],
+    "plane_faults": ["plane_capacity"],
     "control_loss": ["control_baseline", "priority_status_at_once", "credit_resent_after_loss",
                      "status_lost", "credit_lost", "credit_corrupted", "status_corrupted"],
     "review": ["sustained_link_load", "over_length_near_full", "skew_and_gap_hold"],
