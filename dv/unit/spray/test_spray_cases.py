@@ -74,6 +74,10 @@ class SprayBench:
             value |= mask << (24 * dest)
         self.dut.link_mask.value = value
 
+    def replace_masks(self, masks):
+        """Replace every row at the start of the next cycle, as a reachability cell does."""
+        self.pending["link_mask"] = list(masks)
+
     def set_up(self, up):
         self.pending["link_up"] = up
 
@@ -91,6 +95,9 @@ class SprayBench:
 
         # Apply link state changes from this cycle on
         for name, value in self.pending.items():
+            if name == "link_mask":
+                self.set_masks(value)
+                continue
             getattr(dut, name).value = value
             if name == "link_up":
                 model.up = value
@@ -272,6 +279,58 @@ async def test_round_robin_balance(dut):
         per_link = [bench.choices.get((dest, link), 0) for link in range(LINKS)]
         dut._log.info("destination %2d: cells per link %s", dest, per_link)
         assert max(per_link) - min(per_link) <= 1, f"destination {dest} unbalanced {per_link}"
+    dut._log.info("%d cells handed to links", bench.sent)
+
+
+def capacity_rows(planes, own, theirs):
+    """Rows of the specification's plane-capacity rule: destination d is named on
+    min(own, d's links) of this adapter's working links in each plane."""
+    masks = []
+    for dest in range(ADAPTERS):
+        mask = 0
+        for plane in range(planes):
+            mine = [link for link in range(plane, LINKS, planes) if (own >> link) & 1]
+            count = sum(1 for link in range(plane, LINKS, planes) if (theirs[dest] >> link) & 1)
+            for rank in range(min(count, len(mine))):
+                mask |= 1 << mine[(rank + dest) % len(mine)]
+        masks.append(mask)
+    return masks
+
+
+@cocotb.test()
+async def test_plane_capacity_shares(dut):
+    """Rows thinned by plane capacity: each destination's cells go only to its named links,
+    evenly, so each plane takes its share of the named links, and a replaced row takes
+    effect from the next pick."""
+    planes = 2
+    bench = SprayBench(dut, random.Random("spray-plane-capacity"))
+    await bench.start()
+    every = (1 << LINKS) - 1
+    theirs = [every] * ADAPTERS
+    theirs[5] = every & ~0b00000101       # two of four plane-0 links left
+    theirs[9] = every & ~0b00101010       # one of four plane-1 links left
+    theirs[12] = every & ~0b10101010      # no plane-1 link left
+    for phase, own in enumerate((every, every & ~(1 << 4))):
+        masks = capacity_rows(planes, own, theirs)
+        bench.set_up(own)
+        bench.replace_masks(masks)
+        bench.choices = {}
+        await bench.run(2000)
+        for dest in range(ADAPTERS):
+            per_link = [bench.choices.get((dest, link), 0) for link in range(LINKS)]
+            named = [link for link in range(LINKS) if (masks[dest] >> link) & 1]
+            dut._log.info("phase %d destination %2d: named %s, cells per link %s", phase, dest,
+                          named, per_link)
+            stray = [link for link in range(LINKS) if per_link[link] and link not in named]
+            assert not stray, f"destination {dest} sent on links {stray} that do not name it"
+            # Allow one skip of a link whose slots were all reserved, which the model matched
+            shares = [per_link[link] for link in named]
+            assert max(shares) - min(shares) <= 2, f"destination {dest} unbalanced {per_link}"
+            for plane in range(planes):
+                in_plane = sum(per_link[link] for link in named if link % planes == plane)
+                want = sum(per_link) * sum(1 for l in named if l % planes == plane) / len(named)
+                assert abs(in_plane - want) <= planes, \
+                    f"destination {dest} plane {plane}: {in_plane} cells, {want:.1f} expected"
     dut._log.info("%d cells handed to links", bench.sent)
 
 
