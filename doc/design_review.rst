@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane. Every finding below changed the design as stated.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, and P1 from the throughput runs with failed links. Every finding below changed the design as stated.
 
 The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
@@ -129,6 +129,11 @@ The last column names the test or run that covers each finding. Where a case is 
      - With packets of one class sent on several links at once, a receiver can hold far more open multicast packets than the eight reassembly entries, and a start that found the table full was dropped without a trace.
      - The reassembly table and the egress buffer's multicast packets grow to 32 entries, and a start that still finds the table full is counted in ``MC_TABLE_DROPS``.
      - ``reorder`` unit ``mc_table_full``
+   * - P1
+     - high
+     - Links 0, 4, 8 and 12 of adapter A failed, all in plane 0, so A kept two of its six links there. Every reachability row of plane 0 still named A, so every source sent a quarter of its cells for A through that plane. At 800 Gb/s that is 200 Gb/s for two links that carry about 100. The cells waited in the fabric past the gap timeout, and A delivered 51 to 521 Gb/s.
+     - A fabric names a destination in each plane on only as many of a source's working links as the destination has in that plane, so the spray's round robin divides each destination's cells among the planes by capacity. The row format, the reach table and the link choice are unchanged.
+     - model ``test_rows_name_each_destination_by_plane_capacity``; ``spray`` unit ``test_plane_capacity_shares``; top ``plane_capacity``; ``make perf`` (the ``plane`` cases, where the uniform ones still count gap timeouts while both adapters are receive-limited, and pass at 0.75 of line rate)
    * - R6
      - high
      - Sixty-four VOQs each sent one packet and went quiet. Each kept up to 31 units of idle credit plus its 144-unit overdraft allowance, the budget was used up for good, and after that no empty VOQ held credit, so the 48-cycle ingress latency held only on a fresh system.

@@ -116,10 +116,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-mix-plane``
      - 800 / 801
-     - 797 / 67
-     - 799 / 337
-     - 0.549
-     - 3,124 gap timeouts at A
+     - 797 / 597
+     - 799 / 658
+     - 0.864
+     - 170 gap timeouts at A
    * - ``uniform-mix-spread``
      - 800 / 802
      - 800 / 664
@@ -134,10 +134,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-200-plane``
      - 680 / 680
-     - 680 / 354
-     - 680 / 430
-     - 0.710
-     - 3,311 gap timeouts at A
+     - 680 / 529
+     - 680 / 478
+     - 0.824
+     - 216 gap timeouts at A
    * - ``uniform-200-spread``
      - 680 / 680
      - 680 / 559
@@ -152,10 +152,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-9216-plane``
      - 801 / 801
-     - 796 / 60
-     - 798 / 306
-     - 0.555
-     - 2,971 gap timeouts at A
+     - 796 / 627
+     - 798 / 651
+     - 0.860
+     - 18 gap timeouts at A
    * - ``uniform-9216-spread``
      - 800 / 801
      - 802 / 652
@@ -170,10 +170,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 489
-     - 800 / 617
-     - 0.687
-     - 369 gap timeouts at A
+     - 801 / 663
+     - 800 / 636
+     - 0.788
+     - short of 0.99
    * - ``permutation-mix-spread``
      - 800 / 800
      - 800 / 658
@@ -188,10 +188,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``permutation-200-plane``
      - 680 / 680
-     - 680 / 497
-     - 680 / 547
-     - 0.783
-     - 426 gap timeouts at A
+     - 680 / 530
+     - 680 / 516
+     - 0.784
+     - 1 gap timeout at B
    * - ``permutation-200-spread``
      - 680 / 680
      - 680 / 528
@@ -206,10 +206,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``permutation-9216-plane``
      - 800 / 800
-     - 799 / 521
-     - 801 / 664
-     - 0.754
-     - 316 gap timeouts at A
+     - 799 / 676
+     - 801 / 657
+     - 0.787
+     - short of 0.99
    * - ``permutation-9216-spread``
      - 800 / 800
      - 799 / 681
@@ -224,10 +224,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``hotspot-mix-plane``
      - 800 / 799
-     - 798 / 66
-     - 82 / 74
-     - 0.563
-     - 2,801 gap timeouts at A
+     - 798 / 655
+     - 82 / 79
+     - 0.913
+     - short of 0.99
    * - ``hotspot-mix-spread``
      - 800 / 798
      - 803 / 653
@@ -242,10 +242,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``hotspot-200-plane``
      - 680 / 680
-     - 680 / 316
-     - 70 / 68
-     - 0.784
-     - 2,715 gap timeouts at A
+     - 680 / 405
+     - 70 / 69
+     - 0.839
+     - short of 0.99
    * - ``hotspot-200-spread``
      - 680 / 680
      - 680 / 404
@@ -260,10 +260,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``hotspot-9216-plane``
      - 799 / 802
-     - 796 / 51
-     - 76 / 70
-     - 0.541
-     - 2,669 gap timeouts at A
+     - 796 / 649
+     - 76 / 72
+     - 0.909
+     - short of 0.99
    * - ``hotspot-9216-spread``
      - 801 / 798
      - 799 / 654
@@ -290,11 +290,61 @@ buffer and in the fabric model. In ``hotspot-200-up`` A sends no XOFF and delive
 because 200-byte packets at one a cycle need all of the 256 bytes a cycle of credit that its ports
 earn. With one port per adapter (``uniform-mix-oneport``) an adapter delivers 549 to 558 Gb/s.
 
-With four links failed in one plane, each source still sends a quarter of its cells for A through
-that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
-and A's output falls to 51 to 67 Gb/s in the uniform and hot-spot cases with mixed or 9,216-byte
-packets and to 316 to 521 Gb/s in the others, with up to 3,311 gap timeouts. Four failures spread
-over the planes cost nothing beyond the shortfall above.
+With four links failed in one plane, each source finds A named on two of its six links in that
+plane (spraying by plane capacity in ``doc/interface.rst``). It then sends A one cell in ten through
+that plane, and A's 20 working links carry equal shares. The nine ``plane`` rows above were measured
+with these rows. With every plane-0 link still naming A, A received 51 to 521 Gb/s in the same
+cases, with up to 3,311 gap timeouts. The permutation and hot-spot cases now deliver within 3
+percent of their ``up`` cases, except B in ``permutation-200-plane`` (516 against 554 Gb/s, one gap
+timeout). Four failures spread over the planes cost nothing beyond the shortfall above.
+
+The uniform ``plane`` cases still deliver 529 to 627 Gb/s into A and count gap timeouts at both
+adapters (18 to 216 at A, 206 to 2,522 at B). In them both RTL adapters receive less than is
+offered, so the fabric holds a backlog toward each of them, and its XOFF at 24 waiting cells from
+one link stops the sources' links that carry cells for A. A source's cells for B then move to its
+links that do not name A, which are all in plane 0, so B's plane-0 links take more than their share
+and the planes' delays toward B drift apart by more than the gap timeout. Below the receive limit
+the failure costs nothing. At 0.75 of line rate every uniform ``plane`` case delivers all it is
+offered with no gap timeout, as ``uniform-mix-up`` does, while ``uniform-mix-plane`` with the
+earlier rows delivered 50 Gb/s into A with 3,042 gap timeouts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 14 9 27
+
+   * - Case at 0.75 of line rate
+     - In A / B
+     - Out A
+     - Out B
+     - Ratio
+     - First problem
+   * - ``uniform-mix-up``
+     - 598 / 599
+     - 600 / 622
+     - 602 / 621
+     - 1.021
+     - none
+   * - ``uniform-mix-plane``
+     - 604 / 602
+     - 601 / 623
+     - 601 / 617
+     - 1.017
+     - none
+   * - ``uniform-200-plane``
+     - 510 / 510
+     - 510 / 510
+     - 510 / 510
+     - 1.000
+     - none
+   * - ``uniform-9216-plane``
+     - 599 / 599
+     - 603 / 620
+     - 598 / 616
+     - 1.023
+     - none
+
+These four were run with ``AFA_PERF_OVERRIDE='{"load": 0.75}' make perf PERF_CASES=...``. A ratio
+above 1 means that the window delivered some of the backlog built during the warm-up.
 
 Control load
 ------------
