@@ -8,7 +8,7 @@ module afa_pkt_in
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The shared configuration carries fields for every unit, this one reads two of them
+    // The shared configuration carries fields for every unit, this one reads a few of them
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic s_axis_tvalid,
@@ -17,6 +17,7 @@ module afa_pkt_in
     input logic [CELL_BYTES-1:0] s_axis_tkeep,
     input logic s_axis_tlast,
     input logic [31:0] s_axis_tuser,
+    afa_reach_if.user reach,
     afa_adm_if.requester adm,
     afa_enq_if.source enq,
     afa_reg_if.unit regs,
@@ -35,8 +36,10 @@ module afa_pkt_in
   localparam logic [REG_ADDR_W-1:0] REG_DROP_RESERVE = 16'h014;
   localparam logic [REG_ADDR_W-1:0] REG_TRUNCATED = 16'h015;
   localparam logic [REG_ADDR_W-1:0] REG_ABORTED = 16'h016;
+  localparam logic [REG_ADDR_W-1:0] REG_DROP_AGED = 16'h017;
   localparam logic [REG_ADDR_W-1:0] REG_RX_BYTES_LO = 16'h018;
   localparam logic [REG_ADDR_W-1:0] REG_RX_BYTES_HI = 16'h019;
+  localparam logic [REG_ADDR_W-1:0] REG_DROP_CLASS = 16'h01A;
 
   localparam logic [8*CLASS_W-1:0] CLASS_MAP_IDENTITY = 24'hFAC688;
 
@@ -70,6 +73,8 @@ module afa_pkt_in
   logic                          valid_4;
   beat_info_t                    info_1;
   logic                          in_range_1;
+  logic                          aged_1;
+  logic                          class_refused_1;
   logic         [    CELL_W-1:0] data_1;
   logic         [CELL_BYTES-1:0] keep_1;
   beat_info_t                    info_2;
@@ -77,16 +82,22 @@ module afa_pkt_in
   logic         [     LEN_W-1:0] bytes_2;
   logic                          mapped_2;
   logic         [     VOQ_W-1:0] voq_2;
+  logic                          aged_2;
+  logic                          class_refused_2;
   beat_info_t                    info_3;
   logic         [    CELL_W-1:0] data_3;
   logic         [     LEN_W-1:0] bytes_3;
   logic                          mapped_3;
   logic         [     VOQ_W-1:0] voq_3;
+  logic                          aged_3;
+  logic                          class_refused_3;
   beat_info_t                    info_4;
   logic         [    CELL_W-1:0] data_4;
   logic         [     LEN_W-1:0] bytes_4;
   logic                          mapped_4;
   logic         [     VOQ_W-1:0] voq_4;
+  logic                          aged_4;
+  logic                          class_refused_4;
 
   logic                          entry_valid;
   logic         [     VOQ_W-1:0] entry_base;
@@ -95,11 +106,16 @@ module afa_pkt_in
 
   assign user = afa_s_tuser_t'(s_axis_tuser);
 
-  // Accept beats only out of reset and while running. The buffer is ready in normal operation,
-  // and a buffer that is not (its free lists still being built) also stops the beats.
+  // Accept beats only out of reset and while running, and finish a packet that has started when
+  // running falls. The buffer is ready in normal operation, and a buffer that is not (its free
+  // lists still being built) also stops the beats.
+  logic packet_open;
+
+  assign packet_open = accept ? !s_axis_tlast : in_packet;
+
   always_ff @(posedge clk) begin
     if (!rst_n) ready <= 1'b0;
-    else ready <= cfg.running && enq.ready;
+    else ready <= (cfg.running || packet_open) && enq.ready;
   end
 
   assign s_axis_tready = ready && rst_n;
@@ -114,13 +130,15 @@ module afa_pkt_in
   assign sysport = {user.adapter, user.port};
   assign lookup_valid = accept && !in_packet && !user.mcast;
 
-  logic                  table_req;
-  logic                  table_ack;
-  logic [   ENTRY_W-1:0] table_rdata;
-  logic                  local_req;
-  logic                  local_ack;
-  logic [REG_DATA_W-1:0] local_rdata;
-  logic                  unknown_req;
+  logic                   table_req;
+  logic                   table_ack;
+  logic [    ENTRY_W-1:0] table_rdata;
+  logic                   local_req;
+  logic                   local_ack;
+  logic [ REG_DATA_W-1:0] local_rdata;
+  logic                   unknown_req;
+  logic [SZ.adapters-1:0] dest_aged;
+  logic [          255:0] dest_aged_any;
 
   afa_pkt_in_sysport #(
       .SZ(SZ)
@@ -139,6 +157,21 @@ module afa_pkt_in
       .reg_rdata   (table_rdata)
   );
 
+  // Time unreachable destinations
+  afa_pkt_in_age #(
+      .SZ(SZ)
+  ) u_age (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .age_out_cycles(cfg.age_out_cycles),
+      .mesh_mode     (cfg.mesh_mode),
+      .adapter_id    (cfg.adapter_id),
+      .reach         (reach),
+      .dest_aged     (dest_aged)
+  );
+
+  assign dest_aged_any = 256'(dest_aged);
+
   // Register the beat, zeroing the bytes that tkeep leaves out
   always_ff @(posedge clk) begin
     if (!rst_n) valid_1 <= 1'b0;
@@ -155,6 +188,8 @@ module afa_pkt_in
     info_1.dest         <= user.mcast ? '0 : user.adapter;
     info_1.port         <= user.port;
     in_range_1          <= (32'(sysport) < SZ.sysports);
+    aged_1              <= !user.mcast && dest_aged_any[user.adapter];
+    class_refused_1     <= {1'b0, user.tclass} >= cfg.class_count;
     keep_1              <= s_axis_tkeep;
     for (int byte_index = 0; byte_index < CELL_BYTES; byte_index++) begin
       data_1[8*byte_index+:8] <= s_axis_tkeep[byte_index] ? s_axis_tdata[8*byte_index+:8] : 8'h00;
@@ -189,6 +224,8 @@ module afa_pkt_in
     data_2 <= data_1;
     bytes_2 <= bytes_1;
     mapped_2 <= info_1.mcast || (in_range_1 && entry_valid);
+    aged_2 <= aged_1;
+    class_refused_2 <= class_refused_1;
     voq_2 <= info_1.mcast ? VOQ_W'(mapped_class_1) : entry_base + VOQ_W'(mapped_class_1);
 
     info_3 <= info_2;
@@ -196,12 +233,16 @@ module afa_pkt_in
     bytes_3 <= bytes_2;
     mapped_3 <= mapped_2;
     voq_3 <= voq_2;
+    aged_3 <= aged_2;
+    class_refused_3 <= class_refused_2;
 
     info_4 <= info_3;
     data_4 <= data_3;
     bytes_4 <= bytes_3;
     mapped_4 <= mapped_3;
     voq_4 <= voq_3;
+    aged_4 <= aged_3;
+    class_refused_4 <= class_refused_3;
   end
 
   // Ask for admission, the answer meets the beat in stage 4
@@ -209,15 +250,25 @@ module afa_pkt_in
     $error("afa_pkt_in holds beats for an admission latency of 2 cycles");
   end
 
-  assign adm.query_valid = valid_2 && info_2.first && mapped_2;
+  // Refuse a class at or above the class count and an aged-out destination without a query
+  logic admissible_2;
+  logic admissible_4;
+
+  assign admissible_2 = mapped_2 && !class_refused_2 && !aged_2;
+  assign admissible_4 = mapped_4 && !class_refused_4 && !aged_4;
+
+  assign adm.query_valid = valid_2 && info_2.first && admissible_2;
   assign adm.query_mcast = info_2.mcast;
-  assign adm.query_voq   = voq_2;
+  assign adm.query_voq = voq_2;
 
   // Segment and pack
   logic                        cell_valid;
   logic           [CELL_W-1:0] cell_data;
   afa_cell_meta_t              cell_meta;
+  logic                        drop_refused;
   logic                        drop_unmapped;
+  logic                        drop_aged;
+  logic                        drop_class;
   logic                        drop_depth;
   logic                        drop_reserve;
   logic                        truncated;
@@ -233,7 +284,7 @@ module afa_pkt_in
       .beat_abort      (info_4.abort_packet),
       .beat_data       (data_4),
       .beat_bytes      (bytes_4),
-      .beat_mapped     (mapped_4),
+      .beat_mapped     (admissible_4),
       .beat_mcast      (info_4.mcast),
       .beat_voq        (voq_4),
       .beat_dest       (info_4.dest),
@@ -245,12 +296,17 @@ module afa_pkt_in
       .cell_valid      (cell_valid),
       .cell_data       (cell_data),
       .cell_meta       (cell_meta),
-      .drop_unmapped   (drop_unmapped),
+      .drop_unmapped   (drop_refused),
       .drop_depth      (drop_depth),
       .drop_reserve    (drop_reserve),
       .truncated       (truncated),
       .aborted         (aborted)
   );
+
+  // Count a refused packet once, by class first, then mapping, then age
+  assign drop_class = drop_refused && class_refused_4;
+  assign drop_unmapped = drop_refused && !class_refused_4 && !mapped_4;
+  assign drop_aged = drop_refused && !class_refused_4 && mapped_4;
 
   // Add the payload CRC and hand the cell to the buffer
   afa_pkt_in_crc u_crc (
@@ -274,17 +330,21 @@ module afa_pkt_in
   logic [  REG_DATA_W-1:0] reserve_count;
   logic [  REG_DATA_W-1:0] truncated_count;
   logic [  REG_DATA_W-1:0] aborted_count;
+  logic [  REG_DATA_W-1:0] aged_drop_count;
+  logic [  REG_DATA_W-1:0] class_drop_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rx_packets      <= '0;
-      rx_bytes        <= '0;
-      unmapped_count  <= '0;
-      depth_count     <= '0;
-      reserve_count   <= '0;
-      truncated_count <= '0;
-      aborted_count   <= '0;
-      events          <= '0;
+      rx_packets       <= '0;
+      rx_bytes         <= '0;
+      unmapped_count   <= '0;
+      depth_count      <= '0;
+      reserve_count    <= '0;
+      truncated_count  <= '0;
+      aborted_count    <= '0;
+      aged_drop_count  <= '0;
+      class_drop_count <= '0;
+      events           <= '0;
     end else begin
       if (valid_4 && info_4.first) rx_packets <= rx_packets + 1'b1;
       if (valid_4) rx_bytes <= rx_bytes + (2 * REG_DATA_W)'(bytes_4);
@@ -293,7 +353,9 @@ module afa_pkt_in
       if (drop_reserve) reserve_count <= reserve_count + 1'b1;
       if (truncated) truncated_count <= truncated_count + 1'b1;
       if (aborted) aborted_count <= aborted_count + 1'b1;
-      events <= {aborted, truncated, drop_depth || drop_reserve, drop_unmapped};
+      if (drop_aged) aged_drop_count <= aged_drop_count + 1'b1;
+      if (drop_class) class_drop_count <= class_drop_count + 1'b1;
+      events <= {aborted, truncated, drop_depth || drop_reserve, drop_refused};
     end
   end
 
@@ -330,6 +392,8 @@ module afa_pkt_in
           REG_DROP_RESERVE: local_rdata <= reserve_count;
           REG_TRUNCATED: local_rdata <= truncated_count;
           REG_ABORTED: local_rdata <= aborted_count;
+          REG_DROP_AGED: local_rdata <= aged_drop_count;
+          REG_DROP_CLASS: local_rdata <= class_drop_count;
           REG_RX_BYTES_LO: begin
             local_rdata <= rx_bytes[REG_DATA_W-1:0];
             if (!regs.write) rx_bytes_hi_latch <= rx_bytes[2*REG_DATA_W-1:REG_DATA_W];

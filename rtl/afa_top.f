@@ -69,6 +69,7 @@ rtl/afa_link.sv
 rtl/afa_pkt_in_sysport.sv
 rtl/afa_pkt_in_segment.sv
 rtl/afa_pkt_in_crc.sv
+rtl/afa_pkt_in_age.sv
 rtl/afa_pkt_in.sv
 rtl/afa_reach.sv
 rtl/afa_reorder_pkg.sv

@@ -121,6 +121,7 @@ module afa_top
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
+      .reach        (reach.user),
       .adm          (adm.requester),
       .enq          (enq.source),
       .regs         (regs_pkt_in.unit),

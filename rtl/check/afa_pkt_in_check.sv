@@ -8,6 +8,7 @@ module afa_pkt_in_check
     input logic                            s_axis_tvalid,
     input logic                            s_axis_tready,
     input logic           [CELL_BYTES-1:0] s_axis_tkeep,
+    input logic                            packet_open,
     input logic                            query_valid,
     input logic                            answer_valid,
     input logic                            enq_valid,
@@ -31,6 +32,10 @@ module afa_pkt_in_check
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
   else $error("s_axis_tvalid withdrawn before the beat was taken");
+
+  // A started packet is taken to its end, also when running falls
+  assert property (@(posedge clk) disable iff (!rst_n) packet_open && enq_ready |=> s_axis_tready)
+  else $error("s_axis_tready fell inside a packet");
 
   // The buffer takes every cell
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> enq_ready)
@@ -73,6 +78,7 @@ bind afa_pkt_in afa_pkt_in_check u_pkt_in_check (
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tkeep (s_axis_tkeep),
+    .packet_open  (packet_open),
     .query_valid  (adm.query_valid),
     .answer_valid (adm.answer_valid),
     .enq_valid    (enq.valid),

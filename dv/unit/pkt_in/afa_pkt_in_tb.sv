@@ -7,6 +7,9 @@ module afa_pkt_in_tb
     input  logic                   rst_n,
     input  logic                   running,
     input  logic [            3:0] pack_hold_cycles,
+    input  logic [            3:0] class_count,
+    input  logic [           23:0] age_out_cycles,
+    input  logic [           15:0] reachable,
     input  logic                   s_axis_tvalid,
     output logic                   s_axis_tready,
     input  logic [     CELL_W-1:0] s_axis_tdata,
@@ -49,13 +52,19 @@ module afa_pkt_in_tb
   afa_adm_if adm ();
   afa_enq_if enq ();
   afa_reg_if regs ();
+  afa_reach_if reach ();
 
   always_comb begin
     cfg                  = '0;
     cfg.enable           = running;
     cfg.running          = running;
     cfg.pack_hold_cycles = pack_hold_cycles;
+    cfg.class_count      = class_count;
+    cfg.age_out_cycles   = age_out_cycles;
   end
+
+  assign reach.reachable       = 256'(reachable);
+  assign reach.link_mask       = '0;
 
   assign query_valid           = adm.query_valid;
   assign query_mcast           = adm.query_mcast;
@@ -101,6 +110,7 @@ module afa_pkt_in_tb
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
+      .reach        (reach.user),
       .adm          (adm.requester),
       .enq          (enq.source),
       .regs         (regs.unit),

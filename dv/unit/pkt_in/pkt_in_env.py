@@ -19,8 +19,10 @@ DROP_DEPTH = 0x013
 DROP_RESERVE = 0x014
 TRUNCATED = 0x015
 ABORTED = 0x016
+DROP_AGED = 0x017
 RX_BYTES_LO = 0x018
 RX_BYTES_HI = 0x019
+DROP_CLASS = 0x01A
 SYSPORT = 0x1000
 
 ADM_LATENCY = 2
@@ -79,6 +81,9 @@ class IngressEnv:
         self.free_low_level = False
         self.free_low_log = []            # (cycle, level) changes
         self.hold_log = []                # (cycle, pack hold) changes
+        self.class_log = []               # (cycle, class count) changes
+        self.aged_log = []                # (cycle, aged-out adapters) from the test's timing
+        self.reachable = 0xFFFF
         self.cycle = 0
         self.slots = deque()              # Beat or None per cycle
         self.accepted = []                # (cycle, Beat)
@@ -92,6 +97,9 @@ class IngressEnv:
         dut.rst_n.value = 0
         dut.running.value = 0
         self.set_pack_hold(pack_hold)
+        self.set_class_count(8)
+        dut.age_out_cycles.value = 42500
+        dut.reachable.value = self.reachable
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tdata.value = 0
         dut.s_axis_tkeep.value = 0
@@ -135,6 +143,21 @@ class IngressEnv:
         self.free_low_level = level
         self.dut.free_low.value = int(level)
         self.free_low_log.append((self.cycle, level))
+
+    def set_class_count(self, count):
+        self.dut.class_count.value = count
+        self.class_log.append((self.cycle, count))
+
+    def set_reachable(self, adapter, reachable):
+        if reachable:
+            self.reachable |= 1 << adapter
+        else:
+            self.reachable &= ~(1 << adapter)
+        self.dut.reachable.value = self.reachable
+
+    def mark_aged(self, adapters):
+        """Tell the model which adapters are aged out from this cycle on."""
+        self.aged_log.append((self.cycle, frozenset(adapters)))
 
     def set_pack_hold(self, hold):
         self.dut.pack_hold_cycles.value = hold
@@ -249,7 +272,9 @@ class IngressEnv:
     # Checking
     def expected(self):
         model = IngressModel(self.config, lambda mcast, voq: (mcast, voq) in self.full_voqs,
-                             self.free_low_at, self.pack_hold_at)
+                             self.free_low_at, self.pack_hold_at,
+                             aged=lambda cycle: self.level_at(self.aged_log, cycle, frozenset()),
+                             class_count=lambda cycle: self.level_at(self.class_log, cycle, 8))
         for cycle, beat in self.accepted:
             model.beat(cycle, beat)
         return model.finish(), model.counters
@@ -290,6 +315,8 @@ class IngressEnv:
         values["drop_reserve"] = await self.reg_read(DROP_RESERVE)
         values["truncated"] = await self.reg_read(TRUNCATED)
         values["aborted"] = await self.reg_read(ABORTED)
+        values["drop_aged"] = await self.reg_read(DROP_AGED)
+        values["drop_class"] = await self.reg_read(DROP_CLASS)
         return values
 
     async def check(self, log):

@@ -78,6 +78,8 @@ class Counters:
     drop_reserve: int = 0
     truncated: int = 0
     aborted: int = 0
+    drop_aged: int = 0
+    drop_class: int = 0
 
 
 @dataclass
@@ -85,13 +87,17 @@ class IngressConfig:
     sysports: int = 512
     sysport_table: dict = field(default_factory=dict)  # index -> (valid, voq base)
     class_map: list = field(default_factory=lambda: list(range(8)))
+    class_count: int = 8
 
 
 class IngressModel:
     """Turns accepted beats, each with its cycle number, into the expected cell sequence."""
 
-    def __init__(self, config, over_limit, free_low, pack_hold):
+    def __init__(self, config, over_limit, free_low, pack_hold, aged=lambda cycle: set(),
+                 class_count=None):
         self.config = config
+        self.aged = aged                  # cycle of the first beat -> aged-out adapters
+        self.class_count = class_count or (lambda cycle: config.class_count)
         self.pack_hold = pack_hold        # cycle -> hold setting
         self.over_limit = over_limit      # (mcast, voq) -> bool
         self.free_low = free_low          # cycle of the first beat -> bool
@@ -195,8 +201,12 @@ class IngressModel:
         self.counters.rx_packets += 1
         mapped, voq, mapped_class = self.route(beat)
         drop = True
-        if not mapped:
+        if beat.tclass >= self.class_count(cycle):
+            self.counters.drop_class += 1
+        elif not mapped:
             self.counters.drop_unmapped += 1
+        elif not beat.mcast and beat.adapter in self.aged(cycle):
+            self.counters.drop_aged += 1
         elif self.over_limit(beat.mcast, voq):
             self.counters.drop_depth += 1
         elif self.free_low(cycle):

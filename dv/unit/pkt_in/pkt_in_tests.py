@@ -248,3 +248,117 @@ async def test_core_reset_in_traffic(dut):
             env.send(packet_beats(payload(rng, size), **unicast(rng)), gap=rng.choice([0, 1]))
         await env.drain()
         await env.check(dut._log)
+
+
+@cocotb.test()
+async def test_class_count(dut):
+    """Drop and count packets whose class is at or above the class count, before the class map."""
+    env = IngressEnv(dut, "class_count")
+    await env.start()
+    await map_destinations(env, adapters=2, ports=2)
+    await env.set_class_map([3, 2, 1, 0, 7, 6, 5, 4])
+    env.set_running(True)
+    rng = env.rng
+    for count in (8, 4, 1, 2, 0, 3, 15):
+        env.set_class_count(count)
+        await env.wait_cycles(2)
+        dut._log.info("class count %d", count)
+        for _ in range(80):
+            sideband = unicast(rng, adapters=2, ports=2)
+            if rng.random() < 0.15:
+                sideband = {"mcast": True, "mc_group": 3, "tclass": rng.randrange(8), "port": 0}
+            if rng.random() < 0.05:
+                sideband = {"adapter": 9, "port": 0, "tclass": rng.randrange(8)}
+            size = rng.choice([60, 150, 256, 700, 2500])
+            env.send(packet_beats(payload(rng, size), **sideband), gap=rng.choice([0, 0, 1, 2]))
+        await env.drain(extra=10)
+    await env.check(dut._log)
+    _, counters = env.expected()
+    assert counters.drop_class > 100 and counters.drop_unmapped > 0, \
+        f"too few refused packets to check the order of the counts: {counters}"
+
+
+@cocotb.test()
+async def test_aged_destination(dut):
+    """Drop and count unicast packets for a destination unreachable past the age-out time."""
+    age_out = 1600
+    ticks_to_age = 17
+    env = IngressEnv(dut, "aged")
+    await env.start()
+    dut.age_out_cycles.value = age_out
+    await map_destinations(env, adapters=4, ports=2)
+    env.set_running(True)
+    rng = env.rng
+    gone = 2
+
+    def burst(count):
+        for _ in range(count):
+            sideband = unicast(rng, adapters=4, ports=2)
+            if rng.random() < 0.3:
+                sideband["adapter"] = gone
+            if rng.random() < 0.1:
+                sideband = {"mcast": True, "mc_group": 1, "tclass": rng.randrange(8), "port": 0}
+            size = rng.choice([40, 180, 256, 900, 4000])
+            env.send(packet_beats(payload(rng, size), **sideband), gap=rng.choice([0, 1]))
+
+    dut._log.info("traffic with every destination reachable")
+    burst(60)
+    await env.drain(extra=10)
+
+    dut._log.info("adapter %d unreachable at cycle %d, traffic before the age-out", gone,
+                  env.cycle)
+    env.set_reachable(gone, False)
+    removed = env.cycle
+    burst(40)
+    await env.drain(extra=10)
+    assert env.cycle - removed < age_out - 100, "traffic ran into the age-out window"
+
+    # The destination ages between 16 and 17 ticks of age_out / 16 cycles after it is lost
+    await env.wait_cycles(removed + age_out * ticks_to_age // 16 + 20 - env.cycle)
+    env.mark_aged({gone})
+    dut._log.info("adapter %d aged out by cycle %d, traffic", gone, env.cycle)
+    burst(80)
+    await env.drain(extra=10)
+
+    dut._log.info("adapter %d reachable again at cycle %d", gone, env.cycle)
+    env.set_reachable(gone, True)
+    await env.wait_cycles(4)
+    env.mark_aged(set())
+    burst(40)
+    await env.drain()
+    await env.check(dut._log)
+    _, counters = env.expected()
+    assert counters.drop_aged > 10, f"too few packets for the aged destination: {counters}"
+
+
+@cocotb.test()
+async def test_running_falls_in_packet(dut):
+    """A packet in progress when running falls is taken whole, the next waits for running."""
+    env = IngressEnv(dut, "running_falls")
+    await env.start()
+    await map_destinations(env, adapters=2, ports=2)
+    env.set_running(True)
+    rng = env.rng
+    sizes = [2000, 9216, 300, 5000, 700]
+    for round_index, size in enumerate(sizes):
+        beats = packet_beats(payload(rng, size), **unicast(rng, adapters=2, ports=2))
+        follower = packet_beats(payload(rng, 600), **unicast(rng, adapters=2, ports=2))
+        env.send(beats)
+        env.send(follower)
+        start = len(env.accepted)
+        stop_after = rng.randrange(1, len(beats)) if len(beats) > 1 else 0
+        while len(env.accepted) - start < stop_after:
+            await RisingEdge(dut.clk)
+        env.set_running(False)
+        dut._log.info("round %d: running cleared after %d of %d beats", round_index,
+                      stop_after, len(beats))
+        await env.wait_cycles(len(beats) + 20)
+        taken = len(env.accepted) - start
+        assert taken == len(beats), \
+            f"round {round_index}: {taken} beats taken after running fell, {len(beats)} expected"
+        assert not dut.s_axis_tready.value, "tready high after the packet ended"
+        env.set_running(True)
+        await env.drain(extra=10)
+        assert len(env.accepted) - start == len(beats) + len(follower), \
+            f"round {round_index}: the next packet was not taken once running rose"
+    await env.check(dut._log)
