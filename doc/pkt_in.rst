@@ -17,7 +17,8 @@ Cycle  Work
 =====  ================================================================================
 t      beat accepted, system-port lookup issued from ``s_axis_tuser`` on a first beat
 t+1    bytes masked by ``s_axis_tkeep``, byte count, class map, VOQ = base + offset
-t+2    admission query (``adm.query_*``) for a first beat with a mapped destination
+t+2    admission query (``adm.query_*``) for a first beat that is mapped, in a class below
+       the class count and not for an aged-out destination
 t+4    admission answer and ``adm.free_low`` sampled, segmentation and packing
 t+5    cell register
 t+6    raw CRC of the 256-byte cell
@@ -25,7 +26,8 @@ t+7    CRC corrected for the payload words sent, cell on ``enq``
 =====  ================================================================================
 
 ``s_axis_tready`` is a register. It is high one cycle after ``cfg.running`` and ``enq.ready`` are
-both high and drops in the cycle ``rst_n`` falls. ``afa_ibuf`` holds ``enq.ready`` low only while
+both high and drops in the cycle ``rst_n`` falls. When ``cfg.running`` falls inside a packet, it
+stays high until the packet's last beat has been accepted. ``afa_ibuf`` holds ``enq.ready`` low only while
 it clears its tables after reset, so this never stops traffic in operation. The unit never holds
 a cell back, and its checker flags a cell offered while ``enq.ready`` is low.
 
@@ -38,13 +40,25 @@ entry is valid. Its VOQ is the entry's VOQ base plus ``CLASS_MAP`` offset of its
 multicast packet needs no entry, and its ``voq`` field is the mapped class. A dropped packet is
 counted once, by the first reason that applies, in this order:
 
-==============  ==================================================
+==============  ==================================================================
 Counter         Reason
-==============  ==================================================
+==============  ==================================================================
+DROP_CLASS      ``tclass`` from the sideband not below ``cfg.class_count``
 DROP_UNMAPPED   index out of range or entry not valid
+DROP_AGED       unicast, and the destination adapter is aged out
 DROP_DEPTH      ``adm.answer_over_limit`` for the query
 DROP_RESERVE    ``adm.free_low`` in the cycle of the answer
-==============  ==================================================
+==============  ==================================================================
+
+The class count is compared with the class of the sideband, before the class map. The first
+three reasons are decided without an admission query.
+
+``afa_pkt_in_age`` keeps the aged state of every destination adapter. It runs the timer of
+``afa_isched_age`` on the same registered reachability (``reach.reachable``, with the own adapter
+reachable in mesh mode), so a destination is refused at admission in exactly the cycles in which
+the scheduler holds it aged. A destination ages between 16 and 17 ticks of ``AGE_OUT`` / 16
+cycles after it becomes unreachable, and is admitted again two cycles after it becomes
+reachable.
 
 Every beat of a dropped packet is accepted and discarded. ``RX_PACKETS`` and ``RX_BYTES`` count
 every packet and byte accepted at ``s_axis``, dropped and discarded ones included. ``TRUNCATED``
@@ -99,7 +113,7 @@ Events
 =====  ============================================
 Bit    Event
 =====  ============================================
-0      packet dropped as unmapped
+0      packet dropped for its class, as unmapped or for an aged-out destination
 1      packet dropped for VOQ depth or the reserve
 2      packet cut at 9,216 bytes
 3      packet aborted
@@ -120,6 +134,12 @@ test_admission_drops          unmapped ports, full VOQs and a low free pool
 test_table_under_traffic      table reads and writes while lookups take the RAM, random class map
 test_reset_and_running        ``s_axis_tready`` in reset, when not running and when the buffer is not ready
 test_core_reset_in_traffic    core reset in mid-traffic, first cycle after it, traffic after it
+test_class_count              class counts 8, 4, 1, 2, 0, 3 and 15 with a permuted class map,
+                              unicast, multicast and unmapped packets of every class
+test_aged_destination         a destination lost, traffic before its age-out, after it and after
+                              it returns, with multicast and other destinations beside it
+test_running_falls_in_packet  ``cfg.running`` cleared inside packets of 2 to 36 beats, the rest
+                              of the packet taken and the next one held until running is set
 ============================  ================================================================
 
 Every test passes. The size sweep also checks that no cell leaves more than 8 cycles after its

@@ -122,9 +122,15 @@ Window 1, afa_pkt_in
    * - ``0x016``
      - ``ABORTED``
      - counter
+   * - ``0x017``
+     - ``DROP_AGED``
+     - counter of unicast packets refused because their destination had aged out
    * - ``0x018/0x019``
      - ``RX_BYTES lo/hi``
      - counter
+   * - ``0x01A``
+     - ``DROP_CLASS``
+     - counter of packets refused because their class was not below ``PLANES.class_count``
    * - ``0x1000 + sysport``
      - ``SYSPORT``
      - [11] valid, [10:0] VOQ base; sysport = {adapter, port}; table cleared (valid 0) by core reset

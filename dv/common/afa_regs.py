@@ -72,7 +72,9 @@ PKT_IN_DROP_DEPTH = address(WIN_PKT_IN, 0x013)
 PKT_IN_DROP_RESERVE = address(WIN_PKT_IN, 0x014)
 PKT_IN_TRUNCATED = address(WIN_PKT_IN, 0x015)
 PKT_IN_ABORTED = address(WIN_PKT_IN, 0x016)
+PKT_IN_DROP_AGED = address(WIN_PKT_IN, 0x017)
 PKT_IN_RX_BYTES = address(WIN_PKT_IN, 0x018)
+PKT_IN_DROP_CLASS = address(WIN_PKT_IN, 0x01A)
 
 
 def sysport_address(sysport):
@@ -196,6 +198,8 @@ COUNTERS = {
     "drop_reserve": PKT_IN_DROP_RESERVE,
     "truncated": PKT_IN_TRUNCATED,
     "aborted": PKT_IN_ABORTED,
+    "drop_aged": PKT_IN_DROP_AGED,
+    "drop_class": PKT_IN_DROP_CLASS,
     "ibuf_free": IBUF_FREE_BUFFERS,
     "ibuf_ecc_uncorrectable": IBUF_ECC_UNCORRECTABLE,
     "pointer_repaired": IBUF_POINTER_REPAIRED,
@@ -233,8 +237,8 @@ COUNTERS = {
 }
 
 # Packet-level drops that the ingress and egress count
-PACKET_DROPS = ("drop_unmapped", "drop_depth", "drop_reserve", "truncated", "aborted",
-                "poison_drops", "ecc_drops", "admit_drops")
+PACKET_DROPS = ("drop_unmapped", "drop_aged", "drop_class", "drop_depth", "drop_reserve",
+                "truncated", "aborted", "poison_drops", "ecc_drops", "admit_drops")
 
 # Events that each may cost packets: cells dropped on links or timed out in reorder
 LOSS_EVENTS = ("dropped_link_down", "gap_timeouts", "open_timeouts", "abandoned_cells",
