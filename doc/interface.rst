@@ -231,9 +231,27 @@ Admission and queueing
 The system-port table, indexed by {``adapter``, ``port``}, gives the VOQ base of the destination,
 and the class map gives the offset of the class inside its group of eight VOQs. A multicast packet
 goes to the multicast queue of its class. The decision is taken at the first beat. The packet is
-dropped whole, and counted, if its system-port entry is not valid, if its VOQ holds more cells than
-``DEPTH_LIMIT``, or if free ingress buffers are below ``RESERVE``. The reserve lets every admitted
-packet finish.
+dropped whole and counted once, in the first counter of this list whose condition holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Condition
+   * - ``DROP_CLASS``
+     - ``tclass`` is not below ``PLANES.class_count`` (unicast and multicast)
+   * - ``DROP_UNMAPPED``
+     - the system-port entry is not valid (unicast)
+   * - ``DROP_AGED``
+     - the destination ``adapter`` has aged out (unicast, see below)
+   * - ``DROP_DEPTH``
+     - the VOQ holds more cells than ``DEPTH_LIMIT``
+   * - ``DROP_RESERVE``
+     - free ingress buffers are below ``RESERVE``
+
+A dropped packet takes no buffer, and every one of its beats is accepted and discarded. The reserve
+lets every admitted packet finish.
 
 A packet longer than 9,216 bytes is cut at 9,216 bytes. Its 36th cell is poisoned and ends the
 packet, and its further beats are accepted and discarded without taking buffers. A packet with
@@ -247,6 +265,39 @@ of the packet 16 before it. The lookahead therefore holds the next 16 packets of
 the depth of its backlog. Sixteen packets last longer than the round trip from a dequeue to the
 announcement it causes, so a VOQ whose credit covers its backlog starts one cell every cycle behind
 a backlog of any depth and any mix of packet sizes.
+
+Unreachable destinations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A destination adapter is reachable while a link that is up and in ``ACTIVE_LINKS`` has a
+reachability row that names it. In mesh mode the adapter itself is always reachable. Every
+destination is unreachable from a core reset until a row names it, and that time counts toward its
+age-out, so wait until ``REACH_ROW`` names a destination before you send to it when ``AGE_OUT`` is
+shorter than your bring-up.
+
+When a destination becomes unreachable, every packet that has started toward it is abandoned. Its
+remaining cells are freed without being sent and counted in ``ABANDONED_CELLS``, and the receiver
+discards the packet. Packets queued for it that have not started stay queued, and packets that
+arrive for it are still admitted, so a short loss of reachability costs only the abandoned
+packets.
+
+A destination that stays unreachable ages out between ``AGE_OUT`` and ``AGE_OUT`` x 17/16 cycles
+after it became unreachable. Then:
+
+* every VOQ of the groups that name it in ``GROUP`` is flushed. Each flush frees the VOQ's cells,
+  counts in ``FLUSHES`` and sets Q to E, so ``DEQUEUED`` then equals E.
+* C is raised to E where it was behind E, and left as it was otherwise. Q therefore never passes
+  C, the flushed cells hold no credit, and credit that the VOQ held beyond its backlog stays with
+  it. ``CREDIT`` shows C less the units the VOQ forfeited, as always.
+* from then on, until the destination is reachable again, every unicast packet whose ``adapter``
+  names it is dropped at its first beat, takes no buffer and counts in ``DROP_AGED``. Multicast
+  packets are not affected.
+
+The destination is admitted again two cycles after it becomes reachable. The next status of each
+flushed VOQ carries E and C as the flush left them. Where the flush raised C, that C is ahead of
+the G the destination holds, so the destination adopts R := E and G := C from it (see the credit
+section). It therefore grants nothing for the flushed cells, and
+new packets of the VOQ are granted as a fresh backlog.
 
 Packing
 ~~~~~~~
@@ -514,9 +565,72 @@ can be changed at any time and takes effect like a link fault or a link coming u
   same table learns which links reach which peer, and cells for the adapter itself take an internal
   loopback lane.
 * System size, 2 to 256 adapters (``ADAPTER.system_size``).
-* Active link map (``ACTIVE_LINKS``) and plane count (``PLANES.plane_count``). Links are assigned
-  to planes round robin, and the spray order interleaves planes.
+* Active link map (``ACTIVE_LINKS``) and plane count (``PLANES.plane_count``).
 * Class count 1, 2, 4 or 8 (``PLANES.class_count``).
+
+Clearing and setting CONTROL.enable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``STATUS.running`` falls one cycle after ``CONTROL.enable`` is cleared. Clearing it stops the
+adapter without draining it:
+
+* ``s_axis_tready`` falls at the next packet boundary. A packet whose first beat was accepted is
+  accepted to its last beat and queued as usual, and no further packet is accepted.
+* Packets already queued stay queued. A VOQ that holds credit can still send its packets, and
+  multicast queues are still served.
+* No status, credit or mesh reachability cell is sent. Every link keeps sending idle words with its
+  flow-control state, and cells already handed to a link are sent.
+* Every cell received while ``STATUS.running`` is low is discarded. Data cells toward this adapter
+  are therefore lost, and credit, status and reachability cells are ignored. The egress still sends
+  packets that were complete in its buffer.
+* With no reachability cells taken, every reachability row times out after ``REACH_TIMEOUT``, and
+  the destinations then age out as described under Unreachable destinations.
+
+When you set ``CONTROL.enable`` again, ``STATUS.running`` rises one cycle later, because the quiet
+time runs only once after each core reset, and ``s_axis_tready`` rises one cycle after that. A
+credit lost while the adapter was stopped is sent again by the destination's resend rule, so
+queued packets leave without loss once running.
+
+To change a mode without losing packets, stop offering packets to every adapter, wait until each
+one's ``FREE_BUFFERS`` is back at its reset value, then clear ``CONTROL.enable`` on all of them.
+
+Class count
+~~~~~~~~~~~
+
+``PLANES.class_count`` sets how many traffic classes the adapter admits. At the first beat the
+sideband ``tclass``, before the class map, is compared with it, and a unicast or multicast packet
+whose class is not below the count is dropped whole and counted in ``DROP_CLASS``. Nothing else
+depends on the class count. ``CLASS_MAP``, the class weights, the groups of eight VOQs, the reorder
+contexts and the egress queues are the same for every count, so the classes below it keep their
+VOQs and weights. The supported counts are 1, 2, 4 and 8. Any other value is compared in the same
+way, so 0 refuses every packet and 9 to 15 admit every class.
+
+A new count applies to every packet whose first beat is accepted after the write. Packets already
+queued are sent as before, whatever their class.
+
+Plane count
+~~~~~~~~~~~
+
+``PLANES.plane_count`` describes the fabric and may be 1, 2, 3 or 4. It need not divide the number
+of links. Link *i* belongs to plane *i* mod ``plane_count``. The adapter itself reads nothing from
+the field: it sprays each destination's cells over the eligible links in index order, and that
+order visits the planes in turn for every plane count, so each plane takes a share of the cells in
+proportion to its links. The field reads back as written, and values 0 and 5 to 7 are reserved.
+
+Active link map
+~~~~~~~~~~~~~~~
+
+``ACTIVE_LINKS`` acts on the transmit side only. A link outside the map carries no data or control
+cell from this adapter and does not count toward the reachability of any destination. Its receive
+side is unchanged. Cells that arrive on it are checked, counted in ``RX_CELLS`` and taken like
+cells of any other link, reachability cells still refresh its row in ``REACH_ROW``, and its
+transmitter keeps sending idle words with its XOFF state. The link state in ``LINK_UP`` is not
+affected.
+
+In fabric mode the fabric elements keep sending on such a link, so no cell in flight toward you is
+lost. To take a link out of service in both directions, remove it at the far end as well. In mesh
+mode no reachability cell is sent on an inactive link, so the peer's row for it times out after its
+``REACH_TIMEOUT`` and the peer stops sending on it too.
 
 Concurrent requests
 -------------------
