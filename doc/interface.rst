@@ -293,11 +293,11 @@ after it became unreachable. Then:
   names it is dropped at its first beat, takes no buffer and counts in ``DROP_AGED``. Multicast
   packets are not affected.
 
-The destination is admitted again two cycles after it becomes reachable. The next status of each
-flushed VOQ carries E and C as the flush left them. Where the flush raised C, that C is ahead of
-the G the destination holds, so the destination adopts R := E and G := C from it (see the credit
-section). It therefore grants nothing for the flushed cells, and
-new packets of the VOQ are granted as a fresh backlog.
+Packets for the destination are admitted again from the second cycle after it becomes reachable.
+The next status of each flushed VOQ carries E and C as the flush left them. Where the flush raised
+C, that C is ahead of the G the destination holds, so the destination adopts R := E and G := C from
+it (see the credit section). It therefore grants nothing for the flushed cells, and new packets of
+the VOQ are granted as a fresh backlog.
 
 Packing
 ~~~~~~~

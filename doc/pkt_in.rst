@@ -57,8 +57,8 @@ three reasons are decided without an admission query.
 ``afa_isched_age`` on the same registered reachability (``reach.reachable``, with the own adapter
 reachable in mesh mode), so a destination is refused at admission in exactly the cycles in which
 the scheduler holds it aged. A destination ages between 16 and 17 ticks of ``AGE_OUT`` / 16
-cycles after it becomes unreachable, and is admitted again two cycles after it becomes
-reachable.
+cycles after it becomes unreachable (``reach.reachable`` low), and its packets are admitted again
+from the second cycle after ``reach.reachable`` rises.
 
 Every beat of a dropped packet is accepted and discarded. ``RX_PACKETS`` and ``RX_BYTES`` count
 every packet and byte accepted at ``s_axis``, dropped and discarded ones included. ``TRUNCATED``
