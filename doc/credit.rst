@@ -80,7 +80,8 @@ handles it. Every reset of the source changes the session, so no consistency tes
 detect one.
 
 C can be ahead of G in the stored session only after the destination was reset and adopted a
-status taken before the source received credits still in flight. That adoption corrects G.
+status taken before the source received credits still in flight, or after an age-out flush at the
+source raised C to E. The adoption corrects G in both cases.
 
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
