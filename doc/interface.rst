@@ -646,7 +646,9 @@ Plane count
 of links. Link *i* belongs to plane *i* mod ``plane_count``. The adapter itself reads nothing from
 the field: it sprays each destination's cells over the eligible links in index order, and that
 order visits the planes in turn for every plane count, so each plane takes a share of the cells in
-proportion to its links. The field reads back as written, and values 0 and 5 to 7 are reserved.
+proportion to its links that name the destination (see spraying by plane capacity). With every link
+working that is its share of the links. The field reads back as written, and values 0 and 5 to 7
+are reserved.
 
 Active link map
 ~~~~~~~~~~~~~~~
