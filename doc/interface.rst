@@ -561,11 +561,12 @@ sends through each plane therefore follows the number of its links that name the
 that plane. Planes do not exchange cells, so a plane can deliver toward adapter *d* no more than
 *d*'s own working links in that plane carry, and the fabric keeps each source's share within it.
 
-Let *w*\ (*x*, *p*) be the number of working links of adapter *x* in plane *p*. In the rows that a
-fabric sends on the links of adapter *a* in plane *p*, destination *d* is named as follows:
+Let *w*\ (*x*, *p*) be the number of working links of adapter *x* in plane *p*, counting the links
+that the fabric elements at their far ends see as up. In the rows that a fabric sends on the links
+of adapter *a* in plane *p*, destination *d* is named as follows:
 
-* on min(*w*\ (*a*, *p*), *w*\ (*d*, *p*)) of *a*'s working links in plane *p*, and on no other link;
-* on no link of plane *p* when the plane's middle stage cannot reach *d*.
+* on min(*w*\ (*a*, *p*), *w*\ (*d*, *p*)) of *a*'s working links in plane *p*, and on no other link
+* on no link of plane *p* when the plane's middle stage cannot reach *d*
 
 Which of *a*'s links name *d* is the fabric's choice. It can differ from one destination to the
 next and from one refresh to the next, so the rows of one plane need not be equal.
