@@ -116,10 +116,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-mix-plane``
      - 800 / 801
-     - 797 / 597
-     - 799 / 658
-     - 0.864
-     - 170 gap timeouts at A
+     - 797 / 641
+     - 799 / 649
+     - 0.875
+     - 69 gap timeouts at A
    * - ``uniform-mix-spread``
      - 800 / 802
      - 800 / 664
@@ -134,10 +134,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-200-plane``
      - 680 / 680
-     - 680 / 529
+     - 680 / 523
      - 680 / 478
-     - 0.824
-     - 216 gap timeouts at A
+     - 0.820
+     - 328 gap timeouts at A
    * - ``uniform-200-spread``
      - 680 / 680
      - 680 / 559
@@ -152,10 +152,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-9216-plane``
      - 801 / 801
-     - 796 / 627
-     - 798 / 651
+     - 796 / 614
+     - 798 / 668
      - 0.860
-     - 18 gap timeouts at A
+     - 20 gap timeouts at A
    * - ``uniform-9216-spread``
      - 800 / 801
      - 802 / 652
@@ -298,8 +298,8 @@ cases, with up to 3,311 gap timeouts. The permutation and hot-spot cases now del
 percent of their ``up`` cases, except B in ``permutation-200-plane`` (516 against 554 Gb/s, one gap
 timeout). Four failures spread over the planes cost nothing beyond the shortfall above.
 
-The uniform ``plane`` cases still deliver 529 to 627 Gb/s into A and count gap timeouts at both
-adapters (18 to 216 at A, 206 to 2,522 at B). In them both RTL adapters receive less than is
+The uniform ``plane`` cases still deliver 523 to 641 Gb/s into A and count gap timeouts at both
+adapters (20 to 328 at A, 222 to 2,482 at B). In them both RTL adapters receive less than is
 offered, so the fabric holds a backlog toward each of them, and its XOFF at 24 waiting cells from
 one link stops the sources' links that carry cells for A. A source's cells for B then move to its
 links that do not name A, which are all in plane 0, so B's plane-0 links take more than their share
