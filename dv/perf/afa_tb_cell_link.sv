@@ -22,15 +22,22 @@ module afa_tb_cell_link
     input logic [LINKS-1:0] link_up,
     input logic [LINKS-1:0] fabric_xoff,
 
+    // Line state of a link that is not up: PCS good with no words, or idle words only
+    input logic [LINKS-1:0] line_silent,
+    input logic [LINKS-1:0] line_idle,
+    input logic [LINKS-1:0] cut_allowed,
+
     // Whole cells, {payload, header, words, link, valid}
     output logic [SLOTS-1:0][SLOT_W-1:0] cell_out,
     input  logic [SLOTS-1:0][SLOT_W-1:0] cell_in,
 
     // Link state for the testbench
-    output logic [LINKS-1:0] rx_ready,
-    output logic [LINKS-1:0] adapter_xoff,
-    output logic [      7:0] errors,
-    output logic [     31:0] error_info
+    output logic [LINKS-1:0]      rx_ready,
+    output logic [LINKS-1:0]      adapter_xoff,
+    output logic [LINKS-1:0]      tx_start,
+    output logic [LINKS-1:0][7:0] rx_ends,
+    output logic [      7:0]      errors,
+    output logic [     31:0]      error_info
 );
 
   localparam int unsigned DEPTH = 4;
@@ -99,6 +106,7 @@ module afa_tb_cell_link
     logic [1:0] tail;
     logic [2:0] pushed;
     logic [LINKS-1:0] in_push;
+    logic [LINKS-1:0] cut;
     cell_t in_cell[LINKS];
     cell_t head;
     if (!rst_n) begin
@@ -112,6 +120,7 @@ module afa_tb_cell_link
         send_head[l] <= '0;
         send_left[l] <= '0;
         send_index[l] <= '0;
+        rx_ends[l] <= '0;
         sent_xoff[l] <= 1'b0;
         adapter_xoff[l] <= 1'b0;
         rx_data[l] <= '0;
@@ -122,38 +131,49 @@ module afa_tb_cell_link
       errors <= '0;
       error_info <= '0;
     end else begin
-      // Collect each link's words
+      // Collect each link's words, also on a link that is down, so that a cell cut there is seen
       for (int l = 0; l < LINKS; l++) begin
-        word = tx_data[l];
-        if (!link_up[l]) begin
-          remaining[l] <= '0;
-        end else if (tx_ctrl[l]) begin
+        word   = tx_data[l];
+        cut[l] = 1'b0;
+        if (tx_ctrl[l]) begin
           if (word[WORD_W-1-:3] == 3'(CELL_IDLE) && word[WORD_W-4:81] == '0
               && word[78:16] == '0 && word[15:0] == crc16_header(
                   word[WORD_W-1:16]
               )) begin
             if (remaining[l] != '0) begin
-              errors[ERR_IDLE_IN_CELL] <= 1'b1;
-              error_info <= {8'(l), 24'(ERR_IDLE_IN_CELL)};
+              if (link_up[l] && !cut_allowed[l]) begin
+                errors[ERR_IDLE_IN_CELL] <= 1'b1;
+                error_info <= {8'(l), 24'(ERR_IDLE_IN_CELL)};
+              end else begin
+                cut[l] = 1'b1;
+              end
               remaining[l] <= '0;
             end
             adapter_xoff[l] <= word[79];
           end else begin
             if (remaining[l] != '0) begin
-              errors[ERR_CTRL_IN_CELL] <= 1'b1;
-              error_info <= {8'(l), 24'(ERR_CTRL_IN_CELL)};
+              if (link_up[l] && !cut_allowed[l]) begin
+                errors[ERR_CTRL_IN_CELL] <= 1'b1;
+                error_info <= {8'(l), 24'(ERR_CTRL_IN_CELL)};
+              end else begin
+                cut[l] = 1'b1;
+              end
             end
             if (word[15:0] != crc16_header(word[WORD_W-1:16])) begin
-              errors[ERR_HEADER_CRC] <= 1'b1;
-              error_info <= {8'(l), 24'(ERR_HEADER_CRC)};
+              if (link_up[l]) begin
+                errors[ERR_HEADER_CRC] <= 1'b1;
+                error_info <= {8'(l), 24'(ERR_HEADER_CRC)};
+              end
               remaining[l] <= '0;
             end else if (word[WORD_W-1-:3] == 3'(CELL_IDLE)) begin
-              errors[ERR_MALFORMED] <= 1'b1;
-              error_info <= {8'(l), 24'(ERR_MALFORMED)};
+              if (link_up[l]) begin
+                errors[ERR_MALFORMED] <= 1'b1;
+                error_info <= {8'(l), 24'(ERR_MALFORMED)};
+              end
               remaining[l] <= '0;
             end else begin
               // Allow one cell in progress plus the receive pipeline before XOFF must hold
-              if (sent_xoff[l] && xoff_age[l] > 8'(XOFF_ALLOWANCE)) begin
+              if (link_up[l] && sent_xoff[l] && xoff_age[l] > 8'(XOFF_ALLOWANCE)) begin
                 errors[ERR_XOFF] <= 1'b1;
                 error_info <= {8'(l), 24'(ERR_XOFF)};
               end
@@ -166,8 +186,10 @@ module afa_tb_cell_link
             end
           end
         end else if (remaining[l] == '0) begin
-          errors[ERR_WORD_OUTSIDE] <= 1'b1;
-          error_info <= {8'(l), 24'(ERR_WORD_OUTSIDE)};
+          if (link_up[l]) begin
+            errors[ERR_WORD_OUTSIDE] <= 1'b1;
+            error_info <= {8'(l), 24'(ERR_WORD_OUTSIDE)};
+          end
         end else begin
           collect[l].payload[index[l]*WORD_W+:WORD_W] <= word;
           index[l] <= index[l] + 5'd1;
@@ -188,7 +210,21 @@ module afa_tb_cell_link
           pushed = pushed - 3'd1;
           picked = picked + 5'd1;
         end
-        if (link_up[link] && !tx_ctrl[link] && remaining[link] == 5'd1) begin
+        // A cut cell keeps the words sent before the cut, and its word count says so
+        if (cut[link]) begin
+          if (pushed == 3'(DEPTH)) begin
+            errors[ERR_OVERFLOW] <= 1'b1;
+            error_info <= {8'(link), 24'(ERR_OVERFLOW)};
+          end else begin
+            tail = done_head[link] + 2'(done_count[link]);
+            done_fifo[link][tail] <= '{
+                payload: collect[link].payload,
+                header: collect[link].header,
+                words: index[link]
+            };
+            pushed = pushed + 3'd1;
+          end
+        end else if (!tx_ctrl[link] && remaining[link] == 5'd1) begin
           if (pushed == 3'(DEPTH)) begin
             errors[ERR_OVERFLOW] <= 1'b1;
             error_info <= {8'(link), 24'(ERR_OVERFLOW)};
@@ -232,8 +268,8 @@ module afa_tb_cell_link
         if (!link_up[l]) begin
           pushed = '0;
           send_left[l] <= '0;
-          rx_data[l]   <= '0;
-          rx_ctrl[l]   <= 1'b0;
+          rx_data[l]   <= line_idle[l] ? idle_word(1'b0) : '0;
+          rx_ctrl[l]   <= line_idle[l];
         end else if (send_left[l] != '0) begin
           rx_data[l] <= head.payload[send_index[l]*WORD_W+:WORD_W];
           rx_ctrl[l] <= 1'b0;
@@ -241,6 +277,7 @@ module afa_tb_cell_link
           send_left[l] <= send_left[l] - 5'd1;
           if (send_left[l] == 5'd1) begin
             send_head[l] <= send_head[l] + 2'd1;
+            rx_ends[l]   <= rx_ends[l] + 8'd1;
             pushed = pushed - 3'd1;
           end
         end else if (send_count[l] != '0 && !(adapter_xoff[l]
@@ -276,6 +313,7 @@ module afa_tb_cell_link
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
       rx_ready[l] = link_up[l] && send_count[l] < 3'd2;
+      tx_start[l] = tx_ctrl[l] && tx_data[l][WORD_W-1-:3] != 3'(CELL_IDLE);
     end
   end
 
@@ -285,8 +323,8 @@ module afa_tb_cell_link
       rx_valid <= '0;
       pcs_ok   <= '0;
     end else begin
-      rx_valid <= link_up;
-      pcs_ok   <= link_up;
+      rx_valid <= link_up | line_idle;
+      pcs_ok   <= link_up | line_idle | line_silent;
     end
   end
 

@@ -26,6 +26,12 @@ module afa_tb_full_adapter
     // Cells
     input  logic [LINKS-1:0]             link_up,
     input  logic [LINKS-1:0]             fabric_xoff,
+    input  logic [LINKS-1:0]             line_silent,
+    input  logic [LINKS-1:0]             line_idle,
+    input  logic [LINKS-1:0]             cut_allowed,
+    output logic [LINKS-1:0]             tx_start,
+    output logic [LINKS-1:0][       7:0] rx_ends,
+    output logic [LINKS-1:0]             line_pcs_ok,
     output logic [SLOTS-1:0][SLOT_W-1:0] cell_out,
     input  logic [SLOTS-1:0][SLOT_W-1:0] cell_in,
     output logic [     63:0]             summary,
@@ -148,10 +154,15 @@ module afa_tb_full_adapter
       .pcs_ok      (pcs_ok),
       .link_up     (link_up),
       .fabric_xoff (fabric_xoff),
+      .line_silent (line_silent),
+      .line_idle   (line_idle),
+      .cut_allowed (cut_allowed),
       .cell_out    (cell_out),
       .cell_in     (cell_in),
       .rx_ready    (rx_ready),
       .adapter_xoff(adapter_xoff),
+      .tx_start    (tx_start),
+      .rx_ends     (rx_ends),
       .errors      (errors),
       .error_info  (error_info)
   );
@@ -160,6 +171,8 @@ module afa_tb_full_adapter
   always_comb begin
     for (int s = 0; s < SLOTS; s++) out_valid[s] = cell_out[s][0];
   end
+
+  assign line_pcs_ok = pcs_ok;
 
   assign summary = {8'd0, errors != '0, record[0], 2'(0), out_valid, adapter_xoff, rx_ready};
 

@@ -228,6 +228,11 @@ class RtlAdapter:
         self.record = getattr(dut, f"{prefix}_record")
         self.link_up = getattr(dut, f"{prefix}_link_up")
         self.fabric_xoff = getattr(dut, f"{prefix}_fabric_xoff")
+        self.line_silent = getattr(dut, f"{prefix}_line_silent")
+        self.line_idle = getattr(dut, f"{prefix}_line_idle")
+        self.cut_allowed = getattr(dut, f"{prefix}_cut_allowed")
+        self.tx_start = getattr(dut, f"{prefix}_tx_start")
+        self.line_pcs_ok = getattr(dut, f"{prefix}_line_pcs_ok")
         self.m_tready = getattr(dut, f"{prefix}_m_axis_tready")
         self.errors = getattr(dut, f"{prefix}_errors")
         self.error_info = getattr(dut, f"{prefix}_error_info")
@@ -309,7 +314,8 @@ class PerfEnv:
     """Two full-size RTL adapters and reference peers joined by the Clos fabric model."""
 
     def __init__(self, dut, name, system_size=16, plane_count=4, ports=4, seed=None,
-                 fabric_args=None, model_period=16, shaper_rate=None, max_cycles=400000):
+                 fabric_args=None, model_period=16, shaper_rate=None, max_cycles=400000,
+                 fabric_class=CellFabric):
         self.dut = dut
         self.name = name
         for signal in (dut.clk, dut.pclk, dut.a_rst_n, dut.b_rst_n, dut.a_presetn,
@@ -325,8 +331,8 @@ class PerfEnv:
         self.rtl = [RtlAdapter(dut, "a", RTL_IDS[0]), RtlAdapter(dut, "b", RTL_IDS[1])]
         args = {"element_ports": 6, "middles": 3, "model_period": model_period}
         args.update(fabric_args or {})
-        self.fabric = CellFabric(self.config, seed=seed or f"{name}-fabric", rtl_adapters=RTL_IDS,
-                                 **args)
+        self.fabric = fabric_class(self.config, seed=seed or f"{name}-fabric",
+                                   rtl_adapters=RTL_IDS, **args)
         self.peers = {}
         for adapter in range(len(RTL_IDS), system_size):
             model = PerfPeer(adapter, self.config)
@@ -350,6 +356,9 @@ class PerfEnv:
             rtl.m_tready.value = 1
             rtl.link_up.value = ALL_LINKS
             rtl.fabric_xoff.value = 0
+            rtl.line_silent.value = 0
+            rtl.line_idle.value = 0
+            rtl.cut_allowed.value = 0
             rtl.desc.value = 0
             for handle in rtl.cell_in:
                 handle.value = 0
@@ -494,7 +503,8 @@ class PerfEnv:
                 if not rtl.pending:
                     break
                 packet = rtl.pending.popleft()
-                tuser = s_tuser(adapter=packet.dest, port=packet.port, tclass=packet.tclass)
+                tuser = s_tuser(adapter=packet.dest, port=packet.port, tclass=packet.tclass,
+                                mcast=packet.mcast, mc_group=packet.mc_group)
                 desc = 1 | (packet.ident & 0xFFFFFFFF) << 1 | tuser << 33 | len(packet.data) << 65
                 value |= desc << (81 * slot)
             rtl.desc.value = value
