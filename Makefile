@@ -6,7 +6,7 @@ TOP_F := rtl/afa_top.f
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab model perf synth clean
+.PHONY: all lint test elab model perf perf-faults synth clean
 
 all: lint test elab
 
@@ -40,6 +40,11 @@ elab: | build
 PERF_CASES ?=
 perf: | build
 	$(PYTHON) dv/perf/run_perf.py --jobs 2 $(PERF_CASES)
+
+# Link-fault and control-loss cases on the full-size pair (outside CI), FAULT_CASES to pick some
+FAULT_CASES ?=
+perf-faults: | build
+	$(PYTHON) dv/perf/run_faults.py --jobs 2 $(FAULT_CASES)
 
 # Model-check the credit protocol (outside CI)
 model:
