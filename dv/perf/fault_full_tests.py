@@ -37,6 +37,10 @@ REJOIN_WINDOW = 700
 # receiver's pipeline, so they count as carried by that link
 LINK_WINDOW = 300
 
+# A cell handed to a link this long before the failure may still be on the wire, so a failure of
+# that link cuts it
+CUT_WINDOW = 40
+
 
 def case_named(name):
     for case in CASES["link"]:
@@ -327,13 +331,20 @@ class PathAudit:
         self.index = {}
         self.cut = []
         self.seen = collections.defaultdict(set)
+        self.arrivals = collections.defaultdict(dict)
+        self.by_seq = collections.defaultdict(dict)
         for paths in env.fabric.paths.values():
             for path in paths:
                 cell = path.cell
                 if path.cut:
                     self.cut.append(path)
                     continue
-                self.seen[(cell.cell_type, cell.source, cell.dest, cell.tclass)].add(cell.seq)
+                stream = (cell.cell_type, cell.source, cell.dest, cell.tclass)
+                self.seen[stream].add(cell.seq)
+                self.by_seq[stream][cell.seq] = path
+                arrived = [time for adapter, _, time in path.downlinks if adapter == cell.dest]
+                if arrived and cell.cell_type == CELL_UNICAST:
+                    self.arrivals[stream][cell.seq] = min(arrived)
                 for part in self.parts(cell):
                     self.index[(cell.cell_type, cell.source, cell.dest, cell.tclass, part)] = path
 
@@ -438,6 +449,36 @@ class PathAudit:
         log.info(f"{len(lost)} packets lost, {len(unseen)} of their cells never on a link")
         return problems, len(unseen), streams, len(lost)
 
+    def last_lost(self, stream, marks, failed, fail_at):
+        """Highest sequence number among the cells of the lost packets that never reached the
+        receiver: lost in the fabric, never on a link, or still on a failed link at the
+        failure."""
+        cells = self.by_seq[stream]
+        dest = stream[2]
+        lost = []
+        for seq in marks:
+            path = cells.get(seq)
+            arrived = [] if path is None else [(adapter, link, time) for adapter, link, time
+                                               in path.downlinks if adapter == dest]
+            if path is None or path.lost or not arrived or any(
+                    (adapter, link) in failed and time >= fail_at - CUT_WINDOW
+                    for adapter, link, time in arrived):
+                lost.append(seq)
+        return max(lost) if lost else min(marks)
+
+    def log_cells(self, stream, lowest, count=48):
+        """Log the cells of a unicast stream from a little before its first lost cell."""
+        cells = self.by_seq[stream]
+        for seq in range(max(0, lowest - 4), lowest + count):
+            path = cells.get(seq)
+            if path is None:
+                self.env.log.info(f"  sequence {seq}: no cell recorded")
+                continue
+            cell = path.cell
+            self.env.log.info(f"  sequence {seq}: sop {cell.sop} eop {cell.eop} sent on "
+                              f"{path.uplink} at {path.sent}, arrived {path.downlinks}, lost "
+                              f"{path.lost}")
+
     def first_past(self, stream, after):
         """Delivery of the first packet of a stream whose first cell follows mark after."""
         source, dest, tclass, mcast = stream
@@ -464,9 +505,30 @@ class PathAudit:
         return max(times) if times else None
 
 
+def delivery_latency(env, audit):
+    """Cycles from the last cell's arrival on a link to the delivery record, for every packet
+    delivered by an RTL adapter: median, 99th percentile and largest."""
+    latencies = []
+    for key, ident, length, time in env.scoreboard.history:
+        if key[0] in RTL_IDS and ident not in env.mcast_idents:
+            arrived = audit.last_arrival(key, ident, length)
+            if arrived is not None:
+                latencies.append(time - arrived)
+    if not latencies:
+        return None
+    latencies.sort()
+    figures = (latencies[len(latencies) // 2], latencies[len(latencies) * 99 // 100],
+               latencies[-1])
+    env.log.info(f"last cell to delivery at the RTL adapters over {len(latencies)} packets: "
+                 f"median {figures[0]}, 99th percentile {figures[1]}, largest {figures[2]} cycles")
+    return figures
+
+
 async def audit_failure(env, failed, fail_at, bound, cut_allowance=1):
     """Check loss and resume against one link failure at cycle fail_at."""
     audit = PathAudit(env)
+    gap = bound - REFRESH
+    latency = delivery_latency(env, audit)
     problems, unseen, streams, lost = audit.check_losses(failed, fail_at - LINK_WINDOW)
     dropped = abandoned = 0
     for rtl in env.rtl:
@@ -480,6 +542,7 @@ async def audit_failure(env, failed, fail_at, bound, cut_allowance=1):
                         f"counted as dropped for a lost link and {abandoned} as abandoned")
 
     # Resume of every stream that lost a packet
+    slow = []
     worst = worst_from_failure = 0
     for stream, marks in sorted(streams.items(), key=str):
         source, dest, tclass, mcast = stream
@@ -497,23 +560,38 @@ async def audit_failure(env, failed, fail_at, bound, cut_allowance=1):
                             f"the gap")
             continue
 
-        # Count from the later of the failure and the first send past the gap, because a stream
-        # whose source sends nothing for a while cannot resume before its next packet exists
-        resume = first[0] - max(fail_at, first[2])
+        # Count from the later of the failure and the arrival of the first cell behind the last
+        # lost cell, which starts the gap timer, because a stream whose source sends nothing for
+        # a while cannot resume before its next cell exists. A multicast flow counts from the
+        # send of its next packet.
+        key = (cell_type, source, dest, tclass)
+        timer = max(fail_at, first[2])
+        if not mcast:
+            last_lost = audit.last_lost(key, marks, failed, fail_at)
+            held = [time for seq, time in audit.arrivals[key].items() if seq > last_lost]
+            timer = max(fail_at, min(held)) if held else timer
+
+        # A packet still arriving when the gap timer expires is owed 1 us after its last cell
+        origin = timer
+        if first[3] is not None:
+            origin = max(origin, first[3] - gap)
+        resume = first[0] - origin
         worst = max(worst, resume)
         worst_from_failure = max(worst_from_failure, first[0] - fail_at)
-        env.log.info(f"stream {source}->{dest} class {tclass} mcast {mcast}: packet {first[1]} "
-                     f"sent at {first[2]} delivered {first[0] - fail_at} cycles after the "
-                     f"failure, {resume} after the later of the failure and its send, bound "
-                     f"{bound}, its last cell arrived at {first[3]}")
+        env.log.info(f"stream {source}->{dest} class {tclass} mcast {mcast}: gap timer from "
+                     f"{timer}, packet {first[1]} (first cell sent at {first[2]}, last arrived at "
+                     f"{first[3]}) delivered at {first[0]}, {first[0] - fail_at} cycles after the "
+                     f"failure, resume {resume} counted from {origin}, bound {bound}")
         if resume > bound:
-            problems.append(f"stream {source}->{dest} class {tclass} resumed {resume} cycles "
-                            f"after the failure or its next send, bound {bound}")
+            slow.append(f"stream {source}->{dest} class {tclass} resumed {resume} cycles after "
+                        f"the start of its gap timer at {timer}, bound {bound}")
+            audit.log_cells(key, min(marks))
     env.log.info(f"{len(streams)} streams lost packets, slowest resume {worst} cycles "
                  f"({worst_from_failure} from the failure itself)")
-    return problems, {"streams": len(streams), "lost_packets": lost, "resume": worst,
+    return problems, slow, {"streams": len(streams), "lost_packets": lost, "resume": worst,
                       "resume_from_failure": worst_from_failure, "unseen_cells": unseen,
-                      "dropped_link_down": dropped, "abandoned": abandoned}
+                      "dropped_link_down": dropped, "abandoned": abandoned,
+                      "delivery_latency": latency}
 
 
 # Link faults
@@ -621,7 +699,7 @@ async def link_fault(dut, case):
     env.log.info(f"cells started per link in {REJOIN_WINDOW} cycles from cycle {share_from}: "
                  f"{shares}")
 
-    problems, figures = await audit_failure(env, {(adapter, link)}, fail_at, bound)
+    problems, slow, figures = await audit_failure(env, {(adapter, link)}, fail_at, bound)
     finish_problems, _ = await env.check_finish()
     problems += finish_problems
     if not drained:
@@ -633,7 +711,7 @@ async def link_fault(dut, case):
               "down_count": down_count, "crc_errors": crc_count, "bound": bound,
               "offered_packets": env.scoreboard.offered_packets,
               "delivered_packets": env.scoreboard.delivered_packets,
-              "problems": problems[:5]}
+              "problems": problems[:5], "slow_streams": slow}
     result.update(figures)
     env.log.info(f"FAULT_RESULT {json.dumps(result)}")
     save_result(name, result)
@@ -648,12 +726,16 @@ async def link_fault(dut, case):
         f"the returned link carried {shares[link]} of {sum(shares)} cells after the rejoin"
     if mode == "corrupt":
         assert crc_count >= BURST_ERRORS, f"{crc_count} corrupt cells counted"
+    assert not slow, f"{len(slow)} streams resumed late, first: {slow[0]}"
 
 
 @cocotb.test()
 async def link_fault_case(dut):
     """One link-fault case named by AFA_FAULT_CASE."""
-    await link_fault(dut, case_named(os.environ["AFA_FAULT_CASE"]))
+    case = case_named(os.environ["AFA_FAULT_CASE"])
+    if os.environ.get("AFA_FAULT_OVERRIDE"):
+        case.update(json.loads(os.environ["AFA_FAULT_OVERRIDE"]))
+    await link_fault(dut, case)
 
 
 # Multicast flow on a failed link
@@ -750,7 +832,7 @@ async def multicast_pinned_link(dut):
     first = after[0][0] - down_at if after else None
     env.log.info(f"flow cells started on the failed link from the indication: {late}, first on "
                  f"link {after[0][1] if after else None} {first} cycles after the indication")
-    problems, figures = await audit_failure(env, {(A, link)}, fail_at, gap + REFRESH)
+    problems, slow, figures = await audit_failure(env, {(A, link)}, fail_at, gap + REFRESH)
 
     # The flow's lost packets, and whether the one started on the link is among them
     audit = PathAudit(env)
@@ -772,7 +854,7 @@ async def multicast_pinned_link(dut):
     result = {"case": "multicast-pinned", "link": link, "fail_at": fail_at, "down_at": down_at,
               "late_starts": len(late), "first_on_new_link": first, "skew_hold": skew_hold,
               "new_links": sorted(new_links), "flow_packets_lost": len(lost),
-              "bucket_errors": len(wrong), "problems": problems[:5]}
+              "bucket_errors": len(wrong), "problems": problems[:5], "slow_streams": slow}
     result.update(figures)
     env.log.info(f"FAULT_RESULT {json.dumps(result)}")
     save_result("multicast-pinned", result)
@@ -796,6 +878,7 @@ async def multicast_pinned_link(dut):
     new_link = new_links.pop()
     assert new_link in {new for old, new in zip(buckets, moved) if old == link}, \
         f"the flow moved to link {new_link}, which no moved bucket names"
+    assert not slow, f"{len(slow)} streams resumed late, first: {slow[0]}"
 
 
 # Control-message loss on one backlogged VOQ

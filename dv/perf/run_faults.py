@@ -27,9 +27,9 @@ def jobs():
     return table
 
 
-def run_job(name, testcases, case):
-    log = OUT / f"{name}.log"
-    env = dict(os.environ, AFA_FAULT_CASE=case, AFA_FAULT_RESULTS=str(OUT))
+def run_job(out, name, testcases, case):
+    log = out / f"{name}.log"
+    env = dict(os.environ, AFA_FAULT_CASE=case, AFA_FAULT_RESULTS=str(out))
     code = (f"import sys; sys.path.insert(0, {str(HERE)!r}); import test_fault_full; "
             f"print(test_fault_full.run('faults_{name}', {testcases!r}))")
     print(f"start {name}, log {log}", flush=True)
@@ -39,44 +39,47 @@ def run_job(name, testcases, case):
     return name
 
 
-def load(name):
-    path = OUT / f"{name}.json"
+def load(out, name):
+    path = out / f"{name}.json"
     return json.loads(path.read_text()) if path.exists() else None
 
 
 def verdict(result):
-    return "pass" if result and not result.get("problems") else "FAIL"
+    passed = result and not result.get("problems") and not result.get("slow_streams")
+    return "pass" if passed else "FAIL"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("jobs", nargs="*", help="job names, every job when none is given")
     parser.add_argument("--jobs", dest="parallel", type=int, default=2)
+    parser.add_argument("--out", type=pathlib.Path, default=OUT, help="folder of logs and results")
     args = parser.parse_args()
+    out = args.out.resolve()
     table = jobs()
     names = args.jobs or list(table)
-    OUT.mkdir(parents=True, exist_ok=True)
+    out.mkdir(parents=True, exist_ok=True)
     for name in names:
         for result in CONTROL_TESTS if name == "control-loss" else [name]:
-            (OUT / f"{result}.json").unlink(missing_ok=True)
+            (out / f"{result}.json").unlink(missing_ok=True)
     full_build.build_once()
-    print(f"running {len(names)} jobs, {args.parallel} at a time, logs in {OUT}", flush=True)
+    print(f"running {len(names)} jobs, {args.parallel} at a time, logs in {out}", flush=True)
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        futures = [pool.submit(run_job, name, *table[name]) for name in names]
+        futures = [pool.submit(run_job, out, name, *table[name]) for name in names]
         for future in concurrent.futures.as_completed(futures):
             print(f"done {future.result()}", flush=True)
 
     # Link faults: exclusion, resume, loss and rejoin
     print()
-    print(f"{'case':<18} {'mode':<8} {'fail at':>8} {'excl':>5} {'resume':>7} {'bound':>6} "
+    print(f"{'case':<22} {'mode':<8} {'fail at':>8} {'excl':>5} {'resume':>7} {'bound':>6} "
           f"{'streams':>7} {'lost':>5} {'rejoin':>6} {'share':>9} verdict")
     failures = []
     for case in CASES["link"] + [{"name": "multicast-pinned", "mode": "mcast"}]:
         if case["name"] not in names:
             continue
-        result = load(case["name"])
+        result = load(out, case["name"])
         if result is None:
-            print(f"{case['name']:<18} no result")
+            print(f"{case['name']:<22} no result")
             failures.append(case["name"])
             continue
         bound = result.get("bound", "")
@@ -88,7 +91,7 @@ def main():
             exclusion = "none" if not result["late_starts"] else "late"
             rejoin = result["first_on_new_link"]
             share = f"link {result['new_links']}"
-        print(f"{case['name']:<18} {case['mode']:<8} {result['fail_at']:>8} {exclusion:>5} "
+        print(f"{case['name']:<22} {case['mode']:<8} {result['fail_at']:>8} {exclusion:>5} "
               f"{result['resume']:>7} {bound:>6} {result['streams']:>7} "
               f"{result['lost_packets']:>5} {str(rejoin):>6} {share:>9} {verdict(result)}")
         if verdict(result) != "pass":
@@ -99,7 +102,7 @@ def main():
         print()
         print(f"{'run':<18} {'deficit':>8} {'allowed':>8} {'rate':>6} {'window':>12} verdict")
         for test in CONTROL_TESTS:
-            result = load(test)
+            result = load(out, test)
             if result is None:
                 print(f"{test:<18} no result")
                 failures.append(test)
@@ -115,10 +118,11 @@ def main():
                 if not ok:
                     failures.append(test)
     for name in failures:
-        result = load(name)
-        for problem in (result or {}).get("problems", [])[:2]:
+        result = load(out, name)
+        result = result or {}
+        for problem in (result.get("problems", []) + result.get("slow_streams", []))[:3]:
             print(f"{name}: {problem}")
-    print(f"\n{len(failures)} failing, logs in {OUT}")
+    print(f"\n{len(failures)} failing, logs in {out}")
     return 1 if failures else 0
 
 
