@@ -339,3 +339,182 @@ toward A and B waited for credit. Each of the 240 low-rate flows needs 4 credit 
 nearly all of them. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
 4,269-cycle window, same earlier receive path) A delivered 621 Gb/s and control cells took 0.048
 of the sent and 0.055 of the received link words.
+
+Link faults and control-message loss
+------------------------------------
+
+The link-fault and control-loss targets are measured on the same full-size pair, with 24 links,
+4 planes and 16 adapters. ``make perf-faults`` runs the cases of
+``dv/tests/cases/fault_full_cases.json`` two at a time and prints a table, and each case leaves its
+log and a JSON result in ``build/perf_faults``. A link case takes about one minute and the
+control-loss runs together about five.
+
+.. code-block:: sh
+
+   make perf-faults                                        # every case
+   make perf-faults FAULT_CASES="link-pcs control-loss"    # some of them
+   AFA_FAULT_OVERRIDE='{"load": 0.7}' python3 dv/perf/run_faults.py --out build/faults_07 link-pcs
+
+``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
+first as an expected failure for the reason given below.
+
+Link faults
+~~~~~~~~~~~
+
+In a link case every adapter offers uniform traffic of 200 to 9,216 bytes at 0.8 of 800 Gb/s (at
+0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails in both directions. The
+failure is held for the gap timeout, 1 us and 400 cycles, and the link then sends idle words
+again and returns to the fabric 64 cycles after the adapter may take it back (``LINK_UP_CYCLES``
+300). ``GAP_TIMEOUT`` keeps its reset value of 1,700 cycles, so a stream must resume within 2,125
+cycles. When the traffic stops, one 300-byte packet is offered on every (source, destination,
+class) stream, so every stream has a packet behind any gap. The figures are taken as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - How it is measured
+   * - Indication
+     - the cycle in which ``link_pcs_ok`` falls at the adapter's port, the cycle after the 64th
+       cycle without ``link_rx_valid``, or the cycle of the last word of the fourth corrupt cell
+   * - Exclusion
+     - cycles from the indication to the start of the last cell on the failed link, from the
+       testbench's record of every header the adapter starts (0 when none starts after it)
+   * - Resume
+     - for each (source, destination, class) stream that lost a packet, the delivery of the first
+       packet whose cells all follow the lost ones, counted from the later of the failure and the
+       arrival of the first cell behind the last lost cell, which starts the gap timer. A packet
+       whose last cell arrives after the timer expires is owed 1 us after that cell instead.
+   * - Loss
+     - every lost packet had a cell that was lost on the failed link or crossed it from 300
+       cycles before the failure on, in the fabric model's record of the links each cell used,
+       and cells that never reached a link are no more than ``DROPPED_LINK_DOWN`` plus
+       ``ABANDONED_CELLS`` plus one cell cut before its first payload word
+   * - Rejoin
+     - the first cell on the link after ``LINK_UP_CYCLES`` of idle words, and the cells the
+       link starts in the next 700 cycles against the mean of all 24 links
+   * - Delivery latency
+     - cycles from a packet's last cell on a link of an RTL adapter to the packet's record at the
+       output, median and 99th percentile over every packet of the run
+
+Every case failed at cycle 15,765. ``link-pcs`` and ``link-pcs-light`` drop ``link_pcs_ok`` of link
+5 of A, ``link-lost-words`` stops the words into link 14 of B with ``link_pcs_ok`` high, and
+``link-corrupt`` corrupts four cells into link 9 of A while the fabric keeps the link working.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 7 10 11 12 16 22
+
+   * - Case
+     - Load
+     - Exclusion
+     - Slowest resume
+     - Streams, packets lost
+     - Rejoin: first cell, cells (mean)
+     - Delivery latency, median / 99th
+   * - ``link-pcs``
+     - 0.8
+     - 0
+     - 2,495
+     - 6, 6
+     - 59, 32 (30.9)
+     - 451 / 1,447
+   * - ``link-lost-words``
+     - 0.8
+     - 0
+     - 2,323
+     - 6, 6
+     - 37, 33 (31.5)
+     - 458 / 1,386
+   * - ``link-corrupt``
+     - 0.8
+     - 0
+     - 2,355
+     - 6, 6
+     - 16, 23 (22.1)
+     - 468 / 1,429
+   * - ``link-pcs-light``
+     - 0.6
+     - 0
+     - 1,716
+     - 1, 1
+     - 23, 17 (18.5)
+     - 191 / 1,222
+   * - ``link-lost-words-light``
+     - 0.6
+     - 0
+     - 2,014
+     - 3, 3
+     - 31, 21 (22.4)
+     - 171 / 1,222
+   * - ``link-corrupt-light``
+     - 0.6
+     - 0
+     - 2,051
+     - 3, 3
+     - 38, 21 (21.7)
+     - 159 / 1,261
+
+In every case no cell started on the failed link at or after the indication, every lost packet
+had a cell on that link, ``DOWN_COUNT`` rose by one, the link came back and took its share of the
+cells, and nothing else was lost or counted as dropped. The corrupt cases counted four CRC errors.
+The three cases at 0.6 meet the resume target. The three at 0.8 miss it by 198 to 370 cycles, in
+3, 1 and 3 streams of the six that lost packets. At 0.8 the receiving adapter already takes a median
+of about 450 cycles from a packet's last cell to its output, against under 200 at 0.6, because its
+receive side runs close to the limit of about 0.8 cells a cycle described under Results. That
+delay comes on top of the gap timeout, and 1 us does not cover it. The 99th percentile includes
+the packets held behind each gap.
+
+In ``multicast-pinned`` A sends a multicast flow (group 5, class 7, reaching B and peers 2 and 3,
+1,200 to 1,903 bytes every 50 cycles) beside uniform traffic at 0.5 of 800 Gb/s, and
+``link_pcs_ok`` of the flow's link falls 18 cycles after the flow starts a packet on it. The checks
+are those of the reduced ``multicast_pinned_link`` test: no cell of the flow on the failed link
+from the indication on, the first cell on the new link between ``SKEW_HOLD`` and ``SKEW_HOLD`` +
+64 cycles after the indication, ``MC_BUCKET`` moved as the spreading rule gives, exactly the
+packet started on the failed link lost, and the later packets in order. The flow left link 1 with
+no cell after the indication, started on link 3 868 cycles after it (``SKEW_HOLD`` 850), lost only
+that packet at its three members and resumed within 375 cycles by the measure above.
+
+Control-message loss
+~~~~~~~~~~~~~~~~~~~~
+
+One VOQ of A (toward port 3 of B, class 2, 1,024-byte packets) is offered 1.1 times its port's
+shaped rate of 64 bytes a cycle, beside uniform traffic at 0.4 of 800 Gb/s on ports 0 to 2, so it
+stays backlogged and has its port to itself. From cycle 3,000 of the traffic the first status cell
+of the VOQ's group, or the first credit cell that carries the VOQ, is dropped in the fabric or
+corrupted on the way into the receiving adapter. The VOQ's bytes delivered by cycle 7,000 are
+compared with the same run without loss, with the same seeds in the same simulation. One refresh
+period at the VOQ's rate, measured over cycles 2,500 to 7,000 of the run without loss, is allowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Run
+     - Deficit (bytes)
+     - Allowed (bytes)
+     - Lost cell
+   * - ``status_lost``
+     - 6,144
+     - 28,433
+     - status from A, dropped at cycle 3,041 after link 10 of A
+   * - ``credit_lost``
+     - -2,048
+     - 28,433
+     - credit from B, dropped at cycle 3,008 after link 11 of B
+   * - ``status_corrupted``
+     - 7,168
+     - 28,433
+     - status into link 22 of B at cycle 3,064, one CRC error counted
+   * - ``credit_corrupted``
+     - 4,096
+     - 28,433
+     - credit into link 7 of A at cycle 3,024, one CRC error counted
+
+Every run passes. The VOQ delivered 66.90 bytes a cycle without loss over the window, against
+64.00 from its port's shaper, and 133,120 bytes were still queued at the end. A negative deficit
+means that the run with the loss delivered more by cycle 7,000.
+
+Link flaps, a failed middle element and more than one failed link at a time are tested only on the
+reduced build (``dv/top/fault_tests.py``).
