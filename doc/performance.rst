@@ -362,10 +362,10 @@ Link faults
 ~~~~~~~~~~~
 
 In a link case every adapter offers uniform traffic of 200 to 9,216 bytes at 0.8 of 800 Gb/s (at
-0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails in both directions. The
-failure is held for the gap timeout, 1 us and 400 cycles, and the link then sends idle words
-again and returns to the fabric 64 cycles after the adapter may take it back (``LINK_UP_CYCLES``
-300). ``GAP_TIMEOUT`` keeps its reset value of 1,700 cycles, so a stream must resume within 2,125
+0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails. A failure of the line
+is held for the gap timeout, 1 us and 400 cycles, and the link then sends idle words again and
+returns to the fabric 64 cycles after the adapter may take it back (``LINK_UP_CYCLES`` 300).
+``GAP_TIMEOUT`` keeps its reset value of 1,700 cycles, so a stream must resume within 2,125
 cycles. When the traffic stops, one 300-byte packet is offered on every (source, destination,
 class) stream, so every stream has a packet behind any gap. The figures are taken as follows.
 

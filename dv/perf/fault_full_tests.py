@@ -726,6 +726,7 @@ async def link_fault(dut, case):
         f"the returned link carried {shares[link]} of {sum(shares)} cells after the rejoin"
     if mode == "corrupt":
         assert crc_count >= BURST_ERRORS, f"{crc_count} corrupt cells counted"
+    assert figures["streams"], "no stream lost a packet, so no resume was measured"
     assert not slow, f"{len(slow)} streams resumed late, first: {slow[0]}"
 
 
