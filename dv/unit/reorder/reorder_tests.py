@@ -692,3 +692,41 @@ async def line_rate_skew(dut):
     model = bench.check()
     assert model.counts["gap_timeouts"] == 0
     await bench.check_counters(model)
+
+
+@cocotb.test()
+async def sustained_rate_spread(dut):
+    """Eight contexts offered one cell a cycle, each cell up to 60 cycles late, taken at 0.98 or more."""
+    bench = Bench(dut, "sustained_rate_spread")
+    await bench.start()
+    contexts = [(source, (source * 3) % CLASSES) for source in range(2, 10)]
+    for source, tclass in contexts:
+        await start_context(bench, source, tclass, 20000 + 700 * source)
+
+    # Give every cell a slot at one cell a cycle, then move it up to 60 slots later
+    streams = [bench.packet_cells(source, tclass, 20001 + 700 * source,
+                                  [bench.rng.randint(1, 12) for _ in range(60)])
+               for source, tclass in contexts]
+    slots = []
+    while any(streams):
+        stream = bench.rng.choice([s for s in streams if s])
+        slots.append(stream.pop(0))
+    keyed = sorted(((slot + bench.rng.uniform(0, 60), cell) for slot, cell in enumerate(slots)),
+                   key=lambda item: item[0])
+    merged = [cell for _, cell in keyed]
+    dut._log.info("offering %d cells over %d contexts, spread 60 cycles", len(merged), len(contexts))
+
+    start = bench.cycle
+    taken = len(bench.accepted)
+    stalls = bench.stall_cycles
+    bench.send(merged)
+    await bench.wait_sent()
+    span = bench.cycle - start
+    rate = (len(bench.accepted) - taken) / span
+    dut._log.info("took %d cells in %d cycles, %.3f cells a cycle, %d stalls", len(merged), span, rate,
+                  bench.stall_cycles - stalls)
+    await bench.wait_cycles(600)
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 0
+    await bench.check_counters(model)
+    assert rate >= 0.98, f"arrivals taken at {rate:.3f} cells a cycle, below 0.98"
