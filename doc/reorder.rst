@@ -10,8 +10,16 @@ specification, which defines the sequence window and the timeouts.
 Reorder engine
 --------------
 
-Descriptors arrive from ``afa_ebuf`` on ``rdesc`` with the cell already stored, and decisions leave
-on ``rel`` in the order they are made. One operation a cycle passes through three stages:
+Descriptors arrive from ``afa_ebuf`` on ``rdesc`` with the cell already stored. The contexts are
+split over two engine slices by the parity of the context number (``{source, class}``), so that
+the classes of one source and the sources of one class both spread over the slices. Multicast
+cells go to slice 0, which holds the reassembly table. Each slice has an eight-entry intake
+queue, and ``rdesc.ready`` is high while both queues have room. Each slice has its own context
+RAM, reorder store, timer scan and release queue, and the two release queues are merged onto
+``rel`` round robin. So the decisions of one context leave in the order they are made, while
+decisions of contexts in different slices may pass each other.
+
+In each slice, one operation a cycle passes through three stages:
 
 #. The operation is selected and the context RAM and the four store banks are read.
 #. The keys of the four looked-up sequence numbers are compared with the ways of both rows of each
@@ -25,15 +33,15 @@ So back-to-back operations on one context always see each other's results, with 
 
 An operation is one of the following:
 
-* an arrival from ``rdesc`` (unicast or multicast),
+* an arrival from the intake queue (unicast or multicast),
 * a scan of four consecutive sequence numbers of one context, which drains held cells or looks for
   the first held cell past a gap,
 * a purge step, which drops held cells left over from a reset context,
 * a timer expiry found by the timer scan.
 
-Follow-on scans and purge steps wait in a four-entry queue and go first. Timer expiries go before
-arrivals. An arrival is taken only while the release queue has room for two operations and the
-stash has at least two free entries.
+Follow-on scans and purge steps wait in an eight-entry queue and go first. Timer expiries go
+before arrivals. An arrival is taken only while the release queue has room for the releases of
+every operation in flight and the stash has at least three free entries.
 
 A cell that is next in sequence is released in the decision cycle. A later cell is held. When the
 expected cell arrives and cells are held behind it, the same decision also releases the held cells
@@ -41,12 +49,12 @@ among the next three sequence numbers, which its own lookup has already read. On
 goes past them is a scan queued, which releases up to four held cells in one cycle and queues the
 next scan, so a long run of held cells drains at the ``rel`` rate of one cell a cycle.
 
-Each held cell costs its own arrival and a share of a scan, and scans go before arrivals. With
-cells sprayed over paths of different delay most cells arrive ahead of a gap, so the unit then
-takes fewer than one arrival a cycle. In the full-size ``permutation-9216-up`` case of ``make perf``,
-counters added for that run showed 88 percent of arrivals held and about 0.78 arrivals a cycle, with
-every cycle either busy or waiting for room in the release queue. That is below the 0.92 cells a
-cycle of 800 Gb/s.
+Each held cell costs its own arrival and a share of a scan, so one slice takes about 0.8 to 0.9
+arrivals a cycle when most cells arrive ahead of a gap. Two slices that share the load take one
+arrival a cycle. The ``sustained_rate_spread`` unit test offers eight contexts one cell a cycle,
+each cell up to 60 cycles late, and measured 0.993 arrivals a cycle against 0.901 with one
+engine. A single context, or several contexts that all fall into one slice, is still limited to
+the rate of one slice.
 
 Per-cell outcome
 ~~~~~~~~~~~~~~~~
@@ -76,15 +84,16 @@ A cell whose sequence number is already held is dropped and counted the same way
 Reorder store
 -------------
 
-Held descriptors are kept in a table of ``reorder_sets`` sets of ``reorder_ways`` ways. The table
-is split into four banks by the two low sequence bits, so the four sequence numbers of one scan are
+Each slice keeps its held descriptors in a table of ``reorder_sets`` sets of ``reorder_ways``
+ways, so the two slices together hold twice that many. The table is split into four banks by the two low sequence bits, so the four sequence numbers of one scan are
 in four different banks and are looked up in one cycle. Each bank has two halves with a row index
 from a different hash of (context, sequence). A new descriptor goes into the half whose row holds
 fewer entries. A descriptor that finds both rows full goes into the stash (``stash_entries``
 entries, searched in parallel).
 
-``hold`` is raised while no more than a quarter of the stash (at least two entries) is free, which
-makes every link assert XOFF. Arrivals stop while fewer than two stash entries are free. No held
+``hold`` is raised while no more than a quarter of the stash of either slice (at least two
+entries) is free, which makes every link assert XOFF. A slice takes no arrival while fewer than
+three of its stash entries are free. No held
 cell is ever dropped for lack of room. The store is freed again by the drain or by a gap timeout.
 
 Each entry holds the context, the upper 14 sequence bits, a 3-bit incarnation tag of the context,
@@ -93,10 +102,10 @@ the buffer, the descriptor fields that are not implied by the context, and its a
 Timers
 ------
 
-The timer state of every context is copied into 16 lane RAMs, and a scanner reads one row of 16
-contexts a cycle. An expired entry becomes a timer operation, and the engine checks the context
+The timer state of every context is copied into 16 lane RAMs of its slice, and the scanner of each
+slice reads one row of 16 contexts a cycle. An expired entry becomes a timer operation, and the engine checks the context
 again before it acts, so a copy that is a few cycles old never causes a wrong decision. A timeout is
-acted on within ``contexts`` / 16 cycles plus a few cycles of pipeline after it expires.
+acted on within ``contexts`` / 32 cycles plus a few cycles of pipeline after it expires.
 
 .. list-table::
    :header-rows: 1
@@ -133,10 +142,10 @@ whenever it touches the context. On a change the open packet is discarded, the c
 sequence number 0, its tag is incremented and a purge walk drops the cells held under the old tag.
 The new sequence space runs at once, because entries of the old tag never match a lookup.
 ``afa_reach`` changes the generation in the cycle after the cell is reported on ``peer.seen_*``,
-and ``afa_reorder`` samples it in the cycle after it takes a descriptor. So the first cell of a new
-epoch must be reported no later than its descriptor is offered on ``rdesc``, or that cell is judged
-against the old sequence space. In the adapter the report comes one cycle ahead of the
-descriptor.
+and ``afa_reorder`` samples it in the cycle after a slice selects the descriptor, at least two
+cycles after ``rdesc`` takes it. So the first cell of a new epoch must be reported no later than
+its descriptor is offered on ``rdesc``, or that cell is judged against the old sequence space. In
+the adapter the report comes one cycle ahead of the descriptor.
 
 The start of a context is unknown after the adapter's own reset and after four out-of-window cells
 in a row. The first three of those cells are dropped, the fourth is held as the first arrival, and
@@ -144,8 +153,8 @@ every arrival within half a window of it is held for ``SKEW_HOLD`` cycles. Arriv
 are dropped. The context then begins at the lowest held cell, drops held cells up to the lowest
 held start of packet, skipping any gap before it at once, and counts one in ``RESYNCS``.
 
-After a core reset the context RAM, the store and the timer lanes are cleared by a sweep of
-``contexts`` cycles, during which ``rdesc.ready`` is low.
+After a core reset the context RAMs, the stores and the timer lanes are cleared by a sweep of
+``contexts`` / 2 cycles, during which ``rdesc.ready`` is low.
 
 Multicast reassembly
 --------------------
@@ -185,7 +194,7 @@ Window ``WIN_REORDER`` (8). Writes are ignored.
      - open packets discarded with nothing held
    * - 0x004
      - ``STASH_USED``
-     - stash entries in use
+     - stash entries in use, both slices
    * - 0x005
      - ``HOLD_CYCLES``
      - cycles with ``hold`` high
@@ -256,9 +265,11 @@ release against a Python model written from the interface specification (``reord
 The model is timed by the cycle each descriptor was accepted. The testbench checks that every
 buffer is released exactly once, that unicast cells are delivered in sequence order per context,
 that the completed packets of every context equal the model's, and that the counters match. The
-checker ``afa_reorder_check`` asserts the release handshake, the queue and stash bounds, an insert
-only with room, the descriptor count (taken in = released + held + in flight), and delivery in
-order per context.
+checker ``afa_reorder_check`` asserts the release handshake, the intake queue bounds, that every
+buffer is taken in and released once, and the descriptor count over the intake queues and the
+slices. The checker ``afa_reorder_slice_check`` asserts in each slice the queue and stash bounds,
+an insert only with room, the descriptor count (taken in = released + held + in flight), that
+every context is decided in its own slice, and delivery in order per context.
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +310,9 @@ order per context.
    * - ``line_rate_skew``
      - sixteen contexts of 36-cell packets interleaved cell by cell, each cell overtaken by up to
        three later ones, offered one a cycle, must be taken at 0.99 arrivals a cycle or more
+   * - ``sustained_rate_spread``
+     - eight contexts of packets of 1 to 12 cells offered one cell a cycle, each cell moved up to 60
+       cycles later, must be taken at 0.98 arrivals a cycle or more
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,
@@ -307,5 +321,5 @@ The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bit
 step only with a changed epoch, and a stable beacon while it waits.
 
 ``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake``,
-``hot_context`` and ``line_rate_skew`` also run at ``SIZE_FULL``. Run everything with
+``hot_context``, ``line_rate_skew`` and ``sustained_rate_spread`` also run at ``SIZE_FULL``. Run everything with
 ``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing.

@@ -20,16 +20,11 @@ module afa_reorder
     output logic [EVENT_W-1:0] events
 );
 
-  localparam int unsigned CONTEXTS = SZ.contexts;
-  localparam int unsigned CONTEXT_IDX_W = $clog2(CONTEXTS);
+  localparam int unsigned SLICES = REORDER_SLICES;
   localparam int unsigned CLASS_SHIFT = $clog2(SZ.classes);
-  localparam int unsigned STASH = SZ.stash_entries;
-  localparam int unsigned HOLD_FREE = (STASH / 4 > 2) ? STASH / 4 : 2;
-  localparam int unsigned CTX_W = $bits(afa_ctx_t);
-  localparam int unsigned RELEASE_DEPTH = 32;
-  localparam int unsigned RELEASE_PTR_W = $clog2(RELEASE_DEPTH);
-  localparam int unsigned FOLLOW_DEPTH = 8;
-  localparam int unsigned FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);
+  localparam int unsigned INTAKE_DEPTH = 8;
+  localparam int unsigned INTAKE_PTR_W = $clog2(INTAKE_DEPTH);
+  localparam int unsigned PENDING_W = 4;
 
   localparam int unsigned EVENT_GAP_TIMEOUT = 0;
   localparam int unsigned EVENT_OPEN_TIMEOUT = 1;
@@ -47,14 +42,6 @@ module afa_reorder
     REG_MC_TABLE_DROPS = 16'h0007
   } reg_addr_e;
 
-  function automatic afa_timer_kind_e timer_kind(input afa_ctx_mode_e mode, input logic held,
-                                                 input logic next_known, input logic open);
-    if (mode == MODE_GATHER) return TIMER_SKEW;
-    if ((mode == MODE_RUN) && held && next_known) return TIMER_GAP;
-    if ((mode == MODE_RUN) && !held && open) return TIMER_OPEN;
-    return TIMER_NONE;
-  endfunction
-
   // Time base
   logic [TIME_W-1:0] now;
 
@@ -63,409 +50,148 @@ module afa_reorder
     else now <= now + 1'b1;
   end
 
-  // Context clearing sweep after reset
-  logic [CONTEXT_IDX_W:0] sweep_context;
-  logic sweep_active;
-  logic store_ready;
-  logic engine_ready;
+  // Slice of the offered descriptor, multicast goes to the slice with the reassembly table
+  logic target;
+  logic [SLICES-1:0] slice_ready;
+  logic all_ready;
+  logic [SLICES-1:0] intake_full;
 
-  assign sweep_active = (sweep_context < (CONTEXT_IDX_W + 1)'(CONTEXTS));
+  assign target = !rdesc.meta.mcast && slice_of(
+      CONTEXT_W'({rdesc.meta.source, CLASS_SHIFT'(rdesc.meta.tclass)})
+  );
+  assign all_ready = &slice_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_context <= '0;
-      engine_ready  <= 1'b0;
-    end else begin
-      if (sweep_active) sweep_context <= sweep_context + 1'b1;
-      engine_ready <= !sweep_active && store_ready;
-    end
-  end
+  // Take a descriptor only while every intake queue has room, to keep the context hash off the
+  // ready path
+  assign rdesc.ready = all_ready && (intake_full == '0);
 
-  // Follow-on operations
-  afa_op_t follow_fifo[FOLLOW_DEPTH];
-  logic [FOLLOW_PTR_W-1:0] follow_read;
-  logic [FOLLOW_PTR_W-1:0] follow_write;
-  logic [FOLLOW_PTR_W:0] follow_count;
-  logic follow_push;
-  logic follow_pop;
-  afa_op_t follow_in;
+  // Intake queue and engine of each slice
+  logic [SLICES-1:0] arrival_valid;
+  logic [SLICES-1:0][EBUF_W-1:0] arrival_buffer;
+  afa_rx_meta_t [SLICES-1:0] arrival_meta;
+  logic [SLICES-1:0] arrival_take;
+  logic [SLICES-1:0][INTAKE_PTR_W:0] intake_count;
+  logic [SLICES-1:0] slice_release_valid;
+  afa_release_t [SLICES-1:0] slice_release;
+  logic [SLICES-1:0] slice_release_pop;
+  logic [SLICES-1:0] slice_hold;
+  logic [SLICES-1:0][SLOT_W:0] slice_stash_used;
+  logic [SLICES-1:0] duplicate_pulse;
+  logic [SLICES-1:0] gap_timeout_pulse;
+  logic [SLICES-1:0] open_timeout_pulse;
+  logic [SLICES-1:0] resync_pulse;
+  logic [SLICES-1:0] mc_drop_pulse;
 
-  // Release queue
-  afa_release_t release_fifo[RELEASE_DEPTH];
-  logic [RELEASE_PTR_W-1:0] release_read;
-  logic [RELEASE_PTR_W-1:0] release_write;
-  logic [RELEASE_PTR_W:0] release_count;
-  logic [2:0] release_push_count;
-  logic release_pop;
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    logic [EBUF_W-1:0] intake_buffer[INTAKE_DEPTH];
+    afa_rx_meta_t intake_meta[INTAKE_DEPTH];
+    logic [INTAKE_PTR_W-1:0] intake_read;
+    logic [INTAKE_PTR_W-1:0] intake_write;
+    logic intake_push;
 
-  // Compare and decision stages
-  logic s1_valid;
-  afa_op_t s1_op;
-  logic s2_valid;
-  afa_op_t s2_op;
-  logic [1:0] in_flight;
-  logic [SLOT_W:0] stash_used;
+    assign intake_push = rdesc.valid && rdesc.ready && (target == 1'(slice));
+    assign intake_full[slice] = (intake_count[slice] == (INTAKE_PTR_W + 1)'(INTAKE_DEPTH));
 
-  // Timer and multicast requests
-  logic timer_valid;
-  logic [CONTEXT_W-1:0] timer_context;
-  logic timer_take;
-  logic mc_timer_valid;
-  logic [MC_INDEX_W-1:0] mc_timer_index;
-
-  // Select one operation a cycle
-  logic room_follow;
-  logic room_new;
-  logic room_release;
-  logic room_stash;
-  logic select_valid;
-  afa_op_t select_op;
-  logic take_arrival;
-
-  // Leave room for the releases, follow-on and stash entry of every operation in flight
-  assign in_flight = 2'(s1_valid) + 2'(s2_valid);
-  assign room_release = ((RELEASE_PTR_W + 1)'(RELEASE_DEPTH) - release_count)
-      >= (RELEASE_PTR_W + 1)'(4 * LOOKUP_WIDTH);
-  assign room_follow = (32'(follow_count) + 32'(in_flight)) <= FOLLOW_DEPTH;
-  assign room_new = (32'(follow_count) + 32'(in_flight)) < FOLLOW_DEPTH;
-  assign room_stash = (32'(stash_used) + 3) <= STASH;
-
-  always_comb begin
-    select_op = '0;
-    select_valid = 1'b0;
-    follow_pop = 1'b0;
-    timer_take = 1'b0;
-    take_arrival = 1'b0;
-
-    if (engine_ready && room_release) begin
-      if ((follow_count != '0) && room_follow) begin
-        select_op = follow_fifo[follow_read];
-        select_valid = 1'b1;
-        follow_pop = 1'b1;
-      end else if (mc_timer_valid && room_new) begin
-        select_op.kind = OP_MC_TIMER;
-        select_op.context_id = CONTEXT_W'(mc_timer_index);
-        select_valid = 1'b1;
-      end else if (timer_valid && room_new) begin
-        select_op.kind = OP_TIMER;
-        select_op.context_id = timer_context;
-        select_valid = 1'b1;
-        timer_take = 1'b1;
-      end else if (rdesc.valid && room_new && (rdesc.meta.mcast || room_stash)) begin
-        select_op.kind = rdesc.meta.mcast ? OP_MCAST : OP_ARRIVE;
-        select_op.context_id = CONTEXT_W'({rdesc.meta.source, CLASS_SHIFT'(rdesc.meta.tclass)});
-        select_op.pos = rdesc.meta.seq;
-        select_op.buffer = rdesc.buffer;
-        select_op.meta = rdesc.meta;
-        select_valid = 1'b1;
-        take_arrival = 1'b1;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        intake_read <= '0;
+        intake_write <= '0;
+        intake_count[slice] <= '0;
+      end else begin
+        if (intake_push) intake_write <= intake_write + 1'b1;
+        if (arrival_take[slice]) intake_read <= intake_read + 1'b1;
+        intake_count[slice] <= intake_count[slice] + (INTAKE_PTR_W + 1)'(intake_push)
+            - (INTAKE_PTR_W + 1)'(arrival_take[slice]);
       end
     end
-  end
 
-  assign rdesc.ready = take_arrival;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-    end else begin
-      s1_valid <= select_valid;
-      s2_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_op <= select_op;
-    s2_op <= s1_op;
-  end
-
-  // Context RAM, the compare stage merges the two writes its read missed and the decision stage
-  // the one made while it compared
-  logic [CTX_W-1:0] ctx_rdata;
-  logic ctx_wr_valid;
-  logic [CONTEXT_IDX_W-1:0] ctx_wr_addr;
-  afa_ctx_t ctx_wr_data;
-  logic ctx_old_valid;
-  logic [CONTEXT_IDX_W-1:0] ctx_old_addr;
-  afa_ctx_t ctx_old_data;
-  afa_ctx_t ctx_s1;
-  afa_ctx_t ctx_s2_read;
-  afa_ctx_t ctx_now;
-  logic [CONTEXT_IDX_W-1:0] s1_addr;
-  logic [CONTEXT_IDX_W-1:0] s2_addr;
-
-  assign s1_addr = CONTEXT_IDX_W'(s1_op.context_id);
-  assign s2_addr = CONTEXT_IDX_W'(s2_op.context_id);
-
-  afa_ram_1r1w #(
-      .DEPTH(CONTEXTS),
-      .WIDTH(CTX_W)
-  ) u_context (
-      .clk  (clk),
-      .read (select_valid),
-      .raddr(CONTEXT_IDX_W'(select_op.context_id)),
-      .rdata(ctx_rdata),
-      .write(sweep_active || ctx_wr_valid),
-      .waddr(sweep_active ? CONTEXT_IDX_W'(sweep_context) : ctx_wr_addr),
-      .wdata(sweep_active ? '0 : ctx_wr_data)
-  );
-
-  always_comb begin
-    ctx_s1 = afa_ctx_t'(ctx_rdata);
-    if (ctx_old_valid && (ctx_old_addr == s1_addr)) ctx_s1 = ctx_old_data;
-    if (ctx_wr_valid && (ctx_wr_addr == s1_addr)) ctx_s1 = ctx_wr_data;
-  end
-
-  // Compare the address with the decision in progress a cycle early
-  logic ctx_same_as_decision;
-
-  always_ff @(posedge clk) begin
-    ctx_s2_read <= ctx_s1;
-    ctx_same_as_decision <= s2_valid && (s2_addr == s1_addr);
-  end
-
-  always_comb begin
-    ctx_now = ctx_s2_read;
-    if (ctx_wr_valid && ctx_same_as_decision) ctx_now = ctx_wr_data;
-  end
-
-  // Descriptor store
-  afa_hit_t [LOOKUP_WIDTH-1:0] hit;
-  logic [LOOKUP_WIDTH-1:0] remove;
-  logic insert;
-  afa_held_t insert_entry;
-  logic s2_unicast;
-  logic [TAG_W-1:0] lookup_tag;
-  logic [TAG_W-1:0] decide_tag;
-
-  assign s2_unicast = s2_valid && (s2_op.kind inside {OP_ARRIVE, OP_SCAN, OP_PURGE, OP_TIMER});
-  assign lookup_tag = (s1_op.kind == OP_PURGE) ? s1_op.tag : ctx_s1.tag;
-  assign decide_tag = (s2_op.kind == OP_PURGE) ? s2_op.tag : ctx_now.tag;
-
-  afa_reorder_store #(
-      .SZ(SZ)
-  ) u_store (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (store_ready),
-      .read_valid  (select_valid),
-      .read_context(select_op.context_id),
-      .read_pos    (select_op.pos),
-      .lookup_tag  (lookup_tag),
-      .decide_tag  (decide_tag),
-      .hit         (hit),
-      .remove      (s2_unicast ? remove : '0),
-      .insert      (s2_unicast && insert),
-      .insert_entry(insert_entry),
-      .stash_used  (stash_used)
-  );
-
-  // Context decision
-  afa_ctx_t ctx_next;
-  logic ctx_write;
-  afa_release_t [LOOKUP_WIDTH-1:0] decide_release;
-  logic [LOOKUP_WIDTH-1:0] decide_release_valid;
-  logic follow_valid;
-  logic count_duplicate;
-  logic count_gap_timeout;
-  logic count_open_timeout;
-  logic count_resync;
-  logic [GENERATION_W-1:0] generation;
-
-  // Sample the peer generation in the compare stage, a change is acted on lazily anyway
-  always_ff @(posedge clk) begin
-    generation <= peer.generation[ADAPTER_W'(s1_op.context_id>>CLASS_SHIFT)];
-  end
-
-  afa_reorder_decide #(
-      .SZ(SZ)
-  ) u_decide (
-      .op                (s2_op),
-      .ctx_in            (ctx_now),
-      .generation        (generation),
-      .hit               (hit),
-      .now               (now),
-      .gap_timeout       (cfg.gap_timeout_cycles),
-      .open_timeout      (cfg.open_timeout_cycles),
-      .skew_hold         (cfg.skew_hold_cycles),
-      .ctx_out           (ctx_next),
-      .ctx_write         (ctx_write),
-      .release_entry     (decide_release),
-      .release_valid     (decide_release_valid),
-      .remove            (remove),
-      .insert            (insert),
-      .insert_entry      (insert_entry),
-      .follow_valid      (follow_valid),
-      .follow_op         (follow_in),
-      .count_duplicate   (count_duplicate),
-      .count_gap_timeout (count_gap_timeout),
-      .count_open_timeout(count_open_timeout),
-      .count_resync      (count_resync)
-  );
-
-  // Multicast reassembly
-  afa_release_t [LOOKUP_WIDTH-1:0] mc_release;
-  logic [LOOKUP_WIDTH-1:0] mc_release_valid;
-  logic mc_table_full_drop;
-
-  afa_reorder_mcast u_mcast (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .now            (now),
-      .timeout        (cfg.gap_timeout_cycles),
-      .op_valid       (s2_valid),
-      .op_kind        (s2_op.kind),
-      .op_index       (MC_INDEX_W'(s2_op.context_id)),
-      .op_buffer      (s2_op.buffer),
-      .op_meta        (s2_op.meta),
-      .release_entry  (mc_release),
-      .release_valid  (mc_release_valid),
-      .table_full_drop(mc_table_full_drop),
-      .expired_valid  (mc_timer_valid),
-      .expired_index  (mc_timer_index)
-  );
-
-  // Context and timer write-back
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_wr_valid  <= 1'b0;
-      ctx_old_valid <= 1'b0;
-    end else begin
-      ctx_wr_valid  <= s2_unicast && ctx_write;
-      ctx_old_valid <= ctx_wr_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ctx_wr_addr  <= s2_addr;
-    ctx_wr_data  <= ctx_next;
-    ctx_old_addr <= ctx_wr_addr;
-    ctx_old_data <= ctx_wr_data;
-  end
-
-  afa_reorder_timer #(
-      .SZ(SZ)
-  ) u_timer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .init(sweep_active),
-      .now(now),
-      .gap_timeout(cfg.gap_timeout_cycles),
-      .open_timeout(cfg.open_timeout_cycles),
-      .skew_hold(cfg.skew_hold_cycles),
-      .write(ctx_wr_valid),
-      .write_context(CONTEXT_W'(ctx_wr_addr)),
-      .write_timer(
-      '{
-          kind:
-          timer_kind
-          (
-              ctx_wr_data.mode, ctx_wr_data.held != '0, ctx_wr_data.next_known, ctx_wr_data.open
-          ),
-          stamp: ctx_wr_data.stamp
-      }
-      ),
-      .expired_valid(timer_valid),
-      .expired_context(timer_context),
-      .expired_take(timer_take)
-  );
-
-  // Follow-on queue
-  assign follow_push = s2_unicast && follow_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      follow_read  <= '0;
-      follow_write <= '0;
-      follow_count <= '0;
-    end else begin
-      if (follow_push) follow_write <= follow_write + 1'b1;
-      if (follow_pop) follow_read <= follow_read + 1'b1;
-      follow_count <= follow_count + (FOLLOW_PTR_W + 1)'(follow_push)
-          - (FOLLOW_PTR_W + 1)'(follow_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (follow_push) follow_fifo[follow_write] <= follow_in;
-  end
-
-  // Releases of the decision, registered before they are packed into the queue
-  afa_release_t [LOOKUP_WIDTH-1:0] push_entry;
-  logic [LOOKUP_WIDTH-1:0] push_valid;
-  afa_release_t [LOOKUP_WIDTH-1:0] stage_entry;
-  logic [LOOKUP_WIDTH-1:0] stage_valid;
-  afa_release_t [LOOKUP_WIDTH-1:0] packed_entry;
-
-  always_comb begin
-    if (s2_valid && (s2_op.kind inside {OP_MCAST, OP_MC_TIMER})) begin
-      push_entry = mc_release;
-      push_valid = mc_release_valid;
-    end else begin
-      push_entry = decide_release;
-      push_valid = s2_unicast ? decide_release_valid : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) stage_valid <= '0;
-    else stage_valid <= push_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    stage_entry <= push_entry;
-  end
-
-  always_comb begin
-    packed_entry = stage_entry;
-    release_push_count = '0;
-    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
-      if (stage_valid[i]) begin
-        packed_entry[release_push_count[1:0]] = stage_entry[i];
-        release_push_count = release_push_count + 1'b1;
+    always_ff @(posedge clk) begin
+      if (intake_push) begin
+        intake_buffer[intake_write] <= rdesc.buffer;
+        intake_meta[intake_write]   <= rdesc.meta;
       end
     end
+
+    assign arrival_valid[slice]  = (intake_count[slice] != '0);
+    assign arrival_buffer[slice] = intake_buffer[intake_read];
+    assign arrival_meta[slice]   = intake_meta[intake_read];
+
+    afa_reorder_slice #(
+        .SZ   (SZ),
+        .SLICE(slice)
+    ) u_slice (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .now                     (now),
+        .gap_timeout             (cfg.gap_timeout_cycles),
+        .open_timeout            (cfg.open_timeout_cycles),
+        .skew_hold               (cfg.skew_hold_cycles),
+        .peer_generation         (peer.generation),
+        .ready                   (slice_ready[slice]),
+        .arrival_valid           (arrival_valid[slice]),
+        .arrival_buffer          (arrival_buffer[slice]),
+        .arrival_meta            (arrival_meta[slice]),
+        .arrival_take            (arrival_take[slice]),
+        .release_valid           (slice_release_valid[slice]),
+        .release_head            (slice_release[slice]),
+        .release_pop             (slice_release_pop[slice]),
+        .hold                    (slice_hold[slice]),
+        .stash_used              (slice_stash_used[slice]),
+        .count_duplicate_pulse   (duplicate_pulse[slice]),
+        .count_gap_timeout_pulse (gap_timeout_pulse[slice]),
+        .count_open_timeout_pulse(open_timeout_pulse[slice]),
+        .count_resync_pulse      (resync_pulse[slice]),
+        .mc_table_drop_pulse     (mc_drop_pulse[slice])
+    );
   end
 
-  assign release_pop = rel.valid && rel.ready;
+  // Merge the release queues round robin, a grant stays until its release is taken
+  logic turn;
+  logic grant;
+  logic grant_locked;
+  logic grant_last;
+
+  always_comb begin
+    if (grant_locked) grant = grant_last;
+    else if (slice_release_valid[turn]) grant = turn;
+    else grant = !turn;
+  end
+
+  assign rel.valid = slice_release_valid[grant];
+  assign rel.op = slice_release[grant].op;
+  assign rel.has_buffer = slice_release[grant].has_buffer;
+  assign rel.buffer = slice_release[grant].buffer;
+  assign rel.context_id = slice_release[grant].context_id;
+  assign rel.meta = slice_release[grant].meta;
+
+  always_comb begin
+    slice_release_pop = '0;
+    slice_release_pop[grant] = rel.valid && rel.ready;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      release_read  <= '0;
-      release_write <= '0;
-      release_count <= '0;
+      turn <= 1'b0;
+      grant_locked <= 1'b0;
+      grant_last <= 1'b0;
     end else begin
-      release_write <= release_write + RELEASE_PTR_W'(release_push_count);
-      if (release_pop) release_read <= release_read + 1'b1;
-      release_count <= release_count + (RELEASE_PTR_W + 1)'(release_push_count)
-          - (RELEASE_PTR_W + 1)'(release_pop);
+      if (rel.valid && rel.ready) turn <= !grant;
+      grant_locked <= rel.valid && !rel.ready;
+      grant_last   <= grant;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
-      if (3'(i) < release_push_count) begin
-        release_fifo[release_write+RELEASE_PTR_W'(i)] <= packed_entry[i];
-      end
+  // Stash use and link hold over the slices
+  logic [SLOT_W+1:0] stash_used;
+
+  always_comb begin
+    stash_used = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      stash_used = stash_used + (SLOT_W + 2)'(slice_stash_used[slice]);
     end
   end
 
-  afa_release_t release_head;
-
-  assign release_head = release_fifo[release_read];
-  assign rel.valid = (release_count != '0);
-  assign rel.op = release_head.op;
-  assign rel.has_buffer = release_head.has_buffer;
-  assign rel.buffer = release_head.buffer;
-  assign rel.context_id = release_head.context_id;
-  assign rel.meta = release_head.meta;
-
-  // Link hold while the stash is nearly full
-  always_ff @(posedge clk) begin
-    if (!rst_n) hold <= 1'b0;
-    else hold <= (32'(stash_used) + HOLD_FREE) >= STASH;
-  end
+  assign hold = |slice_hold;
 
   // Counters
   logic [REG_DATA_W-1:0] released;
@@ -475,9 +201,6 @@ module afa_reorder
   logic [REG_DATA_W-1:0] hold_cycles;
   logic [REG_DATA_W-1:0] resyncs;
   logic [REG_DATA_W-1:0] mc_table_drops;
-  logic unicast_counts;
-
-  assign unicast_counts = s2_unicast;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -489,28 +212,43 @@ module afa_reorder
       resyncs <= '0;
       mc_table_drops <= '0;
     end else begin
-      if (release_pop && (rel.op == REL_DELIVER)) released <= released + 1'b1;
-      if (unicast_counts && count_duplicate) duplicates <= duplicates + 1'b1;
-      if (unicast_counts && count_gap_timeout) gap_timeouts <= gap_timeouts + 1'b1;
-      if (unicast_counts && count_open_timeout) open_timeouts <= open_timeouts + 1'b1;
+      if (rel.valid && rel.ready && (rel.op == REL_DELIVER)) released <= released + 1'b1;
+      duplicates <= duplicates + REG_DATA_W'($countones(duplicate_pulse));
+      gap_timeouts <= gap_timeouts + REG_DATA_W'($countones(gap_timeout_pulse));
+      open_timeouts <= open_timeouts + REG_DATA_W'($countones(open_timeout_pulse));
       if (hold) hold_cycles <= hold_cycles + 1'b1;
-      if (unicast_counts && count_resync) resyncs <= resyncs + 1'b1;
-      if (mc_table_full_drop) mc_table_drops <= mc_table_drops + 1'b1;
+      resyncs <= resyncs + REG_DATA_W'($countones(resync_pulse));
+      mc_table_drops <= mc_table_drops + REG_DATA_W'($countones(mc_drop_pulse));
     end
   end
 
-  // Events
+  // Events, one pulse a cycle, so occurrences in two slices at once are spread over two cycles
+  logic [PENDING_W-1:0] gap_pending;
+  logic [PENDING_W-1:0] open_pending;
+  logic [PENDING_W-1:0] resync_pending;
   logic hold_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events <= '0;
       hold_last <= 1'b0;
+      gap_pending <= '0;
+      open_pending <= '0;
+      resync_pending <= '0;
     end else begin
       hold_last <= hold;
-      events[EVENT_GAP_TIMEOUT] <= unicast_counts && count_gap_timeout;
-      events[EVENT_OPEN_TIMEOUT] <= unicast_counts && count_open_timeout;
-      events[EVENT_RESYNC] <= unicast_counts && count_resync;
+      gap_pending <= gap_pending + PENDING_W'($countones(
+          gap_timeout_pulse
+      )) - PENDING_W'(gap_pending != '0);
+      open_pending <= open_pending + PENDING_W'($countones(
+          open_timeout_pulse
+      )) - PENDING_W'(open_pending != '0);
+      resync_pending <= resync_pending + PENDING_W'($countones(
+          resync_pulse
+      )) - PENDING_W'(resync_pending != '0);
+      events[EVENT_GAP_TIMEOUT] <= (gap_pending != '0);
+      events[EVENT_OPEN_TIMEOUT] <= (open_pending != '0);
+      events[EVENT_RESYNC] <= (resync_pending != '0);
       events[EVENT_HOLD] <= hold && !hold_last;
     end
   end

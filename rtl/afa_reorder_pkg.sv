@@ -4,6 +4,7 @@ package afa_reorder_pkg;
   import afa_pkg::*;
 
   localparam int unsigned LOOKUP_WIDTH = 4;
+  localparam int unsigned REORDER_SLICES = 2;
   localparam int unsigned SEQ_HI_W = SEQ_W - 2;
   localparam int unsigned TAG_W = 3;
   localparam int unsigned TIME_W = 21;
@@ -110,5 +111,11 @@ package afa_reorder_pkg;
     logic [SLOT_W-1:0] stash_slot;
     afa_held_t         entry;
   } afa_hit_t;
+
+  // Engine slice of a context, the parity of its number, so that one class from many sources and
+  // many classes from one source both spread over the slices
+  function automatic logic slice_of(input logic [CONTEXT_W-1:0] context_id);
+    return ^context_id;
+  endfunction
 
 endpackage

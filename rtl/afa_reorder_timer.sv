@@ -4,7 +4,8 @@ module afa_reorder_timer
   import afa_pkg::*;
   import afa_reorder_pkg::*;
 #(
-    parameter afa_size_t SZ = SIZE_FULL
+    parameter  int unsigned CONTEXTS = SIZE_FULL.contexts,
+    localparam int unsigned INDEX_W  = $clog2(CONTEXTS)
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -15,19 +16,19 @@ module afa_reorder_timer
     input logic [      15:0] skew_hold,
 
     // Timer copy written with every context update
-    input logic                       write,
-    input logic       [CONTEXT_W-1:0] write_context,
-    input afa_timer_t                 write_timer,
+    input logic                     write,
+    input logic       [INDEX_W-1:0] write_context,
+    input afa_timer_t               write_timer,
 
     // Expired context, re-checked by the engine
-    output logic                 expired_valid,
-    output logic [CONTEXT_W-1:0] expired_context,
-    input  logic                 expired_take
+    output logic               expired_valid,
+    output logic [INDEX_W-1:0] expired_context,
+    input  logic               expired_take
 );
 
   localparam int unsigned LANES = 16;
   localparam int unsigned LANE_W = 4;
-  localparam int unsigned ROWS = (SZ.contexts + LANES - 1) / LANES;
+  localparam int unsigned ROWS = (CONTEXTS + LANES - 1) / LANES;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned TIMER_W = $bits(afa_timer_t);
 
@@ -73,7 +74,7 @@ module afa_reorder_timer
         TIMER_SKEW: data_expired[l] = age >= TIME_W'(skew_hold);
         default: data_expired[l] = 1'b0;
       endcase
-      if (!data_valid || ((ROW_W'(data_row) * LANES + l) >= SZ.contexts)) data_expired[l] = 1'b0;
+      if (!data_valid || ((ROW_W'(data_row) * LANES + l) >= CONTEXTS)) data_expired[l] = 1'b0;
     end
   end
 
@@ -96,7 +97,7 @@ module afa_reorder_timer
   assign load = (pending_left == '0);
   assign scan_read = init || !data_valid || load;
   assign expired_valid = |pending;
-  assign expired_context = CONTEXT_W'({pending_row, pending_lane});
+  assign expired_context = INDEX_W'({pending_row, pending_lane});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

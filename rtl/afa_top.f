@@ -76,6 +76,7 @@ rtl/afa_reorder_store.sv
 rtl/afa_reorder_decide.sv
 rtl/afa_reorder_timer.sv
 rtl/afa_reorder_mcast.sv
+rtl/afa_reorder_slice.sv
 rtl/afa_reorder.sv
 rtl/afa_req_build.sv
 rtl/afa_req.sv

@@ -9,6 +9,8 @@ rtl/afa_reorder_store.sv
 rtl/afa_reorder_decide.sv
 rtl/afa_reorder_timer.sv
 rtl/afa_reorder_mcast.sv
+rtl/afa_reorder_slice.sv
 rtl/afa_reorder.sv
 dv/unit/reorder/afa_reorder_tb.sv
+rtl/check/afa_reorder_slice_check.sv
 rtl/check/afa_reorder_check.sv

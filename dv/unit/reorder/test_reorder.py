@@ -28,7 +28,7 @@ def test_reorder_full_size():
         test_dir=HERE,
         parameters={"FULL_SIZE": 1},
         testcase=["random_skew", "four_wide_drain", "gap_skip_several", "peer_reset_overtake",
-                  "hot_context", "line_rate_skew"],
+                  "hot_context", "line_rate_skew", "sustained_rate_spread"],
     )
 
 

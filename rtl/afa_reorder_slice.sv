@@ -1,0 +1,484 @@
+// Reorder engine slice
+
+module afa_reorder_slice
+  import afa_pkg::*;
+  import afa_reorder_pkg::*;
+#(
+    parameter afa_size_t   SZ    = SIZE_FULL,
+    parameter int unsigned SLICE = 0
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic [TIME_W-1:0]                   now,
+    input  logic [      15:0]                   gap_timeout,
+    input  logic [      19:0]                   open_timeout,
+    input  logic [      15:0]                   skew_hold,
+    input  logic [     255:0][GENERATION_W-1:0] peer_generation,
+    output logic                                ready,
+
+    // Descriptors of this slice's contexts
+    input  logic                      arrival_valid,
+    input  logic         [EBUF_W-1:0] arrival_buffer,
+    input  afa_rx_meta_t              arrival_meta,
+    output logic                      arrival_take,
+
+    // Decisions in the order they were made
+    output logic         release_valid,
+    output afa_release_t release_head,
+    input  logic         release_pop,
+
+    output logic hold,
+    output logic [SLOT_W:0] stash_used,
+    output logic count_duplicate_pulse,
+    output logic count_gap_timeout_pulse,
+    output logic count_open_timeout_pulse,
+    output logic count_resync_pulse,
+    output logic mc_table_drop_pulse
+);
+
+  localparam int unsigned CONTEXTS = SZ.contexts / REORDER_SLICES;
+  localparam int unsigned CONTEXT_IDX_W = $clog2(CONTEXTS);
+  localparam int unsigned CLASS_SHIFT = $clog2(SZ.classes);
+  localparam int unsigned STASH = SZ.stash_entries;
+  localparam int unsigned HOLD_FREE = (STASH / 4 > 2) ? STASH / 4 : 2;
+  localparam int unsigned CTX_W = $bits(afa_ctx_t);
+  localparam int unsigned RELEASE_DEPTH = 32;
+  localparam int unsigned RELEASE_PTR_W = $clog2(RELEASE_DEPTH);
+  localparam int unsigned FOLLOW_DEPTH = 8;
+  localparam int unsigned FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);
+  localparam bit MCAST = (SLICE == 0);
+
+  // Context index within the slice, the slice bit is implied
+  function automatic logic [CONTEXT_IDX_W-1:0] local_index(input logic [CONTEXT_W-1:0] context_id);
+    return CONTEXT_IDX_W'(context_id >> 1);
+  endfunction
+
+  function automatic logic [CONTEXT_W-1:0] global_context(input logic [CONTEXT_IDX_W-1:0] index);
+    logic [CONTEXT_W-1:0] context_id;
+    context_id = CONTEXT_W'({index, 1'b0});
+    context_id[0] = 1'(SLICE) ^ (^index);
+    return context_id;
+  endfunction
+
+  function automatic afa_timer_kind_e timer_kind(input afa_ctx_mode_e mode, input logic held,
+                                                 input logic next_known, input logic open);
+    if (mode == MODE_GATHER) return TIMER_SKEW;
+    if ((mode == MODE_RUN) && held && next_known) return TIMER_GAP;
+    if ((mode == MODE_RUN) && !held && open) return TIMER_OPEN;
+    return TIMER_NONE;
+  endfunction
+
+  // Context clearing sweep after reset
+  logic [CONTEXT_IDX_W:0] sweep_context;
+  logic sweep_active;
+  logic store_ready;
+  logic engine_ready;
+
+  assign sweep_active = (sweep_context < (CONTEXT_IDX_W + 1)'(CONTEXTS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_context <= '0;
+      engine_ready  <= 1'b0;
+    end else begin
+      if (sweep_active) sweep_context <= sweep_context + 1'b1;
+      engine_ready <= !sweep_active && store_ready;
+    end
+  end
+
+  // Follow-on operations
+  afa_op_t follow_fifo[FOLLOW_DEPTH];
+  logic [FOLLOW_PTR_W-1:0] follow_read;
+  logic [FOLLOW_PTR_W-1:0] follow_write;
+  logic [FOLLOW_PTR_W:0] follow_count;
+  logic follow_push;
+  logic follow_pop;
+  afa_op_t follow_in;
+
+  // Release queue
+  afa_release_t release_fifo[RELEASE_DEPTH];
+  logic [RELEASE_PTR_W-1:0] release_read;
+  logic [RELEASE_PTR_W-1:0] release_write;
+  logic [RELEASE_PTR_W:0] release_count;
+  logic [2:0] release_push_count;
+
+  // Compare and decision stages
+  logic s1_valid;
+  afa_op_t s1_op;
+  logic s2_valid;
+  afa_op_t s2_op;
+  logic [1:0] in_flight;
+
+  // Timer and multicast requests
+  logic timer_valid;
+  logic [CONTEXT_W-1:0] timer_context;
+  logic timer_take;
+  logic mc_timer_valid;
+  logic [MC_INDEX_W-1:0] mc_timer_index;
+
+  // Select one operation a cycle
+  logic room_follow;
+  logic room_new;
+  logic room_release;
+  logic room_stash;
+  logic select_valid;
+  afa_op_t select_op;
+  logic take_arrival;
+
+  // Leave room for the releases, follow-on and stash entry of every operation in flight
+  assign in_flight = 2'(s1_valid) + 2'(s2_valid);
+  assign room_release = ((RELEASE_PTR_W + 1)'(RELEASE_DEPTH) - release_count)
+      >= (RELEASE_PTR_W + 1)'(4 * LOOKUP_WIDTH);
+  assign room_follow = (32'(follow_count) + 32'(in_flight)) <= FOLLOW_DEPTH;
+  assign room_new = (32'(follow_count) + 32'(in_flight)) < FOLLOW_DEPTH;
+  assign room_stash = (32'(stash_used) + 3) <= STASH;
+
+  always_comb begin
+    select_op = '0;
+    select_valid = 1'b0;
+    follow_pop = 1'b0;
+    timer_take = 1'b0;
+    take_arrival = 1'b0;
+
+    if (engine_ready && room_release) begin
+      if ((follow_count != '0) && room_follow) begin
+        select_op = follow_fifo[follow_read];
+        select_valid = 1'b1;
+        follow_pop = 1'b1;
+      end else if (mc_timer_valid && room_new) begin
+        select_op.kind = OP_MC_TIMER;
+        select_op.context_id = CONTEXT_W'(mc_timer_index);
+        select_valid = 1'b1;
+      end else if (timer_valid && room_new) begin
+        select_op.kind = OP_TIMER;
+        select_op.context_id = timer_context;
+        select_valid = 1'b1;
+        timer_take = 1'b1;
+      end else if (arrival_valid && room_new && (arrival_meta.mcast || room_stash)) begin
+        select_op.kind = arrival_meta.mcast ? OP_MCAST : OP_ARRIVE;
+        select_op.context_id = CONTEXT_W'({arrival_meta.source, CLASS_SHIFT'(arrival_meta.tclass)});
+        select_op.pos = arrival_meta.seq;
+        select_op.buffer = arrival_buffer;
+        select_op.meta = arrival_meta;
+        select_valid = 1'b1;
+        take_arrival = 1'b1;
+      end
+    end
+  end
+
+  assign arrival_take = take_arrival;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= select_valid;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_op <= select_op;
+    s2_op <= s1_op;
+  end
+
+  // Context RAM, the compare stage merges the two writes its read missed and the decision stage
+  // the one made while it compared
+  logic [CTX_W-1:0] ctx_rdata;
+  logic ctx_wr_valid;
+  logic [CONTEXT_IDX_W-1:0] ctx_wr_addr;
+  afa_ctx_t ctx_wr_data;
+  logic ctx_old_valid;
+  logic [CONTEXT_IDX_W-1:0] ctx_old_addr;
+  afa_ctx_t ctx_old_data;
+  afa_ctx_t ctx_s1;
+  afa_ctx_t ctx_s2_read;
+  afa_ctx_t ctx_now;
+  logic [CONTEXT_IDX_W-1:0] s1_addr;
+  logic [CONTEXT_IDX_W-1:0] s2_addr;
+
+  assign s1_addr = local_index(s1_op.context_id);
+  assign s2_addr = local_index(s2_op.context_id);
+
+  afa_ram_1r1w #(
+      .DEPTH(CONTEXTS),
+      .WIDTH(CTX_W)
+  ) u_context (
+      .clk  (clk),
+      .read (select_valid),
+      .raddr(local_index(select_op.context_id)),
+      .rdata(ctx_rdata),
+      .write(sweep_active || ctx_wr_valid),
+      .waddr(sweep_active ? CONTEXT_IDX_W'(sweep_context) : ctx_wr_addr),
+      .wdata(sweep_active ? '0 : ctx_wr_data)
+  );
+
+  always_comb begin
+    ctx_s1 = afa_ctx_t'(ctx_rdata);
+    if (ctx_old_valid && (ctx_old_addr == s1_addr)) ctx_s1 = ctx_old_data;
+    if (ctx_wr_valid && (ctx_wr_addr == s1_addr)) ctx_s1 = ctx_wr_data;
+  end
+
+  // Compare the address with the decision in progress a cycle early
+  logic ctx_same_as_decision;
+
+  always_ff @(posedge clk) begin
+    ctx_s2_read <= ctx_s1;
+    ctx_same_as_decision <= s2_valid && (s2_addr == s1_addr);
+  end
+
+  always_comb begin
+    ctx_now = ctx_s2_read;
+    if (ctx_wr_valid && ctx_same_as_decision) ctx_now = ctx_wr_data;
+  end
+
+  // Descriptor store
+  afa_hit_t [LOOKUP_WIDTH-1:0] hit;
+  logic [LOOKUP_WIDTH-1:0] remove;
+  logic insert;
+  afa_held_t insert_entry;
+  logic s2_unicast;
+  logic [TAG_W-1:0] lookup_tag;
+  logic [TAG_W-1:0] decide_tag;
+
+  assign s2_unicast = s2_valid && (s2_op.kind inside {OP_ARRIVE, OP_SCAN, OP_PURGE, OP_TIMER});
+  assign lookup_tag = (s1_op.kind == OP_PURGE) ? s1_op.tag : ctx_s1.tag;
+  assign decide_tag = (s2_op.kind == OP_PURGE) ? s2_op.tag : ctx_now.tag;
+
+  afa_reorder_store #(
+      .SZ(SZ)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (store_ready),
+      .read_valid  (select_valid),
+      .read_context(select_op.context_id),
+      .read_pos    (select_op.pos),
+      .lookup_tag  (lookup_tag),
+      .decide_tag  (decide_tag),
+      .hit         (hit),
+      .remove      (s2_unicast ? remove : '0),
+      .insert      (s2_unicast && insert),
+      .insert_entry(insert_entry),
+      .stash_used  (stash_used)
+  );
+
+  // Context decision
+  afa_ctx_t ctx_next;
+  logic ctx_write;
+  afa_release_t [LOOKUP_WIDTH-1:0] decide_release;
+  logic [LOOKUP_WIDTH-1:0] decide_release_valid;
+  logic follow_valid;
+  logic count_duplicate;
+  logic count_gap_timeout;
+  logic count_open_timeout;
+  logic count_resync;
+  logic [GENERATION_W-1:0] generation;
+
+  // Sample the peer generation in the compare stage, a change is acted on lazily anyway
+  always_ff @(posedge clk) begin
+    generation <= peer_generation[ADAPTER_W'(s1_op.context_id>>CLASS_SHIFT)];
+  end
+
+  afa_reorder_decide #(
+      .SZ(SZ)
+  ) u_decide (
+      .op                (s2_op),
+      .ctx_in            (ctx_now),
+      .generation        (generation),
+      .hit               (hit),
+      .now               (now),
+      .gap_timeout       (gap_timeout),
+      .open_timeout      (open_timeout),
+      .skew_hold         (skew_hold),
+      .ctx_out           (ctx_next),
+      .ctx_write         (ctx_write),
+      .release_entry     (decide_release),
+      .release_valid     (decide_release_valid),
+      .remove            (remove),
+      .insert            (insert),
+      .insert_entry      (insert_entry),
+      .follow_valid      (follow_valid),
+      .follow_op         (follow_in),
+      .count_duplicate   (count_duplicate),
+      .count_gap_timeout (count_gap_timeout),
+      .count_open_timeout(count_open_timeout),
+      .count_resync      (count_resync)
+  );
+
+  // Multicast reassembly
+  afa_release_t [LOOKUP_WIDTH-1:0] mc_release;
+  logic [LOOKUP_WIDTH-1:0] mc_release_valid;
+  logic mc_table_full_drop;
+
+  if (MCAST) begin : g_mcast
+    afa_reorder_mcast u_mcast (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .now            (now),
+        .timeout        (gap_timeout),
+        .op_valid       (s2_valid),
+        .op_kind        (s2_op.kind),
+        .op_index       (MC_INDEX_W'(s2_op.context_id)),
+        .op_buffer      (s2_op.buffer),
+        .op_meta        (s2_op.meta),
+        .release_entry  (mc_release),
+        .release_valid  (mc_release_valid),
+        .table_full_drop(mc_table_full_drop),
+        .expired_valid  (mc_timer_valid),
+        .expired_index  (mc_timer_index)
+    );
+  end else begin : g_no_mcast
+    assign mc_release = '0;
+    assign mc_release_valid = '0;
+    assign mc_table_full_drop = 1'b0;
+    assign mc_timer_valid = 1'b0;
+    assign mc_timer_index = '0;
+  end
+
+  // Context and timer write-back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_wr_valid  <= 1'b0;
+      ctx_old_valid <= 1'b0;
+    end else begin
+      ctx_wr_valid  <= s2_unicast && ctx_write;
+      ctx_old_valid <= ctx_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctx_wr_addr  <= s2_addr;
+    ctx_wr_data  <= ctx_next;
+    ctx_old_addr <= ctx_wr_addr;
+    ctx_old_data <= ctx_wr_data;
+  end
+
+  logic [CONTEXT_IDX_W-1:0] timer_local;
+
+  assign timer_context = global_context(timer_local);
+
+  afa_reorder_timer #(
+      .CONTEXTS(CONTEXTS)
+  ) u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(sweep_active),
+      .now(now),
+      .gap_timeout(gap_timeout),
+      .open_timeout(open_timeout),
+      .skew_hold(skew_hold),
+      .write(ctx_wr_valid),
+      .write_context(ctx_wr_addr),
+      .write_timer(
+      '{
+          kind:
+          timer_kind
+          (
+              ctx_wr_data.mode, ctx_wr_data.held != '0, ctx_wr_data.next_known, ctx_wr_data.open
+          ),
+          stamp: ctx_wr_data.stamp
+      }
+      ),
+      .expired_valid(timer_valid),
+      .expired_context(timer_local),
+      .expired_take(timer_take)
+  );
+
+  // Follow-on queue
+  assign follow_push = s2_unicast && follow_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_read  <= '0;
+      follow_write <= '0;
+      follow_count <= '0;
+    end else begin
+      if (follow_push) follow_write <= follow_write + 1'b1;
+      if (follow_pop) follow_read <= follow_read + 1'b1;
+      follow_count <= follow_count + (FOLLOW_PTR_W + 1)'(follow_push)
+          - (FOLLOW_PTR_W + 1)'(follow_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (follow_push) follow_fifo[follow_write] <= follow_in;
+  end
+
+  // Releases of the decision, registered before they are packed into the queue
+  afa_release_t [LOOKUP_WIDTH-1:0] push_entry;
+  logic [LOOKUP_WIDTH-1:0] push_valid;
+  afa_release_t [LOOKUP_WIDTH-1:0] stage_entry;
+  logic [LOOKUP_WIDTH-1:0] stage_valid;
+  afa_release_t [LOOKUP_WIDTH-1:0] packed_entry;
+
+  always_comb begin
+    if (s2_valid && (s2_op.kind inside {OP_MCAST, OP_MC_TIMER})) begin
+      push_entry = mc_release;
+      push_valid = mc_release_valid;
+    end else begin
+      push_entry = decide_release;
+      push_valid = s2_unicast ? decide_release_valid : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= push_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    stage_entry <= push_entry;
+  end
+
+  always_comb begin
+    packed_entry = stage_entry;
+    release_push_count = '0;
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      if (stage_valid[i]) begin
+        packed_entry[release_push_count[1:0]] = stage_entry[i];
+        release_push_count = release_push_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_read  <= '0;
+      release_write <= '0;
+      release_count <= '0;
+    end else begin
+      release_write <= release_write + RELEASE_PTR_W'(release_push_count);
+      if (release_pop) release_read <= release_read + 1'b1;
+      release_count <= release_count + (RELEASE_PTR_W + 1)'(release_push_count)
+          - (RELEASE_PTR_W + 1)'(release_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      if (3'(i) < release_push_count) begin
+        release_fifo[release_write+RELEASE_PTR_W'(i)] <= packed_entry[i];
+      end
+    end
+  end
+
+  assign release_head  = release_fifo[release_read];
+  assign release_valid = (release_count != '0);
+
+  // Link hold while the stash is nearly full
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold <= 1'b0;
+    else hold <= (32'(stash_used) + HOLD_FREE) >= STASH;
+  end
+
+  // Counted occurrences
+  assign count_duplicate_pulse = s2_unicast && count_duplicate;
+  assign count_gap_timeout_pulse = s2_unicast && count_gap_timeout;
+  assign count_open_timeout_pulse = s2_unicast && count_open_timeout;
+  assign count_resync_pulse = s2_unicast && count_resync;
+  assign mc_table_drop_pulse = mc_table_full_drop;
+  assign ready = engine_ready;
+
+endmodule

@@ -1,0 +1,248 @@
+// Reorder slice checker
+
+module afa_reorder_slice_check
+  import afa_pkg::*;
+  import afa_reorder_pkg::*;
+#(
+    parameter afa_size_t   SZ    = SIZE_FULL,
+    parameter int unsigned SLICE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                         rdesc_valid,
+    input logic                         rdesc_ready,
+    input logic         [   EBUF_W-1:0] rdesc_buffer,
+    input logic                         rel_valid,
+    input logic                         rel_ready,
+    input afa_rel_op_e                  rel_op,
+    input logic                         rel_has_buffer,
+    input logic         [   EBUF_W-1:0] rel_buffer,
+    input logic         [CONTEXT_W-1:0] rel_context,
+    input afa_rx_meta_t                 rel_meta,
+
+    // Engine
+    input logic                            compare_arrival,
+    input logic                            decide_valid,
+    input afa_op_kind_e                    decide_kind,
+    input logic         [   CONTEXT_W-1:0] decide_context,
+    input logic                            decide_unicast,
+    input logic         [       TAG_W-1:0] tag_now,
+    input logic         [       TAG_W-1:0] tag_next,
+    input logic                            ctx_write,
+    input logic                            store_insert,
+    input logic         [LOOKUP_WIDTH-1:0] store_remove,
+    input logic                            store_insert_room,
+    input afa_release_t [LOOKUP_WIDTH-1:0] push_entry,
+    input logic         [LOOKUP_WIDTH-1:0] push_valid,
+    input logic         [        SLOT_W:0] stash_used,
+    input logic         [             7:0] follow_count,
+    input logic         [             7:0] release_count
+);
+
+  localparam int unsigned CONTEXTS = SZ.contexts;
+  localparam int unsigned BUFFERS = 1 << EBUF_W;
+  localparam int unsigned TALLY_W = 16;
+
+  // Release handshake
+  property release_stable;
+    @(posedge clk) disable iff (!rst_n) rel_valid && !rel_ready |=> rel_valid && $stable(
+        rel_op
+    ) && $stable(
+        rel_buffer
+    ) && $stable(
+        rel_context
+    ) && $stable(
+        rel_meta
+    );
+  endproperty
+  assert property (release_stable)
+  else $error("release changed while not taken");
+
+  // Queues and stash within their size
+  assert property (@(posedge clk) disable iff (!rst_n) stash_used <= (SLOT_W + 1)'(SZ.stash_entries))
+  else $error("stash over capacity");
+  assert property (@(posedge clk) disable iff (!rst_n) follow_count <= 8'd8)
+  else $error("follow-on queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) release_count <= 8'd32)
+  else $error("release queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) decide_unicast && store_insert |-> store_insert_room)
+  else $error("insert without room in the store");
+
+  // Every buffer taken in once and released once
+  logic [BUFFERS-1:0] buffer_inside;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_inside <= '0;
+    end else begin
+      if (rel_valid && rel_ready && rel_has_buffer) buffer_inside[rel_buffer] <= 1'b0;
+      if (rdesc_valid && rdesc_ready) buffer_inside[rdesc_buffer] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && rel_ready && rel_has_buffer |-> buffer_inside[rel_buffer])
+  else $error("buffer %0d released but not held", rel_buffer);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdesc_valid && rdesc_ready |-> !buffer_inside[rdesc_buffer])
+  else $error("buffer %0d taken in while still held", rdesc_buffer);
+
+  // Descriptors taken in are released, dropped or still held
+  logic [TALLY_W-1:0] taken;
+  logic [TALLY_W-1:0] returned;
+  logic [TALLY_W-1:0] in_store;
+  logic [TALLY_W-1:0] in_queue;
+  logic [TALLY_W-1:0] in_decision;
+  logic [2:0] queued_buffers;
+  logic [2:0] removed;
+
+  always_comb begin
+    queued_buffers = '0;
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      queued_buffers = queued_buffers + 3'(push_valid[i] && push_entry[i].has_buffer);
+    end
+    removed = '0;
+    for (int i = 0; i < LOOKUP_WIDTH; i++)
+    removed = removed + 3'(decide_unicast && store_remove[i]);
+  end
+
+  assign in_decision = TALLY_W'(compare_arrival)
+      + TALLY_W'(decide_valid && (decide_kind inside {OP_ARRIVE, OP_MCAST}));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= '0;
+      returned <= '0;
+      in_store <= '0;
+      in_queue <= '0;
+    end else begin
+      taken <= taken + TALLY_W'(rdesc_valid && rdesc_ready);
+      returned <= returned + TALLY_W'(rel_valid && rel_ready && rel_has_buffer);
+      in_store <= in_store + TALLY_W'(decide_unicast && store_insert) - TALLY_W'(removed);
+      in_queue <= in_queue + TALLY_W'(queued_buffers)
+          - TALLY_W'(rel_valid && rel_ready && rel_has_buffer);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (taken - returned) == (in_store + in_queue + in_decision))
+  else
+    $error(
+        "descriptor count mismatch: taken %0d returned %0d store %0d queue %0d",
+        taken,
+        returned,
+        in_store,
+        in_queue
+    );
+
+  // Contexts in range
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_unicast |-> 32'(decide_context) < CONTEXTS)
+  else $error("context %0d out of range", decide_context);
+
+  assert property (@(posedge clk) disable iff (!rst_n) decide_unicast |-> slice_of(
+      decide_context
+  ) == 1'(SLICE))
+  else $error("context %0d decided in slice %0d", decide_context, SLICE);
+
+  // Releases in order per context, no sequence released twice
+  logic [CONTEXTS-1:0] delivered_any;
+  logic [CONTEXTS-1:0][SEQ_W-1:0] delivered_last;
+  logic [CONTEXTS-1:0] restart_pending;
+  logic [CONTEXTS-1:0][TALLY_W-1:0] restart_at;
+  logic [TALLY_W-1:0] pushed;
+  logic [TALLY_W-1:0] popped;
+  logic [$clog2(CONTEXTS)-1:0] rel_index;
+  logic [$clog2(CONTEXTS)-1:0] decide_index;
+  logic [SEQ_W-1:0] rel_step;
+  logic [TALLY_W-1:0] restart_distance;
+  logic rel_restart;
+  logic [2:0] pushes;
+
+  assign rel_index = rel_context[$clog2(CONTEXTS)-1:0];
+  assign decide_index = decide_context[$clog2(CONTEXTS)-1:0];
+  assign rel_step = rel_meta.seq - delivered_last[rel_index];
+  assign restart_distance = popped - restart_at[rel_index];
+  assign rel_restart = restart_pending[rel_index] && !restart_distance[TALLY_W-1];
+
+  always_comb begin
+    pushes = '0;
+    for (int i = 0; i < LOOKUP_WIDTH; i++) pushes = pushes + 3'(push_valid[i]);
+  end
+
+  // A new tag starts a new sequence space from the releases of the op that changed it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delivered_any <= '0;
+      restart_pending <= '0;
+      pushed <= '0;
+      popped <= '0;
+    end else begin
+      pushed <= pushed + TALLY_W'(pushes);
+      popped <= popped + TALLY_W'(rel_valid && rel_ready);
+      if (rel_valid && rel_ready && !rel_meta.mcast) begin
+        if (rel_restart) begin
+          restart_pending[rel_index] <= 1'b0;
+          delivered_any[rel_index]   <= 1'b0;
+        end
+        if (rel_op == REL_DELIVER) begin
+          delivered_any[rel_index]  <= 1'b1;
+          delivered_last[rel_index] <= rel_meta.seq;
+        end
+      end
+      if (decide_unicast && ctx_write && (tag_next != tag_now)) begin
+        restart_pending[decide_index] <= 1'b1;
+        restart_at[decide_index] <= pushed;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && rel_ready && (rel_op == REL_DELIVER) && !rel_meta.mcast
+          && delivered_any[rel_index] && !rel_restart |-> (rel_step != '0) && !rel_step[SEQ_W-1])
+  else
+    $error(
+        "context %0d released seq %0d after %0d",
+        rel_context,
+        rel_meta.seq,
+        delivered_last[rel_index]
+    );
+
+endmodule
+
+bind afa_reorder_slice afa_reorder_slice_check #(
+    .SZ   (SZ),
+    .SLICE(SLICE)
+) u_reorder_slice_check (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rdesc_valid      (arrival_valid),
+    .rdesc_ready      (arrival_take),
+    .rdesc_buffer     (arrival_buffer),
+    .rel_valid        (release_valid),
+    .rel_ready        (release_pop),
+    .rel_op           (release_head.op),
+    .rel_has_buffer   (release_head.has_buffer),
+    .rel_buffer       (release_head.buffer),
+    .rel_context      (release_head.context_id),
+    .rel_meta         (release_head.meta),
+    .compare_arrival  (s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_MCAST})),
+    .decide_valid     (s2_valid),
+    .decide_kind      (s2_op.kind),
+    .decide_context   (s2_op.context_id),
+    .decide_unicast   (s2_unicast),
+    .tag_now          (ctx_now.tag),
+    .tag_next         (ctx_next.tag),
+    .ctx_write        (ctx_write),
+    .store_insert     (insert),
+    .store_remove     (remove),
+    .store_insert_room(u_store.insert_room),
+    .push_entry       (push_entry),
+    .push_valid       (push_valid),
+    .stash_used       (stash_used),
+    .follow_count     (8'(follow_count)),
+    .release_count    (8'(release_count))
+);
