@@ -54,7 +54,7 @@ arrivals a cycle when most cells arrive ahead of a gap. Two slices that share th
 arrival a cycle. The ``sustained_rate_spread`` unit test offers eight contexts one cell a cycle,
 each cell up to 60 cycles late, and measured 0.993 arrivals a cycle against 0.901 with one
 engine. A single context, or several contexts that all fall into one slice, is still limited to
-the rate of one slice.
+the rate of one slice, 0.813 arrivals a cycle in the ``single_context_rate`` unit test.
 
 Per-cell outcome
 ~~~~~~~~~~~~~~~~
@@ -313,6 +313,9 @@ every context is decided in its own slice, and delivery in order per context.
    * - ``sustained_rate_spread``
      - eight contexts of packets of 1 to 12 cells offered one cell a cycle, each cell moved up to 60
        cycles later, must be taken at 0.98 arrivals a cycle or more
+   * - ``single_context_rate``
+     - the same with one context, in ``reorder_rate_tests.py``, an expected failure at 0.813
+       arrivals a cycle
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,
@@ -321,5 +324,6 @@ The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bit
 step only with a changed epoch, and a stable beacon while it waits.
 
 ``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake``,
-``hot_context``, ``line_rate_skew`` and ``sustained_rate_spread`` also run at ``SIZE_FULL``. Run everything with
-``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing.
+``hot_context``, ``line_rate_skew`` and ``sustained_rate_spread`` also run at ``SIZE_FULL``. Run
+everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing,
+except ``single_context_rate``, which runs as an expected failure.

@@ -3,6 +3,8 @@
 import pathlib
 import sys
 
+import pytest
+
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
@@ -29,6 +31,20 @@ def test_reorder_full_size():
         parameters={"FULL_SIZE": 1},
         testcase=["random_skew", "four_wide_drain", "gap_skip_several", "peer_reset_overtake",
                   "hot_context", "line_rate_skew", "sustained_rate_spread"],
+    )
+
+
+@pytest.mark.xfail(reason="the contexts are split over two engine slices, and one slice spends an "
+                          "operation on every held cell besides a share of a drain scan, so one "
+                          "context with most cells held takes about 0.81 cells a cycle",
+                   strict=False)
+def test_reorder_single_context_rate():
+    runner.run(
+        name="reorder_unit_rate",
+        file_lists=["dv/unit/reorder/afa_reorder_tb.f"],
+        toplevel="afa_reorder_tb",
+        test_module="reorder_rate_tests",
+        test_dir=HERE,
     )
 
 
