@@ -334,6 +334,9 @@ Window 8, afa_reorder
      - ``MC_TABLE_DROPS``
      - counter of multicast packets discarded because their first cell found the reassembly
        table full
+   * - ``0x008``
+     - ``INTAKE_STALLS``
+     - counter of cycles a descriptor waited on ``rdesc`` after the clearing sweep
 
 Window 9, afa_ebuf
 ~~~~~~~~~~~~~~~~~~

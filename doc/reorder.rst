@@ -204,6 +204,10 @@ Window ``WIN_REORDER`` (8). Writes are ignored.
    * - 0x007
      - ``MC_TABLE_DROPS``
      - multicast packets discarded because their start found the table full
+   * - 0x008
+     - ``INTAKE_STALLS``
+     - cycles a descriptor waited on ``rdesc`` for room in an intake queue, after the clearing
+       sweep
 
 .. list-table::
    :header-rows: 1

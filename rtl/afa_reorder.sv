@@ -39,7 +39,8 @@ module afa_reorder
     REG_STASH_USED     = 16'h0004,
     REG_HOLD_CYCLES    = 16'h0005,
     REG_RESYNCS        = 16'h0006,
-    REG_MC_TABLE_DROPS = 16'h0007
+    REG_MC_TABLE_DROPS = 16'h0007,
+    REG_INTAKE_STALLS  = 16'h0008
   } reg_addr_e;
 
   // Time base
@@ -201,6 +202,7 @@ module afa_reorder
   logic [REG_DATA_W-1:0] hold_cycles;
   logic [REG_DATA_W-1:0] resyncs;
   logic [REG_DATA_W-1:0] mc_table_drops;
+  logic [REG_DATA_W-1:0] intake_stalls;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,6 +213,7 @@ module afa_reorder
       hold_cycles <= '0;
       resyncs <= '0;
       mc_table_drops <= '0;
+      intake_stalls <= '0;
     end else begin
       if (rel.valid && rel.ready && (rel.op == REL_DELIVER)) released <= released + 1'b1;
       duplicates <= duplicates + REG_DATA_W'($countones(duplicate_pulse));
@@ -219,10 +222,19 @@ module afa_reorder
       if (hold) hold_cycles <= hold_cycles + 1'b1;
       resyncs <= resyncs + REG_DATA_W'($countones(resync_pulse));
       mc_table_drops <= mc_table_drops + REG_DATA_W'($countones(mc_drop_pulse));
+      if (rdesc.valid && !rdesc.ready && all_ready) intake_stalls <= intake_stalls + 1'b1;
     end
   end
 
   // Events, one pulse a cycle, so occurrences in two slices at once are spread over two cycles
+  function automatic logic [PENDING_W-1:0] pending_next(input logic [PENDING_W-1:0] pending,
+                                                        input logic [SLICES-1:0] pulses);
+    logic [PENDING_W:0] sum;
+    sum = (PENDING_W + 1)'(pending) + (PENDING_W + 1)'($countones(pulses)) -
+        (PENDING_W + 1)'(pending != '0);
+    return sum[PENDING_W] ? '1 : sum[PENDING_W-1:0];
+  endfunction
+
   logic [PENDING_W-1:0] gap_pending;
   logic [PENDING_W-1:0] open_pending;
   logic [PENDING_W-1:0] resync_pending;
@@ -237,15 +249,9 @@ module afa_reorder
       resync_pending <= '0;
     end else begin
       hold_last <= hold;
-      gap_pending <= gap_pending + PENDING_W'($countones(
-          gap_timeout_pulse
-      )) - PENDING_W'(gap_pending != '0);
-      open_pending <= open_pending + PENDING_W'($countones(
-          open_timeout_pulse
-      )) - PENDING_W'(open_pending != '0);
-      resync_pending <= resync_pending + PENDING_W'($countones(
-          resync_pulse
-      )) - PENDING_W'(resync_pending != '0);
+      gap_pending <= pending_next(gap_pending, gap_timeout_pulse);
+      open_pending <= pending_next(open_pending, open_timeout_pulse);
+      resync_pending <= pending_next(resync_pending, resync_pulse);
       events[EVENT_GAP_TIMEOUT] <= (gap_pending != '0);
       events[EVENT_OPEN_TIMEOUT] <= (open_pending != '0);
       events[EVENT_RESYNC] <= (resync_pending != '0);
@@ -271,6 +277,7 @@ module afa_reorder
           REG_HOLD_CYCLES: regs.rdata <= hold_cycles;
           REG_RESYNCS: regs.rdata <= resyncs;
           REG_MC_TABLE_DROPS: regs.rdata <= mc_table_drops;
+          REG_INTAKE_STALLS: regs.rdata <= intake_stalls;
           default: regs.rdata <= '0;
         endcase
       end

@@ -22,6 +22,7 @@ REG_STASH_USED = 0x004
 REG_HOLD_CYCLES = 0x005
 REG_RESYNCS = 0x006
 REG_MC_TABLE_DROPS = 0x007
+REG_INTAKE_STALLS = 0x008
 
 
 def pack_meta(cell):
@@ -383,11 +384,13 @@ async def stash_overflow_hold(dut):
     await bench.wait_cycles(400)
     stash = await bench.read_register(REG_STASH_USED)
     hold_cycles = await bench.read_register(REG_HOLD_CYCLES)
-    dut._log.info("hold seen for %d cycles, HOLD_CYCLES %d, stalls %d, stash now %d",
-                  bench.hold_cycles, hold_cycles, bench.stall_cycles, stash)
+    intake_stalls = await bench.read_register(REG_INTAKE_STALLS)
+    dut._log.info("hold seen for %d cycles, HOLD_CYCLES %d, stalls %d, INTAKE_STALLS %d, stash now %d",
+                  bench.hold_cycles, hold_cycles, bench.stall_cycles, intake_stalls, stash)
     assert bench.hold_cycles > 0, "hold never raised"
     assert bench.stall_cycles > 0, "arrivals never held back"
     assert hold_cycles >= bench.hold_cycles
+    assert intake_stalls == bench.stall_cycles, f"INTAKE_STALLS {intake_stalls}, testbench saw {bench.stall_cycles}"
     model = bench.check()
     assert all(item["action"] == "deliver" for item in bench.released[1:])
     await bench.check_counters(model)
@@ -729,4 +732,6 @@ async def sustained_rate_spread(dut):
     model = bench.check()
     assert model.counts["gap_timeouts"] == 0
     await bench.check_counters(model)
+    intake_stalls = await bench.read_register(REG_INTAKE_STALLS)
+    assert intake_stalls == bench.stall_cycles, f"INTAKE_STALLS {intake_stalls}, testbench saw {bench.stall_cycles}"
     assert rate >= 0.98, f"arrivals taken at {rate:.3f} cells a cycle, below 0.98"
