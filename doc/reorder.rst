@@ -13,9 +13,9 @@ Reorder engine
 Descriptors arrive from ``afa_ebuf`` on ``rdesc`` with the cell already stored. The contexts are
 split over two engine slices by the parity of the context number (``{source, class}``), so that
 the classes of one source and the sources of one class both spread over the slices. Multicast
-cells go to slice 0, which holds the reassembly table. Each slice has an eight-entry intake
-queue, and ``rdesc.ready`` is high while both queues have room. Each slice has its own context
-RAM, reorder store, timer scan and release queue, and the two release queues are merged onto
+cells go to slice 0, which holds the reassembly table. Each slice has a 16-entry intake queue,
+and ``rdesc.ready`` is high while both queues have room. Each slice has its own context RAM,
+reorder store, timer scan and 64-entry release queue, and the two release queues are merged onto
 ``rel`` round robin. So the decisions of one context leave in the order they are made, while
 decisions of contexts in different slices may pass each other.
 
@@ -47,14 +47,17 @@ A cell that is next in sequence is released in the decision cycle. A later cell 
 expected cell arrives and cells are held behind it, the same decision also releases the held cells
 among the next three sequence numbers, which its own lookup has already read. Only when the run
 goes past them is a scan queued, which releases up to four held cells in one cycle and queues the
-next scan, so a long run of held cells drains at the ``rel`` rate of one cell a cycle.
+next scan, so a long run of held cells drains at the ``rel`` rate of one cell a cycle. The release
+queue is deep, so that such a drain, which fills it up to four cells a cycle while ``rel`` empties
+it at one, seldom stops the arrivals of its slice.
 
 Each held cell costs its own arrival and a share of a scan, so one slice takes about 0.8 to 0.9
 arrivals a cycle when most cells arrive ahead of a gap. Two slices that share the load take one
 arrival a cycle. The ``sustained_rate_spread`` unit test offers eight contexts one cell a cycle,
-each cell up to 60 cycles late, and measured 0.993 arrivals a cycle against 0.901 with one
-engine. A single context, or several contexts that all fall into one slice, is still limited to
-the rate of one slice, 0.813 arrivals a cycle in the ``single_context_rate`` unit test.
+each cell up to 60 cycles late, and measured 0.996 arrivals a cycle at ``SIZE_SMALL`` and 1.000
+at ``SIZE_FULL``, against 0.901 with one engine. A single context, or several contexts that all
+fall into one slice, is still limited to the rate of one slice, 0.816 arrivals a cycle in the
+``single_context_rate`` unit test.
 
 Per-cell outcome
 ~~~~~~~~~~~~~~~~
@@ -318,7 +321,7 @@ every context is decided in its own slice, and delivery in order per context.
      - eight contexts of packets of 1 to 12 cells offered one cell a cycle, each cell moved up to 60
        cycles later, must be taken at 0.98 arrivals a cycle or more
    * - ``single_context_rate``
-     - the same with one context, in ``reorder_rate_tests.py``, an expected failure at 0.813
+     - the same with one context, in ``reorder_rate_tests.py``, an expected failure at 0.816
        arrivals a cycle
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation

@@ -22,7 +22,7 @@ module afa_reorder
 
   localparam int unsigned SLICES = REORDER_SLICES;
   localparam int unsigned CLASS_SHIFT = $clog2(SZ.classes);
-  localparam int unsigned INTAKE_DEPTH = 8;
+  localparam int unsigned INTAKE_DEPTH = 16;
   localparam int unsigned INTAKE_PTR_W = $clog2(INTAKE_DEPTH);
   localparam int unsigned PENDING_W = 4;
 

@@ -42,7 +42,7 @@ module afa_reorder_slice
   localparam int unsigned STASH = SZ.stash_entries;
   localparam int unsigned HOLD_FREE = (STASH / 4 > 2) ? STASH / 4 : 2;
   localparam int unsigned CTX_W = $bits(afa_ctx_t);
-  localparam int unsigned RELEASE_DEPTH = 32;
+  localparam int unsigned RELEASE_DEPTH = 64;
   localparam int unsigned RELEASE_PTR_W = $clog2(RELEASE_DEPTH);
   localparam int unsigned FOLLOW_DEPTH = 8;
   localparam int unsigned FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);

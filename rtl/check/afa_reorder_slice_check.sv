@@ -4,8 +4,10 @@ module afa_reorder_slice_check
   import afa_pkg::*;
   import afa_reorder_pkg::*;
 #(
-    parameter afa_size_t   SZ    = SIZE_FULL,
-    parameter int unsigned SLICE = 0
+    parameter afa_size_t   SZ            = SIZE_FULL,
+    parameter int unsigned SLICE         = 0,
+    parameter int unsigned FOLLOW_DEPTH  = 8,
+    parameter int unsigned RELEASE_DEPTH = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,9 +65,9 @@ module afa_reorder_slice_check
   // Queues and stash within their size
   assert property (@(posedge clk) disable iff (!rst_n) stash_used <= (SLOT_W + 1)'(SZ.stash_entries))
   else $error("stash over capacity");
-  assert property (@(posedge clk) disable iff (!rst_n) follow_count <= 8'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(follow_count) <= FOLLOW_DEPTH)
   else $error("follow-on queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) release_count <= 8'd32)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(release_count) <= RELEASE_DEPTH)
   else $error("release queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) decide_unicast && store_insert |-> store_insert_room)
   else $error("insert without room in the store");
@@ -214,8 +216,10 @@ module afa_reorder_slice_check
 endmodule
 
 bind afa_reorder_slice afa_reorder_slice_check #(
-    .SZ   (SZ),
-    .SLICE(SLICE)
+    .SZ           (SZ),
+    .SLICE        (SLICE),
+    .FOLLOW_DEPTH (FOLLOW_DEPTH),
+    .RELEASE_DEPTH(RELEASE_DEPTH)
 ) u_reorder_slice_check (
     .clk              (clk),
     .rst_n            (rst_n),

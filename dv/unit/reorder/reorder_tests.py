@@ -92,7 +92,7 @@ class Bench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         cocotb.start_soon(self.run())
-        while not int(dut.rdesc_ready.value) and self.cycle < 400:
+        while not int(dut.rdesc_ready.value) and self.cycle < 3000:
             await RisingEdge(dut.clk)
         # The context sweep must finish before arrivals are taken
         self.dut._log.info("reset done")
