@@ -70,7 +70,7 @@ Every size is a field of ``afa_pkg::afa_size_t``. The top takes it as parameter 
    * - ``reorder_sets``
      - 1,024
      - 64
-     - reorder store sets (by ``reorder_ways``)
+     - reorder store sets (by ``reorder_ways``) in each of the two engine slices
    * - ``reorder_ways``
      - 8
      - 8
@@ -78,7 +78,7 @@ Every size is a field of ``afa_pkg::afa_size_t``. The top takes it as parameter 
    * - ``stash_entries``
      - 16
      - 8
-     - reorder store stash
+     - reorder store stash in each of the two engine slices
    * - ``mc_groups``
      - 8,192
      - 64
