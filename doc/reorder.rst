@@ -87,17 +87,17 @@ A cell whose sequence number is already held is dropped and counted the same way
 Reorder store
 -------------
 
-Each slice keeps its held descriptors in a table of ``reorder_sets`` sets of ``reorder_ways``
-ways, so the two slices together hold twice that many. The table is split into four banks by the two low sequence bits, so the four sequence numbers of one scan are
-in four different banks and are looked up in one cycle. Each bank has two halves with a row index
-from a different hash of (context, sequence). A new descriptor goes into the half whose row holds
-fewer entries. A descriptor that finds both rows full goes into the stash (``stash_entries``
-entries, searched in parallel).
+Each slice keeps its held descriptors in a table of ``reorder_sets`` sets of ``reorder_ways`` ways,
+so the two slices together hold twice that many. The table is split into four banks by the two low
+sequence bits, so the four sequence numbers of one scan are in four different banks and are looked
+up in one cycle. Each bank has two halves with a row index from a different hash of (context,
+sequence). A new descriptor goes into the half whose row holds fewer entries. A descriptor that
+finds both rows full goes into the stash (``stash_entries`` entries, searched in parallel).
 
-``hold`` is raised while no more than a quarter of the stash of either slice (at least two
-entries) is free, which makes every link assert XOFF. A slice takes no arrival while fewer than
-three of its stash entries are free. No held
-cell is ever dropped for lack of room. The store is freed again by the drain or by a gap timeout.
+``hold`` is raised while no more than a quarter of the stash of either slice (at least two entries)
+is free, which makes every link assert XOFF. A slice takes no arrival while fewer than three of its
+stash entries are free. No held cell is ever dropped for lack of room. The store is freed again by
+the drain or by a gap timeout.
 
 Each entry holds the context, the upper 14 sequence bits, a 3-bit incarnation tag of the context,
 the buffer, the descriptor fields that are not implied by the context, and its arrival time.
@@ -106,9 +106,10 @@ Timers
 ------
 
 The timer state of every context is copied into 16 lane RAMs of its slice, and the scanner of each
-slice reads one row of 16 contexts a cycle. An expired entry becomes a timer operation, and the engine checks the context
-again before it acts, so a copy that is a few cycles old never causes a wrong decision. A timeout is
-acted on within ``contexts`` / 32 cycles plus a few cycles of pipeline after it expires.
+slice reads one row of 16 contexts a cycle. An expired entry becomes a timer operation, and the
+engine checks the context again before it acts, so a copy that is a few cycles old never causes a
+wrong decision. A timeout is acted on within ``contexts`` / 32 cycles plus a few cycles of pipeline
+after it expires.
 
 .. list-table::
    :header-rows: 1
