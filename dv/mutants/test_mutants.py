@@ -17,6 +17,9 @@ WAIVED = {
            "proved by Yosys equivalence passes (syn/eqy/mutant_eqy.py --equiv)",
     "m21": "equivalent: the extra byte strobe is past the end of the word, "
            "proved by eqy (syn/eqy/mutant_eqy.py)",
+    "m18": "equivalent: the release queue of a reorder slice has 64 entries, so the mutated "
+           "5-bit cast still gives 16, proved by Yosys equivalence passes "
+           "(syn/eqy/mutant_eqy.py --equiv)",
     "m24": "waived: a stash insert always finds room, because an arrival is only taken with "
            "three free stash entries and at most two operations are ahead of it",
     "m26": "equivalent: the loop pass at index REACH is overwritten right after the loop, "

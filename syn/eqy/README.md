@@ -17,6 +17,7 @@ builder, eqy splits the design into tens of thousands of partitions and takes fa
 python syn/eqy/mutant_eqy.py m21 afa_csr_core --equiv
 python syn/eqy/mutant_eqy.py m20 afa_req_build --equiv --size "-G SZ=afa_pkg::SIZE_SMALL --allow-toplevel-iface-ports"
 python syn/eqy/mutant_eqy.py m27 afa_ibuf_data --equiv
+python syn/eqy/mutant_eqy.py m18 afa_reorder_slice --equiv --files dv/unit/reorder/afa_reorder_tb.f
 ```
 
 Slang rejects a constant select past the end of a vector by default, although the language defines
@@ -27,6 +28,7 @@ turned into warnings. Note that such a mutant does not elaborate in the normal s
 
 | Mutant | Mutated line | Top | Proven equal signals | Result |
 |--------|--------------|-----|----------------------|--------|
+| m18 | `rtl/afa_reorder_slice.sv:131`, cast to `RELEASE_PTR_W - 1` bits | `afa_reorder_slice` | 57,678 | equivalent |
 | m20 | `rtl/afa_req_build.sv:185`, loop to `i <= 8` | `afa_req_build` | 7,095 | equivalent |
 | m21 | `rtl/afa_csr_core.sv:136`, loop to `byte_index <= 4` | `afa_csr_core` | 899 | equivalent |
 | m27 | `rtl/afa_ibuf_data.sv:98`, loop to `w <= ROW_WORDS` | `afa_ibuf_data` | 30,786 | equivalent |
