@@ -116,10 +116,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-mix-plane``
      - 800 / 801
-     - 797 / 67
-     - 799 / 337
-     - 0.549
-     - 3,124 gap timeouts at A
+     - 797 / 641
+     - 799 / 649
+     - 0.875
+     - 69 gap timeouts at A
    * - ``uniform-mix-spread``
      - 800 / 802
      - 800 / 664
@@ -134,10 +134,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-200-plane``
      - 680 / 680
-     - 680 / 354
-     - 680 / 430
-     - 0.710
-     - 3,311 gap timeouts at A
+     - 680 / 523
+     - 680 / 478
+     - 0.820
+     - 328 gap timeouts at A
    * - ``uniform-200-spread``
      - 680 / 680
      - 680 / 559
@@ -152,10 +152,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``uniform-9216-plane``
      - 801 / 801
-     - 796 / 60
-     - 798 / 306
-     - 0.555
-     - 2,971 gap timeouts at A
+     - 796 / 614
+     - 798 / 668
+     - 0.860
+     - 20 gap timeouts at A
    * - ``uniform-9216-spread``
      - 800 / 801
      - 802 / 652
@@ -170,10 +170,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 489
-     - 800 / 617
-     - 0.687
-     - 369 gap timeouts at A
+     - 801 / 663
+     - 800 / 636
+     - 0.788
+     - short of 0.99
    * - ``permutation-mix-spread``
      - 800 / 800
      - 800 / 658
@@ -188,10 +188,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``permutation-200-plane``
      - 680 / 680
-     - 680 / 497
-     - 680 / 547
-     - 0.783
-     - 426 gap timeouts at A
+     - 680 / 530
+     - 680 / 516
+     - 0.784
+     - 1 gap timeout at B
    * - ``permutation-200-spread``
      - 680 / 680
      - 680 / 528
@@ -206,10 +206,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``permutation-9216-plane``
      - 800 / 800
-     - 799 / 521
-     - 801 / 664
-     - 0.754
-     - 316 gap timeouts at A
+     - 799 / 676
+     - 801 / 657
+     - 0.787
+     - short of 0.99
    * - ``permutation-9216-spread``
      - 800 / 800
      - 799 / 681
@@ -224,10 +224,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``hotspot-mix-plane``
      - 800 / 799
-     - 798 / 66
-     - 82 / 74
-     - 0.563
-     - 2,801 gap timeouts at A
+     - 798 / 655
+     - 82 / 79
+     - 0.913
+     - short of 0.99
    * - ``hotspot-mix-spread``
      - 800 / 798
      - 803 / 653
@@ -242,10 +242,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``hotspot-200-plane``
      - 680 / 680
-     - 680 / 316
-     - 70 / 68
-     - 0.784
-     - 2,715 gap timeouts at A
+     - 680 / 405
+     - 70 / 69
+     - 0.839
+     - short of 0.99
    * - ``hotspot-200-spread``
      - 680 / 680
      - 680 / 404
@@ -260,10 +260,10 @@ measured with ``make perf``.
      - short of 0.99
    * - ``hotspot-9216-plane``
      - 799 / 802
-     - 796 / 51
-     - 76 / 70
-     - 0.541
-     - 2,669 gap timeouts at A
+     - 796 / 649
+     - 76 / 72
+     - 0.909
+     - short of 0.99
    * - ``hotspot-9216-spread``
      - 801 / 798
      - 799 / 654
@@ -290,11 +290,61 @@ buffer and in the fabric model. In ``hotspot-200-up`` A sends no XOFF and delive
 because 200-byte packets at one a cycle need all of the 256 bytes a cycle of credit that its ports
 earn. With one port per adapter (``uniform-mix-oneport``) an adapter delivers 549 to 558 Gb/s.
 
-With four links failed in one plane, each source still sends a quarter of its cells for A through
-that plane, where A keeps two of its six links. The cells queue in the fabric past the gap timeout,
-and A's output falls to 51 to 67 Gb/s in the uniform and hot-spot cases with mixed or 9,216-byte
-packets and to 316 to 521 Gb/s in the others, with up to 3,311 gap timeouts. Four failures spread
-over the planes cost nothing beyond the shortfall above.
+With four links failed in one plane, each source finds A named on two of its six links in that
+plane (spraying by plane capacity in ``doc/interface.rst``). It then sends A one cell in ten through
+that plane, and A's 20 working links carry equal shares. The nine ``plane`` rows above were measured
+with these rows. With every plane-0 link still naming A, A received 51 to 521 Gb/s in the same
+cases, with up to 3,311 gap timeouts. The permutation and hot-spot cases now deliver within 3
+percent of their ``up`` cases, except B in ``permutation-200-plane`` (516 against 554 Gb/s, one gap
+timeout). Four failures spread over the planes cost nothing beyond the shortfall above.
+
+The uniform ``plane`` cases still deliver 523 to 641 Gb/s into A and count gap timeouts at both
+adapters (20 to 328 at A, 222 to 2,482 at B). In them both RTL adapters receive less than is
+offered, so the fabric holds a backlog toward each of them, and its XOFF at 24 waiting cells from
+one link stops the sources' links that carry cells for A. A source's cells for B then move to its
+links that do not name A, which are all in plane 0, so B's plane-0 links take more than their share
+and the planes' delays toward B drift apart by more than the gap timeout. Below the receive limit
+the failure costs nothing. At 0.75 of line rate every uniform ``plane`` case delivers all it is
+offered with no gap timeout, as ``uniform-mix-up`` does, while ``uniform-mix-plane`` with the
+earlier rows delivered 50 Gb/s into A with 3,042 gap timeouts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 14 9 27
+
+   * - Case at 0.75 of line rate
+     - In A / B
+     - Out A
+     - Out B
+     - Ratio
+     - First problem
+   * - ``uniform-mix-up``
+     - 598 / 599
+     - 600 / 622
+     - 602 / 621
+     - 1.021
+     - none
+   * - ``uniform-mix-plane``
+     - 604 / 602
+     - 601 / 623
+     - 601 / 617
+     - 1.017
+     - none
+   * - ``uniform-200-plane``
+     - 510 / 510
+     - 510 / 510
+     - 510 / 510
+     - 1.000
+     - none
+   * - ``uniform-9216-plane``
+     - 599 / 599
+     - 603 / 620
+     - 598 / 616
+     - 1.023
+     - none
+
+These four were run with ``AFA_PERF_OVERRIDE='{"load": 0.75}' make perf PERF_CASES=...``. A ratio
+above 1 means that the window delivered some of the backlog built during the warm-up.
 
 Control load
 ------------
@@ -339,3 +389,182 @@ toward A and B waited for credit. Each of the 240 low-rate flows needs 4 credit 
 nearly all of them. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
 4,269-cycle window, same earlier receive path) A delivered 621 Gb/s and control cells took 0.048
 of the sent and 0.055 of the received link words.
+
+Link faults and control-message loss
+------------------------------------
+
+The link-fault and control-loss targets are measured on the same full-size pair, with 24 links,
+4 planes and 16 adapters. ``make perf-faults`` runs the cases of
+``dv/tests/cases/fault_full_cases.json`` two at a time and prints a table, and each case leaves its
+log and a JSON result in ``build/perf_faults``. A link case takes about one minute and the
+control-loss runs together about five.
+
+.. code-block:: sh
+
+   make perf-faults                                        # every case
+   make perf-faults FAULT_CASES="link-pcs control-loss"    # some of them
+   AFA_FAULT_OVERRIDE='{"load": 0.7}' python3 dv/perf/run_faults.py --out build/faults_07 link-pcs
+
+``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
+first as an expected failure for the reason given below.
+
+Link faults
+~~~~~~~~~~~
+
+In a link case every adapter offers uniform traffic of 200 to 9,216 bytes at 0.8 of 800 Gb/s (at
+0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails. A failure of the line
+is held for the gap timeout, 1 us and 400 cycles, and the link then sends idle words again and
+returns to the fabric 64 cycles after the adapter may take it back (``LINK_UP_CYCLES`` 300).
+``GAP_TIMEOUT`` keeps its reset value of 1,700 cycles, so a stream must resume within 2,125
+cycles. When the traffic stops, one 300-byte packet is offered on every (source, destination,
+class) stream, so every stream has a packet behind any gap. The figures are taken as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - How it is measured
+   * - Indication
+     - the cycle in which ``link_pcs_ok`` falls at the adapter's port, the cycle after the 64th
+       cycle without ``link_rx_valid``, or the cycle of the last word of the fourth corrupt cell
+   * - Exclusion
+     - cycles from the indication to the start of the last cell on the failed link, from the
+       testbench's record of every header the adapter starts (0 when none starts after it)
+   * - Resume
+     - for each (source, destination, class) stream that lost a packet, the delivery of the first
+       packet whose cells all follow the lost ones, counted from the later of the failure and the
+       arrival of the first cell behind the last lost cell, which starts the gap timer. A packet
+       whose last cell arrives after the timer expires is owed 1 us after that cell instead.
+   * - Loss
+     - every lost packet had a cell that was lost on the failed link or crossed it from 300
+       cycles before the failure on, in the fabric model's record of the links each cell used,
+       and cells that never reached a link are no more than ``DROPPED_LINK_DOWN`` plus
+       ``ABANDONED_CELLS`` plus one cell cut before its first payload word
+   * - Rejoin
+     - the first cell on the link after ``LINK_UP_CYCLES`` of idle words, and the cells the
+       link starts in the next 700 cycles against the mean of all 24 links
+   * - Delivery latency
+     - cycles from a packet's last cell on a link of an RTL adapter to the packet's record at the
+       output, median and 99th percentile over every packet of the run
+
+Every case failed at cycle 15,765. ``link-pcs`` and ``link-pcs-light`` drop ``link_pcs_ok`` of link
+5 of A, ``link-lost-words`` stops the words into link 14 of B with ``link_pcs_ok`` high, and
+``link-corrupt`` corrupts four cells into link 9 of A while the fabric keeps the link working.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 7 10 11 12 16 22
+
+   * - Case
+     - Load
+     - Exclusion
+     - Slowest resume
+     - Streams, packets lost
+     - Rejoin: first cell, cells (mean)
+     - Delivery latency, median / 99th
+   * - ``link-pcs``
+     - 0.8
+     - 0
+     - 2,495
+     - 6, 6
+     - 59, 32 (30.9)
+     - 451 / 1,447
+   * - ``link-lost-words``
+     - 0.8
+     - 0
+     - 2,323
+     - 6, 6
+     - 37, 33 (31.5)
+     - 458 / 1,386
+   * - ``link-corrupt``
+     - 0.8
+     - 0
+     - 2,355
+     - 6, 6
+     - 16, 23 (22.1)
+     - 468 / 1,429
+   * - ``link-pcs-light``
+     - 0.6
+     - 0
+     - 1,716
+     - 1, 1
+     - 23, 17 (18.5)
+     - 191 / 1,222
+   * - ``link-lost-words-light``
+     - 0.6
+     - 0
+     - 2,014
+     - 3, 3
+     - 31, 21 (22.4)
+     - 171 / 1,222
+   * - ``link-corrupt-light``
+     - 0.6
+     - 0
+     - 2,051
+     - 3, 3
+     - 38, 21 (21.7)
+     - 159 / 1,261
+
+In every case no cell started on the failed link at or after the indication, every lost packet
+had a cell on that link, ``DOWN_COUNT`` rose by one, the link came back and took its share of the
+cells, and nothing else was lost or counted as dropped. The corrupt cases counted four CRC errors.
+The three cases at 0.6 meet the resume target. The three at 0.8 miss it by 198 to 370 cycles, in
+3, 1 and 3 streams of the six that lost packets. At 0.8 the receiving adapter already takes a median
+of about 450 cycles from a packet's last cell to its output, against under 200 at 0.6, because its
+receive side runs close to the limit of about 0.8 cells a cycle described under Results. That
+delay comes on top of the gap timeout, and 1 us does not cover it. The 99th percentile includes
+the packets held behind each gap.
+
+In ``multicast-pinned`` A sends a multicast flow (group 5, class 7, reaching B and peers 2 and 3,
+1,200 to 1,903 bytes every 50 cycles) beside uniform traffic at 0.5 of 800 Gb/s, and
+``link_pcs_ok`` of the flow's link falls 18 cycles after the flow starts a packet on it. The checks
+are those of the reduced ``multicast_pinned_link`` test: no cell of the flow on the failed link
+from the indication on, the first cell on the new link between ``SKEW_HOLD`` and ``SKEW_HOLD`` +
+64 cycles after the indication, ``MC_BUCKET`` moved as the spreading rule gives, exactly the
+packet started on the failed link lost, and the later packets in order. The flow left link 1 with
+no cell after the indication, started on link 3 868 cycles after it (``SKEW_HOLD`` 850), lost only
+that packet at its three members and resumed within 375 cycles by the measure above.
+
+Control-message loss
+~~~~~~~~~~~~~~~~~~~~
+
+One VOQ of A (toward port 3 of B, class 2, 1,024-byte packets) is offered 1.1 times its port's
+shaped rate of 64 bytes a cycle, beside uniform traffic at 0.4 of 800 Gb/s on ports 0 to 2, so it
+stays backlogged and has its port to itself. From cycle 3,000 of the traffic the first status cell
+of the VOQ's group, or the first credit cell that carries the VOQ, is dropped in the fabric or
+corrupted on the way into the receiving adapter. The VOQ's bytes delivered by cycle 7,000 are
+compared with the same run without loss, with the same seeds in the same simulation. One refresh
+period at the VOQ's rate, measured over cycles 2,500 to 7,000 of the run without loss, is allowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Run
+     - Deficit (bytes)
+     - Allowed (bytes)
+     - Lost cell
+   * - ``status_lost``
+     - 6,144
+     - 28,433
+     - status from A, dropped at cycle 3,041 after link 10 of A
+   * - ``credit_lost``
+     - -2,048
+     - 28,433
+     - credit from B, dropped at cycle 3,008 after link 11 of B
+   * - ``status_corrupted``
+     - 7,168
+     - 28,433
+     - status into link 22 of B at cycle 3,064, one CRC error counted
+   * - ``credit_corrupted``
+     - 4,096
+     - 28,433
+     - credit into link 7 of A at cycle 3,024, one CRC error counted
+
+Every run passes. The VOQ delivered 66.90 bytes a cycle without loss over the window, against
+64.00 from its port's shaper, and 133,120 bytes were still queued at the end. A negative deficit
+means that the run with the loss delivered more by cycle 7,000.
+
+Link flaps, a failed middle element and more than one failed link at a time are tested only on the
+reduced build (``dv/top/fault_tests.py``).

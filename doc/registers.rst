@@ -122,9 +122,15 @@ Window 1, afa_pkt_in
    * - ``0x016``
      - ``ABORTED``
      - counter
+   * - ``0x017``
+     - ``DROP_AGED``
+     - counter of unicast packets refused because their destination had aged out
    * - ``0x018/0x019``
      - ``RX_BYTES lo/hi``
      - counter
+   * - ``0x01A``
+     - ``DROP_CLASS``
+     - counter of packets refused because their class was not below ``PLANES.class_count``
    * - ``0x1000 + sysport``
      - ``SYSPORT``
      - [11] valid, [10:0] VOQ base; sysport = {adapter, port}; table cleared (valid 0) by core reset
@@ -334,6 +340,9 @@ Window 8, afa_reorder
      - ``MC_TABLE_DROPS``
      - counter of multicast packets discarded because their first cell found the reassembly
        table full
+   * - ``0x008``
+     - ``INTAKE_STALLS``
+     - counter of cycles a descriptor waited on ``rdesc`` after the clearing sweep
 
 Window 9, afa_ebuf
 ~~~~~~~~~~~~~~~~~~

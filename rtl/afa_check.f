@@ -3,6 +3,7 @@ rtl/check/afa_ebuf_check.sv
 rtl/check/afa_pkt_in_check.sv
 rtl/check/afa_csr_check.sv
 rtl/check/afa_spray_check.sv
+rtl/check/afa_reorder_slice_check.sv
 rtl/check/afa_reorder_check.sv
 rtl/check/afa_ibuf_check.sv
 rtl/check/afa_reach_check.sv
@@ -10,3 +11,4 @@ rtl/check/afa_esched_check.sv
 rtl/check/afa_isched_check.sv
 rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv
+rtl/check/afa_age_check.sv

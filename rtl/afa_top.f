@@ -72,6 +72,7 @@ rtl/afa_link.sv
 rtl/afa_pkt_in_sysport.sv
 rtl/afa_pkt_in_segment.sv
 rtl/afa_pkt_in_crc.sv
+rtl/afa_pkt_in_age.sv
 rtl/afa_pkt_in.sv
 rtl/afa_reach.sv
 rtl/afa_reorder_pkg.sv
@@ -79,6 +80,7 @@ rtl/afa_reorder_store.sv
 rtl/afa_reorder_decide.sv
 rtl/afa_reorder_timer.sv
 rtl/afa_reorder_mcast.sv
+rtl/afa_reorder_slice.sv
 rtl/afa_reorder.sv
 rtl/afa_req_build.sv
 rtl/afa_req.sv

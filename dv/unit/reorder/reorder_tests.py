@@ -22,6 +22,7 @@ REG_STASH_USED = 0x004
 REG_HOLD_CYCLES = 0x005
 REG_RESYNCS = 0x006
 REG_MC_TABLE_DROPS = 0x007
+REG_INTAKE_STALLS = 0x008
 
 
 def pack_meta(cell):
@@ -91,7 +92,7 @@ class Bench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         cocotb.start_soon(self.run())
-        while not int(dut.rdesc_ready.value) and self.cycle < 400:
+        while not int(dut.rdesc_ready.value) and self.cycle < 3000:
             await RisingEdge(dut.clk)
         # The context sweep must finish before arrivals are taken
         self.dut._log.info("reset done")
@@ -383,11 +384,13 @@ async def stash_overflow_hold(dut):
     await bench.wait_cycles(400)
     stash = await bench.read_register(REG_STASH_USED)
     hold_cycles = await bench.read_register(REG_HOLD_CYCLES)
-    dut._log.info("hold seen for %d cycles, HOLD_CYCLES %d, stalls %d, stash now %d",
-                  bench.hold_cycles, hold_cycles, bench.stall_cycles, stash)
+    intake_stalls = await bench.read_register(REG_INTAKE_STALLS)
+    dut._log.info("hold seen for %d cycles, HOLD_CYCLES %d, stalls %d, INTAKE_STALLS %d, stash now %d",
+                  bench.hold_cycles, hold_cycles, bench.stall_cycles, intake_stalls, stash)
     assert bench.hold_cycles > 0, "hold never raised"
     assert bench.stall_cycles > 0, "arrivals never held back"
     assert hold_cycles >= bench.hold_cycles
+    assert intake_stalls == bench.stall_cycles, f"INTAKE_STALLS {intake_stalls}, testbench saw {bench.stall_cycles}"
     model = bench.check()
     assert all(item["action"] == "deliver" for item in bench.released[1:])
     await bench.check_counters(model)
@@ -692,3 +695,43 @@ async def line_rate_skew(dut):
     model = bench.check()
     assert model.counts["gap_timeouts"] == 0
     await bench.check_counters(model)
+
+
+@cocotb.test()
+async def sustained_rate_spread(dut):
+    """Eight contexts offered one cell a cycle, each cell up to 60 cycles late, taken at 0.98 or more."""
+    bench = Bench(dut, "sustained_rate_spread")
+    await bench.start()
+    contexts = [(source, (source * 3) % CLASSES) for source in range(2, 10)]
+    for source, tclass in contexts:
+        await start_context(bench, source, tclass, 20000 + 700 * source)
+
+    # Give every cell a slot at one cell a cycle, then move it up to 60 slots later
+    streams = [bench.packet_cells(source, tclass, 20001 + 700 * source,
+                                  [bench.rng.randint(1, 12) for _ in range(60)])
+               for source, tclass in contexts]
+    slots = []
+    while any(streams):
+        stream = bench.rng.choice([s for s in streams if s])
+        slots.append(stream.pop(0))
+    keyed = sorted(((slot + bench.rng.uniform(0, 60), cell) for slot, cell in enumerate(slots)),
+                   key=lambda item: item[0])
+    merged = [cell for _, cell in keyed]
+    dut._log.info("offering %d cells over %d contexts, spread 60 cycles", len(merged), len(contexts))
+
+    start = bench.cycle
+    taken = len(bench.accepted)
+    stalls = bench.stall_cycles
+    bench.send(merged)
+    await bench.wait_sent()
+    span = bench.cycle - start
+    rate = (len(bench.accepted) - taken) / span
+    dut._log.info("took %d cells in %d cycles, %.3f cells a cycle, %d stalls", len(merged), span, rate,
+                  bench.stall_cycles - stalls)
+    await bench.wait_cycles(600)
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 0
+    await bench.check_counters(model)
+    intake_stalls = await bench.read_register(REG_INTAKE_STALLS)
+    assert intake_stalls == bench.stall_cycles, f"INTAKE_STALLS {intake_stalls}, testbench saw {bench.stall_cycles}"
+    assert rate >= 0.98, f"arrivals taken at {rate:.3f} cells a cycle, below 0.98"
