@@ -53,13 +53,11 @@ DROP_RESERVE    ``adm.free_low`` in the cycle of the answer
 The class count is compared with the class of the sideband, before the class map. The first
 three reasons are decided without an admission query.
 
-``afa_pkt_in_age`` keeps the aged state of every destination adapter. It runs the timer of
-``afa_isched_age`` on the same registered reachability (``reach.reachable``, with the own adapter
-reachable in mesh mode), so a destination is refused at admission in exactly the cycles in which
-the scheduler holds it aged. The checker ``afa_age_check``, bound to ``afa_top``, asserts that the
-two agree in every cycle. A destination ages between 16 and 17 ticks of ``AGE_OUT`` / 16
-cycles after it becomes unreachable (``reach.reachable`` low), and its packets are admitted again
-from the second cycle after ``reach.reachable`` rises.
+The aged state of every destination adapter comes from ``afa_isched`` (``aged.dest``), the same
+register the scheduler uses to flush and hold the destination's VOQs, so a destination is refused
+at admission in exactly the cycles in which the scheduler holds it aged. A destination ages between
+16 and 17 ticks of ``AGE_OUT`` / 16 cycles after it becomes unreachable (``reach.reachable`` low),
+and its packets are admitted again from the second cycle after ``reach.reachable`` rises.
 
 Every beat of a dropped packet is accepted and discarded. ``RX_PACKETS`` and ``RX_BYTES`` count
 every packet and byte accepted at ``s_axis``, dropped and discarded ones included. ``TRUNCATED``

@@ -11,4 +11,3 @@ rtl/check/afa_esched_check.sv
 rtl/check/afa_isched_check.sv
 rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv
-rtl/check/afa_age_check.sv

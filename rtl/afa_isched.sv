@@ -20,6 +20,7 @@ module afa_isched
     afa_cevt_if.source cevt,
     afa_group_if.user group,
     afa_reach_if.user reach,
+    afa_aged_if.scheduler aged,
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
@@ -236,6 +237,8 @@ module afa_isched
       .flush_request_voq  (flush_request_voq),
       .flush_request_ready(flush_request_ready)
   );
+
+  assign aged.dest = dest_aged;
 
   afa_isched_start #(
       .SZ    (SZ),

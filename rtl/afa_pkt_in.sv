@@ -17,7 +17,7 @@ module afa_pkt_in
     input logic [CELL_BYTES-1:0] s_axis_tkeep,
     input logic s_axis_tlast,
     input logic [31:0] s_axis_tuser,
-    afa_reach_if.user reach,
+    afa_aged_if.admission aged,
     afa_adm_if.requester adm,
     afa_enq_if.source enq,
     afa_reg_if.unit regs,
@@ -130,15 +130,13 @@ module afa_pkt_in
   assign sysport = {user.adapter, user.port};
   assign lookup_valid = accept && !in_packet && !user.mcast;
 
-  logic                   table_req;
-  logic                   table_ack;
-  logic [    ENTRY_W-1:0] table_rdata;
-  logic                   local_req;
-  logic                   local_ack;
-  logic [ REG_DATA_W-1:0] local_rdata;
-  logic                   unknown_req;
-  logic [SZ.adapters-1:0] dest_aged;
-  logic [          255:0] dest_aged_any;
+  logic                  table_req;
+  logic                  table_ack;
+  logic [   ENTRY_W-1:0] table_rdata;
+  logic                  local_req;
+  logic                  local_ack;
+  logic [REG_DATA_W-1:0] local_rdata;
+  logic                  unknown_req;
 
   afa_pkt_in_sysport #(
       .SZ(SZ)
@@ -157,20 +155,6 @@ module afa_pkt_in
       .reg_rdata   (table_rdata)
   );
 
-  // Time unreachable destinations
-  afa_pkt_in_age #(
-      .SZ(SZ)
-  ) u_age (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .age_out_cycles(cfg.age_out_cycles),
-      .mesh_mode     (cfg.mesh_mode),
-      .adapter_id    (cfg.adapter_id),
-      .reach         (reach),
-      .dest_aged     (dest_aged)
-  );
-
-  assign dest_aged_any = 256'(dest_aged);
 
   // Register the beat, zeroing the bytes that tkeep leaves out
   always_ff @(posedge clk) begin
@@ -188,7 +172,7 @@ module afa_pkt_in
     info_1.dest         <= user.mcast ? '0 : user.adapter;
     info_1.port         <= user.port;
     in_range_1          <= (32'(sysport) < SZ.sysports);
-    aged_1              <= !user.mcast && dest_aged_any[user.adapter];
+    aged_1              <= !user.mcast && aged.dest[user.adapter];
     class_refused_1     <= {1'b0, user.tclass} >= cfg.class_count;
     keep_1              <= s_axis_tkeep;
     for (int byte_index = 0; byte_index < CELL_BYTES; byte_index++) begin

@@ -13,6 +13,7 @@ rtl/if/afa_peer_if.sv
 rtl/if/afa_pick_if.sv
 rtl/if/afa_qevt_if.sv
 rtl/if/afa_rdesc_if.sv
+rtl/if/afa_aged_if.sv
 rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
 rtl/if/afa_rel_if.sv
@@ -72,7 +73,6 @@ rtl/afa_link.sv
 rtl/afa_pkt_in_sysport.sv
 rtl/afa_pkt_in_segment.sv
 rtl/afa_pkt_in_crc.sv
-rtl/afa_pkt_in_age.sv
 rtl/afa_pkt_in.sv
 rtl/afa_reach.sv
 rtl/afa_reorder_pkg.sv

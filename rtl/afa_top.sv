@@ -73,6 +73,7 @@ module afa_top
   afa_rxcell_if loopback ();
   afa_peer_if peer ();
   afa_reach_if reach ();
+  afa_aged_if aged ();
   afa_rdesc_if rdesc ();
   afa_rel_if rel ();
 
@@ -121,7 +122,7 @@ module afa_top
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
-      .reach        (reach.user),
+      .aged         (aged.admission),
       .adm          (adm.requester),
       .enq          (enq.source),
       .regs         (regs_pkt_in.unit),
@@ -177,6 +178,7 @@ module afa_top
       .cevt     (cevt.source),
       .group    (group.user),
       .reach    (reach.user),
+      .aged     (aged.scheduler),
       .regs     (regs_isched.unit),
       .events   (events_isched)
   );

@@ -7,6 +7,7 @@ rtl/if/afa_head_if.sv
 rtl/if/afa_pick_if.sv
 rtl/if/afa_qevt_if.sv
 rtl/if/afa_reach_if.sv
+rtl/if/afa_aged_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/afa_isched_pkg.sv

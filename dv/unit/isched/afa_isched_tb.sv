@@ -97,6 +97,7 @@ module afa_isched_tb
   afa_cevt_if cevt ();
   afa_group_if group ();
   afa_reach_if reach ();
+  afa_aged_if aged ();
   afa_reg_if regs ();
 
   always_comb begin
@@ -206,6 +207,7 @@ module afa_isched_tb
       .cevt     (cevt.source),
       .group    (group.user),
       .reach    (reach.user),
+      .aged     (aged.scheduler),
       .regs     (regs.unit),
       .events   (events)
   );

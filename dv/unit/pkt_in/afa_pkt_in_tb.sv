@@ -8,8 +8,7 @@ module afa_pkt_in_tb
     input  logic                   running,
     input  logic [            3:0] pack_hold_cycles,
     input  logic [            3:0] class_count,
-    input  logic [           23:0] age_out_cycles,
-    input  logic [           15:0] reachable,
+    input  logic [           15:0] aged_adapters,
     input  logic                   s_axis_tvalid,
     output logic                   s_axis_tready,
     input  logic [     CELL_W-1:0] s_axis_tdata,
@@ -52,7 +51,7 @@ module afa_pkt_in_tb
   afa_adm_if adm ();
   afa_enq_if enq ();
   afa_reg_if regs ();
-  afa_reach_if reach ();
+  afa_aged_if aged ();
 
   always_comb begin
     cfg                  = '0;
@@ -60,11 +59,9 @@ module afa_pkt_in_tb
     cfg.running          = running;
     cfg.pack_hold_cycles = pack_hold_cycles;
     cfg.class_count      = class_count;
-    cfg.age_out_cycles   = age_out_cycles;
   end
 
-  assign reach.reachable       = 256'(reachable);
-  assign reach.link_mask       = '0;
+  assign aged.dest             = 256'(aged_adapters);
 
   assign query_valid           = adm.query_valid;
   assign query_mcast           = adm.query_mcast;
@@ -110,7 +107,7 @@ module afa_pkt_in_tb
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
-      .reach        (reach.user),
+      .aged         (aged.admission),
       .adm          (adm.requester),
       .enq          (enq.source),
       .regs         (regs.unit),

@@ -83,7 +83,6 @@ class IngressEnv:
         self.hold_log = []                # (cycle, pack hold) changes
         self.class_log = []               # (cycle, class count) changes
         self.aged_log = []                # (cycle, aged-out adapters) from the test's timing
-        self.reachable = 0xFFFF
         self.cycle = 0
         self.slots = deque()              # Beat or None per cycle
         self.accepted = []                # (cycle, Beat)
@@ -98,8 +97,7 @@ class IngressEnv:
         dut.running.value = 0
         self.set_pack_hold(pack_hold)
         self.set_class_count(8)
-        dut.age_out_cycles.value = 42500
-        dut.reachable.value = self.reachable
+        dut.aged_adapters.value = 0
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tdata.value = 0
         dut.s_axis_tkeep.value = 0
@@ -148,15 +146,9 @@ class IngressEnv:
         self.dut.class_count.value = count
         self.class_log.append((self.cycle, count))
 
-    def set_reachable(self, adapter, reachable):
-        if reachable:
-            self.reachable |= 1 << adapter
-        else:
-            self.reachable &= ~(1 << adapter)
-        self.dut.reachable.value = self.reachable
-
     def mark_aged(self, adapters):
-        """Tell the model which adapters are aged out from this cycle on."""
+        """Age out the given adapters from this cycle on, as the scheduler reports them."""
+        self.dut.aged_adapters.value = sum(1 << adapter for adapter in adapters)
         self.aged_log.append((self.cycle, frozenset(adapters)))
 
     def set_pack_hold(self, hold):
