@@ -18,6 +18,8 @@ module afa_esched
     /* verilator lint_off UNUSEDSIGNAL */
     // A peer reset reaches every flow through the session carried in its status
     afa_peer_if.user peer,
+    // Only reachability is used, not the link masks
+    afa_reach_if.user reach,
     /* verilator lint_on UNUSEDSIGNAL */
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
@@ -26,9 +28,13 @@ module afa_esched
   localparam int unsigned PORT_INDEX_W = (SZ.ports > 1) ? $clog2(SZ.ports) : 1;
   localparam int unsigned LIST_W = $clog2(SZ.ports * SZ.classes);
 
-  logic [TIME_W-1:0] tick;
-  logic [15:0] tick_phase;
-  logic [15:0] tick_length;
+  logic [STAMP_W-1:0] stamp;
+  logic [15:0] step_phase;
+  logic [15:0] step_length;
+  logic [255:0] reach_self;
+  logic [SZ.adapters-1:0] reachable;
+  logic [STAMP_W-1:0] resend_wait;
+  logic cell_dropped;
   logic status_valid;
   logic status_ready;
   logic sweep_done;
@@ -72,20 +78,25 @@ module afa_esched
   logic flow_done;
   logic [31:0] flow_rdata;
 
-  // Count ticks of half a refresh period, rounded up so two ticks cover a whole period
-  assign tick_length = (cfg.refresh_cycles < 16'd2) ? 16'd1 : 16'((17'(cfg.refresh_cycles) + 17'd1) >> 1);
+  // Count time in eighths of a refresh period, rounded up so eight steps cover a whole period
+  assign step_length = (cfg.refresh_cycles < 16'd8) ? 16'd1 :
+      16'((17'(cfg.refresh_cycles) + 17'd7) >> 3);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tick <= '0;
-      tick_phase <= '0;
-    end else if (tick_phase + 1'b1 >= tick_length) begin
-      tick <= tick + 1'b1;
-      tick_phase <= '0;
+      stamp <= '0;
+      step_phase <= '0;
+    end else if (step_phase + 1'b1 >= step_length) begin
+      stamp <= stamp + 1'b1;
+      step_phase <= '0;
     end else begin
-      tick_phase <= tick_phase + 1'b1;
+      step_phase <= step_phase + 1'b1;
     end
   end
+
+  // In mesh mode the adapter reaches itself through the loopback lane
+  assign reach_self = reach.reachable | ((cfg.mesh_mode ? 256'(1) : 256'(0)) << cfg.adapter_id);
+  assign reachable = reach_self[SZ.adapters-1:0];
 
   // Only status cells are expected here, anything else is taken and dropped
   assign status_valid = status_rx.valid && status_rx.header.cell_type == CELL_STATUS;
@@ -132,7 +143,9 @@ module afa_esched
       .clk           (clk),
       .rst_n         (rst_n),
       .idle_budget   (idle_budget),
-      .tick          (tick),
+      .stamp         (stamp),
+      .resend_wait   (resend_wait),
+      .reachable     (reachable),
       .status_valid  (status_valid),
       .status_ready  (status_ready),
       .status_source (status_rx.header.source),
@@ -163,7 +176,9 @@ module afa_esched
       .flow_rdata    (flow_rdata)
   );
 
-  afa_esched_cell u_cell (
+  afa_esched_cell #(
+      .SOURCES(SZ.adapters)
+  ) u_cell (
       .clk         (clk),
       .rst_n       (rst_n),
       .running     (cfg.running),
@@ -171,9 +186,11 @@ module afa_esched
       .epoch       (cfg.session[0]),
       .bundle_valid(bundle_valid),
       .bundle      (bundle),
+      .reachable   (reachable),
       .cell_room   (cell_room),
       .credit_tx   (credit_tx),
-      .cell_sent   (cell_sent)
+      .cell_sent   (cell_sent),
+      .cell_dropped(cell_dropped)
   );
 
   afa_esched_regs #(
@@ -188,7 +205,9 @@ module afa_esched
       .cut         (cut),
       .idle_level  (idle_level),
       .cell_sent   (cell_sent),
+      .cell_dropped(cell_dropped),
       .idle_budget (idle_budget),
+      .resend_wait (resend_wait),
       .class_weight(class_weight),
       .shaper_rate (shaper_rate),
       .flow_start  (flow_start),

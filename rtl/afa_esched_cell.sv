@@ -3,7 +3,9 @@
 module afa_esched_cell
   import afa_pkg::*;
   import afa_esched_pkg::*;
-(
+#(
+    parameter int unsigned SOURCES = 256
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               running,
@@ -11,9 +13,11 @@ module afa_esched_cell
     input  logic                               epoch,
     input  logic                               bundle_valid,
     input  afa_credit_bundle_t                 bundle,
+    input  logic               [  SOURCES-1:0] reachable,
     output logic                               cell_room,
            afa_ctl_if.source                   credit_tx,
-    output logic                               cell_sent
+    output logic                               cell_sent,
+    output logic                               cell_dropped
 );
 
   localparam int unsigned HOLD_CYCLES = 2;
@@ -30,6 +34,8 @@ module afa_esched_cell
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   afa_credit_bundle_t queue_head;
   logic load;
+  logic drop;
+  logic head_reachable;
   afa_credit_payload_t payload;
   logic [31:0] crc;
 
@@ -80,7 +86,7 @@ module afa_esched_cell
       .rst_n(rst_n),
       .push (emit),
       .wdata(open),
-      .pop  (load),
+      .pop  (load || drop),
       .valid(queued),
       .rdata(queue_head),
       .count(queue_count)
@@ -107,8 +113,13 @@ module afa_esched_cell
     crc = ~crc;
   end
 
+  // Drop a cell whose source became unreachable after its grant rather than block the lane
+  // with it. Its flows still await the credit, so a later status has it resent.
+  assign head_reachable = 32'(queue_head.source) < SOURCES && reachable[queue_head.source];
+  assign drop = queued && running && !head_reachable;
+
   // Nothing leaves while the adapter is not running
-  assign load = queued && running && (!credit_tx.valid || credit_tx.ready);
+  assign load = queued && running && head_reachable && (!credit_tx.valid || credit_tx.ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) credit_tx.valid <= 1'b0;
@@ -143,5 +154,10 @@ module afa_esched_cell
   end
 
   assign cell_sent = credit_tx.valid && credit_tx.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cell_dropped <= 1'b0;
+    else cell_dropped <= drop;
+  end
 
 endmodule

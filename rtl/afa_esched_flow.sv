@@ -7,41 +7,43 @@ module afa_esched_flow
     parameter afa_size_t SZ = SIZE_FULL,
     localparam int unsigned LIST_W = $clog2(SZ.ports * SZ.classes)
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                [   IDLE_W-1:0]             idle_budget,
-    input  logic                [   TIME_W-1:0]             tick,
-    input  logic                                            status_valid,
-    output logic                                            status_ready,
-    input  logic                [ADAPTER_W-1:0]             status_source,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                [     IDLE_W-1:0]             idle_budget,
+    input  logic                [    STAMP_W-1:0]             stamp,
+    input  logic                [    STAMP_W-1:0]             resend_wait,
+    input  logic                [SZ.adapters-1:0]             reachable,
+    input  logic                                              status_valid,
+    output logic                                              status_ready,
+    input  logic                [  ADAPTER_W-1:0]             status_source,
     /* verilator lint_off UNUSEDSIGNAL */
     // Reserved bits and the source VOQ are not needed, the flows are named by first_flow
-    input  afa_status_payload_t                             status_payload,
+    input  afa_status_payload_t                               status_payload,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                            lane_room,
-    input  logic                                            cell_room,
-    input  logic                                            pick_valid,
-    input  logic                [   FLOW_W-1:0]             pick_flow,
-    output logic                [    BANKS-1:0]             lane_push,
-    output logic                [    BANKS-1:0][FLOW_W-1:0] lane_flow,
-    output logic                [    BANKS-1:0][LIST_W-1:0] lane_list,
-    output logic                                            reappend,
-    output logic                [   FLOW_W-1:0]             reappend_flow,
-    output logic                [   LIST_W-1:0]             reappend_list,
-    output logic                                            bundle_valid,
-    output afa_credit_bundle_t                              bundle,
-    output logic                                            sweep_done,
-    output logic                [          3:0]             adoptions,
-    output logic                [          3:0]             resends,
-    output logic                                            granted,
-    output logic                                            cut,
-    output logic                [   IDLE_W-1:0]             idle_level,
-    input  logic                                            flow_start,
-    input  logic                                            flow_write,
-    input  logic                [   FLOW_W-1:0]             flow_index,
-    input  logic                [         27:0]             flow_wdata,
-    output logic                                            flow_done,
-    output logic                [         31:0]             flow_rdata
+    input  logic                                              lane_room,
+    input  logic                                              cell_room,
+    input  logic                                              pick_valid,
+    input  logic                [     FLOW_W-1:0]             pick_flow,
+    output logic                [      BANKS-1:0]             lane_push,
+    output logic                [      BANKS-1:0][FLOW_W-1:0] lane_flow,
+    output logic                [      BANKS-1:0][LIST_W-1:0] lane_list,
+    output logic                                              reappend,
+    output logic                [     FLOW_W-1:0]             reappend_flow,
+    output logic                [     LIST_W-1:0]             reappend_list,
+    output logic                                              bundle_valid,
+    output afa_credit_bundle_t                                bundle,
+    output logic                                              sweep_done,
+    output logic                [            3:0]             adoptions,
+    output logic                [            3:0]             resends,
+    output logic                                              granted,
+    output logic                                              cut,
+    output logic                [     IDLE_W-1:0]             idle_level,
+    input  logic                                              flow_start,
+    input  logic                                              flow_write,
+    input  logic                [     FLOW_W-1:0]             flow_index,
+    input  logic                [           27:0]             flow_wdata,
+    output logic                                              flow_done,
+    output logic                [           31:0]             flow_rdata
 );
 
   localparam int unsigned FLOWS = SZ.flows;
@@ -92,6 +94,12 @@ module afa_esched_flow
   logic [BANKS-1:0] lane_resend;
   logic [BANKS-1:0][FLOW_W-1:0] apply_flow;
   afa_flow_state_t [BANKS-1:0] applied;
+  logic apply_reachable;
+  logic [STAMP_W-1:0] apply_wait;
+  logic [BANKS-1:0] sample_seen;
+  logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
+  logic trip_busy;
+  logic [ADAPTER_W-1:0] trip_busy_source;
 
   // Grant stages
   logic decide_valid;
@@ -130,6 +138,11 @@ module afa_esched_flow
     return flow[FLOW_INDEX_W-1:0];
   endfunction
 
+  function automatic logic reaches(input logic [SZ.adapters-1:0] vector,
+                                   input logic [ADAPTER_W-1:0] source);
+    return 32'(source) < SZ.adapters && vector[source];
+  endfunction
+
   // Clear the state rows after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,7 +156,8 @@ module afa_esched_flow
 
   // Hold status cells while a grant is between its read and its decision, so the two never
   // write the flow banks in one cycle
-  assign status_ready = sweep_done && !pick_valid && !decide_valid && lane_room && cell_room;
+  assign status_ready = sweep_done && !pick_valid && !decide_valid && lane_room && cell_room &&
+      !(trip_busy && trip_busy_source == status_source);
   assign accept = status_valid && status_ready;
   assign config_read_reg = flow_pending && !flow_write && !flow_read_issued && !accept && !pick_valid;
 
@@ -232,12 +246,30 @@ module afa_esched_flow
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      apply_source  <= status_source;
-      apply_session <= status_payload.session;
-      apply_first   <= status_payload.first_flow;
-      apply_entry   <= status_payload.entry;
+      apply_source    <= status_source;
+      apply_session   <= status_payload.session;
+      apply_first     <= status_payload.first_flow;
+      apply_entry     <= status_payload.entry;
+      apply_reachable <= reaches(reachable, status_source);
     end
   end
+
+  afa_esched_trip #(
+      .SOURCES(SZ.adapters)
+  ) u_trip (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .resend_wait  (resend_wait),
+      .lookup       (accept),
+      .lookup_source(status_source),
+      .wait_steps   (apply_wait),
+      .sample_valid (apply_valid),
+      .sample_source(apply_source),
+      .sample_seen  (sample_seen),
+      .sample_steps (sample_steps),
+      .busy_source  (trip_busy_source),
+      .busy         (trip_busy)
+  );
 
   // Apply one status entry per bank
   for (genvar b = 0; b < BANKS; b++) begin : g_apply
@@ -245,9 +277,9 @@ module afa_esched_flow
     logic [COUNT_W-1:0] enqueued;
     logic [COUNT_W-1:0] credit;
     logic unsynced;
-    afa_flow_state_t rolled;
-    logic [TIME_W-1:0] elapsed;
-    logic [3:0] ahead;
+    logic [STAMP_W-1:0] age;
+    logic probe_shown;
+    logic probe_missing;
     logic backlog;
 
     assign offset = 3'(b) - apply_first[2:0];
@@ -267,30 +299,40 @@ module afa_esched_flow
         credit, current[b].granted
     );
 
-    // Compare C with G as it stood at the start of the tick before the previous one. Each stored
-    // value is compared at once and the tick count picks the result, to keep one adder deep.
-    assign rolled = roll_ticks(current[b], tick);
-    assign elapsed = tick - current[b].tick;
-    assign ahead[0] = count_newer(current[b].granted_at_earlier, credit);
-    assign ahead[1] = count_newer(current[b].granted_at_previous, credit);
-    assign ahead[2] = count_newer(current[b].granted_at_tick, credit);
-    assign ahead[3] = count_newer(current[b].granted, credit);
+    // The probe is lost once a status that left the source a round trip after it still lacks it
+    assign age = stamp - current[b].probe_time;
+    assign probe_shown = current[b].armed && !count_newer(current[b].probe, credit);
+    assign probe_missing = current[b].armed && count_newer(current[b].probe, credit);
 
     assign lane_adopt[b] = lane_ok[b] && unsynced;
-    assign lane_resend[b] = lane_ok[b] && !unsynced
-        && ahead[(elapsed >= TIME_W'(3)) ? 2'd3 : 2'(elapsed)];
+    assign lane_resend[b] = lane_ok[b] && !unsynced && probe_missing && age > apply_wait &&
+        apply_reachable;
+
+    // Time from the probe's credit to the first status that shows it
+    assign sample_seen[b] = lane_ok[b] && !unsynced && probe_shown;
+    assign sample_steps[b] = (age > STAMP_W'({TRIP_W{1'b1}})) ? '1 : TRIP_W'(age);
 
     always_comb begin
-      applied[b] = rolled;
+      applied[b] = current[b];
       if (unsynced) begin
         applied[b].requested = enqueued;
         applied[b].granted = credit;
         applied[b].session = apply_session;
-        applied[b].granted_at_tick = credit;
-        applied[b].granted_at_previous = credit;
-        applied[b].granted_at_earlier = credit;
-      end else if (count_newer(enqueued, current[b].requested)) begin
-        applied[b].requested = enqueued;
+        applied[b].armed = 1'b0;
+        applied[b].probe = credit;
+      end else begin
+        if (count_newer(enqueued, current[b].requested)) applied[b].requested = enqueued;
+
+        // A resend becomes the probe. A probe that was shown hands over to the newest grant,
+        // which has its own send time, while credit is still missing.
+        if (lane_resend[b]) begin
+          applied[b].probe = current[b].granted;
+          applied[b].probe_time = stamp;
+        end else if (probe_shown) begin
+          applied[b].armed = count_newer(current[b].granted, credit);
+          applied[b].probe = current[b].granted;
+          applied[b].probe_time = current[b].grant_time;
+        end
       end
     end
 
@@ -302,7 +344,9 @@ module afa_esched_flow
       else backlog = count_newer(current[b].requested, current[b].granted);
     end
 
-    assign lane_push[b] = lane_ok[b] && !in_list[flow_bit(apply_flow[b])] && backlog;
+    assign lane_push[b] = lane_ok[b] && apply_reachable && !in_list[flow_bit(
+        apply_flow[b]
+    )] && backlog;
     assign lane_flow[b] = apply_flow[b];
     assign lane_list[b] = LIST_W'({config_rdata[b].port, config_rdata[b].tclass});
   end
@@ -324,10 +368,14 @@ module afa_esched_flow
 
   assign decide_bank = decide_flow[2:0];
   assign decide_state = current[decide_bank];
+  // Grant only to a source the control lane can reach now, so no credit is counted that cannot
+  // leave
   assign decide_ok = decide_valid && flow_valid[flow_bit(
       decide_flow
   )] && count_newer(
       decide_state.requested, decide_state.granted
+  ) && reaches(
+      reachable, config_rdata[decide_bank].source
   );
 
   // Cut the credit to R - G when its idle part would pass the budget. The headroom already
@@ -364,10 +412,17 @@ module afa_esched_flow
 
   assign grant_bank = grant_flow[2:0];
 
+  // A grant becomes the probe when no older credit is awaited
   always_comb begin
-    grant_next = roll_ticks(grant_state, tick);
+    grant_next = grant_state;
     grant_next.granted = grant_cut ? grant_state.requested :
         grant_state.granted + COUNT_W'(CREDIT_UNITS);
+    grant_next.grant_time = stamp;
+    if (!grant_state.armed) begin
+      grant_next.armed = 1'b1;
+      grant_next.probe = grant_next.granted;
+      grant_next.probe_time = stamp;
+    end
   end
 
   assign grant_live = grant_valid && grant_ok;

@@ -3,9 +3,15 @@
 package afa_esched_pkg;
   import afa_pkg::*;
 
-  localparam int unsigned TIME_W = COUNT_W;
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned TRIP_W = 8;
   localparam int unsigned BANKS = 8;
   localparam int unsigned IDLE_W = 32;
+
+  // Time is counted in eighths of a refresh period
+  localparam int unsigned STEPS_PER_REFRESH = 8;
+  localparam logic [STAMP_W-1:0] RESEND_FLOOR = STAMP_W'(STEPS_PER_REFRESH);
+  localparam logic [STAMP_W-1:0] RESEND_WAIT_DEFAULT = STAMP_W'(9 * STEPS_PER_REFRESH);
 
   // Flow table entry in the layout of the FLOW register above its valid bit
   typedef struct packed {
@@ -15,15 +21,15 @@ package afa_esched_pkg;
     logic [ADAPTER_W-1:0] source;
   } afa_flow_config_t;
 
-  // Flow state, with G as it stood at the start of the last three ticks for the resend rule
+  // Flow state, with the oldest credit not yet shown by a status (the probe)
   typedef struct packed {
     logic [COUNT_W-1:0]   requested;
     logic [COUNT_W-1:0]   granted;
     logic [SESSION_W-1:0] session;
-    logic [TIME_W-1:0]    tick;
-    logic [COUNT_W-1:0]   granted_at_tick;
-    logic [COUNT_W-1:0]   granted_at_previous;
-    logic [COUNT_W-1:0]   granted_at_earlier;
+    logic                 armed;
+    logic [COUNT_W-1:0]   probe;
+    logic [STAMP_W-1:0]   probe_time;
+    logic [STAMP_W-1:0]   grant_time;
   } afa_flow_state_t;
 
   // Credit entries for one source
@@ -42,30 +48,6 @@ package afa_esched_pkg;
       return IDLE_W'(granted - requested) + IDLE_W'(MAX_PKT_UNITS);
     end
     return '0;
-  endfunction
-
-  // Move the tick checkpoints to the current tick, G has not changed since the stored tick
-  function automatic afa_flow_state_t roll_ticks(input afa_flow_state_t state,
-                                                 input logic [TIME_W-1:0] tick);
-    afa_flow_state_t next;
-    logic [TIME_W-1:0] elapsed;
-    next = state;
-    elapsed = tick - state.tick;
-    if (elapsed >= TIME_W'(3)) begin
-      next.granted_at_tick     = state.granted;
-      next.granted_at_previous = state.granted;
-      next.granted_at_earlier  = state.granted;
-    end else if (elapsed == TIME_W'(2)) begin
-      next.granted_at_tick     = state.granted;
-      next.granted_at_previous = state.granted;
-      next.granted_at_earlier  = state.granted_at_tick;
-    end else if (elapsed == TIME_W'(1)) begin
-      next.granted_at_tick     = state.granted;
-      next.granted_at_previous = state.granted_at_tick;
-      next.granted_at_earlier  = state.granted_at_previous;
-    end
-    next.tick = tick;
-    return next;
   endfunction
 
 endpackage

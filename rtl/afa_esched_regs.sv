@@ -15,8 +15,10 @@ module afa_esched_regs
     input  logic                                cut,
     input  logic           [  IDLE_W-1:0]       idle_level,
     input  logic                                cell_sent,
+    input  logic                                cell_dropped,
     output logic           [  IDLE_W-1:0]       idle_budget,
     output logic           [        31:0]       class_weight,
+    output logic           [ STAMP_W-1:0]       resend_wait,
     output logic           [SZ.ports-1:0][15:0] shaper_rate,
     output logic                                flow_start,
     output logic                                flow_write,
@@ -35,13 +37,15 @@ module afa_esched_regs
   typedef enum logic [REG_ADDR_W-1:0] {
     REG_IDLE_BUDGET  = 16'h000,
     REG_CLASS_WEIGHT = 16'h001,
+    REG_RESEND_WAIT  = 16'h002,
     REG_CREDITS_SENT = 16'h010,
     REG_CREDIT_CELLS = 16'h011,
     REG_RESENDS      = 16'h012,
     REG_ADOPTIONS    = 16'h013,
     REG_IDLE_TOTAL   = 16'h014,
     REG_IDLE_PEAK    = 16'h015,
-    REG_BUDGET_CUTS  = 16'h016
+    REG_BUDGET_CUTS  = 16'h016,
+    REG_CREDIT_DROPS = 16'h017
   } esched_reg_e;
 
   logic [31:0] credits_sent;
@@ -49,6 +53,7 @@ module afa_esched_regs
   logic [31:0] resend_count;
   logic [31:0] adoption_count;
   logic [31:0] cut_count;
+  logic [31:0] drop_count;
   logic [IDLE_W-1:0] idle_peak;
   logic flow_access;
   logic rate_access;
@@ -70,6 +75,7 @@ module afa_esched_regs
       unique case (regs.addr)
         REG_IDLE_BUDGET:  read_value = idle_budget;
         REG_CLASS_WEIGHT: read_value = class_weight;
+        REG_RESEND_WAIT:  read_value = 32'(resend_wait);
         REG_CREDITS_SENT: read_value = credits_sent;
         REG_CREDIT_CELLS: read_value = credit_cells;
         REG_RESENDS:      read_value = resend_count;
@@ -77,6 +83,7 @@ module afa_esched_regs
         REG_IDLE_TOTAL:   read_value = 32'(idle_level);
         REG_IDLE_PEAK:    read_value = 32'(idle_peak);
         REG_BUDGET_CUTS:  read_value = cut_count;
+        REG_CREDIT_DROPS: read_value = drop_count;
         default:          read_value = '0;
       endcase
     end
@@ -91,6 +98,7 @@ module afa_esched_regs
       flow_start   <= 1'b0;
       idle_budget  <= IDLE_W'(32 * MAX_PKT_UNITS);
       class_weight <= 32'h1111_1111;
+      resend_wait  <= RESEND_WAIT_DEFAULT;
       for (int p = 0; p < SZ.ports; p++) shaper_rate[p] <= RATE_DEFAULT;
     end else begin
       regs.ack   <= 1'b0;
@@ -114,6 +122,7 @@ module afa_esched_regs
             unique case (regs.addr)
               REG_IDLE_BUDGET:  idle_budget <= IDLE_W'(regs.wdata[23:0]);
               REG_CLASS_WEIGHT: class_weight <= regs.wdata;
+              REG_RESEND_WAIT:  resend_wait <= regs.wdata[STAMP_W-1:0];
               default:          ;
             endcase
           end
@@ -130,10 +139,12 @@ module afa_esched_regs
       resend_count   <= '0;
       adoption_count <= '0;
       cut_count      <= '0;
+      drop_count     <= '0;
       idle_peak      <= '0;
       events         <= '0;
     end else begin
-      cut_count <= cut_count + 32'(cut);
+      cut_count  <= cut_count + 32'(cut);
+      drop_count <= drop_count + 32'(cell_dropped);
       if (idle_level > idle_peak) idle_peak <= idle_level;
       credits_sent   <= credits_sent + 32'(granted);
       credit_cells   <= credit_cells + 32'(cell_sent);

@@ -338,6 +338,7 @@ module afa_top
       .credit_tx(credit_tx.source),
       .port_full(port_full),
       .peer     (peer.user),
+      .reach    (reach.user),
       .regs     (regs_esched.unit),
       .events   (events_esched)
   );

@@ -1,6 +1,7 @@
 rtl/afa_pkg.sv
 rtl/if/afa_ctl_if.sv
 rtl/if/afa_peer_if.sv
+rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/afa_ebuf_fifo.sv
@@ -8,6 +9,7 @@ rtl/afa_isched_wrr.sv
 rtl/afa_esched_pkg.sv
 rtl/afa_esched_shaper.sv
 rtl/afa_esched_list.sv
+rtl/afa_esched_trip.sv
 rtl/afa_esched_flow.sv
 rtl/afa_esched_cell.sv
 rtl/afa_esched_regs.sv

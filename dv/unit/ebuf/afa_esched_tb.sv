@@ -18,6 +18,7 @@ module afa_esched_tb
     output logic [        WORD_W-1:0] credit_header,
     output logic [CTRL_PAYLOAD_W-1:0] credit_payload,
     input  logic [              31:0] port_full,
+    input  logic [             255:0] reachable,
     input  logic                      reg_req,
     input  logic                      reg_write,
     input  logic [    REG_ADDR_W-1:0] reg_addr,
@@ -30,6 +31,7 @@ module afa_esched_tb
   afa_ctl_if status_rx ();
   afa_ctl_if credit_tx ();
   afa_peer_if peer ();
+  afa_reach_if reach ();
   afa_reg_if regs ();
   afa_cfg_t cfg;
 
@@ -44,6 +46,9 @@ module afa_esched_tb
 
   assign peer.generation = '0;
   assign peer.epoch = '0;
+
+  assign reach.reachable = reachable;
+  assign reach.link_mask = '0;
 
   assign status_rx.valid = status_valid;
   assign status_rx.header = afa_header_t'(status_header);
@@ -73,6 +78,7 @@ module afa_esched_tb
       .credit_tx(credit_tx.source),
       .port_full(port_full),
       .peer     (peer.user),
+      .reach    (reach.user),
       .regs     (regs.unit),
       .events   (events)
   );

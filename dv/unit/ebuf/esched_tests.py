@@ -15,6 +15,7 @@ WATCHDOG_CYCLES = 100_000
 
 # WIN_ESCHED word offsets
 IDLE_BUDGET = 0x000
+RESEND_WAIT = 0x002
 CREDITS_SENT = 0x010
 CREDIT_CELLS = 0x011
 RESENDS = 0x012
@@ -22,6 +23,7 @@ ADOPTIONS = 0x013
 IDLE_TOTAL = 0x014
 IDLE_PEAK = 0x015
 BUDGET_CUTS = 0x016
+CREDIT_DROPS = 0x017
 FLOW = 0x1000
 SHAPER_RATE = 0x2000
 
@@ -29,6 +31,8 @@ ADAPTER_ID = 7
 SESSION = 0x35
 REFRESH = 425
 TICK = (REFRESH + 1) // 2
+STEP = (REFRESH + 7) // 8
+RESEND_WAIT_DEFAULT = 72
 MAX_PKT_UNITS = 144
 
 
@@ -68,6 +72,7 @@ class EschedEnv:
         dut.status_valid.value = 0
         dut.credit_ready.value = 1
         dut.port_full.value = 0
+        dut.reachable.value = (1 << 256) - 1
         dut.reg_req.value = 0
         dut.rst_n.value = 0
         for _ in range(4):
@@ -154,6 +159,24 @@ class EschedEnv:
     def grants(self, voq):
         """Every G sent for a VOQ, in order."""
         return [(cell["cycle"], g) for cell in self.cells for v, g in cell["entries"] if v == voq]
+
+    async def learn_round_trip(self, source, session, cycles):
+        """Show the scheduler one credit of a spare flow of source acknowledged after cycles.
+
+        The flow is 40 (VOQ 400, port 0). The adapter is stopped again afterwards, which empties
+        the shapers, so a test starts its own grants from a known point.
+        """
+        await self.add_flow(40, source, 400, 0, 0)
+        await self.send_status(source, 40, session, [(9032, 9000)] + [(0, 0)] * 7)
+        self.dut.running.value = 1
+        while not self.grants(400):
+            await self.clocks(1)
+        sent_at = self.grants(400)[0][0]
+        await self.clocks(sent_at + cycles - self.cycle)
+        await self.send_status(source, 40, session, [(9032, 9032)] + [(0, 0)] * 7)
+        self.dut.running.value = 0
+        await self.clocks(10)
+        self.dut._log.info("round trip of %d cycles shown for source %d", cycles, source)
 
 
 @cocotb.test()
@@ -251,6 +274,8 @@ async def resend_after_lost_credit(dut):
     """A credit is resent only when a status older than a refresh period still lacks it."""
     env = EschedEnv(dut, "resend-lost")
     await env.start()
+    await env.learn_round_trip(2, 0x50, 40)
+    adopted = await env.reg_access(ADOPTIONS)
     await env.add_flow(24, 2, 300, 3, 1)
     await env.reg_access(SHAPER_RATE + 3, 20000)
     entries = [(7000 + 32, 7000)] + [(0, 0)] * 7
@@ -281,7 +306,7 @@ async def resend_after_lost_credit(dut):
     await env.send_status(2, 24, 0x50, [(7032, 7032)] + [(0, 0)] * 7)
     await env.clocks(100)
     assert len(env.grants(300)) == 2
-    assert await env.reg_access(ADOPTIONS) == 1
+    assert await env.reg_access(ADOPTIONS) == adopted + 1
 
 
 @cocotb.test()
@@ -380,6 +405,7 @@ async def resend_limits(dut):
     """No resend for a credit sent less than a refresh period ago, always one after 1.5 periods."""
     env = EschedEnv(dut, "resend-limits")
     await env.start()
+    await env.learn_round_trip(2, 0x50, 40)
     await env.add_flow(24, 2, 300, 3, 1)
     await env.reg_access(SHAPER_RATE + 3, 20000)
     entries = [(7000 + 32, 7000)] + [(0, 0)] * 7
@@ -408,6 +434,7 @@ async def resend_after_two_lost_credits(dut):
     """The first of two lost credits is resent on its own age, not on the age of the second."""
     env = EschedEnv(dut, "resend-two-lost")
     await env.start()
+    await env.learn_round_trip(2, 0x50, 40)
     await env.add_flow(24, 2, 300, 3, 1)
     await env.reg_access(SHAPER_RATE + 3, 218)
     entries = [(7000 + 64, 7000)] + [(0, 0)] * 7
@@ -434,6 +461,125 @@ async def resend_after_two_lost_credits(dut):
     sent = [g for _, g in env.grants(300)]
     dut._log.info("G sent: %s", sent)
     assert sent == [7032, 7064, 7064], "first lost credit not resent within the rule"
+    assert await env.reg_access(RESENDS) == 1
+
+
+@cocotb.test()
+async def resend_wait_before_round_trip(dut):
+    """With no round trip measured for its source, a credit counts as lost after RESEND_WAIT."""
+    env = EschedEnv(dut, "resend-unmeasured")
+    await env.start()
+    default = await env.reg_access(RESEND_WAIT)
+    assert default == RESEND_WAIT_DEFAULT, f"RESEND_WAIT resets to {default}"
+    wait = 24
+    await env.reg_access(RESEND_WAIT, wait)
+    await env.add_flow(24, 2, 300, 3, 1)
+    entries = [(7000 + 32, 7000)] + [(0, 0)] * 7
+    await env.send_status(2, 24, 0x50, entries)
+    dut.running.value = 1
+    await env.clocks(100)
+    assert [g for _, g in env.grants(300)] == [7032]
+    sent_at = env.grants(300)[0][0]
+
+    # One step short of the wait, measured from the grant, nothing is resent
+    for offset in (REFRESH, 2 * REFRESH, (wait - 1) * STEP - 10):
+        await env.clocks(sent_at + offset - env.cycle)
+        await env.send_status(2, 24, 0x50, entries)
+        await env.clocks(10)
+        dut._log.info("status %d cycles after the credit, %d resends", offset,
+                      len(env.grants(300)) - 1)
+    assert len(env.grants(300)) == 1, "resent before RESEND_WAIT"
+
+    # One step past it
+    await env.clocks(sent_at + (wait + 1) * STEP + 10 - env.cycle)
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(50)
+    assert [g for _, g in env.grants(300)] == [7032, 7032], "lost credit not resent"
+    assert await env.reg_access(RESENDS) == 1
+
+
+@cocotb.test()
+async def resend_after_long_round_trip(dut):
+    """With 1 us each way, statuses that cross the credit cause no resend; a later one does."""
+    env = EschedEnv(dut, "resend-long-trip")
+    await env.start()
+
+    # Credit and status each spend one refresh period in the fabric, plus time to the next visit
+    round_trip = 2 * REFRESH + 350
+    await env.learn_round_trip(2, 0x50, round_trip)
+    await env.add_flow(24, 2, 300, 3, 1)
+    await env.reg_access(SHAPER_RATE + 3, 20000)
+    entries = [(7000 + 32, 7000)] + [(0, 0)] * 7
+    await env.send_status(2, 24, 0x50, entries)
+    dut.running.value = 1
+    await env.clocks(100)
+    assert [g for _, g in env.grants(300)] == [7032]
+    sent_at = env.grants(300)[0][0]
+
+    # Statuses built before the credit arrived, up to one step short of the round trip
+    for offset in (REFRESH, 3 * REFRESH // 2, 2 * REFRESH, round_trip - STEP - 10):
+        await env.clocks(sent_at + offset - env.cycle)
+        await env.send_status(2, 24, 0x50, entries)
+        await env.clocks(10)
+        dut._log.info("status %d cycles after the credit, %d resends", offset,
+                      len(env.grants(300)) - 1)
+    assert len(env.grants(300)) == 1, "resent a credit still within the measured round trip"
+
+    # Two steps past the round trip the credit is lost
+    await env.clocks(sent_at + round_trip + 2 * STEP + 10 - env.cycle)
+    await env.send_status(2, 24, 0x50, entries)
+    await env.clocks(50)
+    assert [g for _, g in env.grants(300)] == [7032, 7032], "lost credit not resent"
+    assert await env.reg_access(RESENDS) == 1
+
+
+@cocotb.test()
+async def grants_only_to_reachable_sources(dut):
+    """No credit is granted toward an unreachable source, and a cell that finds its source gone
+    is dropped without being sent and resent once the source is back."""
+    env = EschedEnv(dut, "reachable-only")
+    await env.start()
+    everything = (1 << 256) - 1
+    dut.reachable.value = everything & ~(1 << 2)
+    await env.add_flow(24, 2, 300, 3, 1)
+    await env.reg_access(SHAPER_RATE + 3, 20000)
+    entries = [(7000 + 64, 7000)] + [(0, 0)] * 7
+    await env.send_status(2, 24, 0x50, entries)
+    dut.running.value = 1
+    await env.clocks(400)
+    assert env.grants(300) == [], "granted toward an unreachable source"
+    assert await env.reg_access(CREDITS_SENT) == 0
+
+    # Reachable again: the next status brings the two grants. Hold the lane so the second cell
+    # waits behind the first, then take the source away before it can leave.
+    env.ready_probability = 0.0
+    await env.clocks(2)
+    dut.reachable.value = everything
+    await env.send_status(2, 24, 0x50, entries)
+    for _ in range(50):
+        if await env.reg_access(CREDITS_SENT) >= 2:
+            break
+    await env.clocks(20)
+    dut.reachable.value = everything & ~(1 << 2)
+    await env.clocks(20)
+    dut.reachable.value = everything
+    env.ready_probability = 1.0
+    await env.clocks(50)
+    sent = [g for _, g in env.grants(300)]
+    drops = await env.reg_access(CREDIT_DROPS)
+    dut._log.info("G sent %s, %d cells dropped", sent, drops)
+    assert sent == [7032] and drops == 1, "the cell for the unreachable source was not dropped"
+
+    # The source reports the first credit at once, and the second is resent a refresh period on
+    await env.send_status(2, 24, 0x50, [(7064, 7032)] + [(0, 0)] * 7)
+    await env.clocks(REFRESH // 2)
+    await env.send_status(2, 24, 0x50, [(7064, 7032)] + [(0, 0)] * 7)
+    await env.clocks(20)
+    assert [g for _, g in env.grants(300)] == [7032], "resent within a refresh period"
+    await env.clocks(REFRESH)
+    await env.send_status(2, 24, 0x50, [(7064, 7032)] + [(0, 0)] * 7)
+    await env.clocks(50)
+    assert [g for _, g in env.grants(300)] == [7032, 7064], "dropped credit not resent"
     assert await env.reg_access(RESENDS) == 1
 
 

@@ -1,0 +1,95 @@
+// Round trip per source adapter
+
+module afa_esched_trip
+  import afa_pkg::*;
+  import afa_esched_pkg::*;
+#(
+    parameter int unsigned SOURCES = 256
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [  STAMP_W-1:0]             resend_wait,
+    input  logic                             lookup,
+    input  logic [ADAPTER_W-1:0]             lookup_source,
+    output logic [  STAMP_W-1:0]             wait_steps,
+    input  logic                             sample_valid,
+    input  logic [ADAPTER_W-1:0]             sample_source,
+    input  logic [    BANKS-1:0]             sample_seen,
+    input  logic [    BANKS-1:0][TRIP_W-1:0] sample_steps,
+    output logic [ADAPTER_W-1:0]             busy_source,
+    output logic                             busy
+);
+
+  localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+
+  logic [SOURCES-1:0] known;
+  logic [SOURCES-1:0][TRIP_W-1:0] trip;
+
+  logic update_valid;
+  logic [ADAPTER_W-1:0] update_source;
+  logic [BANKS-1:0] update_seen;
+  logic [BANKS-1:0][TRIP_W-1:0] update_steps;
+  logic [TRIP_W-1:0] longest;
+  logic [SOURCE_W-1:0] update_index;
+  logic [SOURCE_W-1:0] lookup_index;
+  logic lookup_known;
+  logic [TRIP_W-1:0] lookup_trip;
+
+  // A status of the source being updated waits, so every lookup sees the finished estimate
+  assign busy = sample_valid || update_valid;
+  assign busy_source = sample_valid ? sample_source : update_source;
+
+  // Take the samples of one status into a register stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) update_valid <= 1'b0;
+    else update_valid <= sample_valid && (sample_seen != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    update_source <= sample_source;
+    update_seen   <= sample_seen;
+    update_steps  <= sample_steps;
+  end
+
+  always_comb begin
+    longest = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (update_seen[b] && update_steps[b] > longest) longest = update_steps[b];
+    end
+  end
+
+  assign update_index = SOURCE_W'(update_source);
+
+  // Follow a longer round trip at once and a shorter one a step at a time. Samples include up
+  // to one refresh period of waiting for the status, so only a sample a whole period below the
+  // estimate lowers it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      known <= '0;
+    end else if (update_valid && 32'(update_source) < SOURCES) begin
+      known[update_index] <= 1'b1;
+      if (!known[update_index] || longest > trip[update_index]) begin
+        trip[update_index] <= longest;
+      end else if (9'(longest) + 9'(STEPS_PER_REFRESH) < 9'(trip[update_index])) begin
+        trip[update_index] <= trip[update_index] - 1'b1;
+      end
+    end
+  end
+
+  // Wait for the status in its apply stage: the estimate with the floor, or the register
+  // while the source has no measured round trip
+  assign lookup_index = SOURCE_W'(lookup_source);
+  assign lookup_known = 32'(lookup_source) < SOURCES && known[lookup_index];
+  assign lookup_trip  = trip[lookup_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_steps <= resend_wait;
+    end else if (lookup) begin
+      if (!lookup_known) wait_steps <= resend_wait;
+      else if (STAMP_W'(lookup_trip) > RESEND_FLOOR) wait_steps <= STAMP_W'(lookup_trip);
+      else wait_steps <= RESEND_FLOOR;
+    end
+  end
+
+endmodule
