@@ -16,14 +16,7 @@ GROUPS = {
 }
 
 # Groups that fail today, with the reason
-KNOWN_FAILURES = {
-    "resend_rule": "the resend rule of doc/credit.rst fires whenever the status round trip "
-                   "exceeds one refresh period, so with 425 cycles each way the RTL and the "
-                   "reference model both resend about once per credit",
-    "resend_early": "a credit granted to a source that afa_spray cannot yet route to is dropped "
-                    "while afa_esched counts it as sent, so it is resent 1.5 refresh periods "
-                    "later",
-}
+KNOWN_FAILURES = {}
 
 
 def group_params():

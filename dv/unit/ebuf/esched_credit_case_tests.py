@@ -250,3 +250,37 @@ async def credit_forfeit_races(dut):
     await status(env, flow, 133, 164)
     await expect_register(env, IDLE_TOTAL, "IDLE_TOTAL", 31 + MAX_PKT_UNITS)
     await expect_register(env, ADOPTIONS, "ADOPTIONS", 1)
+
+
+@cocotb.test()
+async def credit_probe_handover(dut):
+    """A newer credit lost behind one that arrived is still resent."""
+    env = EschedEnv(dut, "probe-handover")
+    await env.start()
+    await env.add_flow(0, SOURCE, 0, 0, 0)
+    await env.reg_access(SHAPER_RATE + 0, 65535)
+    await env.send_status(SOURCE, 0, 5, [(100, 100)] + EMPTY_ENTRIES)
+
+    # Two grants; the source receives only the first
+    await env.send_status(SOURCE, 0, 5, [(164, 100)] + EMPTY_ENTRIES)
+    dut.running.value = 1
+    while len(env.grants(0)) < 2:
+        await env.clocks(1)
+    first = env.grants(0)[0][0]
+    assert [g for _, g in env.grants(0)] == [132, 164], f"grants {env.grants(0)}"
+
+    # The first credit shows at once, then again half a period later
+    await env.send_status(SOURCE, 0, 5, [(164, 132)] + EMPTY_ENTRIES)
+    await env.clocks(REFRESH // 2)
+    await env.send_status(SOURCE, 0, 5, [(164, 132)] + EMPTY_ENTRIES)
+    await env.clocks(20)
+    await expect_register(env, RESENDS, "RESENDS", 0)
+
+    # One and a half periods after the grants the lost one is resent
+    await env.clocks(first + 3 * REFRESH // 2 - env.cycle)
+    await env.send_status(SOURCE, 0, 5, [(164, 132)] + EMPTY_ENTRIES)
+    await env.clocks(50)
+    sent = [g for _, g in env.grants(0)]
+    dut._log.info("G sent: %s", sent)
+    assert sent == [132, 164, 164], "the credit lost behind the shown one was not resent"
+    await expect_register(env, RESENDS, "RESENDS", 1)
