@@ -2,18 +2,25 @@
 
 module afa_esched_check
   import afa_pkg::*;
+  import afa_esched_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      running,
-    input logic                      credit_valid,
-    input logic                      credit_ready,
-    input logic [        WORD_W-1:0] credit_header,
-    input logic [CTRL_PAYLOAD_W-1:0] credit_payload,
-    input logic                      apply_valid,
-    input logic                      grant_valid,
-    input logic                      pick_valid,
-    input logic                      status_accept
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 running,
+    input logic                                 credit_valid,
+    input logic                                 credit_ready,
+    input logic            [        WORD_W-1:0] credit_header,
+    input logic            [CTRL_PAYLOAD_W-1:0] credit_payload,
+    input logic                                 apply_valid,
+    input logic                                 grant_valid,
+    input logic                                 pick_valid,
+    input logic                                 status_accept,
+    input logic            [     ADAPTER_W-1:0] status_source,
+    input logic                                 trip_busy,
+    input logic            [     ADAPTER_W-1:0] trip_busy_source,
+    input logic            [         BANKS-1:0] state_write,
+    input afa_flow_state_t [         BANKS-1:0] state_wdata,
+    input logic                                 sweep_done
 );
 
   // Credit cells hold still under backpressure
@@ -36,18 +43,39 @@ module afa_esched_check
   a_read_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && status_accept));
 
+  // A status never reads the round trip of its source while an update of it is in flight
+  a_trip_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(status_accept && trip_busy && trip_busy_source == status_source));
+
+  // The awaited credit is never newer than the flow's G
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_probe_within_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sweep_done && state_write[b] && state_wdata[b].armed |->
+        !count_newer(
+        state_wdata[b].probe, state_wdata[b].granted
+    ));
+  end
+
 endmodule
 
 bind afa_esched afa_esched_check u_esched_check (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .running       (cfg.running),
-    .credit_valid  (credit_tx.valid),
-    .credit_ready  (credit_tx.ready),
-    .credit_header (credit_tx.header),
-    .credit_payload(credit_tx.payload),
-    .apply_valid   (u_flow.apply_valid),
-    .grant_valid   (u_flow.grant_valid),
-    .pick_valid    (pick_valid),
-    .status_accept (status_valid && status_ready)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .running         (cfg.running),
+    .credit_valid    (credit_tx.valid),
+    .credit_ready    (credit_tx.ready),
+    .credit_header   (credit_tx.header),
+    .credit_payload  (credit_tx.payload),
+    .apply_valid     (u_flow.apply_valid),
+    .grant_valid     (u_flow.grant_valid),
+    .pick_valid      (pick_valid),
+    .status_accept   (status_valid && status_ready),
+    .status_source   (status_rx.header.source),
+    .trip_busy       (u_flow.trip_busy),
+    .trip_busy_source(u_flow.trip_busy_source),
+    .state_write     (u_flow.state_write),
+    .state_wdata     (u_flow.state_wdata),
+    .sweep_done      (u_flow.sweep_done)
 );
