@@ -136,23 +136,63 @@ A started packet runs to its end as its cells arrive and never waits for credit 
 next packet of the VOQ again needs (a), (b) or (c). After an idle start Q can pass C, by less than
 one maximum packet.
 
+Reachable sources
+~~~~~~~~~~~~~~~~~
+
+The destination grants credit only to a source that ``afa_reach`` reports as reachable (in mesh
+mode the adapter itself is always reachable), so every credit it counts can leave. A flow whose
+source is unreachable is not put on its port's list, and a pick that finds its source gone grants
+nothing. Credit cells wait in a short queue before the control lane. A cell whose source has become
+unreachable by the time it reaches the head of that queue is dropped there and counted in
+``CREDIT_DROPS``, and is never handed to the control lane. Its flows still await the credit, so it
+is resent as a lost credit once the source is reachable again and a status shows it missing.
+
 Resend
 ~~~~~~
 
-The destination cannot keep the send time of every credit, so it measures the age of a credit in
-ticks of half a refresh period (``REFRESH_CYCLES`` / 2, rounded up). Each flow keeps G as it stood
-at the start of the current tick and of the two before it. A status that arrives in tick *p* makes
-the flow send its current G again when the status shows a C older than G as it stood at the start
-of tick *p* − 2.
+The destination cannot tell when a status it receives was built. It therefore learns, per source,
+how long a credit takes to show in a status, and counts a credit as lost only when it is missing
+from a status that arrives later than that.
 
-A G counts from the cycle its grant is decided, not from when its credit cell leaves, so a credit
-cell held behind other control cells ages while it waits. Every credit counted in that G was
-granted at least two ticks, so at least one refresh period, before the status arrived. A status that crosses a credit in flight therefore causes no resend. A credit
-sent in tick *j* is counted from tick *j* + 3, so a lost credit is resent by the first status that
-arrives one and a half refresh periods after it was sent, or by an earlier one from one refresh
-period on. This holds however many credits the flow was sent in between. Statuses keep coming
-while credit is outstanding, so the loss is always seen, and a lost credit costs its VOQ at most
-one and a half refresh periods plus one status interval.
+Each flow keeps a probe: the oldest credit that no status has shown yet, as the G it carried and
+the time its grant was decided. Time is counted in steps of one eighth of ``REFRESH_CYCLES``,
+rounded up.
+
+* A grant to a flow with no probe becomes the probe.
+* A status whose C is not older than the probe's G ends the probe. The time from the probe's grant
+  to this status is a round-trip sample of the source. If the status is still older than the
+  current G, the newest grant becomes the probe, with its own grant time.
+* A status whose C is older than the probe's G, and which arrives more than the source's resend
+  wait after the probe's grant, makes the flow send its current G again. ``RESENDS`` counts it, and
+  the resend becomes the probe.
+* An adoption ends the probe.
+
+The resend wait of a source is the longest round-trip sample it has given, but at least one refresh
+period. The estimate follows a longer sample at once and drops by one step for each sample that is
+more than one refresh period shorter than it. Until a source has given a sample, its wait is
+``RESEND_WAIT`` (72 steps, nine refresh periods, by default).
+
+A sample covers the flight of the credit, the wait for the next scanner visit of its group at the
+source (up to one refresh period) and the flight of the status. A status that arrives later than
+the longest sample after a grant was built after that credit had reached the source, unless the
+credit's round trip is longer than any measured, so a C older than the credit means that it was
+lost. This holds for any fabric delay. Because the samples also include the wait for the scanner,
+the estimate normally lies above the round trip itself by up to a refresh period, which absorbs
+small differences between paths, and a slower path is learned as soon as a credit over it is shown.
+In loss-free operation a resend can only follow a credit whose round trip is longer than every
+sample so far from its source. Before the first sample the wait of ``RESEND_WAIT`` covers a round
+trip of twice the default quiet time (4 us, longer than any fabric path) plus one refresh period.
+
+A lost credit is resent by the first status that arrives after the wait, so it costs its VOQ at
+most the wait plus one status interval. With a fabric delay well under a refresh period that is
+about two and a half refresh periods from the grant in the worst case and usually less. Only the
+probe's age matters, so a lost credit is resent on its own age however many credits follow it, and
+a loss of any later credit is covered by the next grant or, at the end of a burst, by the probe
+handed over to the newest grant.
+
+The probe stores the time in 16 bits, so an age wraps after 65,536 steps (about 8 ms at a refresh
+period of 1 us). A flow that sees no status for that long while a credit is missing waits up to
+one more resend wait.
 
 Idle credit reclaim
 ~~~~~~~~~~~~~~~~~~~

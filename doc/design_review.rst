@@ -37,8 +37,8 @@ The last column names the test or run that covers each finding. Where a case is 
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
-     - A credit is resent only when a status shows C below a G sent one refresh period before that status arrived, and credits are packed eight to a cell.
-     - ``esched`` unit ``resend_after_lost_credit`` and ``statuses_during_grants``; ``make model``; top ``credit_resent_after_loss``. No resend under loss-free load at 1 us of delay is asserted by top ``no_resend_at_one_microsecond``, which fails (known issue).
+     - A fixed age of one refresh period cannot work for every fabric delay. Each flow instead awaits its oldest credit not yet shown by a status, and counts it lost only when a status arrives later than the source's round trip, learned from the time until earlier credits were shown (at least one refresh period, ``RESEND_WAIT`` before the first). Credits for one source are packed up to eight to a cell. Credit is granted and resent only toward reachable sources, so none is counted that the control lane must drop.
+     - ``esched`` unit ``resend_after_lost_credit``, ``statuses_during_grants``, ``resend_after_long_round_trip``, ``resend_wait_before_round_trip`` and ``grants_only_to_reachable_sources``; ``esched`` credit case ``credit_probe_handover``; ``make model``; top ``credit_resent_after_loss``, ``no_resend_at_one_microsecond`` (425 cycles each way) and ``no_resend_within_refresh`` (150 cycles each way), both with no resend in about 200 credits per adapter.
    * - L1
      - critical
      - A peer reset let the peer take the old E as a huge backlog, or ignore a rebased E forever; two quick resets or an APB reset could hide or fake an epoch change.
@@ -142,5 +142,5 @@ The last column names the test or run that covers each finding. Where a case is 
    * - R8
      - medium
      - Two credits sent 300 cycles apart were both lost. The resend rule kept only the newest send time once a second credit followed within a refresh period, so the first loss was not resent until a period after the second credit.
-     - Each flow keeps G at the start of the last three half-period ticks, and a status resends when its C is older than G two ticks back. A lost credit is resent by the first status 1.5 refresh periods after it was sent, however many credits followed it.
+     - The resend rule follows the oldest credit not yet shown and its own grant time, so a lost credit is resent on its own age however many credits followed it (O5 gives the rule).
      - ``esched`` unit ``resend_limits`` and ``resend_after_two_lost_credits``

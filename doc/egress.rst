@@ -188,15 +188,21 @@ consecutive cycles never pass the budget together. ``IDLE_TOTAL``, ``IDLE_PEAK``
 A status cell and a grant never update the flow table in the same cycle. A status cell waits for
 two cycles when a grant is picked, so the grant is computed from the state before the status.
 
-Resend
-~~~~~~
+Reachability and resend
+~~~~~~~~~~~~~~~~~~~~~~~
 
-For each flow the scheduler keeps G as it stood at the start of the current tick and of the two
-before it, where a tick is half of ``REFRESH_CYCLES``, rounded up. A status whose C is older than G
-at the start of the tick before the previous one makes the flow send its current G again, and
-``RESENDS`` counts it. A credit lost in the fabric is therefore resent by the first status that
-arrives one and a half refresh periods after it was sent, and a status that crosses a credit in
-flight causes no resend.
+The scheduler takes ``reachable`` from ``afa_reach`` and grants or resends only toward a source
+that is reachable, so every credit it counts can leave. A credit cell whose source has become
+unreachable when it reaches the head of the cell queue is dropped and counted in
+``CREDIT_DROPS``.
+
+Each flow keeps the oldest credit that no status has shown yet (the probe) with the time of its
+grant, and each source has a round-trip estimate learned from the time between a probe's grant and
+the status that shows it. A status that still lacks the probe and arrives later than the estimate
+(at least one refresh period, or ``RESEND_WAIT`` before the first estimate) makes the flow send its
+current G again, and ``RESENDS`` counts it. The credit protocol section gives the rule in full. A
+status from the source whose estimate is being updated waits for up to two cycles, so every status
+is compared with the finished estimate.
 
 Credit cells
 ~~~~~~~~~~~~
@@ -290,9 +296,19 @@ at ``SIZE_FULL``.
      - sixteen last grants in consecutive cycles, exactly the flows that fit keep idle credit and
        ``IDLE_PEAK`` stays within ``IDLE_BUDGET``
    * - ``resend_limits``
-     - no resend for a lost credit less than a refresh period old, one at 1.5 periods
+     - after a short round trip is learned, no resend for a lost credit less than a refresh
+       period old, one at 1.5 periods
    * - ``resend_after_two_lost_credits``
      - the first of two lost credits sent 0.5 to 1 period apart is resent on its own age
+   * - ``resend_wait_before_round_trip``
+     - ``RESEND_WAIT`` reset value, then with it set to 24 and no round trip learned, no resend
+       a step before the wait and one a step after it
+   * - ``resend_after_long_round_trip``
+     - after a round trip of 1,200 cycles is learned, statuses up to one step short of it cause no
+       resend, and one two steps past it does
+   * - ``grants_only_to_reachable_sources``
+     - no grant toward an unreachable source, a queued cell whose source goes away dropped and
+       counted in ``CREDIT_DROPS``, and its credit resent after the source returns
    * - ``grant_rate_backlogged_flows``
      - sixteen backlogged flows on four ports with a status a period receive at least 0.99 of the
        four ``SHAPER_RATE`` settings over 20,000 cycles

@@ -395,6 +395,10 @@ Window 10, afa_esched
    * - ``0x001``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1
+   * - ``0x002``
+     - ``RESEND_WAIT``
+     - [15:0] eighths of ``REFRESH_CYCLES`` after which a missing credit counts as lost while its
+       source has no measured round trip, default 72 (see the credit protocol)
    * - ``0x010``
      - ``CREDITS_SENT``
      - credits granted
@@ -416,6 +420,9 @@ Window 10, afa_esched
    * - ``0x016``
      - ``BUDGET_CUTS``
      - grants cut to R − G at ``IDLE_BUDGET``
+   * - ``0x017``
+     - ``CREDIT_DROPS``
+     - credit cells dropped because their source became unreachable before they left
    * - ``0x1000 + flow``
      - ``FLOW``
      - [0] valid, [8:1] source adapter, [19:9] source VOQ, [24:20] port, [27:25] class; valid bits cleared by reset

@@ -171,6 +171,7 @@ def mc_port_address(group):
 # Window 10, afa_esched
 ESCHED_IDLE_BUDGET = address(WIN_ESCHED, 0x000)
 ESCHED_CLASS_WEIGHT = address(WIN_ESCHED, 0x001)
+ESCHED_RESEND_WAIT = address(WIN_ESCHED, 0x002)
 ESCHED_CREDITS_SENT = address(WIN_ESCHED, 0x010)
 ESCHED_CREDIT_CELLS = address(WIN_ESCHED, 0x011)
 ESCHED_RESENDS = address(WIN_ESCHED, 0x012)
@@ -178,6 +179,7 @@ ESCHED_ADOPTIONS = address(WIN_ESCHED, 0x013)
 ESCHED_IDLE_TOTAL = address(WIN_ESCHED, 0x014)
 ESCHED_IDLE_PEAK = address(WIN_ESCHED, 0x015)
 ESCHED_BUDGET_CUTS = address(WIN_ESCHED, 0x016)
+ESCHED_CREDIT_DROPS = address(WIN_ESCHED, 0x017)
 
 
 def flow_address(flow):
@@ -230,6 +232,7 @@ COUNTERS = {
     "forfeited_units": ISCHED_FORFEITED_UNITS,
     "idle_peak": ESCHED_IDLE_PEAK,
     "budget_cuts": ESCHED_BUDGET_CUTS,
+    "credit_drops": ESCHED_CREDIT_DROPS,
 }
 
 # Packet-level drops that the ingress and egress count
