@@ -13,6 +13,7 @@ from cell_codec import (
 from system_config import VOQS_PER_GROUP
 
 IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
+RESEND_WAIT_PERIODS = 9
 
 
 @dataclass
@@ -120,7 +121,8 @@ class Flow:
         self.granted = 0
         self.session = 0
         self.synced = False
-        self.sent = collections.deque()      # (time, G) of credit sends
+        self.probe = None                    # (G, time) of the oldest credit not yet shown
+        self.grant_time = 0
 
 
 class AdapterModel:
@@ -168,6 +170,7 @@ class AdapterModel:
         self.mc_partial = {}
         self.peer_epoch = {}
         self.flows = collections.defaultdict(Flow)
+        self.round_trip = {}
         self.shaper = collections.Counter()
         self.flow_rr = collections.Counter()
         self.pending_credit = collections.defaultdict(dict)
@@ -381,17 +384,42 @@ class AdapterModel:
                 flow.granted = credit
                 flow.session = message["session"]
                 flow.synced = True
-                flow.sent.clear()
+                flow.probe = None
                 self.counters["adoptions"] += 1
                 continue
             if count_newer(enqueued, flow.requested):
                 flow.requested = enqueued
-            while len(flow.sent) > 1 and flow.sent[1][0] <= now - refresh:
-                flow.sent.popleft()
-            if flow.sent and flow.sent[0][0] <= now - refresh and count_newer(flow.sent[0][1], credit):
-                self.pending_credit[(source, flow.session)][entry.source_voq] = flow.granted
-                flow.sent.append((now, flow.granted))
-                self.counters["resends"] += 1
+            if flow.probe is None:
+                continue
+            awaited, since = flow.probe
+
+            # Resend once the awaited credit is missing later than the source's round trip
+            if count_newer(awaited, credit):
+                if now - since > self.resend_wait(source, refresh):
+                    self.pending_credit[(source, flow.session)][entry.source_voq] = flow.granted
+                    flow.probe = (flow.granted, now)
+                    self.counters["resends"] += 1
+                continue
+
+            # Learn the round trip, then await the newest grant if it is still missing
+            self.learn_round_trip(source, now - since, refresh)
+            if count_newer(flow.granted, credit):
+                flow.probe = (flow.granted, flow.grant_time)
+            else:
+                flow.probe = None
+
+    def resend_wait(self, source, refresh):
+        trip = self.round_trip.get(source)
+        if trip is None:
+            return RESEND_WAIT_PERIODS * refresh
+        return max(refresh, trip)
+
+    def learn_round_trip(self, source, sample, refresh):
+        trip = self.round_trip.get(source)
+        if trip is None or sample > trip:
+            self.round_trip[source] = sample
+        elif sample + refresh < trip:
+            self.round_trip[source] = trip - refresh / 8
 
     def idle_credit(self):
         total = 0
@@ -425,7 +453,9 @@ class AdapterModel:
                 if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > self.config.idle_budget:
                     new_grant = flow.requested
                 flow.granted = new_grant
-                flow.sent.append((now, new_grant))
+                flow.grant_time = now
+                if flow.probe is None:
+                    flow.probe = (new_grant, now)
                 entry = self.flow_table[flow_id]
                 self.pending_credit[(entry.source, flow.session)][entry.source_voq] = new_grant
                 self.counters["credits_sent"] += 1
