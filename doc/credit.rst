@@ -386,7 +386,8 @@ finish within 300 seconds.
 ``credit_msg.m`` is the message model. One source with one or two VOQs sends status cells to one
 destination with one flow per VOQ, and the destination sends credit cells back. It models the
 enqueue of packets cell by cell, the start rule with the idle start, dequeue, the status triggers,
-adoption, grants with the idle budget, packing with the session echo, the resend rule, the forfeit
+adoption, grants with the idle budget, packing with the session echo, the resend rule with its
+probe and hand-over, the forfeit
 of idle credit with its repeated status, core resets of either adapter with the quiet period, and
 an APB reset. The fabric holds a bounded number of
 cells, and can lose, delay and reorder them until losses and resets stop.
@@ -416,8 +417,9 @@ The models check:
   C that moves backwards.
 
 Each configuration and its run time as measured by ``make model`` (rumur 2025.02.02, 2 threads,
-``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 7 and 17). The run times
-include the liveness proofs.
+``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 35 and 42). The run
+times include the liveness proofs. At that load ``msg_one`` is the run closest to the 300-second
+limit, and one earlier run at a higher load did not finish within it.
 
 .. list-table::
    :header-rows: 1
@@ -430,13 +432,13 @@ include the liveness proofs.
    * - ``msg_one``
      - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
        cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
-     - 2,408,756
-     - 142 s
+     - 2,493,348
+     - 178 s
    * - ``msg_pair``
      - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
        in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
-     - 1,452,744
-     - 61 s
+     - 1,029,962
+     - 82 s
    * - ``pipe_one``
      - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
      - 238,540
@@ -444,12 +446,12 @@ include the liveness proofs.
    * - ``pipe_pair``
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
-     - 41 s
+     - 53 s
 
-``make model`` then runs eleven variants that must fail, each with one rule or one bypass taken
-back to its earlier form. Each fails within 7 seconds with the counterexample listed below. The two
-forfeit variants run with one VOQ and no resets, where the liveness proof fails in a second. All 15
-runs took 5 minutes 43 seconds including compilation.
+``make model`` then runs twelve variants that must fail, each with one rule or one bypass taken
+back to its earlier form. Each fails within 8 seconds with the counterexample listed below. The two
+forfeit variants and the probe variant run with one VOQ and no resets, where the liveness proof
+fails within two seconds. All 16 runs took 7 minutes 16 seconds including compilation.
 
 With the forfeit the message model passes every property above, so forfeiting C − E by advancing E
 and Q breaks none of the bounds, the budget, the session rule or the overdraft rule, under loss,
@@ -459,14 +461,22 @@ but no repeated status, a single lost status after the forfeit leaves the flow c
 (``cx_forfeit_no_repeat``), which is why a dormant VOQ sends its group every ``IDLE_FORFEIT``
 periods.
 
+With the probe the model passes every property as well, with resends allowed at any status that
+lacks the awaited credit. If a status that shows the awaited credit simply ended the wait, a newer
+credit lost behind it would never be resent once the grants stop, and the backlog could not drain
+(``cx_probe_no_handover``). That is why the newest grant takes over the wait.
+
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * One source, one destination and one port: no class weights, shaper rates, ``port_full``,
   multicast, reachability, link slots, abandon or flush, and no ``FLOW`` table writes.
 * Status groups of one VOQ, and credit cells of at most two entries.
-* Refresh timing is reduced to one flag per flow that records whether G has been unchanged for a
-  refresh period since it was sent. The model resends no earlier than the rule does.
+* Time and the round-trip estimate are not modelled. Any status that arrives while the probe is
+  missing may count as late and cause a resend, which covers every wait the RTL can choose, and
+  the model checks that a resend at any such moment is safe and that the hand-over of the probe
+  keeps every backlog able to drain. That no resend happens in loss-free operation is shown by
+  the top tests, not by the model.
 * The idle sum is exact, as the RTL's is for grants. The RTL adds a status change to the sum six
   cycles late, which only lowers it except by adoption, and this delay is not modelled.
 * Dormancy is not counted. A VOQ with no open packet may forfeit at any time, and may send its
@@ -569,3 +579,7 @@ class.
      - idle credit returns (liveness)
      - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_forfeit_status_lost``; the
        repeat in ``dv/unit/req/req_tests.py``, test ``forfeit_status_repeated``
+   * - ``credit_probe_handover``
+     - ``cx_probe_no_handover``
+     - backlog drains (liveness)
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_probe_handover``

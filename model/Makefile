@@ -32,6 +32,7 @@ counterexamples:
 	$(CHECK) cx_behind_adoption credit_msg.m expect=fail $(MSG_ONE) NO_BEHIND_ADOPTION=0
 	$(CHECK) cx_no_forfeit credit_msg.m expect=fail $(MSG_CALM) FORFEIT=0
 	$(CHECK) cx_forfeit_no_repeat credit_msg.m expect=fail $(MSG_CALM) FORFEIT_REPEATS=0
+	$(CHECK) cx_probe_no_handover credit_msg.m expect=fail $(MSG_CALM) PROBE_HANDOVER=0
 	$(CHECK) cx_no_pick_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITE=0
 	$(CHECK) cx_no_pick_bypass_written isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITTEN=0
 	$(CHECK) cx_no_credit_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) CREDIT_BYPASS_WRITE=0

@@ -24,6 +24,7 @@ const
   SOURCE_CHECKS_SESSION: 1;
   FORFEIT: 1;
   FORFEIT_REPEATS: 1;
+  PROBE_HANDOVER: 1;
 
 type
   count_t: 0..COUNT_MOD-1;
@@ -55,7 +56,8 @@ type
     session: session_t;
     R: count_t;
     G: count_t;
-    aged: boolean;
+    armed: boolean;
+    P: count_t;
     owe: boolean;
   end;
 
@@ -221,6 +223,9 @@ begin
     flow[v].R := plus(flow[v].R, -base);
     flow[v].G := plus(flow[v].G, -base);
   endif;
+  if !isundefined(flow[v].P) then
+    flow[v].P := plus(flow[v].P, -base);
+  endif;
   for s: status_slot_t do
     if status_ch[s].full & status_ch[s].voq = v then
       status_ch[s].E := plus(status_ch[s].E, -base);
@@ -253,13 +258,19 @@ begin
   source[v].changed := false;
 end;
 
+procedure disarm(v: voq_t);
+begin
+  flow[v].armed := false;
+  undefine flow[v].P;
+end;
+
 procedure clear_flow(v: voq_t);
 begin
   flow[v].synced := false;
   undefine flow[v].session;
   undefine flow[v].R;
   undefine flow[v].G;
-  flow[v].aged := false;
+  disarm(v);
   flow[v].owe := false;
 end;
 
@@ -478,8 +489,9 @@ end;
 
 -- Egress adapter
 
--- Status cell at the egress
-ruleset s: status_slot_t do
+-- Status cell at the egress. A late status arrives after the round trip of the awaited credit,
+-- which the model lets any status do.
+ruleset s: status_slot_t; late: boolean do
   rule "deliver status"
     status_ch[s].full
   ==>
@@ -497,15 +509,27 @@ ruleset s: status_slot_t do
       flow[v].session := status_ch[s].session;
       flow[v].R := status_ch[s].E;
       flow[v].G := status_ch[s].C;
-      flow[v].aged := false;
+      disarm(v);
       flow[v].owe := false;
       last_adopted := status_ch[s].session;
     else
       if newer(status_ch[s].E, flow[v].R) then
         flow[v].R := status_ch[s].E;
       endif;
-      if flow[v].aged & newer(flow[v].G, status_ch[s].C) then
-        flow[v].owe := true;
+
+      -- A probe still missing a round trip after it was sent is resent as the current G. A
+      -- probe that is shown hands over to G while G is still missing.
+      if flow[v].armed & newer(flow[v].P, status_ch[s].C) then
+        if late then
+          flow[v].owe := true;
+          flow[v].P := flow[v].G;
+        endif;
+      elsif flow[v].armed then
+        if PROBE_HANDOVER = 1 & newer(flow[v].G, status_ch[s].C) then
+          flow[v].P := flow[v].G;
+        else
+          disarm(v);
+        endif;
       endif;
     endif;
     drop_status(s);
@@ -535,15 +559,10 @@ ruleset v: voq_t do
     endif;
     assert idle_sum() <= BUDGET | !newer(flow[v].G, flow[v].R) "grant passed the idle budget";
     flow[v].owe := true;
-    flow[v].aged := false;
-  end;
-
-  -- A refresh period passes after G was last sent
-  rule "refresh period"
-    flow[v].synced & !flow[v].owe & !flow[v].aged
-  ==>
-  begin
-    flow[v].aged := true;
+    if !flow[v].armed then
+      flow[v].armed := true;
+      flow[v].P := flow[v].G;
+    endif;
   end;
 end;
 
