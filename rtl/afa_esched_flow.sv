@@ -98,8 +98,7 @@ module afa_esched_flow
   logic [STAMP_W-1:0] apply_wait;
   logic [BANKS-1:0] sample_seen;
   logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
-  logic trip_busy;
-  logic [ADAPTER_W-1:0] trip_busy_source;
+  logic trip_hold;
 
   // Grant stages
   logic decide_valid;
@@ -157,7 +156,7 @@ module afa_esched_flow
   // Hold status cells while a grant is between its read and its decision, so the two never
   // write the flow banks in one cycle
   assign status_ready = sweep_done && !pick_valid && !decide_valid && lane_room && cell_room &&
-      !(trip_busy && trip_busy_source == status_source);
+      !trip_hold;
   assign accept = status_valid && status_ready;
   assign config_read_reg = flow_pending && !flow_write && !flow_read_issued && !accept && !pick_valid;
 
@@ -267,8 +266,7 @@ module afa_esched_flow
       .sample_source(apply_source),
       .sample_seen  (sample_seen),
       .sample_steps (sample_steps),
-      .busy_source  (trip_busy_source),
-      .busy         (trip_busy)
+      .lookup_hold  (trip_hold)
   );
 
   // Apply one status entry per bank

@@ -16,8 +16,7 @@ module afa_esched_trip
     input  logic [ADAPTER_W-1:0]             sample_source,
     input  logic [    BANKS-1:0]             sample_seen,
     input  logic [    BANKS-1:0][TRIP_W-1:0] sample_steps,
-    output logic [ADAPTER_W-1:0]             busy_source,
-    output logic                             busy
+    output logic                             lookup_hold
 );
 
   localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
@@ -35,9 +34,10 @@ module afa_esched_trip
   logic lookup_known;
   logic [TRIP_W-1:0] lookup_trip;
 
-  // A status of the source being updated waits, so every lookup sees the finished estimate
-  assign busy = sample_valid || update_valid;
-  assign busy_source = sample_valid ? sample_source : update_source;
+  // A status of a source with samples in either stage waits, so every lookup sees the finished
+  // estimate
+  assign lookup_hold = (sample_valid && sample_source == lookup_source) ||
+      (update_valid && update_source == lookup_source);
 
   // Take the samples of one status into a register stage
   always_ff @(posedge clk) begin

@@ -16,8 +16,10 @@ module afa_esched_check
     input logic                                 pick_valid,
     input logic                                 status_accept,
     input logic            [     ADAPTER_W-1:0] status_source,
-    input logic                                 trip_busy,
-    input logic            [     ADAPTER_W-1:0] trip_busy_source,
+    input logic                                 sample_valid,
+    input logic            [     ADAPTER_W-1:0] sample_source,
+    input logic                                 update_valid,
+    input logic            [     ADAPTER_W-1:0] update_source,
     input logic            [         BANKS-1:0] state_write,
     input afa_flow_state_t [         BANKS-1:0] state_wdata,
     input logic                                 sweep_done
@@ -46,7 +48,8 @@ module afa_esched_check
   // A status never reads the round trip of its source while an update of it is in flight
   a_trip_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(status_accept && trip_busy && trip_busy_source == status_source));
+      !(status_accept && ((sample_valid && sample_source == status_source) ||
+        (update_valid && update_source == status_source))));
 
   // The awaited credit is never newer than the flow's G
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -61,21 +64,23 @@ module afa_esched_check
 endmodule
 
 bind afa_esched afa_esched_check u_esched_check (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .running         (cfg.running),
-    .credit_valid    (credit_tx.valid),
-    .credit_ready    (credit_tx.ready),
-    .credit_header   (credit_tx.header),
-    .credit_payload  (credit_tx.payload),
-    .apply_valid     (u_flow.apply_valid),
-    .grant_valid     (u_flow.grant_valid),
-    .pick_valid      (pick_valid),
-    .status_accept   (status_valid && status_ready),
-    .status_source   (status_rx.header.source),
-    .trip_busy       (u_flow.trip_busy),
-    .trip_busy_source(u_flow.trip_busy_source),
-    .state_write     (u_flow.state_write),
-    .state_wdata     (u_flow.state_wdata),
-    .sweep_done      (u_flow.sweep_done)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .running       (cfg.running),
+    .credit_valid  (credit_tx.valid),
+    .credit_ready  (credit_tx.ready),
+    .credit_header (credit_tx.header),
+    .credit_payload(credit_tx.payload),
+    .apply_valid   (u_flow.apply_valid),
+    .grant_valid   (u_flow.grant_valid),
+    .pick_valid    (pick_valid),
+    .status_accept (status_valid && status_ready),
+    .status_source (status_rx.header.source),
+    .sample_valid  (u_flow.u_trip.sample_valid),
+    .sample_source (u_flow.u_trip.sample_source),
+    .update_valid  (u_flow.u_trip.update_valid),
+    .update_source (u_flow.u_trip.update_source),
+    .state_write   (u_flow.state_write),
+    .state_wdata   (u_flow.state_wdata),
+    .sweep_done    (u_flow.sweep_done)
 );
