@@ -185,8 +185,11 @@ sample so far from its source. Before the first sample the wait of ``RESEND_WAIT
 trip of twice the default quiet time (4 us, longer than any fabric path) plus one refresh period.
 
 A lost credit is resent by the first status that arrives after the wait, so it costs its VOQ at
-most the wait plus one status interval. With a fabric delay well under a refresh period that is
-about two and a half refresh periods from the grant in the worst case and usually less. Only the
+most the wait plus one status interval, which is about two refresh periods plus the round trip
+from the grant. In the top test ``credit_resent_after_loss`` (20 to 68 cycles each way) the burst
+behind a lost credit was delivered 887 cycles after the loss, and in the ``control_loss`` tests a
+lost credit cost no bytes and a lost status 2,048 bytes, against 8,269 for one refresh period of
+the VOQ's rate. Only the
 probe's age matters, so a lost credit is resent on its own age however many credits follow it, and
 a loss of any later credit is covered by the next grant or, at the end of a burst, by the probe
 handed over to the newest grant.
