@@ -30,14 +30,21 @@ module afa_esched_trip
   logic [BANKS-1:0][TRIP_W-1:0] update_steps;
   logic [TRIP_W-1:0] longest;
   logic [SOURCE_W-1:0] update_index;
+  logic write_valid;
+  logic [ADAPTER_W-1:0] write_source;
+  logic [SOURCE_W-1:0] write_index;
+  logic [TRIP_W-1:0] write_longest;
+  logic [TRIP_W-1:0] write_old;
+  logic write_known;
   logic [SOURCE_W-1:0] lookup_index;
   logic lookup_known;
   logic [TRIP_W-1:0] lookup_trip;
 
-  // A status of a source with samples in either stage waits, so every lookup sees the finished
+  // A status of a source with samples in any stage waits, so every lookup sees the finished
   // estimate
   assign lookup_hold = (sample_valid && sample_source == lookup_source) ||
-      (update_valid && update_source == lookup_source);
+      (update_valid && update_source == lookup_source) ||
+      (write_valid && write_source == lookup_source);
 
   // Take the samples of one status into a register stage
   always_ff @(posedge clk) begin
@@ -60,18 +67,33 @@ module afa_esched_trip
 
   assign update_index = SOURCE_W'(update_source);
 
+  // Read the estimate beside the longest sample, and write it back a cycle later for timing.
+  // The lookup hold keeps a second status of the source out of these stages.
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_valid <= 1'b0;
+    else write_valid <= update_valid && 32'(update_source) < SOURCES;
+  end
+
+  always_ff @(posedge clk) begin
+    write_source  <= update_source;
+    write_index   <= update_index;
+    write_longest <= longest;
+    write_old     <= trip[update_index];
+    write_known   <= known[update_index];
+  end
+
   // Follow a longer round trip at once and a shorter one a step at a time. Samples include up
   // to one refresh period of waiting for the status, so only a sample a whole period below the
   // estimate lowers it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       known <= '0;
-    end else if (update_valid && 32'(update_source) < SOURCES) begin
-      known[update_index] <= 1'b1;
-      if (!known[update_index] || longest > trip[update_index]) begin
-        trip[update_index] <= longest;
-      end else if (9'(longest) + 9'(STEPS_PER_REFRESH) < 9'(trip[update_index])) begin
-        trip[update_index] <= trip[update_index] - 1'b1;
+    end else if (write_valid) begin
+      known[write_index] <= 1'b1;
+      if (!write_known || write_longest > write_old) begin
+        trip[write_index] <= write_longest;
+      end else if (9'(write_longest) + 9'(STEPS_PER_REFRESH) < 9'(write_old)) begin
+        trip[write_index] <= write_old - 1'b1;
       end
     end
   end

@@ -20,6 +20,8 @@ module afa_esched_check
     input logic            [     ADAPTER_W-1:0] sample_source,
     input logic                                 update_valid,
     input logic            [     ADAPTER_W-1:0] update_source,
+    input logic                                 write_valid,
+    input logic            [     ADAPTER_W-1:0] write_source,
     input logic            [         BANKS-1:0] state_write,
     input afa_flow_state_t [         BANKS-1:0] state_wdata,
     input logic                                 sweep_done
@@ -49,7 +51,8 @@ module afa_esched_check
   a_trip_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(status_accept && ((sample_valid && sample_source == status_source) ||
-        (update_valid && update_source == status_source))));
+        (update_valid && update_source == status_source) ||
+        (write_valid && write_source == status_source))));
 
   // The awaited credit is never newer than the flow's G
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -80,6 +83,8 @@ bind afa_esched afa_esched_check u_esched_check (
     .sample_source (u_flow.u_trip.sample_source),
     .update_valid  (u_flow.u_trip.update_valid),
     .update_source (u_flow.u_trip.update_source),
+    .write_valid   (u_flow.u_trip.write_valid),
+    .write_source  (u_flow.u_trip.write_source),
     .state_write   (u_flow.state_write),
     .state_wdata   (u_flow.state_wdata),
     .sweep_done    (u_flow.sweep_done)
