@@ -201,8 +201,8 @@ grant, and each source has a round-trip estimate learned from the time between a
 the status that shows it. A status that still lacks the probe and arrives later than the estimate
 (at least one refresh period, or ``RESEND_WAIT`` before the first estimate) makes the flow send its
 current G again, and ``RESENDS`` counts it. The credit protocol section gives the rule in full. A
-status from the source whose estimate is being updated waits for up to two cycles, so every status
-is compared with the finished estimate.
+status from the source whose estimate is being updated waits for up to three cycles, so every
+status is compared with the finished estimate.
 
 Credit cells
 ~~~~~~~~~~~~
