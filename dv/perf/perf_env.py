@@ -171,6 +171,7 @@ class CellFabric(ClosFabric):
         """One whole cell from an RTL adapter: check it and route it."""
         port = self.ports[(adapter, link)]
         if not port.up:
+            self.stats["rtl_cells_on_down_link"] += 1
             return
         port.rx_header = header
         port.rx_words = words
@@ -273,6 +274,7 @@ class PerfScoreboard:
         self.delivered_bytes = 0
         self.delivered_to = collections.Counter()
         self.offered_to = collections.Counter()
+        self.offered_by = collections.Counter()
 
     def offer(self, packet):
         key = (packet.dest, packet.source, packet.port, packet.tclass)
@@ -280,6 +282,7 @@ class PerfScoreboard:
         self.offered_packets += 1
         self.offered_bytes += len(packet.data)
         self.offered_to[packet.dest] += len(packet.data)
+        self.offered_by[packet.source] += len(packet.data)
 
     def deliver(self, dest, source, port, tclass, ident, length, faults, now):
         if faults:
@@ -375,6 +378,7 @@ class PerfEnv:
             await rtl.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE)
         await cocotb.triggers.gather(*(self.wait_running(rtl) for rtl in self.rtl))
         self.log.info(f"bring-up done at cycle {self.now}")
+        await self.mark_traffic_start()
 
     async def configure(self, rtl):
         config = self.config
@@ -571,33 +575,59 @@ class PerfEnv:
         values = {}
         for name, addr in regs.COUNTERS.items():
             values[name] = await rtl.read(addr)
+        values["mc_unmapped_drops"] = await rtl.read(regs.EBUF_MC_UNMAPPED_DROPS)
         values["crc_errors"] = 0
+        values["down_count"] = 0
         for link in range(LINKS):
             values["crc_errors"] += await rtl.read(regs.link_counter_address(link, 2))
+            values["down_count"] += await rtl.read(regs.link_counter_address(link, 3))
         return values
 
+    async def mark_traffic_start(self):
+        """Keep the counters that failing links before the traffic may move."""
+        self.baseline = {}
+        for rtl in self.rtl:
+            values = await self.counters(rtl)
+            self.baseline[rtl.adapter_id] = {name: values[name] for name in RTL_LINK_EVENTS}
+        self.fabric_baseline = {name: self.fabric.stats[name] for name in FABRIC_LINK_EVENTS}
+        self.log.info(f"cycle {self.now}: counters kept at traffic start {self.baseline}")
+
     async def finish(self):
-        """Read the counters and fail on any fault, loss or counted drop."""
+        """Read the counters and fail on any fault, loss or counted drop, anywhere."""
         problems = list(self.errors) + list(self.fabric.errors) + list(self.scoreboard.errors)
         counts = {}
         for rtl in self.rtl:
-            counts[rtl.adapter_id] = await self.counters(rtl)
-            shown = {k: v for k, v in counts[rtl.adapter_id].items() if v}
-            self.log.info(f"adapter {rtl.adapter_id} counters: {shown}")
-            for name in regs.PACKET_DROPS + regs.LOSS_EVENTS:
-                if counts[rtl.adapter_id][name] and name != "dropped_link_down":
-                    problems.append(f"adapter {rtl.adapter_id} counted {name} "
-                                    f"{counts[rtl.adapter_id][name]}")
+            adapter = rtl.adapter_id
+            counts[adapter] = await self.counters(rtl)
+            shown = {k: v for k, v in counts[adapter].items() if v}
+            self.log.info(f"adapter {adapter} counters: {shown}")
+            for name in RTL_DROPS:
+                if counts[adapter][name]:
+                    problems.append(f"adapter {adapter} counted {name} {counts[adapter][name]}")
+            for name in RTL_LINK_EVENTS:
+                moved = counts[adapter][name] - self.baseline[adapter][name]
+                if moved:
+                    problems.append(f"adapter {adapter} counted {name} {moved} during traffic")
+
+            # Every context starts once after reset, and any further start lost cells
+            contexts = {(source, tclass) for dest, source, _, tclass in self.scoreboard.streams
+                        if dest == adapter}
+            if counts[adapter]["resyncs"] > len(contexts):
+                problems.append(f"adapter {adapter} counted resyncs {counts[adapter]['resyncs']} "
+                                f"for {len(contexts)} contexts")
         self.log.info(f"fabric: {dict(self.fabric.stats)}")
         self.log.info(f"peers: {self.peer_summary()}")
         for adapter, model in self.peers.items():
-            for name in ("gap_timeouts", "open_timeouts", "poison_drops", "dropped_cells",
-                         "drop_reserve", "drop_depth"):
+            for name in PEER_DROPS:
                 if model.counters[name]:
                     problems.append(f"peer {adapter} counted {name} {model.counters[name]}")
-        for name in ("cells_unreachable", "cells_dropped", "cells_corrupted"):
+        for name in FABRIC_DROPS:
             if self.fabric.stats[name]:
                 problems.append(f"fabric {name} {self.fabric.stats[name]}")
+        for name in FABRIC_LINK_EVENTS:
+            moved = self.fabric.stats[name] - self.fabric_baseline[name]
+            if moved:
+                problems.append(f"fabric {name} {moved} during traffic")
         lost = self.scoreboard.lost
         if lost:
             key, (ident, length, time) = lost[0]
@@ -608,11 +638,29 @@ class PerfEnv:
         return problems, counts
 
 
+# Drop and loss counters of the RTL adapters, none of which may count in a throughput case
+RTL_DROPS = regs.PACKET_DROPS + (
+    "mc_unmapped_drops", "ibuf_ecc_uncorrectable", "flushes", "abandoned_cells", "duplicates",
+    "gap_timeouts", "open_timeouts", "mc_table_drops")
+
+# Counters that links failed before the traffic may move, so only their change is checked
+RTL_LINK_EVENTS = ("dropped_link_down", "crc_errors", "down_count", "peer_resets")
+FABRIC_LINK_EVENTS = ("cells_lost_link_down",)
+
+# Drops of the reference peers and of the fabric model
+PEER_DROPS = (
+    "drop_unmapped", "drop_depth", "drop_reserve", "truncated", "aborted", "duplicates",
+    "out_of_window", "open_discards", "resyncs", "dropped_cells", "poison_drops", "mc_discards",
+    "mc_unmapped", "gap_timeouts", "open_timeouts", "peer_resets")
+FABRIC_DROPS = ("cells_unreachable", "cells_dropped", "cells_corrupted", "cells_cut",
+                "cells_in_on_down_link", "rtl_cells_on_down_link", "poisoned_bad_crc32")
+
+
 class Traffic:
     """Admissible packet streams of the RTL adapters and the peers that feed them."""
 
     def __init__(self, env, pattern, sizes, seed, load=1.0, start=0, low_rate_peers=0,
-                 low_rate=0.0, low_sizes=(200, 200)):
+                 low_rate=0.0, low_sizes=(200, 200), low_flows=None):
         self.env = env
         self.rng = random.Random(seed)
         self.pattern = pattern
@@ -628,18 +676,30 @@ class Traffic:
         # Offer 800 Gb/s, or the interface maximum where one beat a packet limits it
         self.line = min(LINE_BYTES, mean / beats)
         self.limited = mean / beats < LINE_BYTES
-        self.rates = self.matrix(load)
-        self.sizes = {key: sizes for key in self.rates}
+
+        # Streams keyed by (source, destination, kind), each with its rate, sizes and classes
+        self.streams = {}
+        for key, rate in self.matrix(load).items():
+            self.streams[key + ("main",)] = (rate, sizes, (0, 3))
         for peer in self.low_peers:
             for adapter in RTL_IDS:
                 for key in ((peer, adapter), (adapter, peer)):
-                    self.rates[key] = low_rate
-                    self.sizes[key] = low_sizes
-        self.check_admissible(self.rates)
+                    self.streams[key + ("low",)] = (low_rate, low_sizes, (0, 3))
+
+        # Low-rate flows between the main peers and A and B, on classes of their own
+        if low_flows:
+            peers = [p for p in self.main if p not in RTL_IDS]
+            rate = low_flows["rate"] / len(peers)
+            for peer in peers:
+                for adapter in RTL_IDS:
+                    for key in ((peer, adapter), (adapter, peer)):
+                        self.streams[key + ("flows",)] = (rate, tuple(low_flows["sizes"]),
+                                                          tuple(low_flows["classes"]))
+        self.streams = {key: value for key, value in self.streams.items() if value[0] > 0}
+        self.check_admissible()
         self.next_time = {}
         self.port_cycle = collections.Counter()
-        for key, rate in self.rates.items():
-            first, last = self.sizes[key]
+        for key, (rate, (first, last), _) in self.streams.items():
             mean_gap = (first + last) / 2 / (rate * self.line)
             self.next_time[key] = start + self.rng.random() * mean_gap
 
@@ -672,18 +732,31 @@ class Traffic:
             raise ValueError(self.pattern)
         return rates
 
-    def check_admissible(self, rates):
-        """Condition (1): no row and no column of the rate matrix above line rate."""
+    def check_admissible(self):
+        """Condition (1): no row and no column of the rate matrix above line rate, and no egress
+        port offered more than its shaper earns."""
         rows = collections.Counter()
         columns = collections.Counter()
-        for (source, dest), rate in rates.items():
+        for (source, dest, _), (rate, _, _) in self.streams.items():
             rows[source] += rate
             columns[dest] += rate
         worst = max(list(rows.values()) + list(columns.values()))
         assert worst <= 1.0 + 1e-9, f"traffic not admissible, a row or column at {worst:.3f}"
 
+        # Ports are taken in turn, so each gets an equal share of every stream
+        port_bytes = self.env.config.port_rate * CREDIT_UNITS * 64 / 65536
+        port_load = max(columns.values()) * self.line / self.ports / port_bytes
+        assert port_load <= 1.0 + 1e-9, f"an egress port offered {port_load:.3f} of its shaper"
+
     def offered_rate(self, adapter):
-        return sum(r for (s, _), r in self.rates.items() if s == adapter) * self.line
+        """Bytes a cycle the streams offer from one adapter."""
+        return sum(rate for (source, _, _), (rate, _, _) in self.streams.items()
+                   if source == adapter) * self.line
+
+    def offered_toward(self, adapter):
+        """Bytes a cycle the streams offer toward one adapter."""
+        return sum(rate for (_, dest, _), (rate, _, _) in self.streams.items()
+                   if dest == adapter) * self.line
 
     def due(self, now):
         """Packets whose offer time has come."""
@@ -691,14 +764,14 @@ class Traffic:
         for key, when in self.next_time.items():
             if when > now:
                 continue
-            source, dest = key
-            low, high = self.sizes[key]
-            rate = self.rates[key] * self.line
+            source, dest, _ = key
+            fraction, (low, high), (first_class, last_class) = self.streams[key]
+            rate = fraction * self.line
             while when <= now:
                 length = self.rng.randint(low, high)
                 port = self.port_cycle[key] % self.ports
                 self.port_cycle[key] += 1
-                tclass = self.rng.randrange(4)
+                tclass = self.rng.randint(first_class, last_class)
                 packets.append(self.env.make_packet(source, dest, length, port, tclass))
                 when += length / rate
             self.next_time[key] = when

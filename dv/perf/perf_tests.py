@@ -43,9 +43,20 @@ async def drain(env, limit, quiet=3000):
 
 
 WINDOW_COUNTERS = {name: regs.COUNTERS[name] for name in (
-    "credits_sent", "credit_cells", "cells_sent", "credits_accepted", "status_sent", "resends",
-    "released")}
+    "credits_sent", "credit_cells", "cells_sent", "credits_accepted", "credits_ignored",
+    "status_sent", "resends", "released", "budget_cuts", "forfeits", "ctrl_cells")}
 WINDOW_COUNTERS["hold_cycles"] = regs.REORDER_HOLD_CYCLES
+WINDOW_COUNTERS["priority_sent"] = regs.REQ_PRIORITY_SENT
+
+# The shortest window and warm-up that measure the throughput target
+MIN_WINDOW = 20000
+MIN_WARMUP = 6000
+
+# Bytes a cycle offered in the window may fall this far below the configured rate
+OFFER_TOLERANCE = 0.97
+
+# Cycles for a failed link to leave every spray set before the traffic starts
+LINK_SETTLE = 500
 
 
 async def snapshot(env):
@@ -62,6 +73,8 @@ async def snapshot(env):
         values[f"accepted_{rtl.adapter_id}"] = rtl.bytes_accepted.value.to_unsigned()
         values[f"out_{rtl.adapter_id}"] = rtl.bytes_delivered.value.to_unsigned()
         values[f"toward_{rtl.adapter_id}"] = board.offered_to[rtl.adapter_id]
+        values[f"delivered_to_{rtl.adapter_id}"] = board.delivered_to[rtl.adapter_id]
+        values[f"offered_by_{rtl.adapter_id}"] = board.offered_by[rtl.adapter_id]
     values["xoff"] = {f"{k[0]}_{k[1]}": v for k, v in env.xoff_cycles.items()}
     values["words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.control_words.items()}
     values["data_words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.data_words.items()}
@@ -91,13 +104,17 @@ async def throughput_case(dut, case):
                   model_period=case.get("model_period", 16), seed=f"{name}-fabric",
                   shaper_rate=case.get("shaper_rate"), fabric_args=case.get("fabric"))
     await env.bring_up()
-    for link in case["failed_links"]:
-        env.fail_link(RTL_IDS[0], link)
+    if case["failed_links"]:
+        for link in case["failed_links"]:
+            env.fail_link(RTL_IDS[0], link)
+        await ClockCycles(dut.clk, LINK_SETTLE)
+        await env.mark_traffic_start()
     traffic = Traffic(env, case["pattern"], tuple(case["sizes"]), seed=case["seed"],
                       load=case.get("load", 1.0), start=env.now,
                       low_rate_peers=case.get("low_rate_peers", 0),
                       low_rate=case.get("low_rate", 0.0),
-                      low_sizes=tuple(case.get("low_sizes", (200, 200))))
+                      low_sizes=tuple(case.get("low_sizes", (200, 200))),
+                      low_flows=case.get("low_flows"))
     warmup = case["warmup"]
     window = case["window"]
     start = env.now
@@ -129,9 +146,9 @@ async def throughput_case(dut, case):
         "window_start": begin["cycle"], "window_cycles": cycles,
         "line_gbps": round(gbps(traffic.line), 1), "interface_limited": traffic.limited,
         "offered_gbps": round(gbps(offered), 1), "delivered_gbps": round(gbps(delivered), 1),
-        "ratio": round(delivered / offered, 4) if offered else 0.0,
-        "problems": problems[:5], "drained": drained,
+        "ratio": round(delivered / offered, 4) if offered else 0.0, "drained": drained,
     }
+    shortfalls = []
     for rtl in env.rtl:
         adapter = rtl.adapter_id
         result[f"in_{adapter}_offered_gbps"] = round(gbps(traffic.offered_rate(adapter)), 1)
@@ -147,6 +164,37 @@ async def throughput_case(dut, case):
             result[f"window_{counter}_{adapter}"] = (end[f"{counter}_{adapter}"]
                                                      - begin[f"{counter}_{adapter}"])
         result[f"counters_{adapter}"] = {k: v for k, v in counts[adapter].items() if v}
+
+        # Delivered against offered toward each RTL adapter, and the offered rate itself
+        toward = end[f"toward_{adapter}"] - begin[f"toward_{adapter}"]
+        got = end[f"delivered_to_{adapter}"] - begin[f"delivered_to_{adapter}"]
+        result[f"ratio_{adapter}"] = round(got / toward, 4) if toward else 0.0
+        if toward and got < 0.99 * toward:
+            shortfalls.append(f"adapter {adapter} delivered {got / toward:.4f} of the bytes "
+                              f"offered toward it")
+        wanted = traffic.offered_toward(adapter)
+        if not toward:
+            problems.append(f"nothing offered toward adapter {adapter} in the window")
+        elif toward / cycles < OFFER_TOLERANCE * wanted:
+            problems.append(f"only {gbps(toward / cycles):.1f} Gb/s offered toward adapter "
+                            f"{adapter} in the window, {gbps(wanted):.1f} configured")
+        sent = end[f"offered_by_{adapter}"] - begin[f"offered_by_{adapter}"]
+        wanted = traffic.offered_rate(adapter)
+        if sent / cycles < OFFER_TOLERANCE * wanted:
+            problems.append(f"only {gbps(sent / cycles):.1f} Gb/s offered by adapter {adapter} "
+                            f"in the window, {gbps(wanted):.1f} configured")
+
+        # Bytes delivered toward the adapter for each credit it granted
+        credits = result[f"window_credits_sent_{adapter}"]
+        result[f"bytes_per_credit_{adapter}"] = round(got / credits) if credits else 0
+    if not offered:
+        problems.append("nothing offered in the window")
+    elif delivered < 0.99 * offered:
+        shortfalls.insert(0, f"delivered {delivered / offered:.4f} of the bytes offered")
+    result["shortfalls"] = shortfalls
+    result["problems"] = problems[:5]
+    result["problem_count"] = len(problems)
+    result["window_meets_target"] = cycles >= MIN_WINDOW and warmup >= MIN_WARMUP
     env.log.info(f"PERF_RESULT {json.dumps(result)}")
     out = os.environ.get("AFA_PERF_RESULT")
     if out:
@@ -187,10 +235,14 @@ async def throughput(dut):
     if os.environ.get("AFA_PERF_WINDOW"):
         case["window"] = int(os.environ["AFA_PERF_WINDOW"])
         case["warmup"] = min(case["warmup"], int(os.environ["AFA_PERF_WINDOW"]))
+    else:
+        assert case["window"] >= MIN_WINDOW and case["warmup"] >= MIN_WARMUP, (
+            f"{case['name']}: a window of {case['window']} cycles after {case['warmup']} of "
+            f"warm-up cannot measure the target")
     result = await throughput_case(dut, case)
     assert not result["problems"], f"{case['name']}: {result['problems'][0]}"
-    assert result["ratio"] >= 0.99, (f"{case['name']}: delivered {result['ratio']:.4f} of offered "
-                                     f"over {result['window_cycles']} cycles")
+    assert not result["shortfalls"], (f"{case['name']}: {result['shortfalls'][0]} over "
+                                      f"{result['window_cycles']} cycles")
 
 
 @cocotb.test()

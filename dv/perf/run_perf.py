@@ -35,16 +35,22 @@ def run_case(name, window):
     return json.loads(result.read_text())
 
 
+def verdict(result):
+    """pass, short (a shortened window that would pass) or FAIL."""
+    if "ratio" not in result or result["problems"] or result["shortfalls"]:
+        return "FAIL"
+    return "pass" if result["window_meets_target"] else "short"
+
+
 def row(result):
     if "ratio" not in result:
         return f"{result['case']:<22} not run to the end: {result['problems'][0]}"
-    verdict = "pass" if result["ratio"] >= 0.99 and not result["problems"] else "FAIL"
     return (f"{result['case']:<22} {result['line_gbps']:>6.0f} {result['window_start']:>7} "
             f"{result['window_cycles']:>6} {result['in_0_gbps']:>6.1f} {result['in_1_gbps']:>6.1f} "
             f"{result['out_0_offered_gbps']:>6.1f} {result['out_0_gbps']:>6.1f} "
             f"{result['out_1_offered_gbps']:>6.1f} {result['out_1_gbps']:>6.1f} "
-            f"{result['ratio']:>6.3f} {result['control_tx_0']:>6.3f} "
-            f"{result['control_rx_0']:>6.3f} {verdict}")
+            f"{result['ratio']:>6.3f} {result['ratio_0']:>6.3f} {result['ratio_1']:>6.3f} "
+            f"{result['control_tx_0']:>6.3f} {result['control_rx_0']:>6.3f} {verdict(result)}")
 
 
 def main():
@@ -69,17 +75,22 @@ def main():
     # Print the table in case order, rates in Gb/s and link loads in words per link and cycle
     print()
     print(f"{'case':<22} {'line':>6} {'start':>7} {'cycles':>6} {'A in':>6} {'B in':>6} "
-          f"{'A want':>6} {'A out':>6} {'B want':>6} {'B out':>6} {'ratio':>6} {'ctl tx':>6} "
-          f"{'ctl rx':>6}")
+          f"{'A want':>6} {'A out':>6} {'B want':>6} {'B out':>6} {'ratio':>6} {'to A':>6} "
+          f"{'to B':>6} {'ctl tx':>6} {'ctl rx':>6}")
     for name in names:
         print(row(results[name]))
-    failed = [n for n in names if row(results[n]).split()[-1] != "pass"]
-    print(f"\n{len(names) - len(failed)} of {len(names)} cases delivered at least 0.99 with no "
-          f"loss or counted drop")
+    failed = [n for n in names if verdict(results[n]) != "pass"]
+    print(f"\n{len(names) - len(failed)} of {len(names)} cases delivered at least 0.99 of what "
+          f"was offered, overall and toward A and B, over at least 20,000 cycles with no loss or "
+          f"counted drop")
     for name in failed:
-        for problem in results[name].get("problems", [])[:2]:
+        result = results[name]
+        for problem in (result.get("problems", []) + result.get("shortfalls", []))[:2]:
             print(f"{name}: {problem}")
+        if verdict(result) == "short":
+            print(f"{name}: window of {result['window_cycles']} cycles is shorter than the target's")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
