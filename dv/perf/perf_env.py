@@ -589,8 +589,10 @@ class PerfEnv:
         for rtl in self.rtl:
             values = await self.counters(rtl)
             self.baseline[rtl.adapter_id] = {name: values[name] for name in RTL_LINK_EVENTS}
+            shown = {k: v for k, v in values.items() if v}
+            self.log.info(f"cycle {self.now}: adapter {rtl.adapter_id} counters before traffic "
+                          f"{shown}")
         self.fabric_baseline = {name: self.fabric.stats[name] for name in FABRIC_LINK_EVENTS}
-        self.log.info(f"cycle {self.now}: counters kept at traffic start {self.baseline}")
 
     async def finish(self):
         """Read the counters and fail on any fault, loss or counted drop, anywhere."""
@@ -640,11 +642,13 @@ class PerfEnv:
 
 # Drop and loss counters of the RTL adapters, none of which may count in a throughput case
 RTL_DROPS = regs.PACKET_DROPS + (
-    "mc_unmapped_drops", "ibuf_ecc_uncorrectable", "flushes", "abandoned_cells", "duplicates",
+    "mc_unmapped_drops", "ibuf_ecc_uncorrectable", "abandoned_cells", "duplicates",
     "gap_timeouts", "open_timeouts", "mc_table_drops")
 
-# Counters that links failed before the traffic may move, so only their change is checked
-RTL_LINK_EVENTS = ("dropped_link_down", "crc_errors", "down_count", "peer_resets")
+# Counters that bring-up and links failed before the traffic may move, so only their change is
+# checked. Empty VOQs age out and are flushed when writing the tables of a large system takes
+# longer than AGE_OUT.
+RTL_LINK_EVENTS = ("dropped_link_down", "crc_errors", "down_count", "peer_resets", "flushes")
 FABRIC_LINK_EVENTS = ("cells_lost_link_down",)
 
 # Drops of the reference peers and of the fabric model
