@@ -129,6 +129,7 @@ class CellFabric(ClosFabric):
         self.tamper_hook = None
         self.control_words = collections.Counter()
         self.data_words = collections.Counter()
+        self.control_cells = collections.Counter()
 
     def route(self, source, dest, cell, now):
         super().route(source, dest, cell, now)
@@ -180,6 +181,7 @@ class CellFabric(ClosFabric):
         size = 1 + len(words)
         if kind in CONTROL_TYPES:
             self.control_words[("tx", adapter)] += size
+            self.control_cells[("tx", adapter)] += 1
         else:
             self.data_words[("tx", adapter)] += size
         self.rtl_cell(port, now)
@@ -204,6 +206,7 @@ class CellFabric(ClosFabric):
             self.stats["cells_tampered"] += 1
         if cell.cell_type in CONTROL_TYPES:
             self.control_words[("rx", port.adapter)] += len(words)
+            self.control_cells[("rx", port.adapter)] += 1
         else:
             self.data_words[("rx", port.adapter)] += len(words)
         payload = 0

@@ -78,6 +78,8 @@ async def snapshot(env):
     values["xoff"] = {f"{k[0]}_{k[1]}": v for k, v in env.xoff_cycles.items()}
     values["words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.control_words.items()}
     values["data_words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.data_words.items()}
+    values["control_cells"] = {f"{k[0]}_{k[1]}": v
+                               for k, v in env.fabric.control_cells.items()}
     return values
 
 
@@ -91,6 +93,10 @@ def link_load(env, begin, end, adapter, links_up):
         data = end["data_words"].get(key, 0) - begin["data_words"].get(key, 0)
         result[f"control_{direction}"] = control / (cycles * links_up)
         result[f"data_{direction}"] = data / (cycles * links_up)
+
+        # Control cells a cycle over all links, against afa_rxarb's one a cycle
+        cells = end["control_cells"].get(key, 0) - begin["control_cells"].get(key, 0)
+        result[f"control_cells_{direction}"] = cells / cycles
     for side in ("adapter", "fabric"):
         key = f"{side}_{adapter}"
         cycles_held = end["xoff"].get(key, 0) - begin["xoff"].get(key, 0)
@@ -133,7 +139,14 @@ async def throughput_case(dut, case):
     progress.cancel()
     problems, counts = await env.finish()
     if not drained:
-        problems.append(f"{env.scoreboard.outstanding()} packets still owed after the drain")
+        owed = [(stream.owed[0][2], key, stream.owed[0])
+                for key, stream in env.scoreboard.streams.items() if stream.owed]
+        text = f"{env.scoreboard.outstanding()} packets still owed after the drain"
+        if owed:
+            _, key, (ident, length, time) = min(owed)
+            text += (f", the oldest {ident} from {key[1]} to {key[0]} class {key[3]}, {length} "
+                     f"bytes, offered at cycle {time}")
+        problems.append(text)
 
     # Rates over the window
     cycles = end["cycle"] - begin["cycle"]
