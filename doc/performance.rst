@@ -23,9 +23,12 @@ Running the cases
    python3 dv/perf/run_perf.py --window 3000 uniform-mix-up
 
 The first run builds ``build/top_full`` with Verilator (about 5 minutes on the shared 8-core
-machine) and later runs reuse it until a source changes. A 16-adapter case takes about one minute
-and prints a table. The cases, their seeds and windows are in ``dv/tests/cases/perf_cases.json``,
-and each case leaves its log and a JSON result in ``build/perf``.
+machine) and later runs reuse it until a source changes. A 16-adapter case takes one to three
+minutes and a 256-adapter case about 25, most of it spent writing the tables over APB. The run
+prints a table and exits with a non-zero status when any case fails or leaves no result. A case run
+with a window shorter than 20,000 cycles is marked ``short``, never ``pass``. The cases, their
+seeds and windows are in ``dv/tests/cases/perf_cases.json``, and each case leaves its log and a
+JSON result in ``build/perf``.
 
 To repeat a case with some of its fields changed, set ``AFA_PERF_OVERRIDE`` to a JSON object,
 for example ``AFA_PERF_OVERRIDE='{"shaper_rate": 7526}'`` or
@@ -63,7 +66,8 @@ Configuration
 
 The traffic meets the admissible-traffic condition (1) of *Load-Balanced Multipath Self-routing
 Switching Structure by Concentrators* (Section IV): no row and no column of the rate matrix is above
-line rate, which the testbench checks before it starts. Line rate is 800 Gb/s (235.3 bytes a
+line rate, and no egress port is offered more than its shaper earns. The testbench checks both
+before it starts. Line rate is 800 Gb/s (235.3 bytes a
 cycle). For fixed 200-byte packets it is the interface maximum instead, one packet a cycle or 680
 Gb/s, because a packet of *n* bytes takes ceil(*n*/256) beats. Packets of 200 to 9,216 bytes
 (``mix``, uniform in length) and fixed 9,216-byte packets are offered at 800 Gb/s. Only the pairs
@@ -87,16 +91,56 @@ Each case runs with all links up (``up``), with links 0, 4, 8 and 12 of A failed
 (``plane``), and with links 0, 5, 10 and 15 of A failed, one per plane (``spread``). A link fails
 in both directions before the traffic starts.
 
+Pass criteria
+-------------
+
+A case passes when every one of these holds:
+
+* at least 0.99 of the bytes offered during the window are delivered during the window, counted
+  over every destination and again over the bytes offered toward each RTL adapter alone;
+* the bytes offered during the window, by each RTL adapter and toward it, are at least 0.97 of the
+  configured rate, so a case cannot pass by offering less;
+* the window is at least 20,000 cycles and starts at least 6,000 cycles after the traffic;
+* every packet offered is delivered once, in order per (source, port, class), with its length and
+  every byte checked, and nothing is owed after the drain;
+* no drop or loss is counted anywhere, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Where
+     - Counters that must not count
+   * - RTL adapters, from reset
+     - ``DROP_UNMAPPED``, ``DROP_DEPTH``, ``DROP_RESERVE``, ``TRUNCATED``, ``ABORTED``,
+       ``ECC_UNCORRECTABLE`` (ingress), ``ABANDONED_CELLS``, ``DUPLICATES``,
+       ``GAP_TIMEOUTS``, ``OPEN_TIMEOUTS``, ``MC_TABLE_DROPS``, ``POISON_DROPS``, ``ECC_DROPS``,
+       ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``
+   * - RTL adapters, from the start of traffic
+     - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, ``FLUSHES``, and ``CRC_ERRORS`` and
+       ``DOWN_COUNT`` of every link, because the failed links move them before the traffic
+       starts. At 256 adapters, writing the tables over APB takes about 50,000 cycles, longer
+       than ``AGE_OUT``, and 652 (A) and 688 (B) empty VOQs toward destinations not yet reachable
+       are flushed before the traffic starts.
+   * - RTL adapters, ``RESYNCS``
+     - no more than one for each (source, class) context that carried traffic, which is the
+       start of that context after reset
+   * - Reference peers
+     - the packet drops of the ingress, duplicate, out-of-window, resynchronized, timed-out,
+       poisoned and discarded cells and packets, and peer resets
+   * - Fabric model
+     - unreachable, dropped, corrupted and cut cells, cells sent on a failed link by an RTL
+       adapter or a peer, poisoned cells with a bad CRC-32, and cells lost on a link that fails
+       during the traffic
+   * - Link checks
+     - framing, XOFF, header CRC-16 and payload CRC-32 of every cell an RTL adapter sends
+
 Results
 -------
 
-A case passes when at least 0.99 of the bytes offered during the window are delivered during the
-window, no packet is lost, and no drop, gap timeout or fabric loss is counted. The ratio counts
-every destination, peers included. "In" is the rate ``s_axis`` accepted, "out" the rate offered
-toward the adapter and the rate its ``m_axis`` delivered, all in Gb/s over the window. Every window
-started at cycle 19,052 and ran 20,267 cycles, except that of ``uniform-mix-oneport`` (one port per
-adapter, shorter bring-up), which started at cycle 9,831 and ran 20,269 cycles. The figures were
-measured with ``make perf``.
+"In" is the rate ``s_axis`` accepted, "out" the rate offered toward the adapter and the rate its
+``m_axis`` delivered, all in Gb/s over the window. "Ratio" is the overall ratio of delivered to
+offered bytes.
 
 .. list-table::
    :header-rows: 1
@@ -296,46 +340,95 @@ and A's output falls to 51 to 67 Gb/s in the uniform and hot-spot cases with mix
 packets and to 316 to 521 Gb/s in the others, with up to 3,311 gap timeouts. Four failures spread
 over the planes cost nothing beyond the shortfall above.
 
-Control load
-------------
+Control load and credit granularity
+-----------------------------------
 
 The control share is the fraction of link word slots that carry status, credit and reachability
-cells (header and payload words), averaged over A's working links and the window. Design review row
-B4 asks for it at 16 and at 256 adapters with 4 links down.
+cells (header and payload words), averaged over A's working links and the window. Every control
+cell is five words, so A, with 20 working links, receives one control cell a cycle at a share of
+0.25, which is the most ``afa_rxarb`` takes. Design review row B4 asks for the share at 16 and at
+256 adapters with 4 links down, and puts the throughput target at 16 adapters.
+
+At 256 adapters ``control-256-spread`` offers 0.9 of line rate among the first 16 adapters, and 240
+further peers exchange 200-byte packets with A and B at 1/2,400 of line rate each way, so that A
+and B keep status and credit state for every peer. Two causes bear on its low output: the receive
+limit described above, and the grant rule of the credit protocol. Each port's shaper earns one
+32-unit (2,048-byte) credit at a time, and every grant spends one, although a flow that asks for one
+200-byte packet needs only 4 units. Once the idle budget is full, a grant raises G only to R, so a
+200-byte packet can take a whole 2,048-byte credit. The cases below separate the two. Every row
+has links 0, 5, 10 and 15 of A down and a window of at least 20,000 cycles, and was measured with
+``make perf PERF_CASES=...`` on the same commit. A's shaper earns 0.125 credits a cycle in every
+row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 22 28 12 10 10 9 9
 
    * - Case
-     - A sends
-     - A receives
-     - Window (cycles)
-   * - ``uniform-mix-spread``, 16 adapters
-     - 0.110
-     - 0.106
-     - 20,267 from 19,052
-   * - ``control-64-spread``, 64 adapters
-     - 0.216
-     - 0.172
-     - 20,268 from 55,636
-   * - ``control-256-spread``, 256 adapters
-     - 0.210
-     - 0.241
-     - 20,267 from 55,268
+     - Low-rate traffic to and from A and B
+     - Out A (offered / delivered)
+     - Credits a cycle granted by A
+     - Bytes per credit
+     - Control share received by A
+     - XOFF at A
+   * - ``uniform-mix-spread``
+     - 16 adapters, none
+     - 801 / 665
+     - 0.125
+     - 1,572
+     - 0.105
+     - 0.32
+   * - ``credit-16-lowflows``
+     - 16 adapters, 0.1 of line rate as 200-byte packets over 224 flows (classes 4 to 7)
+     - 800 / 471
+     - 0.125
+     - 1,109
+     - 0.105
+     - 0.001
+   * - ``credit-16-wideflows``
+     - as above, as 2,048-byte packets
+     - 798 / 670
+     - 0.122
+     - 1,611
+     - 0.103
+     - 0.32
+   * - ``control-256-quiet``
+     - 256 adapters, the 240 low-rate peers silent (0.9 of line rate offered)
+     - 723 / 674
+     - 0.111
+     - 1,783
+     - 0.076
+     - 0.35
+   * - ``control-256-wide``
+     - 256 adapters, 240 peers, 2,048-byte packets at the same byte rate
+     - 799 / 639
+     - 0.115
+     - 1,642
+     - 0.115
+     - 0.34
+   * - ``control-256-spread``
+     - 256 adapters, 240 peers, 200-byte packets
+     - 802 / 204
+     - 0.125
+     - 479
+     - 0.239
+     - 0.46
 
-In every row links 0, 5, 10 and 15 of A are down and the data traffic is uniform with 200 to 9,216
-bytes at 800 Gb/s between the adapters of the system. At 256 adapters 0.9 of line rate is offered
-among the first 16, and 240 further peers exchange 200-byte packets with A and B at 1/2,400 of line
-rate each way, so that A and B keep status and credit state for every peer. At 64 adapters A's 20
-working links also carry 0.666 of their word slots as data words, so they are busy in 88 percent of
-cycles while A delivers 566 Gb/s.
+Credit granularity is the main cause. With 224 low-rate flows of 200-byte packets, A grants at its
+shaper's full rate at 16 adapters as well as at 256, while its links are almost never in XOFF, and
+it gets 1,109 bytes out of each 2,048-byte credit. A also grants at the full rate in
+``uniform-mix-spread``, but there the receive limit binds instead: its links are in XOFF for a third
+of the cycles, and a shaper 3.7 times faster did not change its output. The same bytes in 2,048-byte packets, or no
+low-rate traffic at all, bring the output back to the receive limit, at 16 adapters and at 256.
+Control load alone costs little: with the low-rate peers silent, 256 adapters deliver what 16 do.
+With 200-byte low-rate packets at 256 adapters, control cells take 0.239 of A's received words,
+about 0.95 control cells a cycle against ``afa_rxarb``'s one, and A's links are in XOFF for 46
+percent of cycles while only 0.26 data cells a cycle are released.
 
-The 256-adapter figure was taken while A and B delivered only 209 and 202 Gb/s, with XOFF on half
-of their link cycles and 0.26 cells a cycle released. Before the receive path was last changed the
-same case delivered 234 and 236 Gb/s with XOFF on 4 percent of link cycles, while the peers' VOQs
-toward A and B waited for credit. Each of the 240 low-rate flows needs 4 credit units for a
-200-byte packet, but every grant spends one of the port's earned credits, and together they took
-nearly all of them. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
-4,269-cycle window, same earlier receive path) A delivered 621 Gb/s and control cells took 0.048
-of the sent and 0.055 of the received link words.
+The 256-adapter cases also count what the 16-adapter ones do not. In ``control-256-spread`` A
+counts 14 gap timeouts and 18 duplicates, and the peers drop packets at their VOQ depth limit
+because A's credits run out. In ``control-256-wide`` A counts 31 duplicates and B 2, with no gap
+timeout, and 27 packets are never delivered. Where links are in XOFF, statuses reach A late, and
+the resend rule then sends credits again in loss-free runs (1,827 resends in the window of
+``control-256-quiet``, 5,052 in ``credit-16-wideflows``, and none in ``credit-16-lowflows``, whose
+links are free).
