@@ -587,15 +587,15 @@ class PerfEnv:
         return values
 
     async def mark_traffic_start(self):
-        """Keep the counters that failing links before the traffic may move."""
+        """Keep the counters that bring-up and failed links may move before the traffic."""
         self.baseline = {}
         for rtl in self.rtl:
             values = await self.counters(rtl)
-            self.baseline[rtl.adapter_id] = {name: values[name] for name in RTL_LINK_EVENTS}
+            self.baseline[rtl.adapter_id] = {name: values[name] for name in RTL_SINCE_TRAFFIC}
             shown = {k: v for k, v in values.items() if v}
             self.log.info(f"cycle {self.now}: adapter {rtl.adapter_id} counters before traffic "
                           f"{shown}")
-        self.fabric_baseline = {name: self.fabric.stats[name] for name in FABRIC_LINK_EVENTS}
+        self.fabric_baseline = {name: self.fabric.stats[name] for name in FABRIC_SINCE_TRAFFIC}
 
     async def finish(self):
         """Read the counters and fail on any fault, loss or counted drop, anywhere."""
@@ -609,7 +609,7 @@ class PerfEnv:
             for name in RTL_DROPS:
                 if counts[adapter][name]:
                     problems.append(f"adapter {adapter} counted {name} {counts[adapter][name]}")
-            for name in RTL_LINK_EVENTS:
+            for name in RTL_SINCE_TRAFFIC:
                 moved = counts[adapter][name] - self.baseline[adapter][name]
                 if moved:
                     problems.append(f"adapter {adapter} counted {name} {moved} during traffic")
@@ -629,7 +629,7 @@ class PerfEnv:
         for name in FABRIC_DROPS:
             if self.fabric.stats[name]:
                 problems.append(f"fabric {name} {self.fabric.stats[name]}")
-        for name in FABRIC_LINK_EVENTS:
+        for name in FABRIC_SINCE_TRAFFIC:
             moved = self.fabric.stats[name] - self.fabric_baseline[name]
             if moved:
                 problems.append(f"fabric {name} {moved} during traffic")
@@ -651,8 +651,8 @@ RTL_DROPS = regs.PACKET_DROPS + (
 # Counters that bring-up and links failed before the traffic may move, so only their change is
 # checked. Empty VOQs age out and are flushed when writing the tables of a large system takes
 # longer than AGE_OUT.
-RTL_LINK_EVENTS = ("dropped_link_down", "crc_errors", "down_count", "peer_resets", "flushes")
-FABRIC_LINK_EVENTS = ("cells_lost_link_down",)
+RTL_SINCE_TRAFFIC = ("dropped_link_down", "crc_errors", "down_count", "peer_resets", "flushes")
+FABRIC_SINCE_TRAFFIC = ("cells_lost_link_down",)
 
 # Drops of the reference peers and of the fabric model
 PEER_DROPS = (
