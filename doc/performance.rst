@@ -425,10 +425,14 @@ With 200-byte low-rate packets at 256 adapters, control cells take 0.239 of A's 
 about 0.95 control cells a cycle against ``afa_rxarb``'s one, and A's links are in XOFF for 46
 percent of cycles while only 0.26 data cells a cycle are released.
 
-The 256-adapter cases also count what the 16-adapter ones do not. In ``control-256-spread`` A
-counts 14 gap timeouts and 18 duplicates, and the peers drop packets at their VOQ depth limit
-because A's credits run out. In ``control-256-wide`` A counts 31 duplicates and B 2, with no gap
-timeout, and 27 packets are never delivered. Where links are in XOFF, statuses reach A late, and
-the resend rule then sends credits again in loss-free runs (1,827 resends in the window of
-``control-256-quiet``, 5,052 in ``credit-16-wideflows``, and none in ``credit-16-lowflows``, whose
-links are free).
+At 64 adapters (``control-64-spread``, same commit, uniform traffic among all 64 at full load)
+control cells take 0.219 of A's sent and 0.185 of its received words, and A and B deliver 546 and
+590 Gb/s of 805 offered.
+
+The larger cases also count what the 16-adapter ones do not. In ``control-64-spread`` B counts 41
+gap timeouts and 63 duplicates, and 9 packets are lost. In ``control-256-spread`` A counts 14 gap
+timeouts and 18 duplicates, and the peers drop packets at their VOQ depth limit because A's credits
+run out. In ``control-256-wide`` A counts 31 duplicates and B 2, with no gap timeout, and 27 packets
+are never delivered. Where links are in XOFF, statuses reach A late, and the resend rule then sends
+credits again in loss-free runs (1,827 resends in the window of ``control-256-quiet``, 5,052 in
+``credit-16-wideflows``, and none in ``credit-16-lowflows``, whose links are free).
