@@ -112,10 +112,10 @@ A case passes when every one of these holds:
    * - Where
      - Counters that must not count
    * - RTL adapters, from reset
-     - ``DROP_UNMAPPED``, ``DROP_DEPTH``, ``DROP_RESERVE``, ``TRUNCATED``, ``ABORTED``,
-       ``ECC_UNCORRECTABLE`` (ingress), ``ABANDONED_CELLS``, ``DUPLICATES``,
-       ``GAP_TIMEOUTS``, ``OPEN_TIMEOUTS``, ``MC_TABLE_DROPS``, ``POISON_DROPS``, ``ECC_DROPS``,
-       ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``
+     - ``DROP_UNMAPPED``, ``DROP_AGED``, ``DROP_CLASS``, ``DROP_DEPTH``, ``DROP_RESERVE``,
+       ``TRUNCATED``, ``ABORTED``, ``ECC_UNCORRECTABLE`` (ingress), ``ABANDONED_CELLS``,
+       ``DUPLICATES``, ``GAP_TIMEOUTS``, ``OPEN_TIMEOUTS``, ``MC_TABLE_DROPS``, ``POISON_DROPS``,
+       ``ECC_DROPS``, ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``
    * - RTL adapters, from the start of traffic
      - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, ``FLUSHES``, and ``CRC_ERRORS`` and
        ``DOWN_COUNT`` of every link, because the failed links move them before the traffic
