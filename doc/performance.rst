@@ -97,9 +97,10 @@ Pass criteria
 A case passes when every one of these holds:
 
 * at least 0.99 of the bytes offered during the window are delivered during the window, counted
-  over every destination and again over the bytes offered toward each RTL adapter alone;
+  over every destination and again toward each RTL adapter alone, where one largest packet is
+  allowed for the packet in flight at the end of the window;
 * the bytes offered during the window, by each RTL adapter and toward it, are at least 0.97 of the
-  configured rate, so a case cannot pass by offering less;
+  configured rate less one largest packet per stream, so a case cannot pass by offering less;
 * the window is at least 20,000 cycles and starts at least 6,000 cycles after the traffic;
 * every packet offered is delivered once, in order per (source, port, class), with its length and
   every byte checked, and nothing is owed after the drain;

@@ -765,6 +765,11 @@ class Traffic:
         return sum(rate for (_, dest, _), (rate, _, _) in self.streams.items()
                    if dest == adapter) * self.line
 
+    def largest_packets(self, adapter, toward):
+        """Largest packet of each stream toward or from one adapter."""
+        return [sizes[1] for (source, dest, _), (_, sizes, _) in self.streams.items()
+                if (dest if toward else source) == adapter]
+
     def due(self, now):
         """Packets whose offer time has come."""
         packets = []

@@ -178,22 +178,26 @@ async def throughput_case(dut, case):
                                                      - begin[f"{counter}_{adapter}"])
         result[f"counters_{adapter}"] = {k: v for k, v in counts[adapter].items() if v}
 
-        # Delivered against offered toward each RTL adapter, and the offered rate itself
+        # Delivered against offered toward each RTL adapter. A window cannot resolve less than
+        # the largest packet in flight at its end, which matters where few packets arrive.
         toward = end[f"toward_{adapter}"] - begin[f"toward_{adapter}"]
         got = end[f"delivered_to_{adapter}"] - begin[f"delivered_to_{adapter}"]
+        largest = traffic.largest_packets(adapter, toward=True)
         result[f"ratio_{adapter}"] = round(got / toward, 4) if toward else 0.0
-        if toward and got < 0.99 * toward:
+        if toward and got < 0.99 * toward - max(largest):
             shortfalls.append(f"adapter {adapter} delivered {got / toward:.4f} of the bytes "
                               f"offered toward it")
+
+        # Check the offered rate, allowing each stream one packet at the window's edge
         wanted = traffic.offered_toward(adapter)
         if not toward:
             problems.append(f"nothing offered toward adapter {adapter} in the window")
-        elif toward / cycles < OFFER_TOLERANCE * wanted:
+        elif toward < OFFER_TOLERANCE * wanted * cycles - sum(largest):
             problems.append(f"only {gbps(toward / cycles):.1f} Gb/s offered toward adapter "
                             f"{adapter} in the window, {gbps(wanted):.1f} configured")
         sent = end[f"offered_by_{adapter}"] - begin[f"offered_by_{adapter}"]
         wanted = traffic.offered_rate(adapter)
-        if sent / cycles < OFFER_TOLERANCE * wanted:
+        if sent < OFFER_TOLERANCE * wanted * cycles - sum(traffic.largest_packets(adapter, False)):
             problems.append(f"only {gbps(sent / cycles):.1f} Gb/s offered by adapter {adapter} "
                             f"in the window, {gbps(wanted):.1f} configured")
 
