@@ -346,6 +346,7 @@ class PerfEnv:
         self.cycle_hooks = []
         self.samples = []
         self.xoff_cycles = collections.Counter()
+        self.baseline = None
 
     # Clocks, pump and bring-up
     async def start(self):
@@ -381,7 +382,6 @@ class PerfEnv:
             await rtl.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE)
         await cocotb.triggers.gather(*(self.wait_running(rtl) for rtl in self.rtl))
         self.log.info(f"bring-up done at cycle {self.now}")
-        await self.mark_traffic_start()
 
     async def configure(self, rtl):
         config = self.config
@@ -599,6 +599,7 @@ class PerfEnv:
 
     async def finish(self):
         """Read the counters and fail on any fault, loss or counted drop, anywhere."""
+        assert self.baseline is not None, "counters were not kept at the start of traffic"
         problems = list(self.errors) + list(self.fabric.errors) + list(self.scoreboard.errors)
         counts = {}
         for rtl in self.rtl:

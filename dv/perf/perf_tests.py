@@ -114,7 +114,7 @@ async def throughput_case(dut, case):
         for link in case["failed_links"]:
             env.fail_link(RTL_IDS[0], link)
         await ClockCycles(dut.clk, LINK_SETTLE)
-        await env.mark_traffic_start()
+    await env.mark_traffic_start()
     traffic = Traffic(env, case["pattern"], tuple(case["sizes"]), seed=case["seed"],
                       load=case.get("load", 1.0), start=env.now,
                       low_rate_peers=case.get("low_rate_peers", 0),
@@ -267,6 +267,7 @@ async def single_packets(dut):
     """One packet at a time of each size between the RTL adapters and a peer."""
     env = PerfEnv(dut, "single_packets", seed="single-packets-fabric")
     await env.bring_up()
+    await env.mark_traffic_start()
     a, b = RTL_IDS
     sizes = CASES["single_sizes"]
     routes = [(a, b), (b, a), (a, 2), (2, a)]
@@ -329,6 +330,7 @@ async def short_random(dut):
     case = dict(CASES["short_random"])
     env = PerfEnv(dut, "short_random", seed="short-random-fabric")
     await env.bring_up()
+    await env.mark_traffic_start()
     traffic = Traffic(env, "uniform", tuple(case["sizes"]), seed=case["seed"], load=case["load"],
                       start=env.now)
     progress = cocotb.start_soon(report_progress(env, env.now))
