@@ -766,6 +766,14 @@ class Traffic:
         port_load = max(columns.values()) * self.line / self.ports / port_bytes
         assert port_load <= 1.0 + 1e-9, f"an egress port offered {port_load:.3f} of its shaper"
 
+    @property
+    def rates(self):
+        """Rate of every (source, destination) pair, its streams added."""
+        pairs = collections.Counter()
+        for (source, dest, _), (rate, _, _) in self.streams.items():
+            pairs[(source, dest)] += rate
+        return dict(pairs)
+
     def offered_rate(self, adapter):
         """Bytes a cycle the streams offer from one adapter."""
         return sum(rate for (source, _, _), (rate, _, _) in self.streams.items()
