@@ -139,212 +139,290 @@ A case passes when every one of these holds:
 Results
 -------
 
-"In" is the rate ``s_axis`` accepted, "out" the rate offered toward the adapter and the rate its
-``m_axis`` delivered, all in Gb/s over the window. "Ratio" is the overall ratio of delivered to
-offered bytes.
+Every row below comes from one ``make perf`` run of every case. "In" is the rate ``s_axis``
+accepted, "out" the rate offered toward the adapter and the rate its ``m_axis`` delivered, all in
+Gb/s over the window. "Ratio" is delivered over offered bytes for every destination, and the first
+problem is the first counted drop or loss, or else the first shortfall.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 14 14 9 27
+   :widths: 22 10 14 14 8 12 20
 
    * - Case
      - In A / B
      - Out A
      - Out B
      - Ratio
+     - Window
      - First problem
    * - ``uniform-mix-up``
-     - 798 / 800
-     - 803 / 664
-     - 797 / 664
-     - 0.884
-     - short of 0.99
+     - 799 / 801
+     - 800 / 658
+     - 800 / 663
+     - 0.880
+     - 20,473 from 22,297
+     - delivered 0.8796 of the bytes offered
    * - ``uniform-mix-plane``
-     - 800 / 801
-     - 797 / 641
-     - 799 / 649
-     - 0.875
-     - 69 gap timeouts at A
+     - 800 / 800
+     - 800 / 621
+     - 797 / 658
+     - 0.871
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 214
    * - ``uniform-mix-spread``
-     - 800 / 802
-     - 800 / 664
-     - 800 / 665
-     - 0.878
-     - short of 0.99
+     - 799 / 801
+     - 801 / 612
+     - 799 / 660
+     - 0.862
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 85
    * - ``uniform-200-up``
      - 680 / 680
-     - 680 / 558
-     - 680 / 557
-     - 0.873
-     - short of 0.99
+     - 680 / 548
+     - 680 / 562
+     - 0.870
+     - 20,473 from 22,297
+     - delivered 0.8701 of the bytes offered
    * - ``uniform-200-plane``
      - 680 / 680
      - 680 / 523
-     - 680 / 478
-     - 0.820
-     - 328 gap timeouts at A
+     - 680 / 493
+     - 0.829
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 473
    * - ``uniform-200-spread``
      - 680 / 680
-     - 680 / 559
-     - 680 / 559
-     - 0.874
-     - short of 0.99
-   * - ``uniform-9216-up``
-     - 801 / 800
-     - 802 / 663
-     - 801 / 661
-     - 0.863
-     - short of 0.99
-   * - ``uniform-9216-plane``
-     - 801 / 801
-     - 796 / 614
-     - 798 / 668
+     - 680 / 528
+     - 680 / 560
      - 0.860
-     - 20 gap timeouts at A
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 157
+   * - ``uniform-9216-up``
+     - 800 / 800
+     - 802 / 669
+     - 797 / 664
+     - 0.871
+     - 20,473 from 22,297
+     - delivered 0.8712 of the bytes offered
+   * - ``uniform-9216-plane``
+     - 800 / 800
+     - 804 / 656
+     - 800 / 658
+     - 0.869
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 24
    * - ``uniform-9216-spread``
-     - 800 / 801
-     - 802 / 652
-     - 798 / 661
-     - 0.862
-     - short of 0.99
+     - 800 / 800
+     - 800 / 653
+     - 802 / 663
+     - 0.866
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 1
    * - ``permutation-mix-up``
      - 800 / 800
-     - 800 / 654
+     - 800 / 659
      - 800 / 650
-     - 0.746
-     - short of 0.99
+     - 0.747
+     - 20,473 from 22,297
+     - peer 3 counted drop_depth 6
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 663
-     - 800 / 636
-     - 0.788
-     - short of 0.99
+     - 801 / 669
+     - 800 / 644
+     - 0.811
+     - 20,471 from 22,792
+     - peer 3 counted drop_depth 2
    * - ``permutation-mix-spread``
      - 800 / 800
-     - 800 / 658
-     - 800 / 653
-     - 0.744
-     - short of 0.99
+     - 800 / 663
+     - 800 / 651
+     - 0.746
+     - 20,471 from 22,792
+     - peer 3 counted drop_depth 1
    * - ``permutation-200-up``
      - 680 / 680
-     - 680 / 519
+     - 680 / 533
      - 680 / 554
-     - 0.797
-     - short of 0.99
+     - 0.804
+     - 20,473 from 22,297
+     - delivered 0.8036 of the bytes offered
    * - ``permutation-200-plane``
      - 680 / 680
-     - 680 / 530
-     - 680 / 516
-     - 0.784
-     - 1 gap timeout at B
+     - 680 / 526
+     - 680 / 554
+     - 0.800
+     - 20,471 from 22,792
+     - delivered 0.8005 of the bytes offered
    * - ``permutation-200-spread``
      - 680 / 680
-     - 680 / 528
-     - 680 / 538
-     - 0.794
-     - short of 0.99
+     - 680 / 531
+     - 680 / 545
+     - 0.799
+     - 20,471 from 22,792
+     - delivered 0.7986 of the bytes offered
    * - ``permutation-9216-up``
      - 800 / 800
-     - 801 / 661
-     - 799 / 658
-     - 0.737
-     - short of 0.99
+     - 800 / 668
+     - 799 / 672
+     - 0.779
+     - 20,473 from 22,297
+     - delivered 0.7787 of the bytes offered
    * - ``permutation-9216-plane``
      - 800 / 800
-     - 799 / 676
-     - 801 / 657
-     - 0.787
-     - short of 0.99
+     - 799 / 683
+     - 800 / 663
+     - 0.825
+     - 20,471 from 22,792
+     - delivered 0.8245 of the bytes offered
    * - ``permutation-9216-spread``
      - 800 / 800
-     - 799 / 681
-     - 799 / 669
-     - 0.780
-     - short of 0.99
+     - 799 / 680
+     - 800 / 655
+     - 0.755
+     - 20,471 from 22,792
+     - delivered 0.7549 of the bytes offered
    * - ``hotspot-mix-up``
-     - 797 / 798
-     - 804 / 662
-     - 76 / 78
-     - 0.914
-     - short of 0.99
+     - 801 / 799
+     - 800 / 656
+     - 77 / 73
+     - 0.908
+     - 20,473 from 22,297
+     - delivered 0.9083 of the bytes offered
    * - ``hotspot-mix-plane``
-     - 800 / 799
-     - 798 / 655
-     - 82 / 79
-     - 0.913
-     - short of 0.99
+     - 801 / 798
+     - 800 / 646
+     - 83 / 80
+     - 0.907
+     - 20,471 from 22,792
+     - delivered 0.9075 of the bytes offered
    * - ``hotspot-mix-spread``
-     - 800 / 798
-     - 803 / 653
-     - 78 / 79
-     - 0.902
-     - short of 0.99
+     - 799 / 800
+     - 797 / 650
+     - 78 / 80
+     - 0.906
+     - 20,471 from 22,792
+     - delivered 0.9057 of the bytes offered
    * - ``hotspot-200-up``
      - 680 / 680
      - 680 / 405
      - 70 / 69
-     - 0.839
-     - short of 0.99
+     - 0.840
+     - 20,473 from 22,297
+     - delivered 0.8400 of the bytes offered
    * - ``hotspot-200-plane``
-     - 680 / 680
-     - 680 / 405
-     - 70 / 69
-     - 0.839
-     - short of 0.99
-   * - ``hotspot-200-spread``
      - 680 / 680
      - 680 / 404
      - 70 / 69
+     - 0.840
+     - 20,471 from 22,792
+     - delivered 0.8398 of the bytes offered
+   * - ``hotspot-200-spread``
+     - 680 / 680
+     - 680 / 404
+     - 70 / 70
      - 0.839
-     - short of 0.99
+     - 20,471 from 22,792
+     - delivered 0.8393 of the bytes offered
    * - ``hotspot-9216-up``
-     - 801 / 800
-     - 802 / 653
-     - 80 / 76
-     - 0.903
-     - short of 0.99
-   * - ``hotspot-9216-plane``
-     - 799 / 802
-     - 796 / 649
-     - 76 / 72
-     - 0.909
-     - short of 0.99
-   * - ``hotspot-9216-spread``
-     - 801 / 798
-     - 799 / 654
-     - 90 / 79
-     - 0.894
-     - short of 0.99
-   * - ``uniform-mix-oneport``
      - 800 / 799
-     - 804 / 558
-     - 801 / 549
-     - 0.850
-     - 21 gap timeouts at A
+     - 800 / 662
+     - 80 / 75
+     - 0.903
+     - 20,473 from 22,297
+     - delivered 0.9026 of the bytes offered
+   * - ``hotspot-9216-plane``
+     - 800 / 799
+     - 798 / 658
+     - 75 / 74
+     - 0.912
+     - 20,471 from 22,792
+     - delivered 0.9121 of the bytes offered
+   * - ``hotspot-9216-spread``
+     - 800 / 800
+     - 799 / 639
+     - 87 / 81
+     - 0.905
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 1
+   * - ``uniform-mix-oneport``
+     - 798 / 799
+     - 800 / 669
+     - 798 / 662
+     - 0.870
+     - 20,471 from 13,073
+     - delivered 0.8695 of the bytes offered
+   * - ``credit-16-lowflows``
+     - 800 / 800
+     - 800 / 462
+     - 799 / 455
+     - 0.786
+     - 20,471 from 22,792
+     - delivered 0.7865 of the bytes offered
+   * - ``credit-16-wideflows``
+     - 799 / 801
+     - 799 / 649
+     - 800 / 665
+     - 0.879
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 8
+   * - ``control-64-spread``
+     - not run
+     -
+     -
+     -
+     -
+     - run before the plane-capacity rows, see the next section
+   * - ``control-256-spread``
+     - not run
+     -
+     -
+     -
+     -
+     - run before the plane-capacity rows, see the next section
+   * - ``control-256-quiet``
+     - not run
+     -
+     -
+     -
+     -
+     - run before the plane-capacity rows, see the next section
+   * - ``control-256-wide``
+     - not run
+     -
+     -
+     -
+     -
+     - run before the plane-capacity rows, see the next section
 
-No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``,
-but no adapter delivers more than 681 Gb/s on ``m_axis``, and at most 559 Gb/s with 200-byte
-packets. In the ``up`` cases the receiving adapter sends XOFF on 45 to 63 percent of its link
-cycles, while its reorder store never holds (``HOLD_CYCLES`` stays 0). It releases 0.75 to 0.82
-cells a cycle whether the cells carry 200 or 256 bytes, so the limit is a cell rate, and it lies
-between the link receive FIFOs and the egress buffer write. Before the receive path was last changed
-it was 0.72 to 0.76 cells a cycle, and it did not move with the shaper rate (2,048 to 7,526), with
-the path skew (every path 40 cycles without jitter), with the number of sources, with 2 or 8 ports
-instead of 4, or with a system of 32 or 64 adapters. The backlog builds in the sender's ingress
-buffer and in the fabric model. In ``hotspot-200-up`` A sends no XOFF and delivers 405 Gb/s,
-because 200-byte packets at one a cycle need all of the 256 bytes a cycle of credit that its ports
-earn. With one port per adapter (``uniform-mix-oneport``) an adapter delivers 549 to 558 Gb/s.
+No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``, but
+no adapter delivers more than 683 Gb/s on ``m_axis``, 658 to 669 Gb/s in the uniform ``up`` cases,
+and 526 to 562 Gb/s with 200-byte packets offered at 680 Gb/s. In the ``up`` cases the receiving
+adapter sends XOFF on 47 to 55 percent of its link cycles while its reorder store never holds
+(``HOLD_CYCLES`` stays 0), and it releases 0.78 to 0.83 cells a cycle whether the cells carry 200
+or 256 bytes. The limit is therefore a cell rate on the receive side, and it did not move with the
+shaper rate (2,048 to 7,526), with the path skew, with the number of sources, or with 2 or 8 ports
+instead of 4. The backlog builds at the sources. In the ``permutation-mix`` cases peer 3, which
+sends A the full line rate, drops 1 to 6 packets at its VOQ depth limit. In ``hotspot-200-up`` A
+sends no XOFF and delivers 405 Gb/s, because 200-byte packets at one a cycle need all of the 256
+bytes a cycle of credit that its ports earn. With one port per adapter (``uniform-mix-oneport``) an
+adapter delivers 662 to 669 Gb/s.
+
+With four links failed, the permutation and hot-spot cases deliver within 4 percent of their ``up``
+cases, but one 9,216-byte packet toward A is lost, with one duplicate counted, in
+``uniform-9216-spread`` and ``hotspot-9216-spread``. The uniform ``spread`` cases count 85 and 156
+gap timeouts at A with mixed and 200-byte packets, and ``uniform-mix-spread`` delivers 612 Gb/s into
+A against 658 with every link up. Before the plane-capacity rows described below were added, the
+same case delivered 665 Gb/s with no gap timeout (``uniform-mix-spread`` in the next section).
 
 With four links failed in one plane, each source finds A named on two of its six links in that
 plane (spraying by plane capacity in ``doc/interface.rst``). It then sends A one cell in ten through
 that plane, and A's 20 working links carry equal shares. The nine ``plane`` rows above were measured
 with these rows. With every plane-0 link still naming A, A received 51 to 521 Gb/s in the same
-cases, with up to 3,311 gap timeouts. The permutation and hot-spot cases now deliver within 3
-percent of their ``up`` cases, except B in ``permutation-200-plane`` (516 against 554 Gb/s, one gap
-timeout). Four failures spread over the planes cost nothing beyond the shortfall above.
+cases, with up to 3,311 gap timeouts. The permutation and hot-spot ``plane`` cases now deliver
+within 2 percent of their ``up`` cases.
 
-The uniform ``plane`` cases still deliver 523 to 641 Gb/s into A and count gap timeouts at both
-adapters (20 to 328 at A, 222 to 2,482 at B). In them both RTL adapters receive less than is
+The uniform ``plane`` cases still deliver 523 to 656 Gb/s into A and count gap timeouts at both
+adapters (23 to 346 at A, 207 to 2,288 at B). In them both RTL adapters receive less than is
 offered, so the fabric holds a backlog toward each of them, and its XOFF at 24 waiting cells from
 one link stops the sources' links that carry cells for A. A source's cells for B then move to its
 links that do not name A, which are all in plane 0, so B's plane-0 links take more than their share
@@ -408,8 +486,8 @@ limit described above, and the grant rule of the credit protocol. Each port's sh
 200-byte packet needs only 4 units. Once the idle budget is full, a grant raises G only to R, so a
 200-byte packet can take a whole 2,048-byte credit. The cases below separate the two. Every row
 has links 0, 5, 10 and 15 of A down and a window of at least 20,000 cycles, and was measured with
-``make perf PERF_CASES=...`` on the same commit. A's shaper earns 0.125 credits a cycle in every
-row.
+``make perf PERF_CASES=...`` on one commit, before the plane-capacity rows were added. A's shaper
+earns 0.125 credits a cycle in every row.
 
 .. list-table::
    :header-rows: 1
