@@ -120,9 +120,11 @@ A case passes when every one of these holds:
    * - RTL adapters, from the start of traffic
      - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, ``FLUSHES``, and ``CRC_ERRORS`` and
        ``DOWN_COUNT`` of every link, because the failed links move them before the traffic
-       starts. At 256 adapters, writing the tables over APB takes about 50,000 cycles, longer
-       than ``AGE_OUT``, and 652 (A) and 688 (B) empty VOQs toward destinations not yet reachable
-       are flushed before the traffic starts.
+       starts. At 64 and 256 adapters, writing the tables over APB takes about 50,000 cycles,
+       longer than ``AGE_OUT``, while no reachability cell is taken before ``CONTROL.enable``.
+       So about 650 empty VOQs of each adapter age out and are flushed, and in
+       ``control-64-spread`` that sweep was still running when the traffic started (204 flushes
+       at A and 63 at B counted during the traffic).
    * - RTL adapters, ``RESYNCS``
      - no more than one for each (source, class) context that carried traffic, which is the
        start of that context after reset
