@@ -83,7 +83,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.
      - The scanner is paced to one sweep per refresh period, resends are limited as in O5 and credits are packed. The throughput target is measured at 16 adapters and the 256-adapter load is reported beside it.
-     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.105 of the link words A receives at 16 adapters (``uniform-mix-spread``), 0.185 at 64 (``control-64-spread``) and 0.239 at 256 (``control-256-spread``, about 0.95 control cells a cycle). At 256 adapters A delivers 204 Gb/s, limited by one credit per 200-byte packet of the low-rate flows, and 674 Gb/s with those flows silent (``control-256-quiet``, share 0.076). The target is not met at 16 adapters either.
+     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.105 of the link words A receives at 16 adapters (``uniform-mix-spread``), 0.185 at 64 (``control-64-spread``) and 0.239 at 256 (``control-256-spread``, about 0.95 control cells a cycle). At 256 adapters A delivers 204 Gb/s, limited by one credit per 200-byte packet of the low-rate flows, and 674 Gb/s with those flows silent (``control-256-quiet``, share 0.076). These figures were taken before the plane-capacity rows were added, after which A counts about 3,000 gap timeouts at 64 and 256 adapters. The target is not met at 16 adapters either.
    * - B5
      - medium
      - Enqueues read and wrote E almost every cycle, so status reads starved and refreshes slipped to 10 us.

@@ -568,6 +568,10 @@ are never delivered. Where links are in XOFF, statuses reach A late, and the res
 credits again in loss-free runs (1,827 resends in the window of ``control-256-quiet``, 5,052 in
 ``credit-16-wideflows``, and none in ``credit-16-lowflows``, whose links are free).
 
+With the plane-capacity rows (Results), both larger spread cases lose far more at A: 3,009 gap
+timeouts and 301 Gb/s delivered in ``control-64-spread``, and 3,950 gap timeouts and 75 Gb/s in
+``control-256-spread``, against none and 546 Gb/s, and 14 and 204 Gb/s, before.
+
 Link faults and control-message loss
 ------------------------------------
 
