@@ -368,19 +368,19 @@ problem is the first counted drop or loss, or else the first shortfall.
      - 20,471 from 22,792
      - adapter 0 counted duplicates 8
    * - ``control-64-spread``
-     - not run
-     -
-     -
-     -
-     -
-     - run before the plane-capacity rows, see the next section
+     - 797 / 801
+     - 805 / 301
+     - 802 / 565
+     - 0.701
+     - 20,471 from 59,374
+     - adapter 0 counted duplicates 4369
    * - ``control-256-spread``
-     - not run
-     -
-     -
-     -
-     -
-     - run before the plane-capacity rows, see the next section
+     - 801 / 799
+     - 802 / 75
+     - 801 / 221
+     - 0.585
+     - 20,471 from 59,008
+     - adapter 0 counted duplicates 4064
    * - ``control-256-quiet``
      - not run
      -
