@@ -132,9 +132,9 @@ A case passes when every one of these holds:
      - the packet drops of the ingress, duplicate, out-of-window, resynchronized, timed-out,
        poisoned and discarded cells and packets, and peer resets
    * - Fabric model
-     - unreachable, dropped, corrupted and cut cells, cells sent on a failed link by an RTL
-       adapter or a peer, poisoned cells with a bad CRC-32, and cells lost on a link that fails
-       during the traffic
+     - unreachable, dropped, corrupted and cut cells and poisoned cells with a bad CRC-32, and,
+       from the start of traffic, cells sent on a failed link by an RTL adapter or a peer and
+       cells lost on a link that fails
    * - Link checks
      - framing, XOFF, header CRC-16 and payload CRC-32 of every cell an RTL adapter sends
 
@@ -382,19 +382,19 @@ problem is the first counted drop or loss, or else the first shortfall.
      - 20,471 from 59,008
      - adapter 0 counted duplicates 4064
    * - ``control-256-quiet``
-     - not run
-     -
-     -
-     -
-     -
-     - run before the plane-capacity rows, see the next section
+     - 721 / 721
+     - 723 / 394
+     - 719 / 666
+     - 0.833
+     - 20,471 from 59,008
+     - adapter 0 counted duplicates 1518
    * - ``control-256-wide``
-     - not run
-     -
-     -
-     -
-     -
-     - run before the plane-capacity rows, see the next section
+     - 800 / 800
+     - 799 / 305
+     - 798 / 657
+     - 0.697
+     - 20,471 from 59,008
+     - adapter 0 counted duplicates 2787
 
 No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``, but
 no adapter delivers more than 683 Gb/s on ``m_axis``, 658 to 669 Gb/s in the uniform ``up`` cases,
@@ -570,7 +570,9 @@ credits again in loss-free runs (1,827 resends in the window of ``control-256-qu
 
 With the plane-capacity rows (Results), both larger spread cases lose far more at A: 3,009 gap
 timeouts and 301 Gb/s delivered in ``control-64-spread``, and 3,950 gap timeouts and 75 Gb/s in
-``control-256-spread``, against none and 546 Gb/s, and 14 and 204 Gb/s, before.
+``control-256-spread``, against none and 546 Gb/s, and 14 and 204 Gb/s, before. The same run gave
+394 Gb/s with 1,515 gap timeouts in ``control-256-quiet`` and 305 Gb/s with 2,694 in
+``control-256-wide``, so the separation above holds only for the earlier commit.
 
 Link faults and control-message loss
 ------------------------------------

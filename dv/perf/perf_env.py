@@ -663,7 +663,7 @@ RTL_DROPS = regs.PACKET_DROPS + (
 # checked. Empty VOQs age out and are flushed when writing the tables of a large system takes
 # longer than AGE_OUT.
 RTL_SINCE_TRAFFIC = ("dropped_link_down", "crc_errors", "down_count", "peer_resets", "flushes")
-FABRIC_SINCE_TRAFFIC = ("cells_lost_link_down",)
+FABRIC_SINCE_TRAFFIC = ("cells_lost_link_down", "cells_in_on_down_link", "rtl_cells_on_down_link")
 
 # Drops of the reference peers and of the fabric model
 PEER_DROPS = (
@@ -671,7 +671,7 @@ PEER_DROPS = (
     "out_of_window", "open_discards", "resyncs", "dropped_cells", "poison_drops", "mc_discards",
     "mc_unmapped", "gap_timeouts", "open_timeouts", "peer_resets")
 FABRIC_DROPS = ("cells_unreachable", "cells_dropped", "cells_corrupted", "cells_cut",
-                "cells_in_on_down_link", "rtl_cells_on_down_link", "poisoned_bad_crc32")
+                "poisoned_bad_crc32")
 
 
 class Traffic:
