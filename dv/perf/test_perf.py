@@ -24,9 +24,9 @@ SHORT_CASES = [
         reason="with 200-byte packets at one a cycle an adapter delivers about 560 Gb/s of 680 "
                "offered, for the same receive limit", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="at 256 adapters an adapter delivers about 205 Gb/s of 800 offered and loses "
-               "packets to gap timeouts, because each 200-byte packet of the 240 low-rate flows "
-               "can take a whole 2,048-byte credit and the shaper's credits run out", strict=False)),
+        reason="at 256 adapters an adapter delivers 75 to 205 Gb/s of 800 offered with gap "
+               "timeouts, because each 200-byte packet of the 240 low-rate flows can take a whole "
+               "2,048-byte credit and the shaper's credits run out", strict=False)),
 ]
 
 
