@@ -23,9 +23,12 @@ Running the cases
    python3 dv/perf/run_perf.py --window 3000 uniform-mix-up
 
 The first run builds ``build/top_full`` with Verilator (about 5 minutes on the shared 8-core
-machine) and later runs reuse it until a source changes. A 16-adapter case takes about one minute
-and prints a table. The cases, their seeds and windows are in ``dv/tests/cases/perf_cases.json``,
-and each case leaves its log and a JSON result in ``build/perf``.
+machine) and later runs reuse it until a source changes. A 16-adapter case takes one to three
+minutes and a 256-adapter case about 25, most of it spent writing the tables over APB. The run
+prints a table and exits with a non-zero status when any case fails or leaves no result. A case run
+with a window shorter than 20,000 cycles is marked ``short``, never ``pass``. The cases, their
+seeds and windows are in ``dv/tests/cases/perf_cases.json``, and each case leaves its log and a
+JSON result in ``build/perf``.
 
 To repeat a case with some of its fields changed, set ``AFA_PERF_OVERRIDE`` to a JSON object,
 for example ``AFA_PERF_OVERRIDE='{"shaper_rate": 7526}'`` or
@@ -63,7 +66,8 @@ Configuration
 
 The traffic meets the admissible-traffic condition (1) of *Load-Balanced Multipath Self-routing
 Switching Structure by Concentrators* (Section IV): no row and no column of the rate matrix is above
-line rate, which the testbench checks before it starts. Line rate is 800 Gb/s (235.3 bytes a
+line rate, and no egress port is offered more than its shaper earns. The testbench checks both
+before it starts. Line rate is 800 Gb/s (235.3 bytes a
 cycle). For fixed 200-byte packets it is the interface maximum instead, one packet a cycle or 680
 Gb/s, because a packet of *n* bytes takes ceil(*n*/256) beats. Packets of 200 to 9,216 bytes
 (``mix``, uniform in length) and fixed 9,216-byte packets are offered at 800 Gb/s. Only the pairs
@@ -87,219 +91,340 @@ Each case runs with all links up (``up``), with links 0, 4, 8 and 12 of A failed
 (``plane``), and with links 0, 5, 10 and 15 of A failed, one per plane (``spread``). A link fails
 in both directions before the traffic starts.
 
-Results
--------
+Pass criteria
+-------------
 
-A case passes when at least 0.99 of the bytes offered during the window are delivered during the
-window, no packet is lost, and no drop, gap timeout or fabric loss is counted. The ratio counts
-every destination, peers included. "In" is the rate ``s_axis`` accepted, "out" the rate offered
-toward the adapter and the rate its ``m_axis`` delivered, all in Gb/s over the window. Every window
-started at cycle 19,052 and ran 20,267 cycles, except that of ``uniform-mix-oneport`` (one port per
-adapter, shorter bring-up), which started at cycle 9,831 and ran 20,269 cycles. The figures were
-measured with ``make perf``.
+A case passes when every one of these holds:
+
+* at least 0.99 of the bytes offered during the window are delivered during the window, counted
+  over every destination and again toward each RTL adapter alone, where one largest packet is
+  allowed for the packet in flight at the end of the window;
+* the bytes offered during the window, by each RTL adapter and toward it, are at least 0.97 of the
+  configured rate less one largest packet per stream, so a case cannot pass by offering less;
+* the window is at least 20,000 cycles and starts at least 6,000 cycles after the traffic;
+* every packet offered is delivered once, in order per (source, port, class), with its length and
+  every byte checked, and nothing is owed after the drain;
+* no drop or loss is counted anywhere, as listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 14 14 9 27
+   :widths: 22 78
+
+   * - Where
+     - Counters that must not count
+   * - RTL adapters, from reset
+     - ``DROP_UNMAPPED``, ``DROP_AGED``, ``DROP_CLASS``, ``DROP_DEPTH``, ``DROP_RESERVE``,
+       ``TRUNCATED``, ``ABORTED``, ``ECC_UNCORRECTABLE`` (ingress), ``ABANDONED_CELLS``,
+       ``DUPLICATES``, ``GAP_TIMEOUTS``, ``OPEN_TIMEOUTS``, ``MC_TABLE_DROPS``, ``POISON_DROPS``,
+       ``ECC_DROPS``, ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``
+   * - RTL adapters, from the start of traffic
+     - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, ``FLUSHES``, and ``CRC_ERRORS`` and
+       ``DOWN_COUNT`` of every link, because the failed links move them before the traffic
+       starts. At 64 and 256 adapters, writing the tables over APB takes about 50,000 cycles,
+       longer than ``AGE_OUT``, while no reachability cell is taken before ``CONTROL.enable``.
+       So about 650 empty VOQs of each adapter age out and are flushed, and in
+       ``control-64-spread`` that sweep was still running when the traffic started (204 flushes
+       at A and 63 at B counted during the traffic).
+   * - RTL adapters, ``RESYNCS``
+     - no more than one for each (source, class) context that carried traffic, which is the
+       start of that context after reset
+   * - Reference peers
+     - the packet drops of the ingress, duplicate, out-of-window, resynchronized, timed-out,
+       poisoned and discarded cells and packets, and peer resets
+   * - Fabric model
+     - unreachable, dropped, corrupted and cut cells and poisoned cells with a bad CRC-32, and,
+       from the start of traffic, cells sent on a failed link by an RTL adapter or a peer and
+       cells lost on a link that fails
+   * - Link checks
+     - framing, XOFF, header CRC-16 and payload CRC-32 of every cell an RTL adapter sends
+
+Results
+-------
+
+Every row below comes from one ``make perf`` run of every case. "In" is the rate ``s_axis``
+accepted, "out" the rate offered toward the adapter and the rate its ``m_axis`` delivered, all in
+Gb/s over the window. "Ratio" is delivered over offered bytes for every destination, and the first
+problem is the first counted drop or loss, or else the first shortfall.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 14 8 12 20
 
    * - Case
      - In A / B
      - Out A
      - Out B
      - Ratio
+     - Window
      - First problem
    * - ``uniform-mix-up``
-     - 798 / 800
-     - 803 / 664
-     - 797 / 664
-     - 0.884
-     - short of 0.99
+     - 799 / 801
+     - 800 / 658
+     - 800 / 663
+     - 0.880
+     - 20,473 from 22,297
+     - delivered 0.8796 of the bytes offered
    * - ``uniform-mix-plane``
-     - 800 / 801
-     - 797 / 641
-     - 799 / 649
-     - 0.875
-     - 69 gap timeouts at A
+     - 800 / 800
+     - 800 / 621
+     - 797 / 658
+     - 0.871
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 214
    * - ``uniform-mix-spread``
-     - 800 / 802
-     - 800 / 664
-     - 800 / 665
-     - 0.878
-     - short of 0.99
+     - 799 / 801
+     - 801 / 612
+     - 799 / 660
+     - 0.862
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 85
    * - ``uniform-200-up``
      - 680 / 680
-     - 680 / 558
-     - 680 / 557
-     - 0.873
-     - short of 0.99
+     - 680 / 548
+     - 680 / 562
+     - 0.870
+     - 20,473 from 22,297
+     - delivered 0.8701 of the bytes offered
    * - ``uniform-200-plane``
      - 680 / 680
      - 680 / 523
-     - 680 / 478
-     - 0.820
-     - 328 gap timeouts at A
+     - 680 / 493
+     - 0.829
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 473
    * - ``uniform-200-spread``
      - 680 / 680
-     - 680 / 559
-     - 680 / 559
-     - 0.874
-     - short of 0.99
-   * - ``uniform-9216-up``
-     - 801 / 800
-     - 802 / 663
-     - 801 / 661
-     - 0.863
-     - short of 0.99
-   * - ``uniform-9216-plane``
-     - 801 / 801
-     - 796 / 614
-     - 798 / 668
+     - 680 / 528
+     - 680 / 560
      - 0.860
-     - 20 gap timeouts at A
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 157
+   * - ``uniform-9216-up``
+     - 800 / 800
+     - 802 / 669
+     - 797 / 664
+     - 0.871
+     - 20,473 from 22,297
+     - delivered 0.8712 of the bytes offered
+   * - ``uniform-9216-plane``
+     - 800 / 800
+     - 804 / 656
+     - 800 / 658
+     - 0.869
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 24
    * - ``uniform-9216-spread``
-     - 800 / 801
-     - 802 / 652
-     - 798 / 661
-     - 0.862
-     - short of 0.99
+     - 800 / 800
+     - 800 / 653
+     - 802 / 663
+     - 0.866
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 1
    * - ``permutation-mix-up``
      - 800 / 800
-     - 800 / 654
+     - 800 / 659
      - 800 / 650
-     - 0.746
-     - short of 0.99
+     - 0.747
+     - 20,473 from 22,297
+     - peer 3 counted drop_depth 6
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 663
-     - 800 / 636
-     - 0.788
-     - short of 0.99
+     - 801 / 669
+     - 800 / 644
+     - 0.811
+     - 20,471 from 22,792
+     - peer 3 counted drop_depth 2
    * - ``permutation-mix-spread``
      - 800 / 800
-     - 800 / 658
-     - 800 / 653
-     - 0.744
-     - short of 0.99
+     - 800 / 663
+     - 800 / 651
+     - 0.746
+     - 20,471 from 22,792
+     - peer 3 counted drop_depth 1
    * - ``permutation-200-up``
      - 680 / 680
-     - 680 / 519
+     - 680 / 533
      - 680 / 554
-     - 0.797
-     - short of 0.99
+     - 0.804
+     - 20,473 from 22,297
+     - delivered 0.8036 of the bytes offered
    * - ``permutation-200-plane``
      - 680 / 680
-     - 680 / 530
-     - 680 / 516
-     - 0.784
-     - 1 gap timeout at B
+     - 680 / 526
+     - 680 / 554
+     - 0.800
+     - 20,471 from 22,792
+     - delivered 0.8005 of the bytes offered
    * - ``permutation-200-spread``
      - 680 / 680
-     - 680 / 528
-     - 680 / 538
-     - 0.794
-     - short of 0.99
+     - 680 / 531
+     - 680 / 545
+     - 0.799
+     - 20,471 from 22,792
+     - delivered 0.7986 of the bytes offered
    * - ``permutation-9216-up``
      - 800 / 800
-     - 801 / 661
-     - 799 / 658
-     - 0.737
-     - short of 0.99
+     - 800 / 668
+     - 799 / 672
+     - 0.779
+     - 20,473 from 22,297
+     - delivered 0.7787 of the bytes offered
    * - ``permutation-9216-plane``
      - 800 / 800
-     - 799 / 676
-     - 801 / 657
-     - 0.787
-     - short of 0.99
+     - 799 / 683
+     - 800 / 663
+     - 0.825
+     - 20,471 from 22,792
+     - delivered 0.8245 of the bytes offered
    * - ``permutation-9216-spread``
      - 800 / 800
-     - 799 / 681
-     - 799 / 669
-     - 0.780
-     - short of 0.99
+     - 799 / 680
+     - 800 / 655
+     - 0.755
+     - 20,471 from 22,792
+     - delivered 0.7549 of the bytes offered
    * - ``hotspot-mix-up``
-     - 797 / 798
-     - 804 / 662
-     - 76 / 78
-     - 0.914
-     - short of 0.99
+     - 801 / 799
+     - 800 / 656
+     - 77 / 73
+     - 0.908
+     - 20,473 from 22,297
+     - delivered 0.9083 of the bytes offered
    * - ``hotspot-mix-plane``
-     - 800 / 799
-     - 798 / 655
-     - 82 / 79
-     - 0.913
-     - short of 0.99
+     - 801 / 798
+     - 800 / 646
+     - 83 / 80
+     - 0.907
+     - 20,471 from 22,792
+     - delivered 0.9075 of the bytes offered
    * - ``hotspot-mix-spread``
-     - 800 / 798
-     - 803 / 653
-     - 78 / 79
-     - 0.902
-     - short of 0.99
+     - 799 / 800
+     - 797 / 650
+     - 78 / 80
+     - 0.906
+     - 20,471 from 22,792
+     - delivered 0.9057 of the bytes offered
    * - ``hotspot-200-up``
      - 680 / 680
      - 680 / 405
      - 70 / 69
-     - 0.839
-     - short of 0.99
+     - 0.840
+     - 20,473 from 22,297
+     - delivered 0.8400 of the bytes offered
    * - ``hotspot-200-plane``
-     - 680 / 680
-     - 680 / 405
-     - 70 / 69
-     - 0.839
-     - short of 0.99
-   * - ``hotspot-200-spread``
      - 680 / 680
      - 680 / 404
      - 70 / 69
+     - 0.840
+     - 20,471 from 22,792
+     - delivered 0.8398 of the bytes offered
+   * - ``hotspot-200-spread``
+     - 680 / 680
+     - 680 / 404
+     - 70 / 70
      - 0.839
-     - short of 0.99
+     - 20,471 from 22,792
+     - delivered 0.8393 of the bytes offered
    * - ``hotspot-9216-up``
-     - 801 / 800
-     - 802 / 653
-     - 80 / 76
-     - 0.903
-     - short of 0.99
-   * - ``hotspot-9216-plane``
-     - 799 / 802
-     - 796 / 649
-     - 76 / 72
-     - 0.909
-     - short of 0.99
-   * - ``hotspot-9216-spread``
-     - 801 / 798
-     - 799 / 654
-     - 90 / 79
-     - 0.894
-     - short of 0.99
-   * - ``uniform-mix-oneport``
      - 800 / 799
-     - 804 / 558
-     - 801 / 549
-     - 0.850
-     - 21 gap timeouts at A
+     - 800 / 662
+     - 80 / 75
+     - 0.903
+     - 20,473 from 22,297
+     - delivered 0.9026 of the bytes offered
+   * - ``hotspot-9216-plane``
+     - 800 / 799
+     - 798 / 658
+     - 75 / 74
+     - 0.912
+     - 20,471 from 22,792
+     - delivered 0.9121 of the bytes offered
+   * - ``hotspot-9216-spread``
+     - 800 / 800
+     - 799 / 639
+     - 87 / 81
+     - 0.905
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 1
+   * - ``uniform-mix-oneport``
+     - 798 / 799
+     - 800 / 669
+     - 798 / 662
+     - 0.870
+     - 20,471 from 13,073
+     - delivered 0.8695 of the bytes offered
+   * - ``credit-16-lowflows``
+     - 800 / 800
+     - 800 / 462
+     - 799 / 455
+     - 0.786
+     - 20,471 from 22,792
+     - delivered 0.7865 of the bytes offered
+   * - ``credit-16-wideflows``
+     - 799 / 801
+     - 799 / 649
+     - 800 / 665
+     - 0.879
+     - 20,471 from 22,792
+     - adapter 0 counted duplicates 8
+   * - ``control-64-spread``
+     - 797 / 801
+     - 805 / 301
+     - 802 / 565
+     - 0.701
+     - 20,471 from 59,374
+     - adapter 0 counted duplicates 4369
+   * - ``control-256-spread``
+     - 801 / 799
+     - 802 / 75
+     - 801 / 221
+     - 0.585
+     - 20,471 from 59,008
+     - adapter 0 counted duplicates 4064
+   * - ``control-256-quiet``
+     - 721 / 721
+     - 723 / 394
+     - 719 / 666
+     - 0.833
+     - 20,471 from 59,008
+     - adapter 0 counted duplicates 1518
+   * - ``control-256-wide``
+     - 800 / 800
+     - 799 / 305
+     - 798 / 657
+     - 0.697
+     - 20,471 from 59,008
+     - adapter 0 counted duplicates 2787
 
-No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``,
-but no adapter delivers more than 681 Gb/s on ``m_axis``, and at most 559 Gb/s with 200-byte
-packets. In the ``up`` cases the receiving adapter sends XOFF on 45 to 63 percent of its link
-cycles, while its reorder store never holds (``HOLD_CYCLES`` stays 0). It releases 0.75 to 0.82
-cells a cycle whether the cells carry 200 or 256 bytes, so the limit is a cell rate, and it lies
-between the link receive FIFOs and the egress buffer write. Before the receive path was last changed
-it was 0.72 to 0.76 cells a cycle, and it did not move with the shaper rate (2,048 to 7,526), with
-the path skew (every path 40 cycles without jitter), with the number of sources, with 2 or 8 ports
-instead of 4, or with a system of 32 or 64 adapters. The backlog builds in the sender's ingress
-buffer and in the fabric model. In ``hotspot-200-up`` A sends no XOFF and delivers 405 Gb/s,
-because 200-byte packets at one a cycle need all of the 256 bytes a cycle of credit that its ports
-earn. With one port per adapter (``uniform-mix-oneport``) an adapter delivers 549 to 558 Gb/s.
+No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``, but
+no adapter delivers more than 683 Gb/s on ``m_axis``, 658 to 669 Gb/s in the uniform ``up`` cases,
+and 526 to 562 Gb/s with 200-byte packets offered at 680 Gb/s. In the ``up`` cases the receiving
+adapter sends XOFF on 47 to 55 percent of its link cycles while its reorder store never holds
+(``HOLD_CYCLES`` stays 0), and it releases 0.78 to 0.83 cells a cycle whether the cells carry 200
+or 256 bytes. The limit is therefore a cell rate on the receive side, and it did not move with the
+shaper rate (2,048 to 7,526), with the path skew, with the number of sources, or with 2 or 8 ports
+instead of 4. The backlog builds at the sources. In the ``permutation-mix`` cases peer 3, which
+sends A the full line rate, drops 1 to 6 packets at its VOQ depth limit. In ``hotspot-200-up`` A
+sends no XOFF and delivers 405 Gb/s, because 200-byte packets at one a cycle need all of the 256
+bytes a cycle of credit that its ports earn. With one port per adapter (``uniform-mix-oneport``) an
+adapter delivers 662 to 669 Gb/s.
+
+With four links failed, the permutation and hot-spot cases deliver within 4 percent of their ``up``
+cases, but one 9,216-byte packet toward A is lost, with one duplicate counted, in
+``uniform-9216-spread`` and ``hotspot-9216-spread``. The uniform ``spread`` cases count 85 and 156
+gap timeouts at A with mixed and 200-byte packets, and ``uniform-mix-spread`` delivers 612 Gb/s into
+A against 658 with every link up. Before the plane-capacity rows described below were added, the
+same case delivered 665 Gb/s with no gap timeout (``uniform-mix-spread`` in the next section).
 
 With four links failed in one plane, each source finds A named on two of its six links in that
 plane (spraying by plane capacity in ``doc/interface.rst``). It then sends A one cell in ten through
 that plane, and A's 20 working links carry equal shares. The nine ``plane`` rows above were measured
 with these rows. With every plane-0 link still naming A, A received 51 to 521 Gb/s in the same
-cases, with up to 3,311 gap timeouts. The permutation and hot-spot cases now deliver within 3
-percent of their ``up`` cases, except B in ``permutation-200-plane`` (516 against 554 Gb/s, one gap
-timeout). Four failures spread over the planes cost nothing beyond the shortfall above.
+cases, with up to 3,311 gap timeouts. The permutation and hot-spot ``plane`` cases now deliver
+within 2 percent of their ``up`` cases.
 
-The uniform ``plane`` cases still deliver 523 to 641 Gb/s into A and count gap timeouts at both
-adapters (20 to 328 at A, 222 to 2,482 at B). In them both RTL adapters receive less than is
+The uniform ``plane`` cases still deliver 523 to 656 Gb/s into A and count gap timeouts at both
+adapters (23 to 346 at A, 207 to 2,288 at B). In them both RTL adapters receive less than is
 offered, so the fabric holds a backlog toward each of them, and its XOFF at 24 waiting cells from
 one link stops the sources' links that carry cells for A. A source's cells for B then move to its
 links that do not name A, which are all in plane 0, so B's plane-0 links take more than their share
@@ -346,49 +471,108 @@ earlier rows delivered 50 Gb/s into A with 3,042 gap timeouts.
 These four were run with ``AFA_PERF_OVERRIDE='{"load": 0.75}' make perf PERF_CASES=...``. A ratio
 above 1 means that the window delivered some of the backlog built during the warm-up.
 
-Control load
-------------
+Control load and credit granularity
+-----------------------------------
 
 The control share is the fraction of link word slots that carry status, credit and reachability
-cells (header and payload words), averaged over A's working links and the window. Design review row
-B4 asks for it at 16 and at 256 adapters with 4 links down.
+cells (header and payload words), averaged over A's working links and the window. Every control
+cell is five words, so A, with 20 working links, receives one control cell a cycle at a share of
+0.25, which is the most ``afa_rxarb`` takes. Design review row B4 asks for the share at 16 and at
+256 adapters with 4 links down, and puts the throughput target at 16 adapters.
+
+At 256 adapters ``control-256-spread`` offers 0.9 of line rate among the first 16 adapters, and 240
+further peers exchange 200-byte packets with A and B at 1/2,400 of line rate each way, so that A
+and B keep status and credit state for every peer. Two causes bear on its low output: the receive
+limit described above, and the grant rule of the credit protocol. Each port's shaper earns one
+32-unit (2,048-byte) credit at a time, and every grant spends one, although a flow that asks for one
+200-byte packet needs only 4 units. Once the idle budget is full, a grant raises G only to R, so a
+200-byte packet can take a whole 2,048-byte credit. The cases below separate the two. Every row
+has links 0, 5, 10 and 15 of A down and a window of at least 20,000 cycles, and was measured with
+``make perf PERF_CASES=...`` on one commit, before the plane-capacity rows were added. A's shaper
+earns 0.125 credits a cycle in every row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 22 28 12 10 10 9 9
 
    * - Case
-     - A sends
-     - A receives
-     - Window (cycles)
-   * - ``uniform-mix-spread``, 16 adapters
-     - 0.110
-     - 0.106
-     - 20,267 from 19,052
-   * - ``control-64-spread``, 64 adapters
-     - 0.216
-     - 0.172
-     - 20,268 from 55,636
-   * - ``control-256-spread``, 256 adapters
-     - 0.210
-     - 0.241
-     - 20,267 from 55,268
+     - Low-rate traffic to and from A and B
+     - Out A (offered / delivered)
+     - Credits a cycle granted by A
+     - Bytes per credit
+     - Control share received by A
+     - XOFF at A
+   * - ``uniform-mix-spread``
+     - 16 adapters, none
+     - 801 / 665
+     - 0.125
+     - 1,572
+     - 0.105
+     - 0.32
+   * - ``credit-16-lowflows``
+     - 16 adapters, 0.1 of line rate as 200-byte packets over 224 flows (classes 4 to 7)
+     - 800 / 471
+     - 0.125
+     - 1,109
+     - 0.105
+     - 0.001
+   * - ``credit-16-wideflows``
+     - as above, as 2,048-byte packets
+     - 798 / 670
+     - 0.122
+     - 1,611
+     - 0.103
+     - 0.32
+   * - ``control-256-quiet``
+     - 256 adapters, the 240 low-rate peers silent (0.9 of line rate offered)
+     - 723 / 674
+     - 0.111
+     - 1,783
+     - 0.076
+     - 0.35
+   * - ``control-256-wide``
+     - 256 adapters, 240 peers, 2,048-byte packets at the same byte rate
+     - 799 / 639
+     - 0.115
+     - 1,642
+     - 0.115
+     - 0.34
+   * - ``control-256-spread``
+     - 256 adapters, 240 peers, 200-byte packets
+     - 802 / 204
+     - 0.125
+     - 479
+     - 0.239
+     - 0.46
 
-In every row links 0, 5, 10 and 15 of A are down and the data traffic is uniform with 200 to 9,216
-bytes at 800 Gb/s between the adapters of the system. At 256 adapters 0.9 of line rate is offered
-among the first 16, and 240 further peers exchange 200-byte packets with A and B at 1/2,400 of line
-rate each way, so that A and B keep status and credit state for every peer. At 64 adapters A's 20
-working links also carry 0.666 of their word slots as data words, so they are busy in 88 percent of
-cycles while A delivers 566 Gb/s.
+Credit granularity is the main cause. With 224 low-rate flows of 200-byte packets, A grants at its
+shaper's full rate at 16 adapters as well as at 256, while its links are almost never in XOFF, and
+it gets 1,109 bytes out of each 2,048-byte credit. A also grants at the full rate in
+``uniform-mix-spread``, but there the receive limit binds instead: its links are in XOFF for a third
+of the cycles, and a shaper 3.7 times faster did not change its output. The same bytes in 2,048-byte
+packets, or no low-rate traffic at all, bring the output back to the receive limit, at 16 adapters
+and at 256. Control load alone costs little: with the low-rate peers silent, 256 adapters deliver
+what 16 do. With 200-byte low-rate packets at 256 adapters, control cells take 0.239 of A's received
+words, about 0.95 control cells a cycle against ``afa_rxarb``'s one, and A's links are in XOFF for
+46 percent of cycles while only 0.26 data cells a cycle are released.
 
-The 256-adapter figure was taken while A and B delivered only 209 and 202 Gb/s, with XOFF on half
-of their link cycles and 0.26 cells a cycle released. Before the receive path was last changed the
-same case delivered 234 and 236 Gb/s with XOFF on 4 percent of link cycles, while the peers' VOQs
-toward A and B waited for credit. Each of the 240 low-rate flows needs 4 credit units for a
-200-byte packet, but every grant spends one of the port's earned credits, and together they took
-nearly all of them. With the low-rate peers silent (``AFA_PERF_OVERRIDE='{"low_rate": 1e-7}'``, a
-4,269-cycle window, same earlier receive path) A delivered 621 Gb/s and control cells took 0.048
-of the sent and 0.055 of the received link words.
+At 64 adapters (``control-64-spread``, same commit, uniform traffic among all 64 at full load)
+control cells take 0.219 of A's sent and 0.185 of its received words, and A and B deliver 546 and
+590 Gb/s of 805 offered.
+
+The larger cases also count what the 16-adapter ones do not. In ``control-64-spread`` B counts 41
+gap timeouts and 63 duplicates, and 9 packets are lost. In ``control-256-spread`` A counts 14 gap
+timeouts and 18 duplicates, and the peers drop packets at their VOQ depth limit because A's credits
+run out. In ``control-256-wide`` A counts 31 duplicates and B 2, with no gap timeout, and 27 packets
+are never delivered. Where links are in XOFF, statuses reach A late, and the resend rule then sends
+credits again in loss-free runs (1,827 resends in the window of ``control-256-quiet``, 5,052 in
+``credit-16-wideflows``, and none in ``credit-16-lowflows``, whose links are free).
+
+With the plane-capacity rows (Results), both larger spread cases lose far more at A: 3,009 gap
+timeouts and 301 Gb/s delivered in ``control-64-spread``, and 3,950 gap timeouts and 75 Gb/s in
+``control-256-spread``, against none and 546 Gb/s, and 14 and 204 Gb/s, before. The same run gave
+394 Gb/s with 1,515 gap timeouts in ``control-256-quiet`` and 305 Gb/s with 2,694 in
+``control-256-wide``, so the separation above holds only for the earlier commit.
 
 Link faults and control-message loss
 ------------------------------------
