@@ -37,7 +37,7 @@ two-instance top-level tests.
 
 | Unit | What works today |
 | --- | --- |
-| `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning |
+| `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
 | `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups |
 | `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock, one cell a cycle from one VOQ behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations |
@@ -45,9 +45,9 @@ two-instance top-level tests.
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts, banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, weighted output arbiter, three early staging slots that copy open packets as their cells are released, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
-| `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, resend rule in half-period ticks |
+| `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
 
 ## Build and test
@@ -68,6 +68,7 @@ make lint test elab
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
+| `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route, in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
 `bash .ci/run` installs the Python packages and runs `make lint test elab`.
@@ -75,10 +76,10 @@ make lint test elab
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
 tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
-Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py` and
-`test_top_features.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). A short
-version of the full-size environment of `make perf` also runs in `make test`
-(`dv/perf/test_perf.py`). `dv/README.rst` describes the environment.
+Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
+`test_top_features.py` and `test_top_spec.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
+versions of `make perf` and `make perf-faults` on the full-size environment also run in
+`make test` (`dv/perf/test_perf.py` and `test_fault_full.py`). `dv/README.rst` describes the environment.
 
 ## Measured results
 
@@ -121,13 +122,6 @@ it runs in every CI pass without failing it.
   packets are still receiving cells takes 46 cycles from its last cell to its first beat, against
   40, because the three early staging slots are taken (`ebuf` unit `latency_with_active_slots`,
   expected failure). Every other measured case takes 10 to 30 cycles.
-- **Credit resends in loss-free operation:** a credit granted to a source that `afa_spray` cannot
-  yet route to (seen during start-up) is dropped while `afa_esched` counts it as sent, so it is
-  resent 1.5 refresh periods later (top `no_resend_within_refresh` at 150 cycles each way,
-  expected failure). `afa_esched` should grant only to sources it can reach, as `afa_req` does for
-  statuses. With 1 us of fabric delay each way the resend rule itself resends about once per
-  credit, because a status round trip then exceeds the 1.5 refresh periods after which a credit
-  counts as lost (top `no_resend_at_one_microsecond`, expected failure, review row O5).
 - **One stream of small packets at the top:** a stream of 200-byte packets offered at 0.9 of the
   reduced build's link rate leaves at 0.507 packets a cycle against the 0.509 required (top
   `egress_small_packet_rate`, expected failure). The egress buffer itself sends 1.000 packets a
@@ -143,9 +137,6 @@ it runs in every CI pass without failing it.
 - **Multicast:** a link held in XOFF holds back the rest of its class once 32 cells wait for it.
   The multicast rate is measured in the `isched` unit only, not at the top. A flow whose link is
   lost starts on its new link only after `SKEW_HOLD` (850 cycles by default).
-- **Aged-out destinations:** packets that arrive for a destination after its VOQs aged out are
-  admitted and then flushed, not dropped at admission (top `flush_with_arrivals` checks only that
-  Q equals E and that every buffer returns).
 - **Reduced-build defaults:** the default `IDLE_BUDGET` (4,608 units) exceeds the reduced build's
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
@@ -165,14 +156,6 @@ it runs in every CI pass without failing it.
   core reset, reported by an interrupt event.
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped, and the 3-bit purge tag can repeat after eight peer resets within one purge walk.
-- **Specification gaps:** `doc/interface.rst` does not yet say what an age-out flush does to C,
-  what happens to packets in flight when `CONTROL.enable` is cleared, what the class count changes
-  and what happens to a packet whose class is at or above it, which plane counts are allowed, and
-  whether `ACTIVE_LINKS` acts on the receive side. The top-level mode tests drain traffic before
-  they clear `CONTROL.enable`, offer only classes below the class count and use plane counts 1, 2
-  and 4.
-- **Oversized file:** `rtl/afa_isched_slots.sv` holds about 850 lines of logic, past the 600 at
-  which a module is split.
 - **CI time:** `bash .ci/run` took about 17 minutes on 8 cores, against an aim of ten.
 
 ## Layout
