@@ -95,7 +95,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Stream resume after a link failure | gap timeout plus 1 us | at most 718 cycles against 1,025, counted from the later of the failure and the stream's next cell sent (gap timeout shortened to 600 cycles) | `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 2,048 bytes for a lost or corrupted status, 0 for a lost or corrupted credit, against 8,269 bytes | `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | 0.11 at 16 adapters, 0.22 at 64, 0.24 at 256 | `make perf` (`control-*`) |
-| Credit protocol model checking | no violation | 15 runs pass in 5 min 43 s, 11 counter-variants fail as they must | `make model` |
+| Credit protocol model checking | no violation | the 4 models pass and the 12 counter-variants fail as they must, about 9 minutes in all | `make model` |
 
 ## Known issues
 
