@@ -173,7 +173,7 @@ Window 3, afa_req
      - counter
    * - ``0x001``
      - ``PRIORITY_SENT``
-     - status cells sent from the idle-to-backlogged queue
+     - status cells sent from the priority queue for a VOQ that went from idle to backlogged
    * - ``0x002``
      - ``FORFEIT_REQUESTS``
      - forfeits of idle credit asked of ``afa_isched``
@@ -181,6 +181,13 @@ Window 3, afa_req
      - ``FORFEITS_DEFERRED``
      - dormant VOQs left for the next visit because another VOQ of the group forfeited or the
        group could not be sent
+   * - ``0x004``
+     - ``EARLY_SENT``
+     - status cells sent early because their group grew by ``STATUS_STEP`` units
+   * - ``0x005``
+     - ``STATUS_STEP``
+     - [6:0] growth in 64-byte units that sends a group early, default 16, 0 turns early statuses
+       off
    * - ``0x1000 + group``
      - ``GROUP``
      - [0] valid, [8:1] destination adapter, [19:9] first remote flow; 256 groups (voqs/8), flops cleared by reset

@@ -12,7 +12,7 @@ module afa_req
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the end of packet marks an open packet, start and length do not matter for status
+    // Only the end of packet and the cell units are used, start and length do not matter here
     afa_qevt_if.sink qevt,
     /* verilator lint_on UNUSEDSIGNAL */
     afa_cevt_if.sink cevt,
@@ -32,11 +32,15 @@ module afa_req
   localparam int unsigned PRIORITY_DEPTH = 4;
   localparam int unsigned PRIORITY_IW = $clog2(PRIORITY_DEPTH);
   localparam int unsigned PACE_W = 17;
+  localparam int unsigned STEP_W = 7;
+  localparam logic [STEP_W-1:0] STATUS_STEP_RESET = STEP_W'(16);
 
   localparam logic [REG_ADDR_W-1:0] ADDR_STATUS_SENT = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] ADDR_PRIORITY_SENT = 16'h0001;
   localparam logic [REG_ADDR_W-1:0] ADDR_FORFEIT_REQUESTS = 16'h0002;
   localparam logic [REG_ADDR_W-1:0] ADDR_FORFEITS_DEFERRED = 16'h0003;
+  localparam logic [REG_ADDR_W-1:0] ADDR_EARLY_SENT = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] ADDR_STATUS_STEP = 16'h0005;
   localparam logic [3:0] TABLE_GROUP = 4'h1;
 
   localparam int unsigned EVENT_PRIORITY_FULL = 0;
@@ -52,6 +56,7 @@ module afa_req
   logic [VOQ_IW-1:0] enqueue_voq;
   logic [COUNT_W-1:0] enqueue_count;
   logic enqueue_eop;
+  logic [2:0] enqueue_units;
   logic credit_valid;
   logic credit_flushed;
   logic [VOQ_IW-1:0] credit_voq;
@@ -66,8 +71,9 @@ module afa_req
   logic [GROUPS-1:0] outstanding_group;
   logic [GROUPS-1:0] priority_used;
 
-  // Priority queue
+  // Priority queue, shared by idle starts and early statuses
   logic [PRIORITY_DEPTH-1:0][GROUP_IW-1:0] priority_group;
+  logic [PRIORITY_DEPTH-1:0] priority_early;
   logic [PRIORITY_IW-1:0] priority_read;
   logic [PRIORITY_IW-1:0] priority_write;
   logic [PRIORITY_IW:0] priority_count;
@@ -75,6 +81,17 @@ module afa_req
   logic priority_pop;
   logic priority_dropped;
   logic idle_to_backlogged;
+
+  // Backlog growth since each group's last status
+  logic [STEP_W-1:0] status_step;
+  logic [GROUPS-1:0][STEP_W-1:0] growth;
+  logic [GROUPS-1:0] early_queued;
+  logic [STEP_W:0] growth_sum;
+  logic [STEP_W-1:0] growth_next;
+  logic enqueue_built;
+  logic early_request;
+  logic early_push;
+  logic early_stale;
 
   // Paced scanner
   logic [PACE_W-1:0] pace;
@@ -98,6 +115,7 @@ module afa_req
   logic status_sent;
   logic [REG_DATA_W-1:0] status_sent_count;
   logic [REG_DATA_W-1:0] priority_sent_count;
+  logic [REG_DATA_W-1:0] early_sent_count;
 
   // Dormancy counts and forfeit requests
   logic [SZ.voqs-1:0] touched;
@@ -149,6 +167,7 @@ module afa_req
     enqueue_voq <= VOQ_IW'(qevt.voq);
     enqueue_count <= qevt.enqueued;
     enqueue_eop <= qevt.eop;
+    enqueue_units <= qevt.cell_units;
     credit_voq <= VOQ_IW'(cevt.voq);
     credit_flushed <= cevt.flushed;
     credit_count <= cevt.credit;
@@ -190,13 +209,16 @@ module afa_req
   end
 
   // The scanner goes first, so every group is visited on time
-  assign scan_visit   = build_room && visits_owed != '0;
+  assign scan_visit = build_room && visits_owed != '0;
   assign priority_pop = build_room && !scan_visit && priority_count != '0;
+
+  // An early entry whose group was sent meanwhile is stale and skipped
+  assign early_stale = priority_early[priority_read] && !early_queued[priority_group[priority_read]];
 
   always_comb begin
     build_from_priority = priority_pop;
     build_group = priority_pop ? priority_group[priority_read] : scan_group;
-    if (priority_pop) build_valid = sendable(build_group);
+    if (priority_pop) build_valid = sendable(build_group) && !early_stale;
     else
       build_valid = scan_visit && sendable(
         scan_group
@@ -211,8 +233,22 @@ module afa_req
   // An enqueue into a VOQ with no credit outstanding queues its group once per period
   assign idle_to_backlogged = enqueue_valid && !outstanding[enqueue_voq]
       && group_valid[enqueue_group] && !priority_used[enqueue_group];
-  assign priority_push = idle_to_backlogged && priority_count != (PRIORITY_IW + 1)'(PRIORITY_DEPTH);
-  assign priority_dropped = idle_to_backlogged && !priority_push;
+  assign priority_dropped = idle_to_backlogged
+      && priority_count == (PRIORITY_IW + 1)'(PRIORITY_DEPTH);
+
+  // A group that grew by STATUS_STEP units since its last status is queued for an early one at
+  // the end of a packet. Checking only at packet ends keeps a jumbo packet to one early status.
+  assign growth_sum = {1'b0, growth[enqueue_group]} + (STEP_W + 1)'(enqueue_units);
+  assign growth_next = growth_sum[STEP_W] ? '1 : growth_sum[STEP_W-1:0];
+  assign enqueue_built = build_valid && build_group == enqueue_group;
+  assign early_request = enqueue_valid && enqueue_eop && status_step != '0
+      && growth_next >= status_step && group_valid[enqueue_group] && !early_queued[enqueue_group]
+      && !enqueue_built && !idle_to_backlogged;
+
+  // Keep the last place for idle starts. An early status left out is asked again at the group's
+  // next packet end, because its growth stays at or above the step.
+  assign early_push = early_request && priority_count < (PRIORITY_IW + 1)'(PRIORITY_DEPTH - 1);
+  assign priority_push = (idle_to_backlogged && !priority_dropped) || early_push;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,7 +263,28 @@ module afa_req
     end
   end
 
-  always_ff @(posedge clk) if (priority_push) priority_group[priority_write] <= enqueue_group;
+  always_ff @(posedge clk) begin
+    if (priority_push) begin
+      priority_group[priority_write] <= enqueue_group;
+      priority_early[priority_write] <= early_push;
+    end
+  end
+
+  // Count growth per group. A build clears it, because the status includes an enqueue made in
+  // the cycle the build reads its counts.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      growth <= '0;
+      early_queued <= '0;
+    end else begin
+      if (enqueue_valid) growth[enqueue_group] <= growth_next;
+      if (build_valid) growth[build_group] <= '0;
+
+      if (scan_visit) early_queued[scan_group] <= 1'b0;
+      if (build_valid) early_queued[build_group] <= 1'b0;
+      if (priority_push) early_queued[enqueue_group] <= 1'b1;
+    end
+  end
 
   // Update the flags, a set in the same cycle wins over a clear
   always_ff @(posedge clk) begin
@@ -428,6 +485,7 @@ module afa_req
     if (!rst_n) begin
       status_sent_count <= '0;
       priority_sent_count <= '0;
+      early_sent_count <= '0;
       forfeit_requests_count <= '0;
       forfeits_deferred_count <= '0;
       events <= '0;
@@ -436,7 +494,10 @@ module afa_req
       if (forfeit_request) forfeit_requests_count <= forfeit_requests_count + 1'b1;
       if (decide_valid)
         forfeits_deferred_count <= forfeits_deferred_count + REG_DATA_W'($countones(deferred));
-      if (build_valid && build_from_priority) priority_sent_count <= priority_sent_count + 1'b1;
+      if (build_valid && build_from_priority) begin
+        if (priority_early[priority_read]) early_sent_count <= early_sent_count + 1'b1;
+        else priority_sent_count <= priority_sent_count + 1'b1;
+      end
       events <= '0;
       events[EVENT_PRIORITY_FULL] <= priority_dropped;
     end
@@ -456,6 +517,7 @@ module afa_req
       group_valid <= '0;
       group_dest <= '0;
       group_first_flow <= '0;
+      status_step <= STATUS_STEP_RESET;
     end else begin
       regs.ack <= regs.req && !regs.ack;
       if (regs.req && !regs.ack) begin
@@ -465,6 +527,8 @@ module afa_req
             group_valid[access_group] <= regs.wdata[0];
             group_dest[access_group] <= regs.wdata[8:1];
             group_first_flow[access_group] <= regs.wdata[19:9];
+          end else if (regs.addr == ADDR_STATUS_STEP) begin
+            status_step <= regs.wdata[STEP_W-1:0];
           end
         end else if (group_access) begin
           regs.rdata <= REG_DATA_W'({
@@ -478,6 +542,10 @@ module afa_req
           regs.rdata <= forfeit_requests_count;
         end else if (regs.addr == ADDR_FORFEITS_DEFERRED) begin
           regs.rdata <= forfeits_deferred_count;
+        end else if (regs.addr == ADDR_EARLY_SENT) begin
+          regs.rdata <= early_sent_count;
+        end else if (regs.addr == ADDR_STATUS_STEP) begin
+          regs.rdata <= REG_DATA_W'(status_step);
         end
       end
     end

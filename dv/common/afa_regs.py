@@ -92,6 +92,8 @@ REQ_STATUS_SENT = address(WIN_REQ, 0x000)
 REQ_PRIORITY_SENT = address(WIN_REQ, 0x001)
 REQ_FORFEIT_REQUESTS = address(WIN_REQ, 0x002)
 REQ_FORFEITS_DEFERRED = address(WIN_REQ, 0x003)
+REQ_EARLY_SENT = address(WIN_REQ, 0x004)
+REQ_STATUS_STEP = address(WIN_REQ, 0x005)
 
 
 def group_address(group):
@@ -200,6 +202,7 @@ COUNTERS = {
     "ibuf_ecc_uncorrectable": IBUF_ECC_UNCORRECTABLE,
     "pointer_repaired": IBUF_POINTER_REPAIRED,
     "status_sent": REQ_STATUS_SENT,
+    "early_sent": REQ_EARLY_SENT,
     "cells_sent": ISCHED_CELLS_SENT,
     "credits_accepted": ISCHED_CREDITS_ACCEPTED,
     "credits_ignored": ISCHED_CREDITS_IGNORED,

@@ -5,7 +5,8 @@ module afa_req_check
 #(
     parameter afa_size_t SZ = SIZE_FULL,
     localparam int unsigned GROUPS = SZ.voqs / 8,
-    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
+    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned STEP_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,9 @@ module afa_req_check
     input logic [2:0] fifo_count,
     input logic build_valid,
     input logic build_room,
+    input logic [GROUP_IW-1:0] build_group,
+    input logic early_push,
+    input logic [GROUPS-1:0][STEP_W-1:0] growth,
     input logic [7:0] idle_forfeit,
     input logic forfeit_request,
     input logic visit_valid,
@@ -62,6 +66,15 @@ module afa_req_check
   assert property (@(posedge clk) disable iff (!rst_n) build_valid |-> build_room)
   else $error("status build started without room for the cell");
 
+  // Leave the last queue place to idle starts, and restart growth at every build
+  assert property (@(posedge clk) disable iff (!rst_n) early_push |-> priority_count < 3'd3)
+  else $error("early status took the last place of the priority queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) build_valid |=> growth[$past(
+      build_group
+  )] == '0)
+  else $error("growth of a group not cleared by its status build");
+
   // Forfeit only when enabled, and keep each count within IDLE_FORFEIT
   assert property (@(posedge clk) disable iff (!rst_n) forfeit_request |-> $past(
       idle_forfeit
@@ -93,6 +106,9 @@ bind afa_req afa_req_check #(
     .fifo_count     (u_build.fifo_count),
     .build_valid    (build_valid),
     .build_room     (build_room),
+    .build_group    (build_group),
+    .early_push     (early_push),
+    .growth         (growth),
     .idle_forfeit   (cfg.idle_forfeit),
     .forfeit_request(forfeit_request),
     .visit_valid    (decide_valid),

@@ -8,11 +8,7 @@ interface afa_qevt_if;
   logic [      VOQ_W-1:0] voq;
   logic                   sop;
   logic                   eop;
-  // No unit reads the cell units, afa_isched derives them from packet lengths; the unit
-  // testbenches check them
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [            2:0] cell_units;  // ceil(cell bytes / 64)
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [PKT_UNITS_W-1:0] pkt_units;  // eop only
   logic [    COUNT_W-1:0] enqueued;  // new cumulative E, unicast only
   // Unicast eop only, the packet is within the lookahead of its head and is never announced

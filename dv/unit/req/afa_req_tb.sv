@@ -18,6 +18,7 @@ module afa_req_tb
     input logic [  VOQ_W-1:0] qevt_voq,
     input logic [COUNT_W-1:0] qevt_enqueued,
     input logic               qevt_eop,
+    input logic [        2:0] qevt_cell_units,
 
     input logic               cevt_valid,
     input logic [  VOQ_W-1:0] cevt_voq,
@@ -71,7 +72,7 @@ module afa_req_tb
   assign qevt.voq = qevt_voq;
   assign qevt.sop = 1'b1;
   assign qevt.eop = qevt_eop;
-  assign qevt.cell_units = 3'd4;
+  assign qevt.cell_units = qevt_cell_units;
   assign qevt.pkt_units = '0;
   assign qevt.enqueued = qevt_enqueued;
 

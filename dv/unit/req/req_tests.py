@@ -1,5 +1,6 @@
 """Unit tests of the status request unit."""
 
+import collections
 import random
 import zlib
 
@@ -16,6 +17,10 @@ STATUS_SENT = 0x000
 PRIORITY_SENT = 0x001
 FORFEIT_REQUESTS = 0x002
 FORFEITS_DEFERRED = 0x003
+EARLY_SENT = 0x004
+STATUS_STEP = 0x005
+STATUS_STEP_DEFAULT = 16
+PRIORITY_FULL_EVENT = 1 << 0
 WATCHDOG_CYCLES = 40_000
 LATENCY = 16
 MASK24 = (1 << 24) - 1
@@ -54,6 +59,8 @@ class ReqEnv:
         self.reg_request = None
         self.reg_result = None
         self.in_reset = False
+        self.event_seen = 0
+        self.latency = LATENCY
 
     async def program_groups(self):
         for g in range(GROUPS):
@@ -91,6 +98,7 @@ class ReqEnv:
                      "cevt_forfeited"):
             getattr(dut, name).value = 0
         dut.qevt_eop.value = 1
+        dut.qevt_cell_units.value = 4
         dut.reachable.value = self.reachable
         dut.status_ready.value = 1
         dut.rst_n.value = 0
@@ -172,6 +180,7 @@ class ReqEnv:
                 dut.reg_write.value = int(write)
                 dut.reg_addr.value = addr
                 dut.reg_wdata.value = data
+            self.event_seen |= int(dut.events.value)
             dut.running.value = self.running
             dut.reachable.value = self.reachable
             if int(dut.forfeit_valid.value):
@@ -195,6 +204,7 @@ class ReqEnv:
                 dut.qevt_voq.value = voq
                 dut.qevt_enqueued.value = value
                 dut.qevt_eop.value = int(eop)
+                dut.qevt_cell_units.value = units
                 self.open_voq = None if eop else voq
             dut.cevt_valid.value = 0
             if self.pending_answer and self.pending_answer[0][0] <= self.cycle:
@@ -266,9 +276,9 @@ class ReqEnv:
             voq = 8 * group + i
             e = field(payload, 32 + 48 * i, 24)
             c = field(payload, 32 + 48 * i + 24, 24)
-            if not self.held_within(self.reported[voq], e, cycle - LATENCY, cycle):
+            if not self.held_within(self.reported[voq], e, cycle - self.latency, cycle):
                 self.error(f"status E of VOQ {voq} is {e}, never held recently")
-            if not self.held_within(self.credit[voq], c, cycle - LATENCY, cycle):
+            if not self.held_within(self.credit[voq], c, cycle - self.latency, cycle):
                 self.error(f"status C of VOQ {voq} is {c}, never held recently")
 
     def cells_of(self, group):
@@ -567,4 +577,224 @@ async def forfeit_random(dut):
         assert entry(payload, voq % 8) == (reported, credit), f"VOQ {voq} last status"
     assert env.requests, "no forfeit at all"
     assert await env.reg_access(FORFEIT_REQUESTS) == len(env.requests)
+    env.check()
+
+
+# Status pacing
+
+def growth_between(older, newer):
+    """Units enqueued into a group between two of its status payloads."""
+    return sum((entry(newer, i)[0] - entry(older, i)[0]) & MASK24 for i in range(8))
+
+
+class PacingWatch:
+    """Deadlines for early statuses, from the enqueues driven and the status cells seen.
+
+    A group whose units not yet shown in a status reach the step plus what can be in the build
+    pipeline must show them in a status within a bound."""
+
+    def __init__(self, env, step, slack, latency):
+        self.env = env
+        self.step = step
+        self.slack = slack
+        self.latency = latency
+        self.seen = {}
+        self.deadlines = {}
+        self.consumed = 0
+        self.worst = 0
+        self.peak = 0
+
+    def unreported(self, group):
+        payload = self.seen.get(group)
+        total = 0
+        for i in range(8):
+            voq = 8 * group + i
+            shown = entry(payload, i)[0] if payload is not None else 0
+            total += (self.env.enqueued[voq][-1][1] - shown) & MASK24
+        return total
+
+    def covered(self, group, target):
+        payload = self.seen[group]
+        return all(not 0 < (target[i] - entry(payload, i)[0]) & MASK24 < (1 << 23)
+                   for i in range(8))
+
+    def update(self):
+        env = self.env
+        for cycle, group, payload in env.cells[self.consumed:]:
+            self.seen[group] = payload
+            if group in self.deadlines and self.covered(group, self.deadlines[group][1]):
+                self.worst = max(self.worst, cycle - self.deadlines[group][0])
+                del self.deadlines[group]
+        self.consumed = len(env.cells)
+        for group, (start, _) in list(self.deadlines.items()):
+            if env.cycle - start > self.latency:
+                env.error(f"group {group} grew past the step at cycle {start} and was not sent "
+                          f"within {self.latency} cycles")
+                del self.deadlines[group]
+        for group in range(GROUPS):
+            growth = self.unreported(group)
+            self.peak = max(self.peak, growth)
+            if group not in self.deadlines and growth >= self.step + self.slack:
+                target = [env.enqueued[8 * group + i][-1][1] for i in range(8)]
+                self.deadlines[group] = (env.cycle, target)
+
+
+@cocotb.test()
+async def early_status_step(dut):
+    """A growing group is sent each time it grows by STATUS_STEP units, with no scanner help."""
+    refresh, step = 20000, 24
+    env = ReqEnv(dut, "early-step", refresh)
+    await env.start()
+    assert await env.reg_access(STATUS_STEP) == STATUS_STEP_DEFAULT, "STATUS_STEP reset value"
+    await env.reg_access(STATUS_STEP, True, step)
+    assert await env.reg_access(STATUS_STEP) == step
+    group = 2
+    rng = env.rng
+
+    # The scanner's first visit to group 2 is three quarters of a refresh period away
+    units = 0
+    for cycle in range(1200):
+        if cycle % 2 == 0:
+            amount = rng.randint(1, 4)
+            units += amount
+            env.enqueue(rng.choice((17, 20, 23)), amount)
+        if cycle % 400 == 0:
+            env.log.info(f"cycle {cycle}: {len(env.cells_of(group))} statuses of group {group}")
+        await env.wait_cycles(1)
+    await env.wait_cycles(20)
+
+    # The first status is the idle start, every later one carries one step of growth
+    sent = statuses_of(env, group)
+    grown = [growth_between(a, b) for (_, a), (_, b) in zip(sent, sent[1:])]
+    env.log.info(f"{units} units enqueued, {len(sent)} statuses, growth per status {grown}")
+    assert sent and all(g >= step for g in grown), f"a status before the step: {grown}"
+    assert all(g < step + 4 + 8 for g in grown), f"a status late by more than two enqueues: {grown}"
+    assert len(grown) >= units // (step + 12), f"{len(grown)} early statuses for {units} units"
+    assert await env.reg_access(EARLY_SENT) == len(grown)
+    assert await env.reg_access(PRIORITY_SENT) == 1
+    assert len(env.cells) == len(sent), "a status of another group"
+
+    # A long packet is sent once, at its end, with what the last early status left over
+    before = len(sent)
+    left = sum((env.enqueued[voq][-1][1] - entry(sent[-1][1], voq % 8)[0]) & MASK24
+               for voq in range(8 * group, 8 * group + 8))
+    assert left < step, f"{left} units left unsent"
+    for cell in range(12):
+        env.enqueue(17, 4, eop=False)
+        await env.wait_cycles(1)
+    await env.wait_cycles(20)
+    assert len(statuses_of(env, group)) == before, "early status in the middle of a packet"
+    env.enqueue(17, 2, eop=True)
+    await env.wait_cycles(20)
+    sent = statuses_of(env, group)
+    assert len(sent) == before + 1, f"{len(sent) - before} statuses for a 50-unit packet"
+    assert growth_between(sent[-2][1], sent[-1][1]) == left + 50
+    grown.append(left + 50)
+
+    # Step 0 leaves the group to the scanner
+    await env.reg_access(STATUS_STEP, True, 0)
+    before = len(env.cells)
+    for cycle in range(600):
+        if cycle % 2 == 0:
+            env.enqueue(rng.choice((17, 20, 23)), 4)
+        await env.wait_cycles(1)
+    assert len(env.cells) == before, f"{len(env.cells) - before} statuses with STATUS_STEP 0"
+    assert await env.reg_access(EARLY_SENT) == len(grown)
+
+    # A core reset restores the default step
+    await env.core_reset()
+    assert await env.reg_access(STATUS_STEP) == STATUS_STEP_DEFAULT, "STATUS_STEP after reset"
+    assert await env.reg_access(EARLY_SENT) == 0
+    env.check()
+
+
+@cocotb.test()
+async def early_status_random(dut):
+    """Random growth over many groups: every step is sent in time, and never more than one
+    early status per step of growth."""
+    refresh = 425
+    env = ReqEnv(dut, "early-random", refresh)
+    await env.start()
+    rng = env.rng
+    hot = [1, 4, 5, 11, 14]
+    units = collections.Counter()
+
+    # With the output always ready a step is shown within a few cycles of the crossing
+    watch = PacingWatch(env, STATUS_STEP_DEFAULT, slack=24, latency=40)
+    for cycle in range(3000):
+        if rng.random() < 0.8:
+            group = rng.choice(hot) if rng.random() < 0.9 else rng.randrange(GROUPS)
+            amount = rng.randint(1, 4)
+            units[group] += amount
+            env.enqueue(8 * group + rng.randrange(8), amount)
+        if rng.random() < 0.05:
+            voq = rng.randrange(VOQS)
+            env.give_credit(voq, (env.credit[voq][-1][1] + rng.randint(1, 40)) & MASK24)
+        watch.update()
+        if cycle % 1000 == 0:
+            env.log.info(f"cycle {cycle}: {len(env.cells)} statuses")
+        await env.wait_cycles(1)
+    env.log.info(f"largest growth not yet shown in a status {watch.peak} units, longest wait "
+                 f"past the step and slack {watch.worst} cycles")
+    assert not env.event_seen & PRIORITY_FULL_EVENT, "an idle start found the queue full"
+
+    # Under backpressure early statuses wait, but their number stays within the growth
+    env.ready_probability = 0.4
+    env.latency = 4 * 16
+    for cycle in range(3000):
+        if rng.random() < 0.8:
+            group = rng.choice(hot)
+            amount = rng.randint(1, 4)
+            units[group] += amount
+            env.enqueue(8 * group + rng.randrange(8), amount)
+        await env.wait_cycles(1)
+    env.ready_probability = 1.0
+    await env.wait_cycles(refresh + 40)
+    early = await env.reg_access(EARLY_SENT)
+    limit = sum(u // STATUS_STEP_DEFAULT for u in units.values())
+    env.log.info(f"{early} early statuses for {sum(units.values())} units, at most {limit}")
+    assert 0 < early <= limit, f"{early} early statuses against at most {limit}"
+    assert await env.reg_access(STATUS_SENT) == len(env.cells)
+    for group in hot:
+        _, payload = statuses_of(env, group)[-1]
+        for i in range(8):
+            assert entry(payload, i)[0] == env.reported[8 * group + i][-1][1], \
+                f"group {group} last status is not the latest count"
+    env.check()
+
+
+@cocotb.test()
+async def early_status_leaves_room(dut):
+    """Early statuses never take the last place of the queue, so an idle start still goes out."""
+    refresh = 4000
+    env = ReqEnv(dut, "early-room", refresh)
+    await env.start()
+    await env.reg_access(STATUS_STEP, True, 1)
+
+    # Every enqueue asks for an early status while the output takes one cell in ten
+    backlogged = list(range(8, 64, 8))
+    for voq in backlogged:
+        env.enqueue(voq)
+        await env.wait_cycles(20)
+    idle_starts = await env.reg_access(PRIORITY_SENT)
+    assert idle_starts == len(backlogged), f"{idle_starts} idle starts"
+    env.event_seen = 0
+    env.ready_probability = 0.1
+    env.latency = 4 * 10 * 4
+    for cycle in range(400):
+        env.enqueue(env.rng.choice(backlogged))
+        await env.wait_cycles(1)
+    early = await env.reg_access(EARLY_SENT)
+
+    # VOQ 100 goes from idle to backlogged behind the flood
+    env.enqueue(100)
+    await env.wait_cycles(200)
+    env.log.info(f"{early} early statuses, idle starts before {idle_starts}, after "
+                 f"{await env.reg_access(PRIORITY_SENT)}")
+    assert early > 10, f"only {early} early statuses, the queue was never full"
+    assert await env.reg_access(PRIORITY_SENT) == idle_starts + 1, "idle start not sent"
+    assert not env.event_seen & PRIORITY_FULL_EVENT, "the idle start found the queue full"
+    assert statuses_of(env, 100 // 8), "no status of the idle start's group"
+    env.ready_probability = 1.0
+    await env.wait_cycles(40)
     env.check()
