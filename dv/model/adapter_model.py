@@ -163,6 +163,7 @@ class AdapterModel:
         self.beacon_links = set()
         self.group_changed = set()
         self.group_priority_sent = {}
+        self.group_growth = collections.Counter()
         self.next_refresh = now + config.timers["refresh"]
         self.contexts = collections.defaultdict(Context)
         self.mc_partial = {}
@@ -251,10 +252,15 @@ class AdapterModel:
         queue.enqueued = (queue.enqueued + units) & COUNT_MASK
         group = voq // VOQS_PER_GROUP
         self.group_changed.add(group)
+        self.group_growth[group] += units
+        step = self.config.status_step
         if idle_start and self.group_priority_sent.get(group, -1) < self.next_refresh:
             self.group_priority_sent[group] = self.next_refresh
             self.send_status(group, now)
             self.counters["priority_sent"] += 1
+        elif step and self.group_growth[group] >= step:
+            self.send_status(group, now)
+            self.counters["early_sent"] += 1
 
     # Credit-gated start of VOQ head packets
     def start_packets(self, now):
@@ -288,6 +294,7 @@ class AdapterModel:
         if entry is None:
             return
         dest, first_flow = entry
+        self.group_growth[group] = 0
         first_voq = group * VOQS_PER_GROUP
         pairs = []
         for voq in range(first_voq, first_voq + VOQS_PER_GROUP):
