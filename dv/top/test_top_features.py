@@ -29,15 +29,7 @@ GROUPS = {
 }
 
 # Groups that fail on the RTL of this branch, with the reason
-PENDING = {
-    "mc_beside": "unicast from A to B over 16 VOQs at 0.95 of the shaped line rate leaves at "
-                 "0.976 of the offered rate over this window, with or without the multicast "
-                 "flow, because each busy group is reported once a refresh period and the "
-                 "dormant groups' repeated statuses take status slots",
-    "egress_rate": "one stream of 200-byte packets leaves B at 0.507 packets a cycle against "
-                   "0.509 needed: the source only gets credit for the backlog its last status "
-                   "reported, one status per 425-cycle refresh, and stalls for up to 300 cycles",
-}
+PENDING = {}
 
 
 def entry(group):
