@@ -188,6 +188,9 @@ Window 3, afa_req
      - ``STATUS_STEP``
      - [6:0] growth in 64-byte units that sends a group early, default 16, 0 turns early statuses
        off
+   * - ``0x006``
+     - ``STATUS_GAP``
+     - [7:0] cycles per early status of one group, default 32, 0 for no limit
    * - ``0x1000 + group``
      - ``GROUP``
      - [0] valid, [8:1] destination adapter, [19:9] first remote flow; 256 groups (voqs/8), flops cleared by reset

@@ -34,6 +34,8 @@ module afa_req
   localparam int unsigned PACE_W = 17;
   localparam int unsigned STEP_W = 7;
   localparam logic [STEP_W-1:0] STATUS_STEP_RESET = STEP_W'(16);
+  localparam int unsigned GAP_W = 8;
+  localparam logic [GAP_W-1:0] STATUS_GAP_RESET = GAP_W'(32);
 
   localparam logic [REG_ADDR_W-1:0] ADDR_STATUS_SENT = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] ADDR_PRIORITY_SENT = 16'h0001;
@@ -41,6 +43,7 @@ module afa_req
   localparam logic [REG_ADDR_W-1:0] ADDR_FORFEITS_DEFERRED = 16'h0003;
   localparam logic [REG_ADDR_W-1:0] ADDR_EARLY_SENT = 16'h0004;
   localparam logic [REG_ADDR_W-1:0] ADDR_STATUS_STEP = 16'h0005;
+  localparam logic [REG_ADDR_W-1:0] ADDR_STATUS_GAP = 16'h0006;
   localparam logic [3:0] TABLE_GROUP = 4'h1;
 
   localparam int unsigned EVENT_PRIORITY_FULL = 0;
@@ -92,6 +95,10 @@ module afa_req
   logic early_request;
   logic early_push;
   logic early_stale;
+  logic [GAP_W-1:0] status_gap;
+  logic [GAP_W-1:0] gap_count;
+  logic gap_tick;
+  logic [GROUPS-1:0] recently_sent;
 
   // Paced scanner
   logic [PACE_W-1:0] pace;
@@ -243,7 +250,24 @@ module afa_req
   assign enqueue_built = build_valid && build_group == enqueue_group;
   assign early_request = enqueue_valid && enqueue_eop && status_step != '0
       && growth_next >= status_step && group_valid[enqueue_group] && !early_queued[enqueue_group]
-      && !enqueue_built && !idle_to_backlogged;
+      && !recently_sent[enqueue_group] && !enqueue_built && !idle_to_backlogged;
+
+  // Allow a group one early status per STATUS_GAP cycles. A build marks the group and a
+  // tick every STATUS_GAP cycles clears every mark, so a group that fills at line rate with small
+  // packets does not spend its links on statuses. STATUS_GAP 0 ticks every cycle.
+  assign gap_tick = gap_count == '0 || status_gap == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_count <= '0;
+      recently_sent <= '0;
+    end else begin
+      if (status_gap == '0) gap_count <= '0;
+      else gap_count <= gap_tick ? status_gap - 1'b1 : gap_count - 1'b1;
+      if (gap_tick) recently_sent <= '0;
+      if (build_valid) recently_sent[build_group] <= 1'b1;
+    end
+  end
 
   // Keep the last place for idle starts. An early status left out is asked again at the group's
   // next packet end, because its growth stays at or above the step.
@@ -518,6 +542,7 @@ module afa_req
       group_dest <= '0;
       group_first_flow <= '0;
       status_step <= STATUS_STEP_RESET;
+      status_gap <= STATUS_GAP_RESET;
     end else begin
       regs.ack <= regs.req && !regs.ack;
       if (regs.req && !regs.ack) begin
@@ -529,6 +554,8 @@ module afa_req
             group_first_flow[access_group] <= regs.wdata[19:9];
           end else if (regs.addr == ADDR_STATUS_STEP) begin
             status_step <= regs.wdata[STEP_W-1:0];
+          end else if (regs.addr == ADDR_STATUS_GAP) begin
+            status_gap <= regs.wdata[GAP_W-1:0];
           end
         end else if (group_access) begin
           regs.rdata <= REG_DATA_W'({
@@ -546,6 +573,8 @@ module afa_req
           regs.rdata <= early_sent_count;
         end else if (regs.addr == ADDR_STATUS_STEP) begin
           regs.rdata <= REG_DATA_W'(status_step);
+        end else if (regs.addr == ADDR_STATUS_GAP) begin
+          regs.rdata <= REG_DATA_W'(status_gap);
         end
       end
     end

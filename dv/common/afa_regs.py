@@ -94,6 +94,7 @@ REQ_FORFEIT_REQUESTS = address(WIN_REQ, 0x002)
 REQ_FORFEITS_DEFERRED = address(WIN_REQ, 0x003)
 REQ_EARLY_SENT = address(WIN_REQ, 0x004)
 REQ_STATUS_STEP = address(WIN_REQ, 0x005)
+REQ_STATUS_GAP = address(WIN_REQ, 0x006)
 
 
 def group_address(group):

@@ -20,6 +20,8 @@ FORFEITS_DEFERRED = 0x003
 EARLY_SENT = 0x004
 STATUS_STEP = 0x005
 STATUS_STEP_DEFAULT = 16
+STATUS_GAP = 0x006
+STATUS_GAP_DEFAULT = 32
 PRIORITY_FULL_EVENT = 1 << 0
 WATCHDOG_CYCLES = 40_000
 LATENCY = 16
@@ -646,8 +648,10 @@ async def early_status_step(dut):
     env = ReqEnv(dut, "early-step", refresh)
     await env.start()
     assert await env.reg_access(STATUS_STEP) == STATUS_STEP_DEFAULT, "STATUS_STEP reset value"
+    assert await env.reg_access(STATUS_GAP) == STATUS_GAP_DEFAULT, "STATUS_GAP reset value"
     await env.reg_access(STATUS_STEP, True, step)
     assert await env.reg_access(STATUS_STEP) == step
+    await env.reg_access(STATUS_GAP, True, 0)
     group = 2
     rng = env.rng
 
@@ -691,6 +695,24 @@ async def early_status_step(dut):
     assert growth_between(sent[-2][1], sent[-1][1]) == left + 50
     grown.append(left + 50)
 
+    # With STATUS_GAP 64 the group gets one early status per 64 cycles, with several steps each
+    await env.reg_access(STATUS_GAP, True, 64)
+    assert await env.reg_access(STATUS_GAP) == 64
+    first = len(statuses_of(env, group))
+    for cycle in range(1280):
+        if cycle % 2 == 0:
+            env.enqueue(rng.choice((17, 20, 23)), 4)
+        await env.wait_cycles(1)
+    await env.wait_cycles(20)
+    paced = statuses_of(env, group)[first:]
+    limited = [growth_between(a, b) for (_, a), (_, b) in zip(paced, paced[1:])]
+    env.log.info(f"{len(paced)} statuses in 1,280 cycles with STATUS_GAP 64, growth {limited}")
+    assert 1280 // 64 - 1 <= len(paced) <= 1280 // 64 + 1, f"{len(paced)} statuses"
+    assert all(g >= 64 for g in limited), f"statuses closer than the gap: {limited}"
+    early = await env.reg_access(EARLY_SENT)
+    assert early == len(grown) + len(paced), f"EARLY_SENT {early}"
+    grown += limited + [None]
+
     # Step 0 leaves the group to the scanner
     await env.reg_access(STATUS_STEP, True, 0)
     before = len(env.cells)
@@ -701,9 +723,10 @@ async def early_status_step(dut):
     assert len(env.cells) == before, f"{len(env.cells) - before} statuses with STATUS_STEP 0"
     assert await env.reg_access(EARLY_SENT) == len(grown)
 
-    # A core reset restores the default step
+    # A core reset restores the default step and gap
     await env.core_reset()
     assert await env.reg_access(STATUS_STEP) == STATUS_STEP_DEFAULT, "STATUS_STEP after reset"
+    assert await env.reg_access(STATUS_GAP) == STATUS_GAP_DEFAULT, "STATUS_GAP after reset"
     assert await env.reg_access(EARLY_SENT) == 0
     env.check()
 
@@ -770,6 +793,7 @@ async def early_status_leaves_room(dut):
     env = ReqEnv(dut, "early-room", refresh)
     await env.start()
     await env.reg_access(STATUS_STEP, True, 1)
+    await env.reg_access(STATUS_GAP, True, 0)
 
     # Every enqueue asks for an early status while the output takes one cell in ten
     backlogged = list(range(8, 64, 8))
