@@ -12,8 +12,6 @@ from cell_codec import (
 )
 from system_config import VOQS_PER_GROUP
 
-IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
-
 
 @dataclass
 class Packet:
@@ -381,9 +379,8 @@ class AdapterModel:
             if entry is None or entry.source != source:
                 continue
             flow = self.flows[flow_id]
-            behind = count_diff(flow.granted, credit)
             if (not flow.synced or flow.session != message["session"]
-                    or count_newer(credit, flow.granted) or behind > IN_FLIGHT_BOUND):
+                    or count_newer(credit, flow.granted)):
                 flow.requested = enqueued
                 flow.granted = credit
                 flow.session = message["session"]
