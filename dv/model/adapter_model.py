@@ -162,6 +162,8 @@ class AdapterModel:
         self.group_changed = set()
         self.group_priority_sent = {}
         self.group_growth = collections.Counter()
+        self.group_sent_tick = {}
+        self.reset_time = now
         self.next_refresh = now + config.timers["refresh"]
         self.contexts = collections.defaultdict(Context)
         self.mc_partial = {}
@@ -256,9 +258,15 @@ class AdapterModel:
             self.group_priority_sent[group] = self.next_refresh
             self.send_status(group, now)
             self.counters["priority_sent"] += 1
-        elif step and self.group_growth[group] >= step:
+        elif (step and self.group_growth[group] >= step
+              and self.group_sent_tick.get(group, -1) < self.gap_tick(now)):
             self.send_status(group, now)
             self.counters["early_sent"] += 1
+
+    def gap_tick(self, now):
+        """Index of the STATUS_GAP interval that holds cycle now."""
+        gap = self.config.status_gap
+        return (now - self.reset_time) // gap if gap else now
 
     # Credit-gated start of VOQ head packets
     def start_packets(self, now):
@@ -293,6 +301,7 @@ class AdapterModel:
             return
         dest, first_flow = entry
         self.group_growth[group] = 0
+        self.group_sent_tick[group] = self.gap_tick(now)
         first_voq = group * VOQS_PER_GROUP
         pairs = []
         for voq in range(first_voq, first_voq + VOQS_PER_GROUP):

@@ -34,7 +34,8 @@ class SystemConfig:
     timers: dict = field(default_factory=lambda: dict(DEFAULT_TIMERS))
     shaper_rate: int = 0
     idle_budget: int = 4608
-    status_step: int = 32
+    status_step: int = 16
+    status_gap: int = 32
     mc_groups: dict = field(default_factory=dict)
 
     @property
