@@ -430,6 +430,7 @@ class PairEnv:
         loss_events = sum(c[name] for c in counts.values() for name in regs.LOSS_EVENTS)
         for adapter, model in self.peers.items():
             loss_events += model.counters["gap_timeouts"] + model.counters["open_timeouts"]
+            loss_events += model.counters["dropped_cells"]
         loss_events += self.fabric.stats["cells_dropped"] + self.fabric.stats["cells_corrupted"]
         loss_events += self.fabric.stats["cells_lost_link_down"]
         for key, packet in lost[:12]:
