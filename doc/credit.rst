@@ -61,8 +61,9 @@ Status cells
 ``afa_req`` sends a status cell for an aligned group of eight VOQs with (E, C) of each VOQ and the
 source's session. A group is sent by the paced scanner once per refresh period while one of its
 VOQs changed or has credit outstanding (E newer than C), at a visit where one of its VOQs is
-dormant (see `Idle credit reclaim`_), and at once through the priority queue when one of its VOQs
-goes from idle to backlogged.
+dormant (see `Idle credit reclaim`_), at once through the priority queue when one of its VOQs
+goes from idle to backlogged, and early when it has grown by ``STATUS_STEP`` units since its last
+status (see `Status pacing`_).
 
 At the destination each entry applies to flow ``first_flow`` + *i*. The flow adopts the status
 (R := E, G := C, and the status session is stored) when one of these holds:
@@ -81,6 +82,98 @@ detect one.
 
 C can be ahead of G in the stored session only after the destination was reset and adopted a
 status taken before the source received credits still in flight. That adoption corrects G.
+
+Status pacing
+~~~~~~~~~~~~~
+
+The destination grants only what a status has requested. With one status per refresh period, the
+request of a VOQ that fills steadily trails its arrivals by up to a period, and its port's shaper
+runs out of requested backlog for part of each period while cells wait at the source. A group is
+therefore also sent as soon as it has grown by ``STATUS_STEP`` units, so the request trails the
+arrivals by one step instead of one period.
+
+``afa_req`` counts, per group, the units of every enqueue (``cell_units``) since the group's
+status was last built, saturating at 127. When the last cell of a packet takes the count to
+``STATUS_STEP`` or more, the group is queued for an early status in the priority queue, unless an
+entry is already queued for it. The count is checked only at the end of a packet, so a jumbo
+packet is reported once and not once per step. Every status build of the group, by the scanner or
+from the priority queue, clears the count, because the status includes an enqueue made in the
+cycle the build reads its counts. An early entry whose group was built after it was queued is
+dropped when it reaches the head, so every early status carries at least ``STATUS_STEP`` units of
+growth.
+
+A group is also sent early at most once per ``STATUS_GAP`` cycles. Every build marks its group, a
+tick every ``STATUS_GAP`` cycles clears every mark, and a marked group is not queued early.
+Without this, a VOQ that fills at line rate with small packets reaches the step every few cycles
+and its statuses take link words from its own data.
+
+Early statuses take at most three of the four places in the priority queue, so an idle start
+finds a place unless other idle starts fill the queue. An early status that finds no place is
+asked for again at the group's next packet end, because its count stays at or above the step. The
+scanner still visits every group once per refresh period, and ``STATUS_STEP`` = 0 leaves the
+scanner and idle starts alone.
+
+The default step is 16 units (1 KiB, half a credit) and the default gap is 32 cycles. A status
+cell takes 5 link words, and a group is sent early at most once per step of growth, once per
+packet and once per gap, whichever is fewest. A group that the scanner sends before it grows by a
+step is never sent early, so the extra load falls where a few groups carry a steady stream and
+not where traffic is spread thinly over many groups. Under uniform traffic at 256 adapters a group
+grows by about 6 units per refresh period, and only a packet of 1 KiB or more sends one early
+status. A group that fills at line rate sends one status per gap, 0.16 link words a cycle. On the
+reduced build's 8 links (top ``one_voq_line_rate``) 490 of 16,000 link words in the measured
+window carry control cells, against 1,360 with no gap.
+
+The two top-level tests below failed with one status per refresh period and pass with the
+defaults (``make test``, top ``multicast_beside_unicast`` and ``egress_small_packet_rate``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - ``STATUS_STEP`` 0
+     - ``STATUS_STEP`` 16, ``STATUS_GAP`` 32
+   * - unicast at 0.95 of the shaped rate of four ports, one VOQ each, cycles 1,000 to 6,000
+     - 0.976 of the offered rate
+     - 1.00 of the offered rate (74.6 against 74.5 bytes a cycle)
+   * - one stream of 200-byte packets at 0.514 packets a cycle from a model peer, cycles 1,000 to
+       3,000
+     - 0.507 packets a cycle (0.509 required)
+     - 0.513 packets a cycle
+
+The control share of link words, measured by ``make perf`` over a window of about 20,270 cycles
+(A's sent and received words, the model peers configured alike), is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - ``STATUS_STEP`` 0
+     - ``STATUS_STEP`` 16, ``STATUS_GAP`` 32
+   * - ``uniform-mix-up``, 16 adapters, all links up
+     - 0.092 and 0.080
+     - 0.099 and 0.087
+   * - ``control-64-spread``, 64 adapters, four links down
+     - 0.218 and 0.176
+     - 0.221 and 0.174
+
+The 256-adapter case was not run with the step. ``control-64-spread`` already counts reorder gap
+timeouts. In one run each they were 19 at A and 83 at B without early statuses and 239 and 149
+with them, so early statuses may add to them.
+
+Early statuses can also slow a port down. In top ``skew_and_gap_hold`` three sources offer B
+exactly its shaped rate over paths 2 us apart, and with early statuses from the two model peers B
+carries 66.3 bytes a cycle over cycles 2,500 to 4,500 against 76.8 without them. Its output
+catches up after the offered load ends. The cause was not isolated, and the test runs as an
+expected failure.
+
+A status carries whole counts, so an early one is an ordinary status to the destination and no
+protocol rule changes. The message model already lets the source send a status at any time while
+a VOQ changed or has credit outstanding, which includes every early status, so ``make model`` was
+not run again for this rule. The ``req`` unit tests ``early_status_step``,
+``early_status_random`` and ``early_status_leaves_room`` check the step, the packet-end rule, the
+gap, the place kept for idle starts and that early statuses never outnumber the steps of growth.
 
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -33,7 +33,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF, and no cell starts on that link). It runs as an expected failure at present because unicast alone at that load leaves at 0.97 of the offered rate, with or without the multicast flow
+     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF, and no cell starts on that link). Unicast leaves at 1.00 of the offered rate, because a group is also sent as soon as it grows by ``STATUS_STEP`` units (``doc/credit.rst``, Status pacing), where one status per refresh period left 0.976
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
@@ -83,7 +83,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.
      - The scanner is paced to one sweep per refresh period, resends are limited as in O5 and credits are packed. The throughput target is measured at 16 adapters and the 256-adapter load is reported beside it.
-     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.110 of the sent and 0.106 of the received link words at 16 adapters (``uniform-mix-spread``), 0.216 and 0.172 at 64 (``control-64-spread``) and 0.210 and 0.241 at 256 (``control-256-spread``), the last measured while the adapters deliver only about 205 Gb/s.
+     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.110 of the sent and 0.106 of the received link words at 16 adapters (``uniform-mix-spread``), 0.216 and 0.172 at 64 (``control-64-spread``) and 0.210 and 0.241 at 256 (``control-256-spread``), the last measured while the adapters deliver only about 205 Gb/s. Early statuses (``doc/credit.rst``, Status pacing) move ``control-64-spread`` from 0.218 and 0.176 to 0.221 and 0.174, and ``uniform-mix-up`` (16 adapters, all links up) from 0.092 and 0.080 to 0.099 and 0.087. The 256-adapter case was not run with them.
    * - B5
      - medium
      - Enqueues read and wrote E almost every cycle, so status reads starved and refreshes slipped to 10 us.
