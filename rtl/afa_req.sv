@@ -469,6 +469,7 @@ module afa_req
       .rst_n            (rst_n),
       .adapter_id       (cfg.adapter_id),
       .session          (cfg.session),
+      .running          (cfg.running),
       .enqueued_write   (enqueue_valid),
       .enqueued_voq     (enqueue_voq),
       .enqueued_value   (enqueue_count),

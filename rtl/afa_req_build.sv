@@ -12,6 +12,7 @@ module afa_req_build
     input logic rst_n,
     input logic [ADAPTER_W-1:0] adapter_id,
     input logic [SESSION_W-1:0] session,
+    input logic running,
 
     // Count writes, one of each a cycle
     input logic               enqueued_write,
@@ -255,7 +256,8 @@ module afa_req_build
   // Queue the cells, a build starts only with a place reserved here
   assign build_room = 32'(fifo_count) + 32'(stage1_valid) + 32'(stage2_valid)
       + 32'(stage3_valid) < FIFO_DEPTH;
-  assign fifo_pop = status_tx.valid && status_tx.ready;
+  // Nothing leaves while the adapter is not running, except a cell already offered to the lane
+  assign fifo_pop = running && fifo_count != '0 && (!status_tx.valid || status_tx.ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -276,10 +278,20 @@ module afa_req_build
     end
   end
 
-  assign status_tx.valid = fifo_count != '0;
-  assign status_tx.header = fifo_header[fifo_read];
-  assign status_tx.payload = fifo_payload[fifo_read];
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_tx.valid <= 1'b0;
+    else if (fifo_pop) status_tx.valid <= 1'b1;
+    else if (status_tx.ready) status_tx.valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      status_tx.header  <= fifo_header[fifo_read];
+      status_tx.payload <= fifo_payload[fifo_read];
+    end
+  end
+
   assign status_tx.link = '0;
-  assign status_sent = fifo_pop;
+  assign status_sent = status_tx.valid && status_tx.ready;
 
 endmodule
