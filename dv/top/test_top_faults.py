@@ -11,8 +11,7 @@ GROUPS = {
     "plane_faults": ["plane_capacity"],
     "control_loss": ["control_baseline", "priority_status_at_once", "credit_resent_after_loss",
                      "status_lost", "credit_lost", "credit_corrupted", "status_corrupted"],
-    "review": ["sustained_link_load", "over_length_near_full"],
-    "skew": ["skew_and_gap_hold"],
+    "review": ["sustained_link_load", "over_length_near_full", "skew_and_gap_hold"],
     "resend_rule": ["no_resend_at_one_microsecond"],
     "resend_early": ["no_resend_within_refresh"],
 }
@@ -25,11 +24,6 @@ KNOWN_FAILURES = {
     "resend_early": "a credit granted to a source that afa_spray cannot yet route to is dropped "
                     "while afa_esched counts it as sent, so it is resent 1.5 refresh periods "
                     "later",
-    "skew": "with the peers sending a status each time a group grows by STATUS_STEP units, B "
-            "carries 66.3 bytes a cycle over cycles 2,500 to 4,500 against the 70.6 that the "
-            "test requires before its gap (76.8 without early statuses from the peers). Its "
-            "output falls behind the offered load, which equals B's shaped rate, and catches up "
-            "after the gap. The cause was not isolated",
 }
 
 
