@@ -165,9 +165,9 @@ with them, so early statuses may add to them.
 
 Early statuses can also slow a port down. In top ``skew_and_gap_hold`` three sources offer B
 exactly its shaped rate over paths 2 us apart, and with early statuses from the two model peers B
-carries 66.3 bytes a cycle over cycles 2,500 to 4,500 against 76.8 without them. Its output
-catches up after the offered load ends. The cause was not isolated, and the test runs as an
-expected failure.
+carries 70.7 bytes a cycle over cycles 2,500 to 4,500 against 82.4 without them, just above the
+70.6 that the test requires. Its output catches up after the offered load ends. The cause was not
+isolated.
 
 A status carries whole counts, so an early one is an ordinary status to the destination and no
 protocol rule changes. The message model already lets the source send a status at any time while
