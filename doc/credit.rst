@@ -136,7 +136,7 @@ defaults (``make test``, top ``multicast_beside_unicast`` and ``egress_small_pac
      - ``STATUS_STEP`` 16, ``STATUS_GAP`` 32
    * - unicast at 0.95 of the shaped rate of four ports, one VOQ each, cycles 1,000 to 6,000
      - 0.976 of the offered rate
-     - 1.00 of the offered rate (74.6 against 74.5 bytes a cycle)
+     - 1.00 of the offered rate (74.8 against 74.5 bytes a cycle)
    * - one stream of 200-byte packets at 0.514 packets a cycle from a model peer, cycles 1,000 to
        3,000
      - 0.507 packets a cycle (0.509 required)
