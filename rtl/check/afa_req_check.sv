@@ -10,6 +10,7 @@ module afa_req_check
 ) (
     input logic clk,
     input logic rst_n,
+    input logic running,
     input logic status_valid,
     input logic status_ready,
     input afa_header_t status_header,
@@ -52,6 +53,10 @@ module afa_req_check
       status_payload[511:384]
   ))
   else $error("status cell CRC-32 does not match its payload");
+
+  // Offer a new status cell only while running
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(status_valid) |-> $past(running))
+  else $error("status cell offered while the adapter was not running");
 
   // Keep queues within their depth
   assert property (@(posedge clk) disable iff (!rst_n) priority_count <= 3'd4)
@@ -97,6 +102,7 @@ bind afa_req afa_req_check #(
 ) u_req_check (
     .clk            (clk),
     .rst_n          (rst_n),
+    .running        (cfg.running),
     .status_valid   (status_tx.valid),
     .status_ready   (status_tx.ready),
     .status_header  (status_tx.header),
