@@ -159,8 +159,10 @@ The control share of link words, measured by ``make perf`` over a window of abou
      - 0.218 and 0.176
      - 0.221 and 0.174
 
-The 256-adapter case was not run with the step. ``control-64-spread`` already counts reorder gap
-timeouts. In one run each they were 19 at A and 83 at B without early statuses and 239 and 149
+In ``control-256-spread``, run once each after the merge of ``main``, the share moves from 0.218
+and 0.225 to 0.226 and 0.230, while A and B deliver 88 and 231 Gb/s without early statuses and 70
+and 91 Gb/s with them, both far below the offered load. ``control-64-spread`` already counts
+reorder gap timeouts. In one run each they were 19 at A and 83 at B without early statuses and 239 and 149
 with them, so early statuses may add to them.
 
 Early statuses can also slow a port down. In top ``skew_and_gap_hold`` three sources offer B

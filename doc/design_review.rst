@@ -83,7 +83,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.
      - The scanner is paced to one sweep per refresh period, resends are limited as in O5 and credits are packed. The throughput target is measured at 16 adapters and the 256-adapter load is reported beside it.
-     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.110 of the sent and 0.106 of the received link words at 16 adapters (``uniform-mix-spread``), 0.216 and 0.172 at 64 (``control-64-spread``) and 0.210 and 0.241 at 256 (``control-256-spread``), the last measured while the adapters deliver only about 205 Gb/s. Early statuses (``doc/credit.rst``, Status pacing) move ``control-64-spread`` from 0.218 and 0.176 to 0.221 and 0.174, and ``uniform-mix-up`` (16 adapters, all links up) from 0.092 and 0.080 to 0.099 and 0.087. The 256-adapter case was not run with them.
+     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.110 of the sent and 0.106 of the received link words at 16 adapters (``uniform-mix-spread``), 0.216 and 0.172 at 64 (``control-64-spread``) and 0.210 and 0.241 at 256 (``control-256-spread``), the last measured while the adapters deliver only about 205 Gb/s. Early statuses (``doc/credit.rst``, Status pacing) move ``control-64-spread`` from 0.218 and 0.176 to 0.221 and 0.174, and ``uniform-mix-up`` (16 adapters, all links up) from 0.092 and 0.080 to 0.099 and 0.087. At 256 adapters (``control-256-spread``, after the merge of ``main``) the share moves from 0.218 and 0.225 to 0.226 and 0.230.
    * - B5
      - medium
      - Enqueues read and wrote E almost every cycle, so status reads starved and refreshes slipped to 10 us.
