@@ -165,6 +165,9 @@ class AdapterModel:
         self.beacon_links = set()
         self.group_changed = set()
         self.group_priority_sent = {}
+        self.group_growth = collections.Counter()
+        self.group_sent_tick = {}
+        self.reset_time = now
         self.next_refresh = now + config.timers["refresh"]
         self.contexts = collections.defaultdict(Context)
         self.mc_partial = {}
@@ -254,10 +257,21 @@ class AdapterModel:
         queue.enqueued = (queue.enqueued + units) & COUNT_MASK
         group = voq // VOQS_PER_GROUP
         self.group_changed.add(group)
+        self.group_growth[group] += units
+        step = self.config.status_step
         if idle_start and self.group_priority_sent.get(group, -1) < self.next_refresh:
             self.group_priority_sent[group] = self.next_refresh
             self.send_status(group, now)
             self.counters["priority_sent"] += 1
+        elif (step and self.group_growth[group] >= step
+              and self.group_sent_tick.get(group, -1) < self.gap_tick(now)):
+            self.send_status(group, now)
+            self.counters["early_sent"] += 1
+
+    def gap_tick(self, now):
+        """Index of the STATUS_GAP interval that holds cycle now."""
+        gap = self.config.status_gap
+        return (now - self.reset_time) // gap if gap else now
 
     # Credit-gated start of VOQ head packets
     def start_packets(self, now):
@@ -291,6 +305,8 @@ class AdapterModel:
         if entry is None:
             return
         dest, first_flow = entry
+        self.group_growth[group] = 0
+        self.group_sent_tick[group] = self.gap_tick(now)
         first_voq = group * VOQS_PER_GROUP
         pairs = []
         for voq in range(first_voq, first_voq + VOQS_PER_GROUP):
@@ -377,9 +393,8 @@ class AdapterModel:
             if entry is None or entry.source != source:
                 continue
             flow = self.flows[flow_id]
-            behind = count_diff(flow.granted, credit)
             if (not flow.synced or flow.session != message["session"]
-                    or count_newer(credit, flow.granted) or behind > IN_FLIGHT_BOUND):
+                    or count_newer(credit, flow.granted)):
                 flow.requested = enqueued
                 flow.granted = credit
                 flow.session = message["session"]
