@@ -114,7 +114,9 @@ class PerfPeer(AdapterModel):
                         self.config.idle_budget:
                     new_grant = flow.requested
                 flow.granted = new_grant
-                flow.sent.append((now, new_grant))
+                flow.grant_time = now
+                if flow.probe is None:
+                    flow.probe = (new_grant, now)
                 entry = self.flow_table[flow_id]
                 self.pending_credit[(entry.source, flow.session)][entry.source_voq] = new_grant
                 self.counters["credits_sent"] += 1
