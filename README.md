@@ -39,7 +39,7 @@ two-instance top-level tests.
 | --- | --- |
 | `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
 | `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
-| `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups |
+| `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
 | `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock, one cell a cycle from one VOQ behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
@@ -122,18 +122,6 @@ it runs in every CI pass without failing it.
   packets are still receiving cells takes 46 cycles from its last cell to its first beat, against
   40, because the three early staging slots are taken (`ebuf` unit `latency_with_active_slots`,
   expected failure). Every other measured case takes 10 to 30 cycles.
-- **One stream of small packets at the top:** a stream of 200-byte packets offered at 0.9 of the
-  reduced build's link rate leaves at 0.507 packets a cycle against the 0.509 required (top
-  `egress_small_packet_rate`, expected failure). The egress buffer itself sends 1.000 packets a
-  cycle (`ebuf` unit `one_queue_single_cell_rate`). The source only holds credit for the backlog
-  its last status reported, one status per refresh period, so its queue stops for part of each
-  period.
-- **Unicast beside multicast (review row O4):** unicast over 16 VOQs offered at 0.95 of the shaped
-  rate leaves at 0.976 of it over cycles 1,000 to 6,000 of top `multicast_beside_unicast`
-  (expected failure), and at 0.995 over 19,000 cycles. Each busy group is reported once a refresh
-  period and the repeated statuses of dormant groups take status slots, so a port's shaper waits
-  with nothing requested for part of each period. The multicast side of O4 holds: no cell starts
-  on the held link.
 - **Multicast:** a link held in XOFF holds back the rest of its class once 32 cells wait for it.
   The multicast rate is measured in the `isched` unit only, not at the top. A flow whose link is
   lost starts on its new link only after `SKEW_HOLD` (850 cycles by default).
