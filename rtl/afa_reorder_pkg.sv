@@ -102,6 +102,23 @@ package afa_reorder_pkg;
     afa_rx_meta_t         meta;
   } afa_release_t;
 
+  // Outcome of one decision
+  typedef struct packed {
+    afa_ctx_t                        ctx;
+    logic                            ctx_write;
+    afa_release_t [LOOKUP_WIDTH-1:0] release_entry;
+    logic [LOOKUP_WIDTH-1:0]         release_valid;
+    logic [LOOKUP_WIDTH-1:0]         remove;
+    logic                            insert;
+    afa_held_t                       insert_entry;
+    logic                            follow_valid;
+    afa_op_t                         follow_op;
+    logic                            count_duplicate;
+    logic                            count_gap_timeout;
+    logic                            count_open_timeout;
+    logic                            count_resync;
+  } afa_decision_t;
+
   // Where a looked-up descriptor was found
   typedef struct packed {
     logic              found;

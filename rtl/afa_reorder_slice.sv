@@ -194,7 +194,7 @@ module afa_reorder_slice
   afa_ctx_t ctx_old_data;
   afa_ctx_t ctx_s1;
   afa_ctx_t ctx_s2_read;
-  afa_ctx_t ctx_now;
+  logic [TAG_W-1:0] tag_now;
   logic [CONTEXT_IDX_W-1:0] s1_addr;
   logic [CONTEXT_IDX_W-1:0] s2_addr;
 
@@ -220,18 +220,15 @@ module afa_reorder_slice
     if (ctx_wr_valid && (ctx_wr_addr == s1_addr)) ctx_s1 = ctx_wr_data;
   end
 
-  // Compare the address with the decision in progress a cycle early
-  logic ctx_same_as_decision;
+  // Register the forwarding select a cycle early. The decision is made from both the read and the
+  // forwarded context and the select only picks the outcome, so it stays off the decision logic.
+  logic ctx_forward;
 
   always_ff @(posedge clk) begin
     ctx_s2_read <= ctx_s1;
-    ctx_same_as_decision <= s2_valid && (s2_addr == s1_addr);
   end
 
-  always_comb begin
-    ctx_now = ctx_s2_read;
-    if (ctx_wr_valid && ctx_same_as_decision) ctx_now = ctx_wr_data;
-  end
+  assign tag_now = ctx_forward ? ctx_wr_data.tag : ctx_s2_read.tag;
 
   // Descriptor store
   afa_hit_t [LOOKUP_WIDTH-1:0] hit;
@@ -244,7 +241,7 @@ module afa_reorder_slice
 
   assign s2_unicast = s2_valid && (s2_op.kind inside {OP_ARRIVE, OP_SCAN, OP_PURGE, OP_TIMER});
   assign lookup_tag = (s1_op.kind == OP_PURGE) ? s1_op.tag : ctx_s1.tag;
-  assign decide_tag = (s2_op.kind == OP_PURGE) ? s2_op.tag : ctx_now.tag;
+  assign decide_tag = (s2_op.kind == OP_PURGE) ? s2_op.tag : tag_now;
 
   afa_reorder_store #(
       .SZ(SZ)
@@ -275,37 +272,62 @@ module afa_reorder_slice
   logic count_open_timeout;
   logic count_resync;
   logic [GENERATION_W-1:0] generation;
+  afa_ctx_t ctx_candidate[2];
+  afa_decision_t decision_candidate[2];
+  afa_decision_t decision;
 
   // Sample the peer generation in the compare stage, a change is acted on lazily anyway
   always_ff @(posedge clk) begin
     generation <= peer_generation[ADAPTER_W'(s1_op.context_id>>CLASS_SHIFT)];
   end
 
-  afa_reorder_decide #(
-      .SZ(SZ)
-  ) u_decide (
-      .op                (s2_op),
-      .ctx_in            (ctx_now),
-      .generation        (generation),
-      .hit               (hit),
-      .now               (now),
-      .gap_timeout       (gap_timeout),
-      .open_timeout      (open_timeout),
-      .skew_hold         (skew_hold),
-      .ctx_out           (ctx_next),
-      .ctx_write         (ctx_write),
-      .release_entry     (decide_release),
-      .release_valid     (decide_release_valid),
-      .remove            (remove),
-      .insert            (insert),
-      .insert_entry      (insert_entry),
-      .follow_valid      (follow_valid),
-      .follow_op         (follow_in),
-      .count_duplicate   (count_duplicate),
-      .count_gap_timeout (count_gap_timeout),
-      .count_open_timeout(count_open_timeout),
-      .count_resync      (count_resync)
-  );
+  assign ctx_candidate[0] = ctx_s2_read;
+  assign ctx_candidate[1] = ctx_wr_data;
+
+  // Decide from the read context and from the forwarded one
+  for (genvar candidate = 0; candidate < 2; candidate++) begin : g_decide
+    afa_reorder_decide #(
+        .SZ(SZ)
+    ) u_decide (
+        .op                (s2_op),
+        .ctx_in            (ctx_candidate[candidate]),
+        .generation        (generation),
+        .hit               (hit),
+        .now               (now),
+        .gap_timeout       (gap_timeout),
+        .open_timeout      (open_timeout),
+        .skew_hold         (skew_hold),
+        .ctx_out           (decision_candidate[candidate].ctx),
+        .ctx_write         (decision_candidate[candidate].ctx_write),
+        .release_entry     (decision_candidate[candidate].release_entry),
+        .release_valid     (decision_candidate[candidate].release_valid),
+        .remove            (decision_candidate[candidate].remove),
+        .insert            (decision_candidate[candidate].insert),
+        .insert_entry      (decision_candidate[candidate].insert_entry),
+        .follow_valid      (decision_candidate[candidate].follow_valid),
+        .follow_op         (decision_candidate[candidate].follow_op),
+        .count_duplicate   (decision_candidate[candidate].count_duplicate),
+        .count_gap_timeout (decision_candidate[candidate].count_gap_timeout),
+        .count_open_timeout(decision_candidate[candidate].count_open_timeout),
+        .count_resync      (decision_candidate[candidate].count_resync)
+    );
+  end
+
+  // Pick the outcome
+  assign decision = decision_candidate[ctx_forward];
+  assign ctx_next = decision.ctx;
+  assign ctx_write = decision.ctx_write;
+  assign decide_release = decision.release_entry;
+  assign decide_release_valid = decision.release_valid;
+  assign remove = decision.remove;
+  assign insert = decision.insert;
+  assign insert_entry = decision.insert_entry;
+  assign follow_valid = decision.follow_valid;
+  assign follow_in = decision.follow_op;
+  assign count_duplicate = decision.count_duplicate;
+  assign count_gap_timeout = decision.count_gap_timeout;
+  assign count_open_timeout = decision.count_open_timeout;
+  assign count_resync = decision.count_resync;
 
   // Multicast reassembly
   afa_release_t [LOOKUP_WIDTH-1:0] mc_release;
@@ -342,9 +364,11 @@ module afa_reorder_slice
     if (!rst_n) begin
       ctx_wr_valid  <= 1'b0;
       ctx_old_valid <= 1'b0;
+      ctx_forward   <= 1'b0;
     end else begin
       ctx_wr_valid  <= s2_unicast && ctx_write;
       ctx_old_valid <= ctx_wr_valid;
+      ctx_forward   <= s2_unicast && ctx_write && (s2_addr == s1_addr);
     end
   end
 
@@ -402,8 +426,11 @@ module afa_reorder_slice
     end
   end
 
+  // Write the free slot under every decision and advance only on a push. Every operation in flight
+  // holds a reserved slot, so the write never lands on a queued entry and the late push is kept
+  // off the write enable.
   always_ff @(posedge clk) begin
-    if (follow_push) follow_fifo[follow_write] <= follow_in;
+    if (s2_valid) follow_fifo[follow_write] <= follow_in;
   end
 
   // Releases of the decision, registered before they are packed into the queue

@@ -238,7 +238,7 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .decide_kind      (s2_op.kind),
     .decide_context   (s2_op.context_id),
     .decide_unicast   (s2_unicast),
-    .tag_now          (ctx_now.tag),
+    .tag_now          (tag_now),
     .tag_next         (ctx_next.tag),
     .ctx_write        (ctx_write),
     .store_insert     (insert),
