@@ -127,6 +127,9 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] position_old;
   logic [LOOKUP_WIDTH-1:0] position_before_sop;
   logic [LOOKUP_WIDTH-1:0] position_first_sop;
+  logic walk_from_expected;
+  logic [2:0] released;
+  logic next_ahead;
 
   // Compare every looked-up position up front, so the decision only selects among the results
   always_comb begin
@@ -137,6 +140,10 @@ module afa_reorder_decide
       position_first_sop[i] = (op.pos + SEQ_W'(i)) == ctx_in.first_sop;
     end
   end
+
+  // Start the run without the adder. An arrival only walks when the expected cell is the one just
+  // past it, and a scan never moves the expected cell before its walk.
+  assign walk_from_expected = (op.kind == OP_ARRIVE) || (op.pos == ctx_in.expected);
 
   always_comb begin
     ctx = ctx_in;
@@ -171,6 +178,8 @@ module afa_reorder_decide
     next_pos = op.pos + SEQ_W'(LOOKUP_WIDTH);
     fresh_tag = 1'b0;
     duplicate_held = 1'b0;
+    released = '0;
+    next_ahead = seq_ahead(next_pos, ctx_in.expected);
 
     // Held descriptor built from an arrival
     insert_entry.valid = 1'b1;
@@ -459,7 +468,7 @@ module afa_reorder_decide
       for (int i = 0; i < LOOKUP_WIDTH; i++) in_walk[i] = i >= 32'(run_first);
 
       // Release the run of held cells from the expected one
-      if ((op.pos + SEQ_W'(run_first)) == ctx.expected) begin
+      if (walk_from_expected) begin
         for (int i = 0; i < LOOKUP_WIDTH; i++) begin
           cell_fits = (32'(slots) + ((ctx.open && hit[i].entry.sop) ? 2 : 1)) <= LOOKUP_WIDTH;
           if (run_going && in_walk[i] && hit[i].found && cell_fits) begin
@@ -481,14 +490,18 @@ module afa_reorder_decide
             release_valid[slots[1:0]] = 1'b1;
             slots = slots + 1'b1;
             if (ctx.open || hit[i].entry.sop) ctx.open = !hit[i].entry.eop;
-            ctx.expected = ctx.expected + 1'b1;
-            ctx.held = ctx.held - 1'b1;
+            ctx.expected = op.pos + SEQ_W'(i + 1);
+            released = released + 1'b1;
           end else if (run_going && in_walk[i]) begin
             run_going = 1'b0;
             gap_seen  = !hit[i].found;
           end
         end
-        if (ctx.held == '0) ctx.stamp = now;
+
+        // Count the run against the held cells once, and go on past the lookup unless it ended short
+        if (ctx.held == HELD_W'(released)) ctx.stamp = now;
+        ctx.held   = ctx.held - HELD_W'(released);
+        next_ahead = (32'(run_first) + 32'(released)) != LOOKUP_WIDTH;
       end else begin
         gap_seen = 1'b1;
       end
@@ -534,7 +547,7 @@ module afa_reorder_decide
         ctx.next_known = 1'b1;
         ctx.next_held = beyond_seq;
         ctx.stamp = beyond_stamp;
-      end else if (seq_ahead(next_pos, ctx.expected)) begin
+      end else if (next_ahead) begin
         ctx.walking = 1'b1;
         ctx.walk_pos = next_pos;
         ctx.next_known = 1'b0;
