@@ -29,7 +29,10 @@ In each slice, one operation a cycle passes through three stages:
    the same context. The new context state and store rows are written back, and the releases are
    registered once more before they enter the release queue.
 
-So back-to-back operations on one context always see each other's results, with no stall.
+So back-to-back operations on one context always see each other's results, with no stall. To keep
+the forwarded context off the decision path, each slice decides twice in parallel, once from the
+context read in stage 2 and once from the context written by the previous decision, and a select
+registered in stage 2 picks one outcome. This adds no stage and no cycle of latency.
 
 An operation is one of the following:
 
