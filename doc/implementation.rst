@@ -215,9 +215,11 @@ machine at ``nice -n 10``.
      - 0
      - 6.5
 
-Two more units were synthesized at full size with the present wrappers and timing script,
-by ``make synth AFA_SIZE=FULL SYNTH_UNITS=<unit>``, so only the buffered slack exists for them.
-Neither holds a memory macro.
+Three more units were synthesized at full size with the present wrappers and timing script,
+by ``make synth AFA_SIZE=FULL SYNTH_UNITS=<unit>`` (``afa_reorder`` by ``make synth
+AFA_UNIT=reorder AFA_SIZE=FULL FLOW_JOBS=2``), so only the buffered slack exists for them. The
+only macros among them are the 272 ``fakeregfile_128x64`` of ``afa_reorder``, which are included
+in its cells and area.
 
 .. list-table::
    :header-rows: 1
@@ -241,9 +243,23 @@ Neither holds a memory macro.
      - 825
      - 0
      - 2.4
+   * - ``afa_reorder``
+     - 455,927
+     - 134,716
+     - -157
+     - 931
+     - 21.9
 
 ``afa_reach``, which failed at -375 ps at the reduced size before its CRC-32 became an XOR tree,
 now meets timing at full size. Its worst path runs from ``cfg`` into the beacon payload.
+
+``afa_reorder`` still fails at full size, by -157 ps on 931 endpoints (total -67 ns). Its worst
+paths run from the context register of a slice through the decision into the registered release
+entries (``stage_entry``), where the walk over the four looked-up cells picks the release slot of
+each cell. Before each slice made its decision from both the read and the forwarded context, the
+same run failed by -522 ps on 1,579 endpoints (total -687 ns), with every one of the 20 worst
+paths starting at the forwarding select (``ctx_wr_valid``) and ending in the follow-on queue. The
+Yosys time was measured on the shared machine at a load average of about 9.
 
 Before buffering, 21,466 endpoints of ``afa_ibuf`` failed, all behind nets that drive the
 address, data or select pins of hundreds of macros from one gate (fanout 320, -11,238 ps). With
@@ -348,10 +364,11 @@ below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size 
      - 148,935 in the two crossbars that select one data cell (2,176 bits) and one control cell
        (672 bits) from 25 sources each cycle. This is the job of the unit.
    * - ``afa_reorder``
-     - 148,008
-     - 84,192 in the descriptor store, which registers the rows of all eight bank halves for its
-       write-back merge, and 23,372 in the decision logic. The 16 timer lanes (128 x 23 bits each)
-       were 47,476 flops and are now register files.
+     - 392,233
+     - 84,192 in the descriptor store of each of the two slices, which registers the rows of all
+       eight bank halves for its write-back merge, and 24,162 in each of the four decision blocks
+       (two a slice, one for the read and one for the forwarded context). The 16 timer lanes
+       (128 x 23 bits each) were 47,476 flops and are now register files.
    * - ``afa_spray``
      - 89,838
      - 37,783 in the pick logic with its per-destination state for 256 destinations, and 20,284 in
@@ -376,7 +393,7 @@ What was not run
 ----------------
 
 - Synthesis of the whole top, at either size.
-- Full-size synthesis of ``afa_spray``, ``afa_link``, ``afa_rxarb``, ``afa_reach``, ``afa_reorder``,
+- Full-size synthesis of ``afa_spray``, ``afa_link``, ``afa_rxarb``, ``afa_reach``,
   ``afa_ebuf``, ``afa_esched`` and ``afa_csr``, and the timing of ``afa_isched``. In the run that
   measured the table above, ``afa_isched`` spent 13 minutes in Yosys before ABC and was still in
   ABC 100 minutes later, so the run had not reached the units after it.
