@@ -61,8 +61,9 @@ Status cells
 ``afa_req`` sends a status cell for an aligned group of eight VOQs with (E, C) of each VOQ and the
 source's session. A group is sent by the paced scanner once per refresh period while one of its
 VOQs changed or has credit outstanding (E newer than C), at a visit where one of its VOQs is
-dormant (see `Idle credit reclaim`_), and at once through the priority queue when one of its VOQs
-goes from idle to backlogged.
+dormant (see `Idle credit reclaim`_), at once through the priority queue when one of its VOQs
+goes from idle to backlogged, and early when it has grown by ``STATUS_STEP`` units since its last
+status (see `Status pacing`_).
 
 At the destination each entry applies to flow ``first_flow`` + *i*. The flow adopts the status
 (R := E, G := C, and the status session is stored) when one of these holds:
@@ -82,6 +83,100 @@ detect one.
 C can be ahead of G in the stored session only after the destination was reset and adopted a
 status taken before the source received credits still in flight, or after an age-out flush at the
 source raised C to E. The adoption corrects G in both cases.
+
+Status pacing
+~~~~~~~~~~~~~
+
+The destination grants only what a status has requested. With one status per refresh period, the
+request of a VOQ that fills steadily trails its arrivals by up to a period, and its port's shaper
+runs out of requested backlog for part of each period while cells wait at the source. A group is
+therefore also sent as soon as it has grown by ``STATUS_STEP`` units, so the request trails the
+arrivals by one step instead of one period.
+
+``afa_req`` counts, per group, the units of every enqueue (``cell_units``) since the group's
+status was last built, saturating at 127. When the last cell of a packet takes the count to
+``STATUS_STEP`` or more, the group is queued for an early status in the priority queue, unless an
+entry is already queued for it. The count is checked only at the end of a packet, so a jumbo
+packet is reported once and not once per step. Every status build of the group, by the scanner or
+from the priority queue, clears the count, because the status includes an enqueue made in the
+cycle the build reads its counts. An early entry whose group was built after it was queued is
+dropped when it reaches the head, so every early status carries at least ``STATUS_STEP`` units of
+growth.
+
+A group is also sent early at most once per ``STATUS_GAP`` cycles. Every build marks its group, a
+tick every ``STATUS_GAP`` cycles clears every mark, and a marked group is not queued early.
+Without this, a VOQ that fills at line rate with small packets reaches the step every few cycles
+and its statuses take link words from its own data.
+
+Early statuses take at most three of the four places in the priority queue, so an idle start
+finds a place unless other idle starts fill the queue. An early status that finds no place is
+asked for again at the group's next packet end, because its count stays at or above the step. The
+scanner still visits every group once per refresh period, and ``STATUS_STEP`` = 0 leaves the
+scanner and idle starts alone.
+
+The default step is 16 units (1 KiB, half a credit) and the default gap is 32 cycles. A status
+cell takes 5 link words, and a group is sent early at most once per step of growth, once per
+packet and once per gap, whichever is fewest. A group that the scanner sends before it grows by a
+step is never sent early, so the extra load falls where a few groups carry a steady stream and
+not where traffic is spread thinly over many groups. Under uniform traffic at 256 adapters a group
+grows by about 6 units per refresh period, and only a packet of 1 KiB or more sends one early
+status. A group that fills at line rate sends one status per gap, 0.16 link words a cycle. On the
+reduced build's 8 links (top ``one_voq_line_rate``) 490 of 16,000 link words in the measured
+window carry control cells, against 1,360 with no gap.
+
+The two top-level tests below failed with one status per refresh period and pass with the
+defaults (``make test``, top ``multicast_beside_unicast`` and ``egress_small_packet_rate``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - ``STATUS_STEP`` 0
+     - ``STATUS_STEP`` 16, ``STATUS_GAP`` 32
+   * - unicast at 0.95 of the shaped rate of four ports, one VOQ each, cycles 1,000 to 6,000
+     - 0.976 of the offered rate
+     - 1.00 of the offered rate (74.8 against 74.5 bytes a cycle)
+   * - one stream of 200-byte packets at 0.514 packets a cycle from a model peer, cycles 1,000 to
+       3,000
+     - 0.507 packets a cycle (0.509 required)
+     - 0.513 packets a cycle
+
+The control share of link words, measured by ``make perf`` over a window of about 20,270 cycles
+(A's sent and received words, the model peers configured alike), is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - ``STATUS_STEP`` 0
+     - ``STATUS_STEP`` 16, ``STATUS_GAP`` 32
+   * - ``uniform-mix-up``, 16 adapters, all links up
+     - 0.092 and 0.080
+     - 0.099 and 0.087
+   * - ``control-64-spread``, 64 adapters, four links down
+     - 0.218 and 0.176
+     - 0.221 and 0.174
+
+In ``control-256-spread``, run once each after the merge of ``main``, the share moves from 0.218
+and 0.225 to 0.226 and 0.230, while A and B deliver 88 and 231 Gb/s without early statuses and 70
+and 91 Gb/s with them, both far below the offered load. ``control-64-spread`` already counts
+reorder gap timeouts. In one run each they were 19 at A and 83 at B without early statuses and 239 and 149
+with them, so early statuses may add to them.
+
+Early statuses can also slow a port down. In top ``skew_and_gap_hold`` three sources offer B
+exactly its shaped rate over paths 2 us apart, and with early statuses from the two model peers B
+carries 70.7 bytes a cycle over cycles 2,500 to 4,500 against 82.4 without them, just above the
+70.6 that the test requires. Its output catches up after the offered load ends. The cause was not
+isolated.
+
+A status carries whole counts, so an early one is an ordinary status to the destination and no
+protocol rule changes. The message model already lets the source send a status at any time while
+a VOQ changed or has credit outstanding, which includes every early status, so ``make model`` was
+not run again for this rule. The ``req`` unit tests ``early_status_step``,
+``early_status_random`` and ``early_status_leaves_room`` check the step, the packet-end rule, the
+gap, the place kept for idle starts and that early statuses never outnumber the steps of growth.
 
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -137,23 +232,66 @@ A started packet runs to its end as its cells arrive and never waits for credit 
 next packet of the VOQ again needs (a), (b) or (c). After an idle start Q can pass C, by less than
 one maximum packet.
 
+Reachable sources
+~~~~~~~~~~~~~~~~~
+
+The destination grants credit only to a source that ``afa_reach`` reports as reachable (in mesh
+mode the adapter itself is always reachable), so every credit it counts can leave. A flow whose
+source is unreachable is not put on its port's list, and a pick that finds its source gone grants
+nothing. Credit cells wait in a short queue before the control lane. A cell whose source has become
+unreachable by the time it reaches the head of that queue is dropped there and counted in
+``CREDIT_DROPS``, and is never handed to the control lane. Its flows still await the credit, so it
+is resent as a lost credit once the source is reachable again and a status shows it missing.
+
 Resend
 ~~~~~~
 
-The destination cannot keep the send time of every credit, so it measures the age of a credit in
-ticks of half a refresh period (``REFRESH_CYCLES`` / 2, rounded up). Each flow keeps G as it stood
-at the start of the current tick and of the two before it. A status that arrives in tick *p* makes
-the flow send its current G again when the status shows a C older than G as it stood at the start
-of tick *p* − 2.
+The destination cannot tell when a status it receives was built. It therefore learns, per source,
+how long a credit takes to show in a status, and counts a credit as lost only when it is missing
+from a status that arrives later than that.
 
-A G counts from the cycle its grant is decided, not from when its credit cell leaves, so a credit
-cell held behind other control cells ages while it waits. Every credit counted in that G was
-granted at least two ticks, so at least one refresh period, before the status arrived. A status that crosses a credit in flight therefore causes no resend. A credit
-sent in tick *j* is counted from tick *j* + 3, so a lost credit is resent by the first status that
-arrives one and a half refresh periods after it was sent, or by an earlier one from one refresh
-period on. This holds however many credits the flow was sent in between. Statuses keep coming
-while credit is outstanding, so the loss is always seen, and a lost credit costs its VOQ at most
-one and a half refresh periods plus one status interval.
+Each flow keeps a probe: the oldest credit that no status has shown yet, as the G it carried and
+the time its grant was decided. Time is counted in steps of one eighth of ``REFRESH_CYCLES``,
+rounded up.
+
+* A grant to a flow with no probe becomes the probe.
+* A status whose C is not older than the probe's G ends the probe. The time from the probe's grant
+  to this status is a round-trip sample of the source. If the status is still older than the
+  current G, the newest grant becomes the probe, with its own grant time.
+* A status whose C is older than the probe's G, and which arrives more than the source's resend
+  wait after the probe's grant, makes the flow send its current G again. ``RESENDS`` counts it, and
+  the resend becomes the probe.
+* An adoption ends the probe.
+
+The resend wait of a source is the longest round-trip sample it has given, but at least one refresh
+period. The estimate follows a longer sample at once and drops by one step for each sample that is
+more than one refresh period shorter than it. Until a source has given a sample, its wait is
+``RESEND_WAIT`` (72 steps, nine refresh periods, by default).
+
+A sample covers the flight of the credit, the wait for the next scanner visit of its group at the
+source (up to one refresh period) and the flight of the status. A status that arrives later than
+the longest sample after a grant was built after that credit had reached the source, unless the
+credit's round trip is longer than any measured, so a C older than the credit means that it was
+lost. This holds for any fabric delay. Because the samples also include the wait for the scanner,
+the estimate normally lies above the round trip itself by up to a refresh period, which absorbs
+small differences between paths, and a slower path is learned as soon as a credit over it is shown.
+In loss-free operation a resend can only follow a credit whose round trip is longer than every
+sample so far from its source. Before the first sample the wait of ``RESEND_WAIT`` covers a round
+trip of twice the default quiet time (4 us, longer than any fabric path) plus one refresh period.
+
+A lost credit is resent by the first status that arrives after the wait, so it costs its VOQ at
+most the wait plus one status interval, which is about two refresh periods plus the round trip
+from the grant. In the top test ``credit_resent_after_loss`` (20 to 68 cycles each way) the burst
+behind a lost credit was delivered 887 cycles after the loss, and in the ``control_loss`` tests a
+lost credit cost no bytes and a lost status 2,048 bytes, against 8,269 for one refresh period of
+the VOQ's rate. Only the
+probe's age matters, so a lost credit is resent on its own age however many credits follow it, and
+a loss of any later credit is covered by the next grant or, at the end of a burst, by the probe
+handed over to the newest grant.
+
+The probe stores the time in 16 bits, so an age wraps after 65,536 steps (about 8 ms at a refresh
+period of 1 us). A flow that sees no status for that long while a credit is missing waits up to
+one more resend wait.
 
 Idle credit reclaim
 ~~~~~~~~~~~~~~~~~~~
@@ -347,7 +485,8 @@ finish within 300 seconds.
 ``credit_msg.m`` is the message model. One source with one or two VOQs sends status cells to one
 destination with one flow per VOQ, and the destination sends credit cells back. It models the
 enqueue of packets cell by cell, the start rule with the idle start, dequeue, the status triggers,
-adoption, grants with the idle budget, packing with the session echo, the resend rule, the forfeit
+adoption, grants with the idle budget, packing with the session echo, the resend rule with its
+probe and hand-over, the forfeit
 of idle credit with its repeated status, core resets of either adapter with the quiet period, and
 an APB reset. The fabric holds a bounded number of
 cells, and can lose, delay and reorder them until losses and resets stop.
@@ -377,8 +516,9 @@ The models check:
   C that moves backwards.
 
 Each configuration and its run time as measured by ``make model`` (rumur 2025.02.02, 2 threads,
-``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 7 and 17). The run times
-include the liveness proofs.
+``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 35 and 42). The run
+times include the liveness proofs. At that load ``msg_one`` is the run closest to the 300-second
+limit, and one earlier run at a higher load did not finish within it.
 
 .. list-table::
    :header-rows: 1
@@ -391,13 +531,13 @@ include the liveness proofs.
    * - ``msg_one``
      - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
        cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
-     - 2,408,756
-     - 142 s
+     - 2,493,348
+     - 178 s
    * - ``msg_pair``
      - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
        in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
-     - 1,452,744
-     - 61 s
+     - 1,029,962
+     - 82 s
    * - ``pipe_one``
      - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
      - 238,540
@@ -405,12 +545,12 @@ include the liveness proofs.
    * - ``pipe_pair``
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
-     - 41 s
+     - 53 s
 
-``make model`` then runs eleven variants that must fail, each with one rule or one bypass taken
-back to its earlier form. Each fails within 7 seconds with the counterexample listed below. The two
-forfeit variants run with one VOQ and no resets, where the liveness proof fails in a second. All 15
-runs took 5 minutes 43 seconds including compilation.
+``make model`` then runs twelve variants that must fail, each with one rule or one bypass taken
+back to its earlier form. Each fails within 8 seconds with the counterexample listed below. The two
+forfeit variants and the probe variant run with one VOQ and no resets, where the liveness proof
+fails within two seconds. All 16 runs took 7 minutes 16 seconds including compilation.
 
 With the forfeit the message model passes every property above, so forfeiting C − E by advancing E
 and Q breaks none of the bounds, the budget, the session rule or the overdraft rule, under loss,
@@ -420,14 +560,22 @@ but no repeated status, a single lost status after the forfeit leaves the flow c
 (``cx_forfeit_no_repeat``), which is why a dormant VOQ sends its group every ``IDLE_FORFEIT``
 periods.
 
+With the probe the model passes every property as well, with resends allowed at any status that
+lacks the awaited credit. If a status that shows the awaited credit simply ended the wait, a newer
+credit lost behind it would never be resent once the grants stop, and the backlog could not drain
+(``cx_probe_no_handover``). That is why the newest grant takes over the wait.
+
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * One source, one destination and one port: no class weights, shaper rates, ``port_full``,
   multicast, reachability, link slots, abandon or flush, and no ``FLOW`` table writes.
 * Status groups of one VOQ, and credit cells of at most two entries.
-* Refresh timing is reduced to one flag per flow that records whether G has been unchanged for a
-  refresh period since it was sent. The model resends no earlier than the rule does.
+* Time and the round-trip estimate are not modelled. Any status that arrives while the probe is
+  missing may count as late and cause a resend, which covers every wait the RTL can choose, and
+  the model checks that a resend at any such moment is safe and that the hand-over of the probe
+  keeps every backlog able to drain. That no resend happens in loss-free operation is shown by
+  the top tests, not by the model.
 * The idle sum is exact, as the RTL's is for grants. The RTL adds a status change to the sum six
   cycles late, which only lowers it except by adoption, and this delay is not modelled.
 * Dormancy is not counted. A VOQ with no open packet may forfeit at any time, and may send its
@@ -530,3 +678,7 @@ class.
      - idle credit returns (liveness)
      - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_forfeit_status_lost``; the
        repeat in ``dv/unit/req/req_tests.py``, test ``forfeit_status_repeated``
+   * - ``credit_probe_handover``
+     - ``cx_probe_no_handover``
+     - backlog drains (liveness)
+     - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_probe_handover``

@@ -33,12 +33,12 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A multicast cell waiting for its busy pinned link held the shared data lane, and unicast fell to about 90 percent.
      - Every pick reserves a transmit slot first, and multicast is eligible only when its pinned link has a free slot.
-     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF, and no cell starts on that link). It runs as an expected failure at present because unicast alone at that load leaves at 0.97 of the offered rate, with or without the multicast flow
+     - ``isched`` unit ``multicast_pinned_link`` and ``multicast_link_xoff``; top ``multicast_beside_unicast`` (unicast offered at 0.95 of the shaped line rate keeps its rate while a multicast flow waits on a link held in XOFF, and no cell starts on that link). Unicast leaves at 1.00 of the offered rate, because a group is also sent as soon as it grows by ``STATUS_STEP`` units (``doc/credit.rst``, Status pacing), where one status per refresh period left 0.976
    * - O5
      - medium
      - With about 1 us of fabric latency every status crossing a credit in flight showed C below G and tripled credit traffic.
-     - A credit is resent only when a status shows C below a G sent one refresh period before that status arrived, and credits are packed eight to a cell.
-     - ``esched`` unit ``resend_after_lost_credit`` and ``statuses_during_grants``; ``make model``; top ``credit_resent_after_loss``. No resend under loss-free load at 1 us of delay is asserted by top ``no_resend_at_one_microsecond``, which fails (known issue).
+     - A fixed age of one refresh period cannot work for every fabric delay. Each flow instead awaits its oldest credit not yet shown by a status, and counts it lost only when a status arrives later than the source's round trip, learned from the time until earlier credits were shown (at least one refresh period, ``RESEND_WAIT`` before the first). Credits for one source are packed up to eight to a cell. Credit is granted and resent only toward reachable sources, so none is counted that the control lane must drop.
+     - ``esched`` unit ``resend_after_lost_credit``, ``statuses_during_grants``, ``resend_after_long_round_trip``, ``resend_wait_before_round_trip`` and ``grants_only_to_reachable_sources``; ``esched`` credit case ``credit_probe_handover``; ``make model``; top ``credit_resent_after_loss``, ``no_resend_at_one_microsecond`` (425 cycles each way) and ``no_resend_within_refresh`` (150 cycles each way), both with no resend in about 200 credits per adapter.
    * - L1
      - critical
      - A peer reset let the peer take the old E as a huge backlog, or ignore a rebased E forever; two quick resets or an APB reset could hide or fake an epoch change.
@@ -83,7 +83,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.
      - The scanner is paced to one sweep per refresh period, resends are limited as in O5 and credits are packed. The throughput target is measured at 16 adapters and the 256-adapter load is reported beside it.
-     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.110 of the sent and 0.106 of the received link words at 16 adapters (``uniform-mix-spread``), 0.216 and 0.172 at 64 (``control-64-spread``) and 0.210 and 0.241 at 256 (``control-256-spread``), the last measured while the adapters deliver only about 205 Gb/s.
+     - ``req`` unit ``refresh_under_load``, and ``make perf`` (``doc/performance.rst``): with four links down, control cells take 0.105 of the link words A receives at 16 adapters (``uniform-mix-spread``), 0.185 at 64 (``control-64-spread``) and 0.239 at 256 (``control-256-spread``, about 0.95 control cells a cycle). At 256 adapters A delivers 204 Gb/s, limited by one credit per 200-byte packet of the low-rate flows, and 674 Gb/s with those flows silent (``control-256-quiet``, share 0.076). These figures were taken before the plane-capacity rows were added, after which A counts about 3,000 gap timeouts at 64 and 256 adapters. The target is not met at 16 adapters either. Early statuses (``doc/credit.rst``, Status pacing) move the share of ``control-64-spread`` from 0.218 and 0.176 (sent and received) to 0.221 and 0.174, of ``uniform-mix-up`` from 0.092 and 0.080 to 0.099 and 0.087, and of ``control-256-spread`` from 0.218 and 0.225 to 0.226 and 0.230.
    * - B5
      - medium
      - Enqueues read and wrote E almost every cycle, so status reads starved and refreshes slipped to 10 us.
@@ -147,5 +147,5 @@ The last column names the test or run that covers each finding. Where a case is 
    * - R8
      - medium
      - Two credits sent 300 cycles apart were both lost. The resend rule kept only the newest send time once a second credit followed within a refresh period, so the first loss was not resent until a period after the second credit.
-     - Each flow keeps G at the start of the last three half-period ticks, and a status resends when its C is older than G two ticks back. A lost credit is resent by the first status 1.5 refresh periods after it was sent, however many credits followed it.
+     - The resend rule follows the oldest credit not yet shown and its own grant time, so a lost credit is resent on its own age however many credits followed it (O5 gives the rule).
      - ``esched`` unit ``resend_limits`` and ``resend_after_two_lost_credits``

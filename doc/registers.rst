@@ -179,7 +179,7 @@ Window 3, afa_req
      - counter
    * - ``0x001``
      - ``PRIORITY_SENT``
-     - status cells sent from the idle-to-backlogged queue
+     - status cells sent from the priority queue for a VOQ that went from idle to backlogged
    * - ``0x002``
      - ``FORFEIT_REQUESTS``
      - forfeits of idle credit asked of ``afa_isched``
@@ -187,6 +187,16 @@ Window 3, afa_req
      - ``FORFEITS_DEFERRED``
      - dormant VOQs left for the next visit because another VOQ of the group forfeited or the
        group could not be sent
+   * - ``0x004``
+     - ``EARLY_SENT``
+     - status cells sent early because their group grew by ``STATUS_STEP`` units
+   * - ``0x005``
+     - ``STATUS_STEP``
+     - [6:0] growth in 64-byte units that sends a group early, default 16, 0 turns early statuses
+       off
+   * - ``0x006``
+     - ``STATUS_GAP``
+     - [7:0] cycles per early status of one group, default 32, 0 for no limit
    * - ``0x1000 + group``
      - ``GROUP``
      - [0] valid, [8:1] destination adapter, [19:9] first remote flow; 256 groups (voqs/8), flops cleared by reset
@@ -404,6 +414,10 @@ Window 10, afa_esched
    * - ``0x001``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1
+   * - ``0x002``
+     - ``RESEND_WAIT``
+     - [15:0] eighths of ``REFRESH_CYCLES`` after which a missing credit counts as lost while its
+       source has no measured round trip, default 72 (see the credit protocol)
    * - ``0x010``
      - ``CREDITS_SENT``
      - credits granted
@@ -425,6 +439,9 @@ Window 10, afa_esched
    * - ``0x016``
      - ``BUDGET_CUTS``
      - grants cut to R − G at ``IDLE_BUDGET``
+   * - ``0x017``
+     - ``CREDIT_DROPS``
+     - credit cells dropped because their source became unreachable before they left
    * - ``0x1000 + flow``
      - ``FLOW``
      - [0] valid, [8:1] source adapter, [19:9] source VOQ, [24:20] port, [27:25] class; valid bits cleared by reset

@@ -20,6 +20,7 @@ module afa_isched
     afa_cevt_if.source cevt,
     afa_group_if.user group,
     afa_reach_if.user reach,
+    afa_aged_if.scheduler aged,
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
@@ -237,6 +238,8 @@ module afa_isched
       .flush_request_ready(flush_request_ready)
   );
 
+  assign aged.dest = dest_aged;
+
   afa_isched_start #(
       .SZ    (SZ),
       .EOPS_W(EOPS_W)
@@ -318,10 +321,62 @@ module afa_isched
       .flush_op_eops         (flush_op_eops)
   );
 
+  afa_issue_if #(
+      .VOQ_IW(VOQ_IW),
+      .EOPS_W(EOPS_W)
+  ) issue ();
+
   afa_isched_slots #(
       .SZ    (SZ),
       .EOPS_W(EOPS_W)
   ) u_slots (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue             (issue.slots),
+      .group             (group),
+      .reachable         (reachable),
+      .dest_aged         (dest_aged),
+      .dest_ok           (pick.dest_ok),
+      .stream_waiting    (stream_waiting),
+      .alloc_valid       (alloc_valid),
+      .alloc_voq         (alloc_voq),
+      .alloc_dest        (alloc_dest),
+      .alloc_dequeued    (alloc_dequeued),
+      .alloc_deq_eops    (alloc_deq_eops),
+      .alloc_enqueued    (alloc_enqueued),
+      .alloc_enq_eops    (alloc_enq_eops),
+      .alloc_known       (alloc_known),
+      .alloc_units       (alloc_units),
+      .alloc_ring        (alloc_ring),
+      .alloc_credit      (alloc_credit),
+      .alloc_accept      (alloc_accept),
+      .arrive_valid      (arrive_valid),
+      .arrive_voq        (arrive_voq),
+      .arrive_eop        (arrive_eop),
+      .arrive_units      (arrive_units),
+      .arrive_enqueued   (arrive_enqueued),
+      .arrive_eops       (arrive_eops),
+      .arrive_ahead      (arrive_ahead),
+      .credit_write_valid(credit_write_valid),
+      .credit_write_voq  (credit_write_voq),
+      .credit_write_value(credit_write_value),
+      .head_valid        (head_valid),
+      .head_mcast        (head_mcast),
+      .head_voq          (head_voq),
+      .head_units        (head_units),
+      .head_number       (head_number),
+      .retire_valid      (retire_valid),
+      .retire_voq        (retire_voq),
+      .retire_dest       (retire_dest),
+      .retire_more       (retire_more),
+      .retire_empty      (retire_empty),
+      .abandon_started   (abandon_started)
+  );
+
+  afa_isched_issue #(
+      .SZ    (SZ),
+      .EOPS_W(EOPS_W)
+  ) u_issue (
       .clk                (clk),
       .rst_n              (rst_n),
       .class_weight       (class_weight),
@@ -330,50 +385,22 @@ module afa_isched
       .mc_event_valid     (qevt.valid && qevt.mcast),
       .mc_event_class     (qevt.voq[2:0]),
       .mc_event_eop       (qevt.eop),
-      .pick               (pick),
-      .deq                (deq),
-      .group              (group),
-      .reachable          (reachable),
-      .dest_aged          (dest_aged),
-      .stream_waiting     (stream_waiting),
-      .alloc_valid        (alloc_valid),
-      .alloc_voq          (alloc_voq),
-      .alloc_dest         (alloc_dest),
-      .alloc_dequeued     (alloc_dequeued),
-      .alloc_deq_eops     (alloc_deq_eops),
-      .alloc_enqueued     (alloc_enqueued),
-      .alloc_enq_eops     (alloc_enq_eops),
-      .alloc_known        (alloc_known),
-      .alloc_units        (alloc_units),
-      .alloc_ring         (alloc_ring),
-      .alloc_credit       (alloc_credit),
-      .alloc_accept       (alloc_accept),
-      .arrive_valid       (arrive_valid),
-      .arrive_voq         (arrive_voq),
-      .arrive_eop         (arrive_eop),
-      .arrive_units       (arrive_units),
-      .arrive_enqueued    (arrive_enqueued),
-      .arrive_eops        (arrive_eops),
-      .arrive_ahead       (arrive_ahead),
-      .credit_write_valid (credit_write_valid),
-      .credit_write_voq   (credit_write_voq),
-      .credit_write_value (credit_write_value),
       .head_valid         (head_valid),
       .head_mcast         (head_mcast),
-      .head_voq           (head_voq),
-      .head_units         (head_units),
+      .head_class         (head_voq[2:0]),
       .head_group         (head_group),
-      .head_number        (head_number),
+      .issue              (issue.issue),
+      .pick               (pick),
+      .deq                (deq),
+      .arrive_valid       (arrive_valid),
+      .arrive_voq         (arrive_voq),
+      .arrive_enqueued    (arrive_enqueued),
+      .arrive_eops        (arrive_eops),
       .flush_op_valid     (flush_op_valid),
       .flush_op_voq       (flush_op_voq),
       .flush_op_enqueued  (flush_op_enqueued),
       .flush_op_eops      (flush_op_eops),
       .flush_slot_busy    (flush_slot_busy),
-      .retire_valid       (retire_valid),
-      .retire_voq         (retire_voq),
-      .retire_dest        (retire_dest),
-      .retire_more        (retire_more),
-      .retire_empty       (retire_empty),
       .flush_done_valid   (flush_done_valid),
       .flush_done_voq     (flush_done_voq),
       .flush_done_enqueued(flush_done_enqueued),
@@ -388,7 +415,6 @@ module afa_isched
       .last_write_eops    (sched_write_eops),
       .cell_sent          (cell_sent),
       .cell_abandoned     (cell_abandoned),
-      .abandon_started    (abandon_started),
       .voq_flushed        (voq_flushed)
   );
 

@@ -3,9 +3,12 @@
 module afa_isched_age
   import afa_pkg::*;
 #(
-    parameter  afa_size_t   SZ     = SIZE_FULL,
-    localparam int unsigned VOQ_IW = $clog2(SZ.voqs),
-    localparam int unsigned GROUPS = SZ.voqs / 8
+    parameter  afa_size_t   SZ           = SIZE_FULL,
+    localparam int unsigned VOQ_IW       = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS       = SZ.voqs / 8,
+    localparam int unsigned SWEEP        = (GROUPS < 16) ? GROUPS : 16,
+    localparam int unsigned SWEEP_BLOCKS = GROUPS / SWEEP,
+    localparam int unsigned SWEEP_IW     = (SWEEP_BLOCKS > 1) ? $clog2(SWEEP_BLOCKS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,8 +43,15 @@ module afa_isched_age
   logic tick;
   logic [255:0][TICKS_W-1:0] unreachable_ticks;
   logic [255:0] aged_rise;
+  logic [255:0] aged_now;
+  logic [GROUPS-1:0] group_marked;
+  logic [SWEEP_IW-1:0] sweep_block;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0][ADAPTER_W-1:0] sweep_dest;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0] sweep_valid;
+  logic [SWEEP-1:0] sweep_aged;
   logic [SZ.voqs-1:0] flush_pending;
   logic [CHUNK_IW-1:0] chunk_pointer;
+  logic [CHUNKS-1:0][CHUNK-1:0] pending_by_chunk;
   logic [CHUNK-1:0] chunk_bits;
   logic chunk_found;
   logic [$clog2(CHUNK)-1:0] chunk_first;
@@ -81,6 +91,30 @@ module afa_isched_age
       aged_rise[d] = !(d >= SZ.adapters || reachable[d]) && tick && !dest_aged[d]
           && unreachable_ticks[d] == TICKS_W'(AGE_TICKS - 1);
       dest_startable[d] = (d < SZ.adapters) && reachable[d] && !dest_aged[d];
+      aged_now[d] = dest_aged[d] || aged_rise[d];
+    end
+  end
+
+  // Visit SWEEP groups a cycle and mark a group once when its destination has aged. Each visit
+  // reads the destination's state through a 256-way mux, so visiting every group each cycle would
+  // cost one such mux per group. A group is seen within GROUPS / SWEEP cycles, far below the
+  // age-out time.
+  assign sweep_dest  = group.dest[GROUPS-1:0];
+  assign sweep_valid = group.valid[GROUPS-1:0];
+
+  always_comb begin
+    for (int k = 0; k < SWEEP; k++)
+    sweep_aged[k] = sweep_valid[sweep_block][k] && aged_now[sweep_dest[sweep_block][k]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_marked <= '0;
+      sweep_block  <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++)
+      if (g / SWEEP == int'(sweep_block)) group_marked[g] <= sweep_aged[g%SWEEP];
+      sweep_block <= (sweep_block == SWEEP_IW'(SWEEP_BLOCKS - 1)) ? '0 : sweep_block + SWEEP_IW'(1);
     end
   end
 
@@ -91,18 +125,18 @@ module afa_isched_age
     end else begin
       if (load) flush_pending[load_voq] <= 1'b0;
       for (int g = 0; g < GROUPS; g++)
-      if (group.valid[g] && aged_rise[group.dest[g]]) flush_pending[8*g+:8] <= '1;
+      if (g / SWEEP == int'(sweep_block) && sweep_aged[g%SWEEP] && !group_marked[g])
+        flush_pending[8*g+:8] <= '1;
       if (arrive_valid && dest_aged[group.dest[arrive_voq[VOQ_IW-1:3]]])
         flush_pending[arrive_voq] <= 1'b1;
     end
   end
 
   // Scan one chunk of VOQs per cycle
+  assign pending_by_chunk = (CHUNKS * CHUNK)'(flush_pending);
+
   always_comb begin
-    chunk_bits = '0;
-    for (int i = 0; i < CHUNK; i++)
-    if (int'(chunk_pointer) * CHUNK + i < SZ.voqs)
-      chunk_bits[i] = flush_pending[int'(chunk_pointer)*CHUNK+i];
+    chunk_bits  = pending_by_chunk[chunk_pointer];
     chunk_found = 1'b0;
     chunk_first = '0;
     for (int i = CHUNK - 1; i >= 0; i--) begin

@@ -4,11 +4,14 @@ module afa_isched_start
   import afa_pkg::*;
   import afa_isched_pkg::*;
 #(
-    parameter  afa_size_t   SZ       = SIZE_FULL,
-    parameter  int unsigned EOPS_W   = 16,
-    localparam int unsigned VOQ_IW   = $clog2(SZ.voqs),
-    localparam int unsigned GROUPS   = SZ.voqs / 8,
-    localparam int unsigned GROUP_IW = (GROUPS > 1) ? $clog2(GROUPS) : 1
+    parameter  afa_size_t   SZ           = SIZE_FULL,
+    parameter  int unsigned EOPS_W       = 16,
+    localparam int unsigned VOQ_IW       = $clog2(SZ.voqs),
+    localparam int unsigned GROUPS       = SZ.voqs / 8,
+    localparam int unsigned GROUP_IW     = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned SWEEP        = (GROUPS < 16) ? GROUPS : 16,
+    localparam int unsigned SWEEP_BLOCKS = GROUPS / SWEEP,
+    localparam int unsigned SWEEP_IW     = (SWEEP_BLOCKS > 1) ? $clog2(SWEEP_BLOCKS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -134,13 +137,43 @@ module afa_isched_start
     OP_LOOKUP
   } op_e;
 
+  localparam int unsigned VOQ_LOW_W = VOQ_IW / 2;
+  localparam int unsigned VOQ_HIGH_W = VOQ_IW - VOQ_LOW_W;
+
+  // One-hot of a VOQ, from a decode of each half of its number
+  function automatic logic [SZ.voqs-1:0] voq_bit(input logic enable, input logic [VOQ_IW-1:0] voq);
+    logic [(1<<VOQ_HIGH_W)-1:0] high;
+    logic [(1<<VOQ_LOW_W)-1:0] low;
+    logic [SZ.voqs-1:0] result;
+    for (int h = 0; h < (1 << VOQ_HIGH_W); h++)
+    high[h] = enable && voq[VOQ_IW-1:VOQ_LOW_W] == VOQ_HIGH_W'(h);
+    for (int l = 0; l < (1 << VOQ_LOW_W); l++) low[l] = voq[VOQ_LOW_W-1:0] == VOQ_LOW_W'(l);
+    for (int v = 0; v < SZ.voqs; v++) result[v] = high[v>>VOQ_LOW_W] && low[v%(1<<VOQ_LOW_W)];
+    return result;
+  endfunction
+
   // Per-VOQ state bits
   logic [SZ.voqs-1:0] start_candidate;
   logic [SZ.voqs-1:0] active;
   logic [SZ.voqs-1:0] idle_start;
   logic [SZ.voqs-1:0] empty;
-  logic [SZ.voqs-1:0] stream_blocked;
+  logic [GROUPS-1:0][7:0] stream_blocked;
   logic [GROUPS-1:0] group_ok;
+  logic [SZ.voqs-1:0] candidate_clear;
+  logic [SZ.voqs-1:0] candidate_set;
+  logic [SZ.voqs-1:0] active_clear;
+  logic [SZ.voqs-1:0] active_set;
+  logic [SZ.voqs-1:0] idle_clear;
+  logic [SZ.voqs-1:0] idle_set;
+  logic [SZ.voqs-1:0] empty_clear;
+  logic [SZ.voqs-1:0] empty_set;
+  logic empty_arrive;
+  logic [SWEEP_IW-1:0] sweep_block;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0][ADAPTER_W-1:0] sweep_dest;
+  logic [SWEEP_BLOCKS-1:0][SWEEP-1:0] sweep_valid;
+  logic [SWEEP-1:0] sweep_ok;
+  logic [GROUP_IW-1:0] stage3_group;
+  logic stage4_group_ok;
 
   // Stage 0, one candidate group per class
   logic [SZ.voqs-1:0] eligible;
@@ -271,7 +304,7 @@ module afa_isched_start
 
   always_ff @(posedge clk) begin
     if (!rst_n) ring_written <= '0;
-    else if (head_unicast) ring_written[head_voq] <= 1'b1;
+    else ring_written <= ring_written | voq_bit(head_unicast, head_voq);
   end
 
   always_ff @(posedge clk) ring_read_written <= ring_written[table_voq];
@@ -287,43 +320,56 @@ module afa_isched_start
     last_head_number <= head_number;
   end
 
-  // Register group eligibility, one cycle behind reachability
+  // Refresh the group eligibility hint, SWEEP groups a cycle. Each group reads its destination's
+  // state through a 256-way mux, so refreshing every group each cycle would cost one such mux per
+  // group. The hint only steers the search. The start itself checks the exact state of its
+  // group one cycle behind reachability, so a stale hint costs a retry or a few cycles of delay.
+  assign sweep_dest  = group.dest[GROUPS-1:0];
+  assign sweep_valid = group.valid[GROUPS-1:0];
+
+  always_comb begin
+    for (int k = 0; k < SWEEP; k++)
+    sweep_ok[k] = sweep_valid[sweep_block][k] && dest_startable[sweep_dest[sweep_block][k]];
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) group_ok <= '0;
-    else
+    if (!rst_n) begin
+      group_ok <= '0;
+      sweep_block <= '0;
+    end else begin
       for (int g = 0; g < GROUPS; g++)
-      group_ok[g] <= group.valid[g] && dest_startable[group.dest[g]];
+      if (g / SWEEP == int'(sweep_block)) group_ok[g] <= sweep_ok[g%SWEEP];
+      sweep_block <= (sweep_block == SWEEP_IW'(SWEEP_BLOCKS - 1)) ? '0 : sweep_block + SWEEP_IW'(1);
+    end
+  end
+
+  // Check the group of the start exactly, as the hint was when it held every group
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage4_group_ok <= 1'b0;
+    else stage4_group_ok <= group.valid[stage3_group] && dest_startable[group.dest[stage3_group]];
   end
 
   // Find one group per class round robin
   always_comb begin
     for (int v = 0; v < SZ.voqs; v++)
-    eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v] && group_ok[v/8];
+    eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v/8][v%8] && group_ok[v/8];
   end
 
-  always_comb begin
-    for (int c = 0; c < 8; c++) begin
-      logic found_high;
-      logic [GROUP_IW-1:0] first_high;
-      logic found_any;
-      logic [GROUP_IW-1:0] first_any;
-      found_high = 1'b0;
-      first_high = '0;
-      found_any  = 1'b0;
-      first_any  = '0;
-      for (int g = GROUPS - 1; g >= 0; g--) begin
-        if (eligible[8*g+c]) begin
-          found_any = 1'b1;
-          first_any = GROUP_IW'(g);
-          if (GROUP_IW'(g) >= group_pointer[c]) begin
-            found_high = 1'b1;
-            first_high = GROUP_IW'(g);
-          end
-        end
-      end
-      class_found[c] = found_any;
-      class_group[c] = found_high ? first_high : first_any;
+  for (genvar c = 0; c < 8; c++) begin : g_class_find
+    logic [GROUPS-1:0] class_eligible;
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) class_eligible[g] = eligible[8*g+c];
     end
+
+    afa_isched_find #(
+        .N(GROUPS)
+    ) u_find (
+        .request(class_eligible),
+        .pointer(group_pointer[c]),
+        .found  (class_found[c]),
+        .index  (class_group[c])
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -480,10 +526,11 @@ module afa_isched_start
   assign rule_arriving = !credit_margin[COUNT_W-1] && credit_margin >= COUNT_W'(MAX_PKT_UNITS);
   assign rule_idle = idle_start[stage4_voq] && !credit_margin[COUNT_W-1] && credit_margin != '0;
   assign rule_met = present && (rule_complete || rule_arriving || rule_idle);
+  assign stage3_group = GROUP_IW'(stage3_voq[VOQ_IW-1:3]);
   assign stage4_group = GROUP_IW'(stage4_voq[VOQ_IW-1:3]);
 
   // Offer the slot, with this cycle's arrival and announcement folded in
-  assign alloc_valid = stage4_valid && stage4_op == OP_START && rule_met && group_ok[stage4_group]
+  assign alloc_valid = stage4_valid && stage4_op == OP_START && rule_met && stage4_group_ok
       && !active[stage4_voq];
   assign alloc_voq = stage4_voq;
   assign alloc_dest = group.dest[stage4_group];
@@ -523,7 +570,31 @@ module afa_isched_start
     lookup_dequeued <= stage4_dequeued;
   end
 
-  // Update the per-VOQ bits, a set in the same cycle wins over a clear
+  // Decode every write of the per-VOQ bits
+  always_comb begin
+    candidate_set = voq_bit(arrive_valid && (empty_arrive || arrive_eop), arrive_voq);
+    candidate_set |= voq_bit(credit_wake_valid, credit_wake_voq);
+    candidate_set |= voq_bit(head_unicast, head_voq);
+    candidate_set |= voq_bit(retire_valid && retire_more, retire_voq);
+    candidate_set |= voq_bit(flush_done_valid && flush_done_more, flush_done_voq);
+    candidate_set |= voq_bit(start_retry, stage4_voq);
+  end
+
+  always_comb begin
+    empty_set = voq_bit(retire_valid && retire_empty, retire_voq);
+    empty_set |= voq_bit(flush_done_valid && !flush_done_more, flush_done_voq);
+  end
+
+  assign candidate_clear = voq_bit(stage1_take_start, stage1_start_voq);
+  assign active_clear = voq_bit(retire_valid, retire_voq);
+  assign active_set = voq_bit(start_now, stage4_voq);
+  assign idle_clear = voq_bit(start_now, stage4_voq) | voq_bit(flush_done_valid, flush_done_voq);
+  assign idle_set = voq_bit(arrive_valid && arrive_sop && empty_arrive, arrive_voq);
+  assign empty_clear = voq_bit(arrive_valid, arrive_voq);
+  assign empty_arrive = empty[arrive_voq];
+
+  // Update the per-VOQ bits, a set in the same cycle wins over a clear except for empty, which an
+  // arrival clears
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_candidate <= '0;
@@ -531,24 +602,10 @@ module afa_isched_start
       idle_start <= '0;
       empty <= '1;
     end else begin
-      if (stage1_take_start) start_candidate[stage1_start_voq] <= 1'b0;
-      if (arrive_valid && (empty[arrive_voq] || arrive_eop)) start_candidate[arrive_voq] <= 1'b1;
-      if (credit_wake_valid) start_candidate[credit_wake_voq] <= 1'b1;
-      if (head_unicast) start_candidate[head_voq] <= 1'b1;
-      if (retire_valid && retire_more) start_candidate[retire_voq] <= 1'b1;
-      if (flush_done_valid && flush_done_more) start_candidate[flush_done_voq] <= 1'b1;
-      if (start_retry) start_candidate[stage4_voq] <= 1'b1;
-
-      if (retire_valid) active[retire_voq] <= 1'b0;
-      if (start_now) active[stage4_voq] <= 1'b1;
-
-      if (start_now) idle_start[stage4_voq] <= 1'b0;
-      if (flush_done_valid) idle_start[flush_done_voq] <= 1'b0;
-      if (arrive_valid && arrive_sop && empty[arrive_voq]) idle_start[arrive_voq] <= 1'b1;
-
-      if (retire_valid && retire_empty) empty[retire_voq] <= 1'b1;
-      if (flush_done_valid && !flush_done_more) empty[flush_done_voq] <= 1'b1;
-      if (arrive_valid) empty[arrive_voq] <= 1'b0;
+      start_candidate <= (start_candidate & ~candidate_clear) | candidate_set;
+      active <= (active & ~active_clear) | active_set;
+      idle_start <= (idle_start & ~idle_clear) | idle_set;
+      empty <= (empty | empty_set) & ~empty_clear;
     end
   end
 
@@ -564,9 +621,9 @@ module afa_isched_start
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
         if (retire_valid && group.dest[g] == retire_dest)
-          stream_blocked[8*g+int'(retire_voq[2:0])] <= 1'b0;
+          stream_blocked[g][retire_voq[2:0]] <= 1'b0;
         if (block_valid && group.dest[g] == alloc_dest_index)
-          stream_blocked[8*g+int'(stage4_voq[2:0])] <= 1'b1;
+          stream_blocked[g][stage4_voq[2:0]] <= 1'b1;
       end
     end
   end

@@ -13,6 +13,7 @@ rtl/if/afa_peer_if.sv
 rtl/if/afa_pick_if.sv
 rtl/if/afa_qevt_if.sv
 rtl/if/afa_rdesc_if.sv
+rtl/if/afa_aged_if.sv
 rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
 rtl/if/afa_rel_if.sv
@@ -41,6 +42,7 @@ rtl/afa_ebuf.sv
 rtl/afa_esched_pkg.sv
 rtl/afa_esched_shaper.sv
 rtl/afa_esched_list.sv
+rtl/afa_esched_trip.sv
 rtl/afa_esched_flow.sv
 rtl/afa_esched_cell.sv
 rtl/afa_esched_regs.sv
@@ -54,13 +56,16 @@ rtl/afa_ibuf_deq.sv
 rtl/afa_ibuf_flush.sv
 rtl/afa_ibuf.sv
 rtl/afa_isched_pkg.sv
+rtl/if/afa_issue_if.sv
 rtl/afa_isched_wrr.sv
+rtl/afa_isched_find.sv
 rtl/afa_isched_credit.sv
 rtl/afa_isched_queue.sv
 rtl/afa_isched_age.sv
 rtl/afa_isched_start.sv
 rtl/afa_isched_mcast.sv
 rtl/afa_isched_slots.sv
+rtl/afa_isched_issue.sv
 rtl/afa_isched.sv
 rtl/afa_link_tx.sv
 rtl/afa_link_rx.sv
@@ -69,7 +74,6 @@ rtl/afa_link.sv
 rtl/afa_pkt_in_sysport.sv
 rtl/afa_pkt_in_segment.sv
 rtl/afa_pkt_in_crc.sv
-rtl/afa_pkt_in_age.sv
 rtl/afa_pkt_in.sv
 rtl/afa_reach.sv
 rtl/afa_reorder_pkg.sv

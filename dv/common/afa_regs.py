@@ -94,6 +94,9 @@ REQ_STATUS_SENT = address(WIN_REQ, 0x000)
 REQ_PRIORITY_SENT = address(WIN_REQ, 0x001)
 REQ_FORFEIT_REQUESTS = address(WIN_REQ, 0x002)
 REQ_FORFEITS_DEFERRED = address(WIN_REQ, 0x003)
+REQ_EARLY_SENT = address(WIN_REQ, 0x004)
+REQ_STATUS_STEP = address(WIN_REQ, 0x005)
+REQ_STATUS_GAP = address(WIN_REQ, 0x006)
 
 
 def group_address(group):
@@ -174,6 +177,7 @@ def mc_port_address(group):
 # Window 10, afa_esched
 ESCHED_IDLE_BUDGET = address(WIN_ESCHED, 0x000)
 ESCHED_CLASS_WEIGHT = address(WIN_ESCHED, 0x001)
+ESCHED_RESEND_WAIT = address(WIN_ESCHED, 0x002)
 ESCHED_CREDITS_SENT = address(WIN_ESCHED, 0x010)
 ESCHED_CREDIT_CELLS = address(WIN_ESCHED, 0x011)
 ESCHED_RESENDS = address(WIN_ESCHED, 0x012)
@@ -181,6 +185,7 @@ ESCHED_ADOPTIONS = address(WIN_ESCHED, 0x013)
 ESCHED_IDLE_TOTAL = address(WIN_ESCHED, 0x014)
 ESCHED_IDLE_PEAK = address(WIN_ESCHED, 0x015)
 ESCHED_BUDGET_CUTS = address(WIN_ESCHED, 0x016)
+ESCHED_CREDIT_DROPS = address(WIN_ESCHED, 0x017)
 
 
 def flow_address(flow):
@@ -205,6 +210,7 @@ COUNTERS = {
     "ibuf_ecc_uncorrectable": IBUF_ECC_UNCORRECTABLE,
     "pointer_repaired": IBUF_POINTER_REPAIRED,
     "status_sent": REQ_STATUS_SENT,
+    "early_sent": REQ_EARLY_SENT,
     "cells_sent": ISCHED_CELLS_SENT,
     "credits_accepted": ISCHED_CREDITS_ACCEPTED,
     "credits_ignored": ISCHED_CREDITS_IGNORED,
@@ -235,6 +241,7 @@ COUNTERS = {
     "forfeited_units": ISCHED_FORFEITED_UNITS,
     "idle_peak": ESCHED_IDLE_PEAK,
     "budget_cuts": ESCHED_BUDGET_CUTS,
+    "credit_drops": ESCHED_CREDIT_DROPS,
 }
 
 # Packet-level drops that the ingress and egress count
