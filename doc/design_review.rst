@@ -78,7 +78,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.
      - Two-choice placement, a small stash, and link flow control instead of a drop.
-     - ``reorder`` unit ``stash_overflow_hold``; top ``skew_and_gap_hold`` (at the reduced build's line rate)
+     - ``reorder`` unit ``stash_overflow_hold``; top ``skew_and_gap_hold`` (at the reduced build's line rate), an expected failure since the early statuses and the learned resend round trip were combined: one packet other than the three is lost to a gap timeout
    * - B4
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.

@@ -250,6 +250,59 @@ in its cells and area.
      - 931
      - 21.9
 
+Four more units were synthesized at full size by ``make synth AFA_UNIT=<unit> AFA_SIZE=FULL
+FLOW_JOBS=2`` on a copy of the revision before the reorder slices, the status pacing and the
+learned round trip. ``afa_esched`` was run again after the round-trip estimate was added and gave
++203 ps and 41,631 um2. The only macros are register files, included in the cells and area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 16 18 16 18
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack, buffered (ps)
+     - Failing endpoints
+     - Yosys (min)
+   * - ``afa_spray``
+     - 146,788
+     - 23,946
+     - 16 fakeregfile_128x64
+     - 169
+     - 0
+     - 18.0
+   * - ``afa_link``
+     - 70,162
+     - 11,314
+     - 4 fakeregfile_128x64
+     - 1,017
+     - 0
+     - 0.7
+   * - ``afa_esched``
+     - 181,268
+     - 44,464
+     - 80 fakeregfile_128x64
+     - 198
+     - 0
+     - 26.5
+   * - ``afa_rxarb``
+     - 100,188
+     - 13,189
+     - none
+     - not timed
+     - not timed
+     - 7.2
+
+The timing of ``afa_rxarb`` alone did not finish. OpenSTA was still seeding the arrival times of
+its input ports (about 54,000, the 25 cell buses of 2,100 bits it arbitrates) after 30 minutes,
+in ``repair_design`` and again in a plain ``report_checks``, and was stopped. Inside the top those
+buses are internal nets, so ``afa_rxarb`` is timed there. One ``afa_link`` holds 14,507 flops, of
+which 10,752 are its four transmit slots, the outgoing cell and the control cell, each a whole
+2,048-bit cell that ``afa_spray`` hands over in one cycle. A macro would need a 2,048-bit write
+port for them, so they stay in flops.
+
 ``afa_reach``, which failed at -375 ps at the reduced size before its CRC-32 became an XOR tree,
 now meets timing at full size. Its worst path runs from ``cfg`` into the beacon payload.
 
