@@ -536,25 +536,82 @@ the top ``pick.dest_ok`` comes from a flop of ``afa_spray``.
 Whole top
 ~~~~~~~~~
 
-The whole top has not yet been synthesized in any form. The flattened reduced top was stopped after
-40 minutes in ABC, before this revision. The hierarchical configuration above replaces it. With it, only the
-first ORFS step of the top (``do-yosys-canonicalize``, 18 s) has been run, which reads the design
-and showed the FSM marking on 57,404 wires. Before mapping, the
-reduced units add up to about 930,000 gates with this revision's wrappers (``make synth-stat
-AFA_SIZE=SMALL`` per unit), 231,000 of them in the eight links and 145,000 in ``afa_reorder``.
+The reduced top was synthesized hierarchically and timed by ``make synth SYNTH_UNITS=top
+AFA_SIZE=SMALL FLOW_JOBS=2`` on a copy of the revision before the reorder slices, the isched
+rework, the status pacing and the learned round trip (so ``afa_reorder`` below is its single-engine
+form). It has 1,684,666 cells and 433,651 um2 with 39 ``fakeram7_256x256`` and 332
+``fakeregfile_128x64`` macros (and three smaller register files). Yosys took 59.4 minutes, the
+timing 10 minutes. Every endpoint lies inside the top, so no path starts at a budgeted input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ps)
+     - Worst path
+   * - ``afa_pkt_in``
+     - 0
+     - 972
+     - ``age_out_cycles`` register of ``afa_csr`` into the age timer
+   * - ``afa_ibuf``
+     - 0
+     - 691
+     - data bank select into the SECDED error flags
+   * - ``afa_req``
+     - 0
+     - 397
+     - status FIFO read pointer into the sent-status counter
+   * - ``afa_isched``
+     - 0
+     - 265
+     - slot destination check into the slot table
+   * - ``afa_spray``
+     - 0
+     - 671
+     - status FIFO read of ``afa_req`` into the control-cell counter
+   * - ``afa_link``
+     - 0
+     - 1,040
+     - ``adapter_id`` into the receive cell assembly
+   * - ``afa_rxarb``
+     - 0
+     - 768
+     - ``afa_reorder`` stash flag (hold) into the data skid buffer
+   * - ``afa_reach``
+     - 0
+     - 954
+     - status FIFO read of ``afa_req`` into the beacon flags
+   * - ``afa_reorder``
+     - 1,548
+     - -1,109
+     - context write forwarding (``ctx_wr_valid``) into the gap-timeout counter
+   * - ``afa_ebuf``
+     - 0
+     - 503
+     - read walk index into an early staging slot
+   * - ``afa_esched``
+     - 2,743
+     - -245
+     - registered flow-table row (``read_row_q``) into the credit cell queue entry
+   * - ``afa_csr``
+     - 0
+     - 1,595
+     - quiet-time counter
+
+The ``afa_reorder`` paths are the ones the decision split above addresses at full size (-522 to
+-157 ps there), and that revision was not timed in the top. The ``afa_esched`` path fails at the
+reduced size inside the top although the unit alone meets timing at full size (+198 ps), so the
+difference lies in how ABC mapped the kept module and was not examined further. The rest of the top
+meets 2,353 ps before placement.
 
 What was not run
 ----------------
 
-- Synthesis of the whole top, at either size.
-- Full-size synthesis of ``afa_spray``, ``afa_link``, ``afa_rxarb``, ``afa_reach``,
-  ``afa_ebuf``, ``afa_esched`` and ``afa_csr``, and the timing of ``afa_isched``. In the run that
-  measured the table above, ``afa_isched`` spent 13 minutes in Yosys before ABC and was still in
-  ABC 100 minutes later, so the run had not reached the units after it. The full-size
-  ``afa_isched`` has not been synthesized since the changes described above.
-- Synthesis of any unit with the wrapper changes of this revision (macros from 1,024 bits and
-  64 words, 2048 x 39 tiles for deep wide arrays). Their effect above is measured before mapping
-  only.
+- Synthesis of the whole top at full size, and of the reduced top at this revision.
+- Full-size synthesis of ``afa_ebuf``, full-size synthesis of the reworked ``afa_isched``, and the
+  timing of ``afa_rxarb`` alone (see above).
 - Timing at the BC corner and hold checks. The synthesis report covers setup at WC only.
 - ``make pnr`` to a routed result, and the simulation of a synthesized netlist in Icarus.
 

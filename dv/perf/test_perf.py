@@ -18,11 +18,13 @@ ROOT = full_build.ROOT
 SHORT_WINDOW = 3000
 SHORT_CASES = [
     pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
-        reason="the receive side of a full-size adapter takes about 0.8 cells a cycle, so an "
-               "adapter delivers 650 to 680 Gb/s of 800 offered", strict=False)),
+        reason="over 20,000 cycles an adapter delivers 0.966 to 0.982 of the bytes offered toward "
+               "it (0.990 overall), short of 0.99, with mixed 200 and 9,216-byte packets; the "
+               "cause is not yet separated", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
-        reason="with 200-byte packets at one a cycle an adapter delivers about 560 Gb/s of 680 "
-               "offered, for the same receive limit", strict=False)),
+        reason="with 200-byte packets at one a cycle an adapter delivers 0.98 of 680 Gb/s, because "
+               "each packet is charged 256 bytes of credit and the shapers earn 256 bytes a cycle, "
+               "so credit leaves no margin", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
         reason="at 256 adapters an adapter delivers 75 to 205 Gb/s of 800 offered with gap "
                "timeouts, because each 200-byte packet of the 240 low-rate flows can take a whole "

@@ -87,14 +87,14 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells (`ebuf` unit), 29 to 30 cycles at 9,216 bytes and 29 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a long packet that completes while three other long packets are open | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 650 to 681 Gb/s out of each adapter with mixed and 9,216-byte packets at 800 Gb/s offered, 519 to 559 Gb/s with 200-byte packets at the interface's 680 Gb/s, over 20,267-cycle windows | `make perf` |
-| The same with four failed links | at least 99 percent | spread over planes: as with 24 links; all four in one plane: 51 to 521 Gb/s into the adapter that lost them | `make perf` |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform and hot-spot mixed packets: 0.990 and 0.992 overall, 0.966 to 0.982 toward an adapter; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot; over 20,471-cycle windows | `make perf` |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: as with 24 links for 9,216-byte and permutation mixed packets (all pass); 0.986 and 0.987 for uniform mixed packets, 0.969 and 0.973 for uniform 200-byte packets, with gap timeouts at the adapter that lost the links in `uniform-200-spread` | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
-| Link exclusion after a link-down indication | within 32 cycles | 0 to 3 cycles from the indication to the last cell started on the link | `make test` (top `link_fault_*`, `multicast_pinned_link`) |
-| Stream resume after a link failure | gap timeout plus 1 us | at most 718 cycles against 1,025, counted from the later of the failure and the stream's next cell sent (gap timeout shortened to 600 cycles) | `make test` (top `link_fault_*`) |
-| Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 2,048 bytes for a lost or corrupted status, 0 for a lost or corrupted credit, against 8,269 bytes | `make test` (top `control_loss`) |
-| Control share of link words, four links down | reported | 0.11 at 16 adapters, 0.22 at 64, 0.24 at 256 | `make perf` (`control-*`) |
+| Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s (pcs_ok, lost words, corrupt cells); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
+| Stream resume after a link failure | gap timeout plus 1 us | 24 links: at most 1,716 to 2,051 cycles against 2,125 at 0.6 of 800 Gb/s, 2,323 to 2,495 at 0.8 (miss, see known issues), both measured before the reorder slices; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
+| Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: 6,144 bytes for a lost status, 7,168 for a corrupted one, 4,096 for a corrupted credit, none for a lost credit, against 28,433, measured before the reorder slices; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
+| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`); 0.226 and 0.230 at 256 (`control-256-spread`, measured before the reorder slices) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 12 counter-variants fail as they must, about 9 minutes in all | `make model` |
 
 ## Known issues
@@ -103,21 +103,35 @@ Each line is a test that fails, a target that is missed or a feature not yet bui
 reason. A test that fails here is marked as an expected failure in pytest with the same reason, so
 it runs in every CI pass without failing it.
 
-- **Throughput at 800 Gb/s:** no `make perf` case reaches 99 percent. Every adapter accepts
-  800 Gb/s, but delivers 650 to 681 Gb/s with mixed and 9,216-byte packets, and 519 to 559 Gb/s
-  with 200-byte packets offered at 680 Gb/s. Most cells arrive out of order over paths of 20 to 60
-  cycles, and each held cell costs the reorder store its own lookup cycle besides a share of a
-  release scan, so the receive side carries about 0.8 cells a cycle where 0.92 is needed. The
-  release path needs a store port of its own. The short CI version (`dv/perf/test_perf.py`,
-  `test_throughput_short`) runs as an expected failure.
-- **Four failed links in one plane:** the adapter that lost them gets 51 to 521 Gb/s in
-  `make perf`, with gap timeouts, because the reachability rows say that a plane reaches a
-  destination but not over how many links, so every source still sends a quarter of its cells for
-  that destination into the two links left in that plane. Four failures spread over the planes
-  cost nothing beyond the shortfall above.
-- **256 adapters:** about 205 Gb/s out of each RTL adapter in `control-256-spread`. The receive
-  limit above and 240 low-rate flows that each take a whole credit for a 200-byte packet both bear
-  on it, and they were not separated.
+- **Throughput at 800 Gb/s:** 11 of the 27 throughput cases of `make perf` reach 99 percent (every
+  9,216-byte case but hot-spot with spread failures, and every permutation case with mixed
+  packets). Uniform and hot-spot mixed packets reach 0.986 to 0.992 overall but 0.966 to 0.982 of
+  what is offered toward one adapter, and the cause is not yet separated. With 200-byte packets a
+  packet is charged 256 bytes of credit and the shapers earn 256 bytes a cycle, so credit leaves no
+  margin (uniform 0.969 to 0.989); permutation and hot-spot 200-byte cases reach 0.870 and 0.841,
+  with one destination adapter at 0.60 to 0.81 of its offered rate. A single reorder context with
+  most cells out of order is taken at 0.816 cells a cycle, because all its work falls in one engine
+  slice (`reorder` unit `single_context_rate`, expected failure). The short CI versions
+  (`dv/perf/test_perf.py`, `test_throughput_short`) run as expected failures.
+- **Failed links at 64 adapters:** since the fabric names a destination on only as many of a
+  source's links in a plane as the destination has there (`doc/interface.rst`, which lifted the
+  one-plane case from 0.105 to 0.964 toward the adapter that lost the links), `control-64-spread`
+  delivers only 0.569 of what is offered toward that adapter, with 689 gap timeouts, against 0.907
+  with a row per plane. The cause was not found.
+- **256 adapters:** `control-256-spread` delivers 75 to 205 Gb/s out of an RTL adapter in the runs
+  of this revision's branches. Each 200-byte packet of the 240 low-rate flows takes a whole
+  2,048-byte credit, so the shapers' credits run out (`credit-16-lowflows`: 0.56 toward each
+  adapter, against 0.99 with the same bytes in 2,048-byte packets). With the low-rate peers silent,
+  `control-256-quiet` delivers all of its offered load but counts age-out flushes during traffic,
+  because the 256-adapter table writes take longer than `AGE_OUT`. This is the grant rule of
+  `doc/credit.rst`, not the control load.
+- **Stream resume at 0.8 of 800 Gb/s (24 links):** streams resume 198 to 370 cycles past the gap
+  timeout plus 1 us in the `link-pcs`, `link-lost-words` and `link-corrupt` cases of
+  `make perf-faults` (measured before the reorder slices), because delivery then took a median of
+  about 450 cycles. At 0.6 all three meet it. `test_fault_full` `link-pcs` is an expected failure.
+- **Skew and gap hold:** top `skew_and_gap_hold` (review row B3) loses one packet to a gap timeout
+  under 2 us of skew since the early statuses and the learned resend round trip were combined. Each
+  alone passes, and the cause was not isolated (expected failure).
 - **Egress latency with open long packets:** a long packet that completes while three other long
   packets are still receiving cells takes 46 cycles from its last cell to its first beat, against
   40, because the three early staging slots are taken (`ebuf` unit `latency_with_active_slots`,
@@ -128,17 +142,24 @@ it runs in every CI pass without failing it.
 - **Reduced-build defaults:** the default `IDLE_BUDGET` (4,608 units) exceeds the reduced build's
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
-- **Timing:** at full size, `afa_pkt_in` (+840 ps), `afa_ibuf` (+637 ps), `afa_req` (+592 ps),
-  `afa_csr` (+1,442 ps) and `afa_reach` (+825 ps) meet 2,353 ps at the slow corner after
-  synthesis, with high-fanout nets buffered before timing (`make synth AFA_SIZE=FULL`). The
-  full-size `afa_isched` did not finish technology mapping in 100 minutes. The other six units have
-  not been timed at full size, the whole top has not been synthesized at either size (it is set up
-  for hierarchical synthesis), no unit whose arrays the RAM wrappers now map to macros has been
-  synthesized since, and no unit is routed (`doc/implementation.rst`).
-- **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 25 run in CI and all 25 are
-  caught. Four are proved equivalent (m20 and m27 by Yosys equivalence passes, m21 and m26 by eqy)
-  and one (m24) is waived on a written argument that its condition cannot occur. The reasons are in
-  `dv/mutants/test_mutants.py`.
+- **Timing:** at full size, eight of the twelve units meet 2,353 ps at the slow corner after
+  synthesis, with high-fanout nets buffered before timing (`make synth AFA_UNIT=<unit>
+  AFA_SIZE=FULL`): `afa_pkt_in` +840 ps, `afa_ibuf` +637, `afa_req` +592, `afa_spray` +169,
+  `afa_link` +1,017, `afa_reach` +825, `afa_esched` +203, `afa_csr` +1,442. `afa_reorder` fails by
+  -157 ps on 931 endpoints (release-slot selection into `stage_entry`), after a second attempt that
+  took it from -522 ps. The reworked `afa_isched` (574,881 to 389,056 gates before mapping) meets
+  timing at the reduced size (+5 ps) and has not been synthesized at full size since, nor has
+  `afa_ebuf`, and `afa_rxarb` alone was synthesized but its timing did not finish. The reduced
+  top, synthesized hierarchically at an earlier revision, fails only in `afa_reorder` (-1,109 ps,
+  single-engine form) and `afa_esched` (-245 ps on 2,743 endpoints, flow-table row into the credit
+  cell queue). No unit is routed (`doc/implementation.rst`).
+- **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
+  caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
+  by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a written argument that its condition cannot occur. The reasons
+  are in `dv/mutants/test_mutants.py`.
+- **Ingress latency at full size:** the 26 cycles above were measured on the reduced build. At full
+  size the reworked `afa_isched` visits 16 VOQ groups a cycle, so a new start can come up to 16
+  cycles later, and no full-size test measures the latency.
 - **Coverage and formal proofs:** not yet in CI.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
