@@ -141,10 +141,11 @@ A case passes when every one of these holds:
 Results
 -------
 
-Every row below comes from one ``make perf`` run of every case. "In" is the rate ``s_axis``
-accepted, "out" the rate offered toward the adapter and the rate its ``m_axis`` delivered, all in
-Gb/s over the window. "Ratio" is delivered over offered bytes for every destination, and the first
-problem is the first counted drop or loss, or else the first shortfall.
+Every row below comes from one ``make perf`` run of every case, with two cases left out where the
+run had not finished. "In" is the rate ``s_axis`` accepted, "out" the rate offered toward the
+adapter and the rate its ``m_axis`` delivered, all in Gb/s over the window. "Ratio" is delivered
+over offered bytes for every destination, and the first problem is the first counted drop or loss,
+or else the first shortfall.
 
 .. list-table::
    :header-rows: 1
@@ -159,242 +160,251 @@ problem is the first counted drop or loss, or else the first shortfall.
      - First problem
    * - ``uniform-mix-up``
      - 799 / 801
-     - 800 / 658
-     - 800 / 663
-     - 0.880
-     - 20,473 from 22,297
-     - delivered 0.8796 of the bytes offered
+     - 800 / 773
+     - 800 / 785
+     - 0.990
+     - 20,473 from 22,365
+     - delivered 0.9895 of the bytes offered
    * - ``uniform-mix-plane``
      - 800 / 800
-     - 800 / 621
-     - 797 / 658
-     - 0.871
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 214
+     - 800 / 774
+     - 797 / 771
+     - 0.987
+     - 20,471 from 22,860
+     - delivered 0.9869 of the bytes offered
    * - ``uniform-mix-spread``
      - 799 / 801
-     - 801 / 612
-     - 799 / 660
-     - 0.862
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 85
+     - 801 / 774
+     - 799 / 778
+     - 0.986
+     - 20,471 from 22,860
+     - delivered 0.9857 of the bytes offered
    * - ``uniform-200-up``
      - 680 / 680
-     - 680 / 548
-     - 680 / 562
-     - 0.870
-     - 20,473 from 22,297
-     - delivered 0.8701 of the bytes offered
+     - 680 / 667
+     - 680 / 669
+     - 0.989
+     - 20,473 from 22,365
+     - delivered 0.9891 of the bytes offered
    * - ``uniform-200-plane``
      - 680 / 680
-     - 680 / 523
-     - 680 / 493
-     - 0.829
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 473
+     - 680 / 635
+     - 680 / 663
+     - 0.973
+     - 20,471 from 22,860
+     - delivered 0.9734 of the bytes offered
    * - ``uniform-200-spread``
      - 680 / 680
-     - 680 / 528
-     - 680 / 560
-     - 0.860
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 157
+     - 680 / 620
+     - 680 / 669
+     - 0.969
+     - 20,471 from 22,860
+     - adapter 0 counted duplicates 164
    * - ``uniform-9216-up``
      - 800 / 800
-     - 802 / 669
-     - 797 / 664
-     - 0.871
-     - 20,473 from 22,297
-     - delivered 0.8712 of the bytes offered
+     - 802 / 830
+     - 797 / 833
+     - 1.035
+     - 20,473 from 22,365
+     - none
    * - ``uniform-9216-plane``
      - 800 / 800
-     - 804 / 656
-     - 800 / 658
-     - 0.869
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 24
+     - 804 / 816
+     - 800 / 820
+     - 1.019
+     - 20,471 from 22,860
+     - none
    * - ``uniform-9216-spread``
      - 800 / 800
-     - 800 / 653
-     - 802 / 663
-     - 0.866
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 1
+     - 800 / 811
+     - 802 / 822
+     - 1.016
+     - 20,471 from 22,860
+     - none
    * - ``permutation-mix-up``
      - 800 / 800
-     - 800 / 659
-     - 800 / 650
-     - 0.747
-     - 20,473 from 22,297
-     - peer 3 counted drop_depth 6
+     - 800 / 828
+     - 800 / 819
+     - 1.025
+     - 20,473 from 22,365
+     - none
    * - ``permutation-mix-plane``
      - 800 / 800
-     - 801 / 669
-     - 800 / 644
-     - 0.811
-     - 20,471 from 22,792
-     - peer 3 counted drop_depth 2
+     - 801 / 828
+     - 800 / 819
+     - 1.021
+     - 20,471 from 22,860
+     - none
    * - ``permutation-mix-spread``
      - 800 / 800
-     - 800 / 663
-     - 800 / 651
-     - 0.746
-     - 20,471 from 22,792
-     - peer 3 counted drop_depth 1
+     - 800 / 823
+     - 800 / 819
+     - 1.019
+     - 20,471 from 22,860
+     - none
    * - ``permutation-200-up``
      - 680 / 680
-     - 680 / 533
-     - 680 / 554
-     - 0.804
-     - 20,473 from 22,297
-     - delivered 0.8036 of the bytes offered
+     - 680 / 671
+     - 680 / 553
+     - 0.871
+     - 20,473 from 22,365
+     - delivered 0.8710 of the bytes offered
    * - ``permutation-200-plane``
      - 680 / 680
-     - 680 / 526
-     - 680 / 554
-     - 0.800
-     - 20,471 from 22,792
-     - delivered 0.8005 of the bytes offered
+     - 680 / 669
+     - 680 / 553
+     - 0.870
+     - 20,471 from 22,860
+     - delivered 0.8701 of the bytes offered
    * - ``permutation-200-spread``
      - 680 / 680
-     - 680 / 531
-     - 680 / 545
-     - 0.799
-     - 20,471 from 22,792
-     - delivered 0.7986 of the bytes offered
+     - 680 / 673
+     - 680 / 553
+     - 0.872
+     - 20,471 from 22,860
+     - delivered 0.8723 of the bytes offered
    * - ``permutation-9216-up``
      - 800 / 800
-     - 800 / 668
-     - 799 / 672
-     - 0.779
-     - 20,473 from 22,297
-     - delivered 0.7787 of the bytes offered
+     - 800 / 820
+     - 799 / 825
+     - 1.019
+     - 20,473 from 22,365
+     - none
    * - ``permutation-9216-plane``
      - 800 / 800
-     - 799 / 683
-     - 800 / 663
-     - 0.825
-     - 20,471 from 22,792
-     - delivered 0.8245 of the bytes offered
+     - 799 / 816
+     - 800 / 814
+     - 1.014
+     - 20,471 from 22,860
+     - none
    * - ``permutation-9216-spread``
      - 800 / 800
-     - 799 / 680
-     - 800 / 655
-     - 0.755
-     - 20,471 from 22,792
-     - delivered 0.7549 of the bytes offered
+     - 799 / 822
+     - 800 / 821
+     - 1.020
+     - 20,471 from 22,860
+     - none
    * - ``hotspot-mix-up``
      - 801 / 799
-     - 800 / 656
-     - 77 / 73
-     - 0.908
-     - 20,473 from 22,297
-     - delivered 0.9083 of the bytes offered
+     - 800 / 778
+     - 77 / 78
+     - 0.992
+     - 20,473 from 22,365
+     - adapter 0 delivered 0.9714 of the bytes offered toward it
    * - ``hotspot-mix-plane``
      - 801 / 798
-     - 800 / 646
+     - 800 / 791
      - 83 / 80
-     - 0.907
-     - 20,471 from 22,792
-     - delivered 0.9075 of the bytes offered
+     - 0.998
+     - 20,471 from 22,860
+     - adapter 1 delivered 0.9704 of the bytes offered toward it
    * - ``hotspot-mix-spread``
      - 799 / 800
-     - 797 / 650
+     - 797 / 780
      - 78 / 80
-     - 0.906
-     - 20,471 from 22,792
-     - delivered 0.9057 of the bytes offered
+     - 0.990
+     - 20,471 from 22,860
+     - adapter 0 delivered 0.9779 of the bytes offered toward it
    * - ``hotspot-200-up``
+     - 680 / 680
+     - 680 / 407
+     - 70 / 69
+     - 0.841
+     - 20,473 from 22,365
+     - delivered 0.8411 of the bytes offered
+   * - ``hotspot-200-plane``
      - 680 / 680
      - 680 / 405
      - 70 / 69
      - 0.840
-     - 20,473 from 22,297
-     - delivered 0.8400 of the bytes offered
-   * - ``hotspot-200-plane``
-     - 680 / 680
-     - 680 / 404
-     - 70 / 69
-     - 0.840
-     - 20,471 from 22,792
-     - delivered 0.8398 of the bytes offered
+     - 20,471 from 22,860
+     - delivered 0.8402 of the bytes offered
    * - ``hotspot-200-spread``
      - 680 / 680
-     - 680 / 404
-     - 70 / 70
-     - 0.839
-     - 20,471 from 22,792
-     - delivered 0.8393 of the bytes offered
+     - 680 / 406
+     - 70 / 69
+     - 0.841
+     - 20,471 from 22,860
+     - delivered 0.8405 of the bytes offered
    * - ``hotspot-9216-up``
      - 800 / 799
-     - 800 / 662
-     - 80 / 75
-     - 0.903
-     - 20,473 from 22,297
-     - delivered 0.9026 of the bytes offered
+     - 800 / 810
+     - 80 / 80
+     - 1.008
+     - 20,473 from 22,365
+     - none
    * - ``hotspot-9216-plane``
      - 800 / 799
-     - 798 / 658
-     - 75 / 74
-     - 0.912
-     - 20,471 from 22,792
-     - delivered 0.9121 of the bytes offered
+     - 798 / 810
+     - 75 / 75
+     - 1.011
+     - 20,471 from 22,860
+     - none
    * - ``hotspot-9216-spread``
      - 800 / 800
-     - 799 / 639
-     - 87 / 81
-     - 0.905
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 1
+     - 799 / 815
+     - 87 / 84
+     - 1.005
+     - 20,471 from 22,860
+     - adapter 1 delivered 0.9649 of the bytes offered toward it
    * - ``uniform-mix-oneport``
      - 798 / 799
-     - 800 / 669
-     - 798 / 662
-     - 0.870
-     - 20,471 from 13,073
-     - delivered 0.8695 of the bytes offered
+     - 800 / 842
+     - 798 / 837
+     - 1.046
+     - 20,471 from 13,141
+     - adapter 0 counted duplicates 3
    * - ``credit-16-lowflows``
      - 800 / 800
-     - 800 / 462
-     - 799 / 455
-     - 0.786
-     - 20,471 from 22,792
-     - delivered 0.7865 of the bytes offered
+     - 800 / 452
+     - 799 / 440
+     - 0.771
+     - 20,471 from 22,860
+     - delivered 0.7712 of the bytes offered
    * - ``credit-16-wideflows``
      - 799 / 801
-     - 799 / 649
-     - 800 / 665
-     - 0.879
-     - 20,471 from 22,792
-     - adapter 0 counted duplicates 8
+     - 799 / 787
+     - 800 / 797
+     - 0.997
+     - 20,471 from 22,860
+     - adapter 0 delivered 0.9862 of the bytes offered toward it
    * - ``control-64-spread``
      - 797 / 801
-     - 805 / 301
-     - 802 / 565
-     - 0.701
-     - 20,471 from 59,374
-     - adapter 0 counted duplicates 4369
+     - 805 / 458
+     - 802 / 766
+     - 0.876
+     - 20,471 from 59,442
+     - adapter 0 counted duplicates 881
    * - ``control-256-spread``
-     - 801 / 799
-     - 802 / 75
-     - 801 / 221
-     - 0.585
-     - 20,471 from 59,008
-     - adapter 0 counted duplicates 4064
+     - not finished
+     -
+     -
+     -
+     -
+     - run still going when this table was written
    * - ``control-256-quiet``
      - 721 / 721
-     - 723 / 394
-     - 719 / 666
-     - 0.833
-     - 20,471 from 59,008
-     - adapter 0 counted duplicates 1518
+     - 723 / 743
+     - 719 / 737
+     - 1.016
+     - 20,471 from 59,076
+     - adapter 0 counted flushes 203 during traffic
    * - ``control-256-wide``
-     - 800 / 800
-     - 799 / 305
-     - 798 / 657
-     - 0.697
-     - 20,471 from 59,008
-     - adapter 0 counted duplicates 2787
+     - not finished
+     -
+     -
+     -
+     -
+     - run still going when this table was written
+
+Eleven of the 27 throughput cases meet the target: every 9,216-byte case but ``hotspot-9216-spread``
+and every permutation case with mixed packets. The uniform and hot-spot cases with mixed packets
+deliver 0.986 to 0.992 of what is offered but only 0.966 to 0.982 toward one adapter. With 200-byte
+packets the credit has no margin, because a packet is charged 256 bytes and the shapers earn 256
+bytes a cycle, and the permutation and hot-spot 200-byte cases leave one destination at 0.60 to 0.81
+of its offered rate. This run was made after the contexts of ``afa_reorder`` were split over two
+engine slices. The paragraphs below describe the run before that change, in which no case met the
+target.
 
 No case meets the throughput target. Every adapter accepts the full offered rate on ``s_axis``, but
 no adapter delivers more than 683 Gb/s on ``m_axis``, 658 to 669 Gb/s in the uniform ``up`` cases,
