@@ -141,11 +141,10 @@ A case passes when every one of these holds:
 Results
 -------
 
-Every row below comes from one ``make perf`` run of every case, with two cases left out where the
-run had not finished. "In" is the rate ``s_axis`` accepted, "out" the rate offered toward the
-adapter and the rate its ``m_axis`` delivered, all in Gb/s over the window. "Ratio" is delivered
-over offered bytes for every destination, and the first problem is the first counted drop or loss,
-or else the first shortfall.
+Every row below comes from one ``make perf`` run of every case. "In" is the rate ``s_axis``
+accepted, "out" the rate offered toward the adapter and the rate its ``m_axis`` delivered, all in
+Gb/s over the window. "Ratio" is delivered over offered bytes for every destination, and the first
+problem is the first counted drop or loss, or else the first shortfall.
 
 .. list-table::
    :header-rows: 1
@@ -376,12 +375,12 @@ or else the first shortfall.
      - 20,471 from 59,442
      - adapter 0 counted duplicates 881
    * - ``control-256-spread``
-     - not finished
-     -
-     -
-     -
-     -
-     - run still going when this table was written
+     - 801 / 799
+     - 802 / 92
+     - 801 / 212
+     - 0.576
+     - 20,471 from 59,076
+     - adapter 0 counted duplicates 4674
    * - ``control-256-quiet``
      - 721 / 721
      - 723 / 743
@@ -390,12 +389,12 @@ or else the first shortfall.
      - 20,471 from 59,076
      - adapter 0 counted flushes 203 during traffic
    * - ``control-256-wide``
-     - not finished
-     -
-     -
-     -
-     -
-     - run still going when this table was written
+     - 800 / 800
+     - 799 / 764
+     - 798 / 814
+     - 0.997
+     - 20,471 from 59,076
+     - adapter 0 counted duplicates 38
 
 Eleven of the 27 throughput cases meet the target: every 9,216-byte case but ``hotspot-9216-spread``
 and every permutation case with mixed packets. The uniform and hot-spot cases with mixed packets
@@ -598,6 +597,53 @@ control-loss runs together about five.
    make perf-faults                                        # every case
    make perf-faults FAULT_CASES="link-pcs control-loss"    # some of them
    AFA_FAULT_OVERRIDE='{"load": 0.7}' python3 dv/perf/run_faults.py --out build/faults_07 link-pcs
+
+After the contexts of ``afa_reorder`` were split over two engine slices, one ``make perf-faults``
+run gave the figures below. The sections that follow describe the run before that change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 18 14 30
+
+   * - Case
+     - Exclusion (cycles)
+     - Slowest resume (cycles)
+     - Bound (cycles)
+     - Verdict
+   * - ``link-pcs``
+     - 0
+     - 1,980
+     - 2,125
+     - pass
+   * - ``link-lost-words``
+     - 0
+     - 1,935
+     - 2,125
+     - pass
+   * - ``link-corrupt``
+     - 0
+     - 2,355
+     - 2,125
+     - fail, three streams toward A past the bound
+   * - ``link-pcs-light`` (0.6 load)
+     - 0
+     - 2,022
+     - 2,125
+     - pass
+   * - ``link-lost-words-light`` and ``link-corrupt-light``
+     - 0
+     - no stream lost a cell
+     - 2,125
+     - pass
+   * - ``multicast-pinned``
+     - no cell on the failed link
+     - first cell on the new link 868 cycles after the failure (``SKEW_HOLD`` 850)
+     -
+     - pass
+
+Every lost packet had a cell on the failed link. The control-loss runs lost -5,120 (status lost),
+1,024 (credit lost), -5,120 (status corrupted) and -2,048 bytes (credit corrupted) against 28,336
+allowed, beside a loss-free rate of 66.67 bytes a cycle.
 
 ``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
 first as an expected failure for the reason given below.

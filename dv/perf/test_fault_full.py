@@ -41,11 +41,7 @@ def run(label, testcases, extra_env=None):
 
 
 # A case that fails today runs as an expected failure, with its reason
-KNOWN_FAILURES = {
-    "link-pcs": "at 0.8 of 800 Gb/s the receiving adapter takes about 450 cycles (median) from a "
-                "packet's last cell to its delivery, so streams resume up to 370 cycles later "
-                "than the gap timeout plus 1 us",
-}
+KNOWN_FAILURES = {}
 
 
 def case_params():

@@ -26,7 +26,7 @@ SHORT_CASES = [
                "each packet is charged 256 bytes of credit and the shapers earn 256 bytes a cycle, "
                "so credit leaves no margin", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="at 256 adapters an adapter delivers 75 to 205 Gb/s of 800 offered with gap "
+        reason="at 256 adapters an adapter delivers 75 to 212 Gb/s of 800 offered with gap "
                "timeouts, because each 200-byte packet of the 240 low-rate flows can take a whole "
                "2,048-byte credit and the shaper's credits run out", strict=False)),
 ]

@@ -92,9 +92,9 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s (pcs_ok, lost words, corrupt cells); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
-| Stream resume after a link failure | gap timeout plus 1 us | 24 links: at most 1,716 to 2,051 cycles against 2,125 at 0.6 of 800 Gb/s, 2,323 to 2,495 at 0.8 (miss, see known issues), both measured before the reorder slices; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
-| Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: 6,144 bytes for a lost status, 7,168 for a corrupted one, 4,096 for a corrupted credit, none for a lost credit, against 28,433, measured before the reorder slices; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
-| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`); 0.226 and 0.230 at 256 (`control-256-spread`, measured before the reorder slices) | `make perf` |
+| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,980 cycles (pcs_ok) and 1,935 (lost words) against 2,125, 2,355 for corrupt cells (miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
+| Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
+| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 12 counter-variants fail as they must, about 9 minutes in all | `make model` |
 
 ## Known issues
@@ -118,17 +118,18 @@ it runs in every CI pass without failing it.
   one-plane case from 0.105 to 0.964 toward the adapter that lost the links), `control-64-spread`
   delivers only 0.569 of what is offered toward that adapter, with 689 gap timeouts, against 0.907
   with a row per plane. The cause was not found.
-- **256 adapters:** `control-256-spread` delivers 75 to 205 Gb/s out of an RTL adapter in the runs
-  of this revision's branches. Each 200-byte packet of the 240 low-rate flows takes a whole
+- **256 adapters:** `control-256-spread` delivers 92 Gb/s into one RTL adapter and 212 into the
+  other, 0.576 of what is offered. Each 200-byte packet of the 240 low-rate flows takes a whole
   2,048-byte credit, so the shapers' credits run out (`credit-16-lowflows`: 0.56 toward each
-  adapter, against 0.99 with the same bytes in 2,048-byte packets). With the low-rate peers silent,
+  adapter, against 0.99 with the same bytes in 2,048-byte packets, and `control-256-wide` 0.997 at
+  256 adapters). With the low-rate peers silent,
   `control-256-quiet` delivers all of its offered load but counts age-out flushes during traffic,
   because the 256-adapter table writes take longer than `AGE_OUT`. This is the grant rule of
   `doc/credit.rst`, not the control load.
-- **Stream resume at 0.8 of 800 Gb/s (24 links):** streams resume 198 to 370 cycles past the gap
-  timeout plus 1 us in the `link-pcs`, `link-lost-words` and `link-corrupt` cases of
-  `make perf-faults` (measured before the reorder slices), because delivery then took a median of
-  about 450 cycles. At 0.6 all three meet it. `test_fault_full` `link-pcs` is an expected failure.
+- **Stream resume after corrupt cells (24 links):** in `link-corrupt` of `make perf-faults`, at 0.8
+  of 800 Gb/s, streams toward the adapter whose link delivers corrupt cells resume up to 2,355
+  cycles after the start of their gap timer, against the gap timeout plus 1 us (2,125). Failures
+  by `pcs_ok` and by lost words, and all three at 0.6, meet the bound.
 - **Skew and gap hold:** top `skew_and_gap_hold` (review row B3) loses one packet to a gap timeout
   under 2 us of skew since the early statuses and the learned resend round trip were combined. Each
   alone passes, and the cause was not isolated (expected failure).
