@@ -88,7 +88,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells (`ebuf` unit), 29 to 30 cycles at 9,216 bytes and 29 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a long packet that completes while three other long packets are open | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
 | Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform and hot-spot mixed packets: 0.990 and 0.992 overall, 0.966 to 0.982 toward an adapter; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot; over 20,471-cycle windows | `make perf` |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: as with 24 links for 9,216-byte and permutation mixed packets (all pass); 0.986 and 0.987 for uniform mixed packets, 0.969 and 0.973 for uniform 200-byte packets, with gap timeouts at the adapter that lost the links in `uniform-200-spread` | `make perf` |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass except `hotspot-9216-spread` (0.965 toward one adapter); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973, with gap timeouts at the adapter that lost the links in `uniform-200-spread` | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s (pcs_ok, lost words, corrupt cells); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
