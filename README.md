@@ -166,7 +166,7 @@ it runs in every CI pass without failing it.
   core reset, reported by an interrupt event.
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped, and the 3-bit purge tag can repeat after eight peer resets within one purge walk.
-- **CI time:** `bash .ci/run` took 15 min 28 s on 8 cores on a clean clone, against an aim of ten.
+- **CI time:** `bash .ci/run` took 12 min 27 s on 8 cores on a clean clone, against an aim of ten.
 
 ## Layout
 
