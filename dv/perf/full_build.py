@@ -1,6 +1,7 @@
 """Shared build of the full-size testbench"""
 
 import fcntl
+import os
 import pathlib
 import sys
 
@@ -8,6 +9,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 
 import runner  # noqa: E402
+from cocotb_tools.runner import get_results  # noqa: E402
 
 NAME = "top_full"
 BUILD_DIR = ROOT / "build" / NAME
@@ -48,6 +50,29 @@ def build_once():
             waves=False,
         )
         stamp.touch()
+
+
+def run_tests(test_module, label, testcases, extra_env=None):
+    """Run cocotb tests of one module on the shared full-size build and return (total, failed)."""
+    build_once()
+    results = BUILD_DIR / f"results_{label}.xml"
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(TEST_DIR),
+                                          str(ROOT / "dv" / "model")])}
+    env.update(extra_env or {})
+    print(f"running {', '.join(testcases)}", flush=True)
+    runner.TopLevelVerilator().test(
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        test_module=test_module,
+        testcase=testcases,
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR / f"run_{label}",
+        results_xml=str(results),
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env=env,
+        timescale=("1ns", "1ps"),
+    )
+    return get_results(results)
 
 
 if __name__ == "__main__":

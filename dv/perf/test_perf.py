@@ -1,18 +1,14 @@
 """Full-size top-level and throughput entries"""
 
-import os
 import pathlib
 import sys
 
 import pytest
-from cocotb_tools.runner import get_results
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import full_build  # noqa: E402
-import runner  # noqa: E402
 
-ROOT = full_build.ROOT
 
 # Short CI versions of throughput cases, each an expected failure with its reason
 SHORT_WINDOW = 3000
@@ -33,26 +29,7 @@ SHORT_CASES = [
 
 
 def run(label, testcases, extra_env=None):
-    """Run cocotb tests of perf_tests on the shared full-size build."""
-    full_build.build_once()
-    results = full_build.BUILD_DIR / f"results_{label}.xml"
-    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(full_build.TEST_DIR),
-                                          str(ROOT / "dv" / "model")])}
-    env.update(extra_env or {})
-    print(f"running {', '.join(testcases)}", flush=True)
-    runner.TopLevelVerilator().test(
-        hdl_toplevel=full_build.TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module="perf_tests",
-        testcase=testcases,
-        build_dir=full_build.BUILD_DIR,
-        test_dir=full_build.BUILD_DIR / f"run_{label}",
-        results_xml=str(results),
-        plusargs=["+verilator+rand+reset+2"],
-        extra_env=env,
-        timescale=("1ns", "1ps"),
-    )
-    return get_results(results)
+    return full_build.run_tests("perf_tests", label, testcases, extra_env)
 
 
 def test_full_top():
