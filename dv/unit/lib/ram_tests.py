@@ -1,0 +1,197 @@
+"""RAM wrapper tests against the reference model."""
+
+import json
+import os
+import pathlib
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from ram_model import RamModel
+
+CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "ram_points.json"
+HOT_ADDRESSES = 24
+MISMATCHES_SHOWN = 4
+
+# Tile depths of the four macros, so every row boundary is a candidate address
+TILE_DEPTHS = (128, 256, 2048)
+
+
+def load():
+    cases = json.loads(CASES.read_text())
+    points = json.loads(pathlib.Path(os.environ["AFA_RAM_POINTS"]).read_text())
+    return cases, points
+
+
+def label(point):
+    macro, rows, columns = point["mapping"]
+    return (f"{point['kind']} {point['depth']}x{point['width']} "
+            f"({macro} {rows}x{columns}, {'/'.join(point['origin'])})")
+
+
+class Stimulus:
+    """Random accesses that favour row boundaries, collisions and back-to-back pairs."""
+
+    def __init__(self, point, rng):
+        self.rng = rng
+        self.depth = point["depth"]
+        self.width = point["width"]
+        edges = {0, 1, self.depth - 2, self.depth - 1}
+        for tile in TILE_DEPTHS:
+            for boundary in range(tile, self.depth, tile):
+                edges.update({boundary - 1, boundary})
+        edges = sorted(address for address in edges if 0 <= address < self.depth)
+        hot = set(rng.sample(edges, min(len(edges), HOT_ADDRESSES // 2)))
+        while len(hot) < min(self.depth, HOT_ADDRESSES):
+            hot.add(rng.randrange(self.depth))
+        self.hot = sorted(hot)
+
+    def address(self):
+        if self.rng.random() < 0.85:
+            return self.rng.choice(self.hot)
+        return self.rng.randrange(self.depth)
+
+    def data(self):
+        return self.rng.getrandbits(self.width)
+
+
+class Tally:
+    def __init__(self):
+        self.compared = 0
+        self.collisions = 0
+        self.after_write = 0
+        self.held = 0
+        self.mismatches = []
+
+
+def drive_idle(dut):
+    dut.read.value = 0
+    dut.write.value = 0
+    dut.enable.value = 0
+
+
+async def run_point(dut, index, point, cycles, rng, check_hold):
+    """Drive one wrapper for a number of cycles and compare rdata after every edge."""
+    model = RamModel(point["kind"], point["depth"], point["width"])
+    stimulus = Stimulus(point, rng)
+    tally = Tally()
+    dut.point.value = index
+    drive_idle(dut)
+    previous_write = None
+    note = ""
+
+    for cycle in range(cycles + 1):
+        await FallingEdge(dut.clk)
+        seen = int(dut.rdata.value)
+
+        # Check the edge just taken
+        expected = model.expected()
+        if expected is not None:
+            tally.compared += 1
+            if note == "collision":
+                tally.collisions += 1
+            elif note == "after write":
+                tally.after_write += 1
+            if seen != expected:
+                tally.mismatches.append(
+                    f"cycle {cycle} read {note or 'plain'}: expected {expected:#x}, seen {seen:#x}")
+        elif check_hold and model.held is not None:
+            tally.held += 1
+            if seen != model.held:
+                tally.mismatches.append(
+                    f"cycle {cycle} no read: held {model.held:#x}, seen {seen:#x}")
+        if cycle == cycles:
+            break
+        note = ""
+
+        # Pick the next access
+        if point["kind"] == "1r1w":
+            write = stimulus.rng.random() < 0.6
+            waddr = stimulus.address()
+            wdata = stimulus.data()
+            read = stimulus.rng.random() < 0.6
+            raddr = stimulus.address()
+            choice = stimulus.rng.random()
+            if read and write and choice < 0.3 and model.known(waddr):
+                raddr = waddr
+                note = "collision"
+            elif read and previous_write is not None and choice < 0.6:
+                raddr = previous_write
+                note = "after write"
+            dut.read.value = int(read)
+            dut.raddr.value = raddr
+            dut.write.value = int(write)
+            dut.waddr.value = waddr
+            dut.wdata.value = wdata
+            model.step_1r1w(read, raddr, write, waddr, wdata)
+            previous_write = waddr if write else None
+        else:
+            choice = stimulus.rng.random()
+            enable = choice < 0.9
+            write = choice < 0.45
+            addr = stimulus.address()
+            wdata = stimulus.data()
+            if enable and not write and previous_write is not None \
+                    and stimulus.rng.random() < 0.4:
+                addr = previous_write
+                note = "after write"
+            dut.enable.value = int(enable)
+            dut.write.value = int(write)
+            dut.addr.value = addr
+            dut.wdata.value = wdata
+            model.step_1rw(enable, write, addr, wdata)
+            previous_write = addr if enable and write else None
+
+    drive_idle(dut)
+    return tally
+
+
+async def run_all(dut, test_name, check_hold):
+    cases, points = load()
+    seed = cases["seeds"][test_name]
+    cycles = cases["cycles"][test_name]
+    cocotb.start_soon(Clock(dut.clk, 2352, unit="ps").start())
+    drive_idle(dut)
+    dut.point.value = 0
+    failed = []
+    dut._log.info(f"{test_name}: {len(points)} points, {cycles} cycles each, seed {seed}")
+
+    for index, point in enumerate(points):
+        rng = random.Random(f"{seed}/{point['kind']}-{point['depth']}x{point['width']}")
+        tally = await run_point(dut, index, point, cycles, rng, check_hold)
+        summary = (f"point {index} {label(point)}: {tally.compared} reads compared, "
+                   f"{tally.collisions} collisions, {tally.after_write} reads after a write")
+        if check_hold:
+            summary += f", {tally.held} held cycles"
+        dut._log.info(summary)
+
+        # A point that compared too little cannot fail, so it fails instead
+        assert tally.compared >= cycles // 10, f"point {index} compared only {tally.compared} reads"
+        if point["kind"] == "1r1w":
+            assert tally.collisions >= 5, f"point {index} met only {tally.collisions} collisions"
+        assert tally.after_write >= 5, f"point {index} read after a write only {tally.after_write}"
+        if check_hold:
+            assert tally.held >= cycles // 20, f"point {index} checked only {tally.held} holds"
+
+        if tally.mismatches:
+            failed.append(index)
+            dut._log.error(f"point {index} {label(point)}: {len(tally.mismatches)} mismatches")
+            for line in tally.mismatches[:MISMATCHES_SHOWN]:
+                dut._log.error(f"  {line}")
+
+    assert not failed, f"{len(failed)} of {len(points)} points mismatched: " + ", ".join(
+        label(points[index]) for index in failed)
+
+
+@cocotb.test()
+async def random_access(dut):
+    """Every read against the model, collisions and back-to-back pairs included."""
+    await run_all(dut, "random_access", check_hold=False)
+
+
+@cocotb.test()
+async def read_data_held(dut):
+    """Read data keeps the last word read until the next read, as the behavioural form does."""
+    await run_all(dut, "read_data_held", check_hold=True)

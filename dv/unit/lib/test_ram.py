@@ -1,0 +1,138 @@
+"""Pytest entries of the RAM wrapper testbench, behavioural and as synthesized."""
+
+import fcntl
+import json
+import os
+import pathlib
+import sys
+
+import pytest
+from cocotb_tools.runner import get_results
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+sys.path.insert(0, str(HERE))
+
+import ram_points  # noqa: E402
+import runner  # noqa: E402
+
+ROOT = runner.ROOT
+WRAPPERS = [runner.RTL_ROOT / "rtl" / "lib" / "afa_ram_1r1w.sv",
+            runner.RTL_ROOT / "rtl" / "lib" / "afa_ram_1rw.sv"]
+MACRO_MODELS = sorted((HERE / "macros").glob("*.sv"))
+FORMS = {
+    "model": {"defines": [], "sources": []},
+    "synth": {"defines": ["-DSYNTHESIS"], "sources": MACRO_MODELS},
+}
+
+# Findings of the SYNTHESIS form, each an expected failure until the wrapper changes
+HELD_REASON = ("as synthesized, rdata does not keep the last word read: the macro output is "
+               "undefined after a cycle without a read (FakeRAM model), and a 1RW write cycle "
+               "reads the written row's old word onto it, while the behavioural form holds it")
+
+
+def build_dir(form):
+    return ROOT / "build" / (f"ram_unit_{form}" + runner.BUILD_TAG)
+
+
+def build_once(form):
+    """Write the harness and build it once per form, under a lock."""
+    folder = build_dir(form)
+    folder.parent.mkdir(parents=True, exist_ok=True)
+    with open(folder.parent / f"ram_unit_{form}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        folder.mkdir(exist_ok=True)
+        stamp = folder / "build.stamp"
+        inputs = WRAPPERS + MACRO_MODELS + [ram_points.CASES, runner.RTL_ROOT / "rtl" / "afa_top.f"]
+        newest = max(path.stat().st_mtime for path in inputs)
+        if stamp.exists() and stamp.stat().st_mtime >= newest:
+            return
+        print(f"listing wrapper sizes of afa_top at SIZE_SMALL and SIZE_FULL")
+        points = ram_points.all_points()
+        (folder / "points.json").write_text(json.dumps(points, indent=1))
+        harness = folder / "afa_ram_tb.sv"
+        harness.write_text(ram_points.harness(points))
+        print(f"building {len(points)} points into {folder} ({form} form)")
+        runner.TopLevelVerilator().build(
+            sources=WRAPPERS + FORMS[form]["sources"] + [harness],
+            hdl_toplevel="afa_ram_tb",
+            build_dir=folder,
+            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                        "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
+                        "-O2", "-CFLAGS", "-O1"] + FORMS[form]["defines"],
+            timescale=("1ns", "1ps"),
+            waves=False,
+        )
+        stamp.touch()
+
+
+def run_test(form, test):
+    build_once(form)
+    folder = build_dir(form)
+    results = folder / f"results_{test}.xml"
+    results.unlink(missing_ok=True)
+    print(f"running {test} on the {form} form")
+    try:
+        runner.TopLevelVerilator().test(
+            hdl_toplevel="afa_ram_tb",
+            hdl_toplevel_lang="verilog",
+            test_module="ram_tests",
+            testcase=[test],
+            build_dir=folder,
+            test_dir=folder / f"run_{test}",
+            results_xml=str(results),
+            plusargs=["+verilator+rand+reset+2"],
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(HERE)]),
+                       "AFA_RAM_POINTS": str(folder / "points.json")},
+            timescale=("1ns", "1ps"),
+        )
+    except SystemExit as error:
+        print(f"simulation of {test} exited with {error.code}")
+    assert results.exists(), f"{test} wrote no results"
+    total, failed = get_results(results)
+    assert total == 1, f"{test} did not run"
+    assert failed == 0, f"{test} failed on the {form} form"
+
+
+def test_points_reach_every_mapping():
+    """The listed points reach each macro, several rows and columns, ragged edges and flops."""
+    points = ram_points.all_points()
+    branches = set()
+    for point in points:
+        macro, rows, columns = point["mapping"]
+        depth, width = ram_points.MACROS.get(macro, (None, None))
+        branches.add((point["kind"], macro))
+        if macro != "flops":
+            branches.add((macro, "rows" if rows > 1 else "one row"))
+            branches.add((macro, "columns" if columns > 1 else "one column"))
+            branches.add((macro, "ragged depth" if point["depth"] % depth else "whole depth"))
+            branches.add((macro, "ragged width" if point["width"] % width else "whole width"))
+    missing = []
+    for kind, macros in (("1r1w", ["fakeregfile_128x64"]),
+                         ("1rw", ["fakeram7_256x32", "fakeram7_256x256", "fakeram7_2048x39"])):
+        missing += [(kind, "flops")] if (kind, "flops") not in branches else []
+        for macro in macros:
+            for branch in ("rows", "columns", "ragged depth", "ragged width"):
+                if (macro, branch) not in branches:
+                    missing.append((macro, branch))
+    origins = {origin for point in points for origin in point["origin"]}
+    print(f"{len(points)} points, {len(branches)} mapping branches, origins {sorted(origins)}")
+    assert {"listed", "SMALL", "FULL"} <= origins, "the design sizes were not found"
+    assert not missing, f"no point reaches {missing}"
+
+
+def test_ram_model_random_access():
+    run_test("model", "random_access")
+
+
+def test_ram_model_read_data_held():
+    run_test("model", "read_data_held")
+
+
+def test_ram_synth_random_access():
+    run_test("synth", "random_access")
+
+
+@pytest.mark.xfail(reason=HELD_REASON, strict=False)
+def test_ram_synth_read_data_held():
+    run_test("synth", "read_data_held")
