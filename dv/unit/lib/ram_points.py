@@ -42,39 +42,91 @@ def mapping(kind, depth, width):
     return (macro, -(-depth // macro_depth), -(-width // macro_width))
 
 
-def design_points(size):
-    """Elaborate afa_top at one size with slang and list its wrapper parameters."""
+def elaborate(arguments):
+    """Run slang on arguments and return its AST as JSON."""
     build = ROOT / "build"
     build.mkdir(exist_ok=True)
-    with tempfile.NamedTemporaryFile(dir=build, prefix="ram_sizes_", suffix=".json") as handle:
+    with tempfile.NamedTemporaryFile(dir=build, prefix="ram_ast_", suffix=".json") as handle:
         ast = pathlib.Path(handle.name)
-    command = ["slang", "--quiet", "--top", "afa_top", "-f", str(ROOT / "rtl" / "afa_top.f"),
-               "-G", f"SZ=afa_pkg::SIZE_{size}", "--ast-json", str(ast)]
-    subprocess.run(command, check=True, cwd=ROOT)
+    subprocess.run(["slang", "--quiet"] + arguments + ["--ast-json", str(ast)], check=True,
+                   cwd=ROOT)
     tree = json.loads(ast.read_text())
     ast.unlink()
+    return tree
 
-    # Collect each distinct body, later instances of the same body give only its address
-    found = set()
+
+def instances(tree, repeat=True):
+    """Yield (path, module, parameters) for every instance in the AST.
+
+    Without repeat, an instance whose body repeats an earlier one is given but not entered.
+    """
+
+    # Later instances of an identical body give only the address of the first
+    bodies = {}
     stack = [tree]
     while stack:
         node = stack.pop()
         if isinstance(node, list):
             stack.extend(node)
+        elif isinstance(node, dict):
+            if node.get("kind") == "InstanceBody":
+                bodies[str(node["addr"])] = node
+            stack.extend(node.values())
+
+    stack = [(tree, "")]
+    while stack:
+        node, path = stack.pop()
+        if isinstance(node, list):
+            stack.extend((item, path) for item in node)
             continue
         if not isinstance(node, dict):
             continue
-        body = node.get("body")
-        if node.get("kind") == "Instance" and isinstance(body, dict) \
-                and body.get("name") in ("afa_ram_1r1w", "afa_ram_1rw"):
+        if node.get("kind") == "Instance":
+            body = node["body"]
+            entered = isinstance(body, dict) or repeat
+            if not isinstance(body, dict):
+                address, name = str(body).split()
+                body = bodies[address]
+                assert body["name"] == name, f"body {address} is {body['name']}, not {name}"
             values = {member["name"]: member.get("value") for member in body["members"]
                       if member.get("kind") == "Parameter"}
-            depth = int(values["DEPTH"].split("'d")[-1])
-            width = int(values["WIDTH"].split("'d")[-1])
-            found.add((body["name"][len("afa_ram_"):], depth, width))
+            path = f"{path}.{node['name']}"
+            yield path, body["name"], values
+            if entered:
+                stack.append((body["members"], path))
             continue
-        stack.extend(node.values())
+        if node.get("kind") in ("GenerateBlock", "GenerateBlockArray") and node.get("name"):
+            path = f"{path}.{node['name']}"
+        stack.extend((value, path) for value in node.values())
+
+
+def parameter(value):
+    return int(value.split("'d")[-1])
+
+
+def design_points(size):
+    """Elaborate afa_top at one size and list its wrapper parameters."""
+    tree = elaborate(["--top", "afa_top", "-f", str(ROOT / "rtl" / "afa_top.f"),
+                      "-G", f"SZ=afa_pkg::SIZE_{size}"])
+    found = set()
+    for _, module, values in instances(tree, repeat=False):
+        if module in ("afa_ram_1r1w", "afa_ram_1rw"):
+            found.add((module[len("afa_ram_"):], parameter(values["DEPTH"]),
+                       parameter(values["WIDTH"])))
     return sorted(found)
+
+
+def macro_counts(harness_file, wrappers, macro_models):
+    """Elaborate a harness with SYNTHESIS and count the macros under each point."""
+    tree = elaborate(["-DSYNTHESIS", "--top", "afa_ram_tb", str(harness_file)]
+                     + [str(path) for path in list(wrappers) + list(macro_models)])
+    counts = {}
+    for path, module, _ in instances(tree):
+        if module in MACROS:
+            point = int(path.split(".u_point_")[1].split(".")[0])
+            counts.setdefault(point, {}).setdefault(module, 0)
+            counts[point][module] += 1
+    return counts
 
 
 def all_points():

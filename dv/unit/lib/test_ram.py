@@ -121,6 +121,23 @@ def test_points_reach_every_mapping():
     assert not missing, f"no point reaches {missing}"
 
 
+def test_synth_mapping_as_documented(tmp_path):
+    """With SYNTHESIS each point holds the macros, rows and columns that the mapping rule gives."""
+    points = ram_points.all_points()
+    harness = tmp_path / "afa_ram_tb.sv"
+    harness.write_text(ram_points.harness(points))
+    counts = ram_points.macro_counts(harness, WRAPPERS, MACRO_MODELS)
+    wrong = []
+    for index, point in enumerate(points):
+        macro, rows, columns = point["mapping"]
+        expected = {} if macro == "flops" else {macro: rows * columns}
+        if counts.get(index, {}) != expected:
+            wrong.append(f"{point['kind']} {point['depth']}x{point['width']}: expected "
+                         f"{expected or 'flops'}, elaborated {counts.get(index) or 'flops'}")
+    print(f"{len(points)} points, {sum(sum(c.values()) for c in counts.values())} macros")
+    assert not wrong, "; ".join(wrong)
+
+
 def test_ram_model_random_access():
     run_test("model", "random_access")
 
