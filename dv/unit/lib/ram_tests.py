@@ -195,3 +195,59 @@ async def random_access(dut):
 async def read_data_held(dut):
     """Read data keeps the last word read until the next read, as the behavioural form does."""
     await run_all(dut, "read_data_held", check_hold=True)
+
+
+@cocotb.test()
+async def held_across_write(dut):
+    """A single-port write right after a read leaves the word read on rdata."""
+    cases, points = load()
+    seed = cases["seeds"]["held_across_write"]
+    cocotb.start_soon(Clock(dut.clk, 2352, unit="ps").start())
+    drive_idle(dut)
+    failed = []
+    checked = 0
+
+    for index, point in enumerate(points):
+        if point["kind"] != "1rw" or point["depth"] < 2:
+            continue
+        rng = random.Random(f"{seed}/{point['depth']}x{point['width']}")
+        model = RamModel("1rw", point["depth"], point["width"])
+        dut.point.value = index
+        mismatches = []
+
+        # Keep both addresses in one macro row, so every cycle enables the row that was read
+        for _ in range(8):
+            first = rng.randrange(min(point["depth"], 128) - 1)
+            second = first + 1
+            steps = [(True, first), (True, second), (False, first), (True, second)]
+            for step, (write, address) in enumerate(steps):
+                await FallingEdge(dut.clk)
+                if step == 3:
+                    word = model.expected()
+                    seen = int(dut.rdata.value)
+                    if seen != word:
+                        mismatches.append(f"word {word:#x} read, seen {seen:#x} after the read")
+                    overwritten = model.words[second]
+                wdata = rng.getrandbits(point["width"])
+                dut.enable.value = 1
+                dut.write.value = int(write)
+                dut.addr.value = address
+                dut.wdata.value = wdata
+                model.step_1rw(True, write, address, wdata)
+            await FallingEdge(dut.clk)
+            drive_idle(dut)
+            checked += 1
+            seen = int(dut.rdata.value)
+            if seen != model.held:
+                mismatches.append(f"read {first} gave {model.held:#x}, after a write to {second} "
+                                  f"(old word {overwritten:#x}) rdata is {seen:#x}")
+
+        dut._log.info(f"point {index} {label(point)}: {len(mismatches)} of 8 sequences differ")
+        if mismatches:
+            failed.append(index)
+            for line in mismatches[:MISMATCHES_SHOWN]:
+                dut._log.error(f"  {line}")
+
+    assert checked > 0, "no single-port point was checked"
+    assert not failed, f"{len(failed)} single-port points changed rdata on a write: " + ", ".join(
+        label(points[index]) for index in failed)
