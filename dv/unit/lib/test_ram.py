@@ -46,7 +46,8 @@ def build_once(form):
         fcntl.flock(lock, fcntl.LOCK_EX)
         folder.mkdir(exist_ok=True)
         stamp = folder / "build.stamp"
-        inputs = WRAPPERS + MACRO_MODELS + [ram_points.CASES, runner.RTL_ROOT / "rtl" / "afa_top.f"]
+        inputs = WRAPPERS + MACRO_MODELS + [ram_points.CASES, pathlib.Path(ram_points.__file__),
+                                             runner.RTL_ROOT / "rtl" / "afa_top.f"]
         newest = max(path.stat().st_mtime for path in inputs)
         if stamp.exists() and stamp.stat().st_mtime >= newest:
             return
