@@ -11,10 +11,13 @@ AFA_ALONE = $(filter-out top,$(AFA_UNIT))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(if $(AFA_ALONE),afa_$(AFA_ALONE),afa_top)
-export DESIGN_NICKNAME = $(DESIGN_NAME)_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
 
-# Sources
-export VERILOG_FILES = $(addprefix $(AFA_ROOT)/,$(shell cat $(AFA_ROOT)/rtl/afa_top.f))
+# Expand a name that calls the shell only once (:=). The flow expands its variables thousands of
+# times in every make call, and with a recursive assignment each call took about 30 s.
+export DESIGN_NICKNAME := $(DESIGN_NAME)_$(shell echo $(AFA_SIZE) | tr A-Z a-z)
+
+# Sources, expanded once for the same reason
+export VERILOG_FILES := $(addprefix $(AFA_ROOT)/,$(shell cat $(AFA_ROOT)/rtl/afa_top.f))
 export SDC_FILE = $(AFA_ROOT)/syn/constraint.sdc
 export VERILOG_TOP_PARAMS = SZ afa_pkg::SIZE_$(AFA_SIZE)
 
