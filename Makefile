@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 
 .PHONY: all lint test elab model perf perf-faults synth clean
 
-all: lint test elab
+all: lint test elab synth-check
 
 CHECK_F := rtl/afa_check.f
 RTL_SV := $(shell find rtl -name '*.sv')
@@ -71,7 +71,7 @@ SYNTH_UNIT_SIZE = $(AFA_SIZE)
 SYNTH_TOP_SIZE = $(AFA_SIZE)
 endif
 
-.PHONY: pnr synth-stat
+.PHONY: pnr synth-stat synth-check
 
 # Synthesize unit by unit, then the top, and time each netlist at the slow corner
 synth:
@@ -87,6 +87,22 @@ synth:
 	    RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl run > /dev/null || exit 1; \
 	  cat $(SYN_WORK)/reports/asap7/$$design/base/timing_synth_summary.txt; \
 	done
+
+# Synthesize small units through make synth, check their timing summaries, and run the csr unit
+# tests on the afa_csr netlist. The work folder is cleared first so that an old summary cannot pass.
+SYNTH_CHECK_UNITS ?= csr reach link
+SYNTH_CHECK_WORK ?= $(CURDIR)/build/synth_check
+SYNTH_CHECK_JOBS ?= 2
+CLOCK_PS := 2353
+synth-check: | build
+	@test -n "$$FLOW_HOME" || { echo "synth-check: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYNTH_CHECK_WORK)
+	@$(MAKE) --no-print-directory synth AFA_SIZE=SMALL SYNTH_UNITS="$(SYNTH_CHECK_UNITS)" \
+	  FLOW_JOBS=$(SYNTH_CHECK_JOBS) SYN_WORK=$(SYNTH_CHECK_WORK)
+	@$(PYTHON) syn/check_timing.py --clock-ps $(CLOCK_PS) $(foreach unit,$(SYNTH_CHECK_UNITS),\
+	  $(SYNTH_CHECK_WORK)/reports/asap7/afa_$(unit)_small/base/timing_synth_summary.txt)
+	AFA_CSR_NETLIST=$(SYNTH_CHECK_WORK)/results/asap7/afa_csr_small/base/1_2_yosys.v \
+	  $(PYTHON) -m pytest -q dv/unit/csr/gate_level.py
 
 # Count gates per module before mapping, a quick look at where the cells of a unit go
 synth-stat: | build

@@ -144,6 +144,61 @@ Note that a unit built alone sees its inputs 20% of the period after the clock e
 top, most of those inputs (``cfg`` in particular) come straight from a flop of another unit, so a
 unit path that starts at an input port has up to 471 ps more in the top.
 
+Synthesis check in CI
+---------------------
+
+``make synth-check`` is the short form of ``make synth`` that CI runs after ``make lint test
+elab``. It clears ``build/synth_check``, runs ``make synth`` on the units named in
+``SYNTH_CHECK_UNITS`` at the reduced size with two threads, and then checks each timing summary
+with ``syn/check_timing.py``. Because it goes through ``make synth``, the flow configuration,
+``syn/constraint.sdc`` and ``syn/timing_synth.tcl`` are exactly those of the long runs. The
+target fails when:
+
+- a unit's synthesis or timing run fails, or its summary is missing,
+- a line of a summary cannot be parsed,
+- the ``clk`` period in a summary is not 2,353 ps, or no endpoint or unit was timed,
+- a timed unit has a failing endpoint or a negative worst slack, or the total negative slack is
+  below zero.
+
+Last, the ``csr`` unit tests run on the ``afa_csr`` netlist in Icarus with the ASAP7 cell models
+(``dv/README.rst``), so ``csr`` must stay in the list. The default list is ``csr reach link``.
+``afa_csr`` has both clocks and the APB ports, ``afa_reach`` has core ports only, and ``afa_link``
+holds four ``fakeregfile_128x64`` macros. The figures below were measured by ``make synth-check``
+on the shared machine at a load average of about 20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 16 18 18
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Endpoints
+     - Worst slack (ps)
+     - Failing endpoints
+   * - ``afa_csr``
+     - 4,168
+     - 550
+     - 1,337
+     - 1,417
+     - 0
+   * - ``afa_reach``
+     - 19,883
+     - 2,269
+     - 3,303
+     - 943
+     - 0
+   * - ``afa_link``
+     - 70,162
+     - 11,314
+     - 17,265
+     - 1,017
+     - 0
+
+The whole target took 2 minutes 49 seconds, of which Yosys took 54 seconds for ``afa_link`` and
+the gate-level run about 5 seconds. You can check other units by naming them in the list, for
+example ``make synth-check SYNTH_CHECK_UNITS="csr pkt_in"``.
+
 Place and route
 ---------------
 
