@@ -195,8 +195,8 @@ on the shared machine at a load average of about 20.
      - 1,017
      - 0
 
-The whole target took 2 minutes 49 seconds, of which Yosys took 54 seconds for ``afa_link`` and
-the gate-level run about 5 seconds. You can check other units by naming them in the list, for
+The whole target took 2 minutes 49 seconds in one run and 3 minutes 10 seconds in another. Yosys
+took 54 seconds of it for ``afa_link``, and the gate-level run about 5 seconds. You can check other units by naming them in the list, for
 example ``make synth-check SYNTH_CHECK_UNITS="csr pkt_in"``.
 
 Place and route
