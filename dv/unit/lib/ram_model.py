@@ -1,16 +1,13 @@
-"""Reference model of the RAM wrappers afa_ram_1r1w and afa_ram_1rw.
-
-Both wrappers register their read data, so the word of a read is seen in the cycle after it. A
-read in the cycle of a write to the same address returns the old word. There is no reset, no
-write mask and no read enable beyond the ports, and a word never written has no defined value.
-The port list says nothing of the read data between reads, so the model keeps two answers: the
-word the last read returned (what the behavioural form holds) and whether this cycle follows a
-read at all.
-"""
+"""Reference model of the RAM wrappers"""
 
 
 class RamModel:
-    """Words written so far, by address. A word never written is None."""
+    """Words written so far, by address, and the word the last read returned.
+
+    Read data is registered, and a read in the cycle of a write to the same address returns the
+    old word. A word never written is None. No document says that read data stays after the cycle
+    that follows the read, but the behavioural form holds it, so held keeps the last word read.
+    """
 
     def __init__(self, kind, depth, width):
         assert kind in ("1r1w", "1rw")
