@@ -38,6 +38,9 @@ module afa_ram_1r1w #(
     logic [ROW_W-1:0] read_row_now;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
+    logic read_done;
+    logic [WIDTH-1:0] read_word;
+    logic [WIDTH-1:0] held_word;
     logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] row_data;
     logic [COLUMNS*MACRO_WIDTH-1:0] wdata_padded;
 
@@ -53,10 +56,19 @@ module afa_ram_1r1w #(
 
     // Remember which row answers the read
     always_ff @(posedge clk) begin
+      read_done <= read;
       if (read) read_row <= read_row_now;
     end
 
-    assign rdata = WIDTH'(row_data[read_row]);
+    // Hold the last word read. The macro output is undefined after a cycle without a read, and
+    // callers rely on rdata staying put as the behavioural model keeps it.
+    assign read_word = WIDTH'(row_data[read_row]);
+
+    always_ff @(posedge clk) begin
+      if (read_done) held_word <= read_word;
+    end
+
+    assign rdata = read_done ? read_word : held_word;
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column

@@ -43,6 +43,9 @@ module afa_ram_1rw #(
     logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] row_data;
     logic [COLUMNS*MACRO_WIDTH-1:0] wdata_padded;
     logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic read_done;
+    logic [WIDTH-1:0] read_word;
+    logic [WIDTH-1:0] held_word;
 
     assign wdata_padded = (COLUMNS * MACRO_WIDTH)'(wdata);
 
@@ -56,10 +59,19 @@ module afa_ram_1rw #(
 
     // Remember which row answers the read
     always_ff @(posedge clk) begin
+      read_done <= enable && !write;
       if (enable && !write) read_row <= row;
     end
 
-    assign rdata = WIDTH'(row_data[read_row]);
+    // Hold the last word read. The macro output changes on a write and is undefined after an idle
+    // cycle, and callers rely on rdata staying put as the behavioural model keeps it.
+    assign read_word = WIDTH'(row_data[read_row]);
+
+    always_ff @(posedge clk) begin
+      if (read_done) held_word <= read_word;
+    end
+
+    assign rdata = read_done ? read_word : held_word;
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column

@@ -6,7 +6,6 @@ import os
 import pathlib
 import sys
 
-import pytest
 from cocotb_tools.runner import get_results
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -24,15 +23,6 @@ FORMS = {
     "model": {"defines": [], "sources": []},
     "synth": {"defines": ["-DSYNTHESIS"], "sources": MACRO_MODELS},
 }
-
-# Findings of the SYNTHESIS form, each an expected failure until the wrapper changes
-HELD_REASON = ("as synthesized, rdata does not keep the last word read: the macro output is "
-               "undefined after a cycle without a read (FakeRAM model), and a 1RW write cycle "
-               "reads the written row's old word onto it, while the behavioural form holds it")
-WRITE_REASON = ("as synthesized, a 1RW write in the cycle after a read puts the old word of the "
-                "written address on rdata, because the enabled macro row reads on every access, "
-                "while the behavioural form keeps the word read")
-
 
 def build_dir(form):
     return ROOT / "build" / (f"ram_unit_{form}" + runner.BUILD_TAG)
@@ -154,7 +144,6 @@ def test_ram_synth_random_access():
     run_test("synth", "random_access")
 
 
-@pytest.mark.xfail(reason=HELD_REASON, strict=False)
 def test_ram_synth_read_data_held():
     run_test("synth", "read_data_held")
 
@@ -163,6 +152,5 @@ def test_ram_model_held_across_write():
     run_test("model", "held_across_write")
 
 
-@pytest.mark.xfail(reason=WRITE_REASON, strict=False)
 def test_ram_synth_held_across_write():
     run_test("synth", "held_across_write")
