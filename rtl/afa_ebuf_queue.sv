@@ -27,19 +27,64 @@ module afa_ebuf_queue
   localparam int unsigned QUEUE_W = $clog2(QUEUES);
   localparam int unsigned ADDR_W = $clog2(SZ.ebufs);
 
-  // Queue state in flops, the second packet kept beside the head
+  typedef struct packed {
+    logic [EBUF_W-1:0] tail;
+    logic [EBUF_W-1:0] before_tail;
+  } tail_pair_t;
+
+  // Queue flags in flops, the second packet kept beside the head
   logic [QUEUES-1:0] nonempty;
   logic [QUEUES-1:0] plural;
-  logic [QUEUES-1:0][EBUF_W-1:0] head;
-  logic [QUEUES-1:0][EBUF_W-1:0] second;
-  logic [QUEUES-1:0][EBUF_W-1:0] before_tail;
-  logic [QUEUES-1:0][EBUF_W-1:0] tail;
   logic [PORTS-1:0][EBUF_W:0] port_cells;
+
+  // Which writer last wrote each queue's head and second packet
+  logic [QUEUES-1:0] head_from_pop;
+  logic [QUEUES-1:0] second_from_fetch;
 
   // Enqueue
   logic [QUEUE_W-1:0] enqueue_queue;
   logic enqueue_same;
   logic skip_write;
+
+  // Late enqueue stage, which moves the tail into before_tail and writes the link
+  logic late_valid;
+  logic [QUEUE_W-1:0] late_queue;
+  logic [EBUF_W-1:0] late_head;
+  logic late_link;
+  tail_pair_t late_rdata;
+  tail_pair_t late_pair;
+  tail_pair_t late_write_pair;
+  logic pair_bypass_valid;
+  logic [QUEUE_W-1:0] pair_bypass_queue;
+  tail_pair_t pair_bypass;
+
+  // Table writes
+  logic head_enqueue_write;
+  logic head_pop_write;
+  logic second_enqueue_write;
+  logic second_fetch_write;
+  logic link_write;
+  logic [ADDR_W-1:0] link_waddr;
+
+  // Pop stage reads, with the writes made in the cycle of the read
+  logic [QUEUE_W-1:0] pick_next;
+  logic [EBUF_W-1:0] head_enqueue_rdata;
+  logic [EBUF_W-1:0] head_pop_rdata;
+  logic [EBUF_W-1:0] second_enqueue_rdata;
+  logic [EBUF_W-1:0] second_fetch_rdata;
+  logic [EBUF_W-1:0] tail_rdata;
+  logic head_hit;
+  logic [EBUF_W-1:0] head_hit_data;
+  logic second_hit;
+  logic [EBUF_W-1:0] second_hit_data;
+  logic tail_hit;
+  logic [EBUF_W-1:0] tail_hit_data;
+  logic [EBUF_W-1:0] pick_head;
+  logic [EBUF_W-1:0] pick_stored_second;
+  logic [EBUF_W-1:0] pick_tail;
+  logic fetch_hit;
+  logic [EBUF_W-1:0] fetch_hit_data;
+  logic [EBUF_W-1:0] fetch_rdata;
 
   // Arbiter
   logic [QUEUES-1:0] eligible;
@@ -80,7 +125,7 @@ module afa_ebuf_queue
   ) u_descriptor (
       .clk  (clk),
       .read (pick_valid),
-      .raddr(head[pick_queue][ADDR_W-1:0]),
+      .raddr(pick_head[ADDR_W-1:0]),
       .rdata(descriptor),
       .write(enqueue_valid),
       .waddr(enqueue.head[ADDR_W-1:0]),
@@ -96,18 +141,131 @@ module afa_ebuf_queue
   ) u_link (
       .clk  (clk),
       .read (pick_valid && pick_more),
-      .raddr(head[pick_queue][ADDR_W-1:0]),
-      .rdata(fetch_second),
-      .write(enqueue_valid && plural[enqueue_queue] && !skip_write),
-      .waddr(before_tail[enqueue_queue][ADDR_W-1:0]),
+      .raddr(pick_head[ADDR_W-1:0]),
+      .rdata(fetch_rdata),
+      .write(link_write),
+      .waddr(link_waddr),
+      .wdata(late_head)
+  );
+
+  // The link is written one cycle after its enqueue and can meet the pop that reads it
+  always_ff @(posedge clk) begin
+    fetch_hit <= link_write && link_waddr == pick_head[ADDR_W-1:0];
+    fetch_hit_data <= late_head;
+  end
+
+  assign fetch_second = fetch_hit ? fetch_hit_data : fetch_rdata;
+
+  // Queue tables, read for the pop one cycle ahead at the queue the arbiter picks. The head and
+  // the second packet each have two writers a cycle, so each writer keeps its own RAM and a flag
+  // per queue names the newer copy.
+  assign pick_next = QUEUE_W'({pick_port, pick_class});
+
+  afa_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(EBUF_W)
+  ) u_head_enqueue (
+      .clk  (clk),
+      .read (pick_fire),
+      .raddr(pick_next),
+      .rdata(head_enqueue_rdata),
+      .write(head_enqueue_write),
+      .waddr(enqueue_queue),
       .wdata(enqueue.head)
   );
 
+  afa_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(EBUF_W)
+  ) u_head_pop (
+      .clk  (clk),
+      .read (pick_fire),
+      .raddr(pick_next),
+      .rdata(head_pop_rdata),
+      .write(head_pop_write),
+      .waddr(pick_queue),
+      .wdata(pick_second)
+  );
+
+  afa_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(EBUF_W)
+  ) u_second_enqueue (
+      .clk  (clk),
+      .read (pick_fire),
+      .raddr(pick_next),
+      .rdata(second_enqueue_rdata),
+      .write(second_enqueue_write),
+      .waddr(enqueue_queue),
+      .wdata(enqueue.head)
+  );
+
+  afa_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(EBUF_W)
+  ) u_second_fetch (
+      .clk  (clk),
+      .read (pick_fire),
+      .raddr(pick_next),
+      .rdata(second_fetch_rdata),
+      .write(second_fetch_write),
+      .waddr(fetch_queue),
+      .wdata(fetch_second)
+  );
+
+  afa_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH(EBUF_W)
+  ) u_tail (
+      .clk  (clk),
+      .read (pick_fire),
+      .raddr(pick_next),
+      .rdata(tail_rdata),
+      .write(enqueue_valid),
+      .waddr(enqueue_queue),
+      .wdata(enqueue.head)
+  );
+
+  // Tail and before_tail for the enqueue, read at the enqueue and written one cycle later
+  afa_ram_1r1w #(
+      .DEPTH(QUEUES),
+      .WIDTH($bits(tail_pair_t))
+  ) u_tail_pair (
+      .clk  (clk),
+      .read (enqueue_valid),
+      .raddr(enqueue_queue),
+      .rdata(late_rdata),
+      .write(late_valid),
+      .waddr(late_queue),
+      .wdata(late_write_pair)
+  );
+
+  // Catch the writes made in the cycle of the pop read
+  always_ff @(posedge clk) begin
+    if (pick_fire) begin
+      head_hit <= (head_enqueue_write && enqueue_queue == pick_next)
+          || (head_pop_write && pick_queue == pick_next);
+      head_hit_data <= head_pop_write && pick_queue == pick_next ? pick_second : enqueue.head;
+      second_hit <= (second_enqueue_write && enqueue_queue == pick_next)
+          || (second_fetch_write && fetch_queue == pick_next);
+      second_hit_data <= second_enqueue_write && enqueue_queue == pick_next ? enqueue.head :
+          fetch_second;
+      tail_hit <= enqueue_valid && enqueue_queue == pick_next;
+      tail_hit_data <= enqueue.head;
+    end
+  end
+
+  assign pick_head = head_hit ? head_hit_data :
+      head_from_pop[pick_queue] ? head_pop_rdata : head_enqueue_rdata;
+  assign pick_stored_second = second_hit ? second_hit_data :
+      second_from_fetch[pick_queue] ? second_fetch_rdata : second_enqueue_rdata;
+  assign pick_tail = tail_hit ? tail_hit_data : tail_rdata;
+
   // Size of the popped queue, its second packet may still be on its way from the link RAM
   assign pick_second = (fetch_valid && fetch_queue == pick_queue) ? fetch_second :
-      second[pick_queue];
+      pick_stored_second;
   assign pick_single = !plural[pick_queue];
-  assign pick_double = plural[pick_queue] && pick_second == tail[pick_queue];
+  assign pick_double = plural[pick_queue] && pick_second == pick_tail;
   assign pick_more = plural[pick_queue] && !pick_double;
   assign enqueue_same = enqueue_valid && pick_valid && enqueue_queue == pick_queue;
 
@@ -174,7 +332,7 @@ module afa_ebuf_queue
   end
 
   always_ff @(posedge clk) begin
-    if (pick_fire) pick_queue <= QUEUE_W'({pick_port, pick_class});
+    if (pick_fire) pick_queue <= pick_next;
     next_port <= pick_queue[QUEUE_W-1-:PORT_INDEX_W];
   end
 
@@ -198,24 +356,56 @@ module afa_ebuf_queue
     end
   end
 
-  // Update heads, second packets and tails
+  // Table writes of this cycle
+  assign head_enqueue_write = enqueue_valid
+      && (!nonempty[enqueue_queue] || (pick_single && enqueue_same));
+  assign head_pop_write = pick_valid && !pick_single;
+  assign second_enqueue_write = enqueue_valid
+      && ((nonempty[enqueue_queue] && !plural[enqueue_queue]) || (pick_double && enqueue_same));
+  assign second_fetch_write = fetch_valid && !(pick_valid && pick_queue == fetch_queue);
+
   always_ff @(posedge clk) begin
-    fetch_queue <= pick_queue;
-    if (fetch_valid && !(pick_valid && pick_queue == fetch_queue)) begin
-      second[fetch_queue] <= fetch_second;
-    end
-    if (enqueue_valid) begin
-      tail[enqueue_queue] <= enqueue.head;
-      before_tail[enqueue_queue] <= tail[enqueue_queue];
-      if (!nonempty[enqueue_queue]) head[enqueue_queue] <= enqueue.head;
-      else if (!plural[enqueue_queue]) second[enqueue_queue] <= enqueue.head;
-    end
-    if (pick_valid) begin
-      if (!pick_single) head[pick_queue] <= pick_second;
-      if (pick_single && enqueue_same) head[pick_queue] <= enqueue.head;
-      if (pick_double && enqueue_same) second[pick_queue] <= enqueue.head;
+    if (!rst_n) begin
+      head_from_pop     <= '0;
+      second_from_fetch <= '0;
+    end else begin
+      if (head_enqueue_write) head_from_pop[enqueue_queue] <= 1'b0;
+      if (head_pop_write) head_from_pop[pick_queue] <= 1'b1;
+      if (second_fetch_write) second_from_fetch[fetch_queue] <= 1'b1;
+      if (second_enqueue_write) second_from_fetch[enqueue_queue] <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk) begin
+    fetch_queue <= pick_queue;
+  end
+
+  // Move the tail into before_tail, the pair written in the last cycle is not yet in the RAM
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid        <= 1'b0;
+      pair_bypass_valid <= 1'b0;
+    end else begin
+      late_valid        <= enqueue_valid;
+      pair_bypass_valid <= late_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enqueue_valid) begin
+      late_queue <= enqueue_queue;
+      late_head  <= enqueue.head;
+      late_link  <= plural[enqueue_queue] && !skip_write;
+    end
+    pair_bypass_queue <= late_queue;
+    pair_bypass <= late_write_pair;
+  end
+
+  assign late_pair = (pair_bypass_valid && pair_bypass_queue == late_queue) ? pair_bypass :
+      late_rdata;
+  assign late_write_pair = '{tail: late_head, before_tail: late_pair.tail};
+  assign link_write = late_valid && late_link;
+  assign link_waddr = late_pair.before_tail[ADDR_W-1:0];
 
   assign popped_valid = next_valid;
   assign popped = descriptor;
