@@ -148,8 +148,9 @@ pointer written.
    * - 3
      - one or more words corrected
 
-After a core reset the multicast table is cleared in ``mc_groups`` cycles, and ``rel.ready`` stays
-low and ``MC_PORT`` accesses wait until it is done.
+After a core reset the multicast table and the open-packet table are cleared one entry a cycle, in
+``mc_groups`` cycles or ``contexts`` + 32, whichever is more (8,192 at full size, 160 at the reduced
+size). ``rel.ready`` stays low and ``MC_PORT`` accesses wait until it is done.
 
 Credit scheduler
 ----------------

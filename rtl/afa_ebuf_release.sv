@@ -36,8 +36,11 @@ module afa_ebuf_release
   localparam int unsigned CONTEXT_INDEX_W = $clog2(CONTEXTS);
   localparam int unsigned MC_ADDR_W = $clog2(SZ.mc_groups);
   localparam int unsigned MC_INDEX_W = $clog2(MC_CONTEXTS);
+  localparam int unsigned SWEEP_DEPTH = (SZ.mc_groups > CONTEXTS) ? SZ.mc_groups : CONTEXTS;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP_DEPTH);
 
   typedef struct packed {
+    logic               open;
     logic [EBUF_W-1:0]  head;
     logic [EBUF_W-1:0]  tail;
     logic [CELLS_W-1:0] cells;
@@ -49,9 +52,9 @@ module afa_ebuf_release
     logic [PORT_W-1:0] port;
   } mc_entry_t;
 
-  // Multicast port table, cleared by a sweep after reset
+  // Multicast port table and open packets, cleared by a sweep after reset
   logic sweep_done;
-  logic [MC_ADDR_W-1:0] sweep_index;
+  logic [SWEEP_W-1:0] sweep_index;
   logic mc_pending;
   logic mc_read_issued;
   logic mc_table_write;
@@ -75,8 +78,9 @@ module afa_ebuf_release
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Context state
-  logic [CONTEXTS-1:0] context_open;
-  logic [CONTEXTS-1:0] context_refusing;
+  logic open_write;
+  logic [CONTEXT_INDEX_W-1:0] open_waddr;
+  open_packet_t open_wdata;
   open_packet_t ram_state;
   open_packet_t bypass_state;
   logic bypass_valid;
@@ -84,9 +88,7 @@ module afa_ebuf_release
   open_packet_t state;
   open_packet_t next_state;
   logic is_open;
-  logic is_refusing;
   logic next_open;
-  logic next_refusing;
   logic admit;
   logic [CELLS_W-1:0] grown_cells;
   logic grown_poison;
@@ -112,8 +114,9 @@ module afa_ebuf_release
   // Table port use, the release lookup wins the read port
   assign mc_table_read = accept || (mc_pending && !mc_write && sweep_done && !mc_read_issued);
   assign mc_table_raddr = accept ? MC_ADDR_W'(rel.meta.mc_group) : MC_ADDR_W'(mc_addr);
-  assign mc_table_write = !sweep_done || (mc_pending && mc_write);
-  assign mc_table_waddr = sweep_done ? MC_ADDR_W'(mc_addr) : sweep_index;
+  assign mc_table_write = (!sweep_done && 32'(sweep_index) < SZ.mc_groups)
+      || (mc_pending && mc_write);
+  assign mc_table_waddr = sweep_done ? MC_ADDR_W'(mc_addr) : MC_ADDR_W'(sweep_index);
   assign mc_table_wdata = sweep_done ? mc_entry_t'(mc_wdata) : '0;
 
   afa_ram_1r1w #(
@@ -141,7 +144,7 @@ module afa_ebuf_release
       mc_done <= 1'b0;
       if (!sweep_done) begin
         sweep_index <= sweep_index + 1'b1;
-        if (sweep_index == MC_ADDR_W'(SZ.mc_groups - 1)) sweep_done <= 1'b1;
+        if (sweep_index == SWEEP_W'(SWEEP_DEPTH - 1)) sweep_done <= 1'b1;
       end
 
       // Serve one register access at a time
@@ -163,6 +166,10 @@ module afa_ebuf_release
   end
 
   // Open packet RAM, read at accept and written one cycle later
+  assign open_write = stage_valid || (!sweep_done && 32'(sweep_index) < CONTEXTS);
+  assign open_waddr = sweep_done ? stage_context : CONTEXT_INDEX_W'(sweep_index);
+  assign open_wdata = sweep_done ? next_state : '0;
+
   afa_ram_1r1w #(
       .DEPTH(CONTEXTS),
       .WIDTH($bits(open_packet_t))
@@ -171,9 +178,9 @@ module afa_ebuf_release
       .read (accept),
       .raddr(accept_context),
       .rdata(ram_state),
-      .write(stage_valid),
-      .waddr(stage_context),
-      .wdata(next_state)
+      .write(open_write),
+      .waddr(open_waddr),
+      .wdata(open_wdata)
   );
 
   always_ff @(posedge clk) begin
@@ -200,8 +207,7 @@ module afa_ebuf_release
 
   // The RAM returns the old word for a context written in the cycle it was read
   assign state = (bypass_valid && bypass_context == stage_context) ? bypass_state : ram_state;
-  assign is_open = context_open[stage_context];
-  assign is_refusing = context_refusing[stage_context];
+  assign is_open = state.open;
   assign admit = free_total > reserve;
   assign grown_cells = state.cells + 1'b1;
   assign grown_poison = state.poison || stage_meta.poison ||
@@ -211,7 +217,6 @@ module afa_ebuf_release
   always_comb begin
     next_state        = state;
     next_open         = is_open;
-    next_refusing     = is_refusing;
     ptr_write         = 1'b0;
     ptr_waddr         = state.tail;
     ptr_wdata         = stage_buffer;
@@ -232,19 +237,17 @@ module afa_ebuf_release
           discard_now       = 1'b1;
           discard_now_chain = '{head: state.head, cells: grown_cells};
           next_open         = 1'b0;
-          next_refusing     = 1'b0;
           link_now          = 1'b1;
           link_now_drop     = 1'b1;
         end else if (stage_meta.sop) begin
-          next_refusing = 1'b0;
           if (!admit) begin
             discard_now    = 1'b1;
             admit_drop_now = 1'b1;
-            next_refusing  = !stage_meta.eop;
           end else if (stage_meta.eop) begin
             complete_now = 1'b1;
             complete_poisoned = stage_meta.poison;
             next_state = '{
+                open: 1'b0,
                 head: stage_buffer,
                 tail: stage_buffer,
                 cells: CELLS_W'(1),
@@ -255,6 +258,7 @@ module afa_ebuf_release
             link_now = 1'b1;
             link_now_first = 1'b1;
             next_state = '{
+                open: 1'b0,
                 head: stage_buffer,
                 tail: stage_buffer,
                 cells: CELLS_W'(1),
@@ -274,12 +278,10 @@ module afa_ebuf_release
           end
         end else begin
           discard_now = 1'b1;
-          if (stage_meta.eop) next_refusing = 1'b0;
         end
       end
       REL_ABORT: begin
-        next_open     = 1'b0;
-        next_refusing = 1'b0;
+        next_open = 1'b0;
         if (is_open) begin
           ptr_write = stage_has_buffer;
           discard_now = 1'b1;
@@ -305,6 +307,8 @@ module afa_ebuf_release
       admit_drop_now = 1'b0;
       link_now       = 1'b0;
     end
+
+    next_state.open = next_open;
   end
 
   // Resolve the output port, a multicast group with no valid entry is dropped
@@ -329,8 +333,6 @@ module afa_ebuf_release
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      context_open     <= '0;
-      context_refusing <= '0;
       discard_valid    <= 1'b0;
       complete_valid   <= 1'b0;
       link_valid       <= 1'b0;
@@ -338,10 +340,6 @@ module afa_ebuf_release
       poison_drop      <= 1'b0;
       mc_unmapped_drop <= 1'b0;
     end else begin
-      if (stage_valid) begin
-        context_open[stage_context]     <= next_open;
-        context_refusing[stage_context] <= next_refusing;
-      end
       discard_valid <= discard_now || poison_drop_now || unmapped_now;
       complete_valid <= complete_now && !poison_drop_now && !unmapped_now;
       link_valid <= link_now;
