@@ -49,10 +49,16 @@ module afa_req
   localparam int unsigned EVENT_PRIORITY_FULL = 0;
   localparam int unsigned DORMANT_W = 8;
 
-  // Group table
+  // Group table, the first flows in a RAM
   logic [GROUPS-1:0] group_valid;
   logic [GROUPS-1:0][ADAPTER_W-1:0] group_dest;
-  logic [GROUPS-1:0][FLOW_W-1:0] group_first_flow;
+  logic [GROUPS-1:0] first_flow_set;
+  logic first_flow_read;
+  logic [GROUP_IW-1:0] first_flow_raddr;
+  logic [FLOW_W-1:0] first_flow_rdata;
+  logic first_flow_write;
+  logic group_read;
+  logic group_read_issued;
 
   // Registered count events
   logic enqueue_valid;
@@ -480,8 +486,8 @@ module afa_req
       .build_valid      (build_valid),
       .build_group      (build_group),
       .build_dest       (group_dest[build_group]),
-      .build_first_flow (group_first_flow[build_group]),
       .build_room       (build_room),
+      .stage1_first_flow(first_flow_rdata),
       .build_done       (build_done),
       .build_done_group (build_done_group),
       .build_outstanding(build_outstanding),
@@ -535,32 +541,56 @@ module afa_req
   assign group_access = regs.addr[15:12] == TABLE_GROUP && regs.addr[11:0] < 12'(GROUPS);
   assign access_group = GROUP_IW'(regs.addr[11:0]);
 
+  // A build reads the first flow when the status is sent, a register read waits for a free cycle
+  assign group_read = regs.req && !regs.ack && !regs.write && group_access;
+  assign first_flow_read = build_valid || (group_read && !group_read_issued);
+  assign first_flow_raddr = build_valid ? build_group : access_group;
+  assign first_flow_write = regs.req && !regs.ack && regs.write && group_access;
+
+  afa_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH(FLOW_W)
+  ) u_first_flow (
+      .clk  (clk),
+      .read (first_flow_read),
+      .raddr(first_flow_raddr),
+      .rdata(first_flow_rdata),
+      .write(first_flow_write),
+      .waddr(access_group),
+      .wdata(regs.wdata[19:9])
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       regs.ack <= 1'b0;
       regs.rdata <= '0;
       group_valid <= '0;
       group_dest <= '0;
-      group_first_flow <= '0;
+      first_flow_set <= '0;
+      group_read_issued <= 1'b0;
       status_step <= STATUS_STEP_RESET;
       status_gap <= STATUS_GAP_RESET;
     end else begin
-      regs.ack <= regs.req && !regs.ack;
+      regs.ack <= regs.req && !regs.ack && (!group_read || group_read_issued);
+      group_read_issued <= group_read && !group_read_issued && !build_valid;
       if (regs.req && !regs.ack) begin
         regs.rdata <= '0;
         if (regs.write) begin
           if (group_access) begin
             group_valid[access_group] <= regs.wdata[0];
             group_dest[access_group] <= regs.wdata[8:1];
-            group_first_flow[access_group] <= regs.wdata[19:9];
+            first_flow_set[access_group] <= 1'b1;
           end else if (regs.addr == ADDR_STATUS_STEP) begin
             status_step <= regs.wdata[STEP_W-1:0];
           end else if (regs.addr == ADDR_STATUS_GAP) begin
             status_gap <= regs.wdata[GAP_W-1:0];
           end
         end else if (group_access) begin
+          // Read the first flow as 0 until written after reset, because the RAM is not cleared
           regs.rdata <= REG_DATA_W'({
-            group_first_flow[access_group], group_dest[access_group], group_valid[access_group]
+            first_flow_set[access_group] ? first_flow_rdata : FLOW_W'(0),
+            group_dest[access_group],
+            group_valid[access_group]
           });
         end else if (regs.addr == ADDR_STATUS_SENT) begin
           regs.rdata <= status_sent_count;

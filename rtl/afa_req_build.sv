@@ -27,8 +27,10 @@ module afa_req_build
     input  logic                 build_valid,
     input  logic [ GROUP_IW-1:0] build_group,
     input  logic [ADAPTER_W-1:0] build_dest,
-    input  logic [   FLOW_W-1:0] build_first_flow,
     output logic                 build_room,
+
+    // First flow of the group, read from the group table in the cycle after the request
+    input logic [FLOW_W-1:0] stage1_first_flow,
 
     // Outstanding credit of the group just read, with E and the surplus for forfeits
     output logic                             build_done,
@@ -65,7 +67,6 @@ module afa_req_build
   logic stage1_valid;
   logic [GROUP_IW-1:0] stage1_group;
   logic [ADAPTER_W-1:0] stage1_dest;
-  logic [FLOW_W-1:0] stage1_first_flow;
   logic [7:0][COUNT_W-1:0] stage1_enqueued;
   logic [7:0][COUNT_W-1:0] stage1_credit;
   logic [7:0][COUNT_W-1:0] stage1_forfeited;
@@ -177,8 +178,7 @@ module afa_req_build
   always_ff @(posedge clk) begin
     if (build_valid) begin
       stage1_group <= build_group;
-      stage1_dest <= build_dest;
-      stage1_first_flow <= build_first_flow;
+      stage1_dest  <= build_dest;
     end
   end
 
