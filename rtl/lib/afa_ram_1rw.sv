@@ -13,6 +13,8 @@ module afa_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
+  localparam int unsigned SPLIT_DEPTH = 2048;
+
 `ifdef SYNTHESIS
   // Arrays above the flow's memory limit go to macros. So do arrays of at least 64 words and
   // 1,024 bits, because a macro then takes far less area than the flops and their read mux.
@@ -21,11 +23,62 @@ module afa_ram_1rw #(
   localparam int unsigned SMALL_MACRO_BITS = 1024;
   localparam bit USE_MACRO = ((DEPTH * WIDTH) > MACRO_MIN_BITS)
       || ((DEPTH >= SMALL_MACRO_DEPTH) && ((DEPTH * WIDTH) >= SMALL_MACRO_BITS));
+
+  // Split a wide array past 2,048 rows that is not a multiple of 2,048. The multiple goes on
+  // 2048 x 39 tiles and the rest on 256 x 256, so the read mux has few macro rows to select from.
+  localparam bit SPLIT = USE_MACRO && (WIDTH > 64) && (DEPTH > SPLIT_DEPTH)
+      && ((DEPTH % SPLIT_DEPTH) != 0);
 `else
   localparam bit USE_MACRO = 1'b0;
+  localparam bit SPLIT = 1'b0;
 `endif
 
-  if (USE_MACRO) begin : g_macro
+  if (SPLIT) begin : g_split
+    localparam int unsigned LOW_DEPTH = (DEPTH / SPLIT_DEPTH) * SPLIT_DEPTH;
+    localparam int unsigned HIGH_DEPTH = DEPTH - LOW_DEPTH;
+    localparam int unsigned LOW_ADDR_W = $clog2(LOW_DEPTH);
+    localparam int unsigned HIGH_ADDR_W = (HIGH_DEPTH > 1) ? $clog2(HIGH_DEPTH) : 1;
+
+    logic high;
+    logic read_high;
+    logic [ADDR_W-1:0] high_addr;
+    logic [WIDTH-1:0] low_rdata;
+    logic [WIDTH-1:0] high_rdata;
+
+    assign high = addr >= ADDR_W'(LOW_DEPTH);
+    assign high_addr = addr - ADDR_W'(LOW_DEPTH);
+
+    // Remember which part answers the read
+    always_ff @(posedge clk) begin
+      if (enable && !write) read_high <= high;
+    end
+
+    assign rdata = read_high ? high_rdata : low_rdata;
+
+    afa_ram_1rw #(
+        .DEPTH(LOW_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_low (
+        .clk   (clk),
+        .enable(enable && !high),
+        .write (write),
+        .addr  (LOW_ADDR_W'(addr)),
+        .wdata (wdata),
+        .rdata (low_rdata)
+    );
+
+    afa_ram_1rw #(
+        .DEPTH(HIGH_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_high (
+        .clk   (clk),
+        .enable(enable && high),
+        .write (write),
+        .addr  (HIGH_ADDR_W'(high_addr)),
+        .wdata (wdata),
+        .rdata (high_rdata)
+    );
+  end else if (USE_MACRO) begin : g_macro
     // Pick the macro shape that wastes least for this aspect ratio. A wide array whose depth is a
     // multiple of 2,048 also goes on 2048 x 39 tiles, which store as many bits per area as
     // 256 x 256 and leave an eighth of the macro rows for the read mux to select from.
