@@ -321,6 +321,32 @@ the 32-way read mux into the SECDED decoder (+637 ps). The worst paths of ``afa_
 and ``afa_req`` (+592 ps) are counter updates. ``afa_req`` meets timing at full size with the
 XOR-tree CRC-32, so its earlier failure at the reduced size is gone.
 
+``afa_ebuf`` was synthesized at full size by ``make synth AFA_UNIT=ebuf AFA_SIZE=FULL
+FLOW_JOBS=2`` on revision 1235457, before its queue tables, open flags and data banks changed (see
+`Where the cells go`_). Cells and area include 216 ``fakeram7_256x256`` and 441
+``fakeregfile_128x64``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 18 16 18
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Slack, buffered (ps)
+     - Failing endpoints
+     - Yosys (min)
+   * - ``afa_ebuf``
+     - 377,082
+     - 758,281
+     - 364
+     - 0 of 109,404
+     - 24.0
+
+Its worst path runs from the registered pick of the output arbiter (``pick_queue``) through the
+class choice into the weight counter of a port (``remaining``). Of its 30,267 flops, 13,312 held
+the queue tables and 2,080 the open flags.
+
 Reduced-size units
 ~~~~~~~~~~~~~~~~~~
 
@@ -433,6 +459,51 @@ below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size 
      - 389,056
      - 173,542 in the start pipeline, 29,464 of them in its eight group searches, and 97,336 in the
        slot table and the dequeue issue. See the next section.
+   * - ``afa_ebuf``
+     - 141,059
+     - The unit had 269,260 gates, 104,220 of them in the output queues, whose head, second,
+       before-tail and tail tables (256 queues of 13 bits each, 13,312 flops) were read and written
+       at two queue numbers a cycle. These tables now sit in register files, with one RAM per
+       writer for the head and the second packet and a flag per queue that names the newer copy,
+       and the queues take 21,165 gates. The open flag of the 2,080 reassembly contexts moved into
+       the open-packet RAM (9,423 to 1,012 gates). A data bank of 3,072 rows on 256 x 256 macros
+       took 27,809 gates, nearly all in its 12-way read mux. Its first 2,048 rows now go on
+       2048 x 39 macros and the rest on 256 x 256 (9,362 gates). Flops fell from 30,487 to 15,713.
+       The largest parts are now the output stage (40,292 with its 32 SECDED correctors) and the
+       read pipeline (22,134 with its 32 SECDED checks). The cell-wide registers that remain (read
+       stage, output shift and arriving payload, 2,048 to 2,304 bits) are written a whole cell at
+       a time, and each early staging slot (36 x 13 bits) is below the 64 words of a register
+       file, so these stay in flops.
+   * - ``afa_esched``
+     - 205,416
+     - 130,699 in the flow stage. Nearly all of its 54,017 muxes serve 26 reads of the per-flow
+       valid, synchronized and listed flags (2,048 each, 6,144 flops) at a flow number held in a
+       signal, eight of each flag for the status lanes and two for the grant and the register read.
+       The flags are in flops so that reset clears them, and they take up to eight writes a cycle.
+       33,225 in the port lists, whose head and tail tables (256 lists of 11 bits, 5,632 flops) are
+       in flops, and 14,663 in the round-trip estimates of 256 sources (2,048 flops), read at two
+       source numbers a cycle.
+   * - ``afa_req``
+     - 119,316
+     - 87,802 in the request logic and 30,629 in the status build, whose count tables are register
+       files. The request logic keeps 10,751 flops, which its 50,018 muxes mostly read and write at
+       a VOQ or group number. The outstanding and touched bits of the 2,048 VOQs take up to three
+       writes a cycle and are cleared eight at a time, the growth counts and flags of the 256
+       groups are written at two group numbers a cycle, and ``afa_isched`` reads the group valid
+       bits and destinations whole, so these stay in flops. The first remote flow of each group
+       (2,816 flops) now sits in a register file, which took the unit from 126,934 gates.
+   * - ``afa_reach``
+     - 61,980
+     - The 24 reachability rows of 256 adapters (6,144 flops) are read whole every cycle for the
+       per-destination link masks and the reachable vector, so they stay in flops. Most gates
+       compare, test and combine these rows: each link compares its received row with the stored
+       one (6,144 XOR gates) and tests the stored one for zero, and each destination ORs its 24
+       masked links. The epoch and generation of 256 peers (1,024 flops) are read whole by
+       ``afa_reorder``.
+   * - ``afa_csr``
+     - 2,935
+     - 634 flops, 487 of them the mode, timer and interrupt registers of the core, and their
+       address decode. The unit holds no table.
 
 
 
