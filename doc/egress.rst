@@ -283,6 +283,11 @@ at ``SIZE_FULL``.
      - no port active during reset, all buffers free and packets whole afterwards
    * - ``random_release_stress``
      - ten contexts released in random turns with aborts, drops, poison and packing
+   * - ``one_queue_back_to_back``, ``shallow_queues_on_one_port``, ``fill_and_drain``
+     - ``afa_ebuf_queue`` alone at both sizes (``test_ebuf_queue``): one queue fed and popped every
+       cycle, two or three classes of one port kept a few packets deep, and deep queues filled with
+       the output stopped, with every popped descriptor equal to the oldest packet of its queue and
+       every packet out at the end
    * - ``adoption_and_grants``
      - no credit before running, adoption, grants up to R, counters
    * - ``grant_at_shaped_rate``

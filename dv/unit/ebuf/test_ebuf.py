@@ -30,3 +30,24 @@ def test_ebuf_full_size():
         parameters={"FULL_SIZE": 1},
         public_depth=2,
     )
+
+
+def test_ebuf_queue():
+    runner.run(
+        name="ebuf_queue_unit",
+        file_lists=["dv/unit/ebuf/afa_ebuf_queue_tb.f"],
+        toplevel="afa_ebuf_queue_tb",
+        test_module="ebuf_queue_tests",
+        test_dir=HERE,
+    )
+
+
+def test_ebuf_queue_full_size():
+    runner.run(
+        name="ebuf_queue_unit_full",
+        file_lists=["dv/unit/ebuf/afa_ebuf_queue_tb.f"],
+        toplevel="afa_ebuf_queue_tb",
+        test_module="ebuf_queue_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
+    )
