@@ -21,4 +21,5 @@ rtl/afa_ebuf_out.sv
 rtl/afa_ebuf_regs.sv
 rtl/afa_ebuf.sv
 rtl/check/afa_ebuf_check.sv
+rtl/check/afa_ebuf_queue_check.sv
 dv/unit/ebuf/afa_ebuf_tb.sv
