@@ -505,6 +505,38 @@ below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size 
      - 634 flops, 487 of them the mode, timer and interrupt registers of the core, and their
        address decode. The unit holds no table.
 
+At the reduced size the 32 egress queues are below the 64 words of a register file, so their
+tables stay in flops there, now six copies instead of four, and no data bank is split. ``make
+synth AFA_UNIT=ebuf AFA_SIZE=SMALL FLOW_JOBS=1`` on the revision before the egress changes and on
+this revision gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, area
+     - 136,636 cells, 94,099 um2
+     - 139,264 cells, 94,598 um2
+   * - Macros
+     - 18 ``fakeram7_256x256``, 98 ``fakeregfile_128x64``
+     - the same
+   * - Flops
+     - 15,131
+     - 16,192
+   * - Worst slack, buffered
+     - +682 ps, 0 failing endpoints of 29,157
+     - +624 ps, 0 failing endpoints of 30,220
+   * - Yosys wall time on the shared machine
+     - 12.1 minutes
+     - 8.2 minutes
+
+Both worst paths run from the input ``m_axis_tready`` into the transmitted-packet counter. The
+reworked queues were not synthesized at full size, where the pop now drives the read addresses of
+the queue register files from the output arbiter in the same cycle.
+
 
 
 ``afa_isched`` at full size
