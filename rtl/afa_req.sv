@@ -58,6 +58,7 @@ module afa_req
   logic [FLOW_W-1:0] first_flow_rdata;
   logic first_flow_write;
   logic group_read;
+  logic group_read_steal;
   logic group_read_issued;
 
   // Registered count events
@@ -221,9 +222,10 @@ module afa_req
     end
   end
 
-  // The scanner goes first, so every group is visited on time
-  assign scan_visit = build_room && visits_owed != '0;
-  assign priority_pop = build_room && !scan_visit && priority_count != '0;
+  // The scanner goes first, so every group is visited on time. A register read of the group
+  // table holds both back for one cycle, because it needs the read port of the first-flow RAM.
+  assign scan_visit = build_room && visits_owed != '0 && !group_read_steal;
+  assign priority_pop = build_room && !scan_visit && priority_count != '0 && !group_read_steal;
 
   // An early entry whose group was sent meanwhile is stale and skipped
   assign early_stale = priority_early[priority_read] && !early_queued[priority_group[priority_read]];
@@ -541,10 +543,11 @@ module afa_req
   assign group_access = regs.addr[15:12] == TABLE_GROUP && regs.addr[11:0] < 12'(GROUPS);
   assign access_group = GROUP_IW'(regs.addr[11:0]);
 
-  // A build reads the first flow when the status is sent, a register read waits for a free cycle
+  // A build reads the first flow when the status is sent, a register read in a cycle of its own
   assign group_read = regs.req && !regs.ack && !regs.write && group_access;
-  assign first_flow_read = build_valid || (group_read && !group_read_issued);
-  assign first_flow_raddr = build_valid ? build_group : access_group;
+  assign group_read_steal = group_read && !group_read_issued;
+  assign first_flow_read = build_valid || group_read_steal;
+  assign first_flow_raddr = group_read_steal ? access_group : build_group;
   assign first_flow_write = regs.req && !regs.ack && regs.write && group_access;
 
   afa_ram_1r1w #(
@@ -572,7 +575,7 @@ module afa_req
       status_gap <= STATUS_GAP_RESET;
     end else begin
       regs.ack <= regs.req && !regs.ack && (!group_read || group_read_issued);
-      group_read_issued <= group_read && !group_read_issued && !build_valid;
+      group_read_issued <= group_read_steal;
       if (regs.req && !regs.ack) begin
         regs.rdata <= '0;
         if (regs.write) begin
