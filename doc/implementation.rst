@@ -484,8 +484,8 @@ below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size 
        in flops, and 14,663 in the round-trip estimates of 256 sources (2,048 flops), read at two
        source numbers a cycle.
    * - ``afa_req``
-     - 119,316
-     - 87,802 in the request logic and 30,629 in the status build, whose count tables are register
+     - 119,317
+     - 87,803 in the request logic and 30,629 in the status build, whose count tables are register
        files. The request logic keeps 10,751 flops, which its 50,018 muxes mostly read and write at
        a VOQ or group number. The outstanding and touched bits of the 2,048 VOQs take up to three
        writes a cycle and are cleared eight at a time, the growth counts and flags of the 256
