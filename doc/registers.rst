@@ -199,7 +199,7 @@ Window 3, afa_req
      - [7:0] cycles per early status of one group, default 32, 0 for no limit
    * - ``0x1000 + group``
      - ``GROUP``
-     - [0] valid, [8:1] destination adapter, [19:9] first remote flow; 256 groups (voqs/8), flops cleared by reset
+     - [0] valid, [8:1] destination adapter, [19:9] first remote flow; 256 groups (voqs/8), read as 0 after reset until written
 
 Window 4, afa_isched
 ~~~~~~~~~~~~~~~~~~~~
