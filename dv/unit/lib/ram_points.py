@@ -13,6 +13,7 @@ KINDS = ("1r1w", "1rw")
 MACRO_MIN_BITS = 4096
 SMALL_MACRO_DEPTH = 64
 SMALL_MACRO_BITS = 1024
+SPLIT_DEPTH = 2048
 MACROS = {
     "fakeregfile_128x64": (128, 64),
     "fakeram7_256x32": (256, 32),
@@ -40,6 +41,30 @@ def mapping(kind, depth, width):
         macro = "fakeram7_256x32"
     macro_depth, macro_width = MACROS[macro]
     return (macro, -(-depth // macro_depth), -(-width // macro_width))
+
+
+def split(kind, depth, width):
+    """Return the depths of the two parts of a split wide 1RW array, or None."""
+    bits = depth * width
+    if kind != "1rw" or width <= 64 or depth <= SPLIT_DEPTH or depth % SPLIT_DEPTH == 0:
+        return None
+    if bits <= MACRO_MIN_BITS and not (depth >= SMALL_MACRO_DEPTH and bits >= SMALL_MACRO_BITS):
+        return None
+    low = (depth // SPLIT_DEPTH) * SPLIT_DEPTH
+    return low, depth - low
+
+
+def expected_macros(kind, depth, width):
+    """Return {macro: count} that synthesis should build, empty for flops."""
+    parts = split(kind, depth, width)
+    if parts:
+        counts = {}
+        for part in parts:
+            for macro, count in expected_macros(kind, part, width).items():
+                counts[macro] = counts.get(macro, 0) + count
+        return counts
+    macro, rows, columns = mapping(kind, depth, width)
+    return {} if macro == "flops" else {macro: rows * columns}
 
 
 def elaborate(arguments):

@@ -109,6 +109,8 @@ def test_points_reach_every_mapping():
             for branch in ("rows", "columns", "ragged depth", "ragged width"):
                 if (macro, branch) not in branches:
                     missing.append((macro, branch))
+    if not any(ram_points.split(point["kind"], point["depth"], point["width"]) for point in points):
+        missing.append(("1rw", "split"))
     origins = {origin for point in points for origin in point["origin"]}
     print(f"{len(points)} points, {len(branches)} mapping branches, origins {sorted(origins)}")
     assert {"listed", "SMALL", "FULL"} <= origins, "the design sizes were not found"
@@ -123,8 +125,7 @@ def test_synth_mapping_as_documented(tmp_path):
     counts = ram_points.macro_counts(harness, WRAPPERS, MACRO_MODELS)
     wrong = []
     for index, point in enumerate(points):
-        macro, rows, columns = point["mapping"]
-        expected = {} if macro == "flops" else {macro: rows * columns}
+        expected = ram_points.expected_macros(point["kind"], point["depth"], point["width"])
         if counts.get(index, {}) != expected:
             wrong.append(f"{point['kind']} {point['depth']}x{point['width']}: expected "
                          f"{expected or 'flops'}, elaborated {counts.get(index) or 'flops'}")
