@@ -50,8 +50,13 @@ set io_max 0.2
 set io_min 0.05
 
 # Core ports
-set_input_delay -clock clk -max [expr {$clk_period * $io_max}] $core_inputs
-set_input_delay -clock clk -min [expr {$clk_period * $io_min}] $core_inputs
+#
+# Give the core inputs their budget as path delays into the clk domain, not as input delays.
+# OpenSTA makes a search tag for every input delay, and the time to file each one grows with
+# their number, so the first timing update of afa_rxarb (57,781 inputs) did not end in 30 minutes.
+# The limits leave the logic exactly what input delays of io_max and io_min would.
+set_max_delay -from $core_inputs -to [get_clocks clk] [expr {$clk_period * (1 - $io_max)}]
+set_min_delay -from $core_inputs -to [get_clocks clk] [expr {-$clk_period * $io_min}]
 set_output_delay -clock clk -max [expr {$clk_period * $io_max}] $core_outputs
 set_output_delay -clock clk -min 0 $core_outputs
 
