@@ -1,13 +1,22 @@
 # Synthesis timing by unit
 
+# Print each step with the time since the start
+set start_ms [clock milliseconds]
+proc progress { message } {
+  set seconds [expr {([clock milliseconds] - $::start_ms) / 1000.0}]
+  puts [format "timing: %s at %.0f s" $message $seconds]
+}
+
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
+progress "netlist loaded"
 
 # Buffer the nets of high fanout as layout will. ABC leaves nets such as a macro address that
 # drives hundreds of pins on one gate, and their slew alone costs up to 10 ns. Wires are not
 # modelled before placement.
-puts "timing: buffering"
+progress "buffering"
 repair_design -pre_placement
+progress "buffered"
 
 set corner WC
 set report_dir $::env(REPORTS_DIR)
@@ -44,10 +53,10 @@ proc pin_name { object } {
 }
 
 # Collect the worst path to every endpoint
-puts "timing: finding paths at corner $corner"
+progress "finding paths at corner $corner"
 set path_ends [find_timing_paths -path_delay max -corner $corner -sort_by_slack \
   -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
-puts "timing: [llength $path_ends] endpoints"
+progress "[llength $path_ends] endpoints found"
 
 # Sort them into units by endpoint, or by startpoint for a top-level output
 set total_negative 0
@@ -102,7 +111,7 @@ foreach unit [concat $units top] {
     continue
   }
   set file $report_dir/timing_synth_$unit.txt
-  puts "timing: writing $file"
+  progress "writing $file"
   set stream [open $file w]
   puts $stream "Worst paths into $unit, corner $corner"
   close $stream
