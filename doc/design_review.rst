@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, and P1 from the throughput runs with failed links. Every finding below changed the design as stated.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, and I1 from simulating the RAM wrappers in the form that synthesis builds. Every finding below changed the design as stated.
 
 The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
@@ -149,3 +149,8 @@ The last column names the test or run that covers each finding. Where a case is 
      - Two credits sent 300 cycles apart were both lost. The resend rule kept only the newest send time once a second credit followed within a refresh period, so the first loss was not resent until a period after the second credit.
      - The resend rule follows the oldest credit not yet shown and its own grant time, so a lost credit is resent on its own age however many credits followed it (O5 gives the rule).
      - ``esched`` unit ``resend_limits`` and ``resend_after_two_lost_credits``
+   * - I1
+     - critical
+     - As synthesized, a RAM wrapper passed the macro output straight to ``rdata``. That output is undefined after a cycle without a read and changes on a single-port write, while the behavioural model holds the last word read. The ingress buffer's pointer copies and data banks, the egress buffer's pointer copies and output stage, and the link receive FIFO read the word later, so their unit tests failed on the synthesized wrappers.
+     - The macro form of both wrappers keeps the last word read in a register and returns it in every cycle that does not follow a read.
+     - ``lib`` unit ``test_ram_synth_read_data_held`` and ``test_ram_synth_held_across_write``; ``dv/unit/lib/units_as_synthesized.py`` with the ``ibuf``, ``ebuf``, ``link`` and ``req`` unit tests (outside CI)
