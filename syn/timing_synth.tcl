@@ -11,9 +11,12 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_2_yosys.sdc
 progress "netlist loaded"
 
-# Buffer the nets of high fanout as layout will. ABC leaves nets such as a macro address that
-# drives hundreds of pins on one gate, and their slew alone costs up to 10 ns. Wires are not
-# modelled before placement.
+# Drop the buffers of synthesis and buffer again as layout will. ABC splits a net of high fanout
+# into a serial chain of buffers (up to 1.2 ns on one path), which timing-driven global placement
+# removes in the same way. It also leaves nets such as a macro address that drive hundreds of pins
+# on one gate, whose slew alone costs up to 10 ns. Wires are not modelled before placement.
+progress "removing synthesis buffers"
+remove_buffers
 progress "buffering"
 repair_design -pre_placement
 progress "buffered"
