@@ -3,34 +3,36 @@
 module afa_reorder_decide
   import afa_pkg::*;
   import afa_reorder_pkg::*;
-#(
-    parameter afa_size_t SZ = SIZE_FULL
-) (
+(
     input afa_op_t                     op,
     input afa_ctx_t                    ctx_in,
     input logic     [GENERATION_W-1:0] generation,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The held cells are released from the lookup itself, so only their flags and stamps are read
     input afa_hit_t [LOOKUP_WIDTH-1:0] hit,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [      TIME_W-1:0] now,
     input logic     [            15:0] gap_timeout,
     input logic     [            19:0] open_timeout,
     input logic     [            15:0] skew_hold,
 
-    output afa_ctx_t                        ctx_out,
-    output logic                            ctx_write,
-    output afa_release_t [LOOKUP_WIDTH-1:0] release_entry,
-    output logic         [LOOKUP_WIDTH-1:0] release_valid,
-    output logic         [LOOKUP_WIDTH-1:0] remove,
-    output logic                            insert,
-    output afa_held_t                       insert_entry,
-    output logic                            follow_valid,
-    output afa_op_t                         follow_op,
-    output logic                            count_duplicate,
-    output logic                            count_gap_timeout,
-    output logic                            count_open_timeout,
-    output logic                            count_resync
+    output afa_ctx_t                     ctx_out,
+    output logic                         ctx_write,
+    output logic      [LOOKUP_WIDTH-1:0] lane_valid,
+    output logic      [LOOKUP_WIDTH-1:0] lane_deliver,
+    output logic      [LOOKUP_WIDTH-1:0] lane_abort,
+    output logic                         tail_abort,
+    output logic      [LOOKUP_WIDTH-1:0] remove,
+    output logic                         insert,
+    output afa_held_t                    insert_entry,
+    output logic                         follow_valid,
+    output afa_op_t                      follow_op,
+    output logic                         count_duplicate,
+    output logic                         count_gap_timeout,
+    output logic                         count_open_timeout,
+    output logic                         count_resync
 );
 
-  localparam int unsigned CLASS_SHIFT = $clog2(SZ.classes);
   localparam logic [SEQ_W-1:0] WINDOW = SEQ_W'(REORDER_WINDOW);
   localparam logic [SEQ_W-1:0] HALF_WINDOW = SEQ_W'(REORDER_WINDOW / 2);
 
@@ -55,52 +57,10 @@ module afa_reorder_decide
     return age >= limit;
   endfunction
 
-  // Rebuild the descriptor of a held cell
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The key and stamp of a held entry are not part of the released descriptor
-  function automatic afa_rx_meta_t held_meta(input afa_held_t entry, input logic [SEQ_W-1:0] seq);
-    afa_rx_meta_t meta;
-    meta = '0;
-    meta.source = ADAPTER_W'(entry.context_id >> CLASS_SHIFT);
-    meta.tclass = CLASS_W'(entry.context_id) & CLASS_W'(SZ.classes - 1);
-    meta.port = entry.port;
-    meta.seq = seq;
-    meta.epoch = entry.epoch;
-    meta.sop = entry.sop;
-    meta.eop = entry.eop;
-    meta.poison = entry.poison;
-    meta.length = entry.length;
-    meta.offset2 = entry.offset2;
-    meta.offset3 = entry.offset3;
-    return meta;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic afa_release_t make_release(
-      input afa_rel_op_e action, input logic has_buffer, input logic [EBUF_W-1:0] buffer,
-      input logic [CONTEXT_W-1:0] context_id, input afa_rx_meta_t meta);
-    afa_release_t entry;
-    entry.op = action;
-    entry.has_buffer = has_buffer;
-    entry.buffer = buffer;
-    entry.context_id = context_id;
-    entry.meta = meta;
-    return entry;
-  endfunction
-
-  // Context field helpers
-  logic [CONTEXT_W-1:0] context_id;
-  afa_rx_meta_t abort_meta;
+  // Arrival fields
   logic [SEQ_W-1:0] arrival_seq;
 
-  assign context_id  = op.context_id;
   assign arrival_seq = op.meta.seq;
-
-  always_comb begin
-    abort_meta = '0;
-    abort_meta.source = ADAPTER_W'(context_id >> CLASS_SHIFT);
-    abort_meta.tclass = CLASS_W'(context_id) & CLASS_W'(SZ.classes - 1);
-  end
 
   // Decision
   afa_ctx_t ctx;
@@ -148,8 +108,10 @@ module afa_reorder_decide
   always_comb begin
     ctx = ctx_in;
     ctx_write = 1'b0;
-    release_entry = '0;
-    release_valid = '0;
+    lane_valid = '0;
+    lane_deliver = '0;
+    lane_abort = '0;
+    tail_abort = 1'b0;
     remove = '0;
     insert = 1'b0;
     insert_entry = '0;
@@ -183,7 +145,7 @@ module afa_reorder_decide
 
     // Held descriptor built from an arrival
     insert_entry.valid = 1'b1;
-    insert_entry.context_id = context_id;
+    insert_entry.context_id = op.context_id;
     insert_entry.seq_hi = arrival_seq[SEQ_W-1:2];
     insert_entry.tag = ctx_in.tag;
     insert_entry.buffer = op.buffer;
@@ -204,8 +166,7 @@ module afa_reorder_decide
       end else if (ctx.generation != generation) begin
         ctx_write = 1'b1;
         if (ctx.open) begin
-          release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-          release_valid[slots[1:0]] = 1'b1;
+          lane_abort[0] = 1'b1;
           slots = slots + 1'b1;
         end
         if (ctx.held != '0) begin
@@ -244,8 +205,7 @@ module afa_reorder_decide
             ) && (arrival_seq != ctx.expected)) begin
           if (ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) begin
             if (ctx.open) begin
-              release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-              release_valid[slots[1:0]] = 1'b1;
+              lane_abort[0] = 1'b1;
               slots = slots + 1'b1;
             end
             if (ctx.held != '0) begin
@@ -265,9 +225,7 @@ module afa_reorder_decide
             ctx.walking = 1'b0;
           end else begin
             ctx.out_of_window = ctx.out_of_window + 1'b1;
-            release_entry[slots[1:0]] =
-                make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
-            release_valid[slots[1:0]] = 1'b1;
+            lane_valid[0] = 1'b1;
             slots = slots + 1'b1;
           end
         end
@@ -289,9 +247,7 @@ module afa_reorder_decide
           if (duplicate_held || ((gather_offset >= HALF_WINDOW)
               && (gather_offset <= SEQ_W'(-HALF_WINDOW)))) begin
             count_duplicate = duplicate_held;
-            release_entry[slots[1:0]] =
-                make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
-            release_valid[slots[1:0]] = 1'b1;
+            lane_valid[0] = 1'b1;
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
@@ -308,13 +264,11 @@ module afa_reorder_decide
           // In order, released at once
           ctx.out_of_window = '0;
           if (ctx.open && op.meta.sop) begin
-            release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-            release_valid[slots[1:0]] = 1'b1;
+            lane_abort[0] = 1'b1;
             slots = slots + 1'b1;
           end
-          release_entry[slots[1:0]] = make_release((ctx.open || op.meta.sop) ? REL_DELIVER :
-                                                   REL_DROP, 1'b1, op.buffer, context_id, op.meta);
-          release_valid[slots[1:0]] = 1'b1;
+          lane_valid[0] = 1'b1;
+          lane_deliver[0] = ctx.open || op.meta.sop;
           slots = slots + 1'b1;
           if (ctx.open || op.meta.sop) ctx.open = !op.meta.eop;
           if (arrival_seq == ctx.first_sop) ctx.sop_known = 1'b0;
@@ -332,9 +286,7 @@ module afa_reorder_decide
           ctx.out_of_window = '0;
           if (duplicate_held) begin
             count_duplicate = 1'b1;
-            release_entry[slots[1:0]] =
-                make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
-            release_valid[slots[1:0]] = 1'b1;
+            lane_valid[0] = 1'b1;
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
@@ -358,8 +310,7 @@ module afa_reorder_decide
           // Behind the window, a duplicate
           ctx.out_of_window = '0;
           count_duplicate = 1'b1;
-          release_entry[slots[1:0]] = make_release(REL_DROP, 1'b1, op.buffer, context_id, op.meta);
-          release_valid[slots[1:0]] = 1'b1;
+          lane_valid[0] = 1'b1;
           slots = slots + 1'b1;
         end
 
@@ -393,15 +344,7 @@ module afa_reorder_decide
               ) && (purge_found < op.remaining)) begin
             remove[i] = 1'b1;
             purge_found = purge_found + 1'b1;
-            release_entry[i] = make_release(
-              REL_DROP,
-              1'b1,
-              hit[i].entry.buffer,
-              context_id,
-              held_meta(
-                hit[i].entry, op.pos + SEQ_W'(i))
-            );
-            release_valid[i] = 1'b1;
+            lane_valid[i] = 1'b1;
           end
         end
         if ((purge_found != op.remaining) && seq_newer(op.limit, next_pos)) begin
@@ -433,8 +376,7 @@ module afa_reorder_decide
           count_gap_timeout = 1'b1;
           ctx.sop_known = 1'b0;
           if (ctx.open) begin
-            release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-            release_valid[slots[1:0]] = 1'b1;
+            lane_abort[0] = 1'b1;
             slots = slots + 1'b1;
           end
           ctx.open = 1'b0;
@@ -450,8 +392,7 @@ module afa_reorder_decide
             )) begin
           ctx_write = 1'b1;
           count_open_timeout = 1'b1;
-          release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-          release_valid[slots[1:0]] = 1'b1;
+          lane_abort[0] = 1'b1;
           slots = slots + 1'b1;
           ctx.open = 1'b0;
         end
@@ -475,19 +416,11 @@ module afa_reorder_decide
             remove[i] = 1'b1;
             if (position_first_sop[i]) ctx.sop_known = 1'b0;
             if (ctx.open && hit[i].entry.sop) begin
-              release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-              release_valid[slots[1:0]] = 1'b1;
+              lane_abort[i] = 1'b1;
               slots = slots + 1'b1;
             end
-            release_entry[slots[1:0]] = make_release(
-              (ctx.open || hit[i].entry.sop) ? REL_DELIVER : REL_DROP,
-              1'b1,
-              hit[i].entry.buffer,
-              context_id,
-              held_meta(
-                hit[i].entry, op.pos + SEQ_W'(i))
-            );
-            release_valid[slots[1:0]] = 1'b1;
+            lane_valid[i] = 1'b1;
+            lane_deliver[i] = ctx.open || hit[i].entry.sop;
             slots = slots + 1'b1;
             if (ctx.open || hit[i].entry.sop) ctx.open = !hit[i].entry.eop;
             ctx.expected = op.pos + SEQ_W'(i + 1);
@@ -533,11 +466,7 @@ module afa_reorder_decide
         // Held cell already past the timeout, skip the gap at once
         count_gap_timeout = !beyond_before_sop;
         if (!beyond_before_sop) ctx.sop_known = 1'b0;
-        if (ctx.open) begin
-          release_entry[slots[1:0]] = make_release(REL_ABORT, 1'b0, '0, context_id, abort_meta);
-          release_valid[slots[1:0]] = 1'b1;
-          slots = slots + 1'b1;
-        end
+        tail_abort = ctx.open;
         ctx.open = 1'b0;
         ctx.expected = beyond_seq;
         ctx.walking = 1'b1;

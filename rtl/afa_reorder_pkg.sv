@@ -102,21 +102,24 @@ package afa_reorder_pkg;
     afa_rx_meta_t         meta;
   } afa_release_t;
 
-  // Outcome of one decision
+  // Outcome of one decision. Lane i releases looked-up cell i, after an abort if its abort bit is
+  // set, and the tail abort follows every lane.
   typedef struct packed {
-    afa_ctx_t                        ctx;
-    logic                            ctx_write;
-    afa_release_t [LOOKUP_WIDTH-1:0] release_entry;
-    logic [LOOKUP_WIDTH-1:0]         release_valid;
-    logic [LOOKUP_WIDTH-1:0]         remove;
-    logic                            insert;
-    afa_held_t                       insert_entry;
-    logic                            follow_valid;
-    afa_op_t                         follow_op;
-    logic                            count_duplicate;
-    logic                            count_gap_timeout;
-    logic                            count_open_timeout;
-    logic                            count_resync;
+    afa_ctx_t                ctx;
+    logic                    ctx_write;
+    logic [LOOKUP_WIDTH-1:0] lane_valid;
+    logic [LOOKUP_WIDTH-1:0] lane_deliver;
+    logic [LOOKUP_WIDTH-1:0] lane_abort;
+    logic                    tail_abort;
+    logic [LOOKUP_WIDTH-1:0] remove;
+    logic                    insert;
+    afa_held_t               insert_entry;
+    logic                    follow_valid;
+    afa_op_t                 follow_op;
+    logic                    count_duplicate;
+    logic                    count_gap_timeout;
+    logic                    count_open_timeout;
+    logic                    count_resync;
   } afa_decision_t;
 
   // Where a looked-up descriptor was found

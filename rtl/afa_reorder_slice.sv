@@ -264,8 +264,6 @@ module afa_reorder_slice
   // Context decision
   afa_ctx_t ctx_next;
   logic ctx_write;
-  afa_release_t [LOOKUP_WIDTH-1:0] decide_release;
-  logic [LOOKUP_WIDTH-1:0] decide_release_valid;
   logic follow_valid;
   logic count_duplicate;
   logic count_gap_timeout;
@@ -286,9 +284,7 @@ module afa_reorder_slice
 
   // Decide from the read context and from the forwarded one
   for (genvar candidate = 0; candidate < 2; candidate++) begin : g_decide
-    afa_reorder_decide #(
-        .SZ(SZ)
-    ) u_decide (
+    afa_reorder_decide u_decide (
         .op                (s2_op),
         .ctx_in            (ctx_candidate[candidate]),
         .generation        (generation),
@@ -299,8 +295,10 @@ module afa_reorder_slice
         .skew_hold         (skew_hold),
         .ctx_out           (decision_candidate[candidate].ctx),
         .ctx_write         (decision_candidate[candidate].ctx_write),
-        .release_entry     (decision_candidate[candidate].release_entry),
-        .release_valid     (decision_candidate[candidate].release_valid),
+        .lane_valid        (decision_candidate[candidate].lane_valid),
+        .lane_deliver      (decision_candidate[candidate].lane_deliver),
+        .lane_abort        (decision_candidate[candidate].lane_abort),
+        .tail_abort        (decision_candidate[candidate].tail_abort),
         .remove            (decision_candidate[candidate].remove),
         .insert            (decision_candidate[candidate].insert),
         .insert_entry      (decision_candidate[candidate].insert_entry),
@@ -317,8 +315,6 @@ module afa_reorder_slice
   assign decision = decision_candidate[ctx_forward];
   assign ctx_next = decision.ctx;
   assign ctx_write = decision.ctx_write;
-  assign decide_release = decision.release_entry;
-  assign decide_release_valid = decision.release_valid;
   assign remove = decision.remove;
   assign insert = decision.insert;
   assign insert_entry = decision.insert_entry;
@@ -433,39 +429,129 @@ module afa_reorder_slice
     if (s2_valid) follow_fifo[follow_write] <= follow_in;
   end
 
-  // Releases of the decision, registered before they are packed into the queue
+  // Releases of the decision in fixed lanes, looked-up cell i in lane i. The data of a lane does not
+  // depend on the context, and only the lane flags come from the decision.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The key and stamp of a held entry are not part of the released descriptor
+  function automatic afa_rx_meta_t held_meta(input afa_held_t entry, input logic [SEQ_W-1:0] seq);
+    afa_rx_meta_t meta;
+    meta = '0;
+    meta.source = ADAPTER_W'(entry.context_id >> CLASS_SHIFT);
+    meta.tclass = CLASS_W'(entry.context_id) & CLASS_W'(SZ.classes - 1);
+    meta.port = entry.port;
+    meta.seq = seq;
+    meta.epoch = entry.epoch;
+    meta.sop = entry.sop;
+    meta.eop = entry.eop;
+    meta.poison = entry.poison;
+    meta.length = entry.length;
+    meta.offset2 = entry.offset2;
+    meta.offset3 = entry.offset3;
+    return meta;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  afa_release_t [LOOKUP_WIDTH-1:0] lane_entry;
+
+  always_comb begin
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      lane_entry[i].op = decision.lane_deliver[i] ? REL_DELIVER : REL_DROP;
+      lane_entry[i].has_buffer = 1'b1;
+      lane_entry[i].buffer = hit[i].entry.buffer;
+      lane_entry[i].context_id = s2_op.context_id;
+      lane_entry[i].meta = held_meta(hit[i].entry, s2_op.pos + SEQ_W'(i));
+    end
+
+    // Release an arrival from lane 0
+    if (s2_op.kind == OP_ARRIVE) begin
+      lane_entry[0].buffer = s2_op.buffer;
+      lane_entry[0].meta   = s2_op.meta;
+    end
+  end
+
+  // Register the lanes, then pack them into the queue
   afa_release_t [LOOKUP_WIDTH-1:0] push_entry;
   logic [LOOKUP_WIDTH-1:0] push_valid;
+  logic [LOOKUP_WIDTH-1:0] push_abort;
+  logic push_tail;
   afa_release_t [LOOKUP_WIDTH-1:0] stage_entry;
   logic [LOOKUP_WIDTH-1:0] stage_valid;
+  logic [LOOKUP_WIDTH-1:0] stage_abort;
+  logic stage_tail;
+  logic [CONTEXT_W-1:0] stage_context;
   afa_release_t [LOOKUP_WIDTH-1:0] packed_entry;
 
   always_comb begin
     if (s2_valid && (s2_op.kind inside {OP_MCAST, OP_MC_TIMER})) begin
       push_entry = mc_release;
       push_valid = mc_release_valid;
+      push_abort = '0;
+      push_tail  = 1'b0;
     end else begin
-      push_entry = decide_release;
-      push_valid = s2_unicast ? decide_release_valid : '0;
+      push_entry = lane_entry;
+      push_valid = s2_unicast ? decision.lane_valid : '0;
+      push_abort = s2_unicast ? decision.lane_abort : '0;
+      push_tail  = s2_unicast && decision.tail_abort;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) stage_valid <= '0;
-    else stage_valid <= push_valid;
+    if (!rst_n) begin
+      stage_valid <= '0;
+      stage_abort <= '0;
+      stage_tail  <= 1'b0;
+    end else begin
+      stage_valid <= push_valid;
+      stage_abort <= push_abort;
+      stage_tail  <= push_tail;
+    end
   end
 
   always_ff @(posedge clk) begin
-    stage_entry <= push_entry;
+    stage_entry   <= push_entry;
+    stage_context <= s2_op.context_id;
   end
 
+  // Places in release order, each lane's abort ahead of its cell and the tail abort last. The
+  // decision fills at most LOOKUP_WIDTH places, so a 3-bit rank cannot wrap.
+  localparam int unsigned PLACES = 2 * LOOKUP_WIDTH + 1;
+
+  afa_release_t abort_entry;
+  afa_release_t [PLACES-1:0] place_entry;
+  logic [PLACES-1:0] place_valid;
+  logic [PLACES-1:0][2:0] place_rank;
+
   always_comb begin
-    packed_entry = stage_entry;
-    release_push_count = '0;
+    abort_entry = '0;
+    abort_entry.op = REL_ABORT;
+    abort_entry.context_id = stage_context;
+    abort_entry.meta.source = ADAPTER_W'(stage_context >> CLASS_SHIFT);
+    abort_entry.meta.tclass = CLASS_W'(stage_context) & CLASS_W'(SZ.classes - 1);
+
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
-      if (stage_valid[i]) begin
-        packed_entry[release_push_count[1:0]] = stage_entry[i];
-        release_push_count = release_push_count + 1'b1;
+      place_entry[2*i]   = abort_entry;
+      place_valid[2*i]   = stage_abort[i];
+      place_entry[2*i+1] = stage_entry[i];
+      place_valid[2*i+1] = stage_valid[i];
+    end
+    place_entry[PLACES-1] = abort_entry;
+    place_valid[PLACES-1] = stage_tail;
+  end
+
+  // Rank the places, then pick each queue slot's place by its rank
+  always_comb begin
+    release_push_count = '0;
+    for (int place = 0; place < PLACES; place++) begin
+      place_rank[place]  = release_push_count;
+      release_push_count = release_push_count + 3'(place_valid[place]);
+    end
+
+    packed_entry = '0;
+    for (int slot = 0; slot < LOOKUP_WIDTH; slot++) begin
+      for (int place = slot; place < PLACES; place++) begin
+        if (place_valid[place] && (place_rank[place] == 3'(slot))) begin
+          packed_entry[slot] = afa_release_t'(packed_entry[slot] | place_entry[place]);
+        end
       end
     end
   end

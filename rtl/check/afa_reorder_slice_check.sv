@@ -38,6 +38,8 @@ module afa_reorder_slice_check
     input logic                            store_insert_room,
     input afa_release_t [LOOKUP_WIDTH-1:0] push_entry,
     input logic         [LOOKUP_WIDTH-1:0] push_valid,
+    input logic         [LOOKUP_WIDTH-1:0] push_abort,
+    input logic                            push_tail,
     input logic         [        SLOT_W:0] stash_used,
     input logic         [             7:0] follow_count,
     input logic         [             7:0] release_count
@@ -162,7 +164,7 @@ module afa_reorder_slice_check
   logic [SEQ_W-1:0] rel_step;
   logic [TALLY_W-1:0] restart_distance;
   logic rel_restart;
-  logic [2:0] pushes;
+  logic [3:0] pushes;
 
   assign rel_index = rel_context[$clog2(CONTEXTS)-1:0];
   assign decide_index = decide_context[$clog2(CONTEXTS)-1:0];
@@ -172,8 +174,15 @@ module afa_reorder_slice_check
 
   always_comb begin
     pushes = '0;
-    for (int i = 0; i < LOOKUP_WIDTH; i++) pushes = pushes + 3'(push_valid[i]);
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      pushes = pushes + 4'(push_valid[i]) + 4'(push_abort[i]);
+    end
+    pushes = pushes + 4'(push_tail);
   end
+
+  // The queue takes at most one lookup's width of releases a cycle
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pushes) <= LOOKUP_WIDTH)
+  else $error("%0d releases from one decision", pushes);
 
   // A new tag starts a new sequence space from the releases of the op that changed it
   always_ff @(posedge clk) begin
@@ -246,6 +255,8 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .store_insert_room(u_store.insert_room),
     .push_entry       (push_entry),
     .push_valid       (push_valid),
+    .push_abort       (push_abort),
+    .push_tail        (push_tail),
     .stash_used       (stash_used),
     .follow_count     (8'(follow_count)),
     .release_count    (8'(release_count))
