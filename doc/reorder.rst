@@ -26,8 +26,10 @@ In each slice, one operation a cycle passes through three stages:
    bank and with the stash. Writes that the RAM read missed are merged first.
 #. The engine decides. Hits are corrected for the decision made one cycle earlier (an entry it
    removed, or the entry it inserted), and the context is taken from that decision when it touched
-   the same context. The new context state and store rows are written back, and the releases are
-   registered once more before they enter the release queue.
+   the same context. The new context state and store rows are written back. Each looked-up cell
+   leaves in its own lane (cell i of the lookup in lane i), with a flag for an abort ahead of it
+   and one for an abort after the run. The lanes are registered and packed into the release queue
+   in the next cycle, so the decision never works out queue positions.
 
 So back-to-back operations on one context always see each other's results, with no stall. To keep
 the forwarded context off the decision path, each slice decides twice in parallel, once from the
