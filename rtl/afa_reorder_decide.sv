@@ -88,6 +88,7 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] position_before_sop;
   logic [LOOKUP_WIDTH-1:0] position_first_sop;
   logic walk_from_expected;
+  logic follow_purge;
   logic [2:0] released;
   logic next_ahead;
 
@@ -117,6 +118,7 @@ module afa_reorder_decide
     insert_entry = '0;
     follow_valid = 1'b0;
     follow_op = op;
+    follow_purge = (op.kind == OP_PURGE);
     count_duplicate = 1'b0;
     count_gap_timeout = 1'b0;
     count_open_timeout = 1'b0;
@@ -171,7 +173,7 @@ module afa_reorder_decide
         end
         if (ctx.held != '0) begin
           follow_valid = 1'b1;
-          follow_op.kind = OP_PURGE;
+          follow_purge = 1'b1;
           follow_op.pos = (ctx.mode == MODE_GATHER) ? ctx.next_held : ctx.expected + 1'b1;
           follow_op.limit = follow_op.pos + WINDOW;
           follow_op.tag = ctx.tag;
@@ -210,7 +212,7 @@ module afa_reorder_decide
             end
             if (ctx.held != '0) begin
               follow_valid = 1'b1;
-              follow_op.kind = OP_PURGE;
+              follow_purge = 1'b1;
               follow_op.pos = ctx.expected + 1'b1;
               follow_op.limit = ctx.expected + 1'b1 + WINDOW;
               follow_op.tag = ctx.tag;
@@ -323,9 +325,8 @@ module afa_reorder_decide
             walk_valid = 1'b1;
             run_first  = 2'd1;
           end else begin
-            follow_valid   = 1'b1;
-            follow_op.kind = OP_SCAN;
-            follow_op.pos  = ctx.expected;
+            follow_valid  = 1'b1;
+            follow_op.pos = ctx.expected;
           end
         end
       end
@@ -367,7 +368,6 @@ module afa_reorder_decide
           ctx.walk_pos = ctx.next_held;
           ctx.out_of_window = '0;
           follow_valid = 1'b1;
-          follow_op.kind = OP_SCAN;
           follow_op.pos = ctx.next_held;
         end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && ctx.next_known && elapsed(
                 ctx.stamp, now, TIME_W'(gap_timeout)
@@ -385,7 +385,6 @@ module afa_reorder_decide
           ctx.walking = 1'b1;
           ctx.walk_pos = ctx.next_held;
           follow_valid = 1'b1;
-          follow_op.kind = OP_SCAN;
           follow_op.pos = ctx.next_held;
         end else if ((ctx.mode == MODE_RUN) && (ctx.held == '0) && ctx.open && elapsed(
                 ctx.stamp, now, TIME_W'(open_timeout)
@@ -483,11 +482,14 @@ module afa_reorder_decide
       end
 
       if (ctx.walking) begin
-        follow_valid   = 1'b1;
-        follow_op.kind = OP_SCAN;
-        follow_op.pos  = ctx.walk_pos;
+        follow_valid  = 1'b1;
+        follow_op.pos = ctx.walk_pos;
       end
     end
+
+    // Take the kind from the purge branches alone. Every other follow-on is a scan, so the kind
+    // stays off the walk.
+    follow_op.kind = follow_purge ? OP_PURGE : OP_SCAN;
 
     insert_entry.tag = ctx.tag;
     ctx_out = ctx;

@@ -406,8 +406,11 @@ module afa_reorder_slice
       .expired_take(timer_take)
   );
 
-  // Follow-on queue
+  // Follow-on queue, with the late push selecting between two counts
+  logic [FOLLOW_PTR_W:0] follow_count_kept;
+
   assign follow_push = s2_unicast && follow_valid;
+  assign follow_count_kept = follow_count - (FOLLOW_PTR_W + 1)'(follow_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -417,8 +420,7 @@ module afa_reorder_slice
     end else begin
       if (follow_push) follow_write <= follow_write + 1'b1;
       if (follow_pop) follow_read <= follow_read + 1'b1;
-      follow_count <= follow_count + (FOLLOW_PTR_W + 1)'(follow_push)
-          - (FOLLOW_PTR_W + 1)'(follow_pop);
+      follow_count <= follow_push ? follow_count_kept + 1'b1 : follow_count_kept;
     end
   end
 
@@ -586,11 +588,21 @@ module afa_reorder_slice
     else hold <= (32'(stash_used) + HOLD_FREE) >= STASH;
   end
 
-  // Counted occurrences
-  assign count_duplicate_pulse = s2_unicast && count_duplicate;
-  assign count_gap_timeout_pulse = s2_unicast && count_gap_timeout;
-  assign count_open_timeout_pulse = s2_unicast && count_open_timeout;
-  assign count_resync_pulse = s2_unicast && count_resync;
+  // Register the counted occurrences, which come late in the decision
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_duplicate_pulse <= 1'b0;
+      count_gap_timeout_pulse <= 1'b0;
+      count_open_timeout_pulse <= 1'b0;
+      count_resync_pulse <= 1'b0;
+    end else begin
+      count_duplicate_pulse <= s2_unicast && count_duplicate;
+      count_gap_timeout_pulse <= s2_unicast && count_gap_timeout;
+      count_open_timeout_pulse <= s2_unicast && count_open_timeout;
+      count_resync_pulse <= s2_unicast && count_resync;
+    end
+  end
+
   assign mc_table_drop_pulse = mc_table_full_drop;
   assign ready = engine_ready;
 
