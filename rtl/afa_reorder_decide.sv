@@ -89,6 +89,9 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] position_first_sop;
   logic walk_from_expected;
   logic follow_purge;
+  logic none_held;
+  logic found_run;
+  logic [LOOKUP_WIDTH-1:0] in_found_run;
   logic [2:0] released;
   logic next_ahead;
 
@@ -119,6 +122,9 @@ module afa_reorder_decide
     follow_valid = 1'b0;
     follow_op = op;
     follow_purge = (op.kind == OP_PURGE);
+    none_held = 1'b0;
+    found_run = 1'b1;
+    in_found_run = '0;
     count_duplicate = 1'b0;
     count_gap_timeout = 1'b0;
     count_open_timeout = 1'b0;
@@ -405,7 +411,17 @@ module afa_reorder_decide
     if (walk_valid) begin
       ctx_write   = 1'b1;
       ctx.walking = 1'b0;
+      none_held   = (ctx.held == '0);
       for (int i = 0; i < LOOKUP_WIDTH; i++) in_walk[i] = i >= 32'(run_first);
+
+      // Mark the found cells from the start of the walk. When the run ends at a gap, exactly these
+      // are released, so the search past the gap does not wait for the run.
+      for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+        if (in_walk[i]) begin
+          found_run = found_run && hit[i].found;
+          in_found_run[i] = found_run && walk_from_expected;
+        end
+      end
 
       // Release the run of held cells from the expected one
       if (walk_from_expected) begin
@@ -430,8 +446,10 @@ module afa_reorder_decide
           end
         end
 
-        // Count the run against the held cells once, and go on past the lookup unless it ended short
-        if (ctx.held == HELD_W'(released)) ctx.stamp = now;
+        // Count the run against the held cells once, and go on past the lookup unless it ended short.
+        // Compare the count before the subtract, so the branches below wait for no borrow chain.
+        none_held = (ctx.held == HELD_W'(released));
+        if (none_held) ctx.stamp = now;
         ctx.held   = ctx.held - HELD_W'(released);
         next_ahead = (32'(run_first) + 32'(released)) != LOOKUP_WIDTH;
       end else begin
@@ -441,7 +459,7 @@ module afa_reorder_decide
       // First held cell past the gap in this lookup
       if (gap_seen) begin
         for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
-          if (in_walk[i] && hit[i].found && !remove[i] && position_ahead[i]) begin
+          if (in_walk[i] && hit[i].found && !in_found_run[i] && position_ahead[i]) begin
             beyond_found = 1'b1;
             beyond_seq = op.pos + SEQ_W'(i);
             beyond_stamp = hit[i].entry.stamp;
@@ -454,7 +472,7 @@ module afa_reorder_decide
       // Gaps before the first held sop of a resynchronized start are skipped without a timeout
       skip_now = beyond_found && (beyond_old || beyond_before_sop);
 
-      if (ctx.held == '0) begin
+      if (none_held) begin
         ctx.next_known = 1'b0;
       end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
         // Run cut short, or no room for the abort yet
