@@ -21,7 +21,8 @@ module afa_esched_cell
 );
 
   localparam int unsigned HOLD_CYCLES = 2;
-  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_DEPTH = CELL_QUEUE_DEPTH;
+  localparam int unsigned IN_FLIGHT = 5;
 
   logic open_valid;
   afa_credit_bundle_t open;
@@ -92,8 +93,10 @@ module afa_esched_cell
       .count(queue_count)
   );
 
-  // Keep room for the entries already in the pipelines
-  assign cell_room = queue_count <= ($bits(queue_count))'(QUEUE_DEPTH - 4);
+  // Keep room for every entry that can still arrive after cell_room falls. Besides the open entry
+  // and the bundle at the port, at most three fired picks or taken statuses are then in flight,
+  // because no status is taken in the two cycles after a pick fires.
+  assign cell_room = queue_count <= ($bits(queue_count))'(QUEUE_DEPTH - IN_FLIGHT);
 
   // Lay out the payload and its CRC-32
   always_comb begin

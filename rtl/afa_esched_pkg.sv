@@ -7,6 +7,7 @@ package afa_esched_pkg;
   localparam int unsigned TRIP_W = 8;
   localparam int unsigned BANKS = 8;
   localparam int unsigned IDLE_W = 32;
+  localparam int unsigned CELL_QUEUE_DEPTH = 8;
 
   // Time is counted in eighths of a refresh period
   localparam int unsigned STEPS_PER_REFRESH = 8;

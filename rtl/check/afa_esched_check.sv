@@ -4,27 +4,30 @@ module afa_esched_check
   import afa_pkg::*;
   import afa_esched_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 running,
-    input logic                                 credit_valid,
-    input logic                                 credit_ready,
-    input logic            [        WORD_W-1:0] credit_header,
-    input logic            [CTRL_PAYLOAD_W-1:0] credit_payload,
-    input logic                                 apply_valid,
-    input logic                                 grant_valid,
-    input logic                                 pick_valid,
-    input logic                                 status_accept,
-    input logic            [     ADAPTER_W-1:0] status_source,
-    input logic                                 sample_valid,
-    input logic            [     ADAPTER_W-1:0] sample_source,
-    input logic                                 update_valid,
-    input logic            [     ADAPTER_W-1:0] update_source,
-    input logic                                 write_valid,
-    input logic            [     ADAPTER_W-1:0] write_source,
-    input logic            [         BANKS-1:0] state_write,
-    input afa_flow_state_t [         BANKS-1:0] state_wdata,
-    input logic                                 sweep_done
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             running,
+    input logic                                             credit_valid,
+    input logic                                             credit_ready,
+    input logic            [                    WORD_W-1:0] credit_header,
+    input logic            [            CTRL_PAYLOAD_W-1:0] credit_payload,
+    input logic                                             apply_valid,
+    input logic                                             grant_valid,
+    input logic                                             pick_valid,
+    input logic                                             status_accept,
+    input logic            [                 ADAPTER_W-1:0] status_source,
+    input logic                                             sample_valid,
+    input logic            [                 ADAPTER_W-1:0] sample_source,
+    input logic                                             update_valid,
+    input logic            [                 ADAPTER_W-1:0] update_source,
+    input logic                                             write_valid,
+    input logic            [                 ADAPTER_W-1:0] write_source,
+    input logic            [                     BANKS-1:0] state_write,
+    input afa_flow_state_t [                     BANKS-1:0] state_wdata,
+    input logic                                             sweep_done,
+    input logic                                             queue_push,
+    input logic                                             queue_pop,
+    input logic            [$clog2(CELL_QUEUE_DEPTH+1)-1:0] queue_count
 );
 
   // Credit cells hold still under backpressure
@@ -53,6 +56,11 @@ module afa_esched_check
       !(status_accept && ((sample_valid && sample_source == status_source) ||
         (update_valid && update_source == status_source) ||
         (write_valid && write_source == status_source))));
+
+  // The credit cell queue is never pushed when full
+  a_cell_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push && !queue_pop |-> 32'(queue_count) < CELL_QUEUE_DEPTH);
 
   // The awaited credit is never newer than the flow's G
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -87,5 +95,8 @@ bind afa_esched afa_esched_check u_esched_check (
     .write_source  (u_flow.u_trip.write_source),
     .state_write   (u_flow.state_write),
     .state_wdata   (u_flow.state_wdata),
-    .sweep_done    (u_flow.sweep_done)
+    .sweep_done    (u_flow.sweep_done),
+    .queue_push    (u_cell.emit),
+    .queue_pop     (u_cell.load || u_cell.drop),
+    .queue_count   (u_cell.queue_count)
 );

@@ -401,6 +401,48 @@ async def idle_budget_many_flows(dut):
 
 
 @cocotb.test()
+async def cell_queue_under_backpressure(dut):
+    """Grants to sixteen sources in consecutive cycles fill the credit cell queue while the lane
+    is held: no cell is lost or repeated, so each VOQ sees G rise one credit at a time to R."""
+    env = EschedEnv(dut, "queue-backpressure")
+    await env.start()
+    credits = 40
+    sources = list(range(16))
+    for index, source in enumerate(sources):
+        await env.add_flow(48 + index, source, 500 + index, index % 4, index // 4)
+    for port in range(4):
+        await env.reg_access(SHAPER_RATE + port, 65535)
+    await env.reg_access(IDLE_BUDGET, 0xFFFFFF)
+    for index, source in enumerate(sources):
+        await env.send_status(source, 48 + index, 0x60,
+                              [(8000 + credits * CREDIT_UNITS, 8000)] + [(0, 0)] * 7)
+
+    # Hold the lane in long and short stretches so the queue fills at several phases of the picks
+    dut.running.value = 1
+    for hold in (300, 40, 17, 9, 120, 5, 60):
+        env.ready_probability = 0.0
+        await env.clocks(hold)
+        env.ready_probability = 1.0
+        await env.clocks(env.rng.randint(3, 12))
+        dut._log.info("lane held %d cycles, %d credit cells so far", hold, len(env.cells))
+    env.ready_probability = 0.3
+    await env.clocks(400)
+    env.ready_probability = 1.0
+    await env.clocks(1500)
+
+    for index in range(len(sources)):
+        sent = [g for _, g in env.grants(500 + index)]
+        steps = {b - a for a, b in zip(sent, sent[1:])}
+        assert sent and sent[0] == 8000 + CREDIT_UNITS, f"VOQ {500 + index} began at {sent[:1]}"
+        assert steps <= {CREDIT_UNITS}, f"VOQ {500 + index}: G steps {sorted(steps)}"
+        assert sent[-1] == 8000 + credits * CREDIT_UNITS, f"VOQ {500 + index} ended at {sent[-1]}"
+    cells = await env.reg_access(CREDIT_CELLS)
+    dut._log.info("%d credit cells for %d credits, CREDIT_CELLS %d", len(env.cells),
+                  len(sources) * credits, cells)
+    assert cells == len(env.cells)
+
+
+@cocotb.test()
 async def resend_limits(dut):
     """No resend for a credit sent less than a refresh period ago, always one after 1.5 periods."""
     env = EschedEnv(dut, "resend-limits")
