@@ -100,6 +100,13 @@ module afa_esched_flow
   logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
   logic trip_hold;
 
+  // Resend stage
+  logic [BANKS-1:0] resend_valid;
+  logic [ADAPTER_W-1:0] resend_source;
+  logic [SESSION_W-1:0] resend_session;
+  logic [BANKS-1:0][VOQ_W-1:0] resend_voq;
+  logic [BANKS-1:0][COUNT_W-1:0] resend_granted;
+
   // Grant stages
   logic decide_valid;
   logic [FLOW_W-1:0] decide_flow;
@@ -471,7 +478,26 @@ module afa_esched_flow
     end
   end
 
-  // Credit entries, a resend or a grant at the bank position of its flow
+  // Register resends before they leave. The resend rule ends a long path from the flow read,
+  // and the cell builder behind the port decides its queue write in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) resend_valid <= '0;
+    else resend_valid <= lane_resend;
+  end
+
+  always_ff @(posedge clk) begin
+    if (apply_valid) begin
+      resend_source  <= apply_source;
+      resend_session <= apply_session;
+      for (int b = 0; b < BANKS; b++) begin
+        resend_voq[b]     <= config_rdata[b].voq;
+        resend_granted[b] <= applied[b].granted;
+      end
+    end
+  end
+
+  // Credit entries, a resend or a grant at the bank position of its flow. Both leave two cycles
+  // after their status or pick, and no status is taken in a pick cycle, so they never meet.
   always_comb begin
     bundle = '0;
     if (grant_valid) begin
@@ -481,13 +507,11 @@ module afa_esched_flow
       bundle.voq[grant_bank] = grant_config.voq;
       bundle.granted[grant_bank] = grant_next.granted;
     end else begin
-      bundle.source  = apply_source;
-      bundle.session = apply_session;
-      for (int b = 0; b < BANKS; b++) begin
-        bundle.valid[b] = lane_resend[b];
-        bundle.voq[b] = config_rdata[b].voq;
-        bundle.granted[b] = applied[b].granted;
-      end
+      bundle.source  = resend_source;
+      bundle.session = resend_session;
+      bundle.valid   = resend_valid;
+      bundle.voq     = resend_voq;
+      bundle.granted = resend_granted;
     end
   end
 
@@ -546,7 +570,7 @@ module afa_esched_flow
       cut       <= 1'b0;
     end else begin
       adoptions <= 4'($countones(lane_adopt));
-      resends   <= grant_valid ? '0 : 4'($countones(lane_resend));
+      resends   <= grant_valid ? '0 : 4'($countones(resend_valid));
       granted   <= grant_live;
       cut       <= grant_live && grant_cut;
     end

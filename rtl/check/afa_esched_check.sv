@@ -25,6 +25,7 @@ module afa_esched_check
     input logic            [                     BANKS-1:0] state_write,
     input afa_flow_state_t [                     BANKS-1:0] state_wdata,
     input logic                                             sweep_done,
+    input logic            [                     BANKS-1:0] resend_valid,
     input logic                                             queue_push,
     input logic                                             queue_pop,
     input logic            [$clog2(CELL_QUEUE_DEPTH+1)-1:0] queue_count
@@ -56,6 +57,10 @@ module afa_esched_check
       !(status_accept && ((sample_valid && sample_source == status_source) ||
         (update_valid && update_source == status_source) ||
         (write_valid && write_source == status_source))));
+
+  // A resend and a grant never reach the cell builder together
+  a_bundle_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && (|resend_valid)));
 
   // The credit cell queue is never pushed when full
   a_cell_queue_room :
@@ -96,6 +101,7 @@ bind afa_esched afa_esched_check u_esched_check (
     .state_write   (u_flow.state_write),
     .state_wdata   (u_flow.state_wdata),
     .sweep_done    (u_flow.sweep_done),
+    .resend_valid  (u_flow.resend_valid),
     .queue_push    (u_cell.emit),
     .queue_pop     (u_cell.load || u_cell.drop),
     .queue_count   (u_cell.queue_count)
