@@ -214,6 +214,11 @@ last entry, the open cell is sent. The header carries ``CELL_CREDIT``, the sourc
 link transmitter fills ``fc`` and ``crc16``. No credit cell is offered while ``STATUS.running`` is
 0.
 
+Cells wait for the control lane in a queue of eight. While more than three are queued, no status
+cell is taken and no grant is picked. Up to five more cells can still arrive after that, one for
+the open cell, one for the entries leaving the flow table in that cycle and one for each of up to
+three picks or statuses in flight.
+
 Writing a ``FLOW`` entry does not change the flow's counts. It clears the flow's synchronized flag,
 so the next status for the flow is adopted.
 
@@ -295,6 +300,10 @@ at ``SIZE_FULL``.
    * - ``idle_budget_many_flows``
      - sixteen last grants in consecutive cycles, exactly the flows that fit keep idle credit and
        ``IDLE_PEAK`` stays within ``IDLE_BUDGET``
+   * - ``cell_queue_under_backpressure``
+     - sixteen sources granted in consecutive cycles while the control lane is held for 5 to 300
+       cycles at a time: every G rises by 32 to R, and the checker finds no push into a full
+       cell queue
    * - ``resend_limits``
      - after a short round trip is learned, no resend for a lost credit less than a refresh
        period old, one at 1.5 periods
