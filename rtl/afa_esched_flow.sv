@@ -87,8 +87,7 @@ module afa_esched_flow
   logic apply_valid;
   logic [ADAPTER_W-1:0] apply_source;
   logic [SESSION_W-1:0] apply_session;
-  logic [FLOW_W-1:0] apply_first;
-  afa_status_entry_t [7:0] apply_entry;
+  afa_status_entry_t [BANKS-1:0] apply_entry;
   logic [BANKS-1:0] lane_ok;
   logic [BANKS-1:0] lane_adopt;
   logic [BANKS-1:0] lane_resend;
@@ -127,6 +126,7 @@ module afa_esched_flow
   logic grant_ok;
   logic grant_cut;
   logic grant_live;
+  logic grant_more;
   afa_flow_state_t grant_state;
   afa_flow_config_t grant_config;
   afa_flow_state_t grant_next;
@@ -213,6 +213,15 @@ module afa_esched_flow
       if (state_read[b]) read_row_q[b] <= read_row[b];
     end
 
+    // Line up the status entries with the banks as they are taken. In the apply stage one offset
+    // selected the entries of every bank, and its fanout reached the credit cell queue.
+    always_ff @(posedge clk) begin
+      if (accept) begin
+        apply_flow[b]  <= status_flow[b];
+        apply_entry[b] <= status_payload.entry[offset];
+      end
+    end
+
     // The RAM returns the old row when it was written in the cycle of the read
     assign current[b] = (bypass_valid[b] && bypass_row[b] == read_row_q[b]) ?
         bypass_state[b] : state_rdata[b];
@@ -254,8 +263,6 @@ module afa_esched_flow
     if (accept) begin
       apply_source    <= status_source;
       apply_session   <= status_payload.session;
-      apply_first     <= status_payload.first_flow;
-      apply_entry     <= status_payload.entry;
       apply_reachable <= reaches(reachable, status_source);
     end
   end
@@ -278,7 +285,6 @@ module afa_esched_flow
 
   // Apply one status entry per bank
   for (genvar b = 0; b < BANKS; b++) begin : g_apply
-    logic [2:0] offset;
     logic [COUNT_W-1:0] enqueued;
     logic [COUNT_W-1:0] credit;
     logic unsynced;
@@ -287,10 +293,8 @@ module afa_esched_flow
     logic probe_missing;
     logic backlog;
 
-    assign offset = 3'(b) - apply_first[2:0];
-    assign apply_flow[b] = apply_first + FLOW_W'(offset);
-    assign enqueued = apply_entry[offset].enqueued;
-    assign credit = apply_entry[offset].credit;
+    assign enqueued = apply_entry[b].enqueued;
+    assign credit = apply_entry[b].credit;
 
     assign lane_ok[b] = apply_valid && (32'(apply_flow[b]) < FLOWS) && flow_valid[flow_bit(
         apply_flow[b]
@@ -408,11 +412,14 @@ module afa_esched_flow
   end
 
   always_ff @(posedge clk) begin
-    grant_flow   <= decide_flow;
-    grant_ok     <= decide_ok;
-    grant_cut    <= decide_cut;
+    grant_flow <= decide_flow;
+    grant_ok <= decide_ok;
+    grant_cut <= decide_cut;
     grant_config <= config_rdata[decide_bank];
-    grant_state  <= decide_state;
+    grant_state <= decide_state;
+    grant_more <= count_newer(
+        decide_state.requested, decide_state.granted + COUNT_W'(CREDIT_UNITS)
+    );
   end
 
   assign grant_bank = grant_flow[2:0];
@@ -430,10 +437,10 @@ module afa_esched_flow
     end
   end
 
+  // Whether the flow stays backlogged is worked out a cycle early, because reappend runs into
+  // the list tails and the link RAM address in the list block
   assign grant_live = grant_valid && grant_ok;
-  assign reappend = grant_live && !grant_cut && count_newer(
-      grant_state.requested, grant_state.granted + COUNT_W'(CREDIT_UNITS)
-  );
+  assign reappend = grant_live && !grant_cut && grant_more;
   assign reappend_flow = grant_flow;
   assign reappend_list = LIST_W'({grant_config.port, grant_config.tclass});
 
