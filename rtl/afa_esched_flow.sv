@@ -78,8 +78,7 @@ module afa_esched_flow
   logic [BANKS-1:0] state_write;
   logic [BANKS-1:0][ROW_W-1:0] write_row;
   afa_flow_state_t [BANKS-1:0] state_wdata;
-  logic [BANKS-1:0] bypass_valid;
-  logic [BANKS-1:0][ROW_W-1:0] bypass_row;
+  logic [BANKS-1:0] bypass_hit;
   afa_flow_state_t [BANKS-1:0] bypass_state;
   afa_flow_state_t [BANKS-1:0] current;
 
@@ -222,9 +221,16 @@ module afa_esched_flow
       end
     end
 
-    // The RAM returns the old row when it was written in the cycle of the read
-    assign current[b] = (bypass_valid[b] && bypass_row[b] == read_row_q[b]) ?
-        bypass_state[b] : state_rdata[b];
+    // The RAM returns the old row when it was written in the cycle of the read. Compare the rows
+    // in that cycle, so the wide select of the bank state comes straight from a flop.
+    always_ff @(posedge clk) begin
+      if (!rst_n) bypass_hit[b] <= 1'b0;
+      else
+        bypass_hit[b] <= state_write[b] &&
+            write_row[b] == (state_read[b] ? read_row[b] : read_row_q[b]);
+    end
+
+    assign current[b] = bypass_hit[b] ? bypass_state[b] : state_rdata[b];
   end
 
   // Register access to the flow entries
@@ -467,18 +473,12 @@ module afa_esched_flow
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        bypass_valid[b] <= 1'b0;
-        idle_write[b]   <= 1'b0;
-      end else begin
-        bypass_valid[b] <= state_write[b];
-        idle_write[b]   <= sweep_done && state_write[b] && !grant_here;
-      end
+      if (!rst_n) idle_write[b] <= 1'b0;
+      else idle_write[b] <= sweep_done && state_write[b] && !grant_here;
     end
 
     // A grant's own change of the sum is counted by grant_idle
     always_ff @(posedge clk) begin
-      bypass_row[b]   <= write_row[b];
       bypass_state[b] <= state_wdata[b];
       idle_old[b]     <= '{current[b].requested, current[b].granted};
       idle_new[b]     <= '{state_wdata[b].requested, state_wdata[b].granted};
