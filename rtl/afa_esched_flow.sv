@@ -78,8 +78,7 @@ module afa_esched_flow
   logic [BANKS-1:0] state_write;
   logic [BANKS-1:0][ROW_W-1:0] write_row;
   afa_flow_state_t [BANKS-1:0] state_wdata;
-  logic [BANKS-1:0] bypass_valid;
-  logic [BANKS-1:0][ROW_W-1:0] bypass_row;
+  logic [BANKS-1:0] bypass_hit;
   afa_flow_state_t [BANKS-1:0] bypass_state;
   afa_flow_state_t [BANKS-1:0] current;
 
@@ -87,8 +86,7 @@ module afa_esched_flow
   logic apply_valid;
   logic [ADAPTER_W-1:0] apply_source;
   logic [SESSION_W-1:0] apply_session;
-  logic [FLOW_W-1:0] apply_first;
-  afa_status_entry_t [7:0] apply_entry;
+  afa_status_entry_t [BANKS-1:0] apply_entry;
   logic [BANKS-1:0] lane_ok;
   logic [BANKS-1:0] lane_adopt;
   logic [BANKS-1:0] lane_resend;
@@ -99,6 +97,13 @@ module afa_esched_flow
   logic [BANKS-1:0] sample_seen;
   logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
   logic trip_hold;
+
+  // Resend stage
+  logic [BANKS-1:0] resend_valid;
+  logic [ADAPTER_W-1:0] resend_source;
+  logic [SESSION_W-1:0] resend_session;
+  logic [BANKS-1:0][VOQ_W-1:0] resend_voq;
+  logic [BANKS-1:0][COUNT_W-1:0] resend_granted;
 
   // Grant stages
   logic decide_valid;
@@ -120,6 +125,7 @@ module afa_esched_flow
   logic grant_ok;
   logic grant_cut;
   logic grant_live;
+  logic grant_more;
   afa_flow_state_t grant_state;
   afa_flow_config_t grant_config;
   afa_flow_state_t grant_next;
@@ -206,9 +212,25 @@ module afa_esched_flow
       if (state_read[b]) read_row_q[b] <= read_row[b];
     end
 
-    // The RAM returns the old row when it was written in the cycle of the read
-    assign current[b] = (bypass_valid[b] && bypass_row[b] == read_row_q[b]) ?
-        bypass_state[b] : state_rdata[b];
+    // Line up the status entries with the banks as they are taken. In the apply stage one offset
+    // selected the entries of every bank, and its fanout reached the credit cell queue.
+    always_ff @(posedge clk) begin
+      if (accept) begin
+        apply_flow[b]  <= status_flow[b];
+        apply_entry[b] <= status_payload.entry[offset];
+      end
+    end
+
+    // The RAM returns the old row when it was written in the cycle of the read. Compare the rows
+    // in that cycle, so the wide select of the bank state comes straight from a flop.
+    always_ff @(posedge clk) begin
+      if (!rst_n) bypass_hit[b] <= 1'b0;
+      else
+        bypass_hit[b] <= state_write[b] &&
+            write_row[b] == (state_read[b] ? read_row[b] : read_row_q[b]);
+    end
+
+    assign current[b] = bypass_hit[b] ? bypass_state[b] : state_rdata[b];
   end
 
   // Register access to the flow entries
@@ -247,8 +269,6 @@ module afa_esched_flow
     if (accept) begin
       apply_source    <= status_source;
       apply_session   <= status_payload.session;
-      apply_first     <= status_payload.first_flow;
-      apply_entry     <= status_payload.entry;
       apply_reachable <= reaches(reachable, status_source);
     end
   end
@@ -271,7 +291,6 @@ module afa_esched_flow
 
   // Apply one status entry per bank
   for (genvar b = 0; b < BANKS; b++) begin : g_apply
-    logic [2:0] offset;
     logic [COUNT_W-1:0] enqueued;
     logic [COUNT_W-1:0] credit;
     logic unsynced;
@@ -280,10 +299,8 @@ module afa_esched_flow
     logic probe_missing;
     logic backlog;
 
-    assign offset = 3'(b) - apply_first[2:0];
-    assign apply_flow[b] = apply_first + FLOW_W'(offset);
-    assign enqueued = apply_entry[offset].enqueued;
-    assign credit = apply_entry[offset].credit;
+    assign enqueued = apply_entry[b].enqueued;
+    assign credit = apply_entry[b].credit;
 
     assign lane_ok[b] = apply_valid && (32'(apply_flow[b]) < FLOWS) && flow_valid[flow_bit(
         apply_flow[b]
@@ -401,11 +418,14 @@ module afa_esched_flow
   end
 
   always_ff @(posedge clk) begin
-    grant_flow   <= decide_flow;
-    grant_ok     <= decide_ok;
-    grant_cut    <= decide_cut;
+    grant_flow <= decide_flow;
+    grant_ok <= decide_ok;
+    grant_cut <= decide_cut;
     grant_config <= config_rdata[decide_bank];
-    grant_state  <= decide_state;
+    grant_state <= decide_state;
+    grant_more <= count_newer(
+        decide_state.requested, decide_state.granted + COUNT_W'(CREDIT_UNITS)
+    );
   end
 
   assign grant_bank = grant_flow[2:0];
@@ -423,10 +443,10 @@ module afa_esched_flow
     end
   end
 
+  // Whether the flow stays backlogged is worked out a cycle early, because reappend runs into
+  // the list tails and the link RAM address in the list block
   assign grant_live = grant_valid && grant_ok;
-  assign reappend = grant_live && !grant_cut && count_newer(
-      grant_state.requested, grant_state.granted + COUNT_W'(CREDIT_UNITS)
-  );
+  assign reappend = grant_live && !grant_cut && grant_more;
   assign reappend_flow = grant_flow;
   assign reappend_list = LIST_W'({grant_config.port, grant_config.tclass});
 
@@ -453,25 +473,38 @@ module afa_esched_flow
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        bypass_valid[b] <= 1'b0;
-        idle_write[b]   <= 1'b0;
-      end else begin
-        bypass_valid[b] <= state_write[b];
-        idle_write[b]   <= sweep_done && state_write[b] && !grant_here;
-      end
+      if (!rst_n) idle_write[b] <= 1'b0;
+      else idle_write[b] <= sweep_done && state_write[b] && !grant_here;
     end
 
     // A grant's own change of the sum is counted by grant_idle
     always_ff @(posedge clk) begin
-      bypass_row[b]   <= write_row[b];
       bypass_state[b] <= state_wdata[b];
       idle_old[b]     <= '{current[b].requested, current[b].granted};
       idle_new[b]     <= '{state_wdata[b].requested, state_wdata[b].granted};
     end
   end
 
-  // Credit entries, a resend or a grant at the bank position of its flow
+  // Register resends before they leave. The resend rule ends a long path from the flow read,
+  // and the cell builder behind the port decides its queue write in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) resend_valid <= '0;
+    else resend_valid <= lane_resend;
+  end
+
+  always_ff @(posedge clk) begin
+    if (apply_valid) begin
+      resend_source  <= apply_source;
+      resend_session <= apply_session;
+      for (int b = 0; b < BANKS; b++) begin
+        resend_voq[b]     <= config_rdata[b].voq;
+        resend_granted[b] <= applied[b].granted;
+      end
+    end
+  end
+
+  // Credit entries, a resend or a grant at the bank position of its flow. Both leave two cycles
+  // after their status or pick, and no status is taken in a pick cycle, so they never meet.
   always_comb begin
     bundle = '0;
     if (grant_valid) begin
@@ -481,13 +514,11 @@ module afa_esched_flow
       bundle.voq[grant_bank] = grant_config.voq;
       bundle.granted[grant_bank] = grant_next.granted;
     end else begin
-      bundle.source  = apply_source;
-      bundle.session = apply_session;
-      for (int b = 0; b < BANKS; b++) begin
-        bundle.valid[b] = lane_resend[b];
-        bundle.voq[b] = config_rdata[b].voq;
-        bundle.granted[b] = applied[b].granted;
-      end
+      bundle.source  = resend_source;
+      bundle.session = resend_session;
+      bundle.valid   = resend_valid;
+      bundle.voq     = resend_voq;
+      bundle.granted = resend_granted;
     end
   end
 
@@ -546,7 +577,7 @@ module afa_esched_flow
       cut       <= 1'b0;
     end else begin
       adoptions <= 4'($countones(lane_adopt));
-      resends   <= grant_valid ? '0 : 4'($countones(lane_resend));
+      resends   <= grant_valid ? '0 : 4'($countones(resend_valid));
       granted   <= grant_live;
       cut       <= grant_live && grant_cut;
     end
