@@ -35,8 +35,9 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 # 40 minutes. Keeping every module above the size below gives ABC one module at a time. The first,
 # unflattened pass of this mode has no -nofsm, so syn/no_fsm.tcl marks every wire to keep FSM
 # extraction off there too. A unit alone is flattened unless AFA_HIER=1, or it is named in
-# AFA_HIER_UNITS: afa_isched at full size did not finish ABC in 100 minutes flattened.
-AFA_HIER_UNITS ?= isched
+# AFA_HIER_UNITS. Flattened at full size, ABC had not finished afa_isched after 100 minutes and
+# afa_esched after 66.
+AFA_HIER_UNITS ?= isched esched
 AFA_HIER ?= $(if $(AFA_ALONE),$(if $(filter $(AFA_ALONE),$(AFA_HIER_UNITS)),1,0),1)
 ifeq ($(AFA_HIER),1)
 export SYNTH_HIERARCHICAL = 1
