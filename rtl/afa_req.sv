@@ -59,6 +59,7 @@ module afa_req
   logic first_flow_write;
   logic group_read;
   logic group_read_steal;
+  logic group_read_armed;
   logic group_read_issued;
 
   // Registered count events
@@ -544,8 +545,10 @@ module afa_req
   assign access_group = GROUP_IW'(regs.addr[11:0]);
 
   // A build reads the first flow when the status is sent, a register read in a cycle of its own
+  // Steal the read port a cycle after the request, from a flop, to keep the register bus out of
+  // the scan and priority pops
   assign group_read = regs.req && !regs.ack && !regs.write && group_access;
-  assign group_read_steal = group_read && !group_read_issued;
+  assign group_read_steal = group_read_armed && !group_read_issued;
   assign first_flow_read = build_valid || group_read_steal;
   assign first_flow_raddr = group_read_steal ? access_group : build_group;
   assign first_flow_write = regs.req && !regs.ack && regs.write && group_access;
@@ -570,11 +573,13 @@ module afa_req
       group_valid <= '0;
       group_dest <= '0;
       first_flow_set <= '0;
+      group_read_armed <= 1'b0;
       group_read_issued <= 1'b0;
       status_step <= STATUS_STEP_RESET;
       status_gap <= STATUS_GAP_RESET;
     end else begin
       regs.ack <= regs.req && !regs.ack && (!group_read || group_read_issued);
+      group_read_armed <= group_read && !group_read_armed && !group_read_issued;
       group_read_issued <= group_read_steal;
       if (regs.req && !regs.ack) begin
         regs.rdata <= '0;
