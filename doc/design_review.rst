@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, and I1 from simulating the RAM wrappers in the form that synthesis builds. Every finding below changed the design as stated.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. Every finding below changed the design as stated.
 
 The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
@@ -154,3 +154,8 @@ The last column names the test or run that covers each finding. Where a case is 
      - As synthesized, a RAM wrapper passed the macro output straight to ``rdata``. That output is undefined after a cycle without a read and changes on a single-port write, while the behavioural model holds the last word read. The ingress buffer's pointer copies and data banks, the egress buffer's pointer copies and output stage, and the link receive FIFO read the word later, so their unit tests failed on the synthesized wrappers.
      - The macro form of both wrappers keeps the last word read in a register and returns it in every cycle that does not follow a read.
      - ``lib`` unit ``test_ram_synth_read_data_held`` and ``test_ram_synth_held_across_write``; ``dv/unit/lib/units_as_synthesized.py`` with the ``ibuf``, ``ebuf``, ``link`` and ``req`` unit tests (outside CI)
+   * - I2
+     - high
+     - Sixteen sources granted in consecutive cycles while the control lane was held. The credit cell queue of eight stopped taking statuses and picks with four entries free, but the open cell, the entries leaving the flow table and up to three picks or statuses in flight could still push five, so one credit cell was overwritten.
+     - The queue stops taking work while more than three cells are queued, and a checker asserts that no push meets a full queue.
+     - ``esched`` unit ``cell_queue_under_backpressure``

@@ -27,8 +27,9 @@ Flow configuration
    * - Synthesis options
      - ``SYNTH_ARGS = -noabc -nofsm``, empty ``ADDER_MAP_FILE``, ``SYNTH_MEMORY_MAX_BITS = 16384``
    * - Hierarchy
-     - flat for a unit alone, ``SYNTH_HIERARCHICAL = 1`` with ``SYNTH_MINIMUM_KEEP_SIZE = 20000``
-       for the whole top
+     - ``SYNTH_HIERARCHICAL = 1`` with ``SYNTH_MINIMUM_KEEP_SIZE = 20000`` for the whole top and
+       for the units in ``AFA_HIER_UNITS`` (``afa_isched`` and ``afa_esched``), flat for any other
+       unit alone unless ``AFA_HIER=1``
    * - Memory macros
      - ``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_256x32`` and ``fakeregfile_128x64``
        in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, ``GDS_ALLOW_EMPTY = fake.*``
@@ -45,8 +46,15 @@ flops, write enables and read mux of the same array. At full size this moves the
 ``afa_reorder`` (128 x 23 bits each) into register files, and at the reduced size most of the queue
 tables. Smaller arrays stay in flops. A single-port array whose depth is a multiple of 2,048 goes
 on 2048 x 39 tiles even when it is wide, because they store as many bits per area as 256 x 256 and
-leave the read mux an eighth of the macro rows to select from. Simulation always uses the
-behavioural model.
+leave the read mux an eighth of the macro rows to select from. A wide single-port array deeper
+than 2,048 rows but not a multiple of it is split, the multiple on 2048 x 39 tiles and the rest on
+256 x 256 (the data banks of ``afa_ebuf``, 3,072 rows).
+
+A macro's output is undefined after a cycle without a read and changes on a single-port write, while
+several units use the word read in later cycles. The macro form of each wrapper therefore keeps the
+last word read in a register and returns it in every cycle that does not follow a read, as the
+behavioural model does. Unit and top-level tests simulate the behavioural model, and ``dv/unit/lib`` simulates both
+forms of the wrappers against a reference model at every size the design uses (``dv/README.rst``).
 
 Three settings differ from the ORFS defaults:
 
@@ -57,8 +65,9 @@ Three settings differ from the ORFS defaults:
 - The memory limit is raised to 16,384 bits because Yosys turns the constant shift table of
   ``afa_pkt_in_crc`` (16 entries of 1,024 bits) into a ROM, which is then mapped to logic. Real RAMs
   still go through the wrappers.
-- The whole top is synthesized hierarchically. Flattened, the reduced top was still in ABC after
-  40 minutes. With ``SYNTH_HIERARCHICAL`` Yosys keeps every module estimated above 20,000 NAND2
+- The whole top is synthesized hierarchically, and so are ``afa_isched`` and ``afa_esched`` alone.
+  Flattened, the reduced top was still in ABC after 40 minutes, and so were the full-size
+  ``afa_isched`` after 100 minutes and ``afa_esched`` after 66. With ``SYNTH_HIERARCHICAL`` Yosys keeps every module estimated above 20,000 NAND2
   equivalents as its own module (each unit and the larger blocks inside it), so ABC maps one module
   at a time, and smaller modules are flattened into their parent. No optimization crosses a kept
   boundary.
@@ -85,14 +94,20 @@ Constraints
      - ``presetn``, ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``,
        ``pready``, ``prdata``, ``pslverr``
 
-Every input has a maximum delay of 20% and a minimum delay of 5% of its clock period. Every output
-has a maximum delay of 20% and a minimum delay of 0. The SDC sorts the ports by name, so the same
-file serves the top and each unit, and it creates ``pclk`` only where the port exists.
+Every input is budgeted 20% of its clock period outside the block (5% for hold), and every output
+20% (0 for hold). The APB inputs have input delays of 20% and 5% of the ``pclk`` period. The core
+inputs instead have a maximum path delay of 80% and a minimum of -5% of the ``clk`` period into the
+``clk`` domain, which leaves the logic the same time. OpenSTA files a search tag for every input
+delay, and with the 57,781 inputs of ``afa_rxarb`` alone its first timing update had not ended
+after 30 minutes. With path delays it takes seconds, and on ``afa_link`` and ``afa_csr`` every
+endpoint's setup and hold slack agreed with the input-delay form to within 0.001 ps. The SDC sorts
+the ports by name, so the same file serves the top and each unit, and it creates ``pclk`` only
+where the port exists.
 
-The two clocks are declared asynchronous to each other, which is the only timing exception. Every
-signal that crosses between them goes through an ``afa_sync`` two-flop synchronizer, or is a
-request field held stable until its synchronized handshake returns, so no path between the domains
-needs a timing check.
+There are two timing exceptions. The two clocks are declared asynchronous to each other, because
+every signal that crosses between them goes through an ``afa_sync`` two-flop synchronizer or is a
+request field held stable until its synchronized handshake returns. The core-input path delays
+above stand in for input delays, for the reason given.
 
 Synthesis and timing
 --------------------
@@ -129,9 +144,13 @@ folders under ``build/syn`` (``SYN_WORK``), named ``afa_<unit>_full`` or ``afa_t
    * - ``logs/asap7/<design>/base/``
      - the Yosys and OpenROAD logs
 
-Before timing, the script buffers the netlist with ``repair_design -pre_placement``. ABC leaves
-nets such as a macro address that drives several hundred pins on one gate, and unbuffered these
-showed up to -11 ns of slew alone. No wire delay is modelled before placement, so a path between
+Before timing, the script removes the buffers that synthesis inserted (``remove_buffers``) and
+buffers the netlist again with ``repair_design -pre_placement``, as timing-driven global placement
+will. ABC splits a net of high fanout into a serial chain of buffers that each drive ten loads,
+which cost up to 1.2 ns on one path of ``afa_esched``, and it leaves nets such as a macro address
+that drives several hundred pins on one gate, which unbuffered showed up to -11 ns of slew alone.
+Figures marked as timed before buffer removal below come from the earlier script, which only
+buffered. No wire delay is modelled before placement, so a path between
 macros that lie far apart will lose more in layout. The reset nets likewise drive every flop with
 no buffer tree, so the script leaves out the paths that start at ``rst_n`` and ``presetn``. No
 other path is removed.
@@ -164,7 +183,7 @@ Last, the ``csr`` unit tests run on the ``afa_csr`` netlist in Icarus with the A
 (``dv/README.rst``), so ``csr`` must stay in the list. The default list is ``csr reach link``.
 ``afa_csr`` has both clocks and the APB ports, ``afa_reach`` has core ports only, and ``afa_link``
 holds four ``fakeregfile_128x64`` macros. The figures below were measured by ``make synth-check``
-on the shared machine at a load average of about 20.
+on the shared machine with the timing script of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -180,23 +199,23 @@ on the shared machine at a load average of about 20.
      - 4,168
      - 550
      - 1,337
-     - 1,417
+     - 1,437
      - 0
    * - ``afa_reach``
      - 19,883
      - 2,269
      - 3,303
-     - 943
+     - 1,184
      - 0
    * - ``afa_link``
-     - 70,162
-     - 11,314
-     - 17,265
-     - 1,017
+     - 73,177
+     - 11,659
+     - 17,394
+     - 1,021
      - 0
 
-The whole target took 2 minutes 49 seconds in one run and 3 minutes 10 seconds in another. Yosys
-took 54 seconds of it for ``afa_link``, and the gate-level run about 5 seconds. You can check other units by naming them in the list, for
+The whole target took about 3 minutes, 52 seconds of it in Yosys for ``afa_link`` and about
+5 seconds in the gate-level run. You can check other units by naming them in the list, for
 example ``make synth-check SYNTH_CHECK_UNITS="csr pkt_in"``.
 
 Place and route

@@ -52,26 +52,27 @@ two-instance top-level tests.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Verible, Yosys with `read_slang`, the ASAP7 platform of the
-OpenROAD flow scripts in `$FLOW_HOME` (for the macro models), GNU make and Python 3.11. The Python
+You need Verilator 5.052, Icarus Verilog 13, slang, Verible, Yosys with `read_slang`, the
+OpenROAD flow scripts with their ASAP7 platform in `$FLOW_HOME`, GNU make and Python 3.11. The Python
 packages are pinned in `dv/requirements.txt`. The test command is:
 
 ```
 python3 -m pip install -r dv/requirements.txt
-make lint test elab
+make lint test elab synth-check
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size top with its checkers, and a Verible format check of every RTL file |
-| `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches, the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
+| `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
+| `make synth-check` | `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route, in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
-`bash .ci/run` installs the Python packages and runs `make lint test elab`.
+`bash .ci/run` installs the Python packages and runs `make lint test elab synth-check`.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
