@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 
 .PHONY: all lint test elab model perf perf-faults synth clean
 
-all: lint test elab synth-check
+all: lint test elab
 
 CHECK_F := rtl/afa_check.f
 RTL_SV := $(shell find rtl -name '*.sv')

@@ -166,8 +166,8 @@ unit path that starts at an input port has up to 471 ps more in the top.
 Synthesis check in CI
 ---------------------
 
-``make synth-check`` is the short form of ``make synth`` that CI runs after ``make lint test
-elab``. It clears ``build/synth_check``, runs ``make synth`` on the units named in
+``make synth-check`` is the short form of ``make synth``. ``make test`` runs it beside the other
+tests (``dv/syn/test_synth_check.py``), so CI runs it too. It clears ``build/synth_check``, runs ``make synth`` on the units named in
 ``SYNTH_CHECK_UNITS`` at the reduced size with two threads, and then checks each timing summary
 with ``syn/check_timing.py``. Because it goes through ``make synth``, the flow configuration,
 ``syn/constraint.sdc`` and ``syn/timing_synth.tcl`` are exactly those of the long runs. The
@@ -616,7 +616,7 @@ the queue register files from the output arbiter in the same cycle.
 ``afa_isched`` at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full-size ``afa_isched`` did not finish ABC in 100 minutes (see `What was not run`_). Before
+Before the rework below, the full-size ``afa_isched`` did not finish ABC in 100 minutes. Before
 mapping it held 574,881 gates, and ``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`` took 33
 minutes of wall time to count them. Three kinds of logic made both the count and the run time:
 
@@ -714,11 +714,12 @@ Whole top
 ~~~~~~~~~
 
 The reduced top was synthesized hierarchically and timed by ``make synth SYNTH_UNITS=top
-AFA_SIZE=SMALL FLOW_JOBS=2`` on a copy of the revision before the reorder slices, the isched
-rework, the status pacing and the learned round trip (so ``afa_reorder`` below is its single-engine
-form). It has 1,684,666 cells and 433,651 um2 with 39 ``fakeram7_256x256`` and 332
-``fakeregfile_128x64`` macros (and three smaller register files). Yosys took 59.4 minutes, the
-timing 10 minutes. Every endpoint lies inside the top, so no path starts at a budgeted input.
+AFA_SIZE=SMALL FLOW_JOBS=4`` on a copy of revision 493cf57, which has every change of this document
+but the registered GROUP read of ``afa_req``. It has 2,034,890 cells and 511,151 um2, with 39
+``fakeram7_256x256`` and 438 ``fakeregfile_128x64`` macros. Yosys took 69.5 minutes and the timing
+19 minutes, on the shared machine while CI ran. Every one of its 380,574 endpoints meets 2,353 ps
+at the WC corner before placement, with a worst slack of +120 ps. Every endpoint lies inside the
+top, so no path starts at a budgeted input.
 
 .. list-table::
    :header-rows: 1
@@ -730,65 +731,68 @@ timing 10 minutes. Every endpoint lies inside the top, so no path starts at a bu
      - Worst path
    * - ``afa_pkt_in``
      - 0
-     - 972
-     - ``age_out_cycles`` register of ``afa_csr`` into the age timer
+     - 1,021
+     - packet information register into the received-packet counter
    * - ``afa_ibuf``
      - 0
-     - 691
-     - data bank select into the SECDED error flags
+     - 741
+     - read-word hold select of a data bank into the SECDED error flags
    * - ``afa_req``
      - 0
-     - 397
-     - status FIFO read pointer into the sent-status counter
+     - 682
+     - status cell header into the sent-status counter
    * - ``afa_isched``
      - 0
-     - 265
-     - slot destination check into the slot table
+     - 212
+     - slot table into the retire choice
    * - ``afa_spray``
      - 0
-     - 671
-     - status FIFO read of ``afa_req`` into the control-cell counter
+     - 968
+     - status cell header of ``afa_req`` into the control-cell valid flags
    * - ``afa_link``
      - 0
-     - 1,040
-     - ``adapter_id`` into the receive cell assembly
+     - 1,306
+     - ``adapter_id`` register of ``afa_csr`` into the receive cell assembly
    * - ``afa_rxarb``
      - 0
-     - 768
-     - ``afa_reorder`` stash flag (hold) into the data skid buffer
+     - 1,394
+     - abort flag of a link receiver into the event flags
    * - ``afa_reach``
      - 0
-     - 954
-     - status FIFO read of ``afa_req`` into the beacon flags
+     - 1,305
+     - status cell header of ``afa_req`` into the beacon flags
    * - ``afa_reorder``
-     - 1,548
-     - -1,109
-     - context write forwarding (``ctx_wr_valid``) into the gap-timeout counter
+     - 0
+     - 120
+     - context candidate of a slice into the stash of its store
    * - ``afa_ebuf``
      - 0
-     - 503
-     - read walk index into an early staging slot
+     - 618
+     - queue descriptor register file into an early staging slot
    * - ``afa_esched``
-     - 2,743
-     - -245
-     - registered flow-table row (``read_row_q``) into the credit cell queue entry
+     - 0
+     - 558
+     - cell queue read index into the credit cell header
    * - ``afa_csr``
      - 0
-     - 1,595
+     - 1,396
      - quiet-time counter
 
-The ``afa_reorder`` paths are the ones the decision split above addresses at full size (-522 to
--157 ps there), and that revision was not timed in the top. The ``afa_esched`` path fails at the
-reduced size inside the top although the unit alone meets timing at full size (+198 ps), so the
-difference lies in how ABC mapped the kept module and was not examined further. The rest of the top
-meets 2,353 ps before placement.
+The previous run of the reduced top, at revision 1235457 and timed with buffering alone, had
+1,684,666 cells and 433,651 um2 and failed in two units. ``afa_reorder`` failed by -1,109 ps on
+1,548 endpoints in its single-engine form, and ``afa_esched`` by -245 ps on 2,743 endpoints, from
+the registered flow-table row through a chain of eighteen buffers that ABC had built for one
+compare result into the credit cell queue. ``afa_reorder`` now releases in fixed lanes (see
+`Full-size units`_), and ``afa_esched`` registers the bypass compare of the flow table a cycle
+early and its resends before the cell builder.
 
 What was not run
 ----------------
 
-- Synthesis of the whole top at full size, and of the reduced top at this revision.
-- Full-size synthesis of ``afa_ebuf``, full-size synthesis of the reworked ``afa_isched``, and the
-  timing of ``afa_rxarb`` alone (see above).
+- Synthesis of the whole top at full size.
 - Timing at the BC corner and hold checks. The synthesis report covers setup at WC only.
-- ``make pnr`` to a routed result, and the simulation of a synthesized netlist in Icarus.
+- ``make pnr`` to a routed result.
+- The simulation of a synthesized netlist other than that of ``afa_csr`` (``make synth-check``).
+  The unit tests of the other units run on the RTL, with the RAM wrappers in both forms only in
+  ``dv/unit/lib`` and, outside CI, in ``dv/unit/lib/units_as_synthesized.py``.
 
