@@ -244,182 +244,168 @@ Results
 Full-size units
 ~~~~~~~~~~~~~~~
 
-Each row is one unit at full size, synthesized with ``make synth AFA_SIZE=FULL`` at the revision
-before the wrapper changes described above, with the flow configuration above otherwise, and timed
-at the WC corner before placement with inputs 20% into the period. The unbuffered slack is the one
-that run printed. The buffered slack and failing endpoints come from the present
-``syn/timing_synth.tcl`` (``repair_design -pre_placement`` first) run on the same netlist. Cells
-and area include the memory macros. The time is the wall time of the two Yosys steps on a shared
-machine at ``nice -n 10``.
+Each row is one unit at full size, synthesized by ``make synth AFA_UNIT=<unit> AFA_SIZE=FULL`` on a
+copy of the revision named and timed at the WC corner before placement by the present
+``syn/timing_synth.tcl`` (buffers of synthesis removed, then ``repair_design -pre_placement``).
+Cells and area include the memory macros. The time is the wall time of the two Yosys steps on the
+shared machine at ``nice -n 10``, under a load average of 10 to 20 from other work.
+``afa_isched`` and ``afa_esched`` are synthesized hierarchically (see `Flow configuration`_).
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 11 12 20 11 11 11 10
+   :widths: 12 10 10 10 20 10 14 10
 
    * - Unit
+     - Revision
      - Cells
      - Area (um2)
      - Macros
-     - Slack, unbuffered (ps)
-     - Slack, buffered (ps)
+     - Worst slack (ps)
      - Failing endpoints
      - Yosys (min)
    * - ``afa_pkt_in``
-     - 87,606
-     - 19,638
+     - 7ed3718
+     - 89,243
+     - 19,845
      - 2 fakeram7_256x256
-     - 781
-     - 840
-     - 0
-     - 2.4
+     - 861
+     - 0 of 21,333
+     - 2.3
    * - ``afa_ibuf``
-     - 406,518
-     - 2,028,524
-     - 640 fakeram7_256x256, 835 fakeregfile_128x64
-     - -11,238
-     - 637
-     - 0
-     - 17.2
+     - f1ffa70
+     - 170,647
+     - 1,954,152
+     - 504 fakeram7_2048x39, 886 fakeregfile_128x64
+     - 443
+     - 0 of 75,759
+     - 5.0
    * - ``afa_req``
-     - 111,803
-     - 23,079
-     - 32 fakeregfile_128x64
-     - 414
-     - 592
-     - 0
-     - 6.5
-
-Three more units were synthesized at full size with the present wrappers and timing script,
-by ``make synth AFA_SIZE=FULL SYNTH_UNITS=<unit>`` (``afa_reorder`` by ``make synth
-AFA_UNIT=reorder AFA_SIZE=FULL FLOW_JOBS=2``), so only the buffered slack exists for them. The
-only macros among them are the 272 ``fakeregfile_128x64`` of ``afa_reorder``, which are included
-in its cells and area.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 14 14 18 16 18
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Slack, buffered (ps)
-     - Failing endpoints
-     - Yosys (min)
-   * - ``afa_csr``
-     - 4,071
-     - 546
-     - 1,442
-     - 0
-     - 1.4
-   * - ``afa_reach``
-     - 65,277
-     - 8,812
-     - 825
-     - 0
-     - 2.4
-   * - ``afa_reorder``
-     - 455,927
-     - 134,716
-     - -157
-     - 931
-     - 21.9
-
-Four more units were synthesized at full size by ``make synth AFA_UNIT=<unit> AFA_SIZE=FULL
-FLOW_JOBS=2`` on a copy of the revision before the reorder slices, the status pacing and the
-learned round trip. ``afa_esched`` was run again after the round-trip estimate was added and gave
-+203 ps and 41,631 um2. The only macros are register files, included in the cells and area.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 14 14 16 18 16 18
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Macros
-     - Slack, buffered (ps)
-     - Failing endpoints
-     - Yosys (min)
+     - ab81ac3
+     - 126,511
+     - 31,038
+     - 52 fakeregfile_128x64
+     - -43
+     - 6 of 23,725
+     - 9.2
+   * - ``afa_isched``
+     - 2138508
+     - 438,741
+     - 190,332
+     - 505 fakeregfile_128x64
+     - 53
+     - 0 of 63,766
+     - 49.6
    * - ``afa_spray``
-     - 146,788
-     - 23,946
+     - 7ed3718
+     - 146,392
+     - 23,964
      - 16 fakeregfile_128x64
-     - 169
-     - 0
-     - 18.0
+     - 315
+     - 0 of 29,049
+     - 5.0
    * - ``afa_link``
-     - 70,162
-     - 11,314
+     - 7ed3718
+     - 73,177
+     - 11,659
      - 4 fakeregfile_128x64
-     - 1,017
-     - 0
+     - 1,021
+     - 0 of 17,394
      - 0.7
-   * - ``afa_esched``
-     - 181,268
-     - 44,464
-     - 80 fakeregfile_128x64
-     - 198
-     - 0
-     - 26.5
    * - ``afa_rxarb``
+     - 7ed3718
      - 100,188
      - 13,189
      - none
-     - not timed
-     - not timed
-     - 7.2
-
-The timing of ``afa_rxarb`` alone did not finish. OpenSTA was still seeding the arrival times of
-its input ports (about 54,000, the 25 cell buses of 2,100 bits it arbitrates) after 30 minutes,
-in ``repair_design`` and again in a plain ``report_checks``, and was stopped. Inside the top those
-buses are internal nets, so ``afa_rxarb`` is timed there. One ``afa_link`` holds 14,507 flops, of
-which 10,752 are its four transmit slots, the outgoing cell and the control cell, each a whole
-2,048-bit cell that ``afa_spray`` hands over in one cycle. A macro would need a 2,048-bit write
-port for them, so they stay in flops.
-
-``afa_reach``, which failed at -375 ps at the reduced size before its CRC-32 became an XOR tree,
-now meets timing at full size. Its worst path runs from ``cfg`` into the beacon payload.
-
-``afa_reorder`` still fails at full size, by -157 ps on 931 endpoints (total -67 ns). Its worst
-paths run from the context register of a slice through the decision into the registered release
-entries (``stage_entry``), where the walk over the four looked-up cells picks the release slot of
-each cell. Before each slice made its decision from both the read and the forwarded context, the
-same run failed by -522 ps on 1,579 endpoints (total -687 ns), with every one of the 20 worst
-paths starting at the forwarding select (``ctx_wr_valid``) and ending in the follow-on queue. The
-Yosys time was measured on the shared machine at a load average of about 9.
-
-Before buffering, 21,466 endpoints of ``afa_ibuf`` failed, all behind nets that drive the
-address, data or select pins of hundreds of macros from one gate (fanout 320, -11,238 ps). With
-the buffer trees in place its worst path runs from the registered macro row of a data bank through
-the 32-way read mux into the SECDED decoder (+637 ps). The worst paths of ``afa_pkt_in`` (+840 ps)
-and ``afa_req`` (+592 ps) are counter updates. ``afa_req`` meets timing at full size with the
-XOR-tree CRC-32, so its earlier failure at the reduced size is gone.
-
-``afa_ebuf`` was synthesized at full size by ``make synth AFA_UNIT=ebuf AFA_SIZE=FULL
-FLOW_JOBS=2`` on revision 1235457, before its queue tables, open flags and data banks changed (see
-`Where the cells go`_). Cells and area include 216 ``fakeram7_256x256`` and 441
-``fakeregfile_128x64``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 14 14 18 16 18
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Slack, buffered (ps)
-     - Failing endpoints
-     - Yosys (min)
+     - 734
+     - 0 of 13,069
+     - 5.8
+   * - ``afa_reach``
+     - 7ed3718
+     - 65,277
+     - 8,812
+     - none
+     - 1,114
+     - 0 of 16,183
+     - 1.5
+   * - ``afa_reorder``
+     - 63fa51d
+     - 454,402
+     - 134,455
+     - 272 fakeregfile_128x64
+     - 79
+     - 0 of 83,768
+     - 16.9
    * - ``afa_ebuf``
-     - 377,082
-     - 758,281
-     - 364
-     - 0 of 109,404
-     - 24.0
+     - ab81ac3
+     - 238,723
+     - 754,998
+     - 120 fakeram7_2048x39, 72 fakeram7_256x256, 453 fakeregfile_128x64
+     - 436
+     - 0 of 74,693
+     - 7.4
+   * - ``afa_esched``
+     - earlier
+     - 181,268
+     - 44,464
+     - 80 fakeregfile_128x64
+     - 198 (buffering alone)
+     - 0
+     - 26.5
+   * - ``afa_csr``
+     - 7ed3718
+     - 4,071
+     - 546
+     - none
+     - 1,439
+     - 0 of 1,337
+     - 0.1
 
-Its worst path runs from the registered pick of the output arbiter (``pick_queue``) through the
-class choice into the weight counter of a port (``remaining``). Of its 30,267 flops, 13,312 held
-the queue tables and 2,080 the open flags.
+``afa_isched`` was timed with the same two buffer steps as the present script, run by hand before
+the script changed. Its netlist predates the register that now holds the read word of a RAM
+wrapper, which adds a 2:1 mux after each of its ring register files. With buffering alone it failed
+by -65 ps on 199 endpoints, every one behind the input ``pick.dest_ok`` with its 20% budget, while
+every path from a flop met timing by +317 ps. Its worst path still starts there and runs through
+the send eligibility of a slot and the issue choice into the slot table (+53 ps). Inside the top,
+``pick.dest_ok`` comes from a flop of ``afa_spray``.
+
+``afa_reorder`` now releases the looked-up cells in fixed lanes, one per cell, and a packer
+compacts the valid lanes into the release queue a cycle later, so the decision no longer ranks the
+released cells. Before this it failed by -157 ps on 931 endpoints (release-slot selection into
+``stage_entry``), and by -522 ps before each slice decided from both the read and the forwarded
+context. With buffering alone the present form gives +100 ps. Its worst path runs from the context
+candidate of a slice into the write of the follow-on queue.
+
+``afa_ebuf`` gives +348 ps with buffering alone. Its worst path runs from the registered pick of the
+output arbiter (``pick_queue``) into the weight counter of a port (``remaining``). Its earlier form
+(revision 1235457, queue tables in flops and data banks on 256 x 256 macros only) had 377,082
+cells, 758,281 um2 and +364 ps.
+
+``afa_rxarb`` alone is timed for the first time. Its worst path runs from an input cell header to
+the ``ready`` output of a link, through the discard check and the round robin.
+
+``afa_ibuf`` keeps its data banks on 2048 x 39 macros and its queue tables in register files. Its
+worst path runs from the registered macro row of a data bank through the read mux into the SECDED
+corrector (+443 ps). At an earlier revision, with the banks on 256 x 256 macros, it had 406,518
+cells and +637 ps with buffering alone, and -11,238 ps before any buffering, behind nets that drove
+the pins of hundreds of macros from one gate.
+
+``afa_req`` at ab81ac3 failed by -43 ps on 6 endpoints with the buffers removed (+51 ps with
+buffering alone). The path ran from the register address through the GROUP read decode, which took
+the first-flow RAM port from the scan and priority pops in the same cycle, into the early-status
+counter. The port is now taken a cycle after the request, from a flop (revision c4aea54). That
+revision was not synthesized at full size by the time this table was written, so the fix rests on
+the req unit tests and the reduced top, whose ``afa_req`` has the earlier form and meets timing
+there at +682 ps.
+
+``afa_esched`` was last timed at full size, flattened, at an earlier revision before the learned
+round trip (+198 ps with buffering alone, and +203 ps after the round trip was added). Since then
+the bypass compare of the flow table is registered a cycle early, resends are registered before the
+cell builder, and status entries are aligned with the banks at intake. Alone at the reduced size and
+hierarchical (``make synth AFA_UNIT=esched AFA_SIZE=SMALL AFA_HIER=1``) the unit went from -15 ps on
+520 endpoints to +479 ps, and in the reduced top it meets timing at +558 ps. At full size with these
+changes a flattened run had not finished ABC after 66 minutes, and the hierarchical run of ``make
+synth`` had spent over 40 minutes in ABC on the flow stage alone when this revision was written, so
+the full-size figure at this revision is missing.
 
 Reduced-size units
 ~~~~~~~~~~~~~~~~~~
@@ -607,9 +593,9 @@ this revision gives:
      - 12.1 minutes
      - 8.2 minutes
 
-Both worst paths run from the input ``m_axis_tready`` into the transmitted-packet counter. The
-reworked queues were not synthesized at full size, where the pop now drives the read addresses of
-the queue register files from the output arbiter in the same cycle.
+Both worst paths run from the input ``m_axis_tready`` into the transmitted-packet counter. At full
+size, where the pop drives the read addresses of the queue register files from the output arbiter
+in the same cycle, the reworked unit meets timing at +436 ps (see `Full-size units`_).
 
 
 

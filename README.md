@@ -58,7 +58,7 @@ packages are pinned in `dv/requirements.txt`. The test command is:
 
 ```
 python3 -m pip install -r dv/requirements.txt
-make lint test elab synth-check
+make lint test elab
 ```
 
 | Target | What it runs |
@@ -66,13 +66,13 @@ make lint test elab synth-check
 | `make lint` | Verilator `-Wall` and slang on the full-size top with its checkers, and a Verible format check of every RTL file |
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
-| `make synth-check` | `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
+| `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route, in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
-`bash .ci/run` installs the Python packages and runs `make lint test elab synth-check`.
+`bash .ci/run` installs the Python packages and runs `make lint test elab`.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
@@ -144,17 +144,15 @@ it runs in every CI pass without failing it.
 - **Reduced-build defaults:** the default `IDLE_BUDGET` (4,608 units) exceeds the reduced build's
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
-- **Timing:** at full size, eight of the twelve units meet 2,353 ps at the slow corner after
-  synthesis, with high-fanout nets buffered before timing (`make synth AFA_UNIT=<unit>
-  AFA_SIZE=FULL`): `afa_pkt_in` +840 ps, `afa_ibuf` +637, `afa_req` +592, `afa_spray` +169,
-  `afa_link` +1,017, `afa_reach` +825, `afa_esched` +203, `afa_csr` +1,442. `afa_reorder` fails by
-  -157 ps on 931 endpoints (release-slot selection into `stage_entry`), after a second attempt that
-  took it from -522 ps. The reworked `afa_isched` (574,881 to 389,056 gates before mapping) meets
-  timing at the reduced size (+5 ps) and has not been synthesized at full size since, nor has
-  `afa_ebuf`, and `afa_rxarb` alone was synthesized but its timing did not finish. The reduced
-  top, synthesized hierarchically at an earlier revision, fails only in `afa_reorder` (-1,109 ps,
-  single-engine form) and `afa_esched` (-245 ps on 2,743 endpoints, flow-table row into the credit
-  cell queue). No unit is routed (`doc/implementation.rst`).
+- **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
+  380,574 endpoints (worst +120 ps, in `afa_reorder`), and at full size ten units meet it alone with
+  their inputs budgeted 20% of the period (`make synth`, table in `doc/implementation.rst`).
+  `afa_req` failed by -43 ps on 6 endpoints (a GROUP register read into the status pops), and the
+  fix that takes its RAM port a cycle later has not been synthesized at full size. `afa_esched` was
+  last timed at full size before its flow-table and resend registers (+203 ps). With them it meets
+  +479 ps alone at the reduced size, and its full-size run did not finish ABC in time. The timing
+  removes the buffers of synthesis and buffers again, as placement will, and models no wire. No unit
+  is routed, and hold at the fast corner is not checked.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a written argument that its condition cannot occur. The reasons
