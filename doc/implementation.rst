@@ -280,13 +280,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 75,759
      - 5.0
    * - ``afa_req``
-     - ab81ac3
-     - 126,511
-     - 31,038
+     - f1ffa70
+     - 125,286
+     - 30,986
      - 52 fakeregfile_128x64
-     - -43
-     - 6 of 23,725
-     - 9.2
+     - 502
+     - 0 of 23,726
+     - 19.2
    * - ``afa_isched``
      - 2138508
      - 438,741
@@ -392,10 +392,8 @@ the pins of hundreds of macros from one gate.
 ``afa_req`` at ab81ac3 failed by -43 ps on 6 endpoints with the buffers removed (+51 ps with
 buffering alone). The path ran from the register address through the GROUP read decode, which took
 the first-flow RAM port from the scan and priority pops in the same cycle, into the early-status
-counter. The port is now taken a cycle after the request, from a flop (revision c4aea54). That
-revision was not synthesized at full size by the time this table was written, so the fix rests on
-the req unit tests and the reduced top, whose ``afa_req`` has the earlier form and meets timing
-there at +682 ps.
+counter. The port is now taken a cycle after the request, from a flop, and the unit meets timing at
++502 ps. Its worst path now runs from the registered group decision into the due flags.
 
 ``afa_esched`` was last timed at full size, flattened, at an earlier revision before the learned
 round trip (+198 ps with buffering alone, and +203 ps after the round trip was added). Since then

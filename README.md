@@ -145,14 +145,13 @@ it runs in every CI pass without failing it.
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
-  380,574 endpoints (worst +120 ps, in `afa_reorder`), and at full size ten units meet it alone with
-  their inputs budgeted 20% of the period (`make synth`, table in `doc/implementation.rst`).
-  `afa_req` failed by -43 ps on 6 endpoints (a GROUP register read into the status pops), and the
-  fix that takes its RAM port a cycle later has not been synthesized at full size. `afa_esched` was
-  last timed at full size before its flow-table and resend registers (+203 ps). With them it meets
-  +479 ps alone at the reduced size, and its full-size run did not finish ABC in time. The timing
-  removes the buffers of synthesis and buffers again, as placement will, and models no wire. No unit
-  is routed, and hold at the fast corner is not checked.
+  380,574 endpoints (worst +120 ps, in `afa_reorder`), and at full size eleven of the twelve units
+  meet it alone with their inputs budgeted 20% of the period (`make synth`, table in
+  `doc/implementation.rst`). `afa_esched` was last timed at full size before its flow-table and
+  resend registers (+203 ps). With them it meets +479 ps alone at the reduced size, and its
+  full-size run did not finish ABC in time. The timing removes the buffers of synthesis and buffers
+  again, as placement will, and models no wire. No unit is routed, and hold at the fast corner is
+  not checked.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a written argument that its condition cannot occur. The reasons
@@ -165,7 +164,9 @@ it runs in every CI pass without failing it.
   core reset, reported by an interrupt event.
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped, and the 3-bit purge tag can repeat after eight peer resets within one purge walk.
-- **CI time:** `bash .ci/run` took 12 min 27 s on 8 cores on a clean clone, against an aim of ten.
+- **CI time:** `bash .ci/run` took 19 min 43 s on 8 cores on a clean clone, while two synthesis runs
+  shared the machine, against an aim of ten. The synthesis check inside `make test` takes about
+  3 minutes of it.
 
 ## Layout
 
