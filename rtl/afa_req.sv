@@ -544,9 +544,9 @@ module afa_req
   assign group_access = regs.addr[15:12] == TABLE_GROUP && regs.addr[11:0] < 12'(GROUPS);
   assign access_group = GROUP_IW'(regs.addr[11:0]);
 
-  // A build reads the first flow when the status is sent, a register read in a cycle of its own
-  // Steal the read port a cycle after the request, from a flop, to keep the register bus out of
-  // the scan and priority pops
+  // A build reads the first flow when the status is sent. A register read takes the read port in a
+  // cycle of its own, one cycle after the request and from a flop, to keep the register bus out of
+  // the scan and priority pops.
   assign group_read = regs.req && !regs.ack && !regs.write && group_access;
   assign group_read_steal = group_read_armed && !group_read_issued;
   assign first_flow_read = build_valid || group_read_steal;
