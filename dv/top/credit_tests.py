@@ -1,0 +1,840 @@
+"""Top-level tests of egress credit scheduling with many flows"""
+
+import collections
+import math
+import random
+
+import cocotb
+
+import afa_regs as regs
+from pair_env import LINKS, RTL_IDS
+from feature_tests import FeatureEnv, packet_units
+from adapter_model import AdapterModel, Packet
+from cell_codec import (
+    CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, count_diff, count_newer, parse_credit,
+    parse_status,
+)
+from system_config import VOQS_PER_GROUP, SystemConfig, flow_word
+
+A, B = RTL_IDS
+PEER = 2
+FAR_PEER = 3
+PHASE = 65536
+
+# First flow of every group moved off the bank boundary, so bank and class differ
+FLOW_SHIFT = 3
+
+# Budget low enough that grants are cut in every test, and within the reduced egress buffer
+IDLE_BUDGET = 1888
+
+# The specification gives no latency from a status to the credit cell it causes. This allows
+# for the status intake and its waits, the grant pipeline, the two-cycle hold of an open credit
+# cell, the queue of eight cells ahead of the control lane and the cell's own five words.
+GRANT_LATENCY = 128
+
+# Window after a FLOW write in which a grant decided before it may still leave
+WRITE_GRACE = GRANT_LATENCY
+
+
+class ShiftedFlowConfig(SystemConfig):
+    """System tables with every first remote flow moved by FLOW_SHIFT.
+
+    Groups whose eight flows would pass the last flow are left unmapped."""
+
+    flow_shift = 0
+
+    def flow_base(self, source, port):
+        return super().flow_base(source, port) + self.flow_shift
+
+    def mapped(self, source, port):
+        return self.flow_base(source, port) + VOQS_PER_GROUP <= self.size["flows"]
+
+    def groups_of(self, source):
+        return {group: (dest, first) for group, (dest, first) in super().groups_of(source).items()
+                if first + VOQS_PER_GROUP <= self.size["flows"]}
+
+    def flow_table(self, adapter):
+        return {flow: entry for flow, entry in super().flow_table(adapter).items()
+                if self.mapped(entry.source, entry.port)}
+
+
+class CreditEnv(FeatureEnv):
+    """Pair environment with shifted flows, per-port shaper rates and esched class weights."""
+
+    def __init__(self, dut, name, rates=None, weights=None, **args):
+        super().__init__(dut, name, forfeit=0, **args)
+        config = self.config
+        config.__class__ = ShiftedFlowConfig
+        config.flow_shift = FLOW_SHIFT
+        config.idle_budget = IDLE_BUDGET
+        for adapter, model in self.peers.items():
+            model.groups = config.groups_of(adapter)
+            model.flow_table = config.flow_table(adapter)
+        self.rates = {adapter: [config.port_rate] * config.ports_used for adapter in RTL_IDS}
+        self.rates.update(rates or {})
+        self.weights = {adapter: [1] * 8 for adapter in RTL_IDS}
+        self.weights.update(weights or {})
+
+    async def bring_up(self):
+        await super().bring_up()
+
+        # Grants go only to reachable sources, so wait for rows that name every adapter
+        for rtl in self.rtl:
+            start = self.now
+            while True:
+                named = 0
+                for link in range(LINKS):
+                    named |= await rtl.read(regs.reach_row_address(link, 0))
+                missing = [adapter for adapter in range(self.config.system_size)
+                           if adapter != rtl.adapter_id and not named >> adapter & 1]
+                if not missing:
+                    break
+                assert self.now - start < 4000, \
+                    f"adapter {rtl.adapter_id} reaches no link to {missing}"
+                await self.cycles(32)
+        self.log.info(f"every adapter reachable at cycle {self.now}")
+
+    async def configure(self, rtl):
+        await super().configure(rtl)
+
+        # Set the scheduler knobs of this test
+        adapter = rtl.adapter_id
+        await rtl.write(regs.ESCHED_IDLE_BUDGET, IDLE_BUDGET)
+        word = sum((weight & 0xF) << 4 * tclass
+                   for tclass, weight in enumerate(self.weights[adapter]))
+        await rtl.write(regs.ESCHED_CLASS_WEIGHT, word)
+        for port, rate in enumerate(self.rates[adapter]):
+            await rtl.write(regs.shaper_address(port), rate)
+
+    def make_packet(self, source, dest, port, tclass, length, seed):
+        data = random.Random(seed).randbytes(length)
+        return Packet(data=data, dest=dest, port=port, tclass=tclass, source=source)
+
+
+class GrantChecker:
+    """Follows one RTL adapter's egress flows from the statuses it receives and the credits it
+    sends, and checks every credit against the grant rules.
+
+    The flow state (R, G, session, adoption) is the reference model's own, fed with each status
+    as it reaches the adapter. G then follows the credit cells the adapter sends."""
+
+    def __init__(self, env, adapter, streams):
+        self.env = env
+        self.adapter = adapter
+        self.shadow = AdapterModel(adapter, env.config)
+        self.table = dict(self.shadow.flow_table)
+        self.flow_of = {(entry.source, entry.source_voq): flow
+                        for flow, entry in self.table.items()}
+        self.since = {}
+        self.disabled = {}
+        self.grants = []
+        self.grant_count = 0
+        self.repeats = 0
+        self.cells = 0
+        self.cuts = 0
+        self.errors = []
+        self.longest = collections.defaultdict(int)
+        self.longest_events = {}
+        self.raises = collections.defaultdict(list)
+        self.sent = collections.defaultdict(set)
+        self.gaps = collections.defaultdict(list)
+        self.late_count = 0
+        self.flow_grants = collections.Counter()
+        self.history = collections.defaultdict(lambda: collections.deque(maxlen=10))
+        self.idle_peak = 0
+
+        # Flows the test drives, by port and class
+        self.driven = collections.defaultdict(set)
+        for source, port, tclass in streams:
+            self.driven[(port, tclass)].add(self.flow_of_stream(source, port, tclass))
+        self.bounds = {flow: self.bound(flow) for flows in self.driven.values() for flow in flows}
+        env.fabric.rtl_delivery_listeners.append(self.on_delivery)
+        env.fabric.rtl_cell_listeners.append(self.on_cell)
+
+    def flow_of_stream(self, source, port, tclass):
+        voq = self.env.config.voq_base(self.adapter, port) + tclass
+        return self.flow_of[(source, voq)]
+
+    def bound(self, flow):
+        """Longest wait of a backlogged flow for a credit (doc/egress.rst, Grants).
+
+        The port earns a credit every PHASE / rate cycles. Its flows of one class are served in
+        the order they became backlogged, so at most n - 1 flows of its class are ahead of it,
+        and a class takes w credits in a row per round of W, the weights of the port's driven
+        classes. The flow's credit therefore comes within ceil(n / w) full rounds after the
+        round in progress, one earning period for the shaper phase, and GRANT_LATENCY."""
+        entry = self.table[flow]
+        weights = self.env.weights[self.adapter]
+        classes = [tclass for port, tclass in self.driven if port == entry.port]
+        total = sum(max(1, weights[tclass]) for tclass in classes)
+        weight = max(1, weights[entry.tclass])
+        flows = len(self.driven[(entry.port, entry.tclass)])
+        period = PHASE / self.env.rates[self.adapter][entry.port]
+        return ((math.ceil(flows / weight) + 1) * total + 1) * period + GRANT_LATENCY
+
+    def backlogged(self, flow):
+        state = self.shadow.flows[flow]
+        return (flow not in self.disabled and state.synced
+                and count_newer(state.requested, state.granted))
+
+    def error(self, text):
+        self.errors.append(f"adapter {self.adapter} cycle {self.env.now}: {text}")
+
+    # Statuses that reach the adapter
+    def on_delivery(self, adapter, link, cell, now):
+        if adapter != self.adapter or cell.cell_type != CELL_STATUS:
+            return
+        message = parse_status(cell.payload)
+        flows = [message["first_flow"] + index for index in range(VOQS_PER_GROUP)]
+        before = {flow: (self.backlogged(flow), self.shadow.flows[flow].requested)
+                  for flow in flows}
+        self.shadow.on_status(cell, now)
+        for flow in flows:
+            was, requested = before[flow]
+            now_backlogged = self.backlogged(flow)
+            if now_backlogged and not was:
+                self.since[flow] = now
+            elif not now_backlogged:
+                self.since.pop(flow, None)
+            state = self.shadow.flows[flow]
+            if state.requested != requested:
+                self.raises[flow].append((now, requested, state.requested))
+                self.history[flow].append((now, "status", state.requested, state.granted))
+
+    # Credit cells that leave the adapter
+    def on_cell(self, adapter, link, cell):
+        if adapter != self.adapter or cell.cell_type != CELL_CREDIT:
+            return
+        now = self.env.now
+        self.cells += 1
+        message = parse_credit(cell.payload)
+        if not message["entries"]:
+            self.error("credit cell without an entry")
+        for voq, granted in message["entries"]:
+            flow = self.flow_of.get((cell.dest, voq))
+            if flow is None:
+                self.error(f"credit to source {cell.dest} VOQ {voq}, which no valid flow names")
+                continue
+            self.on_entry(flow, granted, message["session"], now)
+
+    def on_entry(self, flow, granted, session, now):
+        state = self.shadow.flows[flow]
+        entry = self.table[flow]
+        if session != state.session:
+            self.error(f"flow {flow} credit echoes session {session}, the flow holds "
+                       f"{state.session}")
+        previous = state.granted
+        step = count_diff(granted, previous)
+        disabled_at = self.disabled.get(flow)
+        if disabled_at is not None and now > disabled_at + WRITE_GRACE and step:
+            self.error(f"flow {flow} granted G {granted} {now - disabled_at} cycles after its "
+                       f"FLOW entry was cleared")
+
+        # Take an older G as a grant that another link overtook, when a jump left room for it
+        if step < 0:
+            if self.fill_gap(flow, granted):
+                self.record(flow, granted, now, late=True)
+            elif granted in self.sent[flow]:
+                self.repeats += 1
+            else:
+                self.error(f"flow {flow} sent G {granted} behind G {previous}, and no grant "
+                           f"sent since left room for it")
+            return
+
+        # A resend repeats the flow's current G
+        if step == 0:
+            self.repeats += 1
+            return
+
+        # A grant adds 32 or is cut to R, and a jump of more holds grants still to come
+        last = previous
+        if step > CREDIT_UNITS:
+            self.gaps[flow].append((previous, granted))
+            last = (granted - CREDIT_UNITS) & COUNT_MASK
+        if not state.synced or not count_newer(state.requested, last):
+            self.error(f"flow {flow} granted G {granted} while not backlogged (R "
+                       f"{state.requested}, G {previous})")
+        if step < CREDIT_UNITS and count_newer(granted, state.requested):
+            self.error(f"flow {flow} G moved by {step} units to {granted}, past R "
+                       f"{state.requested}")
+        elif step < CREDIT_UNITS:
+            self.cuts += 1
+
+        # Check the wait since the flow became backlogged, or since its last credit
+        since = self.since.get(flow)
+        if since is not None and disabled_at is None:
+            wait = now - since
+            if wait > self.longest[flow]:
+                self.longest[flow] = wait
+                self.longest_events[flow] = list(self.history[flow])
+            limit = self.bounds.get(flow)
+            if limit is not None and wait > limit:
+                self.error(f"flow {flow} (source {entry.source} port {entry.port} class "
+                           f"{entry.tclass}) waited {wait} cycles for a credit, bound "
+                           f"{limit:.0f}, last events (cycle, event, R, G) "
+                           f"{list(self.history[flow])}")
+        self.record(flow, granted, now)
+        state.granted = granted
+        if self.backlogged(flow):
+            self.since[flow] = now
+        else:
+            self.since.pop(flow, None)
+
+        # Check the idle credit against the budget. The model's R is never older than the
+        # adapter's, so its sum is never the higher one.
+        idle = self.shadow.idle_credit()
+        self.idle_peak = max(self.idle_peak, idle)
+        if idle > IDLE_BUDGET:
+            self.error(f"idle credit {idle} units after a grant to flow {flow}, budget "
+                       f"{IDLE_BUDGET}")
+
+    def record(self, flow, granted, now, late=False):
+        entry = self.table[flow]
+        state = self.shadow.flows[flow]
+        self.grant_count += 1
+        self.late_count += late
+        self.flow_grants[flow] += 1
+        self.sent[flow].add(granted)
+        self.history[flow].append((now, "late credit" if late else "credit", state.requested,
+                                   granted))
+        self.grants.append((now, flow, entry.port, entry.tclass, granted,
+                            self.classes_backlogged(entry.port)))
+
+    def fill_gap(self, flow, granted):
+        """Place an older G inside a jump that it explains, and split the jump there."""
+        for index, (low, high) in enumerate(self.gaps[flow]):
+            if count_newer(granted, low) and count_newer(high, granted):
+                del self.gaps[flow][index]
+                for part in ((low, granted), (granted, high)):
+                    if count_diff(part[1], part[0]) > CREDIT_UNITS:
+                        self.gaps[flow].append(part)
+                return True
+        return False
+
+    def classes_backlogged(self, port):
+        """Driven classes of the port with a backlogged flow."""
+        return frozenset(tclass for (flow_port, tclass), flows in self.driven.items()
+                         if flow_port == port and any(self.backlogged(f) for f in flows))
+
+    # FLOW table writes
+    def disable(self, flow, now):
+        self.disabled[flow] = now
+        self.since.pop(flow, None)
+        del self.shadow.flow_table[flow]
+
+    def enable(self, flow):
+        self.disabled.pop(flow)
+        self.shadow.flow_table[flow] = self.table[flow]
+        self.shadow.flows[flow].synced = False
+        self.since.pop(flow, None)
+
+    def check_waits(self, now):
+        """Every flow still backlogged has waited no longer than its bound."""
+        for flow, since in self.since.items():
+            limit = self.bounds.get(flow)
+            if limit is not None and flow not in self.disabled and now - since > limit:
+                entry = self.table[flow]
+                self.error(f"flow {flow} (source {entry.source} port {entry.port} class "
+                           f"{entry.tclass}) backlogged since cycle {since} without a credit")
+
+    def shares(self, port, start, end):
+        """Credits per class of one port in [start, end], and the classes that lacked backlog."""
+        counts = collections.Counter()
+        gaps = []
+        driven = {tclass for flow_port, tclass in self.driven if flow_port == port}
+        for now, flow, flow_port, tclass, granted, waiting in self.grants:
+            if flow_port != port or not start <= now <= end:
+                continue
+            counts[tclass] += 1
+            if waiting != driven:
+                gaps.append((now, sorted(driven - waiting)))
+        return counts, gaps
+
+
+class CreditIntake:
+    """Applies the credit cells that reach one RTL source to the reference model's VOQs, so the
+    accepted and ignored counts follow the order in which the fabric delivered them."""
+
+    def __init__(self, env, adapter, session):
+        self.adapter = adapter
+        self.model = AdapterModel(adapter, env.config)
+        self.model.session = session
+        env.fabric.rtl_delivery_listeners.append(self.on_delivery)
+
+    def on_delivery(self, adapter, link, cell, now):
+        if adapter == self.adapter and cell.cell_type == CELL_CREDIT:
+            self.model.on_credit(cell)
+
+
+async def credit_intakes(env):
+    intakes = {}
+    for rtl in env.rtl:
+        session = await rtl.read(regs.CSR_SESSION)
+        intakes[rtl.adapter_id] = CreditIntake(env, rtl.adapter_id, session)
+    return intakes
+
+
+class Traffic:
+    """Keeps the units offered on each stream a fixed depth ahead of the destination's grants,
+    with named seeds."""
+
+    def __init__(self, env, streams, seed, checkers,
+                 lengths=(200, 700, 1000, 1500, 2048)):
+        self.env = env
+        self.streams = dict(streams)
+        self.checkers = {checker.adapter: checker for checker in checkers}
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.lengths = lengths
+        self.units = collections.Counter()
+        self.offered = collections.Counter()
+        self.running = True
+
+    def ungranted(self, source, dest, port, tclass):
+        checker = self.checkers[dest]
+        flow = checker.flow_of_stream(source, port, tclass)
+        return count_diff(self.units[(source, dest, port, tclass)],
+                          checker.shadow.flows[flow].granted)
+
+    def offer(self, source, dest, port, tclass, length):
+        env = self.env
+        index = self.offered[(source, dest, port, tclass)]
+        packet = env.make_packet(source, dest, port, tclass, length,
+                                 f"{self.seed}-{source}-{dest}-{port}-{tclass}-{index}")
+        self.offered[(source, dest, port, tclass)] += 1
+        self.units[(source, dest, port, tclass)] += packet_units(packet)
+        env.offer(packet)
+
+        # Stop at once when a model peer refuses a packet, which is a fault of the stimulus
+        peer = env.peers.get(source)
+        if peer is not None:
+            refused = {name: peer.counters[name] for name in ("drop_reserve", "drop_depth")}
+            assert not any(refused.values()), f"adapter {source} refused packets: {refused}"
+
+    async def keep_backlog(self, period=32):
+        while self.running:
+            for (source, dest, port, tclass), depth in self.streams.items():
+                while self.ungranted(source, dest, port, tclass) < depth:
+                    self.offer(source, dest, port, tclass, self.rng.choice(self.lengths))
+            await self.env.cycles(period)
+
+
+def flow_streams(streams, dest):
+    return [(source, port, tclass) for source, to, port, tclass in streams if to == dest]
+
+
+async def settle(env, checkers, limit=20000):
+    if not await env.wait_idle(limit):
+        for checker in checkers:
+            checker.check_waits(env.now)
+        errors = [text for checker in checkers for text in checker.errors]
+        await log_owed(env, checkers)
+        raise AssertionError(f"{env.scoreboard.outstanding()} packets still owed after {limit} "
+                             f"cycles, {len(errors)} problems, first: {errors[:1]}")
+
+    # Let the last credits and the statuses that show them cross the fabric
+    await env.cycles(3 * env.config.timers["refresh"])
+
+
+async def log_owed(env, checkers):
+    """Log the credit state of every stream that still owes packets."""
+    by_adapter = {checker.adapter: checker for checker in checkers}
+    for key, queue in env.scoreboard.expected.items():
+        if not queue:
+            continue
+        dest, source, port, tclass = key[:4]
+        text = f"{len(queue)} packets owed from {source} to {dest} port {port} class {tclass}"
+        checker = by_adapter.get(dest)
+        if checker is not None:
+            flow = checker.flow_of_stream(source, port, tclass)
+            state = checker.shadow.flows[flow]
+            text += (f", flow {flow} R {state.requested} G {state.granted} synced "
+                     f"{state.synced}, events {list(checker.history[flow])[-6:]}")
+        voq = env.config.voq_base(dest, port) + tclass
+        if source in RTL_IDS:
+            rtl = env.rtl_of(source)
+            text += (f", source CREDIT {await rtl.read(regs.credit_address(voq))} DEQUEUED "
+                     f"{await rtl.read(regs.dequeued_address(voq))}")
+        else:
+            queue_state = env.peers[source].voqs[voq]
+            text += (f", source E {queue_state.enqueued} C {queue_state.credit} Q "
+                     f"{queue_state.dequeued} packets {len(queue_state.packets)}, cells waiting "
+                     f"for a link {len(env.peers[source].tx_fifo[dest])}")
+        env.log.error(text)
+    for rtl in env.rtl:
+        shown = {name: value for name, value in (await env.counters(rtl)).items() if value}
+        env.log.error(f"adapter {rtl.adapter_id} counters {shown}")
+    env.log.error(f"fabric {dict(env.fabric.stats)}, lost so far {len(env.scoreboard.skipped)}")
+
+
+async def read_stable(env, rtl, address, expected, tries=4):
+    """Read a register that a late status may still move, until it equals the model value."""
+    value = None
+    for _ in range(tries):
+        value = await rtl.read(address)
+        if value == expected():
+            return value
+        await env.cycles(64)
+    return value
+
+
+async def check_counts(env, checkers, intakes, traffic):
+    """Compare the esched and isched registers of both RTL adapters with the model."""
+    problems = []
+    for checker in checkers:
+        rtl = env.rtl_of(checker.adapter)
+        shadow = checker.shadow
+        values = {name: await rtl.read(address) for name, address in (
+            ("credits_sent", regs.ESCHED_CREDITS_SENT), ("credit_cells", regs.ESCHED_CREDIT_CELLS),
+            ("resends", regs.ESCHED_RESENDS), ("adoptions", regs.ESCHED_ADOPTIONS),
+            ("idle_peak", regs.ESCHED_IDLE_PEAK), ("budget_cuts", regs.ESCHED_BUDGET_CUTS),
+            ("credit_drops", regs.ESCHED_CREDIT_DROPS))}
+        values["idle_total"] = await read_stable(env, rtl, regs.ESCHED_IDLE_TOTAL,
+                                                 shadow.idle_credit)
+        expected = {"credits_sent": checker.grant_count, "credit_cells": checker.cells,
+                    "resends": checker.repeats, "adoptions": shadow.counters["adoptions"],
+                    "budget_cuts": checker.cuts, "credit_drops": 0,
+                    "idle_total": shadow.idle_credit()}
+        env.log.info(f"adapter {checker.adapter} esched registers {values}, model {expected}, "
+                     f"model idle peak {checker.idle_peak}")
+        for name, value in expected.items():
+            if values[name] != value:
+                problems.append(f"adapter {checker.adapter} {name} reads {values[name]}, "
+                                f"model {value}")
+        if not checker.idle_peak <= values["idle_peak"] <= IDLE_BUDGET:
+            problems.append(f"adapter {checker.adapter} IDLE_PEAK {values['idle_peak']}, model "
+                            f"peak {checker.idle_peak}, budget {IDLE_BUDGET}")
+
+    # The sources accept credits as the model does, in the order the fabric delivered them
+    for source, intake in intakes.items():
+        rtl = env.rtl_of(source)
+        accepted = await rtl.read(regs.ISCHED_CREDITS_ACCEPTED)
+        ignored = await rtl.read(regs.ISCHED_CREDITS_IGNORED)
+        counters = intake.model.counters
+        env.log.info(f"adapter {source} accepted {accepted} and ignored {ignored} credits, "
+                     f"model {counters['credits_accepted']} and {counters['credits_ignored']}")
+        if (accepted, ignored) != (counters["credits_accepted"], counters["credits_ignored"]):
+            problems.append(f"adapter {source} CREDITS_ACCEPTED {accepted} and "
+                            f"CREDITS_IGNORED {ignored}, model {counters['credits_accepted']} "
+                            f"and {counters['credits_ignored']}")
+    for (source, dest, port, tclass), units in sorted(traffic.units.items()):
+        if source not in RTL_IDS:
+            continue
+        checker = next(c for c in checkers if c.adapter == dest)
+        rtl = env.rtl_of(source)
+        voq = env.config.voq_base(dest, port) + tclass
+        flow = checker.flow_of_stream(source, port, tclass)
+        credit = await rtl.read(regs.credit_address(voq))
+        dequeued = await rtl.read(regs.dequeued_address(voq))
+        granted = checker.shadow.flows[flow].granted
+        held = intakes[source].model.voqs[voq].credit
+        if dequeued != units & COUNT_MASK:
+            problems.append(f"adapter {source} VOQ {voq} DEQUEUED {dequeued}, E {units} from "
+                            f"the model")
+        if not credit == held == granted:
+            problems.append(f"adapter {source} VOQ {voq} CREDIT {credit}, model C {held}, last "
+                            f"G sent {granted}")
+        if not 0 <= count_diff(credit, dequeued) < CREDIT_UNITS:
+            problems.append(f"adapter {source} VOQ {voq} holds {count_diff(credit, dequeued)} "
+                            f"units of credit with nothing queued")
+    return problems
+
+
+def report(env, checkers):
+    for checker in checkers:
+        longest = sorted(((wait, flow) for flow, wait in checker.longest.items()), reverse=True)
+        env.log.info(f"adapter {checker.adapter}: {checker.grant_count} grants ({checker.cuts} "
+                     f"cut, {checker.late_count} overtaken), {checker.repeats} resends, "
+                     f"{checker.cells} credit cells, longest "
+                     f"waits {[(f, w, round(checker.bounds.get(f, 0))) for w, f in longest[:4]]}")
+        if longest:
+            wait, flow = longest[0]
+            env.log.info(f"events (cycle, event, R, G) of flow {flow} before its longest wait: "
+                         f"{checker.longest_events.get(flow)}")
+
+
+def finish_checks(env, checkers, problems):
+    for checker in checkers:
+        checker.check_waits(env.now)
+        problems = checker.errors + problems
+    for text in problems[:16]:
+        env.log.error(text)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+# Many flows over every bank, class and port
+
+MANY_STREAMS = (
+    [((source, B, 0, tclass), 64) for source in (A, PEER, FAR_PEER) for tclass in range(8)]
+    + [((source, B, 1, tclass), 96) for source, tclass in ((A, 0), (PEER, 0), (A, 5),
+                                                            (FAR_PEER, 5))]
+    + [((source, B, 2, tclass), 96) for source, tclass in ((A, 3), (PEER, 3), (FAR_PEER, 3),
+                                                            (FAR_PEER, 6))]
+    + [((source, B, 3, tclass), 96) for source, tclass in ((A, 1), (PEER, 7), (A, 7))]
+    + [((B, A, 0, tclass), 48) for tclass in range(8)]
+    + [((source, A, port, tclass), 48) for source, port, tclass in (
+        (PEER, 1, 1), (PEER, 1, 3), (PEER, 1, 7), (B, 2, 2), (B, 2, 5), (PEER, 3, 0),
+        (PEER, 3, 4))]
+)
+MANY_WEIGHTS = [1, 2, 3, 4, 1, 2, 3, 4]
+MANY_RATES = {B: [1568, 313, 313, 313], A: [313, 313, 313, 313]}
+MANY_CYCLES = 20000
+MANY_WARMUP = 2000
+SHARE_MIN_GRANTS = 40
+
+
+@cocotb.test()
+async def credit_many_flows(dut):
+    """35 flows into B over all eight banks, four ports and eight weighted classes, and 15 into
+    A: every credit legal, no flow starved, class shares by weight, counters as the model."""
+    env = CreditEnv(dut, "credit_many_flows", rates=MANY_RATES, weights={B: MANY_WEIGHTS},
+                    max_cycles=60000)
+    await env.bring_up()
+    intakes = await credit_intakes(env)
+    streams = [stream for stream, _ in MANY_STREAMS]
+    checkers = [GrantChecker(env, dest, flow_streams(streams, dest)) for dest in (B, A)]
+    banks = {flow % 8 for flows in checkers[0].driven.values() for flow in flows}
+    env.log.info(f"B drives {sum(len(f) for f in checkers[0].driven.values())} flows in banks "
+                 f"{sorted(banks)}, A drives {sum(len(f) for f in checkers[1].driven.values())}")
+    assert banks == set(range(8)), f"B's flows miss banks {set(range(8)) - banks}"
+
+    # Keep every stream backlogged for the measured time, then drain
+    traffic = Traffic(env, MANY_STREAMS, "many-flows-heron", checkers)
+    start = env.now
+    cocotb.start_soon(traffic.keep_backlog())
+    for _ in range(MANY_CYCLES // 2000):
+        await env.cycles(2000)
+        for checker in checkers:
+            checker.check_waits(env.now)
+        report(env, checkers)
+        env.log.info(f"cycle {env.now}: {env.scoreboard.delivered} of "
+                     f"{env.scoreboard.offered} packets delivered")
+    traffic.running = False
+    end = env.now
+    await settle(env, checkers)
+
+    # Class shares on each port of B over the window in which every driven class was backlogged
+    problems = []
+    weights = MANY_WEIGHTS
+    checker = checkers[0]
+    for port in range(env.config.ports_used):
+        counts, gaps = checker.shares(port, start + MANY_WARMUP, end)
+        total = sum(counts.values())
+        classes = sorted({tclass for flow_port, tclass in checker.driven if flow_port == port})
+        weight_sum = sum(weights[tclass] for tclass in classes)
+        env.log.info(f"B port {port}: {total} credits over cycles {start + MANY_WARMUP} to "
+                     f"{end}, per class {dict(sorted(counts.items()))}, weights "
+                     f"{[weights[tclass] for tclass in classes]}")
+        if gaps:
+            problems.append(f"B port {port}: classes without backlog at {len(gaps)} credits, "
+                            f"first at cycle {gaps[0][0]} classes {gaps[0][1]}")
+            continue
+        if total < SHARE_MIN_GRANTS:
+            problems.append(f"B port {port}: only {total} credits in the window")
+            continue
+
+        # One round of the weighted round robin gives class c exactly w credits of W, so any
+        # run of N credits holds N w / W within w. Credit cells list entries by position and can
+        # overtake each other on the links, which moves at most one credit of the port across
+        # each end of the window.
+        for tclass in classes:
+            expected = total * weights[tclass] / weight_sum
+            tolerance = weights[tclass] + 2
+            if abs(counts[tclass] - expected) > tolerance:
+                problems.append(f"B port {port} class {tclass} took {counts[tclass]} of {total} "
+                                f"credits, weight {weights[tclass]} of {weight_sum} gives "
+                                f"{expected:.1f} within {tolerance}")
+
+    await env.finish()
+    problems += await check_counts(env, checkers, intakes, traffic)
+    report(env, checkers)
+    finish_checks(env, checkers, problems)
+
+
+# A flow that drains and is backlogged again at once
+
+REFILL_STREAMS = ((A, B, 2, 6), (PEER, B, 3, 2))
+REFILL_RATE = 1024
+REFILL_ROUNDS = 40
+REFILL_BURST = 4
+REFILL_AIM = 12
+REFILL_WINDOW = (-8, 40)
+REFILL_MIN_RACES = 10
+
+
+@cocotb.test()
+async def credit_drain_and_refill(dut):
+    """Two flows, each alone on its port, are drained by a credit while a status asks for more,
+    in 40 rounds each with the status aimed around the draining grant."""
+    env = CreditEnv(dut, "credit_drain_and_refill",
+                    rates={B: [627, 627, REFILL_RATE, REFILL_RATE]}, max_cycles=60000)
+    await env.bring_up()
+    intakes = await credit_intakes(env)
+    checker = GrantChecker(env, B, flow_streams(REFILL_STREAMS, B))
+    traffic = Traffic(env, {}, "refill-wren", [checker])
+    rng = random.Random("refill-wren-aim")
+    period = PHASE // REFILL_RATE
+    length = CREDIT_UNITS * 64
+
+    async def wait_for(condition, what, limit=4000):
+        start = env.now
+        while not condition():
+            await env.cycles(1)
+            assert env.now - start < limit, f"{what} not seen within {limit} cycles"
+
+    # Each round: a burst of four credits' worth takes the port's two banked credits, so the
+    # last two grants come one earning period apart, and a refill is aimed at the last one
+    async def rounds(stream):
+        source, dest, port, tclass = stream
+        flow = checker.flow_of_stream(source, port, tclass)
+        state = checker.shadow.flows[flow]
+        latency = 60
+        for index in range(REFILL_ROUNDS):
+            for _ in range(REFILL_BURST):
+                traffic.offer(source, dest, port, tclass, length)
+            total = traffic.units[stream]
+            await wait_for(lambda: state.granted == (total - CREDIT_UNITS) & COUNT_MASK,
+                           f"flow {flow} third credit of round {index}")
+            await env.cycles(max(1, period - latency + rng.randint(-REFILL_AIM, REFILL_AIM)))
+            offered_at = env.now
+            traffic.offer(source, dest, port, tclass, length)
+            total = traffic.units[stream]
+            await wait_for(lambda: state.requested == total, f"flow {flow} refill status")
+            latency = (3 * latency + env.now - offered_at) // 4
+            await wait_for(lambda: state.granted == total, f"flow {flow} drained")
+
+            # Let the port bank two credits again
+            await env.cycles(3 * period)
+            if index % 10 == 9:
+                env.log.info(f"cycle {env.now}: {index + 1} rounds on flow {flow}, status "
+                             f"latency {latency}")
+
+    offers = [cocotb.start_soon(rounds(stream)) for stream in REFILL_STREAMS]
+    for task in offers:
+        await task
+    await settle(env, [checker])
+    await env.finish()
+
+    # A status that raises R from exactly the G of a credit leaving close to it is a refill of a
+    # flow that the credit had just drained
+    races = []
+    for source, _, port, tclass in REFILL_STREAMS:
+        flow = checker.flow_of_stream(source, port, tclass)
+        departures = collections.defaultdict(list)
+        for now, granted_flow, _, _, granted, _ in checker.grants:
+            if granted_flow == flow:
+                departures[granted].append(now)
+        for raised_at, old, new in checker.raises[flow]:
+            for departed in departures.get(old, ()):
+                offset = departed - raised_at
+                if REFILL_WINDOW[0] <= offset <= REFILL_WINDOW[1]:
+                    races.append((flow, raised_at, offset))
+        env.log.info(f"flow {flow}: {sum(len(d) for d in departures.values())} credits, "
+                     f"{len(checker.raises[flow])} raises of R")
+    offsets = collections.Counter(offset for _, _, offset in races)
+    env.log.info(f"{len(races)} refills within {REFILL_WINDOW} cycles of the credit that drained "
+                 f"the flow, credit minus status cycles {dict(sorted(offsets.items()))}")
+    problems = await check_counts(env, [checker], intakes, traffic)
+    if len(races) < REFILL_MIN_RACES:
+        problems.append(f"only {len(races)} refills met a draining credit, the stimulus needs "
+                        f"{REFILL_MIN_RACES}")
+    report(env, [checker])
+    finish_checks(env, [checker], problems)
+
+
+# A backlogged flow disabled by its FLOW entry
+
+DISABLE_TARGET = (A, B, 1, 4)
+DISABLE_OTHERS = {(PEER, B, 1, 4): 128, (FAR_PEER, B, 1, 4): 128, (A, B, 1, 0): 128}
+DISABLE_RATE = 1024
+DISABLE_HOLD = 2500
+
+
+@cocotb.test()
+async def credit_flow_disabled(dut):
+    """A backlogged flow whose FLOW entry is cleared gets no credit, its port's other flows run
+    on, and once it is written again the flow adopts the next status and drains."""
+    env = CreditEnv(dut, "credit_flow_disabled", rates={B: [627, DISABLE_RATE, 627, 627]},
+                    max_cycles=40000)
+    await env.bring_up()
+    intakes = await credit_intakes(env)
+    streams = [DISABLE_TARGET] + list(DISABLE_OTHERS)
+    checker = GrantChecker(env, B, flow_streams(streams, B))
+    source, dest, port, tclass = DISABLE_TARGET
+    flow = checker.flow_of_stream(source, port, tclass)
+    voq = env.config.voq_base(dest, port) + tclass
+    rtl_b = env.rtl_of(B)
+    rtl_a = env.rtl_of(A)
+    word = regs.flow_address(flow)
+    valid_word = flow_word(checker.table[flow])
+
+    # Queue six credits' worth on the target and keep the others backlogged
+    traffic = Traffic(env, DISABLE_OTHERS, "disable-kestrel", [checker])
+    for index in range(8):
+        traffic.offer(source, dest, port, tclass, 1500)
+    cocotb.start_soon(traffic.keep_backlog())
+    while checker.flow_grants[flow] < 2 or not checker.backlogged(flow) \
+            or count_diff(checker.shadow.flows[flow].requested,
+                          checker.shadow.flows[flow].granted) < 2 * CREDIT_UNITS:
+        await env.cycles(16)
+        assert env.now < 20000, "target flow never held two credits of backlog"
+    granted_before = checker.shadow.flows[flow].granted
+    await rtl_b.write(word, valid_word & ~1)
+    checker.disable(flow, env.now)
+    disabled_at = env.now
+    env.log.info(f"flow {flow} disabled at cycle {disabled_at} with R "
+                 f"{checker.shadow.flows[flow].requested} and G {granted_before}")
+
+    # Arrivals on the disabled flow still enter A's VOQ and wait there
+    await env.cycles(600)
+    for index in range(2):
+        traffic.offer(source, dest, port, tclass, 2048)
+    dequeued_early = await rtl_a.read(regs.dequeued_address(voq))
+    await env.cycles(DISABLE_HOLD - 600)
+    dequeued_late = await rtl_a.read(regs.dequeued_address(voq))
+    queued = traffic.units[(source, dest, port, tclass)]
+    env.log.info(f"while disabled: DEQUEUED {dequeued_early} then {dequeued_late}, E "
+                 f"{queued} from the model")
+    problems = []
+    if dequeued_late != dequeued_early:
+        problems.append(f"A's VOQ {voq} sent {count_diff(dequeued_late, dequeued_early)} units "
+                        f"while its flow was disabled")
+    if not count_diff(queued, dequeued_late) > 0:
+        problems.append("the target VOQ drained while its flow was disabled")
+
+    # Enable it again, so the next status is adopted and the backlog drains
+    adoptions = await rtl_b.read(regs.ESCHED_ADOPTIONS)
+    await rtl_b.write(word, valid_word)
+    checker.enable(flow)
+    enabled_at = env.now
+    # The port's other flows take every credit it earns meanwhile, less the two it can bank
+    held = [(now, waiting) for now, _, grant_port, _, _, waiting in checker.grants
+            if grant_port == port and disabled_at + WRITE_GRACE <= now <= enabled_at]
+    earned = (enabled_at - disabled_at - WRITE_GRACE) * DISABLE_RATE / PHASE
+    env.log.info(f"port {port} took {len(held)} credits while the flow was disabled, it earned "
+                 f"{earned:.1f}")
+    driven = {tclass for _, _, flow_port, tclass in DISABLE_OTHERS if flow_port == port}
+    short = [(now, sorted(driven - waiting)) for now, waiting in held if waiting != driven]
+    if short:
+        problems.append(f"classes of port {port} ran out of backlog while the flow was "
+                        f"disabled, (cycle, classes) {short[:4]}")
+    elif len(held) < earned - 2:
+        problems.append(f"port {port} took {len(held)} credits while the flow was disabled, "
+                        f"{earned:.1f} earned")
+    env.log.info(f"flow {flow} enabled again at cycle {enabled_at}, ADOPTIONS {adoptions}")
+    await env.cycles(2000)
+    traffic.running = False
+    await settle(env, [checker])
+    await env.finish()
+    after = await rtl_b.read(regs.ESCHED_ADOPTIONS)
+    granted_after = [now for now, granted_flow, *_ in checker.grants
+                     if granted_flow == flow and now > enabled_at]
+    env.log.info(f"flow {flow}: {len(granted_after)} credits after enable, first at "
+                 f"{granted_after[:1]}, ADOPTIONS {adoptions} then {after}")
+    if after - adoptions < 1:
+        problems.append("no adoption after the FLOW entry was written again")
+    if not granted_after:
+        problems.append(f"flow {flow} got no credit after it was enabled again")
+    problems += await check_counts(env, [checker], intakes, traffic)
+    report(env, [checker])
+    finish_checks(env, [checker], problems)
