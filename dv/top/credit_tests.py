@@ -35,6 +35,11 @@ GRANT_LATENCY = 128
 # Window after a FLOW write in which a grant decided before it may still leave
 WRITE_GRACE = GRANT_LATENCY
 
+# Credit cells for one VOQ that reach a source this close may be taken in either order. One
+# can wait behind a data cell of its own link for a turn of the data arbiter over eight links,
+# and behind another credit cell of up to eight entries, which the intake checks one a cycle.
+ORDER_WINDOW = 16
+
 
 class ShiftedFlowConfig(SystemConfig):
     """System tables with every first remote flow moved by FLOW_SHIFT.
@@ -352,18 +357,28 @@ class GrantChecker:
 
 
 class CreditIntake:
-    """Applies the credit cells that reach one RTL source to the reference model's VOQs, so the
-    accepted and ignored counts follow the order in which the fabric delivered them."""
+    """Applies the credit cells that reach one RTL source to the reference model's VOQs, in the
+    order in which the fabric delivered them.
+
+    Cells that arrive on different links close together may be taken in either order, and each
+    such pair for one VOQ can turn one accepted entry into an ignored one or back."""
 
     def __init__(self, env, adapter, session):
         self.adapter = adapter
         self.model = AdapterModel(adapter, env.config)
         self.model.session = session
+        self.last_arrival = {}
+        self.close = 0
         env.fabric.rtl_delivery_listeners.append(self.on_delivery)
 
     def on_delivery(self, adapter, link, cell, now):
-        if adapter == self.adapter and cell.cell_type == CELL_CREDIT:
-            self.model.on_credit(cell)
+        if adapter != self.adapter or cell.cell_type != CELL_CREDIT:
+            return
+        for voq, _ in parse_credit(cell.payload)["entries"]:
+            if now - self.last_arrival.get(voq, -ORDER_WINDOW - 1) <= ORDER_WINDOW:
+                self.close += 1
+            self.last_arrival[voq] = now
+        self.model.on_credit(cell)
 
 
 async def credit_intakes(env):
@@ -511,12 +526,14 @@ async def check_counts(env, checkers, intakes, traffic):
         accepted = await rtl.read(regs.ISCHED_CREDITS_ACCEPTED)
         ignored = await rtl.read(regs.ISCHED_CREDITS_IGNORED)
         counters = intake.model.counters
+        model = (counters["credits_accepted"], counters["credits_ignored"])
         env.log.info(f"adapter {source} accepted {accepted} and ignored {ignored} credits, "
-                     f"model {counters['credits_accepted']} and {counters['credits_ignored']}")
-        if (accepted, ignored) != (counters["credits_accepted"], counters["credits_ignored"]):
+                     f"model {model[0]} and {model[1]} with {intake.close} entries that may "
+                     f"swap with the one before")
+        if accepted + ignored != sum(model) or abs(accepted - model[0]) > intake.close:
             problems.append(f"adapter {source} CREDITS_ACCEPTED {accepted} and "
-                            f"CREDITS_IGNORED {ignored}, model {counters['credits_accepted']} "
-                            f"and {counters['credits_ignored']}")
+                            f"CREDITS_IGNORED {ignored}, model {model[0]} and {model[1]} "
+                            f"within {intake.close}")
     for (source, dest, port, tclass), units in sorted(traffic.units.items()):
         if source not in RTL_IDS:
             continue
@@ -653,7 +670,8 @@ async def credit_many_flows(dut):
 
 # A flow that drains and is backlogged again at once
 
-REFILL_STREAMS = ((A, B, 2, 6), (PEER, B, 3, 2))
+# Three flows of one bank (flows 25, 97 and 113), each alone on its port
+REFILL_STREAMS = ((A, B, 2, 6), (PEER, B, 3, 6), (FAR_PEER, B, 1, 6))
 REFILL_RATE = 1024
 REFILL_ROUNDS = 40
 REFILL_BURST = 4
@@ -664,13 +682,16 @@ REFILL_MIN_RACES = 10
 
 @cocotb.test()
 async def credit_drain_and_refill(dut):
-    """Two flows, each alone on its port, are drained by a credit while a status asks for more,
-    in 40 rounds each with the status aimed around the draining grant."""
+    """Three flows of one bank, each alone on its port, are drained by a credit while a status
+    asks for more, in 40 rounds each with the status aimed around the draining grant."""
     env = CreditEnv(dut, "credit_drain_and_refill",
-                    rates={B: [627, 627, REFILL_RATE, REFILL_RATE]}, max_cycles=60000)
+                    rates={B: [627, REFILL_RATE, REFILL_RATE, REFILL_RATE]}, max_cycles=60000)
     await env.bring_up()
     intakes = await credit_intakes(env)
     checker = GrantChecker(env, B, flow_streams(REFILL_STREAMS, B))
+    flows = [checker.flow_of_stream(source, port, tclass)
+             for source, _, port, tclass in REFILL_STREAMS]
+    assert len({flow % 8 for flow in flows}) == 1, f"flows {flows} are not in one bank"
     traffic = Traffic(env, {}, "refill-wren", [checker])
     rng = random.Random("refill-wren-aim")
     period = PHASE // REFILL_RATE
