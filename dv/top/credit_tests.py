@@ -41,6 +41,11 @@ WRITE_GRACE = GRANT_LATENCY
 ORDER_WINDOW = 16
 
 
+# One credit entry as seen leaving the adapter, with the backlogged classes of its port and the
+# backlogged flows of its class just before it
+Grant = collections.namedtuple("Grant", "now flow port tclass granted classes flows")
+
+
 class ShiftedFlowConfig(SystemConfig):
     """System tables with every first remote flow moved by FLOW_SHIFT.
 
@@ -302,8 +307,9 @@ class GrantChecker:
         self.sent[flow].add(granted)
         self.history[flow].append((now, "late credit" if late else "credit", state.requested,
                                    granted))
-        self.grants.append((now, flow, entry.port, entry.tclass, granted,
-                            self.classes_backlogged(entry.port)))
+        flows = frozenset(f for f in self.driven[(entry.port, entry.tclass)] if self.backlogged(f))
+        self.grants.append(Grant(now, flow, entry.port, entry.tclass, granted,
+                                 self.classes_backlogged(entry.port), flows))
 
     def fill_gap(self, flow, granted):
         """Place an older G inside a jump that it explains, and split the jump there."""
@@ -347,12 +353,25 @@ class GrantChecker:
         counts = collections.Counter()
         gaps = []
         driven = {tclass for flow_port, tclass in self.driven if flow_port == port}
-        for now, flow, flow_port, tclass, granted, waiting in self.grants:
-            if flow_port != port or not start <= now <= end:
+        for grant in self.grants:
+            if grant.port != port or not start <= grant.now <= end:
                 continue
-            counts[tclass] += 1
-            if waiting != driven:
-                gaps.append((now, sorted(driven - waiting)))
+            counts[grant.tclass] += 1
+            if grant.classes != driven:
+                gaps.append((grant.now, sorted(driven - grant.classes)))
+        return counts, gaps
+
+    def turns(self, port, tclass, start, end):
+        """Credits per flow of one port and class in [start, end], and the flows that lacked
+        backlog."""
+        counts = collections.Counter({flow: 0 for flow in self.driven[(port, tclass)]})
+        gaps = []
+        for grant in self.grants:
+            if (grant.port, grant.tclass) != (port, tclass) or not start <= grant.now <= end:
+                continue
+            counts[grant.flow] += 1
+            if grant.flows != self.driven[(port, tclass)]:
+                gaps.append((grant.now, sorted(self.driven[(port, tclass)] - grant.flows)))
         return counts, gaps
 
 
@@ -662,6 +681,21 @@ async def credit_many_flows(dut):
                                 f"credits, weight {weights[tclass]} of {weight_sum} gives "
                                 f"{expected:.1f} within {tolerance}")
 
+    # Flows of one port and class take turns, so any two differ by one credit in a window. An
+    # entry that overtook another can move one more across each end.
+    for (port, tclass), flows in sorted(checker.driven.items()):
+        if len(flows) < 2:
+            continue
+        counts, gaps = checker.turns(port, tclass, start + MANY_WARMUP, end)
+        shown = dict(sorted(counts.items()))
+        env.log.info(f"B port {port} class {tclass}: credits per flow {shown}")
+        if gaps:
+            problems.append(f"B port {port} class {tclass}: flows without backlog at "
+                            f"{len(gaps)} credits, first at cycle {gaps[0][0]} flows {gaps[0][1]}")
+        elif max(counts.values()) - min(counts.values()) > 3:
+            problems.append(f"B port {port} class {tclass}: credits per flow {shown} differ by "
+                            f"more than 3")
+
     await env.finish()
     problems += await check_counts(env, checkers, intakes, traffic)
     report(env, checkers)
@@ -742,9 +776,9 @@ async def credit_drain_and_refill(dut):
     for source, _, port, tclass in REFILL_STREAMS:
         flow = checker.flow_of_stream(source, port, tclass)
         departures = collections.defaultdict(list)
-        for now, granted_flow, _, _, granted, _ in checker.grants:
-            if granted_flow == flow:
-                departures[granted].append(now)
+        for grant in checker.grants:
+            if grant.flow == flow:
+                departures[grant.granted].append(grant.now)
         for raised_at, old, new in checker.raises[flow]:
             for departed in departures.get(old, ()):
                 offset = departed - raised_at
@@ -829,8 +863,8 @@ async def credit_flow_disabled(dut):
     checker.enable(flow)
     enabled_at = env.now
     # The port's other flows take every credit it earns meanwhile, less the two it can bank
-    held = [(now, waiting) for now, _, grant_port, _, _, waiting in checker.grants
-            if grant_port == port and disabled_at + WRITE_GRACE <= now <= enabled_at]
+    held = [(grant.now, grant.classes) for grant in checker.grants
+            if grant.port == port and disabled_at + WRITE_GRACE <= grant.now <= enabled_at]
     earned = (enabled_at - disabled_at - WRITE_GRACE) * DISABLE_RATE / PHASE
     env.log.info(f"port {port} took {len(held)} credits while the flow was disabled, it earned "
                  f"{earned:.1f}")
@@ -848,8 +882,8 @@ async def credit_flow_disabled(dut):
     await settle(env, [checker])
     await env.finish()
     after = await rtl_b.read(regs.ESCHED_ADOPTIONS)
-    granted_after = [now for now, granted_flow, *_ in checker.grants
-                     if granted_flow == flow and now > enabled_at]
+    granted_after = [grant.now for grant in checker.grants
+                     if grant.flow == flow and grant.now > enabled_at]
     env.log.info(f"flow {flow}: {len(granted_after)} credits after enable, first at "
                  f"{granted_after[:1]}, ADOPTIONS {adoptions} then {after}")
     if after - adoptions < 1:
