@@ -702,6 +702,58 @@ async def credit_many_flows(dut):
     finish_checks(env, checkers, problems)
 
 
+# Flows that go idle and return in random bursts
+
+CHURN_SOURCES = {B: (A, PEER, FAR_PEER), A: (B, PEER)}
+CHURN_CLASSES = (0, 2, 3, 5, 6)
+CHURN_WEIGHTS = [3, 1, 2, 1, 4, 2, 1, 1]
+CHURN_CYCLES = 15000
+CHURN_GAP = (1000, 3800)
+CHURN_BURST = (1, 3)
+
+
+@cocotb.test()
+async def credit_flow_churn(dut):
+    """Flows on every port of both adapters alternate between idle and short random bursts, so
+    the port lists gain and lose flows all the time; every credit legal and no flow starved."""
+    env = CreditEnv(dut, "credit_flow_churn", weights={B: CHURN_WEIGHTS, A: CHURN_WEIGHTS},
+                    max_cycles=60000)
+    await env.bring_up()
+    intakes = await credit_intakes(env)
+    streams = [(source, dest, port, tclass) for dest, sources in CHURN_SOURCES.items()
+               for source in sources for port in range(env.config.ports_used)
+               for tclass in CHURN_CLASSES if env.config.mapped(source, port)]
+    checkers = [GrantChecker(env, dest, flow_streams(streams, dest)) for dest in (B, A)]
+    traffic = Traffic(env, {}, "churn-osprey", checkers)
+    rng = random.Random("churn-osprey-gaps")
+    env.log.info(f"{len(streams)} flows, {sum(1 for s in streams if s[1] == B)} into B")
+
+    # Offer bursts of one to three packets after idle gaps, on every flow independently
+    async def bursts(stream):
+        end = env.now + CHURN_CYCLES
+        await env.cycles(rng.randint(1, CHURN_GAP[1]))
+        while env.now < end:
+            for _ in range(rng.randint(*CHURN_BURST)):
+                traffic.offer(*stream, rng.choice(traffic.lengths))
+            await env.cycles(rng.randint(*CHURN_GAP))
+
+    tasks = [cocotb.start_soon(bursts(stream)) for stream in streams]
+    for index in range(CHURN_CYCLES // 3000):
+        await env.cycles(3000)
+        for checker in checkers:
+            checker.check_waits(env.now)
+        report(env, checkers)
+        env.log.info(f"cycle {env.now}: {env.scoreboard.delivered} of "
+                     f"{env.scoreboard.offered} packets delivered")
+    for task in tasks:
+        await task
+    await settle(env, checkers)
+    await env.finish()
+    problems = await check_counts(env, checkers, intakes, traffic)
+    report(env, checkers)
+    finish_checks(env, checkers, problems)
+
+
 # A flow that drains and is backlogged again at once
 
 # Three flows of one bank (flows 25, 97 and 113), each alone on its port

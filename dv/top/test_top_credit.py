@@ -12,6 +12,7 @@ import test_top  # noqa: E402
 # Cocotb tests of credit_tests, one group per pytest entry so that xdist runs them side by side
 GROUPS = {
     "many": ["credit_many_flows"],
+    "churn": ["credit_flow_churn"],
     "refill": ["credit_drain_and_refill"],
     "disable": ["credit_flow_disabled"],
 }
