@@ -738,7 +738,7 @@ async def credit_flow_churn(dut):
             await env.cycles(rng.randint(*CHURN_GAP))
 
     tasks = [cocotb.start_soon(bursts(stream)) for stream in streams]
-    for index in range(CHURN_CYCLES // 3000):
+    for _ in range(CHURN_CYCLES // 3000):
         await env.cycles(3000)
         for checker in checkers:
             checker.check_waits(env.now)
