@@ -894,7 +894,8 @@ async def credit_flow_disabled(dut):
 
     # Arrivals on the disabled flow still enter A's VOQ and wait there
     await env.cycles(600)
-    for index in range(2):
+    adoptions_disabled = await rtl_b.read(regs.ESCHED_ADOPTIONS)
+    for _ in range(2):
         traffic.offer(source, dest, port, tclass, 2048)
     dequeued_early = await rtl_a.read(regs.dequeued_address(voq))
     await env.cycles(DISABLE_HOLD - 600)
@@ -911,9 +912,13 @@ async def credit_flow_disabled(dut):
 
     # Enable it again, so the next status is adopted and the backlog drains
     adoptions = await rtl_b.read(regs.ESCHED_ADOPTIONS)
+    if adoptions != adoptions_disabled:
+        problems.append(f"ADOPTIONS moved from {adoptions_disabled} to {adoptions} while the "
+                        f"statuses of the disabled flow should be ignored")
     await rtl_b.write(word, valid_word)
     checker.enable(flow)
     enabled_at = env.now
+
     # The port's other flows take every credit it earns meanwhile, less the two it can bank
     held = [(grant.now, grant.classes) for grant in checker.grants
             if grant.port == port and disabled_at + WRITE_GRACE <= grant.now <= enabled_at]
