@@ -88,7 +88,7 @@ class CreditEnv(FeatureEnv):
     async def bring_up(self):
         await super().bring_up()
 
-        # Grants go only to reachable sources, so wait for rows that name every adapter
+        # Wait for rows that name every adapter, because grants go only to reachable sources
         for rtl in self.rtl:
             start = self.now
             while True:
@@ -153,7 +153,7 @@ class GrantChecker:
         self.history = collections.defaultdict(lambda: collections.deque(maxlen=10))
         self.idle_peak = 0
 
-        # Flows the test drives, by port and class
+        # Group the driven flows by port and class
         self.driven = collections.defaultdict(set)
         for source, port, tclass in streams:
             self.driven[(port, tclass)].add(self.flow_of_stream(source, port, tclass))
@@ -251,12 +251,13 @@ class GrantChecker:
                            f"sent since left room for it")
             return
 
-        # A resend repeats the flow's current G
+        # Count a repeat of the flow's current G as a resend
         if step == 0:
             self.repeats += 1
             return
 
-        # A grant adds 32 or is cut to R, and a jump of more holds grants still to come
+        # Check that a grant adds 32 or is cut to R, and keep room for the entries of a longer
+        # jump that are still to come
         last = previous
         if step > CREDIT_UNITS:
             self.gaps[flow].append((previous, granted))
@@ -539,7 +540,7 @@ async def check_counts(env, checkers, intakes, traffic):
             problems.append(f"adapter {checker.adapter} IDLE_PEAK {values['idle_peak']}, model "
                             f"peak {checker.idle_peak}, budget {IDLE_BUDGET}")
 
-    # The sources accept credits as the model does, in the order the fabric delivered them
+    # Compare the credit intake of the sources with the model, in the order of delivery
     for source, intake in intakes.items():
         rtl = env.rtl_of(source)
         accepted = await rtl.read(regs.ISCHED_CREDITS_ACCEPTED)
@@ -649,7 +650,7 @@ async def credit_many_flows(dut):
     end = env.now
     await settle(env, checkers)
 
-    # Class shares on each port of B over the window in which every driven class was backlogged
+    # Check the class shares on each port of B while every driven class was backlogged
     problems = []
     weights = MANY_WEIGHTS
     checker = checkers[0]
@@ -789,7 +790,7 @@ async def credit_drain_and_refill(dut):
             await env.cycles(1)
             assert env.now - start < limit, f"{what} not seen within {limit} cycles"
 
-    # Each round: a burst of four credits' worth takes the port's two banked credits, so the
+    # In each round a burst of four credits' worth takes the port's two banked credits, so the
     # last two grants come one earning period apart, and a refill is aimed at the last one
     async def rounds(stream):
         source, dest, port, tclass = stream
@@ -822,8 +823,8 @@ async def credit_drain_and_refill(dut):
     await settle(env, [checker])
     await env.finish()
 
-    # A status that raises R from exactly the G of a credit leaving close to it is a refill of a
-    # flow that the credit had just drained
+    # Count the statuses that raise R from exactly the G of a credit leaving close to them,
+    # which refill a flow that the credit had just drained
     races = []
     for source, _, port, tclass in REFILL_STREAMS:
         flow = checker.flow_of_stream(source, port, tclass)
@@ -892,7 +893,7 @@ async def credit_flow_disabled(dut):
     env.log.info(f"flow {flow} disabled at cycle {disabled_at} with R "
                  f"{checker.shadow.flows[flow].requested} and G {granted_before}")
 
-    # Arrivals on the disabled flow still enter A's VOQ and wait there
+    # Offer two more packets, which enter A's VOQ and wait there
     await env.cycles(600)
     adoptions_disabled = await rtl_b.read(regs.ESCHED_ADOPTIONS)
     for _ in range(2):
@@ -919,7 +920,7 @@ async def credit_flow_disabled(dut):
     checker.enable(flow)
     enabled_at = env.now
 
-    # The port's other flows take every credit it earns meanwhile, less the two it can bank
+    # Check that the port's other flows took every credit it earned, less the two it can bank
     held = [(grant.now, grant.classes) for grant in checker.grants
             if grant.port == port and disabled_at + WRITE_GRACE <= grant.now <= enabled_at]
     earned = (enabled_at - disabled_at - WRITE_GRACE) * DISABLE_RATE / PHASE
