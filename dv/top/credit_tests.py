@@ -71,8 +71,8 @@ class ShiftedFlowConfig(SystemConfig):
 class CreditEnv(FeatureEnv):
     """Pair environment with shifted flows, per-port shaper rates and esched class weights."""
 
-    def __init__(self, dut, name, rates=None, weights=None, **args):
-        super().__init__(dut, name, forfeit=0, **args)
+    def __init__(self, dut, name, rates=None, weights=None, forfeit=0, **args):
+        super().__init__(dut, name, forfeit=forfeit, **args)
         config = self.config
         config.__class__ = ShiftedFlowConfig
         config.flow_shift = FLOW_SHIFT
@@ -554,26 +554,41 @@ async def check_counts(env, checkers, intakes, traffic):
             problems.append(f"adapter {source} CREDITS_ACCEPTED {accepted} and "
                             f"CREDITS_IGNORED {ignored}, model {model[0]} and {model[1]} "
                             f"within {intake.close}")
+    # Compare the counts of every VOQ of the RTL sources, and the units they forfeited
+    forfeited = collections.Counter()
     for (source, dest, port, tclass), units in sorted(traffic.units.items()):
         if source not in RTL_IDS:
             continue
         checker = next(c for c in checkers if c.adapter == dest)
         rtl = env.rtl_of(source)
         voq = env.config.voq_base(dest, port) + tclass
-        flow = checker.flow_of_stream(source, port, tclass)
+        state = checker.shadow.flows[checker.flow_of_stream(source, port, tclass)]
         credit = await rtl.read(regs.credit_address(voq))
         dequeued = await rtl.read(regs.dequeued_address(voq))
-        granted = checker.shadow.flows[flow].granted
         held = intakes[source].model.voqs[voq].credit
+
+        # A status reports E with the units the VOQ forfeited added
+        surplus = count_diff(state.requested, units)
+        forfeited[source] += surplus
+        if surplus < 0 or surplus and not env.forfeit:
+            problems.append(f"adapter {source} VOQ {voq}: last status E {state.requested}, "
+                            f"{units} enqueued")
         if dequeued != units & COUNT_MASK:
             problems.append(f"adapter {source} VOQ {voq} DEQUEUED {dequeued}, E {units} from "
                             f"the model")
-        if not credit == held == granted:
-            problems.append(f"adapter {source} VOQ {voq} CREDIT {credit}, model C {held}, last "
-                            f"G sent {granted}")
+        if held != state.granted or credit != (held - surplus) & COUNT_MASK:
+            problems.append(f"adapter {source} VOQ {voq} CREDIT {credit}, model C {held} less "
+                            f"{surplus} forfeited, last G sent {state.granted}")
         if not 0 <= count_diff(credit, dequeued) < CREDIT_UNITS:
             problems.append(f"adapter {source} VOQ {voq} holds {count_diff(credit, dequeued)} "
                             f"units of credit with nothing queued")
+    for source in sorted(forfeited):
+        units = await env.rtl_of(source).read(regs.ISCHED_FORFEITED_UNITS)
+        env.log.info(f"adapter {source} FORFEITED_UNITS {units}, statuses show "
+                     f"{forfeited[source]}")
+        if units != forfeited[source] & 0xFFFFFFFF:
+            problems.append(f"adapter {source} FORFEITED_UNITS {units}, statuses show "
+                            f"{forfeited[source]}")
     return problems
 
 
@@ -713,11 +728,10 @@ CHURN_GAP = (1000, 3800)
 CHURN_BURST = (1, 3)
 
 
-@cocotb.test()
-async def credit_flow_churn(dut):
-    """Flows on every port of both adapters alternate between idle and short random bursts, so
-    the port lists gain and lose flows all the time; every credit legal and no flow starved."""
-    env = CreditEnv(dut, "credit_flow_churn", weights={B: CHURN_WEIGHTS, A: CHURN_WEIGHTS},
+async def churn(dut, name, seed, forfeit=0, drained=None):
+    """Run the churn traffic, call drained once every packet is out, check the rest, and return
+    the environment, its checkers and the problems found."""
+    env = CreditEnv(dut, name, weights={B: CHURN_WEIGHTS, A: CHURN_WEIGHTS}, forfeit=forfeit,
                     max_cycles=60000)
     await env.bring_up()
     intakes = await credit_intakes(env)
@@ -725,9 +739,10 @@ async def credit_flow_churn(dut):
                for source in sources for port in range(env.config.ports_used)
                for tclass in CHURN_CLASSES if env.config.mapped(source, port)]
     checkers = [GrantChecker(env, dest, flow_streams(streams, dest)) for dest in (B, A)]
-    traffic = Traffic(env, {}, "churn-osprey", checkers)
-    rng = random.Random("churn-osprey-gaps")
-    env.log.info(f"{len(streams)} flows, {sum(1 for s in streams if s[1] == B)} into B")
+    traffic = Traffic(env, {}, seed, checkers)
+    rng = random.Random(f"{seed}-gaps")
+    env.log.info(f"{len(streams)} flows, {sum(1 for s in streams if s[1] == B)} into B, "
+                 f"IDLE_FORFEIT {forfeit}")
 
     # Offer bursts of one to three packets after idle gaps, on every flow independently
     async def bursts(stream):
@@ -749,9 +764,48 @@ async def credit_flow_churn(dut):
     for task in tasks:
         await task
     await settle(env, checkers)
+    problems = await drained(env, checkers) if drained else []
     await env.finish()
-    problems = await check_counts(env, checkers, intakes, traffic)
+    problems += await check_counts(env, checkers, intakes, traffic)
     report(env, checkers)
+    return env, checkers, problems
+
+
+@cocotb.test()
+async def credit_flow_churn(dut):
+    """Flows on every port of both adapters alternate between idle and short random bursts, so
+    the port lists gain and lose flows all the time; every credit legal and no flow starved."""
+    env, checkers, problems = await churn(dut, "credit_flow_churn", "churn-osprey")
+    finish_checks(env, checkers, problems)
+
+
+@cocotb.test()
+async def credit_churn_forfeit(dut):
+    """The churn traffic with IDLE_FORFEIT 2: forfeits raise R to G at the destinations, and the
+    idle credit of every quiet flow is back within the reclaim bound."""
+    periods = 2
+
+    # Idle credit returns within (N + 9) refresh periods of the last enqueue or credit, plus the
+    # status's way through the fabric (doc/credit.rst, Idle credit reclaim)
+    async def reclaimed(env, checkers):
+        problems = []
+        last = max(grant.now for checker in checkers for grant in checker.grants)
+        fabric = env.fabric.max_delay + env.fabric.jitter
+        bound = last + fabric + (periods + 9) * env.config.timers["refresh"] + fabric
+        assert env.now < bound, f"drained at cycle {env.now}, after the bound {bound}"
+        await env.cycles(bound - env.now)
+        for checker in checkers:
+            total = await env.rtl_of(checker.adapter).read(regs.ESCHED_IDLE_TOTAL)
+            model = checker.shadow.idle_credit()
+            env.log.info(f"adapter {checker.adapter} IDLE_TOTAL {total} at cycle {env.now}, "
+                         f"model {model}, last credit left at cycle {last}")
+            if total or model:
+                problems.append(f"adapter {checker.adapter} IDLE_TOTAL {total}, model {model}, "
+                                f"at cycle {env.now} after the last credit at {last}")
+        return problems
+
+    env, checkers, problems = await churn(dut, "credit_churn_forfeit", "churn-plover",
+                                          forfeit=periods, drained=reclaimed)
     finish_checks(env, checkers, problems)
 
 

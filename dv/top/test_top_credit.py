@@ -13,6 +13,7 @@ import test_top  # noqa: E402
 GROUPS = {
     "many": ["credit_many_flows"],
     "churn": ["credit_flow_churn"],
+    "forfeit": ["credit_churn_forfeit"],
     "refill": ["credit_drain_and_refill"],
     "disable": ["credit_flow_disabled"],
 }
