@@ -24,7 +24,8 @@ PHASE = 65536
 # First flow of every group moved off the bank boundary, so bank and class differ
 FLOW_SHIFT = 3
 
-# Budget low enough that grants are cut in every test, and within the reduced egress buffer
+# Budget low enough that many flows fill it and see grants cut, and within the reduced egress
+# buffer
 IDLE_BUDGET = 1888
 
 # The specification gives no latency from a status to the credit cell it causes. This allows
