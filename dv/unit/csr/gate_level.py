@@ -34,8 +34,10 @@ def cell_models():
 
 def write_wrapper(netlist, wrapper):
     """Write afa_csr_tb in plain Verilog, its afa_csr instance bound to the netlist's flat ports."""
+    checkers = runner.RTL_ROOT / "rtl/check"
     sources = [str(path) for path in runner.read_file_list("dv/unit/csr/afa_csr_tb.f")
-               if "/check/" not in str(path)]
+               if path.parent != checkers]
+    assert sources, "dv/unit/csr/afa_csr_tb.f names no sources"
 
     # Swap the RTL instance for the netlist's module, then fail on any port it does not have
     # or whose width differs.
