@@ -49,17 +49,17 @@ module afa_esched_flow
   localparam int unsigned FLOWS = SZ.flows;
   localparam int unsigned ROWS = FLOWS / BANKS;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned FLOW_INDEX_W = $clog2(FLOWS);
 
   typedef struct packed {
     logic [COUNT_W-1:0] requested;
     logic [COUNT_W-1:0] granted;
   } counts_t;
 
-  // Flags kept in flops so reset clears them
-  logic [FLOWS-1:0] flow_valid;
-  logic [FLOWS-1:0] flow_synced;
-  logic [FLOWS-1:0] in_list;
+  // Flags by bank and row, kept in flops so reset clears them. A status lane only carries flows
+  // of its own bank, so it reads one row of one bank.
+  logic [BANKS-1:0][ROWS-1:0] flow_valid;
+  logic [BANKS-1:0][ROWS-1:0] flow_synced;
+  logic [BANKS-1:0][ROWS-1:0] in_list;
 
   // Sweep and register access
   logic [ROW_W-1:0] sweep_row;
@@ -69,7 +69,7 @@ module afa_esched_flow
 
   // Bank ports
   logic accept;
-  logic [BANKS-1:0][FLOW_W-1:0] status_flow;
+  logic [BANKS-1:0][FLOW_W-4:0] status_row;
   logic [BANKS-1:0] state_read;
   logic [BANKS-1:0][ROW_W-1:0] read_row;
   logic [BANKS-1:0][ROW_W-1:0] read_row_q;
@@ -90,6 +90,7 @@ module afa_esched_flow
   logic [BANKS-1:0] lane_ok;
   logic [BANKS-1:0] lane_adopt;
   logic [BANKS-1:0] lane_resend;
+  logic [BANKS-1:0][FLOW_W-4:0] apply_row;
   logic [BANKS-1:0][FLOW_W-1:0] apply_flow;
   afa_flow_state_t [BANKS-1:0] applied;
   logic apply_reachable;
@@ -109,6 +110,7 @@ module afa_esched_flow
   logic decide_valid;
   logic [FLOW_W-1:0] decide_flow;
   logic [2:0] decide_bank;
+  logic [ROW_W-1:0] decide_row;
   afa_flow_state_t decide_state;
   logic decide_ok;
   logic decide_cut;
@@ -139,8 +141,8 @@ module afa_esched_flow
   logic [IDLE_W-1:0] idle_sum;
   logic [IDLE_W-1:0] idle_total;
 
-  function automatic logic [FLOW_INDEX_W-1:0] flow_bit(input logic [FLOW_W-1:0] flow);
-    return flow[FLOW_INDEX_W-1:0];
+  function automatic logic [ROW_W-1:0] row_of(input logic [FLOW_W-1:0] flow);
+    return ROW_W'(flow >> 3);
   endfunction
 
   function automatic logic reaches(input logic [SZ.adapters-1:0] vector,
@@ -167,17 +169,21 @@ module afa_esched_flow
   assign config_read_reg = flow_pending && !flow_write && !flow_read_issued && !accept && !pick_valid;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [3:0] distance;
     logic [2:0] offset;
     logic config_write;
 
-    assign offset = 3'(b) - status_payload.first_flow[2:0];
-    assign status_flow[b] = status_payload.first_flow + FLOW_W'(offset);
+    // Step to the next row when the bank comes before the first flow. The low bits of a lane's
+    // flow are its bank number, so only the row needs an adder.
+    assign distance = 4'(b) - {1'b0, status_payload.first_flow[2:0]};
+    assign offset = distance[2:0];
+    assign status_row[b] = status_payload.first_flow[FLOW_W-1:3] + (FLOW_W - 3)'(distance[3]);
 
     always_comb begin
       state_read[b] = accept || (pick_valid && pick_flow[2:0] == 3'(b));
       if (pick_valid) read_row[b] = ROW_W'(pick_flow >> 3);
-      else if (accept) read_row[b] = ROW_W'(status_flow[b] >> 3);
-      else read_row[b] = ROW_W'(flow_index >> 3);
+      else if (accept) read_row[b] = ROW_W'(status_row[b]);
+      else read_row[b] = row_of(flow_index);
     end
 
     assign config_write = flow_pending && flow_write && flow_index[2:0] == 3'(b);
@@ -204,7 +210,7 @@ module afa_esched_flow
         .raddr(read_row[b]),
         .rdata(config_rdata[b]),
         .write(config_write),
-        .waddr(ROW_W'(flow_index >> 3)),
+        .waddr(row_of(flow_index)),
         .wdata(afa_flow_config_t'(flow_wdata[27:1]))
     );
 
@@ -216,10 +222,12 @@ module afa_esched_flow
     // selected the entries of every bank, and its fanout reached the credit cell queue.
     always_ff @(posedge clk) begin
       if (accept) begin
-        apply_flow[b]  <= status_flow[b];
+        apply_row[b]   <= status_row[b];
         apply_entry[b] <= status_payload.entry[offset];
       end
     end
+
+    assign apply_flow[b] = {apply_row[b], 3'(b)};
 
     // The RAM returns the old row when it was written in the cycle of the read. Compare the rows
     // in that cycle, so the wide select of the bank state comes straight from a flop.
@@ -251,7 +259,9 @@ module afa_esched_flow
           flow_pending <= 1'b0;
           flow_read_issued <= 1'b0;
           flow_done <= 1'b1;
-          flow_rdata <= {4'd0, config_rdata[flow_index[2:0]], flow_valid[flow_bit(flow_index)]};
+          flow_rdata <= {
+            4'd0, config_rdata[flow_index[2:0]], flow_valid[flow_index[2:0]][row_of(flow_index)]
+          };
         end else if (config_read_reg) begin
           flow_read_issued <= 1'b1;
         end
@@ -302,15 +312,13 @@ module afa_esched_flow
     assign enqueued = apply_entry[b].enqueued;
     assign credit = apply_entry[b].credit;
 
-    assign lane_ok[b] = apply_valid && (32'(apply_flow[b]) < FLOWS) && flow_valid[flow_bit(
-        apply_flow[b]
-    )] && config_rdata[b].source == apply_source;
+    assign lane_ok[b] = apply_valid && (32'(apply_flow[b]) < FLOWS) &&
+        flow_valid[b][ROW_W'(apply_row[b])] && config_rdata[b].source == apply_source;
 
     // Adopt when C is ahead of G. A C behind G is a credit in flight or a lost one, which the
     // resend rule handles, so it never rolls G back.
-    assign unsynced = !flow_synced[flow_bit(
-        apply_flow[b]
-    )] || current[b].session != apply_session || count_newer(
+    assign unsynced = !flow_synced[b][ROW_W'(apply_row[b])] ||
+        current[b].session != apply_session || count_newer(
         credit, current[b].granted
     );
 
@@ -359,9 +367,8 @@ module afa_esched_flow
       else backlog = count_newer(current[b].requested, current[b].granted);
     end
 
-    assign lane_push[b] = lane_ok[b] && apply_reachable && !in_list[flow_bit(
-        apply_flow[b]
-    )] && backlog;
+    assign lane_push[b] = lane_ok[b] && apply_reachable && !in_list[b][ROW_W'(apply_row[b])] &&
+        backlog;
     assign lane_flow[b] = apply_flow[b];
     assign lane_list[b] = LIST_W'({config_rdata[b].port, config_rdata[b].tclass});
   end
@@ -382,12 +389,11 @@ module afa_esched_flow
   end
 
   assign decide_bank = decide_flow[2:0];
+  assign decide_row = row_of(decide_flow);
   assign decide_state = current[decide_bank];
   // Grant only to a source the control lane can reach now, so no credit is counted that cannot
   // leave
-  assign decide_ok = decide_valid && flow_valid[flow_bit(
-      decide_flow
-  )] && count_newer(
+  assign decide_ok = decide_valid && flow_valid[decide_bank][decide_row] && count_newer(
       decide_state.requested, decide_state.granted
   ) && reaches(
       reachable, config_rdata[decide_bank].source
@@ -463,11 +469,11 @@ module afa_esched_flow
         state_wdata[b] = '0;
       end else if (grant_here) begin
         state_write[b] = 1'b1;
-        write_row[b]   = ROW_W'(grant_flow >> 3);
+        write_row[b]   = row_of(grant_flow);
         state_wdata[b] = grant_next;
       end else begin
         state_write[b] = lane_ok[b];
-        write_row[b]   = ROW_W'(apply_flow[b] >> 3);
+        write_row[b]   = ROW_W'(apply_row[b]);
         state_wdata[b] = applied[b];
       end
     end
@@ -524,21 +530,28 @@ module afa_esched_flow
 
   assign bundle_valid = |bundle.valid;
 
-  // Flow flags
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flow_valid  <= '0;
-      flow_synced <= '0;
-      in_list     <= '0;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (lane_adopt[b]) flow_synced[flow_bit(apply_flow[b])] <= 1'b1;
-        if (lane_push[b]) in_list[flow_bit(apply_flow[b])] <= 1'b1;
-      end
-      if (grant_valid && !reappend) in_list[flow_bit(grant_flow)] <= 1'b0;
-      if (flow_pending && flow_write) begin
-        flow_valid[flow_bit(flow_index)]  <= flow_wdata[0];
-        flow_synced[flow_bit(flow_index)] <= 1'b0;
+  // Flow flags, each bank written by its own status lane, the grant and the register port. The
+  // register write comes last so it wins over a status in the same cycle.
+  for (genvar b = 0; b < BANKS; b++) begin : g_flag
+    logic grant_leave;
+    logic register_write;
+
+    assign grant_leave = grant_valid && !reappend && grant_bank == 3'(b);
+    assign register_write = flow_pending && flow_write && flow_index[2:0] == 3'(b);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flow_valid[b]  <= '0;
+        flow_synced[b] <= '0;
+        in_list[b]     <= '0;
+      end else begin
+        if (lane_adopt[b]) flow_synced[b][ROW_W'(apply_row[b])] <= 1'b1;
+        if (lane_push[b]) in_list[b][ROW_W'(apply_row[b])] <= 1'b1;
+        if (grant_leave) in_list[b][row_of(grant_flow)] <= 1'b0;
+        if (register_write) begin
+          flow_valid[b][row_of(flow_index)]  <= flow_wdata[0];
+          flow_synced[b][row_of(flow_index)] <= 1'b0;
+        end
       end
     end
   end
