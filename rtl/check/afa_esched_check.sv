@@ -3,32 +3,38 @@
 module afa_esched_check
   import afa_pkg::*;
   import afa_esched_pkg::*;
-(
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             running,
-    input logic                                             credit_valid,
-    input logic                                             credit_ready,
-    input logic            [                    WORD_W-1:0] credit_header,
-    input logic            [            CTRL_PAYLOAD_W-1:0] credit_payload,
-    input logic                                             apply_valid,
-    input logic                                             grant_valid,
-    input logic                                             pick_valid,
-    input logic                                             status_accept,
-    input logic            [                 ADAPTER_W-1:0] status_source,
-    input logic                                             sample_valid,
-    input logic            [                 ADAPTER_W-1:0] sample_source,
-    input logic                                             update_valid,
-    input logic            [                 ADAPTER_W-1:0] update_source,
-    input logic                                             write_valid,
-    input logic            [                 ADAPTER_W-1:0] write_source,
-    input logic            [                     BANKS-1:0] state_write,
-    input afa_flow_state_t [                     BANKS-1:0] state_wdata,
-    input logic                                             sweep_done,
-    input logic            [                     BANKS-1:0] resend_valid,
-    input logic                                             queue_push,
-    input logic                                             queue_pop,
-    input logic            [$clog2(CELL_QUEUE_DEPTH+1)-1:0] queue_count
+#(
+    parameter afa_size_t SZ = SIZE_FULL,
+    localparam int unsigned ROWS = SZ.flows / BANKS,
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       running,
+    input logic                                                       credit_valid,
+    input logic                                                       credit_ready,
+    input logic            [                    WORD_W-1:0]           credit_header,
+    input logic            [            CTRL_PAYLOAD_W-1:0]           credit_payload,
+    input logic                                                       apply_valid,
+    input logic                                                       grant_valid,
+    input logic            [                    FLOW_W-1:0]           grant_flow,
+    input logic            [                     BANKS-1:0][ROWS-1:0] in_list,
+    input logic                                                       pick_valid,
+    input logic                                                       status_accept,
+    input logic            [                 ADAPTER_W-1:0]           status_source,
+    input logic                                                       sample_valid,
+    input logic            [                 ADAPTER_W-1:0]           sample_source,
+    input logic                                                       update_valid,
+    input logic            [                 ADAPTER_W-1:0]           update_source,
+    input logic                                                       write_valid,
+    input logic            [                 ADAPTER_W-1:0]           write_source,
+    input logic            [                     BANKS-1:0]           state_write,
+    input afa_flow_state_t [                     BANKS-1:0]           state_wdata,
+    input logic                                                       sweep_done,
+    input logic            [                     BANKS-1:0]           resend_valid,
+    input logic                                                       queue_push,
+    input logic                                                       queue_pop,
+    input logic            [$clog2(CELL_QUEUE_DEPTH+1)-1:0]           queue_count
 );
 
   // Credit cells hold still under backpressure
@@ -58,6 +64,12 @@ module afa_esched_check
         (update_valid && update_source == status_source) ||
         (write_valid && write_source == status_source))));
 
+  // A granted flow is still marked as listed. A mark lost early would let a status list the flow
+  // a second time.
+  a_grant_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> in_list[grant_flow[2:0]][ROW_W'(grant_flow >> 3)]);
+
   // A resend and a grant never reach the cell builder together
   a_bundle_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && (|resend_valid)));
@@ -79,7 +91,9 @@ module afa_esched_check
 
 endmodule
 
-bind afa_esched afa_esched_check u_esched_check (
+bind afa_esched afa_esched_check #(
+    .SZ(SZ)
+) u_esched_check (
     .clk           (clk),
     .rst_n         (rst_n),
     .running       (cfg.running),
@@ -89,6 +103,8 @@ bind afa_esched afa_esched_check u_esched_check (
     .credit_payload(credit_tx.payload),
     .apply_valid   (u_flow.apply_valid),
     .grant_valid   (u_flow.grant_valid),
+    .grant_flow    (u_flow.grant_flow),
+    .in_list       (u_flow.in_list),
     .pick_valid    (pick_valid),
     .status_accept (status_valid && status_ready),
     .status_source (status_rx.header.source),
