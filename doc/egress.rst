@@ -179,6 +179,11 @@ is chosen by ``CLASS_WEIGHT`` as in the output arbiter, and the flows of one por
 served in the order in which they became backlogged. A flow that is still backlogged after a grant
 goes to the back of its list.
 
+While the scheduler is running and its cell queue has room, one grant is picked in every cycle in
+which a port with a credit has a backlogged list that may be picked. A list that is picked cannot be picked again in the next two cycles, while its new head is
+read, so the flows of one port and class are granted at most once every three cycles. A flow that
+becomes backlogged in a cycle can be picked in the next one.
+
 A grant raises G by 32 units. When G would then pass R and the idle credit of all flows, the sum of
 G − R + 144 over the flows whose G is ahead of R, would pass ``IDLE_BUDGET``, G is set to R
 instead. The sum counts each grant from the cycle after its decision and each status change six
@@ -293,6 +298,15 @@ at ``SIZE_FULL``.
        cycle, two or three classes of one port kept a few packets deep, and deep queues filled with
        the output stopped, with every popped descriptor equal to the oldest packet of its queue and
        every packet out at the end
+   * - ``same_list_back_to_back``, ``append_at_pop_to_empty``, ``append_to_empty_and_pick``,
+       ``append_in_fire_cycle``, ``random_appends_and_credit``, ``lanes_in_order``
+     - the backlogged flow lists alone at both sizes (``test_esched_list``): one list appended to
+       every cycle and granted every third cycle, a flow appended in the cycle the last flow of
+       its list leaves, a flow picked in the cycle after it joins an empty list, a flow appended
+       behind a one-flow list in the cycle that list is picked, random appends crowded on six
+       lists, and flows arriving through the lane FIFOs. Every pick is compared with a FIFO per
+       list, every cycle with a pick allowed by credit and the two-cycle rule must pick, and every
+       flow leaves by the end
    * - ``adoption_and_grants``
      - no credit before running, adoption, grants up to R, counters
    * - ``grant_at_shaped_rate``

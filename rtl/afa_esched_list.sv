@@ -49,19 +49,37 @@ module afa_esched_list
   logic [$clog2(BANKS)-1:0] lane_pick;
   logic lane_found;
 
-  // Lists
+  // Lists, with the flags in flops and the heads and tails in RAM
   logic [LISTS-1:0] nonempty;
-  logic [LISTS-1:0][FLOW_W-1:0] head;
-  logic [LISTS-1:0][FLOW_W-1:0] tail;
+  logic [LISTS-1:0] head_from_update;
   logic append;
   logic [FLOW_W-1:0] append_flow;
   logic [LIST_W-1:0] append_list;
   logic append_link;
+  logic head_append_write;
+  logic head_update_write;
   logic pop_last;
   logic [FLOW_W-1:0] following;
   logic update_valid;
   logic update_last;
   logic [LIST_W-1:0] update_list;
+
+  // Table reads for a pick
+  logic [LIST_W-1:0] fire_list;
+  logic [FLOW_W-1:0] head_append_rdata;
+  logic [FLOW_W-1:0] head_update_rdata;
+  logic [FLOW_W-1:0] tail_pick_rdata;
+  logic tail_hit;
+  logic [FLOW_W-1:0] tail_hit_flow;
+  logic [FLOW_W-1:0] pick_tail;
+
+  // Link write, one cycle after its append
+  logic [FLOW_W-1:0] tail_append_rdata;
+  logic link_valid;
+  logic [FLOW_W-1:0] link_flow;
+  logic [FLOW_W-1:0] next_rdata;
+  logic next_hit;
+  logic [FLOW_W-1:0] next_hit_flow;
 
   // Pick
   logic [LISTS-1:0] eligible;
@@ -118,38 +136,120 @@ module afa_esched_list
     else if (|lane_pop) lane_turn <= lane_pick + 1'b1;
   end
 
-  // Link RAM, one read at a pick and one write at an append
+  // Read the head and tail tables at the list the arbiter picks, one cycle ahead of the pop. A
+  // list is not eligible while its head is rewritten, so no head write meets this read.
+  assign fire_list = LIST_W'({port_pick, class_pick[port_pick]});
+
+  // Each head writer keeps its own copy, and a flag per list names the newer one
+  assign head_append_write = append && !append_link;
+  assign head_update_write = update_valid && !update_last;
+
+  afa_ram_1r1w #(
+      .DEPTH(LISTS),
+      .WIDTH(FLOW_W)
+  ) u_head_append (
+      .clk  (clk),
+      .read (fire),
+      .raddr(fire_list),
+      .rdata(head_append_rdata),
+      .write(head_append_write),
+      .waddr(append_list),
+      .wdata(append_flow)
+  );
+
+  afa_ram_1r1w #(
+      .DEPTH(LISTS),
+      .WIDTH(FLOW_W)
+  ) u_head_update (
+      .clk  (clk),
+      .read (fire),
+      .raddr(fire_list),
+      .rdata(head_update_rdata),
+      .write(head_update_write),
+      .waddr(update_list),
+      .wdata(following)
+  );
+
+  // Tails in two copies written together, one read by the pick and one by the append
+  afa_ram_1r1w #(
+      .DEPTH(LISTS),
+      .WIDTH(FLOW_W)
+  ) u_tail_pick (
+      .clk  (clk),
+      .read (fire),
+      .raddr(fire_list),
+      .rdata(tail_pick_rdata),
+      .write(append),
+      .waddr(append_list),
+      .wdata(append_flow)
+  );
+
+  afa_ram_1r1w #(
+      .DEPTH(LISTS),
+      .WIDTH(FLOW_W)
+  ) u_tail_append (
+      .clk  (clk),
+      .read (append),
+      .raddr(append_list),
+      .rdata(tail_append_rdata),
+      .write(append),
+      .waddr(append_list),
+      .wdata(append_flow)
+  );
+
+  // Forward a tail appended in the cycle of the pick read
+  always_ff @(posedge clk) begin
+    tail_hit      <= append && append_list == fire_list;
+    tail_hit_flow <= append_flow;
+  end
+
+  assign pick_flow = head_from_update[pick_list] ? head_update_rdata : head_append_rdata;
+  assign pick_tail = tail_hit ? tail_hit_flow : tail_pick_rdata;
+  assign pop_last = pick_valid && (pick_flow == pick_tail);
+  assign append_link = nonempty[append_list] && !(pop_last && pick_list == append_list);
+
+  // Link the old tail to the appended flow once the tail has been read
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_valid <= 1'b0;
+    else link_valid <= append && append_link;
+  end
+
+  always_ff @(posedge clk) begin
+    if (append) link_flow <= append_flow;
+  end
+
+  // Link RAM, one read at a pick and one write a cycle after an append
   afa_ram_1r1w #(
       .DEPTH(SZ.flows),
       .WIDTH(FLOW_W)
   ) u_next (
       .clk  (clk),
       .read (pick_valid),
-      .raddr(head[pick_list][ADDR_W-1:0]),
-      .rdata(following),
-      .write(append && append_link),
-      .waddr(tail[append_list][ADDR_W-1:0]),
-      .wdata(append_flow)
+      .raddr(pick_flow[ADDR_W-1:0]),
+      .rdata(next_rdata),
+      .write(link_valid),
+      .waddr(tail_append_rdata[ADDR_W-1:0]),
+      .wdata(link_flow)
   );
 
-  assign pick_flow = head[pick_list];
-  assign pop_last = pick_valid && (head[pick_list] == tail[pick_list]);
-  assign append_link = nonempty[append_list] && !(pop_last && pick_list == append_list);
+  // Forward a link written in the cycle of its read. This is the flow appended behind a
+  // one-flow list in the cycle before that list pops.
+  always_ff @(posedge clk) begin
+    next_hit      <= link_valid && tail_append_rdata[ADDR_W-1:0] == pick_flow[ADDR_W-1:0];
+    next_hit_flow <= link_flow;
+  end
+
+  assign following = next_hit ? next_hit_flow : next_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nonempty <= '0;
+      nonempty         <= '0;
+      head_from_update <= '0;
     end else begin
       if (pop_last) nonempty[pick_list] <= 1'b0;
       if (append) nonempty[append_list] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (update_valid && !update_last) head[update_list] <= following;
-    if (append) begin
-      tail[append_list] <= append_flow;
-      if (!append_link) head[append_list] <= append_flow;
+      if (head_append_write) head_from_update[append_list] <= 1'b0;
+      if (head_update_write) head_from_update[update_list] <= 1'b1;
     end
   end
 
@@ -213,7 +313,7 @@ module afa_esched_list
   end
 
   always_ff @(posedge clk) begin
-    if (fire) pick_list <= LIST_W'({port_pick, class_pick[port_pick]});
+    if (fire) pick_list <= fire_list;
     update_list <= pick_list;
   end
 
