@@ -10,6 +10,7 @@ rtl/check/afa_ibuf_check.sv
 rtl/check/afa_reach_check.sv
 rtl/check/afa_esched_check.sv
 rtl/check/afa_esched_list_check.sv
+rtl/check/afa_esched_trip_check.sv
 rtl/check/afa_isched_check.sv
 rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv

@@ -20,9 +20,9 @@ module afa_esched_trip
 );
 
   localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  localparam logic [TRIP_W-1:0] TRIP_FLOOR = TRIP_W'(RESEND_FLOOR);
 
   logic [SOURCES-1:0] known;
-  logic [SOURCES-1:0][TRIP_W-1:0] trip;
 
   logic update_valid;
   logic [ADAPTER_W-1:0] update_source;
@@ -36,9 +36,16 @@ module afa_esched_trip
   logic [TRIP_W-1:0] write_longest;
   logic [TRIP_W-1:0] write_old;
   logic write_known;
+  logic trip_raise;
+  logic trip_lower;
+  logic trip_write;
+  logic [TRIP_W-1:0] trip_next;
+  logic [TRIP_W-1:0] trip_next_floored;
   logic [SOURCE_W-1:0] lookup_index;
   logic lookup_known;
-  logic [TRIP_W-1:0] lookup_trip;
+  logic [TRIP_W-1:0] lookup_floored;
+  logic wait_known;
+  logic [STAMP_W-1:0] wait_default;
 
   // A status of a source with samples in any stage waits, so every lookup sees the finished
   // estimate
@@ -68,7 +75,8 @@ module afa_esched_trip
   assign update_index = SOURCE_W'(update_source);
 
   // Read the estimate beside the longest sample, and write it back a cycle later for timing.
-  // The lookup hold keeps a second status of the source out of these stages.
+  // The lookup hold keeps a second status of the source out of these stages, so the read never
+  // meets a write of its own source.
   always_ff @(posedge clk) begin
     if (!rst_n) write_valid <= 1'b0;
     else write_valid <= update_valid && 32'(update_source) < SOURCES;
@@ -78,40 +86,66 @@ module afa_esched_trip
     write_source  <= update_source;
     write_index   <= update_index;
     write_longest <= longest;
-    write_old     <= trip[update_index];
     write_known   <= known[update_index];
   end
 
   // Follow a longer round trip at once and a shorter one a step at a time. Samples include up
   // to one refresh period of waiting for the status, so only a sample a whole period below the
   // estimate lowers it.
+  assign trip_raise = !write_known || write_longest > write_old;
+  assign trip_lower = 9'(write_longest) + 9'(STEPS_PER_REFRESH) < 9'(write_old);
+  assign trip_write = write_valid && (trip_raise || trip_lower);
+  assign trip_next = trip_raise ? write_longest : write_old - 1'b1;
+  assign trip_next_floored = (trip_next > TRIP_FLOOR) ? trip_next : TRIP_FLOOR;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      known <= '0;
-    end else if (write_valid) begin
-      known[write_index] <= 1'b1;
-      if (!write_known || write_longest > write_old) begin
-        trip[write_index] <= write_longest;
-      end else if (9'(write_longest) + 9'(STEPS_PER_REFRESH) < 9'(write_old)) begin
-        trip[write_index] <= write_old - 1'b1;
-      end
-    end
+    if (!rst_n) known <= '0;
+    else if (write_valid) known[write_index] <= 1'b1;
   end
+
+  // Estimates in two copies written together. The update reads the estimate itself and the
+  // lookup reads it with the floor already applied, which keeps the compare off its RAM output.
+  afa_ram_1r1w #(
+      .DEPTH(SOURCES),
+      .WIDTH(TRIP_W)
+  ) u_trip_update (
+      .clk  (clk),
+      .read (update_valid),
+      .raddr(update_index),
+      .rdata(write_old),
+      .write(trip_write),
+      .waddr(write_index),
+      .wdata(trip_next)
+  );
+
+  afa_ram_1r1w #(
+      .DEPTH(SOURCES),
+      .WIDTH(TRIP_W)
+  ) u_trip_lookup (
+      .clk  (clk),
+      .read (lookup),
+      .raddr(lookup_index),
+      .rdata(lookup_floored),
+      .write(trip_write),
+      .waddr(write_index),
+      .wdata(trip_next_floored)
+  );
 
   // Wait for the status in its apply stage: the estimate with the floor, or the register
   // while the source has no measured round trip
   assign lookup_index = SOURCE_W'(lookup_source);
   assign lookup_known = 32'(lookup_source) < SOURCES && known[lookup_index];
-  assign lookup_trip  = trip[lookup_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wait_steps <= resend_wait;
+      wait_known   <= 1'b0;
+      wait_default <= resend_wait;
     end else if (lookup) begin
-      if (!lookup_known) wait_steps <= resend_wait;
-      else if (STAMP_W'(lookup_trip) > RESEND_FLOOR) wait_steps <= STAMP_W'(lookup_trip);
-      else wait_steps <= RESEND_FLOOR;
+      wait_known   <= lookup_known;
+      wait_default <= resend_wait;
     end
   end
+
+  assign wait_steps = wait_known ? STAMP_W'(lookup_floored) : wait_default;
 
 endmodule

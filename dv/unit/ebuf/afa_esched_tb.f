@@ -16,4 +16,5 @@ rtl/afa_esched_regs.sv
 rtl/afa_esched.sv
 rtl/check/afa_esched_check.sv
 rtl/check/afa_esched_list_check.sv
+rtl/check/afa_esched_trip_check.sv
 dv/unit/ebuf/afa_esched_tb.sv
