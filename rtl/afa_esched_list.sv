@@ -136,8 +136,9 @@ module afa_esched_list
     else if (|lane_pop) lane_turn <= lane_pick + 1'b1;
   end
 
-  // Read the head and tail tables at the list the arbiter picks, one cycle ahead of the pop. A
-  // list is not eligible while its head is rewritten, so no head write meets this read.
+  // Read the head and tail tables in the fire cycle at the list the arbiter picks, so the pick
+  // still shows its head one cycle later. A list is not eligible while its head is rewritten,
+  // so no head write meets this read.
   assign fire_list = LIST_W'({port_pick, class_pick[port_pick]});
 
   // Each head writer keeps its own copy, and a flag per list names the newer one
