@@ -60,6 +60,15 @@ module afa_reorder_slice
     return context_id;
   endfunction
 
+  // Source and class of a context, every other field clear
+  function automatic afa_rx_meta_t context_meta(input logic [CONTEXT_W-1:0] context_id);
+    afa_rx_meta_t meta;
+    meta = '0;
+    meta.source = ADAPTER_W'(context_id >> CLASS_SHIFT);
+    meta.tclass = CLASS_W'(context_id) & CLASS_W'(SZ.classes - 1);
+    return meta;
+  endfunction
+
   function automatic afa_timer_kind_e timer_kind(input afa_ctx_mode_e mode, input logic held,
                                                  input logic next_known, input logic open);
     if (mode == MODE_GATHER) return TIMER_SKEW;
@@ -276,7 +285,7 @@ module afa_reorder_slice
 
   // Sample the peer generation in the compare stage, a change is acted on lazily anyway
   always_ff @(posedge clk) begin
-    generation <= peer_generation[ADAPTER_W'(s1_op.context_id>>CLASS_SHIFT)];
+    generation <= peer_generation[context_meta(s1_op.context_id).source];
   end
 
   assign ctx_candidate[0] = ctx_s2_read;
@@ -437,9 +446,7 @@ module afa_reorder_slice
   // The key and stamp of a held entry are not part of the released descriptor
   function automatic afa_rx_meta_t held_meta(input afa_held_t entry, input logic [SEQ_W-1:0] seq);
     afa_rx_meta_t meta;
-    meta = '0;
-    meta.source = ADAPTER_W'(entry.context_id >> CLASS_SHIFT);
-    meta.tclass = CLASS_W'(entry.context_id) & CLASS_W'(SZ.classes - 1);
+    meta = context_meta(entry.context_id);
     meta.port = entry.port;
     meta.seq = seq;
     meta.epoch = entry.epoch;
@@ -527,8 +534,7 @@ module afa_reorder_slice
     abort_entry = '0;
     abort_entry.op = REL_ABORT;
     abort_entry.context_id = stage_context;
-    abort_entry.meta.source = ADAPTER_W'(stage_context >> CLASS_SHIFT);
-    abort_entry.meta.tclass = CLASS_W'(stage_context) & CLASS_W'(SZ.classes - 1);
+    abort_entry.meta = context_meta(stage_context);
 
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
       place_entry[2*i]   = abort_entry;
