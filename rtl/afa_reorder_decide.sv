@@ -49,12 +49,39 @@ module afa_reorder_decide
     return (diff != '0) && (diff <= WINDOW);
   endfunction
 
-  function automatic logic elapsed(input logic [TIME_W-1:0] stamp,
-                                   input logic [TIME_W-1:0] time_now,
-                                   input logic [TIME_W-1:0] limit);
-    logic [TIME_W-1:0] age;
-    age = time_now - stamp;
-    return age >= limit;
+  // Purge of the held cells of the current tag, from start up to a window past it
+  function automatic afa_op_t purge_op(input afa_op_t base, input logic [TAG_W-1:0] tag,
+                                       input logic [HELD_W-1:0] held,
+                                       input logic [SEQ_W-1:0] start);
+    afa_op_t purge;
+    purge = base;
+    purge.pos = start;
+    purge.limit = start + WINDOW;
+    purge.tag = tag;
+    purge.remaining = held;
+    return purge;
+  endfunction
+
+  // Context with its held cells left to a purge under a new tag
+  function automatic afa_ctx_t drop_held(input afa_ctx_t state);
+    afa_ctx_t dropped;
+    dropped = state;
+    dropped.tag = state.tag + 1'b1;
+    dropped.open = 1'b0;
+    dropped.held = '0;
+    dropped.next_known = 1'b0;
+    dropped.walking = 1'b0;
+    return dropped;
+  endfunction
+
+  // Context with a walk pending at seq
+  function automatic afa_ctx_t walk_from(input afa_ctx_t state, input logic [SEQ_W-1:0] seq);
+    afa_ctx_t walked;
+    walked = state;
+    walked.walking = 1'b1;
+    walked.walk_pos = seq;
+    walked.next_known = 1'b0;
+    return walked;
   endfunction
 
   // Arrival fields
@@ -180,21 +207,19 @@ module afa_reorder_decide
         if (ctx.held != '0) begin
           follow_valid = 1'b1;
           follow_purge = 1'b1;
-          follow_op.pos = (ctx.mode == MODE_GATHER) ? ctx.next_held : ctx.expected + 1'b1;
-          follow_op.limit = follow_op.pos + WINDOW;
-          follow_op.tag = ctx.tag;
-          follow_op.remaining = ctx.held;
+          follow_op = purge_op(
+            follow_op,
+            ctx.tag,
+            ctx.held,
+            (ctx.mode == MODE_GATHER) ? ctx.next_held : ctx.expected + 1'b1
+          );
         end
+        ctx = drop_held(ctx);
+        fresh_tag = 1'b1;
         ctx.mode = MODE_RUN;
         ctx.generation = generation;
-        ctx.tag = ctx.tag + 1'b1;
-        fresh_tag = 1'b1;
         ctx.expected = '0;
-        ctx.open = 1'b0;
-        ctx.held = '0;
-        ctx.next_known = 1'b0;
         ctx.sop_known = 1'b0;
-        ctx.walking = 1'b0;
         ctx.out_of_window = '0;
         ctx.stamp = now;
       end
@@ -219,18 +244,11 @@ module afa_reorder_decide
             if (ctx.held != '0) begin
               follow_valid = 1'b1;
               follow_purge = 1'b1;
-              follow_op.pos = ctx.expected + 1'b1;
-              follow_op.limit = ctx.expected + 1'b1 + WINDOW;
-              follow_op.tag = ctx.tag;
-              follow_op.remaining = ctx.held;
+              follow_op = purge_op(follow_op, ctx.tag, ctx.held, ctx.expected + 1'b1);
             end
-            ctx.tag = ctx.tag + 1'b1;
+            ctx = drop_held(ctx);
             fresh_tag = 1'b1;
             ctx.mode = MODE_IDLE;
-            ctx.open = 1'b0;
-            ctx.held = '0;
-            ctx.next_known = 1'b0;
-            ctx.walking = 1'b0;
           end else begin
             ctx.out_of_window = ctx.out_of_window + 1'b1;
             lane_valid[0] = 1'b1;
@@ -369,10 +387,8 @@ module afa_reorder_decide
           ctx.mode = MODE_RUN;
           ctx.expected = ctx.next_held;
           ctx.open = 1'b0;
-          ctx.next_known = 1'b0;
-          ctx.walking = 1'b1;
-          ctx.walk_pos = ctx.next_held;
           ctx.out_of_window = '0;
+          ctx = walk_from(ctx, ctx.next_held);
           follow_valid = 1'b1;
           follow_op.pos = ctx.next_held;
         end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && ctx.next_known && elapsed(
@@ -387,9 +403,7 @@ module afa_reorder_decide
           end
           ctx.open = 1'b0;
           ctx.expected = ctx.next_held;
-          ctx.next_known = 1'b0;
-          ctx.walking = 1'b1;
-          ctx.walk_pos = ctx.next_held;
+          ctx = walk_from(ctx, ctx.next_held);
           follow_valid = 1'b1;
           follow_op.pos = ctx.next_held;
         end else if ((ctx.mode == MODE_RUN) && (ctx.held == '0) && ctx.open && elapsed(
@@ -476,9 +490,7 @@ module afa_reorder_decide
         ctx.next_known = 1'b0;
       end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
         // Run cut short, or no room for the abort yet
-        ctx.walking = 1'b1;
-        ctx.walk_pos = ctx.expected;
-        ctx.next_known = 1'b0;
+        ctx = walk_from(ctx, ctx.expected);
       end else if (skip_now) begin
         // Held cell already past the timeout, skip the gap at once
         count_gap_timeout = !beyond_before_sop;
@@ -486,17 +498,13 @@ module afa_reorder_decide
         tail_abort = ctx.open;
         ctx.open = 1'b0;
         ctx.expected = beyond_seq;
-        ctx.walking = 1'b1;
-        ctx.walk_pos = beyond_seq;
-        ctx.next_known = 1'b0;
+        ctx = walk_from(ctx, beyond_seq);
       end else if (beyond_found) begin
         ctx.next_known = 1'b1;
         ctx.next_held = beyond_seq;
         ctx.stamp = beyond_stamp;
       end else if (next_ahead) begin
-        ctx.walking = 1'b1;
-        ctx.walk_pos = next_pos;
-        ctx.next_known = 1'b0;
+        ctx = walk_from(ctx, next_pos);
       end
 
       if (ctx.walking) begin
