@@ -61,6 +61,16 @@ module afa_reorder_store
     return pos + SEQ_W'(step);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Held entry with the lookup key, only the key fields are compared
+  function automatic logic key_match(input afa_held_t entry, input logic [CONTEXT_W-1:0] context_id,
+                                     input logic [SEQ_HI_W-1:0] seq_hi,
+                                     input logic [TAG_W-1:0] tag);
+    return entry.valid && (entry.context_id == context_id) && (entry.seq_hi == seq_hi)
+        && (entry.tag == tag);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Initial clearing sweep
   logic [ROW_W:0] sweep_row;
   logic sweep_active;
@@ -163,9 +173,9 @@ module afa_reorder_store
     for (int b = 0; b < BANKS; b++) begin
       bank_hit[b] = '0;
       for (int s = STASH - 1; s >= 0; s--) begin
-        if (stash[s].valid && (stash[s].context_id == s1_context)
-            && (stash[s].seq_hi == s1_seq[b][SEQ_W-1:2]) && (stash[s].tag == lookup_tag)
-            && (stash_bank[s] == 2'(b))) begin
+        if (key_match(
+                stash[s], s1_context, s1_seq[b][SEQ_W-1:2], lookup_tag
+            ) && (stash_bank[s] == 2'(b))) begin
           bank_hit[b].found = 1'b1;
           bank_hit[b].in_stash = 1'b1;
           bank_hit[b].stash_slot = SLOT_W'(s);
@@ -174,9 +184,7 @@ module afa_reorder_store
       end
       for (int h = HALVES - 1; h >= 0; h--) begin
         for (int w = WAYS - 1; w >= 0; w--) begin
-          if (row_now[b][h][w].valid && (row_now[b][h][w].context_id == s1_context)
-              && (row_now[b][h][w].seq_hi == s1_seq[b][SEQ_W-1:2])
-              && (row_now[b][h][w].tag == lookup_tag)) begin
+          if (key_match(row_now[b][h][w], s1_context, s1_seq[b][SEQ_W-1:2], lookup_tag)) begin
             bank_hit[b].found = 1'b1;
             bank_hit[b].in_stash = 1'b0;
             bank_hit[b].half = h[0];
