@@ -35,6 +35,20 @@ module afa_reorder_mcast
 
   mc_entry_t [MC_ENTRIES-1:0] table_entry;
 
+  // Abort of the packet open in an entry
+  function automatic afa_release_t abort_release(input logic [MC_INDEX_W-1:0] index,
+                                                 input logic [ADAPTER_W-1:0] source,
+                                                 input logic [CLASS_W-1:0] tclass);
+    afa_release_t entry;
+    entry = '0;
+    entry.op = REL_ABORT;
+    entry.context_id = CONTEXT_W'(index);
+    entry.meta.mcast = 1'b1;
+    entry.meta.source = source;
+    entry.meta.tclass = tclass;
+    return entry;
+  endfunction
+
   // Match and free entry
   logic [MC_TAG_W-1:0] packet_tag;
   logic [MC_CELL_W-1:0] cell_index;
@@ -73,8 +87,8 @@ module afa_reorder_mcast
       entry_expired <= '0;
     end else begin
       for (int e = 0; e < MC_ENTRIES; e++) begin
-        entry_expired[e] <= table_entry[e].valid
-            && ((now - table_entry[e].stamp) >= TIME_W'(timeout));
+        entry_expired[e] <= table_entry[e].valid &&
+            elapsed(table_entry[e].stamp, now, TIME_W'(timeout));
       end
     end
   end
@@ -91,20 +105,19 @@ module afa_reorder_mcast
   end
 
   // Decision
-  afa_rx_meta_t abort_meta;
   mc_entry_t [MC_ENTRIES-1:0] table_next;
   logic [MC_INDEX_W-1:0] timer_index;
+  logic timer_expired;
 
   assign timer_index = op_index;
+  assign timer_expired = table_entry[timer_index].valid && elapsed(
+      table_entry[timer_index].stamp, now, TIME_W'(timeout)
+  );
 
   always_comb begin
     table_next = table_entry;
     release_entry = '0;
     release_valid = '0;
-    abort_meta = '0;
-    abort_meta.mcast = 1'b1;
-    abort_meta.source = op_meta.source;
-    abort_meta.tclass = op_meta.tclass;
     table_full_drop = 1'b0;
 
     if (op_valid && (op_kind == OP_MCAST)) begin
@@ -117,9 +130,7 @@ module afa_reorder_mcast
       if (op_meta.sop) begin
         // A new start ends an earlier packet with the same tag
         if (match) begin
-          release_entry[0].op = REL_ABORT;
-          release_entry[0].context_id = CONTEXT_W'(match_index);
-          release_entry[0].meta = abort_meta;
+          release_entry[0] = abort_release(match_index, op_meta.source, op_meta.tclass);
           release_valid[0] = 1'b1;
         end
         if (match || free) begin
@@ -144,21 +155,15 @@ module afa_reorder_mcast
         if (op_meta.eop) table_next[match_index].valid = 1'b0;
       end else if (match) begin
         // Missing cell index, the packet is discarded
-        release_entry[0].op = REL_ABORT;
-        release_entry[0].context_id = CONTEXT_W'(match_index);
-        release_entry[0].meta = abort_meta;
+        release_entry[0] = abort_release(match_index, op_meta.source, op_meta.tclass);
         release_valid[0] = 1'b1;
         table_next[match_index].valid = 1'b0;
       end
     end
 
-    if (op_valid && (op_kind == OP_MC_TIMER) && table_entry[timer_index].valid
-        && ((now - table_entry[timer_index].stamp) >= TIME_W'(timeout))) begin
-      release_entry[0].op = REL_ABORT;
-      release_entry[0].context_id = CONTEXT_W'(timer_index);
-      release_entry[0].meta.mcast = 1'b1;
-      release_entry[0].meta.source = table_entry[timer_index].source;
-      release_entry[0].meta.tclass = table_entry[timer_index].tclass;
+    if (op_valid && (op_kind == OP_MC_TIMER) && timer_expired) begin
+      release_entry[0] = abort_release(timer_index, table_entry[timer_index].source,
+                                       table_entry[timer_index].tclass);
       release_valid[0] = 1'b1;
       table_next[timer_index].valid = 1'b0;
     end
