@@ -46,7 +46,6 @@ module afa_reorder_slice_check
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
-  localparam int unsigned BUFFERS = 1 << EBUF_W;
   localparam int unsigned TALLY_W = 16;
 
   // Release handshake
@@ -75,24 +74,14 @@ module afa_reorder_slice_check
   else $error("insert without room in the store");
 
   // Every buffer taken in once and released once
-  logic [BUFFERS-1:0] buffer_inside;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      buffer_inside <= '0;
-    end else begin
-      if (rel_valid && rel_ready && rel_has_buffer) buffer_inside[rel_buffer] <= 1'b0;
-      if (rdesc_valid && rdesc_ready) buffer_inside[rdesc_buffer] <= 1'b1;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid && rel_ready && rel_has_buffer |-> buffer_inside[rel_buffer])
-  else $error("buffer %0d released but not held", rel_buffer);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rdesc_valid && rdesc_ready |-> !buffer_inside[rdesc_buffer])
-  else $error("buffer %0d taken in while still held", rdesc_buffer);
+  afa_reorder_buffer_check u_buffer_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take_valid    (rdesc_valid && rdesc_ready),
+      .take_buffer   (rdesc_buffer),
+      .release_valid (rel_valid && rel_ready && rel_has_buffer),
+      .release_buffer(rel_buffer)
+  );
 
   // Descriptors taken in are released, dropped or still held
   logic [TALLY_W-1:0] taken;

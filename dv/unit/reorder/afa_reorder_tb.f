@@ -12,5 +12,6 @@ rtl/afa_reorder_mcast.sv
 rtl/afa_reorder_slice.sv
 rtl/afa_reorder.sv
 dv/unit/reorder/afa_reorder_tb.sv
+rtl/check/afa_reorder_buffer_check.sv
 rtl/check/afa_reorder_slice_check.sv
 rtl/check/afa_reorder_check.sv
