@@ -49,9 +49,21 @@ module afa_reorder_mcast
     return entry;
   endfunction
 
+  // Lowest entry with its flag set
+  function automatic logic [MC_INDEX_W-1:0] lowest_entry(input logic [MC_ENTRIES-1:0] flags);
+    logic [MC_INDEX_W-1:0] index;
+    index = '0;
+    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
+      if (flags[e]) index = MC_INDEX_W'(e);
+    end
+    return index;
+  endfunction
+
   // Match and free entry
   logic [MC_TAG_W-1:0] packet_tag;
   logic [MC_CELL_W-1:0] cell_index;
+  logic [MC_ENTRIES-1:0] entry_match;
+  logic [MC_ENTRIES-1:0] entry_free;
   logic match;
   logic [MC_INDEX_W-1:0] match_index;
   logic free;
@@ -61,23 +73,18 @@ module afa_reorder_mcast
   assign cell_index = op_meta.seq[MC_CELL_W-1:0];
 
   always_comb begin
-    match = 1'b0;
-    match_index = '0;
-    free = 1'b0;
-    free_index = '0;
-    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
-      if (table_entry[e].valid && (table_entry[e].source == op_meta.source)
+    for (int e = 0; e < MC_ENTRIES; e++) begin
+      entry_match[e] = table_entry[e].valid && (table_entry[e].source == op_meta.source)
           && (table_entry[e].tclass == op_meta.tclass)
-          && (table_entry[e].packet_tag == packet_tag)) begin
-        match = 1'b1;
-        match_index = MC_INDEX_W'(e);
-      end
-      if (!table_entry[e].valid) begin
-        free = 1'b1;
-        free_index = MC_INDEX_W'(e);
-      end
+          && (table_entry[e].packet_tag == packet_tag);
+      entry_free[e] = !table_entry[e].valid;
     end
   end
+
+  assign match = |entry_match;
+  assign match_index = lowest_entry(entry_match);
+  assign free = |entry_free;
+  assign free_index = lowest_entry(entry_free);
 
   // Timeout scan over flags a cycle old, the timer operation checks the entry again
   logic [MC_ENTRIES-1:0] entry_expired;
@@ -93,16 +100,8 @@ module afa_reorder_mcast
     end
   end
 
-  always_comb begin
-    expired_valid = 1'b0;
-    expired_index = '0;
-    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
-      if (entry_expired[e]) begin
-        expired_valid = 1'b1;
-        expired_index = MC_INDEX_W'(e);
-      end
-    end
-  end
+  assign expired_valid = |entry_expired;
+  assign expired_index = lowest_entry(entry_expired);
 
   // Decision
   mc_entry_t [MC_ENTRIES-1:0] table_next;
