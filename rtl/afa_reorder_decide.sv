@@ -49,7 +49,7 @@ module afa_reorder_decide
     return (diff != '0) && (diff <= WINDOW);
   endfunction
 
-  // Purge of the held cells of the current tag, from start up to a window past it
+  // Purge a tag's held cells from start
   function automatic afa_op_t purge_op(input afa_op_t base, input logic [TAG_W-1:0] tag,
                                        input logic [HELD_W-1:0] held,
                                        input logic [SEQ_W-1:0] start);
@@ -62,7 +62,7 @@ module afa_reorder_decide
     return purge;
   endfunction
 
-  // Context with its held cells left to a purge under a new tag
+  // Drop the held cells under a new tag
   function automatic afa_ctx_t drop_held(input afa_ctx_t state);
     afa_ctx_t dropped;
     dropped = state;
@@ -74,7 +74,7 @@ module afa_reorder_decide
     return dropped;
   endfunction
 
-  // Context with a walk pending at seq
+  // Start a walk at seq
   function automatic afa_ctx_t walk_from(input afa_ctx_t state, input logic [SEQ_W-1:0] seq);
     afa_ctx_t walked;
     walked = state;

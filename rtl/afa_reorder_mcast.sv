@@ -35,7 +35,7 @@ module afa_reorder_mcast
 
   mc_entry_t [MC_ENTRIES-1:0] table_entry;
 
-  // Abort of the packet open in an entry
+  // Abort the packet open in an entry
   function automatic afa_release_t abort_release(input logic [MC_INDEX_W-1:0] index,
                                                  input logic [ADAPTER_W-1:0] source,
                                                  input logic [CLASS_W-1:0] tclass);
@@ -49,7 +49,7 @@ module afa_reorder_mcast
     return entry;
   endfunction
 
-  // Lowest entry with its flag set
+  // Find the lowest flagged entry
   function automatic logic [MC_INDEX_W-1:0] lowest_entry(input logic [MC_ENTRIES-1:0] flags);
     logic [MC_INDEX_W-1:0] index;
     index = '0;

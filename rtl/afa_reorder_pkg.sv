@@ -138,7 +138,7 @@ package afa_reorder_pkg;
     return ^context_id;
   endfunction
 
-  // Age of a time stamp against a limit, modulo the time base
+  // Test the age of a time stamp, modulo the time base
   function automatic logic elapsed(input logic [TIME_W-1:0] stamp,
                                    input logic [TIME_W-1:0] time_now,
                                    input logic [TIME_W-1:0] limit);

@@ -60,7 +60,7 @@ module afa_reorder_slice
     return context_id;
   endfunction
 
-  // Source and class of a context, every other field clear
+  // Split a context into source and class
   function automatic afa_rx_meta_t context_meta(input logic [CONTEXT_W-1:0] context_id);
     afa_rx_meta_t meta;
     meta = '0;

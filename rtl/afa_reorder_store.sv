@@ -62,7 +62,7 @@ module afa_reorder_store
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Held entry with the lookup key, only the key fields are compared
+  // Compare only the key fields of a held entry
   function automatic logic key_match(input afa_held_t entry, input logic [CONTEXT_W-1:0] context_id,
                                      input logic [SEQ_HI_W-1:0] seq_hi,
                                      input logic [TAG_W-1:0] tag);
