@@ -328,13 +328,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 16,183
      - 1.5
    * - ``afa_reorder``
-     - 63fa51d
-     - 454,402
-     - 134,455
+     - be45ca9
+     - 481,390
+     - 140,845
      - 272 fakeregfile_128x64
-     - 79
-     - 0 of 83,768
-     - 16.9
+     - 151
+     - 0 of 97,150
+     - 24.0
    * - ``afa_ebuf``
      - ab81ac3
      - 238,723
@@ -344,13 +344,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 74,693
      - 7.4
    * - ``afa_esched``
-     - earlier
-     - 181,268
-     - 44,464
-     - 80 fakeregfile_128x64
-     - 198 (buffering alone)
-     - 0
-     - 26.5
+     - 0773372
+     - 209,787
+     - 43,743
+     - 64 fakeregfile_128x64
+     - 323
+     - 0 of 27,772
+     - 16.7
    * - ``afa_csr``
      - 7ed3718
      - 4,071
@@ -372,8 +372,9 @@ the send eligibility of a slot and the issue choice into the slot table (+53 ps)
 compacts the valid lanes into the release queue a cycle later, so the decision no longer ranks the
 released cells. Before this it failed by -157 ps on 931 endpoints (release-slot selection into
 ``stage_entry``), and by -522 ps before each slice decided from both the read and the forwarded
-context. With buffering alone the present form gives +100 ps. Its worst path runs from the context
-candidate of a slice into the write of the follow-on queue.
+context. At 63fa51d, before the RAM wrappers held their last read word, it gave +79 ps (+100 ps with
+buffering alone) on 83,768 endpoints. Its worst path runs from the context candidate of a slice
+into the follow-on count.
 
 ``afa_ebuf`` gives +348 ps with buffering alone. Its worst path runs from the registered pick of the
 output arbiter (``pick_queue``) into the weight counter of a port (``remaining``). Its earlier form
@@ -395,15 +396,13 @@ the first-flow RAM port from the scan and priority pops in the same cycle, into 
 counter. The port is now taken a cycle after the request, from a flop, and the unit meets timing at
 +502 ps. Its worst path now runs from the registered group decision into the due flags.
 
-``afa_esched`` was last timed at full size, flattened, at an earlier revision before the learned
-round trip (+198 ps with buffering alone, and +203 ps after the round trip was added). Since then
-the bypass compare of the flow table is registered a cycle early, resends are registered before the
-cell builder, and status entries are aligned with the banks at intake. Alone at the reduced size and
-hierarchical (``make synth AFA_UNIT=esched AFA_SIZE=SMALL AFA_HIER=1``) the unit went from -15 ps on
-520 endpoints to +479 ps, and in the reduced top it meets timing at +558 ps. At full size with these
-changes a flattened run had not finished ABC after 66 minutes, and the hierarchical run of ``make
-synth`` had spent over 40 minutes in ABC on the flow stage alone when this revision was written, so
-the full-size figure at this revision is missing.
+``afa_esched`` keeps its per-flow valid, synchronized and listed flags (2,048 each) in flops by
+bank and row. A status lane only carries flows of its own bank, so each lane reads a 256:1 mux
+instead of a 2,048:1 mux. Before this the flow stage had 54,081 muxes, and at full size ABC had
+not finished it after 50 minutes (hierarchical) or the unit after 66 (flattened). It now takes
+16.7 minutes in Yosys. The worst path runs inside the round-trip estimates (``u_trip``, from
+``update_seen`` to ``write_longest``). At an earlier revision, before the learned round trip and
+the flow-table and resend registers, the unit gave +198 ps flattened with buffering alone.
 
 Reduced-size units
 ~~~~~~~~~~~~~~~~~~
