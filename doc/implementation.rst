@@ -344,13 +344,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 74,693
      - 7.4
    * - ``afa_esched``
-     - 0773372
-     - 209,787
-     - 43,743
-     - 64 fakeregfile_128x64
-     - 323
-     - 0 of 27,772
-     - 16.7
+     - 34af4a0
+     - 152,130
+     - 39,948
+     - 76 fakeregfile_128x64
+     - 110
+     - 0 of 20,756
+     - 6.4
    * - ``afa_csr``
      - 7ed3718
      - 4,071
@@ -398,11 +398,13 @@ counter. The port is now taken a cycle after the request, from a flop, and the u
 
 ``afa_esched`` keeps its per-flow valid, synchronized and listed flags (2,048 each) in flops by
 bank and row. A status lane only carries flows of its own bank, so each lane reads a 256:1 mux
-instead of a 2,048:1 mux. Before this the flow stage had 54,081 muxes, and at full size ABC had
-not finished it after 50 minutes (hierarchical) or the unit after 66 (flattened). It now takes
-16.7 minutes in Yosys. The worst path runs inside the round-trip estimates (``u_trip``, from
-``update_seen`` to ``write_longest``). At an earlier revision, before the learned round trip and
-the flow-table and resend registers, the unit gave +198 ps flattened with buffering alone.
+instead of a 2,048:1 mux. The heads and tails of the grant lists and the round-trip estimates now
+sit in register files. Before these changes the flow stage had 54,081 muxes, and at full size ABC
+had not finished it after 50 minutes (hierarchical) or the unit after 66 (flattened). With the
+banked flags alone (revision 0773372) the unit took 16.7 minutes in Yosys and met timing at
++323 ps on 27,772 endpoints, with 209,787 cells. With the tables in register files it takes 6.4
+minutes. The worst path runs inside the round-trip estimates (``u_trip``, from ``update_steps``
+to ``write_longest``).
 
 Reduced-size units
 ~~~~~~~~~~~~~~~~~~
@@ -532,14 +534,15 @@ below are from ``make synth-stat AFA_SIZE=FULL`` on this revision unless a size 
        a time, and each early staging slot (36 x 13 bits) is below the 64 words of a register
        file, so these stay in flops.
    * - ``afa_esched``
-     - 205,416
-     - 130,699 in the flow stage. Nearly all of its 54,017 muxes serve 26 reads of the per-flow
-       valid, synchronized and listed flags (2,048 each, 6,144 flops) at a flow number held in a
-       signal, eight of each flag for the status lanes and two for the grant and the register read.
-       The flags are in flops so that reset clears them, and they take up to eight writes a cycle.
-       33,225 in the port lists, whose head and tail tables (256 lists of 11 bits, 5,632 flops) are
-       in flops, and 14,663 in the round-trip estimates of 256 sources (2,048 flops), read at two
-       source numbers a cycle.
+     - 112,273
+     - 74,061 in the flow stage, most of its 26,689 muxes serving reads of the per-flow valid,
+       synchronized and listed flags (2,048 each, 6,144 flops). The flags are in flops so that
+       reset clears them, and they take up to eight writes a cycle. They are stored by bank and
+       row, so each of the eight status lanes reads one bank (256:1), and only the grant and the
+       register read select among all 2,048. Before this the flow stage had 130,919 gates. The
+       heads and tails of the grant lists (256 lists of 11 bits) and the round-trip estimates of
+       256 sources moved into register files, two copies each where two numbers are read a cycle,
+       which took the lists from 33,225 to 6,744 gates and the estimates from 14,663 to 2,119.
    * - ``afa_req``
      - 119,317
      - 87,803 in the request logic and 30,629 in the status build, whose count tables are register
