@@ -14,7 +14,7 @@ MACRO_RULE = "localparam bit USE_MACRO = ((DEPTH * WIDTH) > MACRO_MIN_BITS)"
 SMALL_RULE = "|| ((DEPTH >= SMALL_MACRO_DEPTH) && ((DEPTH * WIDTH) >= SMALL_MACRO_BITS));"
 
 
-def patch(wrapper, models, only):
+def patch(wrapper, models, only, defines=()):
     text = wrapper.read_text()
     assert "`ifdef SYNTHESIS" in text and MACRO_RULE in text and SMALL_RULE in text, \
         f"{wrapper.name} no longer has the lines this script switches"
@@ -26,8 +26,20 @@ def patch(wrapper, models, only):
         text = text.replace(SMALL_RULE, f"|| ({only}) && " + SMALL_RULE[3:], 1)
 
     # Append the macro models, because the unit file lists name only the wrapper
+    text += "".join(f"\n`define {name}\n" for name in defines)
     text += "".join("\n" + path.read_text() for path in models)
     wrapper.write_text(text)
+
+
+def pytest_collection_finish(session):
+    """Move a test module's own build folder, as test_top.py keeps, away from the normal build."""
+    tag = os.environ.get("AFA_BUILD_TAG", "")
+    modules = {item.module for item in session.items if getattr(item, "module", None)}
+    for module in modules:
+        build = getattr(module, "BUILD_DIR", None)
+        if tag and isinstance(build, pathlib.Path) and not build.name.endswith(tag):
+            module.BUILD_DIR = build.with_name(build.name + tag)
+            print(f"{module.__name__} builds into {module.BUILD_DIR}")
 
 
 def main():
@@ -38,26 +50,39 @@ def main():
                              "behavioural, for example 'DEPTH == 512'")
     parser.add_argument("--kind", choices=("both", "1r1w", "1rw"), default="both",
                         help="wrapper to switch")
+    parser.add_argument("--collision", choices=("old", "unknown"), default="old",
+                        help="what a register file read returns in the cycle of a write to the "
+                             "same address")
     parser.add_argument("--jobs", default="2")
+    parser.add_argument("--tag", default="synth_ram",
+                        help="names the RTL copy and the build folders, so that two runs can go "
+                             "side by side")
     arguments = parser.parse_args()
 
-    copy = ROOT / "build" / "rtl_synth_ram"
+    copy = ROOT / "build" / f"rtl_{arguments.tag}"
     print(f"copying rtl to {copy}")
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
     library = copy / "rtl" / "lib"
     if arguments.kind in ("both", "1r1w"):
-        patch(library / "afa_ram_1r1w.sv", [MACROS / "fakeregfile_128x64.sv"], arguments.only)
+        defines = ["AFA_TB_COLLISION_UNKNOWN"] if arguments.collision == "unknown" else []
+        patch(library / "afa_ram_1r1w.sv", [MACROS / "fakeregfile_128x64.sv"], arguments.only,
+              defines)
     if arguments.kind in ("both", "1rw"):
         patch(library / "afa_ram_1rw.sv",
               [MACROS / "afa_tb_fakeram.sv"] + sorted(MACROS.glob("fakeram7_*.sv")),
               arguments.only)
 
-    environment = dict(os.environ, AFA_RTL_ROOT=str(copy), AFA_BUILD_TAG="_synth_ram")
+    # Load this file as a plugin too, for its build folder hook
+    search_path = os.pathsep.join(filter(None, [str(MACROS.parent),
+                                                os.environ.get("PYTHONPATH", "")]))
+    environment = dict(os.environ, AFA_RTL_ROOT=str(copy), AFA_BUILD_TAG=f"_{arguments.tag}",
+                       PYTHONPATH=search_path)
     command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-               "-n", arguments.jobs] + arguments.tests
+               "-p", "units_as_synthesized", "-n", arguments.jobs] + arguments.tests
     print(f"running {' '.join(arguments.tests)} with {arguments.kind} wrappers synthesized"
-          + (f" where {arguments.only}" if arguments.only else ""))
+          + (f" where {arguments.only}" if arguments.only else "")
+          + (", register file collisions unknown" if arguments.collision == "unknown" else ""))
     return subprocess.run(command, cwd=ROOT, env=environment).returncode
 
 

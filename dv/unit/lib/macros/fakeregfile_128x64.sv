@@ -20,10 +20,14 @@ module fakeregfile_128x64 (
   end
 
   // A read in the cycle of a write to the same row returns the old word, as both clocks share one
-  // edge here. The output is unknown after a cycle without ren_in.
+  // edge here. No view states that, so AFA_TB_COLLISION_UNKNOWN makes it unknown instead. The
+  // output is unknown after a cycle without ren_in.
   always_ff @(posedge rclk) begin
     if (ren_in) rdata_out <= mem[raddr_in];
     else rdata_out <= 'x;
+`ifdef AFA_TB_COLLISION_UNKNOWN
+    if (ren_in && wen_in && (raddr_in == waddr_in)) rdata_out <= 'x;
+`endif
   end
 
 endmodule
