@@ -32,9 +32,12 @@ def patch(wrapper, models, only, defines=()):
 
 
 def pytest_collection_finish(session):
-    """Move a test module's own build folder, as test_top.py keeps, away from the normal build."""
+    """Move a build folder that a testbench module names itself away from the normal build."""
     tag = os.environ.get("AFA_BUILD_TAG", "")
-    modules = {item.module for item in session.items if getattr(item, "module", None)}
+
+    # Take test modules and the helpers they import, such as dv/perf/full_build.py
+    modules = [module for module in list(sys.modules.values())
+               if str(getattr(module, "__file__", None) or "").startswith(str(ROOT / "dv"))]
     for module in modules:
         build = getattr(module, "BUILD_DIR", None)
         if tag and isinstance(build, pathlib.Path) and not build.name.endswith(tag):

@@ -30,4 +30,15 @@ module fakeregfile_128x64 (
 `endif
   end
 
+`ifdef AFA_TB_COLLISION_UNKNOWN
+  // Count collisions, so a run shows which instances met one
+  int unsigned collisions = 0;
+
+  always_ff @(posedge rclk) begin
+    if (ren_in && wen_in && (raddr_in == waddr_in)) collisions <= collisions + 1;
+  end
+
+  final if (collisions != 0) $display("%m: %0d reads met a write to the same row", collisions);
+`endif
+
 endmodule
