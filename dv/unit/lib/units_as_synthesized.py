@@ -47,7 +47,7 @@ def pytest_collection_finish(session):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("tests", nargs="+", help="pytest paths of unit tests")
+    parser.add_argument("tests", nargs="+", help="pytest paths, with any pytest options after --")
     parser.add_argument("--only", default="",
                         help="SystemVerilog condition on DEPTH and WIDTH; other sizes stay "
                              "behavioural, for example 'DEPTH == 512'")
