@@ -14,6 +14,11 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
+  // Draw a new word every cycle, because --x-assign unique gives an X one value for the whole run
+  function automatic logic [63:0] unknown_word();
+    return {$urandom, $urandom};
+  endfunction
+
   // Write the bits that wmask_in selects
   always_ff @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
@@ -24,9 +29,9 @@ module fakeregfile_128x64 (
   // output is unknown after a cycle without ren_in.
   always_ff @(posedge rclk) begin
     if (ren_in) rdata_out <= mem[raddr_in];
-    else rdata_out <= 'x;
+    else rdata_out <= unknown_word();
 `ifdef AFA_TB_COLLISION_UNKNOWN
-    if (ren_in && wen_in && (raddr_in == waddr_in)) rdata_out <= 'x;
+    if (ren_in && wen_in && (raddr_in == waddr_in)) rdata_out <= unknown_word();
 `endif
   end
 
