@@ -4,11 +4,14 @@ rtl/check/afa_ebuf_queue_check.sv
 rtl/check/afa_pkt_in_check.sv
 rtl/check/afa_csr_check.sv
 rtl/check/afa_spray_check.sv
+rtl/check/afa_reorder_buffer_check.sv
 rtl/check/afa_reorder_slice_check.sv
 rtl/check/afa_reorder_check.sv
 rtl/check/afa_ibuf_check.sv
 rtl/check/afa_reach_check.sv
 rtl/check/afa_esched_check.sv
+rtl/check/afa_esched_list_check.sv
+rtl/check/afa_esched_trip_check.sv
 rtl/check/afa_isched_check.sv
 rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv

@@ -35,9 +35,35 @@ module afa_reorder_mcast
 
   mc_entry_t [MC_ENTRIES-1:0] table_entry;
 
+  // Abort the packet open in an entry
+  function automatic afa_release_t abort_release(input logic [MC_INDEX_W-1:0] index,
+                                                 input logic [ADAPTER_W-1:0] source,
+                                                 input logic [CLASS_W-1:0] tclass);
+    afa_release_t entry;
+    entry = '0;
+    entry.op = REL_ABORT;
+    entry.context_id = CONTEXT_W'(index);
+    entry.meta.mcast = 1'b1;
+    entry.meta.source = source;
+    entry.meta.tclass = tclass;
+    return entry;
+  endfunction
+
+  // Find the lowest flagged entry
+  function automatic logic [MC_INDEX_W-1:0] lowest_entry(input logic [MC_ENTRIES-1:0] flags);
+    logic [MC_INDEX_W-1:0] index;
+    index = '0;
+    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
+      if (flags[e]) index = MC_INDEX_W'(e);
+    end
+    return index;
+  endfunction
+
   // Match and free entry
   logic [MC_TAG_W-1:0] packet_tag;
   logic [MC_CELL_W-1:0] cell_index;
+  logic [MC_ENTRIES-1:0] entry_match;
+  logic [MC_ENTRIES-1:0] entry_free;
   logic match;
   logic [MC_INDEX_W-1:0] match_index;
   logic free;
@@ -47,23 +73,18 @@ module afa_reorder_mcast
   assign cell_index = op_meta.seq[MC_CELL_W-1:0];
 
   always_comb begin
-    match = 1'b0;
-    match_index = '0;
-    free = 1'b0;
-    free_index = '0;
-    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
-      if (table_entry[e].valid && (table_entry[e].source == op_meta.source)
+    for (int e = 0; e < MC_ENTRIES; e++) begin
+      entry_match[e] = table_entry[e].valid && (table_entry[e].source == op_meta.source)
           && (table_entry[e].tclass == op_meta.tclass)
-          && (table_entry[e].packet_tag == packet_tag)) begin
-        match = 1'b1;
-        match_index = MC_INDEX_W'(e);
-      end
-      if (!table_entry[e].valid) begin
-        free = 1'b1;
-        free_index = MC_INDEX_W'(e);
-      end
+          && (table_entry[e].packet_tag == packet_tag);
+      entry_free[e] = !table_entry[e].valid;
     end
   end
+
+  assign match = |entry_match;
+  assign match_index = lowest_entry(entry_match);
+  assign free = |entry_free;
+  assign free_index = lowest_entry(entry_free);
 
   // Timeout scan over flags a cycle old, the timer operation checks the entry again
   logic [MC_ENTRIES-1:0] entry_expired;
@@ -73,38 +94,29 @@ module afa_reorder_mcast
       entry_expired <= '0;
     end else begin
       for (int e = 0; e < MC_ENTRIES; e++) begin
-        entry_expired[e] <= table_entry[e].valid
-            && ((now - table_entry[e].stamp) >= TIME_W'(timeout));
+        entry_expired[e] <= table_entry[e].valid &&
+            elapsed(table_entry[e].stamp, now, TIME_W'(timeout));
       end
     end
   end
 
-  always_comb begin
-    expired_valid = 1'b0;
-    expired_index = '0;
-    for (int e = MC_ENTRIES - 1; e >= 0; e--) begin
-      if (entry_expired[e]) begin
-        expired_valid = 1'b1;
-        expired_index = MC_INDEX_W'(e);
-      end
-    end
-  end
+  assign expired_valid = |entry_expired;
+  assign expired_index = lowest_entry(entry_expired);
 
   // Decision
-  afa_rx_meta_t abort_meta;
   mc_entry_t [MC_ENTRIES-1:0] table_next;
   logic [MC_INDEX_W-1:0] timer_index;
+  logic timer_expired;
 
   assign timer_index = op_index;
+  assign timer_expired = table_entry[timer_index].valid && elapsed(
+      table_entry[timer_index].stamp, now, TIME_W'(timeout)
+  );
 
   always_comb begin
     table_next = table_entry;
     release_entry = '0;
     release_valid = '0;
-    abort_meta = '0;
-    abort_meta.mcast = 1'b1;
-    abort_meta.source = op_meta.source;
-    abort_meta.tclass = op_meta.tclass;
     table_full_drop = 1'b0;
 
     if (op_valid && (op_kind == OP_MCAST)) begin
@@ -117,9 +129,7 @@ module afa_reorder_mcast
       if (op_meta.sop) begin
         // A new start ends an earlier packet with the same tag
         if (match) begin
-          release_entry[0].op = REL_ABORT;
-          release_entry[0].context_id = CONTEXT_W'(match_index);
-          release_entry[0].meta = abort_meta;
+          release_entry[0] = abort_release(match_index, op_meta.source, op_meta.tclass);
           release_valid[0] = 1'b1;
         end
         if (match || free) begin
@@ -144,21 +154,15 @@ module afa_reorder_mcast
         if (op_meta.eop) table_next[match_index].valid = 1'b0;
       end else if (match) begin
         // Missing cell index, the packet is discarded
-        release_entry[0].op = REL_ABORT;
-        release_entry[0].context_id = CONTEXT_W'(match_index);
-        release_entry[0].meta = abort_meta;
+        release_entry[0] = abort_release(match_index, op_meta.source, op_meta.tclass);
         release_valid[0] = 1'b1;
         table_next[match_index].valid = 1'b0;
       end
     end
 
-    if (op_valid && (op_kind == OP_MC_TIMER) && table_entry[timer_index].valid
-        && ((now - table_entry[timer_index].stamp) >= TIME_W'(timeout))) begin
-      release_entry[0].op = REL_ABORT;
-      release_entry[0].context_id = CONTEXT_W'(timer_index);
-      release_entry[0].meta.mcast = 1'b1;
-      release_entry[0].meta.source = table_entry[timer_index].source;
-      release_entry[0].meta.tclass = table_entry[timer_index].tclass;
+    if (op_valid && (op_kind == OP_MC_TIMER) && timer_expired) begin
+      release_entry[0] = abort_release(timer_index, table_entry[timer_index].source,
+                                       table_entry[timer_index].tclass);
       release_valid[0] = 1'b1;
       table_next[timer_index].valid = 1'b0;
     end
