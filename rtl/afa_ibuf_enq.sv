@@ -122,6 +122,9 @@ module afa_ibuf_enq
 
   logic                              table_write;
   logic                [QADDR_W-1:0] table_addr;
+  logic                [TOTAL_W-1:0] adm_rdata;
+  logic                              adm_hit;
+  logic                [TOTAL_W-1:0] adm_hit_cells;
   afa_ibuf_enq_state_t               table_state;
 
   // Accept while buffers remain beyond the pipeline margin
@@ -267,11 +270,24 @@ module afa_ibuf_enq
       .clk  (clk),
       .read (1'b1),
       .raddr(adm_addr),
-      .rdata(adm_cells),
+      .rdata(adm_rdata),
       .write(table_write),
       .waddr(table_addr),
       .wdata(table_state.count.cells)
   );
+
+  // Forward a count written in the cycle of its read. The register file does not define the word
+  // read when a write meets the same row.
+  always_ff @(posedge clk) begin
+    if (!rst_n) adm_hit <= 1'b0;
+    else adm_hit <= table_write && table_addr == adm_addr;
+  end
+
+  always_ff @(posedge clk) begin
+    adm_hit_cells <= table_state.count.cells;
+  end
+
+  assign adm_cells = adm_hit ? adm_hit_cells : adm_rdata;
 
   // Lane tails, and lane heads for cells that found their lane empty
   for (genvar l = 0; l < LANES; l++) begin : g_lane
