@@ -74,7 +74,13 @@ module afa_esched_list
   logic [FLOW_W-1:0] pick_tail;
 
   // Link write, one cycle after its append
+  logic tail_append_read;
   logic [FLOW_W-1:0] tail_append_rdata;
+  logic tail_late_valid;
+  logic [LIST_W-1:0] tail_late_list;
+  logic tail_late_hit;
+  logic [FLOW_W-1:0] tail_late_flow;
+  logic [FLOW_W-1:0] old_tail;
   logic link_valid;
   logic [FLOW_W-1:0] link_flow;
   logic [FLOW_W-1:0] next_rdata;
@@ -185,18 +191,36 @@ module afa_esched_list
       .wdata(append_flow)
   );
 
+  // Write the append copy a cycle late, so its read never meets a write of the same row, where the
+  // register file does not define the word read. An append behind the previous append to the same
+  // list takes that flow from a register and skips the read.
+  assign tail_append_read = append && !(tail_late_valid && tail_late_list == append_list);
+
   afa_ram_1r1w #(
       .DEPTH(LISTS),
       .WIDTH(FLOW_W)
   ) u_tail_append (
       .clk  (clk),
-      .read (append),
+      .read (tail_append_read),
       .raddr(append_list),
       .rdata(tail_append_rdata),
-      .write(append),
-      .waddr(append_list),
-      .wdata(append_flow)
+      .write(tail_late_valid),
+      .waddr(tail_late_list),
+      .wdata(link_flow)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tail_late_valid <= 1'b0;
+    else tail_late_valid <= append;
+  end
+
+  always_ff @(posedge clk) begin
+    if (append) tail_late_list <= append_list;
+    tail_late_hit  <= append && !tail_append_read;
+    tail_late_flow <= link_flow;
+  end
+
+  assign old_tail = tail_late_hit ? tail_late_flow : tail_append_rdata;
 
   // Forward a tail appended in the cycle of the pick read
   always_ff @(posedge clk) begin
@@ -229,14 +253,14 @@ module afa_esched_list
       .raddr(pick_flow[ADDR_W-1:0]),
       .rdata(next_rdata),
       .write(link_valid),
-      .waddr(tail_append_rdata[ADDR_W-1:0]),
+      .waddr(old_tail[ADDR_W-1:0]),
       .wdata(link_flow)
   );
 
   // Forward a link written in the cycle of its read. This is the flow appended behind a
   // one-flow list in the cycle before that list pops.
   always_ff @(posedge clk) begin
-    next_hit      <= link_valid && tail_append_rdata[ADDR_W-1:0] == pick_flow[ADDR_W-1:0];
+    next_hit      <= link_valid && old_tail[ADDR_W-1:0] == pick_flow[ADDR_W-1:0];
     next_hit_flow <= link_flow;
   end
 

@@ -130,5 +130,5 @@ bind afa_esched_list afa_esched_list_check #(
     .update_list      (update_list),
     .following        (following),
     .link_valid       (link_valid),
-    .link_address     (tail_append_rdata)
+    .link_address     (old_tail)
 );
