@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. Every finding below changed the design as stated.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. Every finding below changed the design as stated.
 
 The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
@@ -159,3 +159,8 @@ The last column names the test or run that covers each finding. Where a case is 
      - Sixteen sources granted in consecutive cycles while the control lane was held. The credit cell queue of eight stopped taking statuses and picks with four entries free, but the open cell, the entries leaving the flow table and up to three picks or statuses in flight could still push five, so one credit cell was overwritten.
      - The queue stops taking work while more than three cells are queued, and a checker asserts that no push meets a full queue.
      - ``esched`` unit ``cell_queue_under_backpressure``
+   * - I3
+     - high
+     - No view of the register file says what a read returns when it meets a write of the same row, while the behavioural model returns the old word. The admission count tables of the ingress buffer are read every cycle and written in the same cycle at the same queue, and the append copy of the egress list tails was read and written at the appended list on every append. With such reads made random, packets were dropped at admission and a flow was linked behind a wrong tail.
+     - The admission counts forward the word written in the cycle of the read. The tail copy is written a cycle after its append, and an append behind the previous append to the same list takes that flow from a register without a read.
+     - ``ibuf`` unit ``test_ibuf_admission`` and ``esched`` list ``test_esched_list`` at full size, run by ``dv/unit/lib/units_as_synthesized.py --collision unknown`` (outside CI)

@@ -53,7 +53,9 @@ than 2,048 rows but not a multiple of it is split, the multiple on 2048 x 39 til
 A macro's output is undefined after a cycle without a read and changes on a single-port write, while
 several units use the word read in later cycles. The macro form of each wrapper therefore keeps the
 last word read in a register and returns it in every cycle that does not follow a read, as the
-behavioural model does. Unit and top-level tests simulate the behavioural model, and ``dv/unit/lib`` simulates both
+behavioural model does. No view of the register file says what a read returns when it meets a write of
+the same row, while the behavioural model returns the old word. The units therefore treat that word
+as undefined, and forward the written word or do not issue the read. Unit and top-level tests simulate the behavioural model, and ``dv/unit/lib`` simulates both
 forms of the wrappers against a reference model at every size the design uses (``dv/README.rst``).
 
 Three settings differ from the ORFS defaults:
@@ -288,13 +290,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 23,726
      - 19.2
    * - ``afa_isched``
-     - 2138508
-     - 438,741
-     - 190,332
+     - be45ca9
+     - 444,338
+     - 190,967
      - 505 fakeregfile_128x64
-     - 53
-     - 0 of 63,766
-     - 49.6
+     - 52
+     - 0 of 65,003
+     - 57.1
    * - ``afa_spray``
      - 7ed3718
      - 146,392
@@ -344,13 +346,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 74,693
      - 7.4
    * - ``afa_esched``
-     - 34af4a0
-     - 152,130
-     - 39,948
+     - 1c19d7d
+     - 153,380
+     - 40,106
      - 76 fakeregfile_128x64
      - 110
-     - 0 of 20,756
-     - 6.4
+     - 0 of 20,766
+     - 7.2
    * - ``afa_csr``
      - 7ed3718
      - 4,071
@@ -360,13 +362,12 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 1,337
      - 0.1
 
-``afa_isched`` was timed with the same two buffer steps as the present script, run by hand before
-the script changed. Its netlist predates the register that now holds the read word of a RAM
-wrapper, which adds a 2:1 mux after each of its ring register files. With buffering alone it failed
-by -65 ps on 199 endpoints, every one behind the input ``pick.dest_ok`` with its 20% budget, while
-every path from a flop met timing by +317 ps. Its worst path still starts there and runs through
-the send eligibility of a slot and the issue choice into the slot table (+53 ps). Inside the top,
-``pick.dest_ok`` comes from a flop of ``afa_spray``.
+At 2138508, before the RAM wrappers held their last read word, ``afa_isched`` gave +53 ps on
+63,766 endpoints. With buffering alone it failed there by -65 ps on 199 endpoints, every one behind
+the input ``pick.dest_ok`` with its 20% budget, while every path from a flop met timing by
++317 ps. Its worst path still starts at that input and runs through the send eligibility of a slot
+and the issue choice into the slot table (+52 ps). Inside the top, ``pick.dest_ok`` comes from a
+flop of ``afa_spray``.
 
 ``afa_reorder`` now releases the looked-up cells in fixed lanes, one per cell, and a packer
 compacts the valid lanes into the release queue a cycle later, so the decision no longer ranks the
@@ -402,7 +403,7 @@ instead of a 2,048:1 mux. The heads and tails of the grant lists and the round-t
 sit in register files. Before these changes the flow stage had 54,081 muxes, and at full size ABC
 had not finished it after 50 minutes (hierarchical) or the unit after 66 (flattened). With the
 banked flags alone (revision 0773372) the unit took 16.7 minutes in Yosys and met timing at
-+323 ps on 27,772 endpoints, with 209,787 cells. With the tables in register files it takes 6.4
++323 ps on 27,772 endpoints, with 209,787 cells. With the tables in register files it takes 7.2
 minutes. The worst path runs inside the round-trip estimates (``u_trip``, from ``update_steps``
 to ``write_longest``).
 

@@ -78,7 +78,7 @@ Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adap
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
 tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
 Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
-`test_top_features.py` and `test_top_spec.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
+`test_top_features.py`, `test_top_spec.py` and `test_top_credit.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
 versions of `make perf` and `make perf-faults` on the full-size environment also run in
 `make test` (`dv/perf/test_perf.py` and `test_fault_full.py`). `dv/README.rst` describes the environment.
 
@@ -145,13 +145,12 @@ it runs in every CI pass without failing it.
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
-  380,574 endpoints (worst +120 ps, in `afa_reorder`), and at full size eleven of the twelve units
-  meet it alone with their inputs budgeted 20% of the period (`make synth`, table in
-  `doc/implementation.rst`). `afa_esched` was last timed at full size before its flow-table and
-  resend registers (+203 ps). With them it meets +479 ps alone at the reduced size, and its
-  full-size run did not finish ABC in time. The timing removes the buffers of synthesis and buffers
-  again, as placement will, and models no wire. No unit is routed, and hold at the fast corner is
-  not checked.
+  380,574 endpoints (worst +120 ps, in `afa_reorder`, at revision 493cf57), and at full size each
+  of the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`,
+  table in `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps, from the input
+  `pick.dest_ok`, which inside the top comes from a flop) and `afa_esched` (+110 ps). The timing
+  removes the buffers of synthesis and buffers again, as placement will, and models no wire. No
+  unit is routed, and hold at the fast corner is not checked.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a written argument that its condition cannot occur. The reasons
@@ -160,6 +159,10 @@ it runs in every CI pass without failing it.
   size the reworked `afa_isched` visits 16 VOQ groups a cycle, so a new start can come up to 16
   cycles later, and no full-size test measures the latency.
 - **Coverage and formal proofs:** not yet in CI.
+- **Register file read beside a write:** no view of `fakeregfile_128x64` says what a read returns
+  when it meets a write of the same row. The unit and pair-top tests pass with that word random
+  (`dv/unit/lib/units_as_synthesized.py --collision unknown`, outside CI, `dv/README.rst`), which
+  shows that no tested path uses it, but it is not proved.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
