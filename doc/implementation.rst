@@ -274,13 +274,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 21,333
      - 2.3
    * - ``afa_ibuf``
-     - f1ffa70
-     - 170,647
-     - 1,954,152
+     - 1c19d7d
+     - 175,096
+     - 1,954,746
      - 504 fakeram7_2048x39, 886 fakeregfile_128x64
-     - 443
-     - 0 of 75,759
-     - 5.0
+     - 193
+     - 0 of 75,793
+     - 5.4
    * - ``afa_req``
      - f1ffa70
      - 125,286
@@ -387,7 +387,9 @@ the ``ready`` output of a link, through the discard check and the round robin.
 
 ``afa_ibuf`` keeps its data banks on 2048 x 39 macros and its queue tables in register files. Its
 worst path runs from the registered macro row of a data bank through the read mux into the SECDED
-corrector (+443 ps). At an earlier revision, with the banks on 256 x 256 macros, it had 406,518
+corrector (+193 ps). The row select drives about 450 loads, and ``repair_design`` buffers it as a
+serial chain of 25 buffers (1.0 ns), where placement would build a tree. At f1ffa70, before the
+admission count was forwarded, the same path gave +443 ps with a different chain. At an earlier revision, with the banks on 256 x 256 macros, it had 406,518
 cells and +637 ps with buffering alone, and -11,238 ps before any buffering, behind nets that drove
 the pins of hundreds of macros from one gate.
 
