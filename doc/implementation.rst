@@ -703,12 +703,13 @@ Whole top
 ~~~~~~~~~
 
 The reduced top was synthesized hierarchically and timed by ``make synth SYNTH_UNITS=top
-AFA_SIZE=SMALL FLOW_JOBS=4`` on a copy of revision 493cf57, which has every change of this document
-but the registered GROUP read of ``afa_req``. It has 2,034,890 cells and 511,151 um2, with 39
-``fakeram7_256x256`` and 438 ``fakeregfile_128x64`` macros. Yosys took 69.5 minutes and the timing
-19 minutes, on the shared machine while CI ran. Every one of its 380,574 endpoints meets 2,353 ps
-at the WC corner before placement, with a worst slack of +120 ps. Every endpoint lies inside the
-top, so no path starts at a budgeted input.
+AFA_SIZE=SMALL FLOW_JOBS=4`` on a copy of revision 21e5d87, which has every change of this document
+but the forwarded admission count of ``afa_ibuf`` and the late tail write of ``afa_esched_list``.
+It has 2,034,521 cells and 511,279 um2, with 39 ``fakeram7_256x256`` and 438
+``fakeregfile_128x64`` macros. Yosys took 61.9 minutes and the timing 17 minutes, on the shared
+machine beside other synthesis runs and CI. Every one of its 381,161 endpoints meets 2,353 ps at the
+WC corner before placement, with a worst slack of +176 ps. Every endpoint lies inside the top, so
+no path starts at a budgeted input.
 
 .. list-table::
    :header-rows: 1
@@ -720,7 +721,7 @@ top, so no path starts at a budgeted input.
      - Worst path
    * - ``afa_pkt_in``
      - 0
-     - 1,021
+     - 1,004
      - packet information register into the received-packet counter
    * - ``afa_ibuf``
      - 0
@@ -728,16 +729,16 @@ top, so no path starts at a budgeted input.
      - read-word hold select of a data bank into the SECDED error flags
    * - ``afa_req``
      - 0
-     - 682
-     - status cell header into the sent-status counter
+     - 512
+     - group build flag into the outstanding bits
    * - ``afa_isched``
      - 0
-     - 212
+     - 221
      - slot table into the retire choice
    * - ``afa_spray``
      - 0
-     - 968
-     - status cell header of ``afa_req`` into the control-cell valid flags
+     - 1,020
+     - status cell header of ``afa_req`` into the last-link register of the control lane
    * - ``afa_link``
      - 0
      - 1,306
@@ -748,27 +749,28 @@ top, so no path starts at a budgeted input.
      - abort flag of a link receiver into the event flags
    * - ``afa_reach``
      - 0
-     - 1,305
+     - 1,238
      - status cell header of ``afa_req`` into the beacon flags
    * - ``afa_reorder``
      - 0
-     - 120
-     - context candidate of a slice into the stash of its store
+     - 176
+     - write row of the store of a slice into the follow-on count
    * - ``afa_ebuf``
      - 0
      - 618
      - queue descriptor register file into an early staging slot
    * - ``afa_esched``
      - 0
-     - 558
-     - cell queue read index into the credit cell header
+     - 444
+     - idle credit of a grant into the idle level
    * - ``afa_csr``
      - 0
-     - 1,396
+     - 1,253
      - quiet-time counter
 
-The previous run of the reduced top, at revision 1235457 and timed with buffering alone, had
-1,684,666 cells and 433,651 um2 and failed in two units. ``afa_reorder`` failed by -1,109 ps on
+At revision 493cf57 the reduced top had 2,034,890 cells and met timing at +120 ps on 380,574
+endpoints, with its worst path in ``afa_reorder``. The run before that, at revision 1235457 and
+timed with buffering alone, had 1,684,666 cells and 433,651 um2 and failed in two units. ``afa_reorder`` failed by -1,109 ps on
 1,548 endpoints in its single-engine form, and ``afa_esched`` by -245 ps on 2,743 endpoints, from
 the registered flow-table row through a chain of eighteen buffers that ABC had built for one
 compare result into the credit cell queue. ``afa_reorder`` now releases in fixed lanes (see

@@ -145,7 +145,7 @@ it runs in every CI pass without failing it.
   512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
   period's request at the reduced link rate. The top-level tests that depend on them set both.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
-  380,574 endpoints (worst +120 ps, in `afa_reorder`, at revision 493cf57), and at full size each
+  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each
   of the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`,
   table in `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps, from the input
   `pick.dest_ok`, which inside the top comes from a flop) and `afa_esched` (+110 ps). The timing
