@@ -167,7 +167,7 @@ it runs in every CI pass without failing it.
   core reset, reported by an interrupt event.
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped, and the 3-bit purge tag can repeat after eight peer resets within one purge walk.
-- **CI time:** `bash .ci/run` took 19 min 43 s on 8 cores on a clean clone, while two synthesis runs
+- **CI time:** `bash .ci/run` took 16 min 55 s on 8 cores on a clean clone, while two synthesis runs
   shared the machine, against an aim of ten. The synthesis check inside `make test` takes about
   3 minutes of it.
 
