@@ -71,7 +71,7 @@ SYNTH_UNIT_SIZE = $(AFA_SIZE)
 SYNTH_TOP_SIZE = $(AFA_SIZE)
 endif
 
-.PHONY: pnr synth-stat synth-check
+.PHONY: pnr pnr-check synth-stat synth-check
 
 # Synthesize unit by unit, then the top, and time each netlist at the slow corner
 synth:
@@ -118,6 +118,12 @@ pnr:
 	  echo "pnr: afa_$$unit, logs in $(PNR_WORK)/logs"; \
 	  $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit finish || exit 1; \
 	done
+	@$(MAKE) --no-print-directory pnr-check
+
+# Check the layout reports of every unit in PNR_UNITS: routed, router DRC, slack per corner
+pnr-check:
+	$(PYTHON) syn/check_pnr.py --work $(PNR_WORK) --clock-ps $(CLOCK_PS) \
+	  $(foreach unit,$(PNR_UNITS),afa_$(unit)_$(shell echo $(AFA_SIZE) | tr A-Z a-z))
 
 clean:
 	rm -rf build

@@ -73,3 +73,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Final slack of each corner, read by syn/check_pnr.py
+export POST_FINAL_REPORT_TCL = $(AFA_ROOT)/syn/pnr_corners.tcl
