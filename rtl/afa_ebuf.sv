@@ -87,6 +87,7 @@ module afa_ebuf
   logic adopt;
   logic [SLOT_W-1:0] adopt_slot;
   logic copy_valid;
+  logic copy_queued;
   logic [EBUF_W-1:0] copy_buffer;
   logic [SLOT_W-1:0] copy_slot;
   logic copy_take;
@@ -98,6 +99,8 @@ module afa_ebuf
   logic [EBUF_W-1:0] catchup_buffer;
   logic [SLOT_W-1:0] push_slot;
   logic catchup_busy;
+  logic catchup_resume;
+  afa_ebuf_chain_t resume;
   logic [SLOT_W-1:0] busy_slot;
   logic copy_checked;
   logic [SLOT_W-1:0] checked_slot;
@@ -299,6 +302,7 @@ module afa_ebuf
       .copy_valid    (copy_valid),
       .copy_buffer   (copy_buffer),
       .copy_slot     (copy_slot),
+      .copy_queued   (copy_queued),
       .copy_take     (copy_take),
       .catchup_valid (catchup_valid),
       .catchup       (catchup),
@@ -308,6 +312,8 @@ module afa_ebuf
       .catchup_buffer(catchup_buffer),
       .push_slot     (push_slot),
       .catchup_busy  (catchup_busy),
+      .catchup_resume(catchup_resume),
+      .resume        (resume),
       .busy_slot     (busy_slot),
       .copy_checked  (copy_checked),
       .checked_slot  (checked_slot),
@@ -369,6 +375,7 @@ module afa_ebuf
       .adopt           (adopt),
       .adopt_slot      (adopt_slot),
       .copy_valid      (copy_valid),
+      .copy_queued     (copy_queued),
       .copy_buffer     (copy_buffer),
       .copy_slot       (copy_slot),
       .copy_take       (copy_take),
@@ -380,6 +387,8 @@ module afa_ebuf
       .catchup_buffer  (catchup_buffer),
       .push_slot       (push_slot),
       .catchup_busy    (catchup_busy),
+      .catchup_resume  (catchup_resume),
+      .resume          (resume),
       .busy_slot       (busy_slot),
       .copy_checked    (copy_checked),
       .checked_slot    (checked_slot),

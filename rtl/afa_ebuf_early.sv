@@ -13,6 +13,7 @@ module afa_ebuf_early
     output logic                         copy_valid,
     output logic            [EBUF_W-1:0] copy_buffer,
     output logic            [SLOT_W-1:0] copy_slot,
+    output logic                         copy_queued,
     input  logic                         copy_take,
     output logic                         catchup_valid,
     output afa_ebuf_chain_t              catchup,
@@ -22,6 +23,8 @@ module afa_ebuf_early
     input  logic            [EBUF_W-1:0] catchup_buffer,
     input  logic            [SLOT_W-1:0] push_slot,
     input  logic                         catchup_busy,
+    input  logic                         catchup_resume,
+    input  afa_ebuf_chain_t              resume,
     input  logic            [SLOT_W-1:0] busy_slot,
     input  logic                         copy_checked,
     input  logic            [SLOT_W-1:0] checked_slot,
@@ -38,11 +41,30 @@ module afa_ebuf_early
     input  logic                         spent_take
 );
 
+  localparam int unsigned LEADER_CYCLES = 32;
+  localparam int unsigned LEADER_AGE_W = $clog2(LEADER_CYCLES + 1);
+  localparam int unsigned DISPLACE_CELLS = 4;
+
   logic [EARLY_SLOTS-1:0] adopt_enable;
   logic [EARLY_SLOTS-1:0] give_up;
   logic [EARLY_SLOTS-1:0] claims;
   logic [EARLY_SLOTS-1:0] stale;
+  logic [EARLY_SLOTS-1:0] follows;
+  logic [EARLY_SLOTS-1:0] draining;
+  logic [EARLY_SLOTS-1:0] vacant;
+  logic [EARLY_SLOTS-1:0][CELLS_W-1:0] progress;
+  logic [EARLY_SLOTS-1:0] behind;
+  logic [EARLY_SLOTS-1:0] victim;
   logic contention;
+
+  // Most advanced open packet that no slot follows
+  logic eligible;
+  logic leading;
+  logic leader_valid;
+  logic [OPEN_W-1:0] leader_open;
+  logic [CELLS_W-1:0] leader_index;
+  logic [LEADER_AGE_W-1:0] leader_age;
+  logic leader_link;
   logic [EARLY_SLOTS-1:0] slot_catchup_valid;
   afa_ebuf_chain_t [EARLY_SLOTS-1:0] slot_catchup;
   logic [EARLY_SLOTS-1:0] slot_catchup_push;
@@ -60,15 +82,18 @@ module afa_ebuf_early
   logic [SLOT_W-1:0] spent_slot;
 
   for (genvar i = 0; i < EARLY_SLOTS; i++) begin : g_slot
-    // The lowest free slot takes a packet that no slot follows, and the lowest stale slot makes
-    // room when none is free
+    // The lowest free slot takes the leading packet. When none is free, the lowest stale slot
+    // makes room, or else the lowest slot whose packet the leader has passed.
     if (i == 0) begin : g_first
-      assign adopt_enable[i] = !(|claims);
-      assign give_up[i] = contention && stale[i];
+      assign adopt_enable[i] = leading;
+      assign victim[i] = stale[i] || (!(|stale) && behind[i]);
     end else begin : g_next
-      assign adopt_enable[i] = !(|claims) && !(|slot_adopt[i-1:0]);
-      assign give_up[i] = contention && stale[i] && !(|stale[i-1:0]);
+      assign adopt_enable[i] = leading && !(|slot_adopt[i-1:0]);
+      assign victim[i] = (stale[i] && !(|stale[i-1:0])) ||
+          (!(|stale) && behind[i] && !(|behind[i-1:0]));
     end
+    assign give_up[i] = contention && victim[i];
+    assign behind[i] = follows[i] && link.index >= progress[i] + CELLS_W'(DISPLACE_CELLS);
 
     assign slot_catchup_push[i] = catchup_push && push_slot == SLOT_W'(i);
 
@@ -85,12 +110,18 @@ module afa_ebuf_early
         .adopt         (slot_adopt[i]),
         .claims        (claims[i]),
         .stale         (stale[i]),
+        .follows       (follows[i]),
+        .draining      (draining[i]),
+        .vacant        (vacant[i]),
+        .progress      (progress[i]),
         .catchup_valid (slot_catchup_valid[i]),
         .catchup       (slot_catchup[i]),
         .catchup_take  (catchup_take && catchup_slot == SLOT_W'(i)),
         .catchup_push  (slot_catchup_push[i]),
         .catchup_buffer(catchup_buffer),
         .catchup_busy  (catchup_busy && busy_slot == SLOT_W'(i)),
+        .catchup_resume(catchup_resume && busy_slot == SLOT_W'(i)),
+        .resume        (resume),
         .copy_valid    (slot_copy_valid[i]),
         .copy_buffer   (slot_copy_buffer[i]),
         .copy_take     (slot_copy_take[i]),
@@ -114,8 +145,37 @@ module afa_ebuf_early
     end
   end
 
-  assign contention = link_valid && !link.last && !link.drop &&
-      link.index < CELLS_W'(EARLY_ROWS - 1) && !(|claims) && !(|slot_adopt);
+  // Give a slot to the packet with the most cells among those no slot follows, because with
+  // equally paced sources it is the next to complete. Ties keep the current leader.
+  assign eligible = link_valid && !link.last && !link.drop &&
+      link.index < CELLS_W'(EARLY_ROWS - 1) && !(|claims);
+  assign leading = eligible &&
+      (!leader_valid || link.open_index == leader_open || link.index > leader_index);
+  assign leader_link = link_valid && leader_valid && link.open_index == leader_open;
+
+  // Make room for the leader only while no slot is free or on its way to free
+  assign contention = leading && !(|vacant) && !(|draining);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leader_valid <= 1'b0;
+      leader_open  <= '0;
+      leader_index <= '0;
+      leader_age   <= '0;
+    end else if (|slot_adopt) begin
+      leader_valid <= 1'b0;
+    end else if (leading) begin
+      leader_valid <= 1'b1;
+      leader_open  <= link.open_index;
+      leader_index <= link.index;
+      leader_age   <= '0;
+    end else if (leader_link || leader_age == LEADER_AGE_W'(LEADER_CYCLES)) begin
+      // The leader ended, outgrew the rows or went quiet
+      leader_valid <= 1'b0;
+    end else if (leader_valid) begin
+      leader_age <= leader_age + 1'b1;
+    end
+  end
 
   // Pick the lowest slot for each shared resource. Copies of a packet that is already queued go
   // first, because its marker waits for them.
@@ -145,6 +205,7 @@ module afa_ebuf_early
   end
 
   assign copy_buffer = slot_copy_buffer[copy_slot];
+  assign copy_queued = copy_valid && slot_queued[copy_slot];
   assign commit_ready = slot_commit_ready[match_slot];
   assign copies_done = commit_ready && copies_in_flight[match_slot] == '0;
   assign spent_buffer = slot_spent_buffer[spent_slot];

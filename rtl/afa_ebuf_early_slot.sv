@@ -4,33 +4,39 @@ module afa_ebuf_early_slot
   import afa_pkg::*;
   import afa_ebuf_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         link_valid,
-    input  afa_ebuf_link_t               link,
-    input  logic                         adopt_enable,
-    input  logic                         give_up,
-    output logic                         adopt,
-    output logic                         claims,
-    output logic                         stale,
-    output logic                         catchup_valid,
-    output afa_ebuf_chain_t              catchup,
-    input  logic                         catchup_take,
-    input  logic                         catchup_push,
-    input  logic            [EBUF_W-1:0] catchup_buffer,
-    input  logic                         catchup_busy,
-    output logic                         copy_valid,
-    output logic            [EBUF_W-1:0] copy_buffer,
-    input  logic                         copy_take,
-    input  logic                         copies_idle,
-    output logic                         early_queued,
-    output logic                         commit_ready,
-    output logic            [EBUF_W-1:0] early_head,
-    input  logic                         marker_taken,
-    input  logic                         early_done,
-    output logic                         spent_valid,
-    output logic            [EBUF_W-1:0] spent_buffer,
-    input  logic                         spent_take
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          link_valid,
+    input  afa_ebuf_link_t                link,
+    input  logic                          adopt_enable,
+    input  logic                          give_up,
+    output logic                          adopt,
+    output logic                          claims,
+    output logic                          stale,
+    output logic                          follows,
+    output logic                          draining,
+    output logic                          vacant,
+    output logic            [CELLS_W-1:0] progress,
+    output logic                          catchup_valid,
+    output afa_ebuf_chain_t               catchup,
+    input  logic                          catchup_take,
+    input  logic                          catchup_push,
+    input  logic            [ EBUF_W-1:0] catchup_buffer,
+    input  logic                          catchup_busy,
+    input  logic                          catchup_resume,
+    input  afa_ebuf_chain_t               resume,
+    output logic                          copy_valid,
+    output logic            [ EBUF_W-1:0] copy_buffer,
+    input  logic                          copy_take,
+    input  logic                          copies_idle,
+    output logic                          early_queued,
+    output logic                          commit_ready,
+    output logic            [ EBUF_W-1:0] early_head,
+    input  logic                          marker_taken,
+    input  logic                          early_done,
+    output logic                          spent_valid,
+    output logic            [ EBUF_W-1:0] spent_buffer,
+    input  logic                          spent_take
 );
 
   localparam int unsigned STALE_CYCLES = 32;
@@ -70,6 +76,10 @@ module afa_ebuf_early_slot
   assign following = state == EARLY_FOLLOW;
   assign claims = following && ours;
   assign stale = following && age == AGE_W'(STALE_CYCLES);
+  assign follows = following;
+  assign draining = state == EARLY_DRAIN;
+  assign vacant = state == EARLY_IDLE && !spent_valid;
+  assign progress = cells;
 
   // Give up when the packet ends without being queued, outgrows the early rows or has gone stale
   // while another packet needs a slot. Its buffers are still linked, so the packet then takes the
@@ -97,6 +107,7 @@ module afa_ebuf_early_slot
 
   always_ff @(posedge clk) begin
     if (adopt) catchup <= '{head: link.head, cells: link.index};
+    else if (catchup_resume) catchup <= resume;
   end
 
   always_ff @(posedge clk) begin
@@ -117,6 +128,7 @@ module afa_ebuf_early_slot
         spent_left  <= spent_left - 1'b1;
       end
       if (catchup_take || cancel) catchup_pending <= 1'b0;
+      else if (catchup_resume && state != EARLY_DRAIN) catchup_pending <= 1'b1;
       if (catchup_push) catchup_index <= catchup_index + 1'b1;
       if (copy_take) copy_index <= copy_index + 1'b1;
       if (ours || !following) age <= '0;

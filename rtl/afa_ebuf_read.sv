@@ -32,6 +32,7 @@ module afa_ebuf_read
     input  logic                                adopt,
     input  logic             [      SLOT_W-1:0] adopt_slot,
     input  logic                                copy_valid,
+    input  logic                                copy_queued,
     input  logic             [      EBUF_W-1:0] copy_buffer,
     input  logic             [      SLOT_W-1:0] copy_slot,
     output logic                                copy_take,
@@ -51,6 +52,8 @@ module afa_ebuf_read
     output logic             [      EBUF_W-1:0] catchup_buffer,
     output logic             [      SLOT_W-1:0] push_slot,
     output logic                                catchup_busy,
+    output logic                                catchup_resume,
+    output afa_ebuf_chain_t                     resume,
     output logic             [      SLOT_W-1:0] busy_slot,
     input  logic                                spent_valid,
     input  logic             [      EBUF_W-1:0] spent_buffer,
@@ -113,6 +116,8 @@ module afa_ebuf_read
   logic [CELLS_W-1:0] walk_remaining;
   logic can_emit;
   logic walk_want;
+  logic walk_waiting;
+  logic suspend;
   logic walk_normal;
   logic walk_pop_chain;
   logic check_commit;
@@ -244,7 +249,13 @@ module afa_ebuf_read
   // so does a marker carried by the next data entry.
   assign direct_commit = walk_any && walk_early && copies_done && flight_count == '0;
 
+  // A picked packet waits for the walker, a normal one for its reads and an early one for its
+  // marker
+  assign walk_waiting = can_emit && (walk_normal ||
+      (walk_any && walk_early && commit_ready && flight_count != '0 && !marker_pending));
+
   always_comb begin
+    suspend = 1'b0;
     discard_pop = 1'b0;
     walk_pop_chain = 1'b0;
     chain_pop = 1'b0;
@@ -267,7 +278,16 @@ module afa_ebuf_read
     };
     ptr_raddr = ptr_next;
 
-    if (walk_active) begin
+    if (walk_active && walk_catchup && copy_queued) begin
+      // Hold the catch-up walk for a copy of a packet that is already queued, because its
+      // marker waits for that copy. The pointer RAM keeps its output while no read is issued.
+      walk_want = 1'b0;
+    end else if (walk_active && walk_catchup && walk_waiting && !ptr_broken) begin
+      // Hand the rest of a catch-up walk back to its slot, so that a picked packet never waits
+      // for the cells of an open one
+      suspend   = 1'b1;
+      walk_want = 1'b0;
+    end else if (walk_active) begin
       address_in.last   = (walk_remaining == CELLS_W'(1)) || ptr_broken;
       address_in.broken = ptr_broken;
     end else if (discard_any) begin
@@ -295,7 +315,7 @@ module afa_ebuf_read
       address_in.data = 1'b1;
       address_in.early = 1'b0;
       ptr_raddr = walk_head.head;
-    end else if (catchup_valid) begin
+    end else if (catchup_valid && !copy_queued) begin
       chain_pop = 1'b1;
       catchup_take = can_emit;
       chain_cells = catchup.cells;
@@ -339,6 +359,7 @@ module afa_ebuf_read
       address_in.carry_slot = marker_slot;
     end
     if (marker_alone) begin
+      suspend = 1'b0;
       discard_pop = 1'b0;
       walk_pop_chain = 1'b0;
       flight_push = 1'b0;
@@ -379,6 +400,8 @@ module afa_ebuf_read
       walk_catchup   <= 1'b0;
       walk_slot      <= '0;
       walk_remaining <= '0;
+    end else if (suspend) begin
+      walk_active <= 1'b0;
     end else if (address_push && !copy_take && !marker_alone) begin
       if (walk_active) begin
         walk_remaining <= walk_remaining - 1'b1;
@@ -399,6 +422,8 @@ module afa_ebuf_read
   assign push_slot = address_in.slot;
   assign catchup_busy = walk_active && walk_catchup;
   assign busy_slot = walk_slot;
+  assign catchup_resume = suspend;
+  assign resume = '{head: ptr_next, cells: walk_remaining};
 
   // Read data, yielding the bank when the arriving cell needs it
   assign read_request = (address_count != '0) && address_head.data && !address_head.broken &&
@@ -555,7 +580,8 @@ module afa_ebuf_read
     else
       corrected_words <= 7'($countones(
           check_corrected
-      )) + 7'(walk_active && address_push && !copy_take && !marker_alone && ptr_corrected);
+      )) + 7'(((walk_active && address_push && !copy_take && !marker_alone) || suspend) &&
+              ptr_corrected);
   end
 
 endmodule

@@ -13,6 +13,7 @@ PORTS = 4
 
 # Egress latency target from the last cell of a packet to its first output beat
 LATENCY_LIMIT = 40
+MAX_CELLS = 36
 
 
 def random_bytes(rng, length):
@@ -452,40 +453,250 @@ async def latency_with_stale_slots(dut):
     assert latency <= LATENCY_LIMIT, f"latency {latency} cycles with every early slot taken"
 
 
-@cocotb.test(expect_fail=True)
-async def latency_with_active_slots(dut):
-    """A 9,216-byte packet that opens while three slowly active packets hold every early slot.
+def packet_bytes(cells):
+    return b"".join(cell.payload for cell in cells)
 
-    Expected to fail: a slot gives its packet up only after 32 cycles without a cell, so none is
-    free for this packet, which is read after it is complete and misses the 40-cycle target.
+
+def eop_order(cells):
+    """Bytes of each packet in the order its last cell is sent."""
+    order = []
+    current = {}
+    for cell in cells:
+        key = cell.context()
+        current.setdefault(key, []).append(cell)
+        if cell.eop:
+            order.append(packet_bytes(current.pop(key)))
+    return order
+
+
+def packet_latencies(env, order, first_release, first_output):
+    """Cycles from the last release of each packet that left to its first beat.
+
+    A packet that completes while the one before it is still leaving is counted from the cycle
+    after that packet's last beat, because until then it waits for the output and not for its
+    own reads.
     """
-    env = EbufEnv(dut, "latency-active-slots")
-    await env.start()
-    slow = [split_cells(random_bytes(env.rng, 256 * 30), source, 4, 3) for source in (13, 14, 15)]
-    fast = split_cells(random_bytes(env.rng, 9216), 1, 0, 0)
-    for packet in slow:
-        await env.send(packet.pop(0))
+    released = dict(zip(order, env.eop_releases[first_release:]))
+    latencies = []
+    previous_end = None
+    for packet in env.output[first_output:]:
+        start = released[packet["data"]]
+        if previous_end is not None:
+            start = max(start, previous_end + 1)
+        latencies.append(packet["first"] - start)
+        previous_end = packet["cycle"]
+    return latencies
 
-    # One cell of a slow packet after every eight cells of the fast one
-    cells = []
+
+def paced_cells(env, sources, classes, port, packets_each):
+    """9,216-byte packets from several sources, one cell from each in turn.
+
+    Source i starts i/len(sources) of a maximum packet after the first, so the sources complete
+    their packets in turn about one maximum packet apart.
+    """
+    streams = []
+    for index, (source, tclass) in enumerate(zip(sources, classes)):
+        cells = []
+        for _ in range(packets_each):
+            cells += split_cells(random_bytes(env.rng, MAX_CELLS * 256), source, tclass, port)
+        streams.append(((index * MAX_CELLS) // len(sources), cells))
+    merged = []
+    turn = 0
+    while any(cells for _, cells in streams):
+        for start, cells in streams:
+            if turn >= start and cells:
+                merged.append(cells.pop(0))
+        turn += 1
+    return merged
+
+
+async def send_paced(env, cells):
+    """Send at nine cells in ten cycles, the most the fabric links deliver."""
+    for index, cell in enumerate(cells):
+        await env.send(cell, gap=int(index % 9 == 8))
+
+
+@cocotb.test()
+@cocotb.parametrize(open_packets=[3, 4, 8, 16])
+async def latency_with_active_slots(dut, open_packets):
+    """A 9,216-byte packet completes while other long packets open toward the same port stay active.
+
+    Each slow packet has its first cell in before the fast one starts, then one slow cell follows
+    every eight fast cells. The slow packets then complete one at a time while the rest are still
+    open. Every packet must leave within the latency target.
+    """
+    env = EbufEnv(dut, f"latency-active-{open_packets}")
+    await env.start()
+    slow = [split_cells(random_bytes(env.rng, 9216), source, 4, 3)
+            for source in range(open_packets)]
+    fast = split_cells(random_bytes(env.rng, 9216), 1, 0, 3)
+    cells = [packet.pop(0) for packet in slow]
     for index, cell in enumerate(fast):
         cells.append(cell)
         if index % 8 == 7:
-            cells.append(slow[(index // 8) % 3].pop(0))
+            cells.append(slow[(index // 8) % open_packets].pop(0))
+    for packet in slow:
+        cells += packet
+    order = eop_order(cells)
+    await env.send_all(cells)
+    await env.drain()
+    env.compare()
+    assert len(env.output) == open_packets + 1
+    latencies = packet_latencies(env, order, 0, 0)
+    dut._log.info("%d long packets open: fast packet %d cycles, slow packets %s cycles",
+                  open_packets, latencies[0], latencies[1:])
+    assert max(latencies) <= LATENCY_LIMIT, f"latencies {latencies} with {open_packets} open"
+
+
+@cocotb.test()
+@cocotb.parametrize(open_packets=[3, 4, 8, 16])
+async def latency_with_paced_sources(dut, open_packets):
+    """Sources sending 9,216-byte packets to one port, one cell each in turn, without a pause.
+
+    The sources complete their packets about one maximum packet apart, so the output is busy
+    nearly all the time and every packet completes while the others are open.
+    """
+    env = EbufEnv(dut, f"latency-paced-{open_packets}")
+    await env.start()
+    cells = paced_cells(env, range(open_packets), [2] * open_packets, 1, 3)
+    order = eop_order(cells)
+    await send_paced(env, cells)
+    await env.drain()
+    env.compare()
+    assert len(env.output) == 3 * open_packets
+    latencies = packet_latencies(env, order, 0, 0)
+    dut._log.info("%d paced sources: latencies %s cycles, at most %d", open_packets, latencies,
+                  max(latencies))
+    assert max(latencies) <= LATENCY_LIMIT, f"latency {max(latencies)} with {open_packets} open"
+
+
+@cocotb.test(expect_fail=True)
+async def latency_behind_advanced_slots(dut):
+    """A fast 9,216-byte packet that starts while three further advanced packets hold every slot.
+
+    Expected to fail: the slow packets have 32 to 34 cells and get a cell often enough not to go
+    stale, so the fast packet never passes one of them by four cells and is read after it is
+    complete, in 46 cycles.
+    """
+    env = EbufEnv(dut, "latency-advanced-slots")
+    await env.start()
+    slow = [split_cells(random_bytes(env.rng, 9216), source, 4, 3) for source in (13, 14, 15)]
+    fast = split_cells(random_bytes(env.rng, 9216), 1, 0, 0)
+    cells = []
+    for _ in range(32):
+        for packet in slow:
+            cells.append(packet.pop(0))
+    for index, cell in enumerate(fast):
+        cells.append(cell)
+        if index % 6 == 5:
+            cells.append(slow[(index // 6) % 3].pop(0))
+    order = eop_order(cells)
     await env.send_all(cells)
     for _ in range(400):
         if env.output:
             break
         await env.clocks(1)
-    assert len(env.output) == 1, "the 9,216-byte packet did not leave"
-    latency = env.output[0]["first"] - env.last_release
-    dut._log.info("9,216-byte packet with three active packets open: %d cycles", latency)
+    assert len(env.output) == 1, "the fast packet did not leave"
+    latency = packet_latencies(env, order, 0, 0)[0]
+    dut._log.info("fast packet behind three packets of 32 cells: %d cycles", latency)
     for packet in slow:
         await env.send_all(packet)
     await env.drain()
     env.compare()
     assert len(env.output) == 4
-    assert latency <= LATENCY_LIMIT, f"latency {latency} cycles with every early slot busy"
+    assert latency <= LATENCY_LIMIT, f"latency {latency} cycles behind advanced slots"
+
+
+async def check_weights_and_idle(dut, name, load_cells):
+    """Queue a two-class backlog on port 1, then run it with long packets arriving behind it.
+
+    The first 32 packets out must follow the weights 3 and 1, and the output must never be idle
+    while a packet whose last cell was released more than the latency target ago has not begun to
+    leave.
+    """
+    env = EbufEnv(dut, name)
+    await env.start()
+    await env.reg_write(CLASS_WEIGHT, 0x0000_0013)
+    env.ready_probability = 0.0
+    backlog = []
+    for _ in range(24):
+        for tclass in (0, 1):
+            backlog += split_cells(random_bytes(env.rng, 400), 8 - 8 * tclass, tclass, 1)
+    load = load_cells(env)
+    order = eop_order(backlog + load)
+    await env.send_all(backlog)
+    await env.clocks(20)
+
+    idle = 0
+    waiting_since = {}
+
+    async def watch_idle():
+        nonlocal idle
+        released = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            while released < len(env.eop_releases):
+                waiting_since[order[released]] = env.eop_releases[released]
+                released += 1
+            for packet in env.output:
+                waiting_since.pop(packet["data"], None)
+            if env.partial:
+                continue
+            late = [cycle for cycle in waiting_since.values()
+                    if env.cycle - cycle > LATENCY_LIMIT]
+            if late and not int(dut.m_axis_tvalid.value):
+                idle += 1
+
+    sender = cocotb.start_soon(send_paced(env, load))
+    await env.clocks(150)
+    env.ready_probability = 1.0
+    watcher = cocotb.start_soon(watch_idle())
+    await sender
+    await env.drain()
+    watcher.cancel()
+    env.compare()
+    assert len(env.output) == 48 + 32
+    classes = [packet["tclass"] for packet in env.output[:32]]
+    share = classes.count(0) / len(classes)
+    dut._log.info("class 0 share %.2f over the first 32 packets, %d idle cycles with a packet "
+                  "waiting", share, idle)
+    assert 0.65 <= share <= 0.85, "class weights 3:1 not followed with long packets open"
+    assert idle == 0, f"output idle for {idle} cycles while a complete packet waited"
+
+
+@cocotb.test(expect_fail=True)
+async def weights_with_paced_sources(dut):
+    """Class weights and no idle output with 16 sources completing 9,216-byte packets in turn.
+
+    Expected to fail: a slot is free again only once its packet has left the output and its 36
+    buffers are freed, one in each cycle in which the reader frees nothing else. Behind the
+    backlog the slots turn over too slowly, so a few long packets complete without one and the
+    output waits about ten cycles for each.
+    """
+
+    def load(env):
+        return paced_cells(env, range(16), [source % 2 for source in range(16)], 1, 2)
+
+    await check_weights_and_idle(dut, "weights-paced-sources", load)
+
+
+@cocotb.test(expect_fail=True)
+async def weights_with_open_packets(dut):
+    """Class weights and no idle output with 16 sources completing 9,216-byte packets in pairs.
+
+    Expected to fail: a class 0 and a class 1 source complete together, so four long packets need
+    a slot between the start of one pair and the end of output of the pair before it. The packet
+    without a slot is read after completion, and the output waits about four cycles for it after
+    the other packet of its pair has left.
+    """
+
+    def load(env):
+        first = paced_cells(env, range(8), [0] * 8, 1, 2)
+        second = paced_cells(env, range(8, 16), [1] * 8, 1, 2)
+        return [cell for pair in zip(first, second) for cell in pair]
+
+    await check_weights_and_idle(dut, "weights-open-packets", load)
 
 
 @cocotb.test()
@@ -563,6 +774,55 @@ async def early_staged_ecc_error(dut):
     drops = await env.reg_read(ECC_DROPS)
     dut._log.info("ECC_DROPS %d", drops)
     assert drops == 1
+
+
+@cocotb.test()
+async def displaced_slot_ecc_error(dut):
+    """A double-bit error in the last cell of a packet that took a slot from a slower one."""
+    env = EbufEnv(dut, "displaced-ecc")
+    await env.start()
+    adopted = 0
+    markers = 0
+
+    async def watch():
+        nonlocal adopted, markers
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            adopted += int(dut.u_ebuf.adopt.value)
+            markers += int(dut.u_ebuf.marker_taken.value)
+
+    cocotb.start_soon(watch())
+    slow = [split_cells(random_bytes(env.rng, 9216), source, 4, 3) for source in (13, 14, 15)]
+    bad = split_cells(random_bytes(env.rng, 9216), 1, 0, 3)
+    good = split_cells(random_bytes(env.rng, 1000), 2, 0, 3)
+    cells = [packet.pop(0) for packet in slow]
+    for index, cell in enumerate(bad[:-1]):
+        cells.append(cell)
+        if index % 8 == 7:
+            cells.append(slow[(index // 8) % 3].pop(0))
+    await env.send_all(cells)
+    await env.inject(INJECT_EBUF_DATA, True)
+    await env.send(bad[-1])
+    await env.clocks(20)
+    dut._log.info("%d packets adopted early with three slots, %d committed from early rows",
+                  adopted, markers)
+    assert adopted == 4 and markers == 1, "the packet did not take a slot from a slow one"
+    await env.send_all(good)
+    await env.clocks(200)
+    for packet in slow:
+        await env.send_all(packet)
+    await env.drain()
+    sent = [p["data"] for p in env.output]
+    assert packet_bytes(bad) not in sent, "the packet with the double-bit error left"
+    assert sent[0] == packet_bytes(good), "the next packet did not leave first"
+    env.model.queues[(3, 0)] = [p for p in env.model.queues[(3, 0)]
+                                if p.data != packet_bytes(bad)]
+    env.compare()
+    drops = await env.reg_read(ECC_DROPS)
+    dut._log.info("ECC_DROPS %d, %d packets out", drops, len(env.output))
+    assert drops == 1
+    assert len(env.output) == 4
 
 
 @cocotb.test()
