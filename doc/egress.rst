@@ -84,36 +84,61 @@ early slots of 36 rows each. A packet with an uncorrectable word is discarded wh
 Early staging
 ~~~~~~~~~~~~~
 
-Each early slot follows one open packet. When a cell joins a packet that no slot follows, that
-will go on (not its last cell) and that has at most 35 cells so far, the lowest free slot takes the
-packet. Cells linked before that moment are read through the packet's pointer chain into the
-slot's first rows, and every later cell is copied into the next row as ``afa_reorder`` releases it.
-The words are checked on the way. The packet is still queued when it is complete and taken by the
-output arbiter like any other, so early staging never changes the order of output or the weights.
-When the arbiter takes the packet its cells are already checked. It is offered to the output as
-soon as the copy of its last cell has been checked, or behind the packets read before it when
-there are any. In the second case a marker follows the reads of those packets and commits the
-early packet when it reaches the check stage. The marker rides on the next read that commits no
-packet itself (a cell that is not the last of its packet, or a copy), so it takes a read cycle of
-its own only before the last cell of a packet or when nothing else is read. Its buffers are freed
-after that, in cycles in which the reader frees no other buffer.
+Each early slot follows one open packet. The slots go to the leading packet, which is the open
+packet with the most cells among those that no slot follows. When sources send packets of one
+length at equal rates, as the credit scheduler paces them, the leading packet is the next one to
+complete, so the slots follow the packets nearest their end whatever the number of open packets.
+The leader is found from the releases. A cell that joins a packet that no slot follows, that will
+go on (not its last cell) and that has at most 35 cells so far makes that packet the leader when
+it has more cells than the current leader, or when there is none. A packet stops leading when a
+slot takes it, when it ends or passes 35 cells, and after 32 cycles without a cell. The lowest free
+slot takes the leader at its next cell.
 
-Copies use only the read cycles that the reads of complete packets leave free, because a complete
-packet must not wait behind an open one. Copies of a packet that is already queued go before copies
-of open packets. A slot gives its packet up when the packet is dropped or grows past 36 cells, and
-when no cell has joined it for 32 cycles while a packet that no slot follows needs a slot. A packet
-that is given up is read after it is complete, as below, unless a slot takes it again. A slot is
-free again once its packet has left the output and its buffers are free.
+When no slot is free, the leader makes room. The lowest slot whose packet has had no cell for 32
+cycles gives its packet up, or, when there is none, the lowest slot whose packet has at least four
+cells fewer than the leader. Only one slot is given up at a time, and the leader takes it at its
+next cell once the copies of the old packet have left the read pipeline. A slot also gives its
+packet up when the packet is dropped or grows past 36 cells. A packet that is given up is read
+after it is complete, as below, unless a slot takes it again.
+
+Cells linked before a slot takes its packet are read through the packet's pointer chain (the
+catch-up walk) into the slot's first rows, and every later cell is copied into the next row as
+``afa_reorder`` releases it. The words are checked on the way. The packet is still queued when it
+is complete and taken by the output arbiter like any other, so early staging never changes the
+order of output or the weights. When the arbiter takes the packet its cells are already checked.
+It is offered to the output as soon as the copy of its last cell has been checked, or behind the
+packets read before it when there are any. In the second case a marker follows the reads of those
+packets and commits the early packet when it reaches the check stage. The marker rides on the next
+read that commits no packet itself (a cell that is not the last of its packet, or a copy), so it
+takes a read cycle of its own only before the last cell of a packet or when nothing else is read.
+Its buffers are freed after that, in cycles in which the reader frees no other buffer.
+
+Reads are given out in this order:
+
+1. buffers of dropped packets, and the reads of packets the arbiter has taken;
+2. copies of early packets that are already queued, because their markers wait for them;
+3. catch-up walks;
+4. copies of open packets.
+
+A catch-up walk holds for a copy of a queued packet. When the arbiter takes a packet while a
+catch-up walk runs, the walk stops and hands the rest of its chain back to its slot, so a complete
+packet never waits for the cells of an open one. The slot resumes the walk when the reader is
+free. A slot is free again once its packet has left the output and its buffers are free.
 
 Reading after completion
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A packet that no slot took is read cell by cell, one cell a cycle, into the ring rows when the
 arbiter takes it. It is offered to the output only when its last cell has been checked, so its
-latency grows by one cycle per cell. This is the path of single-cell packets and of packets that
-complete while all three slots follow packets that are still active. At most eight packets are
-between the arbiter and the end of their output, and a packet is taken from its queue only when the
-ring has room for a maximum packet, so a packet never waits for room halfway.
+latency is about ten cycles plus one cycle per cell, and a 9,216-byte packet takes 46 cycles.
+Packets of up to 30 cells meet the 40-cycle target on this path. A longer packet comes here when
+it completes before packets with at least as many cells that hold every slot, or while every slot
+still holds a packet that has not left the output. Examples are a packet from a fast source that
+completes while three slower jumbo packets with nearly as many cells hold the slots, a 32-cell
+packet that completes before three 36-cell packets that started earlier, and jumbo packets that
+complete behind a backlog on their port. At most eight packets are between the arbiter and the
+end of their output, and a packet is taken from its queue only when the ring has room for a
+maximum packet, so a packet never waits for room halfway.
 
 Output
 ~~~~~~
@@ -278,14 +303,29 @@ at ``SIZE_FULL``.
    * - ``latency_with_stale_slots``
      - a 9,216-byte packet within 40 cycles while three idle open packets hold every slot
    * - ``latency_with_active_slots``
-     - expected to fail: a 9,216-byte packet that completes while three active packets hold every
-       slot misses the 40-cycle target
+     - with 3, 4, 8 and 16 slow 9,216-byte packets open toward one port, a fast 9,216-byte packet
+       and then each slow one complete within 40 cycles
+   * - ``latency_with_paced_sources``
+     - 3, 4, 8 and 16 sources send three 9,216-byte packets each to one port, one cell each in
+       turn at nine cells in ten cycles, and every packet leaves within 40 cycles
+   * - ``latency_behind_advanced_slots``
+     - expected to fail: a fast 9,216-byte packet that completes while three slow packets of 32 to
+       34 cells hold every slot is read after completion and misses the 40-cycle target
+   * - ``weights_with_paced_sources``
+     - expected to fail: behind a backlog of two-cell packets of two classes on one port, 16
+       sources send 9,216-byte packets of the same classes to that port and complete them in
+       turn. The first 32 packets follow the weights 3 and 1, but the output is idle for about
+       ten cycles at a time while a packet waits past the 40-cycle target
+   * - ``weights_with_open_packets``
+     - expected to fail: the same with the sources completing their packets in pairs
    * - ``early_slot_give_up``
      - early packets aborted, cut by a new start, poisoned or longer than 36 cells, and four long
        packets interleaved, with every buffer returned
    * - ``early_staged_ecc_error``
      - a double-bit error in the last cell of an early-staged 9,216-byte packet drops it whole and
        counts it in ``ECC_DROPS``, and the next packet leaves
+   * - ``displaced_slot_ecc_error``
+     - the same for a packet that takes a slot from a slower packet
    * - ``credit_overshoot_onset``
      - at full size, 32 sources each start a 9,216-byte packet toward one port at once, and every
        cell is taken and delivered
@@ -386,10 +426,30 @@ following rates from their first beat to the last beat of the train (unit tests
      - 0.499
      - 0.998
 
-A 9,216-byte packet that opens while three open packets without a cell for 20 cycles hold every
-slot takes 22 cycles (``latency_with_stale_slots``). One that completes while three slowly active
-packets hold every slot is read after completion and takes 46 cycles, against the 40-cycle target
-(``latency_with_active_slots``, an expected failure).
+The tests with many long packets open toward one port give the following cycles from the release
+of the last cell of each packet to its first beat, or from the last beat of the packet before it
+when that packet was still leaving. A 9,216-byte packet that opens while three open packets without
+a cell for 20 cycles hold every slot takes 17 cycles (``latency_with_stale_slots``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Test
+     - Open packets
+     - Cycles
+   * - ``latency_with_active_slots``, fast packet
+     - 3, 4, 8, 16
+     - 13 in every case
+   * - ``latency_with_active_slots``, slow packets
+     - 3, 4, 8, 16
+     - at most 2, 6, 6 and 6
+   * - ``latency_with_paced_sources``
+     - 3, 4, 8, 16
+     - at most 10 in every case
+   * - ``latency_behind_advanced_slots``
+     - 3
+     - 46 (expected failure)
 
 The unit test ``credit_overshoot_onset`` runs at full size. The 32 sources that the default
 ``IDLE_BUDGET`` admits (4,608 units at 144 units a packet) each start a 9,216-byte packet toward one
