@@ -511,7 +511,7 @@ def paced_cells(env, sources, classes, port, packets_each):
 
 
 async def send_paced(env, cells):
-    """Send at nine cells in ten cycles, the most the fabric links deliver."""
+    """Send nine cells in every ten cycles, so the output has some room over the arrivals."""
     for index, cell in enumerate(cells):
         await env.send(cell, gap=int(index % 9 == 8))
 
@@ -519,7 +519,7 @@ async def send_paced(env, cells):
 @cocotb.test()
 @cocotb.parametrize(open_packets=[3, 4, 8, 16])
 async def latency_with_active_slots(dut, open_packets):
-    """A 9,216-byte packet completes while other long packets open toward the same port stay active.
+    """A 9,216-byte packet completes while long packets open toward the same port stay active.
 
     Each slow packet has its first cell in before the fast one starts, then one slow cell follows
     every eight fast cells. The slow packets then complete one at a time while the rest are still
@@ -551,7 +551,7 @@ async def latency_with_active_slots(dut, open_packets):
 @cocotb.test()
 @cocotb.parametrize(open_packets=[3, 4, 8, 16])
 async def latency_with_paced_sources(dut, open_packets):
-    """Sources sending 9,216-byte packets to one port, one cell each in turn, without a pause.
+    """Sources sending 9,216-byte packets to one port, one cell each in turn, nine in ten cycles.
 
     The sources complete their packets about one maximum packet apart, so the output is busy
     nearly all the time and every packet completes while the others are open.
