@@ -27,6 +27,7 @@ module afa_reorder_decide
     output afa_held_t                    insert_entry,
     output logic                         follow_valid,
     output afa_op_t                      follow_op,
+    output logic                         follow_at_end,
     output logic                         count_duplicate,
     output logic                         count_gap_timeout,
     output logic                         count_open_timeout,
@@ -122,19 +123,42 @@ module afa_reorder_decide
   logic [2:0] released;
   logic next_ahead;
 
-  // Compare every looked-up position up front, so the decision only selects among the results
+  // Sequence number of each lookup lane. A carried scan starts in lane 1.
+  logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
+  logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_next;
+  logic [SEQ_W-1:0] pos_before;
+
   always_comb begin
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
-      position_ahead[i] = seq_ahead(op.pos + SEQ_W'(i), ctx_in.expected);
-      position_old[i] = elapsed(hit[i].entry.stamp, now, TIME_W'(gap_timeout));
-      position_before_sop[i] = ctx_in.sop_known && !seq_newer(op.pos + SEQ_W'(i), ctx_in.first_sop);
-      position_first_sop[i] = (op.pos + SEQ_W'(i)) == ctx_in.first_sop;
+      lane_seq[i]  = op.scan ? op.pos + SEQ_W'(i) - 1'b1 : op.pos + SEQ_W'(i);
+      lane_next[i] = op.scan ? op.pos + SEQ_W'(i) : op.pos + SEQ_W'(i + 1);
     end
   end
 
-  // Start the run without the adder. An arrival only walks when the expected cell is the one just
-  // past it, and a scan never moves the expected cell before its walk.
-  assign walk_from_expected = (op.kind == OP_ARRIVE) || (op.pos == ctx_in.expected);
+  assign pos_before = op.pos - 1'b1;
+
+  // Compare every looked-up position up front, so the decision only selects among the results
+  always_comb begin
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      position_ahead[i] = seq_ahead(lane_seq[i], ctx_in.expected);
+      position_old[i] = elapsed(hit[i].entry.stamp, now, TIME_W'(gap_timeout));
+      position_before_sop[i] = ctx_in.sop_known && !seq_newer(lane_seq[i], ctx_in.first_sop);
+      position_first_sop[i] = lane_seq[i] == ctx_in.first_sop;
+    end
+  end
+
+  // Compare a carried scan with the expected cell before and after the arrival released it
+  logic carried_at_expected;
+  logic carried_after_expected;
+  logic carried_ahead;
+  logic carried_ahead_after;
+  logic released_in_order;
+
+  assign carried_at_expected = (op.pos == ctx_in.expected);
+  assign carried_after_expected = (pos_before == ctx_in.expected);
+  assign carried_ahead = seq_ahead(op.pos, ctx_in.expected);
+  assign carried_ahead_after = seq_ahead(pos_before, ctx_in.expected);
+
 
   always_comb begin
     ctx = ctx_in;
@@ -148,6 +172,7 @@ module afa_reorder_decide
     insert_entry = '0;
     follow_valid = 1'b0;
     follow_op = op;
+    follow_at_end = 1'b0;
     follow_purge = (op.kind == OP_PURGE);
     none_held = 1'b0;
     found_run = 1'b1;
@@ -172,7 +197,8 @@ module afa_reorder_decide
     expected_before = '0;
     cell_fits = 1'b0;
     purge_found = '0;
-    next_pos = op.pos + SEQ_W'(LOOKUP_WIDTH);
+    next_pos = op.scan ? op.pos + SEQ_W'(op.scan_lanes) : op.pos + SEQ_W'(LOOKUP_WIDTH);
+    released_in_order = 1'b0;
     fresh_tag = 1'b0;
     duplicate_held = 1'b0;
     released = '0;
@@ -296,6 +322,7 @@ module afa_reorder_decide
           lane_valid[0] = 1'b1;
           lane_deliver[0] = ctx.open || op.meta.sop;
           slots = slots + 1'b1;
+          released_in_order = 1'b1;
           if (ctx.open || op.meta.sop) ctx.open = !op.meta.eop;
           if (arrival_seq == ctx.first_sop) ctx.sop_known = 1'b0;
           expected_before = ctx.expected;
@@ -344,7 +371,8 @@ module afa_reorder_decide
         if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && !ctx.next_known && !ctx.walking) begin
           ctx.walking  = 1'b1;
           ctx.walk_pos = ctx.expected;
-          if (ctx.expected == arrival_seq + 1'b1) begin
+          if (op.scan ? (released_in_order ? carried_after_expected : carried_at_expected)
+              : (ctx.expected == arrival_seq + 1'b1)) begin
             // The walk starts inside this lookup, so take its first step now and save a scan
             walk_valid = 1'b1;
             run_first  = 2'd1;
@@ -421,12 +449,30 @@ module afa_reorder_decide
       end
     endcase
 
+    // Take the carried scan after the arrival, from lane 1
+    if (op.scan && !walk_valid) begin
+      walk_valid = (ctx.mode == MODE_RUN) && ctx.walking && (ctx.walk_pos == op.pos)
+          && (released_in_order ? (carried_after_expected || carried_ahead_after)
+          : (carried_at_expected || carried_ahead));
+      run_first = 2'd1;
+    end
+
+    // Start the run without the adder. An arrival only walks when the expected cell is the one just
+    // past it, and a scan never moves the expected cell before its walk.
+    if (op.scan) begin
+      walk_from_expected = released_in_order ? carried_after_expected : carried_at_expected;
+    end else begin
+      walk_from_expected = (op.kind == OP_ARRIVE) || (op.pos == ctx_in.expected);
+    end
+
     // Walk from the expected cell, releasing the run of held cells, or look past a gap
     if (walk_valid) begin
       ctx_write   = 1'b1;
       ctx.walking = 1'b0;
       none_held   = (ctx.held == '0);
-      for (int i = 0; i < LOOKUP_WIDTH; i++) in_walk[i] = i >= 32'(run_first);
+      for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+        in_walk[i] = (i >= 32'(run_first)) && (!op.scan || (i <= 32'(op.scan_lanes)));
+      end
 
       // Mark the found cells from the start of the walk. When the run ends at a gap, exactly these
       // are released, so the search past the gap does not wait for the run.
@@ -452,7 +498,7 @@ module afa_reorder_decide
             lane_deliver[i] = ctx.open || hit[i].entry.sop;
             slots = slots + 1'b1;
             if (ctx.open || hit[i].entry.sop) ctx.open = !hit[i].entry.eop;
-            ctx.expected = op.pos + SEQ_W'(i + 1);
+            ctx.expected = lane_next[i];
             released = released + 1'b1;
           end else if (run_going && in_walk[i]) begin
             run_going = 1'b0;
@@ -475,7 +521,7 @@ module afa_reorder_decide
         for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
           if (in_walk[i] && hit[i].found && !in_found_run[i] && position_ahead[i]) begin
             beyond_found = 1'b1;
-            beyond_seq = op.pos + SEQ_W'(i);
+            beyond_seq = lane_seq[i];
             beyond_stamp = hit[i].entry.stamp;
             beyond_old = position_old[i];
             beyond_before_sop = position_before_sop[i];
@@ -491,6 +537,7 @@ module afa_reorder_decide
       end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
         // Run cut short, or no room for the abort yet
         ctx = walk_from(ctx, ctx.expected);
+        follow_at_end = !gap_seen && run_going;
       end else if (skip_now) begin
         // Held cell already past the timeout, skip the gap at once
         count_gap_timeout = !beyond_before_sop;
@@ -505,6 +552,7 @@ module afa_reorder_decide
         ctx.stamp = beyond_stamp;
       end else if (next_ahead) begin
         ctx = walk_from(ctx, next_pos);
+        follow_at_end = 1'b1;
       end
 
       if (ctx.walking) begin
@@ -516,6 +564,7 @@ module afa_reorder_decide
     // Take the kind from the purge branches alone. Every other follow-on is a scan, so the kind
     // stays off the walk.
     follow_op.kind = follow_purge ? OP_PURGE : OP_SCAN;
+    follow_op.scan = 1'b0;
 
     insert_entry.tag = ctx.tag;
     ctx_out = ctx;

@@ -90,6 +90,8 @@ package afa_reorder_pkg;
     logic [SEQ_W-1:0]     limit;       // end of a purge walk
     logic [TAG_W-1:0]     tag;         // tag a purge removes
     logic [HELD_W-1:0]    remaining;   // entries a purge still has to find
+    logic                 scan;        // arrival that also carries the scan at pos
+    logic [1:0]           scan_lanes;  // lookup lanes the carried scan may use
     logic [EBUF_W-1:0]    buffer;
     afa_rx_meta_t         meta;
   } afa_op_t;
@@ -116,6 +118,7 @@ package afa_reorder_pkg;
     afa_held_t               insert_entry;
     logic                    follow_valid;
     afa_op_t                 follow_op;
+    logic                    follow_at_end;
     logic                    count_duplicate;
     logic                    count_gap_timeout;
     logic                    count_open_timeout;

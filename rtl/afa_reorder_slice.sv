@@ -142,6 +142,45 @@ module afa_reorder_slice
   assign room_new = (32'(follow_count) + 32'(in_flight)) < FOLLOW_DEPTH;
   assign room_stash = (32'(stash_used) + 3) <= STASH;
 
+  // Carry a queued scan on an arrival of its context. The arrival takes the bank of its own
+  // sequence number and the scan the banks from its position up to that one, so the store needs
+  // no second read port.
+  afa_op_t follow_head;
+  logic [CONTEXT_W-1:0] arrival_context;
+  logic scan_same_context;
+  logic carry_scan;
+
+  assign follow_head = follow_fifo[follow_read];
+  assign arrival_context = CONTEXT_W'({arrival_meta.source, CLASS_SHIFT'(arrival_meta.tclass)});
+  assign scan_same_context = arrival_valid && !arrival_meta.mcast && room_stash
+      && (follow_head.kind == OP_SCAN) && (follow_head.context_id == arrival_context);
+  assign carry_scan = scan_same_context && (arrival_meta.seq[1:0] != follow_head.pos[1:0]);
+
+  // Let an arrival that needs the bank of the queued scan go first once, so that the next arrival
+  // can carry the scan
+  logic pass_scan;
+  logic scan_passed;
+
+  assign pass_scan = scan_same_context && room_new && !scan_passed
+      && (arrival_meta.seq[1:0] == follow_head.pos[1:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) scan_passed <= 1'b0;
+    else if (select_valid) scan_passed <= pass_scan;
+  end
+
+  // Carry the scan that the last scan of the context will queue if its run goes on, before it is
+  // queued, to hide the three cycles from one scan to the next. The decision checks the position
+  // like that of any scan, so a wrong guess does nothing.
+  logic guess_valid;
+  logic [CONTEXT_W-1:0] guess_context;
+  logic [SEQ_W-1:0] guess_pos;
+  logic carry_guess;
+
+  assign carry_guess = guess_valid && arrival_valid && !arrival_meta.mcast && room_stash
+      && room_new && (guess_context == arrival_context)
+      && (arrival_meta.seq[1:0] != guess_pos[1:0]);
+
   always_comb begin
     select_op = '0;
     select_valid = 1'b0;
@@ -150,10 +189,28 @@ module afa_reorder_slice
     take_arrival = 1'b0;
 
     if (engine_ready && room_release) begin
-      if ((follow_count != '0) && room_follow) begin
-        select_op = follow_fifo[follow_read];
+      if ((follow_count != '0) && room_follow && !pass_scan) begin
+        select_op = follow_head;
         select_valid = 1'b1;
         follow_pop = 1'b1;
+        if (carry_scan) begin
+          select_op.kind = OP_ARRIVE;
+          select_op.scan = 1'b1;
+          select_op.scan_lanes = arrival_meta.seq[1:0] - follow_head.pos[1:0];
+          select_op.buffer = arrival_buffer;
+          select_op.meta = arrival_meta;
+          take_arrival = 1'b1;
+        end
+      end else if (carry_guess) begin
+        select_op.kind = OP_ARRIVE;
+        select_op.context_id = arrival_context;
+        select_op.pos = guess_pos;
+        select_op.scan = 1'b1;
+        select_op.scan_lanes = arrival_meta.seq[1:0] - guess_pos[1:0];
+        select_op.buffer = arrival_buffer;
+        select_op.meta = arrival_meta;
+        select_valid = 1'b1;
+        take_arrival = 1'b1;
       end else if (mc_timer_valid && room_new) begin
         select_op.kind = OP_MC_TIMER;
         select_op.context_id = CONTEXT_W'(mc_timer_index);
@@ -165,7 +222,7 @@ module afa_reorder_slice
         timer_take = 1'b1;
       end else if (arrival_valid && room_new && (arrival_meta.mcast || room_stash)) begin
         select_op.kind = arrival_meta.mcast ? OP_MCAST : OP_ARRIVE;
-        select_op.context_id = CONTEXT_W'({arrival_meta.source, CLASS_SHIFT'(arrival_meta.tclass)});
+        select_op.context_id = arrival_context;
         select_op.pos = arrival_meta.seq;
         select_op.buffer = arrival_buffer;
         select_op.meta = arrival_meta;
@@ -261,6 +318,8 @@ module afa_reorder_slice
       .read_valid  (select_valid),
       .read_context(select_op.context_id),
       .read_pos    (select_op.pos),
+      .read_carry  (select_op.scan),
+      .read_arrival(select_op.meta.seq),
       .lookup_tag  (lookup_tag),
       .decide_tag  (decide_tag),
       .hit         (hit),
@@ -313,6 +372,7 @@ module afa_reorder_slice
         .insert_entry      (decision_candidate[candidate].insert_entry),
         .follow_valid      (decision_candidate[candidate].follow_valid),
         .follow_op         (decision_candidate[candidate].follow_op),
+        .follow_at_end     (decision_candidate[candidate].follow_at_end),
         .count_duplicate   (decision_candidate[candidate].count_duplicate),
         .count_gap_timeout (decision_candidate[candidate].count_gap_timeout),
         .count_open_timeout(decision_candidate[candidate].count_open_timeout),
@@ -415,10 +475,45 @@ module afa_reorder_slice
       .expired_take(timer_take)
   );
 
+  // Leave the next scan to the carried scan right behind when it starts where this lookup ends.
+  // The positions are compared from the ops, so only the flag of the decision comes late.
+  logic [SEQ_W-1:0] decide_end;
+  logic handover;
+
+  assign decide_end = s2_op.pos + (s2_op.scan ? SEQ_W'(s2_op.scan_lanes) : SEQ_W'(LOOKUP_WIDTH));
+  assign handover = s1_valid && s1_op.scan && (s1_op.context_id == s2_op.context_id)
+      && (s1_op.pos == decide_end) && decision.follow_at_end;
+
+  // Move the guess past every scan taken, and drop it when a scan of its context ends the walk
+  logic [SEQ_W-1:0] scan_end;
+  logic walk_ended;
+
+  assign scan_end = select_op.pos + (select_op.scan ? SEQ_W'(select_op.scan_lanes)
+      : SEQ_W'(LOOKUP_WIDTH));
+  assign walk_ended = s2_unicast && (s2_op.kind == OP_SCAN || s2_op.scan)
+      && (s2_op.context_id == guess_context) && !(follow_valid && (follow_in.kind == OP_SCAN));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guess_valid <= 1'b0;
+    end else if (walk_ended) begin
+      guess_valid <= 1'b0;
+    end else if (select_valid && (select_op.kind == OP_SCAN || select_op.scan)) begin
+      guess_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_valid && (select_op.kind == OP_SCAN || select_op.scan)) begin
+      guess_context <= select_op.context_id;
+      guess_pos <= scan_end;
+    end
+  end
+
   // Follow-on queue, with the late push selecting between two counts
   logic [FOLLOW_PTR_W:0] follow_count_kept;
 
-  assign follow_push = s2_unicast && follow_valid;
+  assign follow_push = s2_unicast && follow_valid && !handover;
   assign follow_count_kept = follow_count - (FOLLOW_PTR_W + 1)'(follow_pop);
 
   always_ff @(posedge clk) begin
@@ -468,7 +563,7 @@ module afa_reorder_slice
       lane_entry[i].has_buffer = 1'b1;
       lane_entry[i].buffer = hit[i].entry.buffer;
       lane_entry[i].context_id = s2_op.context_id;
-      lane_entry[i].meta = held_meta(hit[i].entry, s2_op.pos + SEQ_W'(i));
+      lane_entry[i].meta = held_meta(hit[i].entry, s2_op.pos + SEQ_W'(i) - SEQ_W'(s2_op.scan));
     end
 
     // Release an arrival from lane 0

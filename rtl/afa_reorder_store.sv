@@ -15,6 +15,10 @@ module afa_reorder_store
     input logic [CONTEXT_W-1:0] read_context,
     input logic [    SEQ_W-1:0] read_pos,
 
+    // Arrival that carries a scan at read_pos, looked up in its own bank
+    input logic             read_carry,
+    input logic [SEQ_W-1:0] read_arrival,
+
     // Key compare, the tag is only known once the context is read
     input logic [TAG_W-1:0] lookup_tag,
 
@@ -90,10 +94,14 @@ module afa_reorder_store
   // Read addresses
   logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] read_row;
   logic [BANKS-1:0][SEQ_W-1:0] read_seq;
+  logic [1:0] read_first;
+
+  assign read_first = read_carry ? read_arrival[1:0] : read_pos[1:0];
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       read_seq[b] = bank_seq(read_pos, 2'(b));
+      if (read_carry && (read_arrival[1:0] == 2'(b))) read_seq[b] = read_arrival;
       for (int h = 0; h < HALVES; h++) begin
         read_row[b][h] = row_hash(h[0], read_context, read_seq[b][SEQ_W-1:2]);
       end
@@ -104,6 +112,8 @@ module afa_reorder_store
   logic s1_valid;
   logic [CONTEXT_W-1:0] s1_context;
   logic [1:0] s1_pos;
+  logic [1:0] s1_first;
+  logic s1_carry;
   logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] s1_row;
   logic [BANKS-1:0][SEQ_W-1:0] s1_seq;
 
@@ -115,6 +125,8 @@ module afa_reorder_store
   always_ff @(posedge clk) begin
     s1_context <= read_context;
     s1_pos <= read_pos[1:0];
+    s1_first <= read_first;
+    s1_carry <= read_carry;
     s1_row <= read_row;
     s1_seq <= read_seq;
   end
@@ -200,6 +212,8 @@ module afa_reorder_store
   logic s2_valid;
   logic [CONTEXT_W-1:0] s2_context;
   logic [1:0] s2_pos;
+  logic [1:0] s2_first;
+  logic s2_carry;
   logic [TAG_W-1:0] s2_tag;
   logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] s2_row;
   logic [BANKS-1:0][SEQ_W-1:0] s2_seq;
@@ -212,7 +226,7 @@ module afa_reorder_store
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      same_key[b] = s2_valid && (2'(b) == s2_pos) && (s2_context == s1_context)
+      same_key[b] = s2_valid && (2'(b) == s2_first) && (s2_context == s1_context)
           && (s2_seq[b][SEQ_W-1:2] == s1_seq[b][SEQ_W-1:2]);
     end
   end
@@ -225,6 +239,8 @@ module afa_reorder_store
   always_ff @(posedge clk) begin
     s2_context <= s1_context;
     s2_pos <= s1_pos;
+    s2_first <= s1_first;
+    s2_carry <= s1_carry;
     s2_tag <= lookup_tag;
     s2_row <= s1_row;
     s2_seq <= s1_seq;
@@ -267,16 +283,22 @@ module afa_reorder_store
     end
   end
 
-  // Order hits by position
+  // Order hits by lane. Lane 0 is the arrival or the first position, and with a carried scan
+  // lane i from 1 holds position read_pos + i - 1.
+  logic [LOOKUP_WIDTH-1:0][1:0] lane_bank;
   logic [LOOKUP_WIDTH-1:0] remove_bank;
 
   always_comb begin
-    for (int i = 0; i < LOOKUP_WIDTH; i++) hit[i] = bank_hit_now[2'(i)+s2_pos];
+    lane_bank[0] = s2_first;
+    for (int i = 1; i < LOOKUP_WIDTH; i++) lane_bank[i] = s2_pos + 2'(i) - 2'(s2_carry);
+    for (int i = 0; i < LOOKUP_WIDTH; i++) hit[i] = bank_hit_now[lane_bank[i]];
   end
 
   always_comb begin
     remove_bank = '0;
-    for (int i = 0; i < LOOKUP_WIDTH; i++) remove_bank[2'(i)+s2_pos] = remove[i];
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      if (remove[i]) remove_bank[lane_bank[i]] = 1'b1;
+    end
   end
 
   // Placement of an insert at position 0, the emptier of the two rows
@@ -288,7 +310,7 @@ module afa_reorder_store
   logic stash_has_room;
   logic [SLOT_W-1:0] free_slot;
 
-  assign insert_bank = s2_pos;
+  assign insert_bank = s2_first;
 
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin

@@ -3,8 +3,6 @@
 import pathlib
 import sys
 
-import pytest
-
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
@@ -34,10 +32,6 @@ def test_reorder_full_size():
     )
 
 
-@pytest.mark.xfail(reason="the contexts are split over two engine slices, and one slice spends an "
-                          "operation on every held cell besides a share of a drain scan, so one "
-                          "context with most cells held takes about 0.81 cells a cycle",
-                   strict=False)
 def test_reorder_single_context_rate():
     runner.run(
         name="reorder_unit_rate",
