@@ -38,14 +38,15 @@ registered in stage 2 picks one outcome. This adds no stage and no cycle of late
 
 An operation is one of the following:
 
-* an arrival from the intake queue (unicast or multicast),
+* an arrival from the intake queue (unicast or multicast), which can also carry a scan of its
+  context,
 * a scan of four consecutive sequence numbers of one context, which drains held cells or looks for
   the first held cell past a gap,
 * a purge step, which drops held cells left over from a reset context,
 * a timer expiry found by the timer scan.
 
-Follow-on scans and purge steps wait in an eight-entry queue and go first. Timer expiries go
-before arrivals. An arrival is taken only while the release queue has room for the releases of
+Follow-on scans and purge steps wait in an eight-entry queue and go first, unless an arrival
+carries the scan at the head. Timer expiries go before arrivals. An arrival is taken only while the release queue has room for the releases of
 every operation in flight and the stash has at least three free entries.
 
 A cell that is next in sequence is released in the decision cycle. A later cell is held. When the
@@ -56,13 +57,31 @@ next scan, so a long run of held cells drains at the ``rel`` rate of one cell a 
 queue is deep, so that such a drain, which fills it up to four cells a cycle while ``rel`` empties
 it at one, seldom stops the arrivals of its slice.
 
-Each held cell costs its own arrival and a share of a scan, so one slice takes about 0.8 to 0.9
-arrivals a cycle when most cells arrive ahead of a gap. Two slices that share the load take one
-arrival a cycle. The ``sustained_rate_spread`` unit test offers eight contexts one cell a cycle,
-each cell up to 60 cycles late, and measured 0.996 arrivals a cycle at ``SIZE_SMALL`` and 1.000
-at ``SIZE_FULL``, against 0.901 with one engine. A single context, or several contexts that all
-fall into one slice, is still limited to the rate of one slice, 0.816 arrivals a cycle in the
-``single_context_rate`` unit test.
+Carried scans
+~~~~~~~~~~~~~
+
+A queued scan does not take an operation of its own while an arrival of the same context waits.
+The arrival carries it. The arrival is looked up in the bank of its own sequence number, and the
+scan uses the banks from its position up to that bank, which gives it one to three positions in
+lanes 1 to 3. The engine decides the arrival first and then the scan, so the result is the same
+as two operations in a row. Because each bank is read once and written once, the store needs no
+second port. When the arrival needs the bank that the scan starts in, the arrival goes alone once
+and the next arrival carries the scan. If that one needs the same bank too, the scan goes alone.
+
+A scan queues the next one three cycles after it is selected, which is too slow for a context that
+fills at one cell a cycle. Each slice therefore keeps a guess: the context of the last scan it
+selected and the position just past that scan's lookup, where the next scan starts if the run goes
+on. An arrival of that context carries the guessed scan when no real one is queued. A decision
+that would queue a scan exactly where the carried scan one stage behind it starts leaves the work
+to that scan and queues nothing. A scan whose context ends its walk drops the guess. Every carried
+scan is checked against the walk position of its context like any other scan, so a wrong guess
+only uses lanes that the arrival did not need.
+
+Held cells therefore cost no operation of their own in the common case. One context with most
+cells out of order is taken at 0.988 arrivals a cycle in the ``single_context_rate`` unit test,
+which offers one cell a cycle with each cell up to 60 cycles late (more than the path skew of the
+fabric model). Spread over eight contexts and both slices, the ``sustained_rate_spread`` test
+measured 0.998 arrivals a cycle at ``SIZE_SMALL`` and 1.000 at ``SIZE_FULL``.
 
 Per-cell outcome
 ~~~~~~~~~~~~~~~~
@@ -150,6 +169,26 @@ The engine compares the generation stored in each context with ``peer.generation
 whenever it touches the context. On a change the open packet is discarded, the context expects
 sequence number 0, its tag is incremented and a purge walk drops the cells held under the old tag.
 The new sequence space runs at once, because entries of the old tag never match a lookup.
+
+The purge walk looks up four sequence numbers a step over the window after the old expected cell,
+so it takes at most 1,024 steps, and it ends as soon as it has found every cell that was held. A
+step queues the next one three cycles after it is selected, so a walk alone in its slice takes at
+most 3,072 cycles (7.2 us at 425 MHz). Other operations in the follow-on queue slow it to one step
+in up to eight cycles, and backpressure on ``rel`` stops it.
+
+``afa_reach`` takes every cell with a changed epoch as a peer reset, so two resets can be one
+cycle apart, and a context advances its tag once for each operation that sees a new generation.
+Eight resets within one walk would bring the tag round to the one being purged, and the walk
+would then remove new cells while old ones matched as new. So a context whose purge walk is
+running never takes a new tag. An operation that would change the tag (a new generation, or the
+fourth out-of-window cell in a row) is put back on the follow-on queue unchanged, and it is tried
+again until the walk has ended. It then sees the generation of that time, so several resets of a
+peer within one walk count as one for that context. While operations wait this way, they go
+round the follow-on queue ahead of the arrivals of their slice, so that slice takes few arrivals
+until the walk ends. A waiting arrival that reaches the head of the queue while fewer than three
+stash entries are free goes round once more, so that it never holds up the scans and purge steps
+that free the stash. The ``peer_reset_burst`` unit test resets one peer eight times within one
+walk.
 ``afa_reach`` changes the generation in the cycle after the cell is reported on ``peer.seen_*``,
 and ``afa_reorder`` samples it in the cycle after a slice selects the descriptor, at least two
 cycles after ``rdesc`` takes it. So the first cell of a new epoch must be reported no later than
@@ -281,7 +320,8 @@ that the completed packets of every context equal the model's, and that the coun
 checker ``afa_reorder_check`` asserts the release handshake, the intake queue bounds, that every
 buffer is taken in and released once, and the descriptor count over the intake queues and the
 slices. The checker ``afa_reorder_slice_check`` asserts in each slice the queue and stash bounds,
-an insert only with room, the descriptor count (taken in = released + held + in flight), that
+an insert only with room, the descriptor count (taken in = released + held + in flight, counting
+arrivals that wait in the follow-on queue), that
 every context is decided in its own slice, and delivery in order per context.
 
 .. list-table::
@@ -327,8 +367,11 @@ every context is decided in its own slice, and delivery in order per context.
      - eight contexts of packets of 1 to 12 cells offered one cell a cycle, each cell moved up to 60
        cycles later, must be taken at 0.98 arrivals a cycle or more
    * - ``single_context_rate``
-     - the same with one context, in ``reorder_rate_tests.py``, an expected failure at 0.816
-       arrivals a cycle
+     - the same with one context, in ``reorder_rate_tests.py``, must be taken at 0.98 arrivals a
+       cycle or more
+   * - ``peer_reset_burst``
+     - eight peer resets of one source, nine cycles apart, inside the purge walk of the first. No
+       cell of the old epoch is delivered and the last epoch is delivered whole
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,
@@ -338,5 +381,4 @@ step only with a changed epoch, and a stable beacon while it waits.
 
 ``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake``,
 ``hot_context``, ``line_rate_skew`` and ``sustained_rate_spread`` also run at ``SIZE_FULL``. Run
-everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing,
-except ``single_context_rate``, which runs as an expected failure.
+everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing.

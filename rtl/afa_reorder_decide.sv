@@ -63,11 +63,12 @@ module afa_reorder_decide
     return purge;
   endfunction
 
-  // Drop the held cells under a new tag
+  // Drop the held cells under a new tag, and mark the purge walk that removes them
   function automatic afa_ctx_t drop_held(input afa_ctx_t state);
     afa_ctx_t dropped;
     dropped = state;
     dropped.tag = state.tag + 1'b1;
+    dropped.purging = (state.held != '0);
     dropped.open = 1'b0;
     dropped.held = '0;
     dropped.next_known = 1'b0;
@@ -122,6 +123,7 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] in_found_run;
   logic [2:0] released;
   logic next_ahead;
+  logic refuse;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
   logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
@@ -203,6 +205,7 @@ module afa_reorder_decide
     duplicate_held = 1'b0;
     released = '0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
+    refuse = op.requeue;
 
     // Held descriptor built from an arrival
     insert_entry.valid = 1'b1;
@@ -224,6 +227,8 @@ module afa_reorder_decide
     if ((op.kind == OP_ARRIVE) || (op.kind == OP_SCAN) || (op.kind == OP_TIMER)) begin
       if (ctx.mode == MODE_IDLE) begin
         ctx.generation = generation;
+      end else if ((ctx.generation != generation) && ctx.purging) begin
+        refuse = 1'b1;
       end else if (ctx.generation != generation) begin
         ctx_write = 1'b1;
         if (ctx.open) begin
@@ -262,7 +267,9 @@ module afa_reorder_decide
             ) && !seq_behind(
                 arrival_seq, ctx.expected
             ) && (arrival_seq != ctx.expected)) begin
-          if (ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) begin
+          if ((ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) && ctx.purging) begin
+            refuse = 1'b1;
+          end else if (ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) begin
             if (ctx.open) begin
               lane_abort[0] = 1'b1;
               slots = slots + 1'b1;
@@ -404,6 +411,9 @@ module afa_reorder_decide
           follow_valid = 1'b1;
           follow_op.pos = next_pos;
           follow_op.remaining = op.remaining - purge_found;
+        end else begin
+          ctx_write   = 1'b1;
+          ctx.purging = 1'b0;
         end
       end
 
@@ -568,6 +578,26 @@ module afa_reorder_decide
 
     insert_entry.tag = ctx.tag;
     ctx_out = ctx;
+
+    // Queue a refused operation again unchanged. A new tag must wait for the purge walk of the
+    // previous one, or the tag could come round to one whose cells are still being removed.
+    if (refuse) begin
+      ctx_out = ctx_in;
+      ctx_write = 1'b0;
+      lane_valid = '0;
+      lane_abort = '0;
+      tail_abort = 1'b0;
+      remove = '0;
+      insert = 1'b0;
+      follow_valid = 1'b1;
+      follow_op = op;
+      follow_op.requeue = 1'b0;
+      follow_at_end = 1'b0;
+      count_duplicate = 1'b0;
+      count_gap_timeout = 1'b0;
+      count_open_timeout = 1'b0;
+      count_resync = 1'b0;
+    end
   end
 
 endmodule

@@ -55,6 +55,7 @@ package afa_reorder_pkg;
     afa_ctx_mode_e           mode;
     logic [GENERATION_W-1:0] generation;
     logic [TAG_W-1:0]        tag;
+    logic                    purging;        // a purge walk of the previous tag is running
     logic [SEQ_W-1:0]        expected;       // gather reference seq while gathering
     logic                    open;           // cells up to the next sop are dropped while clear
     logic [HELD_W-1:0]       held;
@@ -92,6 +93,7 @@ package afa_reorder_pkg;
     logic [HELD_W-1:0]    remaining;   // entries a purge still has to find
     logic                 scan;        // arrival that also carries the scan at pos
     logic [1:0]           scan_lanes;  // lookup lanes the carried scan may use
+    logic                 requeue;     // go round the follow-on queue once more
     logic [EBUF_W-1:0]    buffer;
     afa_rx_meta_t         meta;
   } afa_op_t;

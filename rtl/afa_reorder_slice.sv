@@ -193,6 +193,11 @@ module afa_reorder_slice
         select_op = follow_head;
         select_valid = 1'b1;
         follow_pop = 1'b1;
+
+        // Send a waiting arrival round again while the stash is short, rather than hold up the
+        // scans and purge steps behind it that free the stash
+        select_op.requeue = (follow_head.kind == OP_ARRIVE) && !room_stash;
+
         if (carry_scan) begin
           select_op.kind = OP_ARRIVE;
           select_op.scan = 1'b1;

@@ -21,11 +21,13 @@ async def single_context_rate(dut):
 
     start = bench.cycle
     taken = len(bench.accepted)
+    stalls = bench.stall_cycles
     bench.send(merged)
     await bench.wait_sent()
     span = bench.cycle - start
     rate = (len(bench.accepted) - taken) / span
-    dut._log.info("took %d cells in %d cycles, %.3f cells a cycle", len(merged), span, rate)
+    dut._log.info("took %d cells in %d cycles, %.3f cells a cycle, %d stalls", len(merged), span, rate,
+                  bench.stall_cycles - stalls)
     await bench.wait_cycles(600)
     model = bench.check()
     assert model.counts["gap_timeouts"] == 0

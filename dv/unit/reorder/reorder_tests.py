@@ -511,6 +511,53 @@ async def peer_reset_overtake(dut):
 
 
 @cocotb.test()
+async def peer_reset_burst(dut):
+    """Eight peer resets inside one purge walk leave no cell of the old epoch and lose none of the new."""
+    bench = Bench(dut, "peer_reset_burst")
+    await bench.start()
+    source, tclass = 3, 4
+    context = source * CLASSES + tclass
+    await start_context(bench, source, tclass, 64000)
+
+    # Hold cells 3,000 past a gap, so that the purge walk of the first reset is long
+    stale = bench.packet_cells(source, tclass, 64000 + 3000, [2, 2])
+    bench.send(stale)
+    await bench.wait_sent()
+    await bench.wait_cycles(20)
+
+    # Reset the peer eight times, each reset taken by a cell of the context, which brings the tag
+    # round to that of the stale cells. Every new epoch starts with a cell that is dropped anyway.
+    first_reset = bench.cycle
+    for reset in range(1, 9):
+        bench.set_generation(source, reset)
+        bench.send([bench.cell(source, tclass, 0, False, True)])
+        await bench.wait_sent()
+        await bench.wait_cycles(8)
+        dut._log.info("peer reset %d taken at cycle %d", reset, bench.cycle - first_reset)
+
+    # Hold the last epoch's cells ahead of a late first cell, before the walk passes sequence 0.
+    # The cells wait for the end of the walk, and the model times them from their intake, so the
+    # first cell must come within the gap timeout of the others.
+    final = bench.packet_cells(source, tclass, 1, [3] * 13)
+    bench.send(skewed(final[1:], bench.rng, 4), at=first_reset + 1000)
+    bench.send(final[:1], at=first_reset + 1400)
+    await bench.wait_sent()
+    dut._log.info("last epoch taken in by cycle %d", bench.cycle - first_reset)
+    await bench.wait_cycles(600)
+
+    model = bench.check()
+    actions = {item["buffer"]: item["action"] for item in bench.released if item["has_buffer"]}
+    assert all(actions[cell.buffer] == "drop" for cell in stale), "a cell of the old epoch was delivered"
+    delivered = [item["meta"]["seq"] for item in bench.released
+                 if item["action"] == "deliver" and item["context"] == context]
+    assert delivered[-39:] == list(range(1, 40)), f"last epoch delivered as {delivered[-39:]}"
+    assert model.counts["gap_timeouts"] == 0
+    # Cells of new epochs that waited for the walk can meet the context already in the last
+    # epoch and count as duplicates, which the model does not know of
+    await bench.check_counters(model, names=("gap_timeouts", "open_timeouts", "resyncs"))
+
+
+@cocotb.test()
 async def duplicates_and_multicast(dut):
     """Duplicates behind the window are dropped, multicast packets reassemble or are discarded."""
     bench = Bench(dut, "duplicates_and_multicast")
