@@ -46,8 +46,9 @@ An operation is one of the following:
 * a timer expiry found by the timer scan.
 
 Follow-on scans and purge steps wait in an eight-entry queue and go first, unless an arrival
-carries the scan at the head. Timer expiries go before arrivals. An arrival is taken only while the release queue has room for the releases of
-every operation in flight and the stash has at least three free entries.
+carries the scan at the head. Timer expiries go before arrivals. An arrival is taken only while
+the release queue has room for the releases of every operation in flight and the stash has at
+least three free entries.
 
 A cell that is next in sequence is released in the decision cycle. A later cell is held. When the
 expected cell arrives and cells are held behind it, the same decision also releases the held cells
@@ -65,8 +66,8 @@ The arrival carries it. The arrival is looked up in the bank of its own sequence
 scan uses the banks from its position up to that bank, which gives it one to three positions in
 lanes 1 to 3. The engine decides the arrival first and then the scan, so the result is the same
 as two operations in a row. Because each bank is read once and written once, the store needs no
-second port. When the arrival needs the bank that the scan starts in, the arrival goes alone once
-and the next arrival carries the scan. If that one needs the same bank too, the scan goes alone.
+second port. When the arrival needs the bank that the scan starts in, the arrival goes alone and a
+later arrival carries the scan. After three such arrivals in a row the scan goes alone.
 
 A scan queues the next one three cycles after it is selected, which is too slow for a context that
 fills at one cell a cycle. Each slice therefore keeps a guess: the context of the last scan it
@@ -78,7 +79,7 @@ scan is checked against the walk position of its context like any other scan, so
 only uses lanes that the arrival did not need.
 
 Held cells therefore cost no operation of their own in the common case. One context with most
-cells out of order is taken at 0.988 arrivals a cycle in the ``single_context_rate`` unit test,
+cells out of order is taken at 1.000 arrivals a cycle in the ``single_context_rate`` unit test,
 which offers one cell a cycle with each cell up to 60 cycles late (more than the path skew of the
 fabric model). Spread over eight contexts and both slices, the ``sustained_rate_spread`` test
 measured 0.998 arrivals a cycle at ``SIZE_SMALL`` and 1.000 at ``SIZE_FULL``.
@@ -170,6 +171,12 @@ whenever it touches the context. On a change the open packet is discarded, the c
 sequence number 0, its tag is incremented and a purge walk drops the cells held under the old tag.
 The new sequence space runs at once, because entries of the old tag never match a lookup.
 
+``afa_reach`` changes the generation in the cycle after the cell is reported on ``peer.seen_*``,
+and ``afa_reorder`` samples it in the cycle after a slice selects the descriptor, at least two
+cycles after ``rdesc`` takes it. So the first cell of a new epoch must be reported no later than
+its descriptor is offered on ``rdesc``, or that cell is judged against the old sequence space. In
+the adapter the report comes one cycle ahead of the descriptor.
+
 The purge walk looks up four sequence numbers a step over the window after the old expected cell,
 so it takes at most 1,024 steps, and it ends as soon as it has found every cell that was held. A
 step queues the next one three cycles after it is selected, so a walk alone in its slice takes at
@@ -187,13 +194,8 @@ peer within one walk count as one for that context. While operations wait this w
 round the follow-on queue ahead of the arrivals of their slice, so that slice takes few arrivals
 until the walk ends. A waiting arrival that reaches the head of the queue while fewer than three
 stash entries are free goes round once more, so that it never holds up the scans and purge steps
-that free the stash. The ``peer_reset_burst`` unit test resets one peer eight times within one
-walk.
-``afa_reach`` changes the generation in the cycle after the cell is reported on ``peer.seen_*``,
-and ``afa_reorder`` samples it in the cycle after a slice selects the descriptor, at least two
-cycles after ``rdesc`` takes it. So the first cell of a new epoch must be reported no later than
-its descriptor is offered on ``rdesc``, or that cell is judged against the old sequence space. In
-the adapter the report comes one cycle ahead of the descriptor.
+that free the stash. The ``peer_reset_burst`` unit test resets one peer eight times within a
+walk of 750 steps, and the cells of the later epochs wait about 2,200 cycles for the walk to end.
 
 The start of a context is unknown after the adapter's own reset and after four out-of-window cells
 in a row. The first three of those cells are dropped, the fourth is held as the first arrival, and

@@ -161,7 +161,6 @@ module afa_reorder_decide
   assign carried_ahead = seq_ahead(op.pos, ctx_in.expected);
   assign carried_ahead_after = seq_ahead(pos_before, ctx_in.expected);
 
-
   always_comb begin
     ctx = ctx_in;
     ctx_write = 1'b0;
@@ -468,7 +467,8 @@ module afa_reorder_decide
     end
 
     // Start the run without the adder. An arrival only walks when the expected cell is the one just
-    // past it, and a scan never moves the expected cell before its walk.
+    // past it, a scan never moves the expected cell before its walk, and a carried scan knows both
+    // places the arrival can leave the expected cell in.
     if (op.scan) begin
       walk_from_expected = released_in_order ? carried_after_expected : carried_at_expected;
     end else begin

@@ -46,6 +46,7 @@ module afa_reorder_slice
   localparam int unsigned RELEASE_PTR_W = $clog2(RELEASE_DEPTH);
   localparam int unsigned FOLLOW_DEPTH = 8;
   localparam int unsigned FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);
+  localparam int unsigned SCAN_PASSES = 3;
   localparam bit MCAST = (SLICE == 0);
 
   // Context index within the slice, the slice bit is implied
@@ -156,17 +157,17 @@ module afa_reorder_slice
       && (follow_head.kind == OP_SCAN) && (follow_head.context_id == arrival_context);
   assign carry_scan = scan_same_context && (arrival_meta.seq[1:0] != follow_head.pos[1:0]);
 
-  // Let an arrival that needs the bank of the queued scan go first once, so that the next arrival
-  // can carry the scan
+  // Let an arrival that needs the bank of the queued scan go first, up to three in a row, so that
+  // a later arrival can carry the scan
   logic pass_scan;
-  logic scan_passed;
+  logic [$clog2(SCAN_PASSES+1)-1:0] scan_passed;
 
-  assign pass_scan = scan_same_context && room_new && !scan_passed
+  assign pass_scan = scan_same_context && room_new && (32'(scan_passed) < SCAN_PASSES)
       && (arrival_meta.seq[1:0] == follow_head.pos[1:0]);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) scan_passed <= 1'b0;
-    else if (select_valid) scan_passed <= pass_scan;
+    if (!rst_n) scan_passed <= '0;
+    else if (select_valid) scan_passed <= pass_scan ? scan_passed + 1'b1 : '0;
   end
 
   // Carry the scan that the last scan of the context will queue if its run goes on, before it is
@@ -238,6 +239,7 @@ module afa_reorder_slice
   end
 
   assign arrival_take = take_arrival;
+
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
