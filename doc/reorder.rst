@@ -72,16 +72,16 @@ later arrival carries the scan. After three such arrivals in a row the scan goes
 A scan queues the next one three cycles after it is selected, which is too slow for a context that
 fills at one cell a cycle. Each slice therefore keeps a guess: the context of the last scan it
 selected and the position just past that scan's lookup, where the next scan starts if the run goes
-on. An arrival of that context carries the guessed scan when no real one is queued. A decision
-that would queue a scan exactly where the carried scan one stage behind it starts leaves the work
-to that scan and queues nothing. A scan whose context ends its walk drops the guess. Every carried
-scan is checked against the walk position of its context like any other scan, so a wrong guess
-only uses lanes that the arrival did not need.
+on. An arrival of that context carries the guessed scan when the follow-on queue has nothing to
+go first. A decision that would queue a scan exactly where the carried scan one stage behind it
+starts leaves the work to that scan and queues nothing. A scan whose context ends its walk drops
+the guess. Every carried scan is checked against the walk position of its context like any other
+scan, so a wrong guess only uses lanes that the arrival did not need.
 
 Held cells therefore cost no operation of their own in the common case. One context with most
-cells out of order is taken at 1.000 arrivals a cycle in the ``single_context_rate`` unit test,
-which offers one cell a cycle with each cell up to 60 cycles late (more than the path skew of the
-fabric model). Spread over eight contexts and both slices, the ``sustained_rate_spread`` test
+cells out of order is taken at 1.000 arrivals a cycle, with no intake stall, in the
+``single_context_rate`` unit test at both sizes, which offers one cell a cycle with each cell up to
+60 cycles late (more than the path skew of the fabric model). Spread over eight contexts and both slices, the ``sustained_rate_spread`` test
 measured 0.998 arrivals a cycle at ``SIZE_SMALL`` and 1.000 at ``SIZE_FULL``.
 
 Per-cell outcome
@@ -382,5 +382,6 @@ The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bit
 step only with a changed epoch, and a stable beacon while it waits.
 
 ``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake``,
-``hot_context``, ``line_rate_skew`` and ``sustained_rate_spread`` also run at ``SIZE_FULL``. Run
+``peer_reset_burst``, ``hot_context``, ``line_rate_skew``, ``sustained_rate_spread`` and
+``single_context_rate`` also run at ``SIZE_FULL``. Run
 everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing.

@@ -28,7 +28,7 @@ def test_reorder_full_size():
         test_dir=HERE,
         parameters={"FULL_SIZE": 1},
         testcase=["random_skew", "four_wide_drain", "gap_skip_several", "peer_reset_overtake",
-                  "hot_context", "line_rate_skew", "sustained_rate_spread"],
+                  "peer_reset_burst", "hot_context", "line_rate_skew", "sustained_rate_spread"],
     )
 
 
@@ -39,6 +39,17 @@ def test_reorder_single_context_rate():
         toplevel="afa_reorder_tb",
         test_module="reorder_rate_tests",
         test_dir=HERE,
+    )
+
+
+def test_reorder_single_context_rate_full_size():
+    runner.run(
+        name="reorder_unit_rate_full",
+        file_lists=["dv/unit/reorder/afa_reorder_tb.f"],
+        toplevel="afa_reorder_tb",
+        test_module="reorder_rate_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
     )
 
 
