@@ -3,8 +3,6 @@
 import pathlib
 import sys
 
-import pytest
-
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
@@ -30,14 +28,10 @@ def test_reorder_full_size():
         test_dir=HERE,
         parameters={"FULL_SIZE": 1},
         testcase=["random_skew", "four_wide_drain", "gap_skip_several", "peer_reset_overtake",
-                  "hot_context", "line_rate_skew", "sustained_rate_spread"],
+                  "peer_reset_burst", "hot_context", "line_rate_skew", "sustained_rate_spread"],
     )
 
 
-@pytest.mark.xfail(reason="the contexts are split over two engine slices, and one slice spends an "
-                          "operation on every held cell besides a share of a drain scan, so one "
-                          "context with most cells held takes about 0.81 cells a cycle",
-                   strict=False)
 def test_reorder_single_context_rate():
     runner.run(
         name="reorder_unit_rate",
@@ -45,6 +39,17 @@ def test_reorder_single_context_rate():
         toplevel="afa_reorder_tb",
         test_module="reorder_rate_tests",
         test_dir=HERE,
+    )
+
+
+def test_reorder_single_context_rate_full_size():
+    runner.run(
+        name="reorder_unit_rate_full",
+        file_lists=["dv/unit/reorder/afa_reorder_tb.f"],
+        toplevel="afa_reorder_tb",
+        test_module="reorder_rate_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
     )
 
 
