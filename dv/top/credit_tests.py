@@ -319,8 +319,13 @@ class GrantChecker:
             if count_newer(granted, low) and count_newer(high, granted):
                 del self.gaps[flow][index]
                 for part in ((low, granted), (granted, high)):
-                    if count_diff(part[1], part[0]) > CREDIT_UNITS:
+                    length = count_diff(part[1], part[0])
+                    if length > CREDIT_UNITS:
                         self.gaps[flow].append(part)
+
+                    # A part shorter than a credit is a grant cut at the budget that the jump hid
+                    elif length < CREDIT_UNITS:
+                        self.cuts += 1
                 return True
         return False
 
