@@ -104,6 +104,20 @@ def link_load(env, begin, end, adapter, links_up):
     return result
 
 
+async def log_credit_held(env):
+    """Log C - Q of each RTL adapter's VOQs toward the other, the credit they hold unsent."""
+    for rtl, other in zip(env.rtl, reversed(env.rtl)):
+        held = []
+        for port in range(env.config.ports_used):
+            for tclass in range(4):
+                voq = env.config.voq_base(other.adapter_id, port) + tclass
+                credit = await rtl.read(regs.credit_address(voq))
+                dequeued = await rtl.read(regs.dequeued_address(voq))
+                held.append(((credit - dequeued + (1 << 23)) & 0xFFFFFF) - (1 << 23))
+        env.log.info(f"adapter {rtl.adapter_id} VOQs toward {other.adapter_id} hold C - Q of "
+                     f"{held} units at the end of the window")
+
+
 async def throughput_case(dut, case):
     name = case["name"]
     env = PerfEnv(dut, name, system_size=case.get("system_size", 16), ports=case.get("ports", 4),
@@ -134,6 +148,7 @@ async def throughput_case(dut, case):
     begin = await snapshot(env)
     await ClockCycles(dut.clk, window)
     end = await snapshot(env)
+    await log_credit_held(env)
     await offer
     drained = await drain(env, case.get("drain", 40000))
     progress.cancel()
