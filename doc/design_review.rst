@@ -78,7 +78,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.
      - Two-choice placement, a small stash, and link flow control instead of a drop.
-     - ``reorder`` unit ``stash_overflow_hold``; top ``skew_and_gap_hold`` (at the reduced build's line rate), an expected failure since the early statuses and the learned resend round trip were combined: one packet other than the three is lost to a gap timeout
+     - ``reorder`` unit ``stash_overflow_hold``; top ``skew_and_gap_hold`` (at the reduced build's line rate) and ``skew_at_context_start``. The extra packet that ``skew_and_gap_hold`` lost was not lost to a gap. It was the first packet of a stream after B's reset, whose start of packet took the slow path and waited behind another cell at the fabric port, so it reached B 869 cycles after a later cell of its packet, past the start hold of ``SKEW_HOLD`` (then 850 cycles). The early statuses and the learned round trip only moved the time of that first packet. ``SKEW_HOLD`` now defaults to 1,275 cycles, 2 us of path skew plus 1 us of queueing, and ``skew_at_context_start`` (24 contexts starting under the skew, largest arrival skew 995 cycles) lost 12 packets at 850 cycles and none at 1,275
    * - B4
      - high
      - A 0.6 us scanner sweep plus resends took 110 percent of 20 links.

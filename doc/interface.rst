@@ -428,6 +428,12 @@ four out-of-window cells in a row, which follow a sender reset that the epoch bi
 are held for ``SKEW_HOLD`` from the first one, and the context then begins at the lowest held start
 of packet. This keeps packets that arrive out of order after a reset.
 
+The cells of one stream can reach the receiver further apart than the fabric's path skew, because
+a cell on the slow path may also wait behind other cells at the fabric port into the receiver.
+``SKEW_HOLD`` therefore defaults to 3 us (1,275 cycles), 2 us of path skew plus 1 us for that
+wait. A hold of exactly the path skew drops a context's first packet whenever its start of packet
+takes the slow path and then waits at that port.
+
 Multicast cells
 ~~~~~~~~~~~~~~~
 

@@ -55,7 +55,7 @@ Window 0, afa_csr
      - [19:0] default 27200
    * - ``0x00B``
      - ``SKEW_HOLD``
-     - [15:0] default 850
+     - [15:0] default 1275
    * - ``0x00C``
      - ``LINK_UP_CYCLES``
      - [19:0] default 4250

@@ -290,7 +290,7 @@ module afa_csr_core
       refresh_cycles       <= 16'd425;
       gap_timeout_cycles   <= 16'd1700;
       open_timeout_cycles  <= 20'd27200;
-      skew_hold_cycles     <= 16'd850;
+      skew_hold_cycles     <= 16'd1275;
       link_up_cycles       <= 20'd4250;
       reach_timeout_cycles <= 20'd4250;
       age_out_cycles       <= 24'd42500;

@@ -8,7 +8,7 @@ SMALL = {
 }
 
 DEFAULT_TIMERS = {
-    "refresh": 425, "gap_timeout": 1700, "open_timeout": 27200, "skew_hold": 850,
+    "refresh": 425, "gap_timeout": 1700, "open_timeout": 27200, "skew_hold": 1275,
     "link_up": 4250, "reach_timeout": 4250, "age_out": 42500, "quiet": 1700, "pack_hold": 2,
     "forfeit": 8,
 }

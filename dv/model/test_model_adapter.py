@@ -173,9 +173,10 @@ def test_unknown_start_waits_for_skew():
     adapter.receive(unicast(501, sop=0, eop=1, data=b"B"), 0, 0)
     adapter.receive(unicast(503, sop=1, eop=1, data=b"D"), 0, 5)
     adapter.receive(unicast(502, sop=1, eop=1, data=b"C"), 0, 9)
-    adapter.run_timers(849)
+    hold = adapter.config.timers["skew_hold"]
+    adapter.run_timers(hold - 1)
     assert adapter.delivered == []
-    adapter.run_timers(850)
+    adapter.run_timers(hold)
     assert [d.data for d in adapter.delivered] == [b"C", b"D"]
 
 

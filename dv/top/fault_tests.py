@@ -162,6 +162,16 @@ class PathAudit:
                          f"delivered on {path.downlinks}, lost {path.lost}")
         return problems, len(unseen), streams
 
+    def log_stream(self, cell_type, source, dest, tclass, low, high):
+        """Log the cells of one stream from sequence low to high with their links and times."""
+        paths = self.env.fabric.paths
+        for seq in range(low, high + 1):
+            for path in paths.get((cell_type, source, dest, tclass, seq), []):
+                cell = path.cell
+                self.env.log.info(f"  sequence {seq:#x} sop {int(cell.sop)} eop {int(cell.eop)} "
+                                  f"sent on {path.uplink} at {path.sent}, delivered on "
+                                  f"{path.downlinks}, lost {path.lost}")
+
     @staticmethod
     def mark(path):
         """Place of a cell in its stream: the sequence number of a unicast cell, the send cycle
@@ -187,6 +197,36 @@ class PathAudit:
             if best is None or time < best[0]:
                 best = (time, ident, path.sent)
         return best
+
+
+def skew_paths(fabric, skew):
+    """Set the two middle elements of every plane the given number of cycles apart."""
+    for plane in range(fabric.planes):
+        for source in range(4):
+            for middle in range(fabric.middles):
+                for target in range(4):
+                    fabric.path_delay[(plane, source, middle, target)] = 20 + skew * (middle % 2)
+
+
+def arrival_skew(fabric, dest):
+    """Largest number of cycles by which a cell of a unicast stream into dest reached its link
+    after a later cell of the same stream, with the stream and sequence number of that cell."""
+    arrivals = collections.defaultdict(dict)
+    for (cell_type, source, address, tclass, seq), paths in fabric.paths.items():
+        if cell_type != CELL_UNICAST or address != dest:
+            continue
+        times = [time for path in paths for adapter, _, time in path.downlinks if adapter == dest]
+        if times:
+            arrivals[(source, tclass)][seq] = min(times)
+    worst = (0, None, None)
+    for stream, by_seq in arrivals.items():
+        latest_later = None
+        for seq in sorted(by_seq, reverse=True):
+            if latest_later is not None and by_seq[seq] - latest_later > worst[0]:
+                worst = (by_seq[seq] - latest_later, stream, seq)
+            if latest_later is None or by_seq[seq] < latest_later:
+                latest_later = by_seq[seq]
+    return worst
 
 
 async def audit_failure(env, failed, fail_at, cut_allowance=1):
@@ -969,14 +1009,9 @@ async def skew_and_gap_hold(dut):
     sources = (A,) + PEERS
     env = await started(dut, "skew_and_gap_hold", max_cycles=80000, fabric_args={"jitter": 4})
     env.fabric.record_paths()
-    fabric = env.fabric
 
     # Set alternate middle elements 2 us apart, so consecutive cells of a stream are skewed
-    for plane in range(fabric.planes):
-        for source in range(4):
-            for middle in range(fabric.middles):
-                for target in range(4):
-                    fabric.path_delay[(plane, source, middle, target)] = 20 + skew * (middle % 2)
+    skew_paths(env.fabric, skew)
 
     # Lose one cell of every stream into B at once, so all three contexts hold together
     dropped = {}
@@ -989,15 +1024,19 @@ async def skew_and_gap_hold(dut):
             return True
         return False
 
-    fabric.drop_hook = drop
+    env.fabric.drop_hook = drop
     meter = EgressMeter(env, env.rtl[1], None, None, None)
     stash = []
     free = []
+    gaps = []
 
     async def watch_stash():
         while True:
             stash.append(await env.rtl[1].read(regs.REORDER_STASH_USED))
             free.append(await env.rtl[1].read(regs.EBUF_FREE_BUFFERS))
+            count = await env.rtl[1].read(regs.REORDER_GAP_TIMEOUTS)
+            if not gaps or count != gaps[-1][1]:
+                gaps.append((env.now, count))
             await env.cycles(32)
 
     # Offer B the reduced build's line rate, a third from each source, ports in turn
@@ -1029,12 +1068,17 @@ async def skew_and_gap_hold(dut):
     audit = PathAudit(env)
     refused = collections.Counter()
     reached = []
+    env.log.info(f"GAP_TIMEOUTS at B by cycle {gaps}")
     for key, packet in env.scoreboard.lost():
-        cells = audit.cells_of(key, packet)
-        if all(path is None for _, path in cells):
+        seqs = [path.cell.seq for _, path in audit.cells_of(key, packet) if path is not None]
+        if not seqs:
             refused[packet.source] += 1
-        else:
-            reached.append(packet)
+            continue
+        reached.append(packet)
+        env.log.info(f"lost packet {packet.ident} from {packet.source}, sequences {min(seqs)} to "
+                     f"{max(seqs)}")
+        audit.log_stream(CELL_UNICAST, packet.source, B, packet.tclass, min(seqs) - 12,
+                         max(seqs) + 12)
     env.log.info(f"cells dropped {[(s, d[:2]) for s, d in dropped.items()]}, lost packets that "
                  f"reached B {[p.ident for p in reached]}, refused at the source {dict(refused)}, "
                  f"HOLD_CYCLES at B {hold}, most STASH_USED seen {max(stash)}, fewest free egress "
@@ -1057,6 +1101,59 @@ async def skew_and_gap_hold(dut):
     wrong = [p.ident for p in reached if victims.get(p.source, b"\0") not in p.data]
     assert not wrong and len(reached) <= len(sources), \
         f"packets {wrong} reached B and were lost without a dropped cell"
+
+
+@cocotb.test()
+async def skew_at_context_start(dut):
+    """Every context of B starts while its first cells cross middle elements 2 us apart and B's
+    links run near the line rate, so a first cell can reach B more than 2 us after a later cell
+    of its stream. The start hold keeps every packet."""
+    skew = 2 * REFRESH
+    sources = (A,) + PEERS
+    classes = 8
+    env = await started(dut, "skew_at_context_start", max_cycles=40000, fabric_args={"jitter": 4})
+    env.fabric.record_paths()
+    skew_paths(env.fabric, skew)
+    hold = await env.rtl[1].read(regs.CSR_SKEW_HOLD)
+    env.log.info(f"path skew {skew} cycles, SKEW_HOLD at B {hold}")
+
+    # Offer B the reduced build's line rate over every (source, class) stream
+    rate = LINE_BYTES_PER_CYCLE / len(sources)
+    rng = random.Random("skew-start-alder")
+    budget = {source: 0.0 for source in sources}
+    turn = collections.Counter()
+    start = env.now
+    while env.now - start < 3000:
+        for source in sources:
+            budget[source] += rate * 16
+            while budget[source] > 0:
+                length = rng.randint(1000, 9216)
+                budget[source] -= length
+                env.offer(env.packet(source, B, length, port=turn[source] % 4,
+                                     tclass=turn[source] % classes, seed=f"skew-start-{env.ident}"))
+                turn[source] += 1
+        await env.cycles(16)
+    drained = await env.wait_idle(20000, quiet=4000)
+
+    # Compare the start hold with the largest arrival skew inside a stream
+    late, stream, seq = arrival_skew(env.fabric, B)
+    resyncs = await env.rtl[1].read(regs.REORDER_RESYNCS)
+    lost = env.scoreboard.lost()
+    env.log.info(f"largest arrival skew {late} cycles, sequence {seq} of (source, class) {stream}; "
+                 f"RESYNCS at B {resyncs}, {len(lost)} packets lost")
+    audit = PathAudit(env)
+    for key, packet in lost:
+        seqs = [path.cell.seq for _, path in audit.cells_of(key, packet) if path is not None]
+        env.log.info(f"lost packet {packet.ident} from {packet.source} class {packet.tclass}, "
+                     f"sequences {min(seqs, default=None)} to {max(seqs, default=None)}")
+        if seqs:
+            audit.log_stream(CELL_UNICAST, packet.source, B, packet.tclass, min(seqs) - 4,
+                             max(seqs) + 4)
+    await env.finish()
+    assert drained, "packets were still owed at the end of the drain"
+    assert late > skew, f"the largest arrival skew was {late} cycles, the case did not occur"
+    assert resyncs == len(sources) * classes, \
+        f"RESYNCS {resyncs}, every one of {len(sources) * classes} contexts starts once"
 
 
 @cocotb.test()

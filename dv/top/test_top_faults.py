@@ -13,16 +13,13 @@ GROUPS = {
                      "status_lost", "credit_lost", "credit_corrupted", "status_corrupted"],
     "review": ["sustained_link_load", "over_length_near_full"],
     "skew_hold": ["skew_and_gap_hold"],
+    "skew_start": ["skew_at_context_start"],
     "resend_rule": ["no_resend_at_one_microsecond"],
     "resend_early": ["no_resend_within_refresh"],
 }
 
 # Groups that fail today, with the reason
-KNOWN_FAILURES = {
-    "skew_hold": "under 2 us of skew one packet is lost to a gap timeout at B (3 gap timeouts, "
-                 "30 credit resends, HOLD_CYCLES 0). It passes with the early statuses alone and "
-                 "with the learned resend round trip alone, and the cause with both was not isolated",
-}
+KNOWN_FAILURES = {}
 
 
 def group_params():
