@@ -63,10 +63,14 @@ module afa_link_asm
       word_held    <= 1'b0;
       issue_left   <= '0;
     end else begin
+      // A header taken without a read, as in a rewind cycle, keeps its length here. Otherwise
+      // the next word read would be taken for a header and the cells would lose their framing.
       if (fifo_read) begin
         read_pointer   <= read_pointer + 1'b1;
         word_is_header <= issue_header;
         issue_left     <= issue_header ? '0 : issue_count - 1'b1;
+      end else if (capture) begin
+        issue_left <= issue_count;
       end
       if (fifo_read) word_held <= 1'b1;
       else if (capture) word_held <= 1'b0;

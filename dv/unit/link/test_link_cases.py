@@ -270,6 +270,43 @@ async def test_error_burst(dut):
 
 
 @cocotb.test()
+async def test_cells_around_error_burst(dut):
+    """Good cells just before and after four corrupt cells in a row are delivered whole while the
+    receiver lags, so rewinds meet a held header of a good cell."""
+    rng = random.Random("link-burst-neighbours")
+    bench = await start(dut, link_up_cycles=300)
+    await bench.bring_up()
+
+    def any_cell():
+        return random_cell(rng, cell_type=rng.choice(DATA_TYPES + CONTROL_TYPES))
+
+    def bad_cell():
+        words = any_cell().words()
+        index = rng.randrange(1, len(words))
+        words[index] = (0, corrupt_bit(words[index][1], rng.randrange(128)))
+        return words
+
+    # Send good cells, the four corrupt ones straight behind them, then more good cells
+    good = 0
+    for burst, ready in enumerate((0.9, 0.5, 0.15, 0.05)):
+        bench.ready_pattern = lambda cycle, ready=ready: rng.random() < ready
+        bench.far.cells.extend(any_cell() for _ in range(6))
+        await bench.wait_for(lambda: not bench.far.cells and not bench.far.words, 20000,
+                             f"the good cells ahead of burst {burst}")
+        bench.far.raw.extend(bad_cell() for _ in range(4))
+        bench.far.cells.extend(any_cell() for _ in range(60))
+        good += 66
+        await bench.wait_for(lambda: len(bench.received) == good, 40000,
+                             f"every good cell of burst {burst}")
+        await bench.cycles(1200)
+        dut._log.info("burst %d with the output ready %.2f of the time: %d cells delivered", burst,
+                      ready, len(bench.received))
+    check_received(bench)
+    assert bench.counter("crc_errors") == 16
+    assert bench.counter("down_count") == 4
+
+
+@cocotb.test()
 async def test_fifo_no_overflow(dut):
     """Sustained XOFF round trips with a busy transmitter never overflow the receive FIFO."""
     rng = random.Random("link-fifo-round-trip")
