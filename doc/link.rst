@@ -32,7 +32,9 @@ A received word counts only while ``rx_valid`` and ``pcs_ok`` are both high. The
 cells by the control flag and the header length, then checks the header CRC-16 and the payload
 CRC-32 in a pipeline. Only whole good cells enter the receive FIFO, so a bad cell leaves no words
 behind. The cell assembly reads words from the FIFO into the cell register while their cell is
-still being checked and drops them when the receiver drops the cell. On the mesh testbench a
+still being checked and drops them when the receiver drops the cell. While the receiver drops a
+cell, the assembly reads no word, but it may still take a held header of an earlier good cell, and
+it keeps that header's length so the words behind it stay framed. On the mesh testbench a
 full cell of 16 payload words reached the receive arbiter 6 cycles after its last word. At most one error is counted per received word, as follows.
 
 .. list-table::
@@ -195,6 +197,9 @@ build with the checkers bound. They compare the design with Python models writte
      - one count for each of eight error kinds, good cells around them delivered
    * - link error burst
      - three errors keep the link up, four within 1,024 cycles take it down
+   * - link cells around an error burst
+     - four corrupt cells straight behind good ones, four times with the output ready 0.9 to 0.05
+       of the time, every good cell delivered whole and 16 errors counted
    * - link FIFO round trip
      - 600 full cells with 20-cycle wires, a busy transmitter and long stalls, most FIFO use 203
        of 256 words and nothing lost
