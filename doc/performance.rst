@@ -621,10 +621,10 @@ run gave the figures below. The sections that follow describe the run before tha
      - 2,125
      - pass
    * - ``link-corrupt``
-     - 0
-     - 2,355
+     - 2
+     - 2,116
      - 2,125
-     - fail, three streams toward A past the bound
+     - pass
    * - ``link-pcs-light`` (0.6 load)
      - 0
      - 2,022
@@ -640,6 +640,15 @@ run gave the figures below. The sections that follow describe the run before tha
      - first cell on the new link 868 cycles after the failure (``SKEW_HOLD`` 850)
      -
      - pass
+
+The ``link-corrupt`` row was measured later, by ``make perf-faults FAULT_CASES=link-corrupt``
+with the fix to the link's cell assembly described below. Before it, the case missed the bound
+at 2,355 cycles and lost 18 packets in 16 streams. When the receiver dropped a corrupt cell while
+the assembly held the header of an earlier good cell, the assembly took that header without
+keeping its length, so it framed the following words wrongly. Every cell that reached link 9 of A
+in the next 600 cycles was lost, although each passed its CRC checks, and 20 contexts of A timed
+out together. With the fix, 4 packets in 4 streams were lost, A counted one gap timeout, and the
+slowest stream resumed 9 cycles inside the bound.
 
 Every lost packet had a cell on the failed link. The control-loss runs lost -5,120 (status lost),
 1,024 (credit lost), -5,120 (status corrupted) and -2,048 bytes (credit corrupted) against 28,336
