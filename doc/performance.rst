@@ -642,7 +642,7 @@ run gave the figures below. The sections that follow describe the run before tha
      - pass
 
 The ``link-corrupt`` row was measured later, by ``make perf-faults FAULT_CASES=link-corrupt``
-with the fix to the link's cell assembly described below. Before it, the case missed the bound
+after a fix to the link's cell assembly. Before the fix, the case missed the bound
 at 2,355 cycles and lost 18 packets in 16 streams. When the receiver dropped a corrupt cell while
 the assembly held the header of an earlier good cell, the assembly took that header without
 keeping its length, so it framed the following words wrongly. Every cell that reached link 9 of A
