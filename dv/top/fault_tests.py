@@ -453,7 +453,11 @@ async def multicast_pinned_link(dut):
     """A multicast flow's pinned link fails mid-packet, the flow moves and stays in order."""
     group, tclass = 5, 3
     groups = {group: {B: 2, PEERS[0]: 0, PEERS[1]: 1}}
-    env = await started(dut, "multicast_pinned_link", mc_groups=groups, timers=FAULT_TIMERS,
+    # Hold the moved flow for 850 cycles. At the 1,275-cycle reset value its packet every 50
+    # cycles backs up past the reduced build's DEPTH_LIMIT and one packet is refused at A.
+    timers = dict(FAULT_TIMERS)
+    timers[regs.CSR_SKEW_HOLD] = 850
+    env = await started(dut, "multicast_pinned_link", mc_groups=groups, timers=timers,
                         max_cycles=40000)
     env.fabric.record_paths()
     skew_hold = env.config.timers["skew_hold"]
