@@ -728,6 +728,11 @@ async def credit_resent_after_loss(dut):
     units = sum(units_of(len(packet.data)) for packet in packets)
     lost = []
 
+    # Start B's reorder context of (A, class) on another port first, so that its start hold after
+    # B's reset does not count against the resend
+    env.offer(env.packet(A, B, LOSS_PACKET, port=0, tclass=tclass, seed="resend-start"))
+    assert await env.wait_idle(4000), "the packet that starts the context was not delivered"
+
     def drop(adapter, link, cell):
         if lost or cell.cell_type != CELL_CREDIT or (cell.source, cell.dest) != (B, A):
             return False
