@@ -11,6 +11,34 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 RTL_ROOT = pathlib.Path(os.environ.get("AFA_RTL_ROOT", ROOT))
 BUILD_TAG = os.environ.get("AFA_BUILD_TAG", "")
 
+# A coverage run builds into folders of its own and writes one data file per simulation
+COVERAGE = os.environ.get("AFA_COVERAGE", "0") == "1"
+COVERAGE_SUFFIX = "_cov" if COVERAGE else ""
+COVERAGE_DIR = ROOT / "build" / "coverage"
+
+BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
+              "--x-assign", "unique", "--x-initial", "unique", "-O2", "-CFLAGS", "-O1"]
+
+
+def verilator_args(extra=()):
+    """Return the Verilator options of every testbench build, with coverage when asked."""
+    coverage = ["--coverage-line", "--coverage-user"] if COVERAGE else []
+    return BUILD_ARGS + coverage + list(extra)
+
+
+def test_args():
+    """Return the simulator options, keeping cover points of generate loops apart."""
+    return ["--coverage-per-instance"] if COVERAGE else []
+
+
+def plusargs(label):
+    """Return the simulation options, naming the coverage file of this run after label."""
+    options = ["+verilator+rand+reset+2"]
+    if COVERAGE:
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        options.append(f"+verilator+coverage+file+{COVERAGE_DIR / (label + '.dat')}")
+    return options
+
 
 class TopLevelVerilator(Verilator):
     """Verilator runner that makes only the upper levels of the design visible to cocotb."""
@@ -46,7 +74,7 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
     for file_list in file_lists:
         sources += read_file_list(file_list)
     sources += [pathlib.Path(s) for s in extra_sources]
-    build_dir = ROOT / "build" / (name + BUILD_TAG)
+    build_dir = ROOT / "build" / (name + COVERAGE_SUFFIX + BUILD_TAG)
     runner = TopLevelVerilator()
     runner.public_depth = public_depth
     runner.build(
@@ -54,9 +82,7 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         hdl_toplevel=toplevel,
         build_dir=build_dir,
         parameters=parameters or {},
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                    "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
-                    "-O2", "-CFLAGS", "-O1"] + list(build_args),
+        build_args=verilator_args(build_args),
         timescale=timescale,
         waves=False,
     )
@@ -67,7 +93,8 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         build_dir=build_dir,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2"],
+        plusargs=plusargs(name + BUILD_TAG),
+        test_args=test_args(),
         results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(test_dir)])},
     )

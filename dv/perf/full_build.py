@@ -12,7 +12,7 @@ import runner  # noqa: E402
 from cocotb_tools.runner import get_results  # noqa: E402
 
 NAME = "top_full"
-BUILD_DIR = ROOT / "build" / NAME
+BUILD_DIR = ROOT / "build" / (NAME + runner.COVERAGE_SUFFIX)
 TEST_DIR = ROOT / "dv" / "perf"
 TOPLEVEL = "afa_tb_full"
 FILE_LISTS = ("rtl/afa_top.f", "rtl/afa_check.f")
@@ -43,9 +43,7 @@ def build_once():
             sources=sources(),
             hdl_toplevel=TOPLEVEL,
             build_dir=BUILD_DIR,
-            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                        "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
-                        "-O2", "-CFLAGS", "-O1"],
+            build_args=runner.verilator_args(),
             timescale=("1ns", "1ps"),
             waves=False,
         )
@@ -68,7 +66,8 @@ def run_tests(test_module, label, testcases, extra_env=None):
         build_dir=BUILD_DIR,
         test_dir=BUILD_DIR / f"run_{label}",
         results_xml=str(results),
-        plusargs=["+verilator+rand+reset+2"],
+        plusargs=runner.plusargs(f"{BUILD_DIR.name}_{label}"),
+        test_args=runner.test_args(),
         extra_env=env,
         timescale=("1ns", "1ps"),
     )

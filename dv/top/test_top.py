@@ -14,7 +14,7 @@ sys.path.insert(0, str(ROOT / "dv" / "common"))
 import runner  # noqa: E402
 
 NAME = "top_pair"
-BUILD_DIR = ROOT / "build" / NAME
+BUILD_DIR = ROOT / "build" / (NAME + runner.COVERAGE_SUFFIX)
 TEST_DIR = ROOT / "dv" / "top"
 TOPLEVEL = "afa_tb_pair"
 FILE_LISTS = ("rtl/afa_top.f", "rtl/afa_check.f")
@@ -55,9 +55,7 @@ def build_once():
             sources=sources(),
             hdl_toplevel=TOPLEVEL,
             build_dir=BUILD_DIR,
-            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                        "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
-                        "-O2", "-CFLAGS", "-O1"],
+            build_args=runner.verilator_args(),
             timescale=("1ns", "1ps"),
             waves=False,
         )
@@ -81,7 +79,8 @@ def run_group(test_module, tag, group, tests):
             build_dir=BUILD_DIR,
             test_dir=BUILD_DIR / f"run{tag}_{group}",
             results_xml=str(results),
-            plusargs=["+verilator+rand+reset+2"],
+            plusargs=runner.plusargs(f"{BUILD_DIR.name}{tag}_{group}"),
+            test_args=runner.test_args(),
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"),
                                                       str(TEST_DIR),
                                                       str(ROOT / "dv" / "model")])},

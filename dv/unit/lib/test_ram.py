@@ -25,7 +25,7 @@ FORMS = {
 }
 
 def build_dir(form):
-    return ROOT / "build" / (f"ram_unit_{form}" + runner.BUILD_TAG)
+    return ROOT / "build" / (f"ram_unit_{form}" + runner.COVERAGE_SUFFIX + runner.BUILD_TAG)
 
 
 def build_once(form):
@@ -51,9 +51,7 @@ def build_once(form):
             sources=WRAPPERS + FORMS[form]["sources"] + [harness],
             hdl_toplevel="afa_ram_tb",
             build_dir=folder,
-            build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                        "-Wno-MULTIDRIVEN", "--x-assign", "unique", "--x-initial", "unique",
-                        "-O2", "-CFLAGS", "-O1"] + FORMS[form]["defines"],
+            build_args=runner.verilator_args(FORMS[form]["defines"]),
             timescale=("1ns", "1ps"),
             waves=False,
         )
@@ -75,7 +73,8 @@ def run_test(form, test):
             build_dir=folder,
             test_dir=folder / f"run_{test}",
             results_xml=str(results),
-            plusargs=["+verilator+rand+reset+2"],
+            plusargs=runner.plusargs(f"{folder.name}_{test}"),
+            test_args=runner.test_args(),
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(HERE)]),
                        "AFA_RAM_POINTS": str(folder / "points.json")},
             timescale=("1ns", "1ps"),
