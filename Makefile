@@ -6,7 +6,7 @@ TOP_F := rtl/afa_top.f
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab model perf perf-faults synth clean
+.PHONY: all lint test coverage coverage-report elab model perf perf-faults synth clean
 
 all: lint test elab
 
@@ -28,8 +28,22 @@ build:
 	mkdir -p build
 
 # Run unit and top-level tests
+PYTEST_ARGS ?=
 test: | build
-	$(PYTHON) -m pytest -n $(JOBS) -q dv
+	$(PYTHON) -m pytest -n $(JOBS) -q $(PYTEST_ARGS) dv
+
+# Run the same tests with line, branch and cover-point coverage, then merge and check it. The
+# report runs after a failed test too, so that a short figure is always printed.
+coverage: | build
+	rm -rf build/coverage
+	@status=0; AFA_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q --durations=0 $(PYTEST_ARGS) dv \
+	  || status=$$?; \
+	  $(PYTHON) dv/coverage/coverage_report.py || status=1; \
+	  exit $$status
+
+# Check the coverage data of an earlier run again, after a change of the exclusions
+coverage-report:
+	$(PYTHON) dv/coverage/coverage_report.py
 
 # Elaborate the whole design in Yosys and check the netlist
 elab: | build
