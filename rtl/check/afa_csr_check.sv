@@ -2,7 +2,9 @@
 
 module afa_csr_check
   import afa_pkg::*;
-(
+#(
+    parameter int unsigned UNIT_WINDOWS = 10
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  pclk,
@@ -19,7 +21,13 @@ module afa_csr_check
     input logic                  req_seen,
     input logic                  cfg_enable,
     input logic                  cfg_running,
-    input logic                  inject_arm
+    input logic                  inject_arm,
+
+    input logic [UNIT_WINDOWS-1:0][EVENT_W-1:0] events,
+    input logic mesh_mode,
+    input logic [2:0] plane_count,
+    input logic [3:0] class_count,
+    input logic [ADAPTER_W:0] system_size
 );
 
   // APB slave rules
@@ -53,9 +61,50 @@ module afa_csr_check
   assert property (@(posedge clk) disable iff (!rst_n) cfg_running |-> $past(cfg_enable))
   else $error("running without enable");
 
+  // Interrupt sources that a unit drives, one mask of EVENT_W bits per window from pkt_in up
+  localparam logic [UNIT_WINDOWS-1:0][EVENT_W-1:0] SOURCES = {
+    4'hF, 4'hF, 4'hF, 4'h7, 4'hF, 4'h7, 4'h7, 4'h1, 4'hF, 4'hF
+  };
+
+  for (genvar window = 0; window < UNIT_WINDOWS; window++) begin : g_window_cover
+    for (genvar bit_index = 0; bit_index < EVENT_W; bit_index++) begin : g_source_cover
+      if (SOURCES[window][bit_index]) begin : g_source
+        c_interrupt_source :
+        cover property (@(posedge clk) disable iff (!rst_n) events[window][bit_index]);
+      end
+    end
+  end
+
+  // Run-time modes while running
+  c_mode_fabric :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_running && !mesh_mode);
+
+  c_mode_mesh :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_running && mesh_mode);
+
+  for (genvar planes = 1; planes <= 4; planes *= 2) begin : g_plane_cover
+    c_planes :
+    cover property (@(posedge clk) disable iff (!rst_n) cfg_running && plane_count == 3'(planes));
+  end
+
+  for (genvar classes = 1; classes <= 8; classes *= 2) begin : g_class_cover
+    c_classes :
+    cover property (@(posedge clk) disable iff (!rst_n) cfg_running && class_count == 4'(classes));
+  end
+
+  c_system_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_running && system_size == (ADAPTER_W + 1)'(2));
+
+  c_system_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_running && system_size == (ADAPTER_W + 1)'(256));
+
 endmodule
 
-bind afa_csr afa_csr_check u_csr_check (
+bind afa_csr afa_csr_check #(
+    .UNIT_WINDOWS(UNIT_WINDOWS)
+) u_csr_check (
     .clk        (clk),
     .rst_n      (rst_n),
     .pclk       (pclk),
@@ -72,5 +121,10 @@ bind afa_csr afa_csr_check u_csr_check (
     .req_seen   (u_core.req_sync),
     .cfg_enable (cfg.enable),
     .cfg_running(cfg.running),
-    .inject_arm (inject.arm)
+    .inject_arm (inject.arm),
+    .events     (u_core.unit_events),
+    .mesh_mode  (cfg.mesh_mode),
+    .plane_count(cfg.plane_count),
+    .class_count(cfg.class_count),
+    .system_size(cfg.system_size)
 );

@@ -29,7 +29,10 @@ module afa_ebuf_check
     input logic                  commit_early,
     input logic                  commit_bad,
     input logic [           5:0] commit_rows,
-    input logic [           5:0] commit_cells
+    input logic [           5:0] commit_cells,
+
+    input logic early_adopt,
+    input logic early_cancel
 );
 
   localparam int unsigned INDEX_W = $clog2(SZ.ebufs);
@@ -125,6 +128,25 @@ module afa_ebuf_check
       rdesc_buffer
   ));
 
+  // Early staging and commits
+  c_early_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) early_adopt);
+
+  c_early_cancelled :
+  cover property (@(posedge clk) disable iff (!rst_n) early_cancel);
+
+  c_commit_early :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_valid && commit_early);
+
+  c_commit_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_valid && !commit_early);
+
+  c_commit_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_valid && commit_bad);
+
+  c_output_held :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
 endmodule
 
 bind afa_ebuf afa_ebuf_check #(
@@ -154,5 +176,7 @@ bind afa_ebuf afa_ebuf_check #(
     .commit_early  (commit.early),
     .commit_bad    (commit.bad),
     .commit_rows   (commit.rows),
-    .commit_cells  (commit.packet.cells)
+    .commit_cells  (commit.packet.cells),
+    .early_adopt   (u_early.adopt),
+    .early_cancel  (u_early.g_slot[0].u_slot.cancel)
 );

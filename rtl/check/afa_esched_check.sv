@@ -89,6 +89,19 @@ module afa_esched_check
     ));
   end
 
+  // Grants and resends
+  c_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_valid);
+
+  c_resend :
+  cover property (@(posedge clk) disable iff (!rst_n) |resend_valid);
+
+  c_status_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) status_accept);
+
+  c_credit_cell :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_valid && credit_ready);
+
 endmodule
 
 bind afa_esched afa_esched_check #(

@@ -211,6 +211,22 @@ module afa_ibuf_check
   assert property (announcements_fit)
   else $error("head announcement queue overflowed");
 
+  // Dequeue operations and read yield
+  c_dequeue_send :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_commit && deq_op == DEQ_SEND);
+
+  c_dequeue_free :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_commit && deq_op == DEQ_FREE);
+
+  c_dequeue_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_commit && deq_op == DEQ_FLUSH);
+
+  c_multicast_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_commit && deq_walk);
+
+  c_read_yield :
+  cover property (@(posedge clk) disable iff (!rst_n) yield);
+
 endmodule
 
 bind afa_ibuf afa_ibuf_check #(

@@ -49,7 +49,16 @@ module afa_isched_check
     input logic [SLOTS-1:0] slot_valid,
     input logic [SLOTS-1:0][VOQ_IW-1:0] slot_voq,
     input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest,
-    input logic [SLOTS-1:0] slot_known_twice
+    input logic [SLOTS-1:0] slot_known_twice,
+
+    input logic start_now,
+    input logic start_retry,
+    input logic rule_complete,
+    input logic rule_arriving,
+    input logic rule_idle,
+    input logic forfeit_applied,
+    input logic forfeit_cancelled,
+    input logic session_mismatch
 );
 
   logic [255:0] dest_ok_before;
@@ -134,6 +143,55 @@ module afa_isched_check
     end
   end
 
+  // VOQ state transitions
+  logic [SZ.voqs-1:0] active_before;
+
+  always_ff @(posedge clk) active_before <= active;
+
+  c_voq_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) start_retry);
+
+  c_voq_starts :
+  cover property (@(posedge clk) disable iff (!rst_n) start_now);
+
+  c_voq_finishes :
+  cover property (@(posedge clk) disable iff (!rst_n) |(active_before & ~active));
+
+  c_voq_flushed :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_flushed);
+
+  // Start rules
+  c_start_complete :
+  cover property (@(posedge clk) disable iff (!rst_n) start_now && rule_complete);
+
+  c_start_arriving :
+  cover property (@(posedge clk) disable iff (!rst_n) start_now && !rule_complete && rule_arriving);
+
+  c_idle_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start_now && rule_idle && rule_complete && !rule_arriving);
+
+  c_idle_start_overdraft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start_now && rule_idle && !rule_complete && !rule_arriving);
+
+  // Credit intake
+  c_forfeit :
+  cover property (@(posedge clk) disable iff (!rst_n) forfeit_applied);
+
+  c_forfeit_cancelled :
+  cover property (@(posedge clk) disable iff (!rst_n) forfeit_cancelled);
+
+  c_session_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) session_mismatch);
+
+  // Picks
+  c_pick_unicast :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_valid && !pick_mcast);
+
+  c_pick_multicast :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_mcast);
+
 endmodule
 
 bind afa_isched afa_isched_check #(
@@ -175,5 +233,13 @@ bind afa_isched afa_isched_check #(
     .slot_valid       (u_slots.check_valid),
     .slot_voq         (u_slots.check_voq),
     .slot_dest        (u_slots.check_dest),
-    .slot_known_twice (u_slots.check_known_twice)
+    .slot_known_twice (u_slots.check_known_twice),
+    .start_now        (u_start.start_now),
+    .start_retry      (u_start.start_retry),
+    .rule_complete    (u_start.rule_complete),
+    .rule_arriving    (u_start.rule_arriving),
+    .rule_idle        (u_start.rule_idle),
+    .forfeit_applied  (forfeit_applied),
+    .forfeit_cancelled(forfeit_cancelled),
+    .session_mismatch (credit_session_mismatch)
 );

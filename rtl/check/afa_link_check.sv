@@ -19,7 +19,10 @@ module afa_link_check
     input logic                     rx_cell_ready,
     input afa_header_t              rx_cell_header,
     input logic        [CELL_W-1:0] rx_cell_payload,
-    input logic        [  ADDR_W:0] occupancy
+    input logic        [  ADDR_W:0] occupancy,
+
+    input logic local_xoff,
+    input logic remote_xoff
 );
 
   localparam int unsigned QUEUED_W = $clog2(TX_SLOTS + 1);
@@ -68,6 +71,22 @@ module afa_link_check
   a_down_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !up |=> tx_ctrl);
 
+  // Link states and flow control
+  c_link_up :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(up));
+
+  c_link_down :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(up));
+
+  c_pcs_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(pcs_ok));
+
+  c_xoff_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) local_xoff);
+
+  c_xoff_received :
+  cover property (@(posedge clk) disable iff (!rst_n) remote_xoff);
+
 endmodule
 
 bind afa_link afa_link_check #(
@@ -86,5 +105,7 @@ bind afa_link afa_link_check #(
     .rx_cell_ready  (rx_cell_ready),
     .rx_cell_header (rx_cell_header),
     .rx_cell_payload(rx_cell_payload),
-    .occupancy      (occupancy)
+    .occupancy      (occupancy),
+    .local_xoff     (local_xoff),
+    .remote_xoff    (remote_xoff)
 );

@@ -78,6 +78,13 @@ module afa_reach_check
   ))
   else $error("beacon changed while not taken");
 
+  // Reachability rows and peer epochs
+  c_row_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_take);
+
+  c_peer_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_valid);
+
 endmodule
 
 bind afa_reach afa_reach_check #(

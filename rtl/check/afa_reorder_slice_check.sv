@@ -42,7 +42,9 @@ module afa_reorder_slice_check
     input logic                            push_tail,
     input logic         [        SLOT_W:0] stash_used,
     input logic         [             7:0] follow_count,
-    input logic         [             7:0] release_count
+    input logic         [             7:0] release_count,
+
+    input logic gap_timeout
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
@@ -211,6 +213,36 @@ module afa_reorder_slice_check
         delivered_last[rel_index]
     );
 
+  // Release of one to four cells by one operation
+  for (genvar count = 1; count <= LOOKUP_WIDTH; count++) begin : g_release_cover
+    c_release :
+    cover property (@(posedge clk) disable iff (!rst_n) $countones(push_valid) == count);
+  end
+
+  // Operation kinds
+  c_op_arrive :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_ARRIVE);
+
+  c_op_scan :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_SCAN);
+
+  c_op_purge :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_PURGE);
+
+  c_op_timer :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_TIMER);
+
+  c_op_multicast :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_MCAST);
+
+  // Gap timeout and full stash
+  c_gap_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_timeout);
+
+  c_stash_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_used == (SLOT_W + 1)'(SZ.stash_entries));
+
 endmodule
 
 bind afa_reorder_slice afa_reorder_slice_check #(
@@ -248,5 +280,6 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .push_tail        (push_tail),
     .stash_used       (stash_used),
     .follow_count     (8'(follow_count)),
-    .release_count    (8'(release_count))
+    .release_count    (8'(release_count)),
+    .gap_timeout      (count_gap_timeout_pulse)
 );

@@ -95,6 +95,16 @@ module afa_req_check
     end
   end
 
+  // Status triggers and forfeits
+  c_status_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) status_valid && status_ready);
+
+  c_early_status :
+  cover property (@(posedge clk) disable iff (!rst_n) early_push);
+
+  c_forfeit_request :
+  cover property (@(posedge clk) disable iff (!rst_n) forfeit_request);
+
 endmodule
 
 bind afa_req afa_req_check #(

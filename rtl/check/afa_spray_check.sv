@@ -66,6 +66,10 @@ module afa_spray_check
   assert property (@(posedge clk) disable iff (!rst_n)
       loop_valid && !loop_ready |=> loop_valid && (loop_header == last_loop_header));
 
+  // Mesh loopback lane
+  c_loopback :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_valid && loop_ready);
+
 endmodule
 
 bind afa_spray afa_spray_check u_spray_check (
