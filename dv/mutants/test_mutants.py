@@ -62,12 +62,15 @@ def test_mutant_is_caught(row):
 
     # Run the mutant's test against the copy
     print(f"mutant {row['id']}: {row['path']}:{row['line']} -> {row['new']}", flush=True)
-    env = dict(os.environ, AFA_RTL_ROOT=str(work), AFA_BUILD_TAG="_" + row["id"])
+    # Stop at the first entry that fails, and collect no coverage of the mutated copy
+    env = dict(os.environ, AFA_RTL_ROOT=str(work), AFA_BUILD_TAG="_" + row["id"], AFA_COVERAGE="0")
     result = subprocess.run(
-        [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", row["test"]],
+        [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
     output = result.stdout + result.stderr
     assert result.returncode != 0, f"{row['id']} survived its test {row['test']}"
 
     # Count a failure only once the simulation ran, so a build error is no kill
     assert "+verilator+rand+reset" in output, f"{row['id']} does not build:\n{output[-3000:]}"
+    caught = [line for line in output.splitlines() if line.startswith("FAILED")]
+    print(f"mutant {row['id']}: caught by {', '.join(caught) or 'an error'}", flush=True)
