@@ -44,7 +44,10 @@ module afa_reorder_slice_check
     input logic         [             7:0] follow_count,
     input logic         [             7:0] release_count,
 
-    input logic gap_timeout
+    input logic gap_timeout,
+    input logic gap_skip,
+    input logic [SEQ_W-1:0] expected_before,
+    input logic [SEQ_W-1:0] expected_after
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
@@ -239,6 +242,10 @@ module afa_reorder_slice_check
   c_gap_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) gap_timeout);
 
+  c_gap_timeout_at_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide_unicast && gap_skip && ctx_write && expected_after < expected_before);
+
   c_stash_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       stash_used == (SLOT_W + 1)'(SZ.stash_entries));
@@ -281,5 +288,8 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .stash_used       (stash_used),
     .follow_count     (8'(follow_count)),
     .release_count    (8'(release_count)),
-    .gap_timeout      (count_gap_timeout_pulse)
+    .gap_timeout      (count_gap_timeout_pulse),
+    .gap_skip         (count_gap_timeout),
+    .expected_before  (ctx_candidate[ctx_forward].expected),
+    .expected_after   (ctx_next.expected)
 );
