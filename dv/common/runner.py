@@ -1,5 +1,6 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import fcntl
 import os
 import pathlib
 
@@ -68,24 +69,31 @@ def read_file_list(path):
 
 def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         extra_sources=(), build_args=(), testcase=None, seed=None, timescale=("1ns", "1ps"),
-        public_depth=1):
-    """Build toplevel from file lists into build/<name> and run test_module against it."""
+        public_depth=1, build=None):
+    """Build toplevel from file lists into build/<build or name> and run test_module against it.
+
+    Entries that give the same build name must give the same sources and options."""
     sources = []
     for file_list in file_lists:
         sources += read_file_list(file_list)
     sources += [pathlib.Path(s) for s in extra_sources]
-    build_dir = ROOT / "build" / (name + COVERAGE_SUFFIX + BUILD_TAG)
+    build_dir = ROOT / "build" / ((build or name) + COVERAGE_SUFFIX + BUILD_TAG)
     runner = TopLevelVerilator()
     runner.public_depth = public_depth
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        parameters=parameters or {},
-        build_args=verilator_args(build_args),
-        timescale=timescale,
-        waves=False,
-    )
+
+    # Build under a lock, so that an entry sharing the build waits for it
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.with_name(build_dir.name + ".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            parameters=parameters or {},
+            build_args=verilator_args(build_args),
+            timescale=timescale,
+            waves=False,
+        )
     runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -95,6 +103,6 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         seed=seed,
         plusargs=plusargs(name + BUILD_TAG),
         test_args=test_args(),
-        results_xml=str(build_dir / "results.xml"),
+        results_xml=str(build_dir / f"results_{name}.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(test_dir)])},
     )

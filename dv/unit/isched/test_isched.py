@@ -39,6 +39,7 @@ FULL_SIZE_UNICAST = ["start_rule_complete", "stream_lock", "shared_stream_turns"
 def test_isched_unicast_full_size():
     runner.run(
         name="isched_unit_full_unicast",
+        build="isched_unit_full",
         file_lists=["dv/unit/isched/afa_isched_tb.f"],
         toplevel="afa_isched_tb",
         test_module="isched_tests",

@@ -41,6 +41,7 @@ def test_reorder_full_size():
 def test_reorder_single_context_rate():
     runner.run(
         name="reorder_unit_rate",
+        build="reorder_unit",
         file_lists=["dv/unit/reorder/afa_reorder_tb.f"],
         toplevel="afa_reorder_tb",
         test_module="reorder_rate_tests",
