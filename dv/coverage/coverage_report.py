@@ -161,7 +161,7 @@ def main():
     report_files(lines, branches, args.files)
     print(f"coverage: lines {sum(lines.values())} of {len(lines)} ({line_percent:.1f}%), "
           f"branches {sum(c > 0 for c in branches.values())} of {len(branches)} "
-          f"({branch_percent:.1f}%), {len(used)} of {len(exclusions)} excluded lines seen")
+          f"({branch_percent:.1f}%), {len(used)} lines excluded")
 
     # List every cover point that was never hit
     missed = sorted(place for place, count in covers.items() if count == 0)
