@@ -44,7 +44,12 @@ module afa_reorder_slice_check
     input logic         [             7:0] follow_count,
     input logic                            follow_push_arrival,
     input logic                            follow_pop_arrival,
-    input logic         [             7:0] release_count
+    input logic         [             7:0] release_count,
+
+    input logic gap_timeout,
+    input logic gap_skip,
+    input logic [SEQ_W-1:0] expected_before,
+    input logic [SEQ_W-1:0] expected_after
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
@@ -216,6 +221,40 @@ module afa_reorder_slice_check
         delivered_last[rel_index]
     );
 
+  // Release of one to four cells by one operation
+  for (genvar count = 1; count <= LOOKUP_WIDTH; count++) begin : g_release_cover
+    c_release :
+    cover property (@(posedge clk) disable iff (!rst_n) $countones(push_valid) == count);
+  end
+
+  // Operation kinds
+  c_op_arrive :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_ARRIVE);
+
+  c_op_scan :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_SCAN);
+
+  c_op_purge :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_PURGE);
+
+  c_op_timer :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_TIMER);
+
+  c_op_multicast :
+  cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_MCAST);
+
+  // Gap timeout and full stash
+  c_gap_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_timeout);
+
+  c_gap_timeout_at_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide_unicast && gap_skip && ctx_write && expected_after < expected_before);
+
+  c_stash_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stash_used == (SLOT_W + 1)'(SZ.stash_entries));
+
 endmodule
 
 bind afa_reorder_slice afa_reorder_slice_check #(
@@ -255,5 +294,9 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .follow_count       (8'(follow_count)),
     .follow_push_arrival(follow_push && (follow_in.kind == OP_ARRIVE)),
     .follow_pop_arrival (follow_pop && (follow_head.kind == OP_ARRIVE)),
-    .release_count      (8'(release_count))
+    .release_count      (8'(release_count)),
+    .gap_timeout        (count_gap_timeout_pulse),
+    .gap_skip           (count_gap_timeout),
+    .expected_before    (ctx_candidate[ctx_forward].expected),
+    .expected_after     (ctx_next.expected)
 );
