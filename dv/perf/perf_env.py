@@ -19,8 +19,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 import afa_regs as regs  # noqa: E402
 from adapter_model import AdapterModel, Packet  # noqa: E402
 from cell_codec import (  # noqa: E402
-    CELL_REACH, CONTROL_TYPES, CREDIT_UNITS, MAX_PKT_UNITS, control_cell, count_diff, count_newer,
-    join_payload, parse_m_tuser, reach_payload, s_tuser,
+    CELL_MCAST, CELL_REACH, CELL_UNICAST, CONTROL_TYPES, CREDIT_UNITS, MAX_PKT_UNITS, control_cell,
+    count_diff, count_newer, join_payload, parse_m_tuser, reach_payload, s_tuser,
 )
 from clos_fabric import ClosFabric  # noqa: E402
 from system_config import SystemConfig  # noqa: E402
@@ -132,17 +132,48 @@ class CellFabric(ClosFabric):
         self.control_words = collections.Counter()
         self.data_words = collections.Counter()
         self.control_cells = collections.Counter()
+        self.bytes_in = collections.Counter()
+        self.bytes_out = collections.Counter()
+        self.bytes_lost = collections.Counter()
+        self.mc_cells = collections.Counter()
+        self.rows = {}
+        self.last_rows = {}
+        self.unnamed = collections.Counter()
+        self.rtl_cell_listeners.append(self.count_multicast)
+
+    def count_multicast(self, adapter, link, cell):
+        if cell.cell_type == CELL_MCAST:
+            self.mc_cells[(adapter, link)] += 1
+
+    def fail_link(self, adapter, link, line="pcs", now=0):
+        port = self.ports[(adapter, link)]
+        for _, _, cell in port.queue:
+            if adapter in self.rtl_ports and cell.is_data:
+                self.bytes_lost[adapter] += cell.length
+        super().fail_link(adapter, link, line, now)
 
     def route(self, source, dest, cell, now):
+        # Count the data bytes that enter the fabric toward an RTL adapter
+        if dest in self.rtl_ports and cell.is_data:
+            self.bytes_in[(dest, cell.source)] += cell.length
         super().route(source, dest, cell, now)
         for link in range(source.plane, self.links, self.planes):
             port = self.ports.get((dest, link))
             if port is not None and port.queue:
                 self.busy_ports.add(port)
 
+    def inject(self, adapter, link, cell, now):
+        # Count unicast cells sent on a link whose last two rows did not name their destination
+        if cell.cell_type == CELL_UNICAST and self.rows:
+            named = self.rows.get((adapter, link), 0) | self.last_rows.get((adapter, link), 0)
+            if not named >> cell.dest & 1:
+                self.unnamed[(adapter, link, cell.dest)] += 1
+        super().inject(adapter, link, cell, now)
+
     def send_reach(self, now):
         # Write the rows straight into the peers' tables, and send cells to the RTL adapters only
         rows = self.reach_rows()
+        self.last_rows, self.rows = self.rows, rows
         for (adapter, link), port in self.ports.items():
             if not port.up:
                 continue
@@ -211,6 +242,7 @@ class CellFabric(ClosFabric):
             self.control_cells[("rx", port.adapter)] += 1
         else:
             self.data_words[("rx", port.adapter)] += len(words)
+            self.bytes_out[port.adapter] += cell.length
         payload = 0
         for index, word in enumerate(words[1:]):
             payload |= word << (128 * index)
@@ -271,7 +303,9 @@ class Stream:
 
 
 class PerfScoreboard:
-    """Packets owed per (destination, source, port, class) stream, in offer order."""
+    """Packets owed per (destination, source, port, class) stream, in offer order. A multicast
+    copy is owed on a stream whose port is (port, group), because only the cells of one (group,
+    class) flow keep their order."""
 
     def __init__(self, log):
         self.log = log
@@ -285,6 +319,24 @@ class PerfScoreboard:
         self.delivered_to = collections.Counter()
         self.offered_to = collections.Counter()
         self.offered_by = collections.Counter()
+        self.offered_pair = collections.Counter()
+        self.groups = {}
+        self.copies_offered = 0
+        self.copies_delivered = 0
+
+    def offer_copies(self, packet, members):
+        """Owe one copy of a multicast packet at every member of its group."""
+        self.groups[packet.ident] = packet.mc_group
+        length = len(packet.data)
+        for member, port in members.items():
+            key = (member, packet.source, (port, packet.mc_group), packet.tclass)
+            self.streams[key].owed.append((packet.ident, length, packet.time))
+            self.offered_packets += 1
+            self.offered_bytes += length
+            self.offered_to[member] += length
+            self.offered_pair[(packet.source, member)] += length
+            self.copies_offered += 1
+        self.offered_by[packet.source] += length
 
     def offer(self, packet):
         key = (packet.dest, packet.source, packet.port, packet.tclass)
@@ -293,11 +345,15 @@ class PerfScoreboard:
         self.offered_bytes += len(packet.data)
         self.offered_to[packet.dest] += len(packet.data)
         self.offered_by[packet.source] += len(packet.data)
+        self.offered_pair[(packet.source, packet.dest)] += len(packet.data)
 
     def deliver(self, dest, source, port, tclass, ident, length, faults, now):
         if faults:
             self.errors.append(f"cycle {now}: packet {ident} from {source} to {dest}: {faults}")
             return
+        group = self.groups.get(ident)
+        if group is not None:
+            port = (port, group)
         owed = self.streams[(dest, source, port, tclass)].owed
         position = next((i for i, item in enumerate(owed) if item[0] == ident), None)
         if position is None:
@@ -311,6 +367,7 @@ class PerfScoreboard:
             self.errors.append(f"cycle {now}: packet {ident} delivered with {length} bytes, "
                                f"offered with {owed_length}")
         self.delivered_packets += 1
+        self.copies_delivered += group is not None
         self.delivered_bytes += length
         self.delivered_to[dest] += length
 
@@ -347,12 +404,15 @@ class PerfEnv:
             self.fabric.attach(model)
             self.peers[adapter] = model
         self.scoreboard = PerfScoreboard(self.log.info)
+        self.mcast_idents = {}
+        self.mc_sources = {}
         self.now = 0
         self.max_cycles = max_cycles
         self.ident = 0
         self.errors = []
         self.cycle_hooks = []
         self.samples = []
+        self.queue_samples = []
         self.xoff_cycles = collections.Counter()
         self.baseline = None
 
@@ -528,7 +588,11 @@ class PerfEnv:
         self.ident += 1
         packet.ident = self.ident
         packet.time = self.now
-        self.scoreboard.offer(packet)
+        if packet.mcast:
+            self.mcast_idents[packet.ident] = packet.mc_group
+            self.scoreboard.offer_copies(packet, self.config.mc_groups[packet.mc_group])
+        else:
+            self.scoreboard.offer(packet)
         if packet.source in RTL_IDS:
             self.rtl[RTL_IDS.index(packet.source)].pending.append(packet)
         else:
@@ -609,8 +673,9 @@ class PerfEnv:
                           f"{shown}")
         self.fabric_baseline = {name: self.fabric.stats[name] for name in FABRIC_SINCE_TRAFFIC}
 
-    async def finish(self):
-        """Read the counters and fail on any fault, loss or counted drop, anywhere."""
+    async def finish(self, expected=(), audited=False):
+        """Read the counters and fail on any fault, loss or counted drop, anywhere, except the
+        counters named in expected. Lost packets are left to the caller when audited."""
         assert self.baseline is not None, "counters were not kept at the start of traffic"
         problems = list(self.errors) + list(self.fabric.errors) + list(self.scoreboard.errors)
         counts = {}
@@ -620,11 +685,11 @@ class PerfEnv:
             shown = {k: v for k, v in counts[adapter].items() if v}
             self.log.info(f"adapter {adapter} counters: {shown}")
             for name in RTL_DROPS:
-                if counts[adapter][name]:
+                if counts[adapter][name] and name not in expected:
                     problems.append(f"adapter {adapter} counted {name} {counts[adapter][name]}")
             for name in RTL_SINCE_TRAFFIC:
                 moved = counts[adapter][name] - self.baseline[adapter][name]
-                if moved:
+                if moved and name not in expected:
                     problems.append(f"adapter {adapter} counted {name} {moved} during traffic")
 
             # Every context starts once after reset, and any further start lost cells
@@ -637,17 +702,28 @@ class PerfEnv:
         self.log.info(f"peers: {self.peer_summary()}")
         for adapter, model in self.peers.items():
             for name in PEER_DROPS:
-                if model.counters[name]:
+                if model.counters[name] and name not in expected:
                     problems.append(f"peer {adapter} counted {name} {model.counters[name]}")
+        unnamed = self.fabric.unnamed
+        if unnamed:
+            by_source = collections.Counter()
+            for (adapter, _, _), count in unnamed.items():
+                by_source[adapter] += count
+            self.log.info(f"unicast cells on links whose rows do not name the destination, by "
+                          f"source: {dict(by_source)}, first {unnamed.most_common(5)}")
+            for adapter in RTL_IDS:
+                if by_source[adapter]:
+                    problems.append(f"adapter {adapter} sent {by_source[adapter]} unicast cells "
+                                    f"on links whose rows do not name the destination")
         for name in FABRIC_DROPS:
-            if self.fabric.stats[name]:
+            if self.fabric.stats[name] and name not in expected:
                 problems.append(f"fabric {name} {self.fabric.stats[name]}")
         for name in FABRIC_SINCE_TRAFFIC:
             moved = self.fabric.stats[name] - self.fabric_baseline[name]
-            if moved:
+            if moved and name not in expected:
                 problems.append(f"fabric {name} {moved} during traffic")
         lost = self.scoreboard.lost
-        if lost:
+        if lost and not audited:
             key, (ident, length, time) = lost[0]
             problems.append(f"{len(lost)} packets never delivered, first {ident} from {key[1]} "
                             f"to {key[0]}, {length} bytes, offered at cycle {time}")
@@ -680,7 +756,8 @@ class Traffic:
     """Admissible packet streams of the RTL adapters and the peers that feed them."""
 
     def __init__(self, env, pattern, sizes, seed, load=1.0, start=0, low_rate_peers=0,
-                 low_rate=0.0, low_sizes=(200, 200), low_flows=None):
+                 low_rate=0.0, low_sizes=(200, 200), low_flows=None, classes=(0, 3),
+                 multicast=None):
         self.env = env
         self.rng = random.Random(seed)
         self.pattern = pattern
@@ -700,7 +777,7 @@ class Traffic:
         # Streams keyed by (source, destination, kind), each with its rate, sizes and classes
         self.streams = {}
         for key, rate in self.matrix(load).items():
-            self.streams[key + ("main",)] = (rate, sizes, (0, 3))
+            self.streams[key + ("main",)] = (rate, sizes, tuple(classes))
         for peer in self.low_peers:
             for adapter in RTL_IDS:
                 for key in ((peer, adapter), (adapter, peer)):
@@ -715,6 +792,13 @@ class Traffic:
                     for key in ((peer, adapter), (adapter, peer)):
                         self.streams[key + ("flows",)] = (rate, tuple(low_flows["sizes"]),
                                                           tuple(low_flows["classes"]))
+        # Multicast flows of the RTL adapters, each group's share of its source's load
+        if multicast:
+            owners = collections.Counter(env.mc_sources.values())
+            for group, source in env.mc_sources.items():
+                rate = multicast["load"] / owners[source]
+                self.streams[(source, ("mc", group), "mc")] = (rate, sizes,
+                                                               tuple(multicast["classes"]))
         self.streams = {key: value for key, value in self.streams.items() if value[0] > 0}
         self.check_admissible()
         self.next_time = {}
@@ -759,7 +843,8 @@ class Traffic:
         columns = collections.Counter()
         for (source, dest, _), (rate, _, _) in self.streams.items():
             rows[source] += rate
-            columns[dest] += rate
+            for member in self.members(dest):
+                columns[member] += rate
         worst = max(list(rows.values()) + list(columns.values()))
         assert worst <= 1.0 + 1e-9, f"traffic not admissible, a row or column at {worst:.3f}"
 
@@ -768,13 +853,25 @@ class Traffic:
         port_load = max(columns.values()) * self.line / self.ports / port_bytes
         assert port_load <= 1.0 + 1e-9, f"an egress port offered {port_load:.3f} of its shaper"
 
+    def members(self, dest):
+        """Adapters that receive a stream, every member for a multicast group."""
+        if isinstance(dest, tuple):
+            return list(self.env.config.mc_groups[dest[1]])
+        return [dest]
+
     @property
     def rates(self):
-        """Rate of every (source, destination) pair, its streams added."""
+        """Rate of every unicast (source, destination) pair, its streams added."""
         pairs = collections.Counter()
         for (source, dest, _), (rate, _, _) in self.streams.items():
-            pairs[(source, dest)] += rate
+            if not isinstance(dest, tuple):
+                pairs[(source, dest)] += rate
         return dict(pairs)
+
+    def multicast_rate(self, adapter):
+        """Bytes a cycle of multicast offered from one adapter."""
+        return sum(rate for (source, dest, _), (rate, _, _) in self.streams.items()
+                   if source == adapter and isinstance(dest, tuple)) * self.line
 
     def offered_rate(self, adapter):
         """Bytes a cycle the streams offer from one adapter."""
@@ -784,12 +881,12 @@ class Traffic:
     def offered_toward(self, adapter):
         """Bytes a cycle the streams offer toward one adapter."""
         return sum(rate for (_, dest, _), (rate, _, _) in self.streams.items()
-                   if dest == adapter) * self.line
+                   if adapter in self.members(dest)) * self.line
 
     def largest_packets(self, adapter, toward):
         """Largest packet of each stream toward or from one adapter."""
         return [sizes[1] for (source, dest, _), (_, sizes, _) in self.streams.items()
-                if (dest if toward else source) == adapter]
+                if (adapter in self.members(dest) if toward else source == adapter)]
 
     def due(self, now):
         """Packets whose offer time has come."""
@@ -805,7 +902,11 @@ class Traffic:
                 port = self.port_cycle[key] % self.ports
                 self.port_cycle[key] += 1
                 tclass = self.rng.randint(first_class, last_class)
-                packets.append(self.env.make_packet(source, dest, length, port, tclass))
+                if isinstance(dest, tuple):
+                    packets.append(Packet(data=bytes(length), tclass=tclass, source=source,
+                                          mcast=1, mc_group=dest[1]))
+                else:
+                    packets.append(self.env.make_packet(source, dest, length, port, tclass))
                 when += length / rate
             self.next_time[key] = when
         return packets

@@ -1,13 +1,16 @@
 """Full-size top-level and throughput tests"""
 
+import collections
 import json
 import os
 import pathlib
+import random
 
 import afa_regs as regs
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from fault_full_tests import FaultEnv, audit_failure, drain_all
 from perf_env import RTL_IDS, PerfEnv, Traffic, gbps
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -58,6 +61,11 @@ OFFER_TOLERANCE = 0.97
 # Cycles for a failed link to leave every spray set before the traffic starts
 LINK_SETTLE = 500
 
+# First multicast group of the cases, and the short multicast run of CI
+MC_GROUP_BASE = 16
+MC_SHORT_WARMUP = 1000
+MC_SHORT_WINDOW = 3000
+
 
 async def snapshot(env):
     """Counters read over APB, then every rate counter at one cycle."""
@@ -65,6 +73,8 @@ async def snapshot(env):
     for rtl in env.rtl:
         for name in WINDOW_COUNTERS:
             values[f"{name}_{rtl.adapter_id}"] = await rtl.read(WINDOW_COUNTERS[name])
+        for name, addr in BUFFER_LEVELS.items():
+            values[f"{name}_{rtl.adapter_id}"] = await rtl.read(addr)
     board = env.scoreboard
     env.collect_peers()
     values.update({"cycle": env.now, "offered": board.offered_bytes,
@@ -75,12 +85,41 @@ async def snapshot(env):
         values[f"toward_{rtl.adapter_id}"] = board.offered_to[rtl.adapter_id]
         values[f"delivered_to_{rtl.adapter_id}"] = board.delivered_to[rtl.adapter_id]
         values[f"offered_by_{rtl.adapter_id}"] = board.offered_by[rtl.adapter_id]
+        values[f"in_flight_{rtl.adapter_id}"] = in_flight(env, rtl.adapter_id)
+    values["mc_cells"] = dict(env.fabric.mc_cells)
     values["xoff"] = {f"{k[0]}_{k[1]}": v for k, v in env.xoff_cycles.items()}
     values["words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.control_words.items()}
     values["data_words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.data_words.items()}
     values["control_cells"] = {f"{k[0]}_{k[1]}": v
                                for k, v in env.fabric.control_cells.items()}
     return values
+
+
+BUFFER_LEVELS = {"ibuf_free": regs.IBUF_FREE_BUFFERS, "stash_used": regs.REORDER_STASH_USED,
+                 "ebuf_free": regs.EBUF_FREE_BUFFERS}
+
+
+def in_flight(env, adapter):
+    """Bytes offered toward one RTL adapter and not yet delivered, by where they are, from the
+    scoreboard and the fabric's byte counts."""
+    board = env.scoreboard
+    fabric = env.fabric
+    entered = {source: count for (dest, source), count in fabric.bytes_in.items()
+               if dest == adapter}
+    offered = {source: count for (source, dest), count in board.offered_pair.items()
+               if dest == adapter}
+    rtl_sources = [source for source in RTL_IDS if source != adapter]
+    at_rtl = sum(offered.get(s, 0) - entered.get(s, 0) for s in rtl_sources)
+    at_peers = sum(count - entered.get(s, 0) for s, count in offered.items()
+                   if s not in RTL_IDS)
+    handed = fabric.bytes_out[adapter]
+    return {
+        "rtl_source": at_rtl,
+        "peer_sources": at_peers,
+        "fabric": sum(entered.values()) - handed - fabric.bytes_lost[adapter],
+        "adapter": handed - board.delivered_to[adapter],
+        "total": board.offered_to[adapter] - board.delivered_to[adapter],
+    }
 
 
 def link_load(env, begin, end, adapter, links_up):
@@ -104,12 +143,43 @@ def link_load(env, begin, end, adapter, links_up):
     return result
 
 
+def multicast_groups(env, case):
+    """Groups of each RTL adapter: the other RTL adapter and peers drawn by the case's seed, each
+    member on the group's port."""
+    spec = case["multicast"]
+    rng = random.Random(f"{case['seed']}-groups")
+    peers = list(range(len(RTL_IDS), env.config.system_size))
+    ports = env.config.ports_used
+    for index, source in enumerate(RTL_IDS):
+        other = RTL_IDS[1 - index]
+        for number in range(spec["groups"]):
+            group = MC_GROUP_BASE + index * spec["groups"] + number
+            members = [other] + rng.sample(peers, spec["members"] - 1)
+            env.config.mc_groups[group] = {member: number % ports for member in members}
+            env.mc_sources[group] = source
+
+
+# Counters that a link failed during the traffic may move, and whose losses the path audit
+# checks instead
+FAILURE_COUNTERS = (
+    "gap_timeouts", "abandoned_cells", "dropped_link_down", "down_count", "crc_errors",
+    "mc_discards", "dropped_cells", "cells_lost_link_down", "cells_in_on_down_link",
+    "rtl_cells_on_down_link")
+
+
 async def throughput_case(dut, case):
     name = case["name"]
-    env = PerfEnv(dut, name, system_size=case.get("system_size", 16), ports=case.get("ports", 4),
-                  model_period=case.get("model_period", 16), seed=f"{name}-fabric",
-                  shaper_rate=case.get("shaper_rate"), fabric_args=case.get("fabric"))
+    failure = case.get("fail_during")
+    env_class = FaultEnv if failure else PerfEnv
+    env = env_class(dut, name, system_size=case.get("system_size", 16),
+                    ports=case.get("ports", 4), model_period=case.get("model_period", 16),
+                    seed=f"{name}-fabric", shaper_rate=case.get("shaper_rate"),
+                    fabric_args=case.get("fabric"))
+    if "multicast" in case:
+        multicast_groups(env, case)
     await env.bring_up()
+    if failure:
+        env.fabric.record_paths()
     if case["failed_links"]:
         for link in case["failed_links"]:
             env.fail_link(RTL_IDS[0], link)
@@ -120,7 +190,8 @@ async def throughput_case(dut, case):
                       low_rate_peers=case.get("low_rate_peers", 0),
                       low_rate=case.get("low_rate", 0.0),
                       low_sizes=tuple(case.get("low_sizes", (200, 200))),
-                      low_flows=case.get("low_flows"))
+                      low_flows=case.get("low_flows"), classes=case.get("classes", (0, 3)),
+                      multicast=case.get("multicast"))
     warmup = case["warmup"]
     window = case["window"]
     start = env.now
@@ -132,12 +203,30 @@ async def throughput_case(dut, case):
     progress = cocotb.start_soon(report_progress(env, start))
     await ClockCycles(dut.clk, warmup)
     begin = await snapshot(env)
-    await ClockCycles(dut.clk, window)
+    if failure:
+        await ClockCycles(dut.clk, failure["after"])
+        fail_at = env.now
+        adapter, link = failure["adapter"], failure["link"]
+        env.fabric.fail_link(adapter, link, line="pcs", now=fail_at)
+        env.log.info(f"cycle {fail_at}: link {link} of adapter {adapter} failed")
+        await ClockCycles(dut.clk, window - failure["after"])
+    else:
+        await ClockCycles(dut.clk, window)
     end = await snapshot(env)
     await offer
-    drained = await drain(env, case.get("drain", 40000))
+    if failure:
+        drained = await drain_all(env, case.get("drain", 40000))
+    else:
+        drained = await drain(env, case.get("drain", 40000))
     progress.cancel()
-    problems, counts = await env.finish()
+    expected = FAILURE_COUNTERS if failure else ()
+    problems, counts = await env.finish(expected=expected, audited=bool(failure))
+    if failure:
+        # Every lost packet or copy must have had a cell on the failed link
+        bound = env.config.timers["gap_timeout"] + 425
+        audit_problems, slow, figures = await audit_failure(env, {(adapter, link)}, fail_at,
+                                                            bound)
+        problems += audit_problems
     if not drained:
         owed = [(stream.owed[0][2], key, stream.owed[0])
                 for key, stream in env.scoreboard.streams.items() if stream.owed]
@@ -201,6 +290,12 @@ async def throughput_case(dut, case):
             problems.append(f"only {gbps(sent / cycles):.1f} Gb/s offered by adapter {adapter} "
                             f"in the window, {gbps(wanted):.1f} configured")
 
+        # Bytes owed toward the adapter at both edges of the window, and its buffer levels
+        for edge, values in (("begin", begin), ("end", end)):
+            result[f"in_flight_{edge}_{adapter}"] = values[f"in_flight_{adapter}"]
+            result[f"levels_{edge}_{adapter}"] = {name: values[f"{name}_{adapter}"]
+                                                  for name in BUFFER_LEVELS}
+
         # Bytes delivered toward the adapter for each credit it granted
         credits = result[f"window_credits_sent_{adapter}"]
         result[f"bytes_per_credit_{adapter}"] = round(got / credits) if credits else 0
@@ -208,6 +303,24 @@ async def throughput_case(dut, case):
         problems.append("nothing offered in the window")
     elif delivered < 0.99 * offered:
         shortfalls.insert(0, f"delivered {delivered / offered:.4f} of the bytes offered")
+    if "multicast" in case:
+        result.update(multicast_figures(env, traffic, begin, end, cycles))
+    if failure:
+        result.update({"fail_at": fail_at, "failed_link": [adapter, link],
+                       "slow_streams": slow[:5]})
+        result.update({key: value for key, value in figures.items()
+                       if key != "delivery_latency"})
+    samples = [queues for cycle, queues in env.queue_samples
+               if begin["cycle"] <= cycle <= end["cycle"]]
+    for index, adapter in enumerate(RTL_IDS):
+        result[f"queue_most_{adapter}"] = max((q[index][1] for q in samples), default=0)
+        result[f"queue_wait_{adapter}"] = max((q[index][2] for q in samples), default=0)
+    unnamed = collections.Counter()
+    for (source, _, _), count in env.fabric.unnamed.items():
+        unnamed["rtl" if source in RTL_IDS else "peers"] += count
+    result["cells_on_unnamed_links"] = dict(unnamed)
+    lost = collections.Counter((key[1], key[0], key[3]) for key, _ in env.scoreboard.lost)
+    result["lost_by_stream"] = [[*key, count] for key, count in lost.most_common(10)]
     result["shortfalls"] = shortfalls
     result["problems"] = problems[:5]
     result["problem_count"] = len(problems)
@@ -217,6 +330,24 @@ async def throughput_case(dut, case):
     if out:
         pathlib.Path(out).write_text(json.dumps(result, indent=1) + "\n")
     return result
+
+
+def multicast_figures(env, traffic, begin, end, cycles):
+    """Multicast cells a cycle each RTL adapter sent over the window, the links that carried
+    them, and the copies offered and delivered over the run."""
+    figures = {}
+    for adapter in RTL_IDS:
+        per_link = [end["mc_cells"].get((adapter, link), 0)
+                    - begin["mc_cells"].get((adapter, link), 0) for link in range(24)]
+        figures[f"mc_offered_gbps_{adapter}"] = round(gbps(traffic.multicast_rate(adapter)), 1)
+        figures[f"mc_cells_per_cycle_{adapter}"] = round(sum(per_link) / cycles, 4)
+        figures[f"mc_links_{adapter}"] = sum(1 for count in per_link if count)
+        figures[f"mc_link_cells_{adapter}"] = per_link
+    board = env.scoreboard
+    figures["copies_offered"] = board.copies_offered
+    figures["copies_delivered"] = board.copies_delivered
+    env.log.info(f"multicast: {figures}")
+    return figures
 
 
 async def report_progress(env, start):
@@ -230,9 +361,27 @@ async def report_progress(env, start):
             ebuf = await rtl.read(regs.EBUF_FREE_BUFFERS)
             free.append(f"{rtl.prefix.upper()} ibuf {ibuf} ebuf {ebuf}")
             env.samples.append((env.now, rtl.adapter_id, ibuf, ebuf))
+        queues = [fabric_queues(env, adapter) for adapter in RTL_IDS]
+        env.queue_samples.append((env.now, queues))
         env.log.info(f"cycle {env.now}: offered {board.offered_packets} packets, delivered "
                      f"{board.delivered_packets}, owed {board.outstanding()}, free buffers "
-                     + ", ".join(free) + f", peers {env.peer_summary()}")
+                     + ", ".join(free) + f", peers {env.peer_summary()}, fabric queues toward "
+                     f"A and B (cells fewest, most, oldest ready wait) {queues}")
+
+
+def fabric_queues(env, adapter):
+    """Fewest and most cells waiting in the fabric toward one working link of an RTL adapter,
+    and the longest that a cell ready to leave has waited."""
+    depths = []
+    wait = 0
+    for port in env.fabric.rtl_ports[adapter]:
+        if not port.up:
+            continue
+        depths.append(len(port.queue))
+        ready = [item[0] for item in port.queue if item[0] <= env.now]
+        if ready:
+            wait = max(wait, env.now - min(ready))
+    return (min(depths), max(depths), wait)
 
 
 def case_named(name):
@@ -260,6 +409,20 @@ async def throughput(dut):
     assert not result["problems"], f"{case['name']}: {result['problems'][0]}"
     assert not result["shortfalls"], (f"{case['name']}: {result['shortfalls'][0]} over "
                                       f"{result['window_cycles']} cycles")
+
+
+@cocotb.test()
+async def multicast_copies(dut):
+    """Multicast of both RTL adapters over a short window, every copy checked at every member."""
+    case = case_named("multicast-mix-up")
+    case.update(warmup=MC_SHORT_WARMUP, window=MC_SHORT_WINDOW)
+    result = await throughput_case(dut, case)
+    assert not result["problems"], f"{case['name']}: {result['problems'][0]}"
+    assert result["copies_offered"] > 0, "no multicast copy offered"
+    assert result["copies_delivered"] == result["copies_offered"], (
+        f"{result['copies_delivered']} of {result['copies_offered']} copies delivered")
+    for adapter in RTL_IDS:
+        assert result[f"mc_cells_per_cycle_{adapter}"] > 0, f"adapter {adapter} sent no multicast"
 
 
 @cocotb.test()

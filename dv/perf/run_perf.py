@@ -17,11 +17,11 @@ CASES = json.loads((HERE.parent / "tests" / "cases" / "perf_cases.json").read_te
 OUT = full_build.ROOT / "build" / "perf"
 
 
-def run_case(name, window):
+def run_case(name, window, out):
     """Run one case in its own simulator process and return its result."""
-    result = OUT / f"{name}.json"
+    result = out / f"{name}.json"
     result.unlink(missing_ok=True)
-    log = OUT / f"{name}.log"
+    log = out / f"{name}.log"
     env = dict(os.environ, AFA_PERF_CASE=name, AFA_PERF_RESULT=str(result))
     if window:
         env["AFA_PERF_WINDOW"] = str(window)
@@ -58,19 +58,21 @@ def main():
     parser.add_argument("cases", nargs="*", help="case names, every case when none is given")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--window", type=int, default=0, help="shorten every window to this")
+    parser.add_argument("--out", type=pathlib.Path, default=OUT, help="folder of logs and results")
     args = parser.parse_args()
     names = args.cases or [case["name"] for case in CASES["throughput"]]
-    OUT.mkdir(parents=True, exist_ok=True)
+    out = args.out.resolve()
+    out.mkdir(parents=True, exist_ok=True)
     full_build.build_once()
-    print(f"running {len(names)} cases, {args.jobs} at a time, logs in {OUT}", flush=True)
+    print(f"running {len(names)} cases, {args.jobs} at a time, logs in {out}", flush=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_case, name, args.window): name for name in names}
+        futures = {pool.submit(run_case, name, args.window, out): name for name in names}
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             results[result["case"]] = result
             print(f"done {result['case']}: ratio {result.get('ratio', 'none')}", flush=True)
-    (OUT / "results.json").write_text(json.dumps([results[n] for n in names], indent=1) + "\n")
+    (out / "results.json").write_text(json.dumps([results[n] for n in names], indent=1) + "\n")
 
     # Print the table in case order, rates in Gb/s and link loads in words per link and cycle
     print()
@@ -79,6 +81,18 @@ def main():
           f"{'to B':>6} {'ctl tx':>6} {'ctl rx':>6}")
     for name in names:
         print(row(results[name]))
+    for name in names:
+        result = results[name]
+        if "copies_offered" in result:
+            sent = ", ".join(f"{label} {result[f'mc_cells_per_cycle_{adapter}']:.3f} cells a "
+                             f"cycle on {result[f'mc_links_{adapter}']} links"
+                             for label, adapter in (("A", 0), ("B", 1)))
+            print(f"{name}: multicast {sent}, {result['copies_delivered']} of "
+                  f"{result['copies_offered']} copies delivered")
+        if "fail_at" in result:
+            print(f"{name}: link {result['failed_link'][1]} of adapter "
+                  f"{result['failed_link'][0]} failed at cycle {result['fail_at']}, "
+                  f"{result['lost_packets']} packets lost in {result['streams']} streams")
     failed = [n for n in names if verdict(results[n]) != "pass"]
     print(f"\n{len(names) - len(failed)} of {len(names)} cases delivered at least 0.99 of what "
           f"was offered, overall and toward A and B, over at least 20,000 cycles with no loss or "

@@ -39,6 +39,12 @@ def test_full_top():
     assert failed == 0, f"{failed} of {total} full-size top tests failed"
 
 
+def test_multicast_short():
+    total, failed = run("multicast_copies", ["multicast_copies"])
+    assert total == 1, "the multicast test did not run"
+    assert failed == 0, "multicast copies were lost, duplicated or damaged"
+
+
 @pytest.mark.parametrize("case", SHORT_CASES)
 def test_throughput_short(case):
     total, failed = run(f"short_{case}", ["throughput"],
