@@ -211,6 +211,10 @@ class ClosFabric:
         if path is not None:
             cell.meta["path"] = path
         self.stats["cells_in"] += 1
+
+        # A multicast cell holds one place in its source's backlog until its last copy leaves
+        if cell.cell_type == CELL_MCAST:
+            cell.meta["copies"] = [0]
         for dest in self.destinations(cell):
             self.route(source, dest, cell, now)
 
@@ -241,15 +245,25 @@ class ClosFabric:
         self.path_last[path] = ready
         copy = cell.copy()
         copy.meta["from"] = (source.adapter, source.link)
-        source.backlog += 1
+        copies = copy.meta.get("copies")
+        if copies is None or not copies[0]:
+            source.backlog += 1
+        if copies is not None:
+            copies[0] += 1
         self.order += 1
         heapq.heappush(target.queue, (ready, self.order, copy))
 
     def release_backlog(self, cell):
         origin = cell.meta.get("from")
-        if origin is not None:
-            port = self.ports[origin]
-            port.backlog = max(0, port.backlog - 1)
+        if origin is None:
+            return
+        copies = cell.meta.get("copies")
+        if copies is not None:
+            copies[0] -= 1
+            if copies[0]:
+                return
+        port = self.ports[origin]
+        port.backlog = max(0, port.backlog - 1)
 
     def reach_rows(self):
         """Row of every adapter link. A plane names destination d on as many of an adapter's

@@ -150,3 +150,21 @@ def test_rows_follow_failures_and_dead_middles():
     rows = model.reach_rows()
     assert all(rows[(adapter, link)] == 0 for adapter in range(4) for link in range(1, 8, 2))
     assert all(rows[(adapter, link)] == 0b1111 for adapter in range(4) for link in range(0, 8, 2))
+
+
+def test_multicast_cell_holds_one_backlog_place():
+    config = SystemConfig(system_size=4, mc_groups={9: {1: 0, 2: 0, 3: 0}})
+    model = ClosFabric(config, seed="mc-backlog", rtl_adapters=())
+    payload = bytes(64)
+    cell = Cell(cell_type=CELL_MCAST, source=0, dest=9, tclass=1, seq=0, sop=1, eop=1,
+                length=len(payload), payload=payload).seal()
+    model.inject(0, 0, cell, 0)
+    source = model.ports[(0, 0)]
+    queued = [port for port in model.ports.values() if port.queue]
+    print(f"{len(queued)} copies queued, source backlog {source.backlog}")
+    assert len(queued) == 3 and source.backlog == 1
+
+    # Release the place only when the last copy leaves
+    for count, port in enumerate(queued, 1):
+        assert model.next_for(port, 1000, False) is not None
+        assert source.backlog == (0 if count == len(queued) else 1)
