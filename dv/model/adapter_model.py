@@ -604,9 +604,9 @@ class AdapterModel:
     def mc_arrive(self, cell, now):
         key = (cell.source, cell.tclass, cell.seq >> 6)
         index = cell.seq & 0x3F
-        cells, started = self.mc_partial.get(key, ({}, now))
+        cells, _ = self.mc_partial.get(key, ({}, now))
         cells[index] = cell
-        self.mc_partial[key] = (cells, started)
+        self.mc_partial[key] = (cells, now)
         if cell.eop:
             del self.mc_partial[key]
             ordered = [cells.get(i) for i in range(index + 1)]
@@ -644,8 +644,9 @@ class AdapterModel:
                     self.counters["open_discards"] += 1
                     context.open = None
                     context.drop_to_sop = True
-        for key in [k for k, (_, started) in self.mc_partial.items()
-                    if now - started >= timers["gap_timeout"]]:
+        # Discard a multicast packet that has had no cell for the gap timeout
+        for key in [k for k, (_, last) in self.mc_partial.items()
+                    if now - last >= timers["gap_timeout"]]:
             del self.mc_partial[key]
             self.counters["mc_discards"] += 1
 

@@ -4,7 +4,7 @@ import random
 
 from adapter_model import AdapterModel, Packet, pack, segment, split_packed
 from cell_codec import (
-    CELL_REACH, CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload,
+    CELL_MCAST, CELL_REACH, CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload,
     control_cell, parse_reach, parse_status, status_payload,
 )
 from system_config import SystemConfig
@@ -316,3 +316,29 @@ def test_mesh_beacons():
     reach = parse_reach(beacons[0].payload)
     print("beacon", reach)
     assert reach["reach"] == 1 << 2 and reach["sender"] == 2 and reach["from_adapter"] == 1
+
+
+def multicast(index, tag=3, sop=0, eop=0, data=b"m"):
+    return Cell(cell_type=CELL_MCAST, source=1, dest=7, tclass=2, seq=tag << 6 | index, sop=sop,
+                eop=eop, length=len(data), payload=data).seal()
+
+
+def test_multicast_timeout_runs_from_the_last_cell():
+    adapter, _ = model(mc_groups={7: {0: 1}})
+    gap = adapter.config.timers["gap_timeout"]
+
+    # Keep a packet open past the gap timeout with one cell every gap - 1 cycles
+    adapter.receive(multicast(0, sop=1, data=b"A"), 0, 0)
+    adapter.run_timers(gap - 1)
+    adapter.receive(multicast(1, data=b"B"), 0, gap - 1)
+    adapter.run_timers(2 * gap - 2)
+    adapter.receive(multicast(2, eop=1, data=b"C"), 0, 2 * gap - 2)
+    print(f"cells at 0, {gap - 1} and {2 * gap - 2}: {[d.data for d in adapter.delivered]}")
+    assert [d.data for d in adapter.delivered] == [b"ABC"]
+
+    # Discard a packet whose next cell is a whole gap timeout late
+    adapter.receive(multicast(0, tag=4, sop=1, data=b"D"), 0, 3 * gap)
+    adapter.run_timers(4 * gap)
+    adapter.receive(multicast(1, tag=4, eop=1, data=b"E"), 0, 4 * gap)
+    assert adapter.counters["mc_discards"] == 2
+    assert len(adapter.delivered) == 1
