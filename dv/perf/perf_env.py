@@ -136,6 +136,7 @@ class CellFabric(ClosFabric):
         self.bytes_out = collections.Counter()
         self.bytes_lost = collections.Counter()
         self.mc_cells = collections.Counter()
+        self.mc_flow_links = collections.defaultdict(set)
         self.rows = {}
         self.last_rows = {}
         self.unnamed = collections.Counter()
@@ -144,6 +145,7 @@ class CellFabric(ClosFabric):
     def count_multicast(self, adapter, link, cell):
         if cell.cell_type == CELL_MCAST:
             self.mc_cells[(adapter, link)] += 1
+            self.mc_flow_links[(adapter, cell.dest, cell.tclass)].add(link)
 
     def fail_link(self, adapter, link, line="pcs", now=0):
         port = self.ports[(adapter, link)]

@@ -10,8 +10,8 @@ import afa_regs as regs
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from fault_full_tests import FaultEnv, audit_failure, drain_all
-from perf_env import RTL_IDS, PerfEnv, Traffic, gbps
+from fault_full_tests import FaultEnv, PathAudit, audit_failure, drain_all
+from perf_env import CELL_UNICAST, RTL_IDS, PerfEnv, Traffic, gbps
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
                     / "perf_cases.json").read_text())
@@ -170,7 +170,8 @@ FAILURE_COUNTERS = (
 async def throughput_case(dut, case):
     name = case["name"]
     failure = case.get("fail_during")
-    env_class = FaultEnv if failure else PerfEnv
+    diagnose = case.get("diagnose", False)
+    env_class = FaultEnv if failure or diagnose else PerfEnv
     env = env_class(dut, name, system_size=case.get("system_size", 16),
                     ports=case.get("ports", 4), model_period=case.get("model_period", 16),
                     seed=f"{name}-fabric", shaper_rate=case.get("shaper_rate"),
@@ -178,7 +179,7 @@ async def throughput_case(dut, case):
     if "multicast" in case:
         multicast_groups(env, case)
     await env.bring_up()
-    if failure:
+    if failure or diagnose:
         env.fabric.record_paths()
     if case["failed_links"]:
         for link in case["failed_links"]:
@@ -321,6 +322,8 @@ async def throughput_case(dut, case):
     result["cells_on_unnamed_links"] = dict(unnamed)
     lost = collections.Counter((key[1], key[0], key[3]) for key, _ in env.scoreboard.lost)
     result["lost_by_stream"] = [[*key, count] for key, count in lost.most_common(10)]
+    if diagnose:
+        result["lost_cells"] = lost_cell_report(env)
     result["shortfalls"] = shortfalls
     result["problems"] = problems[:5]
     result["problem_count"] = len(problems)
@@ -330,6 +333,57 @@ async def throughput_case(dut, case):
     if out:
         pathlib.Path(out).write_text(json.dumps(result, indent=1) + "\n")
     return result
+
+
+def lost_cell_report(env):
+    """Links and times of the cells of every packet lost toward an RTL adapter, and the fabric
+    transit of every unicast cell toward it, by the link it arrived on."""
+    audit = PathAudit(env)
+    gap = env.config.timers["gap_timeout"]
+    report = {}
+    for adapter in RTL_IDS:
+        uplinks = collections.Counter()
+        downlinks = collections.Counter()
+        sources = collections.Counter()
+        examples = []
+        for key, (ident, length, _) in env.scoreboard.unfinished():
+            if key[0] != adapter:
+                continue
+            sources[(key[1], key[3])] += 1
+            for _, path in audit.cells_of(key, ident, length):
+                if path is None:
+                    uplinks["never sent"] += 1
+                    continue
+                uplinks[path.uplink[1]] += 1
+                arrived = [(link, time) for dest, link, time in path.downlinks if dest == adapter]
+                for link, time in arrived:
+                    downlinks[link] += 1
+                if len(examples) < 12:
+                    examples.append({"packet": ident, "source": key[1], "class": key[3],
+                                     "seq": path.cell.seq, "uplink": list(path.uplink),
+                                     "sent": path.sent, "arrived": arrived, "lost": path.lost})
+
+        # Transit of every unicast cell toward the adapter, by its arrival link
+        transit = collections.defaultdict(list)
+        for paths in env.fabric.paths.values():
+            for path in paths:
+                if path.cell.cell_type != CELL_UNICAST or path.cell.dest != adapter:
+                    continue
+                for dest, link, time in path.downlinks:
+                    if dest == adapter:
+                        transit[link].append(time - path.sent)
+        report[adapter] = {
+            "lost_packets_by_context": [[*k, v] for k, v in sources.most_common(10)],
+            "cells_by_uplink": {str(k): v for k, v in sorted(uplinks.items(), key=str)},
+            "cells_by_downlink": dict(sorted(downlinks.items())),
+            "transit_by_downlink": {
+                link: {"cells": len(times), "mean": round(sum(times) / len(times)),
+                       "max": max(times), "over_gap": sum(1 for t in times if t > gap)}
+                for link, times in sorted(transit.items())},
+            "examples": examples,
+        }
+        env.log.info(f"lost toward {adapter}: {report[adapter]}")
+    return report
 
 
 def multicast_figures(env, traffic, begin, end, cycles):
@@ -343,6 +397,12 @@ def multicast_figures(env, traffic, begin, end, cycles):
         figures[f"mc_cells_per_cycle_{adapter}"] = round(sum(per_link) / cycles, 4)
         figures[f"mc_links_{adapter}"] = sum(1 for count in per_link if count)
         figures[f"mc_link_cells_{adapter}"] = per_link
+        flows = collections.Counter()
+        for (source, _, _), links in env.fabric.mc_flow_links.items():
+            if source == adapter:
+                for link in links:
+                    flows[link] += 1
+        figures[f"mc_link_flows_{adapter}"] = [flows[link] for link in range(24)]
     board = env.scoreboard
     figures["copies_offered"] = board.copies_offered
     figures["copies_delivered"] = board.copies_delivered
