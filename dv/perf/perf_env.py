@@ -415,6 +415,7 @@ class PerfEnv:
         self.cycle_hooks = []
         self.samples = []
         self.queue_samples = []
+        self.link_waits = collections.defaultdict(lambda: [0, 0, 0, 0])
         self.xoff_cycles = collections.Counter()
         self.baseline = None
 
@@ -548,6 +549,17 @@ class PerfEnv:
                 continue
             up |= 1 << port.link
             xoff |= fabric.fabric_xoff(port) << port.link
+
+            # Count why a link with a cell ready for the adapter did not take it
+            if port.queue and port.queue[0][0] <= now:
+                waiting = self.link_waits[(rtl.adapter_id, port.link)]
+                waiting[0] += 1
+                if port.adapter_xoff:
+                    waiting[1] += 1
+                elif not ready >> port.link & 1:
+                    waiting[2] += 1
+                elif slot >= SLOTS:
+                    waiting[3] += 1
             if slot < SLOTS and ready >> port.link & 1 and (port.control or port.queue):
                 value = fabric.cell_to_rtl(port, now)
                 if value is not None:

@@ -87,6 +87,7 @@ async def snapshot(env):
         values[f"offered_by_{rtl.adapter_id}"] = board.offered_by[rtl.adapter_id]
         values[f"in_flight_{rtl.adapter_id}"] = in_flight(env, rtl.adapter_id)
     values["mc_cells"] = dict(env.fabric.mc_cells)
+    values["link_waits"] = {key: list(value) for key, value in env.link_waits.items()}
     values["xoff"] = {f"{k[0]}_{k[1]}": v for k, v in env.xoff_cycles.items()}
     values["words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.control_words.items()}
     values["data_words"] = {f"{k[0]}_{k[1]}": v for k, v in env.fabric.data_words.items()}
@@ -207,9 +208,9 @@ async def throughput_case(dut, case):
     if failure:
         await ClockCycles(dut.clk, failure["after"])
         fail_at = env.now
-        adapter, link = failure["adapter"], failure["link"]
-        env.fabric.fail_link(adapter, link, line="pcs", now=fail_at)
-        env.log.info(f"cycle {fail_at}: link {link} of adapter {adapter} failed")
+        failed = (failure["adapter"], failure["link"])
+        env.fabric.fail_link(*failed, line="pcs", now=fail_at)
+        env.log.info(f"cycle {fail_at}: link {failed[1]} of adapter {failed[0]} failed")
         await ClockCycles(dut.clk, window - failure["after"])
     else:
         await ClockCycles(dut.clk, window)
@@ -225,8 +226,7 @@ async def throughput_case(dut, case):
     if failure:
         # Every lost packet or copy must have had a cell on the failed link
         bound = env.config.timers["gap_timeout"] + 425
-        audit_problems, slow, figures = await audit_failure(env, {(adapter, link)}, fail_at,
-                                                            bound)
+        audit_problems, slow, figures = await audit_failure(env, {failed}, fail_at, bound)
         problems += audit_problems
     if not drained:
         owed = [(stream.owed[0][2], key, stream.owed[0])
@@ -307,7 +307,7 @@ async def throughput_case(dut, case):
     if "multicast" in case:
         result.update(multicast_figures(env, traffic, begin, end, cycles))
     if failure:
-        result.update({"fail_at": fail_at, "failed_link": [adapter, link],
+        result.update({"fail_at": fail_at, "failed_link": list(failed),
                        "slow_streams": slow[:5]})
         result.update({key: value for key, value in figures.items()
                        if key != "delivery_latency"})
@@ -316,6 +316,18 @@ async def throughput_case(dut, case):
     for index, adapter in enumerate(RTL_IDS):
         result[f"queue_most_{adapter}"] = max((q[index][1] for q in samples), default=0)
         result[f"queue_wait_{adapter}"] = max((q[index][2] for q in samples), default=0)
+    # Cycles each working link of an RTL adapter had a cell ready in the fabric, and of them the
+    # cycles held by the adapter's XOFF, by a link not ready and by the four testbench slots
+    for adapter in RTL_IDS:
+        waits = {}
+        for link in range(24):
+            key = (adapter, link)
+            after = end["link_waits"].get(key, [0, 0, 0, 0])
+            before = begin["link_waits"].get(key, [0, 0, 0, 0])
+            counts = [a - b for a, b in zip(after, before)]
+            if counts[0]:
+                waits[link] = [round(count / cycles, 3) for count in counts]
+        result[f"link_waits_{adapter}"] = waits
     unnamed = collections.Counter()
     for (source, _, _), count in env.fabric.unnamed.items():
         unnamed["rtl" if source in RTL_IDS else "peers"] += count
