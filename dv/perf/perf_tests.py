@@ -123,6 +123,16 @@ def in_flight(env, adapter):
     }
 
 
+def edge_allowance(begin, end, traffic, adapter):
+    """Bytes in transit toward an adapter (in the fabric, or handed to it and not yet delivered)
+    at the window's end beyond those at its start. Bytes still at their sources never count. The
+    allowance is at least one largest packet and at most one largest packet per source."""
+    largest = max(traffic.largest_packets(adapter, toward=True))
+    sources = {source for source, dest, _ in traffic.streams if adapter in traffic.members(dest)}
+    growth = end["fabric"] + end["adapter"] - begin["fabric"] - begin["adapter"]
+    return max(largest, min(growth, largest * len(sources)))
+
+
 def link_load(env, begin, end, adapter, links_up):
     """Control and data words on one adapter's links over the window, per link and cycle."""
     cycles = end["cycle"] - begin["cycle"]
@@ -268,15 +278,19 @@ async def throughput_case(dut, case):
                                                      - begin[f"{counter}_{adapter}"])
         result[f"counters_{adapter}"] = {k: v for k, v in counts[adapter].items() if v}
 
-        # Delivered against offered toward each RTL adapter. A window cannot resolve less than
-        # the largest packet in flight at its end, which matters where few packets arrive.
+        # Delivered against offered toward each RTL adapter, with the bytes in transit counted
+        # the same way at both edges of the window
         toward = end[f"toward_{adapter}"] - begin[f"toward_{adapter}"]
         got = end[f"delivered_to_{adapter}"] - begin[f"delivered_to_{adapter}"]
         largest = traffic.largest_packets(adapter, toward=True)
+        edge = edge_allowance(begin[f"in_flight_{adapter}"], end[f"in_flight_{adapter}"],
+                              traffic, adapter)
         result[f"ratio_{adapter}"] = round(got / toward, 4) if toward else 0.0
-        if toward and got < 0.99 * toward - max(largest):
+        result[f"ratio_edge_{adapter}"] = round((got + edge) / toward, 4) if toward else 0.0
+        if toward and got + edge < 0.99 * toward:
             shortfalls.append(f"adapter {adapter} delivered {got / toward:.4f} of the bytes "
-                              f"offered toward it")
+                              f"offered toward it, {(got + edge) / toward:.4f} with the bytes in "
+                              f"transit at the window's edges")
 
         # Check the offered rate, allowing each stream one packet at the window's edge
         wanted = traffic.offered_toward(adapter)

@@ -50,6 +50,7 @@ def row(result):
             f"{result['out_0_offered_gbps']:>6.1f} {result['out_0_gbps']:>6.1f} "
             f"{result['out_1_offered_gbps']:>6.1f} {result['out_1_gbps']:>6.1f} "
             f"{result['ratio']:>6.3f} {result['ratio_0']:>6.3f} {result['ratio_1']:>6.3f} "
+            f"{result['ratio_edge_0']:>6.3f} {result['ratio_edge_1']:>6.3f} "
             f"{result['control_tx_0']:>6.3f} {result['control_rx_0']:>6.3f} {verdict(result)}")
 
 
@@ -78,7 +79,7 @@ def main():
     print()
     print(f"{'case':<22} {'line':>6} {'start':>7} {'cycles':>6} {'A in':>6} {'B in':>6} "
           f"{'A want':>6} {'A out':>6} {'B want':>6} {'B out':>6} {'ratio':>6} {'to A':>6} "
-          f"{'to B':>6} {'ctl tx':>6} {'ctl rx':>6}")
+          f"{'to B':>6} {'A edge':>6} {'B edge':>6} {'ctl tx':>6} {'ctl rx':>6}")
     for name in names:
         print(row(results[name]))
     for name in names:

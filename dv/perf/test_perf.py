@@ -14,9 +14,10 @@ import full_build  # noqa: E402
 SHORT_WINDOW = 3000
 SHORT_CASES = [
     pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
-        reason="over 20,000 cycles an adapter delivers 0.966 to 0.982 of the bytes offered toward "
-               "it (0.990 overall), short of 0.99, with mixed 200 and 9,216-byte packets; the "
-               "cause is not yet separated", strict=False)),
+        reason="an adapter grants credit at its shapers' full 0.125 credits a cycle, but a "
+               "2,048-byte credit carries about 1,830 bytes of mixed 200 to 9,216-byte packets, "
+               "so it delivers 0.962 to 0.973 of what is offered toward it while the sources' "
+               "backlog grows", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
         reason="with 200-byte packets at one a cycle an adapter delivers 0.98 of 680 Gb/s, because "
                "each packet is charged 256 bytes of credit and the shapers earn 256 bytes a cycle, "
