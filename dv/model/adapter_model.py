@@ -161,6 +161,7 @@ class AdapterModel:
         self.ctrl_fifo = collections.deque()
         self.link_busy = [0] * self.links
         self.link_rr = 0
+        self.spray_next = collections.Counter()
         self.reach_rows = [(0, -1)] * self.links
         self.beacon_links = set()
         self.group_changed = set()
@@ -707,21 +708,55 @@ class AdapterModel:
 
     def transmit(self, now, xoff):
         horizon = now + 8
-        for step in range(self.links):
-            link = (self.link_rr + step) % self.links
-            while self.link_busy[link] <= horizon and not (xoff and xoff(self.adapter_id, link)):
-                cell = self.next_cell(link, now)
+        links = range(self.links)
+        self.free_mask = sum(1 << link for link in links if self.link_busy[link] <= horizon
+                             and not (xoff and xoff(self.adapter_id, link)))
+        self.named_mask = {}
+
+        # Repeat the pass over the links while one sends, because a destination's turn can fall
+        # on a link that the pass has already visited
+        sent = True
+        while sent and self.free_mask:
+            sent = False
+            for step in links:
+                link = (self.link_rr + step) % self.links
+                if not self.free_mask >> link & 1:
+                    continue
+                cell = self.next_cell(link, now, spray=True)
                 if cell is None:
-                    break
+                    continue
                 cell.source = self.adapter_id
                 cell.epoch = self.epoch
                 self.link_busy[link] = max(self.link_busy[link], now) + 1 + payload_words(cell.length)
+                if self.link_busy[link] > horizon:
+                    self.free_mask &= ~(1 << link)
                 if cell.is_data:
                     self.free_buffers += 1
                 self.send(link, cell, now)
+                sent = True
         self.link_rr = (self.link_rr + 1) % self.links
 
-    def next_cell(self, link, now):
+    def spray_turn(self, dest, link, now):
+        """Take the link for a unicast cell of dest only in its turn: the first link from the
+        destination's spray pointer whose row names dest and that has a free slot."""
+        named = self.named_mask.get(dest)
+        if named is None:
+            named = sum(1 << number for number in range(self.links)
+                        if self.reaches(number, dest, now))
+            self.named_mask[dest] = named
+        candidates = named & self.free_mask
+        if not candidates:
+            return False
+        start = self.spray_next[dest]
+        ahead = candidates >> start
+        turn = start + (ahead & -ahead).bit_length() - 1 if ahead else \
+            (candidates & -candidates).bit_length() - 1
+        if turn != link:
+            return False
+        self.spray_next[dest] = (link + 1) % self.links
+        return True
+
+    def next_cell(self, link, now, spray=False):
         if link in self.beacon_links:
             self.beacon_links.discard(link)
             payload = reach_payload(1 << self.adapter_id, sender=self.adapter_id, from_adapter=1)
@@ -739,6 +774,6 @@ class AdapterModel:
                 if link == self.pinned_link(dest[1], fifo[0].tclass, now):
                     return fifo.popleft()
                 continue
-            if self.reaches(link, dest, now):
+            if self.reaches(link, dest, now) and (not spray or self.spray_turn(dest, link, now)):
                 return fifo.popleft()
         return None

@@ -18,7 +18,14 @@ def data_of(length, seed):
 def model(adapter=0, **config_args):
     config = SystemConfig(system_size=4, **config_args)
     sent = []
-    adapter_model = AdapterModel(adapter, config, send=lambda link, cell, now: sent.append(cell))
+    adapter_model = AdapterModel(adapter, config)
+    adapter_model.sent_links = []
+
+    def send(link, cell, now):
+        sent.append(cell)
+        adapter_model.sent_links.append(link)
+
+    adapter_model.send = send
     return adapter_model, sent
 
 
@@ -342,3 +349,21 @@ def test_multicast_timeout_runs_from_the_last_cell():
     adapter.receive(multicast(1, tag=4, eop=1, data=b"E"), 0, 4 * gap)
     assert adapter.counters["mc_discards"] == 2
     assert len(adapter.delivered) == 1
+
+
+def test_unicast_spreads_evenly_over_named_links():
+    adapter, sent = model()
+    adapter.running_at = 0
+    named = range(6)
+    for link in range(adapter.links):
+        adapter.reach_rows[link] = (0b1111 if link in named else 0b1101, 0)
+
+    # Send one cell for adapter 1 a tick, as a source that sends it little does
+    for tick in range(600):
+        now = 32 * tick
+        adapter.reach_rows = [(row, now) for row, _ in adapter.reach_rows]
+        adapter.tx_fifo[1].append(unicast(tick, source=0))
+        adapter.transmit(now, None)
+    counts = [adapter.sent_links.count(link) for link in range(adapter.links)]
+    print(f"cells for adapter 1 by link: {counts}")
+    assert sum(counts) == 600 and all(counts[link] == 100 for link in named)
