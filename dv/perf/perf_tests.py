@@ -175,7 +175,7 @@ def multicast_groups(env, case):
 FAILURE_COUNTERS = (
     "gap_timeouts", "abandoned_cells", "dropped_link_down", "down_count", "crc_errors",
     "mc_discards", "dropped_cells", "cells_lost_link_down", "cells_in_on_down_link",
-    "rtl_cells_on_down_link")
+    "rtl_cells_on_down_link", "cells_cut")
 
 
 async def throughput_case(dut, case):
@@ -237,6 +237,8 @@ async def throughput_case(dut, case):
         # Every lost packet or copy must have had a cell on the failed link
         bound = env.config.timers["gap_timeout"] + 425
         audit_problems, slow, figures = await audit_failure(env, {failed}, fail_at, bound)
+        for text in audit_problems[:20]:
+            env.log.error(text)
         problems += audit_problems
     if not drained:
         owed = [(stream.owed[0][2], key, stream.owed[0])
