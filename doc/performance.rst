@@ -32,11 +32,51 @@ JSON result in ``build/perf``.
 
 To repeat a case with some of its fields changed, set ``AFA_PERF_OVERRIDE`` to a JSON object,
 for example ``AFA_PERF_OVERRIDE='{"shaper_rate": 7526}'`` or
-``AFA_PERF_OVERRIDE='{"fabric": {"min_delay": 40, "max_delay": 40, "jitter": 0}}'``.
+``AFA_PERF_OVERRIDE='{"fabric": {"min_delay": 40, "max_delay": 40, "jitter": 0}}'``. Use
+``--out`` to keep the logs and results of such a run apart from those of ``make perf``:
+
+.. code-block:: sh
+
+   AFA_PERF_OVERRIDE='{"window": 100000}' python3 dv/perf/run_perf.py --out build/w100 uniform-mix-up
+   AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py --out build/diag control-64-spread
+
+With ``"diagnose": true`` the fabric model keeps the links and times of every data cell, and the
+result gains ``lost_cells``. Every result also holds the figures below, named here for A (``_0``)
+and likewise for B (``_1``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Meaning
+   * - ``in_flight_begin_0``, ``in_flight_end_0``
+     - bytes owed toward the adapter at the window's edges: still at their sources, in the fabric,
+       and handed to the adapter but not yet delivered
+   * - ``ratio_edge_0``
+     - ratio toward the adapter with the bytes in transit counted alike at both edges (see Pass
+       criteria)
+   * - ``queue_most_0``, ``queue_wait_0``
+     - most cells that the fabric held toward one working link of the adapter, sampled every
+       2,000 cycles, and the longest wait of a cell ready to leave
+   * - ``link_waits_0``
+     - for each link, the share of window cycles in which the fabric had a cell ready for it, then
+       the shares held by the adapter's XOFF, by a link not ready and by the four testbench slots
+   * - ``mc_cells_per_cycle_0``, ``mc_link_cells_0``, ``mc_link_flows_0``
+     - multicast cells a cycle that the adapter sent in the window, and its multicast cells and
+       (group, class) flows on each link
+   * - ``copies_offered``, ``copies_delivered``
+     - multicast copies owed and delivered over the run
+   * - ``lost_cells``
+     - with ``diagnose``, for each RTL adapter: the (source, class) contexts of the lost packets,
+       the links their cells took, and the fabric transit of every unicast cell by the link it
+       arrived on
 
 ``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
-tests (``single_packets``, ``checks_catch_faults``, ``short_random``), and ``uniform-mix-up``,
-``uniform-200-up`` and ``control-256-spread`` with a 3,000-cycle window as expected failures.
+tests (``single_packets``, ``checks_catch_faults``, ``short_random``), ``multicast_copies``
+(``multicast-mix-up`` over a 3,000-cycle window, judged on its copies only), and
+``uniform-mix-up``, ``uniform-200-up`` and ``control-256-spread`` with a 3,000-cycle window as
+expected failures.
 
 Configuration
 -------------
@@ -63,6 +103,11 @@ Configuration
      - 6,000 cycles of traffic, then a window of at least 20,000 cycles
    * - Timers
      - ``LINK_UP_CYCLES`` and ``QUIET_CYCLES`` 300, the rest at reset values
+   * - Multicast groups
+     - in the ``multicast`` cases, 32 groups sent by A (16 to 47) and 32 by B (48 to 79), each
+       with four members: the other RTL adapter and three peers drawn by the case's seed, all on
+       port *g* mod 4 of group *g*. Each packet takes a class from 0 to 7 at random, so each
+       adapter has 256 (group, class) flows.
 
 The traffic meets the admissible-traffic condition (1) of *Load-Balanced Multipath Self-routing
 Switching Structure by Concentrators* (Section IV): no row and no column of the rate matrix is above
@@ -97,14 +142,30 @@ Pass criteria
 A case passes when every one of these holds:
 
 * at least 0.99 of the bytes offered during the window are delivered during the window, counted
-  over every destination and again toward each RTL adapter alone, where one largest packet is
-  allowed for the packet in flight at the end of the window;
+  over every destination and again toward each RTL adapter alone. Toward one adapter the bytes in
+  transit (in the fabric, or handed to the adapter and not yet delivered) at the end of the
+  window beyond those at its start count as delivered, at least one largest packet and at most
+  one largest packet per source, so that packets in transit count the same way at both edges.
+  Bytes still at their sources never count. The table printed by ``make perf`` gives this ratio
+  as ``A edge`` and ``B edge`` beside the plain ratios ``to A`` and ``to B``;
 * the bytes offered during the window, by each RTL adapter and toward it, are at least 0.97 of the
   configured rate less one largest packet per stream, so a case cannot pass by offering less;
 * the window is at least 20,000 cycles and starts at least 6,000 cycles after the traffic;
 * every packet offered is delivered once, in order per (source, port, class), with its length and
   every byte checked, and nothing is owed after the drain;
+* every multicast copy reaches every member of its group once, in order per (source, group,
+  class) flow, with its length and every byte checked;
+* no RTL adapter sends a unicast cell on a link whose last two reachability rows from the fabric
+  both leave its destination out;
 * no drop or loss is counted anywhere, as listed below.
+
+A case with ``fail_during`` fails one link of an RTL adapter in the middle of the window, by
+``link_pcs_ok``. Packets and multicast copies may then be lost, but only those that had a cell on
+that link, which the fabric model's record of every data cell must show, as in the link-fault
+cases below. The counters that the failure moves are not judged in such a case: ``GAP_TIMEOUTS``,
+``ABANDONED_CELLS``, ``DROPPED_LINK_DOWN``, ``DOWN_COUNT`` and ``CRC_ERRORS`` of the RTL
+adapters, the multicast discards, gap timeouts and dropped cells of the peers, and the fabric's
+cells lost on the failed link.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +459,8 @@ problem is the first counted drop or loss, or else the first shortfall.
 
 Eleven of the 27 throughput cases meet the target: every 9,216-byte case but ``hotspot-9216-spread``
 and every permutation case with mixed packets. The uniform and hot-spot cases with mixed packets
-deliver 0.986 to 0.992 of what is offered but only 0.966 to 0.982 toward one adapter. With 200-byte
+deliver 0.986 to 0.992 of what is offered but only 0.966 to 0.982 toward one adapter, for the
+reason given under Shortfall toward one adapter. With 200-byte
 packets the credit has no margin, because a packet is charged 256 bytes and the shapers earn 256
 bytes a cycle, and the permutation and hot-spot 200-byte cases leave one destination at 0.60 to 0.81
 of its offered rate. This run was made after the contexts of ``afa_reorder`` were split over two
@@ -479,6 +541,311 @@ earlier rows delivered 50 Gb/s into A with 3,042 gap timeouts.
 
 These four were run with ``AFA_PERF_OVERRIDE='{"load": 0.75}' make perf PERF_CASES=...``. A ratio
 above 1 means that the window delivered some of the backlog built during the warm-up.
+
+Shortfall toward one adapter
+----------------------------
+
+The uniform and hot-spot cases with mixed packets deliver 0.986 to 0.992 of what is offered
+overall but less toward one RTL adapter. To tell a window edge from a rate deficit,
+``uniform-mix-up`` was run with windows of 20,000, 50,000 and 100,000 cycles after the same
+warm-up, for example with ``AFA_PERF_OVERRIDE='{"window": 50000}' python3 dv/perf/run_perf.py
+--out build/perf_w50 uniform-mix-up``. Each result gives the bytes owed toward the adapter at both
+edges of the window, split into bytes that have not yet left their source (peer VOQs, and the
+descriptor queue and ingress buffer of the other RTL adapter), bytes in the fabric, and bytes
+handed to the adapter but not yet delivered (reorder store, egress buffer and packets still
+arriving). The split comes from the fabric model's byte counts of the data cells it takes toward
+the adapter and hands to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 10 24 24 10 12
+
+   * - Window (cycles)
+     - Toward
+     - Ratio
+     - Owed at start: sources / fabric / adapter (bytes)
+     - Owed at end: sources / fabric / adapter (bytes)
+     - Credits a cycle
+     - Bytes per credit
+   * - 20,575
+     - A
+     - 0.962
+     - 139,382 / 10,768 / 141,222
+     - 381,734 / 13,025 / 81,019
+     - 0.125
+     - 1,816
+   * - 50,541
+     - A
+     - 0.971
+     - 139,382 / 10,768 / 141,222
+     - 572,003 / 17,420 / 45,294
+     - 0.125
+     - 1,829
+   * - 100,541
+     - A
+     - 0.973
+     - 139,382 / 10,768 / 141,222
+     - 914,790 / 0 / 14,040
+     - 0.125
+     - 1,832
+   * - 20,575
+     - B
+     - 0.979
+     - 194,149 / 0 / 108,985
+     - 332,624 / 24,398 / 48,332
+     - 0.125
+     - 1,845
+   * - 50,541
+     - B
+     - 0.971
+     - 194,149 / 0 / 108,985
+     - 569,378 / 6,061 / 74,122
+     - 0.125
+     - 1,828
+   * - 100,541
+     - B
+     - 0.974
+     - 194,149 / 0 / 108,985
+     - 788,805 / 27,409 / 114,263
+     - 0.125
+     - 1,833
+
+The ratio stays near 0.97 as the window grows, and the backlog at the sources grows by 6 to 8
+bytes a cycle, so the shortfall is a rate deficit and not a window edge. The bytes in the fabric
+and in the adapter stay below 150 KB and do not grow. The backlog builds in the source VOQs,
+which wait for credit. Each adapter grants 0.125 credits a cycle, the full rate of its four
+shapers (2,048 credits per 65,536 cycles each), but a 2,048-byte credit carries only 1,816 to
+1,845 bytes of these packets, because a flow that runs dry forfeits its idle credit and a grant
+at the idle budget is cut to R − G. So at most 0.125 x 1,830 = 229 bytes a cycle (778 Gb/s) can
+flow toward each adapter, against 235.3 offered, which is the 0.97 measured.
+
+With each port's shaper at 2,200 credits per 65,536 cycles instead of 2,048
+(``AFA_PERF_OVERRIDE='{"shaper_rate": 2200}' python3 dv/perf/run_perf.py --out build/perf_shaper
+uniform-mix-up``), A and B grant 0.133 and 0.134 credits a cycle at 1,773 and 1,778 bytes a
+credit, deliver 0.998 and 1.014 of what is offered toward them, the bytes owed stay level, and the
+case passes. With credits of 2,048 bytes and these packets, the shapers must therefore earn about
+1.12 times the rate offered toward a port, while the testbench sets them to the egress
+interface's 256 bytes a cycle, 1.09 times the line rate.
+
+A shortfall toward a destination that receives few packets behaves differently. In
+``hotspot-9216-spread`` B is offered 84 to 88 Gb/s of 9,216-byte packets, about 54 packets in
+20,000 cycles, and delivered 0.966 of them over 20,000 cycles and 0.993 over 50,000. The bytes
+owed toward B grew by two packets over the shorter window and by one over the longer. Over the
+shorter window the growth was in transit, in packets whose first cells had reached B, and none
+was at the sources. That is a window edge, and the rule under Pass criteria counts those bytes
+the same way at both edges. With it the case passes, and ``make perf
+PERF_CASES=hotspot-9216-spread`` prints 0.966 ``to B`` and 1.000 ``B edge``, with 1.007 overall.
+The uniform case does not pass by the same rule (0.959 ``A edge`` in ``make perf
+PERF_CASES=uniform-mix-up``), because its backlog is at the sources.
+
+Multicast
+---------
+
+The multicast rate of 0.977 cells a cycle is measured in the ``afa_isched`` unit tests. The
+``multicast`` cases measure it at the top. A and B each send to their own 32 groups (see
+Configuration), so every multicast cell of A is copied to B and to three peers, and the reverse.
+Each adapter's 256 (group, class) flows use all 64 buckets of ``MC_BUCKET``, and so all 24 links
+(12 flows on each of links 0 to 15 and 8 on each of links 16 to 23, as the reset value of
+``MC_BUCKET``, bucket *b* on link *b* mod 24, gives). The cells a cycle are the multicast cells
+that the adapter sent on its links over the window, from the fabric model's record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 14 14 12 16
+
+   * - Case
+     - Traffic
+     - Multicast cells a cycle, A / B
+     - Out A, B (offered / delivered)
+     - Ratio
+     - Copies delivered of offered
+   * - ``multicast-mix-up``
+     - multicast alone at 800 Gb/s from A and from B, 200 to 9,216 bytes
+     - 0.718 / 0.733
+     - 798 / 632, 800 / 602
+     - 0.775
+     - 11,159 of 11,368
+   * - ``multicast-200-up``
+     - as above with 200-byte packets at one a cycle
+     - 1.000 / 1.000
+     - 680 / 680, 680 / 680
+     - 1.000
+     - 223,928 of 223,928
+   * - ``multicast-mix-fail``
+     - multicast at 400 Gb/s and uniform unicast at 400 Gb/s from A and from B, link 9 of A
+       failed 5,000 cycles into the window
+     - 0.434 / 0.440
+     - 802 / 746, 801 / 772
+     - 0.946
+     - 5,694 of 5,700
+
+With 200-byte packets each adapter sends one multicast cell a cycle on all 24 links, the rate of
+its packet interface, and every copy arrives, so ``multicast-200-up`` meets the target. With
+mixed packets at 800 Gb/s, which needs about 0.92 cells a cycle, each adapter sends only 0.72 to
+0.73 cells a cycle, and the backlog grows in its own ingress buffer (the bytes owed toward B at
+the sources grow from 350 KB to 1.4 MB over the window). The links are not the limit. They carry
+about half of their word slots, the busiest carries 843 cells in the window (0.041 a cycle), and the
+fabric holds back A and B on only 3 and 5 percent of link cycles. A 9,216-byte packet is 36 cells,
+more than the 32 cells that one link's queue holds, so a packet waiting for its busy link holds
+back its whole class, and the fabric delivers a pinned flow's cells to one link of each member,
+where two flows can meet. The ingress buffers then reach their depth limit, and A and B count 45
+and 7 packets in ``DROP_DEPTH``, whose 209 copies are the only ones missing. Every copy that was
+delivered was delivered once, in order and with every byte right.
+
+At 400 Gb/s of multicast beside 400 Gb/s of unicast, each adapter sends 0.43 to 0.44 cells a
+cycle, all it is offered. Link 9 of A fails 5,000 cycles into the window. Six copies are lost, in
+A's class-4 flows toward B and peers 2, 10 and 13 and in B's class-0 and class-4 flows toward A,
+each resumed within 2,815 cycles of the failure, and every other copy arrives once and in order.
+The case still fails, because 36 packets are lost in 34 streams and most of them had no cell on
+the failed link. They are lost to gap timeouts (25 at A and 3 at B, with 22 and 7 duplicates),
+because the cells that missed the timeout waited up to 1,625 cycles in the fabric behind 82 cells
+queued for one link of A. The fabric model delivers each multicast flow to one link of each member
+and sprays unicast cells over all of them, so a link that carries a burst of 9,216-byte multicast
+packets delays the unicast cells queued behind them. Whether the fabric model should bound that
+wait or the adapter should spread its XOFF over its links is not yet separated. Before the
+reference peers spread their cells evenly (Failed links at 64 adapters), the same case lost 117
+packets in 78 streams.
+
+One reorder context
+-------------------
+
+The ``onecontext`` cases offer permutation traffic (A to B, B to peer 2, peer 3 to A) in class 0
+only, so each receiver has exactly one busy (source, class) context and each sender one busy
+VOQ. They run with every link up and with links 0, 5, 10 and 15 of A failed, with mixed and with
+200-byte packets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 14 8 26
+
+   * - Case
+     - Out A (offered / delivered)
+     - Out B (offered / delivered)
+     - Cells a cycle released by A / B
+     - Ratio
+     - First problem
+   * - ``onecontext-mix-up``
+     - 801 / 677
+     - 800 / 677
+     - 0.799 / 0.799
+     - 0.844
+     - adapter 0 counted drop_depth 33
+   * - ``onecontext-mix-spread``
+     - 801 / 666
+     - 800 / 676
+     - 0.783 / 0.797
+     - 0.842
+     - adapter 0 counted drop_depth 37
+   * - ``onecontext-200-up``
+     - 680 / 544
+     - 680 / 425
+     - 0.797 / 0.625
+     - 0.683
+     - adapter 0 counted drop_depth 6,520
+   * - ``onecontext-200-spread``
+     - 680 / 541
+     - 680 / 425
+     - 0.793 / 0.625
+     - 0.682
+     - adapter 0 counted drop_depth 6,523
+
+No case meets the target. A receives peer 3's one context at 0.78 to 0.80 cells a cycle whatever the
+packet size, and holds its links in XOFF for 37 to 58 percent of link cycles, so the limit of one
+context is on the receive side. B, whose one context comes from A, never sends XOFF and releases
+what A sends. A sends its one VOQ toward B at 0.80 cells a cycle with mixed packets and at 0.625
+cells a cycle with 200-byte packets (one packet in 1.6 cycles, 425 Gb/s), although B grants more
+credit than A uses (0.114 credits a cycle, or 233 bytes, with mixed packets, and 0.090 with 200-byte
+packets). The sending side therefore has a single-VOQ limit of its own. The backlog builds in the
+senders' ingress buffers, which reach their VOQ depth limit and count ``DROP_DEPTH`` at A, at B and
+at peer 3.
+
+Failed links at 64 adapters
+---------------------------
+
+In ``control-64-spread`` A delivered 0.657 of what was offered toward it, with 565 gap timeouts
+and 650 duplicates, and B 0.958 (``AFA_PERF_OVERRIDE='{"diagnose": true}'``). The contexts that
+timed out were spread over many sources and all four classes, with at most five lost packets in
+any one (source, class) context, so no single context was at fault. The cells that missed the
+timeout all arrived on links of A in planes 0 and 1 (4, 8, 9, 12, 13, 16, 17, 20 and 21), and
+they had been sent on every one of the sources' links 0 to 19. The fabric carried the unicast
+cells toward A in a mean of 1,260 to 1,807 cycles over the plane-0 links and 857 to 1,044 over
+links 9, 13, 17 and 21, against 99 to 543 over A's other links, and 35 to 680 cells on each of
+those nine links took longer than the timeout. The links of B, which had none failed, carried
+every cell within 752 cycles.
+
+Most of this loss came from the reference model. No cell was sent on a link whose row did not name
+its destination, and the rows follow the rule of ``doc/interface.rst``, which
+``test_rows_name_each_destination_by_plane_capacity`` checks. But the reference peers did not
+spread their cells for A evenly over the links that name A. A peer walked its links from a start
+that moved by one each tick and put the cell for a destination on the first link whose row named
+it. At 64 adapters each source has six links in a plane and A has five, so every source finds A
+named on its links 0 to 19 and not on 20 to 23, and a walk that started on link 20, 21, 22 or 23
+put A's cell on link 0. A peer that had one cell for A in a tick thus put it in plane 0 in 9 of 24
+ticks instead of 6. A was the only adapter that could not take its cells at the offered rate, so
+the extra cells waited in front of its plane-0 links, and the skew passed the gap timeout. Over
+the run A's plane-0 links received 2 to 6 percent more cells than its plane-3 links (1,445
+against 1,359 a link in ``control-64-200-spread``). With one row for each plane every link named
+A and the walk was fair, which fits the 0.907 measured with those rows.
+
+The reference adapter now keeps a pointer for each destination and puts the next cell on the
+first link at or after it that names the destination and has a free slot, as the interface
+specification requires (``test_unicast_spreads_evenly_over_named_links``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 14 8 10 18
+
+   * - Case, peers
+     - In A / B
+     - Out A
+     - Out B
+     - Ratio
+     - Gap timeouts at A
+     - Longest fabric transit toward A (cycles)
+   * - ``control-64-spread``, first-link peers
+     - 798 / 801
+     - 801 / 526
+     - 804 / 771
+     - 0.897
+     - 565
+     - 3,481
+   * - ``control-64-spread``, even peers
+     - 798 / 801
+     - 801 / 719
+     - 804 / 779
+     - 0.968
+     - 51
+     - 2,145
+   * - ``control-64-200-spread``, first-link peers
+     - 680 / 680
+     - 680 / 461
+     - 680 / 580
+     - 0.874
+     - 4,014
+     - 5,358
+   * - ``control-64-200-spread``, even peers
+     - 680 / 680
+     - 680 / 548
+     - 680 / 623
+     - 0.927
+     - 2,074
+     - not recorded
+
+Every row was measured with ``python3 dv/perf/run_perf.py`` on the case named, all but the last
+with ``AFA_PERF_OVERRIDE='{"diagnose": true}'``, and the even-peer rows into
+``build/perf_c64_fixed``.
+``control-64-200-spread`` is new and offers 200-byte packets at the interface maximum. With even
+peers A delivers 0.899 of what is offered toward it in ``control-64-spread`` instead of 0.657, but
+the case still fails. Each link of A now receives the same number of cells (1,302 to 1,346 over
+the run), yet the plane-0 links (4, 8, 12, 16 and 20) still hold cells in the fabric for a mean of
+917 to 1,170 cycles against 137 to 702 on the others, and 63 to 365 cells on each of them take
+longer than the gap timeout. The cells arrive evenly, and A holds those five links in XOFF for 16
+to 17 percent of the window against 6 to 16 percent for its other links. That small difference is
+enough, because A's working links carry data and control cells in 0.89 of their word slots (0.72
+and 0.17), so a link that is held a little longer falls behind and stays behind. Why A holds its
+plane-0 links longer cannot be seen from outside the RTL, and it is handed back as an RTL case.
+With 200-byte packets the even peers halve the gap timeouts at A (2,074 against 4,014), and A
+receives 548 of 680 Gb/s, with 2,076 packets lost toward it.
 
 Control load and credit granularity
 -----------------------------------
@@ -581,7 +948,9 @@ With the plane-capacity rows (Results), both larger spread cases lose far more a
 timeouts and 301 Gb/s delivered in ``control-64-spread``, and 3,950 gap timeouts and 75 Gb/s in
 ``control-256-spread``, against none and 546 Gb/s, and 14 and 204 Gb/s, before. The same run gave
 394 Gb/s with 1,515 gap timeouts in ``control-256-quiet`` and 305 Gb/s with 2,694 in
-``control-256-wide``, so the separation above holds only for the earlier commit.
+``control-256-wide``, so the separation above holds only for the earlier commit. Much of that loss
+came from the reference peers' choice of link, which put more of A's cells in plane 0 than an
+even spread over the links that name A, as described under Failed links at 64 adapters.
 
 Link faults and control-message loss
 ------------------------------------
