@@ -16,7 +16,7 @@ SHORT_CASES = [
     pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
         reason="an adapter grants credit at its shapers' full 0.125 credits a cycle, but a "
                "2,048-byte credit carries about 1,830 bytes of mixed 200 to 9,216-byte packets, "
-               "so it delivers 0.962 to 0.973 of what is offered toward it while the sources' "
+               "so it delivers 0.957 to 0.973 of what is offered toward it while the sources' "
                "backlog grows", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
         reason="with 200-byte packets at one a cycle an adapter delivers 0.98 of 680 Gb/s, because "
