@@ -645,7 +645,7 @@ The multicast rate of 0.977 cells a cycle is measured in the ``afa_isched`` unit
 ``multicast`` cases measure it at the top. A and B each send to their own 32 groups (see
 Configuration), so every multicast cell of A is copied to B and to three peers, and the reverse.
 Each adapter's 256 (group, class) flows use all 64 buckets of ``MC_BUCKET``, and so all 24 links
-(12 flows on each of links 0 to 15 and 8 on each of links 16 to 23, as the reset value of
+(11 or 12 flows on each of links 0 to 15 and 8 on each of links 16 to 23, as the reset value of
 ``MC_BUCKET``, bucket *b* on link *b* mod 24, gives). The cells a cycle are the multicast cells
 that the adapter sent on its links over the window, from the fabric model's record.
 
@@ -679,17 +679,18 @@ that the adapter sent on its links over the window, from the fabric model's reco
      - 0.946
      - 5,694 of 5,700
 
-With 200-byte packets each adapter sends one multicast cell a cycle on all 24 links, the rate of
-its packet interface, and every copy arrives, so ``multicast-200-up`` meets the target. With
-mixed packets at 800 Gb/s, which needs about 0.92 cells a cycle, each adapter sends only 0.72 to
-0.73 cells a cycle, and the backlog grows in its own ingress buffer (the bytes owed toward B at
-the sources grow from 350 KB to 1.4 MB over the window). The links are not the limit. They carry
-about half of their word slots, the busiest carries 843 cells in the window (0.041 a cycle), and the
+With 200-byte packets each adapter sends one multicast cell a cycle on all 24 links, the rate of its
+packet interface, and every copy arrives, so ``multicast-200-up`` meets the target. With mixed
+packets at 800 Gb/s, which needs about 0.92 cells a cycle, each adapter sends only 0.72 to 0.73
+cells a cycle, and the backlog grows in its own ingress buffer (the bytes owed toward A at the
+sources grow from 350 KB to 1.4 MB over the window). The links are not the limit. They carry about
+half of their word slots, the busiest carries 843 cells in the window (0.041 a cycle), and the
 fabric holds back A and B on only 3 and 5 percent of link cycles. A 9,216-byte packet is 36 cells,
-more than the 32 cells that one link's queue holds, so a packet waiting for its busy link holds
-back its whole class, and the fabric delivers a pinned flow's cells to one link of each member,
-where two flows can meet. The ingress buffers then reach their depth limit, and A and B count 45
-and 7 packets in ``DROP_DEPTH``, whose 209 copies are the only ones missing. Every copy that was
+more than the 32 cells that one link's queue holds, so by the specification a packet waiting for its
+busy link can hold back its whole class, and the fabric delivers a pinned flow's cells to one link
+of each member, where two flows can meet. Which of the two limits the rate is not separated. The
+ingress buffers reach their depth limit, and A and B count 45 and 7 packets in ``DROP_DEPTH``, 208
+copies, while 209 copies are missing. The one further copy is not explained. Every copy that was
 delivered was delivered once, in order and with every byte right.
 
 At 400 Gb/s of multicast beside 400 Gb/s of unicast, each adapter sends 0.43 to 0.44 cells a
