@@ -4,7 +4,7 @@ import random
 
 from adapter_model import AdapterModel, Packet, pack, segment, split_packed
 from cell_codec import (
-    CELL_REACH, CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload,
+    CELL_MCAST, CELL_REACH, CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload,
     control_cell, parse_reach, parse_status, status_payload,
 )
 from system_config import SystemConfig
@@ -18,7 +18,14 @@ def data_of(length, seed):
 def model(adapter=0, **config_args):
     config = SystemConfig(system_size=4, **config_args)
     sent = []
-    adapter_model = AdapterModel(adapter, config, send=lambda link, cell, now: sent.append(cell))
+    adapter_model = AdapterModel(adapter, config)
+    adapter_model.sent_links = []
+
+    def send(link, cell, now):
+        sent.append(cell)
+        adapter_model.sent_links.append(link)
+
+    adapter_model.send = send
     return adapter_model, sent
 
 
@@ -317,3 +324,47 @@ def test_mesh_beacons():
     reach = parse_reach(beacons[0].payload)
     print("beacon", reach)
     assert reach["reach"] == 1 << 2 and reach["sender"] == 2 and reach["from_adapter"] == 1
+
+
+def multicast(index, tag=3, sop=0, eop=0, data=b"m"):
+    return Cell(cell_type=CELL_MCAST, source=1, dest=7, tclass=2, seq=tag << 6 | index, sop=sop,
+                eop=eop, length=len(data), payload=data).seal()
+
+
+def test_multicast_timeout_runs_from_the_last_cell():
+    adapter, _ = model(mc_groups={7: {0: 1}})
+    gap = adapter.config.timers["gap_timeout"]
+
+    # Keep a packet open past the gap timeout with one cell every gap - 1 cycles
+    adapter.receive(multicast(0, sop=1, data=b"A"), 0, 0)
+    adapter.run_timers(gap - 1)
+    adapter.receive(multicast(1, data=b"B"), 0, gap - 1)
+    adapter.run_timers(2 * gap - 2)
+    adapter.receive(multicast(2, eop=1, data=b"C"), 0, 2 * gap - 2)
+    print(f"cells at 0, {gap - 1} and {2 * gap - 2}: {[d.data for d in adapter.delivered]}")
+    assert [d.data for d in adapter.delivered] == [b"ABC"]
+
+    # Discard a packet whose next cell is a whole gap timeout late
+    adapter.receive(multicast(0, tag=4, sop=1, data=b"D"), 0, 3 * gap)
+    adapter.run_timers(4 * gap)
+    adapter.receive(multicast(1, tag=4, eop=1, data=b"E"), 0, 4 * gap)
+    assert adapter.counters["mc_discards"] == 2
+    assert len(adapter.delivered) == 1
+
+
+def test_unicast_spreads_evenly_over_named_links():
+    adapter, sent = model()
+    adapter.running_at = 0
+    named = range(6)
+    for link in range(adapter.links):
+        adapter.reach_rows[link] = (0b1111 if link in named else 0b1101, 0)
+
+    # Send one cell for adapter 1 a tick, as a source that sends it little does
+    for tick in range(600):
+        now = 32 * tick
+        adapter.reach_rows = [(row, now) for row, _ in adapter.reach_rows]
+        adapter.tx_fifo[1].append(unicast(tick, source=0))
+        adapter.transmit(now, None)
+    counts = [adapter.sent_links.count(link) for link in range(adapter.links)]
+    print(f"cells for adapter 1 by link: {counts}")
+    assert sum(counts) == 600 and all(counts[link] == 100 for link in named)
