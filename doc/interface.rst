@@ -271,9 +271,8 @@ Unreachable destinations
 
 A destination adapter is reachable while a link that is up and in ``ACTIVE_LINKS`` has a
 reachability row that names it. In mesh mode the adapter itself is always reachable. Every
-destination is unreachable from a core reset until a row names it, and that time counts toward its
-age-out, so wait until ``REACH_ROW`` names a destination before you send to it when ``AGE_OUT`` is
-shorter than your bring-up.
+destination is unreachable from a core reset until a row names it, and rows are only taken while
+``STATUS.running`` is 1.
 
 When a destination becomes unreachable, every packet that has started toward it is abandoned. Its
 remaining cells are freed without being sent and counted in ``ABANDONED_CELLS``, and the receiver
@@ -281,8 +280,9 @@ discards the packet. Packets queued for it that have not started stay queued, an
 arrive for it are still admitted, so a short loss of reachability costs only the abandoned
 packets.
 
-A destination that stays unreachable ages out between ``AGE_OUT`` and ``AGE_OUT`` x 17/16 cycles
-after it became unreachable. Then:
+Age-out is timed only while ``STATUS.running`` is 1. A destination that stays unreachable ages out
+between ``AGE_OUT`` and ``AGE_OUT`` x 17/16 cycles after it became unreachable or after
+``STATUS.running`` rose, whichever is later. When it ages out:
 
 * every VOQ of the groups that name it in ``GROUP`` is flushed. Each flush frees the VOQ's cells,
   counts in ``FLUSHES`` and sets Q to E, so ``DEQUEUED`` then equals E.
@@ -298,6 +298,10 @@ The next status of each flushed VOQ carries E and C as the flush left them. Wher
 C, that C is ahead of the G the destination holds, so the destination adopts R := E and G := C from
 it (see the credit section). It therefore grants nothing for the flushed cells, and new packets of
 the VOQ are granted as a fresh backlog.
+
+While ``STATUS.running`` is 0 no destination is aged and none ages, however long you take to write
+the tables, so bring-up flushes no VOQ. A destination that had aged out stops being aged one cycle
+after ``STATUS.running`` falls.
 
 Packing
 ~~~~~~~
@@ -615,11 +619,13 @@ adapter without draining it:
 * Every cell received while ``STATUS.running`` is low is discarded. Data cells toward this adapter
   are therefore lost, and credit, status and reachability cells are ignored. The egress still sends
   packets that were complete in its buffer.
-* With no reachability cells taken, every reachability row times out after ``REACH_TIMEOUT``, and
-  the destinations then age out as described under Unreachable destinations.
+* With no reachability cells taken, every reachability row times out after ``REACH_TIMEOUT``, so
+  every destination becomes unreachable. No destination ages out while stopped, and a destination
+  that had aged out is no longer aged, so no VOQ is flushed and the queued packets wait.
 
 When you set ``CONTROL.enable`` again, ``STATUS.running`` rises one cycle later, because the quiet
-time runs only once after each core reset, and ``s_axis_tready`` rises one cycle after that. A
+time runs only once after each core reset, and ``s_axis_tready`` rises one cycle after that. The
+age-out time of every unreachable destination starts again from the rise of ``STATUS.running``. A
 credit lost while the adapter was stopped is sent again by the destination's resend rule, so
 queued packets leave without loss once running.
 

@@ -9,7 +9,7 @@ module afa_isched
     input logic clk,
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only identity, mode, session, the age-out time and the skew hold are used here
+    // Only identity, mode, session, running, the age-out time and the skew hold are used here
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     afa_qevt_if.sink qevt,
@@ -227,6 +227,7 @@ module afa_isched
       .clk                (clk),
       .rst_n              (rst_n),
       .age_out_cycles     (cfg.age_out_cycles),
+      .running            (cfg.running),
       .reachable          (reachable),
       .group              (group),
       .arrive_valid       (arrive_valid),

@@ -16,6 +16,7 @@ module afa_isched_age
     // The time is counted in sixteenths
     input logic [23:0] age_out_cycles,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic running,
     input logic [255:0] reachable,
     afa_group_if.user group,
 
@@ -60,22 +61,24 @@ module afa_isched_age
 
   // Count age ticks
   assign tick_period = (age_out_cycles[23:4] == '0) ? 20'd1 : age_out_cycles[23:4];
-  assign tick = tick_count >= tick_period - 20'd1;
+  assign tick = running && tick_count >= tick_period - 20'd1;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) tick_count <= '0;
+    if (!rst_n || !running) tick_count <= '0;
     else if (tick) tick_count <= '0;
     else tick_count <= tick_count + 20'd1;
   end
 
-  // Time each unreachable destination
+  // Time each unreachable destination only while running. Every destination is unreachable
+  // until reachability cells are taken, so timing it while stopped would age out and flush the
+  // empty VOQs of a slow bring-up.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       unreachable_ticks <= '0;
       dest_aged <= '0;
     end else begin
       for (int d = 0; d < 256; d++) begin
-        if (d >= SZ.adapters || reachable[d]) begin
+        if (d >= SZ.adapters || reachable[d] || !running) begin
           unreachable_ticks[d] <= '0;
           dest_aged[d] <= 1'b0;
         end else if (tick && unreachable_ticks[d] != TICKS_W'(AGE_TICKS)) begin

@@ -12,6 +12,7 @@ module afa_isched_tb
     input logic rst_n,
     input logic [SESSION_W-1:0] session,
     input logic [23:0] age_out_cycles,
+    input logic running,
     input logic mesh_mode,
     input logic [ADAPTER_W-1:0] adapter_id,
     input logic [15:0] skew_hold_cycles,
@@ -108,8 +109,8 @@ module afa_isched_tb
     cfg.adapter_id = adapter_id;
     cfg.skew_hold_cycles = skew_hold_cycles;
     cfg.refresh_cycles = 16'd425;
-    cfg.running = 1'b1;
-    cfg.enable = 1'b1;
+    cfg.running = running;
+    cfg.enable = running;
   end
 
   assign qevt.valid = qevt_valid;

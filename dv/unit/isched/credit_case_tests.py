@@ -62,6 +62,7 @@ class CaseBench:
         dut.session.value = session
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.age_out_cycles.value = 42500
+        dut.running.value = 1
         dut.mesh_mode.value = 0
         dut.adapter_id.value = 0
         dut.deq_ready.value = 1

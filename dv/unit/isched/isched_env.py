@@ -147,11 +147,12 @@ class IschedEnv:
 
     # Set-up
 
-    async def start(self, age_out=42500):
+    async def start(self, age_out=42500, running=True):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.session.value = SESSION
         dut.age_out_cycles.value = age_out
+        dut.running.value = int(running)
         dut.mesh_mode.value = 0
         dut.adapter_id.value = 0
         dut.skew_hold_cycles.value = self.skew_hold

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from isched_env import (ABANDONED_CELLS, CELLS_SENT, CLASS_WEIGHT, CREDIT_TABLE,
+from isched_env import (ABANDONED_CELLS, ADAPTERS, CELLS_SENT, CLASS_WEIGHT, CREDIT_TABLE,
                         DEQUEUED_TABLE, FLUSHES, MC_WEIGHT, IschedEnv, LinkModel,
                         check_counters, check_multicast_delivered, groups_by_link, mc_bucket)
 from isched_model import DEQ_FLUSH, DEQ_FREE, DEQ_SEND, MAX_PKT_UNITS
@@ -564,6 +564,62 @@ async def backlog_mixed_sizes(dut):
     rng = env.rng
     sizes = [1, 2, 3, 4, 4, 4, 5, 5, 8, 12, 20, 36]
     await run_deep_backlog(env, 62, "mixed sizes", lambda: rng.choice(sizes))
+
+
+@cocotb.test()
+async def age_out_waits_for_running(dut):
+    """No destination ages while the adapter is stopped, and ages count from running."""
+    age_out, dest = 320, 5
+    env = IschedEnv(dut, "age-out-running")
+    await env.start(age_out=age_out, running=False)
+
+    def flushes():
+        return [e for e in env.deq_log if e[1] == DEQ_FLUSH]
+
+    # Keep every destination unreachable through a slow bring-up
+    env.log.info("stopped with no destination reachable for three age-out times")
+    env.reachable = 0
+    env.dest_ok = 0
+    await env.wait_cycles(3 * age_out)
+    assert not flushes(), f"{len(flushes())} VOQs flushed while stopped"
+
+    # Start running, and bring every destination but one up soon after
+    env.log.info(f"running from cycle {env.cycle}, destination {dest} stays unreachable")
+    dut.running.value = 1
+    started = env.cycle
+    await env.wait_cycles(40)
+    env.reachable = ((1 << ADAPTERS) - 1) & ~(1 << dest)
+    env.dest_ok = ((1 << 256) - 1) & ~(1 << dest)
+    await env.wait_until(lambda: len(flushes()) >= 8, 2 * age_out, "age-out flush")
+    await env.wait_cycles(40)
+    first = min(e[0] for e in flushes())
+    flushed = sorted(e[3] for e in flushes())
+    env.log.info(f"first flush {first - started} cycles after running rose, VOQs {flushed}")
+    assert flushed == list(range(dest * 8, dest * 8 + 8)), f"flushed VOQs {flushed}"
+    # The flush trails the age-out by the group sweep and the scan for pending flushes, at most
+    # 16 and 128 cycles at full size
+    assert age_out <= first - started <= age_out * 17 // 16 + 160
+    assert await env.read(FLUSHES) == 8
+
+    # Stop again and queue a packet for the lost destination, which must stay queued
+    env.log.info("stopped again, a packet for the lost destination stays queued")
+    dut.running.value = 0
+    await env.wait_cycles(4)
+    voq = dest * 8 + 2
+    packet = env.add_packet(voq, 20)
+    await env.wait_cycles(3 * age_out)
+    assert len(flushes()) == 8, "VOQ flushed while stopped"
+
+    # Run with the destination back, and the packet leaves on new credit
+    env.reachable = (1 << ADAPTERS) - 1
+    env.dest_ok = (1 << 256) - 1
+    dut.running.value = 1
+    await env.wait_cycles(10)
+    env.grant(voq, 100)
+    await env.wait_until(lambda: packet.sent == packet.cells, 300, "queued packet sent")
+    await env.wait_cycles(20)
+    assert len(flushes()) == 8
+    env.check()
 
 
 @cocotb.test()

@@ -33,7 +33,8 @@ def test_isched_multicast_rate_full_size():
 # Unicast cases whose start eligibility and age-out marks are refreshed 16 groups a cycle at full
 # size, against every group each cycle at the reduced size
 FULL_SIZE_UNICAST = ["start_rule_complete", "stream_lock", "shared_stream_turns",
-                     "abandon_and_flush", "random_traffic", "one_voq_line_rate"]
+                     "abandon_and_flush", "age_out_waits_for_running", "random_traffic",
+                     "one_voq_line_rate"]
 
 
 def test_isched_unicast_full_size():
