@@ -10,7 +10,34 @@ Software sees these registers through ``sw/afa_regs.h``.
 
 To bring the adapter up, you release both resets, write the ``CSR`` mode and timer registers, fill
 the system-port, group, flow and multicast tables and the weights, and set ``CONTROL.enable``.
-Traffic is accepted once ``STATUS.running`` reads 1 and the links are up (``LINK_UP``).
+Traffic is accepted once ``STATUS.running`` reads 1 and the links are up (``LINK_UP``). Age-out is
+timed only while ``STATUS.running`` is 1, so the tables can take as long as you need.
+
+A few reset values depend on the build size, so that every register is safe without being written.
+They are derived from the sizes in ``afa_pkg`` and listed below for both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Register
+     - Reset value
+     - Full size
+     - Reduced
+   * - ``afa_ibuf.DEPTH_LIMIT``
+     - 1,024 cells, or seven eighths of the ingress buffers if that is smaller
+     - 1,024
+     - 448
+   * - ``afa_esched.IDLE_BUDGET``
+     - 32 packets of 9,216 bytes, or the egress buffers above their reset ``RESERVE`` (40) if
+       that is smaller
+     - 4,608
+     - 1,888
+
+The depth limit must let one VOQ request what the links carry over a refresh period and a credit
+round trip. It stops short of the whole ingress buffer to leave room for the other VOQs. The idle
+budget bounds the data that sources can start without a fresh grant, so it must fit in the egress
+buffer above its reserve. The ``IDLE_BUDGET`` figures are in units of 64 bytes.
 
 
 Window 0, afa_csr
@@ -64,7 +91,8 @@ Window 0, afa_csr
      - [19:0] default 4250
    * - ``0x00E``
      - ``AGE_OUT``
-     - [23:0] default 42500
+     - [23:0] cycles an unreachable destination waits before it ages out, timed only while
+       ``STATUS.running`` is 1, default 42500
    * - ``0x00F``
      - ``QUIET_CYCLES``
      - [19:0] default 1700
@@ -153,7 +181,7 @@ Window 2, afa_ibuf
      - buffers kept for admitted packets, default 40
    * - ``0x002``
      - ``DEPTH_LIMIT``
-     - per-VOQ limit in cells, default 1024 (reduced build: 256)
+     - per-VOQ limit in cells, default 1024 (reduced build: 448)
    * - ``0x010``
      - ``ECC_CORRECTED``
      - counter
@@ -410,7 +438,7 @@ Window 10, afa_esched
      - Fields and reset value
    * - ``0x000``
      - ``IDLE_BUDGET``
-     - units of 64 bytes, default 4608 (32 x 144)
+     - units of 64 bytes, default 4608 (reduced build: 1888)
    * - ``0x001``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1

@@ -85,7 +85,7 @@ module afa_ebuf_regs
       regs.rdata     <= '0;
       waiting        <= 1'b0;
       mc_start       <= 1'b0;
-      reserve        <= (EBUF_W + 1)'(40);
+      reserve        <= (EBUF_W + 1)'(BUFFER_RESERVE_DEFAULT);
       port_threshold <= THRESHOLD_DEFAULT;
       class_weight   <= 32'h1111_1111;
       tx_packets_hi  <= '0;

@@ -96,7 +96,7 @@ module afa_esched_regs
       regs.rdata   <= '0;
       waiting      <= 1'b0;
       flow_start   <= 1'b0;
-      idle_budget  <= IDLE_W'(32 * MAX_PKT_UNITS);
+      idle_budget  <= IDLE_W'(idle_budget_default(SZ.ebufs));
       class_weight <= 32'h1111_1111;
       resend_wait  <= RESEND_WAIT_DEFAULT;
       for (int p = 0; p < SZ.ports; p++) shaper_rate[p] <= RATE_DEFAULT;

@@ -31,8 +31,8 @@ module afa_ibuf
   // Room for the dequeue side's announcements plus one direct one per multicast class
   localparam int unsigned ANNOUNCE_DEPTH = 16;
   localparam int unsigned ANNOUNCE_AW = $clog2(ANNOUNCE_DEPTH);
-  localparam logic [15:0] RESERVE_DEFAULT = 16'd40;
-  localparam logic [15:0] DEPTH_LIMIT_DEFAULT = (SZ.ibufs > 1024) ? 16'd1024 : 16'(SZ.ibufs / 2);
+  localparam logic [15:0] RESERVE_DEFAULT = 16'(BUFFER_RESERVE_DEFAULT);
+  localparam logic [15:0] DEPTH_LIMIT_DEFAULT = 16'(depth_limit_default(SZ.ibufs));
 
   localparam logic [REG_ADDR_W-1:0] ADDR_FREE_BUFFERS = 'h000;
   localparam logic [REG_ADDR_W-1:0] ADDR_RESERVE = 'h001;

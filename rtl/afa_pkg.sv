@@ -98,6 +98,27 @@ package afa_pkg;
   localparam int unsigned CREDIT_UNITS = 32;
   localparam int unsigned MAX_PKT_UNITS = 144;
 
+  // Reset values that follow the build size
+  localparam int unsigned BUFFER_RESERVE_DEFAULT = 40;
+  localparam int unsigned DEPTH_LIMIT_MAX = 1024;
+  localparam int unsigned IDLE_BUDGET_PACKETS = 32;
+
+  // Keep an eighth of a small ingress buffer for the other VOQs
+  function automatic int unsigned depth_limit_default(input int unsigned ibufs);
+    int unsigned share;
+    share = ibufs - ibufs / 8;
+    return (share < DEPTH_LIMIT_MAX) ? share : DEPTH_LIMIT_MAX;
+  endfunction
+
+  // Cap the idle credit at the egress buffer above its reserve
+  function automatic int unsigned idle_budget_default(input int unsigned ebufs);
+    int unsigned room;
+    int unsigned packets;
+    room = (ebufs - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES / UNIT_BYTES);
+    packets = IDLE_BUDGET_PACKETS * MAX_PKT_UNITS;
+    return (room < packets) ? room : packets;
+  endfunction
+
   // Head announcements run this many packets ahead of a unicast queue's head
   localparam int unsigned HEAD_LOOKAHEAD = 16;
   localparam int unsigned PKT_COUNT_W = 16;

@@ -261,3 +261,33 @@ TABLE_ADDRESS = {
     "mc_port": mc_port_address,
     "shaper": shaper_address,
 }
+
+
+# Reset values that follow the build size, for a size dictionary such as SystemConfig.size
+BUFFER_RESERVE_DEFAULT = 40
+DEPTH_LIMIT_MAX = 1024
+IDLE_BUDGET_PACKETS = 32
+CELL_BYTES = 256
+UNIT_BYTES = 64
+MAX_PKT_UNITS = 9216 // UNIT_BYTES
+
+
+def depth_limit_default(size):
+    """Reset DEPTH_LIMIT in cells: 1,024, or seven eighths of a smaller ingress buffer."""
+    return min(DEPTH_LIMIT_MAX, size["ibufs"] - size["ibufs"] // 8)
+
+
+def idle_budget_default(size):
+    """Reset IDLE_BUDGET in units: 32 maximum packets, or the egress buffer above its reserve."""
+    room = (size["ebufs"] - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES // UNIT_BYTES)
+    return min(IDLE_BUDGET_PACKETS * MAX_PKT_UNITS, room)
+
+
+def sized_defaults(size):
+    """Address and reset value of every register whose reset value follows the build size."""
+    return {
+        IBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
+        EBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
+        IBUF_DEPTH_LIMIT: depth_limit_default(size),
+        ESCHED_IDLE_BUDGET: idle_budget_default(size),
+    }
