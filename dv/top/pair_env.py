@@ -169,6 +169,7 @@ class PairEnv:
         self.scoreboard = Scoreboard(log=self.log.info)
         self.timers = dict(FAST_TIMERS)
         self.timers.update(timers or {})
+        self.table_pause = 0
         self.now = 0
         self.max_cycles = max_cycles
         self.cycle_hooks = []
@@ -317,6 +318,8 @@ class PairEnv:
             await rtl.write(addr, value)
         for table, index, word in config.table_writes(rtl.adapter_id):
             await rtl.write(regs.TABLE_ADDRESS[table](index), word)
+            if self.table_pause:
+                await self.cycles(self.table_pause)
 
     async def enable(self, rtl):
         await rtl.write(regs.CSR_CONTROL, regs.CONTROL_ENABLE)

@@ -44,7 +44,63 @@ async def wait_reach(env, rtl, adapter, reachable, limit=4000):
                          f"adapter {rtl.adapter_id} after {limit} cycles")
 
 
+# Reset values per build size
+
+@cocotb.test()
+async def sized_reset_values(dut):
+    """Buffer reserves, DEPTH_LIMIT and IDLE_BUDGET reset to the values of the reduced build."""
+    env = await started(dut, "sized_reset_values")
+    for rtl in env.rtl:
+        for addr, expected in regs.sized_defaults(env.config.size).items():
+            value = await rtl.read(addr)
+            env.log.info(f"adapter {rtl.adapter_id} register {addr:#07x} reads {value}, "
+                         f"{expected} expected")
+            assert value == expected, f"register {addr:#07x} resets to {value}, not {expected}"
+
+
 # Aged-out destinations
+
+@cocotb.test()
+async def age_out_slow_bring_up(dut):
+    """Tables written over three age-out times flush nothing, and age-out still runs after."""
+    age_out = 2000
+    env = FeatureEnv(dut, "age_out_slow_bring_up", max_cycles=40000,
+                     timers={regs.CSR_AGE_OUT: age_out})
+    writes = len(env.config.table_writes(A))
+    env.table_pause = 3 * age_out // writes + 1
+    await env.bring_up()
+    env.log.info(f"{writes} table writes {env.table_pause} cycles apart, running at cycle "
+                 f"{env.now}")
+    assert env.now > 3 * age_out, f"bring-up took only {env.now} cycles"
+
+    # Nothing is flushed or refused through bring-up and the first age-out time of running
+    rng = random.Random("slow-bring-up")
+    for index in range(40):
+        source, dest = rng.choice([(A, B), (B, A), (A, PEER), (B, GONE), (PEER, A), (GONE, B)])
+        env.offer(env.packet(source, dest, rng.choice([200, 1500, 9216]),
+                             port=rng.randrange(env.config.ports_used), tclass=rng.randrange(8),
+                             seed=f"slow-bring-up-{index}"))
+        await env.cycles(20)
+    assert await env.wait_idle(12000), "traffic after the slow bring-up not delivered"
+    await env.cycles(age_out * 17 // 16)
+    counts = await env.finish()
+    for adapter in RTL_IDS:
+        env.log.info(f"adapter {adapter}: FLUSHES {counts[adapter]['flushes']}, DROP_AGED "
+                     f"{counts[adapter]['drop_aged']}")
+        assert counts[adapter]["flushes"] == 0, f"adapter {adapter} flushed during bring-up"
+
+    # A destination removed afterwards still ages out
+    rtl = env.rtl[0]
+    for link in range(LINKS):
+        env.fabric.fail_link(GONE, link)
+    lost_at = await wait_reach(env, rtl, GONE, reachable=False)
+    await env.cycles(lost_at + age_out * 17 // 16 + 300 - env.now)
+    flushes = await rtl.read(regs.ISCHED_FLUSHES)
+    groups = sum(1 for dest, _ in env.config.groups_of(A).values() if dest == GONE)
+    env.log.info(f"adapter {GONE} lost at cycle {lost_at}, FLUSHES {flushes} for {groups} groups")
+    assert flushes == 8 * groups, f"FLUSHES {flushes} after the age-out, {8 * groups} expected"
+
+
 
 @cocotb.test()
 async def aged_destination_dropped(dut):
@@ -59,7 +115,7 @@ async def aged_destination_dropped(dut):
     reset_free = env.config.size["ibufs"]
     rng = random.Random("aged-destination")
 
-    # The destinations aged during bring-up, so wait for a row to name it, then warm its VOQ
+    # Wait for a row to name the destination, then warm its VOQ
     learned_at = await wait_reach(env, rtl, GONE, reachable=True)
     env.log.info(f"adapter {GONE} reachable at A by cycle {learned_at}")
     env.offer(env.packet(A, GONE, 1000, port=port, tclass=tclass, seed="aged-warm"))

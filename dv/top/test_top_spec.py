@@ -12,6 +12,7 @@ import test_top  # noqa: E402
 # Cocotb tests of spec_tests, one group per pytest entry so that xdist runs them side by side
 GROUPS = {
     "aged": ["aged_destination_dropped"],
+    "bring_up": ["sized_reset_values", "age_out_slow_bring_up"],
     "enable": ["enable_cleared_in_packet", "class_count_refused"],
     "links": ["plane_count_three", "active_links_receive"],
 }
