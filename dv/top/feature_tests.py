@@ -417,10 +417,9 @@ async def one_voq_line_rate(dut):
     # the ingress of A is measured
     env.config.shaper_rate = 16384
 
-    # Allow a request that covers a status interval and a round trip at the link rate. With the
-    # reduced build's default of 256 cells the VOQ runs out of credit before each refresh.
-    depth = env.config.size["ibufs"] - 64
-    await env.rtl[0].write(regs.IBUF_DEPTH_LIMIT, depth)
+    # The reset DEPTH_LIMIT must let the request cover a status interval and a round trip at the
+    # link rate
+    depth = await env.rtl[0].read(regs.IBUF_DEPTH_LIMIT)
     await warm(env, A, PEER, port, tclass)
     cells = env.watch_cells()
     control = []
