@@ -1,5 +1,6 @@
 """Full-size top-level and throughput tests"""
 
+import collections
 import json
 import os
 import pathlib
@@ -8,7 +9,9 @@ import afa_regs as regs
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from perf_env import RTL_IDS, PerfEnv, Traffic, gbps
+from perf_env import FULL, LINKS, RTL_IDS, PerfEnv, Traffic, gbps
+from cell_codec import CELL_UNICAST, count_diff, units_of, unpack_header  # noqa: E402
+from system_config import VOQS_PER_GROUP, SystemConfig  # noqa: E402
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
                     / "perf_cases.json").read_text())
@@ -343,3 +346,137 @@ async def short_random(dut):
     assert board.offered_packets >= case["min_packets"], "too few packets offered"
     assert drained, f"{board.outstanding()} packets still owed"
     assert not problems, problems[0]
+
+
+# First packet beat to first cell word on a link, for an empty VOQ that holds credit
+INGRESS_TARGET = 48
+
+
+class TopGroupsConfig(SystemConfig):
+    """System tables with the VOQ groups moved to the end of the group range, so that a small
+    system uses the last groups that the scheduler sweeps."""
+
+    group_shift = 0
+
+    def group_of(self, dest, port):
+        groups = self.size["voqs"] // VOQS_PER_GROUP
+        return (dest * self.ports_used + port + self.group_shift) % groups
+
+
+def use_top_groups(env):
+    config = env.config
+    config.__class__ = TopGroupsConfig
+    config.group_shift = config.size["voqs"] // VOQS_PER_GROUP - config.system_size * \
+        config.ports_used
+    for model in env.peers.values():
+        model.sysports = config.sysport_table()
+        model.groups = config.groups_of(model.adapter_id)
+        model.flow_table = config.flow_table(model.adapter_id)
+
+
+async def wait_stream(env, key, limit):
+    """Wait until every packet of one (destination, source, port, class) stream is delivered."""
+    stream = env.scoreboard.streams[key]
+    start = env.now
+    while stream.owed:
+        assert env.now - start < limit, f"stream {key} not delivered in {limit} cycles"
+        assert not env.scoreboard.errors, env.scoreboard.errors[0]
+        await ClockCycles(env.dut.clk, 16)
+        env.collect_peers()
+
+
+async def measure_ingress(env, dest, port, tclass, length):
+    """Warm one VOQ of A, then time a packet into it while it is empty and holds credit."""
+    a = RTL_IDS[0]
+    rtl = env.rtl[0]
+    voq = env.config.voq_base(dest, port) + tclass
+
+    # Pass one packet so the VOQ holds idle credit, and let its status settle
+    key = (dest, a, port, tclass)
+    env.offer(env.make_packet(a, dest, 1000, port, tclass))
+    await wait_stream(env, key, 8000)
+    await ClockCycles(env.dut.clk, 2 * env.config.timers["refresh"])
+    credit = await rtl.read(regs.credit_address(voq))
+    dequeued = await rtl.read(regs.dequeued_address(voq))
+    margin = count_diff(credit, dequeued)
+    assert margin >= units_of(length), (
+        f"VOQ {voq} holds {margin} units of credit, {units_of(length)} needed")
+
+    # Time the first beat from A's accepted bytes and the first cell word from the link's starts
+    offered_before = env.scoreboard.offered_by[a]
+    starts = [collections.deque(maxlen=4) for _ in range(LINKS)]
+    times = {}
+
+    def on_cycle(now):
+        bits = rtl.tx_start.value.to_unsigned()
+        for link in range(LINKS):
+            if bits >> link & 1:
+                starts[link].append(now)
+        if "accepted" not in times and rtl.bytes_accepted.value.to_unsigned() > offered_before:
+            times["accepted"] = now
+
+    original = env.fabric.cell_from_rtl
+
+    def on_cell(adapter, link, header, words, now):
+        cell = unpack_header(header)
+        if (adapter == a and cell.cell_type == CELL_UNICAST and cell.sop
+                and words[0] & 0xFFFFFFFF == packet.ident & 0xFFFFFFFF):
+            times["header"] = max(t for t in starts[link] if t <= now - len(words))
+            times["link"] = link
+        original(adapter, link, header, words, now)
+
+    packet = env.make_packet(a, dest, length, port, tclass)
+    env.cycle_hooks.append(on_cycle)
+    env.fabric.cell_from_rtl = on_cell
+    env.offer(packet)
+    try:
+        await wait_stream(env, key, 6000)
+    finally:
+        env.cycle_hooks.remove(on_cycle)
+        env.fabric.cell_from_rtl = original
+    assert "accepted" in times and "header" in times, f"latency events missing: {times}"
+
+    # The byte count shows a beat one cycle after its handshake, and the link start in its cycle
+    latency = times["header"] - times["accepted"] + 1
+    env.log.info(f"VOQ {voq} (group {voq // 8}, destination {dest}, port {port}, class "
+                 f"{tclass}) with {margin} units of credit: first beat at {times['accepted'] - 1}, "
+                 f"header on link {times['link']} at {times['header']}, {latency} cycles")
+    return latency
+
+
+@cocotb.test()
+async def ingress_latency(dut):
+    """Ingress latency into empty VOQs that hold credit, in several groups, beside 0.8 load."""
+    case = dict(CASES["ingress_latency"])
+    env = PerfEnv(dut, "ingress_latency", system_size=case["system_size"], ports=case["ports"],
+                  seed="ingress-latency-fabric")
+    use_top_groups(env)
+    await env.bring_up()
+    for rtl in env.rtl:
+        for addr, expected in regs.sized_defaults(FULL).items():
+            value = await rtl.read(addr)
+            assert value == expected, f"register {addr:#07x} resets to {value}, not {expected}"
+    env.log.info("full-size reset values of the buffer reserves, DEPTH_LIMIT and IDLE_BUDGET "
+                 "checked")
+    await env.mark_traffic_start()
+
+    # Load A and B on classes that the measured VOQs do not use
+    traffic = Traffic(env, "uniform", tuple(case["sizes"]), seed=case["seed"], load=case["load"],
+                      start=env.now)
+    assert min(tclass for _, _, tclass in case["targets"]) >= 4, "a measured VOQ carries load"
+    background = cocotb.start_soon(drive(env, traffic, env.max_cycles))
+    progress = cocotb.start_soon(report_progress(env, env.now))
+    await ClockCycles(dut.clk, case["warmup"])
+
+    results = []
+    for dest, port, tclass in case["targets"]:
+        results.append(await measure_ingress(env, dest, port, tclass, case["length"]))
+    background.cancel()
+    drained = await drain(env, 40000)
+    progress.cancel()
+    problems, _ = await env.finish()
+    env.log.info(f"ingress latency {results} cycles at {case['load']} load, worst {max(results)} "
+                 f"(target {INGRESS_TARGET})")
+    assert drained, "traffic not drained"
+    assert not problems, problems[0]
+    assert max(results) <= INGRESS_TARGET, f"ingress latency {max(results)} cycles"

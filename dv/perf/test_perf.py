@@ -39,6 +39,12 @@ def test_full_top():
     assert failed == 0, f"{failed} of {total} full-size top tests failed"
 
 
+def test_ingress_latency():
+    total, failed = run("ingress_latency", ["ingress_latency"])
+    assert total == 1, "the ingress latency test did not run"
+    assert failed == 0, "full-size ingress latency above its target or the traffic failed"
+
+
 @pytest.mark.parametrize("case", SHORT_CASES)
 def test_throughput_short(case):
     total, failed = run(f"short_{case}", ["throughput"],
