@@ -116,15 +116,12 @@ A case passes when every one of these holds:
      - ``DROP_UNMAPPED``, ``DROP_AGED``, ``DROP_CLASS``, ``DROP_DEPTH``, ``DROP_RESERVE``,
        ``TRUNCATED``, ``ABORTED``, ``ECC_UNCORRECTABLE`` (ingress), ``ABANDONED_CELLS``,
        ``DUPLICATES``, ``GAP_TIMEOUTS``, ``OPEN_TIMEOUTS``, ``MC_TABLE_DROPS``, ``POISON_DROPS``,
-       ``ECC_DROPS``, ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``
+       ``ECC_DROPS``, ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``, ``FLUSHES``. At 64 and 256
+       adapters writing the tables over APB takes about 50,000 cycles, longer than ``AGE_OUT``,
+       but age-out is timed only while ``STATUS.running`` is 1, so no VOQ may be flushed.
    * - RTL adapters, from the start of traffic
-     - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, ``FLUSHES``, and ``CRC_ERRORS`` and
-       ``DOWN_COUNT`` of every link, because the failed links move them before the traffic
-       starts. At 64 and 256 adapters, writing the tables over APB takes about 50,000 cycles,
-       longer than ``AGE_OUT``, while no reachability cell is taken before ``CONTROL.enable``.
-       So about 650 empty VOQs of each adapter age out and are flushed, and in
-       ``control-64-spread`` that sweep was still running when the traffic started (204 flushes
-       at A and 63 at B counted during the traffic).
+     - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, and ``CRC_ERRORS`` and ``DOWN_COUNT`` of every
+       link, because the failed links move them before the traffic starts
    * - RTL adapters, ``RESYNCS``
      - no more than one for each (source, class) context that carried traffic, which is the
        start of that context after reset

@@ -656,15 +656,15 @@ class PerfEnv:
         return problems, counts
 
 
-# Drop and loss counters of the RTL adapters, none of which may count in a throughput case
+# Drop and loss counters of the RTL adapters, none of which may count in a throughput case. No
+# flush may count either, because nothing ages before STATUS.running however long bring-up takes.
 RTL_DROPS = regs.PACKET_DROPS + (
     "mc_unmapped_drops", "ibuf_ecc_uncorrectable", "abandoned_cells", "duplicates",
-    "gap_timeouts", "open_timeouts", "mc_table_drops")
+    "gap_timeouts", "open_timeouts", "mc_table_drops", "flushes")
 
 # Counters that bring-up and links failed before the traffic may move, so only their change is
-# checked. Empty VOQs age out and are flushed when writing the tables of a large system takes
-# longer than AGE_OUT.
-RTL_SINCE_TRAFFIC = ("dropped_link_down", "crc_errors", "down_count", "peer_resets", "flushes")
+# checked
+RTL_SINCE_TRAFFIC = ("dropped_link_down", "crc_errors", "down_count", "peer_resets")
 FABRIC_SINCE_TRAFFIC = ("cells_lost_link_down", "cells_in_on_down_link", "rtl_cells_on_down_link")
 
 # Drops of the reference peers and of the fabric model
