@@ -805,3 +805,46 @@ means that the run with the loss delivered more by cycle 7,000.
 
 Link flaps, a failed middle element and more than one failed link at a time are tested only on the
 reduced build (``dv/top/fault_tests.py``).
+
+Ingress latency at full size
+----------------------------
+
+The ``ingress_latency`` entry of ``dv/perf/test_perf.py`` measures the ingress latency target on
+the full-size build. You run it with ``python3 -m pytest -q dv/perf/test_perf.py -k
+ingress_latency``. Four adapters are configured with their VOQ groups at the end of the group
+range, so that the measured VOQs sit in the last blocks that ``afa_isched`` visits. Uniform traffic
+at 0.8 of line rate runs on classes 0 to 3 throughout, and each measured VOQ is on a class of its
+own, empty and holding credit. The latency runs from the first accepted beat of a 600-byte packet
+to its header on a link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - VOQ (group)
+     - Destination, port, class
+     - Credit before the packet
+     - Latency (cycles)
+   * - 1,988 (248)
+     - 2, 0, 4
+     - 16 units
+     - 26
+   * - 2,013 (251)
+     - 2, 3, 5
+     - 16 units
+     - 27
+   * - 2,030 (253)
+     - 3, 1, 6
+     - 16 units
+     - 26
+   * - 2,047 (255)
+     - 3, 3, 7
+     - 16 units
+     - 27
+
+Every figure is within the 48-cycle target, so no change was made to the start pipeline. The
+eligibility hint of a group is refreshed only every 16 cycles, but it changes only when a
+destination becomes reachable or ages out, so it adds nothing for a destination that has been
+reachable for a while. The same measurement with 16 adapters of 16 ports each, with the groups in
+their usual places, gave 26 cycles in groups 32, 135 and 255 on revision 2a84dd7, whose start
+pipeline is the same.
