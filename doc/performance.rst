@@ -566,6 +566,13 @@ At 64 adapters (``control-64-spread``, same commit, uniform traffic among all 64
 control cells take 0.219 of A's sent and 0.185 of its received words, and A and B deliver 546 and
 590 Gb/s of 805 offered.
 
+At 64 and 256 adapters the tables take about 50,000 cycles to write, longer than ``AGE_OUT``.
+Because no destination ages before ``STATUS.running`` rises, bring-up flushes nothing. In
+``control-64-spread`` at revision 463beeb, run with a 3,000-cycle window (``python3
+dv/perf/run_perf.py --jobs 1 --window 3000 control-64-spread``), the tables took 48,942 cycles and
+neither adapter counted a flush, where about 650 empty VOQs of each adapter were flushed before.
+That run still fails on 5 duplicates at A and 5 packets owed after the drain.
+
 The larger cases also count what the 16-adapter ones do not. In ``control-64-spread`` B counts 41
 gap timeouts and 63 duplicates, and 9 packets are lost. In ``control-256-spread`` A counts 14 gap
 timeouts and 18 duplicates, and the peers drop packets at their VOQ depth limit because A's credits
