@@ -662,8 +662,8 @@ hint only steers the search. A start still checks the exact state of its own gro
 behind reachability as before, so a stale hint costs a refused start or up to 16 cycles of delay
 for a VOQ whose destination has just become reachable. The age-out flush of a group likewise starts
 up to 16 cycles after its destination ages, against a default age-out time of 42,500 cycles. At the
-reduced size every group is visited each cycle and the behaviour is as before. Six unicast cases of
-the ``isched`` unit also run on the full-size build (``test_isched_unicast_full_size``).
+reduced size every group is visited each cycle and the behaviour is as before. Seven unicast cases
+of the ``isched`` unit also run on the full-size build (``test_isched_unicast_full_size``).
 
 Two parts stay in flops. The per-VOQ bits of the start pipeline (candidate, active, idle start,
 empty, stream lock and ring written, 12,288 flops) are read whole by the search every cycle or

@@ -56,8 +56,9 @@ three reasons are decided without an admission query.
 The aged state of every destination adapter comes from ``afa_isched`` (``aged.dest``), the same
 register the scheduler uses to flush and hold the destination's VOQs, so a destination is refused
 at admission in exactly the cycles in which the scheduler holds it aged. A destination ages between
-16 and 17 ticks of ``AGE_OUT`` / 16 cycles after it becomes unreachable (``reach.reachable`` low),
-and its packets are admitted again from the second cycle after ``reach.reachable`` rises.
+16 and 17 ticks of ``AGE_OUT`` / 16 cycles after it becomes unreachable (``reach.reachable`` low)
+or after ``cfg.running`` rises, whichever is later. Its packets are admitted again from the second
+cycle after ``reach.reachable`` rises.
 
 Every beat of a dropped packet is accepted and discarded. ``RX_PACKETS`` and ``RX_BYTES`` count
 every packet and byte accepted at ``s_axis``, dropped and discarded ones included. ``TRUNCATED``
