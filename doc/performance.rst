@@ -571,7 +571,9 @@ Because no destination ages before ``STATUS.running`` rises, bring-up flushes no
 ``control-64-spread`` at revision 463beeb, run with a 3,000-cycle window (``python3
 dv/perf/run_perf.py --jobs 1 --window 3000 control-64-spread``), the tables took 48,942 cycles and
 neither adapter counted a flush, where about 650 empty VOQs of each adapter were flushed before.
-That run still fails on 5 duplicates at A and 5 packets owed after the drain.
+That run still fails on 5 duplicates at A and 5 packets owed after the drain. In
+``control-256-quiet``, run the same way, the tables took 48,573 cycles, no flush was counted, and
+nothing was lost or dropped. Its 3,437-cycle window is too short to measure the throughput target.
 
 The larger cases also count what the 16-adapter ones do not. In ``control-64-spread`` B counts 41
 gap timeouts and 63 duplicates, and 9 packets are lost. In ``control-256-spread`` A counts 14 gap
