@@ -177,15 +177,12 @@ cells lost on the failed link.
      - ``DROP_UNMAPPED``, ``DROP_AGED``, ``DROP_CLASS``, ``DROP_DEPTH``, ``DROP_RESERVE``,
        ``TRUNCATED``, ``ABORTED``, ``ECC_UNCORRECTABLE`` (ingress), ``ABANDONED_CELLS``,
        ``DUPLICATES``, ``GAP_TIMEOUTS``, ``OPEN_TIMEOUTS``, ``MC_TABLE_DROPS``, ``POISON_DROPS``,
-       ``ECC_DROPS``, ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``
+       ``ECC_DROPS``, ``ADMIT_DROPS``, ``MC_UNMAPPED_DROPS``, ``FLUSHES``. At 64 and 256
+       adapters writing the tables over APB takes about 50,000 cycles, longer than ``AGE_OUT``,
+       but age-out is timed only while ``STATUS.running`` is 1, so no VOQ may be flushed.
    * - RTL adapters, from the start of traffic
-     - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, ``FLUSHES``, and ``CRC_ERRORS`` and
-       ``DOWN_COUNT`` of every link, because the failed links move them before the traffic
-       starts. At 64 and 256 adapters, writing the tables over APB takes about 50,000 cycles,
-       longer than ``AGE_OUT``, while no reachability cell is taken before ``CONTROL.enable``.
-       So about 650 empty VOQs of each adapter age out and are flushed, and in
-       ``control-64-spread`` that sweep was still running when the traffic started (204 flushes
-       at A and 63 at B counted during the traffic).
+     - ``DROPPED_LINK_DOWN``, ``PEER_RESETS``, and ``CRC_ERRORS`` and ``DOWN_COUNT`` of every
+       link, because the failed links move them before the traffic starts
    * - RTL adapters, ``RESYNCS``
      - no more than one for each (source, class) context that carried traffic, which is the
        start of that context after reset
@@ -937,6 +934,15 @@ At 64 adapters (``control-64-spread``, same commit, uniform traffic among all 64
 control cells take 0.219 of A's sent and 0.185 of its received words, and A and B deliver 546 and
 590 Gb/s of 805 offered.
 
+At 64 and 256 adapters the tables take about 50,000 cycles to write, longer than ``AGE_OUT``.
+Because no destination ages before ``STATUS.running`` rises, bring-up flushes nothing. In
+``control-64-spread`` at revision 463beeb, run with a 3,000-cycle window (``python3
+dv/perf/run_perf.py --jobs 1 --window 3000 control-64-spread``), the tables took 48,942 cycles and
+neither adapter counted a flush, where about 650 empty VOQs of each adapter were flushed before.
+That run still fails on 5 duplicates at A and 5 packets owed after the drain. In
+``control-256-quiet``, run the same way, the tables took 48,573 cycles, no flush was counted, and
+nothing was lost or dropped. Its 3,437-cycle window is too short to measure the throughput target.
+
 The larger cases also count what the 16-adapter ones do not. In ``control-64-spread`` B counts 41
 gap timeouts and 63 duplicates, and 9 packets are lost. In ``control-256-spread`` A counts 14 gap
 timeouts and 18 duplicates, and the peers drop packets at their VOQ depth limit because A's credits
@@ -1187,3 +1193,46 @@ means that the run with the loss delivered more by cycle 7,000.
 
 Link flaps, a failed middle element and more than one failed link at a time are tested only on the
 reduced build (``dv/top/fault_tests.py``).
+
+Ingress latency at full size
+----------------------------
+
+The ``ingress_latency`` entry of ``dv/perf/test_perf.py`` measures the ingress latency target on
+the full-size build. You run it with ``python3 -m pytest -q dv/perf/test_perf.py -k
+ingress_latency``. Four adapters are configured with their VOQ groups at the end of the group
+range, so that the measured VOQs sit in the last blocks that ``afa_isched`` visits. Uniform traffic
+at 0.8 of line rate runs on classes 0 to 3 throughout, and each measured VOQ is on a class of its
+own, empty and holding credit. The latency runs from the first accepted beat of a 600-byte packet
+to its header on a link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - VOQ (group)
+     - Destination, port, class
+     - Credit before the packet
+     - Latency (cycles)
+   * - 1,988 (248)
+     - 2, 0, 4
+     - 16 units
+     - 26
+   * - 2,013 (251)
+     - 2, 3, 5
+     - 16 units
+     - 27
+   * - 2,030 (253)
+     - 3, 1, 6
+     - 16 units
+     - 26
+   * - 2,047 (255)
+     - 3, 3, 7
+     - 16 units
+     - 27
+
+Every figure is within the 48-cycle target, so no change was made to the start pipeline. The
+eligibility hint of a group is refreshed only every 16 cycles, but it changes only when a
+destination becomes reachable or ages out, so it adds nothing for a destination that has been
+reachable for a while. The same measurement with 16 adapters of 16 ports each, with the groups in
+their usual places, gave 26 cycles in groups 32, 135 and 255 on revision 2a84dd7, whose start
+pipeline is the same.
