@@ -53,10 +53,34 @@ than 2,048 rows but not a multiple of it is split, the multiple on 2048 x 39 til
 A macro's output is undefined after a cycle without a read and changes on a single-port write, while
 several units use the word read in later cycles. The macro form of each wrapper therefore keeps the
 last word read in a register and returns it in every cycle that does not follow a read, as the
-behavioural model does. No view of the register file says what a read returns when it meets a write of
-the same row, while the behavioural model returns the old word. The units therefore treat that word
-as undefined, and forward the written word or do not issue the read. Unit and top-level tests simulate the behavioural model, and ``dv/unit/lib`` simulates both
-forms of the wrappers against a reference model at every size the design uses (``dv/README.rst``).
+behavioural model does. Unit and top-level tests simulate the behavioural model, and
+``dv/unit/lib`` simulates both forms of the wrappers against a reference model at every size the
+design uses (``dv/README.rst``).
+
+No view of the register file says what a read returns when it meets a write of the same row, so
+``afa_ram_1r1w`` takes a ``COLLISION`` parameter that states it for each instance. The rule holds in
+both forms of the wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``COLLISION``
+     - Read beside a write of the same address
+   * - ``NONE``
+     - must not happen. The default.
+   * - ``WRITE_FIRST``
+     - returns the word written, and ``rdata`` holds it until the next read. The macro form
+       registers the written word in place of the macro output.
+   * - ``DISCARD``
+     - returns an undefined word, which the caller must not use. In simulation the behavioural form
+       returns the old word inverted, so a test fails if the word is used.
+
+The checker ``afa_ram_1r1w_check`` is bound to every wrapper and fails on a read beside a write of
+the same address under ``NONE``. It skips the first clock edge, because the wrapper has no reset.
+The admission counts of ``afa_ibuf_enq`` and ``afa_ibuf_deq``, the pick copy of the list tails and
+the link RAM of ``afa_esched_list``, and the link RAM of ``afa_ebuf_queue`` use ``WRITE_FIRST``.
+Tables whose callers bypass the RAM with the word of their own pipeline use ``DISCARD``.
 
 Three settings differ from the ORFS defaults:
 

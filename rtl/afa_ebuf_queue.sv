@@ -82,9 +82,6 @@ module afa_ebuf_queue
   logic [EBUF_W-1:0] pick_head;
   logic [EBUF_W-1:0] pick_stored_second;
   logic [EBUF_W-1:0] pick_tail;
-  logic fetch_hit;
-  logic [EBUF_W-1:0] fetch_hit_data;
-  logic [EBUF_W-1:0] fetch_rdata;
 
   // Arbiter
   logic [QUEUES-1:0] eligible;
@@ -137,24 +134,17 @@ module afa_ebuf_queue
   // a path from the RAM output back to its read address.
   afa_ram_1r1w #(
       .DEPTH(SZ.ebufs),
-      .WIDTH(EBUF_W)
+      .WIDTH(EBUF_W),
+      .COLLISION("WRITE_FIRST")
   ) u_link (
       .clk  (clk),
       .read (pick_valid && pick_more),
       .raddr(pick_head[ADDR_W-1:0]),
-      .rdata(fetch_rdata),
+      .rdata(fetch_second),
       .write(link_write),
       .waddr(link_waddr),
       .wdata(late_head)
   );
-
-  // The link is written one cycle after its enqueue and can meet the pop that reads it
-  always_ff @(posedge clk) begin
-    fetch_hit <= link_write && link_waddr == pick_head[ADDR_W-1:0];
-    fetch_hit_data <= late_head;
-  end
-
-  assign fetch_second = fetch_hit ? fetch_hit_data : fetch_rdata;
 
   // Queue tables, read for the pop one cycle ahead at the queue the arbiter picks. The head and
   // the second packet each have two writers a cycle, so each writer keeps its own RAM and a flag
@@ -163,7 +153,8 @@ module afa_ebuf_queue
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH(EBUF_W)
+      .WIDTH(EBUF_W),
+      .COLLISION("DISCARD")
   ) u_head_enqueue (
       .clk  (clk),
       .read (pick_fire),
@@ -176,7 +167,8 @@ module afa_ebuf_queue
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH(EBUF_W)
+      .WIDTH(EBUF_W),
+      .COLLISION("DISCARD")
   ) u_head_pop (
       .clk  (clk),
       .read (pick_fire),
@@ -189,7 +181,8 @@ module afa_ebuf_queue
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH(EBUF_W)
+      .WIDTH(EBUF_W),
+      .COLLISION("DISCARD")
   ) u_second_enqueue (
       .clk  (clk),
       .read (pick_fire),
@@ -202,7 +195,8 @@ module afa_ebuf_queue
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH(EBUF_W)
+      .WIDTH(EBUF_W),
+      .COLLISION("DISCARD")
   ) u_second_fetch (
       .clk  (clk),
       .read (pick_fire),
@@ -215,7 +209,8 @@ module afa_ebuf_queue
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH(EBUF_W)
+      .WIDTH(EBUF_W),
+      .COLLISION("DISCARD")
   ) u_tail (
       .clk  (clk),
       .read (pick_fire),
@@ -229,7 +224,8 @@ module afa_ebuf_queue
   // Tail and before_tail for the enqueue, read at the enqueue and written one cycle later
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH($bits(tail_pair_t))
+      .WIDTH($bits(tail_pair_t)),
+      .COLLISION("DISCARD")
   ) u_tail_pair (
       .clk  (clk),
       .read (enqueue_valid),

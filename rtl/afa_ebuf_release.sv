@@ -172,7 +172,8 @@ module afa_ebuf_release
 
   afa_ram_1r1w #(
       .DEPTH(CONTEXTS),
-      .WIDTH($bits(open_packet_t))
+      .WIDTH($bits(open_packet_t)),
+      .COLLISION("DISCARD")
   ) u_open (
       .clk  (clk),
       .read (accept),

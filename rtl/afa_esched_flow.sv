@@ -190,7 +190,8 @@ module afa_esched_flow
 
     afa_ram_1r1w #(
         .DEPTH(ROWS),
-        .WIDTH($bits(afa_flow_state_t))
+        .WIDTH($bits(afa_flow_state_t)),
+        .COLLISION("DISCARD")
     ) u_state (
         .clk  (clk),
         .read (state_read[b]),

@@ -68,9 +68,6 @@ module afa_esched_list
   logic [LIST_W-1:0] fire_list;
   logic [FLOW_W-1:0] head_append_rdata;
   logic [FLOW_W-1:0] head_update_rdata;
-  logic [FLOW_W-1:0] tail_pick_rdata;
-  logic tail_hit;
-  logic [FLOW_W-1:0] tail_hit_flow;
   logic [FLOW_W-1:0] pick_tail;
 
   // Link write, one cycle after its append
@@ -83,9 +80,6 @@ module afa_esched_list
   logic [FLOW_W-1:0] old_tail;
   logic link_valid;
   logic [FLOW_W-1:0] link_flow;
-  logic [FLOW_W-1:0] next_rdata;
-  logic next_hit;
-  logic [FLOW_W-1:0] next_hit_flow;
 
   // Pick
   logic [LISTS-1:0] eligible;
@@ -180,12 +174,13 @@ module afa_esched_list
   // Tails in two copies written together, one read by the pick and one by the append
   afa_ram_1r1w #(
       .DEPTH(LISTS),
-      .WIDTH(FLOW_W)
+      .WIDTH(FLOW_W),
+      .COLLISION("WRITE_FIRST")
   ) u_tail_pick (
       .clk  (clk),
       .read (fire),
       .raddr(fire_list),
-      .rdata(tail_pick_rdata),
+      .rdata(pick_tail),
       .write(append),
       .waddr(append_list),
       .wdata(append_flow)
@@ -222,14 +217,7 @@ module afa_esched_list
 
   assign old_tail = tail_late_hit ? tail_late_flow : tail_append_rdata;
 
-  // Forward a tail appended in the cycle of the pick read
-  always_ff @(posedge clk) begin
-    tail_hit      <= append && append_list == fire_list;
-    tail_hit_flow <= append_flow;
-  end
-
   assign pick_flow = head_from_update[pick_list] ? head_update_rdata : head_append_rdata;
-  assign pick_tail = tail_hit ? tail_hit_flow : tail_pick_rdata;
   assign pop_last = pick_valid && (pick_flow == pick_tail);
   assign append_link = nonempty[append_list] && !(pop_last && pick_list == append_list);
 
@@ -246,25 +234,17 @@ module afa_esched_list
   // Link RAM, one read at a pick and one write a cycle after an append
   afa_ram_1r1w #(
       .DEPTH(SZ.flows),
-      .WIDTH(FLOW_W)
+      .WIDTH(FLOW_W),
+      .COLLISION("WRITE_FIRST")
   ) u_next (
       .clk  (clk),
       .read (pick_valid),
       .raddr(pick_flow[ADDR_W-1:0]),
-      .rdata(next_rdata),
+      .rdata(following),
       .write(link_valid),
       .waddr(old_tail[ADDR_W-1:0]),
       .wdata(link_flow)
   );
-
-  // Forward a link written in the cycle of its read. This is the flow appended behind a
-  // one-flow list in the cycle before that list pops.
-  always_ff @(posedge clk) begin
-    next_hit      <= link_valid && old_tail[ADDR_W-1:0] == pick_flow[ADDR_W-1:0];
-    next_hit_flow <= link_flow;
-  end
-
-  assign following = next_hit ? next_hit_flow : next_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -153,9 +153,6 @@ module afa_ibuf_deq
   afa_ibuf_count_t                    next_own;
   logic                               table_write;
   logic                 [QADDR_W-1:0] table_addr;
-  logic                 [TOTAL_W-1:0] adm_rdata;
-  logic                               adm_hit;
-  logic                 [TOTAL_W-1:0] adm_hit_cells;
   afa_ibuf_count_t                    table_count;
   logic                 [        2:0] flushes_in_flight;
 
@@ -333,7 +330,8 @@ module afa_ibuf_deq
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH($bits(afa_ibuf_count_t))
+      .WIDTH($bits(afa_ibuf_count_t)),
+      .COLLISION("DISCARD")
   ) u_state (
       .clk  (clk),
       .read (accept),
@@ -346,7 +344,8 @@ module afa_ibuf_deq
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH($bits(afa_ibuf_count_t))
+      .WIDTH($bits(afa_ibuf_count_t)),
+      .COLLISION("DISCARD")
   ) u_view (
       .clk  (clk),
       .read (count_read),
@@ -359,29 +358,17 @@ module afa_ibuf_deq
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH(TOTAL_W)
+      .WIDTH(TOTAL_W),
+      .COLLISION("WRITE_FIRST")
   ) u_adm (
       .clk  (clk),
       .read (1'b1),
       .raddr(adm_addr),
-      .rdata(adm_rdata),
+      .rdata(adm_cells),
       .write(table_write),
       .waddr(table_addr),
       .wdata(table_count.cells)
   );
-
-  // Forward a count written in the cycle of its read. The register file does not define the word
-  // read when a write meets the same row.
-  always_ff @(posedge clk) begin
-    if (!rst_n) adm_hit <= 1'b0;
-    else adm_hit <= table_write && table_addr == adm_addr;
-  end
-
-  always_ff @(posedge clk) begin
-    adm_hit_cells <= table_count.cells;
-  end
-
-  assign adm_cells = adm_hit ? adm_hit_cells : adm_rdata;
 
   // Later stages, frozen together during a read yield
   always_ff @(posedge clk) begin
@@ -477,7 +464,8 @@ module afa_ibuf_deq
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     afa_ram_1r1w #(
         .DEPTH(QUEUES),
-        .WIDTH($bits(afa_ibuf_head_t))
+        .WIDTH($bits(afa_ibuf_head_t)),
+        .COLLISION("DISCARD")
     ) u_head (
         .clk(clk),
         .read(accept),

@@ -122,9 +122,6 @@ module afa_ibuf_enq
 
   logic                              table_write;
   logic                [QADDR_W-1:0] table_addr;
-  logic                [TOTAL_W-1:0] adm_rdata;
-  logic                              adm_hit;
-  logic                [TOTAL_W-1:0] adm_hit_cells;
   afa_ibuf_enq_state_t               table_state;
 
   // Accept while buffers remain beyond the pipeline margin
@@ -239,7 +236,8 @@ module afa_ibuf_enq
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH($bits(afa_ibuf_enq_state_t))
+      .WIDTH($bits(afa_ibuf_enq_state_t)),
+      .COLLISION("DISCARD")
   ) u_state (
       .clk  (clk),
       .read (accept),
@@ -252,7 +250,8 @@ module afa_ibuf_enq
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH($bits(afa_ibuf_count_t))
+      .WIDTH($bits(afa_ibuf_count_t)),
+      .COLLISION("DISCARD")
   ) u_view (
       .clk  (clk),
       .read (view_read),
@@ -265,35 +264,24 @@ module afa_ibuf_enq
 
   afa_ram_1r1w #(
       .DEPTH(QUEUES),
-      .WIDTH(TOTAL_W)
+      .WIDTH(TOTAL_W),
+      .COLLISION("WRITE_FIRST")
   ) u_adm (
       .clk  (clk),
       .read (1'b1),
       .raddr(adm_addr),
-      .rdata(adm_rdata),
+      .rdata(adm_cells),
       .write(table_write),
       .waddr(table_addr),
       .wdata(table_state.count.cells)
   );
 
-  // Forward a count written in the cycle of its read. The register file does not define the word
-  // read when a write meets the same row.
-  always_ff @(posedge clk) begin
-    if (!rst_n) adm_hit <= 1'b0;
-    else adm_hit <= table_write && table_addr == adm_addr;
-  end
-
-  always_ff @(posedge clk) begin
-    adm_hit_cells <= table_state.count.cells;
-  end
-
-  assign adm_cells = adm_hit ? adm_hit_cells : adm_rdata;
-
   // Lane tails, and lane heads for cells that found their lane empty
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     afa_ram_1r1w #(
         .DEPTH(QUEUES),
-        .WIDTH(ENTRY_W)
+        .WIDTH(ENTRY_W),
+        .COLLISION("DISCARD")
     ) u_tail (
         .clk  (clk),
         .read (accept),
@@ -306,7 +294,8 @@ module afa_ibuf_enq
 
     afa_ram_1r1w #(
         .DEPTH(QUEUES),
-        .WIDTH(ENTRY_W)
+        .WIDTH(ENTRY_W),
+        .COLLISION("DISCARD")
     ) u_head (
         .clk  (clk),
         .read (view_read),

@@ -226,7 +226,8 @@ module afa_isched_credit
   // Keep C with F for the lane, and C - F for the start pipeline
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
-      .WIDTH($bits(lane_entry_t))
+      .WIDTH($bits(lane_entry_t)),
+      .COLLISION("DISCARD")
   ) u_credit_lane (
       .clk  (clk),
       .read (stage0_valid),
@@ -239,7 +240,8 @@ module afa_isched_credit
 
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
-      .WIDTH(COUNT_W)
+      .WIDTH(COUNT_W),
+      .COLLISION("DISCARD")
   ) u_credit_lookup (
       .clk  (clk),
       .read (lookup_read),

@@ -391,7 +391,8 @@ module afa_isched_issue
 
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
-      .WIDTH(ENTRY_W)
+      .WIDTH(ENTRY_W),
+      .COLLISION("DISCARD")
   ) u_dequeued (
       .clk  (clk),
       .read (lookup_read),

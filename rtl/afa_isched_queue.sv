@@ -78,7 +78,8 @@ module afa_isched_queue
   // Count the queued ends of packet and keep the lengths of packets that are never announced
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
-      .WIDTH(LANE_W)
+      .WIDTH(LANE_W),
+      .COLLISION("DISCARD")
   ) u_arrival_lane (
       .clk  (clk),
       .read (qevt.valid),
@@ -91,7 +92,8 @@ module afa_isched_queue
 
   afa_ram_1r1w #(
       .DEPTH(SZ.voqs),
-      .WIDTH(ENTRY_W)
+      .WIDTH(ENTRY_W),
+      .COLLISION("DISCARD")
   ) u_arrival_lookup (
       .clk  (clk),
       .read (lookup_read),

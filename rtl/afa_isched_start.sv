@@ -290,7 +290,8 @@ module afa_isched_start
 
     afa_ram_1r1w #(
         .DEPTH(SZ.voqs),
-        .WIDTH($bits(afa_isched_ahead_t))
+        .WIDTH($bits(afa_isched_ahead_t)),
+        .COLLISION("DISCARD")
     ) u_ring (
         .clk  (clk),
         .read (table_read),

@@ -212,7 +212,8 @@ module afa_reorder_slice
 
   afa_ram_1r1w #(
       .DEPTH(CONTEXTS),
-      .WIDTH(CTX_W)
+      .WIDTH(CTX_W),
+      .COLLISION("DISCARD")
   ) u_context (
       .clk  (clk),
       .read (select_valid),

@@ -134,7 +134,8 @@ module afa_reorder_store
     for (genvar h = 0; h < HALVES; h++) begin : g_half
       afa_ram_1r1w #(
           .DEPTH(ROWS),
-          .WIDTH(ENTRY_W * WAYS)
+          .WIDTH(ENTRY_W * WAYS),
+          .COLLISION("DISCARD")
       ) u_rows (
           .clk  (clk),
           .read (read_valid),

@@ -45,7 +45,8 @@ module afa_reorder_timer
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     afa_ram_1r1w #(
         .DEPTH(ROWS),
-        .WIDTH(TIMER_W)
+        .WIDTH(TIMER_W),
+        .COLLISION("DISCARD")
     ) u_lane (
         .clk  (clk),
         .read (scan_read),

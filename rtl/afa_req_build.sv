@@ -95,7 +95,8 @@ module afa_req_build
   for (genvar i = 0; i < 8; i++) begin : g_bank
     afa_ram_1r1w #(
         .DEPTH(GROUPS),
-        .WIDTH(COUNT_W)
+        .WIDTH(COUNT_W),
+        .COLLISION("DISCARD")
     ) u_enqueued (
         .clk  (clk),
         .read (build_valid),
@@ -108,7 +109,8 @@ module afa_req_build
 
     afa_ram_1r1w #(
         .DEPTH(GROUPS),
-        .WIDTH(COUNT_W)
+        .WIDTH(COUNT_W),
+        .COLLISION("DISCARD")
     ) u_credit (
         .clk  (clk),
         .read (build_valid),
@@ -121,7 +123,8 @@ module afa_req_build
 
     afa_ram_1r1w #(
         .DEPTH(GROUPS),
-        .WIDTH(COUNT_W)
+        .WIDTH(COUNT_W),
+        .COLLISION("DISCARD")
     ) u_forfeited (
         .clk  (clk),
         .read (build_valid),

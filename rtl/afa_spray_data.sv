@@ -94,7 +94,8 @@ module afa_spray_data
   // Next sequence number per (destination, class), valid bits reset instead of a RAM sweep
   afa_ram_1r1w #(
       .DEPTH(STREAMS),
-      .WIDTH(SEQ_W)
+      .WIDTH(SEQ_W),
+      .COLLISION("DISCARD")
   ) u_seq_ram (
       .clk  (clk),
       .read (cell_valid && !cell_meta.mcast),

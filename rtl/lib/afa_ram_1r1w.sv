@@ -1,9 +1,11 @@
 // Two-port RAM wrapper, one read and one write port
 
 module afa_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH     = 256,
+    parameter  int unsigned WIDTH     = 64,
+    // What a read returns when it meets a write of the same address (NONE, WRITE_FIRST, DISCARD)
+    parameter  string       COLLISION = "NONE",
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              read,
@@ -13,6 +15,12 @@ module afa_ram_1r1w #(
     input  logic [ADDR_W-1:0] waddr,
     input  logic [ WIDTH-1:0] wdata
 );
+
+  localparam bit WRITE_FIRST = COLLISION == "WRITE_FIRST";
+
+  logic collide;
+
+  assign collide = read && write && (raddr == waddr);
 
 `ifdef SYNTHESIS
   // Arrays above the flow's memory limit go to macros. So do arrays of at least 64 words and
@@ -39,6 +47,7 @@ module afa_ram_1r1w #(
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
     logic read_done;
+    logic forwarded;
     logic [WIDTH-1:0] read_word;
     logic [WIDTH-1:0] held_word;
     logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] row_data;
@@ -57,18 +66,21 @@ module afa_ram_1r1w #(
     // Remember which row answers the read
     always_ff @(posedge clk) begin
       read_done <= read;
+      forwarded <= WRITE_FIRST && collide;
       if (read) read_row <= read_row_now;
     end
 
     // Hold the last word read. The macro output is undefined after a cycle without a read, and
-    // callers rely on rdata staying put as the behavioural model keeps it.
+    // callers rely on rdata staying put as the behavioural model keeps it. A forwarded write takes
+    // the place of the word read, because the macro output is undefined after a collision.
     assign read_word = WIDTH'(row_data[read_row]);
 
     always_ff @(posedge clk) begin
-      if (read_done) held_word <= read_word;
+      if (WRITE_FIRST && collide) held_word <= wdata;
+      else if (read_done && !forwarded) held_word <= read_word;
     end
 
-    assign rdata = read_done ? read_word : held_word;
+    assign rdata = (read_done && !forwarded) ? read_word : held_word;
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
@@ -86,12 +98,21 @@ module afa_ram_1r1w #(
       end
     end
   end else begin : g_model
-    // Read data is registered, a read of the address written in the same cycle returns the old word
     logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] read_word;
 
+    // Return a word the caller cannot mistake for the stored one after a discarded collision, so
+    // a test fails if it uses that word. Synthesized flops return the old word.
+`ifdef SYNTHESIS
+    assign read_word = mem[raddr];
+`else
+    assign read_word = (COLLISION == "DISCARD" && collide) ? ~mem[raddr] : mem[raddr];
+`endif
+
+    // Read data is registered
     always_ff @(posedge clk) begin
       if (write) mem[waddr] <= wdata;
-      if (read) rdata <= mem[raddr];
+      if (read) rdata <= (WRITE_FIRST && collide) ? wdata : read_word;
     end
   end
 

@@ -4,6 +4,7 @@ rtl/if/afa_rdesc_if.sv
 rtl/if/afa_rel_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
+rtl/check/afa_ram_1r1w_check.sv
 rtl/lib/afa_ram_1rw.sv
 rtl/lib/afa_secded_enc.sv
 rtl/lib/afa_secded_dec.sv

@@ -7,6 +7,7 @@ rtl/if/afa_deq_if.sv
 rtl/if/afa_icell_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
+rtl/check/afa_ram_1r1w_check.sv
 rtl/lib/afa_ram_1rw.sv
 rtl/lib/afa_secded_enc.sv
 rtl/lib/afa_secded_dec.sv

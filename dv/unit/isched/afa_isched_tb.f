@@ -10,6 +10,7 @@ rtl/if/afa_reach_if.sv
 rtl/if/afa_aged_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
+rtl/check/afa_ram_1r1w_check.sv
 rtl/afa_isched_pkg.sv
 rtl/if/afa_issue_if.sv
 rtl/afa_isched_wrr.sv

@@ -4,14 +4,18 @@
 class RamModel:
     """Words written so far, by address, and the word the last read returned.
 
-    Read data is registered, and a read in the cycle of a write to the same address returns the
-    old word. A word never written is None. No document says that read data stays after the cycle
-    that follows the read, but the behavioural form holds it, so held keeps the last word read.
+    Read data is registered. A read in the cycle of a write to the same address returns the word
+    written under the WRITE_FIRST rule and an undefined word (None) under DISCARD, and must not
+    happen under NONE. A word never written is None. No document says that read data stays after
+    the cycle that follows the read, but the behavioural form holds it, so held keeps the last
+    word read.
     """
 
-    def __init__(self, kind, depth, width):
+    def __init__(self, kind, depth, width, collision="NONE"):
         assert kind in ("1r1w", "1rw")
+        assert collision in ("NONE", "WRITE_FIRST", "DISCARD")
         self.kind = kind
+        self.collision = collision
         self.depth = depth
         self.mask = (1 << width) - 1
         self.words = {}
@@ -29,6 +33,9 @@ class RamModel:
         if read:
             self._check_address(raddr)
             self.result = self.words.get(raddr)
+            if write and waddr == raddr:
+                assert self.collision != "NONE", f"read of {raddr} met its write under rule NONE"
+                self.result = (wdata & self.mask) if self.collision == "WRITE_FIRST" else None
             self.held = self.result
         if write:
             self._check_address(waddr)

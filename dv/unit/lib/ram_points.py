@@ -8,6 +8,7 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 CASES = ROOT / "dv" / "tests" / "cases" / "ram_points.json"
 KINDS = ("1r1w", "1rw")
+COLLISIONS = ("NONE", "WRITE_FIRST", "DISCARD")
 
 # Mapping thresholds of doc/implementation.rst (flow configuration)
 MACRO_MIN_BITS = 4096
@@ -136,8 +137,9 @@ def design_points(size):
     found = set()
     for _, module, values in instances(tree, repeat=False):
         if module in ("afa_ram_1r1w", "afa_ram_1rw"):
+            collision = values.get("COLLISION", '"NONE"').strip('"')
             found.add((module[len("afa_ram_"):], parameter(values["DEPTH"]),
-                       parameter(values["WIDTH"])))
+                       parameter(values["WIDTH"]), collision))
     return sorted(found)
 
 
@@ -159,15 +161,19 @@ def all_points():
     points = []
     seen = {}
     for entry in json.loads(CASES.read_text())["points"]:
-        key = (entry["kind"], entry["depth"], entry["width"])
-        seen[key] = dict(entry, origin=["listed"])
+        entry = dict(entry, collision=entry.get("collision", "NONE"), origin=["listed"])
+        key = (entry["kind"], entry["depth"], entry["width"], entry["collision"])
+        seen[key] = entry
         points.append(seen[key])
     for size in ("SMALL", "FULL"):
         for key in design_points(size):
             if key not in seen:
-                seen[key] = {"kind": key[0], "depth": key[1], "width": key[2], "origin": []}
+                seen[key] = {"kind": key[0], "depth": key[1], "width": key[2],
+                             "collision": key[3], "origin": []}
                 points.append(seen[key])
             seen[key]["origin"].append(size)
+    for point in points:
+        assert point["collision"] in COLLISIONS, f"unknown collision rule in {point}"
     for point in points:
         point["mapping"] = list(mapping(point["kind"], point["depth"], point["width"]))
     return points
@@ -200,8 +206,10 @@ def harness(points):
         selected = f"(point == 16'd{index})"
         lines += [f"  logic [{width - 1}:0] rdata_{index};", ""]
         if point["kind"] == "1r1w":
+            rule = point["collision"]
             lines += [
-                f"  afa_ram_1r1w #(.DEPTH({depth}), .WIDTH({width})) u_point_{index} (",
+                f"  afa_ram_1r1w #(.DEPTH({depth}), .WIDTH({width}), .COLLISION(\"{rule}\"))"
+                f" u_point_{index} (",
                 "      .clk  (clk),",
                 f"      .read (read && {selected}),",
                 f"      .raddr(raddr[{top}:0]),",

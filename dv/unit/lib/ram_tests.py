@@ -27,7 +27,7 @@ def load():
 
 def label(point):
     macro, rows, columns = point["mapping"]
-    return (f"{point['kind']} {point['depth']}x{point['width']} "
+    return (f"{point['kind']} {point['depth']}x{point['width']} {point['collision']} "
             f"({macro} {rows}x{columns}, {'/'.join(point['origin'])})")
 
 
@@ -74,7 +74,7 @@ def drive_idle(dut):
 
 async def run_point(dut, index, point, cycles, rng, check_hold):
     """Drive one wrapper for a number of cycles and compare rdata after every edge."""
-    model = RamModel(point["kind"], point["depth"], point["width"])
+    model = RamModel(point["kind"], point["depth"], point["width"], point["collision"])
     stimulus = Stimulus(point, rng)
     tally = Tally()
     dut.point.value = index
@@ -120,6 +120,11 @@ async def run_point(dut, index, point, cycles, rng, check_hold):
             elif read and previous_write is not None and choice < 0.6:
                 raddr = previous_write
                 note = "after write"
+
+            # Keep collisions away from a wrapper whose rule forbids them, its checker would stop
+            if point["collision"] == "NONE" and read and write and raddr == waddr:
+                read = False
+                note = ""
             dut.read.value = int(read)
             dut.raddr.value = raddr
             dut.write.value = int(write)
@@ -169,7 +174,7 @@ async def run_all(dut, test_name, check_hold):
 
         # A point that compared too little cannot fail, so it fails instead
         assert tally.compared >= cycles // 10, f"point {index} compared only {tally.compared} reads"
-        if point["kind"] == "1r1w":
+        if point["kind"] == "1r1w" and point["collision"] == "WRITE_FIRST":
             assert tally.collisions >= 5, f"point {index} met only {tally.collisions} collisions"
         assert tally.after_write >= 5, f"point {index} read after a write only {tally.after_write}"
         if check_hold:

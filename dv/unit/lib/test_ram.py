@@ -18,6 +18,7 @@ import runner  # noqa: E402
 ROOT = runner.ROOT
 WRAPPERS = [runner.RTL_ROOT / "rtl" / "lib" / "afa_ram_1r1w.sv",
             runner.RTL_ROOT / "rtl" / "lib" / "afa_ram_1rw.sv"]
+CHECKERS = [runner.RTL_ROOT / "rtl" / "check" / "afa_ram_1r1w_check.sv"]
 MACRO_MODELS = sorted((HERE / "macros").glob("*.sv"))
 FORMS = {
     "model": {"defines": [], "sources": []},
@@ -36,7 +37,7 @@ def build_once(form):
         fcntl.flock(lock, fcntl.LOCK_EX)
         folder.mkdir(exist_ok=True)
         stamp = folder / "build.stamp"
-        inputs = WRAPPERS + MACRO_MODELS + [ram_points.CASES, pathlib.Path(ram_points.__file__),
+        inputs = WRAPPERS + CHECKERS + MACRO_MODELS + [ram_points.CASES, pathlib.Path(ram_points.__file__),
                                              runner.RTL_ROOT / "rtl" / "afa_top.f"]
         newest = max(path.stat().st_mtime for path in inputs)
         if stamp.exists() and stamp.stat().st_mtime >= newest:
@@ -48,7 +49,7 @@ def build_once(form):
         harness.write_text(ram_points.harness(points))
         print(f"building {len(points)} points into {folder} ({form} form)")
         runner.TopLevelVerilator().build(
-            sources=WRAPPERS + FORMS[form]["sources"] + [harness],
+            sources=WRAPPERS + CHECKERS + FORMS[form]["sources"] + [harness],
             hdl_toplevel="afa_ram_tb",
             build_dir=folder,
             build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -111,6 +112,10 @@ def test_points_reach_every_mapping():
                     missing.append((macro, branch))
     if not any(ram_points.split(point["kind"], point["depth"], point["width"]) for point in points):
         missing.append(("1rw", "split"))
+    for rule in ("WRITE_FIRST", "DISCARD"):
+        forms = {point["mapping"][0] == "flops" for point in points if point["collision"] == rule}
+        missing += [(rule, "flops")] if rule == "WRITE_FIRST" and True not in forms else []
+        missing += [(rule, "macro")] if False not in forms else []
     origins = {origin for point in points for origin in point["origin"]}
     print(f"{len(points)} points, {len(branches)} mapping branches, origins {sorted(origins)}")
     assert {"listed", "SMALL", "FULL"} <= origins, "the design sizes were not found"

@@ -12,6 +12,7 @@ import runner  # noqa: E402
 SOURCES = [
     "rtl/afa_pkg.sv",
     "rtl/lib/afa_ram_1r1w.sv",
+    "rtl/check/afa_ram_1r1w_check.sv",
     "rtl/afa_link_tx.sv",
     "rtl/afa_link_rx.sv",
     "rtl/afa_link_asm.sv",

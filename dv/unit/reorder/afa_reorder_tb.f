@@ -4,6 +4,7 @@ rtl/if/afa_rel_if.sv
 rtl/if/afa_peer_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
+rtl/check/afa_ram_1r1w_check.sv
 rtl/afa_reorder_pkg.sv
 rtl/afa_reorder_store.sv
 rtl/afa_reorder_decide.sv

@@ -19,6 +19,7 @@ SOURCES = [
     "rtl/if/afa_rxcell_if.sv",
     "rtl/if/afa_reg_if.sv",
     "rtl/lib/afa_ram_1r1w.sv",
+    "rtl/check/afa_ram_1r1w_check.sv",
     "rtl/afa_spray_data.sv",
     "rtl/afa_spray_ctrl.sv",
     "rtl/afa_spray_loop.sv",
