@@ -6,7 +6,7 @@ TOP_F := rtl/afa_top.f
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab model perf perf-faults synth clean
+.PHONY: all lint test elab model formal formal-faults perf perf-faults synth clean
 
 all: lint test elab
 
@@ -45,6 +45,14 @@ perf: | build
 FAULT_CASES ?=
 perf-faults: | build
 	$(PYTHON) dv/perf/run_faults.py --jobs 2 $(FAULT_CASES)
+
+# Prove the checker properties of small units with SymbiYosys
+formal: | build
+	$(PYTHON) formal/run_formal.py --jobs 2
+
+# Plant the faults of formal/faults.tsv and expect each proof to fail (outside CI)
+formal-faults: | build
+	$(PYTHON) formal/run_formal.py --jobs 2 --faults
 
 # Model-check the credit protocol (outside CI)
 model:

@@ -20,4 +20,6 @@ rtl/afa_ibuf_deq.sv
 rtl/afa_ibuf_flush.sv
 rtl/afa_ibuf.sv
 rtl/check/afa_ibuf_check.sv
+rtl/check/afa_free_list_check.sv
+rtl/check/afa_ibuf_free_check.sv
 dv/unit/ibuf/afa_ibuf_tb.sv

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs, or show that each planted fault makes its proof fail."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+FORMAL = ROOT / "formal"
+FAULTS = FORMAL / "faults.tsv"
+WORK = ROOT / "build" / "formal"
+TIMEOUT = 900
+
+# Proofs as (sby file, task), a task of None runs the file's only task
+PROOFS = [
+    ("ram_1r1w.sby", "model"),
+    ("ram_1r1w.sby", "macro"),
+    ("ibuf_free.sby", None),
+    ("ebuf_free.sby", None),
+    ("isched_credit.sby", None),
+]
+
+
+def proof_name(sby, task):
+    return sby[:-len(".sby")] + (f"_{task}" if task else "")
+
+
+def run_sby(tree, sby, task, work):
+    """Run one proof in its own folder and return (status, seconds, failed assertion)."""
+    command = ["sby", "-f", "-d", str(work), str(tree / "formal" / sby)]
+    if task:
+        command.append(task)
+    environment = dict(os.environ, TMPDIR="/tmp", TERM="xterm")
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, cwd=tree / "formal", env=environment,
+                                capture_output=True, text=True, timeout=TIMEOUT)
+        output = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", time.monotonic() - start, ""
+    seconds = time.monotonic() - start
+    done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+    status = done[-1] if done else "ERROR"
+    failed = re.findall(r"failed assertion \S+ at (\S+)", output)
+    return status, seconds, failed[0] if failed else ""
+
+
+def run_proofs(jobs):
+    WORK.mkdir(parents=True, exist_ok=True)
+    print(f"formal: {len(PROOFS)} proofs, {jobs} at a time", flush=True)
+    failures = []
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        futures = {pool.submit(run_sby, ROOT, sby, task, WORK / proof_name(sby, task)):
+                   proof_name(sby, task) for sby, task in PROOFS}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            status, seconds, failed = future.result()
+            print(f"formal: {name} {status} in {seconds:.0f} s"
+                  + (f", fails at {failed}" if failed else ""), flush=True)
+            if status != "PASS":
+                failures.append(name)
+    if failures:
+        print(f"formal: {len(failures)} proofs failed or were undecided: {', '.join(failures)}")
+        return 1
+    print("formal: every proof passed")
+    return 0
+
+
+def faults():
+    fields = ["id", "proof", "path", "old", "new"]
+    for text in FAULTS.read_text().splitlines():
+        if text and not text.startswith("#"):
+            yield dict(zip(fields, text.split("\t")))
+
+
+def run_fault(fault):
+    """Plant one fault in a copy of rtl/ and formal/ and run its proof there."""
+    tree = ROOT / "build" / "formal_faults" / fault["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    for folder in ("rtl", "formal"):
+        shutil.copytree(ROOT / folder, tree / folder)
+    target = tree / fault["path"]
+    lines = target.read_text().splitlines(keepends=True)
+    found = [number for number, line in enumerate(lines) if line.strip() == fault["old"]]
+    if len(found) != 1:
+        return "NOT PLANTED", 0.0, f"{len(found)} lines match"
+    lines[found[0]] = lines[found[0]].replace(fault["old"], fault["new"], 1)
+    target.write_text("".join(lines))
+    sby, _, task = fault["proof"].partition(":")
+    return run_sby(tree, sby, task or None, tree / "work")
+
+
+def run_faults(jobs):
+    table = list(faults())
+    print(f"formal faults: {len(table)} planted faults, {jobs} at a time", flush=True)
+    survivors = []
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        futures = {pool.submit(run_fault, fault): fault for fault in table}
+        for future in concurrent.futures.as_completed(futures):
+            fault = futures[future]
+            status, seconds, failed = future.result()
+            caught = status == "FAIL" and failed
+            print(f"formal faults: {fault['id']} on {fault['proof']}: {status} in {seconds:.0f} s"
+                  + (f" at {failed}" if failed else ""), flush=True)
+            if not caught:
+                survivors.append(fault["id"])
+    if survivors:
+        print(f"formal faults: not caught: {', '.join(sorted(survivors))}")
+        return 1
+    print("formal faults: every fault made its proof fail")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--faults", action="store_true",
+                        help="plant the faults of formal/faults.tsv instead")
+    arguments = parser.parse_args()
+    if arguments.faults:
+        return run_faults(arguments.jobs)
+    return run_proofs(arguments.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
