@@ -4,6 +4,7 @@ rtl/if/afa_rdesc_if.sv
 rtl/if/afa_rel_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
+rtl/check/afa_ram_1r1w_check.sv
 rtl/lib/afa_ram_1rw.sv
 rtl/lib/afa_secded_enc.sv
 rtl/lib/afa_secded_dec.sv
@@ -21,5 +22,7 @@ rtl/afa_ebuf_out.sv
 rtl/afa_ebuf_regs.sv
 rtl/afa_ebuf.sv
 rtl/check/afa_ebuf_check.sv
+rtl/check/afa_free_list_check.sv
+rtl/check/afa_ebuf_free_check.sv
 rtl/check/afa_ebuf_queue_check.sv
 dv/unit/ebuf/afa_ebuf_tb.sv
