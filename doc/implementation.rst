@@ -264,6 +264,44 @@ it halfway:
 The final timing at both corners, the routing and the DRC counts are in
 ``reports/asap7/afa_<unit>_small/base/6_finish.rpt`` and ``6_report.json``.
 
+The flow's own metrics give the worst slack over both corners together, so after the final report
+``syn/pnr_corners.tcl`` writes the worst setup and hold slack of each corner, with the count of
+failing endpoints, to ``6_corners.rpt``. ``make pnr`` ends with ``make pnr-check``, which runs
+``syn/check_pnr.py`` on every unit of ``PNR_UNITS``. It fails when a router DRC violation remains,
+when the route log reports unrouted nets, when a corner has a failing endpoint or a negative worst
+slack, and when any report, metric or corner row is missing or cannot be parsed. On a layout made
+before the hook existed, the corner report can be written afterwards with the flow's ``run``
+target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 10 12 12 12 12 10
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (um2)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Flow (min)
+   * - ``afa_csr``
+     - reduced
+     - 5,565
+     - 642
+     - +1,406
+     - +23
+     - +1,660
+     - +33
+     - 62
+
+The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and
+checked by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the
+sum of its steps on the shared machine under a load average of 25 to 45, 52 minutes of it in
+detailed routing. ``afa_reach`` was still in detailed routing when these figures were written.
+Every other unit is past 40,000 cells at the reduced size and has not been laid out.
+
 Results
 -------
 

@@ -40,13 +40,13 @@ two-instance top-level tests.
 | `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
 | `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
-| `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock, one cell a cycle from one VOQ behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations |
+| `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock, one cell a cycle from one VOQ behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
-| `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, weighted output arbiter, three early staging slots that copy open packets as their cells are released, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
+| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a new purge tag only after the walk of the previous one, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
 | `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
 
@@ -58,7 +58,7 @@ packages are pinned in `dv/requirements.txt`. The test command is:
 
 ```
 python3 -m pip install -r dv/requirements.txt
-make lint test elab
+make lint test elab formal
 ```
 
 | Target | What it runs |
@@ -67,12 +67,15 @@ make lint test elab
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
+| `make formal` | SymbiYosys proofs of the RAM wrapper's collision rule, the two free lists and the credit intake at small sizes (`dv/README.rst`); `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
+| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point, outside CI for now (`dv/README.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
-| `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route, in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
+| `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
-`bash .ci/run` installs the Python packages and runs `make lint test elab`.
+`bash .ci/run` installs the Debian package of any tool that is missing, installs the pinned Python
+packages and runs `make lint test elab formal`.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
@@ -86,17 +89,20 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 
 | Figure | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
-| Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`) |
-| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells (`ebuf` unit), 29 to 30 cycles at 9,216 bytes and 29 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a long packet that completes while three other long packets are open | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform and hot-spot mixed packets: 0.990 and 0.992 overall, 0.966 to 0.982 toward an adapter; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot; over 20,471-cycle windows | `make perf` |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass except `hotspot-9216-spread` (0.965 toward one adapter); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973, with gap timeouts at the adapter that lost the links in `uniform-200-spread` | `make perf` |
+| Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
+| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic 0.68 to 0.84 (measured before the reorder change of this revision); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
+| One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at both sizes; eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
-| Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s (pcs_ok, lost words, corrupt cells); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
-| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,980 cycles (pcs_ok) and 1,935 (lost words) against 2,125, 2,355 for corrupt cells (miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
+| Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok and lost words, 2 cycles for corrupt cells; 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
+| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,980 cycles (pcs_ok), 1,935 (lost words) and 2,116 (corrupt cells) against 2,125; at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 12 counter-variants fail as they must, about 9 minutes in all | `make model` |
+| Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
+| Formal proofs at small sizes | every proof decided and passing | 5 proofs pass (RAM wrapper in both forms, both free lists, credit intake), and each of the 10 deliberate test faults makes its proof fail | `make formal`, `make formal-faults` |
 
 ## Known issues
 
@@ -104,72 +110,85 @@ Each line is a test that fails, a target that is missed or a feature not yet bui
 reason. A test that fails here is marked as an expected failure in pytest with the same reason, so
 it runs in every CI pass without failing it.
 
-- **Throughput at 800 Gb/s:** 11 of the 27 throughput cases of `make perf` reach 99 percent (every
-  9,216-byte case but hot-spot with spread failures, and every permutation case with mixed
-  packets). Uniform and hot-spot mixed packets reach 0.986 to 0.992 overall but 0.966 to 0.982 of
-  what is offered toward one adapter, and the cause is not yet separated. With 200-byte packets a
-  packet is charged 256 bytes of credit and the shapers earn 256 bytes a cycle, so credit leaves no
-  margin (uniform 0.969 to 0.989); permutation and hot-spot 200-byte cases reach 0.870 and 0.841,
-  with one destination adapter at 0.60 to 0.81 of its offered rate. A single reorder context with
-  most cells out of order is taken at 0.816 cells a cycle, because all its work falls in one engine
-  slice (`reorder` unit `single_context_rate`, expected failure). The short CI versions
-  (`dv/perf/test_perf.py`, `test_throughput_short`) run as expected failures.
-- **Failed links at 64 adapters:** since the fabric names a destination on only as many of a
-  source's links in a plane as the destination has there (`doc/interface.rst`, which lifted the
-  one-plane case from 0.105 to 0.964 toward the adapter that lost the links), `control-64-spread`
-  delivers only 0.569 of what is offered toward that adapter, with 689 gap timeouts, against 0.907
-  with a row per plane. The cause was not found.
-- **256 adapters:** `control-256-spread` delivers 92 Gb/s into one RTL adapter and 212 into the
-  other, 0.576 of what is offered. Each 200-byte packet of the 240 low-rate flows takes a whole
-  2,048-byte credit, so the shapers' credits run out (`credit-16-lowflows`: 0.56 toward each
-  adapter, against 0.99 with the same bytes in 2,048-byte packets, and `control-256-wide` 0.997 at
-  256 adapters). With the low-rate peers silent,
-  `control-256-quiet` delivers all of its offered load but counts age-out flushes during traffic,
-  because the 256-adapter table writes take longer than `AGE_OUT`. This is the grant rule of
-  `doc/credit.rst`, not the control load.
-- **Stream resume after corrupt cells (24 links):** in `link-corrupt` of `make perf-faults`, at 0.8
-  of 800 Gb/s, streams toward the adapter whose link delivers corrupt cells resume up to 2,355
-  cycles after the start of their gap timer, against the gap timeout plus 1 us (2,125). Failures
-  by `pcs_ok` and by lost words, and all three at 0.6, meet the bound.
-- **Skew and gap hold:** top `skew_and_gap_hold` (review row B3) loses one packet to a gap timeout
-  under 2 us of skew since the early statuses and the learned resend round trip were combined. Each
-  alone passes, and the cause was not isolated (expected failure).
-- **Egress latency with open long packets:** a long packet that completes while three other long
-  packets are still receiving cells takes 46 cycles from its last cell to its first beat, against
-  40, because the three early staging slots are taken (`ebuf` unit `latency_with_active_slots`,
-  expected failure). Every other measured case takes 10 to 30 cycles.
-- **Multicast:** a link held in XOFF holds back the rest of its class once 32 cells wait for it.
-  The multicast rate is measured in the `isched` unit only, not at the top. A flow whose link is
-  lost starts on its new link only after `SKEW_HOLD` (850 cycles by default).
-- **Reduced-build defaults:** the default `IDLE_BUDGET` (4,608 units) exceeds the reduced build's
-  512-buffer egress buffer, and the reduced `DEPTH_LIMIT` (256 cells) cannot hold a refresh
-  period's request at the reduced link rate. The top-level tests that depend on them set both.
+- **Throughput at 800 Gb/s:** 11 of the 27 throughput cases of `make perf` reach 99 percent, and
+  `hotspot-9216-spread` now passes with the bytes in transit counted alike at both window edges.
+  Uniform mixed packets reach 0.957 and 0.972 toward A and B over 20,000 cycles, and the shortfall
+  stays as the window grows to 100,000 cycles (0.973 and 0.974), with the bytes owed at the
+  sources growing. This is a rate deficit: a 2,048-byte credit carries about 1,830 bytes, so
+  shapers set to the egress interface's 256 bytes a cycle grant too little (with 2,200 credits a
+  port the case passes). With 200-byte packets a packet is charged 256 bytes of credit, so credit
+  leaves no margin (uniform 0.969 to 0.989). Permutation and hot-spot 200-byte cases reach 0.870
+  and 0.841, and at the end of `permutation-200-up` every VOQ of A toward B holds 560 to 1,764
+  units of unused credit while A sends B 0.81 cells a cycle, so the limit there is the source's
+  dequeue toward one destination. A shaper charge for requested and granted units only, with the
+  rounding to 64 bytes returned at the output, was built and tested but not taken into the design,
+  because in `make perf` it multiplied the credit cells and lost packets to gap timeouts
+  (`uniform-200-up` 0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected
+  failures.
+- **One class of permutation traffic:** before the reorder change of this revision, one (source,
+  class) context was received at 0.80 cells a cycle and one VOQ was sent at 0.80 (mixed) or 0.625
+  (200-byte) cells a cycle, so the `onecontext` cases of `make perf` delivered 0.68 to 0.84. The
+  reorder unit now takes one context at one cell a cycle, and the cases were not run again.
+- **Multicast at the top:** multicast of 200 to 9,216-byte packets at 800 Gb/s leaves each adapter
+  at 0.72 to 0.73 cells a cycle, with `DROP_DEPTH` drops (`multicast-mix-up`). With a link of A
+  failed during multicast beside unicast (`multicast-mix-fail`), 36 packets were lost in 34
+  streams, and about 26 of them had no cell on the failed link. Whether the fabric model or the
+  adapter loses them is not yet separated. A link held in XOFF holds back the rest of its class
+  once 32 cells wait for it. A flow whose link is lost starts on its new link only after
+  `SKEW_HOLD` (1,275 cycles by default).
+- **Failed links at 64 adapters:** with reference peers that spread each destination's cells
+  evenly over the links that name it, A delivers 0.899 (`control-64-spread`) and 0.806
+  (`control-64-200-spread`) of what is offered toward it, with 51 and 2,074 gap timeouts. A holds
+  the plane-0 links 4, 8, 12, 16 and 20 in XOFF 16 to 17 percent of the time against 6 to 16
+  percent on the others, and cells on them spend 917 to 1,170 cycles in the fabric. The cause in
+  the adapter is not found.
+- **256 adapters:** each 200-byte packet of a low-rate flow takes a whole 2,048-byte credit, so the
+  shapers' credits run out (`credit-16-lowflows`: 0.56 toward each adapter, and
+  `control-256-spread` 92 and 212 Gb/s into the two RTL adapters). `control-256-quiet` now counts
+  no flush while the tables are written, because age-out is timed only while the block runs, but
+  it was run with a 3,000-cycle window only.
+- **Egress latency with open long packets:** the early staging slots go to the open packets with
+  the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
+  cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
+  cells, or while every slot still holds a packet waiting for the output, is read after it
+  completes and takes 46 cycles against 40 (`ebuf` unit `latency_behind_advanced_slots`,
+  `weights_with_paced_sources`, `weights_with_open_packets`, expected failures). Behind such a
+  backlog the output is idle for up to 14 cycles while a complete packet waits. Reading a
+  completed packet faster needs more bank bandwidth than the two single-port banks have under
+  full arrival load.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
   381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each
   of the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`,
-  table in `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps, from the input
-  `pick.dest_ok`, which inside the top comes from a flop) and `afa_esched` (+110 ps). The timing
-  removes the buffers of synthesis and buffers again, as placement will, and models no wire. No
-  unit is routed, and hold at the fast corner is not checked.
+  table in `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and
+  `afa_esched` (+110 ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and
+  ebuf queue tables changed at this revision and were not timed again. The timing removes the
+  buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
+  is not timed as a whole, and no gate-level run of the top exists.
+- **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
+  DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
+  (5,565 cells, 642 um2, 62 minutes). No other unit has been laid out yet. Every unit but
+  `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
-  by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a written argument that its condition cannot occur. The reasons
-  are in `dv/mutants/test_mutants.py`.
-- **Ingress latency at full size:** the 26 cycles above were measured on the reduced build. At full
-  size the reworked `afa_isched` visits 16 VOQ groups a cycle, so a new start can come up to 16
-  cycles later, and no full-size test measures the latency.
-- **Coverage and formal proofs:** not yet in CI.
-- **Register file read beside a write:** no view of `fakeregfile_128x64` says what a read returns
-  when it meets a write of the same row. The unit and pair-top tests pass with that word random
-  (`dv/unit/lib/units_as_synthesized.py --collision unknown`, outside CI, `dv/README.rst`), which
-  shows that no tested path uses it, but it is not proved.
+  by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
+  written argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
+- **Formal proofs:** in-order release per (source, class) in `afa_reorder`, the no-beat rule for
+  bad packets in `afa_ebuf`, the bound on C - Q and progress within the gap timeout are checked
+  by simulation only, not proved.
+- **Coverage:** `make coverage` and the cover points of the test plan are built but not in CI, and
+  the target has not run to its end. The unit runs that finished (csr, ebuf, esched, ibuf, isched)
+  reach 98.3 percent of lines and 98.5 percent of branches, and 31 of their 73 cover points (24
+  interrupt sources and 7 modes, which only top-level runs reach) were not hit in them.
+- **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
+  (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
+  under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
-  are dropped, and the 3-bit purge tag can repeat after eight peer resets within one purge walk.
-- **CI time:** `bash .ci/run` took 16 min 55 s on 8 cores on a clean clone, while two synthesis runs
-  shared the machine, against an aim of ten. The synthesis check inside `make test` takes about
-  3 minutes of it.
+  are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
+  most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
+  until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
+- **CI time:** see below.
 
 ## Layout
 
