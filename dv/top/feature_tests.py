@@ -157,6 +157,16 @@ async def warm(env, source, dest, port, tclass, length=1000, seed="warm"):
 
 # Idle credit and credit overshoot
 
+IDLE_PER_FLOW = 16
+IDLE_START_OVERDRAFT = 144
+
+
+async def budget_fill(rtl):
+    """Idle credit that flows of 1,000-byte packets hold once they fill the adapter's budget.
+    Each holds 16 units beyond its request and counts 16 + 144 in the idle sum."""
+    budget = await rtl.read(regs.ESCHED_IDLE_BUDGET)
+    return budget // (IDLE_PER_FLOW + IDLE_START_OVERDRAFT) * IDLE_PER_FLOW
+
 @cocotb.test()
 async def idle_credit_reclaimed(dut):
     """64 VOQs send once and go quiet, their idle credit returns and a new VOQ meets 48 cycles."""
@@ -180,7 +190,8 @@ async def idle_credit_reclaimed(dut):
         credit, dequeued = await voq_counts(env.rtl[0], env.config.voq_base(B, port) + tclass)
         held.append(count_diff(credit, dequeued))
     env.log.info(f"idle credit held by A's quiet VOQs at cycle {env.now}: {held}")
-    assert sum(held) >= 20 * 16, "A's quiet VOQs hold too little idle credit to fill B's budget"
+    filled = await budget_fill(env.rtl[1])
+    assert sum(held) >= filled, "A's quiet VOQs hold too little idle credit to fill B's budget"
     for source, port, tclass in quiet[31:]:
         env.offer(env.packet(source, B, 1000, port=port, tclass=tclass, seed=f"quiet-{source}"))
     assert await env.wait_idle(20000), "the peers' quiet VOQs did not deliver their packets"
@@ -249,7 +260,7 @@ async def forfeit_after_source_reset(dut):
             credit, dequeued = await voq_counts(rtl, env.config.voq_base(B, port) + tclass)
             held += max(0, count_diff(credit, dequeued))
     env.log.info(f"A's VOQs toward B hold {held} units of idle credit before the reset")
-    assert held >= 20 * 16, "B's idle budget is not taken by A's flows"
+    assert held >= await budget_fill(env.rtl[1]), "B's idle budget is not taken by A's flows"
 
     # Reset A's core before any of its VOQs forfeits
     env.assert_core_reset(rtl)
