@@ -299,7 +299,9 @@ target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
 The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and
 checked by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the
 sum of its steps on the shared machine under a load average of 25 to 45, 52 minutes of it in
-detailed routing. ``afa_reach`` was still in detailed routing when these figures were written.
+detailed routing. The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
+detailed routing was stopped after 96 minutes, in its second iteration with 2,729 violations left,
+so it has no row.
 Every other unit is past 40,000 cells at the reduced size and has not been laid out.
 
 Results
