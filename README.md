@@ -201,7 +201,12 @@ it runs in every CI pass without failing it.
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
-- **CI time:** see below.
+- **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 42 min 49 s to the end of
+  its test step on 8 cores (204 CPU-minutes, with a layout run beside it for most of it), against
+  an aim of half an hour. Four entries failed in that run and were then fixed or marked as above.
+  `make elab` and `make formal` (about one minute) passed on the same tree run alone. The time
+  with two jobs is not measured: an attempt was stopped after 75 minutes under a load average of
+  31 to 47.
 
 ## Layout
 
