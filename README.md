@@ -216,5 +216,6 @@ it runs in every CI pass without failing it.
 | `dv/` | unit testbenches in `dv/unit/`, top-level testbenches in `dv/top/`, the Python reference and fabric models in `dv/model/`, the mutants in `dv/mutants/`, test inputs in `dv/tests/cases/` |
 | `doc/` | specification (`interface.rst`, `registers.rst`, `credit.rst`), unit guides, design review and implementation guide |
 | `model/` | rumur models of the credit protocol |
-| `syn/` | elaboration script, flow configuration and constraints |
+| `formal/` | SymbiYosys proofs, their harnesses and the deliberate test faults of `make formal-faults` |
+| `syn/` | elaboration script, flow configuration and constraints, layout report check |
 | `sw/` | register header |
