@@ -34,10 +34,10 @@ def test_reorder_full_size():
     )
 
 
-@pytest.mark.xfail(reason="at the reduced size one context is taken at 0.885 cells a cycle at this "
-                          "revision, against 1.000 before the per-instance RAM collision rules and the "
-                          "shared builds were joined (the full-size entry passes); the cause is not "
-                          "separated",
+@pytest.mark.xfail(reason="at the reduced size one context is taken at 0.885 cells a cycle, because "
+                          "the carried drain scans read store rows beside their own write, and under "
+                          "the store's DISCARD rule such a word is not used; the 1.000 of the reorder "
+                          "change alone relied on the old word, which the macro leaves undefined",
                    strict=False)
 def test_reorder_single_context_rate():
     runner.run(

@@ -132,12 +132,16 @@ it runs in every CI pass without failing it.
   early staging of the egress buffer and the way the reference peers spread their cells, and which
   of them moved the figure is not yet separated.
 - **Entries that failed once this revision's changes were joined:** at the reduced size the
-  `reorder` unit entry `single_context_rate` takes one context at 0.885 cells a cycle (1.000 on the
-  reorder change alone, and the full-size entry still passes), and the full-size `ingress_latency`
+  `reorder` unit entry `single_context_rate` takes one context at 0.885 cells a cycle, and the
+  full-size entry still passes. The carried drain scans read store rows beside a write of the same
+  row. The reorder change alone gave 1.000 by using the old word, which the register-file macro
+  leaves undefined, and under the store's `DISCARD` rule the word is not used (with the rule set to
+  `NONE`, the wrapper checker fires on row 2 of bank 3). The store must forward the written row to
+  such a read. Also, the full-size `ingress_latency`
   entry of `dv/perf/test_perf.py` finds its measured VOQ holding no credit when the measurement
-  starts (26 to 27 cycles on the change alone). Both run as expected failures. The changes joined
-  with them were the per-instance RAM collision rules, shared unit builds, the reference peers'
-  spreading and the skew hold, and the cause of each is not yet separated.
+  starts (26 to 27 cycles on the change alone). Both run as expected failures. The cause of the
+  latency entry is not yet separated among the changes joined with it (RAM collision rules, shared
+  unit builds, the reference peers' spreading and the skew hold).
 - **One class of permutation traffic:** before the reorder change of this revision, one (source,
   class) context was received at 0.80 cells a cycle and one VOQ was sent at 0.80 (mixed) or 0.625
   (200-byte) cells a cycle, so the `onecontext` cases of `make perf` delivered 0.68 to 0.84. The
