@@ -1,5 +1,7 @@
 """Egress buffer unit tests."""
 
+import collections
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -453,6 +455,21 @@ async def latency_with_stale_slots(dut):
     assert latency <= LATENCY_LIMIT, f"latency {latency} cycles with every early slot taken"
 
 
+def count_early_staging(dut):
+    """Count the packets adopted by an early slot and the commits from early rows."""
+    staged = collections.Counter()
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            staged["adopted"] += int(dut.u_ebuf.adopt.value)
+            staged["markers"] += int(dut.u_ebuf.marker_taken.value)
+
+    cocotb.start_soon(watch())
+    return staged
+
+
 def packet_bytes(cells):
     return b"".join(cell.payload for cell in cells)
 
@@ -747,18 +764,7 @@ async def early_staged_ecc_error(dut):
     """A double-bit error in the last cell of an early-staged 36-cell packet drops it whole."""
     env = EbufEnv(dut, "early-ecc")
     await env.start()
-    adopted = 0
-    markers = 0
-
-    async def watch():
-        nonlocal adopted, markers
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            adopted += int(dut.u_ebuf.adopt.value)
-            markers += int(dut.u_ebuf.marker_taken.value)
-
-    cocotb.start_soon(watch())
+    staged = count_early_staging(dut)
     bad = split_cells(random_bytes(env.rng, 9216), 6, 3, 2)
     good = split_cells(random_bytes(env.rng, 9216), 6, 3, 2)
     await env.send_all(bad[:-1])
@@ -768,8 +774,8 @@ async def early_staged_ecc_error(dut):
     await env.drain()
     sent = [p["data"] for p in env.output]
     dut._log.info("%d packets out, %d adopted early, %d committed from early rows", len(sent),
-                  adopted, markers)
-    assert adopted == 2 and markers == 2, "the packets were not staged early"
+                  staged["adopted"], staged["markers"])
+    assert staged["adopted"] == 2 and staged["markers"] == 2, "the packets were not staged early"
     assert sent == [b"".join(c.payload for c in good)], "wrong packets left the output"
     drops = await env.reg_read(ECC_DROPS)
     dut._log.info("ECC_DROPS %d", drops)
@@ -781,18 +787,7 @@ async def displaced_slot_ecc_error(dut):
     """A double-bit error in the last cell of a packet that took a slot from a slower one."""
     env = EbufEnv(dut, "displaced-ecc")
     await env.start()
-    adopted = 0
-    markers = 0
-
-    async def watch():
-        nonlocal adopted, markers
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            adopted += int(dut.u_ebuf.adopt.value)
-            markers += int(dut.u_ebuf.marker_taken.value)
-
-    cocotb.start_soon(watch())
+    staged = count_early_staging(dut)
     slow = [split_cells(random_bytes(env.rng, 9216), source, 4, 3) for source in (13, 14, 15)]
     bad = split_cells(random_bytes(env.rng, 9216), 1, 0, 3)
     good = split_cells(random_bytes(env.rng, 1000), 2, 0, 3)
@@ -806,8 +801,9 @@ async def displaced_slot_ecc_error(dut):
     await env.send(bad[-1])
     await env.clocks(20)
     dut._log.info("%d packets adopted early with three slots, %d committed from early rows",
-                  adopted, markers)
-    assert adopted == 4 and markers == 1, "the packet did not take a slot from a slow one"
+                  staged["adopted"], staged["markers"])
+    assert staged["adopted"] == 4 and staged["markers"] == 1, \
+        "the packet did not take a slot from a slow one"
     await env.send_all(good)
     await env.clocks(200)
     for packet in slow:
