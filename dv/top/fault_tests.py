@@ -1011,6 +1011,37 @@ async def over_length_near_full(dut):
     assert counts[B]["poison_drops"] == 2, f"POISON_DROPS at B {counts[B]['poison_drops']}"
 
 
+class PacedOffer:
+    """Offers one destination the reduced build's line rate, shared evenly by the sources."""
+
+    STEP = 16
+
+    def __init__(self, env, sources, dest, rng_name, lengths, classes, seed):
+        self.env = env
+        self.sources = sources
+        self.dest = dest
+        self.rng = random.Random(rng_name)
+        self.lengths = lengths
+        self.classes = classes
+        self.seed = seed
+        self.rate = LINE_BYTES_PER_CYCLE / len(sources)
+        self.budget = {source: 0.0 for source in sources}
+        self.turn = collections.Counter()
+
+    def step(self):
+        # Offer one step's bytes per source, ports and classes in turn
+        for source in self.sources:
+            self.budget[source] += self.rate * self.STEP
+            while self.budget[source] > 0:
+                length = self.rng.randint(*self.lengths)
+                self.budget[source] -= length
+                turn = self.turn[source]
+                self.env.offer(self.env.packet(source, self.dest, length, port=turn % 4,
+                                               tclass=turn % self.classes,
+                                               seed=f"{self.seed}-{self.env.ident}"))
+                self.turn[source] += 1
+
+
 @cocotb.test()
 async def skew_and_gap_hold(dut):
     """Two microseconds of path skew and a gap hold at the reduced line rate drop nothing else."""
@@ -1049,24 +1080,14 @@ async def skew_and_gap_hold(dut):
             await env.cycles(32)
 
     # Offer B the reduced build's line rate, a third from each source, ports in turn
-    rate = LINE_BYTES_PER_CYCLE / len(sources)
-    rng = random.Random("skew-willow")
-    budget = {source: 0.0 for source in sources}
-    turn = collections.Counter()
+    pacer = PacedOffer(env, sources, B, "skew-willow", (2000, 9216), classes=1, seed="skew")
     start = env.now
     while env.now - start < 10000:
-        for source in sources:
-            budget[source] += rate * 16
-            while budget[source] > 0:
-                length = rng.randint(2000, 9216)
-                budget[source] -= length
-                env.offer(env.packet(source, B, length, port=turn[source] % 4, tclass=0,
-                                     seed=f"skew-{env.ident}"))
-                turn[source] += 1
+        pacer.step()
         if env.now - start >= 4500 and not armed[0]:
             armed[0] = True
             watcher = cocotb.start_soon(watch_stash())
-        await env.cycles(16)
+        await env.cycles(PacedOffer.STEP)
     offered_until = env.now
     watcher.cancel()
     await env.wait_idle(40000, quiet=4000)
@@ -1092,7 +1113,7 @@ async def skew_and_gap_hold(dut):
                  f"reached B {[p.ident for p in reached]}, refused at the source {dict(refused)}, "
                  f"HOLD_CYCLES at B {hold}, most STASH_USED seen {max(stash)}, fewest free egress "
                  f"buffers {min(free)}, "
-                 f"{rate * len(sources):.1f} bytes a cycle offered until {offered_until}, "
+                 f"{LINE_BYTES_PER_CYCLE:.1f} bytes a cycle offered until {offered_until}, "
                  f"{carried:.1f} carried before the gap")
     counts = await env.finish(allow_loss=True)
     refusals = {A: counts[A]["drop_depth"] + counts[A]["drop_reserve"]}
@@ -1127,21 +1148,12 @@ async def skew_at_context_start(dut):
     env.log.info(f"path skew {skew} cycles, SKEW_HOLD at B {hold}")
 
     # Offer B the reduced build's line rate over every (source, class) stream
-    rate = LINE_BYTES_PER_CYCLE / len(sources)
-    rng = random.Random("skew-start-alder")
-    budget = {source: 0.0 for source in sources}
-    turn = collections.Counter()
+    pacer = PacedOffer(env, sources, B, "skew-start-alder", (1000, 9216), classes=classes,
+                       seed="skew-start")
     start = env.now
     while env.now - start < 3000:
-        for source in sources:
-            budget[source] += rate * 16
-            while budget[source] > 0:
-                length = rng.randint(1000, 9216)
-                budget[source] -= length
-                env.offer(env.packet(source, B, length, port=turn[source] % 4,
-                                     tclass=turn[source] % classes, seed=f"skew-start-{env.ident}"))
-                turn[source] += 1
-        await env.cycles(16)
+        pacer.step()
+        await env.cycles(PacedOffer.STEP)
     drained = await env.wait_idle(20000, quiet=4000)
 
     # Compare the start hold with the largest arrival skew inside a stream
