@@ -133,8 +133,10 @@ Timers
 The timer state of every context is copied into 16 lane RAMs of its slice, and the scanner of each
 slice reads one row of 16 contexts a cycle. An expired entry becomes a timer operation, and the
 engine checks the context again before it acts, so a copy that is a few cycles old never causes a
-wrong decision. A timeout is acted on within ``contexts`` / 32 cycles plus a few cycles of pipeline
-after it expires.
+wrong decision. A scan that reads a row in the cycle one of its lanes is written gets the new
+timer. The register-file macro leaves such a word undefined, and a false expiry would take an
+operation ahead of the arrivals. A timeout is acted on within ``contexts`` / 32 cycles plus a few
+cycles of pipeline after it expires.
 
 .. list-table::
    :header-rows: 1

@@ -131,14 +131,12 @@ module afa_reorder_store
     s1_seq <= read_seq;
   end
 
-  // Row RAMs and write registers
+  // Row RAMs and write registers. A read of the row being written returns the new row, because the
+  // carried scans of one context read the rows its previous decision is writing.
   logic [BANKS-1:0][HALVES-1:0][ENTRY_W*WAYS-1:0] ram_rdata;
   logic [BANKS-1:0][HALVES-1:0] wr_valid;
   logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] wr_row;
   row_t [BANKS-1:0][HALVES-1:0] wr_data;
-  logic [BANKS-1:0][HALVES-1:0] wr_old_valid;
-  logic [BANKS-1:0][HALVES-1:0][ROW_W-1:0] wr_old_row;
-  row_t [BANKS-1:0][HALVES-1:0] wr_old_data;
   logic [BANKS-1:0][HALVES-1:0] next_wr_valid;
   row_t [BANKS-1:0][HALVES-1:0] next_wr_data;
 
@@ -147,7 +145,7 @@ module afa_reorder_store
       afa_ram_1r1w #(
           .DEPTH(ROWS),
           .WIDTH(ENTRY_W * WAYS),
-          .COLLISION("DISCARD")
+          .COLLISION("WRITE_FIRST")
       ) u_rows (
           .clk  (clk),
           .read (read_valid),
@@ -160,16 +158,13 @@ module afa_reorder_store
     end
   end
 
-  // Merge the writes of the two decisions the RAM read missed
+  // Merge the write of the decision the RAM read missed
   row_t [BANKS-1:0][HALVES-1:0] row_now;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int h = 0; h < HALVES; h++) begin
         row_now[b][h] = row_t'(ram_rdata[b][h]);
-        if (wr_old_valid[b][h] && (wr_old_row[b][h] == s1_row[b][h])) begin
-          row_now[b][h] = wr_old_data[b][h];
-        end
         if (wr_valid[b][h] && (wr_row[b][h] == s1_row[b][h])) row_now[b][h] = wr_data[b][h];
       end
     end
@@ -362,11 +357,9 @@ module afa_reorder_store
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_valid <= '0;
-      wr_old_valid <= '0;
       last_insert_valid <= 1'b0;
     end else begin
       wr_valid <= s2_valid ? next_wr_valid : '0;
-      wr_old_valid <= wr_valid;
       last_insert_valid <= s2_valid && insert && insert_room;
     end
   end
@@ -374,8 +367,6 @@ module afa_reorder_store
   always_ff @(posedge clk) begin
     wr_row <= s2_row;
     wr_data <= next_wr_data;
-    wr_old_row <= wr_row;
-    wr_old_data <= wr_data;
     last_insert_hit.found <= 1'b1;
     last_insert_hit.in_stash <= insert_to_stash;
     last_insert_hit.half <= insert_half;

@@ -42,11 +42,13 @@ module afa_reorder_timer
   assign write_row  = ROW_W'(write_context >> LANE_W);
   assign write_lane = write_context[LANE_W-1:0];
 
+  // Give a scan that meets the write of its row the new timer. The undefined word could raise a
+  // false expiry, and each one costs the engine an operation slot ahead of the arrivals.
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     afa_ram_1r1w #(
         .DEPTH(ROWS),
         .WIDTH(TIMER_W),
-        .COLLISION("DISCARD")
+        .COLLISION("WRITE_FIRST")
     ) u_lane (
         .clk  (clk),
         .read (scan_read),

@@ -3,8 +3,6 @@
 import pathlib
 import sys
 
-import pytest
-
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
@@ -34,11 +32,6 @@ def test_reorder_full_size():
     )
 
 
-@pytest.mark.xfail(reason="at the reduced size one context is taken at 0.885 cells a cycle, because "
-                          "the carried drain scans read store rows beside their own write, and under "
-                          "the store's DISCARD rule such a word is not used; the 1.000 of the reorder "
-                          "change alone relied on the old word, which the macro leaves undefined",
-                   strict=False)
 def test_reorder_single_context_rate():
     runner.run(
         name="reorder_unit_rate",
