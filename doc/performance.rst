@@ -1205,6 +1205,16 @@ at 0.8 of line rate runs on classes 0 to 3 throughout, and each measured VOQ is 
 own, empty and holding credit. The latency runs from the first accepted beat of a 600-byte packet
 to its header on a link.
 
+At the reset ``IDLE_BUDGET`` (4,608 units) the measured VOQs often hold no credit, which is what
+the idle budget rule of the credit protocol gives. Under this load most of the 32 loaded flows
+toward a peer are empty between packets and keep the idle credit of their last grant, each charged
+up to 31 + 144 units. In one run the first peer charged 4,431 units to 28 such flows, so the grant
+that answered the warm-up packet was cut to the request and the VOQ held nothing. The test
+therefore writes ``IDLE_BUDGET`` at every adapter so that every flow from another adapter can hold
+its largest idle credit at once, 96 flows of 175 units (16,800 units, 1,050 KiB), which fits in the
+egress buffer above its reserve. If you need idle starts toward a destination that many flows
+share, size its budget the same way.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 25 25
@@ -1216,11 +1226,11 @@ to its header on a link.
    * - 1,988 (248)
      - 2, 0, 4
      - 16 units
-     - 26
+     - 31
    * - 2,013 (251)
      - 2, 3, 5
      - 16 units
-     - 27
+     - 34
    * - 2,030 (253)
      - 3, 1, 6
      - 16 units
@@ -1228,9 +1238,11 @@ to its header on a link.
    * - 2,047 (255)
      - 3, 3, 7
      - 16 units
-     - 27
+     - 26
 
-Every figure is within the 48-cycle target, so no change was made to the start pipeline. The
+Every figure is within the 48-cycle target, so no change was made to the start pipeline. An
+earlier run at the reset budget, in which the grants happened not to be cut, gave 26 to 27 cycles
+in every group. Where the 5 and 7 extra cycles of the first two VOQs go was not measured. The
 eligibility hint of a group is refreshed only every 16 cycles, but it changes only when a
 destination becomes reachable or ages out, so it adds nothing for a destination that has been
 reachable for a while. The same measurement with 16 adapters of 16 ports each, with the groups in

@@ -12,7 +12,9 @@ from cocotb.triggers import ClockCycles
 
 from fault_full_tests import FaultEnv, PathAudit, audit_failure, drain_all
 from perf_env import FULL, LINKS, RTL_IDS, PerfEnv, Traffic, gbps
-from cell_codec import CELL_UNICAST, count_diff, units_of, unpack_header  # noqa: E402
+from cell_codec import (  # noqa: E402
+    CELL_UNICAST, CREDIT_UNITS, MAX_PKT_UNITS, count_diff, units_of, unpack_header,
+)
 from system_config import VOQS_PER_GROUP, SystemConfig  # noqa: E402
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -650,6 +652,17 @@ async def wait_stream(env, key, limit):
         env.collect_peers()
 
 
+def idle_budget_for_all_flows(config):
+    """IDLE_BUDGET in units that lets every flow from another adapter hold its largest idle
+    credit at once, within the egress buffer above its reserve."""
+    flows = (config.system_size - 1) * config.ports_used * config.size["classes"]
+    budget = flows * (CREDIT_UNITS - 1 + MAX_PKT_UNITS)
+    room = (config.size["ebufs"] - regs.BUFFER_RESERVE_DEFAULT) * (
+        regs.CELL_BYTES // regs.UNIT_BYTES)
+    assert budget <= room, f"idle credit of {flows} flows ({budget} units) exceeds {room} units"
+    return budget
+
+
 async def measure_ingress(env, dest, port, tclass, length):
     """Warm one VOQ of A, then time a packet into it while it is empty and holds credit."""
     a = RTL_IDS[0]
@@ -664,8 +677,13 @@ async def measure_ingress(env, dest, port, tclass, length):
     credit = await rtl.read(regs.credit_address(voq))
     dequeued = await rtl.read(regs.dequeued_address(voq))
     margin = count_diff(credit, dequeued)
+    if dest in env.peers:
+        charged = env.peers[dest].idle_credit()
+    else:
+        charged = await env.rtl[RTL_IDS.index(dest)].read(regs.ESCHED_IDLE_TOTAL)
     assert margin >= units_of(length), (
-        f"VOQ {voq} holds {margin} units of credit, {units_of(length)} needed")
+        f"VOQ {voq} holds {margin} units of credit, {units_of(length)} needed, with {charged} "
+        f"units of idle credit charged at adapter {dest}")
 
     # Time the first beat from A's accepted bytes and the first cell word from the link's starts
     offered_before = env.scoreboard.offered_by[a]
@@ -723,6 +741,14 @@ async def ingress_latency(dut):
             assert value == expected, f"register {addr:#07x} resets to {value}, not {expected}"
     env.log.info("full-size reset values of the buffer reserves, DEPTH_LIMIT and IDLE_BUDGET "
                  "checked")
+
+    # Size IDLE_BUDGET at every adapter so each flow from another adapter can hold idle credit
+    budget = idle_budget_for_all_flows(env.config)
+    for rtl in env.rtl:
+        await rtl.write(regs.ESCHED_IDLE_BUDGET, budget)
+    env.config.idle_budget = budget
+    env.log.info(f"IDLE_BUDGET {budget} units at every adapter, against "
+                 f"{regs.idle_budget_default(FULL)} after reset")
     await env.mark_traffic_start()
 
     # Load A and B on classes that the measured VOQs do not use

@@ -46,10 +46,6 @@ def test_multicast_short():
     assert failed == 0, "multicast copies were lost, duplicated or damaged"
 
 
-@pytest.mark.xfail(reason="the measured VOQ holds no credit when the measurement starts at this "
-                          "revision; it measured 26 to 27 cycles before the receive-path, reference "
-                          "peer and RAM collision changes were joined, and the cause is not separated",
-                   strict=False)
 def test_ingress_latency():
     total, failed = run("ingress_latency", ["ingress_latency"])
     assert total == 1, "the ingress latency test did not run"
