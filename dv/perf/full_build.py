@@ -12,7 +12,7 @@ import runner  # noqa: E402
 from cocotb_tools.runner import get_results  # noqa: E402
 
 NAME = "top_full"
-BUILD_DIR = ROOT / "build" / (NAME + runner.COVERAGE_SUFFIX)
+BUILD_DIR = ROOT / "build" / (NAME + runner.COVERAGE_SUFFIX + runner.BUILD_TAG)
 TEST_DIR = ROOT / "dv" / "perf"
 TOPLEVEL = "afa_tb_full"
 FILE_LISTS = ("rtl/afa_top.f", "rtl/afa_check.f")
@@ -30,7 +30,7 @@ def sources():
 def build_once():
     """Build the full-size testbench once for every entry, under a lock."""
     BUILD_DIR.parent.mkdir(parents=True, exist_ok=True)
-    with open(BUILD_DIR.parent / f"{NAME}.lock", "w") as lock:
+    with open(BUILD_DIR.parent / f"{BUILD_DIR.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = BUILD_DIR / "build.stamp"
         newest = max(path.stat().st_mtime for path in sources())
