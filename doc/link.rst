@@ -117,10 +117,12 @@ A cell whose link is down when it reaches the data lane is dropped and counted i
 
 Status and credit cells go to an eligible link with a free control buffer that is not taking a data
 cell in the same cycle. Among those the link with the fewest reserved slots is chosen, and ties
-rotate from the last control link used. A status or credit cell whose destination has no up and
-active link is dropped at once. Reachability cells go on the link they name and are dropped if
-that link is down. In mesh mode status and credit cells for the adapter itself take the loopback
-lane.
+rotate from the last link that took a control cell for the same destination. One rotation shared by
+every destination would wrap onto the lowest link whenever it passed the links that do not name a
+destination, so that link's plane would carry more of the destination's control cells than its
+share. A status or credit cell whose destination has no up and active link is dropped at once.
+Reachability cells go on the link they name and are dropped if that link is down. In mesh mode
+status and credit cells for the adapter itself take the loopback lane.
 
 Each of the 64 multicast buckets names one link, bucket *b* link *b* mod ``links`` after reset.
 When a bucket's link leaves the set of up and active links, the bucket is moved, one bucket a
@@ -207,6 +209,9 @@ build with the checkers bound. They compare the design with Python models writte
      - XON idle words in reset, counters cleared, traffic resumes
    * - spray balance
      - exact round robin per destination with the control lane active
+   * - spray control plane shares
+     - status cells for a destination not named on the top two of eight links, each named link
+       and each plane within 10 and 5 percent of its share
    * - spray slots and link loss
      - every pick, ``dest_ok``, ``link_ok`` and control link against the model while links fail
    * - spray loopback

@@ -45,6 +45,8 @@ module afa_spray_ctrl
   localparam int unsigned STATUS = 0;
   localparam int unsigned CREDIT = 1;
   localparam int unsigned REACH = 2;
+  localparam int unsigned ADAPTERS = SZ.adapters;
+  localparam int unsigned DEST_INDEX_W = $clog2(ADAPTERS);
 
   logic        [       SOURCES-1:0]                     source_valid;
   afa_header_t [       SOURCES-1:0]                     source_header;
@@ -64,6 +66,13 @@ module afa_spray_ctrl
   logic        [     MAX_LINKS-1:0]                     chosen;
   logic        [     MAX_LINKS-1:0]                     last_link;
   logic        [     MAX_LINKS-1:0]                     present;
+  logic        [      ADAPTERS-1:0][        LINK_W-1:0] dest_last;
+  logic        [         REACH-1:0][  DEST_INDEX_W-1:0] source_dest;
+  logic        [         REACH-1:0][        LINK_W-1:0] source_last;
+  logic        [  DEST_INDEX_W-1:0]                     winner_dest;
+  logic        [        LINK_W-1:0]                     winner_last;
+  logic                                                 winner_spread;
+  logic        [        LINK_W-1:0]                     chosen_index;
 
   assign present = MAX_LINKS'((64'(1) << SZ.links) - 1);
 
@@ -131,6 +140,21 @@ module afa_spray_ctrl
     end
   end
 
+  // Keep a rotation pointer for each destination. One pointer shared by every destination wraps
+  // onto the lowest link that names a destination left out of the top links, and that link's
+  // plane then carries more than its share of the cells toward the destination.
+  always_comb begin
+    for (int s = 0; s < REACH; s++) begin
+      source_dest[s] = source_header[s].dest[DEST_INDEX_W-1:0];
+      source_last[s] = dest_last[source_dest[s]];
+    end
+  end
+
+  assign winner_dest = grant[CREDIT] ? source_dest[CREDIT] : source_dest[STATUS];
+  assign winner_last = grant[CREDIT] ? source_last[CREDIT] : source_last[STATUS];
+  assign winner_spread = (grant[STATUS] || grant[CREDIT]) && !winner_self;
+  assign last_link = MAX_LINKS'(1) << winner_last;
+
   // Choose the least occupied eligible link, rotating among equals
   always_comb begin
     least = '0;
@@ -152,6 +176,11 @@ module afa_spray_ctrl
     else chosen = least & (~least + 1'b1);
   end
 
+  always_comb begin
+    chosen_index = '0;
+    for (int l = 0; l < MAX_LINKS; l++) if (chosen[l]) chosen_index = chosen_index | LINK_W'(l);
+  end
+
   assign loop_ctrl_valid   = (grant != '0) && winner_self;
   assign loop_ctrl_header  = winner_header;
   assign loop_ctrl_payload = winner_payload;
@@ -163,11 +192,11 @@ module afa_spray_ctrl
     if (!rst_n) begin
       ctrl_valid <= '0;
       last_grant <= '0;
-      last_link  <= '0;
+      dest_last  <= '1;
     end else begin
       ctrl_valid <= (grant != '0) && !winner_self ? chosen : '0;
       if (grant != '0) last_grant <= grant;
-      if ((grant != '0) && !winner_self) last_link <= chosen;
+      if (winner_spread) dest_last[winner_dest] <= chosen_index;
     end
     if ((grant != '0) && !winner_self) begin
       ctrl_header  <= winner_header;

@@ -40,8 +40,10 @@ class SprayBench:
         self.pending = {}
         self.status_rate = 0.0
         self.status_cell = None
+        self.status_dests = list(range(ADAPTERS))
         self.ctrl_busy = [0] * LINKS
-        self.ctrl_last = -1
+        self.ctrl_last = [-1] * ADAPTERS
+        self.ctrl_choices = {}
         self.expect_ctrl = None
         self.ctrl_sent = 0
         self.ctrl_dropped = 0
@@ -141,7 +143,7 @@ class SprayBench:
             self.ctrl_busy[link] = 6
             self.ctrl_sent += 1
         if self.status_cell is None and self.rng.random() < self.status_rate:
-            dest = self.rng.randrange(ADAPTERS)
+            dest = self.rng.choice(self.status_dests)
             self.status_cell = (dest, (3 << 125) | (ADAPTER_ID << 117) | (dest << 104)
                                 | self.rng.getrandbits(64))
         dut.status_valid.value = int(self.status_cell is not None)
@@ -214,7 +216,8 @@ class SprayBench:
                 self.drops += 1
         self.in_b = cell
 
-        # The control cell goes to the least occupied eligible link other than the data lane's
+        # The control cell goes to the least occupied eligible link other than the data lane's,
+        # rotating among equals from the last link of its destination
         self.expect_ctrl = None
         if self.status_cell:
             dest, header = self.status_cell
@@ -227,9 +230,10 @@ class SprayBench:
                 links = [l for l in range(LINKS) if (eligible >> l) & 1]
                 level = min(model.count[l] for l in links)
                 least = [l for l in links if model.count[l] == level]
-                above = [l for l in least if l > self.ctrl_last]
+                above = [l for l in least if l > self.ctrl_last[dest]]
                 link = (above or least)[0]
-                self.ctrl_last = link
+                self.ctrl_last[dest] = link
+                self.ctrl_choices[(dest, link)] = self.ctrl_choices.get((dest, link), 0) + 1
                 self.expect_ctrl = (link, header)
                 assert ready, f"cycle {self.cycle}: status cell not taken"
                 self.status_cell = None
@@ -332,6 +336,45 @@ async def test_plane_capacity_shares(dut):
                 assert abs(in_plane - want) <= planes, \
                     f"destination {dest} plane {plane}: {in_plane} cells, {want:.1f} expected"
     dut._log.info("%d cells handed to links", bench.sent)
+
+
+@cocotb.test()
+async def test_control_plane_shares(dut):
+    """Status cells for a destination left out of the top links spread evenly over the links
+    that name it, so no plane takes more of them than its named links, while cells for the
+    other destinations use every link."""
+    planes = 4
+    short_dest = 6
+    bench = SprayBench(dut, random.Random("spray-control-planes"))
+    await bench.start()
+    every = (1 << LINKS) - 1
+    named = list(range(LINKS - 2))
+    masks = [every] * ADAPTERS
+    masks[short_dest] = sum(1 << link for link in named)
+    bench.set_masks(masks)
+    bench.set_up(every)
+    bench.pick_rate = 0.0
+    bench.status_rate = 0.3
+    bench.status_dests = [short_dest] * 5 + [d for d in range(ADAPTERS) if d != short_dest]
+    await bench.run(10000)
+
+    # Compare each plane's share with its share of the named links
+    per_link = [bench.ctrl_choices.get((short_dest, link), 0) for link in range(LINKS)]
+    total = sum(per_link)
+    dut._log.info("status cells for destination %d by link: %s", short_dest, per_link)
+    assert total > 500, f"only {total} status cells for destination {short_dest}"
+    stray = [link for link in range(LINKS) if per_link[link] and link not in named]
+    assert not stray, f"status cells on links {stray} that do not name the destination"
+    mean = total / len(named)
+    for link in named:
+        assert abs(per_link[link] - mean) <= 0.1 * mean, \
+            f"link {link} took {per_link[link]} status cells, {mean:.1f} expected"
+    for plane in range(planes):
+        in_plane = sum(per_link[link] for link in named if link % planes == plane)
+        want = total * sum(1 for link in named if link % planes == plane) / len(named)
+        dut._log.info("plane %d: %d status cells, %.1f expected", plane, in_plane, want)
+        assert abs(in_plane - want) <= 0.05 * total, \
+            f"plane {plane} took {in_plane} status cells, {want:.1f} expected"
 
 
 @cocotb.test()
