@@ -570,6 +570,8 @@ destination, skipping only a link with no free transmit slot. The share of its c
 sends through each plane therefore follows the number of its links that name the destination in
 that plane. Planes do not exchange cells, so a plane can deliver toward adapter *d* no more than
 *d*'s own working links in that plane carry, and the fabric keeps each source's share within it.
+Status and credit cells for a destination take the same planes toward it, so they are spread over
+the links that name it in the same way, in a rotation of their own.
 
 Let *w*\ (*x*, *p*) be the number of working links of adapter *x* in plane *p*, counting the links
 that the fabric elements at their far ends see as up. In the rows that a fabric sends on the links
