@@ -132,6 +132,7 @@ class CellFabric(ClosFabric):
         self.control_words = collections.Counter()
         self.data_words = collections.Counter()
         self.control_cells = collections.Counter()
+        self.control_by_link = collections.Counter()
         self.bytes_in = collections.Counter()
         self.bytes_out = collections.Counter()
         self.bytes_lost = collections.Counter()
@@ -242,6 +243,7 @@ class CellFabric(ClosFabric):
         if cell.cell_type in CONTROL_TYPES:
             self.control_words[("rx", port.adapter)] += len(words)
             self.control_cells[("rx", port.adapter)] += 1
+            self.control_by_link[(port.adapter, port.link, cell.cell_type)] += 1
         else:
             self.data_words[("rx", port.adapter)] += len(words)
             self.bytes_out[port.adapter] += cell.length

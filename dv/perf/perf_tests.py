@@ -12,11 +12,14 @@ from cocotb.triggers import ClockCycles
 
 from fault_full_tests import FaultEnv, PathAudit, audit_failure, drain_all
 from perf_env import FULL, LINKS, RTL_IDS, PerfEnv, Traffic, gbps
-from cell_codec import CELL_UNICAST, count_diff, units_of, unpack_header  # noqa: E402
+from cell_codec import (  # noqa: E402
+    CELL_CREDIT, CELL_REACH, CELL_STATUS, CELL_UNICAST, count_diff, units_of, unpack_header,
+)
 from system_config import VOQS_PER_GROUP, SystemConfig  # noqa: E402
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
                     / "perf_cases.json").read_text())
+CONTROL_KINDS = (("status", CELL_STATUS), ("credit", CELL_CREDIT), ("reach", CELL_REACH))
 
 
 async def drive(env, traffic, stop_at):
@@ -425,6 +428,10 @@ def lost_cell_report(env):
                 link: {"cells": len(times), "mean": round(sum(times) / len(times)),
                        "max": max(times), "over_gap": sum(1 for t in times if t > gap)}
                 for link, times in sorted(transit.items())},
+            "control_cells_by_downlink": {
+                link: {kind: env.fabric.control_by_link[(adapter, link, cell_type)]
+                       for kind, cell_type in CONTROL_KINDS}
+                for link in range(24) if env.fabric.ports[(adapter, link)].up},
             "examples": examples,
         }
         env.log.info(f"lost toward {adapter}: {report[adapter]}")
