@@ -470,6 +470,13 @@ and a cell whose new link queue is full waits for room. From the first moved buc
 relink ends no cell joins a link queue, so the later cells of a moved flow cannot overtake the
 relinked ones. Each relink read takes the place of a multicast send.
 
+A link that fails at a receiving adapter loses the multicast cells that were on their way over it,
+and the fabric delivers the later cells of the same flows on another link of that adapter. A
+packet that had a cell on the failed link then misses that cell index, or sees no cell for
+``GAP_TIMEOUT`` cycles, and is discarded whole at that member only. Its copies at the other members
+are not affected. On a link failure, at either end, a multicast copy may be lost only if its packet
+had a cell on the failed link.
+
 A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles, so cells of the
 moved flows still in the fabric on the old path arrive first and no flow is reordered. If you write
 ``MC_BUCKET`` while multicast traffic runs, the moved flows take the same hold. Cells of a moved

@@ -59,7 +59,7 @@ class ClosFabric:
 
     def __init__(self, config, seed="fabric", rtl_adapters=(), element_ports=4, middles=2,
                  min_delay=20, max_delay=60, jitter=8, xoff_threshold=24, reach_period=None,
-                 model_period=4):
+                 model_period=4, multicast_path="link"):
         self.config = config
         self.rng = random.Random(seed)
         self.links = config.size["links"]
@@ -73,6 +73,7 @@ class ClosFabric:
         self.xoff_threshold = xoff_threshold
         self.reach_period = reach_period or config.timers["refresh"]
         self.model_period = model_period
+        self.multicast_path = multicast_path
         self.models = {}
         self.ports = {}
         self.order = 0
@@ -227,10 +228,16 @@ class ClosFabric:
             self.note_lost(cell, "unreachable", source, now)
             return
         if cell.cell_type == CELL_MCAST:
-            # Pin a multicast flow to one path so its cells stay in order
+            # Pin a multicast flow to one path so its cells stay in order. Each copy leaves on the
+            # member's link at the position of the link the cell came in on, so the flows of one
+            # source never gather from several of its links onto one link of a member. With
+            # multicast_path "flow" the flow hash picks the member's link instead.
             flow = cell.source * 64 + cell.dest * 8 + cell.tclass
             middle = middles[flow % len(middles)]
-            target = candidates[flow % len(candidates)]
+            position = source.link // self.planes
+            if self.multicast_path == "flow":
+                position = flow
+            target = candidates[position % len(candidates)]
         else:
             key = (source.plane, source.element)
             middle = middles[self.middle_rr[key] % len(middles)]

@@ -168,3 +168,23 @@ def test_multicast_cell_holds_one_backlog_place():
     for count, port in enumerate(queued, 1):
         assert model.next_for(port, 1000, False) is not None
         assert source.backlog == (0 if count == len(queued) else 1)
+
+
+def test_multicast_copy_keeps_link_position():
+    config = SystemConfig(system_size=4, mc_groups={9: {1: 0, 2: 0}})
+    model = ClosFabric(config, seed="mc-position", rtl_adapters=())
+    payload = bytes(64)
+
+    # Send one cell of each class of a group on every link of adapter 0
+    for link in range(model.links):
+        for tclass in range(8):
+            cell = Cell(cell_type=CELL_MCAST, source=0, dest=9, tclass=tclass, seq=0, sop=1,
+                        eop=1, length=len(payload), payload=payload).seal()
+            model.inject(0, link, cell, 0)
+
+    # Expect every copy on the member's link that has the sending link's number
+    for (adapter, link), port in sorted(model.ports.items()):
+        if adapter in (1, 2):
+            print(f"adapter {adapter} link {link}: {len(port.queue)} copies")
+            assert len(port.queue) == 8
+            assert all(copy.meta["from"] == (0, link) for _, _, copy in port.queue)
