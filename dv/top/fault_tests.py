@@ -554,6 +554,70 @@ async def multicast_pinned_link(dut):
                  f"packets, slowest resume {worst} cycles")
 
 
+# Multicast of B gathered on one link of A
+GATHER_GROUPS = (16, 18, 20, 22)
+GATHER_GAP = 300
+GATHER_CYCLES = 6000
+
+
+async def gathered_multicast(dut, name, path):
+    """B sends one multicast flow of class 0 to each of four groups of A, on B's links 0, 2, 4 and
+    6 (buckets 16 to 22), beside unicast from the peers to A. The fabric takes the member's link
+    from path. Every packet must arrive."""
+    groups = {group: {A: group % 4} for group in GATHER_GROUPS}
+    env = await started(dut, name, mc_groups=groups, timers=FAULT_TIMERS, max_cycles=40000,
+                        fabric_args={"multicast_path": path})
+    env.fabric.record_paths()
+    gap = env.config.timers["gap_timeout"]
+
+    # Offer 2,048-byte packets on each flow, about half of one link's rate
+    async def flows(stop):
+        index = 0
+        while not stop[0]:
+            for group in GATHER_GROUPS:
+                env.offer(env.packet(B, 0, 2048, tclass=0, mcast=1, mc_group=group,
+                                     seed=f"gather-{group}-{index}"))
+            index += 1
+            await env.cycles(GATHER_GAP)
+
+    stop = [False]
+    multicast = cocotb.start_soon(flows(stop))
+    unicast = cocotb.start_soon(mixed_traffic(env, stop, PEERS, (A,), (0, 1), gap=60,
+                                              seed=f"{name}-unicast"))
+    await env.cycles(GATHER_CYCLES)
+    stop[0] = True
+    await multicast
+    await unicast
+    await env.wait_idle(12000, quiet=3000)
+
+    # Links of A that carried the multicast, and the worst late arrival of a unicast cell
+    links = collections.Counter()
+    for paths in env.fabric.paths.values():
+        for path in paths:
+            if path.cell.cell_type == CELL_MCAST:
+                links.update(link for adapter, link, _ in path.downlinks if adapter == A)
+    late, stream, seq = arrival_skew(env.fabric, A)
+    env.log.info(f"multicast path {path}: copies on links of A {dict(sorted(links.items()))}, "
+                 f"unicast cell {seq} of {stream} arrived {late} cycles after a later cell, gap "
+                 f"timeout {gap}")
+    await env.finish()
+    assert late < gap, f"a unicast cell of {stream} arrived {late} cycles after a later cell"
+
+
+@cocotb.test()
+async def multicast_gathered_link(dut):
+    """Each copy keeps the link position it entered the fabric on, so the four flows reach A on
+    four links and no unicast cell waits past the gap timeout."""
+    await gathered_multicast(dut, "multicast_gathered_link", "link")
+
+
+@cocotb.test()
+async def multicast_gathered_link_hashed(dut):
+    """With the member's link taken from the flow hash, the four flows all reach link 0 of A, so
+    the unicast cells sprayed onto that link wait behind them past the gap timeout."""
+    await gathered_multicast(dut, "multicast_gathered_link_hashed", "flow")
+
+
 # Control-message loss on one backlogged VOQ
 LOSS_SEED = "control-loss"
 LOSS_PORT, LOSS_CLASS = 1, 2

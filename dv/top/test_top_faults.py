@@ -16,17 +16,24 @@ GROUPS = {
     "skew_start": ["skew_at_context_start"],
     "resend_rule": ["no_resend_at_one_microsecond"],
     "resend_early": ["no_resend_within_refresh"],
+    "mc_gather": ["multicast_gathered_link"],
+    "mc_gather_hashed": ["multicast_gathered_link_hashed"],
 }
 
-# Groups that fail today, with the reason
-KNOWN_FAILURES = {}
+# Groups that fail today, with the reason and whether a pass is an error
+KNOWN_FAILURES = {
+    "mc_gather_hashed": ("the fabric option multicast_path flow gathers the four multicast flows "
+                         "of B on link 0 of A, and unicast cells that wait behind them past the "
+                         "gap timeout are lost", True),
+}
 
 
 def group_params():
     for group in sorted(GROUPS):
         marks = []
         if group in KNOWN_FAILURES:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[group], strict=False))
+            reason, strict = KNOWN_FAILURES[group]
+            marks.append(pytest.mark.xfail(reason=reason, strict=strict))
         yield pytest.param(group, marks=marks, id=group)
 
 
