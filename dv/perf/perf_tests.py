@@ -391,11 +391,15 @@ def lost_cell_report(env):
         downlinks = collections.Counter()
         sources = collections.Counter()
         examples = []
+        packets = []
+        spread_over_gap = 0
         for key, (ident, length, _) in env.scoreboard.unfinished():
             if key[0] != adapter:
                 continue
             sources[(key[1], key[3])] += 1
-            for _, path in audit.cells_of(key, ident, length):
+            cells = []
+            recorded = audit.cells_of(key, ident, length)
+            for _, path in recorded:
                 if path is None:
                     uplinks["never sent"] += 1
                     continue
@@ -403,10 +407,32 @@ def lost_cell_report(env):
                 arrived = [(link, time) for dest, link, time in path.downlinks if dest == adapter]
                 for link, time in arrived:
                     downlinks[link] += 1
+                cells.append((path, arrived))
                 if len(examples) < 12:
                     examples.append({"packet": ident, "source": key[1], "class": key[3],
                                      "seq": path.cell.seq, "uplink": list(path.uplink),
                                      "sent": path.sent, "arrived": arrived, "lost": path.lost})
+
+            # Sum up the packet by the spread of its arrivals and its slowest cell
+            times = [arrived[0][1] for _, arrived in cells if arrived]
+            spread = max(times) - min(times) if times else None
+            spread_over_gap += spread is not None and spread > gap
+            if len(packets) >= 40:
+                continue
+            slowest = max((cell for cell in cells if cell[1]),
+                          key=lambda cell: cell[1][0][1] - cell[0].sent, default=None)
+            packets.append({
+                "packet": ident, "source": key[1], "class": key[3], "mcast": key[4],
+                "cells": len(recorded), "recorded": len(cells),
+                "sent": min((path.sent for path, _ in cells), default=None),
+                "arrival_spread": spread,
+                "not_arrived": sum(1 for _, arrived in cells if not arrived),
+                "lost_on": sorted({tuple(loss[:3]) for path, _ in cells for loss in path.lost}),
+                "slowest": None if slowest is None else {
+                    "seq": slowest[0].cell.seq, "uplink": list(slowest[0].uplink),
+                    "sent": slowest[0].sent, "link": slowest[1][0][0],
+                    "arrived": slowest[1][0][1]},
+            })
 
         # Transit of every unicast cell toward the adapter, by its arrival link
         transit = collections.defaultdict(list)
@@ -419,6 +445,8 @@ def lost_cell_report(env):
                         transit[link].append(time - path.sent)
         report[adapter] = {
             "lost_packets_by_context": [[*k, v] for k, v in sources.most_common(10)],
+            "lost_packets": packets,
+            "arrival_spread_over_gap": spread_over_gap,
             "cells_by_uplink": {str(k): v for k, v in sorted(uplinks.items(), key=str)},
             "cells_by_downlink": dict(sorted(downlinks.items())),
             "transit_by_downlink": {
