@@ -24,6 +24,7 @@ PROOFS = [
     ("ibuf_free.sby", None),
     ("ebuf_free.sby", None),
     ("isched_credit.sby", None),
+    ("ebuf_out.sby", None),
 ]
 
 
