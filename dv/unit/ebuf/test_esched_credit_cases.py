@@ -12,6 +12,7 @@ import runner  # noqa: E402
 def test_esched_credit_cases():
     runner.run(
         name="esched_credit_cases",
+        build="esched_unit",
         file_lists=["dv/unit/ebuf/afa_esched_tb.f"],
         toplevel="afa_esched_tb",
         test_module="esched_credit_case_tests",

@@ -12,6 +12,7 @@ import runner  # noqa: E402
 def test_esched_flags():
     runner.run(
         name="esched_flags",
+        build="esched_unit",
         file_lists=["dv/unit/ebuf/afa_esched_tb.f"],
         toplevel="afa_esched_tb",
         test_module="esched_flag_tests",

@@ -12,6 +12,7 @@ import runner  # noqa: E402
 def test_ibuf_admission():
     runner.run(
         name="ibuf_unit_admission",
+        build="ibuf_unit",
         file_lists=["dv/unit/ibuf/afa_ibuf_tb.f"],
         toplevel="afa_ibuf_tb",
         test_module="ibuf_admission_tests",

@@ -53,6 +53,7 @@ def test_reorder_single_context_rate():
 def test_reorder_single_context_rate_full_size():
     runner.run(
         name="reorder_unit_rate_full",
+        build="reorder_unit_full",
         file_lists=["dv/unit/reorder/afa_reorder_tb.f"],
         toplevel="afa_reorder_tb",
         test_module="reorder_rate_tests",
