@@ -3,6 +3,7 @@
 import fcntl
 import os
 import pathlib
+import shutil
 
 from cocotb_tools.runner import Verilator
 
@@ -16,6 +17,12 @@ BUILD_TAG = os.environ.get("AFA_BUILD_TAG", "")
 COVERAGE = os.environ.get("AFA_COVERAGE", "0") == "1"
 COVERAGE_SUFFIX = "_cov" if COVERAGE else ""
 COVERAGE_DIR = ROOT / "build" / "coverage"
+
+# Compile through ccache where it is installed. Most builds compile the same Verilator runtime,
+# and a mutant differs from the other mutants of its unit in one module only.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
               "--x-assign", "unique", "--x-initial", "unique", "-O2", "-CFLAGS", "-O1"]
