@@ -116,6 +116,38 @@ def collect(merged, exclusions):
     return dict(lines), branches, covers, used
 
 
+def unit_of(path):
+    """Return the unit a source belongs to: afa_ebuf_read.sv is ebuf, rtl/lib/ and rtl/if/ are
+    units of their own."""
+    parts = path.split("/")
+    if len(parts) > 2:
+        return parts[1]
+    stem = parts[-1].removesuffix(".sv").split("_")
+    return stem[1] if len(stem) > 1 else stem[0]
+
+
+def report_units(lines, branches):
+    """Print the line and branch figure of every unit."""
+    hit = collections.Counter()
+    total = collections.Counter()
+    branch_hit = collections.Counter()
+    branch_total = collections.Counter()
+    for (path, _), covered in lines.items():
+        total[unit_of(path)] += 1
+        hit[unit_of(path)] += covered
+    for (path, *_), count in branches.items():
+        branch_total[unit_of(path)] += 1
+        branch_hit[unit_of(path)] += count > 0
+    print(f"{'unit':12} {'lines':>7} {'hit':>7} {'percent':>8} {'branches':>9} {'hit':>7} "
+          f"{'percent':>8}")
+    for unit in sorted(set(total) | set(branch_total)):
+        line_percent = 100.0 * hit[unit] / total[unit] if total[unit] else 100.0
+        branch_percent = (100.0 * branch_hit[unit] / branch_total[unit]
+                          if branch_total[unit] else 100.0)
+        print(f"{unit:12} {total[unit]:7} {hit[unit]:7} {line_percent:8.1f} "
+              f"{branch_total[unit]:9} {branch_hit[unit]:7} {branch_percent:8.1f}")
+
+
 def report_files(lines, branches, limit):
     """Print the files with the most missed lines and branches."""
     missed = collections.Counter()
@@ -158,6 +190,7 @@ def main():
         sys.exit("coverage: the data holds no RTL lines, branches or cover points")
     line_percent = 100.0 * sum(lines.values()) / len(lines)
     branch_percent = 100.0 * sum(count > 0 for count in branches.values()) / len(branches)
+    report_units(lines, branches)
     report_files(lines, branches, args.files)
     print(f"coverage: lines {sum(lines.values())} of {len(lines)} ({line_percent:.1f}%), "
           f"branches {sum(c > 0 for c in branches.values())} of {len(branches)} "
