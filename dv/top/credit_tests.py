@@ -1,4 +1,4 @@
-"""Top-level tests of egress credit scheduling with many flows"""
+"""Top-level tests of egress credit scheduling"""
 
 import collections
 import math
@@ -8,12 +8,13 @@ import cocotb
 
 import afa_regs as regs
 from pair_env import LINKS, RTL_IDS
-from feature_tests import FeatureEnv, packet_units
+from feature_tests import INGRESS_TARGET, FeatureEnv, packet_units, paced
 from adapter_model import AdapterModel, Packet
 from cell_codec import (
-    CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, count_diff, count_newer, parse_credit,
-    parse_status,
+    CELL_CREDIT, CELL_STATUS, CELL_UNICAST, COUNT_MASK, CREDIT_UNITS, count_diff, count_newer,
+    parse_credit, parse_status, s_tuser,
 )
+from port_throughput import PortModel, Stream, line_bytes
 from system_config import VOQS_PER_GROUP, SystemConfig, flow_word
 
 A, B = RTL_IDS
@@ -1011,3 +1012,347 @@ async def credit_flow_disabled(dut):
     problems += await check_counts(env, [checker], intakes, traffic)
     report(env, [checker])
     finish_checks(env, [checker], problems)
+
+
+# A port shaped at its line rate
+
+LINE_TARGET = 0.99
+LINE_PORT = 1
+LINE_WARMUP = 4000
+LINE_PROGRESS = 5000
+IDLE_POLL = 400
+
+SMALL_CLASS = 2
+SMALL_SOURCES = (A, PEER, FAR_PEER)
+
+MIXED_SIZE = 8
+LOW_SOURCES = (A, PEER, FAR_PEER, 4, 5)
+LOW_CLASSES = (1, 3, 4, 7)
+LOW_SHARE = 0.3
+
+# Heavy packets are whole units, so only the small packets of the low-rate flows leave rounding
+HEAVY = ((A, 0, 1024), (PEER, 5, 2048))
+
+PROBES = 4
+PROBE_TRIES = 16
+PROBE_SETTLE = 2000
+
+
+def small_packet_streams(line):
+    return [Stream(source, SMALL_CLASS, 200, line / len(SMALL_SOURCES))
+            for source in SMALL_SOURCES]
+
+
+def mixed_streams(line):
+    low = [(source, tclass) for source in LOW_SOURCES for tclass in LOW_CLASSES]
+    streams = [Stream(source, tclass, 200, LOW_SHARE * line / len(low)) for source, tclass in low]
+    streams += [Stream(source, tclass, length, (1 - LOW_SHARE) * line / len(HEAVY))
+                for source, tclass, length in HEAVY]
+    return streams
+
+
+Edge = collections.namedtuple("Edge", "now offered sent delivered by_stream")
+
+
+class PortMeter:
+    """Counts the bytes of one port of B as they enter the fabric and as they leave B."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.rtl = env.rtl_of(B)
+        self.bus = self.rtl.sink.bus
+        self.sent = 0
+        self.delivered = 0
+        self.by_stream = collections.Counter()
+        env.fabric.ingress_hook = self.on_cell
+        env.cycle_hooks.append(self.on_cycle)
+
+    def on_cell(self, adapter, link, cell, now):
+        if cell.cell_type == CELL_UNICAST and cell.dest == B and cell.port == self.port:
+            self.sent += cell.length
+
+    def on_cycle(self, now):
+        if not (self.rtl.m_tvalid.value and self.rtl.m_tready.value):
+            return
+        tuser = self.bus.tuser.value.to_unsigned()
+        if tuser >> 1 & 0x1F != self.port:
+            return
+        count = self.bus.tkeep.value.to_unsigned().bit_count()
+        self.delivered += count
+        self.by_stream[(tuser >> 6 & 0xFF, tuser >> 14 & 7)] += count
+
+    def mark(self, load):
+        return Edge(self.env.now, load.bytes, self.sent, self.delivered, dict(self.by_stream))
+
+
+class PacedLoad:
+    """Offers every stream at its own steady rate toward one port of B, with named seeds. A
+    held stream skips its packets."""
+
+    def __init__(self, env, port, streams, seed):
+        self.env = env
+        self.port = port
+        self.streams = list(streams)
+        self.seed = seed
+        self.paces = [paced(stream.packets_per_cycle) for stream in self.streams]
+        self.count = collections.Counter()
+        self.units = collections.Counter()
+        self.bytes = 0
+        self.held = set()
+        self.running = True
+
+    def offer(self, stream):
+        key = (stream.source, stream.tclass)
+        seed = f"{self.seed}-{stream.source}-{stream.tclass}-{self.count[key]}"
+        packet = Packet(data=random.Random(seed).randbytes(stream.length), dest=B, port=self.port,
+                        tclass=stream.tclass, source=stream.source)
+        self.count[key] += 1
+        self.units[key] += packet_units(packet)
+        self.bytes += stream.length
+        self.env.offer(packet)
+        return packet
+
+    async def run(self):
+        while self.running:
+            for stream, pace in zip(self.streams, self.paces):
+                count = next(pace)
+                if (stream.source, stream.tclass) not in self.held:
+                    for _ in range(count):
+                        self.offer(stream)
+            await self.env.cycles(1)
+
+
+async def shaped_port(dut, name, streams, seed, system_size=4, cycles=0):
+    """Bring up the pair with B's port shaped at its line rate and start the load."""
+    line = line_bytes()
+    model = PortModel(line, streams(line))
+    window = model.window(1 - LINE_TARGET)
+    env = FeatureEnv(dut, name, system_size=system_size,
+                     max_cycles=cycles or LINE_WARMUP + 2 * window + 30000)
+    await env.bring_up()
+    rtl_b = env.rtl_of(B)
+    await rtl_b.write(regs.shaper_address(LINE_PORT), model.rate)
+
+    # Give the peers the reset depth limit of the RTL ingress
+    depth = await env.rtl_of(A).read(regs.IBUF_DEPTH_LIMIT)
+    for peer in env.peers.values():
+        peer.depth_limit = depth
+    env.log.info(f"port {LINE_PORT} of B: line rate {line:.2f} bytes a cycle, SHAPER_RATE "
+                 f"{model.rate}, {len(model.streams)} streams offering {model.offered:.2f}, edge "
+                 f"allowance {model.edge_allowance():,.0f} bytes, window {window:,} cycles")
+    meter = PortMeter(env, LINE_PORT)
+    load = PacedLoad(env, LINE_PORT, model.streams, seed)
+    cocotb.start_soon(load.run())
+    return env, model, window, meter, load
+
+
+async def idle_watch(env, samples, load):
+    rtl_b = env.rtl_of(B)
+    while load.running:
+        samples.append(await rtl_b.read(regs.ESCHED_IDLE_TOTAL))
+        await env.cycles(IDLE_POLL)
+
+
+async def grant_counts(env):
+    rtl_b = env.rtl_of(B)
+    return {"credits": await rtl_b.read(regs.ESCHED_CREDITS_SENT),
+            "cuts": await rtl_b.read(regs.ESCHED_BUDGET_CUTS)}
+
+
+async def measure_window(env, model, window, meter, load):
+    """Run the warm-up and the window, and return the problems found with the port's rate."""
+    await env.cycles(LINE_WARMUP)
+    start = meter.mark(load)
+    granted = await grant_counts(env)
+    while env.now < start.now + window:
+        await env.cycles(min(LINE_PROGRESS, start.now + window - env.now))
+        env.log.info(f"cycle {env.now}: {meter.delivered - start.delivered:,} bytes out of port "
+                     f"{LINE_PORT} since cycle {start.now}, {env.scoreboard.delivered} of "
+                     f"{env.scoreboard.offered} packets delivered")
+    end = meter.mark(load)
+    load.running = False
+    granted = {name: count - granted[name] for name, count in (await grant_counts(env)).items()}
+    env.log.info(f"B granted {granted['credits']} credits in the window, {granted['cuts']} cut "
+                 f"at the idle budget")
+
+    # Count the bytes in the fabric and in B alike at both edges, up to one largest packet per
+    # source, because a packet that left its source may still be in transit
+    cycles = end.now - start.now
+    offered = end.offered - start.offered
+    delivered = end.delivered - start.delivered
+    transit = (end.sent - end.delivered) - (start.sent - start.delivered)
+    sources = {stream.source for stream in model.streams}
+    largest = max(stream.length for stream in model.streams)
+    counted = delivered + min(transit, len(sources) * largest)
+    expected = model.expected_bytes(cycles)
+    ratio = counted / expected
+    env.log.info(f"cycles {start.now:,} to {end.now:,}: offered {offered:,} bytes, delivered "
+                 f"{delivered:,} ({delivered / offered:.4f}), transit grew by {transit:,}, "
+                 f"{ratio:.4f} of the {expected:,.0f} the model expects at "
+                 f"{model.port_bytes:.2f} bytes a cycle")
+    for key, share in sorted(model.shares().items()):
+        moved = end.by_stream.get(key, 0) - start.by_stream.get(key, 0)
+        env.log.info(f"source {key[0]} class {key[1]}: {moved / cycles:.3f} bytes a cycle, model "
+                     f"{share:.3f}")
+    problems = []
+    if ratio < LINE_TARGET:
+        problems.append(f"port {LINE_PORT} of B carried {ratio:.3f} of its shaped line rate "
+                        f"({counted / cycles:.2f} of {expected / cycles:.2f} bytes a cycle) over "
+                        f"{cycles:,} cycles, {LINE_TARGET} required")
+
+    # Check that the load offered what the model asks for, within one packet per stream
+    slack = sum(stream.length for stream in model.streams)
+    if abs(offered - model.offered * cycles) > slack:
+        problems.append(f"{offered:,} bytes offered in the window, the model asks for "
+                        f"{model.offered * cycles:,.0f}")
+    return problems
+
+
+async def drain_and_check(env, problems):
+    """Wait for every packet, then check delivery byte for byte and that nothing was dropped."""
+    if problems:
+        for rtl in env.rtl:
+            shown = {name: value for name, value in (await env.counters(rtl)).items() if value}
+            env.log.info(f"adapter {rtl.adapter_id} counters: {shown}")
+        for text in problems:
+            env.log.error(text)
+        raise AssertionError(problems[0])
+    assert await env.wait_idle(20000), \
+        f"{env.scoreboard.outstanding()} packets still owed 20,000 cycles after the load ended"
+    counts = await env.finish()
+    for adapter, values in counts.items():
+        raised = {name: values[name] for name in regs.PACKET_DROPS + regs.LOSS_EVENTS
+                  if values[name]}
+        if raised:
+            problems.append(f"adapter {adapter} counted {raised}")
+    for adapter, peer in env.peers.items():
+        raised = {name: peer.counters[name] for name in (
+            "drop_depth", "drop_reserve", "gap_timeouts", "open_timeouts", "dropped_cells")
+            if peer.counters[name]}
+        if raised:
+            problems.append(f"peer {adapter} counted {raised}")
+    for text in problems:
+        env.log.error(text)
+    assert not problems, problems[0]
+
+
+@cocotb.test()
+async def credit_small_packet_line_rate(dut):
+    """200-byte packets from three sources fill a port shaped at its line rate, and the port
+    carries 0.99 of that rate with every packet delivered whole and nothing dropped."""
+    env, model, window, meter, load = await shaped_port(
+        dut, "credit_small_packet_line_rate", small_packet_streams, "line-small-kite")
+    problems = await measure_window(env, model, window, meter, load)
+    await drain_and_check(env, problems)
+
+
+@cocotb.test()
+async def credit_low_flows_beside_heavy(dut):
+    """Twenty low-rate flows of 200-byte packets beside two heavy flows fill a port shaped at
+    its line rate: 0.99 of the rate, and idle credit never above IDLE_BUDGET."""
+    env, model, window, meter, load = await shaped_port(
+        dut, "credit_low_flows_beside_heavy", mixed_streams, "low-flows-wren",
+        system_size=MIXED_SIZE)
+    rtl_b = env.rtl_of(B)
+    budget = await rtl_b.read(regs.ESCHED_IDLE_BUDGET)
+    samples = []
+    watch = cocotb.start_soon(idle_watch(env, samples, load))
+    problems = await measure_window(env, model, window, meter, load)
+    await watch
+    peak = await rtl_b.read(regs.ESCHED_IDLE_PEAK)
+    env.log.info(f"IDLE_TOTAL at most {max(samples)} in {len(samples)} reads, IDLE_PEAK {peak}, "
+                 f"IDLE_BUDGET {budget}")
+    if max(samples) > budget or peak > budget:
+        problems.append(f"idle credit above the budget: IDLE_TOTAL up to {max(samples)}, "
+                        f"IDLE_PEAK {peak}, IDLE_BUDGET {budget}")
+    await drain_and_check(env, problems)
+
+
+async def probe_start(env, load, stream):
+    """Hold one stream of A until its VOQ is empty, and time its next packet from the first
+    accepted beat to its header on a link when the VOQ still holds credit."""
+    rtl_a = env.rtl_of(A)
+    key = (stream.source, stream.tclass)
+    voq = env.config.voq_base(B, LINE_PORT) + stream.tclass
+    load.held.add(key)
+    try:
+        start = env.now
+        while True:
+            dequeued = await rtl_a.read(regs.dequeued_address(voq))
+            if dequeued == load.units[key] & COUNT_MASK:
+                break
+            if env.now - start > PROBE_SETTLE:
+                return None, None
+            await env.cycles(32)
+        credit = await rtl_a.read(regs.credit_address(voq))
+        if await rtl_a.read(regs.dequeued_address(voq)) != dequeued:
+            return None, 0
+        held = count_diff(credit, dequeued)
+        if held <= 0:
+            return None, held
+
+        # Take the first beat of this class toward the port, since the stream is held
+        wanted = s_tuser(adapter=B, port=LINE_PORT, tclass=stream.tclass)
+        tuser = env.dut.a_s_axis_tuser
+        accepted = []
+
+        def watch(now):
+            if not accepted and rtl_a.s_tvalid.value and rtl_a.s_tready.value \
+                    and tuser.value.to_unsigned() == wanted:
+                accepted.append(now)
+
+        env.cycle_hooks.append(watch)
+        packet = load.offer(stream)
+        header_key = (A, B, stream.tclass, packet.data[:16])
+        start = env.now
+        while header_key not in env.first_header:
+            assert env.now - start < PROBE_SETTLE, f"probe packet of VOQ {voq} never started"
+            await env.cycles(8)
+        env.cycle_hooks.remove(watch)
+        assert accepted, f"first beat of the probe packet of VOQ {voq} not seen"
+        return env.first_header[header_key] - accepted[0], held
+    finally:
+        load.held.discard(key)
+
+
+@cocotb.test()
+async def credit_idle_start_under_load(dut):
+    """Under the load of credit_low_flows_beside_heavy, an empty VOQ of A that holds credit
+    starts its next packet within the ingress latency target."""
+    env, model, window, meter, load = await shaped_port(
+        dut, "credit_idle_start_under_load", mixed_streams, "idle-start-heron",
+        system_size=MIXED_SIZE, cycles=LINE_WARMUP + 60000)
+    await env.cycles(LINE_WARMUP)
+    start = meter.mark(load)
+    probes = [stream for stream in model.streams
+              if stream.source == A and stream.tclass in LOW_CLASSES]
+    latencies = []
+    empty = []
+    for attempt in range(PROBE_TRIES):
+        stream = probes[attempt % len(probes)]
+        latency, held = await probe_start(env, load, stream)
+        if latency is None:
+            empty.append((env.now, stream.tclass, "not empty" if held is None else held))
+            continue
+        env.log.info(f"cycle {env.now}: class {stream.tclass} VOQ held {held} units, started "
+                     f"in {latency} cycles")
+        latencies.append(latency)
+        if len(latencies) == PROBES:
+            break
+        await env.cycles(200)
+    load.running = False
+    end = meter.mark(load)
+    env.log.info(f"port {LINE_PORT} of B carried "
+                 f"{(end.delivered - start.delivered) / (end.now - start.now):.2f} bytes a cycle "
+                 f"while the probes ran, latencies {latencies}, tries without credit (cycle, "
+                 f"class, units) {empty}")
+    problems = []
+    if len(latencies) < PROBES:
+        problems.append(f"only {len(latencies)} of {PROBE_TRIES} tries found an empty VOQ of A "
+                        f"holding credit, first without at {empty[:1]}")
+    late = [latency for latency in latencies if latency > INGRESS_TARGET]
+    if late:
+        problems.append(f"empty VOQs holding credit started in {late} cycles, target "
+                        f"{INGRESS_TARGET}")
+    await drain_and_check(env, problems)

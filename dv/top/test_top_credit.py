@@ -16,9 +16,31 @@ GROUPS = {
     "forfeit": ["credit_churn_forfeit"],
     "refill": ["credit_drain_and_refill"],
     "disable": ["credit_flow_disabled"],
+    "line_small": ["credit_small_packet_line_rate"],
+    "line_low_flows": ["credit_low_flows_beside_heavy"],
+    "line_idle_start": ["credit_idle_start_under_load"],
 }
 
 
-@pytest.mark.parametrize("group", sorted(GROUPS))
+# Groups that fail on the RTL of this branch, with the measured figure and the reason
+PENDING = {
+    "line_small": "carries 0.781 of the shaped line rate (61.28 of 78.43 bytes a cycle), at least "
+                  "0.99 required, because each 200-byte packet is requested and charged as 256 "
+                  "bytes of credit",
+    "line_low_flows": "carries 0.658 of the shaped line rate (51.61 of 78.43 bytes a cycle), at "
+                      "least 0.99 required, because the grants to the 20 low-rate flows take far "
+                      "more of the port's credit than the bytes they carry, so the heavy flows get "
+                      "14.0 of their 27.5 bytes a cycle",
+}
+
+
+def entry(group):
+    marks = []
+    if group in PENDING:
+        marks.append(pytest.mark.xfail(reason=PENDING[group], strict=False))
+    return pytest.param(group, marks=marks)
+
+
+@pytest.mark.parametrize("group", [entry(group) for group in sorted(GROUPS)])
 def test_top_credit(group):
     test_top.run_group("credit_tests", "_credit", group, GROUPS[group])
