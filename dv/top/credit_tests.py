@@ -1030,7 +1030,7 @@ LOW_SOURCES = (A, PEER, FAR_PEER, 4, 5)
 LOW_CLASSES = (1, 3, 4, 7)
 LOW_SHARE = 0.3
 
-# Heavy packets are whole units, so only the small packets of the low-rate flows leave rounding
+# Keep the heavy packets whole 64-byte units, so only the low-rate flows lose bytes to rounding
 HEAVY = ((A, 0, 1024), (PEER, 5, 2048))
 
 PROBES = 4
@@ -1052,6 +1052,19 @@ def mixed_streams(line):
 
 
 Edge = collections.namedtuple("Edge", "now offered sent delivered by_stream")
+
+
+class ShapedEnv(FeatureEnv):
+    """Pair environment with one port of B shaped at a rate of its own."""
+
+    def __init__(self, dut, name, port, rate, **args):
+        super().__init__(dut, name, **args)
+        self.shaped = (port, rate)
+
+    async def configure(self, rtl):
+        await super().configure(rtl)
+        if rtl.adapter_id == B:
+            await rtl.write(regs.shaper_address(self.shaped[0]), self.shaped[1])
 
 
 class PortMeter:
@@ -1128,11 +1141,9 @@ async def shaped_port(dut, name, streams, seed, system_size=4, cycles=0):
     line = line_bytes()
     model = PortModel(line, streams(line))
     window = model.window(1 - LINE_TARGET)
-    env = FeatureEnv(dut, name, system_size=system_size,
-                     max_cycles=cycles or LINE_WARMUP + 2 * window + 30000)
+    env = ShapedEnv(dut, name, LINE_PORT, model.rate, system_size=system_size,
+                    max_cycles=cycles or LINE_WARMUP + 2 * window + 30000)
     await env.bring_up()
-    rtl_b = env.rtl_of(B)
-    await rtl_b.write(regs.shaper_address(LINE_PORT), model.rate)
 
     # Give the peers the reset depth limit of the RTL ingress
     depth = await env.rtl_of(A).read(regs.IBUF_DEPTH_LIMIT)
@@ -1189,8 +1200,8 @@ async def measure_window(env, model, window, meter, load):
     ratio = counted / expected
     env.log.info(f"cycles {start.now:,} to {end.now:,}: offered {offered:,} bytes, delivered "
                  f"{delivered:,} ({delivered / offered:.4f}), transit grew by {transit:,}, "
-                 f"{ratio:.4f} of the {expected:,.0f} the model expects at "
-                 f"{model.port_bytes:.2f} bytes a cycle")
+                 f"{ratio:.4f} of the {expected:,.0f} bytes the model expects "
+                 f"({expected / cycles:.2f} a cycle)")
     for key, share in sorted(model.shares().items()):
         moved = end.by_stream.get(key, 0) - start.by_stream.get(key, 0)
         env.log.info(f"source {key[0]} class {key[1]}: {moved / cycles:.3f} bytes a cycle, model "
