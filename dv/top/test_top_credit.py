@@ -28,9 +28,9 @@ PENDING = {
                   "0.99 required, because each 200-byte packet is requested and charged as 256 "
                   "bytes of credit",
     "line_low_flows": "carries 0.658 of the shaped line rate (51.61 of 78.43 bytes a cycle), at "
-                      "least 0.99 required, because the grants to the 20 low-rate flows take far "
-                      "more of the port's credit than the bytes they carry, so the heavy flows get "
-                      "14.0 of their 27.5 bytes a cycle",
+                      "least 0.99 required, because 1,103 of its 3,248 credits go to low-rate flows "
+                      "as grants cut at IDLE_BUDGET to a few units, so the heavy flows get 14.0 of "
+                      "their 27.5 bytes a cycle",
 }
 
 
