@@ -1279,6 +1279,11 @@ async def credit_low_flows_beside_heavy(dut):
                         f"IDLE_PEAK {peak}, IDLE_BUDGET {budget}")
     await drain_and_check(env, problems)
 
+    # Check the peak again once the sources have drained
+    peak = await rtl_b.read(regs.ESCHED_IDLE_PEAK)
+    env.log.info(f"IDLE_PEAK {peak} after the drain")
+    assert peak <= budget, f"IDLE_PEAK {peak} after the drain, IDLE_BUDGET {budget}"
+
 
 async def probe_start(env, load, stream):
     """Hold one stream of A until its VOQ is empty, and time its next packet from the first
