@@ -117,8 +117,8 @@ The last column names the test or run that covers each finding. Where a case is 
    * - M1
      - high
      - Multicast was sent one packet at a time on its pinned link, so all multicast ran at one link's rate (about 0.06 cells a cycle), and a packet waiting for a backpressured link held every other multicast packet.
-     - The scheduler walks the cells of complete packets off each class queue without waiting for the head announcement, stages them per class until the announcement names the packet's group, and queues every cell's buffer on its link, up to 32 cells a link. A dequeue command carries one walk and one send by buffer. Packets of one class then leave on several links at once, so the spray numbers multicast cells per (class, link) and puts the link in the packet tag.
-     - ``isched`` unit ``multicast_rate_all_links`` and ``multicast_rate_one_class`` (full size), ``multicast_link_xoff``; ``ibuf`` unit ``multicast_walk_ahead`` and ``announcements_beside_walks``; ``spray`` unit ``test_multicast_numbering``
+     - The scheduler walks the cells of complete packets off each class queue without waiting for the head announcement, stages them per class until the announcement names the packet's group, and queues every cell's buffer on its link, up to 256 cells a link. A dequeue command carries one walk and one send by buffer. Packets of one class then leave on several links at once, so the spray numbers multicast cells per (class, link) and puts the link in the packet tag.
+     - ``isched`` unit ``multicast_rate_all_links``, ``multicast_rate_one_class`` and ``multicast_rate_mixed_sizes`` (full size), ``multicast_link_xoff``; ``ibuf`` unit ``multicast_walk_ahead`` and ``announcements_beside_walks``; ``spray`` unit ``test_multicast_numbering``
    * - M2
      - high
      - When a lost link's buckets moved, the next cells of a flow could leave on the new link while earlier cells of the flow waited in the old link's queue or were still in the fabric, and arrive first.

@@ -450,9 +450,9 @@ waits in the shared data lane.
 Packets pinned to different links are sent in parallel, so multicast as a whole is limited by the
 dequeue lane of one cell a cycle rather than by the rate of one link. The scheduler takes the cells
 of complete packets off the class queue ahead of sending them, and queues each cell on its link, up
-to 128 cells a link, once the packet's head announcement has named its group. A packet waiting for a
+to 256 cells a link, once the packet's head announcement has named its group. A packet waiting for a
 busy or backpressured link therefore holds back only the packets behind it on the same link, and
-the other packets of its class once 128 cells wait for that link.
+the other packets of its class once 256 cells wait for that link.
 
 The packet tag of a multicast cell (``seq[15:6]``) holds the link in bits [9:5] and a packet count
 per (class, link) in bits [4:0], so every packet of one (source, class) that can be open at the

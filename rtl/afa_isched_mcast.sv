@@ -4,7 +4,7 @@ module afa_isched_mcast
   import afa_pkg::*;
 #(
     parameter  afa_size_t   SZ           = SIZE_FULL,
-    parameter  int unsigned DEPTH        = 128,
+    parameter  int unsigned DEPTH        = 256,
     parameter  int unsigned STAGE        = 16,
     localparam int unsigned LINKS        = SZ.links,
     localparam int unsigned LINK_IW      = $clog2(LINKS),

@@ -4,7 +4,7 @@ module afa_isched_mcast_check
   import afa_pkg::*;
 #(
     parameter  int unsigned LINKS        = 24,
-    parameter  int unsigned DEPTH        = 128,
+    parameter  int unsigned DEPTH        = 256,
     parameter  int unsigned STAGE        = 16,
     parameter  int unsigned PENDING      = 8,
     parameter  int unsigned CELL_COUNT_W = IBUF_W + 1,

@@ -3,8 +3,6 @@
 import pathlib
 import sys
 
-import pytest
-
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
@@ -33,9 +31,6 @@ def test_isched_multicast_rate_full_size():
     )
 
 
-@pytest.mark.xfail(reason="0.898 cells a cycle with packets of 1 to 36 cells, below the 0.9 "
-                   "target, with 128 cells a link queue; the rest of the loss is not yet located",
-                   strict=True)
 def test_isched_multicast_rate_mixed_full_size():
     runner.run(
         name="isched_unit_full_mixed",
