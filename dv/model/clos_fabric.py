@@ -74,6 +74,7 @@ class ClosFabric:
         self.reach_period = reach_period or config.timers["refresh"]
         self.model_period = model_period
         self.multicast_path = multicast_path
+        self.mc_targets = {}
         self.models = {}
         self.ports = {}
         self.order = 0
@@ -220,24 +221,18 @@ class ClosFabric:
             self.route(source, dest, cell, now)
 
     def route(self, source, dest, cell, now):
-        candidates = [self.ports[(dest, l)] for l in range(source.plane, self.links, self.planes)
-                      if (dest, l) in self.ports and self.ports[(dest, l)].up]
+        plane_ports = [self.ports[(dest, l)] for l in range(source.plane, self.links, self.planes)
+                       if (dest, l) in self.ports]
+        candidates = [port for port in plane_ports if port.up]
         middles = [m for m in range(self.middles) if (source.plane, m) not in self.failed_middles]
         if not candidates or not middles:
             self.stats["cells_unreachable"] += 1
             self.note_lost(cell, "unreachable", source, now)
             return
         if cell.cell_type == CELL_MCAST:
-            # Pin a multicast flow to one path so its cells stay in order. Each copy leaves on the
-            # member's link at the position of the link the cell came in on, so the flows of one
-            # source never gather from several of its links onto one link of a member. With
-            # multicast_path "flow" the flow hash picks the member's link instead.
             flow = cell.source * 64 + cell.dest * 8 + cell.tclass
             middle = middles[flow % len(middles)]
-            position = source.link // self.planes
-            if self.multicast_path == "flow":
-                position = flow
-            target = candidates[position % len(candidates)]
+            target = self.multicast_target(source, dest, flow, plane_ports, candidates)
         else:
             key = (source.plane, source.element)
             middle = middles[self.middle_rr[key] % len(middles)]
@@ -259,6 +254,23 @@ class ClosFabric:
             copies[0] += 1
         self.order += 1
         heapq.heappush(target.queue, (ready, self.order, copy))
+
+    def multicast_target(self, source, dest, flow, plane_ports, candidates):
+        """Member link of one multicast flow. Each copy leaves on the member's link at the
+        position of the link the cell came in on, so the flows of one source never gather from
+        several of its links onto one link of a member. With multicast_path "flow" the flow hash
+        picks the position instead. A flow keeps its member link while that link is up, and
+        only the flows of a failed link are spread over the working links left in the plane,
+        so no other flow is moved or reordered."""
+        key = (source.adapter, source.link, flow, dest)
+        target = self.mc_targets.get(key)
+        if target is None or not target.up:
+            position = flow if self.multicast_path == "flow" else source.link // self.planes
+            target = plane_ports[position % len(plane_ports)]
+            if not target.up:
+                target = candidates[flow % len(candidates)]
+            self.mc_targets[key] = target
+        return target
 
     def release_backlog(self, cell):
         origin = cell.meta.get("from")

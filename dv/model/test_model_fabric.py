@@ -188,3 +188,45 @@ def test_multicast_copy_keeps_link_position():
             print(f"adapter {adapter} link {link}: {len(port.queue)} copies")
             assert len(port.queue) == 8
             assert all(copy.meta["from"] == (0, link) for _, _, copy in port.queue)
+
+
+def test_member_link_failure_moves_only_its_flows():
+    config = SystemConfig(system_size=4, mc_groups={group: {1: 0} for group in range(9, 17)})
+    model = ClosFabric(config, seed="mc-failure", rtl_adapters=())
+    payload = bytes(64)
+
+    def member_links():
+        """Send one cell of each (group, class) flow on every link of adapter 0, and return the
+        link of adapter 1 that each copy reached."""
+        for port in model.ports.values():
+            port.queue.clear()
+        for link in range(model.links):
+            for group in range(9, 17):
+                for tclass in range(8):
+                    cell = Cell(cell_type=CELL_MCAST, source=0, dest=group, tclass=tclass, seq=0,
+                                sop=1, eop=1, length=len(payload), payload=payload).seal()
+                    model.inject(0, link, cell, 0)
+        reached = {}
+        for (adapter, link), port in model.ports.items():
+            if adapter == 1:
+                for _, _, copy in port.queue:
+                    reached[(copy.meta["from"][1], copy.dest, copy.tclass)] = link
+        return reached
+
+    # Fail one link of the member, then send the same flows again
+    failed = model.planes + 1
+    before = member_links()
+    model.fail_link(1, failed)
+    after = member_links()
+    moved = {flow: after[flow] for flow, link in before.items() if link == failed}
+    kept = [flow for flow, link in before.items() if link != failed and after[flow] == link]
+    print(f"{len(moved)} flows moved off link {failed} to links {sorted(set(moved.values()))}, "
+          f"{len(kept)} of {len(before) - len(moved)} others kept their link")
+    assert moved and len(after) == len(before)
+    assert len(kept) == len(before) - len(moved)
+    assert all(link % model.planes == 1 and link != failed for link in moved.values())
+    assert len(set(moved.values())) == model.links // model.planes - 1
+
+    # Keep the moved flows where they are once the link is back
+    model.ports[(1, failed)].up = True
+    assert member_links() == after
