@@ -164,8 +164,8 @@ A case with ``fail_during`` fails one link of an RTL adapter in the middle of th
 that link, which the fabric model's record of every data cell must show, as in the link-fault
 cases below. The counters that the failure moves are not judged in such a case: ``GAP_TIMEOUTS``,
 ``ABANDONED_CELLS``, ``DROPPED_LINK_DOWN``, ``DOWN_COUNT`` and ``CRC_ERRORS`` of the RTL
-adapters, the multicast discards, gap timeouts and dropped cells of the peers, and the fabric's
-cells lost on the failed link.
+adapters, the multicast discards, gap timeouts, open packets discarded with a gap timeout and
+dropped cells of the peers, and the fabric's cells lost on the failed link.
 
 .. list-table::
    :header-rows: 1

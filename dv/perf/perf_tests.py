@@ -194,8 +194,8 @@ def multicast_groups(env, case):
 # checks instead
 FAILURE_COUNTERS = (
     "gap_timeouts", "abandoned_cells", "dropped_link_down", "down_count", "crc_errors",
-    "mc_discards", "dropped_cells", "cells_lost_link_down", "cells_in_on_down_link",
-    "rtl_cells_on_down_link", "cells_cut")
+    "mc_discards", "open_discards", "dropped_cells", "cells_lost_link_down",
+    "cells_in_on_down_link", "rtl_cells_on_down_link", "cells_cut")
 
 
 async def throughput_case(dut, case):
@@ -426,7 +426,8 @@ def lost_cell_report(env):
             slowest = max((cell for cell in cells if cell[1]),
                           key=lambda cell: cell[1][0][1] - cell[0].sent, default=None)
             packets.append({
-                "packet": ident, "source": key[1], "class": key[3], "mcast": key[4],
+                "packet": ident, "source": key[1], "class": key[3],
+                "mcast": int(isinstance(key[2], tuple)),
                 "cells": len(recorded), "recorded": len(cells),
                 "sent": min((path.sent for path, _ in cells), default=None),
                 "arrival_spread": spread,
