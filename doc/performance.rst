@@ -638,13 +638,20 @@ PERF_CASES=uniform-mix-up``), because its backlog is at the sources.
 Multicast
 ---------
 
-The multicast rate of 0.977 cells a cycle is measured in the ``afa_isched`` unit tests. The
-``multicast`` cases measure it at the top. A and B each send to their own 32 groups (see
-Configuration), so every multicast cell of A is copied to B and to three peers, and the reverse.
-Each adapter's 256 (group, class) flows use all 64 buckets of ``MC_BUCKET``, and so all 24 links
-(11 or 12 flows on each of links 0 to 15 and 8 on each of links 16 to 23, as the reset value of
-``MC_BUCKET``, bucket *b* on link *b* mod 24, gives). The cells a cycle are the multicast cells
-that the adapter sent on its links over the window, from the fabric model's record.
+The ``multicast`` cases measure the multicast rate at the top. A and B each send to their own 32
+groups (see Configuration), so every multicast cell of A is copied to B and to three peers, and the
+reverse. Each adapter's 256 (group, class) flows use all 64 buckets of ``MC_BUCKET``, and so all 24
+links (11 or 12 flows on each of links 0 to 15 and 8 on each of links 16 to 23, as the reset value
+of ``MC_BUCKET``, bucket *b* on link *b* mod 24, gives). The cells a cycle are the multicast cells
+that the adapter sent on its links over the window, from the fabric model's record. Packets of 200
+to 9,216 bytes at 800 Gb/s need 0.944 cells a cycle (18.9 cells for a mean packet of 4,708 bytes),
+so each of links 0 to 15 is offered 0.044 cells a cycle, 0.75 of its rate of one cell in 17 cycles.
+
+You run the cases with ``make perf PERF_CASES="multicast-mix-up multicast-mix-fail"``. The rows
+for ``multicast-mix-up`` and ``multicast-mix-fail`` below were measured at this revision with
+``python3 dv/perf/run_perf.py --jobs 1 multicast-mix-up`` and the same for ``multicast-mix-fail``,
+each case run alone. The ``multicast-200-up`` row is from the earlier ``make perf`` run and was not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -658,10 +665,10 @@ that the adapter sent on its links over the window, from the fabric model's reco
      - Copies delivered of offered
    * - ``multicast-mix-up``
      - multicast alone at 800 Gb/s from A and from B, 200 to 9,216 bytes
-     - 0.718 / 0.733
-     - 798 / 632, 800 / 602
-     - 0.775
-     - 11,159 of 11,368
+     - 0.933 / 0.947
+     - 798 / 796, 800 / 784
+     - 0.993
+     - 11,368 of 11,368
    * - ``multicast-200-up``
      - as above with 200-byte packets at one a cycle
      - 1.000 / 1.000
@@ -671,38 +678,73 @@ that the adapter sent on its links over the window, from the fabric model's reco
    * - ``multicast-mix-fail``
      - multicast at 400 Gb/s and uniform unicast at 400 Gb/s from A and from B, link 9 of A
        failed 5,000 cycles into the window
-     - 0.434 / 0.440
-     - 802 / 746, 801 / 772
-     - 0.946
-     - 5,694 of 5,700
+     - 0.464 / 0.461
+     - 802 / 799, 801 / 799
+     - 0.989
+     - 5,696 of 5,700
 
-With 200-byte packets each adapter sends one multicast cell a cycle on all 24 links, the rate of its
-packet interface, and every copy arrives, so ``multicast-200-up`` meets the target. With mixed
-packets at 800 Gb/s, which needs about 0.92 cells a cycle, each adapter sends only 0.72 to 0.73
-cells a cycle, and the backlog grows in its own ingress buffer (the bytes owed toward A at the
-sources grow from 350 KB to 1.4 MB over the window). The links are not the limit. They carry about
-half of their word slots, the busiest carries 843 cells in the window (0.041 a cycle), and the
-fabric holds back A and B on only 3 and 5 percent of link cycles. A 9,216-byte packet is 36 cells,
-more than the 32 cells that one link's queue holds, so by the specification a packet waiting for its
-busy link can hold back its whole class, and the fabric delivers a pinned flow's cells to one link
-of each member, where two flows can meet. Which of the two limits the rate is not separated. The
-ingress buffers reach their depth limit, and A and B count 45 and 7 packets in ``DROP_DEPTH``, 208
-copies, while 209 copies are missing. The one further copy is not explained. Every copy that was
-delivered was delivered once, in order and with every byte right.
+Multicast rate with long packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At 400 Gb/s of multicast beside 400 Gb/s of unicast, each adapter sends 0.43 to 0.44 cells a
-cycle, all it is offered. Link 9 of A fails 5,000 cycles into the window. Six copies are lost, in
-A's class-4 flows toward B and peers 2, 10 and 13 and in B's class-0 and class-4 flows toward A,
-each resumed within 2,815 cycles of the failure, and every other copy arrives once and in order.
-The case still fails, because 36 packets are lost in 34 streams and most of them had no cell on
-the failed link. They are lost to gap timeouts (25 at A and 3 at B, with 22 and 7 duplicates),
-because the cells that missed the timeout waited up to 1,625 cycles in the fabric behind 82 cells
-queued for one link of A. The fabric model delivers each multicast flow to one link of each member
-and sprays unicast cells over all of them, so a link that carries a burst of 9,216-byte multicast
-packets delays the unicast cells queued behind them. Whether the fabric model should bound that
-wait or the adapter should spread its XOFF over its links is not yet separated. Before the
-reference peers spread their cells evenly (Failed links at 64 adapters), the same case lost 117
-packets in 78 streams.
+The scheduler moves the next packet of a class to its link's queue only while that queue has room,
+so a full link queue stops every class whose next packet is bound for that link. A 9,216-byte
+packet is 36 cells, and a link offered 0.75 of its rate by flows of such packets often has several
+of them waiting. With 32 cells a link, the earlier ``make perf`` run gave 0.718 and 0.733 cells a
+cycle, and the backlog grew in the ingress buffers until A and B counted 45 and 7 packets in
+``DROP_DEPTH``. The ``isched`` unit entry ``test_isched_multicast_rate_mixed_full_size`` offers
+such packets at one cell a cycle and measured 0.898 cells a cycle with 128 cells a link and 0.929
+with 256. The link queues now hold 256 cells each.
+
+In ``multicast-mix-up`` each adapter now sends what it is offered. Every copy arrives once, in
+order and with every byte right, and no drop is counted. The ingress buffers held between 400 and
+800 cells over the run with no growing trend, and the fabric held A's and B's links in XOFF for
+3.5 and 4.6 percent of link cycles. The case still misses the 0.99 rule toward B (0.980, and 0.982
+with the bytes in transit counted at both edges). The bytes owed toward B grew by 98.5 KB over
+the window: 55 KB more waited in A's own link queues, which never count, and 44 KB more were in the
+fabric and in B, of which the edge rule counts one largest packet for A. A multicast source has a
+packet in progress on each of its 24 links, so the rule's one packet for each source undercounts
+multicast in transit.
+
+Link failure beside unicast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``multicast-mix-fail`` link 9 of A fails 5,000 cycles into the window. Six packets are lost in
+six streams, and every one had a cell on the failed link. Four are the copies at B and peers 2, 10
+and 13 of one class-4 multicast packet of A, which had sent 24 of its 36 cells on link 9. Its other
+cells were freed unsent and counted in ``ABANDONED_CELLS`` (10) and ``DROPPED_LINK_DOWN`` (2). The
+other two are a unicast packet of peer 9 toward A and one of A toward peer 6. A counted one gap
+timeout and B none. The slowest stream resumed 2,078 cycles after its gap timer started,
+within the 2,125 allowed, and no unicast cell toward A or B spent longer than 1,166 cycles in the
+fabric. The case still fails on the ratio over every destination (0.989). Toward A and B it
+delivered 0.994 and 0.997 (0.996 and 0.999 with the edge rule).
+
+In the earlier run of this case, 36 packets were lost in 34 streams and about 26 of them had no
+cell on the failed link. They were lost by the fabric model, not by the adapters. When one link of a
+member failed, the model took the member's link for every multicast flow in that plane from the
+position of the entering link modulo the working links, so every flow of the plane moved. Some of
+them then shared a link of A with the flows of another link of B, and the cells behind them
+waited up to 1,625 cycles, past the gap timeout. The specification names the flows of the failed
+link as the ones that move (interface specification, Multicast cells). The model now keeps each
+flow on its member link while that link is up, and spreads the flows of a failed link over the
+working links left in its plane (``test_member_link_failure_moves_only_its_flows`` in
+``dv/model/test_model_fabric.py``).
+
+Backpressured and lost links
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two further limits are required by the specification (interface specification, Multicast cells),
+and are kept as they are:
+
+* A packet waiting for a link in XOFF holds back the packets behind it on that link, and the rest
+  of its class once 256 cells wait for that link. A link that carries 12 of the 256 flows at the
+  load of ``multicast-mix-up`` is offered 0.044 cells a cycle, so its queue fills about 5,800
+  cycles after the link stops. In that case the longest wait of a ready cell in the fabric,
+  sampled every 2,000 cycles, was 377 cycles toward A and 359 toward B.
+* A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles (1,275 by
+  default), so the cells of a moved flow still in the fabric on the old path arrive first. The
+  hold covers the flows that the link already carried as well. In ``multicast-pinned`` the flow's
+  first cell on its new link left 868 cycles after the failure with ``SKEW_HOLD`` at 850 (see
+  Link faults and control-message loss).
 
 One reorder context
 -------------------
