@@ -716,7 +716,11 @@ other two are a unicast packet of peer 9 toward A and one of A toward peer 6. A 
 timeout and B none. The slowest stream resumed 2,078 cycles after its gap timer started,
 within the 2,125 allowed, and no unicast cell toward A or B spent longer than 1,166 cycles in the
 fabric. The case still fails on the ratio over every destination (0.989). Toward A and B it
-delivered 0.994 and 0.997 (0.996 and 0.999 with the edge rule).
+delivered 0.994 and 0.997 (0.996 and 0.999 with the edge rule). The same case with ``fail_during``
+removed (``AFA_PERF_OVERRIDE='{"fail_during": null}'``) passes, at 0.994 overall and 0.994 and
+1.006 toward A and B, with every copy delivered. The failure therefore costs 27 Gb/s of delivered
+rate over the window (163 KB), mostly toward the peers. The six lost packets account for at most
+49 KB of it, and the rest is not yet separated.
 
 In the earlier run of this case, 36 packets were lost in 34 streams and about 26 of them had no
 cell on the failed link. They were lost by the fabric model, not by the adapters. When one link of a
