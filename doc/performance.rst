@@ -700,10 +700,9 @@ order and with every byte right, and no drop is counted. The ingress buffers hel
 800 cells over the run with no growing trend, and the fabric held A's and B's links in XOFF for
 3.5 and 4.6 percent of link cycles. The case still misses the 0.99 rule toward B (0.980, and 0.982
 with the bytes in transit counted at both edges). The bytes owed toward B grew by 98.5 KB over
-the window: 55 KB more waited in A's own link queues, which never count, and 44 KB more were in the
-fabric and in B, of which the edge rule counts one largest packet for A. A multicast source has a
-packet in progress on each of its 24 links, so the rule's one packet for each source undercounts
-multicast in transit.
+the window. Of these, 55 KB more waited at A, where bytes never count, and 43 KB more were in the
+fabric and in B, where the edge rule counts only one largest packet for A. A multicast source has
+a packet in progress on each of its 24 links, so that rule undercounts multicast in transit.
 
 Link failure beside unicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
