@@ -703,6 +703,10 @@ with the bytes in transit counted at both edges). The bytes owed toward B grew b
 the window. Of these, 55 KB more waited at A, where bytes never count, and 43 KB more were in the
 fabric and in B, where the edge rule counts only one largest packet for A. A multicast source has
 a packet in progress on each of its 24 links, so that rule undercounts multicast in transit.
+Over a window of 100,541 cycles (``AFA_PERF_OVERRIDE='{"window": 100000}' python3
+dv/perf/run_perf.py --out build/w100 multicast-mix-up``) the case passes. A and B send 0.941 and
+0.943 cells a cycle, 0.998 and 0.997 of the bytes offered toward them are delivered, and all 43,664
+copies arrive. The ingress buffers held between 360 and 900 cells throughout.
 
 Link failure beside unicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
