@@ -706,7 +706,7 @@ a packet in progress on each of its 24 links, so that rule undercounts multicast
 Over a window of 100,541 cycles (``AFA_PERF_OVERRIDE='{"window": 100000}' python3
 dv/perf/run_perf.py --out build/w100 multicast-mix-up``) the case passes. A and B send 0.941 and
 0.943 cells a cycle, 0.998 and 0.997 of the bytes offered toward them are delivered, and all 43,664
-copies arrive. The ingress buffers held between 360 and 900 cells throughout.
+copies arrive. The ingress buffers held between about 400 and 900 cells throughout the window.
 
 Link failure beside unicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
