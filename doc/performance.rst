@@ -752,10 +752,11 @@ and are kept as they are:
   sampled every 2,000 cycles, was 377 cycles toward A and 359 toward B.
 * A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles (1,275 by
   default), so the cells of a moved flow still in the fabric on the old path arrive first. The
-  hold covers the flows that the link already carried as well. In ``multicast-pinned`` (``make
-  perf-faults FAULT_CASES=multicast-pinned``, at this revision) the flow's first cell on its new
-  link left 1,300 cycles after the failure with ``SKEW_HOLD`` at its default, and only the packet
-  started on the failed link was lost.
+  hold covers the flows that the link already carried as well. In ``multicast-pinned``, run at
+  this revision with ``python3 dv/perf/run_faults.py --jobs 1 multicast-pinned`` (the case of
+  ``make perf-faults``), the flow's first cell on its new link left 1,300 cycles after the failure
+  with ``SKEW_HOLD`` at its default, and the flow lost only the packet it had started on the
+  failed link.
 
 One reorder context
 -------------------
