@@ -723,10 +723,10 @@ delivered 0.994 and 0.997 (0.996 and 0.999 with the edge rule). The same case wi
 removed (``AFA_PERF_OVERRIDE='{"fail_during": null}'``) passes, at 0.994 overall and 0.994 and
 1.006 toward A and B, with every copy delivered. The failure therefore costs 27 Gb/s of delivered
 rate over the window (163 KB), mostly toward the peers. The six lost packets account for at most
-49 KB of it. At the 2,000-cycle samples after the failure, the failed run owed between 3 fewer and
-19 more packets than the run without it, 18 more at the end of the window, and the ratio over every
-destination counts no bytes in transit at the window's edges. Whether the rest is in transit at
-the end or a lower rate after the failure is not yet separated.
+49 KB of it. At the 2,000-cycle samples after the failure, the failed run had delivered between
+one packet more and 20 fewer than the run without it, with no growing trend, and it owed 18 more at
+the end of the window. The ratio over every destination counts no bytes in transit at the window's
+edges, so the rest is packets still in transit at the end, not a lower rate after the failure.
 
 In the earlier run of this case, 36 packets were lost in 34 streams and about 26 of them had no
 cell on the failed link. They were lost by the fabric model, not by the adapters. When one link of a
