@@ -726,7 +726,8 @@ rate over the window (163 KB), mostly toward the peers. The six lost packets acc
 49 KB of it. At the 2,000-cycle samples after the failure, the failed run had delivered between
 one packet more and 20 fewer than the run without it, with no growing trend, and it owed 18 more at
 the end of the window. The ratio over every destination counts no bytes in transit at the window's
-edges, so the rest is packets still in transit at the end, not a lower rate after the failure.
+edges, so the rest is packets still on their way at the end (at their sources, in the fabric or in
+the receivers), not a lower rate after the failure.
 
 In the earlier run of this case, 36 packets were lost in 34 streams and about 26 of them had no
 cell on the failed link. They were lost by the fabric model, not by the adapters. When one link of a
