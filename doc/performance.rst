@@ -721,8 +721,8 @@ within the 2,125 allowed, and no unicast cell toward A or B spent longer than 1,
 fabric. The case still fails on the ratio over every destination (0.989). Toward A and B it
 delivered 0.994 and 0.997 (0.996 and 0.999 with the edge rule). The same case with ``fail_during``
 removed (``AFA_PERF_OVERRIDE='{"fail_during": null}'``) passes, at 0.994 overall and 0.994 and
-1.006 toward A and B, with every copy delivered. The failure therefore costs 27 Gb/s of delivered
-rate over the window (163 KB), mostly toward the peers. The six lost packets account for at most
+1.006 toward A and B, with every copy delivered. The failed run therefore delivered 163 KB less over
+the window (27 Gb/s), mostly toward the peers. The six lost packets account for at most
 49 KB of it. At the 2,000-cycle samples after the failure, the failed run had delivered between
 one packet more and 20 fewer than the run without it, with no growing trend, and it owed 18 more at
 the end of the window. The ratio over every destination counts no bytes in transit at the window's
