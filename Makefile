@@ -94,7 +94,7 @@ SYNTH_UNIT_SIZE = $(AFA_SIZE)
 SYNTH_TOP_SIZE = $(AFA_SIZE)
 endif
 
-.PHONY: pnr pnr-check synth-stat synth-check
+.PHONY: pnr pnr-check synth-stat synth-check gate
 
 # Synthesize unit by unit, then the top, and time each netlist at the slow corner
 synth:
@@ -126,6 +126,16 @@ synth-check: | build
 	  $(SYNTH_CHECK_WORK)/reports/asap7/afa_$(unit)_small/base/timing_synth_summary.txt)
 	AFA_CSR_NETLIST=$(SYNTH_CHECK_WORK)/results/asap7/afa_csr_small/base/1_2_yosys.v \
 	  $(PYTHON) -m pytest -q dv/unit/csr/gate_level.py
+
+# Synthesize the reduced top without timing, then run the gate-level reset and pair tests on its
+# netlist (outside CI). The flow step is skipped while the netlist is newer than the RTL.
+GATE_WORK ?= $(CURDIR)/build/gate/syn
+GATE_NETLIST = $(GATE_WORK)/results/asap7/afa_top_small/base/1_2_yosys.v
+gate: | build
+	@test -n "$$FLOW_HOME" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@echo "gate: synthesis of afa_top_small, netlist $(GATE_NETLIST)"
+	@$(FLOW) WORK_HOME=$(GATE_WORK) AFA_UNIT=top AFA_SIZE=SMALL $(GATE_NETLIST)
+	AFA_TOP_NETLIST=$(GATE_NETLIST) $(PYTHON) -m pytest -s -q dv/top/gate_level.py
 
 # Count gates per module before mapping, a quick look at where the cells of a unit go
 synth-stat: | build
