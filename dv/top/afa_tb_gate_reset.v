@@ -114,7 +114,7 @@ module afa_tb_gate_reset #(
     // Hold both resets, then sample on the falling edge of the last cycle in reset
     for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin
       @(posedge clk);
-      if (cycle % 8 == 0) $display("gate reset: reset cycle %0d at %0t", cycle, $time);
+      if (cycle % 8 == 0) $display("gate reset: reset cycle %0d", cycle);
     end
     @(negedge clk);
     cycle = RESET_CYCLES;
@@ -127,7 +127,7 @@ module afa_tb_gate_reset #(
     presetn <= 1'b1;
     @(posedge clk);
     rst_n <= 1'b1;
-    $display("gate reset: resets released at %0t", $time);
+    $display("gate reset: resets released");
 
     // Check every core cycle after release
     for (cycle = 0; cycle < RUN_CYCLES; cycle = cycle + 1) begin
