@@ -27,10 +27,12 @@ PAIR_LINKS = 8
 WORD_W = 128
 PORT_PATTERN = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s+)?(\w+)\s*;")
 
-# Gate netlists need no assertions, and the cell models carry specify blocks Verilator ignores
+# Gate netlists need no assertions, and the cell models carry specify blocks Verilator ignores.
+# Raise the preprocessor's token limit, because Yosys writes a port connection of afa_rxarb
+# (lrx.payload) as one line of 644,273 characters, past the default of 40,000 tokens.
 GATE_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN", "-Wno-MULTIDRIVEN",
-             "--x-assign", "unique", "--x-initial", "unique", "-O1", "--output-split", "40000",
-             "-CFLAGS", "-O1"]
+             "--preproc-token-limit", "1000000", "--x-assign", "unique", "--x-initial", "unique",
+             "-O1", "--output-split", "40000", "-CFLAGS", "-O1"]
 
 
 def netlist_path():
