@@ -842,13 +842,60 @@ compare result into the credit cell queue. ``afa_reorder`` now releases in fixed
 `Full-size units`_), and ``afa_esched`` registers the bypass compare of the flow table a cycle
 early and its resends before the cell builder.
 
+Gate-level simulation
+---------------------
+
+``make gate`` runs the ORFS synthesis step on the whole top at the reduced size into
+``build/gate/syn``, without the timing of ``make synth``, and then simulates the netlist in two
+entries of ``dv/top/gate_level.py`` (``dv/README.rst``). The first starts one adapter from X in
+Icarus and fails when ``s_axis_tready``, ``m_axis_tvalid``, ``irq``, ``pready``, ``pslverr`` or a
+bit of ``link_tx_ctrl`` is unknown after reset. The second runs two adapters through the fabric
+model in Verilator and checks packets in both directions byte for byte. The cell models are read
+from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` in place, and the macros are simulated with
+the project's models in ``dv/unit/lib/macros``.
+
+The target is outside CI, because the synthesis step alone takes far longer than the few minutes
+that ``make synth-check`` may take on two cores. The figures below were measured at revision
+4284f3d of the RTL on the shared machine, under a load average of about 20 from other synthesis,
+simulation and a layout run. The synthesis step was run alone with ``NUM_CORES=2`` (``make gate
+FLOW_JOBS=2`` runs the same step), and the two entries were then started side by side, so
+``make gate`` has not been run from end to end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Netlist of the reduced top
+     - 2,053,012 cells and 513,051 um2, with 328,088 flops, 39 ``fakeram7_256x256`` and 444
+       ``fakeregfile_128x64`` macros, in a file of 298 MB
+   * - Synthesis step
+     - 107.7 minutes of wall time with ``NUM_CORES=2`` at ``nice -n 10``, 81% of the Yosys time
+       in ABC, 4.1 GiB peak memory
+   * - Icarus, one adapter
+     - the compiler (``ivl``) was killed by the kernel for lack of memory after 13.0 minutes at
+       12.8 GiB, before the simulation started
+   * - Verilator, two adapters
+     - reported a port connection that Yosys writes as one line of 644,273 characters, past the
+       preprocessor's token limit, and was ended after 11.9 minutes at 6.3 GiB. The entry now
+       raises the limit.
+
+Neither entry has passed, so no gate-level result of the top exists yet. At 2,053,012 cells the
+reduced top is too large for a gate-level simulation on this machine in reasonable time. A smaller
+size of ``afa_pkg`` is needed, and the unit tests, ``make lint`` and ``make elab`` must run at it
+too before it is added. The eight ``afa_link`` instances hold 583,102 of the cells (71,731 to
+73,072 each, from ``synth_stat.txt``), so the link count is the first parameter to reduce. The
+pair testbench and its fabric configuration assume 8 links and would change with it.
+
 What was not run
 ----------------
 
 - Synthesis of the whole top at full size.
 - Timing at the BC corner and hold checks. The synthesis report covers setup at WC only.
 - ``make pnr`` to a routed result.
-- The simulation of a synthesized netlist other than that of ``afa_csr`` (``make synth-check``).
-  The unit tests of the other units run on the RTL, with the RAM wrappers in both forms only in
-  ``dv/unit/lib`` and, outside CI, in ``dv/unit/lib/units_as_synthesized.py``.
+- A passing simulation of a synthesized netlist other than that of ``afa_csr``
+  (``make synth-check``). ``make gate`` did not reach a simulation of the reduced top (`Gate-level
+  simulation`_). The unit tests of the other units run on the RTL, with the RAM wrappers in both
+  forms only in ``dv/unit/lib`` and, outside CI, in ``dv/unit/lib/units_as_synthesized.py``.
 

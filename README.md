@@ -72,6 +72,7 @@ make lint test elab formal
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
+| `make gate` | synthesis of the reduced top without timing, then a reset check from X in Icarus and a two-adapter packet test in Verilator on its netlist, outside CI (`doc/implementation.rst`, `dv/README.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
 `bash .ci/run` installs the Debian package of any tool that is missing, installs the pinned Python
@@ -180,7 +181,11 @@ it runs in every CI pass without failing it.
   `afa_esched` (+110 ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and
   ebuf queue tables changed at this revision and were not timed again. The timing removes the
   buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
-  is not timed as a whole, and no gate-level run of the top exists.
+  is not timed as a whole.
+- **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
+  (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
+  compiling it, and Verilator stopped on a netlist line past its preprocessor's token limit,
+  which the entry now raises. A smaller size with fewer links is needed and does not exist yet.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
   (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Every unit but
