@@ -878,8 +878,10 @@ FLOW_JOBS=2`` runs the same step), and the two entries were then started side by
        12.8 GiB, before the simulation started
    * - Verilator, two adapters
      - reported a port connection that Yosys writes as one line of 644,273 characters, past the
-       preprocessor's token limit, and was ended after 11.9 minutes at 6.3 GiB. The entry now
-       raises the limit.
+       preprocessor's token limit, and was ended after 11.9 minutes at 6.3 GiB. With the limit
+       raised, as the entry now does, and the address space capped at 10 GB to protect the other
+       work on the machine, it ran out of memory after 1.1 minutes at 9.5 GiB, before it had
+       written any C++.
 
 Neither entry has passed, so no gate-level result of the top exists yet. At 2,053,012 cells the
 reduced top is too large for a gate-level simulation on this machine in reasonable time. A smaller
