@@ -887,8 +887,11 @@ Neither entry has passed, so no gate-level result of the top exists yet. At 2,05
 reduced top is too large for a gate-level simulation on this machine in reasonable time. A smaller
 size of ``afa_pkg`` is needed, and the unit tests, ``make lint`` and ``make elab`` must run at it
 too before it is added. The eight ``afa_link`` instances hold 583,102 of the cells (71,731 to
-73,072 each, from ``synth_stat.txt``), so the link count is the first parameter to reduce. The
-pair testbench and its fabric configuration assume 8 links and would change with it.
+73,072 each, from ``synth_stat.txt``), and a link unit does not shrink with the size, so fewer
+links remove at most that share. The largest other modules are ``afa_esched_flow`` (136,268
+cells), ``afa_isched_slots`` (119,125) and the two reorder slices (104,056 and 101,866), and how
+far each shrinks with a smaller size has not been measured. The pair testbench and its fabric
+configuration assume 8 links.
 
 What was not run
 ----------------
