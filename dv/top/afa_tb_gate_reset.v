@@ -35,9 +35,7 @@ module afa_tb_gate_reset #(
   wire pslverr;
   wire irq;
 
-  wire [CONTROL_W-1:0] control = {
-    s_axis_tready, m_axis_tvalid, irq, pready, pslverr, link_tx_ctrl
-  };
+  wire [CONTROL_W-1:0] control = {s_axis_tready, m_axis_tvalid, irq, pready, pslverr, link_tx_ctrl};
 
   integer failures = 0;
   integer checked = 0;
@@ -90,9 +88,17 @@ module afa_tb_gate_reset #(
       if (^control === 1'bx) begin
         failures = failures + 1;
         if (failures <= 20)
-          $display("gate reset: %0s cycle %0d unknown: s_axis_tready %b m_axis_tvalid %b irq %b pready %b pslverr %b link_tx_ctrl %b",
-                   phase, cycle, s_axis_tready, m_axis_tvalid, irq, pready, pslverr,
-                   link_tx_ctrl);
+          $display(
+              "gate reset: %0s cycle %0d unknown: s_axis_tready %b m_axis_tvalid %b irq %b pready %b pslverr %b link_tx_ctrl %b",
+              phase,
+              cycle,
+              s_axis_tready,
+              m_axis_tvalid,
+              irq,
+              pready,
+              pslverr,
+              link_tx_ctrl
+          );
       end
     end
   endtask
@@ -103,8 +109,7 @@ module afa_tb_gate_reset #(
     begin
       unknown_bits = 0;
       for (bit_index = 0; bit_index < width; bit_index = bit_index + 1)
-        if (value[bit_index] === 1'bx || value[bit_index] === 1'bz)
-          unknown_bits = unknown_bits + 1;
+      if (value[bit_index] === 1'bx || value[bit_index] === 1'bz) unknown_bits = unknown_bits + 1;
     end
   endfunction
 
@@ -119,8 +124,8 @@ module afa_tb_gate_reset #(
     @(negedge clk);
     cycle = RESET_CYCLES;
     check_control("in reset");
-    $display("gate reset: link_tx_data unknown bits in reset %0d of %0d",
-             unknown_bits(link_tx_data, LINK_BITS), LINK_BITS);
+    $display("gate reset: link_tx_data unknown bits in reset %0d of %0d", unknown_bits(
+             link_tx_data, LINK_BITS), LINK_BITS);
 
     // Release the APB reset on pclk and the core reset on clk
     @(posedge pclk);
@@ -134,18 +139,21 @@ module afa_tb_gate_reset #(
       @(negedge clk);
       check_control("after reset");
       if (cycle % 64 == 0)
-        $display("gate reset: cycle %0d after release, %0d unknown samples so far", cycle,
-                 failures);
+        $display(
+            "gate reset: cycle %0d after release, %0d unknown samples so far", cycle, failures
+        );
     end
-    $display("gate reset: link_tx_data unknown bits after reset %0d of %0d",
-             unknown_bits(link_tx_data, LINK_BITS), LINK_BITS);
-    $display("gate reset: m_axis_tdata unknown bits after reset %0d of %0d",
-             unknown_bits(m_axis_tdata, CELL_W), CELL_W);
+    $display("gate reset: link_tx_data unknown bits after reset %0d of %0d", unknown_bits(
+             link_tx_data, LINK_BITS), LINK_BITS);
+    $display("gate reset: m_axis_tdata unknown bits after reset %0d of %0d", unknown_bits(
+             m_axis_tdata, CELL_W), CELL_W);
 
-    if (failures == 0) $display("gate reset: PASS, %0d samples of %0d control outputs known",
-                                checked, CONTROL_W);
-    else $display("gate reset: FAIL, %0d of %0d samples with an unknown control output",
-                  failures, checked);
+    if (failures == 0)
+      $display("gate reset: PASS, %0d samples of %0d control outputs known", checked, CONTROL_W);
+    else
+      $display(
+          "gate reset: FAIL, %0d of %0d samples with an unknown control output", failures, checked
+      );
     $finish;
   end
 
