@@ -232,6 +232,14 @@ A started packet runs to its end as its cells arrive and never waits for credit 
 next packet of the VOQ again needs (a), (b) or (c). After an idle start Q can pass C, by less than
 one maximum packet.
 
+Only one VOQ of a (destination, class) stream sends at a time. When another VOQ of the stream meets
+the start rule, it is started into a standby slot while the owner sends, and the owner hands the
+stream over at the end of its current packet. The first cell of the standby VOQ can then leave in
+the cycle after the last cell of the owner, so the VOQs of one stream take turns without an idle
+cycle (unit test ``one_destination_many_voqs``). A standby start needs two free slots of the 16,
+which leaves one for a new stream. While fewer are free, an owner still gives way at a packet
+boundary to a VOQ that waits, and the stream is idle for the few cycles of that VOQ's start.
+
 Reachable sources
 ~~~~~~~~~~~~~~~~~
 

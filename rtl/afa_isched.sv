@@ -119,6 +119,7 @@ module afa_isched
   afa_isched_ring_t alloc_ring;
   logic [COUNT_W-1:0] alloc_credit;
   logic alloc_accept;
+  logic alloc_standby;
   logic [SZ.voqs-1:0] stream_waiting;
   logic flush_op_valid;
   logic [VOQ_IW-1:0] flush_op_voq;
@@ -130,6 +131,8 @@ module afa_isched
   logic [ADAPTER_W-1:0] retire_dest;
   logic retire_more;
   logic retire_empty;
+  logic retire_standby;
+  logic retire_handover;
   logic flush_done_valid;
   logic [VOQ_IW-1:0] flush_done_voq;
   logic [COUNT_W-1:0] flush_done_enqueued;
@@ -271,6 +274,8 @@ module afa_isched
       .retire_dest           (retire_dest),
       .retire_more           (retire_more),
       .retire_empty          (retire_empty),
+      .retire_standby        (retire_standby),
+      .retire_handover       (retire_handover),
       .flush_done_valid      (flush_done_valid),
       .flush_done_voq        (flush_done_voq),
       .flush_done_more       (flush_done_more),
@@ -315,6 +320,7 @@ module afa_isched
       .alloc_ring            (alloc_ring),
       .alloc_credit          (alloc_credit),
       .alloc_accept          (alloc_accept),
+      .alloc_standby         (alloc_standby),
       .stream_waiting        (stream_waiting),
       .flush_op_valid        (flush_op_valid),
       .flush_op_voq          (flush_op_voq),
@@ -351,6 +357,7 @@ module afa_isched
       .alloc_ring        (alloc_ring),
       .alloc_credit      (alloc_credit),
       .alloc_accept      (alloc_accept),
+      .alloc_standby     (alloc_standby),
       .arrive_valid      (arrive_valid),
       .arrive_voq        (arrive_voq),
       .arrive_eop        (arrive_eop),
@@ -371,6 +378,8 @@ module afa_isched
       .retire_dest       (retire_dest),
       .retire_more       (retire_more),
       .retire_empty      (retire_empty),
+      .retire_standby    (retire_standby),
+      .retire_handover   (retire_handover),
       .abandon_started   (abandon_started)
   );
 

@@ -32,6 +32,7 @@ module afa_isched_slots
     input  afa_isched_ring_t                   alloc_ring,
     input  logic             [    COUNT_W-1:0] alloc_credit,
     output logic                               alloc_accept,
+    output logic                               alloc_standby,
 
     // Arrivals, credits and announcements
     input logic                   arrive_valid,
@@ -56,6 +57,8 @@ module afa_isched_slots
     output logic [ADAPTER_W-1:0] retire_dest,
     output logic                 retire_more,
     output logic                 retire_empty,
+    output logic                 retire_standby,
+    output logic                 retire_handover,
 
     output logic abandon_started
 );
@@ -63,6 +66,8 @@ module afa_isched_slots
   localparam int unsigned CELLS_W = 6;
   localparam logic [COUNT_W-1:0] FULL_CELL_UNITS = COUNT_W'(CELL_BYTES / UNIT_BYTES);
   localparam int unsigned NEED_W = PKT_UNITS_W + 1;
+  localparam int unsigned TURN_CELLS = 16;
+  localparam int unsigned TURN_W = $clog2(TURN_CELLS + 1);
 
   typedef struct packed {
     logic                 valid;
@@ -78,6 +83,9 @@ module afa_isched_slots
     logic [2:0]           last_units;
     logic [CELLS_W-1:0]   sent;
     logic                 between;
+    logic                 standby;
+    logic [SLOT_IW-1:0]   owner;
+    logic [TURN_W-1:0]    turn;
     logic [COUNT_W-1:0]   credit;
     afa_isched_ring_t     ring;
   } slot_t;
@@ -90,6 +98,7 @@ module afa_isched_slots
   logic [SLOTS-1:0][VOQ_IW-1:0] check_voq;
   logic [SLOTS-1:0][ADAPTER_W-1:0] check_dest;
   logic [SLOTS-1:0] check_known_twice;
+  logic [SLOTS-1:0] check_held;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Fields read by slot number
@@ -108,6 +117,11 @@ module afa_isched_slots
   logic [SLOTS-1:0] slot_kill;
   logic [SLOTS-1:0] slot_unreachable;
   logic [SLOTS-1:0] slot_live;
+  logic [SLOTS-1:0] slot_held;
+  logic [SLOTS-1:0] has_standby;
+  logic [SLOTS-1:0] turn_done;
+  logic [SLOTS-1:0] yield_stream;
+  logic [SLOTS-1:0] give_way;
 
   // Next packet of each slot's VOQ
   logic [SLOTS-1:0][EOPS_W-1:0] look_index;
@@ -150,7 +164,12 @@ module afa_isched_slots
   // Allocation
   logic spare_found;
   logic [SLOT_IW-1:0] spare_index;
-  logic stream_busy;
+  logic [SLOT_IW-1:0] spare_high;
+  logic spare_two;
+  logic stream_owned;
+  logic [SLOT_IW-1:0] owner_index;
+  logic stream_waits;
+  logic retire_held;
 
   function automatic logic [2:0] last_cell_units(input logic [1:0] units_low);
     return (units_low == 2'd0) ? 3'd4 : {1'b0, units_low};
@@ -171,19 +190,20 @@ module afa_isched_slots
     end
   end
 
-  // Find what each slot can do
+  // Find what each slot can do. A standby slot sends nothing while its owner holds the stream.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
+      slot_held[s] = slot[s].valid && slot[s].standby && slot[slot[s].owner].valid;
       slot_available[s] = slot[s].enqueued != slot[s].dequeued;
       slot_next_ok[s] = slot[s].known || (slot[s].enq_eops == slot[s].deq_eops);
       slot_eop[s] = slot[s].known && (slot[s].sent + CELLS_W'(1) == slot[s].total);
       slot_unreachable[s] = !reachable[slot[s].dest];
       slot_live[s] = slot[s].valid && !slot[s].abandon;
       slot_kill[s] = slot[s].valid && dest_aged[slot[s].dest];
-      slot_send_ok[s] = slot[s].valid && !slot[s].between && !slot[s].abandon && slot_available[s]
-          && slot_next_ok[s] && dest_ok[slot[s].dest];
-      slot_free_ok[s] = slot[s].valid && !slot[s].between && slot[s].abandon && slot_available[s]
-          && slot_next_ok[s];
+      slot_send_ok[s] = slot[s].valid && !slot_held[s] && !slot[s].between && !slot[s].abandon
+          && slot_available[s] && slot_next_ok[s] && dest_ok[slot[s].dest];
+      slot_free_ok[s] = slot[s].valid && !slot_held[s] && !slot[s].between && slot[s].abandon
+          && slot_available[s] && slot_next_ok[s];
     end
   end
 
@@ -218,7 +238,7 @@ module afa_isched_slots
 
       // Wait for the announcement of a complete next packet that fell out of the list
       awaiting[s] = look_complete[s] != '0 && !look_known[s] && !slot[s].abandon
-          && !stream_shared[s];
+          && !yield_stream[s];
     end
   end
 
@@ -235,7 +255,7 @@ module afa_isched_slots
       next_present[s] = backlog[s] > COUNT_W'(spend[s]);
       covers_next[s] = !margin[s][COUNT_W-1] && margin[s] >= COUNT_W'(need_next);
       covers_maximum[s] = !margin[s][COUNT_W-1] && margin[s] >= COUNT_W'(need_maximum);
-      chain_ok[s] = slot[s].valid && !slot[s].abandon && !stream_shared[s]
+      chain_ok[s] = slot[s].valid && !slot[s].abandon && !give_way[s]
           && reachable[slot[s].dest] && !dest_aged[slot[s].dest] && next_present[s]
           && ((look_known[s] && covers_next[s]) || covers_maximum[s]);
     end
@@ -267,11 +287,39 @@ module afa_isched_slots
     end
   end
 
+  // Hand the stream to a standby slot at the first packet boundary after the owner's turn of
+  // TURN_CELLS cells, or at once when the owner would wait between packets. The standby slot was
+  // started while the owner sent, so it sends in the cycle after the owner's last cell.
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < SLOTS; o++) begin
+      has_standby[o] <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_held[s] && slot[s].owner == SLOT_IW'(o)) has_standby[o] <= 1'b1;
+      end
+    end
+  end
+
+  // Give way to a VOQ that waits for the stream only while no slot is spare for its standby
+  logic slots_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slots_full <= 1'b0;
+    else slots_full <= !spare_two;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) turn_done[s] = slot[s].turn == TURN_W'(TURN_CELLS);
+  end
+
+  assign yield_stream = has_standby | (stream_shared & {SLOTS{slots_full}});
+  assign give_way = (has_standby & turn_done) | (stream_shared & {SLOTS{slots_full}});
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       check_valid[s] = slot[s].valid;
       check_voq[s]   = slot[s].voq;
       check_dest[s]  = slot[s].dest;
+      check_held[s]  = slot_held[s];
     end
   end
 
@@ -303,7 +351,9 @@ module afa_isched_slots
     issue.free_index = '0;
     spare_found = 1'b0;
     spare_index = '0;
-    stream_busy = 1'b0;
+    stream_owned = 1'b0;
+    owner_index = '0;
+    stream_waits = 1'b0;
     issue.flush_conflict = 1'b0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (slot_kill[s]) begin
@@ -318,15 +368,31 @@ module afa_isched_slots
         spare_found = 1'b1;
         spare_index = SLOT_IW'(s);
       end
-      if (slot[s].valid && slot[s].dest == alloc_dest && slot[s].voq[2:0] == alloc_voq[2:0])
-        stream_busy = 1'b1;
+      if (slot[s].valid && slot[s].dest == alloc_dest && slot[s].voq[2:0] == alloc_voq[2:0]) begin
+        if (slot_held[s]) begin
+          stream_waits = 1'b1;
+        end else begin
+          stream_owned = 1'b1;
+          owner_index  = SLOT_IW'(s);
+        end
+      end
       if (slot[s].valid && slot[s].voq == issue.flush_voq) issue.flush_conflict = 1'b1;
     end
   end
 
-  // A VOQ whose flush is on its way through the ingress buffer takes no slot
-  assign alloc_accept = spare_found && !stream_busy
+  // Find a second spare slot, which a standby start leaves for another stream
+  always_comb begin
+    spare_high = '0;
+    for (int s = 0; s < SLOTS; s++) if (!slot[s].valid) spare_high = SLOT_IW'(s);
+  end
+
+  assign spare_two = spare_found && (spare_high != spare_index);
+
+  // A start whose stream is owned takes a standby slot, and one standby is kept per stream. A VOQ
+  // whose flush is on its way through the ingress buffer takes no slot.
+  assign alloc_accept = spare_found && !stream_waits && (!stream_owned || spare_two)
       && !(issue.flush_waiting && alloc_voq == issue.flush_voq);
+  assign alloc_standby = stream_owned;
 
   // Offer each slot's cells to the issue choice
   always_comb begin
@@ -399,6 +465,7 @@ module afa_isched_slots
         if (slot[s].valid && credit_write_valid && credit_write_voq == slot[s].voq)
           slot[s].credit <= credit_write_value;
         if (slot[s].valid) slot[s].ring <= ring_next[s];
+        if (!slot_held[s]) slot[s].standby <= 1'b0;
         if (slot[s].valid && !slot[s].between && !slot[s].known && take_known[s]) begin
           slot[s].known <= 1'b1;
           slot[s].total <= packet_cells(take_units[s]);
@@ -417,6 +484,7 @@ module afa_isched_slots
           slot[s].dequeued <= next_dequeued[s];
           slot[s].deq_eops <= next_deq_eops[s];
           slot[s].sent <= slot[s].sent + CELLS_W'(1);
+          if (!turn_done[s]) slot[s].turn <= slot[s].turn + TURN_W'(1);
           if (issue_chain) begin
             slot[s].sent <= '0;
             slot[s].known <= take_known[s];
@@ -444,6 +512,9 @@ module afa_isched_slots
           slot[s].last_units <= last_cell_units(alloc_units[1:0]);
           slot[s].sent <= '0;
           slot[s].between <= 1'b0;
+          slot[s].standby <= stream_owned;
+          slot[s].owner <= owner_index;
+          slot[s].turn <= '0;
           slot[s].credit <= alloc_credit;
           slot[s].ring <= alloc_ring;
         end
@@ -460,6 +531,17 @@ module afa_isched_slots
   always_ff @(posedge clk) begin
     retire_index  <= issue_retire ? issue_index : between_index;
     retire_killed <= issue.op == ISSUE_KILL;
+    retire_held   <= issue_retire && slot_held[issue_index];
+  end
+
+  // Tell whether the retired slot was a standby, or an owner whose standby takes the stream
+  assign retire_standby = retire_held;
+
+  always_comb begin
+    retire_handover = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot[s].valid && slot[s].standby && slot[s].owner == retire_index) retire_handover = 1'b1;
+    end
   end
 
   // Judge what is left from the retired slot's registers and this cycle's arrival

@@ -46,6 +46,8 @@ module afa_isched_start
     input logic [ADAPTER_W-1:0] retire_dest,
     input logic                 retire_more,
     input logic                 retire_empty,
+    input logic                 retire_standby,
+    input logic                 retire_handover,
     input logic                 flush_done_valid,
     input logic [   VOQ_IW-1:0] flush_done_voq,
     input logic                 flush_done_more,
@@ -98,6 +100,7 @@ module afa_isched_start
     output afa_isched_ring_t                   alloc_ring,
     output logic             [    COUNT_W-1:0] alloc_credit,
     input  logic                               alloc_accept,
+    input  logic                               alloc_standby,
 
     // VOQs waiting for a stream held by another VOQ
     output logic [SZ.voqs-1:0] stream_waiting,
@@ -125,8 +128,8 @@ module afa_isched_start
   // back packets of one VOQ leave at one cell a cycle. Every announcement is written to the ring
   // by packet number, whether or not a slot holds the VOQ, so nothing is handed back at retire.
   //
-  // Stalls: a start that meets a full slot table, a busy stream or an unreachable destination sets
-  // its candidate bit again. A flush waits while another is in stages 2 to 4 or held by the slots,
+  // Stalls: a start that meets a full slot table, a stream that already has a standby slot or an
+  // unreachable destination sets its candidate bit again. A flush waits while another is in stages 2 to 4 or held by the slots,
   // and a register read waits for the one before it. The slots count each cell in the cycle it is
   // picked, so back-to-back cells of one VOQ need no bypass. A slot that has chained packets waits
   // after its last one until their late announcements have arrived, and only then retires.
@@ -158,6 +161,7 @@ module afa_isched_start
   logic [SZ.voqs-1:0] idle_start;
   logic [SZ.voqs-1:0] empty;
   logic [GROUPS-1:0][7:0] stream_blocked;
+  logic [GROUPS-1:0][7:0] stream_standby;
   logic [GROUPS-1:0] group_ok;
   logic [SZ.voqs-1:0] candidate_clear;
   logic [SZ.voqs-1:0] candidate_set;
@@ -353,7 +357,7 @@ module afa_isched_start
   // Find one group per class round robin
   always_comb begin
     for (int v = 0; v < SZ.voqs; v++)
-    eligible[v] = start_candidate[v] && !active[v] && !stream_blocked[v/8][v%8] && group_ok[v/8];
+    eligible[v] = start_candidate[v] && !active[v] && !stream_standby[v/8][v%8] && group_ok[v/8];
   end
 
   for (genvar c = 0; c < 8; c++) begin : g_class_find
@@ -612,19 +616,25 @@ module afa_isched_start
 
   assign stream_waiting = start_candidate & stream_blocked;
 
-  // Block every VOQ of a stream while one of them holds a slot
+  // Mark every VOQ of a stream while one of them owns it, and while one waits in a standby slot.
+  // A VOQ of an owned stream can still start into the standby slot.
   assign alloc_dest_index = alloc_dest;
   assign block_valid = start_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stream_blocked <= '0;
+      stream_standby <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        if (retire_valid && group.dest[g] == retire_dest)
-          stream_blocked[g][retire_voq[2:0]] <= 1'b0;
-        if (block_valid && group.dest[g] == alloc_dest_index)
-          stream_blocked[g][stage4_voq[2:0]] <= 1'b1;
+        if (retire_valid && group.dest[g] == retire_dest) begin
+          if (retire_standby || retire_handover) stream_standby[g][retire_voq[2:0]] <= 1'b0;
+          else stream_blocked[g][retire_voq[2:0]] <= 1'b0;
+        end
+        if (block_valid && group.dest[g] == alloc_dest_index) begin
+          if (alloc_standby) stream_standby[g][stage4_voq[2:0]] <= 1'b1;
+          else stream_blocked[g][stage4_voq[2:0]] <= 1'b1;
+        end
       end
     end
   end

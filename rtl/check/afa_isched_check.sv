@@ -50,6 +50,7 @@ module afa_isched_check
     input logic [SLOTS-1:0][VOQ_IW-1:0] slot_voq,
     input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest,
     input logic [SLOTS-1:0] slot_known_twice,
+    input logic [SLOTS-1:0] slot_held,
 
     input logic start_now,
     input logic start_retry,
@@ -123,7 +124,7 @@ module afa_isched_check
         slot_known_twice
     );
 
-  // Allow one slot per VOQ and per stream, each marked active
+  // Allow one slot per VOQ, each marked active, and one owner and one standby slot per stream
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int a = 0; a < SLOTS; a++) begin
@@ -134,7 +135,8 @@ module afa_isched_check
             if (slot_valid[b]) begin
               assert (slot_voq[a] != slot_voq[b])
               else $error("VOQ %0d holds two slots", slot_voq[a]);
-              assert (!(slot_dest[a] == slot_dest[b] && slot_voq[a][2:0] == slot_voq[b][2:0]))
+              assert (!(slot_dest[a] == slot_dest[b] && slot_voq[a][2:0] == slot_voq[b][2:0]
+                        && slot_held[a] == slot_held[b]))
               else $error("stream (%0d, %0d) holds two slots", slot_dest[a], slot_voq[a][2:0]);
             end
           end
@@ -234,6 +236,7 @@ bind afa_isched afa_isched_check #(
     .slot_voq         (u_slots.check_voq),
     .slot_dest        (u_slots.check_dest),
     .slot_known_twice (u_slots.check_known_twice),
+    .slot_held        (u_slots.check_held),
     .start_now        (u_start.start_now),
     .start_retry      (u_start.start_retry),
     .rule_complete    (u_start.rule_complete),

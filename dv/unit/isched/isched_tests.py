@@ -566,6 +566,64 @@ async def backlog_mixed_sizes(dut):
     await run_deep_backlog(env, 62, "mixed sizes", lambda: rng.choice(sizes))
 
 
+async def run_one_destination(env, name, voqs, backlog=40, window=2000):
+    """Keep single-cell packets queued on several VOQs of one destination with ample credit, and
+    return the cells a cycle sent toward that destination."""
+    env.log.info(f"{name}: queueing {backlog} packets of 200 bytes on each of VOQs {voqs}")
+    queued = [env.add_packet(voq, 4) for _ in range(backlog) for voq in voqs]
+    await env.wait_until(env.idle, 4 * len(queued) + 200, f"{name} backlog queued")
+
+    # Feed the VOQs in turn at one cell a cycle, so no backlog runs down during the window
+    feed = [env.add_packet(voqs[k % len(voqs)], 4) for k in range(window + 100)]
+    share = 4 * (backlog + len(feed) // len(voqs) + 1) + MAX_PKT_UNITS
+    for voq in voqs:
+        env.grant(voq, share)
+    start = env.cycle
+
+    def sends():
+        return sorted(c for voq in voqs for c in sends_of(env, voq) if c >= start)
+
+    await env.wait_until(sends, 200, f"{name} first cell")
+    first = sends()[0]
+    await env.wait_cycles(window + 10)
+
+    # Count the cells of the window and the packets still queued on each VOQ at its end
+    sent = [c for c in sends() if c < first + window]
+    rate = len(sent) / window
+    left = {voq: sum(1 for p in queued + feed if p.voq == voq and p.sent < p.cells) for voq in voqs}
+    env.log.info(f"{name}: {len(sent)} cells in {window} cycles, {rate:.4f} cells a cycle, "
+                 f"packets left per VOQ {sorted(left.values())}")
+    gaps = [(k, sent[k] - sent[k - 1] - 1) for k in range(1, len(sent)) if sent[k] - sent[k - 1] > 1]
+    if gaps:
+        env.log.info(f"{name}: {len(gaps)} gaps, idle cycles after cell (index, cycles): {gaps[:12]}")
+    assert min(left.values()) > 0, f"{name}: a backlog ran empty during the window"
+
+    await env.wait_until(lambda: all(p.sent == p.cells for p in feed), 8 * window + 2000,
+                         f"{name} backlog sent")
+    await env.wait_cycles(30)
+    env.check()
+    return rate
+
+
+@cocotb.test()
+async def one_destination_many_voqs(dut):
+    """Backlogged VOQs of four ports of one destination send 200-byte packets at one cell a cycle."""
+    env = IschedEnv(dut, "one-destination-many-voqs")
+    ports = [2, 6, 10, 14]
+    for group in ports:
+        env.set_group_dest(group, 2)
+    await env.start()
+
+    env.log.info("one class: four VOQs share one stream")
+    one_class = await run_one_destination(env, "one class", [8 * g for g in ports])
+    env.log.info("four classes: sixteen VOQs in four streams")
+    four_classes = await run_one_destination(env, "four classes",
+                                             [8 * g + c for g in ports for c in range(4)])
+    assert one_class >= 0.99, f"one stream of four VOQs sent {one_class:.4f} cells a cycle"
+    assert four_classes >= 0.99, f"four streams of four VOQs sent {four_classes:.4f} cells a cycle"
+    await check_counters(env)
+
+
 @cocotb.test()
 async def age_out_waits_for_running(dut):
     """No destination ages while the adapter is stopped, and ages count from running."""

@@ -34,7 +34,7 @@ def test_isched_multicast_rate_full_size():
 # size, against every group each cycle at the reduced size
 FULL_SIZE_UNICAST = ["start_rule_complete", "stream_lock", "shared_stream_turns",
                      "abandon_and_flush", "age_out_waits_for_running", "random_traffic",
-                     "one_voq_line_rate"]
+                     "one_voq_line_rate", "one_destination_many_voqs"]
 
 
 def test_isched_unicast_full_size():
