@@ -450,9 +450,9 @@ waits in the shared data lane.
 Packets pinned to different links are sent in parallel, so multicast as a whole is limited by the
 dequeue lane of one cell a cycle rather than by the rate of one link. The scheduler takes the cells
 of complete packets off the class queue ahead of sending them, and queues each cell on its link, up
-to 32 cells a link, once the packet's head announcement has named its group. A packet waiting for a
+to 128 cells a link, once the packet's head announcement has named its group. A packet waiting for a
 busy or backpressured link therefore holds back only the packets behind it on the same link, and
-the other packets of its class once 32 cells wait for that link.
+the other packets of its class once 128 cells wait for that link.
 
 The packet tag of a multicast cell (``seq[15:6]``) holds the link in bits [9:5] and a packet count
 per (class, link) in bits [4:0], so every packet of one (source, class) that can be open at the
@@ -469,6 +469,13 @@ packets with a cell on the lost link are lost. The relink takes two cycles for e
 and a cell whose new link queue is full waits for room. From the first moved bucket until the
 relink ends no cell joins a link queue, so the later cells of a moved flow cannot overtake the
 relinked ones. Each relink read takes the place of a multicast send.
+
+A link that fails at a receiving adapter loses the multicast cells that were on their way over it,
+and the fabric delivers the later cells of the same flows on another link of that adapter. A
+packet that had a cell on the failed link then misses that cell index, or sees no cell for
+``GAP_TIMEOUT`` cycles, and is discarded whole at that member only. Its copies at the other members
+are not affected. On a link failure, at either end, a multicast copy may be lost only if its packet
+had a cell on the failed link.
 
 A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles, so cells of the
 moved flows still in the fabric on the old path arrive first and no flow is reordered. If you write
@@ -570,6 +577,8 @@ destination, skipping only a link with no free transmit slot. The share of its c
 sends through each plane therefore follows the number of its links that name the destination in
 that plane. Planes do not exchange cells, so a plane can deliver toward adapter *d* no more than
 *d*'s own working links in that plane carry, and the fabric keeps each source's share within it.
+Status and credit cells for a destination take the same planes toward it, so they are spread over
+the links that name it in the same way, in a rotation of their own.
 
 Let *w*\ (*x*, *p*) be the number of working links of adapter *x* in plane *p*, counting the links
 that the fabric elements at their far ends see as up. In the rows that a fabric sends on the links
