@@ -10,6 +10,9 @@ package afa_isched_pkg;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned SLOT_IW = $clog2(SLOTS);
 
+  // Cells a VOQ sends before it hands its stream to a standby slot, at the next packet boundary
+  localparam int unsigned TURN_CELLS = 16;
+
   // Dequeue operation chosen each cycle
   typedef enum logic [2:0] {
     ISSUE_NONE,

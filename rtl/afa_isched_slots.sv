@@ -66,7 +66,6 @@ module afa_isched_slots
   localparam int unsigned CELLS_W = 6;
   localparam logic [COUNT_W-1:0] FULL_CELL_UNITS = COUNT_W'(CELL_BYTES / UNIT_BYTES);
   localparam int unsigned NEED_W = PKT_UNITS_W + 1;
-  localparam int unsigned TURN_CELLS = 16;
   localparam int unsigned TURN_W = $clog2(TURN_CELLS + 1);
 
   typedef struct packed {
@@ -99,6 +98,11 @@ module afa_isched_slots
   logic [SLOTS-1:0][ADAPTER_W-1:0] check_dest;
   logic [SLOTS-1:0] check_known_twice;
   logic [SLOTS-1:0] check_held;
+  logic [SLOTS-1:0][SLOT_IW-1:0] check_owner;
+  logic [SLOTS-1:0] check_step;
+  logic [SLOTS-1:0] check_unsent;
+  logic check_free_unsent;
+  logic check_withdrawn;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Fields read by slot number
@@ -118,6 +122,8 @@ module afa_isched_slots
   logic [SLOTS-1:0] slot_unreachable;
   logic [SLOTS-1:0] slot_live;
   logic [SLOTS-1:0] slot_held;
+  logic [SLOTS-1:0] slot_unsent;
+  logic [SLOTS-1:0] withdraw;
   logic [SLOTS-1:0] has_standby;
   logic [SLOTS-1:0] turn_done;
   logic [SLOTS-1:0] yield_stream;
@@ -191,9 +197,13 @@ module afa_isched_slots
   end
 
   // Find what each slot can do. A standby slot sends nothing while its owner holds the stream.
+  // An abandoned slot whose packet has sent no cell is withdrawn, not freed, because a packet that
+  // has not started stays queued while its destination is unreachable.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_held[s] = slot[s].valid && slot[s].standby && slot[slot[s].owner].valid;
+      slot_unsent[s] = slot[s].sent == '0 && !slot[s].between;
+      withdraw[s] = slot[s].valid && slot[s].abandon && slot_unsent[s];
       slot_available[s] = slot[s].enqueued != slot[s].dequeued;
       slot_next_ok[s] = slot[s].known || (slot[s].enq_eops == slot[s].deq_eops);
       slot_eop[s] = slot[s].known && (slot[s].sent + CELLS_W'(1) == slot[s].total);
@@ -203,7 +213,7 @@ module afa_isched_slots
       slot_send_ok[s] = slot[s].valid && !slot_held[s] && !slot[s].between && !slot[s].abandon
           && slot_available[s] && slot_next_ok[s] && dest_ok[slot[s].dest];
       slot_free_ok[s] = slot[s].valid && !slot_held[s] && !slot[s].between && slot[s].abandon
-          && slot_available[s] && slot_next_ok[s];
+          && !slot_unsent[s] && slot_available[s] && slot_next_ok[s];
     end
   end
 
@@ -317,9 +327,12 @@ module afa_isched_slots
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       check_valid[s] = slot[s].valid;
-      check_voq[s]   = slot[s].voq;
-      check_dest[s]  = slot[s].dest;
-      check_held[s]  = slot_held[s];
+      check_voq[s] = slot[s].voq;
+      check_dest[s] = slot[s].dest;
+      check_held[s] = slot_held[s];
+      check_owner[s] = slot[s].owner;
+      check_step[s] = issue_step[s];
+      check_unsent[s] = slot_unsent[s];
     end
   end
 
@@ -431,7 +444,7 @@ module afa_isched_slots
     between_found = 1'b0;
     between_index = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot[s].valid && slot[s].between && !chain_ok[s] && !awaiting[s]) begin
+      if ((slot[s].valid && slot[s].between && !chain_ok[s] && !awaiting[s]) || withdraw[s]) begin
         between_found = 1'b1;
         between_index = SLOT_IW'(s);
       end
@@ -522,7 +535,11 @@ module afa_isched_slots
     end
   end
 
-  // Retire a finished or killed packet, a waiting slot when no issue retires
+  // Expect no cell freed from a packet that has not started
+  assign check_free_unsent = issue.op == ISSUE_FREE && slot_unsent[issue_index];
+  assign check_withdrawn   = !issue_retire && between_found && withdraw[between_index];
+
+  // Retire a finished or killed packet, or a waiting or withdrawn slot when no issue retires
   always_ff @(posedge clk) begin
     if (!rst_n) retire_valid <= 1'b0;
     else retire_valid <= issue_retire || between_found;
@@ -531,7 +548,7 @@ module afa_isched_slots
   always_ff @(posedge clk) begin
     retire_index  <= issue_retire ? issue_index : between_index;
     retire_killed <= issue.op == ISSUE_KILL;
-    retire_held   <= issue_retire && slot_held[issue_index];
+    retire_held   <= issue_retire ? slot_held[issue_index] : slot_held[between_index];
   end
 
   // Tell whether the retired slot was a standby, or an owner whose standby takes the stream

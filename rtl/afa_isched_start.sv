@@ -417,12 +417,29 @@ module afa_isched_start
   assign flush_request_ready = stage1_take_flush;
   assign stage1_start_voq = VOQ_IW'({stage1_group[class_grant], class_grant});
 
+  // Move a class's pointer past each group taken. Starts of one stream that follow a standby start
+  // through the pipeline are refused, so the pointer is set back to the first of them, which then
+  // takes the next standby slot in turn. Only the first refusal after a start moves it back, to
+  // avoid pointing every time at a VOQ that is refused again.
+  logic [7:0] pointer_restored;
+  logic stream_refused;
+
+  assign stream_refused = alloc_valid && !alloc_accept && alloc_standby;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group_pointer <= '0;
-    end else if (stage1_take_start) begin
-      if (stage1_group[class_grant] == GROUP_IW'(GROUPS - 1)) group_pointer[class_grant] <= '0;
-      else group_pointer[class_grant] <= stage1_group[class_grant] + GROUP_IW'(1);
+      pointer_restored <= '0;
+    end else begin
+      if (stage1_take_start) begin
+        if (stage1_group[class_grant] == GROUP_IW'(GROUPS - 1)) group_pointer[class_grant] <= '0;
+        else group_pointer[class_grant] <= stage1_group[class_grant] + GROUP_IW'(1);
+      end
+      if (stream_refused && !pointer_restored[stage4_voq[2:0]]) begin
+        group_pointer[stage4_voq[2:0]] <= stage4_group;
+        pointer_restored[stage4_voq[2:0]] <= 1'b1;
+      end
+      if (start_now) pointer_restored[stage4_voq[2:0]] <= 1'b0;
     end
   end
 

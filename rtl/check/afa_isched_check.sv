@@ -51,6 +51,12 @@ module afa_isched_check
     input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest,
     input logic [SLOTS-1:0] slot_known_twice,
     input logic [SLOTS-1:0] slot_held,
+    input logic [SLOTS-1:0][afa_isched_pkg::SLOT_IW-1:0] slot_owner,
+    input logic [SLOTS-1:0] slot_step,
+    input logic slot_free_unsent,
+    input logic slot_withdrawn,
+    input logic standby_start,
+    input logic stream_handover,
 
     input logic start_now,
     input logic start_retry,
@@ -145,6 +151,26 @@ module afa_isched_check
     end
   end
 
+  // Send nothing from a standby slot, and keep its owner a sending slot of the same stream
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_step & slot_held) == '0)
+  else $error("standby slots %b issued a cell", slot_step & slot_held);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_held[s]) begin
+          assert (!slot_held[slot_owner[s]] && slot_dest[slot_owner[s]] == slot_dest[s]
+                  && slot_voq[slot_owner[s]][2:0] == slot_voq[s][2:0])
+          else $error("standby slot %0d waits on slot %0d of another stream", s, slot_owner[s]);
+        end
+      end
+    end
+  end
+
+  // Free cells only of a packet that has started
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_free_unsent)
+  else $error("cell freed from a packet that had sent nothing");
+
   // VOQ state transitions
   logic [SZ.voqs-1:0] active_before;
 
@@ -161,6 +187,16 @@ module afa_isched_check
 
   c_voq_flushed :
   cover property (@(posedge clk) disable iff (!rst_n) deq_flushed);
+
+  // Standby slots
+  c_standby_start :
+  cover property (@(posedge clk) disable iff (!rst_n) standby_start);
+
+  c_stream_handover :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_handover);
+
+  c_slot_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_withdrawn);
 
   // Start rules
   c_start_complete :
@@ -237,6 +273,12 @@ bind afa_isched afa_isched_check #(
     .slot_dest        (u_slots.check_dest),
     .slot_known_twice (u_slots.check_known_twice),
     .slot_held        (u_slots.check_held),
+    .slot_owner       (u_slots.check_owner),
+    .slot_step        (u_slots.check_step),
+    .slot_free_unsent (u_slots.check_free_unsent),
+    .slot_withdrawn   (u_slots.check_withdrawn),
+    .standby_start    (u_start.start_now && alloc_standby),
+    .stream_handover  (retire_valid && retire_handover),
     .start_now        (u_start.start_now),
     .start_retry      (u_start.start_retry),
     .rule_complete    (u_start.rule_complete),

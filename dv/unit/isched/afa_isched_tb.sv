@@ -82,7 +82,11 @@ module afa_isched_tb
     output logic [REG_DATA_W-1:0] reg_rdata,
 
     output logic [EVENT_W-1:0] events,
-    output logic [        5:0] link_count
+    output logic [        5:0] link_count,
+
+    // Slots in use and standby slots, read by the tests
+    output logic [afa_isched_pkg::SLOTS-1:0] slots_valid,
+    output logic [afa_isched_pkg::SLOTS-1:0] slots_standby
 );
 
   localparam afa_size_t SZ = FULL_SIZE ? SIZE_FULL : SIZE_SMALL;
@@ -193,6 +197,9 @@ module afa_isched_tb
   assign regs.wdata = reg_wdata;
   assign reg_ack = regs.ack;
   assign reg_rdata = regs.rdata;
+
+  assign slots_valid = u_isched.u_slots.check_valid;
+  assign slots_standby = u_isched.u_slots.check_held;
 
   afa_isched #(
       .SZ(SZ)

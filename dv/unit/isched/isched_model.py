@@ -124,6 +124,10 @@ class SchedulerModel:
             return
         state = self.voq[v]
         if op == DEQ_FLUSH:
+            # A packet cut short by the flush no longer holds its stream
+            stream = self.stream_of(v)
+            if state.running is not None and self.stream_owner.get(stream) is state.running:
+                self.stream_owner[stream] = None
             for packet, *_ in state.cells:
                 packet.sent = packet.cells
             state.cells.clear()

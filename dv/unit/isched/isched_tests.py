@@ -566,18 +566,24 @@ async def backlog_mixed_sizes(dut):
     await run_deep_backlog(env, 62, "mixed sizes", lambda: rng.choice(sizes))
 
 
-async def run_one_destination(env, name, voqs, backlog=40, window=2000):
-    """Keep single-cell packets queued on several VOQs of one destination with ample credit, and
-    return the cells a cycle sent toward that destination."""
-    env.log.info(f"{name}: queueing {backlog} packets of 200 bytes on each of VOQs {voqs}")
-    queued = [env.add_packet(voq, 4) for _ in range(backlog) for voq in voqs]
-    await env.wait_until(env.idle, 4 * len(queued) + 200, f"{name} backlog queued")
+async def run_one_destination(env, name, voqs, next_units, backlog_cells=160, window=2000):
+    """Keep several VOQs of one destination backlogged with ample credit, and return the cells a
+    cycle sent toward it in the window and each VOQ's cells in that window."""
+    env.log.info(f"{name}: queueing {backlog_cells} cells on each of VOQs {voqs}")
+    queued = []
+    for voq in voqs:
+        cells = 0
+        while cells < backlog_cells:
+            queued.append(env.add_packet(voq, next_units()))
+            cells += queued[-1].cells
+    await env.wait_until(env.idle, 4 * len(queued) + 40 * backlog_cells, f"{name} backlog queued")
 
     # Feed the VOQs in turn at one cell a cycle, so no backlog runs down during the window
-    feed = [env.add_packet(voqs[k % len(voqs)], 4) for k in range(window + 100)]
-    share = 4 * (backlog + len(feed) // len(voqs) + 1) + MAX_PKT_UNITS
+    feed = []
+    while sum(p.cells for p in feed) < window + 100:
+        feed.append(env.add_packet(voqs[len(feed) % len(voqs)], next_units()))
     for voq in voqs:
-        env.grant(voq, share)
+        env.grant(voq, sum(p.units for p in queued + feed if p.voq == voq) + MAX_PKT_UNITS)
     start = env.cycle
 
     def sends():
@@ -587,41 +593,252 @@ async def run_one_destination(env, name, voqs, backlog=40, window=2000):
     first = sends()[0]
     await env.wait_cycles(window + 10)
 
-    # Count the cells of the window and the packets still queued on each VOQ at its end
+    # Count the cells of the window, by VOQ, and the packets still queued at its end
     sent = [c for c in sends() if c < first + window]
     rate = len(sent) / window
+    shares = [sum(1 for c in sends_of(env, voq) if first <= c < first + window) for voq in voqs]
     left = {voq: sum(1 for p in queued + feed if p.voq == voq and p.sent < p.cells) for voq in voqs}
-    env.log.info(f"{name}: {len(sent)} cells in {window} cycles, {rate:.4f} cells a cycle, "
-                 f"packets left per VOQ {sorted(left.values())}")
+    env.log.info(f"{name}: {len(sent)} cells in {window} cycles, {rate:.4f} cells a cycle")
+    env.log.info(f"{name}: cells by VOQ {shares}, packets left by VOQ {list(left.values())}")
     gaps = [(k, sent[k] - sent[k - 1] - 1) for k in range(1, len(sent)) if sent[k] - sent[k - 1] > 1]
     if gaps:
         env.log.info(f"{name}: {len(gaps)} gaps, idle cycles after cell (index, cycles): {gaps[:12]}")
     assert min(left.values()) > 0, f"{name}: a backlog ran empty during the window"
 
-    await env.wait_until(lambda: all(p.sent == p.cells for p in feed), 8 * window + 2000,
+    env.log.info(f"{name}: draining")
+    await env.wait_until(lambda: all(p.sent == p.cells for p in queued + feed), 8 * window + 2000,
                          f"{name} backlog sent")
     await env.wait_cycles(30)
     env.check()
-    return rate
+    return rate, shares
 
 
-@cocotb.test()
-async def one_destination_many_voqs(dut):
-    """Backlogged VOQs of four ports of one destination send 200-byte packets at one cell a cycle."""
-    env = IschedEnv(dut, "one-destination-many-voqs")
+def check_fair(name, shares, window, turn_slack):
+    """Expect every VOQ within turn_slack cells of an even share of the window."""
+    even = window / len(shares)
+    spread = max(abs(share - even) for share in shares)
+    assert spread <= turn_slack, (f"{name}: cells by VOQ {shares} stray {spread:.0f} cells from an "
+                                  f"even share of {even:.0f}, more than {turn_slack}")
+
+
+# A turn ends at the first packet boundary after TURN_CELLS cells, so a VOQ may be up to two turns
+# of the largest packet in use ahead of another over a window
+TURN_CELLS = 16
+
+
+async def run_one_stream_and_four(env, label, next_units, longest_cells):
     ports = [2, 6, 10, 14]
     for group in ports:
         env.set_group_dest(group, 2)
     await env.start()
+    slack = 2 * (TURN_CELLS + longest_cells)
 
-    env.log.info("one class: four VOQs share one stream")
-    one_class = await run_one_destination(env, "one class", [8 * g for g in ports])
-    env.log.info("four classes: sixteen VOQs in four streams")
-    four_classes = await run_one_destination(env, "four classes",
-                                             [8 * g + c for g in ports for c in range(4)])
-    assert one_class >= 0.99, f"one stream of four VOQs sent {one_class:.4f} cells a cycle"
-    assert four_classes >= 0.99, f"four streams of four VOQs sent {four_classes:.4f} cells a cycle"
+    env.log.info(f"{label}, one class: four VOQs share one stream")
+    voqs = [8 * g for g in ports]
+    one_class, shares = await run_one_destination(env, f"{label}, one class", voqs, next_units)
+    assert one_class >= 0.99, f"{label}: one stream of four VOQs sent {one_class:.4f} cells a cycle"
+    check_fair(f"{label}, one class", shares, 2000, slack)
+
+    env.log.info(f"{label}, four classes: sixteen VOQs in four streams")
+    voqs = [8 * g + c for g in ports for c in range(4)]
+    four_classes, shares = await run_one_destination(env, f"{label}, four classes", voqs,
+                                                     next_units)
+    assert four_classes >= 0.99, (f"{label}: four streams of four VOQs sent {four_classes:.4f} "
+                                  "cells a cycle")
+    check_fair(f"{label}, four classes", shares, 2000, slack)
     await check_counters(env)
+
+
+@cocotb.test()
+async def one_destination_200_bytes(dut):
+    """VOQs of four ports toward one destination send 200-byte packets at one cell a cycle."""
+    env = IschedEnv(dut, "one-destination-200-bytes")
+    await run_one_stream_and_four(env, "200-byte packets", lambda: 4, 1)
+
+
+@cocotb.test()
+async def one_destination_257_bytes(dut):
+    """VOQs of four ports toward one destination send 257-byte packets at one cell a cycle."""
+    env = IschedEnv(dut, "one-destination-257-bytes")
+    await run_one_stream_and_four(env, "257-byte packets", lambda: 5, 2)
+
+
+@cocotb.test()
+async def one_destination_mixed_sizes(dut):
+    """VOQs of four ports toward one destination send mixed packets at one cell a cycle."""
+    env = IschedEnv(dut, "one-destination-mixed")
+    sizes = [1, 2, 3, 4, 4, 4, 5, 5, 8, 12, 20, 36]
+    await run_one_stream_and_four(env, "mixed sizes", lambda: env.rng.choice(sizes), 9)
+
+
+def standby_slots(env):
+    return bin(int(env.dut.slots_standby.value)).count("1")
+
+
+def stream_idle_cycles(env, voqs, first, last):
+    """Idle cycles of a stream between two cycles in which it sent."""
+    sends = sorted(c for voq in voqs for c in sends_of(env, voq) if first <= c <= last)
+    return (last - first + 1) - len(sends)
+
+
+@cocotb.test()
+async def standby_voq_runs_empty(dut):
+    """A standby VOQ with two packets takes its turn, runs empty and hands the stream back."""
+    env = IschedEnv(dut, "standby-runs-empty")
+    dest = env.group_dest[3]
+    for group in (5, 7):
+        env.set_group_dest(group, dest)
+    await env.start()
+    owner, short, late = 3 * 8 + 1, 5 * 8 + 1, 7 * 8 + 1
+    stream = [owner, short, late]
+
+    # Keep the owner busy with single-cell packets
+    backlog = [env.add_packet(owner, 4) for _ in range(700)]
+    await env.wait_until(env.idle, 3000, "owner backlog queued")
+    env.grant(owner, 700 * 4)
+    await env.wait_until(lambda: backlog[20].sent, 200, "owner running")
+
+    env.log.info("two packets on a second VOQ of the stream")
+    packets = [env.add_packet(short, 4) for _ in range(2)]
+    env.grant(short, 8)
+    await env.wait_until(lambda: standby_slots(env) == 1, 100, "standby slot of the short VOQ")
+    await env.wait_until(lambda: all(p.sent for p in packets), 200, "short VOQ sent")
+    await env.wait_cycles(40)
+    short_sends = sends_of(env, short)
+    after = [c for c in sends_of(env, owner) if c > short_sends[-1]]
+    assert after, "the owner did not get the stream back"
+    idle = stream_idle_cycles(env, stream, short_sends[0] - 20, after[0])
+    env.log.info(f"short VOQ sent in cycles {short_sends}, owner again from cycle {after[0]}, "
+                 f"{idle} idle cycles in the stream around the turn")
+    # The owner starts again through the start pipeline while the two cells leave
+    assert idle <= 8, f"{idle} idle cycles when the short VOQ ran empty"
+
+    env.log.info("a third VOQ of the stream gets a standby slot and a turn")
+    late_packets = [env.add_packet(late, 4) for _ in range(40)]
+    env.grant(late, 40 * 4)
+    await env.wait_until(lambda: standby_slots(env) == 1, 200, "standby slot of the third VOQ")
+    await env.wait_until(lambda: all(p.sent for p in late_packets), 600, "third VOQ sent")
+    late_sends = sends_of(env, late)
+    owner_sends = sends_of(env, owner)
+    turns = sum(1 for c in owner_sends if late_sends[0] < c < late_sends[-1])
+    env.log.info(f"third VOQ sent in cycles {late_sends[0]} to {late_sends[-1]}, owner sent {turns} "
+                 "cells in between")
+    assert late_sends[0] < owner_sends[-1], "the third VOQ waited for the owner to run empty"
+    assert turns > 0, "the owner and the third VOQ did not take turns"
+
+    await env.wait_until(lambda: all(p.sent for p in backlog), 2000, "owner backlog sent")
+    idle = stream_idle_cycles(env, stream, owner_sends[0], sends_of(env, owner)[-1])
+    env.log.info(f"{idle} idle cycles in the stream while the owner had a backlog")
+    assert idle <= 16, f"{idle} idle cycles in a stream with a backlog"
+    await env.wait_cycles(30)
+    env.check()
+
+
+async def stall_owner_with_standby(env, owner, standby):
+    """Start a jumbo packet on owner whose cells arrive at a quarter of the cell rate, and give
+    standby two complete packets, which wait in a standby slot. Return the jumbo and the two."""
+    waiting = [env.add_packet(standby, 40) for _ in range(2)]
+    await env.wait_until(env.idle, 200, "standby packets queued")
+    env.arrival_probability = 0.25
+    env.grant(owner, 400)
+    jumbo = env.add_packet(owner, MAX_PKT_UNITS)
+    await env.wait_until(lambda: jumbo.sent >= 4, 300, "jumbo in progress")
+    env.grant(standby, 80)
+    await env.wait_until(lambda: standby_slots(env) == 1, 100, "standby slot")
+    return jumbo, waiting
+
+
+def ops_of(env, voq, op):
+    return [c for c, o, mcast, v, _ in env.deq_log if o == op and not mcast and v == voq]
+
+
+@cocotb.test()
+async def standby_destination_unreachable(dut):
+    """A lost destination abandons the owner's packet, and the standby packet stays queued."""
+    env = IschedEnv(dut, "standby-unreachable")
+    dest = env.group_dest[3]
+    for group in (5, 7):
+        env.set_group_dest(group, dest)
+    await env.start(age_out=4000)
+    owner, standby, third = 3 * 8 + 2, 5 * 8 + 2, 7 * 8 + 2
+    jumbo, waiting = await stall_owner_with_standby(env, owner, standby)
+
+    env.log.info("destination becomes unreachable with a standby slot")
+    env.reachable &= ~(1 << dest)
+    env.dest_ok &= ~(1 << dest)
+    await env.wait_until(lambda: standby_slots(env) == 0, 20, "standby slot withdrawn")
+    await env.wait_until(lambda: jumbo.sent == jumbo.cells, 600, "rest of the jumbo freed")
+    frees = ops_of(env, owner, DEQ_FREE)
+    env.log.info(f"{len(frees)} cells of the jumbo freed, standby packets untouched")
+    assert len(frees) == jumbo.cells - len(sends_of(env, owner))
+    assert not ops_of(env, standby, DEQ_FREE), "cells freed from a packet that had not started"
+    assert not sends_of(env, standby), "standby VOQ sent toward an unreachable destination"
+    assert await env.read(ABANDONED_CELLS) == len(frees)
+
+    env.log.info("destination reachable again before it ages out")
+    env.arrival_probability = 1.0
+    env.reachable |= 1 << dest
+    env.dest_ok |= 1 << dest
+    await env.wait_until(lambda: all(p.sent == p.cells for p in waiting), 400,
+                         "standby packets sent")
+    assert len(sends_of(env, standby)) == sum(p.cells for p in waiting)
+    await env.wait_cycles(20)
+    env.check()
+
+    rate, shares = await run_one_destination(env, "after the loss", [owner, standby, third],
+                                             lambda: 4, window=1200)
+    assert rate >= 0.99, f"{rate:.4f} cells a cycle after the destination came back"
+    check_fair("after the loss", shares, 1200, 2 * (TURN_CELLS + 1))
+
+
+@cocotb.test()
+async def standby_destination_aged(dut):
+    """A destination ages out with an owner stalled mid-packet and a standby slot, and its stream
+    runs at one cell a cycle once it is back."""
+    age_out = 320
+    env = IschedEnv(dut, "standby-aged")
+    dest = env.group_dest[3]
+    for group in (5, 7):
+        env.set_group_dest(group, dest)
+    await env.start(age_out=age_out)
+    owner, standby, third = 3 * 8 + 2, 5 * 8 + 2, 7 * 8 + 2
+    jumbo, waiting = await stall_owner_with_standby(env, owner, standby)
+
+    # Stop the dequeues, so the owner keeps its slot until the age-out kills it
+    env.log.info("dequeues stop and the destination becomes unreachable")
+    env.ready_probability = 0.0
+    env.reachable &= ~(1 << dest)
+    env.dest_ok &= ~(1 << dest)
+    cut = env.cycle
+    await env.wait_until(lambda: standby_slots(env) == 0, 20, "standby slot withdrawn")
+    assert int(dut.slots_valid.value) != 0, "the owner left its slot without dequeues"
+    await env.wait_until(lambda: int(dut.slots_valid.value) == 0, age_out * 17 // 16 + 200,
+                         "owner slot killed at age-out")
+    env.log.info(f"owner slot killed {env.cycle - cut} cycles after the loss")
+    assert env.cycle - cut >= age_out, "owner slot left before the destination aged out"
+
+    env.ready_probability = 1.0
+    env.arrival_probability = 1.0
+    await env.wait_until(lambda: sum(1 for e in env.deq_log if e[1] == DEQ_FLUSH) >= 24, 400,
+                         "flush of the three groups")
+    flushed = sorted(e[3] for e in env.deq_log if e[1] == DEQ_FLUSH)
+    expected = sorted(8 * g + c for g in (3, 5, 7) for c in range(8))
+    assert flushed == expected, f"flushed VOQs {flushed}"
+    assert not ops_of(env, standby, DEQ_FREE), "cells freed from a packet that had not started"
+    assert not sends_of(env, standby), "standby VOQ sent toward an unreachable destination"
+    await env.wait_cycles(20)
+    assert await env.read(ABANDONED_CELLS) == len(ops_of(env, owner, DEQ_FREE))
+    assert await env.read(DEQUEUED_TABLE + standby) == env.model.voq[standby].E
+    env.check()
+
+    env.log.info("destination reachable again")
+    env.reachable |= 1 << dest
+    env.dest_ok |= 1 << dest
+    await env.wait_cycles(20)
+    rate, shares = await run_one_destination(env, "after age-out", [owner, standby, third],
+                                             lambda: 4, window=1200)
+    assert rate >= 0.99, f"{rate:.4f} cells a cycle after the destination aged out"
+    check_fair("after age-out", shares, 1200, 2 * (TURN_CELLS + 1))
 
 
 @cocotb.test()

@@ -53,7 +53,8 @@ def test_isched_multicast_rate_mixed_full_size():
 # size, against every group each cycle at the reduced size
 FULL_SIZE_UNICAST = ["start_rule_complete", "stream_lock", "shared_stream_turns",
                      "abandon_and_flush", "age_out_waits_for_running", "random_traffic",
-                     "one_voq_line_rate", "one_destination_many_voqs"]
+                     "one_voq_line_rate", "one_destination_200_bytes",
+                     "one_destination_mixed_sizes"]
 
 
 def test_isched_unicast_full_size():
