@@ -232,13 +232,40 @@ A started packet runs to its end as its cells arrive and never waits for credit 
 next packet of the VOQ again needs (a), (b) or (c). After an idle start Q can pass C, by less than
 one maximum packet.
 
-Only one VOQ of a (destination, class) stream sends at a time. When another VOQ of the stream meets
-the start rule, it is started into a standby slot while the owner sends, and the owner hands the
-stream over at the end of its current packet. The first cell of the standby VOQ can then leave in
-the cycle after the last cell of the owner, so the VOQs of one stream take turns without an idle
-cycle (unit test ``one_destination_many_voqs``). A standby start needs two free slots of the 16,
-which leaves one for a new stream. While fewer are free, an owner still gives way at a packet
-boundary to a VOQ that waits, and the stream is idle for the few cycles of that VOQ's start.
+Stream turns
+~~~~~~~~~~~~
+
+The cells of one (destination, class) stream reach the destination one packet after another, so
+only one VOQ of a stream sends at a time. That VOQ owns the stream. When another VOQ of the stream
+meets the start rule while the owner sends, it is started into a standby slot, which holds its
+counts and packet lengths but sends nothing. The owner keeps the stream until it has sent
+``TURN_CELLS`` cells (16, in ``afa_isched_pkg``) and hands it to the standby slot at the end of its
+next packet, or earlier at the end of a packet after which it cannot start its next packet at
+once. The first cell of the standby VOQ leaves in the cycle after the owner's last
+cell. The owner then goes back to the start rule and can take the next standby slot.
+
+You can therefore expect a source to send one cell a cycle toward one destination while several of
+its VOQs toward it are backlogged. The unit tests ``one_destination_200_bytes``,
+``one_destination_257_bytes`` and ``one_destination_mixed_sizes`` keep four VOQs of one stream, and
+then 16 VOQs in four streams, backlogged with ample credit. Each must send at least 0.99 cells a
+cycle over 2,000 cycles, and each VOQ must send within two turns (2 x (``TURN_CELLS`` + cells of
+the longest packet)) of an even share of the window.
+
+The start pipeline takes the VOQs of a class round robin by group. Starts of a stream that follow
+its standby start through the pipeline are refused, and the class's pointer is set back to the
+first of them, so the VOQs of a stream get their standby slots in group order. A stream holds at
+most one standby slot.
+
+A standby start needs two free slots of the 16, so that one is left for a new stream. While fewer
+are free, no standby slot is started, and an owner gives way at its next packet boundary to a VOQ
+that waits for its stream. The stream is then idle for the few cycles of that VOQ's start.
+
+When a destination becomes unreachable, a packet that holds a slot but has sent no cell has not
+started. Its slot is withdrawn without freeing a cell, and the packet stays queued. This covers a
+standby packet and a packet that the owner has chained but not begun. A started packet is
+abandoned as before, and at age-out every slot of the destination is killed before its VOQs are
+flushed (unit tests ``standby_voq_runs_empty``, ``standby_destination_unreachable`` and
+``standby_destination_aged``).
 
 Reachable sources
 ~~~~~~~~~~~~~~~~~
