@@ -704,13 +704,81 @@ wait or the adapter should spread its XOFF over its links is not yet separated. 
 reference peers spread their cells evenly (Failed links at 64 adapters), the same case lost 117
 packets in 78 streams.
 
+Several VOQs toward one destination
+-----------------------------------
+
+A source sends the VOQs of one (destination, class) stream in turns, with the next VOQ waiting in a
+standby slot (Stream turns in ``doc/credit.rst``). The cases below were run one at a time with
+``make perf PERF_CASES=<case>`` after the standby slots were added. The other tables of this guide
+come from earlier runs. "C − Q toward B" is the credit that A's 16 VOQs toward B held unsent at the
+end of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 14 25
+
+   * - Case
+     - Out A (offered / delivered)
+     - Out B (offered / delivered)
+     - Ratio (to A / to B)
+     - C − Q toward B (units)
+     - First problem
+   * - ``permutation-200-up``
+     - 680 / 667
+     - 680 / 680
+     - 0.993 (0.981 / 0.999)
+     - 0 to 152
+     - A delivered 0.9806 of the bytes offered toward it
+   * - ``onecontext-200-up``
+     - 680 / 677
+     - 680 / 680
+     - 0.997 (0.996 / 1.000)
+     - 140 to 396 in class 0
+     - none (pass)
+   * - ``onecontext-mix-up``
+     - 801 / 831
+     - 800 / 827
+     - 1.026 (1.038 / 1.035)
+     - 60 to 106 in class 0
+     - peer 3 counted ``drop_depth`` 1, and that packet is not delivered
+   * - ``onecontext-200-spread``
+     - 680 / 661
+     - 680 / 667
+     - 0.979 (0.972 / 0.980)
+     - 124 to 368 in class 0
+     - delivered 0.9793 of the bytes offered
+   * - ``onecontext-mix-spread``
+     - 801 / 827
+     - 800 / 831
+     - 1.026 (1.032 / 1.039)
+     - 13 to 151 in class 0
+     - none (pass)
+
+With every link up, B now receives from A what it is offered. Before the standby slots, A sent B
+0.81 cells a cycle in ``permutation-200-up`` (B delivered 553 Gb/s) while every VOQ toward B held
+560 to 1,764 units of unused credit. The ``onecontext`` cases delivered 0.68 to 0.84 when they
+were last run, which was also before the reorder engine took one context at one cell a cycle. Two
+cases pass. ``onecontext-mix-up`` delivers everything but the one packet that the reference peer 3
+dropped at its own VOQ depth limit, a drop outside the RTL adapters.
+
+Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and A holds its links
+in XOFF for 34 percent of link cycles in ``permutation-200-up`` (30 percent in
+``onecontext-200-spread``) against none at B, and the fabric holds up to 38 cells for one link of A
+(56 with four links failed). With links 0, 5, 10 and 15 of A failed, A also sends B only 0.980 of
+what is offered while its class-0 VOQs hold credit and its backlog toward B grows from 172,600 to
+231,000 bytes over the window. B holds its links in XOFF for 17 percent of link cycles there,
+against 6 percent in ``onecontext-200-up``. Which of A's 20 working links and B's XOFF limits that
+case is not yet separated.
+
 One reorder context
 -------------------
 
 The ``onecontext`` cases offer permutation traffic (A to B, B to peer 2, peer 3 to A) in class 0
 only, so each receiver has exactly one busy (source, class) context and each sender one busy
-VOQ. They run with every link up and with links 0, 5, 10 and 15 of A failed, with mixed and with
-200-byte packets.
+stream, carried by the class-0 VOQs of its four ports. They run with every link up and with links
+0, 5, 10 and 15 of A failed, with mixed and with 200-byte packets. The table below is from the run
+before the reorder change and the standby slots, and the figures after both are under Several VOQs
+toward one destination.
 
 .. list-table::
    :header-rows: 1
@@ -750,10 +818,10 @@ VOQ. They run with every link up and with links 0, 5, 10 and 15 of A failed, wit
 No case meets the target. A receives peer 3's one context at 0.78 to 0.80 cells a cycle whatever the
 packet size, and holds its links in XOFF for 37 to 58 percent of link cycles, so the limit of one
 context is on the receive side. B, whose one context comes from A, never sends XOFF and releases
-what A sends. A sends its one VOQ toward B at 0.80 cells a cycle with mixed packets and at 0.625
+what A sends. A sends its one stream toward B at 0.80 cells a cycle with mixed packets and at 0.625
 cells a cycle with 200-byte packets (one packet in 1.6 cycles, 425 Gb/s), although B grants more
 credit than A uses (0.114 credits a cycle, or 233 bytes, with mixed packets, and 0.090 with 200-byte
-packets). The sending side therefore has a single-VOQ limit of its own. The backlog builds in the
+packets). The sending side therefore had a limit of its own toward one stream. The backlog builds in the
 senders' ingress buffers, which reach their VOQ depth limit and count ``DROP_DEPTH`` at A, at B and
 at peer 3.
 
