@@ -91,8 +91,8 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, measured before the changes of this revision were joined (the entry fails at this revision, see known issues) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic 0.68 to 0.84 (measured before the reorder change of this revision); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.979 (200-byte, 0.972 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
@@ -119,9 +119,10 @@ it runs in every CI pass without failing it.
   shapers set to the egress interface's 256 bytes a cycle grant too little (with 2,200 credits a
   port the case passes). With 200-byte packets a packet is charged 256 bytes of credit, so credit
   leaves no margin (uniform 0.969 to 0.989). Permutation and hot-spot 200-byte cases reach 0.870
-  and 0.841, and at the end of `permutation-200-up` every VOQ of A toward B holds 560 to 1,764
-  units of unused credit while A sends B 0.81 cells a cycle, so the limit there is the source's
-  dequeue toward one destination. A shaper charge for requested and granted units only, with the
+  and 0.841. At the end of `permutation-200-up` every VOQ of A toward B held 560 to 1,764 units of
+  unused credit while A sent B 0.81 cells a cycle. With standby slots, run alone, B receives 0.999
+  of what is offered toward it and A 0.981, with A holding its links in XOFF for 34 percent of link
+  cycles, so the rest of that case's limit is on A's receive side. A shaper charge for requested and granted units only, with the
   rounding to 64 bytes returned at the output, was built and tested but not taken into the design,
   because in `make perf` it multiplied the credit cells and lost packets to gap timeouts
   (`uniform-200-up` 0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected
@@ -143,10 +144,15 @@ it runs in every CI pass without failing it.
   starts (26 to 27 cycles on the change alone). Both run as expected failures. The cause of the
   latency entry is not yet separated among the changes joined with it (RAM collision rules, shared
   unit builds, the reference peers' spreading and the skew hold).
-- **One class of permutation traffic:** before the reorder change of this revision, one (source,
-  class) context was received at 0.80 cells a cycle and one VOQ was sent at 0.80 (mixed) or 0.625
-  (200-byte) cells a cycle, so the `onecontext` cases of `make perf` delivered 0.68 to 0.84. The
-  reorder unit now takes one context at one cell a cycle, and the cases were not run again.
+- **One class of permutation traffic:** with the reorder change and the standby slots, the
+  `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
+  and 0.979 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
+  `onecontext-200-up` and `onecontext-mix-spread` pass. `onecontext-mix-up` fails only on one packet
+  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` A receives
+  0.972 of what is offered toward it while holding its links in XOFF for 30 percent of link cycles,
+  and sends B 0.980 while its VOQs toward B hold 124 to 368 units of unused credit and B holds its
+  links in XOFF for 17 percent of link cycles. Which of A's 20 working links and B's XOFF limits the
+  direction toward B is not yet separated.
 - **Multicast at the top:** multicast of 200 to 9,216-byte packets at 800 Gb/s leaves each adapter
   at 0.72 to 0.73 cells a cycle, with `DROP_DEPTH` drops (`multicast-mix-up`). With a link of A
   failed during multicast beside unicast (`multicast-mix-fail`), 36 packets were lost in 34
