@@ -100,7 +100,6 @@ module afa_isched_slots
   logic [SLOTS-1:0] check_held;
   logic [SLOTS-1:0][SLOT_IW-1:0] check_owner;
   logic [SLOTS-1:0] check_step;
-  logic [SLOTS-1:0] check_unsent;
   logic check_free_unsent;
   logic check_withdrawn;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -327,12 +326,11 @@ module afa_isched_slots
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       check_valid[s] = slot[s].valid;
-      check_voq[s] = slot[s].voq;
-      check_dest[s] = slot[s].dest;
-      check_held[s] = slot_held[s];
+      check_voq[s]   = slot[s].voq;
+      check_dest[s]  = slot[s].dest;
+      check_held[s]  = slot_held[s];
       check_owner[s] = slot[s].owner;
-      check_step[s] = issue_step[s];
-      check_unsent[s] = slot_unsent[s];
+      check_step[s]  = issue_step[s];
     end
   end
 

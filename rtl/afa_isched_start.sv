@@ -129,10 +129,11 @@ module afa_isched_start
   // by packet number, whether or not a slot holds the VOQ, so nothing is handed back at retire.
   //
   // Stalls: a start that meets a full slot table, a stream that already has a standby slot or an
-  // unreachable destination sets its candidate bit again. A flush waits while another is in stages 2 to 4 or held by the slots,
-  // and a register read waits for the one before it. The slots count each cell in the cycle it is
-  // picked, so back-to-back cells of one VOQ need no bypass. A slot that has chained packets waits
-  // after its last one until their late announcements have arrived, and only then retires.
+  // unreachable destination sets its candidate bit again. A flush waits while another is in stages
+  // 2 to 4 or held by the slots, and a register read waits for the one before it. The slots count
+  // each cell in the cycle it is picked, so back-to-back cells of one VOQ need no bypass. A slot
+  // that has chained packets waits after its last one until their late announcements have
+  // arrived, and only then retires.
 
   typedef enum logic [1:0] {
     OP_START,
