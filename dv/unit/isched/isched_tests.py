@@ -621,8 +621,8 @@ def check_fair(name, shares, window, turn_slack):
                                   f"even share of {even:.0f}, more than {turn_slack}")
 
 
-# A turn ends at the first packet boundary after TURN_CELLS cells, so a VOQ may be up to two turns
-# of the largest packet in use ahead of another over a window
+# A turn ends at the first packet boundary after TURN_CELLS cells, so over a window a VOQ can stray
+# from an even share by up to two turns that end with the longest packet
 TURN_CELLS = 16
 
 
