@@ -188,7 +188,7 @@ it runs in every CI pass without failing it.
   ebuf queue tables changed at this revision and were not timed again. Neither was `afa_isched`
   after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping
   at full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start
-  pipeline's per-stream standby marks and 2,670 in the slots. The timing removes the
+  pipeline, mostly its per-stream standby marks, and 2,670 in the slots. The timing removes the
   buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
   is not timed as a whole, and no gate-level run of the top exists.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
