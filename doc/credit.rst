@@ -241,8 +241,8 @@ meets the start rule while the owner sends, it is started into a standby slot, w
 counts and packet lengths but sends nothing. The owner keeps the stream until it has sent
 ``TURN_CELLS`` cells (16, in ``afa_isched_pkg``) and hands it to the standby slot at the end of its
 next packet, or earlier at the end of a packet after which it cannot start its next packet at
-once. The first cell of the standby VOQ leaves in the cycle after the owner's last
-cell. The owner then goes back to the start rule and can take the next standby slot.
+once. The first cell of the standby VOQ leaves in the cycle after the owner's last cell. The owner
+then goes back to the start rule and can take the next standby slot.
 
 You can therefore expect a source to send one cell a cycle toward one destination while several of
 its VOQs toward it are backlogged. The unit tests ``one_destination_200_bytes``,
@@ -263,8 +263,8 @@ that waits for its stream. The stream is then idle for the few cycles of that VO
 When a destination becomes unreachable, a packet that holds a slot but has sent no cell has not
 started. Its slot is withdrawn without freeing a cell, and the packet stays queued. This covers a
 standby packet and a packet that the owner has chained but not begun. A started packet is
-abandoned as before, and at age-out every slot of the destination is killed before its VOQs are
-flushed (unit tests ``standby_voq_runs_empty``, ``standby_destination_unreachable`` and
+abandoned (Unreachable destinations in ``doc/interface.rst``), and at age-out every slot of the
+destination is killed before its VOQs are flushed (unit tests ``standby_voq_runs_empty``, ``standby_destination_unreachable`` and
 ``standby_destination_aged``).
 
 Reachable sources
