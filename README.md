@@ -181,16 +181,20 @@ it runs in every CI pass without failing it.
   completed packet faster needs more bank bandwidth than the two single-port banks have under
   full arrival load.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
-  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each
-  of the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`,
-  table in `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and
-  `afa_esched` (+110 ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and
-  ebuf queue tables changed at this revision and were not timed again. Neither was `afa_isched`
-  after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping
-  at full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start
-  pipeline, mostly its per-stream standby marks, and 2,670 in the slots. The timing removes the
-  buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
-  is not timed as a whole, and no gate-level run of the top exists.
+  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each of
+  the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`, table in
+  `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and `afa_esched` (+110
+  ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and ebuf queue tables
+  changed at this revision and were not timed again. `afa_isched` was not timed again at full size
+  after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping at
+  full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start pipeline,
+  mostly its per-stream standby marks, and 2,670 in the slots. At the reduced size `make synth
+  AFA_UNIT=isched AFA_SIZE=SMALL` now fails by -163 ps on 294 of 18,056 endpoints. The 20 worst
+  paths all start at the input `pick.dest_ok`, with its 20% budget, and run through the send
+  eligibility and the issue choice into the slot table. The same run gave +5 ps at the revision in
+  `doc/implementation.rst`, and which change since then moved it is not separated. The timing
+  removes the buffers of synthesis and buffers again, as placement will, and models no wire. The
+  full-size top is not timed as a whole, and no gate-level run of the top exists.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
   (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Every unit but
