@@ -69,8 +69,9 @@ and likewise for B (``_1``).
      - multicast copies owed and delivered over the run
    * - ``lost_cells``
      - with ``diagnose``, for each RTL adapter: the (source, class) contexts of the lost packets,
-       the links their cells took, and the fabric transit of every unicast cell by the link it
-       arrived on
+       the links their cells took, the fabric transit of every unicast cell by the link it arrived
+       on, and the status, credit and reachability cells that each working link received over
+       the run
 
 ``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
 tests (``single_packets``, ``checks_catch_faults``, ``short_random``), ``multicast_copies``
