@@ -34,8 +34,13 @@ CRC-32 in a pipeline. Only whole good cells enter the receive FIFO, so a bad cel
 behind. The cell assembly reads words from the FIFO into the cell register while their cell is
 still being checked and drops them when the receiver drops the cell. While the receiver drops a
 cell, the assembly reads no word, but it may still take a held header of an earlier good cell, and
-it keeps that header's length so the words behind it stay framed. On the mesh testbench a
-full cell of 16 payload words reached the receive arbiter 6 cycles after its last word. At most one error is counted per received word, as follows.
+it keeps that header's length so the words behind it stay framed. A whole cell that the receive
+arbiter has not yet taken waits in an output register of its own, and the assembly meanwhile reads
+the next cell into the cell register. The link therefore drains its FIFO at one word a cycle while
+the arbiter serves other links, and a cell goes straight to the output register with its last word
+when that register is free. On the mesh testbench a full cell of 16 payload words reached the
+receive arbiter 6 cycles after its last word. At most one error is counted per received word, as
+follows.
 
 .. list-table::
    :header-rows: 1

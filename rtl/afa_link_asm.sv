@@ -21,18 +21,25 @@ module afa_link_asm
     output logic        [CELL_WORDS-1:0][WORD_W-1:0] rx_cell_payload
 );
 
-  logic                   word_held;
-  logic                   word_is_header;
-  logic        [     4:0] issue_left;
-  logic        [     4:0] issue_count;
-  logic        [     4:0] capture_left;
-  logic        [     3:0] capture_index;
-  logic                   capture;
-  logic                   issue_header;
-  logic        [ADDR_W:0] ahead;
-  logic                   read_ahead;
-  logic                   discard;
-  afa_header_t            fifo_header;
+  logic                                     word_held;
+  logic                                     word_is_header;
+  logic        [           4:0]             issue_left;
+  logic        [           4:0]             issue_count;
+  logic        [           4:0]             capture_left;
+  logic        [           3:0]             capture_index;
+  logic                                     capture;
+  logic                                     cell_full;
+  afa_header_t                              cell_header;
+  logic        [CELL_WORDS-1:0][WORD_W-1:0] cell_payload;
+  logic                                     out_free;
+  logic                                     last_word;
+  logic                                     move_full;
+  logic                                     move_last;
+  logic                                     issue_header;
+  logic        [      ADDR_W:0]             ahead;
+  logic                                     read_ahead;
+  logic                                     discard;
+  afa_header_t                              fifo_header;
 
   // Read words of a cell still being checked, and drop them when the receiver rewinds.
   // A dropped cell's last word is never written, so a cell read to its end is committed.
@@ -41,9 +48,15 @@ module afa_link_asm
   assign read_ahead = ahead != '0 && !ahead[ADDR_W];
   assign discard = rewind && read_ahead;
 
-  // The RAM output register holds one word until it is captured
+  // The RAM output register holds one word until it is captured. A whole cell waits in the
+  // assembly register only while the output register is taken, so the next cell can be read
+  // while the arbiter has not yet granted the last one.
   assign fifo_header = afa_header_t'(fifo_data);
-  assign capture = word_held && (!rx_cell_valid || rx_cell_ready) && !discard;
+  assign out_free = !rx_cell_valid || rx_cell_ready;
+  assign capture = word_held && (!cell_full || out_free) && !discard;
+  assign last_word = capture && !word_is_header && (capture_left == 5'd1);
+  assign move_full = cell_full && out_free;
+  assign move_last = last_word && out_free;
   assign issue_count = (word_held && word_is_header) ? payload_words(
       fifo_header.length
   ) : issue_left;
@@ -77,34 +90,52 @@ module afa_link_asm
     end
   end
 
-  // Capture words into the cell register
+  // Capture words into the assembly register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rx_cell_valid <= 1'b0;
+      cell_full     <= 1'b0;
       capture_left  <= '0;
       capture_index <= '0;
-    end else if (discard) begin
-      capture_left <= '0;
-      if (rx_cell_ready) rx_cell_valid <= 1'b0;
-    end else if (capture && word_is_header) begin
-      rx_cell_valid <= 1'b0;
-      capture_left  <= payload_words(fifo_header.length);
-      capture_index <= '0;
-    end else if (capture) begin
-      rx_cell_valid <= capture_left == 5'd1;
-      capture_left  <= capture_left - 1'b1;
-      capture_index <= capture_index + 1'b1;
-    end else if (rx_cell_ready) begin
-      rx_cell_valid <= 1'b0;
+    end else begin
+      if (discard) begin
+        capture_left <= '0;
+      end else if (capture && word_is_header) begin
+        capture_left  <= payload_words(fifo_header.length);
+        capture_index <= '0;
+      end else if (capture) begin
+        capture_left  <= capture_left - 1'b1;
+        capture_index <= capture_index + 1'b1;
+      end
+
+      if (last_word && !out_free) cell_full <= 1'b1;
+      else if (move_full) cell_full <= 1'b0;
     end
   end
 
   // Clear stale words at each header so bytes past the cell read as zero
   always_ff @(posedge clk) begin
     if (capture && word_is_header) begin
-      rx_cell_header  <= fifo_header;
-      rx_cell_payload <= '0;
+      cell_header  <= fifo_header;
+      cell_payload <= '0;
     end else if (capture) begin
+      cell_payload[capture_index] <= fifo_data;
+    end
+  end
+
+  // Hand whole cells to the arbiter, straight from the last word when the output is free
+  always_ff @(posedge clk) begin
+    if (!rst_n) rx_cell_valid <= 1'b0;
+    else if (move_full || move_last) rx_cell_valid <= 1'b1;
+    else if (rx_cell_ready) rx_cell_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (move_full) begin
+      rx_cell_header  <= cell_header;
+      rx_cell_payload <= cell_payload;
+    end else if (move_last) begin
+      rx_cell_header <= cell_header;
+      rx_cell_payload <= cell_payload;
       rx_cell_payload[capture_index] <= fifo_data;
     end
   end
