@@ -846,6 +846,42 @@ plane-0 links longer cannot be seen from outside the RTL, and it is handed back 
 With 200-byte packets the even peers halve the gap timeouts at A (2,074 against 4,014), and A
 receives 548 of 680 Gb/s, with 2,076 packets lost toward it.
 
+After the merge of ``main`` (5c2cbf4), which brought the reorder store's forwarding of a written
+row, one ``control-64-spread`` run with ``diagnose`` lost nothing. No context timed out, no packet
+was lost, and ``cells_on_unnamed_links`` was empty, so neither RTL adapter sent a unicast cell on a
+link whose last two rows left its destination out. A still received only 742 of 801 Gb/s (0.927,
+0.935 with the bytes in transit counted at both edges), and B 0.984. The plane-0 links no longer
+stood out, and the figures below were alike on all 20 working links of A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Per working link of A, over the window
+     - 5c2cbf4
+   * - Cycles with a cell ready for the link in the fabric
+     - 1.00
+   * - Of them, held by A's XOFF
+     - 0.158 to 0.175
+   * - Of them, link busy with an earlier cell
+     - 0.747 to 0.765
+   * - Mean and largest fabric transit of a unicast cell (cycles)
+     - 515 to 951, at most 1,640
+   * - Status, credit and reachability cells received over the run
+     - 1,008 to 1,035, 135 to 181, 213
+
+Every link of A had a cell waiting in the fabric for the whole window and was held by A's own XOFF
+for a sixth of it, while ``afa_reorder`` never raised ``hold``. The limit is therefore the rate at
+which A empties its receive FIFOs. Data and control took 0.713 and 0.168 of A's received words, so
+the offered load needs about 0.94 of them. The cell assembly of each link held a whole cell in its
+register until ``afa_rxarb`` took it and read no word of the next cell meanwhile, so each cycle
+that a cell waited for the arbiter cost that link a word slot. The assembly now moves the cell to
+an output register and reads on (Link receiver in ``doc/link.rst``). ``control-64-spread`` was not
+run again with this change, and ``control-64-200-spread`` was not run at this revision.
+
+The run was made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py --out
+build/diag control-64-spread``, the script behind ``make perf``.
+
 Control load and credit granularity
 -----------------------------------
 
@@ -1032,7 +1068,64 @@ Every lost packet had a cell on the failed link. The control-loss runs lost -5,1
 allowed, beside a loss-free rate of 66.67 bytes a cycle.
 
 ``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
-first as an expected failure for the reason given below.
+first as an expected failure for the reason given under Resume after a pcs_ok failure.
+
+Resume after a pcs_ok failure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``link-pcs`` passed at c31ad86 and fails at this revision. To find the change that moved it, the
+case was run with ``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make
+perf-faults``) on copies of the source tree, each with one change taken out. The delivery latency
+is the median number of cycles from a packet's last cell on a link of an RTL adapter to its output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 14 13 13
+
+   * - Source tree
+     - Slowest resume
+     - Streams that lost packets
+     - Delivery latency
+     - Verdict
+   * - c31ad86
+     - 1,980
+     - 2
+     - 234
+     - pass
+   * - 5c2cbf4, the merge of ``main`` before the change below
+     - 2,266
+     - 6
+     - 363
+     - fail
+   * - 5c2cbf4 without the early staging change (3b5e7a0)
+     - 2,267
+     - 6
+     - 360
+     - fail
+   * - 5c2cbf4 with the reference peers' earlier link choice (7eabd2c, 7faca64 taken out)
+     - 2,212
+     - 6
+     - 307
+     - fail
+   * - 6e1b8c2, link assembly reads ahead
+     - 2,225
+     - 8
+     - 349
+     - fail
+
+Neither the early staging nor the peers' spreading explains the change. Without the early
+staging change every figure stays within a few cycles. With the earlier peers the slowest stream
+moves from A to B and still misses. The reorder changes could not be taken out alone, because later
+changes to the same files depend on them.
+
+The streams that miss all end at an RTL adapter. At 5c2cbf4 the streams toward the reference
+peers resumed 1,718 to 1,771 cycles after their gap timers started, and those toward A took 1,971
+to 2,266. A reference peer starts the gap timer when the held cell reaches its link, but
+``afa_reorder`` starts it when the cell reaches the reorder engine, after the receive FIFO and the
+arbiter. In this case the cells wait there for about the delivery latency, so a timer of the RTL
+adapter expires that much later than the measure assumes. At c31ad86 the delivery latency was 234
+cycles and the slowest stream met the bound with 145 cycles to spare. At this revision it is 349 to
+363 cycles. The change that raised it is not found.
 
 Link faults
 ~~~~~~~~~~~

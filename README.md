@@ -92,12 +92,12 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, measured before the changes of this revision were joined (the entry fails at this revision, see known issues) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
 | Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic 0.68 to 0.84 (measured before the reorder change of this revision); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; at 64 adapters 0.927 (mixed) toward the adapter that lost the links, with no loss, before the link assembly change of this revision (200-byte not run) | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok and lost words, 2 cycles for corrupt cells; 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
-| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 2,242 for pcs_ok in the CI case `link-pcs` (1,980 at the previous revision, miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
+| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 2,225 for pcs_ok in the CI case `link-pcs` (2,266 before the link assembly change, 1,980 at c31ad86, miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 12 counter-variants fail as they must, about 9 minutes in all | `make model` |
@@ -127,10 +127,12 @@ it runs in every CI pass without failing it.
   failures.
 - **Stream resume after a pcs_ok failure (24 links):** the full-size CI case `link-pcs`
   (`dv/perf/test_fault_full.py`, expected failure) has streams toward the adapter that lost the
-  link resume up to 2,242 cycles after their gap timer starts, against the gap timeout plus 1 us
-  (2,125). It gave 1,980 at the previous revision. This revision changed the reorder engine, the
-  early staging of the egress buffer and the way the reference peers spread their cells, and which
-  of them moved the figure is not yet separated.
+  link resume up to 2,225 cycles after their gap timer starts, against the gap timeout plus 1 us
+  (2,125). It gave 1,980 at c31ad86. Taking out the early staging change or the reference peers'
+  spreading does not bring it back (2,267 and 2,212). Only streams toward an RTL adapter miss,
+  because `afa_reorder` starts a gap timer when the held cell reaches the reorder engine, and in
+  this case a packet takes a median of 349 to 363 cycles from its link to the output, against 234
+  at c31ad86. Which change raised that latency is not found (`doc/performance.rst`).
 - **Entries that failed once this revision's changes were joined:** at the reduced size the
   `reorder` unit entry `single_context_rate` takes one context at 0.885 cells a cycle, and the
   full-size entry still passes. The carried drain scans read store rows beside a write of the same
@@ -153,12 +155,12 @@ it runs in every CI pass without failing it.
   adapter loses them is not yet separated. A link held in XOFF holds back the rest of its class
   once 32 cells wait for it. A flow whose link is lost starts on its new link only after
   `SKEW_HOLD` (1,275 cycles by default).
-- **Failed links at 64 adapters:** with reference peers that spread each destination's cells
-  evenly over the links that name it, A delivers 0.899 (`control-64-spread`) and 0.806
-  (`control-64-200-spread`) of what is offered toward it, with 51 and 2,074 gap timeouts. A holds
-  the plane-0 links 4, 8, 12, 16 and 20 in XOFF 16 to 17 percent of the time against 6 to 16
-  percent on the others, and cells on them spend 917 to 1,170 cycles in the fabric. The cause in
-  the adapter is not found.
+- **Failed links at 64 adapters:** after the merge of `main`, `control-64-spread` loses nothing
+  and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
+  A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
+  percent of it, because a link's cell assembly waited for the receive arbiter before reading the
+  next cell. The assembly now reads ahead, and the case was not run again with that change.
+  `control-64-200-spread` (0.806 before the merge) was not run at this revision.
 - **256 adapters:** each 200-byte packet of a low-rate flow takes a whole 2,048-byte credit, so the
   shapers' credits run out (`credit-16-lowflows`: 0.56 toward each adapter, and
   `control-256-spread` 92 and 212 Gb/s into the two RTL adapters). `control-256-quiet` now counts
