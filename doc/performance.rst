@@ -1092,6 +1092,11 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - 2
      - 234
      - pass
+   * - 3649fde, the last merge before the early staging and reorder changes
+     - 1,980
+     - 2
+     - 234
+     - pass
    * - 5c2cbf4, the merge of ``main`` before the change below
      - 2,266
      - 6
@@ -1113,10 +1118,13 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - 349
      - fail
 
-Neither the early staging nor the peers' spreading explains the change. Without the early
-staging change every figure stays within a few cycles. With the earlier peers the slowest stream
-moves from A to B and still misses. The reorder changes could not be taken out alone, because later
-changes to the same files depend on them.
+The timing and RAM changes merged up to 3649fde leave every figure as it was, so the change lies
+in the merges after it: early staging, the reorder engine, the ``SKEW_HOLD`` default, the reference
+peers' spreading, the RAM collision rules and the reorder store's forwarding. Neither the early
+staging nor the peers' spreading explains it. Without the early staging change every figure stays
+within a few cycles, and with the earlier peers the slowest stream moves from A to B and still
+misses. The reorder changes could not be taken out alone, because later changes to the same files
+depend on them.
 
 The streams that miss all end at an RTL adapter. At 5c2cbf4 the streams toward the reference
 peers resumed 1,718 to 1,771 cycles after their gap timers started, and those toward A took 1,971
