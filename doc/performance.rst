@@ -1092,7 +1092,7 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - 2
      - 234
      - pass
-   * - 3649fde, the last merge before the early staging and reorder changes
+   * - 3649fde, before the early staging and reorder changes
      - 1,980
      - 2
      - 234
@@ -1119,8 +1119,10 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - fail
 
 The timing and RAM changes merged up to 3649fde leave every figure as it was, so the change lies
-in the merges after it: early staging, the reorder engine, the ``SKEW_HOLD`` default, the reference
-peers' spreading, the RAM collision rules and the reorder store's forwarding. Neither the early
+in the commits after it: the forwarded admission count of ``afa_ibuf`` and the late tail copy of
+``afa_esched_list`` (1c19d7d, 5dbfdf2), early staging, the reorder engine, the ``SKEW_HOLD``
+default, the reference peers' spreading, the RAM collision rules and the reorder store's
+forwarding. Neither the early
 staging nor the peers' spreading explains it. Without the early staging change every figure stays
 within a few cycles, and with the earlier peers the slowest stream moves from A to B and still
 misses. The reorder changes could not be taken out alone, because later changes to the same files
