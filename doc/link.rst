@@ -38,7 +38,9 @@ it keeps that header's length so the words behind it stay framed. A whole cell t
 arbiter has not yet taken waits in an output register of its own, and the assembly meanwhile reads
 the next cell into the cell register. The link therefore drains its FIFO at one word a cycle while
 the arbiter serves other links, and a cell goes straight to the output register with its last word
-when that register is free. On the mesh testbench a full cell of 16 payload words reached the
+when that register is free. In ``uniform-mix-spread`` of ``make perf`` this cut the share of
+cycles that A's links spent in XOFF from 0.045 to 0.015 and raised what A received from 0.979 to
+0.989 of the offered load. On the mesh testbench a full cell of 16 payload words reached the
 receive arbiter 6 cycles after its last word. At most one error is counted per received word, as
 follows.
 

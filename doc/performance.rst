@@ -879,6 +879,28 @@ that a cell waited for the arbiter cost that link a word slot. The assembly now 
 an output register and reads on (Link receiver in ``doc/link.rst``). ``control-64-spread`` was not
 run again with this change, and ``control-64-200-spread`` was not run at this revision.
 
+At 16 adapters the change shows in ``uniform-mix-spread`` (``make perf
+PERF_CASES=uniform-mix-spread``), run once on each side of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 27 27
+
+   * - Commit
+     - Ratio
+     - Toward A, B (with the window edges)
+     - XOFF share at A, B
+   * - 5c2cbf4
+     - 0.999
+     - 0.979, 0.985 (0.981, 0.987)
+     - 0.045, 0.042
+   * - 6e1b8c2, assembly reads ahead
+     - 1.005
+     - 0.989, 0.988 (0.990, 0.989)
+     - 0.015, 0.024
+
+The case still fails on B, 0.011 short of the target with the window edges counted.
+
 The run was made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py --out
 build/diag control-64-spread``, the script behind ``make perf``.
 

@@ -159,7 +159,8 @@ it runs in every CI pass without failing it.
   and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
   A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
   percent of it, because a link's cell assembly waited for the receive arbiter before reading the
-  next cell. The assembly now reads ahead, and the case was not run again with that change.
+  next cell. The assembly now reads ahead, which raises `uniform-mix-spread` toward A from 0.979
+  to 0.989, but the 64-adapter case was not run again with that change.
   `control-64-200-spread` (0.806 before the merge) was not run at this revision.
 - **256 adapters:** each 200-byte packet of a low-rate flow takes a whole 2,048-byte credit, so the
   shapers' credits run out (`credit-16-lowflows`: 0.56 toward each adapter, and
