@@ -1119,6 +1119,11 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - 2
      - 234
      - pass
+   * - 939b382, after the early staging and reorder merges
+     - 2,158
+     - 4
+     - 241
+     - fail
    * - 5c2cbf4, the merge of ``main`` before the change below
      - 2,266
      - 6
@@ -1140,15 +1145,16 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - 349
      - fail
 
-The timing and RAM changes merged up to 3649fde leave every figure as it was, so the change lies
-in the commits after it: the forwarded admission count of ``afa_ibuf`` and the late tail copy of
-``afa_esched_list`` (1c19d7d, 5dbfdf2), early staging, the reorder engine, the ``SKEW_HOLD``
-default, the reference peers' spreading, the RAM collision rules and the reorder store's
-forwarding. Neither the early
-staging nor the peers' spreading explains it. Without the early staging change every figure stays
-within a few cycles, and with the earlier peers the slowest stream moves from A to B and still
-misses. The reorder changes could not be taken out alone, because later changes to the same files
-depend on them.
+The timing and RAM changes merged up to 3649fde leave every figure as it was. The figure moves in
+two steps. The first, to 2,158 at 939b382, comes with the forwarded admission count of
+``afa_ibuf``, the late tail copy of ``afa_esched_list`` (5dbfdf2, 1c19d7d), early staging and the
+reorder engine, and leaves the delivery latency nearly as it was. The second, to 2,266 at 5c2cbf4,
+comes with the ``SKEW_HOLD`` default, the reference peers' spreading, the RAM collision rules and
+the reorder store's forwarding, and raises the delivery latency from 241 to 363 cycles. Neither
+the early staging nor the peers' spreading explains it. Without the early staging change every
+figure stays within a few cycles, and with the earlier peers the slowest stream moves from A to B
+and still misses. The reorder changes could not be taken out alone, because later changes to the
+same files depend on them.
 
 The streams that miss all end at an RTL adapter. At 5c2cbf4 the streams toward the reference
 peers resumed 1,718 to 1,771 cycles after their gap timers started, and those toward A took 1,971
