@@ -1097,7 +1097,7 @@ Resume after a pcs_ok failure
 
 ``link-pcs`` passed at c31ad86 and fails at this revision. To find the change that moved it, the
 case was run with ``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make
-perf-faults``) on copies of the source tree, each with one change taken out. The delivery latency
+perf-faults``) on copies of the source tree at earlier commits or with one change taken out. The delivery latency
 is the median number of cycles from a packet's last cell on a link of an RTL adapter to its output.
 
 .. list-table::
@@ -1163,7 +1163,7 @@ to 2,266. A reference peer starts the gap timer when the held cell reaches its l
 arbiter. In this case the cells wait there for about the delivery latency, so a timer of the RTL
 adapter expires that much later than the measure assumes. At c31ad86 the delivery latency was 234
 cycles and the slowest stream met the bound with 145 cycles to spare. At this revision it is 349 to
-363 cycles. The change that raised it is not found.
+363 cycles. It rose in the second step above, and the change that raised it is not found.
 
 Link faults
 ~~~~~~~~~~~
