@@ -69,8 +69,9 @@ and likewise for B (``_1``).
      - multicast copies owed and delivered over the run
    * - ``lost_cells``
      - with ``diagnose``, for each RTL adapter: the (source, class) contexts of the lost packets,
-       the links their cells took, and the fabric transit of every unicast cell by the link it
-       arrived on
+       the links their cells took, the fabric transit of every unicast cell by the link it arrived
+       on, and the status, credit and reachability cells that each working link received over
+       the run
 
 ``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
 tests (``single_packets``, ``checks_catch_faults``, ``short_random``), ``multicast_copies``
@@ -968,6 +969,64 @@ plane-0 links longer cannot be seen from outside the RTL, and it is handed back 
 With 200-byte packets the even peers halve the gap timeouts at A (2,074 against 4,014), and A
 receives 548 of 680 Gb/s, with 2,076 packets lost toward it.
 
+After the merge of ``main`` (5c2cbf4), which brought the reorder store's forwarding of a written
+row, one ``control-64-spread`` run with ``diagnose`` lost nothing. No context timed out, no packet
+was lost, and ``cells_on_unnamed_links`` was empty, so neither RTL adapter sent a unicast cell on a
+link whose last two rows left its destination out. A still received only 742 of 801 Gb/s (0.927,
+0.935 with the bytes in transit counted at both edges), and B 0.984. The plane-0 links no longer
+stood out, and the figures below were alike on all 20 working links of A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Per working link of A, over the window
+     - 5c2cbf4
+   * - Cycles with a cell ready for the link in the fabric
+     - 1.00
+   * - Of them, held by A's XOFF
+     - 0.158 to 0.175
+   * - Of them, link busy with an earlier cell
+     - 0.747 to 0.765
+   * - Mean and largest fabric transit of a unicast cell (cycles)
+     - 515 to 951, at most 1,640
+   * - Status, credit and reachability cells received over the run
+     - 1,008 to 1,035, 135 to 181, 213
+
+Every link of A had a cell waiting in the fabric for the whole window and was held by A's own XOFF
+for a sixth of it, while ``afa_reorder`` never raised ``hold``. The limit is therefore the rate at
+which A empties its receive FIFOs. Data and control took 0.713 and 0.168 of A's received words, so
+the offered load needs about 0.94 of them. The cell assembly of each link held a whole cell in its
+register until ``afa_rxarb`` took it and read no word of the next cell meanwhile, so each cycle
+that a cell waited for the arbiter cost that link a word slot. The assembly now moves the cell to
+an output register and reads on (Link receiver in ``doc/link.rst``). ``control-64-spread`` was not
+run again with this change, and ``control-64-200-spread`` was not run at this revision.
+
+At 16 adapters the change shows in ``uniform-mix-spread`` (``make perf
+PERF_CASES=uniform-mix-spread``), run once on each side of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 27 27
+
+   * - Commit
+     - Ratio
+     - Toward A, B (with the window edges)
+     - XOFF share at A, B
+   * - 5c2cbf4
+     - 0.999
+     - 0.979, 0.985 (0.981, 0.987)
+     - 0.045, 0.042
+   * - 6e1b8c2, assembly reads ahead
+     - 1.005
+     - 0.989, 0.988 (0.990, 0.989)
+     - 0.015, 0.024
+
+The case still fails on B, 0.011 short of the target with the window edges counted.
+
+The run was made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py --out
+build/diag control-64-spread``, the script behind ``make perf``.
+
 Control load and credit granularity
 -----------------------------------
 
@@ -1154,7 +1213,80 @@ Every lost packet had a cell on the failed link. The control-loss runs lost -5,1
 allowed, beside a loss-free rate of 66.67 bytes a cycle.
 
 ``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
-first as an expected failure for the reason given below.
+first as an expected failure for the reason given under Resume after a pcs_ok failure.
+
+Resume after a pcs_ok failure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``link-pcs`` passed at c31ad86 and fails at this revision. To find the change that moved it, the
+case was run with ``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make
+perf-faults``) on copies of the source tree at earlier commits or with one change taken out. The delivery latency
+is the median number of cycles from a packet's last cell on a link of an RTL adapter to its output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 14 13 13
+
+   * - Source tree
+     - Slowest resume
+     - Streams that lost packets
+     - Delivery latency
+     - Verdict
+   * - c31ad86
+     - 1,980
+     - 2
+     - 234
+     - pass
+   * - 3649fde, before the early staging and reorder changes
+     - 1,980
+     - 2
+     - 234
+     - pass
+   * - 939b382, after the early staging and reorder merges
+     - 2,158
+     - 4
+     - 241
+     - fail
+   * - 5c2cbf4, the merge of ``main`` before the change below
+     - 2,266
+     - 6
+     - 363
+     - fail
+   * - 5c2cbf4 without the early staging change (3b5e7a0)
+     - 2,267
+     - 6
+     - 360
+     - fail
+   * - 5c2cbf4 with the reference peers' earlier link choice (7eabd2c, 7faca64 taken out)
+     - 2,212
+     - 6
+     - 307
+     - fail
+   * - 6e1b8c2, link assembly reads ahead
+     - 2,225
+     - 8
+     - 349
+     - fail
+
+The timing and RAM changes merged up to 3649fde leave every figure as it was. The figure moves in
+two steps. The first, to 2,158 at 939b382, comes with the forwarded admission count of
+``afa_ibuf``, the late tail copy of ``afa_esched_list`` (5dbfdf2, 1c19d7d), early staging and the
+reorder engine, and leaves the delivery latency nearly as it was. The second, to 2,266 at 5c2cbf4,
+comes with the ``SKEW_HOLD`` default, the reference peers' spreading, the RAM collision rules and
+the reorder store's forwarding, and raises the delivery latency from 241 to 363 cycles. Neither
+the early staging nor the peers' spreading explains it. Without the early staging change every
+figure stays within a few cycles, and with the earlier peers the slowest stream moves from A to B
+and still misses. The reorder changes could not be taken out alone, because later changes to the
+same files depend on them.
+
+The streams that miss all end at an RTL adapter. At 5c2cbf4 the streams toward the reference
+peers resumed 1,718 to 1,771 cycles after their gap timers started, and those toward A took 1,971
+to 2,266. A reference peer starts the gap timer when the held cell reaches its link, but
+``afa_reorder`` starts it when the cell reaches the reorder engine, after the receive FIFO and the
+arbiter. In this case the cells wait there for about the delivery latency, so a timer of the RTL
+adapter expires that much later than the measure assumes. At c31ad86 the delivery latency was 234
+cycles and the slowest stream met the bound with 145 cycles to spare. At this revision it is 349 to
+363 cycles. It rose in the second step above, and the change that raised it is not found.
 
 Link faults
 ~~~~~~~~~~~
