@@ -62,8 +62,10 @@ def test_mutant_is_caught(row):
 
     # Run the mutant's test against the copy
     print(f"mutant {row['id']}: {row['path']}:{row['line']} -> {row['new']}", flush=True)
-    # Stop at the first entry that fails, and collect no coverage of the mutated copy
-    env = dict(os.environ, AFA_RTL_ROOT=str(work), AFA_BUILD_TAG="_" + row["id"], AFA_COVERAGE="0")
+    # Stop at the first entry and the first cocotb test that fail, and collect no coverage of the
+    # mutated copy
+    env = dict(os.environ, AFA_RTL_ROOT=str(work), AFA_BUILD_TAG="_" + row["id"], AFA_COVERAGE="0",
+               COCOTB_MAX_FAILURES="1")
     result = subprocess.run(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=1800)
