@@ -12,11 +12,15 @@ from cocotb.triggers import ClockCycles
 
 from fault_full_tests import FaultEnv, PathAudit, audit_failure, drain_all
 from perf_env import FULL, LINKS, RTL_IDS, PerfEnv, Traffic, gbps
-from cell_codec import CELL_UNICAST, count_diff, units_of, unpack_header  # noqa: E402
+from cell_codec import (  # noqa: E402
+    CELL_CREDIT, CELL_REACH, CELL_STATUS, CELL_UNICAST, CREDIT_UNITS, MAX_PKT_UNITS, count_diff,
+    units_of, unpack_header,
+)
 from system_config import VOQS_PER_GROUP, SystemConfig  # noqa: E402
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
                     / "perf_cases.json").read_text())
+CONTROL_KINDS = (("status", CELL_STATUS), ("credit", CELL_CREDIT), ("reach", CELL_REACH))
 
 
 async def drive(env, traffic, stop_at):
@@ -391,11 +395,15 @@ def lost_cell_report(env):
         downlinks = collections.Counter()
         sources = collections.Counter()
         examples = []
+        packets = []
+        spread_over_gap = 0
         for key, (ident, length, _) in env.scoreboard.unfinished():
             if key[0] != adapter:
                 continue
             sources[(key[1], key[3])] += 1
-            for _, path in audit.cells_of(key, ident, length):
+            cells = []
+            recorded = audit.cells_of(key, ident, length)
+            for _, path in recorded:
                 if path is None:
                     uplinks["never sent"] += 1
                     continue
@@ -403,10 +411,32 @@ def lost_cell_report(env):
                 arrived = [(link, time) for dest, link, time in path.downlinks if dest == adapter]
                 for link, time in arrived:
                     downlinks[link] += 1
+                cells.append((path, arrived))
                 if len(examples) < 12:
                     examples.append({"packet": ident, "source": key[1], "class": key[3],
                                      "seq": path.cell.seq, "uplink": list(path.uplink),
                                      "sent": path.sent, "arrived": arrived, "lost": path.lost})
+
+            # Sum up the packet by the spread of its arrivals and its slowest cell
+            times = [arrived[0][1] for _, arrived in cells if arrived]
+            spread = max(times) - min(times) if times else None
+            spread_over_gap += spread is not None and spread > gap
+            if len(packets) >= 40:
+                continue
+            slowest = max((cell for cell in cells if cell[1]),
+                          key=lambda cell: cell[1][0][1] - cell[0].sent, default=None)
+            packets.append({
+                "packet": ident, "source": key[1], "class": key[3], "mcast": key[4],
+                "cells": len(recorded), "recorded": len(cells),
+                "sent": min((path.sent for path, _ in cells), default=None),
+                "arrival_spread": spread,
+                "not_arrived": sum(1 for _, arrived in cells if not arrived),
+                "lost_on": sorted({tuple(loss[:3]) for path, _ in cells for loss in path.lost}),
+                "slowest": None if slowest is None else {
+                    "seq": slowest[0].cell.seq, "uplink": list(slowest[0].uplink),
+                    "sent": slowest[0].sent, "link": slowest[1][0][0],
+                    "arrived": slowest[1][0][1]},
+            })
 
         # Transit of every unicast cell toward the adapter, by its arrival link
         transit = collections.defaultdict(list)
@@ -419,12 +449,18 @@ def lost_cell_report(env):
                         transit[link].append(time - path.sent)
         report[adapter] = {
             "lost_packets_by_context": [[*k, v] for k, v in sources.most_common(10)],
+            "lost_packets": packets,
+            "arrival_spread_over_gap": spread_over_gap,
             "cells_by_uplink": {str(k): v for k, v in sorted(uplinks.items(), key=str)},
             "cells_by_downlink": dict(sorted(downlinks.items())),
             "transit_by_downlink": {
                 link: {"cells": len(times), "mean": round(sum(times) / len(times)),
                        "max": max(times), "over_gap": sum(1 for t in times if t > gap)}
                 for link, times in sorted(transit.items())},
+            "control_cells_by_downlink": {
+                link: {kind: env.fabric.control_by_link[(adapter, link, cell_type)]
+                       for kind, cell_type in CONTROL_KINDS}
+                for link in range(24) if env.fabric.ports[(adapter, link)].up},
             "examples": examples,
         }
         env.log.info(f"lost toward {adapter}: {report[adapter]}")
@@ -650,6 +686,17 @@ async def wait_stream(env, key, limit):
         env.collect_peers()
 
 
+def idle_budget_for_all_flows(config):
+    """IDLE_BUDGET in units that lets every flow from another adapter hold its largest idle
+    credit at once, within the egress buffer above its reserve."""
+    flows = (config.system_size - 1) * config.ports_used * config.size["classes"]
+    budget = flows * (CREDIT_UNITS - 1 + MAX_PKT_UNITS)
+    room = (config.size["ebufs"] - regs.BUFFER_RESERVE_DEFAULT) * (
+        regs.CELL_BYTES // regs.UNIT_BYTES)
+    assert budget <= room, f"idle credit of {flows} flows ({budget} units) exceeds {room} units"
+    return budget
+
+
 async def measure_ingress(env, dest, port, tclass, length):
     """Warm one VOQ of A, then time a packet into it while it is empty and holds credit."""
     a = RTL_IDS[0]
@@ -664,8 +711,13 @@ async def measure_ingress(env, dest, port, tclass, length):
     credit = await rtl.read(regs.credit_address(voq))
     dequeued = await rtl.read(regs.dequeued_address(voq))
     margin = count_diff(credit, dequeued)
+    if dest in env.peers:
+        charged = env.peers[dest].idle_credit()
+    else:
+        charged = await env.rtl[RTL_IDS.index(dest)].read(regs.ESCHED_IDLE_TOTAL)
     assert margin >= units_of(length), (
-        f"VOQ {voq} holds {margin} units of credit, {units_of(length)} needed")
+        f"VOQ {voq} holds {margin} units of credit, {units_of(length)} needed, with {charged} "
+        f"units of idle credit charged at adapter {dest}")
 
     # Time the first beat from A's accepted bytes and the first cell word from the link's starts
     offered_before = env.scoreboard.offered_by[a]
@@ -723,6 +775,14 @@ async def ingress_latency(dut):
             assert value == expected, f"register {addr:#07x} resets to {value}, not {expected}"
     env.log.info("full-size reset values of the buffer reserves, DEPTH_LIMIT and IDLE_BUDGET "
                  "checked")
+
+    # Size IDLE_BUDGET at every adapter so each flow from another adapter can hold idle credit
+    budget = idle_budget_for_all_flows(env.config)
+    for rtl in env.rtl:
+        await rtl.write(regs.ESCHED_IDLE_BUDGET, budget)
+    env.config.idle_budget = budget
+    env.log.info(f"IDLE_BUDGET {budget} units at every adapter, against "
+                 f"{regs.idle_budget_default(FULL)} after reset")
     await env.mark_traffic_start()
 
     # Load A and B on classes that the measured VOQs do not use
