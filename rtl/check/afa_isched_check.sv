@@ -58,7 +58,18 @@ module afa_isched_check
     input logic rule_idle,
     input logic forfeit_applied,
     input logic forfeit_cancelled,
-    input logic session_mismatch
+    input logic session_mismatch,
+
+    input logic voq_fills,
+    input logic start_tried,
+    input logic start_present,
+    input logic rule_met,
+    input logic credit_wake,
+    input logic retire_valid,
+    input logic retire_more,
+    input logic retire_empty,
+    input logic flush_done_valid,
+    input logic flush_done_more
 );
 
   logic [255:0] dest_ok_before;
@@ -148,6 +159,15 @@ module afa_isched_check
 
   always_ff @(posedge clk) active_before <= active;
 
+  c_voq_fills :
+  cover property (@(posedge clk) disable iff (!rst_n) voq_fills);
+
+  c_voq_short_of_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) start_tried && start_present && !rule_met);
+
+  c_voq_credit_wake :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_wake);
+
   c_voq_waits :
   cover property (@(posedge clk) disable iff (!rst_n) start_retry);
 
@@ -157,8 +177,20 @@ module afa_isched_check
   c_voq_finishes :
   cover property (@(posedge clk) disable iff (!rst_n) |(active_before & ~active));
 
+  c_voq_drains :
+  cover property (@(posedge clk) disable iff (!rst_n) retire_valid && retire_empty);
+
+  c_voq_continues :
+  cover property (@(posedge clk) disable iff (!rst_n) retire_valid && retire_more);
+
   c_voq_flushed :
   cover property (@(posedge clk) disable iff (!rst_n) deq_flushed);
+
+  c_voq_flushed_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_done_valid && !flush_done_more);
+
+  c_voq_flushed_refilled :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_done_valid && flush_done_more);
 
   // Start rules
   c_start_complete :
@@ -194,6 +226,8 @@ module afa_isched_check
 
 endmodule
 
+// Name the start operation as the first item of op_e, because Verilator fails on a hierarchical
+// reference to the enum item itself
 bind afa_isched afa_isched_check #(
     .SZ(SZ)
 ) u_isched_check (
@@ -241,5 +275,15 @@ bind afa_isched afa_isched_check #(
     .rule_idle        (u_start.rule_idle),
     .forfeit_applied  (forfeit_applied),
     .forfeit_cancelled(forfeit_cancelled),
-    .session_mismatch (credit_session_mismatch)
+    .session_mismatch (credit_session_mismatch),
+    .voq_fills        (u_start.arrive_valid && u_start.empty_arrive),
+    .start_tried      (u_start.stage4_valid && (u_start.stage4_op == u_start.stage4_op.first())),
+    .start_present    (u_start.present),
+    .rule_met         (u_start.rule_met),
+    .credit_wake      (credit_wake_valid),
+    .retire_valid     (retire_valid),
+    .retire_more      (retire_more),
+    .retire_empty     (retire_empty),
+    .flush_done_valid (flush_done_valid),
+    .flush_done_more  (flush_done_more)
 );

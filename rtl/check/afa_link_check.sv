@@ -22,7 +22,13 @@ module afa_link_check
     input logic        [  ADDR_W:0] occupancy,
 
     input logic local_xoff,
-    input logic remote_xoff
+    input logic remote_xoff,
+
+    input logic pcs_good,
+    input logic words_lost,
+    input logic error_burst,
+    input logic clean,
+    input logic counting
 );
 
   localparam int unsigned QUEUED_W = $clog2(TX_SLOTS + 1);
@@ -81,6 +87,21 @@ module afa_link_check
   c_pcs_lost :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(pcs_ok));
 
+  c_down_by_pcs :
+  cover property (@(posedge clk) disable iff (!rst_n) up && !pcs_good);
+
+  c_down_by_silence :
+  cover property (@(posedge clk) disable iff (!rst_n) up && pcs_good && words_lost);
+
+  c_down_by_errors :
+  cover property (@(posedge clk) disable iff (!rst_n) up && error_burst);
+
+  c_coming_up :
+  cover property (@(posedge clk) disable iff (!rst_n) !up && counting && clean);
+
+  c_coming_up_restarted :
+  cover property (@(posedge clk) disable iff (!rst_n) !up && counting && !clean);
+
   c_xoff_sent :
   cover property (@(posedge clk) disable iff (!rst_n) local_xoff);
 
@@ -107,5 +128,10 @@ bind afa_link afa_link_check #(
     .rx_cell_payload(rx_cell_payload),
     .occupancy      (occupancy),
     .local_xoff     (local_xoff),
-    .remote_xoff    (remote_xoff)
+    .remote_xoff    (remote_xoff),
+    .pcs_good       (pcs_good),
+    .words_lost     (words_lost),
+    .error_burst    (error_burst),
+    .clean          (clean),
+    .counting       (clean_cycles != '0)
 );

@@ -66,6 +66,14 @@ module afa_pkt_in_check
       (LEN_W'(enq_meta.offset3) < enq_meta.length))
   else $error("packed cell with a bad third offset");
 
+  // Cells packed with two and three packets
+  c_packed_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enq_valid && (enq_meta.offset2 != '0) && (enq_meta.offset3 == '0));
+
+  c_packed_three :
+  cover property (@(posedge clk) disable iff (!rst_n) enq_valid && (enq_meta.offset3 != '0));
+
   // Register acknowledge is a single pulse
   assert property (@(posedge clk) disable iff (!rst_n) reg_ack |=> !reg_ack)
   else $error("register ack held for two cycles");

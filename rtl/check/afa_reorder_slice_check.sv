@@ -227,6 +227,21 @@ module afa_reorder_slice_check
     cover property (@(posedge clk) disable iff (!rst_n) $countones(push_valid) == count);
   end
 
+  // Held cells released by one arrival or scan
+  logic [2:0] held_released;
+
+  assign held_released = 3'($countones(push_valid & store_remove));
+
+  for (genvar count = 1; count <= LOOKUP_WIDTH; count++) begin : g_held_cover
+    c_release_held :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        decide_unicast && (decide_kind inside {OP_ARRIVE, OP_SCAN}) && held_released == 3'(count));
+  end
+
+  c_arrival_fills_gap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      decide_unicast && decide_kind == OP_ARRIVE && held_released != '0);
+
   // Operation kinds
   c_op_arrive :
   cover property (@(posedge clk) disable iff (!rst_n) decide_valid && decide_kind == OP_ARRIVE);
