@@ -4,6 +4,7 @@
 import argparse
 import collections
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -65,6 +66,20 @@ def read_exclusions(path):
     return exclusions
 
 
+def declared_covers(check_dir):
+    """Return {(file, label)} of every cover property of the checkers, each of which needs a label."""
+    labelled = re.compile(r"^\s*(c_\w+)\s*:\s*\n\s*cover property", re.M)
+    declared = set()
+    for path in sorted(check_dir.glob("*.sv")):
+        text = path.read_text()
+        labels = labelled.findall(text)
+        if len(labels) != text.count("cover property"):
+            sys.exit(f"coverage: {path.name} has a cover property without a c_ label")
+        name = str(path.relative_to(ROOT))
+        declared.update((name, label) for label in labels)
+    return declared
+
+
 def merge(data_dir, merged):
     """Merge every data file of the run with verilator_coverage."""
     files = sorted(path for path in data_dir.glob("*.dat") if path != merged)
@@ -82,6 +97,7 @@ def collect(merged, exclusions):
     lines = collections.defaultdict(lambda: True)
     branches = {}
     covers = {}
+    labels = set()
     used = set()
     for fields, count in read_points(merged):
         path = source_path(fields.get("f", ""))
@@ -96,6 +112,7 @@ def collect(merged, exclusions):
                 name = ".".join(scopes[checker:]).replace("__BRA__", "[").replace("__KET__", "]")
                 place = (path, number, fields.get("n"), name.replace("__DOT__", "."))
                 covers[place] = covers.get(place, 0) + count
+                labels.add((path, fields.get("o")))
             continue
         if (path, number) in exclusions:
             used.add((path, number))
@@ -113,7 +130,7 @@ def collect(merged, exclusions):
                 used.add((path, line))
             else:
                 lines[(path, line)] = lines[(path, line)] and count > 0
-    return dict(lines), branches, covers, used
+    return dict(lines), branches, covers, labels, used
 
 
 def unit_of(path):
@@ -171,6 +188,9 @@ def main():
                         help="percent of RTL lines and of branches that must be hit")
     parser.add_argument("--exclusions", default=str(HERE / "exclusions.tsv"))
     parser.add_argument("--files", type=int, default=25, help="files listed by missed points")
+    parser.add_argument("--built-only", action="store_true",
+                        help="check only the cover points of checkers that a simulation built, "
+                             "for a run of a few entries")
     args = parser.parse_args()
 
     # Merge the runs and annotate the sources
@@ -185,7 +205,7 @@ def main():
 
     # Count lines, branches and cover points
     exclusions = read_exclusions(pathlib.Path(args.exclusions))
-    lines, branches, covers, used = collect(merged, exclusions)
+    lines, branches, covers, labels, used = collect(merged, exclusions)
     if not lines or not branches or not covers:
         sys.exit("coverage: the data holds no RTL lines, branches or cover points")
     line_percent = 100.0 * sum(lines.values()) / len(lines)
@@ -202,6 +222,14 @@ def main():
         print(f"coverage: cover point not hit: {path}:{number} {name}")
     print(f"coverage: cover points hit {len(covers) - len(missed)} of {len(covers)}")
 
+    # List every cover point of the checkers that no simulation built
+    absent = sorted(declared_covers(ROOT / "rtl" / "check") - labels)
+    if args.built_only:
+        built = {path for path, _ in labels}
+        absent = [(path, label) for path, label in absent if path in built]
+    for path, label in absent:
+        print(f"coverage: cover point absent from the data: {path} {label}")
+
     failures = []
     if line_percent < args.minimum:
         failures.append(f"lines {line_percent:.1f}% below {args.minimum}%")
@@ -209,6 +237,8 @@ def main():
         failures.append(f"branches {branch_percent:.1f}% below {args.minimum}%")
     if missed:
         failures.append(f"{len(missed)} cover points not hit")
+    if absent:
+        failures.append(f"{len(absent)} cover points absent from the data")
     if failures:
         sys.exit("coverage: " + ", ".join(failures))
     print("coverage: passed")
