@@ -1,8 +1,13 @@
 """Pytest settings of the testbenches"""
 
+import contextlib
+import fcntl
 import os
+import pathlib
 
 import pytest
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
 
 # Entries that wait for one shared build, by path prefix. The first prefix that matches counts.
 SHARED_BUILDS = (
@@ -64,12 +69,30 @@ def pytest_collection_modifyitems(session, config, items):
     items[:] = ordered + quick_entries
 
 
+@contextlib.contextmanager
+def full_size_turn(item):
+    """Hold a lock while a full-size entry runs, when AFA_PERF_SERIAL=1 asks for one at a time."""
+    if os.environ.get("AFA_PERF_SERIAL") != "1" or not item.nodeid.startswith("dv/perf/"):
+        yield
+        return
+    lock_path = ROOT / "build" / "perf_serial.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w") as lock:
+        print(f"waiting for the full-size turn: {item.nodeid}", flush=True)
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(lock, fcntl.LOCK_UN)
+
+
 @pytest.hookimpl(hookwrapper=True)
 def pytest_runtest_call(item):
     # Count the CPU time of the entry and of every simulator and compiler it waited for
-    before = os.times()
-    yield
-    after = os.times()
+    with full_size_turn(item):
+        before = os.times()
+        yield
+        after = os.times()
     used = sum(getattr(after, field) - getattr(before, field)
                for field in ("user", "system", "children_user", "children_system"))
     item.user_properties.append(("cpu_seconds", used))
