@@ -60,6 +60,19 @@ def pytest_collection_modifyitems(session, config, items):
     # Sort the rest and place a quick entry after each long one
     rest = sorted((item for item in items if item not in first), key=lambda item: -weight[item])
     long_entries = first + [item for item in rest if weight[item] > 0]
+
+    # Spread the full-size entries evenly when they take turns, so that no worker waits for one
+    if os.environ.get("AFA_PERF_SERIAL") == "1":
+        full_size = [item for item in long_entries[1:] if paths[item].startswith("dv/perf/")]
+        others = [item for item in long_entries if item not in full_size]
+        step = max(1, len(others) // (len(full_size) + 1))
+        long_entries = []
+        for index, item in enumerate(others):
+            long_entries.append(item)
+            if index % step == step - 1 and full_size:
+                long_entries.append(full_size.pop(0))
+        long_entries += full_size
+
     quick_entries = [item for item in rest if weight[item] == 0]
     ordered = []
     for entry in long_entries:
