@@ -68,14 +68,19 @@ make lint test elab formal
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
 | `make formal` | SymbiYosys proofs of the RAM wrapper's collision rule, the two free lists and the credit intake at small sizes (`dv/README.rst`); `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
-| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point, outside CI for now (`dv/README.rst`) |
+| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, run by CI in place of `make test` (`dv/README.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
-`bash .ci/run` installs the Debian package of any tool that is missing, installs the pinned Python
-packages and runs `make lint test elab formal`.
+`bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
+Verilog, ccache, the compiler and Python's pip), installs the pinned Python packages and runs
+`make lint coverage elab formal`. Debian 13 packages no slang, Verible, SymbiYosys, Yices or
+Bitwuzla, and its Verilator (5.032), Icarus Verilog (12) and Yosys (no `read_slang`) are too old
+for the build, so the script stops with the name and source of each such tool that it does not
+find. `$FLOW_HOME` must hold the OpenROAD flow scripts, because `make elab` and `make synth-check`
+use them.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
