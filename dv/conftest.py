@@ -8,6 +8,8 @@ import pathlib
 import pytest
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
+CPU_RECORD = ROOT / "build" / "cpu_seconds.tsv"
+CONTROLLER = True
 
 # Entries that wait for one shared build, by path prefix. The first prefix that matches counts.
 SHARED_BUILDS = (
@@ -39,6 +41,14 @@ def pytest_configure(config):
     # Hand out one entry at a time, so that a long entry never queues behind another
     if hasattr(config.option, "maxschedchunk") and config.option.maxschedchunk is None:
         config.option.maxschedchunk = 1
+
+    # Start the running record of CPU time afresh in the outermost controlling process, the one that
+    # writes it. The mutant and synthesis entries run pytest again below it, and those runs leave it.
+    global CONTROLLER
+    CONTROLLER = not hasattr(config, "workerinput") and "AFA_CPU_RECORD" not in os.environ
+    if CONTROLLER:
+        os.environ["AFA_CPU_RECORD"] = str(CPU_RECORD)
+        CPU_RECORD.unlink(missing_ok=True)
 
 
 def pytest_collection_modifyitems(session, config, items):
@@ -115,10 +125,16 @@ CPU_SECONDS = {}
 
 
 def pytest_runtest_logreport(report):
+    # Keep a running record as well, which still holds the finished entries of a stopped run
     if report.when == "call":
         for name, value in report.user_properties:
             if name == "cpu_seconds":
                 CPU_SECONDS[report.nodeid] = value
+                if not CONTROLLER:
+                    continue
+                CPU_RECORD.parent.mkdir(parents=True, exist_ok=True)
+                with open(CPU_RECORD, "a") as stream:
+                    stream.write(f"{report.nodeid}\t{value:.1f}\t{report.outcome}\n")
 
 
 def pytest_terminal_summary(terminalreporter):
