@@ -25,7 +25,12 @@ if shutil.which("ccache"):
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
-              "--x-assign", "unique", "--x-initial", "unique", "-O2", "-CFLAGS", "-O1"]
+              "--x-assign", "unique", "--x-initial", "unique", "-O2"]
+
+# Optimize the model and its library at -O1 and leave the run-once code unoptimized, as Verilator
+# does by default. At -O1 gcc spent over 20 CPU-minutes on each function that registers the
+# coverage points of afa_top (21,104 in the pair build) and 12 seconds without optimization.
+MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 
 
 def verilator_args(extra=()):
@@ -60,6 +65,7 @@ class TopLevelVerilator(Verilator):
         index = verilate.index("--public-flat-rw")
         commands[0] = (verilate[:index] + ["--public-depth", str(self.public_depth)]
                        + verilate[index + 1:])
+        commands[1] = commands[1] + MAKE_ARGS
         return commands
 
 
