@@ -197,10 +197,18 @@ it runs in every CI pass without failing it.
 - **Formal proofs:** in-order release per (source, class) in `afa_reorder`, the no-beat rule for
   bad packets in `afa_ebuf`, the bound on C - Q and progress within the gap timeout are checked
   by simulation only, not proved.
-- **Coverage:** `make coverage` and the cover points of the test plan are built but not in CI, and
-  the target has not run to its end. The unit runs that finished (csr, ebuf, esched, ibuf, isched)
-  reach 98.3 percent of lines and 98.5 percent of branches, and 31 of their 73 cover points (24
-  interrupt sources and 7 modes, which only top-level runs reach) were not hit in them.
+- **Coverage:** the merged line, branch and cover-point figures of a whole `make coverage` run
+  are not measured at this revision. One run (`AFA_PERF_SERIAL=1 make coverage JOBS=3`, revision
+  2a3ae73) was stopped after 113 minutes and 116 CPU-minutes under a load average of 24 to 46,
+  with no entry finished. Its first three entries build the pair, mesh and full-size testbenches
+  with coverage, and gcc spent over 20 CPU-minutes at `-O1` on each of the functions that register
+  the coverage points of `afa_top` (21,104 in the pair build, 40,002 in the full-size build)
+  without finishing any of them. The same pair function compiles in 12.5 CPU-seconds without
+  optimization, which the testbench builds now use for run-once code. The isched, reorder, reach
+  and link unit runs hit all 49 points of their checkers, and the isched, reorder and reach runs
+  hit 97.1 percent of the lines and 96.3 percent of the branches of the sources they build. The
+  other units and the top-level runs, which reach the interrupt sources and modes, were not run
+  with coverage at this revision.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
@@ -212,10 +220,12 @@ it runs in every CI pass without failing it.
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
 - **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 42 min 49 s to the end of
   its test step on 8 cores (204 CPU-minutes, with a layout run beside it for most of it), against
-  an aim of half an hour. Four entries failed in that run and were then fixed or marked as above.
-  `make elab` and `make formal` (about one minute) passed on the same tree run alone. The time
-  with two jobs is not measured: an attempt was stopped after 75 minutes under a load average of
-  31 to 47.
+  an aim of half an hour. That run used `make test`, before CI ran `make coverage`. Four entries
+  failed in that run and were then fixed or marked as above. `make elab` and `make formal` (about
+  one minute) passed on the same tree run alone. The time of `make coverage` with two jobs is not
+  measured. As an estimate, the 204 CPU-minutes of `make test` with an assumed coverage overhead of
+  10 to 20 percent give about 2 hours on two cores, which is at the 120-minute limit of a CI run and not
+  well inside it.
 
 ## Layout
 
