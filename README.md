@@ -204,11 +204,14 @@ it runs in every CI pass without failing it.
   with coverage, and gcc spent over 20 CPU-minutes at `-O1` on each of the functions that register
   the coverage points of `afa_top` (21,104 in the pair build, 40,002 in the full-size build)
   without finishing any of them. The same pair function compiles in 12.5 CPU-seconds without
-  optimization, which the testbench builds now use for run-once code. The isched, reorder, reach
+  optimization, which the testbench builds now use for run-once code, and the pair build with
+  coverage then took about 3 minutes. The isched, reorder, reach
   and link unit runs hit all 49 points of their checkers, and the isched, reorder and reach runs
-  hit 97.1 percent of the lines and 96.3 percent of the branches of the sources they build. The
-  other units and the top-level runs, which reach the interrupt sources and modes, were not run
-  with coverage at this revision.
+  hit 97.1 percent of the lines and 96.3 percent of the branches of the sources they build. Of the
+  top-level groups only `basic` was run with coverage, beside the csr unit (89.0 percent of lines
+  and 87.1 percent of branches of all the RTL it builds). The interrupt sources and modes that it
+  leaves unhit are reached by other top-level groups in the test plan, which were not run with
+  coverage at this revision.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
