@@ -205,13 +205,12 @@ it runs in every CI pass without failing it.
   the coverage points of `afa_top` (21,104 in the pair build, 40,002 in the full-size build)
   without finishing any of them. The same pair function compiles in 12.5 CPU-seconds without
   optimization, which the testbench builds now use for run-once code, and the pair build with
-  coverage then took about 3 minutes. The isched, reorder, reach
-  and link unit runs hit all 49 points of their checkers, and the isched, reorder and reach runs
-  hit 97.1 percent of the lines and 96.3 percent of the branches of the sources they build. Of the
-  top-level groups only `basic` was run with coverage, beside the csr unit (89.0 percent of lines
-  and 87.1 percent of branches of all the RTL it builds). The interrupt sources and modes that it
-  leaves unhit are reached by other top-level groups in the test plan, which were not run with
-  coverage at this revision.
+  coverage then took about 3 minutes. The isched, reorder, reach and link unit runs hit all 49
+  points of their checkers, and the isched, reorder and reach runs hit 97.1 percent of the lines
+  and 96.3 percent of the branches of the sources they build. Of the top-level groups only `basic`
+  was run with coverage, beside the csr unit, for 89.0 percent of the lines and 87.1 percent of
+  the branches of the RTL they build and 64 of 115 cover points. The test plan in `dv/README.rst`
+  names the other groups that should hit the rest, which were not run with coverage here.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
@@ -227,8 +226,8 @@ it runs in every CI pass without failing it.
   failed in that run and were then fixed or marked as above. `make elab` and `make formal` (about
   one minute) passed on the same tree run alone. The time of `make coverage` with two jobs is not
   measured. As an estimate, the 204 CPU-minutes of `make test` with an assumed coverage overhead of
-  10 to 20 percent give about 2 hours on two cores, which is at the 120-minute limit of a CI run and not
-  well inside it.
+  10 to 20 percent give about 2 hours on two cores, which is at the 120-minute limit of a CI run
+  and not well inside it.
 
 ## Layout
 
