@@ -40,7 +40,7 @@ two-instance top-level tests.
 | `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
 | `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
-| `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock, one cell a cycle from one VOQ behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
+| `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock with a standby slot that takes the stream at the owner's packet boundary, one cell a cycle toward one destination from one VOQ or several behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
@@ -72,6 +72,7 @@ make lint test elab formal
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
+| `make gate` | synthesis of the reduced top without timing, then a reset check from X in Icarus and a two-adapter packet test in Verilator on its netlist, outside CI (`doc/implementation.rst`, `dv/README.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
 `bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
@@ -96,9 +97,10 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, measured before the changes of this revision were joined (the entry fails at this revision, see known issues) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic 0.68 to 0.84 (measured before the reorder change of this revision); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.979 (200-byte, 0.972 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
+| Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok and lost words, 2 cycles for corrupt cells; 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
@@ -123,9 +125,10 @@ it runs in every CI pass without failing it.
   shapers set to the egress interface's 256 bytes a cycle grant too little (with 2,200 credits a
   port the case passes). With 200-byte packets a packet is charged 256 bytes of credit, so credit
   leaves no margin (uniform 0.969 to 0.989). Permutation and hot-spot 200-byte cases reach 0.870
-  and 0.841, and at the end of `permutation-200-up` every VOQ of A toward B holds 560 to 1,764
-  units of unused credit while A sends B 0.81 cells a cycle, so the limit there is the source's
-  dequeue toward one destination. A shaper charge for requested and granted units only, with the
+  and 0.841. At the end of `permutation-200-up` every VOQ of A toward B held 560 to 1,764 units of
+  unused credit while A sent B 0.81 cells a cycle. With standby slots, run alone, B receives 0.999
+  of what is offered toward it and A 0.981, with A holding its links in XOFF for 34 percent of link
+  cycles, so the rest of that case's limit is on A's receive side. A shaper charge for requested and granted units only, with the
   rounding to 64 bytes returned at the output, was built and tested but not taken into the design,
   because in `make perf` it multiplied the credit cells and lost packets to gap timeouts
   (`uniform-200-up` 0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected
@@ -147,10 +150,15 @@ it runs in every CI pass without failing it.
   starts (26 to 27 cycles on the change alone). Both run as expected failures. The cause of the
   latency entry is not yet separated among the changes joined with it (RAM collision rules, shared
   unit builds, the reference peers' spreading and the skew hold).
-- **One class of permutation traffic:** before the reorder change of this revision, one (source,
-  class) context was received at 0.80 cells a cycle and one VOQ was sent at 0.80 (mixed) or 0.625
-  (200-byte) cells a cycle, so the `onecontext` cases of `make perf` delivered 0.68 to 0.84. The
-  reorder unit now takes one context at one cell a cycle, and the cases were not run again.
+- **One class of permutation traffic:** with the reorder change and the standby slots, the
+  `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
+  and 0.979 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
+  `onecontext-200-up` and `onecontext-mix-spread` pass. `onecontext-mix-up` fails only on one packet
+  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` A receives
+  0.972 of what is offered toward it while holding its links in XOFF for 30 percent of link cycles,
+  and sends B 0.980 while its VOQs toward B hold 124 to 368 units of unused credit and B holds its
+  links in XOFF for 17 percent of link cycles. Which of A's 20 working links and B's XOFF limits the
+  direction toward B is not yet separated.
 - **Multicast at the top:** multicast of 200 to 9,216-byte packets at 800 Gb/s leaves each adapter
   at 0.72 to 0.73 cells a cycle, with `DROP_DEPTH` drops (`multicast-mix-up`). With a link of A
   failed during multicast beside unicast (`multicast-mix-fail`), 36 packets were lost in 34
@@ -179,13 +187,25 @@ it runs in every CI pass without failing it.
   completed packet faster needs more bank bandwidth than the two single-port banks have under
   full arrival load.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
-  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each
-  of the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`,
-  table in `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and
-  `afa_esched` (+110 ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and
-  ebuf queue tables changed at this revision and were not timed again. The timing removes the
-  buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
-  is not timed as a whole, and no gate-level run of the top exists.
+  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each of
+  the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`, table in
+  `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and `afa_esched` (+110
+  ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and ebuf queue tables
+  changed at this revision and were not timed again. `afa_isched` was not timed again at full size
+  after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping at
+  full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start pipeline,
+  mostly its per-stream standby marks, and 2,670 in the slots. At the reduced size `make synth
+  AFA_UNIT=isched AFA_SIZE=SMALL` now fails by -163 ps on 294 of 18,056 endpoints. The 20 worst
+  paths all start at the input `pick.dest_ok`, with its 20% budget, and run through the send
+  eligibility and the issue choice into the slot table. The same run gave +5 ps at the revision in
+  `doc/implementation.rst`, and which change since then moved it is not separated. The timing
+  removes the buffers of synthesis and buffers again, as placement will, and models no wire. The
+  full-size top is not timed as a whole.
+- **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
+  (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
+  compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
+  lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed and does
+  not exist yet.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
   (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Every unit but
