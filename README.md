@@ -225,12 +225,15 @@ it runs in every CI pass without failing it.
   the coverage points of `afa_top` (21,104 in the pair build, 40,002 in the full-size build)
   without finishing any of them. The same pair function compiles in 12.5 CPU-seconds without
   optimization, which the testbench builds now use for run-once code, and the pair build with
-  coverage then took about 3 minutes. The isched, reorder, reach and link unit runs hit all 49
-  points of their checkers, and the isched, reorder and reach runs hit 97.1 percent of the lines
-  and 96.3 percent of the branches of the sources they build. Of the top-level groups only `basic`
-  was run with coverage, beside the csr unit, for 89.0 percent of the lines and 87.1 percent of
-  the branches of the RTL they build and 64 of 115 cover points. The test plan in `dv/README.rst`
-  names the other groups that should hit the rest, which were not run with coverage here.
+  coverage then took about 3 minutes. At revision a1745ed the isched, reorder, reach and link unit
+  runs hit all 49 points of their checkers, and the isched, reorder and reach runs hit 97.1
+  percent of the lines and 96.3 percent of the branches of the sources they build. Of the
+  top-level groups only `basic` was run with coverage there, beside the csr unit, for 89.0 percent
+  of the lines and 87.1 percent of the branches of the RTL they build and 64 of 115 cover points.
+  The test plan in `dv/README.rst` names the other groups that should hit the rest, which were not
+  run with coverage. With the standby slots of `afa_isched` joined, `test_isched` and the link
+  unit hit 31 of their 33 points, all but `c_forfeit` and `c_forfeit_cancelled`, which
+  `test_isched_credit_cases` hit at a1745ed.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
