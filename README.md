@@ -231,9 +231,9 @@ it runs in every CI pass without failing it.
   top-level groups only `basic` was run with coverage there, beside the csr unit, for 89.0 percent
   of the lines and 87.1 percent of the branches of the RTL they build and 64 of 115 cover points.
   The test plan in `dv/README.rst` names the other groups that should hit the rest, which were not
-  run with coverage. With the standby slots of `afa_isched` joined, `test_isched` and the link
-  unit hit 31 of their 33 points, all but `c_forfeit` and `c_forfeit_cancelled`, which
-  `test_isched_credit_cases` hit at a1745ed.
+  run with coverage. With the standby slots of `afa_isched` joined, the isched unit entries
+  `test_isched` and `test_isched_credit_cases` and the link unit hit all 33 points of their
+  checkers and 96.1 percent of the lines and 97.9 percent of the branches of their sources.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
