@@ -233,7 +233,8 @@ it runs in every CI pass without failing it.
   The test plan in `dv/README.rst` names the other groups that should hit the rest, which were not
   run with coverage. With the standby slots of `afa_isched` joined, the isched unit entries
   `test_isched` and `test_isched_credit_cases` and the link unit hit all 33 points of their
-  checkers and 96.1 percent of the lines and 97.9 percent of the branches of their sources.
+  checkers and 96.1 percent of the lines and 97.9 percent of the branches of their sources, and
+  the reorder entry `test_reorder` with the pkt_in unit hit all 19 points of theirs.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
