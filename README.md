@@ -68,15 +68,20 @@ make lint test elab formal
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
 | `make formal` | SymbiYosys proofs of the RAM wrapper's collision rule, the two free lists and the credit intake at small sizes (`dv/README.rst`); `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
-| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point, outside CI for now (`dv/README.rst`) |
+| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, run by CI in place of `make test` (`dv/README.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
 | `make gate` | synthesis of the reduced top without timing, then a reset check from X in Icarus and a two-adapter packet test in Verilator on its netlist, outside CI (`doc/implementation.rst`, `dv/README.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
-`bash .ci/run` installs the Debian package of any tool that is missing, installs the pinned Python
-packages and runs `make lint test elab formal`.
+`bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
+Verilog, ccache, the compiler and Python's pip), installs the pinned Python packages and runs
+`make lint coverage elab formal`. Debian 13 packages no slang, Verible, SymbiYosys, Yices or
+Bitwuzla, and its Verilator (5.032), Icarus Verilog (12) and Yosys (no `read_slang`) are too old
+for the build, so the script stops with the name and source of each such tool that it does not
+find. `$FLOW_HOME` must hold the OpenROAD flow scripts, because `make elab` and `make synth-check`
+use them.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
@@ -215,10 +220,24 @@ it runs in every CI pass without failing it.
 - **Formal proofs:** in-order release per (source, class) in `afa_reorder`, the no-beat rule for
   bad packets in `afa_ebuf`, the bound on C - Q and progress within the gap timeout are checked
   by simulation only, not proved.
-- **Coverage:** `make coverage` and the cover points of the test plan are built but not in CI, and
-  the target has not run to its end. The unit runs that finished (csr, ebuf, esched, ibuf, isched)
-  reach 98.3 percent of lines and 98.5 percent of branches, and 31 of their 73 cover points (24
-  interrupt sources and 7 modes, which only top-level runs reach) were not hit in them.
+- **Coverage:** the merged line, branch and cover-point figures of a whole `make coverage` run
+  are not measured at this revision. One run (`AFA_PERF_SERIAL=1 make coverage JOBS=3`, revision
+  2a3ae73) was stopped after 113 minutes and 116 CPU-minutes under a load average of 24 to 46,
+  with no entry finished. Its first three entries build the pair, mesh and full-size testbenches
+  with coverage, and gcc spent over 20 CPU-minutes at `-O1` on each of the functions that register
+  the coverage points of `afa_top` (21,104 in the pair build, 40,002 in the full-size build)
+  without finishing any of them. The same pair function compiles in 12.5 CPU-seconds without
+  optimization, which the testbench builds now use for run-once code, and the pair build with
+  coverage then took about 3 minutes. At revision a1745ed the isched, reorder, reach and link unit
+  runs hit all 49 points of their checkers, and the isched, reorder and reach runs hit 97.1
+  percent of the lines and 96.3 percent of the branches of the sources they build. Of the
+  top-level groups only `basic` was run with coverage there, beside the csr unit, for 89.0 percent
+  of the lines and 87.1 percent of the branches of the RTL they build and 64 of 115 cover points.
+  The test plan in `dv/README.rst` names the other groups that should hit the rest, which were not
+  run with coverage. With the standby slots of `afa_isched` joined, the isched unit entries
+  `test_isched` and `test_isched_credit_cases` and the link unit hit all 33 points of their
+  checkers and 96.1 percent of the lines and 97.9 percent of the branches of their sources, and
+  the reorder entry `test_reorder` with the pkt_in unit hit all 19 points of theirs.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
@@ -230,10 +249,12 @@ it runs in every CI pass without failing it.
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
 - **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 42 min 49 s to the end of
   its test step on 8 cores (204 CPU-minutes, with a layout run beside it for most of it), against
-  an aim of half an hour. Four entries failed in that run and were then fixed or marked as above.
-  `make elab` and `make formal` (about one minute) passed on the same tree run alone. The time
-  with two jobs is not measured: an attempt was stopped after 75 minutes under a load average of
-  31 to 47.
+  an aim of half an hour. That run used `make test`, before CI ran `make coverage`. Four entries
+  failed in that run and were then fixed or marked as above. `make elab` and `make formal` (about
+  one minute) passed on the same tree run alone. The time of `make coverage` with two jobs is not
+  measured. As an estimate, the 204 CPU-minutes of `make test` with an assumed coverage overhead of
+  10 to 20 percent give about 2 hours on two cores, which is at the 120-minute limit of a CI run
+  and not well inside it.
 
 ## Layout
 
