@@ -68,7 +68,7 @@ make lint test elab formal
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
 | `make formal` | SymbiYosys proofs of the RAM wrapper's collision rule, the two free lists and the credit intake at small sizes (`dv/README.rst`); `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
-| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, run by CI in place of `make test` (`dv/README.rst`) |
+| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, outside CI until a whole run has been measured (`dv/README.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
@@ -77,7 +77,7 @@ make lint test elab formal
 
 `bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
 Verilog, ccache, the compiler and Python's pip), installs the pinned Python packages and runs
-`make lint coverage elab formal`. Debian 13 packages no slang, Verible, SymbiYosys, Yices or
+`make lint test elab formal`. Debian 13 packages no slang, Verible, SymbiYosys, Yices or
 Bitwuzla, and its Verilator (5.032), Icarus Verilog (12) and Yosys (no `read_slang`) are too old
 for the build, so the script stops with the name and source of each such tool that it does not
 find. `$FLOW_HOME` must hold the OpenROAD flow scripts, because `make elab` and `make synth-check`
@@ -220,8 +220,8 @@ it runs in every CI pass without failing it.
 - **Formal proofs:** in-order release per (source, class) in `afa_reorder`, the no-beat rule for
   bad packets in `afa_ebuf`, the bound on C - Q and progress within the gap timeout are checked
   by simulation only, not proved.
-- **Coverage:** the merged line, branch and cover-point figures of a whole `make coverage` run
-  are not measured at this revision. One run (`AFA_PERF_SERIAL=1 make coverage JOBS=3`, revision
+- **Coverage:** `make coverage` is not in CI, because the merged line, branch and cover-point
+  figures of a whole run are not measured at this revision and its time on two cores is not known. One run (`AFA_PERF_SERIAL=1 make coverage JOBS=3`, revision
   2a3ae73) was stopped after 113 minutes and 116 CPU-minutes under a load average of 24 to 46,
   with no entry finished. Its first three entries build the pair, mesh and full-size testbenches
   with coverage, and gcc spent over 20 CPU-minutes at `-O1` on each of the functions that register
@@ -249,7 +249,7 @@ it runs in every CI pass without failing it.
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
 - **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 42 min 49 s to the end of
   its test step on 8 cores (204 CPU-minutes, with a layout run beside it for most of it), against
-  an aim of half an hour. That run used `make test`, before CI ran `make coverage`. Four entries
+  an aim of half an hour. Four entries
   failed in that run and were then fixed or marked as above. `make elab` and `make formal` (about
   one minute) passed on the same tree run alone. The time of `make coverage` with two jobs is not
   measured. As an estimate, the 204 CPU-minutes of `make test` with an assumed coverage overhead of
