@@ -32,8 +32,7 @@ PYTEST_ARGS ?=
 test: | build
 	$(PYTHON) -m pytest -n $(JOBS) -q $(PYTEST_ARGS) dv
 
-# Run the same tests with line, branch and cover-point coverage, then merge and check it. CI runs
-# this in place of make test, because the coverage builds cost less than a second pass. The report
+# Run the same tests with line, branch and cover-point coverage, then merge and check it. The report
 # runs after a failed test too, so that a short figure is always printed.
 coverage: | build
 	rm -rf build/coverage
