@@ -17,14 +17,16 @@ FAULTS = FORMAL / "faults.tsv"
 WORK = ROOT / "build" / "formal"
 TIMEOUT = 900
 
-# Proofs as (sby file, task), a task of None runs the file's only task
+# Proofs as (sby file, task), longest first, a task of None runs the file's only task
 PROOFS = [
-    ("ram_1r1w.sby", "model"),
-    ("ram_1r1w.sby", "macro"),
+    ("reorder_slice.sby", None),
+    ("ebuf_out.sby", None),
+    ("isched_credit.sby", None),
+    ("reorder_timer.sby", None),
     ("ibuf_free.sby", None),
     ("ebuf_free.sby", None),
-    ("isched_credit.sby", None),
-    ("ebuf_out.sby", None),
+    ("ram_1r1w.sby", "model"),
+    ("ram_1r1w.sby", "macro"),
 ]
 
 

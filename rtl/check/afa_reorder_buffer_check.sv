@@ -13,6 +13,29 @@ module afa_reorder_buffer_check
 
   localparam int unsigned BUFFERS = 1 << EBUF_W;
 
+`ifdef FORMAL
+  // Follow one buffer, any of them, which keeps the state small and covers every buffer
+  logic [EBUF_W-1:0] watched;
+  logic watched_inside;
+
+  always_ff @(posedge clk) watched <= watched;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watched_inside <= 1'b0;
+    end else begin
+      if (release_valid && release_buffer == watched) watched_inside <= 1'b0;
+      if (take_valid && take_buffer == watched) watched_inside <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (release_valid && release_buffer == watched) assert (watched_inside);
+      if (take_valid && take_buffer == watched) assert (!watched_inside);
+    end
+  end
+`else
   // Track the buffers held inside
   logic [BUFFERS-1:0] buffer_inside;
 
@@ -30,5 +53,6 @@ module afa_reorder_buffer_check
 
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !buffer_inside[take_buffer])
   else $error("buffer %0d taken in while still held", take_buffer);
+`endif
 
 endmodule

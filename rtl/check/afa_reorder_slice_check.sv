@@ -56,6 +56,7 @@ module afa_reorder_slice_check
   localparam int unsigned TALLY_W = 16;
 
   // Release handshake
+`ifndef FORMAL
   property release_stable;
     @(posedge clk) disable iff (!rst_n) rel_valid && !rel_ready |=> rel_valid && $stable(
         rel_op
@@ -79,6 +80,7 @@ module afa_reorder_slice_check
   else $error("release queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) decide_unicast && store_insert |-> store_insert_room)
   else $error("insert without room in the store");
+`endif
 
   // Every buffer taken in once and released once
   afa_reorder_buffer_check u_buffer_check (
@@ -130,6 +132,7 @@ module afa_reorder_slice_check
     end
   end
 
+`ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
       (taken - returned) == (in_store + in_queue + in_decision + in_follow))
   else
@@ -150,23 +153,47 @@ module afa_reorder_slice_check
       decide_context
   ) == 1'(SLICE))
   else $error("context %0d decided in slice %0d", decide_context, SLICE);
+`endif
 
-  // Releases in order per context, no sequence released twice
-  logic [CONTEXTS-1:0] delivered_any;
-  logic [CONTEXTS-1:0][SEQ_W-1:0] delivered_last;
-  logic [CONTEXTS-1:0] restart_pending;
-  logic [CONTEXTS-1:0][TALLY_W-1:0] restart_at;
+  // Releases in order per context, no sequence released twice. A proof follows one context, any
+  // of them, to keep its state small.
+`ifdef FORMAL
+  localparam int unsigned TRACKED = 1;
+`else
+  localparam int unsigned TRACKED = CONTEXTS;
+`endif
+  localparam int unsigned TRACK_W = (TRACKED > 1) ? $clog2(TRACKED) : 1;
+
+  logic [TRACKED-1:0] delivered_any;
+  logic [TRACKED-1:0][SEQ_W-1:0] delivered_last;
+  logic [TRACKED-1:0] restart_pending;
+  logic [TRACKED-1:0][TALLY_W-1:0] restart_at;
   logic [TALLY_W-1:0] pushed;
   logic [TALLY_W-1:0] popped;
-  logic [$clog2(CONTEXTS)-1:0] rel_index;
-  logic [$clog2(CONTEXTS)-1:0] decide_index;
+  logic [TRACK_W-1:0] rel_index;
+  logic [TRACK_W-1:0] decide_index;
+  logic rel_tracked;
+  logic decide_tracked;
   logic [SEQ_W-1:0] rel_step;
   logic [TALLY_W-1:0] restart_distance;
   logic rel_restart;
   logic [3:0] pushes;
 
-  assign rel_index = rel_context[$clog2(CONTEXTS)-1:0];
-  assign decide_index = decide_context[$clog2(CONTEXTS)-1:0];
+`ifdef FORMAL
+  logic [CONTEXT_W-1:0] watched;
+
+  always_ff @(posedge clk) watched <= watched;
+
+  assign rel_index = '0;
+  assign decide_index = '0;
+  assign rel_tracked = rel_context == watched;
+  assign decide_tracked = decide_context == watched;
+`else
+  assign rel_index = TRACK_W'(rel_context);
+  assign decide_index = TRACK_W'(decide_context);
+  assign rel_tracked = 1'b1;
+  assign decide_tracked = 1'b1;
+`endif
   assign rel_step = rel_meta.seq - delivered_last[rel_index];
   assign restart_distance = popped - restart_at[rel_index];
   assign rel_restart = restart_pending[rel_index] && !restart_distance[TALLY_W-1];
@@ -179,9 +206,11 @@ module afa_reorder_slice_check
     pushes = pushes + 4'(push_tail);
   end
 
+`ifndef FORMAL
   // The queue takes at most one lookup's width of releases a cycle
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pushes) <= LOOKUP_WIDTH)
   else $error("%0d releases from one decision", pushes);
+`endif
 
   // A new tag starts a new sequence space from the releases of the op that changed it
   always_ff @(posedge clk) begin
@@ -193,7 +222,7 @@ module afa_reorder_slice_check
     end else begin
       pushed <= pushed + TALLY_W'(pushes);
       popped <= popped + TALLY_W'(rel_valid && rel_ready);
-      if (rel_valid && rel_ready && !rel_meta.mcast) begin
+      if (rel_valid && rel_ready && !rel_meta.mcast && rel_tracked) begin
         if (rel_restart) begin
           restart_pending[rel_index] <= 1'b0;
           delivered_any[rel_index]   <= 1'b0;
@@ -203,16 +232,69 @@ module afa_reorder_slice_check
           delivered_last[rel_index] <= rel_meta.seq;
         end
       end
-      if (decide_unicast && ctx_write && (tag_next != tag_now)) begin
+      if (decide_unicast && decide_tracked && ctx_write && (tag_next != tag_now)) begin
         restart_pending[decide_index] <= 1'b1;
         restart_at[decide_index] <= pushed;
       end
     end
   end
 
+  // Follow the open packet of every context as the egress buffer sees it
+  logic [TRACKED-1:0] packet_open;
+  logic rel_unicast;
+  logic rel_deliver;
+  logic rel_in_order;
+  logic rel_continues;
+
+  assign rel_unicast = rel_valid && rel_ready && !rel_meta.mcast && rel_tracked;
+  assign rel_deliver = rel_unicast && (rel_op == REL_DELIVER);
+  assign rel_in_order = (rel_step != '0) && !rel_step[SEQ_W-1];
+  assign rel_continues = packet_open[rel_index] && delivered_any[rel_index] && !rel_restart
+      && (rel_step == SEQ_W'(1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open <= '0;
+    end else if (rel_unicast) begin
+      if (rel_op == REL_ABORT) packet_open[rel_index] <= 1'b0;
+      if (rel_op == REL_DELIVER) packet_open[rel_index] <= !rel_meta.eop;
+    end
+  end
+
+`ifdef FORMAL
+  logic rel_waiting;
+  logic [$bits(afa_rel_op_e)+EBUF_W+CONTEXT_W+$bits(afa_rx_meta_t)-1:0] rel_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rel_waiting <= 1'b0;
+    else rel_waiting <= rel_valid && !rel_ready;
+    rel_before <= {rel_op, rel_buffer, rel_context, rel_meta};
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (rel_waiting) begin
+        assert (rel_valid);
+        assert ({rel_op, rel_buffer, rel_context, rel_meta} == rel_before);
+      end
+      assert (stash_used <= (SLOT_W + 1)'(SZ.stash_entries));
+      assert (32'(follow_count) <= FOLLOW_DEPTH);
+      assert (32'(release_count) <= RELEASE_DEPTH);
+      if (decide_unicast && store_insert) assert (store_insert_room);
+      assert ((taken - returned) == (in_store + in_queue + in_decision + in_follow));
+      if (decide_unicast) begin
+        assert (32'(decide_context) < CONTEXTS);
+        assert (slice_of(decide_context) == 1'(SLICE));
+      end
+      assert (32'(pushes) <= LOOKUP_WIDTH);
+      if (rel_deliver && delivered_any[rel_index] && !rel_restart) assert (rel_in_order);
+      if (rel_deliver && rel_meta.sop) assert (!packet_open[rel_index]);
+      if (rel_deliver && !rel_meta.sop) assert (rel_continues);
+    end
+  end
+`else
   assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid && rel_ready && (rel_op == REL_DELIVER) && !rel_meta.mcast
-          && delivered_any[rel_index] && !rel_restart |-> (rel_step != '0) && !rel_step[SEQ_W-1])
+      rel_deliver && delivered_any[rel_index] && !rel_restart |-> rel_in_order)
   else
     $error(
         "context %0d released seq %0d after %0d",
@@ -220,6 +302,23 @@ module afa_reorder_slice_check
         rel_meta.seq,
         delivered_last[rel_index]
     );
+
+  // Deliver a packet whole: a start only after the last packet ended or was aborted, and every
+  // later cell right after the one before
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_deliver && rel_meta.sop |-> !packet_open[rel_index])
+  else
+    $error("context %0d started a packet at seq %0d inside an open one", rel_context, rel_meta.seq);
+
+  assert property (@(posedge clk) disable iff (!rst_n) rel_deliver && !rel_meta.sop |-> rel_continues)
+  else
+    $error(
+        "context %0d delivered seq %0d after %0d outside a whole packet",
+        rel_context,
+        rel_meta.seq,
+        delivered_last[rel_index]
+    );
+`endif
 
   // Release of one to four cells by one operation
   for (genvar count = 1; count <= LOOKUP_WIDTH; count++) begin : g_release_cover

@@ -1,0 +1,120 @@
+// Reorder timer checker
+
+module afa_reorder_timer_check
+  import afa_pkg::*;
+  import afa_reorder_pkg::*;
+#(
+    parameter int unsigned CONTEXTS = SIZE_FULL.contexts,
+    parameter int unsigned INDEX_W  = $clog2(CONTEXTS),
+    parameter int unsigned ROWS     = 1
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     init,
+    input logic       [ TIME_W-1:0] now,
+    input logic       [       15:0] gap_timeout,
+    input logic       [       19:0] open_timeout,
+    input logic       [       15:0] skew_hold,
+    input logic                     write,
+    input logic       [INDEX_W-1:0] write_context,
+    input afa_timer_t               write_timer,
+    input logic                     scan_read,
+    input logic                     expired_valid,
+    input logic       [INDEX_W-1:0] expired_context,
+    input logic                     expired_take
+);
+
+  localparam int unsigned READS_W = $clog2(ROWS + 3) + 1;
+
+  // Rows read since the watched timer expired, before it was offered
+  logic [INDEX_W-1:0] watched;
+  logic watched_armed;
+  afa_timer_t watched_timer;
+  logic [TIME_W-1:0] watched_age;
+  logic watched_expired;
+  logic watched_offered;
+  logic [READS_W-1:0] reads_since;
+  logic retarget;
+  logic watched_write;
+
+  assign watched_age = now - watched_timer.stamp;
+  assign watched_offered = expired_valid && (expired_context == watched);
+  assign watched_write = write && (retarget || (write_context == watched));
+
+  always_comb begin
+    unique case (watched_timer.kind)
+      TIMER_GAP: watched_expired = watched_age >= TIME_W'(gap_timeout);
+      TIMER_OPEN: watched_expired = watched_age >= TIME_W'(open_timeout);
+      TIMER_SKEW: watched_expired = watched_age >= TIME_W'(skew_hold);
+      default: watched_expired = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      watched_armed <= 1'b0;
+      reads_since   <= '0;
+    end else if (watched_write) begin
+      watched_armed <= 1'b1;
+      watched_timer <= write_timer;
+      reads_since   <= '0;
+    end else if (!watched_armed || !watched_expired || watched_offered) begin
+      reads_since <= '0;
+    end else if (scan_read && (reads_since != '1)) begin
+      reads_since <= reads_since + 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  // Watch any one context, a register that never changes and starts anywhere
+  assign retarget = 1'b0;
+
+  always_ff @(posedge clk) watched <= watched;
+
+  always_comb begin
+    if (expired_take) assume (expired_valid);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !init) assert (32'(reads_since) <= ROWS + 2);
+  end
+`else
+  // Watch one context at a time, the next one written once the last was offered
+  assign retarget = !watched_armed || watched_offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) watched <= '0;
+    else if (write && retarget) watched <= write_context;
+  end
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) expired_take |-> expired_valid)
+  else $error("timer expiry taken with none offered");
+
+  a_expiry_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || init) 32'(reads_since) <= ROWS + 2)
+  else $error("context %0d expired and was not offered within %0d row reads", watched, ROWS + 2);
+`endif
+
+endmodule
+
+bind afa_reorder_timer afa_reorder_timer_check #(
+    .CONTEXTS(CONTEXTS),
+    .INDEX_W (INDEX_W),
+    .ROWS    (ROWS)
+) u_timer_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init           (init),
+    .now            (now),
+    .gap_timeout    (gap_timeout),
+    .open_timeout   (open_timeout),
+    .skew_hold      (skew_hold),
+    .write          (write),
+    .write_context  (write_context),
+    .write_timer    (write_timer),
+    .scan_read      (scan_read),
+    .expired_valid  (expired_valid),
+    .expired_context(expired_context),
+    .expired_take   (expired_take)
+);
