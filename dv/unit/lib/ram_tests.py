@@ -256,3 +256,53 @@ async def held_across_write(dut):
     assert checked > 0, "no single-port point was checked"
     assert not failed, f"{len(failed)} single-port points changed rdata on a write: " + ", ".join(
         label(points[index]) for index in failed)
+
+
+COLLISIONS_PER_POINT = 6
+
+
+@cocotb.test()
+async def collision_flagged(dut):
+    """Same-row reads and writes on every two-port point, and near misses beside them.
+
+    The test itself cannot see the wrapper checker, so it logs every pair it drives, and the
+    pytest entry matches the pairs against the checker's messages."""
+    cases, points = load()
+    seed = cases["seeds"]["collision_flagged"]
+    cocotb.start_soon(Clock(dut.clk, 2352, unit="ps").start())
+    drive_idle(dut)
+    pairs = 0
+
+    for index, point in enumerate(points):
+        if point["kind"] != "1r1w":
+            continue
+        rng = random.Random(f"{seed}/{point['depth']}x{point['width']}-{point['collision']}")
+        stimulus = Stimulus(point, rng)
+        dut.point.value = index
+
+        # Let the checker see one edge of this point before the first pair
+        await FallingEdge(dut.clk)
+        for _ in range(COLLISIONS_PER_POINT):
+            row = stimulus.address()
+            dut._log.info(f"collision point {index} row {row} rule {point['collision']}")
+            await drive_pair(dut, row, row, stimulus.data())
+            other = row ^ 1 if point["depth"] > 1 and (row ^ 1) < point["depth"] else None
+            if other is not None:
+                dut._log.info(f"near miss point {index} rows {other} and {row}")
+                await drive_pair(dut, other, row, stimulus.data())
+            pairs += 1
+        drive_idle(dut)
+    dut._log.info(f"collision_flagged: {pairs} same-row pairs driven")
+    assert pairs > 0, "no two-port point was driven"
+
+
+async def drive_pair(dut, raddr, waddr, wdata):
+    """Drive one read and one write in the same cycle, then one idle cycle."""
+    dut.read.value = 1
+    dut.raddr.value = raddr
+    dut.write.value = 1
+    dut.waddr.value = waddr
+    dut.wdata.value = wdata
+    await FallingEdge(dut.clk)
+    drive_idle(dut)
+    await FallingEdge(dut.clk)

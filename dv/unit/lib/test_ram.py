@@ -1,9 +1,11 @@
 """Pytest entries of the RAM wrapper testbench, behavioural and as synthesized."""
 
+import collections
 import fcntl
 import json
 import os
 import pathlib
+import re
 import sys
 
 from cocotb_tools.runner import get_results
@@ -59,7 +61,7 @@ def build_once(form):
         stamp.touch()
 
 
-def run_test(form, test):
+def run_test(form, test, extra_plusargs=(), errors_expected=False):
     build_once(form)
     folder = build_dir(form)
     results = folder / f"results_{test}.xml"
@@ -74,7 +76,7 @@ def run_test(form, test):
             build_dir=folder,
             test_dir=folder / f"run_{test}",
             results_xml=str(results),
-            plusargs=runner.plusargs(f"{folder.name}_{test}"),
+            plusargs=runner.plusargs(f"{folder.name}_{test}") + list(extra_plusargs),
             test_args=runner.test_args(),
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(HERE)]),
                        "AFA_RAM_POINTS": str(folder / "points.json")},
@@ -82,6 +84,11 @@ def run_test(form, test):
         )
     except SystemExit as error:
         print(f"simulation of {test} exited with {error.code}")
+    except RuntimeError as error:
+        # A simulation that met checker errors exits with 1 after running to its end
+        if not errors_expected:
+            raise
+        print(f"simulation of {test} ended with checker errors: {error}")
     assert results.exists(), f"{test} wrote no results"
     total, failed = get_results(results)
     assert total == 1, f"{test} did not run"
@@ -159,3 +166,43 @@ def test_ram_model_held_across_write():
 
 def test_ram_synth_held_across_write():
     run_test("synth", "held_across_write")
+
+
+# Let the simulation run on past the checker's errors, so every pair is seen
+ERROR_LIMIT = 100000
+DRIVEN = re.compile(r"collision point (\d+) row (\d+) rule (\w+)")
+FLAGGED = re.compile(r"u_point_(\d+)\.u_ram_check.*read of row (\d+) met its write, "
+                     r"which collision rule (\w+) leaves undefined")
+
+
+def check_collisions_flagged(form, capfd):
+    """Every same-row pair under rule NONE is flagged, and nothing else is."""
+    run_test(form, "collision_flagged", [f"+verilator+error+limit+{ERROR_LIMIT}"],
+             errors_expected=True)
+    output = capfd.readouterr()
+    text = output.out + output.err
+    driven = [(int(point), int(row), rule) for point, row, rule in DRIVEN.findall(text)]
+    flagged = collections.Counter((int(point), int(row)) for point, row, _ in FLAGGED.findall(text))
+    expected = collections.Counter((point, row) for point, row, rule in driven if rule == "NONE")
+    rules = collections.Counter(rule for _, _, rule in driven)
+    print(f"{form} form: {len(driven)} same-row pairs driven ({dict(rules)}), "
+          f"{sum(flagged.values())} flagged by the checker")
+    assert rules["NONE"] > 0 and rules["WRITE_FIRST"] > 0 and rules["DISCARD"] > 0, \
+        f"not every collision rule was driven: {dict(rules)}"
+    points = json.loads((build_dir(form) / "points.json").read_text())
+    mappings = {points[point]["mapping"][0] for point, _ in flagged}
+    print(f"{form} form: flagged on {sorted(mappings)}")
+    if form == "synth":
+        assert mappings - {"flops"}, "no collision was flagged on a macro"
+    missed = expected - flagged
+    extra = flagged - expected
+    assert not missed, f"pairs under rule NONE not flagged: {sorted(missed)[:8]}"
+    assert not extra, f"pairs flagged that the rule covers or that are no collision: {sorted(extra)[:8]}"
+
+
+def test_ram_model_collision_flagged(capfd):
+    check_collisions_flagged("model", capfd)
+
+
+def test_ram_synth_collision_flagged(capfd):
+    check_collisions_flagged("synth", capfd)
