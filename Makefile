@@ -6,7 +6,7 @@ TOP_F := rtl/afa_top.f
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test coverage coverage-report elab model formal formal-faults perf perf-faults synth clean
+.PHONY: all lint test coverage coverage-report elab model formal formal-long formal-faults perf perf-faults synth clean
 
 all: lint test elab
 
@@ -64,6 +64,10 @@ perf-faults: | build
 # Prove the checker properties of small units with SymbiYosys
 formal: | build
 	$(PYTHON) formal/run_formal.py --jobs 2
+
+# Prove the progress of held reorder cells, which takes too long for CI
+formal-long: | build
+	$(PYTHON) formal/run_formal.py --jobs 1 --long
 
 # Plant the faults of formal/faults.tsv and expect each proof to fail (outside CI)
 formal-faults: | build

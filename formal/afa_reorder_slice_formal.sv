@@ -102,6 +102,20 @@ module afa_reorder_slice_formal
     if (release_pop) assume (release_valid);
   end
 
+`ifdef PROGRESS
+  // Keep both limits at a cycle or less, the peer generation fixed and every release popped, so
+  // that a held cell can reach its limit within the depth
+  always_comb begin
+    assume (gap_timeout <= 16'd1);
+    assume (skew_hold <= 16'd1);
+    assume (release_pop == release_valid);
+  end
+
+  always_ff @(posedge clk) begin
+    if (started) assume (generation == $past(generation));
+  end
+`endif
+
   afa_reorder_slice #(
       .SZ   (SZ),
       .SLICE(1)

@@ -16,10 +16,11 @@ FORMAL = ROOT / "formal"
 FAULTS = FORMAL / "faults.tsv"
 WORK = ROOT / "build" / "formal"
 TIMEOUT = 900
+LONG_TIMEOUT = 4 * 3600
 
 # Proofs as (sby file, task), longest first, a task of None runs the file's only task
 PROOFS = [
-    ("reorder_slice.sby", None),
+    ("reorder_slice.sby", "order"),
     ("ebuf_out.sby", None),
     ("isched_credit.sby", None),
     ("reorder_timer.sby", None),
@@ -29,12 +30,17 @@ PROOFS = [
     ("ram_1r1w.sby", "macro"),
 ]
 
+# Proofs that take too long for CI
+LONG_PROOFS = [
+    ("reorder_slice.sby", "progress"),
+]
+
 
 def proof_name(sby, task):
     return sby[:-len(".sby")] + (f"_{task}" if task else "")
 
 
-def run_sby(tree, sby, task, work):
+def run_sby(tree, sby, task, work, timeout=TIMEOUT):
     """Run one proof in its own folder and return (status, seconds, failed assertion)."""
     command = ["sby", "-f", "-d", str(work), str(tree / "formal" / sby)]
     if task:
@@ -43,7 +49,7 @@ def run_sby(tree, sby, task, work):
     start = time.monotonic()
     try:
         result = subprocess.run(command, cwd=tree / "formal", env=environment,
-                                capture_output=True, text=True, timeout=TIMEOUT)
+                                capture_output=True, text=True, timeout=timeout)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return "TIMEOUT", time.monotonic() - start, ""
@@ -54,13 +60,13 @@ def run_sby(tree, sby, task, work):
     return status, seconds, failed[0] if failed else ""
 
 
-def run_proofs(jobs):
+def run_proofs(jobs, proofs, timeout):
     WORK.mkdir(parents=True, exist_ok=True)
-    print(f"formal: {len(PROOFS)} proofs, {jobs} at a time", flush=True)
+    print(f"formal: {len(proofs)} proofs, {jobs} at a time", flush=True)
     failures = []
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        futures = {pool.submit(run_sby, ROOT, sby, task, WORK / proof_name(sby, task)):
-                   proof_name(sby, task) for sby, task in PROOFS}
+        futures = {pool.submit(run_sby, ROOT, sby, task, WORK / proof_name(sby, task), timeout):
+                   proof_name(sby, task) for sby, task in proofs}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             status, seconds, failed = future.result()
@@ -96,7 +102,8 @@ def run_fault(fault):
     lines[found[0]] = lines[found[0]].replace(fault["old"], fault["new"], 1)
     target.write_text("".join(lines))
     sby, _, task = fault["proof"].partition(":")
-    return run_sby(tree, sby, task or None, tree / "work")
+    timeout = LONG_TIMEOUT if (sby, task or None) in LONG_PROOFS else TIMEOUT
+    return run_sby(tree, sby, task or None, tree / "work", timeout)
 
 
 def run_faults(jobs):
@@ -125,10 +132,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--faults", action="store_true",
                         help="plant the faults of formal/faults.tsv instead")
+    parser.add_argument("--long", action="store_true", help="run the proofs too long for CI")
     arguments = parser.parse_args()
     if arguments.faults:
         return run_faults(arguments.jobs)
-    return run_proofs(arguments.jobs)
+    if arguments.long:
+        return run_proofs(arguments.jobs, LONG_PROOFS, LONG_TIMEOUT)
+    return run_proofs(arguments.jobs, PROOFS, TIMEOUT)
 
 
 if __name__ == "__main__":

@@ -46,6 +46,9 @@ module afa_reorder_slice_check
     input logic                            follow_pop_arrival,
     input logic         [             7:0] release_count,
 
+    input logic [15:0] gap_cycles,
+    input logic [15:0] skew_cycles,
+
     input logic gap_timeout,
     input logic gap_skip,
     input logic [SEQ_W-1:0] expected_before,
@@ -320,6 +323,78 @@ module afa_reorder_slice_check
     );
 `endif
 
+  // Every buffer leaves within the longer of the gap timeout and the skew hold, plus a slack. A
+  // cycle without room in the release queue is not counted, and a purge step restarts the count,
+  // because arrivals wait for the purge walk to end. The simulation slack lets every held cell and
+  // timer expiry of the slice go first.
+`ifdef FORMAL
+  localparam int unsigned PROGRESS_SLACK = 12;
+`else
+  localparam int unsigned PROGRESS_SLACK = SZ.reorder_sets * SZ.reorder_ways + SZ.stash_entries
+      + CONTEXTS / 2 + FOLLOW_DEPTH + RELEASE_DEPTH + 32;
+`endif
+  localparam int unsigned AGE_W = 20;
+
+  logic [EBUF_W-1:0] aged_buffer;
+  logic aged_inside;
+  logic [AGE_W-1:0] age;
+  logic [AGE_W-1:0] age_limit;
+  logic aged_take;
+  logic aged_leave;
+  logic engine_free;
+
+  assign engine_free = (32'(RELEASE_DEPTH) - 32'(release_count)) >= 4 * LOOKUP_WIDTH;
+  assign age_limit = AGE_W'((gap_cycles > skew_cycles) ? gap_cycles : skew_cycles)
+      + AGE_W'(PROGRESS_SLACK);
+
+  always_comb begin
+    aged_leave = 1'b0;
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      if (push_valid[i] && push_entry[i].has_buffer && (push_entry[i].buffer == aged_buffer)) begin
+        aged_leave = 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  assign aged_take = rdesc_valid && rdesc_ready && (rdesc_buffer == aged_buffer);
+
+  always_ff @(posedge clk) aged_buffer <= aged_buffer;
+`else
+  // Follow the next buffer taken in once the last one has left
+  assign aged_take = rdesc_valid && rdesc_ready && !aged_inside;
+
+  always_ff @(posedge clk) begin
+    if (aged_take) aged_buffer <= rdesc_buffer;
+  end
+`endif
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aged_inside <= 1'b0;
+      age <= '0;
+    end else if (aged_leave) begin
+      aged_inside <= 1'b0;
+    end else if (aged_take) begin
+      aged_inside <= 1'b1;
+      age <= '0;
+    end else if (decide_valid && (decide_kind == OP_PURGE)) begin
+      age <= '0;
+    end else if (aged_inside && engine_free && (age != '1)) begin
+      age <= age + 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (rst_n && aged_inside) assert (age <= age_limit);
+  end
+`else
+  a_held_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) aged_inside |-> age <= age_limit)
+  else $error("buffer %0d held for %0d cycles, limit %0d", aged_buffer, age, age_limit);
+`endif
+
   // Release of one to four cells by one operation
   for (genvar count = 1; count <= LOOKUP_WIDTH; count++) begin : g_release_cover
     c_release :
@@ -394,6 +469,8 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .follow_push_arrival(follow_push && (follow_in.kind == OP_ARRIVE)),
     .follow_pop_arrival (follow_pop && (follow_head.kind == OP_ARRIVE)),
     .release_count      (8'(release_count)),
+    .gap_cycles         (gap_timeout),
+    .skew_cycles        (skew_hold),
     .gap_timeout        (count_gap_timeout_pulse),
     .gap_skip           (count_gap_timeout),
     .expected_before    (ctx_candidate[ctx_forward].expected),
