@@ -302,7 +302,10 @@ checked by ``make pnr-check``: every net routed and no router DRC violation. The
 sum of its steps on the shared machine under a load average of 25 to 45, 52 minutes of it in
 detailed routing. The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
 detailed routing was stopped after 96 minutes, in its second iteration with 2,729 violations left,
-so it has no row.
+so it has no row. Two later runs of ``make pnr PNR_UNITS=reach`` on copies of revision 57d4c9a,
+with four and then two routing threads, again finished global routing, and the system stopped the
+detailed router each time when the shared machine ran out of memory. Each had reached 30 percent
+of its first iteration with 748 violations, at 9.4 GB and growing by about 1 GB a minute.
 Every other unit is past 40,000 cells at the reduced size and has not been laid out.
 
 Results

@@ -211,7 +211,7 @@ it runs in every CI pass without failing it.
   not exist yet.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
-  (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Every unit but
+  (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96 minutes with 2,729 violations left, and the two later runs were stopped by the system at 9.4 GB when the shared machine ran out of memory, 30 percent into the first iteration (miss after three attempts). No other unit has been laid out yet. Every unit but
   `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
