@@ -6,12 +6,13 @@ TOP_F := rtl/afa_top.f
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test coverage coverage-report elab model formal formal-faults perf perf-faults synth clean
+.PHONY: all lint lint-layout test coverage coverage-report elab model formal formal-faults perf perf-faults synth clean
 
 all: lint test elab
 
 CHECK_F := rtl/afa_check.f
-RTL_SV := $(shell find rtl -name '*.sv')
+LAYOUT_TOP := syn/afa_top_layout.sv
+RTL_SV := $(shell find rtl -name '*.sv') $(LAYOUT_TOP)
 
 # Lint the full-size top with its checkers in Verilator and slang, and check formatting
 lint: | build
@@ -20,6 +21,18 @@ lint: | build
 	  > build/lint_verilator.log 2>&1 || { cat build/lint_verilator.log; exit 1; }
 	@echo "lint: slang afa_top"
 	@slang --quiet --top afa_top -f $(TOP_F) -f $(CHECK_F)
+	@$(MAKE) --no-print-directory lint-layout
+
+# Lint the layout-size top. Verilator cannot set a struct parameter, so a wrapper sets it. The
+# reduced build leaves the upper bits of full-width fields unused and indexes shorter vectors with
+# them, so those width and unused-bit warnings are off here and stay on for the full-size top.
+lint-layout: | build
+	@echo "lint: verilator afa_top at SIZE_LAYOUT"
+	@verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND \
+	  --top-module afa_top_layout rtl/lint.vlt -f $(TOP_F) -f $(CHECK_F) $(LAYOUT_TOP) \
+	  > build/lint_layout.log 2>&1 || { cat build/lint_layout.log; exit 1; }
+	@echo "lint: slang afa_top at SIZE_LAYOUT"
+	@slang --quiet --top afa_top -G SZ=afa_pkg::SIZE_LAYOUT -f $(TOP_F) -f $(CHECK_F)
 	@echo "lint: verible format"
 	@verible-verilog-format --verify --inplace $(RTL_SV) > build/lint_format.log 2>&1 || \
 	  { cat build/lint_format.log; exit 1; }
@@ -73,13 +86,20 @@ formal-faults: | build
 model:
 	$(MAKE) -C model
 
-# OpenROAD flow on ASAP7, reduced size unless AFA_SIZE=FULL
+# OpenROAD flow on ASAP7, reduced size unless AFA_SIZE is LAYOUT or FULL
 AFA_SIZE ?= SMALL
 export AFA_SIZE
 FLOW_JOBS ?= 4
 AFA_UNITS = pkt_in ibuf req isched spray link rxarb reach reorder ebuf esched csr
 SYNTH_UNITS ?= $(if $(AFA_UNIT),$(AFA_UNIT),$(AFA_UNITS) top)
 PNR_UNITS ?= $(AFA_UNITS)
+
+# Lay out these units at SIZE_LAYOUT and the others at SIZE_SMALL, unless AFA_SIZE is given
+LAYOUT_UNITS ?= req rxarb esched
+pnr_size = $(if $(filter file,$(origin AFA_SIZE)),$(if $(filter $(1),$(LAYOUT_UNITS)),LAYOUT,SMALL),$(AFA_SIZE))
+lower = $(subst FULL,full,$(subst LAYOUT,layout,$(subst SMALL,small,$(1))))
+PNR_DESIGNS = $(foreach unit,$(PNR_UNITS),$(unit):$(call pnr_size,$(unit)))
+PNR_NAMES = $(foreach design,$(PNR_DESIGNS),afa_$(subst :,_,$(call lower,$(design))))
 SYN_WORK ?= $(CURDIR)/build/syn
 PNR_WORK ?= $(CURDIR)/build/syn_pnr
 FLOW = nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) \
@@ -137,16 +157,16 @@ synth-stat: | build
 # Place and route unit by unit to the final report (outside CI, hours)
 pnr:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@for unit in $(PNR_UNITS); do \
-	  echo "pnr: afa_$$unit, logs in $(PNR_WORK)/logs"; \
-	  $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit finish || exit 1; \
+	@for design in $(PNR_DESIGNS); do \
+	  unit=$${design%:*}; size=$${design#*:}; \
+	  echo "pnr: afa_$$unit at SIZE_$$size, logs in $(PNR_WORK)/logs"; \
+	  $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size finish || exit 1; \
 	done
-	@$(MAKE) --no-print-directory pnr-check
+	@$(MAKE) --no-print-directory pnr-check PNR_NAMES="$(PNR_NAMES)"
 
 # Check the layout reports of every unit in PNR_UNITS: routed, router DRC, slack per corner
 pnr-check:
-	$(PYTHON) syn/check_pnr.py --work $(PNR_WORK) --clock-ps $(CLOCK_PS) \
-	  $(foreach unit,$(PNR_UNITS),afa_$(unit)_$(shell echo $(AFA_SIZE) | tr A-Z a-z))
+	$(PYTHON) syn/check_pnr.py --work $(PNR_WORK) --clock-ps $(CLOCK_PS) $(PNR_NAMES)
 
 clean:
 	rm -rf build

@@ -40,7 +40,7 @@ package afa_pkg;
       rx_fifo_words: 256
   };
 
-  // Reduced build for fast tests and layout
+  // Reduced build for fast tests
   localparam afa_size_t SIZE_SMALL = '{
       links: 8,
       adapters: 16,
@@ -51,6 +51,25 @@ package afa_pkg;
       ebufs: 512,
       contexts: 128,
       flows: 128,
+      sysports: 512,
+      reorder_sets: 64,
+      reorder_ways: 8,
+      stash_entries: 8,
+      mc_groups: 64,
+      rx_fifo_words: 256
+  };
+
+  // Reduced build with fewer links, VOQs and flows, for the layout of the units that shrink with them
+  localparam afa_size_t SIZE_LAYOUT = '{
+      links: 4,
+      adapters: 16,
+      ports: 4,
+      classes: 8,
+      voqs: 64,
+      ibufs: 512,
+      ebufs: 512,
+      contexts: 128,
+      flows: 64,
       sysports: 512,
       reorder_sets: 64,
       reorder_ways: 8,

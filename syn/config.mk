@@ -2,7 +2,7 @@
 
 AFA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-# Build size, SMALL for timing and layout
+# Build size, SMALL, LAYOUT or FULL
 AFA_SIZE ?= SMALL
 
 # Unit to build alone (pkt_in, ibuf ...), the whole top when empty or top
