@@ -2,7 +2,9 @@
 
 module afa_esched_tb
   import afa_pkg::*;
-(
+#(
+    parameter bit LAYOUT_SIZE = 1'b0
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      running,
@@ -69,7 +71,7 @@ module afa_esched_tb
   assign reg_rdata = regs.rdata;
 
   afa_esched #(
-      .SZ(SIZE_SMALL)
+      .SZ(LAYOUT_SIZE ? SIZE_LAYOUT : SIZE_SMALL)
   ) u_esched (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -4,8 +4,8 @@ import cocotb
 
 from esched_tests import ADOPTIONS, CREDIT_UNITS, FLOW, IDLE_BUDGET, SHAPER_RATE, EschedEnv
 
-# Flows of the reduced build, eight banks by the low bits of the flow number
-FLOWS = 128
+# Flows of SIZE_SMALL and SIZE_LAYOUT, eight banks by the low bits of the flow number
+FLOWS_BY_SIZE = {0: 128, 1: 64}
 BANKS = 8
 SOURCE = 4
 SESSION = 0x2A
@@ -93,8 +93,10 @@ async def status_past_the_last_flow(dut):
     """Entries past the last flow of the table are dropped, not applied to row 0 of their bank."""
     env = EschedEnv(dut, "past-the-last-flow")
     await env.start()
-    first = FLOWS - 3
-    flows = list(range(first, FLOWS))
+    last = FLOWS_BY_SIZE[int(dut.LAYOUT_SIZE.value)]
+    dut._log.info("testbench built with %d flows", last)
+    first = last - 3
+    flows = list(range(first, last))
     decoys = list(range(BANKS - len(flows)))
     for flow in flows + decoys:
         await env.add_flow(flow, SOURCE, voq_of(flow), PORT, 0)

@@ -3,7 +3,7 @@
 module afa_req_tb
   import afa_pkg::*;
 #(
-    parameter afa_size_t SZ = SIZE_SMALL
+    parameter bit LAYOUT_SIZE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -101,6 +101,8 @@ module afa_req_tb
   assign regs.wdata = reg_wdata;
   assign reg_ack = regs.ack;
   assign reg_rdata = regs.rdata;
+
+  localparam afa_size_t SZ = LAYOUT_SIZE ? SIZE_LAYOUT : SIZE_SMALL;
 
   afa_req #(
       .SZ(SZ)

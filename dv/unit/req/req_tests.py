@@ -8,6 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+VOQS_BY_SIZE = {0: 128, 1: 64}
 VOQS = 128
 GROUPS = VOQS // 8
 ADAPTER = 9
@@ -32,8 +33,17 @@ def field(value, low, width):
     return (value >> low) & ((1 << width) - 1)
 
 
+def use_build_size(dut):
+    """Size the tables of the tests for SIZE_SMALL or SIZE_LAYOUT, as the testbench was built."""
+    global VOQS, GROUPS
+    VOQS = VOQS_BY_SIZE[int(dut.LAYOUT_SIZE.value)]
+    GROUPS = VOQS // 8
+    dut._log.info(f"testbench built with {VOQS} VOQs in {GROUPS} groups")
+
+
 class ReqEnv:
     def __init__(self, dut, seed, refresh, idle_forfeit=0):
+        use_build_size(dut)
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log

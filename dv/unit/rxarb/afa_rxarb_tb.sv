@@ -3,7 +3,9 @@
 module afa_rxarb_tb
   import afa_pkg::*;
 #(
-    localparam int unsigned LINKS = SIZE_SMALL.links
+    parameter bit LAYOUT_SIZE = 1'b0,
+    localparam afa_size_t SZ = LAYOUT_SIZE ? SIZE_LAYOUT : SIZE_SMALL,
+    localparam int unsigned LINKS = SZ.links
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -101,7 +103,7 @@ module afa_rxarb_tb
   assign reg_rdata        = regs.rdata;
 
   afa_rxarb #(
-      .SZ(SIZE_SMALL)
+      .SZ(SZ)
   ) u_rxarb (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -30,3 +30,15 @@ def test_rxarb():
         test_dir=HERE,
         extra_sources=[runner.RTL_ROOT / path for path in SOURCES] + [HERE / "afa_rxarb_tb.sv"],
     )
+
+
+def test_rxarb_layout_size():
+    runner.run(
+        name="rxarb_layout",
+        file_lists=[],
+        toplevel="afa_rxarb_tb",
+        test_module="test_rxarb_cases",
+        test_dir=HERE,
+        extra_sources=[runner.RTL_ROOT / path for path in SOURCES] + [HERE / "afa_rxarb_tb.sv"],
+        parameters={"LAYOUT_SIZE": 1},
+    )

@@ -7,6 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+LINKS_BY_SIZE = {0: 8, 1: 4}
 LINKS = 8
 SOURCES = LINKS + 1
 LOOPBACK_LINK = 31
@@ -37,8 +38,17 @@ def route(cell_type, dest):
     return None
 
 
+def use_build_size(dut):
+    """Take the link count of SIZE_SMALL or SIZE_LAYOUT, as the testbench was built."""
+    global LINKS, SOURCES
+    LINKS = LINKS_BY_SIZE[int(dut.LAYOUT_SIZE.value)]
+    SOURCES = LINKS + 1
+    dut._log.info(f"testbench built with {LINKS} links")
+
+
 class ArbBench:
     def __init__(self, dut, rng):
+        use_build_size(dut)
         self.dut = dut
         self.rng = rng
         self.queues = [deque() for _ in range(SOURCES)]
