@@ -157,7 +157,7 @@ def macro_counts(harness_file, wrappers, macro_models):
 
 
 def all_points():
-    """Listed points first, then every wrapper size of the design at both sizes."""
+    """Listed points first, then every wrapper size of the design at each build size."""
     points = []
     seen = {}
     for entry in json.loads(CASES.read_text())["points"]:
@@ -165,7 +165,7 @@ def all_points():
         key = (entry["kind"], entry["depth"], entry["width"], entry["collision"])
         seen[key] = entry
         points.append(seen[key])
-    for size in ("SMALL", "FULL"):
+    for size in ("SMALL", "LAYOUT", "FULL"):
         for key in design_points(size):
             if key not in seen:
                 seen[key] = {"kind": key[0], "depth": key[1], "width": key[2],

@@ -42,7 +42,7 @@ def build_once(form):
         newest = max(path.stat().st_mtime for path in inputs)
         if stamp.exists() and stamp.stat().st_mtime >= newest:
             return
-        print(f"listing wrapper sizes of afa_top at SIZE_SMALL and SIZE_FULL")
+        print(f"listing wrapper sizes of afa_top at SIZE_SMALL, SIZE_LAYOUT and SIZE_FULL")
         points = ram_points.all_points()
         (folder / "points.json").write_text(json.dumps(points, indent=1))
         harness = folder / "afa_ram_tb.sv"
@@ -117,7 +117,7 @@ def test_points_reach_every_mapping():
         missing += [(rule, "macro")] if False not in forms else []
     origins = {origin for point in points for origin in point["origin"]}
     print(f"{len(points)} points, {len(branches)} mapping branches, origins {sorted(origins)}")
-    assert {"listed", "SMALL", "FULL"} <= origins, "the design sizes were not found"
+    assert {"listed", "SMALL", "LAYOUT", "FULL"} <= origins, "the design sizes were not found"
     assert not missing, f"no point reaches {missing}"
 
 
