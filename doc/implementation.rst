@@ -4,8 +4,8 @@ Implementation on ASAP7
 Aedicule-FA is implemented with the stock OpenROAD flow scripts (ORFS) on the ASAP7 PDK. The core
 clock ``clk`` runs at 425 MHz (2,353 ps) and the APB clock ``pclk`` at 100 MHz. One flow
 configuration, ``syn/config.mk``, and one constraint file, ``syn/constraint.sdc``, serve every
-build: the whole top or a single unit, at the reduced size (``SIZE_SMALL``, 8 links) or at full
-size. You need ORFS with its tools installed and ``FLOW_HOME`` pointing to its ``flow`` folder.
+build: the whole top or a single unit, at the reduced size (``SIZE_SMALL``, 8 links), at the
+layout size (``SIZE_LAYOUT``, 4 links) or at full size. You need ORFS with its tools installed and ``FLOW_HOME`` pointing to its ``flow`` folder.
 
 Flow configuration
 ------------------
@@ -21,7 +21,8 @@ Flow configuration
    * - Top
      - ``afa_top``, or ``afa_<unit>`` when ``AFA_UNIT`` is set
    * - Size
-     - ``VERILOG_TOP_PARAMS = SZ afa_pkg::SIZE_SMALL``, or ``SIZE_FULL`` with ``AFA_SIZE=FULL``
+     - ``VERILOG_TOP_PARAMS = SZ afa_pkg::SIZE_SMALL``, or ``SIZE_LAYOUT`` and ``SIZE_FULL`` with
+       ``AFA_SIZE=LAYOUT`` and ``AFA_SIZE=FULL``
    * - Front end
      - ``SYNTH_HDL_FRONTEND = slang``, sources from ``rtl/afa_top.f``
    * - Synthesis options
@@ -249,7 +250,7 @@ Place and route
 ---------------
 
 ``make pnr`` runs the ORFS flow to the final report for each unit in ``PNR_UNITS`` (all twelve by
-default) at the reduced size, into ``build/syn_pnr``. The reduced top is far past 40,000 cells, so
+default) at the unit's layout size (see `Layout size`_), into ``build/syn_pnr``. The reduced top is far past 40,000 cells, so
 the layout is built unit by unit from the same configuration and SDC. A unit alone has thousands
 of ports, so its die is sized for the pins at 10% utilization, and the pins use M4 and M6
 horizontally and M5 and M7 vertically. ORFS needs about 18 GB for
@@ -263,7 +264,8 @@ it halfway:
    make -C build/syn_pnr/src pnr PNR_WORK=$PWD/build/syn_pnr PNR_UNITS="reach link"
 
 The final timing at both corners, the routing and the DRC counts are in
-``reports/asap7/afa_<unit>_small/base/6_finish.rpt`` and ``6_report.json``.
+``reports/asap7/afa_<unit>_<size>/base/6_finish.rpt`` and ``6_report.json``, where ``<size>`` is
+``small`` or ``layout``.
 
 The flow's own metrics give the worst slack over both corners together, so after the final report
 ``syn/pnr_corners.tcl`` writes the worst setup and hold slack of each corner, with the count of
@@ -302,8 +304,175 @@ checked by ``make pnr-check``: every net routed and no router DRC violation. The
 sum of its steps on the shared machine under a load average of 25 to 45, 52 minutes of it in
 detailed routing. The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
 detailed routing was stopped after 96 minutes, in its second iteration with 2,729 violations left,
-so it has no row.
-Every other unit is past 40,000 cells at the reduced size and has not been laid out.
+so it has no row. No other unit has been laid out.
+
+Layout size
+~~~~~~~~~~~
+
+About 30,000 cells route in an hour on the shared machine, so a unit of more than 40,000 cells is
+laid out at a reduced size, and only at a size that its own unit testbench also runs at. Besides
+``SIZE_SMALL`` and ``SIZE_FULL``, ``afa_pkg`` holds ``SIZE_LAYOUT`` for this. It differs from
+``SIZE_SMALL`` in three fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field
+     - ``SIZE_SMALL``
+     - ``SIZE_LAYOUT``
+   * - ``links``
+     - 8
+     - 4
+   * - ``voqs``
+     - 128
+     - 64
+   * - ``flows``
+     - 128
+     - 64
+
+Adapters, ports, classes and contexts stay as in ``SIZE_SMALL``, because the unit tests address
+sources, ports and contexts up to those counts, and shrinking them gained little (see below). Every
+field width is the package constant of the full-size build, so each field keeps its legal range and
+each feature is present at both sizes.
+
+``make pnr`` lays out the units named in ``LAYOUT_UNITS`` (``req``, ``rxarb`` and ``esched``) at
+``SIZE_LAYOUT`` and every other unit at ``SIZE_SMALL``, each into its own design folder
+(``afa_req_layout``, ``afa_csr_small``). ``make pnr-check`` checks the same folders. ``AFA_SIZE`` on
+the command line sets one size for every unit. The clock stays at 2,353 ps and
+``syn/constraint.sdc`` is the same at every size. To synthesize or lay out a single unit at the
+layout size:
+
+::
+
+   make synth AFA_UNIT=esched AFA_SIZE=LAYOUT
+   make pnr PNR_UNITS="req rxarb"
+
+``make lint`` also lints the top at ``SIZE_LAYOUT`` (``make lint-layout``). Verilator cannot set a
+struct parameter, so the wrapper ``syn/afa_top_layout.sv`` sets it. At a reduced size the upper
+bits of the full-width fields go unused and some fields index shorter vectors, so the width and
+unused-bit warnings are off for this build only. ``make elab`` checks the flattened top at
+``SIZE_LAYOUT`` as it does at ``SIZE_SMALL``, and the req, rxarb and esched unit tests run at
+``SIZE_LAYOUT`` as well (``dv/README.rst``, "Layout-size runs").
+
+Cells of each unit
+~~~~~~~~~~~~~~~~~~
+
+The gates are counted before mapping by ``make synth-stat AFA_UNIT=<unit> AFA_SIZE=<size>`` and
+the cells after mapping by ``make synth AFA_UNIT=<unit> AFA_SIZE=<size>``, with the macros
+included. Both ran on this revision on the shared machine, the synthesis one unit at a time with
+``FLOW_JOBS=2``. A dash marks a synthesis that was not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Unit
+     - Gates, ``SIZE_SMALL``
+     - Gates, ``SIZE_LAYOUT``
+     - Cells, ``SIZE_SMALL``
+     - Cells, ``SIZE_LAYOUT``
+     - Laid out at
+   * - ``afa_isched``
+     - 136,834
+     - 124,227
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_esched``
+     - 94,433
+     - 76,422
+     - -
+     - -
+     - ``SIZE_LAYOUT``
+   * - ``afa_reorder``
+     - 340,326
+     - 340,326
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_ibuf``
+     - 58,638
+     - 57,847
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_req``
+     - 47,453
+     - 33,294
+     - -
+     - -
+     - ``SIZE_LAYOUT``
+   * - ``afa_spray``
+     - 55,127
+     - 51,707
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_link``
+     - 29,047
+     - 29,047
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_ebuf``
+     - 115,608
+     - 115,608
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_rxarb``
+     - 65,170
+     - 42,182
+     - -
+     - -
+     - ``SIZE_LAYOUT``
+   * - ``afa_pkt_in``
+     - 70,197
+     - 70,197
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_reach``
+     - 9,656
+     - 8,330
+     - -
+     - -
+     - ``SIZE_SMALL``
+   * - ``afa_csr``
+     - 2,935
+     - 2,935
+     - -
+     - -
+     - ``SIZE_SMALL``
+
+No size set brings most units below 35,000 cells, because most of their logic either carries a
+whole cell or is sized by a fixed count that no size field sets:
+
+- ``afa_isched``: the slot table takes 77,947 gates at ``SIZE_SMALL`` and 77,519 at
+  ``SIZE_LAYOUT``. It holds 16 packets in progress (``SLOTS``), each with a ring of 16 announced
+  packet lengths (``HEAD_LOOKAHEAD``).
+- ``afa_reorder``: each of the two slices holds a descriptor store that registers the rows of its
+  eight bank halves (64,437 gates) and two decision blocks (9,732 gates each). None of its fields
+  changes in ``SIZE_LAYOUT``. A trial size with 8 adapters, 2 ports, 64 contexts, 32 sets of
+  4 ways and a stash of 4 still gave 308,027 gates.
+- ``afa_ibuf``: the data path carries 34 SECDED encoders and 34 decoders (23,834 gates) and the
+  2,048-bit cell stages of enqueue and dequeue. With 256 buffers the unit grew to 61,563 gates,
+  because its two free lists left the register files for flops.
+- ``afa_ebuf`` and ``afa_pkt_in``: the cell-wide output, read and segmentation stages and the
+  payload CRC-32 (27,002 gates) do not depend on any size field. ``afa_pkt_in`` grew to 75,907
+  gates with 256 system ports, because its table moved into flops.
+- ``afa_link``: the transmitter holds four whole cells in flops (``TX_SLOTS``). The unit has
+  29,047 gates at every size but maps to 73,177 cells (``make synth-check``, `Synthesis check in
+  CI`_).
+- ``afa_spray``: the control lane (18,063 gates) and the loopback lane, which holds four cells in
+  flops like a link (20,284 gates).
+- ``afa_esched``: the flow stage keeps 36,160 gates at ``SIZE_LAYOUT``, most of it in the eight
+  status lanes that apply a status cell's entries.
+
+ORFS needs about 18 GB for 60,000 cells on ASAP7, so a unit much above that count cannot be laid
+out on the shared machine (23 GiB) at any of these sizes. Such a unit needs a change of its own
+structure, or a machine with more memory.
 
 Results
 -------
