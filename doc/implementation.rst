@@ -5,7 +5,8 @@ Aedicule-FA is implemented with the stock OpenROAD flow scripts (ORFS) on the AS
 clock ``clk`` runs at 425 MHz (2,353 ps) and the APB clock ``pclk`` at 100 MHz. One flow
 configuration, ``syn/config.mk``, and one constraint file, ``syn/constraint.sdc``, serve every
 build: the whole top or a single unit, at the reduced size (``SIZE_SMALL``, 8 links), at the
-layout size (``SIZE_LAYOUT``, 4 links) or at full size. You need ORFS with its tools installed and ``FLOW_HOME`` pointing to its ``flow`` folder.
+layout size (``SIZE_LAYOUT``, 4 links) or at full size. You need ORFS with its tools installed and
+``FLOW_HOME`` pointing to its ``flow`` folder.
 
 Flow configuration
 ------------------
@@ -250,8 +251,8 @@ Place and route
 ---------------
 
 ``make pnr`` runs the ORFS flow to the final report for each unit in ``PNR_UNITS`` (all twelve by
-default) at the unit's layout size (see `Layout size`_), into ``build/syn_pnr``. The reduced top is far past 40,000 cells, so
-the layout is built unit by unit from the same configuration and SDC. A unit alone has thousands
+default) at the unit's layout size (see `Layout size`_), into ``build/syn_pnr``. The reduced top is
+far past 40,000 cells, so the layout is built unit by unit from the same configuration and SDC. A unit alone has thousands
 of ports, so its die is sized for the pins at 10% utilization, and the pins use M4 and M6
 horizontally and M5 and M7 vertically. ORFS needs about 18 GB for
 60,000 cells on ASAP7, so run one unit at a time on a shared machine and start with the small
@@ -332,9 +333,12 @@ laid out at a reduced size, and only at a size that its own unit testbench also 
      - 64
 
 Adapters, ports, classes and contexts stay as in ``SIZE_SMALL``, because the unit tests address
-sources, ports and contexts up to those counts, and shrinking them gained little (see below). Every
-field width is the package constant of the full-size build, so each field keeps its legal range and
-each feature is present at both sizes.
+sources, ports and contexts up to those counts. A trial size that also had 8 adapters, 2 ports,
+64 contexts, 256 buffers each way, 256 system ports, 32 multicast groups and 32 reorder sets of
+4 ways with a stash of 4 saved at most 3,111 more gates in any unit but ``afa_reorder``
+(``afa_esched``, 73,311 gates), and it made ``afa_ibuf`` and ``afa_pkt_in`` larger. Every field
+width is the package constant of the full-size build, so each field keeps its legal range and each
+feature is present at both sizes.
 
 ``make pnr`` lays out the units named in ``LAYOUT_UNITS`` (``req``, ``rxarb`` and ``esched``) at
 ``SIZE_LAYOUT`` and every other unit at ``SIZE_SMALL``, each into its own design folder
