@@ -252,12 +252,11 @@ Place and route
 
 ``make pnr`` runs the ORFS flow to the final report for each unit in ``PNR_UNITS`` (all twelve by
 default) at the unit's layout size (see `Layout size`_), into ``build/syn_pnr``. The reduced top is
-far past 40,000 cells, so the layout is built unit by unit from the same configuration and SDC. A unit alone has thousands
-of ports, so its die is sized for the pins at 10% utilization, and the pins use M4 and M6
-horizontally and M5 and M7 vertically. ORFS needs about 18 GB for
-60,000 cells on ASAP7, so run one unit at a time on a shared machine and start with the small
-ones. Because the run takes hours, start it on a copy of the repository so that edits do not reach
-it halfway:
+far past 40,000 cells, so the layout is built unit by unit from the same configuration and SDC. A
+unit alone has thousands of ports, so its die is sized for the pins at 10% utilization, and the pins
+use M4 and M6 horizontally and M5 and M7 vertically. ORFS needs about 18 GB for 60,000 cells on
+ASAP7, so run one unit at a time on a shared machine and start with the small ones. Because the run
+takes hours, start it on a copy of the repository so that edits do not reach it halfway:
 
 ::
 
@@ -300,10 +299,10 @@ target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
      - +33
      - 62
 
-The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and
-checked by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the
-sum of its steps on the shared machine under a load average of 25 to 45, 52 minutes of it in
-detailed routing. The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
+The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and checked
+by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the sum of its
+steps on the shared machine under a load average of 25 to 45, 52 minutes of it in detailed routing.
+The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
 detailed routing was stopped after 96 minutes, in its second iteration with 2,729 violations left,
 so it has no row. No other unit has been laid out.
 
