@@ -61,7 +61,7 @@ package afa_pkg;
 
   // Reduced build with fewer links, VOQs and flows, for the layout of the units that shrink with them
   localparam afa_size_t SIZE_LAYOUT = '{
-      links: 4,
+      links: 2,
       adapters: 16,
       ports: 4,
       classes: 8,

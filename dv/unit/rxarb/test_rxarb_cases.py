@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-LINKS_BY_SIZE = {0: 8, 1: 4}
+LINKS_BY_SIZE = {0: 8, 1: 2}
 LINKS = 8
 SOURCES = LINKS + 1
 LOOPBACK_LINK = 31
@@ -206,8 +206,10 @@ async def test_one_data_cell_a_cycle_fairly(dut):
     rng = random.Random("rxarb-fairness")
     bench = ArbBench(dut, rng)
     await bench.start()
+    # Queue at least 1,000 cells so that no source runs dry within the window
+    per_source = max(200, -(-1000 // SOURCES))
     for source in range(SOURCES):
-        for _ in range(200):
+        for _ in range(per_source):
             bench.add(source, CELL_UNICAST, origin=1)
     await bench.run(900)
     busy = bench.data_accepts_per_cycle[10:900]
