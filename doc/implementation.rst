@@ -5,7 +5,7 @@ Aedicule-FA is implemented with the stock OpenROAD flow scripts (ORFS) on the AS
 clock ``clk`` runs at 425 MHz (2,353 ps) and the APB clock ``pclk`` at 100 MHz. One flow
 configuration, ``syn/config.mk``, and one constraint file, ``syn/constraint.sdc``, serve every
 build: the whole top or a single unit, at the reduced size (``SIZE_SMALL``, 8 links), at the
-layout size (``SIZE_LAYOUT``, 4 links) or at full size. You need ORFS with its tools installed and
+layout size (``SIZE_LAYOUT``, 2 links) or at full size. You need ORFS with its tools installed and
 ``FLOW_HOME`` pointing to its ``flow`` folder.
 
 Flow configuration
@@ -323,7 +323,7 @@ laid out at a reduced size, and only at a size that its own unit testbench also 
      - ``SIZE_LAYOUT``
    * - ``links``
      - 8
-     - 4
+     - 2
    * - ``voqs``
      - 128
      - 64
@@ -378,7 +378,7 @@ included. Both ran on this revision on the shared machine, the synthesis one uni
      - Laid out at
    * - ``afa_isched``
      - 136,834
-     - 124,227
+     - 122,866
      - -
      - -
      - ``SIZE_SMALL``
@@ -386,7 +386,7 @@ included. Both ran on this revision on the shared machine, the synthesis one uni
      - 94,433
      - 76,422
      - -
-     - -
+     - 126,597
      - ``SIZE_LAYOUT``
    * - ``afa_reorder``
      - 340,326
@@ -404,11 +404,11 @@ included. Both ran on this revision on the shared machine, the synthesis one uni
      - 47,453
      - 33,294
      - -
-     - -
+     - 54,410
      - ``SIZE_LAYOUT``
    * - ``afa_spray``
      - 55,127
-     - 51,707
+     - 50,051
      - -
      - -
      - ``SIZE_SMALL``
@@ -426,7 +426,7 @@ included. Both ran on this revision on the shared machine, the synthesis one uni
      - ``SIZE_SMALL``
    * - ``afa_rxarb``
      - 65,170
-     - 42,182
+     - 30,697
      - -
      - -
      - ``SIZE_LAYOUT``
@@ -438,7 +438,7 @@ included. Both ran on this revision on the shared machine, the synthesis one uni
      - ``SIZE_SMALL``
    * - ``afa_reach``
      - 9,656
-     - 8,330
+     - 7,674
      - -
      - -
      - ``SIZE_SMALL``
@@ -448,6 +448,10 @@ included. Both ran on this revision on the shared machine, the synthesis one uni
      - -
      - -
      - ``SIZE_SMALL``
+
+With 4 links, ``afa_rxarb`` had 42,182 gates and 45,918 cells, so ``SIZE_LAYOUT`` has 2. At
+``SIZE_LAYOUT`` the WC timing of ``make synth`` before placement gives a worst slack of +536 ps for
+``afa_req`` and +217 ps for ``afa_esched``, with no failing endpoint.
 
 No size set brings most units below 35,000 cells, because most of their logic either carries a
 whole cell or is sized by a fixed count that no size field sets:

@@ -79,8 +79,8 @@ packages and runs `make lint test elab formal`.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size, and the req,
-rxarb and esched tests also at the layout size `SIZE_LAYOUT` (4 links, 64 VOQs, 64 flows). The top-level
-tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
+rxarb and esched tests also at the layout size `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows). The
+top-level tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
 Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
 `test_top_features.py`, `test_top_spec.py` and `test_top_credit.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
 versions of `make perf` and `make perf-faults` on the full-size environment also run in
@@ -185,8 +185,8 @@ it runs in every CI pass without failing it.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
   (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. The layout size
-  `SIZE_LAYOUT` (4 links, 64 VOQs, 64 flows) takes `afa_req` from 47,453 to 33,294 gates and
-  `afa_rxarb` from 65,170 to 42,182 (`make synth-stat`), and `make pnr` lays these two and
+  `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows) takes `afa_req` from 47,453 to 33,294 gates and
+  `afa_rxarb` from 65,170 to 30,697 (`make synth-stat`), and `make pnr` lays these two and
   `afa_esched` out at it. No size set brings `afa_isched`, `afa_esched`, `afa_reorder`,
   `afa_ibuf`, `afa_ebuf`, `afa_pkt_in`, `afa_spray` or `afa_link` below 35,000 cells, because most
   of their logic carries a whole cell or is sized by a fixed count (`doc/implementation.rst`,
