@@ -40,7 +40,7 @@ package afa_pkg;
       rx_fifo_words: 256
   };
 
-  // Reduced build for fast tests
+  // Reduced build for fast tests and layout
   localparam afa_size_t SIZE_SMALL = '{
       links: 8,
       adapters: 16,
