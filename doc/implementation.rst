@@ -363,8 +363,10 @@ Cells of each unit
 
 The gates are counted before mapping by ``make synth-stat AFA_UNIT=<unit> AFA_SIZE=<size>`` and
 the cells after mapping by ``make synth AFA_UNIT=<unit> AFA_SIZE=<size>``, with the macros
-included. Both ran on this revision on the shared machine, the synthesis one unit at a time with
-``FLOW_JOBS=2``. A dash marks a synthesis that was not run.
+included. Both ran on the RTL of this revision on the shared machine, the synthesis one unit at a
+time with ``FLOW_JOBS=2``. The synthesis of ``afa_esched`` and ``afa_ibuf``, and of ``afa_req``
+at ``SIZE_LAYOUT``, ran on a copy taken while ``SIZE_LAYOUT`` still had 4 links, a field that none
+of these units uses.
 
 .. list-table::
    :header-rows: 1
@@ -379,79 +381,111 @@ included. Both ran on this revision on the shared machine, the synthesis one uni
    * - ``afa_isched``
      - 136,834
      - 122,866
-     - -
-     - -
+     - stopped
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_esched``
      - 94,433
      - 76,422
-     - -
+     - 171,951
      - 126,597
      - ``SIZE_LAYOUT``
    * - ``afa_reorder``
      - 340,326
      - 340,326
-     - -
-     - -
+     - not run
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_ibuf``
      - 58,638
      - 57,847
-     - -
-     - -
+     - 90,244
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_req``
      - 47,453
      - 33,294
-     - -
+     - not run
      - 54,410
      - ``SIZE_LAYOUT``
    * - ``afa_spray``
      - 55,127
      - 50,051
-     - -
-     - -
+     - not run
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_link``
      - 29,047
      - 29,047
-     - -
-     - -
+     - not run
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_ebuf``
      - 115,608
      - 115,608
-     - -
-     - -
+     - not run
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_rxarb``
      - 65,170
      - 30,697
-     - -
-     - -
+     - not run
+     - 44,100
      - ``SIZE_LAYOUT``
    * - ``afa_pkt_in``
      - 70,197
      - 70,197
-     - -
-     - -
+     - not run
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_reach``
      - 9,656
      - 7,674
-     - -
-     - -
+     - not run
+     - not run
      - ``SIZE_SMALL``
    * - ``afa_csr``
      - 2,935
      - 2,935
-     - -
-     - -
+     - not run
+     - not run
      - ``SIZE_SMALL``
 
-With 4 links, ``afa_rxarb`` had 42,182 gates and 45,918 cells, so ``SIZE_LAYOUT`` has 2. At
-``SIZE_LAYOUT`` the WC timing of ``make synth`` before placement gives a worst slack of +536 ps for
-``afa_req`` and +217 ps for ``afa_esched``, with no failing endpoint.
+Every synthesis that was run meets 2,353 ps at the WC corner before placement, timed as in
+`Synthesis and timing`_. The Yosys time is the wall time of its two steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Design
+     - Yosys (min)
+     - Endpoints
+     - Worst slack (ps)
+   * - ``afa_esched_layout``
+     - 5.8
+     - 20,171
+     - +217
+   * - ``afa_esched_small``
+     - 12.9
+     - 28,691
+     - +438
+   * - ``afa_ibuf_small``
+     - 4.5
+     - 22,736
+     - +579
+   * - ``afa_req_layout``
+     - 2.2
+     - 10,874
+     - +536
+   * - ``afa_rxarb_layout``
+     - 1.3
+     - 12,505
+     - +1,038
+
+The synthesis of ``afa_isched`` at ``SIZE_SMALL`` was stopped after 34 minutes, still in ABC on
+the slot table under a load average of about 45. At an earlier revision it mapped to 143,983
+cells (```afa_isched`` at full size`_).
 
 No size set brings most units below 35,000 cells, because most of their logic either carries a
 whole cell or is sized by a fixed count that no size field sets:
@@ -472,14 +506,23 @@ whole cell or is sized by a fixed count that no size field sets:
 - ``afa_link``: the transmitter holds four whole cells in flops (``TX_SLOTS``). The unit has
   29,047 gates at every size but maps to 73,177 cells (``make synth-check``, `Synthesis check in
   CI`_).
+- ``afa_rxarb``: the four output stages keep an output and a spare register each, for the data
+  cell and the three kinds of control cell, in 8,222 flops with enables. The ASAP7 library has no
+  flop with an enable, so each of these maps to a flop with a select in front of it. With
+  4 links the unit had 42,182 gates and 45,918 cells, and with 2 links 30,697 gates and 44,100
+  cells.
+- ``afa_req``: the status build (14,374 gates at ``SIZE_LAYOUT``) does not shrink with the VOQs,
+  and the 33,294 gates of the unit map to 54,410 cells.
 - ``afa_spray``: the control lane (18,063 gates) and the loopback lane, which holds four cells in
   flops like a link (20,284 gates).
 - ``afa_esched``: the flow stage keeps 36,160 gates at ``SIZE_LAYOUT``, most of it in the eight
   status lanes that apply a status cell's entries.
 
-ORFS needs about 18 GB for 60,000 cells on ASAP7, so a unit much above that count cannot be laid
-out on the shared machine (23 GiB) at any of these sizes. Such a unit needs a change of its own
-structure, or a machine with more memory.
+The smallest layouts are therefore ``afa_rxarb`` (44,100 cells) and ``afa_req`` (54,410 cells) at
+``SIZE_LAYOUT``, about 1.5 and 2 hours of routing at the rate above. ORFS needs about 18 GB for
+60,000 cells on ASAP7, so ``afa_esched`` at ``SIZE_LAYOUT`` (126,597 cells) and the other large
+units cannot be laid out on the shared machine (23 GiB) at any of these sizes. They need a change of
+their own structure, or a machine with more memory.
 
 Results
 -------
