@@ -429,7 +429,7 @@ of these units uses.
    * - ``afa_rxarb``
      - 65,170
      - 30,697
-     - not run
+     - 58,382
      - 44,100
      - ``SIZE_LAYOUT``
    * - ``afa_pkt_in``
@@ -482,6 +482,10 @@ Every synthesis that was run meets 2,353 ps at the WC corner before placement, t
      - 1.3
      - 12,505
      - +1,038
+   * - ``afa_rxarb_small``
+     - 2.5
+     - 12,535
+     - +876
 
 The synthesis of ``afa_isched`` at ``SIZE_SMALL`` was stopped after 34 minutes, still in ABC on
 the slot table under a load average of about 45. At an earlier revision it mapped to 143,983
