@@ -405,7 +405,7 @@ of these units uses.
    * - ``afa_req``
      - 47,453
      - 33,294
-     - not run
+     - 89,156
      - 54,410
      - ``SIZE_LAYOUT``
    * - ``afa_spray``
@@ -478,6 +478,10 @@ Every synthesis that was run meets 2,353 ps at the WC corner before placement, t
      - 2.2
      - 10,874
      - +536
+   * - ``afa_req_small``
+     - 12.4
+     - 16,619
+     - +471
    * - ``afa_rxarb_layout``
      - 1.3
      - 12,505
