@@ -509,7 +509,7 @@ whole cell or is sized by a fixed count that no size field sets:
   2,048-bit cell stages of enqueue and dequeue. With 256 buffers the unit grew to 61,563 gates,
   because its two free lists left the register files for flops.
 - ``afa_ebuf`` and ``afa_pkt_in``: the cell-wide output, read and segmentation stages and the
-  payload CRC-32 (27,002 gates) do not depend on any size field. ``afa_pkt_in`` grew to 75,907
+  payload CRC-32 (27,002 gates) do not shrink with any size field. ``afa_pkt_in`` grew to 75,907
   gates with 256 system ports, because its table moved into flops.
 - ``afa_link``: the transmitter holds four whole cells in flops (``TX_SLOTS``). The unit has
   29,047 gates at every size but maps to 73,177 cells (``make synth-check``, `Synthesis check in
@@ -521,10 +521,10 @@ whole cell or is sized by a fixed count that no size field sets:
   cells.
 - ``afa_req``: the status build (14,374 gates at ``SIZE_LAYOUT``) does not shrink with the VOQs,
   and the 33,294 gates of the unit map to 54,410 cells.
-- ``afa_spray``: the control lane (18,063 gates) and the loopback lane, which holds four cells in
+- ``afa_spray``: the control lane (18,039 gates at ``SIZE_LAYOUT``) and the loopback lane, which holds four cells in
   flops like a link (20,284 gates).
-- ``afa_esched``: the flow stage keeps 36,160 gates at ``SIZE_LAYOUT``, most of it in the eight
-  status lanes that apply a status cell's entries.
+- ``afa_esched``: halving the flows takes the unit from 94,433 to 76,422 gates, and 16,921 flops
+  with enables remain, which map as in ``afa_rxarb``.
 
 The smallest layouts are therefore ``afa_rxarb`` (44,100 cells) and ``afa_req`` (54,410 cells) at
 ``SIZE_LAYOUT``, about 1.5 and 2 hours of routing at the rate above. ORFS needs about 18 GB for

@@ -182,17 +182,18 @@ it runs in every CI pass without failing it.
   ebuf queue tables changed at this revision and were not timed again. The timing removes the
   buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
   is not timed as a whole, and no gate-level run of the top exists.
-- **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
-  DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
-  (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Neither
-  reduced size brings any of the other ten units below 35,000 cells, and no size set can, because
-  most of their logic carries a whole cell or is sized by a fixed count (`doc/implementation.rst`,
-  "Cells of each unit"). The layout size `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows) gives the
-  smallest layouts of `afa_rxarb` (44,100 cells), `afa_req` (54,410) and `afa_esched` (126,597
-  against 171,951 at `SIZE_SMALL`), counted by `make synth`, so `make pnr` lays these three out at
-  it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000 cells, `afa_esched` and
-  the other units far above that count cannot be laid out on this machine without a change of
-  their structure.
+- **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router DRC
+  violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps (5,565
+  cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96
+  minutes with 2,729 violations left. No other unit has been laid out yet. Neither reduced size
+  brings any of the other ten units below 35,000 cells, and no size set can bring most of them
+  there, because most of their logic carries a whole cell or is sized by a fixed count
+  (`doc/implementation.rst`, "Cells of each unit"). The layout size `SIZE_LAYOUT` (2 links, 64 VOQs,
+  64 flows) gives the smallest layouts of `afa_rxarb` (44,100 cells), `afa_req` (54,410) and
+  `afa_esched` (126,597 against 171,951 at `SIZE_SMALL`), counted by `make synth`, so `make pnr`
+  lays these three out at it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000
+  cells, `afa_esched` and the other units far above that count cannot be laid out on this machine
+  without a change of their structure.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
