@@ -393,7 +393,7 @@ of these units uses.
    * - ``afa_reorder``
      - 340,326
      - 340,326
-     - not run
+     - 488,219
      - not run
      - ``SIZE_SMALL``
    * - ``afa_ibuf``
@@ -451,7 +451,7 @@ of these units uses.
      - not run
      - ``SIZE_SMALL``
 
-Every synthesis that was run meets 2,353 ps at the WC corner before placement, timed as in
+Every synthesis that was timed meets 2,353 ps at the WC corner before placement, timed as in
 `Synthesis and timing`_. The Yosys time is the wall time of its two steps.
 
 .. list-table::
@@ -474,6 +474,10 @@ Every synthesis that was run meets 2,353 ps at the WC corner before placement, t
      - 4.5
      - 22,736
      - +579
+   * - ``afa_reorder_small``
+     - 41.4
+     - not timed
+     - not timed
    * - ``afa_req_layout``
      - 2.2
      - 10,874
