@@ -476,8 +476,8 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
      - +579
    * - ``afa_reorder_small``
      - 41.4
-     - not timed
-     - not timed
+     - 81,061
+     - +138
    * - ``afa_req_layout``
      - 2.2
      - 10,874
