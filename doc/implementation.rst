@@ -4,8 +4,9 @@ Implementation on ASAP7
 Aedicule-FA is implemented with the stock OpenROAD flow scripts (ORFS) on the ASAP7 PDK. The core
 clock ``clk`` runs at 425 MHz (2,353 ps) and the APB clock ``pclk`` at 100 MHz. One flow
 configuration, ``syn/config.mk``, and one constraint file, ``syn/constraint.sdc``, serve every
-build: the whole top or a single unit, at the reduced size (``SIZE_SMALL``, 8 links) or at full
-size. You need ORFS with its tools installed and ``FLOW_HOME`` pointing to its ``flow`` folder.
+build: the whole top or a single unit, at the reduced size (``SIZE_SMALL``, 8 links), at the
+layout size (``SIZE_LAYOUT``, 2 links) or at full size. You need ORFS with its tools installed and
+``FLOW_HOME`` pointing to its ``flow`` folder.
 
 Flow configuration
 ------------------
@@ -21,7 +22,8 @@ Flow configuration
    * - Top
      - ``afa_top``, or ``afa_<unit>`` when ``AFA_UNIT`` is set
    * - Size
-     - ``VERILOG_TOP_PARAMS = SZ afa_pkg::SIZE_SMALL``, or ``SIZE_FULL`` with ``AFA_SIZE=FULL``
+     - ``VERILOG_TOP_PARAMS = SZ afa_pkg::SIZE_SMALL``, or ``SIZE_LAYOUT`` and ``SIZE_FULL`` with
+       ``AFA_SIZE=LAYOUT`` and ``AFA_SIZE=FULL``
    * - Front end
      - ``SYNTH_HDL_FRONTEND = slang``, sources from ``rtl/afa_top.f``
    * - Synthesis options
@@ -249,13 +251,12 @@ Place and route
 ---------------
 
 ``make pnr`` runs the ORFS flow to the final report for each unit in ``PNR_UNITS`` (all twelve by
-default) at the reduced size, into ``build/syn_pnr``. The reduced top is far past 40,000 cells, so
-the layout is built unit by unit from the same configuration and SDC. A unit alone has thousands
-of ports, so its die is sized for the pins at 10% utilization, and the pins use M4 and M6
-horizontally and M5 and M7 vertically. ORFS needs about 18 GB for
-60,000 cells on ASAP7, so run one unit at a time on a shared machine and start with the small
-ones. Because the run takes hours, start it on a copy of the repository so that edits do not reach
-it halfway:
+default) at the unit's layout size (see `Layout size`_), into ``build/syn_pnr``. The reduced top is
+far past 40,000 cells, so the layout is built unit by unit from the same configuration and SDC. A
+unit alone has thousands of ports, so its die is sized for the pins at 10% utilization, and the pins
+use M4 and M6 horizontally and M5 and M7 vertically. ORFS needs about 18 GB for 60,000 cells on
+ASAP7, so run one unit at a time on a shared machine and start with the small ones. Because the run
+takes hours, start it on a copy of the repository so that edits do not reach it halfway:
 
 ::
 
@@ -263,7 +264,8 @@ it halfway:
    make -C build/syn_pnr/src pnr PNR_WORK=$PWD/build/syn_pnr PNR_UNITS="reach link"
 
 The final timing at both corners, the routing and the DRC counts are in
-``reports/asap7/afa_<unit>_small/base/6_finish.rpt`` and ``6_report.json``.
+``reports/asap7/afa_<unit>_<size>/base/6_finish.rpt`` and ``6_report.json``, where ``<size>`` is
+``small`` or ``layout``.
 
 The flow's own metrics give the worst slack over both corners together, so after the final report
 ``syn/pnr_corners.tcl`` writes the worst setup and hold slack of each corner, with the count of
@@ -297,16 +299,246 @@ target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
      - +33
      - 62
 
-The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and
-checked by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the
-sum of its steps on the shared machine under a load average of 25 to 45, 52 minutes of it in
-detailed routing. The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
+The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and checked
+by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the sum of its
+steps on the shared machine under a load average of 25 to 45, 52 minutes of it in detailed routing.
+The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
 detailed routing was stopped after 96 minutes, in its second iteration with 2,729 violations left,
 so it has no row. Two later runs of ``make pnr PNR_UNITS=reach`` on copies of revision 57d4c9a,
 with four and then two routing threads, again finished global routing, and the system stopped the
 detailed router each time when the shared machine ran out of memory. Each had reached 30 percent
 of its first iteration with 748 violations, at 9.4 GB and growing by about 1 GB a minute.
-Every other unit is past 40,000 cells at the reduced size and has not been laid out.
+No other unit has been laid out.
+
+Layout size
+~~~~~~~~~~~
+
+About 30,000 cells route in an hour on the shared machine, so a unit of more than 40,000 cells is
+laid out at a reduced size, and only at a size that its own unit testbench also runs at. Besides
+``SIZE_SMALL`` and ``SIZE_FULL``, ``afa_pkg`` holds ``SIZE_LAYOUT`` for this. It differs from
+``SIZE_SMALL`` in three fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field
+     - ``SIZE_SMALL``
+     - ``SIZE_LAYOUT``
+   * - ``links``
+     - 8
+     - 2
+   * - ``voqs``
+     - 128
+     - 64
+   * - ``flows``
+     - 128
+     - 64
+
+Adapters, ports, classes and contexts stay as in ``SIZE_SMALL``, because the unit tests address
+sources, ports and contexts up to those counts. A trial size that also had 8 adapters, 2 ports,
+64 contexts, 256 buffers each way, 256 system ports, 32 multicast groups and 32 reorder sets of
+4 ways with a stash of 4 saved at most 3,111 more gates in any unit but ``afa_reorder``
+(``afa_esched``, 73,311 gates), and it made ``afa_ibuf`` and ``afa_pkt_in`` larger. Every field
+width is the package constant of the full-size build, so each field keeps its legal range and each
+feature is present at both sizes.
+
+``make pnr`` lays out the units named in ``LAYOUT_UNITS`` (``req``, ``rxarb`` and ``esched``) at
+``SIZE_LAYOUT`` and every other unit at ``SIZE_SMALL``, each into its own design folder
+(``afa_req_layout``, ``afa_csr_small``). ``make pnr-check`` checks the same folders. ``AFA_SIZE`` on
+the command line sets one size for every unit. The clock stays at 2,353 ps and
+``syn/constraint.sdc`` is the same at every size. To synthesize or lay out a single unit at the
+layout size:
+
+::
+
+   make synth AFA_UNIT=esched AFA_SIZE=LAYOUT
+   make pnr PNR_UNITS="req rxarb"
+
+``make lint`` also lints the top at ``SIZE_LAYOUT`` (``make lint-layout``). Verilator cannot set a
+struct parameter, so the wrapper ``syn/afa_top_layout.sv`` sets it. At a reduced size the upper
+bits of the full-width fields go unused and some fields index shorter vectors, so the width and
+unused-bit warnings are off for this build only. ``make elab`` checks the flattened top at
+``SIZE_LAYOUT`` as it does at ``SIZE_SMALL``, and the req, rxarb and esched unit tests run at
+``SIZE_LAYOUT`` as well (``dv/README.rst``, "Layout-size runs").
+
+Cells of each unit
+~~~~~~~~~~~~~~~~~~
+
+The gates are counted before mapping by ``make synth-stat AFA_UNIT=<unit> AFA_SIZE=<size>`` and
+the cells after mapping by ``make synth AFA_UNIT=<unit> AFA_SIZE=<size>``, with the macros
+included. Both ran on the RTL of this revision on the shared machine, the synthesis one unit at a
+time with ``FLOW_JOBS=2``. The synthesis of ``afa_esched`` and ``afa_ibuf``, and of ``afa_req``
+at ``SIZE_LAYOUT``, ran on a copy taken while ``SIZE_LAYOUT`` still had 4 links, a field that none
+of these units uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Unit
+     - Gates, ``SIZE_SMALL``
+     - Gates, ``SIZE_LAYOUT``
+     - Cells, ``SIZE_SMALL``
+     - Cells, ``SIZE_LAYOUT``
+     - Laid out at
+   * - ``afa_isched``
+     - 136,834
+     - 122,866
+     - stopped
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_esched``
+     - 94,433
+     - 76,422
+     - 171,951
+     - 126,597
+     - ``SIZE_LAYOUT``
+   * - ``afa_reorder``
+     - 340,326
+     - 340,326
+     - 488,219
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_ibuf``
+     - 58,638
+     - 57,847
+     - 90,244
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_req``
+     - 47,453
+     - 33,294
+     - 89,156
+     - 54,410
+     - ``SIZE_LAYOUT``
+   * - ``afa_spray``
+     - 55,127
+     - 50,051
+     - not run
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_link``
+     - 29,047
+     - 29,047
+     - not run
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_ebuf``
+     - 115,608
+     - 115,608
+     - not run
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_rxarb``
+     - 65,170
+     - 30,697
+     - 58,382
+     - 44,100
+     - ``SIZE_LAYOUT``
+   * - ``afa_pkt_in``
+     - 70,197
+     - 70,197
+     - not run
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_reach``
+     - 9,656
+     - 7,674
+     - not run
+     - not run
+     - ``SIZE_SMALL``
+   * - ``afa_csr``
+     - 2,935
+     - 2,935
+     - not run
+     - not run
+     - ``SIZE_SMALL``
+
+Every synthesis that was timed meets 2,353 ps at the WC corner before placement, timed as in
+`Synthesis and timing`_. The Yosys time is the wall time of its two steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Design
+     - Yosys (min)
+     - Endpoints
+     - Worst slack (ps)
+   * - ``afa_esched_layout``
+     - 5.8
+     - 20,171
+     - +217
+   * - ``afa_esched_small``
+     - 12.9
+     - 28,691
+     - +438
+   * - ``afa_ibuf_small``
+     - 4.5
+     - 22,736
+     - +579
+   * - ``afa_reorder_small``
+     - 41.4
+     - 81,061
+     - +138
+   * - ``afa_req_layout``
+     - 2.2
+     - 10,874
+     - +536
+   * - ``afa_req_small``
+     - 12.4
+     - 16,619
+     - +471
+   * - ``afa_rxarb_layout``
+     - 1.3
+     - 12,505
+     - +1,038
+   * - ``afa_rxarb_small``
+     - 2.5
+     - 12,535
+     - +876
+
+The synthesis of ``afa_isched`` at ``SIZE_SMALL`` was stopped after 34 minutes, still in ABC on
+the slot table under a load average of about 45. At an earlier revision it mapped to 143,983
+cells (```afa_isched`` at full size`_).
+
+No size set brings most units below 35,000 cells, because most of their logic either carries a
+whole cell or is sized by a fixed count that no size field sets:
+
+- ``afa_isched``: the slot table takes 77,947 gates at ``SIZE_SMALL`` and 77,519 at
+  ``SIZE_LAYOUT``. It holds 16 packets in progress (``SLOTS``), each with a ring of 16 announced
+  packet lengths (``HEAD_LOOKAHEAD``).
+- ``afa_reorder``: each of the two slices holds a descriptor store that registers the rows of its
+  eight bank halves (64,437 gates) and two decision blocks (9,732 gates each). None of its fields
+  changes in ``SIZE_LAYOUT``. A trial size with 8 adapters, 2 ports, 64 contexts, 32 sets of
+  4 ways and a stash of 4 still gave 308,027 gates.
+- ``afa_ibuf``: the data path carries 34 SECDED encoders and 34 decoders (23,834 gates) and the
+  2,048-bit cell stages of enqueue and dequeue. With 256 buffers the unit grew to 61,563 gates,
+  because its two free lists left the register files for flops.
+- ``afa_ebuf`` and ``afa_pkt_in``: the cell-wide output, read and segmentation stages and the
+  payload CRC-32 (27,002 gates) do not shrink with any size field. ``afa_pkt_in`` grew to 75,907
+  gates with 256 system ports, because its table moved into flops.
+- ``afa_link``: the transmitter holds four whole cells in flops (``TX_SLOTS``). The unit has
+  29,047 gates at every size but maps to 73,177 cells (``make synth-check``, `Synthesis check in
+  CI`_).
+- ``afa_rxarb``: the four output stages keep an output and a spare register each, for the data
+  cell and the three kinds of control cell, in 8,222 flops with enables. The ASAP7 library has no
+  flop with an enable, so each of these maps to a flop with a select in front of it. With
+  4 links the unit had 42,182 gates and 45,918 cells, and with 2 links 30,697 gates and 44,100
+  cells.
+- ``afa_req``: the status build (14,374 gates at ``SIZE_LAYOUT``) does not shrink with the VOQs,
+  and the 33,294 gates of the unit map to 54,410 cells.
+- ``afa_spray``: the control lane (18,039 gates at ``SIZE_LAYOUT``) and the loopback lane, which holds four cells in
+  flops like a link (20,284 gates).
+- ``afa_esched``: halving the flows takes the unit from 94,433 to 76,422 gates, and 16,921 flops
+  with enables remain, which map as in ``afa_rxarb``.
+
+The smallest layouts are therefore ``afa_rxarb`` (44,100 cells) and ``afa_req`` (54,410 cells) at
+``SIZE_LAYOUT``, about 1.5 and 2 hours of routing at the rate above. ORFS needs about 18 GB for
+60,000 cells on ASAP7, so ``afa_esched`` at ``SIZE_LAYOUT`` (126,597 cells) and the other large
+units cannot be laid out on the shared machine (23 GiB) at any of these sizes. They need a change of
+their own structure, or a machine with more memory.
 
 Results
 -------

@@ -63,9 +63,9 @@ make lint test elab formal
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full-size top with its checkers, and a Verible format check of every RTL file |
+| `make lint` | Verilator `-Wall` and slang on the full-size top with its checkers, the same on the layout-size top (`make lint-layout`, with the width and unused-bit warnings of the reduced build off), and a Verible format check of every RTL file |
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
-| `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
+| `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened design at `SIZE_SMALL` and at `SIZE_LAYOUT` (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
 | `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake, the egress output, the intake of a reorder slice and the reorder timer scan (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
 | `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, outside CI until a whole run has been measured (`dv/README.rst`) |
@@ -84,8 +84,9 @@ find. `$FLOW_HOME` must hold the OpenROAD flow scripts, because `make elab` and 
 use them.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
-512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
-tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
+512 buffers each way). Some reorder, isched and ebuf tests also run at full size, and the req,
+rxarb and esched tests also at the layout size `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows). The
+top-level tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
 Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
 `test_top_features.py`, `test_top_spec.py` and `test_top_credit.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
 versions of `make perf` and `make perf-faults` on the full-size environment also run in
@@ -209,10 +210,20 @@ it runs in every CI pass without failing it.
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
   lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed and does
   not exist yet.
-- **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
-  DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
-  (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96 minutes with 2,729 violations left, and the two later runs were stopped by the system at 9.4 GB when the shared machine ran out of memory, 30 percent into the first iteration (miss after three attempts). No other unit has been laid out yet. Every unit but
-  `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
+- **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router DRC
+  violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps (5,565
+  cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96
+  minutes with 2,729 violations left, and the two later runs were stopped by the system at 9.4 GB
+  when the shared machine ran out of memory, 30 percent into the first iteration (miss after three
+  attempts). No other unit has been laid out yet. Neither reduced size
+  brings any of the other ten units below 35,000 cells, and no size set can bring most of them
+  there, because most of their logic carries a whole cell or is sized by a fixed count
+  (`doc/implementation.rst`, "Cells of each unit"). The layout size `SIZE_LAYOUT` (2 links, 64 VOQs,
+  64 flows) gives the smallest layouts of `afa_rxarb` (44,100 cells), `afa_req` (54,410) and
+  `afa_esched` (126,597 against 171,951 at `SIZE_SMALL`), counted by `make synth`, so `make pnr`
+  lays these three out at it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000
+  cells, `afa_esched` and the other units far above that count cannot be laid out on this machine
+  without a change of their structure.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
