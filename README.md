@@ -208,8 +208,8 @@ it runs in every CI pass without failing it.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
   (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
-  lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed and does
-  not exist yet.
+  lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed. `SIZE_LAYOUT`
+  (2 links) exists, but the pair testbench does not yet run at it.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router DRC
   violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps (5,565
   cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96
