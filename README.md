@@ -202,7 +202,9 @@ it runs in every CI pass without failing it.
   AFA_UNIT=isched AFA_SIZE=SMALL` now fails by -163 ps on 294 of 18,056 endpoints. The 20 worst
   paths all start at the input `pick.dest_ok`, with its 20% budget, and run through the send
   eligibility and the issue choice into the slot table. The same run gave +5 ps at the revision in
-  `doc/implementation.rst`, and which change since then moved it is not separated. The timing
+  `doc/implementation.rst`. On this revision without the standby slots it fails by -177 ps on 290
+  endpoints with the same worst path, so the standby slots did not cause it, and which earlier
+  change did is not separated. The timing
   removes the buffers of synthesis and buffers again, as placement will, and models no wire. The
   full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
