@@ -181,21 +181,103 @@ gap, the place kept for idle starts and that early statuses never outnumber the 
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port's shaper earns one credit of 32 units at its configured rate. A credit goes to a flow of
-that port whose R is newer than its G, and raises G by 32. G therefore ends at most 31 units ahead
-of R. Credit granted beyond R is idle credit, which the source may spend at any time, so the
-destination limits it. Idle credit is the sum, over the flows whose G is newer than R, of
-(G − R + 144). The 144 covers the overdraft of an idle start. A grant that would make G newer than
-R and the sum larger than ``IDLE_BUDGET`` sets G to R instead. A grant never raises the sum above
-the budget, including grants decided in consecutive cycles: the check counts every grant already
-decided, and a status can only lower the sum. The one exception is adoption. After a destination
-reset, or after a ``FLOW`` entry is written, adoption can restore idle credit that the destination
-had forgotten, so the sum can exceed the budget until it drains, and no further idle credit is
-granted meanwhile. Outside those cases the data that sources may send beyond their requests is
-bounded by ``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by
-default, against 1.5 MiB).
+A port may grant while its shaper holds at least one credit (32 units). A grant goes to a flow of
+that port whose R is newer than its G, and raises G by 32, so G ends at most 31 units ahead of R.
+Credit granted beyond R is idle credit, which the source may spend at any time, so the destination
+limits it. Idle credit is the sum, over the flows whose G is newer than R, of (G − R + 144). The 144
+covers the overdraft of an idle start. A grant that would make G newer than R and the sum larger
+than ``IDLE_BUDGET`` is cut: it sets G to R instead. A grant never raises the sum above the budget,
+including grants decided in consecutive cycles: the check counts every grant already decided, and
+a status can only lower the sum. The one exception is adoption. After a destination reset, or
+after a ``FLOW`` entry is written, adoption can restore idle credit that the destination had
+forgotten, so the sum can exceed the budget until it drains, and no further idle credit is granted
+meanwhile. Outside those cases the data that sources may send beyond their requests is bounded by
+``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by default,
+against 1.5 MiB).
+
+A cut grant also needs a cut token of its port. Each port earns one cut token for every credit its
+shaper earns and holds at most two. A pick whose grant would be cut while its port holds no token
+grants nothing, returns its credit to the shaper and takes the flow off its port's list. The flow
+is put back by its next status, which comes within one refresh period because its E is newer than
+its C. By then its request has grown, and the budget may have room again. Cut grants are therefore
+never more frequent than the port's credits, however many flows ask for a few units each.
 
 ``IDLE_TOTAL`` reads the sum and ``IDLE_PEAK`` the highest sum since reset.
+
+Shaper charge
+~~~~~~~~~~~~~
+
+A port's shaper pays for the units that are both requested and granted, and not for idle credit
+until it is spent. The charged point of a flow is the older of R and G, and the shaper is charged
+whenever that point moves forward, by the distance it moves:
+
+* A grant to a flow with R newer than G charges R − G, at most 32. A grant to a flow that asked
+  for 4 units charges 4, and its other 28 units are idle credit.
+* A cut grant charges R − G.
+* A status that moves R forward while G is ahead of R charges the part of the move that lies at or
+  below G, which is the idle credit the source has spent since the last status. The rest of the
+  move is an ordinary request.
+* An adoption charges nothing. It sets R and G from the source and moves the charged point with
+  them. This holds for every adoption, whether it is the first status of a flow, a status of a new
+  session or a status whose C is newer than G.
+
+The shaper is a balance in steps of 1/65,536 of a credit (2,048 steps a unit, 32 a byte). It earns
+``SHAPER_RATE`` steps a cycle, up to two credits, and earns nothing while ``port_full`` is set or
+``STATUS.running`` is 0. A pick takes one credit. The part that its grant does not charge returns
+two cycles later, and a pick that grants nothing returns the whole credit. Status charges can take
+the balance below zero, and the port then grants nothing until it has earned one credit again.
+
+A grant charges R − G as it was read for its decision, and a status charges against the G it
+reads. No status is taken in the cycle of a pick or of a grant decision, so a status for the same
+flow is either written before the grant reads the flow or reads the G that the grant writes. The
+two charges then add up to the advance of the charged point in whichever order they come.
+
+A flow with many small requests therefore costs its port the units it sends. An empty VOQ still
+holds up to 31 units of idle credit and still starts at once. Idle credit that a VOQ forfeits (see
+`Idle credit reclaim`_) is charged as if it had been sent, because the status that shows the
+forfeit moves R up to G. This costs a port at most 31 units each time one of its VOQs goes dormant.
+
+Counts are in units of 64 bytes, so a packet of *n* bytes is requested and charged as
+64 ⌈\ *n*/64⌉ bytes. The difference is returned when the packet leaves. For every unicast packet
+that leaves on ``m_axis`` and is longer than 192 bytes or takes more than one beat, the port's
+shaper gets back (−\ *n*) mod 64 bytes. A packet of 192 bytes or fewer may have shared its cell
+with other packets, so it returns nothing and stays charged by its cell's units. A port that is
+full takes no returns, so the balance of a full port never grows. The returns never lift the
+balance above two credits.
+
+Credit entries
+~~~~~~~~~~~~~~
+
+Every grant is one entry in a credit cell, so the number of grants is the control load that the
+shaper puts on the links. It is bounded by the port's credits:
+
+* A grant that raises G by 32 is charged 32 units in all, its requested part at once and its idle
+  part when a status shows it spent or forfeited. Over an interval these grants number at most the
+  credits the port earned and got back from returns, plus two for the balance at the start, plus
+  twice ``IDLE_BUDGET`` / 32 for idle credit granted before the interval and spent in it or
+  granted in it and not yet spent.
+* Cut grants number at most the cut tokens earned, plus two held at the start, plus one decided
+  while the last token was being taken.
+
+Over a long interval a port therefore issues at most twice as many entries as it earns credits,
+plus one for each 2,048 bytes of rounding returned (at most 0.28 of a credit per credit with
+200-byte packets). Resends come on top and are rare.
+
+Setting the shaper
+~~~~~~~~~~~~~~~~~~
+
+Set each port's ``SHAPER_RATE`` to 32 times the rate at which the port drains, in bytes per core
+clock cycle, rounded up. This is the number of 2,048-byte credits the port earns in 65,536 cycles.
+A port of 800 Gb/s at 425 MHz (235.29 bytes a cycle) takes 7,530, the reset value. Ports that share
+``m_axis`` in equal parts take 8,192 divided by the number of ports, which is the interface's 256
+bytes a cycle shared out. A port set so is charged for the bytes its unicast packets carry, so it
+carries its rate with packets of any size from 193 bytes, less the idle credit forfeited by its
+dormant VOQs.
+
+Whether the output keeps up also depends on ``m_axis``, which carries the bytes of one packet in a
+beat. A 200-byte packet takes a whole 256-byte beat, so a port that is the only user of ``m_axis``
+carries at most 200 bytes a cycle (680 Gb/s) with such packets. Where the output falls behind,
+``port_full`` holds the port back and not its shaper.
 
 Credit cells and the session echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -417,6 +499,8 @@ Bounds
        after adoption as described above
    * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
      - see `Idle credit reclaim`_
+   * - cut grants of a port at most its cut tokens plus three
+     - a cut grant takes a token, and a port earns one token for each credit
 
 ``afa_isched`` state pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

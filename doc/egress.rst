@@ -197,12 +197,19 @@ causes an adoption, as the credit protocol section explains.
 Grants
 ~~~~~~
 
-Each port adds its ``SHAPER_RATE`` to a 16-bit phase every cycle, and each carry earns one credit.
-A port holds at most two credits. It earns nothing while ``port_full`` is set for it or while
-``STATUS.running`` is 0. A credit goes to a flow of the port whose R is newer than its G. The class
-is chosen by ``CLASS_WEIGHT`` as in the output arbiter, and the flows of one port and class are
-served in the order in which they became backlogged. A flow that is still backlogged after a grant
-goes to the back of its list.
+Each port adds its ``SHAPER_RATE`` to its shaper balance every cycle, in steps of 1/65,536 of a
+credit, up to two credits. It earns nothing while ``port_full`` is set for it or while
+``STATUS.running`` is 0. A port with at least one credit may be picked. A credit goes to a flow of
+the port whose R is newer than its G. The class is chosen by ``CLASS_WEIGHT`` as in the output
+arbiter, and the flows of one port and class are served in the order in which they became
+backlogged. A flow that is still backlogged after a grant goes to the back of its list. A pick
+takes one credit, and the grant returns the part it did not charge two cycles later. A status that
+shows idle credit spent takes that amount, and a unicast packet leaving on ``m_axis`` returns its
+rounding to 64 bytes. The credit protocol section gives the charge in full.
+
+Each port also earns one cut token per credit, up to two. A grant cut at the idle budget takes a
+token, and a pick that would be cut while the port holds none grants nothing and takes the flow off
+its list until its next status.
 
 While the scheduler is running and its cell queue has room, one grant is picked in every cycle in
 which a port with a credit has a backlogged list that may be picked. A list that is picked cannot be picked again in the next two cycles, while its new head is

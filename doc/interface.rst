@@ -225,6 +225,17 @@ already been copied into the output staging buffer, and neither do cells of a pa
 arbiter has taken, whether it is being read, waits in the staging buffer or is leaving on
 ``m_axis``. A packed cell counts as one cell. ``port_full`` follows the count one cycle later.
 
+Port shaping
+~~~~~~~~~~~~
+
+Each egress port grants credit at its ``SHAPER_RATE``, in 2,048-byte credits per 65,536 cycles. Set
+it to 32 times the port's drain rate in bytes per core clock cycle, rounded up (7,530 for 800 Gb/s
+at 425 MHz). Ports that share ``m_axis`` in equal parts take 8,192 divided by the number of ports.
+The shaper is charged for the bytes of unicast packets that sources request and use, so a port set
+so carries its rate with unicast packets of any size from 193 bytes. Packets of 192 bytes or fewer
+are charged by the 64-byte units of their cells, and idle credit that a quiet VOQ forfeits is
+charged as if it were sent.
+
 Admission and queueing
 ~~~~~~~~~~~~~~~~~~~~~~
 

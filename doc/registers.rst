@@ -475,4 +475,5 @@ Window 10, afa_esched
      - [0] valid, [8:1] source adapter, [19:9] source VOQ, [24:20] port, [27:25] class; valid bits cleared by reset
    * - ``0x2000 + port``
      - ``SHAPER_RATE``
-     - [15:0] credits per 65,536 cycles, default 7526 (800 Gb/s)
+     - [15:0] 2,048-byte credits per 65,536 cycles, 32 times the port's drain rate in bytes a
+       cycle, rounded up, default 7530 (800 Gb/s at 425 MHz)
