@@ -15,6 +15,10 @@ module afa_esched
     afa_ctl_if.sink status_rx,
     afa_ctl_if.source credit_tx,
     input logic [31:0] port_full,
+    input logic out_beat,
+    input logic out_last,
+    input logic [CELL_BYTES-1:0] out_keep,
+    input afa_m_tuser_t out_user,
     /* verilator lint_off UNUSEDSIGNAL */
     // A peer reset reaches every flow through the session carried in its status
     afa_peer_if.user peer,
@@ -53,9 +57,24 @@ module afa_esched
   logic pick_valid;
   logic [FLOW_W-1:0] pick_flow;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The list of a pick is only needed inside the list block
+  // Only the port of a picked list is needed here
   logic [LIST_W-1:0] pick_list;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [PORT_INDEX_W-1:0] decide_port;
+  logic [PORT_INDEX_W-1:0] grant_port;
+  logic refund_valid;
+  logic [5:0] refund_units;
+  logic [BANKS-1:0] charge_valid;
+  logic [BANKS-1:0][PORT_W-1:0] charge_port;
+  logic [BANKS-1:0][PORT_INDEX_W-1:0] charge_index;
+  logic [BANKS-1:0][7:0] charge_units;
+  logic return_valid;
+  logic [PORT_W-1:0] return_port;
+  logic [5:0] return_bytes;
+  logic [SZ.ports-1:0][1:0] cut_tokens;
+  logic cut_grant;
+  logic cut_pending;
+  logic cut_allowed;
 
   logic bundle_valid;
   afa_credit_bundle_t bundle;
@@ -102,8 +121,35 @@ module afa_esched
   assign status_valid = status_rx.valid && status_rx.header.cell_type == CELL_STATUS;
   assign status_rx.ready = sweep_done && (status_rx.header.cell_type != CELL_STATUS || status_ready);
 
+  // Carry the port of a pick to its grant, where the unused part of its credit is returned
+  always_ff @(posedge clk) begin
+    decide_port <= pick_list[LIST_W-1:CLASS_W];
+    grant_port  <= decide_port;
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_charge_port
+    assign charge_index[b] = PORT_INDEX_W'(charge_port[b]);
+  end
+
+  // A cut grant of the same port one stage ahead has not yet taken its token
+  assign cut_pending = cut_grant && grant_port == decide_port;
+  assign cut_allowed = cut_tokens[decide_port] > (cut_pending ? 2'd1 : 2'd0);
+
+  afa_esched_return u_return (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_beat    (out_beat),
+      .out_last    (out_last),
+      .out_keep    (out_keep),
+      .out_user    (out_user),
+      .return_valid(return_valid),
+      .return_port (return_port),
+      .return_bytes(return_bytes)
+  );
+
   afa_esched_shaper #(
-      .PORTS(SZ.ports)
+      .PORTS(SZ.ports),
+      .LANES(BANKS)
   ) u_shaper (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -112,7 +158,19 @@ module afa_esched
       .port_full   (port_full[SZ.ports-1:0]),
       .consume     (consume),
       .consume_port(consume_port),
-      .credit      (credit)
+      .refund_valid(refund_valid),
+      .refund_port (grant_port),
+      .refund_units(refund_units),
+      .charge_valid(charge_valid),
+      .charge_port (charge_index),
+      .charge_units(charge_units),
+      .return_valid(return_valid && 32'(return_port) < SZ.ports),
+      .return_port (PORT_INDEX_W'(return_port)),
+      .return_bytes(return_bytes),
+      .cut_take    (cut_grant),
+      .cut_port    (grant_port),
+      .credit      (credit),
+      .cut_tokens  (cut_tokens)
   );
 
   afa_esched_list #(
@@ -167,7 +225,14 @@ module afa_esched
       .resends       (resends),
       .granted       (granted),
       .cut           (cut),
+      .cut_allowed   (cut_allowed),
+      .cut_grant     (cut_grant),
       .idle_level    (idle_level),
+      .refund_valid  (refund_valid),
+      .refund_units  (refund_units),
+      .charge_valid  (charge_valid),
+      .charge_port   (charge_port),
+      .charge_units  (charge_units),
       .flow_start    (flow_start),
       .flow_write    (flow_write),
       .flow_index    (flow_index),

@@ -37,7 +37,14 @@ module afa_esched_flow
     output logic                [            3:0]             resends,
     output logic                                              granted,
     output logic                                              cut,
+    input  logic                                              cut_allowed,
+    output logic                                              cut_grant,
     output logic                [     IDLE_W-1:0]             idle_level,
+    output logic                                              refund_valid,
+    output logic                [            5:0]             refund_units,
+    output logic                [      BANKS-1:0]             charge_valid,
+    output logic                [      BANKS-1:0][PORT_W-1:0] charge_port,
+    output logic                [      BANKS-1:0][       7:0] charge_units,
     input  logic                                              flow_start,
     input  logic                                              flow_write,
     input  logic                [     FLOW_W-1:0]             flow_index,
@@ -99,6 +106,12 @@ module afa_esched_flow
   logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
   logic trip_hold;
 
+  // Shaper charges of the status lanes
+  logic [BANKS-1:0] spend_valid;
+  logic [BANKS-1:0][PORT_W-1:0] spend_port;
+  logic [BANKS-1:0][COUNT_W-1:0] spend_step;
+  logic [BANKS-1:0][COUNT_W-1:0] spend_idle;
+
   // Resend stage
   logic [BANKS-1:0] resend_valid;
   logic [ADAPTER_W-1:0] resend_source;
@@ -114,6 +127,7 @@ module afa_esched_flow
   afa_flow_state_t decide_state;
   logic decide_ok;
   logic decide_cut;
+  logic decide_hold;
   logic [COUNT_W-1:0] over;
   logic over_idle;
   logic [IDLE_W-1:0] headroom;
@@ -128,6 +142,9 @@ module afa_esched_flow
   logic grant_cut;
   logic grant_live;
   logic grant_more;
+  logic [COUNT_W-1:0] decide_ahead;
+  logic [5:0] decide_refund;
+  logic [5:0] grant_refund;
   afa_flow_state_t grant_state;
   afa_flow_config_t grant_config;
   afa_flow_state_t grant_next;
@@ -370,6 +387,19 @@ module afa_esched_flow
 
     assign lane_push[b] = lane_ok[b] && apply_reachable && !in_list[b][ROW_W'(apply_row[b])] &&
         backlog;
+
+    // Take the request growth and the idle credit, the charge is their overlap. An adoption of
+    // any kind charges nothing.
+    always_ff @(posedge clk) begin
+      if (!rst_n) spend_valid[b] <= 1'b0;
+      else spend_valid[b] <= lane_ok[b] && !lane_adopt[b];
+    end
+
+    always_ff @(posedge clk) begin
+      spend_port[b] <= config_rdata[b].port;
+      spend_step[b] <= enqueued - current[b].requested;
+      spend_idle[b] <= current[b].granted - current[b].requested;
+    end
     assign lane_flow[b] = apply_flow[b];
     assign lane_list[b] = LIST_W'({config_rdata[b].port, config_rdata[b].tclass});
   end
@@ -424,9 +454,18 @@ module afa_esched_flow
     end
   end
 
+  // Charge a grant for the requested part only, the pick took a whole credit
+  assign decide_ahead = decide_state.requested - decide_state.granted;
+  // Hold a cut grant while the port has no cut token. The flow leaves its list, and its next
+  // status puts it back with a larger request.
+  assign decide_hold = decide_cut && !cut_allowed;
+  assign decide_refund = (!decide_ok || decide_hold) ? 6'(CREDIT_UNITS) :
+      (decide_ahead >= COUNT_W'(CREDIT_UNITS)) ? '0 : 6'(CREDIT_UNITS) - 6'(decide_ahead);
+
   always_ff @(posedge clk) begin
     grant_flow <= decide_flow;
-    grant_ok <= decide_ok;
+    grant_refund <= decide_refund;
+    grant_ok <= decide_ok && !decide_hold;
     grant_cut <= decide_cut;
     grant_config <= config_rdata[decide_bank];
     grant_state <= decide_state;
@@ -453,6 +492,7 @@ module afa_esched_flow
   // Whether the flow stays backlogged is worked out a cycle early, because reappend runs into
   // the list tails and the link RAM address in the list block
   assign grant_live = grant_valid && grant_ok;
+  assign cut_grant = grant_live && grant_cut;
   assign reappend = grant_live && !grant_cut && grant_more;
   assign reappend_flow = grant_flow;
   assign reappend_list = LIST_W'({grant_config.port, grant_config.tclass});
@@ -530,6 +570,30 @@ module afa_esched_flow
   end
 
   assign bundle_valid = |bundle.valid;
+
+  // Shaper returns and charges
+  assign refund_valid = grant_valid;
+  assign refund_units = grant_refund;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_charge
+    logic step_newer;
+    logic idle_newer;
+    logic [COUNT_W-1:0] overlap;
+
+    assign step_newer = spend_step[b] != '0 && !spend_step[b][COUNT_W-1];
+    assign idle_newer = spend_idle[b] != '0 && !spend_idle[b][COUNT_W-1];
+    assign overlap = (spend_step[b] < spend_idle[b]) ? spend_step[b] : spend_idle[b];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) charge_valid[b] <= 1'b0;
+      else charge_valid[b] <= spend_valid[b] && step_newer && idle_newer;
+    end
+
+    always_ff @(posedge clk) begin
+      charge_port[b]  <= spend_port[b];
+      charge_units[b] <= (overlap > COUNT_W'(8'hFF)) ? 8'hFF : overlap[7:0];
+    end
+  end
 
   // Flow flags, each bank written by its own status lane, the grant and the register port. The
   // register write comes last so it wins over a status in the same cycle.

@@ -31,7 +31,7 @@ module afa_esched_regs
 
   localparam logic [REG_ADDR_W-1:0] FLOW_BASE = 16'h1000;
   localparam logic [REG_ADDR_W-1:0] RATE_BASE = 16'h2000;
-  localparam logic [15:0] RATE_DEFAULT = 16'd7526;
+  localparam logic [15:0] RATE_DEFAULT = 16'd7530;
   localparam int unsigned PORT_INDEX_W = (SZ.ports > 1) ? $clog2(SZ.ports) : 1;
 
   typedef enum logic [REG_ADDR_W-1:0] {

@@ -2,45 +2,116 @@
 
 module afa_esched_shaper #(
     parameter  int unsigned PORTS  = 32,
+    parameter  int unsigned LANES  = 8,
     localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    running,
-    input  logic [ PORTS-1:0][15:0] rate,
-    input  logic [ PORTS-1:0]       port_full,
-    input  logic                    consume,
-    input  logic [PORT_W-1:0]       consume_port,
-    output logic [ PORTS-1:0]       credit
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          running,
+    input  logic [ PORTS-1:0][      15:0] rate,
+    input  logic [ PORTS-1:0]             port_full,
+    input  logic                          consume,
+    input  logic [PORT_W-1:0]             consume_port,
+    input  logic                          refund_valid,
+    input  logic [PORT_W-1:0]             refund_port,
+    input  logic [       5:0]             refund_units,
+    input  logic [ LANES-1:0]             charge_valid,
+    input  logic [ LANES-1:0][PORT_W-1:0] charge_port,
+    input  logic [ LANES-1:0][       7:0] charge_units,
+    input  logic                          return_valid,
+    input  logic [PORT_W-1:0]             return_port,
+    input  logic [       5:0]             return_bytes,
+    input  logic                          cut_take,
+    input  logic [PORT_W-1:0]             cut_port,
+    output logic [ PORTS-1:0]             credit,
+    output logic [ PORTS-1:0][       1:0] cut_tokens
 );
 
-  // Two credits at most, so a port whose flows are idle builds no burst
-  localparam logic [1:0] BUCKET_MAX = 2'd2;
+  // The balance counts 1/65,536 of a credit, 2,048 steps a unit and 32 a byte
+  localparam int unsigned LEVEL_W = 28;
+  localparam int unsigned SUM_W = 11;
+  localparam logic signed [LEVEL_W-1:0] ONE_CREDIT = LEVEL_W'(65536);
+  localparam logic signed [LEVEL_W-1:0] NONE = '0;
 
-  logic [PORTS-1:0][15:0] phase;
-  logic [PORTS-1:0][ 1:0] bucket;
+  // Two credits at most, so a port whose flows are idle builds no burst. The floor only stops a
+  // wrap after an adoption has restored far more idle credit than any budget allows, and it
+  // leaves room below for one cycle's changes.
+  localparam logic signed [LEVEL_W-1:0] LEVEL_MAX = LEVEL_W'(2 * 65536);
+  localparam logic signed [LEVEL_W-1:0] LEVEL_MIN = -LEVEL_W'(1 << 26);
+  localparam logic [1:0] TOKENS_MAX = 2'd2;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic [16:0] sum;
+    logic [SUM_W-1:0] lane_sum;
+    logic [SUM_W-1:0] charge_sum;
+    logic signed [LEVEL_W-1:0] refund_steps;
+    logic signed [LEVEL_W-1:0] return_steps;
+    logic signed [LEVEL_W-1:0] adjust;
+    logic signed [LEVEL_W-1:0] level;
+    logic signed [LEVEL_W-1:0] gain;
+    logic signed [LEVEL_W-1:0] next;
     logic earn;
     logic spend;
+    logic [15:0] phase;
+    logic [16:0] phase_sum;
+    logic token_earn;
+    logic token_take;
 
-    assign sum = {1'b0, phase[p]} + {1'b0, rate[p]};
-    assign earn = running && !port_full[p] && sum[16];
-    assign spend = consume && consume_port == PORT_W'(p);
-    assign credit[p] = bucket[p] != '0;
+    // Add up the status charges of the port
+    always_comb begin
+      lane_sum = '0;
+      for (int l = 0; l < LANES; l++) begin
+        if (charge_valid[l] && charge_port[l] == PORT_W'(p)) lane_sum += SUM_W'(charge_units[l]);
+      end
+    end
+
+    assign refund_steps = (refund_valid && refund_port == PORT_W'(p)) ? $signed(
+        LEVEL_W'({refund_units, 11'd0})
+    ) : NONE;
+    // A full port takes no returns, so its balance never grows while it is held back
+    assign return_steps = (return_valid && return_port == PORT_W'(p) && !port_full[p]) ? $signed(
+        LEVEL_W'({return_bytes, 5'd0})
+    ) : NONE;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        phase[p]  <= '0;
-        bucket[p] <= '0;
-      end else if (!running) begin
-        phase[p]  <= '0;
-        bucket[p] <= '0;
+        charge_sum <= '0;
+        adjust <= '0;
       end else begin
-        if (!port_full[p]) phase[p] <= sum[15:0];
-        if (earn && !spend && bucket[p] != BUCKET_MAX) bucket[p] <= bucket[p] + 1'b1;
-        else if (spend && !earn) bucket[p] <= bucket[p] - 1'b1;
+        charge_sum <= lane_sum;
+        adjust <= refund_steps + return_steps - $signed(LEVEL_W'({charge_sum, 11'd0}));
+      end
+    end
+
+    // Earn, spend and adjust the balance
+    assign earn = running && !port_full[p];
+    assign spend = consume && consume_port == PORT_W'(p);
+    // Keep every term signed, so the balance is sign-extended below zero
+    assign gain = earn ? $signed(LEVEL_W'({1'b0, rate[p]})) : NONE;
+    assign next = level + adjust + gain - (spend ? ONE_CREDIT : NONE);
+    assign credit[p] = level >= ONE_CREDIT;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !running) level <= '0;
+      else if (next > LEVEL_MAX) level <= LEVEL_MAX;
+      else if (next < LEVEL_MIN) level <= LEVEL_MIN;
+      else level <= next;
+    end
+
+    // Earn one cut token for each credit earned
+    assign phase_sum  = {1'b0, phase} + {1'b0, rate[p]};
+    assign token_earn = earn && phase_sum[16];
+    assign token_take = cut_take && cut_port == PORT_W'(p);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !running) begin
+        phase <= '0;
+        cut_tokens[p] <= '0;
+      end else begin
+        if (earn) phase <= phase_sum[15:0];
+        if (token_earn && !token_take && cut_tokens[p] != TOKENS_MAX)
+          cut_tokens[p] <= cut_tokens[p] + 1'b1;
+        else if (token_take && !token_earn && cut_tokens[p] != '0)
+          cut_tokens[p] <= cut_tokens[p] - 1'b1;
       end
     end
   end

@@ -238,7 +238,8 @@
 #define AFA_FLOW_CLASS_SHIFT     25
 #define AFA_FLOW_CLASS_WIDTH     3
 #define AFA_ESCHED_SHAPER_RATE(port) AFA_REG(AFA_WIN_ESCHED, 0x2000u + (port))
-#define AFA_SHAPER_RATE_800G     7526u
+/* 32 x drain rate in bytes a cycle, rounded up: 800 Gb/s at 425 MHz */
+#define AFA_SHAPER_RATE_800G     7530u
 #define AFA_DEFAULT_IDLE_BUDGET_FULL    4608u
 #define AFA_DEFAULT_IDLE_BUDGET_REDUCED 1888u
 #define AFA_DEFAULT_RESEND_WAIT  72u

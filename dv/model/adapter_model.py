@@ -13,6 +13,10 @@ from cell_codec import (
 from system_config import VOQS_PER_GROUP
 
 IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
+
+# Shaper steps, 65,536 to a credit
+SHAPER_UNIT = 65536 // CREDIT_UNITS
+SHAPER_BYTE = SHAPER_UNIT // 64
 RESEND_WAIT_PERIODS = 9
 
 
@@ -404,6 +408,7 @@ class AdapterModel:
                 self.counters["adoptions"] += 1
                 continue
             if count_newer(enqueued, flow.requested):
+                self.charge_spent(entry.port, flow, enqueued)
                 flow.requested = enqueued
             if flow.probe is None:
                 continue
@@ -445,6 +450,22 @@ class AdapterModel:
                 total += over + MAX_PKT_UNITS
         return total
 
+    def charge_spent(self, port, flow, enqueued):
+        """Charge the port for idle credit that a status shows spent, the part of the request's
+        growth that the flow's grant already covered."""
+        if count_newer(flow.granted, flow.requested):
+            spent = min(count_diff(enqueued, flow.requested), count_diff(flow.granted, flow.requested))
+            self.shaper[port] -= SHAPER_UNIT * min(spent, 255)
+
+    def grant_charge(self, flow):
+        """Steps a grant charges: the part of the credit that covers the request."""
+        return SHAPER_UNIT * min(count_diff(flow.requested, flow.granted), CREDIT_UNITS)
+
+    def return_rounding(self, port, length, cells):
+        """Give a unicast packet's rounding to 64-byte units back to its port as it leaves."""
+        if cells > 1 or length > PACK_MAX_BYTES:
+            self.shaper[port] = min(self.shaper[port] + SHAPER_BYTE * (-length % 64), 2 * 65536)
+
     def grant(self, now, elapsed):
         rate = self.config.port_rate
         ports = self.config.ports_used
@@ -458,12 +479,12 @@ class AdapterModel:
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
                     break
-                self.shaper[port] -= 65536
                 start = self.flow_rr[port]
                 backlog.sort(key=lambda f: (f - start - 1) % 4096)
                 flow_id = backlog[0]
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
+                self.shaper[port] -= self.grant_charge(flow)
                 new_grant = (flow.granted + CREDIT_UNITS) & COUNT_MASK
                 over = count_diff(new_grant, flow.requested)
                 if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > self.config.idle_budget:
@@ -594,6 +615,8 @@ class AdapterModel:
             lengths = split_packed(first.length, first.offset2, first.offset3)
         position = 0
         for length in lengths:
+            if first.cell_type == CELL_UNICAST:
+                self.return_rounding(first.port if port is None else port, length, len(cells))
             self.delivered.append(Delivered(
                 data=data[position:position + length], source=first.source,
                 port=first.port if port is None else port, tclass=first.tclass,

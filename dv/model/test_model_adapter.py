@@ -210,6 +210,41 @@ def test_status_adoption_and_grants():
     assert (flow.requested, flow.granted, flow.session) == (8, 0, 4)
 
 
+def test_shaper_charge_adoption_and_race():
+    adapter, _ = model(adapter=1)
+    adapter.running_at = 0
+    source = 0
+    first_flow = adapter.config.flow_base(source, 0)
+    first_voq = adapter.config.voq_base(1, 0)
+    port = adapter.flow_table[first_flow].port
+    unit = 65536 // 32
+
+    def show(session, enqueued, credit, now):
+        pairs = [(enqueued, credit)] + [(0, 0)] * 7
+        payload = status_payload(first_flow, first_voq, session, pairs)
+        adapter.receive(control_cell(CELL_STATUS, source, 1, payload), 0, now)
+
+    print("adoptions of every kind charge nothing")
+    show(3, 10, 30, 0)
+    show(4, 25, 0, 1)
+    show(4, 60, 50, 2)
+    assert adapter.shaper[port] == 0
+
+    print("a status that shows idle credit spent charges the spent part")
+    show(5, 10, 30, 3)
+    show(5, 25, 30, 4)
+    assert adapter.shaper[port] == -15 * unit
+
+    print("a grant and a status close together charge the advance of the older of R and G")
+    show(6, 110, 100, 5)
+    adapter.shaper[port] = 65536
+    adapter.grant(6, 0)
+    flow = adapter.flows[first_flow]
+    assert flow.granted == 132
+    show(6, 140, 100, 7)
+    assert adapter.shaper[port] == 65536 - 32 * unit
+
+
 def test_status_cells_carry_counts():
     adapter, _ = model()
     adapter.running_at = 0

@@ -102,12 +102,12 @@ class PerfPeer(AdapterModel):
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
                     break
-                self.shaper[port] -= 65536
                 start = self.flow_rr[port]
                 backlog.sort(key=lambda f: (f - start - 1) % 4096)
                 flow_id = backlog[0]
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
+                self.shaper[port] -= self.grant_charge(flow)
                 new_grant = (flow.granted + CREDIT_UNITS) & 0xFFFFFF
                 over = count_diff(new_grant, flow.requested)
                 if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > \

@@ -9,6 +9,7 @@ rtl/afa_ebuf_fifo.sv
 rtl/afa_isched_wrr.sv
 rtl/afa_esched_pkg.sv
 rtl/afa_esched_shaper.sv
+rtl/afa_esched_return.sv
 rtl/afa_esched_list.sv
 rtl/afa_esched_trip.sv
 rtl/afa_esched_flow.sv

@@ -18,6 +18,10 @@ module afa_esched_tb
     output logic [        WORD_W-1:0] credit_header,
     output logic [CTRL_PAYLOAD_W-1:0] credit_payload,
     input  logic [              31:0] port_full,
+    input  logic                      out_beat,
+    input  logic                      out_last,
+    input  logic [    CELL_BYTES-1:0] out_keep,
+    input  logic [              31:0] out_user,
     input  logic [             255:0] reachable,
     input  logic                      reg_req,
     input  logic                      reg_write,
@@ -25,7 +29,8 @@ module afa_esched_tb
     input  logic [    REG_DATA_W-1:0] reg_wdata,
     output logic                      reg_ack,
     output logic [    REG_DATA_W-1:0] reg_rdata,
-    output logic [       EVENT_W-1:0] events
+    output logic [       EVENT_W-1:0] events,
+    output logic                      grant_decide
 );
 
   afa_ctl_if status_rx ();
@@ -77,10 +82,17 @@ module afa_esched_tb
       .status_rx(status_rx.sink),
       .credit_tx(credit_tx.source),
       .port_full(port_full),
+      .out_beat (out_beat),
+      .out_last (out_last),
+      .out_keep (out_keep),
+      .out_user (afa_m_tuser_t'(out_user)),
       .peer     (peer.user),
       .reach    (reach.user),
       .regs     (regs.unit),
       .events   (events)
   );
+
+  // Expose the grant decision so tests can place a status against it
+  assign grant_decide = u_esched.u_flow.decide_valid;
 
 endmodule

@@ -90,6 +90,10 @@ async def credit_behind_rollback(dut):
 
     # Release the port and check grants continue above the source's C
     dut.port_full.value = 0
+    dut.out_beat.value = 0
+    dut.out_last.value = 0
+    dut.out_keep.value = 0
+    dut.out_user.value = 0
     for _ in range(400):
         if len(env.grants(0)) > len(sent):
             break

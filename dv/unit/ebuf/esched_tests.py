@@ -72,6 +72,10 @@ class EschedEnv:
         dut.status_valid.value = 0
         dut.credit_ready.value = 1
         dut.port_full.value = 0
+        dut.out_beat.value = 0
+        dut.out_last.value = 0
+        dut.out_keep.value = 0
+        dut.out_user.value = 0
         dut.reachable.value = (1 << 256) - 1
         dut.reg_req.value = 0
         dut.rst_n.value = 0

@@ -1,0 +1,542 @@
+"""Egress credit scheduler tests of the shaper charge."""
+
+import math
+from fractions import Fraction
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from esched_tests import (ADOPTIONS, BUDGET_CUTS, CREDIT_UNITS, IDLE_BUDGET, IDLE_PEAK, IDLE_TOTAL,
+                          MAX_PKT_UNITS, SHAPER_RATE, EschedEnv)
+
+SOURCE = 6
+SESSION_A = 0x52
+BASE = 20_000
+HEAVY_FLOW = 0
+HEAVY_VOQ = 300
+PORT = 2
+RATE = 8192
+WINDOW = 3000
+
+# Slack between the units a port earned and the units it charged: the two credits a shaper can
+# hold, the credit of a pick in flight and one credit for the ends of the window
+SLACK_UNITS = 4 * CREDIT_UNITS
+
+
+def earned_units(cycles):
+    return cycles * RATE / 65536 * CREDIT_UNITS
+
+
+def reference_charge(request, granted, grant_units=CREDIT_UNITS):
+    """Units a port pays for grants to a flow that asked for `request` units beyond `granted`,
+    worked out grant by grant: each grant pays for the part of R - G it covers."""
+    requested = granted + request
+    paid = 0
+    while requested > granted:
+        paid += min(requested - granted, grant_units)
+        granted += grant_units
+    return paid
+
+
+def charged_point(requested, granted):
+    """The older of R and G, which is as far as a port has paid for a flow."""
+    return min(requested, granted)
+
+
+async def heavy_setup(env, budget):
+    """One flow with a deep backlog on PORT, which takes every credit the others leave."""
+    await env.add_flow(HEAVY_FLOW, SOURCE, HEAVY_VOQ, PORT, 0)
+    await env.reg_access(SHAPER_RATE + PORT, RATE)
+    await env.reg_access(IDLE_BUDGET, budget)
+    await env.send_status(SOURCE, HEAVY_FLOW, SESSION_A, [(BASE + 1_000_000, BASE)] + [(0, 0)] * 7)
+
+
+def heavy_units(env, until):
+    return CREDIT_UNITS * sum(1 for cycle, _ in env.grants(HEAVY_VOQ) if cycle <= until)
+
+
+async def run_requests(dut, request):
+    """Sixteen flows each ask once for `request` units beside the heavy flow."""
+    env = EschedEnv(dut, f"charge-{request}")
+    await env.start()
+    await heavy_setup(env, 0xFFFFFF)
+    flows = list(range(8, 24))
+    for index, flow in enumerate(flows):
+        await env.add_flow(flow, SOURCE, 100 + index, PORT, 1)
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, [(BASE + request, BASE)] * 8)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    await env.clocks(WINDOW)
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(20)
+
+    # Every small flow is granted up to its request and no further
+    small_paid = 0
+    for index in range(len(flows)):
+        values = [g - BASE for _, g in env.grants(100 + index)]
+        want = list(range(CREDIT_UNITS, request + CREDIT_UNITS, CREDIT_UNITS))
+        assert values == want, f"VOQ {100 + index}: granted {values}, expected {want}"
+        small_paid += reference_charge(request, 0)
+    heavy = heavy_units(env, end)
+    earned = earned_units(end - start)
+    dut._log.info("request %d: heavy flow %d units, small flows pay %d, port earned %.0f",
+                  request, heavy, small_paid, earned)
+    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
+        f"charged {heavy + small_paid} units against {earned:.0f} earned"
+    assert await env.reg_access(BUDGET_CUTS) == 0
+
+
+@cocotb.test()
+async def charge_request_one_unit(dut):
+    """A grant to a flow that asked for one unit charges its port one unit."""
+    await run_requests(dut, 1)
+
+
+@cocotb.test()
+async def charge_request_one_credit(dut):
+    """A grant to a flow that asked for exactly one credit charges the whole credit."""
+    await run_requests(dut, CREDIT_UNITS)
+
+
+@cocotb.test()
+async def charge_request_one_credit_and_unit(dut):
+    """A flow that asked for one unit more than a credit takes two grants and pays 33 units."""
+    await run_requests(dut, CREDIT_UNITS + 1)
+
+
+@cocotb.test()
+async def charge_idle_spent_at_budget(dut):
+    """Eight flows at IDLE_BUDGET spend their idle credit in one status, all charged in one cycle.
+
+    Each flow asks for 4 units and is granted 32, so the budget is exactly 8 * (28 + 144). One
+    status cell then shows all eight flows at 20 units past G's base, 16 of their 28 idle units
+    spent, and a second one at 40, past G, so the rest of the idle credit is spent as well and 8
+    more units are requested.
+    """
+    env = EschedEnv(dut, "charge-idle")
+    await env.start()
+    per_flow = CREDIT_UNITS - 4 + MAX_PKT_UNITS
+    budget = 8 * per_flow
+    await heavy_setup(env, budget)
+    for index in range(8):
+        await env.add_flow(8 + index, SOURCE, 100 + index, PORT, 1)
+    await env.send_status(SOURCE, 8, SESSION_A, [(BASE + 4, BASE)] * 8)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    while any(not env.grants(100 + index) for index in range(8)):
+        await env.clocks(1)
+    await env.clocks(20)
+    total = await env.reg_access(IDLE_TOTAL)
+    dut._log.info("idle credit %d of a budget of %d after the first grants", total, budget)
+    assert total == budget, f"IDLE_TOTAL {total}, expected the whole budget {budget}"
+
+    await env.send_status(SOURCE, 8, SESSION_A, [(BASE + 20, BASE + 32)] * 8)
+    await env.clocks(200)
+    await env.send_status(SOURCE, 8, SESSION_A, [(BASE + 40, BASE + 32)] * 8)
+    await env.clocks(WINDOW)
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(20)
+
+    # Grant charges of 4 and 8 units, and 28 units of idle credit spent, for each flow
+    small_paid = 0
+    for index in range(8):
+        values = [g - BASE for _, g in env.grants(100 + index)]
+        assert values == [32, 64], f"VOQ {100 + index}: granted {values}"
+        small_paid += 4 + (CREDIT_UNITS - 4) + 8
+    heavy = heavy_units(env, end)
+    earned = earned_units(end - start)
+    dut._log.info("heavy flow %d units, small flows pay %d, port earned %.0f", heavy, small_paid,
+                  earned)
+    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
+        f"charged {heavy + small_paid} units against {earned:.0f} earned"
+    peak = await env.reg_access(IDLE_PEAK)
+    assert peak <= budget, f"IDLE_PEAK {peak} above the budget {budget}"
+    assert await env.reg_access(BUDGET_CUTS) == 0
+
+
+async def run_adoptions(dut, name, held, session, entry):
+    """Sixteen flows hold R and G as in `held`, with 20 units of idle credit, and are adopted
+    again by a status with `entry`, which charges nothing. Each then takes the grants that cover
+    its new R - G."""
+    env = EschedEnv(dut, name)
+    await env.start()
+    await heavy_setup(env, 0xFFFFFF)
+    flows = list(range(8, 24))
+    for index, flow in enumerate(flows):
+        await env.add_flow(flow, SOURCE, 100 + index, PORT, 1)
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, [held] * 8)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    await env.clocks(200)
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, session, [entry] * 8)
+    await env.clocks(WINDOW)
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(20)
+
+    # Work out the grants and their charges from the adopted R and G
+    requested, granted = entry
+    small_paid = 0
+    for index in range(len(flows)):
+        values = [g for _, g in env.grants(100 + index)]
+        want = list(range(granted + CREDIT_UNITS, requested + CREDIT_UNITS, CREDIT_UNITS))
+        assert values == want, f"VOQ {100 + index}: granted {values}, expected {want}"
+        small_paid += reference_charge(requested - granted, 0)
+    adoptions = await env.reg_access(ADOPTIONS)
+    assert adoptions == 1 + 2 * len(flows), f"ADOPTIONS {adoptions}"
+
+    heavy = heavy_units(env, end)
+    earned = earned_units(end - start)
+    dut._log.info("%s: heavy flow %d units, small flows pay %d, port earned %.0f", name, heavy,
+                  small_paid, earned)
+    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
+        f"charged {heavy + small_paid} units against {earned:.0f} earned"
+
+
+@cocotb.test()
+async def charge_adoption_new_session(dut):
+    """A source reset moves R from 10 to 25 and G from 30 to 0, and the adoption charges nothing."""
+    await run_adoptions(dut, "charge-adopt-session", (10, 30), SESSION_A + 1, (25, 0))
+
+
+@cocotb.test()
+async def charge_adoption_credit_ahead(dut):
+    """A status of the same session with C newer than G is adopted and charges nothing."""
+    await run_adoptions(dut, "charge-adopt-ahead", (BASE + 10, BASE + 30), SESSION_A,
+                        (BASE + 60, BASE + 50))
+
+
+@cocotb.test()
+async def charge_interval_bound(dut):
+    """Idle credit granted in a window is paid only when a status shows it spent.
+
+    Sixteen flows each ask for 4 units beside the heavy flow. Up to the last of their grants the
+    port has granted what it earned, plus up to the shaper's slack, plus the 28 idle units of
+    each flow that no status has shown spent yet. Without that idle term the bound fails.
+    """
+    env = EschedEnv(dut, "charge-interval")
+    await env.start()
+    await heavy_setup(env, 0xFFFFFF)
+    flows = list(range(8, 24))
+    for index, flow in enumerate(flows):
+        await env.add_flow(flow, SOURCE, 100 + index, PORT, 1)
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, [(BASE + 4, BASE)] * 8)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    while any(not env.grants(100 + index) for index in range(len(flows))):
+        assert env.cycle - start < WINDOW, "small flows not granted"
+        await env.clocks(1)
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(20)
+
+    # Compare the units granted up to the last small grant with what the port earned
+    granted = heavy_units(env, end) + CREDIT_UNITS * len(flows)
+    earned = earned_units(end - start)
+    unshown = len(flows) * (CREDIT_UNITS - 4)
+    dut._log.info("%d units granted in %d cycles against %.0f earned, %d idle not shown spent",
+                  granted, end - start, earned, unshown)
+    assert granted <= earned + SLACK_UNITS + unshown, \
+        f"granted {granted} units, above {earned:.0f} earned and {unshown} idle"
+    assert granted > earned + SLACK_UNITS, \
+        f"granted {granted} units, within the slack of {earned:.0f} earned"
+
+
+@cocotb.test()
+async def shaper_rate_default(dut):
+    """Every port's SHAPER_RATE resets to 32 times 800 Gb/s in bytes a cycle at 425 MHz."""
+    env = EschedEnv(dut, "shaper-default")
+    await env.start()
+    bytes_per_cycle = Fraction(800 * 10**9, 8 * 425 * 10**6)
+    want = math.ceil(CREDIT_UNITS * bytes_per_cycle)
+    for port in range(4):
+        value = await env.reg_access(SHAPER_RATE + port)
+        dut._log.info("port %d: SHAPER_RATE %d after reset, %d expected", port, value, want)
+        assert value == want, f"port {port}: SHAPER_RATE {value} after reset, expected {want}"
+
+
+class RaceMonitor:
+    """Cycles of grant decisions and of statuses first shown to the scheduler."""
+
+    def __init__(self, env):
+        self.env = env
+        self.decisions = []
+        self.statuses = []
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        dut = self.env.dut
+        shown = False
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.grant_decide.value):
+                self.decisions.append(self.env.cycle)
+            valid = bool(int(dut.status_valid.value))
+            if valid and not shown:
+                self.statuses.append(self.env.cycle)
+            shown = valid
+
+
+@cocotb.test()
+async def charge_status_beside_grant(dut):
+    """A status and a grant for one flow close together charge the advance of the older of R and G.
+
+    Each trial adopts a new flow at R = 110 and G = 100 while its port is stopped, starts the
+    port at one unit a cycle and shows a status with E = 740 some cycles later. The first grant
+    and the status together move the charged point from 100 to 132, whichever comes first, and
+    18 more grants of 32 units take it to 740. The last grant therefore comes 608 cycles after
+    the first. The trials move the status from before the first grant's decision to eight cycles
+    after it. The status charge may reach the shaper after the second grant, so only the time to
+    the last grant is checked.
+    """
+    env = EschedEnv(dut, "charge-race")
+    await env.start()
+    monitor = RaceMonitor(env)
+    rate = 2048
+    units_per_cycle = rate / 65536 * CREDIT_UNITS
+    await env.reg_access(SHAPER_RATE + PORT, rate)
+    await env.reg_access(IDLE_BUDGET, 0xFFFFFF)
+
+    offsets = set()
+    for trial, lead in enumerate(range(30, 43)):
+        flow = 8 + trial
+        voq = 100 + trial
+        await env.add_flow(flow, SOURCE, voq, PORT, 0)
+        await env.send_status(SOURCE, flow, SESSION_A, [(BASE + 110, BASE + 100)] + [(0, 0)] * 7)
+        await env.clocks(10)
+
+        # Start the port, then show the status near the first grant
+        first = env.cycle
+        dut.running.value = 1
+        await env.clocks(lead)
+        await env.send_status(SOURCE, flow, SESSION_A, [(BASE + 740, BASE + 100)] + [(0, 0)] * 7)
+        while len(env.grants(voq)) < 20 and env.cycle - first < 1000:
+            await env.clocks(1)
+        await env.clocks(10)
+        dut.running.value = 0
+        await env.clocks(10)
+
+        decisions = [cycle for cycle in monitor.decisions if cycle >= first]
+        shown = [cycle for cycle in monitor.statuses if cycle >= first]
+        assert decisions and shown, f"trial {trial}: no grant decision or status seen"
+        offset = shown[0] - decisions[0]
+        offsets.add(offset)
+
+        # Count the charges made before the last pick, which finds G at 708
+        grants = env.grants(voq)
+        values = [g - BASE for _, g in grants]
+        assert values == list(range(132, 741, 32)), f"trial {trial}: granted {values}"
+        charge = charged_point(740, 708) - charged_point(110, 100)
+        gap = grants[-1][0] - grants[0][0]
+        dut._log.info("status %+d cycles from the decision: first and last grant %d cycles apart, "
+                      "%d expected", offset, gap, charge / units_per_cycle)
+        assert abs(gap - charge / units_per_cycle) <= 2, \
+            f"status {offset:+d} cycles from the decision: grants {gap} cycles apart"
+
+    missing = {0, 1, 2, 3} - offsets
+    assert not missing, f"no trial put the status {sorted(missing)} cycles after a decision"
+
+
+def packet_beats(length, port, mcast=False):
+    """Beats of one packet on m_axis as (last, keep, user)."""
+    user = port << 1 | int(mcast) << 17
+    beats = []
+    while length > 0:
+        size = min(length, 256)
+        length -= size
+        beats.append((int(length == 0), (1 << size) - 1, user))
+    return beats
+
+
+def reference_return(length, mcast):
+    """Bytes a leaving packet gives back: its rounding to 64 bytes, for unicast packets that
+    cannot have shared a cell."""
+    if mcast or length <= 192:
+        return 0
+    return -length % 64
+
+
+@cocotb.test()
+async def charge_returns_rounding(dut):
+    """Unicast packets above 192 bytes give their rounding back to their port as they leave."""
+    env = EschedEnv(dut, "charge-return")
+    await env.start()
+    await heavy_setup(env, 0xFFFFFF)
+
+    lengths = [200, 193, 192, 256, 300, 1000, 64, 250]
+    packets = []
+    for index in range(1200):
+        length = lengths[index % len(lengths)]
+        mcast = index % 5 == 4
+        port = PORT if index % 7 else 3
+        packets.append((length, port, mcast))
+    returned = sum(reference_return(length, mcast) for length, port, mcast in packets
+                   if port == PORT)
+
+    dut.running.value = 1
+    start = env.cycle
+    for length, port, mcast in packets:
+        for last, keep, user in packet_beats(length, port, mcast):
+            dut.out_beat.value = 1
+            dut.out_last.value = last
+            dut.out_keep.value = keep
+            dut.out_user.value = user
+            await env.clocks(1)
+    dut.out_beat.value = 0
+    await env.clocks(max(0, WINDOW - (env.cycle - start)))
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(20)
+
+    heavy = heavy_units(env, end)
+    earned = earned_units(end - start)
+    dut._log.info("heavy flow %d units, port earned %.0f and got %d bytes back (%.1f units)",
+                  heavy, earned, returned, returned / 64)
+    assert abs(heavy - earned - returned / 64) <= SLACK_UNITS, \
+        f"granted {heavy} units against {earned + returned / 64:.0f} earned and returned"
+
+
+def tokens_by(cycles):
+    """Cut tokens a port at RATE has earned after `cycles` cycles, one per credit."""
+    return cycles * RATE // 65536
+
+
+def check_cuts_follow_tokens(env, voqs, start, base):
+    """Cut grants, in order of time, never run ahead of the tokens earned plus three."""
+    cuts = sorted(cycle for voq in voqs for cycle, g in env.grants(voq)
+                  if (g - base) % CREDIT_UNITS != 0)
+    for count, cycle in enumerate(cuts, 1):
+        allowed = tokens_by(cycle - start) + 3
+        assert count <= allowed, \
+            f"cut grant {count} at cycle {cycle - start}, only {allowed} cut tokens by then"
+    return cuts
+
+
+async def repeat_statuses(env, request, period, stop):
+    """Send the statuses of flows 8 to 23 every `period` cycles, as the source's scanner would,
+    each showing the newest G as its C so that no credit looks lost."""
+    while not stop():
+        await env.clocks(period)
+        for first in (8, 16):
+            entries = []
+            for voq in range(100 + first - 8, 108 + first - 8):
+                granted = env.grants(voq)
+                entries.append((BASE + request, granted[-1][1] if granted else BASE))
+            await env.send_status(SOURCE, first, SESSION_A, entries)
+
+
+@cocotb.test()
+async def cut_grants_follow_tokens(dut):
+    """With the idle budget at 0, sixteen flows that ask for one unit each are cut, at most one
+    cut a credit.
+
+    Every grant is cut to R, one unit, and charges one unit, so the port's balance alone would
+    let it grant every few cycles. It earns a credit and a cut token every eight cycles, and a
+    pick that finds no cut token takes the flow off its list until its status is sent again,
+    every 200 cycles. Each flow ends with exactly one grant of one unit, and the cuts never run
+    ahead of the tokens earned.
+    """
+    env = EschedEnv(dut, "cut-tokens")
+    await env.start()
+    await env.reg_access(SHAPER_RATE + PORT, RATE)
+    await env.reg_access(IDLE_BUDGET, 0)
+    flows = list(range(8, 24))
+    voqs = [100 + index for index in range(len(flows))]
+    for flow, voq in zip(flows, voqs):
+        await env.add_flow(flow, SOURCE, voq, PORT, 1)
+    entries = [(BASE + 1, BASE)] * 8
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, entries)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    done = False
+    cocotb.start_soon(repeat_statuses(env, 1, 200, lambda: done))
+    while any(not env.grants(voq) for voq in voqs):
+        assert env.cycle - start < WINDOW, "small flows not granted"
+        await env.clocks(1)
+    await env.clocks(WINDOW - (env.cycle - start))
+    done = True
+    dut.running.value = 0
+    await env.clocks(220)
+
+    for voq in voqs:
+        values = [g - BASE for _, g in env.grants(voq)]
+        assert values == [1], f"VOQ {voq}: granted {values}, expected one cut grant of 1 unit"
+    cuts = check_cuts_follow_tokens(env, voqs, start, BASE)
+    counted = await env.reg_access(BUDGET_CUTS)
+    dut._log.info("%d cut grants over cycles %d to %d, BUDGET_CUTS %d", len(cuts),
+                  cuts[0] - start, cuts[-1] - start, counted)
+    assert counted == len(voqs), f"BUDGET_CUTS {counted}, expected {len(voqs)}"
+    assert cuts[-1] - start > 200, "every cut found a token, the hold was not exercised"
+
+
+@cocotb.test()
+async def idle_starts_at_budget(dut):
+    """Sixteen flows that turn busy in the same two status cells share a budget for eight.
+
+    Each flow asks for 4 units and the budget holds exactly eight flows of 28 idle units and 144
+    of overdraft. Eight flows get whole credits. The other eight are cut to their 4 units, no
+    faster than the cut tokens allow, after their statuses are sent again. The idle credit never
+    passes the budget, and the port pays 4 units for each flow.
+    """
+    env = EschedEnv(dut, "idle-starts")
+    await env.start()
+    per_flow = CREDIT_UNITS - 4 + MAX_PKT_UNITS
+    budget = 8 * per_flow
+    await heavy_setup(env, budget)
+    flows = list(range(8, 24))
+    voqs = [100 + index for index in range(len(flows))]
+    for flow, voq in zip(flows, voqs):
+        await env.add_flow(flow, SOURCE, voq, PORT, 1)
+    entries = [(BASE + 4, BASE)] * 8
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, entries)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    done = False
+    cocotb.start_soon(repeat_statuses(env, 4, 200, lambda: done))
+    while any(not env.grants(voq) for voq in voqs):
+        assert env.cycle - start < WINDOW, "small flows not granted"
+        await env.clocks(1)
+    await env.clocks(WINDOW - (env.cycle - start))
+    done = True
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(220)
+
+    finals = {voq: [g - BASE for _, g in env.grants(voq)] for voq in voqs}
+    whole = [voq for voq, values in finals.items() if values == [CREDIT_UNITS]]
+    cut = [voq for voq, values in finals.items() if values == [4]]
+    dut._log.info("whole credits to %d flows, cut grants to %d", len(whole), len(cut))
+    assert len(whole) + len(cut) == len(voqs), f"unexpected grants {finals}"
+    assert len(whole) == 8, f"{len(whole)} flows got whole credits, the budget holds 8"
+    check_cuts_follow_tokens(env, voqs, start, BASE)
+    peak = await env.reg_access(IDLE_PEAK)
+    assert peak <= budget, f"IDLE_PEAK {peak} above the budget {budget}"
+
+    heavy = heavy_units(env, end)
+    earned = earned_units(end - start)
+    small_paid = 4 * len(voqs)
+    dut._log.info("heavy flow %d units, small flows pay %d, port earned %.0f", heavy, small_paid,
+                  earned)
+    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
+        f"charged {heavy + small_paid} units against {earned:.0f} earned"
