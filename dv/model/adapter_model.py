@@ -127,6 +127,7 @@ class Flow:
         self.synced = False
         self.probe = None                    # (G, time) of the oldest credit not yet shown
         self.grant_time = 0
+        self.held = False                    # a cut grant waits for the next status
 
 
 class AdapterModel:
@@ -180,6 +181,8 @@ class AdapterModel:
         self.flows = collections.defaultdict(Flow)
         self.round_trip = {}
         self.shaper = collections.Counter()
+        self.token_phase = collections.Counter()
+        self.cut_tokens = collections.Counter()
         self.flow_rr = collections.Counter()
         self.pending_credit = collections.defaultdict(dict)
         self.last_tick = now
@@ -398,6 +401,7 @@ class AdapterModel:
             if entry is None or entry.source != source:
                 continue
             flow = self.flows[flow_id]
+            flow.held = False
             if (not flow.synced or flow.session != message["session"]
                     or count_newer(credit, flow.granted)):
                 flow.requested = enqueued
@@ -466,15 +470,34 @@ class AdapterModel:
         if cells > 1 or length > PACK_MAX_BYTES:
             self.shaper[port] = min(self.shaper[port] + SHAPER_BYTE * (-length % 64), 2 * 65536)
 
+    def earn(self, port, steps):
+        """Add earned shaper steps to a port, with one cut token per credit."""
+        self.shaper[port] = min(self.shaper[port] + steps, 2 * 65536)
+        phase = self.token_phase[port] + steps
+        self.cut_tokens[port] = min(self.cut_tokens[port] + phase // 65536, 2)
+        self.token_phase[port] = phase % 65536
+
+    def next_grant(self, port, flow):
+        """G after a grant to the flow, or None when the grant would be cut and the port holds no
+        cut token."""
+        new_grant = (flow.granted + CREDIT_UNITS) & COUNT_MASK
+        over = count_diff(new_grant, flow.requested)
+        if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > self.config.idle_budget:
+            if not self.cut_tokens[port]:
+                return None
+            self.cut_tokens[port] -= 1
+            new_grant = flow.requested
+        return new_grant
+
     def grant(self, now, elapsed):
         rate = self.config.port_rate
         ports = self.config.ports_used
         for port in range(ports):
-            self.shaper[port] = min(self.shaper[port] + rate * elapsed, 2 * 65536)
+            self.earn(port, rate * elapsed)
             while self.shaper[port] >= 65536:
                 backlog = [flow_id for flow_id, entry in self.flow_table.items()
                            if entry.port == port and flow_id in self.flows
-                           and self.flows[flow_id].synced
+                           and self.flows[flow_id].synced and not self.flows[flow_id].held
                            and count_newer(self.flows[flow_id].requested, self.flows[flow_id].granted)]
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
@@ -484,11 +507,11 @@ class AdapterModel:
                 flow_id = backlog[0]
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
+                new_grant = self.next_grant(port, flow)
+                if new_grant is None:
+                    flow.held = True
+                    continue
                 self.shaper[port] -= self.grant_charge(flow)
-                new_grant = (flow.granted + CREDIT_UNITS) & COUNT_MASK
-                over = count_diff(new_grant, flow.requested)
-                if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > self.config.idle_budget:
-                    new_grant = flow.requested
                 flow.granted = new_grant
                 flow.grant_time = now
                 if flow.probe is None:

@@ -94,11 +94,11 @@ class PerfPeer(AdapterModel):
         # Apply the rule of AdapterModel.grant to the flows that have had a status
         rate = self.config.port_rate
         for port in range(self.config.ports_used):
-            self.shaper[port] = min(self.shaper[port] + rate * elapsed, 2 * 65536)
+            self.earn(port, rate * elapsed)
             while self.shaper[port] >= 65536:
                 backlog = [flow_id for flow_id, flow in self.flows.items()
                            if self.flow_table[flow_id].port == port and flow.synced
-                           and count_newer(flow.requested, flow.granted)]
+                           and not flow.held and count_newer(flow.requested, flow.granted)]
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
                     break
@@ -107,12 +107,11 @@ class PerfPeer(AdapterModel):
                 flow_id = backlog[0]
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
+                new_grant = self.next_grant(port, flow)
+                if new_grant is None:
+                    flow.held = True
+                    continue
                 self.shaper[port] -= self.grant_charge(flow)
-                new_grant = (flow.granted + CREDIT_UNITS) & 0xFFFFFF
-                over = count_diff(new_grant, flow.requested)
-                if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > \
-                        self.config.idle_budget:
-                    new_grant = flow.requested
                 flow.granted = new_grant
                 flow.grant_time = now
                 if flow.probe is None:
