@@ -4,7 +4,7 @@ SHELL := /bin/bash
 CHECK := ./check.sh
 export MODEL_BUILD ?= $(abspath ../build/model)
 export MODEL_THREADS ?= 2
-export MODEL_LIMIT ?= 300
+export MODEL_LIMIT ?= 600
 
 MSG_ONE := VOQS=1 STATUS_SLOTS=1 CREDIT_SLOTS=2
 MSG_PAIR := VOQS=2 COUNT_MOD=8 COUNT_HALF=4 BACKLOG=1 LAG=1 STATUS_SLOTS=1 CREDIT_SLOTS=1 \
@@ -33,6 +33,7 @@ counterexamples:
 	$(CHECK) cx_no_forfeit credit_msg.m expect=fail $(MSG_CALM) FORFEIT=0
 	$(CHECK) cx_forfeit_no_repeat credit_msg.m expect=fail $(MSG_CALM) FORFEIT_REPEATS=0
 	$(CHECK) cx_probe_no_handover credit_msg.m expect=fail $(MSG_CALM) PROBE_HANDOVER=0
+	$(CHECK) cx_whole_credit_charge credit_msg.m expect=fail $(MSG_CALM) SHAPER_CHARGE=0
 	$(CHECK) cx_no_pick_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITE=0
 	$(CHECK) cx_no_pick_bypass_written isched_pipe.m expect=fail $(PIPE_ONE) PICK_BYPASS_WRITTEN=0
 	$(CHECK) cx_no_credit_bypass_write isched_pipe.m expect=fail $(PIPE_ONE) CREDIT_BYPASS_WRITE=0

@@ -25,6 +25,7 @@ const
   FORFEIT: 1;
   FORFEIT_REPEATS: 1;
   PROBE_HANDOVER: 1;
+  SHAPER_CHARGE: 1;
 
 type
   count_t: 0..COUNT_MOD-1;
@@ -110,6 +111,18 @@ end;
 function plus(a: count_t; n: diff_t): count_t;
 begin
   return (a + n + 2 * COUNT_MOD) % COUNT_MOD;
+end;
+
+function older(a: count_t; b: count_t): count_t;
+begin
+  if newer(a, b) then return b; endif;
+  return a;
+end;
+
+function smaller(a: diff_t; b: diff_t): diff_t;
+begin
+  if a < b then return a; endif;
+  return b;
 end;
 
 -- Idle credit charged against the budget
@@ -496,6 +509,8 @@ ruleset s: status_slot_t; late: boolean do
     status_ch[s].full
   ==>
   var v: voq_t;
+  var paid: count_t;
+  var charge: diff_t;
   begin
     v := status_ch[s].voq;
     if egress_resets = 0 & flow[v].synced & status_ch[s].session = flow[v].session then
@@ -513,9 +528,18 @@ ruleset s: status_slot_t; late: boolean do
       flow[v].owe := false;
       last_adopted := status_ch[s].session;
     else
+      -- The shaper pays for the idle credit that the request has grown into, which must be
+      -- the advance of the older of R and G
+      paid := older(flow[v].R, flow[v].G);
+      charge := 0;
+      if SHAPER_CHARGE = 1 & newer(status_ch[s].E, flow[v].R) & newer(flow[v].G, flow[v].R) then
+        charge := smaller(sdiff(status_ch[s].E, flow[v].R), sdiff(flow[v].G, flow[v].R));
+      endif;
       if newer(status_ch[s].E, flow[v].R) then
         flow[v].R := status_ch[s].E;
       endif;
+      assert plus(paid, charge) = older(flow[v].R, flow[v].G)
+        "status charge differs from the advance of the older of R and G";
 
       -- A probe still missing a round trip after it was sent is resent as the current G. A
       -- probe that is shown hands over to G while G is still missing.
@@ -550,14 +574,26 @@ ruleset v: voq_t do
   ==>
   var g: count_t;
   var before: count_t;
+  var paid: count_t;
+  var charge: diff_t;
   begin
     before := flow[v].G;
+
+    -- The shaper pays for the part of the credit that covers the request, which must be the
+    -- advance of the older of R and G
+    paid := older(flow[v].R, flow[v].G);
+    charge := CREDIT;
+    if SHAPER_CHARGE = 1 then
+      charge := smaller(sdiff(flow[v].R, flow[v].G), CREDIT);
+    endif;
     g := plus(flow[v].G, CREDIT);
     flow[v].G := g;
     if newer(g, flow[v].R) & idle_sum() > BUDGET then
       flow[v].G := flow[v].R;
     endif;
     assert idle_sum() <= BUDGET | !newer(flow[v].G, flow[v].R) "grant passed the idle budget";
+    assert plus(paid, charge) = older(flow[v].R, flow[v].G)
+      "grant charge differs from the advance of the older of R and G";
     flow[v].owe := true;
     if !flow[v].armed then
       flow[v].armed := true;
@@ -640,6 +676,14 @@ invariant "overdraft below one maximum packet"
   forall v: voq_t do
     sdiff(source[v].Q, source[v].C) < MAX_PKT
   endforall;
+
+-- The shaper never pays for units the source has not enqueued
+invariant "shaper paid only for enqueued units"
+  egress_resets > 0
+  | forall v: voq_t do
+      !flow[v].synced | flow[v].session != session
+      | !newer(older(flow[v].R, flow[v].G), source[v].E)
+    endforall;
 
 invariant "idle credit within budget"
   egress_resets > 0 | idle_sum() <= BUDGET;
