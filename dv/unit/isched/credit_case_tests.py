@@ -13,6 +13,7 @@ from isched_model import DEQ_SEND
 GROUPS = 16
 ADAPTERS = 16
 RUN_CYCLES = 40
+CREDIT_UNITS = 32
 WATCHDOG_CYCLES = 20_000
 
 # WIN_ISCHED forfeit counters
@@ -554,3 +555,41 @@ async def forfeit_then_credit_in_flight(dut):
     await bench.expect_register(FORFEITS, "FORFEITS", 2)
     await bench.expect_register(FORFEITS_CANCELLED, "FORFEITS_CANCELLED", 0)
     await bench.expect_register(FORFEITED_UNITS, "FORFEITED_UNITS", 62)
+
+
+async def single_cell_queued(bench, voq, packet):
+    """Queue a 1-unit packet on voq and wait long enough for it to start."""
+    base = bench.now()
+    bench.enqueue(base, voq, packet, 0, 1, sop=True, eop=True, pkt_units=1)
+    bench.announce(base + 1, voq, 1)
+    await bench.wait_cycles(2 + RUN_CYCLES)
+
+
+@cocotb.test()
+async def credit_idle_part_spent(dut):
+    """A credit given for a 1-unit request carries 31 more units and not one unit more.
+
+    The destination charges its shaper 1 unit for the grant and each later unit as a status
+    shows it spent, so the source must send exactly the 32 units of the credit on it.
+    """
+    bench = CaseBench(dut)
+    await bench.start(session=5)
+    await single_cell_sent(bench, 2, "q0", 32)
+    assert len(bench.sends(2)) == 1, "the requested packet was not sent"
+
+    # Spend the idle part one unit at a time, each packet starting without a new credit
+    for index in range(1, CREDIT_UNITS):
+        await single_cell_queued(bench, 2, f"q{index}")
+    bench.log.info(f"{len(bench.sends(2))} packets sent on one credit")
+    assert len(bench.sends(2)) == CREDIT_UNITS, \
+        f"{len(bench.sends(2))} packets sent on a credit of {CREDIT_UNITS} units"
+
+    # One unit more waits for the next credit
+    await single_cell_queued(bench, 2, "q-over")
+    assert len(bench.sends(2)) == CREDIT_UNITS, "a packet started past the credit"
+    bench.credit(bench.now(), 5, [(2, 2 * CREDIT_UNITS)])
+    await bench.wait_cycles(RUN_CYCLES)
+    bench.check()
+    assert len(bench.sends(2)) == CREDIT_UNITS + 1, "the packet past the credit was not sent"
+    await bench.expect_register(DEQUEUED_TABLE + 2, "DEQUEUED[2]", CREDIT_UNITS + 1)
+    await bench.expect_register(CREDIT_TABLE + 2, "CREDIT[2]", 2 * CREDIT_UNITS)
