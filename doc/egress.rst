@@ -391,6 +391,41 @@ at ``SIZE_FULL``.
    * - ``grant_rate_follows_requests``
      - the same flows at 0.95 of the shaper rates are granted at least 0.99 of the units they
        request over 20,000 cycles
+   * - ``charge_request_one_unit``, ``charge_request_one_credit``,
+       ``charge_request_one_credit_and_unit``
+     - sixteen flows each ask once for 1, 32 or 33 units beside a deeply backlogged flow of the
+       same port (``test_esched_charge``). Each gets exactly the grants that cover its request, and
+       the backlogged flow takes what the port earned less 1, 32 or 33 units per flow, within four
+       credits over 3,000 cycles
+   * - ``charge_idle_spent_at_budget``
+     - eight flows of one status group hold idle credit that fills ``IDLE_BUDGET`` exactly, and
+       two status cells show all eight spending it, so eight lanes charge the port in one cycle.
+       No grant is cut, and the charges of grants and statuses together with the backlogged
+       flow's grants equal what the port earned within four credits
+   * - ``charge_returns_rounding``
+     - 1,200 packets of eight lengths, some multicast and some for another port, leave on the
+       output, and the backlogged flow is granted what the port earned plus the rounding of the
+       unicast packets above 192 bytes of its port, within four credits
+   * - ``charge_status_beside_grant``
+     - a flow with R − G = 10 gets a status with E = 740 from 4 cycles before to 8 cycles after its
+       first grant decision, and its 20th grant comes within 2 cycles of the time the port needs
+       to earn the advance of the older of R and G
+   * - ``charge_adoption_new_session``, ``charge_adoption_credit_ahead``
+     - sixteen flows holding idle credit are adopted again by a status of a new session, or by
+       one whose C is newer than G, and the port is charged nothing for the adoptions
+   * - ``charge_interval_bound``
+     - up to the last grant of sixteen flows that each ask for 4 units, the port grants more than
+       it earned plus four credits, and no more than that plus their unspent idle credit
+   * - ``cut_grants_follow_tokens``
+     - with ``IDLE_BUDGET`` at 0, sixteen flows ask for one unit each and their statuses repeat
+       every 200 cycles. Each gets exactly one grant of one unit, some only after a repeated
+       status, and the n-th cut grant never comes before the port has earned n − 3 credits
+   * - ``idle_starts_at_budget``
+     - sixteen flows turn busy in two status cells with a budget for eight idle flows. Eight get
+       whole credits and eight are cut to their 4 units within the token bound, ``IDLE_PEAK``
+       stays within the budget, and the port is charged 4 units per flow within four credits
+   * - ``shaper_rate_default``
+     - every ``SHAPER_RATE`` resets to 7,530, 32 times 800 Gb/s in bytes a cycle at 425 MHz
 
 Measured by ``make test`` in the unit test ``latency_and_throughput``, with ``m_axis_tready``
 high and each packet sent alone unless noted:
