@@ -263,6 +263,12 @@ Over a long interval a port therefore issues at most twice as many entries as it
 plus one for each 2,048 bytes of rounding returned (at most 0.28 of a credit per credit with
 200-byte packets). Resends come on top and are rare.
 
+The cut token is what keeps this bound. Without it a cut grant costs only its R − G, and a port
+whose flows ask for a few units at a time makes many cut grants for each credit. In ``make perf``
+that rule made 95 percent of the grants cut grants, raised control cells to 0.144 of the link words
+with links in XOFF for 43 percent of the cycles, and lost packets to reorder gap timeouts
+(``uniform-200-up`` 0.931 with 8 timeouts, 15 packets lost in ``hotspot-200-up``).
+
 Setting the shaper
 ~~~~~~~~~~~~~~~~~~
 
@@ -570,10 +576,10 @@ finish within 300 seconds.
 destination with one flow per VOQ, and the destination sends credit cells back. It models the
 enqueue of packets cell by cell, the start rule with the idle start, dequeue, the status triggers,
 adoption, grants with the idle budget, packing with the session echo, the resend rule with its
-probe and hand-over, the forfeit
-of idle credit with its repeated status, core resets of either adapter with the quiet period, and
-an APB reset. The fabric holds a bounded number of
-cells, and can lose, delay and reorder them until losses and resets stop.
+probe and hand-over, the shaper charge of each grant and status, the forfeit of idle credit with
+its repeated status, core resets of either adapter with the quiet period, and an APB reset. The
+fabric holds a bounded number of cells, and can lose, delay and reorder them until losses and
+resets stop.
 
 ``isched_pipe.m`` is the pipeline model. It clocks the read, compute and write stages of the pick
 path and the credit path cycle by cycle, with the tables above and exactly the bypasses listed.
@@ -587,6 +593,9 @@ The models check:
   passes it;
 * the destination's G never below the C that the source holds or will receive in the same session,
   so no credit is ever used that the destination does not count;
+* the shaper charge of each flow, added up grant by grant and status by status from an adoption
+  on, always at the older of R and G, and never ahead of the E of the source in the same session,
+  so no unit is charged twice and none that was not enqueued;
 * no message that its receiver does not expect: a credit that would carry C past the backlog plus
   one credit, and a status of the stored session with C ahead of G before any destination reset;
 * no deadlock (rumur's stuck-state check, with an explicit rest state once everything drained);
@@ -653,7 +662,13 @@ What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * One source, one destination and one port: no class weights, shaper rates, ``port_full``,
-  multicast, reachability, link slots, abandon or flush, and no ``FLOW`` table writes.
+  multicast, reachability, link slots, abandon or flush, and no ``FLOW`` table writes. The shaper
+  charge is checked as a count per flow, without the shaper's balance, its two-credit limit or
+  the rounding returned at the output.
+* Cut tokens are not modelled. A grant may fire at any time, and one over the budget is always
+  cut, which covers every cut that a token allows. A pick held for want of a token is a grant that
+  has not fired yet, and the port earns tokens for as long as it earns credit, so a held flow is
+  granted once its status is repeated.
 * Status groups of one VOQ, and credit cells of at most two entries.
 * Time and the round-trip estimate are not modelled. Any status that arrives while the probe is
   missing may count as late and cause a resend, which covers every wait the RTL can choose, and
@@ -766,3 +781,8 @@ class.
      - ``cx_probe_no_handover``
      - backlog drains (liveness)
      - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_probe_handover``
+   * - ``credit_whole_credit_charge``
+     - ``cx_whole_credit_charge``
+     - grant charge differs from the advance of the older of R and G
+     - ``dv/unit/ebuf/esched_charge_tests.py``, tests ``charge_request_one_unit`` to
+       ``charge_idle_spent_at_budget``
