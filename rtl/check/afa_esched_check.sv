@@ -34,7 +34,10 @@ module afa_esched_check
     input logic            [                     BANKS-1:0]           resend_valid,
     input logic                                                       queue_push,
     input logic                                                       queue_pop,
-    input logic            [$clog2(CELL_QUEUE_DEPTH+1)-1:0]           queue_count
+    input logic            [$clog2(CELL_QUEUE_DEPTH+1)-1:0]           queue_count,
+    input logic                                                       cut_grant,
+    input logic            [                    PORT_W-1:0]           cut_port,
+    input logic            [                  SZ.ports-1:0][     1:0] cut_tokens
 );
 
   // Credit cells hold still under backpressure
@@ -89,6 +92,11 @@ module afa_esched_check
     ));
   end
 
+  // A cut grant always finds the token it was decided on
+  a_cut_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_grant |-> 32'(cut_port) < SZ.ports && cut_tokens[cut_port] != '0);
+
   // Grants and resends
   c_grant :
   cover property (@(posedge clk) disable iff (!rst_n) grant_valid);
@@ -101,6 +109,9 @@ module afa_esched_check
 
   c_credit_cell :
   cover property (@(posedge clk) disable iff (!rst_n) credit_valid && credit_ready);
+
+  c_cut_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_grant);
 
 endmodule
 
@@ -133,5 +144,8 @@ bind afa_esched afa_esched_check #(
     .resend_valid  (u_flow.resend_valid),
     .queue_push    (u_cell.emit),
     .queue_pop     (u_cell.load || u_cell.drop),
-    .queue_count   (u_cell.queue_count)
+    .queue_count   (u_cell.queue_count),
+    .cut_grant     (cut_grant),
+    .cut_port      (PORT_W'(grant_port)),
+    .cut_tokens    (cut_tokens)
 );
