@@ -11,7 +11,8 @@ import runner  # noqa: E402
 
 def test_esched_charge():
     runner.run(
-        name="esched_unit",
+        name="esched_charge",
+        build="esched_unit",
         file_lists=["dv/unit/ebuf/afa_esched_tb.f"],
         toplevel="afa_esched_tb",
         test_module="esched_charge_tests",
