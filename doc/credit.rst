@@ -275,8 +275,9 @@ Setting the shaper
 Set each port's ``SHAPER_RATE`` to 32 times the rate at which the port drains, in bytes per core
 clock cycle, rounded up. This is the number of 2,048-byte credits the port earns in 65,536 cycles.
 A port of 800 Gb/s at 425 MHz (235.29 bytes a cycle) takes 7,530, the reset value. Ports that share
-``m_axis`` in equal parts take 8,192 divided by the number of ports, which is the interface's 256
-bytes a cycle shared out. A port set so is charged for the bytes its unicast packets carry, so it
+``m_axis`` in equal parts take 8,192 divided by the number of ports, rounded up, which is the
+interface's 256 bytes a cycle shared out. ``sw/afa_regs.h`` gives both rules as
+``AFA_SHAPER_RATE_FOR(gbps, mhz)`` and ``AFA_SHAPER_RATE_SHARED(ports)``. A port set so is charged for the bytes its unicast packets carry, so it
 carries its rate with packets of any size from 193 bytes, less the idle credit forfeited by its
 dormant VOQs.
 

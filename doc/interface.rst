@@ -230,11 +230,11 @@ Port shaping
 
 Each egress port grants credit at its ``SHAPER_RATE``, in 2,048-byte credits per 65,536 cycles. Set
 it to 32 times the port's drain rate in bytes per core clock cycle, rounded up (7,530 for 800 Gb/s
-at 425 MHz). Ports that share ``m_axis`` in equal parts take 8,192 divided by the number of ports.
-The shaper is charged for the bytes of unicast packets that sources request and use, so a port set
-so carries its rate with unicast packets of any size from 193 bytes. Packets of 192 bytes or fewer
-are charged by the 64-byte units of their cells, and idle credit that a quiet VOQ forfeits is
-charged as if it were sent.
+at 425 MHz). Ports that share ``m_axis`` in equal parts take 8,192 divided by the number of ports,
+rounded up. The shaper is charged for the bytes of unicast packets that sources request and use,
+so a port set so carries its rate with unicast packets of any size from 193 bytes. Packets of 192
+bytes or fewer are charged by the 64-byte units of their cells, and idle credit that a quiet VOQ
+forfeits is charged as if it were sent.
 
 Admission and queueing
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -238,8 +238,11 @@
 #define AFA_FLOW_CLASS_SHIFT     25
 #define AFA_FLOW_CLASS_WIDTH     3
 #define AFA_ESCHED_SHAPER_RATE(port) AFA_REG(AFA_WIN_ESCHED, 0x2000u + (port))
-/* 32 x drain rate in bytes a cycle, rounded up: 800 Gb/s at 425 MHz */
+/* SHAPER_RATE is 32 times the port's drain rate in bytes a core cycle, rounded up */
+#define AFA_SHAPER_RATE_FOR(gbps, mhz) ((4000u * (gbps) + (mhz) - 1u) / (mhz))
 #define AFA_SHAPER_RATE_800G     7530u
+/* Ports that share m_axis (256 bytes a cycle) in equal parts */
+#define AFA_SHAPER_RATE_SHARED(ports) ((8192u + (ports) - 1u) / (ports))
 #define AFA_DEFAULT_IDLE_BUDGET_FULL    4608u
 #define AFA_DEFAULT_IDLE_BUDGET_REDUCED 1888u
 #define AFA_DEFAULT_RESEND_WAIT  72u
