@@ -73,6 +73,7 @@ module afa_esched
   logic [5:0] return_bytes;
   logic [SZ.ports-1:0][1:0] cut_tokens;
   logic cut_grant;
+  logic held;
   logic cut_pending;
   logic cut_allowed;
 
@@ -169,6 +170,7 @@ module afa_esched
       .return_bytes(return_bytes),
       .cut_take    (cut_grant),
       .cut_port    (grant_port),
+      .hold        (held),
       .credit      (credit),
       .cut_tokens  (cut_tokens)
   );
@@ -227,6 +229,7 @@ module afa_esched
       .cut           (cut),
       .cut_allowed   (cut_allowed),
       .cut_grant     (cut_grant),
+      .held          (held),
       .idle_level    (idle_level),
       .refund_valid  (refund_valid),
       .refund_units  (refund_units),

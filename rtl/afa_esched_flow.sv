@@ -39,6 +39,7 @@ module afa_esched_flow
     output logic                                              cut,
     input  logic                                              cut_allowed,
     output logic                                              cut_grant,
+    output logic                                              held,
     output logic                [     IDLE_W-1:0]             idle_level,
     output logic                                              refund_valid,
     output logic                [            5:0]             refund_units,
@@ -140,6 +141,7 @@ module afa_esched_flow
   logic [2:0] grant_bank;
   logic grant_ok;
   logic grant_cut;
+  logic grant_held;
   logic grant_live;
   logic grant_more;
   logic [COUNT_W-1:0] decide_ahead;
@@ -456,8 +458,9 @@ module afa_esched_flow
 
   // Charge a grant for the requested part only, the pick took a whole credit
   assign decide_ahead = decide_state.requested - decide_state.granted;
-  // Hold a cut grant while the port has no cut token. The flow leaves its list, and its next
-  // status puts it back with a larger request.
+  // Hold a cut grant while the port has no cut token. The flow goes to the back of its list and
+  // the port waits for its next token, so held flows take the tokens in list order and a flow
+  // that keeps asking for a few units cannot starve another.
   assign decide_hold = decide_cut && !cut_allowed;
   assign decide_refund = (!decide_ok || decide_hold) ? 6'(CREDIT_UNITS) :
       (decide_ahead >= COUNT_W'(CREDIT_UNITS)) ? '0 : 6'(CREDIT_UNITS) - 6'(decide_ahead);
@@ -466,6 +469,7 @@ module afa_esched_flow
     grant_flow <= decide_flow;
     grant_refund <= decide_refund;
     grant_ok <= decide_ok && !decide_hold;
+    grant_held <= decide_ok && decide_hold;
     grant_cut <= decide_cut;
     grant_config <= config_rdata[decide_bank];
     grant_state <= decide_state;
@@ -493,7 +497,8 @@ module afa_esched_flow
   // the list tails and the link RAM address in the list block
   assign grant_live = grant_valid && grant_ok;
   assign cut_grant = grant_live && grant_cut;
-  assign reappend = grant_live && !grant_cut && grant_more;
+  assign held = grant_valid && grant_held;
+  assign reappend = (grant_live && !grant_cut && grant_more) || held;
   assign reappend_flow = grant_flow;
   assign reappend_list = LIST_W'({grant_config.port, grant_config.tclass});
 

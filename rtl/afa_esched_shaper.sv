@@ -23,13 +23,14 @@ module afa_esched_shaper #(
     input  logic [       5:0]             return_bytes,
     input  logic                          cut_take,
     input  logic [PORT_W-1:0]             cut_port,
+    input  logic                          hold,
     output logic [ PORTS-1:0]             credit,
     output logic [ PORTS-1:0][       1:0] cut_tokens
 );
 
   // The balance counts 1/65,536 of a credit, 2,048 steps a unit and 32 a byte
   localparam int unsigned LEVEL_W = 28;
-  localparam int unsigned SUM_W = 11;
+  localparam int unsigned SUM_W = $clog2(255 * LANES + 1);
   localparam logic signed [LEVEL_W-1:0] ONE_CREDIT = LEVEL_W'(65536);
   localparam logic signed [LEVEL_W-1:0] NONE = '0;
 
@@ -55,6 +56,7 @@ module afa_esched_shaper #(
     logic [16:0] phase_sum;
     logic token_earn;
     logic token_take;
+    logic waiting;
 
     // Add up the status charges of the port
     always_comb begin
@@ -88,7 +90,9 @@ module afa_esched_shaper #(
     // Keep every term signed, so the balance is sign-extended below zero
     assign gain = earn ? $signed(LEVEL_W'({1'b0, rate[p]})) : NONE;
     assign next = level + adjust + gain - (spend ? ONE_CREDIT : NONE);
-    assign credit[p] = level >= ONE_CREDIT;
+    // A port that held a cut grant picks again at its next token, or at once when its balance is
+    // full so that no credit is lost while it waits
+    assign credit[p] = level >= ONE_CREDIT && (!waiting || level == LEVEL_MAX);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !running) level <= '0;
@@ -103,16 +107,24 @@ module afa_esched_shaper #(
     assign token_take = cut_take && cut_port == PORT_W'(p);
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !running) begin
-        phase <= '0;
-        cut_tokens[p] <= '0;
-      end else begin
-        if (earn) phase <= phase_sum[15:0];
-        if (token_earn && !token_take && cut_tokens[p] != TOKENS_MAX)
-          cut_tokens[p] <= cut_tokens[p] + 1'b1;
-        else if (token_take && !token_earn && cut_tokens[p] != '0)
-          cut_tokens[p] <= cut_tokens[p] - 1'b1;
-      end
+      if (!rst_n || !running) phase <= '0;
+      else if (earn) phase <= phase_sum[15:0];
+    end
+
+    // Keep the tokens while the port is stopped, so a cut grant decided as it stops still finds
+    // its token
+    always_ff @(posedge clk) begin
+      if (!rst_n) cut_tokens[p] <= '0;
+      else if (token_earn && !token_take && cut_tokens[p] != TOKENS_MAX)
+        cut_tokens[p] <= cut_tokens[p] + 1'b1;
+      else if (token_take && !token_earn && cut_tokens[p] != '0)
+        cut_tokens[p] <= cut_tokens[p] - 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !running) waiting <= 1'b0;
+      else if (token_earn) waiting <= 1'b0;
+      else if (hold && cut_port == PORT_W'(p)) waiting <= 1'b1;
     end
   end
 

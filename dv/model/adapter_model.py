@@ -127,7 +127,6 @@ class Flow:
         self.synced = False
         self.probe = None                    # (G, time) of the oldest credit not yet shown
         self.grant_time = 0
-        self.held = False                    # a cut grant waits for the next status
 
 
 class AdapterModel:
@@ -184,6 +183,7 @@ class AdapterModel:
         self.shaper = collections.Counter()
         self.token_phase = collections.Counter()
         self.cut_tokens = collections.Counter()
+        self.token_wait = set()
         self.flow_rr = collections.Counter()
         self.pending_credit = collections.defaultdict(dict)
         self.last_tick = now
@@ -402,7 +402,6 @@ class AdapterModel:
             if entry is None or entry.source != source:
                 continue
             flow = self.flows[flow_id]
-            flow.held = False
             if (not flow.synced or flow.session != message["session"]
                     or count_newer(credit, flow.granted)):
                 flow.requested = enqueued
@@ -472,11 +471,21 @@ class AdapterModel:
             self.shaper[port] = min(self.shaper[port] + SHAPER_BYTE * (-length % 64), 2 * 65536)
 
     def earn(self, port, steps):
-        """Add earned shaper steps to a port, with one cut token per credit."""
+        """Add earned shaper steps to a port, with one cut token per credit. A port that waits
+        for a token picks again once it earns one."""
         self.shaper[port] = min(self.shaper[port] + steps, 2 * 65536)
         phase = self.token_phase[port] + steps
+        if phase >= 65536:
+            self.token_wait.discard(port)
         self.cut_tokens[port] = min(self.cut_tokens[port] + phase // 65536, 2)
         self.token_phase[port] = phase % 65536
+
+    def port_may_pick(self, port, tried, flow_id):
+        """A port that held a cut grant waits for its next token, unless its balance is full.
+        At a full balance each waiting flow is tried once a tick."""
+        if port not in self.token_wait:
+            return True
+        return self.shaper[port] >= 2 * 65536 and flow_id not in tried
 
     def next_grant(self, port, flow):
         """G after a grant to the flow, or None when the grant would be cut and the port holds no
@@ -495,10 +504,11 @@ class AdapterModel:
         ports = self.config.ports_used
         for port in range(ports):
             self.earn(port, rate * elapsed)
+            tried = set()
             while self.shaper[port] >= 65536:
                 backlog = [flow_id for flow_id, entry in self.flow_table.items()
                            if entry.port == port and flow_id in self.flows
-                           and self.flows[flow_id].synced and not self.flows[flow_id].held
+                           and self.flows[flow_id].synced
                            and count_newer(self.flows[flow_id].requested, self.flows[flow_id].granted)]
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
@@ -506,11 +516,14 @@ class AdapterModel:
                 start = self.flow_rr[port]
                 backlog.sort(key=lambda f: (f - start - 1) % 4096)
                 flow_id = backlog[0]
+                if not self.port_may_pick(port, tried, flow_id):
+                    break
+                tried.add(flow_id)
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
                 new_grant = self.next_grant(port, flow)
                 if new_grant is None:
-                    flow.held = True
+                    self.token_wait.add(port)
                     continue
                 self.shaper[port] -= self.grant_charge(flow)
                 flow.granted = new_grant

@@ -425,3 +425,43 @@ def test_control_spreads_evenly_over_named_links():
                   and link == number) for number in range(adapter.links)]
     print(f"status cells for adapter 1 by link: {counts}")
     assert sum(counts) == 600 and all(counts[link] == 100 for link in named)
+
+
+def test_held_cut_grants_take_tokens_in_turn():
+    adapter, _ = model(adapter=1, idle_budget=0, shaper_rate=256)
+    adapter.running_at = 0
+    source = 0
+    first_flow = adapter.config.flow_base(source, 0)
+    first_voq = adapter.config.voq_base(1, 0)
+    port = adapter.flow_table[first_flow].port
+    flows = [adapter.flows[first_flow + index] for index in range(3)]
+    requests = [100, 100, 100]
+
+    def show(now):
+        pairs = [(requests[index], max(flows[index].granted, 100)) for index in range(3)]
+        pairs += [(0, 0)] * 5
+        payload = status_payload(first_flow, first_voq, 5, pairs)
+        adapter.receive(control_cell(CELL_STATUS, source, 1, payload), 0, now)
+
+    # Adopt the three flows with nothing requested, then let flows 0 and 1 ask for 4 units every
+    # refresh period while flow 2 asks once
+    show(0)
+    requests = [104, 104, 104]
+    show(1)
+    granted_at = None
+    cuts = 0
+    for now in range(8, 20 * 425, 8):
+        if now % 425 < 8:
+            requests[0] += 4
+            requests[1] += 4
+            show(now)
+        before = [flow.granted for flow in flows]
+        adapter.grant(now, 8)
+        cuts += sum(flow.granted != old for flow, old in zip(flows, before))
+        if granted_at is None and flows[2].granted == 104:
+            granted_at = now
+    print(f"flow 2 granted at cycle {granted_at}, {cuts} cut grants in {now} cycles")
+    assert granted_at is not None and granted_at <= 3 * 256 + 8, \
+        f"flow 2 waited until {granted_at} for a cut token"
+    assert cuts <= now // 256 + 2, f"{cuts} cut grants against {now // 256} tokens"
+    assert port == 0

@@ -416,12 +416,12 @@ def tokens_by(cycles):
     return cycles * RATE // 65536
 
 
-def check_cuts_follow_tokens(env, voqs, start, base):
-    """Cut grants, in order of time, never run ahead of the tokens earned plus three."""
+def check_cuts_follow_tokens(env, voqs, start, base, rate=RATE):
+    """Cut grants, in order of time, never run ahead of the tokens earned plus two."""
     cuts = sorted(cycle for voq in voqs for cycle, g in env.grants(voq)
                   if (g - base) % CREDIT_UNITS != 0)
     for count, cycle in enumerate(cuts, 1):
-        allowed = tokens_by(cycle - start) + 3
+        allowed = (cycle - start) * rate // 65536 + 2
         assert count <= allowed, \
             f"cut grant {count} at cycle {cycle - start}, only {allowed} cut tokens by then"
     return cuts
@@ -446,10 +446,10 @@ async def cut_grants_follow_tokens(dut):
     cut a credit.
 
     Every grant is cut to R, one unit, and charges one unit, so the port's balance alone would
-    let it grant every few cycles. It earns a credit and a cut token every eight cycles, and a
-    pick that finds no cut token takes the flow off its list until its status is sent again,
-    every 200 cycles. Each flow ends with exactly one grant of one unit, and the cuts never run
-    ahead of the tokens earned.
+    let it grant every few cycles. It earns a credit and a cut token every eight cycles. A pick
+    that finds no cut token puts the flow at the back of its list, and the port waits for its
+    next token. Each flow ends with exactly one grant of one unit, the cuts never run ahead of
+    the tokens earned, and every flow is served within the first statuses' period.
     """
     env = EschedEnv(dut, "cut-tokens")
     await env.start()
@@ -484,7 +484,9 @@ async def cut_grants_follow_tokens(dut):
     dut._log.info("%d cut grants over cycles %d to %d, BUDGET_CUTS %d", len(cuts),
                   cuts[0] - start, cuts[-1] - start, counted)
     assert counted == len(voqs), f"BUDGET_CUTS {counted}, expected {len(voqs)}"
-    assert cuts[-1] - start > 200, "every cut found a token, the hold was not exercised"
+    assert cuts[-1] - start > (len(voqs) - 2) * 8, \
+        "every cut found a token, the hold was not exercised"
+    assert cuts[-1] - start < 200, "a held flow waited for its next status"
 
 
 @cocotb.test()
@@ -540,3 +542,139 @@ async def idle_starts_at_budget(dut):
                   earned)
     assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
         f"charged {heavy + small_paid} units against {earned:.0f} earned"
+
+
+@cocotb.test()
+async def held_flow_takes_its_turn(dut):
+    """Three flows of a port take its cut tokens in turn, so none starves.
+
+    The port earns one token every 256 cycles and the idle budget is 0, so every grant is cut.
+    Flows 8 and 16 ask for 4 more units in every refresh period and flow 24 asks for 4 units
+    once. Their statuses arrive every period in that order, 10 cycles apart. Flow 24 is
+    granted within three token periods of its first status, and the cuts never run ahead of the
+    tokens earned.
+    """
+    env = EschedEnv(dut, "held-turn")
+    await env.start()
+    rate = 256
+    await env.reg_access(SHAPER_RATE + PORT, rate)
+    await env.reg_access(IDLE_BUDGET, 0)
+    flows = [8, 16, 24]
+    voqs = [100, 101, 102]
+    for flow, voq in zip(flows, voqs):
+        await env.add_flow(flow, SOURCE, voq, PORT, 1)
+    requests = [BASE, BASE, BASE]
+    for flow, request in zip(flows, requests):
+        await env.send_status(SOURCE, flow, SESSION_A, [(request, BASE)] + [(0, 0)] * 7)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    periods = 12
+    for period in range(periods):
+        requests[0] += 4
+        requests[1] += 4
+        if period == 0:
+            requests[2] += 4
+        for flow, voq, request in zip(flows, voqs, requests):
+            granted = env.grants(voq)
+            credit = granted[-1][1] if granted else BASE
+            await env.send_status(SOURCE, flow, SESSION_A, [(request, credit)] + [(0, 0)] * 7)
+            await env.clocks(10)
+        await env.clocks(425 - 30)
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(40)
+
+    late = env.grants(102)
+    dut._log.info("flow 24 granted %s, flows 8 and 16 granted %d and %d times",
+                  [(cycle - start, g - BASE) for cycle, g in late], len(env.grants(100)),
+                  len(env.grants(101)))
+    assert late and late[0][1] == BASE + 4, f"flow 24 granted {late}"
+    assert late[0][0] - start <= 3 * 256 + 64, \
+        f"flow 24 granted {late[0][0] - start} cycles after its status, 3 token periods allowed"
+    for voq in voqs[:2]:
+        assert env.grants(voq), f"VOQ {voq} never granted"
+    cuts = check_cuts_follow_tokens(env, voqs, start, BASE, rate)
+    dut._log.info("%d cut grants in %d cycles, %d tokens earned", len(cuts), end - start,
+                  (end - start) * rate // 65536)
+
+
+@cocotb.test()
+async def cut_token_kept_over_stop(dut):
+    """A port stopped just after it decides a cut grant keeps its token, so the grant still finds
+    it.
+
+    Sixteen flows ask for one more unit before each trial, with the idle budget at 0. Each trial
+    runs the port for 6 to 17 cycles, which stops it around its first pick, decision and grant.
+    The checker's cut token assertion must hold, and the cuts never run ahead of the tokens
+    earned while running.
+    """
+    env = EschedEnv(dut, "cut-stop")
+    await env.start()
+    await env.reg_access(SHAPER_RATE + PORT, RATE)
+    await env.reg_access(IDLE_BUDGET, 0)
+    flows = list(range(8, 24))
+    voqs = [100 + index for index in range(len(flows))]
+    for flow, voq in zip(flows, voqs):
+        await env.add_flow(flow, SOURCE, voq, PORT, 1)
+    running_cycles = 0
+    tokens = 0
+    for request, length in enumerate(range(6, 18), 1):
+        for first in (8, 16):
+            entries = []
+            for voq in range(100 + first - 8, 108 + first - 8):
+                granted = env.grants(voq)
+                entries.append((BASE + request, granted[-1][1] if granted else BASE))
+            await env.send_status(SOURCE, first, SESSION_A, entries)
+        dut.running.value = 1
+        await env.clocks(length)
+        dut.running.value = 0
+        running_cycles += length
+        tokens += length * RATE // 65536
+        await env.clocks(40)
+
+    cuts = [cycle for voq in voqs for cycle, g in env.grants(voq) if (g - BASE) % CREDIT_UNITS]
+    dut._log.info("%d cut grants in %d running cycles, %d tokens earned", len(cuts),
+                  running_cycles, tokens)
+    assert cuts, "no cut grant"
+    assert len(cuts) <= tokens + 2, f"{len(cuts)} cut grants against {tokens} tokens"
+
+
+@cocotb.test()
+async def pick_after_adoption_behind(dut):
+    """A listed flow whose R falls behind G by an adoption grants nothing when it is picked.
+
+    Sixteen flows ask for 10 units while the port is stopped, so they are listed. A status with C
+    newer than G then adopts R 10 units and G 30 units past the base. The picks that follow
+    grant nothing, return their whole credit and take the flows off their lists, so the heavy
+    flow receives everything the port earns.
+    """
+    env = EschedEnv(dut, "adopt-behind")
+    await env.start()
+    await heavy_setup(env, 0xFFFFFF)
+    flows = list(range(8, 24))
+    voqs = [100 + index for index in range(len(flows))]
+    for flow, voq in zip(flows, voqs):
+        await env.add_flow(flow, SOURCE, voq, PORT, 1)
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, [(BASE + 10, BASE)] * 8)
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, [(BASE + 10, BASE + 30)] * 8)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    await env.clocks(WINDOW)
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(20)
+
+    for voq in voqs:
+        assert not env.grants(voq), f"VOQ {voq} granted {env.grants(voq)} with R behind G"
+    heavy = heavy_units(env, end)
+    earned = earned_units(end - start)
+    dut._log.info("heavy flow %d units against %.0f earned", heavy, earned)
+    assert abs(heavy - earned) <= SLACK_UNITS, f"heavy flow {heavy} units, {earned:.0f} earned"
+    adoptions = await env.reg_access(ADOPTIONS)
+    assert adoptions == 1 + 2 * len(flows), f"ADOPTIONS {adoptions}"
