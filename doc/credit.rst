@@ -197,10 +197,13 @@ against 1.5 MiB).
 
 A cut grant also needs a cut token of its port. Each port earns one cut token for every credit its
 shaper earns and holds at most two. A pick whose grant would be cut while its port holds no token
-grants nothing, returns its credit to the shaper and takes the flow off its port's list. The flow
-is put back by its next status, which comes within one refresh period because its E is newer than
-its C. By then its request has grown, and the budget may have room again. Cut grants are therefore
-never more frequent than the port's credits, however many flows ask for a few units each.
+grants nothing and returns its credit to the shaper. The flow goes to the back of its list, and
+the port makes no further pick until it earns its next token, unless its balance is full (two
+credits), so no earned credit is lost while it waits. The held flows of a port take its tokens in
+list order, and a flow that keeps asking for a few units cannot starve another one (``esched``
+unit ``held_flow_takes_its_turn``). Cut grants are never more frequent than the port's credits,
+however many flows ask for a few units each. The tokens are kept while ``STATUS.running`` is 0, so
+a cut grant decided as the port stops still finds its token.
 
 ``IDLE_TOTAL`` reads the sum and ``IDLE_PEAK`` the highest sum since reset.
 
@@ -222,15 +225,22 @@ whenever that point moves forward, by the distance it moves:
   session or a status whose C is newer than G.
 
 The shaper is a balance in steps of 1/65,536 of a credit (2,048 steps a unit, 32 a byte). It earns
-``SHAPER_RATE`` steps a cycle, up to two credits, and earns nothing while ``port_full`` is set or
-``STATUS.running`` is 0. A pick takes one credit. The part that its grant does not charge returns
-two cycles later, and a pick that grants nothing returns the whole credit. Status charges can take
-the balance below zero, and the port then grants nothing until it has earned one credit again.
+``SHAPER_RATE`` steps a cycle, up to two credits, and earns nothing while ``port_full`` is set.
+While ``STATUS.running`` is 0 the balance is held at 0, so a port that was in debt starts again
+from 0. A pick takes one credit. The part that its grant does not charge is returned with the
+grant, two cycles after the pick, and shows in the balance four cycles after the pick. A pick that
+grants nothing returns the whole credit, as does a pick of a flow whose R is not newer than its G.
+Status charges can take the balance below zero, and the port then grants nothing until it has
+earned one credit again. The balance stops at −1,024 credits, which only an adoption that restored
+far more idle credit than any budget allows can reach, and charges below that are dropped.
 
 A grant charges R − G as it was read for its decision, and a status charges against the G it
 reads. No status is taken in the cycle of a pick or of a grant decision, so a status for the same
-flow is either written before the grant reads the flow or reads the G that the grant writes. The
-two charges then add up to the advance of the charged point in whichever order they come.
+flow is either written before the grant reads the flow or reads the G that the grant writes. A
+status taken in the cycle in which the grant writes the flow reads the written word, because the
+flow banks forward a write to a read of the same row in the same cycle. The two charges then add
+up to the advance of the charged point in whichever order they come (``esched`` unit
+``charge_status_beside_grant``).
 
 A flow with many small requests therefore costs its port the units it sends. An empty VOQ still
 holds up to 31 units of idle credit and still starts at once. Idle credit that a VOQ forfeits (see
@@ -243,7 +253,9 @@ that leaves on ``m_axis`` and is longer than 192 bytes or takes more than one be
 shaper gets back (−\ *n*) mod 64 bytes. A packet of 192 bytes or fewer may have shared its cell
 with other packets, so it returns nothing and stays charged by its cell's units. A port that is
 full takes no returns, so the balance of a full port never grows. The returns never lift the
-balance above two credits.
+balance above two credits. A return goes to the port that ``m_axis_tuser`` names, while grants
+and status charges go to the port of the ``FLOW`` entry, so the ``FLOW`` entry of a flow must name
+the port that the source's ``SYSPORT`` entry gives its packets.
 
 Credit entries
 ~~~~~~~~~~~~~~
@@ -256,12 +268,12 @@ shaper puts on the links. It is bounded by the port's credits:
   credits the port earned and got back from returns, plus two for the balance at the start, plus
   twice ``IDLE_BUDGET`` / 32 for idle credit granted before the interval and spent in it or
   granted in it and not yet spent.
-* Cut grants number at most the cut tokens earned, plus two held at the start, plus one decided
-  while the last token was being taken.
+* Cut grants number at most the cut tokens earned plus the two held at the start. A cut is never
+  decided against a token that a cut grant one stage ahead is taking.
 
 Over a long interval a port therefore issues at most twice as many entries as it earns credits,
-plus one for each 2,048 bytes of rounding returned (at most 0.28 of a credit per credit with
-200-byte packets). Resends come on top and are rare.
+plus one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte
+packets, and at most 0.33 with 193-byte packets). Resends come on top and are rare.
 
 The cut token is what keeps this bound. Without it a cut grant costs only its R − G, and a port
 whose flows ask for a few units at a time makes many cut grants for each credit. In ``make perf``
@@ -281,10 +293,8 @@ interface's 256 bytes a cycle shared out. ``sw/afa_regs.h`` gives both rules as
 carries its rate with packets of any size from 193 bytes, less the idle credit forfeited by its
 dormant VOQs.
 
-Whether the output keeps up also depends on ``m_axis``, which carries the bytes of one packet in a
-beat. A 200-byte packet takes a whole 256-byte beat, so a port that is the only user of ``m_axis``
-carries at most 200 bytes a cycle (680 Gb/s) with such packets. Where the output falls behind,
-``port_full`` holds the port back and not its shaper.
+Whether ``m_axis`` drains that rate depends on the packet sizes, as the interface specification
+gives under Port shaping. Where it does not, ``port_full`` holds the port back.
 
 Credit cells and the session echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -490,6 +500,11 @@ Resets
 Bounds
 ~~~~~~
 
+The bounds below assume that every source keeps to the start rule. The destination does not police
+it. A source that sends beyond its credit is charged for the data only when a status shows it,
+after the data has arrived, and the egress buffer holds that data outside the ``IDLE_BUDGET``
+bound.
+
 .. list-table::
    :header-rows: 1
    :widths: 45 55
@@ -506,7 +521,7 @@ Bounds
        after adoption as described above
    * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
      - see `Idle credit reclaim`_
-   * - cut grants of a port at most its cut tokens plus three
+   * - cut grants of a port at most its cut tokens plus two
      - a cut grant takes a token, and a port earns one token for each credit
 
 ``afa_isched`` state pipeline
@@ -571,7 +586,7 @@ Model checking
 
 Two rumur models in ``model/`` check these rules. ``make model`` generates, compiles and runs each
 configuration through ``model/check.sh`` and fails on a violation, a deadlock or a run that does not
-finish within 300 seconds.
+finish within 600 seconds (``MODEL_LIMIT``).
 
 ``credit_msg.m`` is the message model. One source with one or two VOQs sends status cells to one
 destination with one flow per VOQ, and the destination sends credit cells back. It models the
@@ -610,9 +625,9 @@ The models check:
   C that moves backwards.
 
 Each configuration and its run time as measured by ``make model`` (rumur 2025.02.02, 2 threads,
-``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 35 and 42). The run
-times include the liveness proofs. At that load ``msg_one`` is the run closest to the 300-second
-limit, and one earlier run at a higher load did not finish within it.
+``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 30 and 45). The run
+times include the liveness proofs. At that load ``msg_one`` is the run closest to the 600-second
+limit.
 
 .. list-table::
    :header-rows: 1
@@ -626,25 +641,26 @@ limit, and one earlier run at a higher load did not finish within it.
      - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
        cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
      - 2,493,348
-     - 178 s
+     - 328 s
    * - ``msg_pair``
      - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
        in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
      - 1,029,962
-     - 82 s
+     - 308 s
    * - ``pipe_one``
      - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
      - 238,540
-     - 7 s
+     - 36 s
    * - ``pipe_pair``
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
-     - 53 s
+     - 309 s
 
-``make model`` then runs twelve variants that must fail, each with one rule or one bypass taken
-back to its earlier form. Each fails within 8 seconds with the counterexample listed below. The two
-forfeit variants and the probe variant run with one VOQ and no resets, where the liveness proof
-fails within two seconds. All 16 runs took 7 minutes 16 seconds including compilation.
+``make model`` then runs thirteen variants that must fail, each with one rule or one bypass taken
+back to its earlier form. Each fails with the counterexample listed below, ``cx_behind_adoption``
+after 48 seconds and the others within 8 seconds. The two forfeit variants, the probe variant and
+the whole-credit charge variant run with one VOQ and no resets. All 17 runs took about 24 minutes
+including compilation, at the load given above.
 
 With the forfeit the message model passes every property above, so forfeiting C − E by advancing E
 and Q breaks none of the bounds, the budget, the session rule or the overdraft rule, under loss,
@@ -668,8 +684,10 @@ What the models leave out
   the rounding returned at the output.
 * Cut tokens are not modelled. A grant may fire at any time, and one over the budget is always
   cut, which covers every cut that a token allows. A pick held for want of a token is a grant that
-  has not fired yet, and the port earns tokens for as long as it earns credit, so a held flow is
-  granted once its status is repeated.
+  has not fired yet. The held flows of a port compete for its tokens, which one flow per port
+  cannot show, so their order is checked by simulation: a held flow stays on its list and the
+  port's tokens go to its flows in list order (``esched`` unit ``held_flow_takes_its_turn``, model
+  self-test ``test_held_cut_grants_take_tokens_in_turn``).
 * Status groups of one VOQ, and credit cells of at most two entries.
 * Time and the round-trip estimate are not modelled. Any status that arrives while the probe is
   missing may count as late and cause a resend, which covers every wait the RTL can choose, and
@@ -689,7 +707,7 @@ What the models leave out
   except after an APB reset in the variant that clears ``SESSION``. Wrap after 256 unseen resets
   and software writes to ``SESSION`` are not covered.
 * ``msg_pair`` has no APB reset and only one source reset, and ``pipe_pair`` only one credit in
-  flight. Both were cut down to stay under five minutes. ``msg_one`` and ``pipe_one`` cover those
+  flight. Both were cut down to stay within the time limit. ``msg_one`` and ``pipe_one`` cover those
   cases for one VOQ.
 * The pipeline model proposes any VOQ instead of modelling the weighted round robin and the ready
   flops, reads the arrival table in the compute stage (one cycle later than the RTL may, which the

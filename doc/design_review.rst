@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. Every finding below changed the design as stated.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
 
 The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
 
@@ -164,3 +164,43 @@ The last column names the test or run that covers each finding. Where a case is 
      - No view of the register file says what a read returns when it meets a write of the same row, while the behavioural model returns the old word. The admission count tables of the ingress buffer are read every cycle and written in the same cycle at the same queue, and the append copy of the egress list tails was read and written at the appended list on every append. With such reads made random, packets were dropped at admission and a flow was linked behind a wrong tail.
      - The admission counts forward the word written in the cycle of the read. The tail copy is written a cycle after its append, and an append behind the previous append to the same list takes that flow from a register without a read.
      - ``ibuf`` unit ``test_ibuf_admission`` and ``esched`` list ``test_esched_list`` at full size, run by ``dv/unit/lib/units_as_synthesized.py --collision unknown`` (outside CI)
+   * - C1
+     - high
+     - A port earned 1.66 cut tokens a refresh period with every grant cut at the budget. Flows A and B asked for 4 units every period and flow C for 4 units once, with their statuses arriving in that order 10 cycles apart. A held pick took C off its list until its next status, by which time A and B had taken the tokens again, so C waited without bound.
+     - A held flow goes to the back of its list and its port makes no further pick until it earns its next token, or at once while its balance is full. The held flows of a port take its tokens in list order.
+     - ``esched`` unit ``held_flow_takes_its_turn`` and ``cut_grants_follow_tokens``; model self-test ``test_held_cut_grants_take_tokens_in_turn``
+   * - C2
+     - medium
+     - A status taken in the cycle in which a grant writes the same flow might read the old G, charge nothing for the idle credit it shows spent and leave up to 31 units uncharged.
+     - Nothing was changed in the RTL, because the flow banks already forward a write to a read of the same row in the same cycle, so such a status reads the new G. ``doc/credit.rst`` now states this.
+     - ``esched`` unit ``charge_status_beside_grant`` (the status moved from before the grant's decision to eight cycles after it)
+   * - C3
+     - medium
+     - A listed flow adopted R behind G (R 10 and G 30 units past the base) before its pick. An unsigned R − G would have charged the pick a whole credit and raised G to 52 units of idle credit.
+     - Nothing was changed in the RTL, because a pick whose R is not newer than its G fails the grant check and returns its whole credit. ``doc/credit.rst`` now states it.
+     - ``esched`` unit ``pick_after_adoption_behind``
+   * - C4
+     - medium
+     - ``CONTROL.enable`` was cleared in the cycle of a cut decision. The shaper cleared the port's cut tokens, so the cut grant one cycle later found none and the checker's cut token assertion fired.
+     - The cut tokens are kept while the port is stopped. The balance is still held at 0, which ``doc/credit.rst`` now states.
+     - ``esched`` unit ``cut_token_kept_over_stop``
+   * - C5
+     - medium
+     - The interface specification promised a port's shaped rate with unicast packets from 193 bytes, but ``m_axis`` carries one packet a beat, so a single port carries 128.5 bytes a cycle with 257-byte packets and 200 with 200-byte packets.
+     - ``doc/interface.rst`` (Port shaping) gives the ``m_axis`` limit and the egress occupancy while ``port_full`` holds a port back. No design change.
+     - top ``credit_small_packet_line_rate`` at the reduced build's line rate, below the ``m_axis`` limit. The 257-byte case on one port and on ports sharing ``m_axis`` is not yet written
+   * - C6
+     - medium
+     - A ``FLOW`` entry named port 2 for packets whose system port named port 5. Port 5 received the rounding returns that port 2 paid for.
+     - ``doc/credit.rst`` and ``doc/registers.rst`` require the ``FLOW`` entry to name the port that the source's ``SYSPORT`` entry gives its packets. No mismatch is counted.
+     - none, a configuration rule
+   * - C7
+     - medium
+     - A source core reset left its flow with 500 credits requested. Until the empty VOQ sends its first status of the new session, at its first dormant visit, the destination grants against the old R and charges every grant, which the source ignores.
+     - Nothing was changed. The loss is the same as under the whole-credit rule and ends at the adoption. Unsynchronizing the flows of a source on its epoch change is left open.
+     - not yet written
+   * - C8
+     - medium
+     - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound.
+     - ``doc/credit.rst`` (Bounds) states that the bounds assume that every source keeps to the start rule and that the destination does not police it. No design change.
+     - not yet written

@@ -232,9 +232,17 @@ Each egress port grants credit at its ``SHAPER_RATE``, in 2,048-byte credits per
 it to 32 times the port's drain rate in bytes per core clock cycle, rounded up (7,530 for 800 Gb/s
 at 425 MHz). Ports that share ``m_axis`` in equal parts take 8,192 divided by the number of ports,
 rounded up. The shaper is charged for the bytes of unicast packets that sources request and use,
-so a port set so carries its rate with unicast packets of any size from 193 bytes. Packets of 192
-bytes or fewer are charged by the 64-byte units of their cells, and idle credit that a quiet VOQ
-forfeits is charged as if it were sent.
+so a port set so grants its rate in payload bytes with unicast packets of any size from 193 bytes.
+Packets of 192 bytes or fewer are charged by the 64-byte units of their cells, and idle credit
+that a quiet VOQ forfeits is charged as if it were sent.
+
+The port carries that rate only where ``m_axis`` can drain it. ``m_axis`` carries one packet in a
+beat, so a packet of *n* bytes takes ⌈\ *n*/256⌉ cycles. A port that is the only user of
+``m_axis`` carries at most 200 bytes a cycle (680 Gb/s) with 200-byte packets and 128.5 bytes a
+cycle with 257-byte packets, and ports that share ``m_axis`` share those figures. Where the output
+is slower than the shaper, ``port_full`` stops the shaper of the port and the port runs at the
+output's rate. The egress buffer then holds the port's ``PORT_THRESHOLD`` cells plus what the
+sources send on the credits granted in one round trip before ``port_full`` was set.
 
 Admission and queueing
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -472,7 +472,7 @@ Window 10, afa_esched
      - credit cells dropped because their source became unreachable before they left
    * - ``0x1000 + flow``
      - ``FLOW``
-     - [0] valid, [8:1] source adapter, [19:9] source VOQ, [24:20] port, [27:25] class; valid bits cleared by reset
+     - [0] valid, [8:1] source adapter, [19:9] source VOQ, [24:20] port, [27:25] class; valid bits cleared by reset. The port must be the one that the source's ``SYSPORT`` entry gives the flow's packets, because their rounding is returned to the port that ``m_axis_tuser`` names
    * - ``0x2000 + port``
      - ``SHAPER_RATE``
      - [15:0] 2,048-byte credits per 65,536 cycles, 32 times the port's drain rate in bytes a
