@@ -55,11 +55,12 @@ def heavy_units(env, until):
     return CREDIT_UNITS * sum(1 for cycle, _ in env.grants(HEAVY_VOQ) if cycle <= until)
 
 
-async def run_requests(dut, request):
-    """Sixteen flows each ask once for `request` units beside the heavy flow."""
-    env = EschedEnv(dut, f"charge-{request}")
+async def run_requests(dut, request, budget=0xFFFFFF):
+    """Sixteen flows each ask once for `request` units beside the heavy flow. With the idle budget
+    at 0 the last grant of each flow is cut to its request."""
+    env = EschedEnv(dut, f"charge-{request}-{budget}")
     await env.start()
-    await heavy_setup(env, 0xFFFFFF)
+    await heavy_setup(env, budget)
     flows = list(range(8, 24))
     for index, flow in enumerate(flows):
         await env.add_flow(flow, SOURCE, 100 + index, PORT, 1)
@@ -79,6 +80,8 @@ async def run_requests(dut, request):
     for index in range(len(flows)):
         values = [g - BASE for _, g in env.grants(100 + index)]
         want = list(range(CREDIT_UNITS, request + CREDIT_UNITS, CREDIT_UNITS))
+        if budget == 0:
+            want[-1] = request
         assert values == want, f"VOQ {100 + index}: granted {values}, expected {want}"
         small_paid += reference_charge(request, 0)
     heavy = heavy_units(env, end)
@@ -87,7 +90,9 @@ async def run_requests(dut, request):
                   request, heavy, small_paid, earned)
     assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
         f"charged {heavy + small_paid} units against {earned:.0f} earned"
-    assert await env.reg_access(BUDGET_CUTS) == 0
+    cuts = sum(1 for index in range(len(flows)) if request % CREDIT_UNITS) if budget == 0 else 0
+    counted = await env.reg_access(BUDGET_CUTS)
+    assert counted == cuts, f"BUDGET_CUTS {counted}, expected {cuts}"
 
 
 @cocotb.test()
@@ -106,6 +111,13 @@ async def charge_request_one_credit(dut):
 async def charge_request_one_credit_and_unit(dut):
     """A flow that asked for one unit more than a credit takes two grants and pays 33 units."""
     await run_requests(dut, CREDIT_UNITS + 1)
+
+
+@cocotb.test()
+async def charge_request_one_credit_and_unit_at_budget(dut):
+    """At an idle budget of 0 a 33-unit request takes a whole credit and then a cut grant of one
+    unit, which needs a cut token, and pays 33 units."""
+    await run_requests(dut, CREDIT_UNITS + 1, budget=0)
 
 
 @cocotb.test()
