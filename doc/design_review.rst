@@ -204,3 +204,18 @@ The last column names the test or run that covers each finding. Where a case is 
      - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound.
      - ``doc/credit.rst`` (Bounds) states that the bounds assume that every source keeps to the start rule and that the destination does not police it. No design change.
      - not yet written
+   * - C10
+     - medium
+     - The credit protocol section said that the unused part of a credit returns two cycles after the pick, while the balance shows it four cycles after the pick. It did not give the floor of the balance, gave the cut grant bound as tokens plus three where the RTL keeps to tokens plus two, gave 0.28 as the largest rounding return where 193-byte packets return 0.33 of a credit per credit, and gave the earlier model time limit and variant count. The sum of the status charges was 11 bits wide whatever the lane count.
+     - ``doc/credit.rst`` now gives each figure as the RTL and ``model/Makefile`` have it, and the width of the charge sum follows the lane count.
+     - ``esched`` unit charge tests and ``make model`` for the figures they measure. A test of the refund timing and the balance floor is not yet written
+   * - C11
+     - medium
+     - The model checks of the shaper charge compare each charge with the formula that computed it, and nothing checks the balance, the refund timing, the returns, the tokens or the floor against an independent count.
+     - The ``esched`` unit charge tests compare the credits that a heavy flow receives with what the port earns less the charges worked out from R and G, and check the returns against the packet lengths. A scoreboard that rebuilds each port's balance every cycle is not yet written.
+     - ``esched`` unit ``charge_request_one_unit`` to ``charge_idle_spent_at_budget``, ``charge_interval_bound`` and ``charge_returns_rounding``
+   * - C12
+     - medium
+     - Worked cases of lost and reordered statuses and credits, a destination reset, the forfeit, the legal overdraft, the counter wrap, 26 idle starts at the budget and requests of 1, 32 and 33 units all kept the bounds. A 33-unit request at the budget needs a cut token for its last unit.
+     - No change. The 33-unit request at the budget is tested.
+     - ``esched`` unit ``charge_request_one_credit_and_unit_at_budget``. The 26 idle starts at the budget are not yet written
