@@ -23,15 +23,7 @@ GROUPS = {
 
 
 # Groups that fail on the RTL of this branch, with the measured figure and the reason
-PENDING = {
-    "line_small": "carries 0.781 of the shaped line rate (61.28 of 78.43 bytes a cycle), at least "
-                  "0.99 required, because each 200-byte packet is requested and charged as 256 "
-                  "bytes of credit",
-    "line_low_flows": "carries 0.658 of the shaped line rate (51.61 of 78.43 bytes a cycle), at "
-                      "least 0.99 required, because 1,103 of its 3,248 credits go to low-rate flows "
-                      "as grants cut at IDLE_BUDGET to a few units, so the heavy flows get 14.0 of "
-                      "their 27.5 bytes a cycle",
-}
+PENDING = {}
 
 
 def entry(group):
