@@ -185,6 +185,11 @@ it runs in every CI pass without failing it.
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
   (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Every unit but
   `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
+- **Shaper charge tests not yet written:** the design review cases C5 (257-byte packets on one
+  port and on ports that share `m_axis`), C7 (the stale request of a flow after a source reset),
+  C8 (a source that ignores its credit), C10 (the refund timing and the floor of the balance), C11
+  (a scoreboard that rebuilds each port's balance every cycle) and the 26 idle starts at the budget
+  of C12 have no test yet (`doc/design_review.rst`).
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
