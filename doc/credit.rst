@@ -198,10 +198,13 @@ against 1.5 MiB).
 A cut grant also needs a cut token of its port. Each port earns one cut token for every credit its
 shaper earns and holds at most two. A pick whose grant would be cut while its port holds no token
 grants nothing and returns its credit to the shaper. The flow goes to the back of its list, and
-the port makes no further pick until it earns its next token, unless its balance is full (two
-credits), so no earned credit is lost while it waits. The held flows of a port take its tokens in
-list order, and a flow that keeps asking for a few units cannot starve another one (``esched``
-unit ``held_flow_takes_its_turn``). Cut grants are never more frequent than the port's credits,
+the port makes no further pick until it holds a token again, which takes at most one credit
+period. The held flows of a port take its tokens in list order, and a flow that keeps asking for a
+few units cannot starve another one (``esched`` unit ``held_flow_takes_its_turn``). While a port
+waits it grants nothing to its other flows either, and what it earns beyond two credits is lost.
+The port does not pick held flows again at a full balance, because every pick holds off the status
+intake for two cycles, and picks that bounce every few cycles on several ports stopped the status
+intake in ``make perf``. Cut grants are never more frequent than the port's credits,
 however many flows ask for a few units each. The tokens are kept while ``STATUS.running`` is 0, so
 a cut grant decided as the port stops still finds its token.
 

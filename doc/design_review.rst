@@ -167,7 +167,7 @@ The last column names the test or run that covers each finding. Where a case is 
    * - C1
      - high
      - A port earned 1.66 cut tokens a refresh period with every grant cut at the budget. Flows A and B asked for 4 units every period and flow C for 4 units once, with their statuses arriving in that order 10 cycles apart. A held pick took C off its list until its next status, by which time A and B had taken the tokens again, so C waited without bound.
-     - A held flow goes to the back of its list and its port makes no further pick until it earns its next token, or at once while its balance is full. The held flows of a port take its tokens in list order.
+     - A held flow goes to the back of its list and its port makes no further pick until it holds a token again. The held flows of a port take its tokens in list order. A first form that let a waiting port pick again at a full balance bounced held flows every few cycles and held off the status intake, so that ``uniform-200-up`` of ``make perf`` delivered 0.169 with 260 gap timeouts at A.
      - ``esched`` unit ``held_flow_takes_its_turn`` and ``cut_grants_follow_tokens``; model self-test ``test_held_cut_grants_take_tokens_in_turn``
    * - C2
      - medium

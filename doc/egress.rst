@@ -208,8 +208,8 @@ shows idle credit spent takes that amount, and a unicast packet leaving on ``m_a
 rounding to 64 bytes. The credit protocol section gives the charge in full.
 
 Each port also earns one cut token per credit, up to two. A grant cut at the idle budget takes a
-token, and a pick that would be cut while the port holds none grants nothing and takes the flow off
-its list until its next status.
+token, and a pick that would be cut while the port holds none grants nothing, puts the flow at the
+back of its list and stops the port's picks until it holds a token again.
 
 While the scheduler is running and its cell queue has room, one grant is picked in every cycle in
 which a port with a credit has a backlogged list that may be picked. A list that is picked cannot be picked again in the next two cycles, while its new head is
@@ -416,10 +416,24 @@ at ``SIZE_FULL``.
    * - ``charge_interval_bound``
      - up to the last grant of sixteen flows that each ask for 4 units, the port grants more than
        it earned plus four credits, and no more than that plus their unspent idle credit
+   * - ``charge_request_one_credit_and_unit_at_budget``
+     - the 33-unit request with ``IDLE_BUDGET`` at 0 takes a whole credit and then a cut grant of
+       one unit, 16 cuts in all, and the port is charged 33 units per flow within four credits
    * - ``cut_grants_follow_tokens``
      - with ``IDLE_BUDGET`` at 0, sixteen flows ask for one unit each and their statuses repeat
-       every 200 cycles. Each gets exactly one grant of one unit, some only after a repeated
-       status, and the n-th cut grant never comes before the port has earned n − 3 credits
+       every 200 cycles. Each gets exactly one grant of one unit before the first repeat, and the
+       n-th cut grant never comes before the port has earned n − 2 credits
+   * - ``held_flow_takes_its_turn``
+     - a port that earns a cut token every 256 cycles, with every grant cut. Flows 8 and 16 ask
+       for 4 more units every refresh period and flow 24 once, their statuses 10 cycles apart in
+       that order. Flow 24 is granted within three token periods of its first status
+   * - ``cut_token_kept_over_stop``
+     - ``STATUS.running`` falls 6 to 17 cycles after the port starts, around its first pick,
+       decision and cut grant. The cut token assertion of the checker holds and the cuts stay
+       within the tokens earned plus two
+   * - ``pick_after_adoption_behind``
+     - sixteen listed flows adopt R 20 units behind G before their pick. They get no grant, and
+       the backlogged flow takes everything the port earns within four credits
    * - ``idle_starts_at_budget``
      - sixteen flows turn busy in two status cells with a budget for eight idle flows. Eight get
        whole credits and eight are cut to their 4 units within the token bound, ``IDLE_PEAK``

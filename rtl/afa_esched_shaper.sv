@@ -90,11 +90,10 @@ module afa_esched_shaper #(
     // Keep every term signed, so the balance is sign-extended below zero
     assign gain = earn ? $signed(LEVEL_W'({1'b0, rate[p]})) : NONE;
     assign next = level + adjust + gain - (spend ? ONE_CREDIT : NONE);
-    // A port that held a cut grant picks again once it holds a token, or at once when its balance
-    // is full so that no credit is lost while it waits. A token earned while the hold was in
-    // flight counts as well.
-    assign credit[p] = level >= ONE_CREDIT &&
-        (!waiting || cut_tokens[p] != '0 || level == LEVEL_MAX);
+    // A port that held a cut grant makes no pick until it holds a token again, a token earned
+    // while the hold was in flight included. Picking at a full balance instead would bounce the
+    // held flows every few cycles, and each pick holds off the status intake.
+    assign credit[p] = level >= ONE_CREDIT && (!waiting || cut_tokens[p] != '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !running) level <= '0;

@@ -480,12 +480,9 @@ class AdapterModel:
         self.cut_tokens[port] = min(self.cut_tokens[port] + phase // 65536, 2)
         self.token_phase[port] = phase % 65536
 
-    def port_may_pick(self, port, tried, flow_id):
-        """A port that held a cut grant waits for its next token, unless its balance is full.
-        At a full balance each waiting flow is tried once a tick."""
-        if port not in self.token_wait:
-            return True
-        return self.shaper[port] >= 2 * 65536 and flow_id not in tried
+    def port_may_pick(self, port):
+        """A port that held a cut grant waits until it holds a token again."""
+        return port not in self.token_wait or self.cut_tokens[port] > 0
 
     def next_grant(self, port, flow):
         """G after a grant to the flow, or None when the grant would be cut and the port holds no
@@ -504,7 +501,6 @@ class AdapterModel:
         ports = self.config.ports_used
         for port in range(ports):
             self.earn(port, rate * elapsed)
-            tried = set()
             while self.shaper[port] >= 65536:
                 backlog = [flow_id for flow_id, entry in self.flow_table.items()
                            if entry.port == port and flow_id in self.flows
@@ -516,9 +512,8 @@ class AdapterModel:
                 start = self.flow_rr[port]
                 backlog.sort(key=lambda f: (f - start - 1) % 4096)
                 flow_id = backlog[0]
-                if not self.port_may_pick(port, tried, flow_id):
+                if not self.port_may_pick(port):
                     break
-                tried.add(flow_id)
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
                 new_grant = self.next_grant(port, flow)

@@ -95,7 +95,6 @@ class PerfPeer(AdapterModel):
         rate = self.config.port_rate
         for port in range(self.config.ports_used):
             self.earn(port, rate * elapsed)
-            tried = set()
             while self.shaper[port] >= 65536:
                 backlog = [flow_id for flow_id, flow in self.flows.items()
                            if self.flow_table[flow_id].port == port and flow.synced
@@ -106,9 +105,8 @@ class PerfPeer(AdapterModel):
                 start = self.flow_rr[port]
                 backlog.sort(key=lambda f: (f - start - 1) % 4096)
                 flow_id = backlog[0]
-                if not self.port_may_pick(port, tried, flow_id):
+                if not self.port_may_pick(port):
                     break
-                tried.add(flow_id)
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
                 new_grant = self.next_grant(port, flow)
