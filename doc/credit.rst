@@ -284,6 +284,30 @@ that rule made 95 percent of the grants cut grants, raised control cells to 0.14
 with links in XOFF for 43 percent of the cycles, and lost packets to reorder gap timeouts
 (``uniform-200-up`` 0.931 with 8 timeouts, 15 packets lost in ``hotspot-200-up``).
 
+The rule as built was measured one case at a time with ``make perf PERF_CASES=...``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 10 14 26
+
+   * - Case
+     - Delivered over offered (A, B)
+     - Control share of A's link words (sent, received)
+     - Cut grants of A in the window
+     - A's links in XOFF
+     - Loss
+   * - ``uniform-200-up``
+     - 0.989 (0.985, 0.984)
+     - 0.114, 0.110
+     - 2,526 of 3,888
+     - 23 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+
+``uniform-200-up`` misses the 0.99 target toward each adapter. A first form of the waiting port,
+which let a port pick held flows again whenever its balance was full, bounced those picks every
+few cycles on every port. The picks held off the status intake, the adapters held their links in
+XOFF for 94 percent of the window, and the case delivered 0.169 with 260 gap timeouts at A.
+
 Setting the shaper
 ~~~~~~~~~~~~~~~~~~
 
