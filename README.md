@@ -185,6 +185,13 @@ it runs in every CI pass without failing it.
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
   (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Every unit but
   `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
+- **Shaper charge and skewed paths:** with the shaper charge and the cut tokens, top
+  `skew_and_gap_hold` carries 63.3 bytes a cycle at B over cycles 2,500 to 4,500 against the 70.6
+  required, where the whole-credit rule carried 81.2 (expected failure). The cause is not yet
+  separated between the wait of a port after a held cut grant and the charge itself. In
+  `make perf`, `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) with no loss. The
+  cases `permutation-200-up`, `hotspot-200-up`, `credit-16-lowflows` and `uniform-mix-up` were not
+  run with this rule.
 - **Shaper charge tests not yet written:** the design review cases C5 (257-byte packets on one
   port and on ports that share `m_axis`), C7 (the stale request of a flow after a source reset),
   C8 (a source that ignores its credit), C10 (the refund timing and the floor of the balance), C11
