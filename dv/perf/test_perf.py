@@ -19,9 +19,10 @@ SHORT_CASES = [
                "so it delivers 0.957 to 0.973 of what is offered toward it while the sources' "
                "backlog grows", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
-        reason="with 200-byte packets at one a cycle an adapter delivers 0.98 of 680 Gb/s, because "
-               "each packet is charged 256 bytes of credit and the shapers earn 256 bytes a cycle, "
-               "so credit leaves no margin", strict=False)),
+        reason="with 200-byte packets at one a cycle an adapter delivers 0.984 to 0.985 of what "
+               "is offered toward it over 20,000 cycles with the shaper charge and cut tokens, "
+               "with no loss, and a 3,000-cycle window is shorter than the target's",
+        strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
         reason="at 256 adapters an adapter delivers 75 to 212 Gb/s of 800 offered with gap "
                "timeouts, because each 200-byte packet of the 240 low-rate flows can take a whole "
