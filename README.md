@@ -120,11 +120,12 @@ it runs in every CI pass without failing it.
   leaves no margin (uniform 0.969 to 0.989). Permutation and hot-spot 200-byte cases reach 0.870
   and 0.841, and at the end of `permutation-200-up` every VOQ of A toward B holds 560 to 1,764
   units of unused credit while A sends B 0.81 cells a cycle, so the limit there is the source's
-  dequeue toward one destination. A shaper charge for requested and granted units only, with the
-  rounding to 64 bytes returned at the output, was built and tested but not taken into the design,
-  because in `make perf` it multiplied the credit cells and lost packets to gap timeouts
-  (`uniform-200-up` 0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected
-  failures.
+  dequeue toward one destination. These figures were measured with the whole-credit rule. The
+  design now charges a port's shaper for requested and spent units, returns the rounding to 64
+  bytes at the output and limits cut grants to one cut token per credit (`doc/credit.rst`), and
+  only `uniform-200-up` was run again with it (see below). An earlier form of that charge without
+  cut tokens multiplied the credit cells and lost packets to gap timeouts (`uniform-200-up`
+  0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected failures.
 - **Stream resume after a pcs_ok failure (24 links):** the full-size CI case `link-pcs`
   (`dv/perf/test_fault_full.py`, expected failure) has streams toward the adapter that lost the
   link resume up to 2,242 cycles after their gap timer starts, against the gap timeout plus 1 us
@@ -159,8 +160,9 @@ it runs in every CI pass without failing it.
   the plane-0 links 4, 8, 12, 16 and 20 in XOFF 16 to 17 percent of the time against 6 to 16
   percent on the others, and cells on them spend 917 to 1,170 cycles in the fabric. The cause in
   the adapter is not found.
-- **256 adapters:** each 200-byte packet of a low-rate flow takes a whole 2,048-byte credit, so the
-  shapers' credits run out (`credit-16-lowflows`: 0.56 toward each adapter, and
+- **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
+  whole 2,048-byte credit, so the shapers' credits ran out. These cases were not run again with the
+  shaper charge (`credit-16-lowflows`: 0.56 toward each adapter, and
   `control-256-spread` 92 and 212 Gb/s into the two RTL adapters). `control-256-quiet` now counts
   no flush while the tables are written, because age-out is timed only while the block runs, but
   it was run with a 3,000-cycle window only.
