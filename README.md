@@ -189,8 +189,9 @@ it runs in every CI pass without failing it.
   `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
 - **Shaper charge and skewed paths:** with the shaper charge and the cut tokens, top
   `skew_and_gap_hold` carries 63.3 bytes a cycle at B over cycles 2,500 to 4,500 against the 70.6
-  required, where the whole-credit rule carried 81.2 (expected failure). The cause is not yet
-  separated between the wait of a port after a held cut grant and the charge itself. In
+  required, where the whole-credit rule carried 81.2 (expected failure). The rule without the wait
+  of a port after a held cut grant gave the same 63.3, so the cause lies in the charge or the cut
+  tokens and is not yet found. In
   `make perf`, `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) with no loss. The
   cases `permutation-200-up`, `hotspot-200-up`, `credit-16-lowflows` and `uniform-mix-up` were not
   run with this rule.
