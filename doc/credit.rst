@@ -302,8 +302,16 @@ The rule as built was measured one case at a time with ``make perf PERF_CASES=..
      - 2,526 of 3,888
      - 23 percent
      - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+   * - ``hotspot-200-up``
+     - 0.902 (0.755, 1.005)
+     - 0.110, 0.115
+     - 2,561 of 3,604
+     - 0 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
 
-``uniform-200-up`` misses the 0.99 target toward each adapter. A first form of the waiting port,
+``uniform-200-up`` misses the 0.99 target toward each adapter. In ``hotspot-200-up`` A is the hot
+spot, and its grants carried 862 bytes a credit on average, because 71 percent of them were cut
+grants of a few units that a token allows once a credit. The whole-credit rule gave 0.841 overall. A first form of the waiting port,
 which let a port pick held flows again whenever its balance was full, bounced those picks every
 few cycles on every port. The picks held off the status intake, the adapters held their links in
 XOFF for 94 percent of the window, and the case delivered 0.169 with 260 gap timeouts at A.

@@ -192,9 +192,10 @@ it runs in every CI pass without failing it.
   required, where the whole-credit rule carried 81.2 (expected failure). The rule without the wait
   of a port after a held cut grant gave the same 63.3, so the cause lies in the charge or the cut
   tokens and is not yet found. In
-  `make perf`, `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) with no loss. The
-  cases `permutation-200-up`, `hotspot-200-up`, `credit-16-lowflows` and `uniform-mix-up` were not
-  run with this rule.
+  `make perf`, `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) and
+  `hotspot-200-up` 0.902 (0.755 toward the hot spot A, whose grants carry 862 bytes a credit
+  because 71 percent of them are cut grants limited to one a credit), both with no loss, drop or
+  gap timeout. The cases `permutation-200-up` and `uniform-mix-up` were not run with this rule.
 - **Shaper charge tests not yet written:** the design review cases C5 (257-byte packets on one
   port and on ports that share `m_axis`), C7 (the stale request of a flow after a source reset),
   C8 (a source that ignores its credit), C10 (the refund timing and the floor of the balance), C11
