@@ -161,9 +161,9 @@ it runs in every CI pass without failing it.
   percent on the others, and cells on them spend 917 to 1,170 cycles in the fabric. The cause in
   the adapter is not found.
 - **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
-  whole 2,048-byte credit, so the shapers' credits ran out. These cases were not run again with the
-  shaper charge (`credit-16-lowflows`: 0.56 toward each adapter, and
-  `control-256-spread` 92 and 212 Gb/s into the two RTL adapters). `control-256-quiet` now counts
+  whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
+  adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
+  the two RTL adapters, not run again with the shaper charge). `control-256-quiet` now counts
   no flush while the tables are written, because age-out is timed only while the block runs, but
   it was run with a 3,000-cycle window only.
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
