@@ -316,11 +316,21 @@ The rule as built was measured one case at a time with ``make perf PERF_CASES=..
      - 14 percent
      - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
 
+   * - ``permutation-200-up``
+     - 0.868 (0.976, 0.814)
+     - 0.051, 0.062
+     - 0 of 2,569
+     - 47 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+
 ``uniform-200-up`` misses the 0.99 target toward each adapter. In ``hotspot-200-up`` A is the hot
 spot, and its grants carried 862 bytes a credit on average, because 71 percent of them were cut
 grants of a few units that a token allows once a credit. The whole-credit rule gave 0.841 overall
 in ``hotspot-200-up`` and 0.56 toward each adapter in ``credit-16-lowflows``, where the charge now
-gives 0.963 and 0.977 with the bytes in transit counted alike at both window edges. A first form of the waiting port,
+gives 0.963 and 0.977 with the bytes in transit counted alike at both window edges. In
+``permutation-200-up`` no grant is cut, and at the end of the window A's VOQs toward B hold 212 to
+2,508 units of unused credit, so the shortfall toward B lies at the source as with the whole-credit
+rule (0.870). A first form of the waiting port,
 which let a port pick held flows again whenever its balance was full, bounced those picks every
 few cycles on every port. The picks held off the status intake, the adapters held their links in
 XOFF for 94 percent of the window, and the case delivered 0.169 with 260 gap timeouts at A.

@@ -196,8 +196,8 @@ it runs in every CI pass without failing it.
   `hotspot-200-up` 0.902 (0.755 toward the hot spot A, whose grants carry 862 bytes a credit
   because 71 percent of them are cut grants limited to one a credit), both with no loss, drop or
   gap timeout. `credit-16-lowflows` delivers 0.974 (0.935 and 0.948 toward A and B, 0.56 with the
-  whole-credit rule) with no loss. The cases `permutation-200-up` and `uniform-mix-up` were not run
-  with this rule.
+  whole-credit rule) with no loss. `permutation-200-up` delivers 0.868 with no loss and no cut
+  grant, limited at the source as before.
 - **Shaper charge tests not yet written:** the design review cases C5 (257-byte packets on one
   port and on ports that share `m_axis`), C7 (the stale request of a flow after a source reset),
   C8 (a source that ignores its credit), C10 (the refund timing and the floor of the balance), C11
