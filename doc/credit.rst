@@ -323,7 +323,16 @@ The rule as built was measured one case at a time with ``make perf PERF_CASES=..
      - 47 percent
      - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
 
-``uniform-200-up`` misses the 0.99 target toward each adapter. In ``hotspot-200-up`` A is the hot
+   * - ``uniform-mix-up``
+     - 1.025 (1.032, 1.028)
+     - 0.069, 0.077
+     - 716 of 2,840
+     - 12 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+
+``uniform-mix-up`` passes, where the whole-credit rule gave 0.957 and 0.972 toward A and B because a
+2,048-byte credit carried about 1,830 bytes of mixed packets. ``uniform-200-up`` misses the 0.99
+target toward each adapter. In ``hotspot-200-up`` A is the hot
 spot, and its grants carried 862 bytes a credit on average, because 71 percent of them were cut
 grants of a few units that a token allows once a credit. The whole-credit rule gave 0.841 overall
 in ``hotspot-200-up`` and 0.56 toward each adapter in ``credit-16-lowflows``, where the charge now

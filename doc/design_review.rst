@@ -208,7 +208,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - high
      - No ``make perf`` result was given for the rule with cut tokens, so the bound on credit entries and the control load rested on arithmetic only.
      - ``doc/credit.rst`` (Credit entries) gives the measured case. The first form of the held-flow fix of C1 failed it and was replaced.
-     - ``make perf PERF_CASES=uniform-200-up``: 0.989 with no loss, control share 0.114 and 0.110; ``hotspot-200-up``: 0.902 (0.755 toward the hot spot) with no loss; ``credit-16-lowflows``: 0.974 with no loss; ``permutation-200-up``: 0.868 with no loss
+     - ``make perf PERF_CASES=uniform-200-up``: 0.989 with no loss, control share 0.114 and 0.110; ``hotspot-200-up``: 0.902 (0.755 toward the hot spot) with no loss; ``credit-16-lowflows``: 0.974 with no loss; ``permutation-200-up``: 0.868 with no loss; ``uniform-mix-up``: 1.025 with no loss
    * - C10
      - medium
      - The credit protocol section said that the unused part of a credit returns two cycles after the pick, while the balance shows it four cycles after the pick. It did not give the floor of the balance, gave the cut grant bound as tokens plus three where the RTL keeps to tokens plus two, gave 0.28 as the largest rounding return where 193-byte packets return 0.33 of a credit per credit, and gave the earlier model time limit and variant count. The sum of the status charges was 11 bits wide whatever the lane count.

@@ -14,10 +14,8 @@ import full_build  # noqa: E402
 SHORT_WINDOW = 3000
 SHORT_CASES = [
     pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
-        reason="an adapter grants credit at its shapers' full 0.125 credits a cycle, but a "
-               "2,048-byte credit carries about 1,830 bytes of mixed 200 to 9,216-byte packets, "
-               "so it delivers 0.957 to 0.973 of what is offered toward it while the sources' "
-               "backlog grows", strict=False)),
+        reason="the case passes over 20,000 cycles with the shaper charge (1.025, make perf), "
+               "and a 3,000-cycle window is shorter than the target's", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
         reason="with 200-byte packets at one a cycle an adapter delivers 0.984 to 0.985 of what "
                "is offered toward it over 20,000 cycles with the shaper charge and cut tokens, "

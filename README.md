@@ -123,7 +123,7 @@ it runs in every CI pass without failing it.
   dequeue toward one destination. These figures were measured with the whole-credit rule. The
   design now charges a port's shaper for requested and spent units, returns the rounding to 64
   bytes at the output and limits cut grants to one cut token per credit (`doc/credit.rst`), and
-  only `uniform-200-up` was run again with it (see below). An earlier form of that charge without
+  the five cases below were run again with it. An earlier form of that charge without
   cut tokens multiplied the credit cells and lost packets to gap timeouts (`uniform-200-up`
   0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected failures.
 - **Stream resume after a pcs_ok failure (24 links):** the full-size CI case `link-pcs`
@@ -197,7 +197,8 @@ it runs in every CI pass without failing it.
   because 71 percent of them are cut grants limited to one a credit), both with no loss, drop or
   gap timeout. `credit-16-lowflows` delivers 0.974 (0.935 and 0.948 toward A and B, 0.56 with the
   whole-credit rule) with no loss. `permutation-200-up` delivers 0.868 with no loss and no cut
-  grant, limited at the source as before.
+  grant, limited at the source as before, and `uniform-mix-up` passes at 1.025 (1.032 and 1.028
+  toward A and B) with no loss.
 - **Shaper charge tests not yet written:** the design review cases C5 (257-byte packets on one
   port and on ports that share `m_axis`), C7 (the stale request of a flow after a source reset),
   C8 (a source that ignores its credit), C10 (the refund timing and the floor of the balance), C11
