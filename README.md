@@ -91,7 +91,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, measured before the changes of this revision were joined (the entry fails at this revision, see known issues) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic 0.68 to 0.84 (measured before the reorder change of this revision); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges) with the whole-credit rule and 1.032 and 1.028 with the shaper charge; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic 0.68 to 0.84 (measured before the reorder change of this revision); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
 | The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
