@@ -169,7 +169,9 @@ Early statuses can also slow a port down. In top ``skew_and_gap_hold`` three sou
 exactly its shaped rate over paths 2 us apart, and with early statuses from the two model peers B
 carries 70.7 bytes a cycle over cycles 2,500 to 4,500 against 82.4 without them, just above the
 70.6 that the test requires. Its output catches up after the offered load ends. The cause was not
-isolated.
+isolated. With the shaper charge and the cut tokens B carries 63.3 bytes a cycle in the
+same window, with or without the wait of a port after a held cut grant, and the test runs as an
+expected failure.
 
 A status carries whole counts, so an early one is an ordinary status to the destination and no
 protocol rule changes. The message model already lets the source send a status at any time while
