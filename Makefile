@@ -6,7 +6,7 @@ TOP_F := rtl/afa_top.f
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all lint test coverage coverage-report elab model formal formal-faults perf perf-faults synth clean
+.PHONY: all lint test coverage coverage-report elab model formal formal-long formal-faults perf perf-faults synth clean
 
 all: lint test elab
 
@@ -32,8 +32,7 @@ PYTEST_ARGS ?=
 test: | build
 	$(PYTHON) -m pytest -n $(JOBS) -q $(PYTEST_ARGS) dv
 
-# Run the same tests with line, branch and cover-point coverage, then merge and check it. CI runs
-# this in place of make test, because the coverage builds cost less than a second pass. The report
+# Run the same tests with line, branch and cover-point coverage, then merge and check it. The report
 # runs after a failed test too, so that a short figure is always printed.
 coverage: | build
 	rm -rf build/coverage
@@ -65,6 +64,10 @@ perf-faults: | build
 formal: | build
 	$(PYTHON) formal/run_formal.py --jobs 2
 
+# Prove the progress of held reorder cells, which takes too long for CI
+formal-long: | build
+	$(PYTHON) formal/run_formal.py --jobs 1 --long
+
 # Plant the faults of formal/faults.tsv and expect each proof to fail (outside CI)
 formal-faults: | build
 	$(PYTHON) formal/run_formal.py --jobs 2 --faults
@@ -94,7 +97,7 @@ SYNTH_UNIT_SIZE = $(AFA_SIZE)
 SYNTH_TOP_SIZE = $(AFA_SIZE)
 endif
 
-.PHONY: pnr pnr-check synth-stat synth-check
+.PHONY: pnr pnr-check synth-stat synth-check gate
 
 # Synthesize unit by unit, then the top, and time each netlist at the slow corner
 synth:
@@ -126,6 +129,16 @@ synth-check: | build
 	  $(SYNTH_CHECK_WORK)/reports/asap7/afa_$(unit)_small/base/timing_synth_summary.txt)
 	AFA_CSR_NETLIST=$(SYNTH_CHECK_WORK)/results/asap7/afa_csr_small/base/1_2_yosys.v \
 	  $(PYTHON) -m pytest -q dv/unit/csr/gate_level.py
+
+# Synthesize the reduced top without timing, then run the gate-level reset and pair tests on its
+# netlist (outside CI). The flow step is skipped while the netlist is newer than the RTL.
+GATE_WORK ?= $(CURDIR)/build/gate/syn
+GATE_NETLIST = $(GATE_WORK)/results/asap7/afa_top_small/base/1_2_yosys.v
+gate: | build
+	@test -n "$$FLOW_HOME" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@echo "gate: synthesis of afa_top_small, netlist $(GATE_NETLIST)"
+	@$(FLOW) WORK_HOME=$(GATE_WORK) AFA_UNIT=top AFA_SIZE=SMALL $(GATE_NETLIST)
+	AFA_TOP_NETLIST=$(GATE_NETLIST) $(PYTHON) -m pytest -s -q dv/top/gate_level.py
 
 # Count gates per module before mapping, a quick look at where the cells of a unit go
 synth-stat: | build

@@ -69,8 +69,9 @@ and likewise for B (``_1``).
      - multicast copies owed and delivered over the run
    * - ``lost_cells``
      - with ``diagnose``, for each RTL adapter: the (source, class) contexts of the lost packets,
-       the links their cells took, and the fabric transit of every unicast cell by the link it
-       arrived on
+       the links their cells took, the fabric transit of every unicast cell by the link it arrived
+       on, and the status, credit and reachability cells that each working link received over
+       the run
 
 ``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
 tests (``single_packets``, ``checks_catch_faults``, ``short_random``), ``multicast_copies``
@@ -164,8 +165,8 @@ A case with ``fail_during`` fails one link of an RTL adapter in the middle of th
 that link, which the fabric model's record of every data cell must show, as in the link-fault
 cases below. The counters that the failure moves are not judged in such a case: ``GAP_TIMEOUTS``,
 ``ABANDONED_CELLS``, ``DROPPED_LINK_DOWN``, ``DOWN_COUNT`` and ``CRC_ERRORS`` of the RTL
-adapters, the multicast discards, gap timeouts and dropped cells of the peers, and the fabric's
-cells lost on the failed link.
+adapters, the multicast discards, gap timeouts, open packets discarded with a gap timeout and
+dropped cells of the peers, and the fabric's cells lost on the failed link.
 
 .. list-table::
    :header-rows: 1
@@ -638,13 +639,20 @@ PERF_CASES=uniform-mix-up``), because its backlog is at the sources.
 Multicast
 ---------
 
-The multicast rate of 0.977 cells a cycle is measured in the ``afa_isched`` unit tests. The
-``multicast`` cases measure it at the top. A and B each send to their own 32 groups (see
-Configuration), so every multicast cell of A is copied to B and to three peers, and the reverse.
-Each adapter's 256 (group, class) flows use all 64 buckets of ``MC_BUCKET``, and so all 24 links
-(11 or 12 flows on each of links 0 to 15 and 8 on each of links 16 to 23, as the reset value of
-``MC_BUCKET``, bucket *b* on link *b* mod 24, gives). The cells a cycle are the multicast cells
-that the adapter sent on its links over the window, from the fabric model's record.
+The ``multicast`` cases measure the multicast rate at the top. A and B each send to their own 32
+groups (see Configuration), so every multicast cell of A is copied to B and to three peers, and the
+reverse. Each adapter's 256 (group, class) flows use all 64 buckets of ``MC_BUCKET``, and so all 24
+links (11 or 12 flows on each of links 0 to 15 and 8 on each of links 16 to 23, as the reset value
+of ``MC_BUCKET``, bucket *b* on link *b* mod 24, gives). The cells a cycle are the multicast cells
+that the adapter sent on its links over the window, from the fabric model's record. Packets of 200
+to 9,216 bytes at 800 Gb/s need 0.944 cells a cycle (18.9 cells for a mean packet of 4,708 bytes),
+so each of links 0 to 15 is offered 0.044 cells a cycle, 0.75 of its rate of one cell in 17 cycles.
+
+You run the cases with ``make perf PERF_CASES="multicast-mix-up multicast-mix-fail"``. The rows
+for ``multicast-mix-up`` and ``multicast-mix-fail`` below were measured at this revision with
+``python3 dv/perf/run_perf.py --jobs 1 multicast-mix-up`` and the same for ``multicast-mix-fail``,
+each case run alone. The ``multicast-200-up`` row is from the earlier ``make perf`` run and was not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -658,10 +666,10 @@ that the adapter sent on its links over the window, from the fabric model's reco
      - Copies delivered of offered
    * - ``multicast-mix-up``
      - multicast alone at 800 Gb/s from A and from B, 200 to 9,216 bytes
-     - 0.718 / 0.733
-     - 798 / 632, 800 / 602
-     - 0.775
-     - 11,159 of 11,368
+     - 0.933 / 0.947
+     - 798 / 796, 800 / 784
+     - 0.993
+     - 11,368 of 11,368
    * - ``multicast-200-up``
      - as above with 200-byte packets at one a cycle
      - 1.000 / 1.000
@@ -671,46 +679,162 @@ that the adapter sent on its links over the window, from the fabric model's reco
    * - ``multicast-mix-fail``
      - multicast at 400 Gb/s and uniform unicast at 400 Gb/s from A and from B, link 9 of A
        failed 5,000 cycles into the window
-     - 0.434 / 0.440
-     - 802 / 746, 801 / 772
-     - 0.946
-     - 5,694 of 5,700
+     - 0.464 / 0.461
+     - 802 / 799, 801 / 799
+     - 0.989
+     - 5,696 of 5,700
 
-With 200-byte packets each adapter sends one multicast cell a cycle on all 24 links, the rate of its
-packet interface, and every copy arrives, so ``multicast-200-up`` meets the target. With mixed
-packets at 800 Gb/s, which needs about 0.92 cells a cycle, each adapter sends only 0.72 to 0.73
-cells a cycle, and the backlog grows in its own ingress buffer (the bytes owed toward A at the
-sources grow from 350 KB to 1.4 MB over the window). The links are not the limit. They carry about
-half of their word slots, the busiest carries 843 cells in the window (0.041 a cycle), and the
-fabric holds back A and B on only 3 and 5 percent of link cycles. A 9,216-byte packet is 36 cells,
-more than the 32 cells that one link's queue holds, so by the specification a packet waiting for its
-busy link can hold back its whole class, and the fabric delivers a pinned flow's cells to one link
-of each member, where two flows can meet. Which of the two limits the rate is not separated. The
-ingress buffers reach their depth limit, and A and B count 45 and 7 packets in ``DROP_DEPTH``, 208
-copies, while 209 copies are missing. The one further copy is not explained. Every copy that was
-delivered was delivered once, in order and with every byte right.
+Multicast rate with long packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At 400 Gb/s of multicast beside 400 Gb/s of unicast, each adapter sends 0.43 to 0.44 cells a
-cycle, all it is offered. Link 9 of A fails 5,000 cycles into the window. Six copies are lost, in
-A's class-4 flows toward B and peers 2, 10 and 13 and in B's class-0 and class-4 flows toward A,
-each resumed within 2,815 cycles of the failure, and every other copy arrives once and in order.
-The case still fails, because 36 packets are lost in 34 streams and most of them had no cell on
-the failed link. They are lost to gap timeouts (25 at A and 3 at B, with 22 and 7 duplicates),
-because the cells that missed the timeout waited up to 1,625 cycles in the fabric behind 82 cells
-queued for one link of A. The fabric model delivers each multicast flow to one link of each member
-and sprays unicast cells over all of them, so a link that carries a burst of 9,216-byte multicast
-packets delays the unicast cells queued behind them. Whether the fabric model should bound that
-wait or the adapter should spread its XOFF over its links is not yet separated. Before the
-reference peers spread their cells evenly (Failed links at 64 adapters), the same case lost 117
-packets in 78 streams.
+The scheduler moves the next packet of a class to its link's queue only while that queue has room,
+so a full link queue stops every class whose next packet is bound for that link. A 9,216-byte
+packet is 36 cells, and a link offered 0.75 of its rate by flows of such packets often has several
+of them waiting. With 32 cells a link, the earlier ``make perf`` run gave 0.718 and 0.733 cells a
+cycle, and the backlog grew in the ingress buffers until A and B counted 45 and 7 packets in
+``DROP_DEPTH``. The ``isched`` unit entry ``test_isched_multicast_rate_mixed_full_size`` offers
+such packets at one cell a cycle and measured 0.898 cells a cycle with 128 cells a link and 0.929
+with 256. The link queues now hold 256 cells each.
+
+In ``multicast-mix-up`` each adapter now sends what it is offered. Every copy arrives once, in
+order and with every byte right, and no drop is counted. The ingress buffers held between 400 and
+800 cells over the run with no growing trend, and the fabric held A's and B's links in XOFF for
+3.5 and 4.6 percent of link cycles. The case still misses the 0.99 rule toward B (0.980, and 0.982
+with the bytes in transit counted at both edges). The bytes owed toward B grew by 98.5 KB over
+the window. Of these, 55 KB more waited at A, where bytes never count, and 43 KB more were in the
+fabric and in B, where the edge rule counts only one largest packet for A. A multicast source has
+a packet in progress on each of its 24 links, so that rule undercounts multicast in transit.
+Over a window of 100,541 cycles (``AFA_PERF_OVERRIDE='{"window": 100000}' python3
+dv/perf/run_perf.py --out build/w100 multicast-mix-up``) the case passes. A and B send 0.941 and
+0.943 cells a cycle, 0.998 and 0.997 of the bytes offered toward them are delivered, and all 43,664
+copies arrive. The ingress buffers held between about 400 and 900 cells throughout the window.
+
+Link failure beside unicast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``multicast-mix-fail`` link 9 of A fails 5,000 cycles into the window. Six packets are lost in
+six streams, and every one had a cell on the failed link. Four are the copies at B and peers 2, 10
+and 13 of one class-4 multicast packet of A, which had sent 24 of its 36 cells on link 9. Its other
+cells were freed unsent and counted in ``ABANDONED_CELLS`` (10) and ``DROPPED_LINK_DOWN`` (2). The
+other two are a unicast packet of peer 9 toward A and one of A toward peer 6. A counted one gap
+timeout and B none. The slowest stream resumed 2,078 cycles after its gap timer started,
+within the 2,125 allowed, and no unicast cell toward A or B spent longer than 1,166 cycles in the
+fabric. The case still fails on the ratio over every destination (0.989). Toward A and B it
+delivered 0.994 and 0.997 (0.996 and 0.999 with the edge rule). The same case with ``fail_during``
+removed (``AFA_PERF_OVERRIDE='{"fail_during": null}'``) passes, at 0.994 overall and 0.994 and
+1.006 toward A and B, with every copy delivered. The failed run therefore delivered 163 KB less over
+the window (27 Gb/s), mostly toward the peers. The six lost packets account for at most
+49 KB of it. At the 2,000-cycle samples after the failure, the failed run had delivered between
+one packet more and 20 fewer than the run without it, with no growing trend, and it owed 18 more at
+the end of the window. The ratio over every destination counts no bytes in transit at the window's
+edges, so the rest is packets still on their way at the end (at their sources, in the fabric or in
+the receivers), not a lower rate after the failure.
+
+In the earlier run of this case, 36 packets were lost in 34 streams and about 26 of them had no
+cell on the failed link. They were lost by the fabric model, not by the adapters. When one link of a
+member failed, the model took the member's link for every multicast flow in that plane from the
+position of the entering link modulo the working links, so every flow of the plane moved. Some of
+them then shared a link of A with the flows of another link of B, and the cells behind them
+waited up to 1,625 cycles, past the gap timeout. The specification names the flows of the failed
+link as the ones that move (interface specification, Multicast cells). The model now keeps each
+flow on its member link while that link is up, and spreads the flows of a failed link over the
+working links left in its plane (``test_member_link_failure_moves_only_its_flows`` in
+``dv/model/test_model_fabric.py``).
+
+Backpressured and lost links
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two further limits are required by the specification (interface specification, Multicast cells),
+and are kept as they are:
+
+* A packet waiting for a link in XOFF holds back the packets behind it on that link, and the rest
+  of its class once 256 cells wait for that link. A link that carries 12 of the 256 flows at the
+  load of ``multicast-mix-up`` is offered 0.044 cells a cycle, so its queue fills about 5,800
+  cycles after the link stops. In that case the longest wait of a ready cell in the fabric,
+  sampled every 2,000 cycles, was 377 cycles toward A and 359 toward B.
+* A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles (1,275 by
+  default), so the cells of a moved flow still in the fabric on the old path arrive first. The
+  hold covers the flows that the link already carried as well. In ``multicast-pinned``, run at
+  this revision with ``python3 dv/perf/run_faults.py --jobs 1 multicast-pinned`` (the case of
+  ``make perf-faults``), the flow's first cell on its new link left 1,300 cycles after the failure
+  with ``SKEW_HOLD`` at its default, and the flow lost only the packet it had started on the
+  failed link.
+
+Several VOQs toward one destination
+-----------------------------------
+
+A source sends the VOQs of one (destination, class) stream in turns, with the next VOQ waiting in a
+standby slot (Stream turns in ``doc/credit.rst``). The cases below were run one at a time with
+``make perf PERF_CASES=<case>`` after the standby slots were added. The other tables of this guide
+come from earlier runs. "C − Q toward B" is the credit that A's 16 VOQs toward B held unsent at the
+end of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 14 25
+
+   * - Case
+     - Out A (offered / delivered)
+     - Out B (offered / delivered)
+     - Ratio (to A / to B)
+     - C − Q toward B (units)
+     - First problem
+   * - ``permutation-200-up``
+     - 680 / 667
+     - 680 / 680
+     - 0.993 (0.981 / 0.999)
+     - 0 to 152
+     - A delivered 0.9806 of the bytes offered toward it
+   * - ``onecontext-200-up``
+     - 680 / 677
+     - 680 / 680
+     - 0.997 (0.996 / 1.000)
+     - 140 to 396 in class 0
+     - none (pass)
+   * - ``onecontext-mix-up``
+     - 801 / 831
+     - 800 / 827
+     - 1.026 (1.038 / 1.035)
+     - 60 to 106 in class 0
+     - peer 3 counted ``drop_depth`` 1, and that packet is not delivered
+   * - ``onecontext-200-spread``
+     - 680 / 661
+     - 680 / 667
+     - 0.979 (0.972 / 0.980)
+     - 124 to 368 in class 0
+     - delivered 0.9793 of the bytes offered
+   * - ``onecontext-mix-spread``
+     - 801 / 827
+     - 800 / 831
+     - 1.026 (1.032 / 1.039)
+     - 13 to 151 in class 0
+     - none (pass)
+
+With every link up, B now receives from A what it is offered. Before the standby slots, A sent B
+0.81 cells a cycle in ``permutation-200-up`` (B delivered 553 Gb/s) while every VOQ toward B held
+560 to 1,764 units of unused credit. The ``onecontext`` cases delivered 0.68 to 0.84 when they
+were last run, which was also before the reorder engine took one context at one cell a cycle. Two
+cases pass. ``onecontext-mix-up`` delivers everything but the one packet that the reference peer 3
+dropped at its own VOQ depth limit, a drop outside the RTL adapters.
+
+Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and A holds its links
+in XOFF for 34 percent of link cycles in ``permutation-200-up`` (30 percent in
+``onecontext-200-spread``) against none at B, and the fabric holds up to 38 cells for one link of A
+(56 with four links failed). With links 0, 5, 10 and 15 of A failed, A also sends B only 0.980 of
+what is offered while its class-0 VOQs hold credit and its backlog toward B grows from 172,600 to
+231,000 bytes over the window. B holds its links in XOFF for 17 percent of link cycles there,
+against 6 percent in ``onecontext-200-up``. Which of A's 20 working links and B's XOFF limits that
+case is not yet separated.
 
 One reorder context
 -------------------
 
 The ``onecontext`` cases offer permutation traffic (A to B, B to peer 2, peer 3 to A) in class 0
 only, so each receiver has exactly one busy (source, class) context and each sender one busy
-VOQ. They run with every link up and with links 0, 5, 10 and 15 of A failed, with mixed and with
-200-byte packets.
+stream, carried by the class-0 VOQs of its four ports. They run with every link up and with links
+0, 5, 10 and 15 of A failed, with mixed and with 200-byte packets. The table below is from the run
+before the reorder change and the standby slots, and the figures after both are under Several VOQs
+toward one destination.
 
 .. list-table::
    :header-rows: 1
@@ -750,10 +874,10 @@ VOQ. They run with every link up and with links 0, 5, 10 and 15 of A failed, wit
 No case meets the target. A receives peer 3's one context at 0.78 to 0.80 cells a cycle whatever the
 packet size, and holds its links in XOFF for 37 to 58 percent of link cycles, so the limit of one
 context is on the receive side. B, whose one context comes from A, never sends XOFF and releases
-what A sends. A sends its one VOQ toward B at 0.80 cells a cycle with mixed packets and at 0.625
+what A sends. A sends its one stream toward B at 0.80 cells a cycle with mixed packets and at 0.625
 cells a cycle with 200-byte packets (one packet in 1.6 cycles, 425 Gb/s), although B grants more
 credit than A uses (0.114 credits a cycle, or 233 bytes, with mixed packets, and 0.090 with 200-byte
-packets). The sending side therefore has a single-VOQ limit of its own. The backlog builds in the
+packets). The sending side therefore had a limit of its own toward one stream. The backlog builds in the
 senders' ingress buffers, which reach their VOQ depth limit and count ``DROP_DEPTH`` at A, at B and
 at peer 3.
 
@@ -844,6 +968,64 @@ and 0.17), so a link that is held a little longer falls behind and stays behind.
 plane-0 links longer cannot be seen from outside the RTL, and it is handed back as an RTL case.
 With 200-byte packets the even peers halve the gap timeouts at A (2,074 against 4,014), and A
 receives 548 of 680 Gb/s, with 2,076 packets lost toward it.
+
+After the merge of ``main`` (5c2cbf4), which brought the reorder store's forwarding of a written
+row, one ``control-64-spread`` run with ``diagnose`` lost nothing. No context timed out, no packet
+was lost, and ``cells_on_unnamed_links`` was empty, so neither RTL adapter sent a unicast cell on a
+link whose last two rows left its destination out. A still received only 742 of 801 Gb/s (0.927,
+0.935 with the bytes in transit counted at both edges), and B 0.984. The plane-0 links no longer
+stood out, and the figures below were alike on all 20 working links of A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Per working link of A, over the window
+     - 5c2cbf4
+   * - Cycles with a cell ready for the link in the fabric
+     - 1.00
+   * - Of them, held by A's XOFF
+     - 0.158 to 0.175
+   * - Of them, link busy with an earlier cell
+     - 0.747 to 0.765
+   * - Mean and largest fabric transit of a unicast cell (cycles)
+     - 515 to 951, at most 1,640
+   * - Status, credit and reachability cells received over the run
+     - 1,008 to 1,035, 135 to 181, 213
+
+Every link of A had a cell waiting in the fabric for the whole window and was held by A's own XOFF
+for a sixth of it, while ``afa_reorder`` never raised ``hold``. The limit is therefore the rate at
+which A empties its receive FIFOs. Data and control took 0.713 and 0.168 of A's received words, so
+the offered load needs about 0.94 of them. The cell assembly of each link held a whole cell in its
+register until ``afa_rxarb`` took it and read no word of the next cell meanwhile, so each cycle
+that a cell waited for the arbiter cost that link a word slot. The assembly now moves the cell to
+an output register and reads on (Link receiver in ``doc/link.rst``). ``control-64-spread`` was not
+run again with this change, and ``control-64-200-spread`` was not run at this revision.
+
+At 16 adapters the change shows in ``uniform-mix-spread`` (``make perf
+PERF_CASES=uniform-mix-spread``), run once on each side of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 27 27
+
+   * - Commit
+     - Ratio
+     - Toward A, B (with the window edges)
+     - XOFF share at A, B
+   * - 5c2cbf4
+     - 0.999
+     - 0.979, 0.985 (0.981, 0.987)
+     - 0.045, 0.042
+   * - 6e1b8c2, assembly reads ahead
+     - 1.005
+     - 0.989, 0.988 (0.990, 0.989)
+     - 0.015, 0.024
+
+The case still fails on B, 0.011 short of the target with the window edges counted.
+
+The run was made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py --out
+build/diag control-64-spread``, the script behind ``make perf``.
 
 Control load and credit granularity
 -----------------------------------
@@ -1031,7 +1213,80 @@ Every lost packet had a cell on the failed link. The control-loss runs lost -5,1
 allowed, beside a loss-free rate of 66.67 bytes a cycle.
 
 ``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
-first as an expected failure for the reason given below.
+first as an expected failure for the reason given under Resume after a pcs_ok failure.
+
+Resume after a pcs_ok failure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``link-pcs`` passed at c31ad86 and fails at this revision. To find the change that moved it, the
+case was run with ``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make
+perf-faults``) on copies of the source tree at earlier commits or with one change taken out. The delivery latency
+is the median number of cycles from a packet's last cell on a link of an RTL adapter to its output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 14 13 13
+
+   * - Source tree
+     - Slowest resume
+     - Streams that lost packets
+     - Delivery latency
+     - Verdict
+   * - c31ad86
+     - 1,980
+     - 2
+     - 234
+     - pass
+   * - 3649fde, before the early staging and reorder changes
+     - 1,980
+     - 2
+     - 234
+     - pass
+   * - 939b382, after the early staging and reorder merges
+     - 2,158
+     - 4
+     - 241
+     - fail
+   * - 5c2cbf4, the merge of ``main`` before the change below
+     - 2,266
+     - 6
+     - 363
+     - fail
+   * - 5c2cbf4 without the early staging change (3b5e7a0)
+     - 2,267
+     - 6
+     - 360
+     - fail
+   * - 5c2cbf4 with the reference peers' earlier link choice (7eabd2c, 7faca64 taken out)
+     - 2,212
+     - 6
+     - 307
+     - fail
+   * - 6e1b8c2, link assembly reads ahead
+     - 2,225
+     - 8
+     - 349
+     - fail
+
+The timing and RAM changes merged up to 3649fde leave every figure as it was. The figure moves in
+two steps. The first, to 2,158 at 939b382, comes with the forwarded admission count of
+``afa_ibuf``, the late tail copy of ``afa_esched_list`` (5dbfdf2, 1c19d7d), early staging and the
+reorder engine, and leaves the delivery latency nearly as it was. The second, to 2,266 at 5c2cbf4,
+comes with the ``SKEW_HOLD`` default, the reference peers' spreading, the RAM collision rules and
+the reorder store's forwarding, and raises the delivery latency from 241 to 363 cycles. Neither
+the early staging nor the peers' spreading explains it. Without the early staging change every
+figure stays within a few cycles, and with the earlier peers the slowest stream moves from A to B
+and still misses. The reorder changes could not be taken out alone, because later changes to the
+same files depend on them.
+
+The streams that miss all end at an RTL adapter. At 5c2cbf4 the streams toward the reference
+peers resumed 1,718 to 1,771 cycles after their gap timers started, and those toward A took 1,971
+to 2,266. A reference peer starts the gap timer when the held cell reaches its link, but
+``afa_reorder`` starts it when the cell reaches the reorder engine, after the receive FIFO and the
+arbiter. In this case the cells wait there for about the delivery latency, so a timer of the RTL
+adapter expires that much later than the measure assumes. At c31ad86 the delivery latency was 234
+cycles and the slowest stream met the bound with 145 cycles to spare. At this revision it is 349 to
+363 cycles. It rose in the second step above, and the change that raised it is not found.
 
 Link faults
 ~~~~~~~~~~~

@@ -50,6 +50,13 @@ module afa_isched_check
     input logic [SLOTS-1:0][VOQ_IW-1:0] slot_voq,
     input logic [SLOTS-1:0][ADAPTER_W-1:0] slot_dest,
     input logic [SLOTS-1:0] slot_known_twice,
+    input logic [SLOTS-1:0] slot_held,
+    input logic [SLOTS-1:0][afa_isched_pkg::SLOT_IW-1:0] slot_owner,
+    input logic [SLOTS-1:0] slot_step,
+    input logic slot_free_unsent,
+    input logic slot_withdrawn,
+    input logic standby_start,
+    input logic stream_handover,
 
     input logic start_now,
     input logic start_retry,
@@ -58,7 +65,18 @@ module afa_isched_check
     input logic rule_idle,
     input logic forfeit_applied,
     input logic forfeit_cancelled,
-    input logic session_mismatch
+    input logic session_mismatch,
+
+    input logic voq_fills,
+    input logic start_tried,
+    input logic start_present,
+    input logic rule_met,
+    input logic credit_wake,
+    input logic retire_valid,
+    input logic retire_more,
+    input logic retire_empty,
+    input logic flush_done_valid,
+    input logic flush_done_more
 );
 
   logic [255:0] dest_ok_before;
@@ -123,7 +141,7 @@ module afa_isched_check
         slot_known_twice
     );
 
-  // Allow one slot per VOQ and per stream, each marked active
+  // Allow one slot per VOQ, each marked active, and one owner and one standby slot per stream
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int a = 0; a < SLOTS; a++) begin
@@ -134,7 +152,8 @@ module afa_isched_check
             if (slot_valid[b]) begin
               assert (slot_voq[a] != slot_voq[b])
               else $error("VOQ %0d holds two slots", slot_voq[a]);
-              assert (!(slot_dest[a] == slot_dest[b] && slot_voq[a][2:0] == slot_voq[b][2:0]))
+              assert (!(slot_dest[a] == slot_dest[b] && slot_voq[a][2:0] == slot_voq[b][2:0]
+                        && slot_held[a] == slot_held[b]))
               else $error("stream (%0d, %0d) holds two slots", slot_dest[a], slot_voq[a][2:0]);
             end
           end
@@ -143,10 +162,39 @@ module afa_isched_check
     end
   end
 
+  // Send nothing from a standby slot, and keep its owner a sending slot of the same stream
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_step & slot_held) == '0)
+  else $error("standby slots %b issued a cell", slot_step & slot_held);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_held[s]) begin
+          assert (!slot_held[slot_owner[s]] && slot_dest[slot_owner[s]] == slot_dest[s]
+                  && slot_voq[slot_owner[s]][2:0] == slot_voq[s][2:0])
+          else $error("standby slot %0d waits on slot %0d of another stream", s, slot_owner[s]);
+        end
+      end
+    end
+  end
+
+  // Free cells only of a packet that has started
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_free_unsent)
+  else $error("cell freed from a packet that had sent nothing");
+
   // VOQ state transitions
   logic [SZ.voqs-1:0] active_before;
 
   always_ff @(posedge clk) active_before <= active;
+
+  c_voq_fills :
+  cover property (@(posedge clk) disable iff (!rst_n) voq_fills);
+
+  c_voq_short_of_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) start_tried && start_present && !rule_met);
+
+  c_voq_credit_wake :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_wake);
 
   c_voq_waits :
   cover property (@(posedge clk) disable iff (!rst_n) start_retry);
@@ -157,8 +205,30 @@ module afa_isched_check
   c_voq_finishes :
   cover property (@(posedge clk) disable iff (!rst_n) |(active_before & ~active));
 
+  c_voq_drains :
+  cover property (@(posedge clk) disable iff (!rst_n) retire_valid && retire_empty);
+
+  c_voq_continues :
+  cover property (@(posedge clk) disable iff (!rst_n) retire_valid && retire_more);
+
   c_voq_flushed :
   cover property (@(posedge clk) disable iff (!rst_n) deq_flushed);
+
+  c_voq_flushed_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_done_valid && !flush_done_more);
+
+  c_voq_flushed_refilled :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_done_valid && flush_done_more);
+
+  // Standby slots
+  c_standby_start :
+  cover property (@(posedge clk) disable iff (!rst_n) standby_start);
+
+  c_stream_handover :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_handover);
+
+  c_slot_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_withdrawn);
 
   // Start rules
   c_start_complete :
@@ -194,6 +264,8 @@ module afa_isched_check
 
 endmodule
 
+// Name the start operation as the first item of op_e, because Verilator fails on a hierarchical
+// reference to the enum item itself
 bind afa_isched afa_isched_check #(
     .SZ(SZ)
 ) u_isched_check (
@@ -234,6 +306,13 @@ bind afa_isched afa_isched_check #(
     .slot_voq         (u_slots.check_voq),
     .slot_dest        (u_slots.check_dest),
     .slot_known_twice (u_slots.check_known_twice),
+    .slot_held        (u_slots.check_held),
+    .slot_owner       (u_slots.check_owner),
+    .slot_step        (u_slots.check_step),
+    .slot_free_unsent (u_slots.check_free_unsent),
+    .slot_withdrawn   (u_slots.check_withdrawn),
+    .standby_start    (u_start.start_now && alloc_standby),
+    .stream_handover  (retire_valid && retire_handover),
     .start_now        (u_start.start_now),
     .start_retry      (u_start.start_retry),
     .rule_complete    (u_start.rule_complete),
@@ -241,5 +320,15 @@ bind afa_isched afa_isched_check #(
     .rule_idle        (u_start.rule_idle),
     .forfeit_applied  (forfeit_applied),
     .forfeit_cancelled(forfeit_cancelled),
-    .session_mismatch (credit_session_mismatch)
+    .session_mismatch (credit_session_mismatch),
+    .voq_fills        (u_start.arrive_valid && u_start.empty_arrive),
+    .start_tried      (u_start.stage4_valid && (u_start.stage4_op == u_start.stage4_op.first())),
+    .start_present    (u_start.present),
+    .rule_met         (u_start.rule_met),
+    .credit_wake      (credit_wake_valid),
+    .retire_valid     (retire_valid),
+    .retire_more      (retire_more),
+    .retire_empty     (retire_empty),
+    .flush_done_valid (flush_done_valid),
+    .flush_done_more  (flush_done_more)
 );

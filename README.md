@@ -40,7 +40,7 @@ two-instance top-level tests.
 | `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
 | `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
-| `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock, one cell a cycle from one VOQ behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
+| `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock with a standby slot that takes the stream at the owner's packet boundary, one cell a cycle toward one destination from one VOQ or several behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
@@ -67,15 +67,21 @@ make lint test elab formal
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened reduced design (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
-| `make formal` | SymbiYosys proofs of the RAM wrapper's collision rule, the two free lists and the credit intake at small sizes (`dv/README.rst`); `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
-| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point, outside CI for now (`dv/README.rst`) |
+| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake, the egress output, the intake of a reorder slice and the reorder timer scan (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
+| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, outside CI until a whole run has been measured (`dv/README.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
+| `make gate` | synthesis of the reduced top without timing, then a reset check from X in Icarus and a two-adapter packet test in Verilator on its netlist, outside CI (`doc/implementation.rst`, `dv/README.rst`) |
 | `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
-`bash .ci/run` installs the Debian package of any tool that is missing, installs the pinned Python
-packages and runs `make lint test elab formal`.
+`bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
+Verilog, ccache, the compiler and Python's pip), installs the pinned Python packages and runs
+`make lint test elab formal`. Debian 13 packages no slang, Verible, SymbiYosys, Yices or
+Bitwuzla, and its Verilator (5.032), Icarus Verilog (12) and Yosys (no `read_slang`) are too old
+for the build, so the script stops with the name and source of each such tool that it does not
+find. `$FLOW_HOME` must hold the OpenROAD flow scripts, because `make elab` and `make synth-check`
+use them.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
 512 buffers each way). Some reorder, isched and ebuf tests also run at full size. The top-level
@@ -91,18 +97,19 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, measured before the changes of this revision were joined (the entry fails at this revision, see known issues) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges) with the whole-credit rule and 1.032 and 1.028 with the shaper charge; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation, 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic 0.68 to 0.84 (measured before the reorder change of this revision); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; at 64 adapters 0.899 (mixed) and 0.806 (200-byte) toward the adapter that lost the links | `make perf` |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges) with the whole-credit rule and 1.032 and 1.028 with the shaper charge; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge before standby slots were joined; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.979 (200-byte, 0.972 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 0.927 (mixed) toward the adapter that lost the links, with no loss, before the link assembly change of this revision (200-byte not run) | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
+| Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class) | `make test` (`isched` unit `multicast_rate_*`, full size) |
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok and lost words, 2 cycles for corrupt cells; 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
-| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 2,242 for pcs_ok in the CI case `link-pcs` (1,980 at the previous revision, miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
+| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 2,225 for pcs_ok in the CI case `link-pcs` (2,266 before the link assembly change, 1,980 at c31ad86, miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
-| Formal proofs at small sizes | every proof decided and passing | 5 proofs pass (RAM wrapper in both forms, both free lists, credit intake), and each of the 10 deliberate test faults makes its proof fail | `make formal`, `make formal-faults` |
+| Formal proofs at small sizes | every proof decided and passing | the 8 proofs of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, egress output, reorder slice intake, reorder timer scan) in 4 min 40 s with two at a time under a load average near 45; the reorder progress proof of `make formal-long` is not decided (stopped after 44 min, miss); 15 of the 18 deliberate test faults make their proof fail, and f14, f15 and f17 do not (miss, see known issues) | `make formal`, `make formal-long`, `make formal-faults` |
 
 ## Known issues
 
@@ -118,20 +125,24 @@ it runs in every CI pass without failing it.
   shapers set to the egress interface's 256 bytes a cycle grant too little (with 2,200 credits a
   port the case passes). With 200-byte packets a packet is charged 256 bytes of credit, so credit
   leaves no margin (uniform 0.969 to 0.989). Permutation and hot-spot 200-byte cases reach 0.870
-  and 0.841, and at the end of `permutation-200-up` every VOQ of A toward B holds 560 to 1,764
-  units of unused credit while A sends B 0.81 cells a cycle, so the limit there is the source's
-  dequeue toward one destination. These figures were measured with the whole-credit rule. The
-  design now charges a port's shaper for requested and spent units, returns the rounding to 64
-  bytes at the output and limits cut grants to one cut token per credit (`doc/credit.rst`), and
-  the five cases below were run again with it. An earlier form of that charge without
+  and 0.841. At the end of `permutation-200-up` every VOQ of A toward B held 560 to 1,764 units of
+  unused credit while A sent B 0.81 cells a cycle. With standby slots, run alone, B receives 0.999
+  of what is offered toward it and A 0.981, with A holding its links in XOFF for 34 percent of link
+  cycles, so the rest of that case's limit is on A's receive side. These figures were measured
+  with the whole-credit rule. The design now charges a port's shaper for requested and spent
+  units, returns the rounding to 64 bytes at the output and limits cut grants to one cut token per
+  credit (`doc/credit.rst`), and the five cases below were run again with it before standby slots
+  were joined. An earlier form of that charge without
   cut tokens multiplied the credit cells and lost packets to gap timeouts (`uniform-200-up`
   0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected failures.
 - **Stream resume after a pcs_ok failure (24 links):** the full-size CI case `link-pcs`
   (`dv/perf/test_fault_full.py`, expected failure) has streams toward the adapter that lost the
-  link resume up to 2,242 cycles after their gap timer starts, against the gap timeout plus 1 us
-  (2,125). It gave 1,980 at the previous revision. This revision changed the reorder engine, the
-  early staging of the egress buffer and the way the reference peers spread their cells, and which
-  of them moved the figure is not yet separated.
+  link resume up to 2,225 cycles after their gap timer starts, against the gap timeout plus 1 us
+  (2,125). It gave 1,980 at c31ad86. Taking out the early staging change or the reference peers'
+  spreading does not bring it back (2,267 and 2,212). Only streams toward an RTL adapter miss,
+  because `afa_reorder` starts a gap timer when the held cell reaches the reorder engine, and in
+  this case a packet takes a median of 349 to 363 cycles from its link to the output, against 234
+  at c31ad86. Which change raised that latency is not found (`doc/performance.rst`).
 - **Entries that failed once this revision's changes were joined:** at the reduced size the
   `reorder` unit entry `single_context_rate` takes one context at 0.885 cells a cycle, and the
   full-size entry still passes. The carried drain scans read store rows beside a write of the same
@@ -143,10 +154,15 @@ it runs in every CI pass without failing it.
   starts (26 to 27 cycles on the change alone). Both run as expected failures. The cause of the
   latency entry is not yet separated among the changes joined with it (RAM collision rules, shared
   unit builds, the reference peers' spreading and the skew hold).
-- **One class of permutation traffic:** before the reorder change of this revision, one (source,
-  class) context was received at 0.80 cells a cycle and one VOQ was sent at 0.80 (mixed) or 0.625
-  (200-byte) cells a cycle, so the `onecontext` cases of `make perf` delivered 0.68 to 0.84. The
-  reorder unit now takes one context at one cell a cycle, and the cases were not run again.
+- **One class of permutation traffic:** with the reorder change and the standby slots, the
+  `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
+  and 0.979 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
+  `onecontext-200-up` and `onecontext-mix-spread` pass. `onecontext-mix-up` fails only on one packet
+  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` A receives
+  0.972 of what is offered toward it while holding its links in XOFF for 30 percent of link cycles,
+  and sends B 0.980 while its VOQs toward B hold 124 to 368 units of unused credit and B holds its
+  links in XOFF for 17 percent of link cycles. Which of A's 20 working links and B's XOFF limits the
+  direction toward B is not yet separated.
 - **Multicast at the top:** multicast of 200 to 9,216-byte packets at 800 Gb/s leaves each adapter
   at 0.72 to 0.73 cells a cycle, with `DROP_DEPTH` drops (`multicast-mix-up`). With a link of A
   failed during multicast beside unicast (`multicast-mix-fail`), 36 packets were lost in 34
@@ -154,12 +170,13 @@ it runs in every CI pass without failing it.
   adapter loses them is not yet separated. A link held in XOFF holds back the rest of its class
   once 32 cells wait for it. A flow whose link is lost starts on its new link only after
   `SKEW_HOLD` (1,275 cycles by default).
-- **Failed links at 64 adapters:** with reference peers that spread each destination's cells
-  evenly over the links that name it, A delivers 0.899 (`control-64-spread`) and 0.806
-  (`control-64-200-spread`) of what is offered toward it, with 51 and 2,074 gap timeouts. A holds
-  the plane-0 links 4, 8, 12, 16 and 20 in XOFF 16 to 17 percent of the time against 6 to 16
-  percent on the others, and cells on them spend 917 to 1,170 cycles in the fabric. The cause in
-  the adapter is not found.
+- **Failed links at 64 adapters:** after the merge of `main`, `control-64-spread` loses nothing
+  and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
+  A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
+  percent of it, because a link's cell assembly waited for the receive arbiter before reading the
+  next cell. The assembly now reads ahead, which raises `uniform-mix-spread` toward A from 0.979
+  to 0.989, but the 64-adapter case was not run again with that change.
+  `control-64-200-spread` (0.806 before the merge) was not run at this revision.
 - **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
   whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
   adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
@@ -176,16 +193,28 @@ it runs in every CI pass without failing it.
   completed packet faster needs more bank bandwidth than the two single-port banks have under
   full arrival load.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
-  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each
-  of the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`,
-  table in `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and
-  `afa_esched` (+110 ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and
-  ebuf queue tables changed at this revision and were not timed again. The timing removes the
-  buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
-  is not timed as a whole, and no gate-level run of the top exists.
+  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each of
+  the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`, table in
+  `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and `afa_esched` (+110
+  ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and ebuf queue tables
+  changed at this revision and were not timed again. `afa_isched` was not timed again at full size
+  after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping at
+  full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start pipeline,
+  mostly its per-stream standby marks, and 2,670 in the slots. At the reduced size `make synth
+  AFA_UNIT=isched AFA_SIZE=SMALL` now fails by -163 ps on 294 of 18,056 endpoints. The 20 worst
+  paths all start at the input `pick.dest_ok`, with its 20% budget, and run through the send
+  eligibility and the issue choice into the slot table. The same run gave +5 ps at the revision in
+  `doc/implementation.rst`, and which change since then moved it is not separated. The timing
+  removes the buffers of synthesis and buffers again, as placement will, and models no wire. The
+  full-size top is not timed as a whole.
+- **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
+  (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
+  compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
+  lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed and does
+  not exist yet.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
-  (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing, which was stopped after 96 minutes with 2,729 violations left. No other unit has been laid out yet. Every unit but
+  (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96 minutes with 2,729 violations left, and the two later runs were stopped by the system at 9.4 GB when the shared machine ran out of memory, 30 percent into the first iteration (miss after three attempts). No other unit has been laid out yet. Every unit but
   `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
 - **Shaper charge and skewed paths:** with the shaper charge and the cut tokens, top
   `skew_and_gap_hold` carries 63.3 bytes a cycle at B over cycles 2,500 to 4,500 against the 70.6
@@ -208,28 +237,50 @@ it runs in every CI pass without failing it.
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
   written argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
-- **Formal proofs:** in-order release per (source, class) in `afa_reorder`, the no-beat rule for
-  bad packets in `afa_ebuf`, the bound on C - Q and progress within the gap timeout are checked
-  by simulation only, not proved.
-- **Coverage:** `make coverage` and the cover points of the test plan are built but not in CI, and
-  the target has not run to its end. The unit runs that finished (csr, ebuf, esched, ibuf, isched)
-  reach 98.3 percent of lines and 98.5 percent of branches, and 31 of their 73 cover points (24
-  interrupt sources and 7 modes, which only top-level runs reach) were not hit in them.
+- **Coverage:** `make coverage` is not in CI, because the merged line, branch and cover-point
+  figures of a whole run are not measured at this revision and its time on two cores is not known. One run (`AFA_PERF_SERIAL=1 make coverage JOBS=3`, revision
+  2a3ae73) was stopped after 113 minutes and 116 CPU-minutes under a load average of 24 to 46,
+  with no entry finished. Its first three entries build the pair, mesh and full-size testbenches
+  with coverage, and gcc spent over 20 CPU-minutes at `-O1` on each of the functions that register
+  the coverage points of `afa_top` (21,104 in the pair build, 40,002 in the full-size build)
+  without finishing any of them. The same pair function compiles in 12.5 CPU-seconds without
+  optimization, which the testbench builds now use for run-once code, and the pair build with
+  coverage then took about 3 minutes. At revision a1745ed the isched, reorder, reach and link unit
+  runs hit all 49 points of their checkers, and the isched, reorder and reach runs hit 97.1
+  percent of the lines and 96.3 percent of the branches of the sources they build. Of the
+  top-level groups only `basic` was run with coverage there, beside the csr unit, for 89.0 percent
+  of the lines and 87.1 percent of the branches of the RTL they build and 64 of 115 cover points.
+  The test plan in `dv/README.rst` names the other groups that should hit the rest, which were not
+  run with coverage. With the standby slots of `afa_isched` joined, the isched unit entries
+  `test_isched` and `test_isched_credit_cases` and the link unit hit all 33 points of their
+  checkers and 96.1 percent of the lines and 97.9 percent of the branches of their sources, and
+  the reorder entry `test_reorder` with the pkt_in unit hit all 19 points of theirs.
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
+- **Formal proofs:** in-order and whole-packet release in the reorder slice and the progress of a
+  held reorder cell are not proven. The reorder proof of `make formal` (depth 25) ends before the
+  first delivery, because the first cells of a context wait for the skew hold after reset, so the
+  planted faults f14 and f15 in the delivery path pass it, and against the deeper progress proof
+  they were stopped undecided. The progress proof of `make formal-long` (depth 33) finds no
+  violation even with a skew timer that never expires (f17), so it needs more depth, and without
+  a fault it was stopped undecided after 44 minutes.
+  Both properties run as concurrent assertions in the `reorder` unit tests. The bounds on C − Q
+  of `doc/credit.rst` are not proven, and no checker states them (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
 - **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 42 min 49 s to the end of
   its test step on 8 cores (204 CPU-minutes, with a layout run beside it for most of it), against
-  an aim of half an hour. Four entries failed in that run and were then fixed or marked as above.
-  `make elab` and `make formal` (about one minute) passed on the same tree run alone. The time
-  with two jobs is not measured: an attempt was stopped after 75 minutes under a load average of
-  31 to 47.
+  an aim of half an hour. Four entries
+  failed in that run and were then fixed or marked as above. `make elab` and `make formal` (about
+  one minute) passed on the same tree run alone. The time of `make coverage` with two jobs is not
+  measured. As an estimate, the 204 CPU-minutes of `make test` with an assumed coverage overhead of
+  10 to 20 percent give about 2 hours on two cores, which is at the 120-minute limit of a CI run
+  and not well inside it.
 
 ## Layout
 
