@@ -169,9 +169,19 @@ Early statuses can also slow a port down. In top ``skew_and_gap_hold`` three sou
 exactly its shaped rate over paths 2 us apart, and with early statuses from the two model peers B
 carries 70.7 bytes a cycle over cycles 2,500 to 4,500 against 82.4 without them, just above the
 70.6 that the test requires. Its output catches up after the offered load ends. The cause was not
-isolated. With the shaper charge and the cut tokens B carries 63.3 bytes a cycle in the
-same window, with or without the wait of a port after a held cut grant, and the test runs as an
-expected failure.
+isolated.
+
+That window falls while the credit loop still fills under 2 us of skew, so its figure moves with
+the phase of a few grants and not with the rate a rule allows. Before the link assembly read
+ahead (Links, spray and receive arbiter, section Link receiver), the shaper charge carried 63.3
+bytes a cycle there and the whole-credit rule 81.2. B's port shapers were traced over the window
+with the charge before that change and with the whole-credit rule after it. They made 74 and 75
+grants of 32 units, spread alike over the 12 flows, with no cut grant, both cut tokens held at
+every pick, no port waiting and every port picking as soon as its balance reached one credit.
+Without the change, B's output over cycles 1,000 to 14,000 differed by 0.5 percent between the
+two rules, so the charge delays part of the output of the first 5,000 cycles and loses none of
+it. With the link assembly that reads ahead, the shaper charge carries 78.6 bytes a cycle in the
+window and the test passes.
 
 A status carries whole counts, so an early one is an ordinary status to the destination and no
 protocol rule changes. The message model already lets the source send a status at any time while

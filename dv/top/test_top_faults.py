@@ -22,11 +22,6 @@ GROUPS = {
 
 # Groups that fail today, with the reason and whether a pass is an error
 KNOWN_FAILURES = {
-    "skew_hold": ("B carries 63.3 bytes a cycle over cycles 2,500 to 4,500 against the 70.6 "
-                  "required (81.2 with the whole-credit rule), with the shaper charge and the "
-                  "cut tokens. The rule without the wait of a port after a held cut grant gave "
-                  "the same 63.3, so the cause lies in the charge or the tokens and is not yet "
-                  "found", False),
     "mc_gather_hashed": ("the fabric option multicast_path flow gathers the four multicast flows "
                          "of B on link 0 of A, and unicast cells that wait behind them past the "
                          "gap timeout are lost", True),

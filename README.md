@@ -216,12 +216,8 @@ it runs in every CI pass without failing it.
   DRC violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps
   (5,565 cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96 minutes with 2,729 violations left, and the two later runs were stopped by the system at 9.4 GB when the shared machine ran out of memory, 30 percent into the first iteration (miss after three attempts). No other unit has been laid out yet. Every unit but
   `afa_csr` and `afa_reach` is past 40,000 cells at the reduced size and needs a smaller size.
-- **Shaper charge and skewed paths:** with the shaper charge and the cut tokens, top
-  `skew_and_gap_hold` carries 63.3 bytes a cycle at B over cycles 2,500 to 4,500 against the 70.6
-  required, where the whole-credit rule carried 81.2 (expected failure). The rule without the wait
-  of a port after a held cut grant gave the same 63.3, so the cause lies in the charge or the cut
-  tokens and is not yet found. In
-  `make perf`, `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) and
+- **Shaper charge in `make perf`:** with the shaper charge and the cut tokens,
+  `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) and
   `hotspot-200-up` 0.902 (0.755 toward the hot spot A, whose grants carry 862 bytes a credit
   because 71 percent of them are cut grants limited to one a credit), both with no loss, drop or
   gap timeout. `credit-16-lowflows` delivers 0.974 (0.935 and 0.948 toward A and B, 0.56 with the
