@@ -171,6 +171,18 @@ carries 70.7 bytes a cycle over cycles 2,500 to 4,500 against 82.4 without them,
 70.6 that the test requires. Its output catches up after the offered load ends. The cause was not
 isolated.
 
+That window falls while the credit loop still fills under 2 us of skew, so its figure moves with
+the phase of a few grants and not with the rate a rule allows. Before the link assembly read
+ahead (Links, spray and receive arbiter, section Link receiver), the shaper charge carried 63.3
+bytes a cycle there and the whole-credit rule 81.2. B's port shapers were traced over the window
+with the charge before that change and with the whole-credit rule after it. They made 74 and 75
+grants of 32 units, spread alike over the 12 flows, with no cut grant, both cut tokens held at
+every pick, no port waiting and every port picking as soon as its balance reached one credit.
+Without the change, B's output over cycles 1,000 to 14,000 differed by 0.5 percent between the
+two rules, so the charge delays part of the output of the first 5,000 cycles and loses none of
+it. With the link assembly that reads ahead, the shaper charge carries 78.6 bytes a cycle in the
+window and the test passes.
+
 A status carries whole counts, so an early one is an ordinary status to the destination and no
 protocol rule changes. The message model already lets the source send a status at any time while
 a VOQ changed or has credit outstanding, which includes every early status, so ``make model`` was
@@ -181,21 +193,183 @@ gap, the place kept for idle starts and that early statuses never outnumber the 
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port's shaper earns one credit of 32 units at its configured rate. A credit goes to a flow of
-that port whose R is newer than its G, and raises G by 32. G therefore ends at most 31 units ahead
-of R. Credit granted beyond R is idle credit, which the source may spend at any time, so the
-destination limits it. Idle credit is the sum, over the flows whose G is newer than R, of
-(G − R + 144). The 144 covers the overdraft of an idle start. A grant that would make G newer than
-R and the sum larger than ``IDLE_BUDGET`` sets G to R instead. A grant never raises the sum above
-the budget, including grants decided in consecutive cycles: the check counts every grant already
-decided, and a status can only lower the sum. The one exception is adoption. After a destination
-reset, or after a ``FLOW`` entry is written, adoption can restore idle credit that the destination
-had forgotten, so the sum can exceed the budget until it drains, and no further idle credit is
-granted meanwhile. Outside those cases the data that sources may send beyond their requests is
-bounded by ``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by
-default, against 1.5 MiB).
+A port may grant while its shaper holds at least one credit (32 units). A grant goes to a flow of
+that port whose R is newer than its G, and raises G by 32, so G ends at most 31 units ahead of R.
+Credit granted beyond R is idle credit, which the source may spend at any time, so the destination
+limits it. Idle credit is the sum, over the flows whose G is newer than R, of (G − R + 144). The 144
+covers the overdraft of an idle start. A grant that would make G newer than R and the sum larger
+than ``IDLE_BUDGET`` is cut: it sets G to R instead. A grant never raises the sum above the budget,
+including grants decided in consecutive cycles: the check counts every grant already decided, and
+a status can only lower the sum. The one exception is adoption. After a destination reset, or
+after a ``FLOW`` entry is written, adoption can restore idle credit that the destination had
+forgotten, so the sum can exceed the budget until it drains, and no further idle credit is granted
+meanwhile. Outside those cases the data that sources may send beyond their requests is bounded by
+``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by default,
+against 1.5 MiB).
+
+A cut grant also needs a cut token of its port. Each port earns one cut token for every credit its
+shaper earns and holds at most two. A pick whose grant would be cut while its port holds no token
+grants nothing and returns its credit to the shaper. The flow goes to the back of its list, and
+the port makes no further pick until it holds a token again, which takes at most one credit
+period. The held flows of a port take its tokens in list order, and a flow that keeps asking for a
+few units cannot starve another one (``esched`` unit ``held_flow_takes_its_turn``). While a port
+waits it grants nothing to its other flows either, and what it earns beyond two credits is lost.
+The port does not pick held flows again at a full balance, because every pick holds off the status
+intake for two cycles, and picks that bounce every few cycles on several ports stopped the status
+intake in ``make perf``. Cut grants are never more frequent than the port's credits,
+however many flows ask for a few units each. The tokens are kept while ``STATUS.running`` is 0, so
+a cut grant decided as the port stops still finds its token.
 
 ``IDLE_TOTAL`` reads the sum and ``IDLE_PEAK`` the highest sum since reset.
+
+Shaper charge
+~~~~~~~~~~~~~
+
+A port's shaper pays for the units that are both requested and granted, and not for idle credit
+until it is spent. The charged point of a flow is the older of R and G, and the shaper is charged
+whenever that point moves forward, by the distance it moves:
+
+* A grant to a flow with R newer than G charges R − G, at most 32. A grant to a flow that asked
+  for 4 units charges 4, and its other 28 units are idle credit.
+* A cut grant charges R − G.
+* A status that moves R forward while G is ahead of R charges the part of the move that lies at or
+  below G, which is the idle credit the source has spent since the last status. The rest of the
+  move is an ordinary request.
+* An adoption charges nothing. It sets R and G from the source and moves the charged point with
+  them. This holds for every adoption, whether it is the first status of a flow, a status of a new
+  session or a status whose C is newer than G.
+
+The shaper is a balance in steps of 1/65,536 of a credit (2,048 steps a unit, 32 a byte). It earns
+``SHAPER_RATE`` steps a cycle, up to two credits, and earns nothing while ``port_full`` is set.
+While ``STATUS.running`` is 0 the balance is held at 0, so a port that was in debt starts again
+from 0. A pick takes one credit. The part that its grant does not charge is returned with the
+grant, two cycles after the pick, and shows in the balance four cycles after the pick. A pick that
+grants nothing returns the whole credit, as does a pick of a flow whose R is not newer than its G.
+Status charges can take the balance below zero, and the port then grants nothing until it has
+earned one credit again. The balance stops at −1,024 credits, which only an adoption that restored
+far more idle credit than any budget allows can reach, and charges below that are dropped.
+
+A grant charges R − G as it was read for its decision, and a status charges against the G it
+reads. No status is taken in the cycle of a pick or of a grant decision, so a status for the same
+flow is either written before the grant reads the flow or reads the G that the grant writes. A
+status taken in the cycle in which the grant writes the flow reads the written word, because the
+flow banks forward a write to a read of the same row in the same cycle. The two charges then add
+up to the advance of the charged point in whichever order they come (``esched`` unit
+``charge_status_beside_grant``).
+
+A flow with many small requests therefore costs its port the units it sends. An empty VOQ still
+holds up to 31 units of idle credit and still starts at once. Idle credit that a VOQ forfeits (see
+`Idle credit reclaim`_) is charged as if it had been sent, because the status that shows the
+forfeit moves R up to G. This costs a port at most 31 units each time one of its VOQs goes dormant.
+
+Counts are in units of 64 bytes, so a packet of *n* bytes is requested and charged as
+64 ⌈\ *n*/64⌉ bytes. The difference is returned when the packet leaves. For every unicast packet
+that leaves on ``m_axis`` and is longer than 192 bytes or takes more than one beat, the port's
+shaper gets back (−\ *n*) mod 64 bytes. A packet of 192 bytes or fewer may have shared its cell
+with other packets, so it returns nothing and stays charged by its cell's units. A port that is
+full takes no returns, so the balance of a full port never grows. The returns never lift the
+balance above two credits. A return goes to the port that ``m_axis_tuser`` names, while grants
+and status charges go to the port of the ``FLOW`` entry, so the ``FLOW`` entry of a flow must name
+the port that the source's ``SYSPORT`` entry gives its packets.
+
+Credit entries
+~~~~~~~~~~~~~~
+
+Every grant is one entry in a credit cell, so the number of grants is the control load that the
+shaper puts on the links. It is bounded by the port's credits:
+
+* A grant that raises G by 32 is charged 32 units in all, its requested part at once and its idle
+  part when a status shows it spent or forfeited. Over an interval these grants number at most the
+  credits the port earned and got back from returns, plus two for the balance at the start, plus
+  twice ``IDLE_BUDGET`` / 32 for idle credit granted before the interval and spent in it or
+  granted in it and not yet spent.
+* Cut grants number at most the cut tokens earned plus the two held at the start. A cut is never
+  decided against a token that a cut grant one stage ahead is taking.
+
+Over a long interval a port therefore issues at most twice as many entries as it earns credits,
+plus one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte
+packets, and at most 0.33 with 193-byte packets). Resends come on top and are rare.
+
+The cut token is what keeps this bound. Without it a cut grant costs only its R − G, and a port
+whose flows ask for a few units at a time makes many cut grants for each credit. In ``make perf``
+that rule made 95 percent of the grants cut grants, raised control cells to 0.144 of the link words
+with links in XOFF for 43 percent of the cycles, and lost packets to reorder gap timeouts
+(``uniform-200-up`` 0.931 with 8 timeouts, 15 packets lost in ``hotspot-200-up``).
+
+The rule as built was measured one case at a time with ``make perf PERF_CASES=...``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 10 14 26
+
+   * - Case
+     - Delivered over offered (A, B)
+     - Control share of A's link words (sent, received)
+     - Cut grants of A in the window
+     - A's links in XOFF
+     - Loss
+   * - ``uniform-200-up``
+     - 0.989 (0.985, 0.984)
+     - 0.114, 0.110
+     - 2,526 of 3,888
+     - 23 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+   * - ``hotspot-200-up``
+     - 0.902 (0.755, 1.005)
+     - 0.110, 0.115
+     - 2,561 of 3,604
+     - 0 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+
+   * - ``credit-16-lowflows``
+     - 0.974 (0.935, 0.948)
+     - 0.115, 0.115
+     - 2,312 of 4,142
+     - 14 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+
+   * - ``permutation-200-up``
+     - 0.868 (0.976, 0.814)
+     - 0.051, 0.062
+     - 0 of 2,569
+     - 47 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+
+   * - ``uniform-mix-up``
+     - 1.025 (1.032, 1.028)
+     - 0.069, 0.077
+     - 716 of 2,840
+     - 12 percent
+     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+
+``uniform-mix-up`` passes, where the whole-credit rule gave 0.957 and 0.972 toward A and B because a
+2,048-byte credit carried about 1,830 bytes of mixed packets. ``uniform-200-up`` misses the 0.99
+target toward each adapter. In ``hotspot-200-up`` A is the hot
+spot, and its grants carried 862 bytes a credit on average, because 71 percent of them were cut
+grants of a few units that a token allows once a credit. The whole-credit rule gave 0.841 overall
+in ``hotspot-200-up`` and 0.56 toward each adapter in ``credit-16-lowflows``, where the charge now
+gives 0.963 and 0.977 with the bytes in transit counted alike at both window edges. In
+``permutation-200-up`` no grant is cut, and at the end of the window A's VOQs toward B hold 212 to
+2,508 units of unused credit, so the shortfall toward B lies at the source as with the whole-credit
+rule (0.870). A first form of the waiting port,
+which let a port pick held flows again whenever its balance was full, bounced those picks every
+few cycles on every port. The picks held off the status intake, the adapters held their links in
+XOFF for 94 percent of the window, and the case delivered 0.169 with 260 gap timeouts at A.
+
+Setting the shaper
+~~~~~~~~~~~~~~~~~~
+
+Set each port's ``SHAPER_RATE`` to 32 times the rate at which the port drains, in bytes per core
+clock cycle, rounded up. This is the number of 2,048-byte credits the port earns in 65,536 cycles.
+A port of 800 Gb/s at 425 MHz (235.29 bytes a cycle) takes 7,530, the reset value. Ports that share
+``m_axis`` in equal parts take 8,192 divided by the number of ports, rounded up, which is the
+interface's 256 bytes a cycle shared out. ``sw/afa_regs.h`` gives both rules as
+``AFA_SHAPER_RATE_FOR(gbps, mhz)`` and ``AFA_SHAPER_RATE_SHARED(ports)``. A port set so is charged for the bytes its unicast packets carry, so it
+carries its rate with packets of any size from 193 bytes, less the idle credit forfeited by its
+dormant VOQs.
+
+Whether ``m_axis`` drains that rate depends on the packet sizes, as the interface specification
+gives under Port shaping. Where it does not, ``port_full`` holds the port back.
 
 Credit cells and the session echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -436,6 +610,11 @@ Resets
 Bounds
 ~~~~~~
 
+The bounds below assume that every source keeps to the start rule. The destination does not police
+it. A source that sends beyond its credit is charged for the data only when a status shows it,
+after the data has arrived, and the egress buffer holds that data outside the ``IDLE_BUDGET``
+bound.
+
 .. list-table::
    :header-rows: 1
    :widths: 45 55
@@ -452,6 +631,8 @@ Bounds
        after adoption as described above
    * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
      - see `Idle credit reclaim`_
+   * - cut grants of a port at most its cut tokens plus two
+     - a cut grant takes a token, and a port earns one token for each credit
 
 ``afa_isched`` state pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -515,16 +696,16 @@ Model checking
 
 Two rumur models in ``model/`` check these rules. ``make model`` generates, compiles and runs each
 configuration through ``model/check.sh`` and fails on a violation, a deadlock or a run that does not
-finish within 300 seconds.
+finish within 600 seconds (``MODEL_LIMIT``).
 
 ``credit_msg.m`` is the message model. One source with one or two VOQs sends status cells to one
 destination with one flow per VOQ, and the destination sends credit cells back. It models the
 enqueue of packets cell by cell, the start rule with the idle start, dequeue, the status triggers,
 adoption, grants with the idle budget, packing with the session echo, the resend rule with its
-probe and hand-over, the forfeit
-of idle credit with its repeated status, core resets of either adapter with the quiet period, and
-an APB reset. The fabric holds a bounded number of
-cells, and can lose, delay and reorder them until losses and resets stop.
+probe and hand-over, the shaper charge of each grant and status, the forfeit of idle credit with
+its repeated status, core resets of either adapter with the quiet period, and an APB reset. The
+fabric holds a bounded number of cells, and can lose, delay and reorder them until losses and
+resets stop.
 
 ``isched_pipe.m`` is the pipeline model. It clocks the read, compute and write stages of the pick
 path and the credit path cycle by cycle, with the tables above and exactly the bypasses listed.
@@ -538,6 +719,9 @@ The models check:
   passes it;
 * the destination's G never below the C that the source holds or will receive in the same session,
   so no credit is ever used that the destination does not count;
+* the shaper charge of each flow, added up grant by grant and status by status from an adoption
+  on, always at the older of R and G, and never ahead of the E of the source in the same session,
+  so no unit is charged twice and none that was not enqueued;
 * no message that its receiver does not expect: a credit that would carry C past the backlog plus
   one credit, and a status of the stored session with C ahead of G before any destination reset;
 * no deadlock (rumur's stuck-state check, with an explicit rest state once everything drained);
@@ -551,9 +735,9 @@ The models check:
   C that moves backwards.
 
 Each configuration and its run time as measured by ``make model`` (rumur 2025.02.02, 2 threads,
-``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 35 and 42). The run
-times include the liveness proofs. At that load ``msg_one`` is the run closest to the 300-second
-limit, and one earlier run at a higher load did not finish within it.
+``cc -O2 -mcx16``, on a shared 8-core machine with a load average between 30 and 45). The run
+times include the liveness proofs. At that load ``msg_one`` is the run closest to the 600-second
+limit.
 
 .. list-table::
    :header-rows: 1
@@ -567,25 +751,26 @@ limit, and one earlier run at a higher load did not finish within it.
      - 1 VOQ, 4-bit counts, credit 2 units, maximum packet 2, backlog 2, 1 status and 2 credit
        cells in the fabric, 2 source resets, 1 destination reset, 1 APB reset, budget 4
      - 2,493,348
-     - 178 s
+     - 328 s
    * - ``msg_pair``
      - 2 VOQs in separate groups of one port, 3-bit counts, backlog 1, 1 status and 1 credit cell
        in the fabric, 1 source reset, 1 destination reset, budget 4 (less than two idle flows)
      - 1,029,962
-     - 82 s
+     - 308 s
    * - ``pipe_one``
      - 1 VOQ, 4-bit counts, backlog 3, 3 credits in flight
      - 238,540
-     - 7 s
+     - 36 s
    * - ``pipe_pair``
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
-     - 53 s
+     - 309 s
 
-``make model`` then runs twelve variants that must fail, each with one rule or one bypass taken
-back to its earlier form. Each fails within 8 seconds with the counterexample listed below. The two
-forfeit variants and the probe variant run with one VOQ and no resets, where the liveness proof
-fails within two seconds. All 16 runs took 7 minutes 16 seconds including compilation.
+``make model`` then runs thirteen variants that must fail, each with one rule or one bypass taken
+back to its earlier form. Each fails with the counterexample listed below, ``cx_behind_adoption``
+after 48 seconds and the others within 8 seconds. The two forfeit variants, the probe variant and
+the whole-credit charge variant run with one VOQ and no resets. All 17 runs took about 24 minutes
+including compilation, at the load given above.
 
 With the forfeit the message model passes every property above, so forfeiting C − E by advancing E
 and Q breaks none of the bounds, the budget, the session rule or the overdraft rule, under loss,
@@ -604,7 +789,15 @@ What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * One source, one destination and one port: no class weights, shaper rates, ``port_full``,
-  multicast, reachability, link slots, abandon or flush, and no ``FLOW`` table writes.
+  multicast, reachability, link slots, abandon or flush, and no ``FLOW`` table writes. The shaper
+  charge is checked as a count per flow, without the shaper's balance, its two-credit limit or
+  the rounding returned at the output.
+* Cut tokens are not modelled. A grant may fire at any time, and one over the budget is always
+  cut, which covers every cut that a token allows. A pick held for want of a token is a grant that
+  has not fired yet. The held flows of a port compete for its tokens, which one flow per port
+  cannot show, so their order is checked by simulation: a held flow stays on its list and the
+  port's tokens go to its flows in list order (``esched`` unit ``held_flow_takes_its_turn``, model
+  self-test ``test_held_cut_grants_take_tokens_in_turn``).
 * Status groups of one VOQ, and credit cells of at most two entries.
 * Time and the round-trip estimate are not modelled. Any status that arrives while the probe is
   missing may count as late and cause a resend, which covers every wait the RTL can choose, and
@@ -624,7 +817,7 @@ What the models leave out
   except after an APB reset in the variant that clears ``SESSION``. Wrap after 256 unseen resets
   and software writes to ``SESSION`` are not covered.
 * ``msg_pair`` has no APB reset and only one source reset, and ``pipe_pair`` only one credit in
-  flight. Both were cut down to stay under five minutes. ``msg_one`` and ``pipe_one`` cover those
+  flight. Both were cut down to stay within the time limit. ``msg_one`` and ``pipe_one`` cover those
   cases for one VOQ.
 * The pipeline model proposes any VOQ instead of modelling the weighted round robin and the ready
   flops, reads the arrival table in the compute stage (one cycle later than the RTL may, which the
@@ -717,3 +910,8 @@ class.
      - ``cx_probe_no_handover``
      - backlog drains (liveness)
      - ``dv/unit/ebuf/esched_credit_case_tests.py``, test ``credit_probe_handover``
+   * - ``credit_whole_credit_charge``
+     - ``cx_whole_credit_charge``
+     - grant charge differs from the advance of the older of R and G
+     - ``dv/unit/ebuf/esched_charge_tests.py``, tests ``charge_request_one_unit`` to
+       ``charge_idle_spent_at_budget``

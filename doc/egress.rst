@@ -197,12 +197,19 @@ causes an adoption, as the credit protocol section explains.
 Grants
 ~~~~~~
 
-Each port adds its ``SHAPER_RATE`` to a 16-bit phase every cycle, and each carry earns one credit.
-A port holds at most two credits. It earns nothing while ``port_full`` is set for it or while
-``STATUS.running`` is 0. A credit goes to a flow of the port whose R is newer than its G. The class
-is chosen by ``CLASS_WEIGHT`` as in the output arbiter, and the flows of one port and class are
-served in the order in which they became backlogged. A flow that is still backlogged after a grant
-goes to the back of its list.
+Each port adds its ``SHAPER_RATE`` to its shaper balance every cycle, in steps of 1/65,536 of a
+credit, up to two credits. It earns nothing while ``port_full`` is set for it or while
+``STATUS.running`` is 0. A port with at least one credit may be picked. A credit goes to a flow of
+the port whose R is newer than its G. The class is chosen by ``CLASS_WEIGHT`` as in the output
+arbiter, and the flows of one port and class are served in the order in which they became
+backlogged. A flow that is still backlogged after a grant goes to the back of its list. A pick
+takes one credit, and the grant returns the part it did not charge two cycles later. A status that
+shows idle credit spent takes that amount, and a unicast packet leaving on ``m_axis`` returns its
+rounding to 64 bytes. The credit protocol section gives the charge in full.
+
+Each port also earns one cut token per credit, up to two. A grant cut at the idle budget takes a
+token, and a pick that would be cut while the port holds none grants nothing, puts the flow at the
+back of its list and stops the port's picks until it holds a token again.
 
 While the scheduler is running and its cell queue has room, one grant is picked in every cycle in
 which a port with a credit has a backlogged list that may be picked. A list that is picked cannot be picked again in the next two cycles, while its new head is
@@ -384,6 +391,55 @@ at ``SIZE_FULL``.
    * - ``grant_rate_follows_requests``
      - the same flows at 0.95 of the shaper rates are granted at least 0.99 of the units they
        request over 20,000 cycles
+   * - ``charge_request_one_unit``, ``charge_request_one_credit``,
+       ``charge_request_one_credit_and_unit``
+     - sixteen flows each ask once for 1, 32 or 33 units beside a deeply backlogged flow of the
+       same port (``test_esched_charge``). Each gets exactly the grants that cover its request, and
+       the backlogged flow takes what the port earned less 1, 32 or 33 units per flow, within four
+       credits over 3,000 cycles
+   * - ``charge_idle_spent_at_budget``
+     - eight flows of one status group hold idle credit that fills ``IDLE_BUDGET`` exactly, and
+       two status cells show all eight spending it, so eight lanes charge the port in one cycle.
+       No grant is cut, and the charges of grants and statuses together with the backlogged
+       flow's grants equal what the port earned within four credits
+   * - ``charge_returns_rounding``
+     - 1,200 packets of eight lengths, some multicast and some for another port, leave on the
+       output, and the backlogged flow is granted what the port earned plus the rounding of the
+       unicast packets above 192 bytes of its port, within four credits
+   * - ``charge_status_beside_grant``
+     - a flow with R − G = 10 gets a status with E = 740 from 4 cycles before to 8 cycles after its
+       first grant decision, and its 20th grant comes within 2 cycles of the time the port needs
+       to earn the advance of the older of R and G
+   * - ``charge_adoption_new_session``, ``charge_adoption_credit_ahead``
+     - sixteen flows holding idle credit are adopted again by a status of a new session, or by
+       one whose C is newer than G, and the port is charged nothing for the adoptions
+   * - ``charge_interval_bound``
+     - up to the last grant of sixteen flows that each ask for 4 units, the port grants more than
+       it earned plus four credits, and no more than that plus their unspent idle credit
+   * - ``charge_request_one_credit_and_unit_at_budget``
+     - the 33-unit request with ``IDLE_BUDGET`` at 0 takes a whole credit and then a cut grant of
+       one unit, 16 cuts in all, and the port is charged 33 units per flow within four credits
+   * - ``cut_grants_follow_tokens``
+     - with ``IDLE_BUDGET`` at 0, sixteen flows ask for one unit each and their statuses repeat
+       every 200 cycles. Each gets exactly one grant of one unit before the first repeat, and the
+       n-th cut grant never comes before the port has earned n − 2 credits
+   * - ``held_flow_takes_its_turn``
+     - a port that earns a cut token every 256 cycles, with every grant cut. Flows 8 and 16 ask
+       for 4 more units every refresh period and flow 24 once, their statuses 10 cycles apart in
+       that order. Flow 24 is granted within three token periods of its first status
+   * - ``cut_token_kept_over_stop``
+     - ``STATUS.running`` falls 6 to 17 cycles after the port starts, around its first pick,
+       decision and cut grant. The cut token assertion of the checker holds and the cuts stay
+       within the tokens earned plus two
+   * - ``pick_after_adoption_behind``
+     - sixteen listed flows adopt R 20 units behind G before their pick. They get no grant, and
+       the backlogged flow takes everything the port earns within four credits
+   * - ``idle_starts_at_budget``
+     - sixteen flows turn busy in two status cells with a budget for eight idle flows. Eight get
+       whole credits and eight are cut to their 4 units within the token bound, ``IDLE_PEAK``
+       stays within the budget, and the port is charged 4 units per flow within four credits
+   * - ``shaper_rate_default``
+     - every ``SHAPER_RATE`` resets to 7,530, 32 times 800 Gb/s in bytes a cycle at 425 MHz
 
 Measured by ``make test`` in the unit test ``latency_and_throughput``, with ``m_axis_tready``
 high and each packet sent alone unless noted:

@@ -13,6 +13,10 @@ from cell_codec import (
 from system_config import VOQS_PER_GROUP
 
 IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
+
+# Shaper steps, 65,536 to a credit
+SHAPER_UNIT = 65536 // CREDIT_UNITS
+SHAPER_BYTE = SHAPER_UNIT // 64
 RESEND_WAIT_PERIODS = 9
 
 
@@ -177,6 +181,9 @@ class AdapterModel:
         self.flows = collections.defaultdict(Flow)
         self.round_trip = {}
         self.shaper = collections.Counter()
+        self.token_phase = collections.Counter()
+        self.cut_tokens = collections.Counter()
+        self.token_wait = set()
         self.flow_rr = collections.Counter()
         self.pending_credit = collections.defaultdict(dict)
         self.last_tick = now
@@ -405,6 +412,7 @@ class AdapterModel:
                 self.counters["adoptions"] += 1
                 continue
             if count_newer(enqueued, flow.requested):
+                self.charge_spent(entry.port, flow, enqueued)
                 flow.requested = enqueued
             if flow.probe is None:
                 continue
@@ -446,11 +454,53 @@ class AdapterModel:
                 total += over + MAX_PKT_UNITS
         return total
 
+    def charge_spent(self, port, flow, enqueued):
+        """Charge the port for idle credit that a status shows spent, the part of the request's
+        growth that the flow's grant already covered."""
+        if count_newer(flow.granted, flow.requested):
+            spent = min(count_diff(enqueued, flow.requested), count_diff(flow.granted, flow.requested))
+            self.shaper[port] -= SHAPER_UNIT * min(spent, 255)
+
+    def grant_charge(self, flow):
+        """Steps a grant charges: the part of the credit that covers the request."""
+        return SHAPER_UNIT * min(count_diff(flow.requested, flow.granted), CREDIT_UNITS)
+
+    def return_rounding(self, port, length, cells):
+        """Give a unicast packet's rounding to 64-byte units back to its port as it leaves."""
+        if cells > 1 or length > PACK_MAX_BYTES:
+            self.shaper[port] = min(self.shaper[port] + SHAPER_BYTE * (-length % 64), 2 * 65536)
+
+    def earn(self, port, steps):
+        """Add earned shaper steps to a port, with one cut token per credit. A port that waits
+        for a token picks again once it earns one."""
+        self.shaper[port] = min(self.shaper[port] + steps, 2 * 65536)
+        phase = self.token_phase[port] + steps
+        if phase >= 65536:
+            self.token_wait.discard(port)
+        self.cut_tokens[port] = min(self.cut_tokens[port] + phase // 65536, 2)
+        self.token_phase[port] = phase % 65536
+
+    def port_may_pick(self, port):
+        """A port that held a cut grant waits until it holds a token again."""
+        return port not in self.token_wait or self.cut_tokens[port] > 0
+
+    def next_grant(self, port, flow):
+        """G after a grant to the flow, or None when the grant would be cut and the port holds no
+        cut token."""
+        new_grant = (flow.granted + CREDIT_UNITS) & COUNT_MASK
+        over = count_diff(new_grant, flow.requested)
+        if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > self.config.idle_budget:
+            if not self.cut_tokens[port]:
+                return None
+            self.cut_tokens[port] -= 1
+            new_grant = flow.requested
+        return new_grant
+
     def grant(self, now, elapsed):
         rate = self.config.port_rate
         ports = self.config.ports_used
         for port in range(ports):
-            self.shaper[port] = min(self.shaper[port] + rate * elapsed, 2 * 65536)
+            self.earn(port, rate * elapsed)
             while self.shaper[port] >= 65536:
                 backlog = [flow_id for flow_id, entry in self.flow_table.items()
                            if entry.port == port and flow_id in self.flows
@@ -459,16 +509,18 @@ class AdapterModel:
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
                     break
-                self.shaper[port] -= 65536
                 start = self.flow_rr[port]
                 backlog.sort(key=lambda f: (f - start - 1) % 4096)
                 flow_id = backlog[0]
+                if not self.port_may_pick(port):
+                    break
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
-                new_grant = (flow.granted + CREDIT_UNITS) & COUNT_MASK
-                over = count_diff(new_grant, flow.requested)
-                if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > self.config.idle_budget:
-                    new_grant = flow.requested
+                new_grant = self.next_grant(port, flow)
+                if new_grant is None:
+                    self.token_wait.add(port)
+                    continue
+                self.shaper[port] -= self.grant_charge(flow)
                 flow.granted = new_grant
                 flow.grant_time = now
                 if flow.probe is None:
@@ -595,6 +647,8 @@ class AdapterModel:
             lengths = split_packed(first.length, first.offset2, first.offset3)
         position = 0
         for length in lengths:
+            if first.cell_type == CELL_UNICAST:
+                self.return_rounding(first.port if port is None else port, length, len(cells))
             self.delivered.append(Delivered(
                 data=data[position:position + length], source=first.source,
                 port=first.port if port is None else port, tclass=first.tclass,

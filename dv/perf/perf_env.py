@@ -94,7 +94,7 @@ class PerfPeer(AdapterModel):
         # Apply the rule of AdapterModel.grant to the flows that have had a status
         rate = self.config.port_rate
         for port in range(self.config.ports_used):
-            self.shaper[port] = min(self.shaper[port] + rate * elapsed, 2 * 65536)
+            self.earn(port, rate * elapsed)
             while self.shaper[port] >= 65536:
                 backlog = [flow_id for flow_id, flow in self.flows.items()
                            if self.flow_table[flow_id].port == port and flow.synced
@@ -102,17 +102,18 @@ class PerfPeer(AdapterModel):
                 if not backlog:
                     self.shaper[port] = min(self.shaper[port], 65536)
                     break
-                self.shaper[port] -= 65536
                 start = self.flow_rr[port]
                 backlog.sort(key=lambda f: (f - start - 1) % 4096)
                 flow_id = backlog[0]
+                if not self.port_may_pick(port):
+                    break
                 self.flow_rr[port] = flow_id
                 flow = self.flows[flow_id]
-                new_grant = (flow.granted + CREDIT_UNITS) & 0xFFFFFF
-                over = count_diff(new_grant, flow.requested)
-                if over > 0 and self.idle_credit() + over + MAX_PKT_UNITS > \
-                        self.config.idle_budget:
-                    new_grant = flow.requested
+                new_grant = self.next_grant(port, flow)
+                if new_grant is None:
+                    self.token_wait.add(port)
+                    continue
+                self.shaper[port] -= self.grant_charge(flow)
                 flow.granted = new_grant
                 flow.grant_time = now
                 if flow.probe is None:

@@ -98,7 +98,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, measured before the changes of this revision were joined (the entry fails at this revision, see known issues) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges); 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges) with the whole-credit rule and 1.032 and 1.028 with the shaper charge; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge before standby slots were joined; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
 | The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.979 (200-byte, 0.972 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 0.927 (mixed) toward the adapter that lost the links, with no loss, before the link assembly change of this revision (200-byte not run) | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
@@ -108,7 +108,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 2,225 for pcs_ok in the CI case `link-pcs` (2,266 before the link assembly change, 1,980 at c31ad86, miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
-| Credit protocol model checking | no violation | the 4 models pass and the 12 counter-variants fail as they must, about 9 minutes in all | `make model` |
+| Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 8 proofs of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, egress output, reorder slice intake, reorder timer scan) in 4 min 40 s with two at a time under a load average near 45; the reorder progress proof of `make formal-long` is not decided (stopped after 44 min, miss); 15 of the 18 deliberate test faults make their proof fail, and f14, f15 and f17 do not (miss, see known issues) | `make formal`, `make formal-long`, `make formal-faults` |
 
@@ -129,11 +129,13 @@ it runs in every CI pass without failing it.
   and 0.841. At the end of `permutation-200-up` every VOQ of A toward B held 560 to 1,764 units of
   unused credit while A sent B 0.81 cells a cycle. With standby slots, run alone, B receives 0.999
   of what is offered toward it and A 0.981, with A holding its links in XOFF for 34 percent of link
-  cycles, so the rest of that case's limit is on A's receive side. A shaper charge for requested and granted units only, with the
-  rounding to 64 bytes returned at the output, was built and tested but not taken into the design,
-  because in `make perf` it multiplied the credit cells and lost packets to gap timeouts
-  (`uniform-200-up` 0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected
-  failures.
+  cycles, so the rest of that case's limit is on A's receive side. These figures were measured
+  with the whole-credit rule. The design now charges a port's shaper for requested and spent
+  units, returns the rounding to 64 bytes at the output and limits cut grants to one cut token per
+  credit (`doc/credit.rst`), and the five cases below were run again with it before standby slots
+  were joined. An earlier form of that charge without
+  cut tokens multiplied the credit cells and lost packets to gap timeouts (`uniform-200-up`
+  0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected failures.
 - **Stream resume after a pcs_ok failure (24 links):** the full-size CI case `link-pcs`
   (`dv/perf/test_fault_full.py`, expected failure) has streams toward the adapter that lost the
   link resume up to 2,225 cycles after their gap timer starts, against the gap timeout plus 1 us
@@ -176,9 +178,10 @@ it runs in every CI pass without failing it.
   next cell. The assembly now reads ahead, which raises `uniform-mix-spread` toward A from 0.979
   to 0.989, but the 64-adapter case was not run again with that change.
   `control-64-200-spread` (0.806 before the merge) was not run at this revision.
-- **256 adapters:** each 200-byte packet of a low-rate flow takes a whole 2,048-byte credit, so the
-  shapers' credits run out (`credit-16-lowflows`: 0.56 toward each adapter, and
-  `control-256-spread` 92 and 212 Gb/s into the two RTL adapters). `control-256-quiet` now counts
+- **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
+  whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
+  adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
+  the two RTL adapters, not run again with the shaper charge). `control-256-quiet` now counts
   no flush while the tables are written, because age-out is timed only while the block runs, but
   it was run with a 3,000-cycle window only.
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
@@ -226,6 +229,19 @@ it runs in every CI pass without failing it.
   lays these three out at it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000
   cells, `afa_esched` and the other units far above that count cannot be laid out on this machine
   without a change of their structure.
+- **Shaper charge in `make perf`:** with the shaper charge and the cut tokens,
+  `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) and
+  `hotspot-200-up` 0.902 (0.755 toward the hot spot A, whose grants carry 862 bytes a credit
+  because 71 percent of them are cut grants limited to one a credit), both with no loss, drop or
+  gap timeout. `credit-16-lowflows` delivers 0.974 (0.935 and 0.948 toward A and B, 0.56 with the
+  whole-credit rule) with no loss. `permutation-200-up` delivers 0.868 with no loss and no cut
+  grant, limited at the source as before the standby slots were joined (these runs predate them), and `uniform-mix-up` passes at 1.025 (1.032 and 1.028
+  toward A and B) with no loss.
+- **Shaper charge tests not yet written:** the design review cases C5 (257-byte packets on one
+  port and on ports that share `m_axis`), C7 (the stale request of a flow after a source reset),
+  C8 (a source that ignores its credit), C10 (the refund timing and the floor of the balance), C11
+  (a scoreboard that rebuilds each port's balance every cycle) and the 26 idle starts at the budget
+  of C12 have no test yet (`doc/design_review.rst`).
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
