@@ -556,4 +556,5 @@ class ClosFabric:
         cell = decode_cell(header, words)
         self.stats["cells_in_on_down_link"] += 1
         path = self.note_sent(cell, port.adapter, port.link, start)
-        path.lost.append(("uplink down", port.adapter, port.link, now))
+        if path is not None:
+            path.lost.append(("uplink down", port.adapter, port.link, now))
