@@ -167,6 +167,12 @@ it runs in every CI pass without failing it.
   link in XOFF holds back the rest of its class once 256 cells wait for it, and a link that takes
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
   `multicast-pinned`). `afa_isched` was not synthesized again after its multicast queue doubled.
+- **Reference peers' control cells:** the Python peers send status and credit cells on any link
+  that reaches their destination, not in the per-destination rotation that `afa_spray_ctrl` uses.
+  With the rotation in the peers, `peer_reset_under_load` (top `resets`) lost every packet from B
+  to the resetting peer that was offered before the reset, with no counted drop, and the cause was
+  not found, so the peers went back to the earlier rule. The `make perf` figures of this revision
+  were measured with the rotation in the peers.
 - **Failed links at 64 adapters:** after the merge of `main`, `control-64-spread` loses nothing
   and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
   A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
