@@ -284,14 +284,13 @@ it runs in every CI pass without failing it.
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
-- **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 42 min 49 s to the end of
-  its test step on 8 cores (204 CPU-minutes, with a layout run beside it for most of it), against
-  an aim of half an hour. Four entries
-  failed in that run and were then fixed or marked as above. `make elab` and `make formal` (about
-  one minute) passed on the same tree run alone. The time of `make coverage` with two jobs is not
-  measured. As an estimate, the 204 CPU-minutes of `make test` with an assumed coverage overhead of
-  10 to 20 percent give about 2 hours on two cores, which is at the 120-minute limit of a CI run
-  and not well inside it.
+- **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 27 min 14 s on 8 cores at
+  revision 4cb2da3 (lint, elab, formal and 101 CPU-minutes of tests), against an aim of half an
+  hour. Two entries failed in that run: the test plan lacked the cut-grant cover point, and the
+  top group `resets` lost packets with the reference peers' control rotation. Both were fixed after
+  it and the affected entries, with every top-level and full-size entry, were run again, but
+  `.ci/run` itself was not. The time with two jobs is not measured; from the CPU minutes it should
+  be about an hour.
 
 ## Layout
 
