@@ -166,6 +166,7 @@ class AdapterModel:
         self.link_busy = [0] * self.links
         self.link_rr = 0
         self.spray_next = collections.Counter()
+        self.control_next = collections.Counter()
         self.reach_rows = [(0, -1)] * self.links
         self.beacon_links = set()
         self.group_changed = set()
@@ -790,9 +791,11 @@ class AdapterModel:
                 sent = True
         self.link_rr = (self.link_rr + 1) % self.links
 
-    def spray_turn(self, dest, link, now):
-        """Take the link for a unicast cell of dest only in its turn: the first link from the
-        destination's spray pointer whose row names dest and that has a free slot."""
+    def spray_turn(self, dest, link, now, pointers=None):
+        """Take the link for a cell of dest only in its turn: the first link from the
+        destination's pointer whose row names dest and that has a free slot. Unicast and control
+        cells keep separate pointers."""
+        pointers = self.spray_next if pointers is None else pointers
         named = self.named_mask.get(dest)
         if named is None:
             named = sum(1 << number for number in range(self.links)
@@ -801,13 +804,13 @@ class AdapterModel:
         candidates = named & self.free_mask
         if not candidates:
             return False
-        start = self.spray_next[dest]
+        start = pointers[dest]
         ahead = candidates >> start
         turn = start + (ahead & -ahead).bit_length() - 1 if ahead else \
             (candidates & -candidates).bit_length() - 1
         if turn != link:
             return False
-        self.spray_next[dest] = (link + 1) % self.links
+        pointers[dest] = (link + 1) % self.links
         return True
 
     def next_cell(self, link, now, spray=False):
@@ -816,7 +819,8 @@ class AdapterModel:
             payload = reach_payload(1 << self.adapter_id, sender=self.adapter_id, from_adapter=1)
             return control_cell(CELL_REACH, self.adapter_id, 0, payload, self.epoch)
         for index, cell in enumerate(self.ctrl_fifo):
-            if self.reaches(link, cell.dest, now):
+            if self.reaches(link, cell.dest, now) and (
+                    not spray or self.spray_turn(cell.dest, link, now, self.control_next)):
                 del self.ctrl_fifo[index]
                 return cell
         for dest in list(self.tx_fifo):

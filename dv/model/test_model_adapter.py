@@ -405,6 +405,28 @@ def test_unicast_spreads_evenly_over_named_links():
     assert sum(counts) == 600 and all(counts[link] == 100 for link in named)
 
 
+def test_control_spreads_evenly_over_named_links():
+    adapter, sent = model()
+    adapter.running_at = 0
+    named = range(6)
+    rng = random.Random("control-spread")
+    for link in range(adapter.links):
+        adapter.reach_rows[link] = (0b1111 if link in named else 0b1101, 0)
+
+    # Queue status cells for adapter 1, which the top links leave out, among cells for adapter 2
+    for tick in range(600):
+        now = 32 * tick
+        adapter.reach_rows = [(row, now) for row, _ in adapter.reach_rows]
+        adapter.ctrl_fifo.append(control_cell(CELL_STATUS, 0, 1, bytes(64)))
+        for _ in range(rng.randrange(3)):
+            adapter.ctrl_fifo.append(control_cell(CELL_STATUS, 0, 2, bytes(64)))
+        adapter.transmit(now, None)
+    counts = [sum(1 for cell, link in zip(sent, adapter.sent_links) if cell.dest == 1
+                  and link == number) for number in range(adapter.links)]
+    print(f"status cells for adapter 1 by link: {counts}")
+    assert sum(counts) == 600 and all(counts[link] == 100 for link in named)
+
+
 def test_held_cut_grants_take_tokens_in_turn():
     adapter, _ = model(adapter=1, idle_budget=0, shaper_rate=256)
     adapter.running_at = 0
