@@ -69,6 +69,16 @@ class TopLevelVerilator(Verilator):
         return commands
 
 
+def asap7_cell_models():
+    """Return the ASAP7 RVT cell models of the flow, read where they lie."""
+    flow_home = os.environ.get("FLOW_HOME")
+    assert flow_home, "FLOW_HOME is not set"
+    folder = pathlib.Path(flow_home) / "platforms/asap7/verilog/stdcell"
+    models = sorted(folder.glob("*RVT*.v"))
+    assert models, f"no ASAP7 cell models in {folder}"
+    return models
+
+
 def read_file_list(path):
     """Return the sources named in a .f file, relative to the repository root."""
     sources = []

@@ -17,7 +17,6 @@ sys.path.insert(0, str(ROOT / "dv" / "common"))
 import runner  # noqa: E402
 
 DEFAULT_NETLIST = ROOT / "build/gate/syn/results/asap7/afa_top_small/base/1_2_yosys.v"
-CELL_MODELS = "platforms/asap7/verilog/stdcell"
 MACRO_MODELS = ROOT / "dv" / "unit" / "lib" / "macros"
 PAIR_BUILD = ROOT / "build" / "gate_pair"
 RESET_BUILD = ROOT / "build" / "gate_reset"
@@ -39,14 +38,6 @@ def netlist_path():
     path = pathlib.Path(os.environ.get("AFA_TOP_NETLIST", DEFAULT_NETLIST))
     assert path.is_file(), f"no netlist at {path}, run make gate first"
     return path
-
-
-def cell_models():
-    flow_home = os.environ.get("FLOW_HOME")
-    assert flow_home, "FLOW_HOME is not set"
-    models = sorted((pathlib.Path(flow_home) / CELL_MODELS).glob("*RVT*.v"))
-    assert models, f"no ASAP7 cell models in {flow_home}/{CELL_MODELS}"
-    return models
 
 
 def macro_models():
@@ -102,7 +93,7 @@ def test_gate_reset_known():
     started = time.monotonic()
     command = ["iverilog", "-g2012", "-o", str(image), "-s", "afa_tb_gate_reset"]
     command += [f"-Pafa_tb_gate_reset.{name}={value}" for name, value in parameters.items()]
-    command += [str(RESET_BENCH), str(netlist)] + [str(path) for path in cell_models()]
+    command += [str(RESET_BENCH), str(netlist)] + [str(path) for path in runner.asap7_cell_models()]
     command += [str(path) for path in macro_models()]
     subprocess.run(command, check=True)
     print(f"gate reset: built in {time.monotonic() - started:.0f} s", flush=True)
@@ -141,7 +132,7 @@ def test_gate_pair():
     check_link_width(top_ports(netlist), PAIR_LINKS)
     PAIR_BUILD.mkdir(parents=True, exist_ok=True)
     sources = [runner.ROOT / "rtl" / "afa_pkg.sv", pair_wrapper(PAIR_BUILD), netlist]
-    sources += cell_models() + macro_models()
+    sources += runner.asap7_cell_models() + macro_models()
 
     # Keep the C++ compile to two jobs on the shared machine
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2

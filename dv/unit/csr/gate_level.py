@@ -15,21 +15,12 @@ import runner  # noqa: E402
 
 DEFAULT_NETLIST = ROOT / "build/synth_check/results/asap7/afa_csr_small/base/1_2_yosys.v"
 BUILD_DIR = ROOT / "build" / "csr_gate_level"
-CELL_MODELS = "platforms/asap7/verilog/stdcell"
 
 
 def netlist_path():
     path = pathlib.Path(os.environ.get("AFA_CSR_NETLIST", DEFAULT_NETLIST))
     assert path.is_file(), f"no netlist at {path}, run make synth-check first"
     return path
-
-
-def cell_models():
-    flow_home = os.environ.get("FLOW_HOME")
-    assert flow_home, "FLOW_HOME is not set"
-    models = sorted((pathlib.Path(flow_home) / CELL_MODELS).glob("*RVT*.v"))
-    assert models, f"no ASAP7 cell models in {flow_home}/{CELL_MODELS}"
-    return models
 
 
 def write_wrapper(netlist, wrapper):
@@ -56,7 +47,7 @@ def write_wrapper(netlist, wrapper):
 
 def test_csr_gate_level():
     netlist = netlist_path()
-    models = cell_models()
+    models = runner.asap7_cell_models()
     BUILD_DIR.mkdir(parents=True, exist_ok=True)
     wrapper = BUILD_DIR / "afa_csr_tb_gates.v"
 
