@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from esched_scoreboard import ShaperScoreboard
+
 CELL_STATUS = 3
 CELL_CREDIT = 4
 COUNT_MASK = (1 << 24) - 1
@@ -85,6 +87,7 @@ class EschedEnv:
         cocotb.start_soon(self.count_cycles())
         cocotb.start_soon(self.collect_credits())
         cocotb.start_soon(self.drive_ready())
+        self.scoreboard = ShaperScoreboard(self, dut._log)
         await self.clocks(40)
 
     async def count_cycles(self):
