@@ -10,7 +10,9 @@ import afa_regs as regs
 from credit_tests import PacedLoad, drain_and_check
 from feature_tests import FeatureEnv
 from pair_env import RTL_IDS
+from cell_codec import CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, parse_credit, parse_status
 from port_throughput import Stream, line_bytes, shaper_rate
+from system_config import VOQS_PER_GROUP
 
 A, B = RTL_IDS
 PEER = 2
@@ -173,3 +175,158 @@ async def odd_packets_shared_output(dut):
     """The same load split over ports 1 and 2 of B, each shaped at half the line rate. The two
     ports share the m_axis limit of 257-byte packets, each taking at least 0.99 of half of it."""
     await odd_packets_through_output(dut, "odd_packets_shared_output", [1, 2], "odd-shared-finch")
+
+
+# A stale request of A toward port 1 of B, class 0, granted slowly
+STALE_PORT = 1
+STALE_CLASS = 0
+STALE_RATE = 313
+STALE_PACKETS = 40
+STALE_LENGTH = 2048
+STALE_GRANTS_BEFORE_RESET = 3
+GRANT_LATENCY = 128
+
+
+class StaleFlowWatch:
+    """Follows the credit entries that B sends for one VOQ of A, the status entries A sends for
+    it and the credit entries delivered to A."""
+
+    def __init__(self, env, voq, flow):
+        self.env = env
+        self.voq = voq
+        self.flow = flow
+        self.grants = []
+        self.statuses = []
+        self.delivered = []
+        env.fabric.rtl_cell_listeners.append(self.on_cell)
+        env.fabric.rtl_delivery_listeners.append(self.on_delivery)
+
+    def on_cell(self, adapter, link, cell):
+        now = self.env.now
+        if adapter == B and cell.cell_type == CELL_CREDIT and cell.dest == A:
+            message = parse_credit(cell.payload)
+            for voq, granted in message["entries"]:
+                if voq == self.voq:
+                    self.grants.append((now, granted, message["session"]))
+        elif adapter == A and cell.cell_type == CELL_STATUS:
+            message = parse_status(cell.payload)
+            index = self.flow - message["first_flow"]
+            if 0 <= index < VOQS_PER_GROUP:
+                enqueued, credit = message["entries"][index]
+                self.statuses.append((now, enqueued, credit, message["session"]))
+
+    def on_delivery(self, adapter, link, cell, now):
+        if adapter == A and cell.cell_type == CELL_CREDIT:
+            message = parse_credit(cell.payload)
+            for voq, granted in message["entries"]:
+                if voq == self.voq:
+                    self.delivered.append((now, granted, message["session"]))
+
+
+@cocotb.test()
+async def stale_grants_after_core_reset(dut):
+    """A core reset of A leaves its flow at B with 40 credits requested. B grants the old request
+    at the port's rate and echoes the old session until A's empty VOQ sends its first status of
+    the new session at its first dormant visit, and A ignores every one of those credits.
+
+    Port 1 of B earns a credit every 209 cycles, so the flow is still backlogged when A is reset.
+    The test checks that every credit B sends for the flow after the reset raises G by a credit
+    and echoes the old session, that their number is what the port earns until the adoption,
+    that A's first status of the new session comes at its first dormant visit, within one refresh
+    period of IDLE_FORFEIT periods after A leaves reset (and 128 cycles to build and send it), that
+    B sends no credit for the flow afterwards, and that A counts the stale credits it receives in
+    CREDITS_IGNORED.
+    """
+    env = OutputEnv(dut, "stale_grants_after_core_reset", {STALE_PORT: STALE_RATE},
+                    max_cycles=40000)
+    await env.bring_up()
+    rtl_a = env.rtl_of(A)
+    voq = env.config.voq_base(B, STALE_PORT) + STALE_CLASS
+    flow = env.config.flow_base(A, STALE_PORT) + STALE_CLASS
+    watch = StaleFlowWatch(env, voq, flow)
+    refresh = await rtl_a.read(regs.CSR_REFRESH_CYCLES)
+    forfeit = await rtl_a.read(regs.CSR_IDLE_FORFEIT)
+
+    # Build the request, then reset A while B still grants it
+    for index in range(STALE_PACKETS):
+        env.offer(env.packet(A, B, STALE_LENGTH, port=STALE_PORT, tclass=STALE_CLASS,
+                             seed=f"stale-heron-{index}"))
+    requested = STALE_PACKETS * STALE_LENGTH // 64
+    start = env.now
+    while not (len(watch.grants) >= STALE_GRANTS_BEFORE_RESET
+               and any(enqueued == requested for _, enqueued, _, _ in watch.statuses)):
+        assert env.now - start < 4000, f"B granted {len(watch.grants)} credits, A showed " \
+                                       f"{[entry[1] for entry in watch.statuses[-1:]]}"
+        await env.cycles(16)
+    env.log.info(f"cycle {env.now}: A requested {requested} units, B granted "
+                 f"{len(watch.grants)} credits, resetting A")
+    env.assert_core_reset(rtl_a)
+    reset = env.now
+    granted_at_reset = watch.grants[-1][1]
+    old_session = watch.statuses[-1][3]
+    await env.cycles(20)
+    await env.release_core_reset(rtl_a)
+    released = env.now
+    await env.configure(rtl_a)
+    await env.enable(rtl_a)
+    await env.wait_running(rtl_a)
+    running = env.now
+
+    new_session = await rtl_a.read(regs.CSR_SESSION)
+    env.log.info(f"A runs again at cycle {running} with session {new_session}, statuses before "
+                 f"the reset carried {old_session}")
+
+    # Wait for A's first status of the new session, then for B to go quiet on the flow
+    def new_statuses():
+        return [entry for entry in watch.statuses if entry[0] > released]
+
+    while not new_statuses():
+        assert env.now - running < (forfeit + 3) * refresh, \
+            f"no status {env.now - running} cycles after A runs"
+        await env.cycles(8)
+    adoption = new_statuses()[0]
+    await env.cycles(3 * GRANT_LATENCY + 65536 // STALE_RATE)
+    ignored = await rtl_a.read(regs.ISCHED_CREDITS_IGNORED)
+    accepted = await rtl_a.read(regs.ISCHED_CREDITS_ACCEPTED)
+
+    # Work out the stale credits from the port's rate and the adoption time
+    stale = [grant for grant in watch.grants if grant[0] > reset]
+    late = [grant for grant in stale if grant[0] > adoption[0] + GRANT_LATENCY]
+    stale = [grant for grant in stale if grant not in late]
+    expected = (adoption[0] - reset) * STALE_RATE / 65536
+    arrived = [entry for entry in watch.delivered if entry[0] > released]
+    dormant = (adoption[0] - released) / refresh
+    env.log.info(f"A reset at cycle {reset}, running again at {running}, first status of session "
+                 f"{new_session} at {adoption[0]} ({dormant:.2f} refresh periods after the release, "
+                 f"E {adoption[1]}, "
+                 f"C {adoption[2]}); B sent {len(stale)} stale credits against {expected:.1f} "
+                 f"earned, {len(late)} after the adoption; {len(arrived)} reached A after its "
+                 f"reset, CREDITS_IGNORED {ignored}, CREDITS_ACCEPTED {accepted}")
+    problems = []
+    values = [granted for _, granted, _ in stale]
+    want = [(granted_at_reset + CREDIT_UNITS * (index + 1)) & COUNT_MASK
+            for index in range(len(values))]
+    if values != want:
+        problems.append(f"stale credits raised G to {values}, expected {want}")
+    sessions = {session for _, _, session in stale}
+    if sessions - {old_session}:
+        problems.append(f"stale credits echo sessions {sessions}, A's old session {old_session}")
+    if abs(len(stale) - expected) > 2:
+        problems.append(f"{len(stale)} stale credits, the port earned {expected:.1f}")
+    if late:
+        problems.append(f"B sent {len(late)} credits for the flow after the adoption, first at "
+                        f"cycle {late[0][0]}")
+    if not forfeit - 1 <= dormant <= forfeit + 1 + GRANT_LATENCY / refresh:
+        problems.append(f"first status of the new session {dormant:.2f} refresh periods after A "
+                        f"left reset, its first dormant visit comes after {forfeit}")
+    if adoption[3] == old_session:
+        problems.append(f"first status after the reset carries the old session {old_session}")
+    if (adoption[1], adoption[2]) != (0, 0):
+        problems.append(f"first status of the new session shows E {adoption[1]} and C "
+                        f"{adoption[2]}, the empty VOQ holds 0 and 0")
+    if not (len([e for e in arrived if e[0] > running]) <= ignored <= len(arrived)) or accepted:
+        problems.append(f"CREDITS_IGNORED {ignored} and CREDITS_ACCEPTED {accepted} for "
+                        f"{len(arrived)} stale credits that reached A after its reset")
+    for text in problems:
+        env.log.error(text)
+    assert not problems, problems[0]

@@ -13,6 +13,7 @@ import test_top  # noqa: E402
 GROUPS = {
     "odd_one": ["odd_packets_one_port"],
     "odd_shared": ["odd_packets_shared_output"],
+    "stale": ["stale_grants_after_core_reset"],
 }
 
 
