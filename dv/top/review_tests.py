@@ -10,7 +10,8 @@ import afa_regs as regs
 from credit_tests import PacedLoad, drain_and_check
 from feature_tests import FeatureEnv
 from pair_env import RTL_IDS
-from cell_codec import CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, parse_credit, parse_status
+from cell_codec import (CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, parse_credit,
+                        parse_status)
 from port_throughput import Stream, line_bytes, shaper_rate
 from system_config import VOQS_PER_GROUP
 
@@ -297,11 +298,11 @@ async def stale_grants_after_core_reset(dut):
     arrived = [entry for entry in watch.delivered if entry[0] > released]
     dormant = (adoption[0] - released) / refresh
     env.log.info(f"A reset at cycle {reset}, running again at {running}, first status of session "
-                 f"{new_session} at {adoption[0]} ({dormant:.2f} refresh periods after the release, "
-                 f"E {adoption[1]}, "
-                 f"C {adoption[2]}); B sent {len(stale)} stale credits against {expected:.1f} "
-                 f"earned, {len(late)} after the adoption; {len(arrived)} reached A after its "
-                 f"reset, CREDITS_IGNORED {ignored}, CREDITS_ACCEPTED {accepted}")
+                 f"{new_session} at {adoption[0]} ({dormant:.2f} refresh periods after the "
+                 f"release, E {adoption[1]}, C {adoption[2]}); B sent {len(stale)} stale credits "
+                 f"against {expected:.1f} earned, {len(late)} after the adoption; {len(arrived)} "
+                 f"reached A after its reset, CREDITS_IGNORED {ignored}, CREDITS_ACCEPTED "
+                 f"{accepted}")
     problems = []
     values = [granted for _, granted, _ in stale]
     want = [(granted_at_reset + CREDIT_UNITS * (index + 1)) & COUNT_MASK

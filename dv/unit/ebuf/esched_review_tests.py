@@ -201,7 +201,9 @@ async def balance_debt_one_entry(dut):
 
     Expected to fail: the first grant comes 230 cycles after a charge of 1,000 to 3,200 units in
     one entry at 1 unit a cycle, as after a charge of about 255 units, while eight entries of 200
-    units in one status are charged in full.
+    units in one status are charged in full. The reference model also stops the charge of one
+    entry at 255 units (AdapterModel.charge_spent), and doc/credit.rst (Shaper charge) gives no
+    such limit.
     """
     await debt_case(dut, "balance-debt-one", 100 * CREDIT_UNITS, 32768)
 
