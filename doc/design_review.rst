@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
 
-The last column names the test or run that covers each finding. Where a case is marked not yet written, that test does not exist in this repository yet, and it is listed in the known issues of the README.
+The last column names the test or run that covers each finding. Where a test fails on this revision, it runs as an expected failure, and the README lists it among the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +188,7 @@ The last column names the test or run that covers each finding. Where a case is 
      - medium
      - The interface specification promised a port's shaped rate with unicast packets from 193 bytes, but ``m_axis`` carries one packet a beat, so a single port carries 128.5 bytes a cycle with 257-byte packets and 200 with 200-byte packets.
      - ``doc/interface.rst`` (Port shaping) gives the ``m_axis`` limit and the egress occupancy while ``port_full`` holds a port back. No design change.
-     - top ``credit_small_packet_line_rate`` at the reduced build's line rate, below the ``m_axis`` limit. The 257-byte case on one port and on ports sharing ``m_axis`` is not yet written
+     - top ``credit_small_packet_line_rate`` at the reduced build's line rate, below the ``m_axis`` limit. Top ``odd_packets_one_port`` and ``odd_packets_shared_output``: 257-byte packets with ``m_axis_tready`` high every other cycle, so that ``m_axis`` carries 64.08 bytes a cycle, below the line rate. One port shaped at the line rate and two ports at half of it each carry 1.000 of that limit (the two 385,500 bytes each over 12,000 cycles) with no loss or drop
    * - C6
      - medium
      - A ``FLOW`` entry named port 2 for packets whose system port named port 5. Port 5 received the rounding returns that port 2 paid for.
@@ -198,12 +198,12 @@ The last column names the test or run that covers each finding. Where a case is 
      - medium
      - A source core reset left its flow with 500 credits requested. Until the empty VOQ sends its first status of the new session, at its first dormant visit, the destination grants against the old R and charges every grant, which the source ignores.
      - Nothing was changed. The loss is the same as under the whole-credit rule and ends at the adoption. Unsynchronizing the flows of a source on its epoch change is left open.
-     - not yet written
+     - ``esched`` unit ``stale_request_after_source_reset`` (212 stale credits against 212.6 earned, none after the adoption); top ``stale_grants_after_core_reset`` (B sends 19 stale credits against 18.7 earned, all with A's old session and ignored by A, until A's first status of the new session 9.16 refresh periods after A leaves reset)
    * - C8
      - medium
      - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound.
      - ``doc/credit.rst`` (Bounds) states that the bounds assume that every source keeps to the start rule and that the destination does not police it. No design change.
-     - not yet written
+     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. That the egress buffer holds such data outside the ``IDLE_BUDGET`` bound is not tested
    * - C9
      - high
      - No ``make perf`` result was given for the rule with cut tokens, so the bound on credit entries and the control load rested on arithmetic only.
@@ -213,14 +213,14 @@ The last column names the test or run that covers each finding. Where a case is 
      - medium
      - The credit protocol section said that the unused part of a credit returns two cycles after the pick, while the balance shows it four cycles after the pick. It did not give the floor of the balance, gave the cut grant bound as tokens plus three where the RTL keeps to tokens plus two, gave 0.28 as the largest rounding return where 193-byte packets return 0.33 of a credit per credit, and gave the earlier model time limit and variant count. The sum of the status charges was 11 bits wide whatever the lane count.
      - ``doc/credit.rst`` now gives each figure as the RTL and ``model/Makefile`` have it, and the width of the charge sum follows the lane count.
-     - ``esched`` unit charge tests and ``make model`` for the figures they measure. A test of the refund timing and the balance floor is not yet written
+     - ``esched`` unit charge tests and ``make model`` for the figures they measure. ``esched`` unit ``balance_debt_after_status_charge`` (first grant 398 cycles after 48 credits of debt, 392 expected) and ``balance_floor_after_restored_idle`` (1,031 cycles after 40,000 units charged, 1,026 expected at the floor). Two expected failures: ``refund_shows_four_cycles_after_pick`` (grant decisions 5, 4 and 1 cycles apart where a refund four cycles after the pick gives 4, 4 and 2, and one five cycles after it gives 5, 4 and 1) and ``balance_debt_one_entry`` (one status entry is charged about 255 units however much idle credit it shows spent, as in the reference model, which the Shaper charge section does not state)
    * - C11
      - medium
      - The model checks of the shaper charge compare each charge with the formula that computed it, and nothing checks the balance, the refund timing, the returns, the tokens or the floor against an independent count.
-     - The ``esched`` unit charge tests compare the credits that a heavy flow receives with what the port earns less the charges worked out from R and G, and check the returns against the packet lengths. A scoreboard that rebuilds each port's balance every cycle is not yet written.
-     - ``esched`` unit ``charge_request_one_unit`` to ``charge_idle_spent_at_budget``, ``charge_interval_bound`` and ``charge_returns_rounding``
+     - The ``esched`` unit charge tests compare the credits that a heavy flow receives with what the port earns less the charges worked out from R and G, and check the returns against the packet lengths. A scoreboard in the ``esched`` testbench rebuilds each port's balance every cycle.
+     - ``esched`` unit ``charge_request_one_unit`` to ``charge_idle_spent_at_budget``, ``charge_interval_bound`` and ``charge_returns_rounding``. The shaper scoreboard of ``dv/unit/ebuf/esched_scoreboard.py`` rebuilds each port's balance and cut tokens every cycle in every ``esched`` unit test and checks each grant against them, and ``esched`` unit ``scoreboard_mixed_load`` exercises it on four ports
    * - C12
      - medium
      - Worked cases of lost and reordered statuses and credits, a destination reset, the forfeit, the legal overdraft, the counter wrap, 26 idle starts at the budget and requests of 1, 32 and 33 units all kept the bounds. A 33-unit request at the budget needs a cut token for its last unit.
      - No change. The 33-unit request at the budget is tested.
-     - ``esched`` unit ``charge_request_one_credit_and_unit_at_budget``. The 26 idle starts at the budget are not yet written
+     - ``esched`` unit ``charge_request_one_credit_and_unit_at_budget`` and ``idle_starts_26_at_budget`` (26 flows hold 4,472 units at an ``IDLE_BUDGET`` of 4,608 and the 27th is cut, all 26 start idle in one cycle 4,446 units beyond their requests, ``IDLE_PEAK`` 4,472). The requests of 1, 32 and 33 units are ``charge_request_one_unit``, ``charge_request_one_credit`` and ``charge_request_one_credit_and_unit``

@@ -242,11 +242,17 @@ it runs in every CI pass without failing it.
   whole-credit rule) with no loss. `permutation-200-up` delivers 0.868 with no loss and no cut
   grant, limited at the source as before the standby slots were joined (these runs predate them), and `uniform-mix-up` passes at 1.025 (1.032 and 1.028
   toward A and B) with no loss.
-- **Shaper charge tests not yet written:** the design review cases C5 (257-byte packets on one
-  port and on ports that share `m_axis`), C7 (the stale request of a flow after a source reset),
-  C8 (a source that ignores its credit), C10 (the refund timing and the floor of the balance), C11
-  (a scoreboard that rebuilds each port's balance every cycle) and the 26 idle starts at the budget
-  of C12 have no test yet (`doc/design_review.rst`).
+- **Shaper charge review tests:** the cases C5, C7, C8, C10, C11 and C12 of `doc/design_review.rst`
+  have tests (`dv/README.rst`, Shaper charge review tests), and two of them run as expected
+  failures. In `esched` unit `refund_shows_four_cycles_after_pick` the grant decisions of four
+  flows that ask for 4 units at 4 units a cycle are 5, 4 and 1 cycles apart, where the refund four
+  cycles after the pick that `doc/credit.rst` gives would make them 4, 4 and 2. That is what a
+  refund a pick can use five cycles after the pick gives. In `balance_debt_one_entry` a status
+  entry that shows 1,000 to 3,200 idle units spent is charged about 255 units, which the reference
+  model also does and the Shaper charge section does not state. Eight entries of 200 units are
+  charged in full, and the floor of −1,024 credits is reached over several statuses
+  (`balance_floor_after_restored_idle`). That the egress buffer holds the data of a source that
+  ignores its credit outside the `IDLE_BUDGET` bound (C8) is not tested at the top level.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
