@@ -88,7 +88,7 @@ Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adap
 rxarb and esched tests also at the layout size `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows). The
 top-level tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
 Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
-`test_top_features.py`, `test_top_spec.py` and `test_top_credit.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
+`test_top_features.py`, `test_top_spec.py`, `test_top_credit.py` and `test_top_review.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
 versions of `make perf` and `make perf-faults` on the full-size environment also run in
 `make test` (`dv/perf/test_perf.py` and `test_fault_full.py`). `dv/README.rst` describes the environment.
 
