@@ -8,10 +8,11 @@ import cocotb
 
 import afa_regs as regs
 from credit_tests import PacedLoad, drain_and_check
+from adapter_model import AdapterModel
 from feature_tests import FeatureEnv
 from pair_env import RTL_IDS
-from cell_codec import (CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, parse_credit,
-                        parse_status)
+from cell_codec import (CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, MAX_PKT_UNITS,
+                        count_diff, parse_credit, parse_status)
 from port_throughput import Stream, line_bytes, shaper_rate
 from system_config import VOQS_PER_GROUP
 
@@ -328,6 +329,124 @@ async def stale_grants_after_core_reset(dut):
     if not (len([e for e in arrived if e[0] > running]) <= ignored <= len(arrived)) or accepted:
         problems.append(f"CREDITS_IGNORED {ignored} and CREDITS_ACCEPTED {accepted} for "
                         f"{len(arrived)} stale credits that reached A after its reset")
+    for text in problems:
+        env.log.error(text)
+    assert not problems, problems[0]
+
+
+# A peer that sends a burst to port 1 of B, class 0, without credit
+ROGUE = PEER
+ROGUE_PORT = 1
+ROGUE_CLASS = 0
+ROGUE_PACKETS = 13
+ROGUE_LENGTH = 1500
+ROGUE_HOLD = 1500
+ROGUE_POLL = 50
+
+
+class RogueModel(AdapterModel):
+    """Reference peer whose start rule skips the credit check for the VOQs in `rogue_voqs`."""
+
+    rogue_voqs = ()
+
+    def start_packets(self, now):
+        # Show the start rule a credit that covers the whole queue, and put C back afterwards
+        saved = {}
+        for voq in self.rogue_voqs:
+            queue = self.voqs.get(voq)
+            if queue is not None:
+                saved[voq] = queue.credit
+                queue.credit = queue.enqueued
+        super().start_packets(now)
+        for voq, credit in saved.items():
+            self.voqs[voq].credit = credit
+
+
+async def occupancy_and_idle(env, samples, running):
+    rtl_b = env.rtl_of(B)
+    while running():
+        free = await rtl_b.read(regs.EBUF_FREE_BUFFERS)
+        idle = await rtl_b.read(regs.ESCHED_IDLE_TOTAL)
+        samples.append((env.now, free, idle))
+        await env.cycles(ROGUE_POLL)
+
+
+@cocotb.test()
+async def source_ignores_credit_at_egress(dut):
+    """Peer 2 ignores its credit for a burst of 13 packets of 1,500 bytes toward port 1 of B.
+
+    B does not police the source. It delivers the whole burst, 312 units less the credit that the
+    peer held, with nothing dropped or counted as lost, while IDLE_TOTAL stays within IDLE_BUDGET.
+    Once the statuses show the burst, B grants it as a request, so the peer's C ends within a
+    credit above its E and IDLE_TOTAL ends at that surplus plus the 144 units of an overdraft.
+    """
+    line = line_bytes()
+    env = OutputEnv(dut, "source_ignores_credit_at_egress", {ROGUE_PORT: shaper_rate(line)},
+                    forfeit=0, max_cycles=40000)
+    rogue = env.peers[ROGUE]
+    rogue.__class__ = RogueModel
+    await env.bring_up()
+    rtl_b = env.rtl_of(B)
+    budget = await rtl_b.read(regs.ESCHED_IDLE_BUDGET)
+    free_at_start = await rtl_b.read(regs.EBUF_FREE_BUFFERS)
+    voq = env.config.voq_base(B, ROGUE_PORT) + ROGUE_CLASS
+
+    # Synchronize the flow with one packet sent within the rule
+    env.offer(env.packet(ROGUE, B, ROGUE_LENGTH, port=ROGUE_PORT, tclass=ROGUE_CLASS,
+                         seed="rogue-kestrel-first"))
+    assert await env.wait_idle(6000), "first packet of the peer not delivered"
+    queue = rogue.voqs[voq]
+    held_credit = count_diff(queue.credit, queue.dequeued)
+    env.log.info(f"cycle {env.now}: peer VOQ {voq} E {queue.enqueued} Q {queue.dequeued} "
+                 f"C {queue.credit}, IDLE_BUDGET {budget}")
+
+    # Send the burst past the credit
+    samples = []
+    polling = [True]
+    poll = cocotb.start_soon(occupancy_and_idle(env, samples, lambda: polling[0]))
+    rogue.rogue_voqs = (voq,)
+    for index in range(ROGUE_PACKETS):
+        env.offer(env.packet(ROGUE, B, ROGUE_LENGTH, port=ROGUE_PORT, tclass=ROGUE_CLASS,
+                             seed=f"rogue-kestrel-{index}"))
+    excess = 0
+    start = env.now
+    while queue.packets:
+        assert env.now - start < ROGUE_HOLD, "the burst did not start"
+        excess = max(excess, count_diff(queue.dequeued, queue.credit))
+        await env.cycles(1)
+    excess = max(excess, count_diff(queue.dequeued, queue.credit))
+    rogue.rogue_voqs = ()
+    assert await env.wait_idle(20000), f"{env.scoreboard.outstanding()} packets still owed"
+    await env.cycles(ROGUE_HOLD)
+    polling[0] = False
+    await poll
+    counts = await env.finish()
+
+    # Compare the idle credit with the budget, and the peer's final C with its E
+    burst_units = ROGUE_PACKETS * math.ceil(ROGUE_LENGTH / 64)
+    held = free_at_start - min(free for _, free, _ in samples)
+    idle_peak = max(idle for _, _, idle in samples)
+    end_gap = count_diff(queue.credit, queue.enqueued)
+    idle_end = end_gap + MAX_PKT_UNITS if end_gap > 0 else 0
+    env.log.info(f"peer sent up to {excess} units beyond its credit; B held up to {held} "
+                 f"buffers, IDLE_TOTAL up to {idle_peak} of {budget} in {len(samples)} reads; "
+                 f"peer VOQ ends at E {queue.enqueued}, C {queue.credit}")
+    problems = []
+    if excess != burst_units - held_credit:
+        problems.append(f"the peer sent {excess} units beyond its credit, the burst of "
+                        f"{burst_units} less the {held_credit} it held is "
+                        f"{burst_units - held_credit}")
+    if idle_peak > budget:
+        problems.append(f"IDLE_TOTAL {idle_peak} above IDLE_BUDGET {budget}")
+    if not 0 <= end_gap < CREDIT_UNITS:
+        problems.append(f"the peer's C ends {end_gap} units from its E, B grants a request up "
+                        f"to less than a credit beyond it")
+    if samples[-1][2] != idle_end:
+        problems.append(f"IDLE_TOTAL ends at {samples[-1][2]}, {idle_end} expected")
+    raised = {name: counts[B][name] for name in regs.PACKET_DROPS + regs.LOSS_EVENTS
+              if counts[B][name]}
+    if raised:
+        problems.append(f"B counted {raised}")
     for text in problems:
         env.log.error(text)
     assert not problems, problems[0]

@@ -14,6 +14,7 @@ GROUPS = {
     "odd_one": ["odd_packets_one_port"],
     "odd_shared": ["odd_packets_shared_output"],
     "stale": ["stale_grants_after_core_reset"],
+    "rogue": ["source_ignores_credit_at_egress"],
 }
 
 
