@@ -251,8 +251,8 @@ it runs in every CI pass without failing it.
   entry that shows 1,000 to 3,200 idle units spent is charged about 255 units, which the reference
   model also does and the Shaper charge section does not state. Eight entries of 200 units are
   charged in full, and the floor of −1,024 credits is reached over several statuses
-  (`balance_floor_after_restored_idle`). That the egress buffer holds the data of a source that
-  ignores its credit outside the `IDLE_BUDGET` bound (C8) is not tested at the top level.
+  (`balance_floor_after_restored_idle`). The egress occupancy that the data of a source that
+  ignores its credit takes beyond the `IDLE_BUDGET` bound (C8) is not tested.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
