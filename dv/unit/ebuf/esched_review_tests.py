@@ -35,6 +35,11 @@ STATUS_SETTLE = 40
 DECISION_SLACK = 24
 
 
+class StimulusError(Exception):
+    """A test of an expected failure went wrong before its figure, which must not count as the
+    expected failure."""
+
+
 class DecisionMonitor:
     """Cycles of the scheduler's grant decisions."""
 
@@ -122,8 +127,10 @@ async def refund_shows_four_cycles_after_pick(dut):
                   want)
     for voq in voqs:
         values = [g - BASE for _, g in env.grants(voq)]
-        assert values == [CREDIT_UNITS], f"VOQ {voq}: granted {values}"
-    assert len(decisions) == len(voqs), f"{len(decisions)} grant decisions for {len(voqs)} grants"
+        if values != [CREDIT_UNITS]:
+            raise StimulusError(f"VOQ {voq}: granted {values}")
+    if len(decisions) != len(voqs):
+        raise StimulusError(f"{len(decisions)} grant decisions for {len(voqs)} grants")
     fits = [delay for delay in range(1, 9) if pick_gaps(len(voqs), delay) == gaps]
     assert gaps == want, f"decisions {gaps} cycles apart, the refund after {REFUND_DELAY} " \
                          f"cycles gives {want}, a refund after {fits} cycles fits"
@@ -199,11 +206,12 @@ async def balance_debt_after_status_charge(dut):
 async def balance_debt_one_entry(dut):
     """A status that shows 3,200 idle units spent on one flow leaves the port 98 credits in debt.
 
-    Expected to fail: the first grant comes 230 cycles after a charge of 1,000 to 3,200 units in
-    one entry at 1 unit a cycle, as after a charge of about 255 units, while eight entries of 200
-    units in one status are charged in full. The reference model also stops the charge of one
-    entry at 255 units (AdapterModel.charge_spent), and doc/credit.rst (Shaper charge) gives no
-    such limit.
+    Expected to fail: the port grants again as if the entry had been charged about 255 units, and
+    the scoreboard stops the test at that grant with a rebuilt balance of -72 credits. At 1 unit a
+    cycle, charges of 1,000, 1,100 and 3,200 units in one entry each delayed the next grant by 230
+    cycles, while eight entries of 200 units in one status are charged in full. The reference
+    model also stops the charge of one entry at 255 units (AdapterModel.charge_spent), and
+    doc/credit.rst (Shaper charge) gives no such limit.
     """
     await debt_case(dut, "balance-debt-one", 100 * CREDIT_UNITS, 32768)
 
