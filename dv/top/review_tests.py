@@ -7,10 +7,10 @@ import math
 import cocotb
 
 import afa_regs as regs
+from pair_env import RTL_IDS
+from feature_tests import FeatureEnv
 from credit_tests import PacedLoad, drain_and_check
 from adapter_model import AdapterModel
-from feature_tests import FeatureEnv
-from pair_env import RTL_IDS
 from cell_codec import (CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, MAX_PKT_UNITS,
                         count_diff, parse_credit, parse_status)
 from port_throughput import Stream, line_bytes, shaper_rate
@@ -21,7 +21,7 @@ PEER = 2
 FAR_PEER = 3
 BEAT_BYTES = 256
 
-# Packets one byte longer than two 64-byte units past a beat, so each takes two beats
+# Packets one byte longer than a beat, so each takes two beats of m_axis
 ODD_LENGTH = 257
 ODD_CLASS = 2
 ODD_SOURCES = (A, PEER, FAR_PEER)
