@@ -100,7 +100,8 @@ async def refund_shows_four_cycles_after_pick(dut):
     finds a credit exactly then, and the decisions are 4, 4 and 2 cycles apart.
 
     Expected to fail: the decisions are 5, 4 and 1 cycles apart, which is what a refund that a
-    pick can use five cycles after the pick gives.
+    pick can use five cycles after the pick gives. Runs of six flows at 2 and at 6 units a cycle
+    also gave the gaps of a refund five cycles after the pick (5, 5, 5, 5, 4 and 5, 1, 4, 1, 1).
     """
     env = EschedEnv(dut, "refund-timing")
     await env.start()
