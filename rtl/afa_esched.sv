@@ -67,7 +67,7 @@ module afa_esched
   logic [BANKS-1:0] charge_valid;
   logic [BANKS-1:0][PORT_W-1:0] charge_port;
   logic [BANKS-1:0][PORT_INDEX_W-1:0] charge_index;
-  logic [BANKS-1:0][7:0] charge_units;
+  logic [BANKS-1:0][CHARGE_W-1:0] charge_units;
   logic return_valid;
   logic [PORT_W-1:0] return_port;
   logic [5:0] return_bytes;

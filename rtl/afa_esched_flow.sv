@@ -45,7 +45,7 @@ module afa_esched_flow
     output logic                [            5:0]             refund_units,
     output logic                [      BANKS-1:0]             charge_valid,
     output logic                [      BANKS-1:0][PORT_W-1:0] charge_port,
-    output logic                [      BANKS-1:0][       7:0] charge_units,
+    output logic                [      BANKS-1:0][ CHARGE_W-1:0] charge_units,
     input  logic                                              flow_start,
     input  logic                                              flow_write,
     input  logic                [     FLOW_W-1:0]             flow_index,
@@ -596,7 +596,7 @@ module afa_esched_flow
 
     always_ff @(posedge clk) begin
       charge_port[b]  <= spend_port[b];
-      charge_units[b] <= (overlap > COUNT_W'(8'hFF)) ? 8'hFF : overlap[7:0];
+      charge_units[b] <= (overlap > COUNT_W'({CHARGE_W{1'b1}})) ? '1 : overlap[CHARGE_W-1:0];
     end
   end
 

@@ -9,6 +9,10 @@ package afa_esched_pkg;
   localparam int unsigned IDLE_W = 32;
   localparam int unsigned CELL_QUEUE_DEPTH = 8;
 
+  // A status charge is clamped to 65,535 units, which is exact because any charge above 32,768
+  // units takes a balance of at most two credits to its floor of -1,024 credits
+  localparam int unsigned CHARGE_W = 16;
+
   // Time is counted in eighths of a refresh period
   localparam int unsigned STEPS_PER_REFRESH = 8;
   localparam logic [STAMP_W-1:0] RESEND_FLOOR = STAMP_W'(STEPS_PER_REFRESH);

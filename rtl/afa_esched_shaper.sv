@@ -1,6 +1,8 @@
 // Port credit shapers
 
-module afa_esched_shaper #(
+module afa_esched_shaper
+  import afa_esched_pkg::CHARGE_W;
+#(
     parameter  int unsigned PORTS  = 32,
     parameter  int unsigned LANES  = 8,
     localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1
@@ -17,7 +19,7 @@ module afa_esched_shaper #(
     input  logic [       5:0]             refund_units,
     input  logic [ LANES-1:0]             charge_valid,
     input  logic [ LANES-1:0][PORT_W-1:0] charge_port,
-    input  logic [ LANES-1:0][       7:0] charge_units,
+    input  logic [ LANES-1:0][CHARGE_W-1:0] charge_units,
     input  logic                          return_valid,
     input  logic [PORT_W-1:0]             return_port,
     input  logic [       5:0]             return_bytes,
@@ -29,8 +31,8 @@ module afa_esched_shaper #(
 );
 
   // The balance counts 1/65,536 of a credit, 2,048 steps a unit and 32 a byte
-  localparam int unsigned LEVEL_W = 28;
-  localparam int unsigned SUM_W = $clog2(255 * LANES + 1);
+  localparam int unsigned LEVEL_W = 32;
+  localparam int unsigned SUM_W = $clog2(((1 << CHARGE_W) - 1) * LANES + 1);
   localparam logic signed [LEVEL_W-1:0] ONE_CREDIT = LEVEL_W'(65536);
   localparam logic signed [LEVEL_W-1:0] NONE = '0;
 

@@ -17,6 +17,7 @@ IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
 # Shaper steps, 65,536 to a credit
 SHAPER_UNIT = 65536 // CREDIT_UNITS
 SHAPER_BYTE = SHAPER_UNIT // 64
+SHAPER_FLOOR = -1024 * 65536
 RESEND_WAIT_PERIODS = 9
 
 
@@ -459,7 +460,7 @@ class AdapterModel:
         growth that the flow's grant already covered."""
         if count_newer(flow.granted, flow.requested):
             spent = min(count_diff(enqueued, flow.requested), count_diff(flow.granted, flow.requested))
-            self.shaper[port] -= SHAPER_UNIT * min(spent, 255)
+            self.shaper[port] = max(self.shaper[port] - SHAPER_UNIT * spent, SHAPER_FLOOR)
 
     def grant_charge(self, flow):
         """Steps a grant charges: the part of the credit that covers the request."""

@@ -203,17 +203,9 @@ async def balance_debt_after_status_charge(dut):
     await debt_case(dut, "balance-debt", 200, 8192, flows=8)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def balance_debt_one_entry(dut):
-    """A status that shows 3,200 idle units spent on one flow leaves the port 98 credits in debt.
-
-    Expected to fail: the port grants again as if the entry had been charged about 255 units, and
-    the scoreboard stops the test at that grant with a rebuilt balance of -72 credits. At 1 unit a
-    cycle, charges of 1,000, 1,100 and 3,200 units in one entry each delayed the next grant by 230
-    cycles, while eight entries of 200 units in one status are charged in full. The reference
-    model also stops the charge of one entry at 255 units (AdapterModel.charge_spent), and
-    doc/credit.rst (Shaper charge) gives no such limit.
-    """
+    """A status that shows 3,200 idle units spent on one flow leaves the port 98 credits in debt."""
     await debt_case(dut, "balance-debt-one", 100 * CREDIT_UNITS, 32768)
 
 
