@@ -149,6 +149,8 @@ class AdapterModel:
 
     # State after a core reset
     def reset(self, now):
+        if hasattr(self, "contexts"):
+            self.count_reset_discards()
         config = self.config
         self.session = (self.session + 1) & 0xFF
         self.running_at = now + config.timers["quiet"]
@@ -187,6 +189,30 @@ class AdapterModel:
         self.flow_rr = collections.Counter()
         self.pending_credit = collections.defaultdict(dict)
         self.last_tick = now
+
+    def count_reset_discards(self):
+        """Count the packets that a core reset throws away, those held at the receive side and
+        those not yet sent whole."""
+        def packets(cell):
+            return len(split_packed(cell.length, cell.offset2, cell.offset3)) if cell.sop else 0
+
+        # Held in reorder and multicast reassembly
+        received = len(self.mc_partial)
+        for context in self.contexts.values():
+            received += context.open is not None
+            received += sum(packets(cell) for cell, _ in context.held.values())
+
+        # Queued, packing or part sent
+        queued = sum(packets(entry[0][0]) for queue in self.voqs.values()
+                     for entry in queue.packets)
+        queued += sum(len(queue) for queue in self.mc_queues.values())
+        if self.open_pack is not None:
+            queued += len(self.open_pack[1])
+        for fifo in self.tx_fifo.values():
+            queued += sum(packets(cell) for cell in fifo)
+            queued += bool(fifo) and not fifo[0].sop
+        self.counters["reset_rx_discards"] += received
+        self.counters["reset_tx_discards"] += queued
 
     @property
     def epoch(self):

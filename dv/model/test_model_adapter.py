@@ -187,6 +187,33 @@ def test_unknown_start_waits_for_skew():
     assert [d.data for d in adapter.delivered] == [b"C", b"D"]
 
 
+def test_reset_counts_what_it_discards():
+    adapter, _ = model()
+    adapter.running_at = 0
+
+    # Hold a packed cell of three packets and one two-cell packet in the skew hold
+    packed = pack([Packet(data=data_of(n, n), dest=0) for n in (40, 50, 60)])
+    packed.cell_type, packed.source = CELL_UNICAST, 1
+    adapter.receive(packed.seal(), 0, 0)
+    adapter.receive(unicast(1, sop=1, eop=0, data=b"A"), 0, 3)
+    adapter.receive(unicast(2, sop=0, eop=1, data=b"B"), 0, 5)
+
+    # Queue two packets toward adapter 1 and start one of them part way
+    voq = adapter.config.voq_base(1, 0)
+    adapter.offer(Packet(data=b"a" * 600, dest=1, port=0), 10)
+    adapter.offer(Packet(data=b"b" * 600, dest=1, port=0), 11)
+    give_credit(adapter, voq, 10)
+    adapter.start_packets(12)
+    adapter.tx_fifo[1].popleft()
+
+    print("core reset before the skew hold ends")
+    adapter.reset(100)
+    adapter.run_timers(100 + adapter.config.timers["skew_hold"])
+    assert adapter.delivered == []
+    assert adapter.counters["reset_rx_discards"] == 4
+    assert adapter.counters["reset_tx_discards"] == 2
+
+
 def test_status_adoption_and_grants():
     adapter, _ = model(adapter=1)
     adapter.running_at = 0

@@ -434,6 +434,7 @@ class PairEnv:
         for adapter, model in self.peers.items():
             loss_events += model.counters["gap_timeouts"] + model.counters["open_timeouts"]
             loss_events += model.counters["dropped_cells"]
+            loss_events += model.counters["reset_rx_discards"] + model.counters["reset_tx_discards"]
         loss_events += self.fabric.stats["cells_dropped"] + self.fabric.stats["cells_corrupted"]
         loss_events += self.fabric.stats["cells_lost_link_down"]
         for key, packet in lost[:12]:

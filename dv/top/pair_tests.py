@@ -419,6 +419,19 @@ async def peer_reset_under_load(dut):
     counts = await env.finish(allow_loss=True)
     assert counts[A]["peer_resets"] >= 1 and counts[B]["peer_resets"] >= 1, "PEER_RESETS"
 
+    # Check that the peer's own reset explains the loss
+    peer = env.peers[PEER]
+    discarded = peer.counters["reset_rx_discards"] + peer.counters["reset_tx_discards"]
+    timeouts = sum(counts[rtl][name] for rtl in (A, B) for name in ("gap_timeouts", "open_timeouts"))
+    timeouts += sum(model.counters["gap_timeouts"] + model.counters["open_timeouts"]
+                    for model in env.peers.values())
+    env.log.info(f"{len(lost)} packets lost, peer {PEER} discarded "
+                 f"{peer.counters['reset_rx_discards']} held and "
+                 f"{peer.counters['reset_tx_discards']} queued packets at its reset, "
+                 f"{timeouts} reorder timeouts")
+    assert len(lost) <= discarded + timeouts, \
+        f"{len(lost)} packets lost, {discarded} discarded at the reset and {timeouts} timeouts"
+
 
 async def random_run(dut, case):
     env = await started(dut, f"random_{case['seed']}", seed=case["seed"],

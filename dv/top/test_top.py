@@ -95,11 +95,7 @@ def run_group(test_module, tag, group, tests):
 
 
 # Groups that fail today, with the reason
-KNOWN_FAILURES = {
-    "resets": "peer_reset_under_load loses every packet from B to the resetting peer that was "
-              "offered before the reset, with no counted drop or loss event, since the reference "
-              "peers rotate their status and credit cells per destination; the cause is not found",
-}
+KNOWN_FAILURES = {}
 
 
 def group_params():

@@ -167,15 +167,20 @@ it runs in every CI pass without failing it.
   link in XOFF holds back the rest of its class once 256 cells wait for it, and a link that takes
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
   `multicast-pinned`). `afa_isched` was not synthesized again after its multicast queue doubled.
-- **Packets lost at a peer reset:** the reference peers rotate their status and credit cells per
-  destination, as `afa_spray_ctrl` does. With that rule `peer_reset_under_load` (top `resets`,
-  expected failure) loses every packet from B to the resetting peer that was offered before the
-  reset, 18 packets, with no counted drop or loss event, so the stream from B to that peer was
-  stuck before the reset. With the peers' earlier rule (any link that reaches the destination) the
-  group passes, but then `credit_churn` sees A send a grant whose G is 24 units behind one it sent
-  before (`adapter 0 cycle 9839: flow 81`), `skew_and_gap_hold` carries 67.8 bytes a cycle against
-  70.6, and `modes_links` finds one cell of A on a removed link. The cause of each is not found.
-  Loss without a counted event is a defect, not a limit of the block.
+- **Packets lost at a peer reset:** a core reset clears every queue of the adapter, so the packets
+  that a peer holds for reordering when it resets are lost with it. In `peer_reset_under_load` (top
+  `resets`) peer 2 resets at cycle 5,583, while its contexts for classes 0 and 4 of B and class 5
+  of A are still in their skew hold (first cells at cycles 4,328 to 4,428, `SKEW_HOLD` 1,275). The
+  18 packets of those contexts had all reached the peer, 6 in each, and its reset discards them.
+  The stream from B was not stuck. The group failed because no counter showed that loss. With the
+  peers' earlier control rule (any link that reaches the destination) it lost 13 packets in the
+  same way and passed only because one packet of B had cells on both sides of the reset, and the
+  gap timeout that followed was counted. The Python peers now count the packets that their own reset discards, the test requires
+  the loss to stay within that count and the reorder timeouts (18 lost, 18 discarded), and `resets`
+  runs as a plain test again. With the per-destination rotation, which the specification asks for
+  (Spraying by plane capacity in `doc/interface.rst`), the top groups `churn` and `forfeit`
+  (`test_top_credit.py`), `skew_hold` (`test_top_faults.py`) and `modes_links`
+  (`test_top_features.py`) pass.
 - **Failed links at 64 adapters:** after the merge of `main`, `control-64-spread` loses nothing
   and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
   A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
@@ -290,7 +295,8 @@ it runs in every CI pass without failing it.
 - **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 27 min 14 s on 8 cores at
   revision 4cb2da3 (lint, elab, formal and 101 CPU-minutes of tests), against an aim of half an
   hour. Two entries failed in that run: the test plan lacked the cut-grant cover point, which was
-  added after it, and the top group `resets`, which now runs as an expected failure (see above).
+  added after it, and the top group `resets`, whose cause is given under packets lost at a
+  peer reset.
   `.ci/run` itself was not run again. The time with two jobs is not measured; from the CPU minutes it should
   be about an hour.
 
