@@ -15,6 +15,7 @@ CONTROLLER = True
 SHARED_BUILDS = (
     ("dv/perf/", "top_full"),
     ("dv/top/test_mesh.py", "top_mesh"),
+    ("dv/top/test_grant_checker.py", None),
     ("dv/top/", "top_pair"),
 )
 
@@ -23,6 +24,7 @@ WEIGHTS = (
     ("dv/syn/", 8),
     ("dv/perf/test_fault_full.py", 6),
     ("dv/perf/", 4),
+    ("dv/top/test_grant_checker.py", 0),
     ("dv/top/", 4),
     ("dv/unit/", 2),
     ("dv/mutants/", 1),

@@ -42,6 +42,9 @@ WRITE_GRACE = GRANT_LATENCY
 # and behind another credit cell of up to eight entries, which the intake checks one a cycle.
 ORDER_WINDOW = 16
 
+# Steps of a flow's G that a late credit entry may still split
+OPEN_STEPS = 8
+
 
 # One credit entry as seen leaving the adapter, with the backlogged classes of its port and the
 # backlogged flows of its class just before it
@@ -149,7 +152,8 @@ class GrantChecker:
         self.longest_events = {}
         self.raises = collections.defaultdict(list)
         self.sent = collections.defaultdict(set)
-        self.gaps = collections.defaultdict(list)
+        self.steps = collections.defaultdict(lambda: collections.deque(maxlen=OPEN_STEPS))
+        self.requests = collections.defaultdict(set)
         self.late_count = 0
         self.flow_grants = collections.Counter()
         self.history = collections.defaultdict(lambda: collections.deque(maxlen=10))
@@ -201,7 +205,7 @@ class GrantChecker:
         before = {flow: (self.backlogged(flow), self.shadow.flows[flow].requested)
                   for flow in flows}
         self.shadow.on_status(cell, now)
-        for flow in flows:
+        for flow, (enqueued, _) in zip(flows, message["entries"]):
             was, requested = before[flow]
             now_backlogged = self.backlogged(flow)
             if now_backlogged and not was:
@@ -209,6 +213,7 @@ class GrantChecker:
             elif not now_backlogged:
                 self.since.pop(flow, None)
             state = self.shadow.flows[flow]
+            self.requests[flow].add(enqueued)
             if state.requested != requested:
                 self.raises[flow].append((now, requested, state.requested))
                 self.history[flow].append((now, "status", state.requested, state.granted))
@@ -242,7 +247,7 @@ class GrantChecker:
             self.error(f"flow {flow} granted G {granted} {now - disabled_at} cycles after its "
                        f"FLOW entry was cleared")
 
-        # Take an older G as a grant that another link overtook, when a jump left room for it
+        # Take an older G as a grant that another link overtook, when a step left room for it
         if step < 0:
             if self.fill_gap(flow, granted):
                 self.record(flow, granted, now, late=True)
@@ -258,11 +263,12 @@ class GrantChecker:
             self.repeats += 1
             return
 
-        # Check that a grant adds 32 or is cut to R, and keep room for the entries of a longer
-        # jump that are still to come
+        # Check that a grant adds 32 or is cut to R, and keep room for the entries of the step
+        # that are still to come. Two cut grants a few cycles apart can leave on two links in
+        # either order, so a step shorter than a credit may still be split by a late entry.
         last = previous
+        self.steps[flow].append((previous, granted, step < CREDIT_UNITS))
         if step > CREDIT_UNITS:
-            self.gaps[flow].append((previous, granted))
             last = (granted - CREDIT_UNITS) & COUNT_MASK
         if not state.synced or not count_newer(state.requested, last):
             self.error(f"flow {flow} granted G {granted} while not backlogged (R "
@@ -315,18 +321,21 @@ class GrantChecker:
                                  self.classes_backlogged(entry.port), flows))
 
     def fill_gap(self, flow, granted):
-        """Place an older G inside a jump that it explains, and split the jump there."""
-        for index, (low, high) in enumerate(self.gaps[flow]):
-            if count_newer(granted, low) and count_newer(high, granted):
-                del self.gaps[flow][index]
+        """Place an older G inside a step that it explains, and split the step there. The older G
+        must be a whole credit above the step's start or an E that a status of the flow carried,
+        because a cut grant sets G to R. Each part shorter than a credit is a cut grant, less the cut
+        already counted for the whole step."""
+        steps = self.steps[flow]
+        for index, (low, high, cut) in enumerate(steps):
+            whole = count_diff(granted, low) == CREDIT_UNITS
+            if (count_newer(granted, low) and count_newer(high, granted)
+                    and (whole or granted in self.requests[flow])):
+                del steps[index]
+                self.cuts -= cut
                 for part in ((low, granted), (granted, high)):
-                    length = count_diff(part[1], part[0])
-                    if length > CREDIT_UNITS:
-                        self.gaps[flow].append(part)
-
-                    # A part shorter than a credit is a grant cut at the budget that the jump hid
-                    elif length < CREDIT_UNITS:
-                        self.cuts += 1
+                    short = count_diff(part[1], part[0]) < CREDIT_UNITS
+                    steps.append((*part, short))
+                    self.cuts += short
                 return True
         return False
 
