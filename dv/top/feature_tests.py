@@ -966,25 +966,29 @@ async def active_links_under_traffic(dut):
             index += 1
             await env.cycles(60)
 
+    # Time the map of each adapter from its own write, because the two writes are cycles apart
     task = cocotb.start_soon(traffic())
     await env.cycles(1500)
+    changed_at = {}
     for rtl in env.rtl:
         await rtl.write(regs.CSR_ACTIVE_LINKS, ALL_LINKS & ~removed)
-    changed_at = env.now
-    env.log.info(f"links {removed:#010b} removed from ACTIVE_LINKS at cycle {changed_at}")
+        changed_at[rtl.adapter_id] = env.now
+    env.log.info(f"links {removed:#010b} removed from ACTIVE_LINKS at cycles {changed_at}")
     await env.cycles(2000)
+    restored_at = {}
     for rtl in env.rtl:
         await rtl.write(regs.CSR_ACTIVE_LINKS, ALL_LINKS)
-    restored_at = env.now
-    env.log.info(f"links restored at cycle {restored_at}")
+        restored_at[rtl.adapter_id] = env.now
+    env.log.info(f"links restored at cycles {restored_at}")
     await env.cycles(1500)
     stop[0] = True
     await task
     await env.wait_idle(20000, quiet=4000)
     late = [(adapter, link, cell.meta["start"]) for adapter, link, cell in cells
-            if removed >> link & 1 and changed_at + 40 < cell.meta["start"] < restored_at]
+            if removed >> link & 1
+            and changed_at[adapter] + 40 < cell.meta["start"] < restored_at[adapter]]
     rejoined = [1 for adapter, link, cell in cells
-                if removed >> link & 1 and cell.meta["start"] > restored_at]
+                if removed >> link & 1 and cell.meta["start"] > restored_at[adapter]]
     counts = await env.finish(allow_loss=True)
     lost = len(env.scoreboard.lost())
     dropped = sum(c["dropped_link_down"] for c in counts.values())
