@@ -323,8 +323,8 @@ class GrantChecker:
     def fill_gap(self, flow, granted):
         """Place an older G inside a step that it explains, and split the step there. The older G
         must be a whole credit above the step's start or an E that a status of the flow carried,
-        because a cut grant sets G to R. Each part shorter than a credit is a cut grant, less the cut
-        already counted for the whole step."""
+        because a cut grant sets G to R. Each part shorter than a credit is a cut grant, less the
+        cut already counted for the whole step."""
         steps = self.steps[flow]
         for index, (low, high, cut) in enumerate(steps):
             whole = count_diff(granted, low) == CREDIT_UNITS

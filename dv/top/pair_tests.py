@@ -422,7 +422,7 @@ async def peer_reset_under_load(dut):
     # Check that the peer's own reset explains the loss
     peer = env.peers[PEER]
     discarded = peer.counters["reset_rx_discards"] + peer.counters["reset_tx_discards"]
-    timeouts = sum(counts[rtl][name] for rtl in (A, B) for name in ("gap_timeouts", "open_timeouts"))
+    timeouts = sum(counts[rtl]["gap_timeouts"] + counts[rtl]["open_timeouts"] for rtl in (A, B))
     timeouts += sum(model.counters["gap_timeouts"] + model.counters["open_timeouts"]
                     for model in env.peers.values())
     env.log.info(f"{len(lost)} packets lost, peer {PEER} discarded "

@@ -1,6 +1,5 @@
 """Credit checker of the top tests"""
 
-import collections
 import logging
 import pathlib
 import sys
