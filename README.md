@@ -193,15 +193,15 @@ it runs in every CI pass without failing it.
   flow carried (group `churn` passes with either rule). In `active_links_under_traffic` the cell of
   A on link 5 at cycle 7,165 started 7 cycles after A's own write restored the link, and the test
   had timed both adapters from B's later write. It now times each adapter from its own write, and
-  `modes_links` passes with either rule. In
-  `skew_and_gap_hold` B carried 67.8 bytes a cycle over cycles 2,500 to 4,500 against 70.6, but by
-  cycle 4,500 it had received 1,080 data cells, against 1,044 with the rotation (78.6 in the
-  window), and it sent 156 and 160 credits. The figure moves with the phase of the credit loop under
-  2 us of skew (`doc/credit.rst`, Status pacing), so this is not a loss of rate, and the test was
-  left as it is. With these changes every group of `test_top.py` and `test_top_credit.py`, the
-  feature groups `modes_links` and `forfeit`, the fault groups `skew_hold` and `control_loss`,
-  `dv/model` and `dv/top/test_grant_checker.py` were run and pass. The mesh, specification and
-  full-size entries and the other feature and fault groups were not run again.
+  `modes_links` passes with either rule. In `skew_and_gap_hold` B carried 67.8 bytes a cycle over
+  cycles 2,500 to 4,500 against 70.6, but by cycle 4,500 it had received 1,080 data cells, against
+  1,044 with the rotation (78.6 in the window), and it sent 156 and 160 credits. The figure moves
+  with the phase of the credit loop under 2 us of skew (`doc/credit.rst`, Status pacing), so this is
+  not a loss of rate, and the test was left as it is. With these changes every group of
+  `test_top.py` and `test_top_credit.py`, the feature groups `modes_links` and `forfeit`, the fault
+  groups `skew_hold` and `control_loss`, `dv/model` and `dv/top/test_grant_checker.py` were run and
+  pass. The mesh, specification and full-size entries and the other feature and fault groups were
+  not run again.
 - **Failed links at 64 adapters:** after the merge of `main`, `control-64-spread` loses nothing
   and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
   A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
