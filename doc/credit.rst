@@ -243,7 +243,8 @@ The shaper is a balance in steps of 1/65,536 of a credit (2,048 steps a unit, 32
 ``SHAPER_RATE`` steps a cycle, up to two credits, and earns nothing while ``port_full`` is set.
 While ``STATUS.running`` is 0 the balance is held at 0, so a port that was in debt starts again
 from 0. A pick takes one credit. The part that its grant does not charge is returned with the
-grant, two cycles after the pick, and shows in the balance four cycles after the pick. A pick that
+grant, three cycles after the pick, and a later pick of the port can use it five cycles after the
+pick. A pick that
 grants nothing returns the whole credit, as does a pick of a flow whose R is not newer than its G.
 Status charges can take the balance below zero, and the port then grants nothing until it has
 earned one credit again. The balance stops at −1,024 credits, which only an adoption that restored

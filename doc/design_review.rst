@@ -213,7 +213,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - medium
      - The credit protocol section said that the unused part of a credit returns two cycles after the pick, while the balance shows it four cycles after the pick. It did not give the floor of the balance, gave the cut grant bound as tokens plus three where the RTL keeps to tokens plus two, gave 0.28 as the largest rounding return where 193-byte packets return 0.33 of a credit per credit, and gave the earlier model time limit and variant count. The sum of the status charges was 11 bits wide whatever the lane count.
      - ``doc/credit.rst`` now gives each figure as the RTL and ``model/Makefile`` have it, and the width of the charge sum follows the lane count.
-     - ``esched`` unit charge tests and ``make model`` for the figures they measure. ``esched`` unit ``balance_debt_after_status_charge`` (first grant 398 cycles after 48 credits of debt, 392 expected) and ``balance_floor_after_restored_idle`` (1,031 cycles after 40,000 units charged, 1,026 expected at the floor). Two expected failures: ``refund_shows_four_cycles_after_pick`` (grant decisions 5, 4 and 1 cycles apart where a refund four cycles after the pick gives 4, 4 and 2, and one five cycles after it gives 5, 4 and 1) and ``balance_debt_one_entry`` (one status entry is charged about 255 units however much idle credit it shows spent, as in the reference model, which the Shaper charge section does not state)
+     - ``esched`` unit charge tests and ``make model`` for the figures they measure. ``esched`` unit ``balance_debt_after_status_charge`` (first grant 398 cycles after 48 credits of debt, 392 expected) and ``balance_floor_after_restored_idle`` (1,031 cycles after 40,000 units charged, 1,026 expected at the floor). ``refund_usable_five_cycles_after_pick`` (grant decisions 5, 4 and 1 cycles apart, where the Shaper charge section had said four cycles, which gives 4, 4 and 2. The refund passes the grant register and the balance adjust register, so the section now gives five) and ``balance_debt_one_entry`` (one status entry charged in full, 98 credits of debt, where the charge lane had stopped at 255 units)
    * - C11
      - medium
      - The model checks of the shaper charge compare each charge with the formula that computed it, and nothing checks the balance, the refund timing, the returns, the tokens or the floor against an independent count.

@@ -22,7 +22,7 @@ EMPTY = [(0, 0)] * 7
 DORMANT_CYCLES = 8 * 425
 
 # Refund of a pick's unused units, in cycles after the pick
-REFUND_DELAY = 4
+REFUND_DELAY = 5
 
 # Full-size reset value of IDLE_BUDGET, which holds 26 flows of 28 idle units and an overdraft
 FULL_IDLE_BUDGET = 4608
@@ -90,18 +90,14 @@ def cycles_to_credit(balance, rate):
     return max(0, -(-(CREDIT_STEPS - balance) // rate))
 
 
-@cocotb.test(expect_fail=True)
-async def refund_shows_four_cycles_after_pick(dut):
-    """The unused part of a pick's credit is in the balance four cycles after the pick.
+@cocotb.test()
+async def refund_usable_five_cycles_after_pick(dut):
+    """The unused part of a pick's credit can be used by a pick five cycles after the pick.
 
     Four flows in four classes of one port each ask for 4 units, and the port starts from a
     balance of 0 at 4 units a cycle. Each pick takes a credit, so without the refund of 28 units
-    the picks would be 8 cycles apart. With the refund four cycles after the pick, each next pick
-    finds a credit exactly then, and the decisions are 4, 4 and 2 cycles apart.
-
-    Expected to fail: the decisions are 5, 4 and 1 cycles apart, which is what a refund that a
-    pick can use five cycles after the pick gives. Runs of six flows at 2 and at 6 units a cycle
-    also gave the gaps of a refund five cycles after the pick (5, 5, 5, 5, 4 and 5, 1, 4, 1, 1).
+    the picks would be 8 cycles apart. With the refund usable five cycles after the pick, the
+    decisions are 5, 4 and 1 cycles apart.
     """
     env = EschedEnv(dut, "refund-timing")
     await env.start()

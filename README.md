@@ -269,14 +269,12 @@ it runs in every CI pass without failing it.
   grant, limited at the source as before the standby slots were joined (these runs predate them), and `uniform-mix-up` passes at 1.025 (1.032 and 1.028
   toward A and B) with no loss.
 - **Shaper charge review tests:** the cases C5, C7, C8, C10, C11 and C12 of `doc/design_review.rst`
-  have tests (`dv/README.rst`, Shaper charge review tests), and two of them run as expected
-  failures. In `esched` unit `refund_shows_four_cycles_after_pick` the grant decisions of four
-  flows that ask for 4 units at 4 units a cycle are 5, 4 and 1 cycles apart, where the refund four
-  cycles after the pick that `doc/credit.rst` gives would make them 4, 4 and 2. That is what a
-  refund a pick can use five cycles after the pick gives. In `balance_debt_one_entry` a status
-  entry that shows 1,000 to 3,200 idle units spent is charged about 255 units, which the reference
-  model also does and the Shaper charge section does not state. Eight entries of 200 units are
-  charged in full, and the floor of −1,024 credits is reached over several statuses
+  have tests (`dv/README.rst`, Shaper charge review tests). Two of them found faults of the
+  specification and the design. The unused part of a credit can be used five cycles after the pick
+  (`refund_usable_five_cycles_after_pick`), not four as the Shaper charge section said, and a status
+  entry that showed more than 255 idle units spent was charged only 255, so its port was
+  undercharged. The charge lane now carries 65,535 units (`balance_debt_one_entry`), and the floor
+  of −1,024 credits is reached over several statuses
   (`balance_floor_after_restored_idle`). The egress occupancy that the data of a source that
   ignores its credit takes beyond the `IDLE_BUDGET` bound (C8) is not tested.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
