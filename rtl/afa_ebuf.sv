@@ -126,6 +126,9 @@ module afa_ebuf
   // Registers and counts
   logic [EBUF_W:0] reserve;
   logic [EBUF_W:0] port_threshold;
+  logic [EBUF_W:0] full_level;
+  logic [31:0] queue_full;
+  logic buffers_low;
   logic [31:0] class_weight;
   logic mc_start;
   logic mc_write;
@@ -344,8 +347,21 @@ module afa_ebuf
       .pick_fire     (pick_fire),
       .popped_valid  (popped_valid),
       .popped        (popped),
-      .port_full     (port_full)
+      .port_full     (queue_full)
   );
+
+  // Hold every shaper while the buffer runs low. Cells that wait in the reorder, such as the
+  // first cells of every context during the skew hold after reset, are in no output queue, so
+  // the queue counts alone let the ports grant beyond the buffer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffers_low <= 1'b0;
+    end else begin
+      buffers_low <= free_total <= full_level;
+    end
+  end
+
+  assign port_full = queue_full | {32{buffers_low}};
 
   afa_ebuf_read #(
       .SZ(SZ)
@@ -448,6 +464,7 @@ module afa_ebuf
       .corrected_words (corrected_words),
       .reserve         (reserve),
       .port_threshold  (port_threshold),
+      .full_level      (full_level),
       .class_weight    (class_weight),
       .mc_start        (mc_start),
       .mc_write        (mc_write),

@@ -17,6 +17,7 @@ module afa_ebuf_regs
     input  logic           [           6:0] corrected_words,
     output logic           [      EBUF_W:0] reserve,
     output logic           [      EBUF_W:0] port_threshold,
+    output logic           [      EBUF_W:0] full_level,
     output logic           [          31:0] class_weight,
     output logic                            mc_start,
     output logic                            mc_write,
@@ -28,6 +29,7 @@ module afa_ebuf_regs
 );
 
   localparam logic [EBUF_W:0] THRESHOLD_DEFAULT = (EBUF_W + 1)'((SZ.ebufs >= 4096) ? 1024 : SZ.ebufs / 4);
+  localparam logic [EBUF_W:0] FULL_LEVEL_DEFAULT = (EBUF_W + 1)'(BUFFER_RESERVE_DEFAULT + SZ.ebufs / 4);
   localparam logic [REG_ADDR_W-1:0] TABLE_BASE = 16'h1000;
 
   typedef enum logic [REG_ADDR_W-1:0] {
@@ -35,6 +37,7 @@ module afa_ebuf_regs
     REG_RESERVE           = 16'h001,
     REG_PORT_THRESHOLD    = 16'h002,
     REG_CLASS_WEIGHT      = 16'h003,
+    REG_FULL_LEVEL        = 16'h004,
     REG_TX_PACKETS_LO     = 16'h010,
     REG_TX_PACKETS_HI     = 16'h011,
     REG_POISON_DROPS      = 16'h012,
@@ -67,6 +70,7 @@ module afa_ebuf_regs
       REG_RESERVE:           read_value = 32'(reserve);
       REG_PORT_THRESHOLD:    read_value = 32'(port_threshold);
       REG_CLASS_WEIGHT:      read_value = class_weight;
+      REG_FULL_LEVEL:        read_value = 32'(full_level);
       REG_TX_PACKETS_LO:     read_value = tx_packets[31:0];
       REG_TX_PACKETS_HI:     read_value = tx_packets_hi;
       REG_POISON_DROPS:      read_value = poison_drops;
@@ -87,6 +91,7 @@ module afa_ebuf_regs
       mc_start       <= 1'b0;
       reserve        <= (EBUF_W + 1)'(BUFFER_RESERVE_DEFAULT);
       port_threshold <= THRESHOLD_DEFAULT;
+      full_level     <= FULL_LEVEL_DEFAULT;
       class_weight   <= 32'h1111_1111;
       tx_packets_hi  <= '0;
     end else begin
@@ -110,6 +115,7 @@ module afa_ebuf_regs
               REG_RESERVE:        reserve <= regs.wdata[EBUF_W:0];
               REG_PORT_THRESHOLD: port_threshold <= regs.wdata[EBUF_W:0];
               REG_CLASS_WEIGHT:   class_weight <= regs.wdata;
+              REG_FULL_LEVEL:     full_level <= regs.wdata[EBUF_W:0];
               default:            ;
             endcase
           end else if (regs.addr == REG_TX_PACKETS_LO) begin

@@ -162,6 +162,7 @@ EBUF_FREE_BUFFERS = address(WIN_EBUF, 0x000)
 EBUF_RESERVE = address(WIN_EBUF, 0x001)
 EBUF_PORT_THRESHOLD = address(WIN_EBUF, 0x002)
 EBUF_CLASS_WEIGHT = address(WIN_EBUF, 0x003)
+EBUF_FULL_LEVEL = address(WIN_EBUF, 0x004)
 EBUF_TX_PACKETS = address(WIN_EBUF, 0x010)
 EBUF_POISON_DROPS = address(WIN_EBUF, 0x012)
 EBUF_ECC_DROPS = address(WIN_EBUF, 0x013)
@@ -283,11 +284,17 @@ def idle_budget_default(size):
     return min(IDLE_BUDGET_PACKETS * MAX_PKT_UNITS, room)
 
 
+def full_level_default(size):
+    """Reset FULL_LEVEL in buffers: the reserve and a quarter of the egress buffer above it."""
+    return BUFFER_RESERVE_DEFAULT + size["ebufs"] // 4
+
+
 def sized_defaults(size):
     """Address and reset value of every register whose reset value follows the build size."""
     return {
         IBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
         EBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
+        EBUF_FULL_LEVEL: full_level_default(size),
         IBUF_DEPTH_LIMIT: depth_limit_default(size),
         ESCHED_IDLE_BUDGET: idle_budget_default(size),
     }

@@ -11,8 +11,9 @@ from pair_env import RTL_IDS
 from feature_tests import FeatureEnv
 from credit_tests import PacedLoad, drain_and_check
 from adapter_model import AdapterModel
-from cell_codec import (CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS, MAX_PKT_UNITS,
-                        count_diff, parse_credit, parse_status)
+from cell_codec import (CELL_BYTES, CELL_CREDIT, CELL_STATUS, COUNT_MASK, CREDIT_UNITS,
+                        MAX_PKT_UNITS, UNIT_BYTES, count_diff, parse_credit, parse_status,
+                        units_of)
 from port_throughput import Stream, line_bytes, shaper_rate
 from system_config import VOQS_PER_GROUP
 
@@ -177,6 +178,136 @@ async def odd_packets_shared_output(dut):
     """The same load split over ports 1 and 2 of B, each shaped at half the line rate. The two
     ports share the m_axis limit of 257-byte packets, each taking at least 0.99 of half of it."""
     await odd_packets_through_output(dut, "odd_packets_shared_output", [1, 2], "odd-shared-finch")
+
+
+# The same load started at once after bring-up, with no packet to start the reorder contexts
+COLD_PORT = 1
+COLD_LOAD_CYCLES = 6000
+COLD_POLL = 40
+
+
+class EgressLedger:
+    """Counts, per port of B, the units B granted and the data units and cells that reached B."""
+
+    def __init__(self, env):
+        self.env = env
+        self.granted = collections.Counter()
+        self.arrived = collections.Counter()
+        self.cells = 0
+        self.last_grant = {}
+        self.port_of_voq = {}
+        for port in range(env.config.ports_used):
+            for tclass in range(VOQS_PER_GROUP):
+                self.port_of_voq[env.config.voq_base(B, port) + tclass] = port
+        env.fabric.rtl_cell_listeners.append(self.on_cell)
+        env.fabric.rtl_delivery_listeners.append(self.on_delivery)
+
+    def on_cell(self, adapter, link, cell):
+        if adapter != B or cell.cell_type != CELL_CREDIT:
+            return
+        for voq, granted in parse_credit(cell.payload)["entries"]:
+            if voq not in self.port_of_voq:
+                continue
+
+            # Count the advance of G from the first credit of the flow, which follows adoption
+            key = (cell.dest, voq)
+            step = count_diff(granted, self.last_grant.get(key, 0))
+            if step > 0:
+                self.granted[self.port_of_voq[voq]] += step
+                self.last_grant[key] = granted
+
+    def on_delivery(self, adapter, link, cell, now):
+        if adapter == B and cell.is_data:
+            self.arrived[cell.port] += units_of(cell.length)
+            self.cells += 1
+
+
+async def cold_start_watch(env, ledger, samples, running):
+    """Read B's buffer, drop, idle and release counts every COLD_POLL cycles with the ledger."""
+    rtl_b = env.rtl_of(B)
+    while running():
+        sample = {"cycle": env.now}
+        sample["free"] = await rtl_b.read(regs.EBUF_FREE_BUFFERS)
+        sample["admit_drops"] = await rtl_b.read(regs.EBUF_ADMIT_DROPS)
+        sample["idle_total"] = await rtl_b.read(regs.ESCHED_IDLE_TOTAL)
+        sample["released"] = await rtl_b.read(regs.REORDER_RELEASED)
+        sample["granted"] = dict(ledger.granted)
+        sample["arrived"] = dict(ledger.arrived)
+        sample["cells"] = ledger.cells
+        samples.append(sample)
+        await env.cycles(COLD_POLL)
+
+
+def describe_sample(sample, ebufs, reserve, budget):
+    held = sample["cells"] - sample["released"]
+    ports = sorted(set(sample["granted"]) | set(sample["arrived"]))
+    credit = ", ".join(f"port {port} granted {sample['granted'].get(port, 0)} units, "
+                       f"{sample['granted'].get(port, 0) - sample['arrived'].get(port, 0)} "
+                       f"outstanding" for port in ports)
+    return (f"cycle {sample['cycle']}: {ebufs - sample['free']} of {ebufs} buffers taken, "
+            f"{held} cells not yet released by the reorder, ADMIT_DROPS "
+            f"{sample['admit_drops']}, IDLE_TOTAL {sample['idle_total']} of {budget} "
+            f"({math.ceil(budget * UNIT_BYTES / CELL_BYTES)} buffers), RESERVE {reserve}; {credit}")
+
+
+@cocotb.test()
+async def odd_packets_from_reset(dut):
+    """257-byte packets from three sources toward port 1 of B at 0.9 of the line rate, from the
+    first cycle after bring-up, with m_axis_tready high every other cycle.
+
+    Every reorder context of B holds its first cells for SKEW_HOLD, so B's egress buffer fills
+    while port 1 still grants at its shaped rate. Every credited cell must be taken, so B counts
+    no ADMIT_DROPS and every packet is delivered.
+    """
+    line = line_bytes()
+    env = OutputEnv(dut, "odd_packets_from_reset", {COLD_PORT: shaper_rate(line)},
+                    max_cycles=COLD_LOAD_CYCLES + 40000)
+    await env.bring_up()
+    rtl_b = env.rtl_of(B)
+    depth = await env.rtl_of(A).read(regs.IBUF_DEPTH_LIMIT)
+    for peer in env.peers.values():
+        peer.depth_limit = depth
+    ebufs = await rtl_b.read(regs.EBUF_FREE_BUFFERS)
+    reserve = await rtl_b.read(regs.EBUF_RESERVE)
+    budget = await rtl_b.read(regs.ESCHED_IDLE_BUDGET)
+    full_level = await rtl_b.read(regs.EBUF_FULL_LEVEL)
+    skew_hold = await rtl_b.read(regs.CSR_SKEW_HOLD)
+
+    # Start the load with no packet ahead of it
+    ledger = EgressLedger(env)
+    samples = []
+    rtl_b.sink.set_pause_generator(itertools.cycle([False, True]))
+    share = ODD_LOAD * line / len(ODD_SOURCES)
+    streams = [Stream(source, ODD_CLASS, ODD_LENGTH, share) for source in ODD_SOURCES]
+    load = PacedLoad(env, COLD_PORT, streams, "odd-cold-wren")
+    cocotb.start_soon(load.run())
+    watch = cocotb.start_soon(cold_start_watch(env, ledger, samples, lambda: load.running))
+    env.log.info(f"cycle {env.now}: {len(ODD_SOURCES)} sources each offer {share:.2f} bytes a "
+                 f"cycle of {ODD_LENGTH}-byte packets to port {COLD_PORT}, {ebufs} buffers, "
+                 f"RESERVE {reserve}, FULL_LEVEL {full_level}, IDLE_BUDGET {budget}, SKEW_HOLD "
+                 f"{skew_hold}")
+
+    # Run the load through the skew hold and well past it
+    start = env.now
+    while env.now < start + COLD_LOAD_CYCLES:
+        await env.cycles(1000)
+        if samples:
+            env.log.info(describe_sample(samples[-1], ebufs, reserve, budget))
+    load.running = False
+    await watch
+
+    # Give the state at the first drop and at the fullest sample
+    first_drop = next((sample for sample in samples if sample["admit_drops"]), None)
+    fullest = min(samples, key=lambda sample: sample["free"])
+    if first_drop:
+        env.log.info(f"first drop seen at {describe_sample(first_drop, ebufs, reserve, budget)}")
+    env.log.info(f"fullest at {describe_sample(fullest, ebufs, reserve, budget)}")
+    env.log.info(f"{load.bytes:,} bytes offered in {sum(load.count.values())} packets")
+    problems = []
+    if fullest["free"] <= reserve:
+        problems.append(f"B's free buffers fell to {fullest['free']}, at or below RESERVE "
+                        f"{reserve}")
+    await drain_and_check(env, problems)
 
 
 # A stale request of A toward port 1 of B, class 0, granted slowly

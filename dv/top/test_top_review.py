@@ -13,6 +13,7 @@ import test_top  # noqa: E402
 GROUPS = {
     "odd_one": ["odd_packets_one_port"],
     "odd_shared": ["odd_packets_shared_output"],
+    "odd_cold": ["odd_packets_from_reset"],
     "stale": ["stale_grants_after_core_reset"],
     "rogue": ["source_ignores_credit_at_egress"],
 }

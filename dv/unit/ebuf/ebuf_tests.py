@@ -6,12 +6,14 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS, FREE_BUFFERS,
-                      INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
+                      FULL_LEVEL, INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
                       MC_UNMAPPED_DROPS, POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO,
                       EbufEnv)
 from ebuf_model import REL_ABORT, REL_DELIVER, REL_DROP, Cell, packed_cell, split_cells
 
 PORTS = 4
+ALL_PORTS = (1 << PORTS) - 1
+RESERVE_DEFAULT = 40
 
 # Egress latency target from the last cell of a packet to its first output beat
 LATENCY_LIMIT = 40
@@ -333,6 +335,51 @@ async def port_full_threshold(dut):
     env.ready_probability = 1.0
     await env.drain()
     assert int(dut.port_full.value) == 0
+    env.compare()
+
+
+@cocotb.test()
+async def port_full_at_full_level(dut):
+    """Every port_full bit is set while FREE_BUFFERS is at or below FULL_LEVEL, whatever the
+    queues hold, and the bits clear once held cells are released and leave."""
+    env = EbufEnv(dut, "full-level")
+    await env.start()
+    level = await env.reg_read(FULL_LEVEL)
+    dut._log.info("FULL_LEVEL resets to %d", level)
+    assert level == RESERVE_DEFAULT + EBUFS // 4, f"FULL_LEVEL reset value {level}"
+
+    # Hold every cell, as the reorder does during its skew hold
+    await env.reg_write(PORT_THRESHOLD, EBUFS - 1)
+    await env.reg_write(FULL_LEVEL, EBUFS - 20)
+    env.auto_release = False
+    cells = [Cell(source=1 + index % 3, tclass=0, port=index % PORTS, payload=b"h" * 100)
+             for index in range(20)]
+    await env.send_all(cells[:19])
+    await env.clocks(10)
+    free = await env.reg_read(FREE_BUFFERS)
+    full = int(dut.port_full.value)
+    dut._log.info("%d buffers free one above FULL_LEVEL: port_full 0x%x", free, full)
+    assert free == EBUFS - 19
+    assert full & ALL_PORTS == 0, "port_full set one buffer above FULL_LEVEL"
+
+    # Take the buffer that reaches the level
+    await env.send(cells[19])
+    await env.clocks(10)
+    free = await env.reg_read(FREE_BUFFERS)
+    full = int(dut.port_full.value)
+    dut._log.info("%d buffers free at FULL_LEVEL: port_full 0x%x", free, full)
+    assert free == EBUFS - 20
+    assert full & ALL_PORTS == ALL_PORTS, "a port is not full at FULL_LEVEL"
+
+    # Release the held cells and let them leave
+    env.auto_release = True
+    for buffer, cell in env.held:
+        env.release(REL_DELIVER, buffer, cell)
+    env.held = []
+    await env.drain()
+    full = int(dut.port_full.value)
+    dut._log.info("drained: port_full 0x%x", full)
+    assert full & ALL_PORTS == 0
     env.compare()
 
 
