@@ -633,6 +633,9 @@ bound.
      - see `Idle credit reclaim`_
    * - cut grants of a port at most its cut tokens plus two
      - a cut grant takes a token, and a port earns one token for each credit
+   * - cells at the egress at most the buffers above ``RESERVE``
+     - every port stops earning at ``FULL_LEVEL``, which must cover the credit granted and not yet
+       arrived, as ``doc/egress.rst`` (Sizing the buffer level) gives
 
 ``afa_isched`` state pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -188,7 +188,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - medium
      - The interface specification promised a port's shaped rate with unicast packets from 193 bytes, but ``m_axis`` carries one packet a beat, so a single port carries 128.5 bytes a cycle with 257-byte packets and 200 with 200-byte packets.
      - ``doc/interface.rst`` (Port shaping) gives the ``m_axis`` limit and the egress occupancy while ``port_full`` holds a port back. No design change.
-     - top ``credit_small_packet_line_rate`` at the reduced build's line rate, below the ``m_axis`` limit. Top ``odd_packets_one_port`` and ``odd_packets_shared_output``: 257-byte packets with ``m_axis_tready`` high every other cycle, so that ``m_axis`` carries 64.08 bytes a cycle, below the line rate. One port shaped at the line rate and two ports at half of it each carry 1.000 of that limit (the two 385,500 bytes each over 12,000 cycles) with no loss or drop
+     - top ``credit_small_packet_line_rate`` at the reduced build's line rate, below the ``m_axis`` limit. Top ``odd_packets_one_port`` and ``odd_packets_shared_output``: 257-byte packets with ``m_axis_tready`` high every other cycle, so that ``m_axis`` carries 64.08 bytes a cycle, below the line rate. One port shaped at the line rate and two ports at half of it each carry 1.000 of that limit (the two 385,500 bytes each over 12,000 cycles) with no loss or drop. Top ``odd_packets_from_reset``: the same load from the first cycle after bring-up, while every reorder context holds its first cells for ``SKEW_HOLD``. It found 80 ``ADMIT_DROPS`` because the queue counts behind ``port_full`` miss the held cells, and it passes since ``afa_ebuf`` sets every ``port_full`` bit at ``FULL_LEVEL`` (``doc/egress.rst``, Sizing the buffer level)
    * - C6
      - medium
      - A ``FLOW`` entry named port 2 for packets whose system port named port 5. Port 5 received the rounding returns that port 2 paid for.

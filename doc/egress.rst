@@ -62,6 +62,46 @@ specification: it is set while the cells waiting in the queues of port *p* excee
 ``PORT_THRESHOLD``. A packet's cells count from its enqueue until the arbiter takes it, also when an
 early slot has already copied them.
 
+Every bit of ``port_full`` is also set while ``FREE_BUFFERS`` is at or below ``FULL_LEVEL``, so no
+port earns credit until buffers are freed above that level. The queue counts miss the cells that
+``afa_reorder`` holds, and after a core reset every reorder context holds its first cells for
+``SKEW_HOLD`` while the ports keep granting at their shaped rates. Before the level was added,
+257-byte packets from three sources at 0.9 of the reduced build's line rate toward one port took
+all 512 buffers within the hold, with ``IDLE_TOTAL`` at 0, and B counted 80
+``ADMIT_DROPS`` (top ``odd_packets_from_reset``).
+
+Sizing the buffer level
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After the ports stop, the sources still send the credit granted before the stop, and each port can
+grant twice more from its balance. Those cells must fit between ``FULL_LEVEL`` and ``RESERVE``,
+because a packet that opens with ``FREE_BUFFERS`` at or below ``RESERVE`` is refused. Set the
+registers so that
+
+   ``FULL_LEVEL`` − ``RESERVE`` ≥ *b* × (*S* × *T* + 64 × *P* + ``IDLE_BUDGET``)
+
+where *S* is the sum of the ``SHAPER_RATE`` of the ports divided by 2,048 (units a cycle), *T* is
+the cycles from a grant decision to the arrival of the last cell it pays for, *P* is the number of
+ports with backlogged flows and *b* is the buffers a unit of credit can take. *b* is 2/5 when every
+packet is longer than 192 bytes, because a 257-byte packet is charged 5 units and takes two
+buffers, and 1 when packets of 64 bytes or fewer travel alone in their cells.
+
+The reset value of ``FULL_LEVEL`` is ``RESERVE`` plus a quarter of the buffers (168 at the reduced
+size, 1,576 at full size). In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a
+cycle and up to 233 units were granted and not yet arrived, so with *P* = 1 and no idle credit the
+rule asks for 119 buffers against the 128 between the reset values. The test took at most 420
+buffers, 52 above ``RESERVE``, with no drop.
+
+The rule does not hold with the reset ``IDLE_BUDGET`` at either size when sources spend the whole
+budget in 257-byte packets while the buffer sits at ``FULL_LEVEL``. The budget then takes 755
+buffers at the reduced size and 1,843 at full size. If you need that case covered, lower
+``IDLE_BUDGET`` or raise ``FULL_LEVEL`` until the rule holds. At full size the case of
+``odd_packets_from_reset`` cannot drop even without the level. A port shaped at 800 Gb/s (3.68
+units a cycle) grants 4,688 units during ``SKEW_HOLD``, which take 1,875 buffers as 257-byte
+packets. The grants of a 4 us round trip, longer than any fabric path, add 2,500 buffers, so the
+buffer holds at most 4,375 cells, below the 4,568 at which ``FULL_LEVEL`` stops the ports and the
+6,104 above ``RESERVE``. This figure is computed from the sizes and was not simulated.
+
 The output arbiter takes ports in round-robin order. Inside a port it serves a class for up to
 ``CLASS_WEIGHT`` packets in a row (a weight of 0 counts as 1) and then moves to the next class that
 has a packet, so backlogged classes share a port in proportion to their weights, counted in
@@ -295,6 +335,9 @@ at ``SIZE_FULL``.
      - ``port_full`` set with the output stalled and cleared after draining
    * - ``port_full_at_threshold``
      - ``port_full`` low with a port's queued cells equal to ``PORT_THRESHOLD``, high at one more
+   * - ``port_full_at_full_level``
+     - every ``port_full`` bit low with 19 cells held above a ``FULL_LEVEL`` of 492, high with the
+       twentieth, and low again after the cells are released and leave
    * - ``multicast_unmapped_counted``
      - multicast packets of groups without an ``MC_PORT`` entry dropped and counted in
        ``MC_UNMAPPED_DROPS``, a poisoned one counted in ``POISON_DROPS`` only

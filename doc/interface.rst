@@ -225,6 +225,10 @@ already been copied into the output staging buffer, and neither do cells of a pa
 arbiter has taken, whether it is being read, waits in the staging buffer or is leaving on
 ``m_axis``. A packed cell counts as one cell. ``port_full`` follows the count one cycle later.
 
+Every bit of ``port_full`` is also set while ``FREE_BUFFERS`` is at or below ``FULL_LEVEL``, one
+cycle after the count of free buffers. This covers the cells that no queue counts, such as those
+that wait in ``afa_reorder`` for a gap or for ``SKEW_HOLD`` after a reset.
+
 Port shaping
 ~~~~~~~~~~~~
 

@@ -33,11 +33,17 @@ They are derived from the sizes in ``afa_pkg`` and listed below for both builds.
        that is smaller
      - 4,608
      - 1,888
+   * - ``afa_ebuf.FULL_LEVEL``
+     - the reset ``RESERVE`` plus a quarter of the egress buffers
+     - 1,576
+     - 168
 
 The depth limit must let one VOQ request what the links carry over a refresh period and a credit
 round trip. It stops short of the whole ingress buffer to leave room for the other VOQs. The idle
 budget bounds the data that sources can start without a fresh grant, so it must fit in the egress
-buffer above its reserve. The ``IDLE_BUDGET`` figures are in units of 64 bytes.
+buffer above its reserve. The ``IDLE_BUDGET`` figures are in units of 64 bytes. ``FULL_LEVEL``
+stops every port's shaper while the egress buffer runs low, and ``doc/egress.rst`` (Sizing the
+buffer level) gives how to set it against ``RESERVE``, ``IDLE_BUDGET`` and the shaper rates.
 
 
 Window 0, afa_csr
@@ -404,6 +410,10 @@ Window 9, afa_ebuf
    * - ``0x003``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1
+   * - ``0x004``
+     - ``FULL_LEVEL``
+     - free buffers at or below which every port_full bit is set, default 40 plus a quarter of
+       the buffers (1,576, reduced: 168)
    * - ``0x010/0x011``
      - ``TX_PACKETS lo/hi``
      - counter

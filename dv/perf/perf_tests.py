@@ -774,8 +774,8 @@ async def ingress_latency(dut):
         for addr, expected in regs.sized_defaults(FULL).items():
             value = await rtl.read(addr)
             assert value == expected, f"register {addr:#07x} resets to {value}, not {expected}"
-    env.log.info("full-size reset values of the buffer reserves, DEPTH_LIMIT and IDLE_BUDGET "
-                 "checked")
+    env.log.info("full-size reset values of the buffer reserves, FULL_LEVEL, DEPTH_LIMIT and "
+                 "IDLE_BUDGET checked")
 
     # Size IDLE_BUDGET at every adapter so each flow from another adapter can hold idle credit
     budget = idle_budget_for_all_flows(env.config)

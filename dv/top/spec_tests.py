@@ -48,7 +48,7 @@ async def wait_reach(env, rtl, adapter, reachable, limit=4000):
 
 @cocotb.test()
 async def sized_reset_values(dut):
-    """Buffer reserves, DEPTH_LIMIT and IDLE_BUDGET reset to the values of the reduced build."""
+    """Buffer reserves, FULL_LEVEL, DEPTH_LIMIT and IDLE_BUDGET reset to the reduced values."""
     env = await started(dut, "sized_reset_values")
     for rtl in env.rtl:
         for addr, expected in regs.sized_defaults(env.config.size).items():

@@ -46,7 +46,7 @@ two-instance top-level tests.
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
 | `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a new purge tag only after the walk of the previous one, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
-| `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
+| `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
 | `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
 
@@ -279,6 +279,16 @@ it runs in every CI pass without failing it.
   charged in full, and the floor of −1,024 credits is reached over several statuses
   (`balance_floor_after_restored_idle`). The egress occupancy that the data of a source that
   ignores its credit takes beyond the `IDLE_BUDGET` bound (C8) is not tested.
+- **Egress buffer level:** the output queue counts behind `port_full` miss the cells that
+  `afa_reorder` holds, so at a full-load start after reset, while every context holds its first
+  cells for `SKEW_HOLD`, a port granted beyond the 512 buffers of the reduced build and B counted
+  80 `ADMIT_DROPS` (top `odd_packets_from_reset`). `afa_ebuf` now sets every `port_full` bit while
+  `FREE_BUFFERS` is at or below `FULL_LEVEL` (reset value 168, 1,576 at full size), and the test
+  passes with at most 420 buffers taken. The sizing rule in `doc/egress.rst` (Sizing the buffer
+  level) is not met by the reset `IDLE_BUDGET` of either size if sources spend the whole budget in
+  257-byte packets while the buffer sits at `FULL_LEVEL` (755 and 1,843 buffers against 128 and
+  1,536). That case is not tested. Neither `make perf` nor the full-size entries were run with the
+  level, so its effect on the full-size throughput figures is not measured.
 - **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
