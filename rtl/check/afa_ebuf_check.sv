@@ -19,6 +19,8 @@ module afa_ebuf_check
     input logic                  free,
     input logic [    EBUF_W-1:0] free_buffer,
     input logic [      EBUF_W:0] free_total,
+    input logic [      EBUF_W:0] full_level,
+    input logic [          31:0] port_full,
     input logic                  m_axis_tvalid,
     input logic                  m_axis_tready,
     input logic [    CELL_W-1:0] m_axis_tdata,
@@ -128,6 +130,13 @@ module afa_ebuf_check
       rdesc_buffer
   ));
 
+  // Every port full at the buffer level
+  a_full_level_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) free_total <= full_level |=> &port_full);
+
+  c_full_level :
+  cover property (@(posedge clk) disable iff (!rst_n) free_total <= full_level);
+
   // Early staging and commits
   c_early_taken :
   cover property (@(posedge clk) disable iff (!rst_n) early_adopt);
@@ -166,6 +175,8 @@ bind afa_ebuf afa_ebuf_check #(
     .free          (release_push),
     .free_buffer   (release_buffer),
     .free_total    (free_total),
+    .full_level    (full_level),
+    .port_full     (port_full),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),
     .m_axis_tdata  (m_axis_tdata),
