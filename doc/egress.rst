@@ -70,6 +70,17 @@ port earns credit until buffers are freed above that level. The queue counts mis
 all 512 buffers within the hold, with ``IDLE_TOTAL`` at 0, and B counted 80
 ``ADMIT_DROPS`` (top ``odd_packets_from_reset``).
 
+The output arbiter takes ports in round-robin order. Inside a port it serves a class for up to
+``CLASS_WEIGHT`` packets in a row (a weight of 0 counts as 1) and then moves to the next class that
+has a packet, so backlogged classes share a port in proportion to their weights, counted in
+packets.
+
+The arbiter can take one packet every cycle, also from the same queue. Each queue keeps its first
+two packets in flops, and each packet is linked to the packet two places behind it. When the
+arbiter takes a head, the link of that head is read and names the packet that becomes second one
+cycle later, so the next pick never waits for the link RAM. A queue that holds one packet is not
+picked in the cycle after its last pick.
+
 Sizing the buffer level
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -86,32 +97,22 @@ ports with backlogged flows and *b* is the buffers a unit of credit can take. *b
 packet is longer than 192 bytes, because a 257-byte packet is charged 5 units and takes two
 buffers, and 1 when packets of 64 bytes or fewer travel alone in their cells.
 
-The reset value of ``FULL_LEVEL`` is ``RESERVE`` plus a quarter of the buffers (168 at the reduced
-size, 1,576 at full size). In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a
-cycle and up to 233 units were granted and not yet arrived, so with *P* = 1 and no idle credit the
-rule asks for 119 buffers against the 128 between the reset values. The test took at most 420
-buffers, 52 above ``RESERVE``, with no drop.
+The reset value of ``FULL_LEVEL`` is the reset ``RESERVE`` (40) plus a quarter of the buffers (168
+at the reduced size, 1,576 at full size). In ``odd_packets_from_reset`` at the reduced size, *S* is
+1.23 units a cycle and up to 233 units were granted and not yet arrived, so with *P* = 1 and no idle
+credit the rule asks for 119 buffers against the 128 between the reset values. The test took at most
+420 buffers and left 92 free, 52 above ``RESERVE``, with no drop.
 
 The rule does not hold with the reset ``IDLE_BUDGET`` at either size when sources spend the whole
 budget in 257-byte packets while the buffer sits at ``FULL_LEVEL``. The budget then takes 755
 buffers at the reduced size and 1,843 at full size. If you need that case covered, lower
-``IDLE_BUDGET`` or raise ``FULL_LEVEL`` until the rule holds. At full size the case of
-``odd_packets_from_reset`` cannot drop even without the level. A port shaped at 800 Gb/s (3.68
-units a cycle) grants 4,688 units during ``SKEW_HOLD``, which take 1,875 buffers as 257-byte
-packets. The grants of a 4 us round trip, longer than any fabric path, add 2,500 buffers, so the
-buffer holds at most 4,375 cells, below the 4,568 at which ``FULL_LEVEL`` stops the ports and the
-6,104 above ``RESERVE``. This figure is computed from the sizes and was not simulated.
+``IDLE_BUDGET`` or raise ``FULL_LEVEL`` until the rule holds.
 
-The output arbiter takes ports in round-robin order. Inside a port it serves a class for up to
-``CLASS_WEIGHT`` packets in a row (a weight of 0 counts as 1) and then moves to the next class that
-has a packet, so backlogged classes share a port in proportion to their weights, counted in
-packets.
-
-The arbiter can take one packet every cycle, also from the same queue. Each queue keeps its first
-two packets in flops, and each packet is linked to the packet two places behind it. When the
-arbiter takes a head, the link of that head is read and names the packet that becomes second one
-cycle later, so the next pick never waits for the link RAM. A queue that holds one packet is not
-picked in the cycle after its last pick.
+At full size the case of ``odd_packets_from_reset`` cannot drop even without the level. A port
+shaped at 800 Gb/s (3.68 units a cycle) grants 4,688 units during ``SKEW_HOLD``, which take 1,875
+buffers as 257-byte packets. The grants of a 4 us round trip, longer than any fabric path, add 2,500
+buffers, so the buffer holds at most 4,375 cells, below the 4,568 at which ``FULL_LEVEL`` stops the
+ports and the 6,104 above ``RESERVE``. This figure is computed from the sizes and was not simulated.
 
 Staging and output
 ------------------

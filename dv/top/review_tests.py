@@ -209,7 +209,7 @@ class EgressLedger:
             if voq not in self.port_of_voq:
                 continue
 
-            # Count the advance of G from the first credit of the flow, which follows adoption
+            # Count the advance of G from 0, the C of every source that left reset with B
             key = (cell.dest, voq)
             step = count_diff(granted, self.last_grant.get(key, 0))
             if step > 0:
