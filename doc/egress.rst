@@ -99,9 +99,10 @@ buffers, and 1 when packets of 64 bytes or fewer travel alone in their cells.
 
 The reset value of ``FULL_LEVEL`` is the reset ``RESERVE`` (40) plus a quarter of the buffers (168
 at the reduced size, 1,576 at full size). In ``odd_packets_from_reset`` at the reduced size, *S* is
-1.23 units a cycle and up to 233 units were granted and not yet arrived, so with *P* = 1 and no idle
-credit the rule asks for 119 buffers against the 128 between the reset values. The test took at most
-420 buffers and left 92 free, 52 above ``RESERVE``, with no drop.
+1.23 units a cycle and at most 243 units were granted and not yet arrived at any of the 58 reads of
+the test, so with *P* = 1 and no idle credit the rule asks for 123 buffers against the 128 between
+the reset values. The test took at most 420 buffers and left 92 free, 52 above ``RESERVE``, with no
+drop.
 
 The rule does not hold with the reset ``IDLE_BUDGET`` at either size when sources spend the whole
 budget in 257-byte packets while the buffer sits at ``FULL_LEVEL``. The budget then takes 755

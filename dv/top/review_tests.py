@@ -302,6 +302,10 @@ async def odd_packets_from_reset(dut):
     if first_drop:
         env.log.info(f"first drop seen at {describe_sample(first_drop, ebufs, reserve, budget)}")
     env.log.info(f"fullest at {describe_sample(fullest, ebufs, reserve, budget)}")
+    outstanding = max(sample["granted"].get(COLD_PORT, 0) - sample["arrived"].get(COLD_PORT, 0)
+                      for sample in samples)
+    env.log.info(f"at most {outstanding} units granted by port {COLD_PORT} and not yet arrived, "
+                 f"over {len(samples)} reads")
     env.log.info(f"{load.bytes:,} bytes offered in {sum(load.count.values())} packets")
     problems = []
     if fullest["free"] <= reserve:
