@@ -40,19 +40,25 @@ lint-layout: | build
 build:
 	mkdir -p build
 
-# Run unit and top-level tests
+# Run unit and top-level tests, with line, branch and cover-point coverage when COVERAGE=1
 PYTEST_ARGS ?=
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+# Report the merged coverage after a failed test too, so that a short figure is always printed
 test: | build
-	$(PYTHON) -m pytest -n $(JOBS) -q $(PYTEST_ARGS) dv
-
-# Run the same tests with line, branch and cover-point coverage, then merge and check it. The report
-# runs after a failed test too, so that a short figure is always printed.
-coverage: | build
 	rm -rf build/coverage
 	@status=0; AFA_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q --durations=25 $(PYTEST_ARGS) dv \
 	  || status=$$?; \
 	  $(PYTHON) dv/coverage/coverage_report.py || status=1; \
 	  exit $$status
+else
+test: | build
+	$(PYTHON) -m pytest -n $(JOBS) -q $(PYTEST_ARGS) dv
+endif
+
+# Same as make test COVERAGE=1
+coverage:
+	@$(MAKE) --no-print-directory test COVERAGE=1
 
 # Check the coverage data of an earlier run again, after a change of the exclusions
 coverage-report:
