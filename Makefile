@@ -43,6 +43,10 @@ build:
 # Run unit and top-level tests, with line, branch and cover-point coverage when COVERAGE=1
 PYTEST_ARGS ?=
 COVERAGE ?= 0
+
+# Keep COVERAGE out of the environment of the recipes. cocotb reads a COVERAGE variable there and
+# then loads the Python coverage package into every simulation, which fails at start.
+unexport COVERAGE
 ifeq ($(COVERAGE),1)
 # Report the merged coverage after a failed test too, so that a short figure is always printed
 test: | build
