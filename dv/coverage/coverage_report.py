@@ -52,18 +52,43 @@ def line_set(text, first):
     return lines
 
 
+def function_lines(path, name):
+    """Return the lines of function name in a source, from its header to its endfunction."""
+    header = re.compile(rf"^\s*function\b.*\b{re.escape(name)}\s*\(")
+    text = (ROOT / path).read_text().splitlines()
+    for first, line in enumerate(text, 1):
+        if header.match(line):
+            for last in range(first, len(text) + 1):
+                if re.match(r"^\s*endfunction\b", text[last - 1]):
+                    return set(range(first, last + 1))
+    return set()
+
+
 def read_exclusions(path):
-    """Return {(file, line): reason} from the exclusion file."""
+    """Return {(file, line): row} from the exclusion file and the reason of every row.
+
+    A row names a line, a range of lines or a function by name (function crc16_table), so that it
+    follows the function when lines move."""
     exclusions = {}
+    reasons = {}
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
         if len(fields) != 3 or not fields[2].strip():
             sys.exit(f"coverage: {path.name}:{number} needs file, line and reason")
-        for line in line_set(fields[1], fields[1]):
-            exclusions[(fields[0], line)] = fields[2]
-    return exclusions
+        place = fields[1].split()
+        if place[0] == "function":
+            lines = function_lines(fields[0], place[1])
+            if not lines:
+                sys.exit(f"coverage: {path.name}:{number} names no function {place[1]} "
+                         f"in {fields[0]}")
+        else:
+            lines = line_set(fields[1], fields[1])
+        for line in lines:
+            exclusions[(fields[0], line)] = number
+        reasons[number] = f"{fields[0]} {fields[1]}: {fields[2]}"
+    return exclusions, reasons
 
 
 def declared_covers(check_dir):
@@ -134,13 +159,13 @@ def collect(merged, exclusions):
 
 
 def unit_of(path):
-    """Return the unit a source belongs to: afa_ebuf_read.sv is ebuf, rtl/lib/ and rtl/if/ are
-    units of their own."""
+    """Return the unit a source belongs to: afa_ebuf_read.sv is ebuf, afa_pkt_in_crc.sv is pkt_in,
+    rtl/lib/ and rtl/if/ are units of their own."""
     parts = path.split("/")
     if len(parts) > 2:
         return parts[1]
-    stem = parts[-1].removesuffix(".sv").split("_")
-    return stem[1] if len(stem) > 1 else stem[0]
+    name = parts[-1].removesuffix(".sv").removeprefix("afa_")
+    return "pkt_in" if name.startswith("pkt_in") else name.split("_")[0]
 
 
 def report_units(lines, branches):
@@ -204,8 +229,9 @@ def main():
     print(f"coverage: annotated sources in {annotated}", flush=True)
 
     # Count lines, branches and cover points
-    exclusions = read_exclusions(pathlib.Path(args.exclusions))
+    exclusions, reasons = read_exclusions(pathlib.Path(args.exclusions))
     lines, branches, covers, labels, used = collect(merged, exclusions)
+    stale = sorted(set(reasons) - {exclusions[place] for place in used})
     if not lines or not branches or not covers:
         sys.exit("coverage: the data holds no RTL lines, branches or cover points")
     line_percent = 100.0 * sum(lines.values()) / len(lines)
@@ -230,6 +256,10 @@ def main():
     for path, label in absent:
         print(f"coverage: cover point absent from the data: {path} {label}")
 
+    # List every exclusion that matched no point, which a moved line leaves behind
+    for number in stale:
+        print(f"coverage: exclusion row {number} matches no point: {reasons[number]}")
+
     failures = []
     if line_percent < args.minimum:
         failures.append(f"lines {line_percent:.1f}% below {args.minimum}%")
@@ -239,6 +269,8 @@ def main():
         failures.append(f"{len(missed)} cover points not hit")
     if absent:
         failures.append(f"{len(absent)} cover points absent from the data")
+    if stale and not args.built_only:
+        failures.append(f"{len(stale)} exclusions match no point")
     if failures:
         sys.exit("coverage: " + ", ".join(failures))
     print("coverage: passed")
