@@ -5,7 +5,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from csr_env import CsrEnv, unsigned
 from csr_model import (CFG_FIELDS, CONTROL, CORE_REGISTERS, ID, ID_VALUE, INJECT, IRQ_MASK0,
-                       IRQ_MASK1, IRQ_STATUS0, IRQ_STATUS1, QUIET_CYCLES, SESSION, STATUS,
+                       IRQ_MASK1, IRQ_STATUS0, IRQ_STATUS1, PLANES, QUIET_CYCLES, SESSION, STATUS,
                        UNUSED_OFFSETS, CsrModel, address, irq_bit, merge)
 
 
@@ -166,6 +166,64 @@ async def test_interrupts(dut):
         await env.apb.write(address(0, register), 0xFFFFFFFF)
     await env.core_cycles(3)
     assert not dut.irq.value, "irq still high after every status bit was cleared"
+    env.check_errors()
+
+
+@cocotb.test()
+async def test_every_interrupt_source(dut):
+    """Each event line of each unit window latches its own status bit and no other."""
+    env = CsrEnv(dut, "every_interrupt_source")
+    await env.start()
+
+    for window in range(1, 11):
+        for event in range(4):
+            # Pulse one event line
+            env.pulse_events(1 << (4 * (window - 1) + event))
+            await env.core_cycles(3)
+
+            # Read both status registers against the one expected bit
+            register, bit = irq_bit(window, event)
+            for status in (IRQ_STATUS0, IRQ_STATUS1):
+                value = await env.apb.read(address(0, status))
+                want = 1 << bit if status == register else 0
+                assert value == want, \
+                    f"window {window} event {event}: status 0x{status:x} 0x{value:x} != 0x{want:x}"
+
+            # Clear it by writing one
+            await env.apb.write(address(0, register), 1 << bit)
+            assert await env.apb.read(address(0, register)) == 0, \
+                f"window {window} event {event}: status bit not cleared"
+        dut._log.info("window %d: every event line latched its own bit", window)
+    env.check_errors()
+
+
+@cocotb.test()
+async def test_class_counts_running(dut):
+    """Run with each class count of 1, 2, 4 and 8 and see it on cfg while running."""
+    env = CsrEnv(dut, "class_counts_running")
+    await env.start()
+    await env.apb.write(address(0, QUIET_CYCLES), 20)
+
+    for classes in (1, 2, 4, 8):
+        # Write the class count while disabled, then enable
+        await env.apb.write(address(0, CONTROL), 0)
+        await env.core_cycles(4)
+        assert dut.cfg_running.value == 0, "running while disabled"
+        await env.apb.write(address(0, PLANES), (classes << 8) | 2)
+        await env.apb.write(address(0, CONTROL), 1)
+
+        # Wait for running and check the count it runs with
+        for _ in range(20):
+            if await env.apb.read(address(0, STATUS)) == 1:
+                break
+            await env.core_cycles(10)
+        else:
+            raise AssertionError(f"{classes} classes: STATUS.running never read 1")
+        assert dut.cfg_running.value == 1
+        assert unsigned(dut.cfg_class_count) == classes, \
+            f"cfg_class_count {unsigned(dut.cfg_class_count)} while running, expected {classes}"
+        assert unsigned(dut.cfg_plane_count) == 2
+        dut._log.info("running with %d classes", classes)
     env.check_errors()
 
 
