@@ -58,17 +58,17 @@ packages are pinned in `dv/requirements.txt`. The test command is:
 
 ```
 python3 -m pip install -r dv/requirements.txt
-make lint test elab formal
+make lint test elab formal COVERAGE=1
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size top with its checkers, the same on the layout-size top (`make lint-layout`, with the width and unused-bit warnings of the reduced build off), and a Verible format check of every RTL file |
-| `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
+| `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel. With `COVERAGE=1` every testbench is built with line, branch and cover-point coverage, and the run then fails when less than 90 percent of the RTL lines or branches (checkers excluded) were hit or a cover point of `rtl/check` was not hit (`dv/README.rst`) |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened design at `SIZE_SMALL` and at `SIZE_LAYOUT` (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
 | `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake, the egress output, the intake of a reorder slice and the reorder timer scan (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
-| `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, outside CI until a whole run has been measured (`dv/README.rst`) |
+| `make coverage` | the same as `make test COVERAGE=1`, which CI runs |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
@@ -77,7 +77,7 @@ make lint test elab formal
 
 `bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
 Verilog, ccache, the compiler and Python's pip), installs the pinned Python packages and runs
-`make lint test elab formal`. Debian 13 packages no slang, Verible, SymbiYosys, Yices or
+`make lint test elab formal COVERAGE=1`. Debian 13 packages no slang, Verible, SymbiYosys, Yices or
 Bitwuzla, and its Verilator (5.032), Icarus Verilog (12) and Yosys (no `read_slang`) are too old
 for the build, so the script stops with the name and source of each such tool that it does not
 find. `$FLOW_HOME` must hold the OpenROAD flow scripts, because `make elab` and `make synth-check`
@@ -111,6 +111,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 8 proofs of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, egress output, reorder slice intake, reorder timer scan) in 4 min 40 s with two at a time under a load average near 45; the reorder progress proof of `make formal-long` is not decided (stopped after 44 min, miss); 15 of the 18 deliberate test faults make their proof fail, and f14, f15 and f17 do not (miss, see known issues) | `make formal`, `make formal-long`, `make formal-faults` |
+| RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.4 percent of lines (2,896 of 2,914) and 98.4 percent of branches (1,993 of 2,026), with every unit at 96.5 percent or more, and 119 of 119 cover points, from the whole run at cf10c9f with the csr unit entry of 83c1f07 (`dv/README.rst`, Coverage) | `make test COVERAGE=1` |
 
 ## Known issues
 
@@ -251,24 +252,14 @@ it runs in every CI pass without failing it.
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
   written argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
-- **Coverage:** `make coverage` is not in CI, because the merged line, branch and cover-point
-  figures of a whole run are not measured at this revision and its time on two cores is not known. One run (`AFA_PERF_SERIAL=1 make coverage JOBS=3`, revision
-  2a3ae73) was stopped after 113 minutes and 116 CPU-minutes under a load average of 24 to 46,
-  with no entry finished. Its first three entries build the pair, mesh and full-size testbenches
-  with coverage, and gcc spent over 20 CPU-minutes at `-O1` on each of the functions that register
-  the coverage points of `afa_top` (21,104 in the pair build, 40,002 in the full-size build)
-  without finishing any of them. The same pair function compiles in 12.5 CPU-seconds without
-  optimization, which the testbench builds now use for run-once code, and the pair build with
-  coverage then took about 3 minutes. At revision a1745ed the isched, reorder, reach and link unit
-  runs hit all 49 points of their checkers, and the isched, reorder and reach runs hit 97.1
-  percent of the lines and 96.3 percent of the branches of the sources they build. Of the
-  top-level groups only `basic` was run with coverage there, beside the csr unit, for 89.0 percent
-  of the lines and 87.1 percent of the branches of the RTL they build and 64 of 115 cover points.
-  The test plan in `dv/README.rst` names the other groups that should hit the rest, which were not
-  run with coverage. With the standby slots of `afa_isched` joined, the isched unit entries
-  `test_isched` and `test_isched_credit_cases` and the link unit hit all 33 points of their
-  checkers and 96.1 percent of the lines and 97.9 percent of the branches of their sources, and
-  the reorder entry `test_reorder` with the pkt_in unit hit all 19 points of theirs.
+- **Coverage:** one whole run of `make test COVERAGE=1 JOBS=2` at revision cf10c9f passed every
+  test (183 passed, 5 expected failures, 1 unexpected pass) and reached 99.4 percent of the RTL lines
+  and 98.4 percent of its branches, but missed 9 of the 119 cover points, all in `afa_csr_check`
+  (interrupt sources of windows 2, 4, 8 and 9, and two classes while running). The csr unit tests
+  `test_every_interrupt_source` and `test_class_counts_running` were added for them at 83c1f07.
+  With that csr entry in place of the run's own, the check passes with 119 of 119, but the whole
+  run was not repeated at that revision. The lines and branches still missed are listed in
+  `dv/README.rst` (Coverage).
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
@@ -288,11 +279,13 @@ it runs in every CI pass without failing it.
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
 - **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 27 min 14 s on 8 cores at
-  revision 4cb2da3 (lint, elab, formal and 101 CPU-minutes of tests), against an aim of half an
-  hour. Two entries failed in that run: the test plan lacked the cut-grant cover point, which was
-  added after it, and the top group `resets`, which now runs as an expected failure (see above).
-  `.ci/run` itself was not run again. The time with two jobs is not measured; from the CPU minutes it should
-  be about an hour.
+  revision 4cb2da3, before coverage was joined (lint, elab, formal and 101 CPU-minutes of tests),
+  against an aim of half an hour. With coverage, the tests of `make test COVERAGE=1 JOBS=2` at
+  revision cf10c9f took 64 min 14 s and 98.0 CPU-minutes, niced beside other work at a load
+  average of 13 to 18, so the tests cost no more CPU time with coverage than without. The run on
+  8 cores and `.ci/run` with coverage were not measured. The longest entries bound the 8-core time:
+  the short `control-256-spread` case (16 minutes), `make synth-check` (14 minutes) and the
+  full-size build with `link-pcs` (11 minutes).
 
 ## Layout
 
