@@ -13,6 +13,8 @@ ADAPTER_ID = 3
 SESSION = 0x35
 DROPPED_LINK_DOWN = 0x002
 DATA_CELLS = 0x000
+MC_BUCKET = 0x1000
+BUCKETS = 64
 
 
 class SprayBench:
@@ -268,6 +270,24 @@ class SprayBench:
         await FallingEdge(dut.clk)
         dut.reg_req.value = 0
         return value
+
+    async def write_register(self, address, value):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.pick_valid.value = 0
+        dut.icell_valid.value = 0
+        dut.reg_req.value = 1
+        dut.reg_write.value = 1
+        dut.reg_addr.value = address
+        dut.reg_wdata.value = value
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.reg_ack.value):
+                break
+        await FallingEdge(dut.clk)
+        dut.reg_req.value = 0
+        dut.reg_write.value = 0
 
 
 @cocotb.test()
@@ -552,3 +572,45 @@ async def take_multicast_headers(dut, expected):
     assert (header["tclass"], header["seq"], header["sop"], header["eop"]) == (tclass, seq, sop, eop), (
         f"link {link}: class {header['tclass']} seq {header['seq']:#06x}, expected {tclass} {seq:#06x}")
     return 1
+
+
+@cocotb.test()
+async def test_multicast_bucket_registers(dut):
+    """MC_BUCKET reads bucket mod links after reset, keeps a written link and moves off a lost one."""
+    bench = SprayBench(dut, random.Random("spray-bucket-registers"))
+    await bench.start()
+    every_link = (1 << LINKS) - 1
+    dut.link_up.value = every_link
+
+    # Read the reset assignment
+    links = {}
+    for bucket in range(BUCKETS):
+        links[bucket] = await bench.read_register(MC_BUCKET + bucket)
+        assert links[bucket] == bucket % LINKS, f"bucket {bucket} on link {links[bucket]} after reset"
+    dut._log.info("%d buckets on bucket mod %d after reset", BUCKETS, LINKS)
+
+    # Write a link to every fifth bucket and read it back
+    for bucket in range(0, BUCKETS, 5):
+        links[bucket] = (3 * bucket + 1) % LINKS
+        await bench.write_register(MC_BUCKET + bucket, links[bucket])
+    for bucket in range(BUCKETS):
+        value = await bench.read_register(MC_BUCKET + bucket)
+        assert value == links[bucket], f"bucket {bucket} reads {value}, written {links[bucket]}"
+    dut._log.info("written links read back")
+
+    # Take one link out of the set and let its buckets move
+    lost = links[0]
+    await FallingEdge(dut.clk)
+    dut.link_up.value = every_link & ~(1 << lost)
+    for _ in range(BUCKETS + 8):
+        await RisingEdge(dut.clk)
+    moved = 0
+    for bucket in range(BUCKETS):
+        value = await bench.read_register(MC_BUCKET + bucket)
+        if links[bucket] == lost:
+            assert value != lost and value < LINKS, f"bucket {bucket} left on link {value}"
+            moved += 1
+        else:
+            assert value == links[bucket], f"bucket {bucket} moved from {links[bucket]} to {value}"
+    dut._log.info("%d buckets moved off link %d", moved, lost)
+    assert moved > 0
