@@ -111,7 +111,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 8 proofs of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, egress output, reorder slice intake, reorder timer scan) in 4 min 40 s with two at a time under a load average near 45; the reorder progress proof of `make formal-long` is not decided (stopped after 44 min, miss); 15 of the 18 deliberate test faults make their proof fail, and f14, f15 and f17 do not (miss, see known issues) | `make formal`, `make formal-long`, `make formal-faults` |
-| RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.4 percent of lines (2,896 of 2,914) and 98.4 percent of branches (1,993 of 2,026), with every unit at 96.5 percent or more, and 119 of 119 cover points, from the whole run at cf10c9f with the csr unit entry of 83c1f07 (`dv/README.rst`, Coverage) | `make test COVERAGE=1` |
+| RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,899 of 2,914) and 98.4 percent of branches (1,993 of 2,026), with every unit at 96.5 percent or more, and 119 of 119 cover points, from the whole run at cf10c9f with the csr and spray unit entries of e0bc864 (`dv/README.rst`, Coverage) | `make test COVERAGE=1` |
 
 ## Known issues
 
@@ -257,8 +257,9 @@ it runs in every CI pass without failing it.
   and 98.4 percent of its branches, but missed 9 of the 119 cover points, all in `afa_csr_check`
   (interrupt sources of windows 2, 4, 8 and 9, and two classes while running). The csr unit tests
   `test_every_interrupt_source` and `test_class_counts_running` were added for them at 83c1f07.
-  With that csr entry in place of the run's own, the check passes with 119 of 119, but the whole
-  run was not repeated at that revision. The lines and branches still missed are listed in
+  With that csr entry and the spray entry of e0bc864 in place of the run's own, the check passes
+  with 119 of 119, but the whole run was not repeated at either revision, because the machine had
+  no memory to spare for it. The lines and branches still missed are listed in
   `dv/README.rst` (Coverage).
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
