@@ -254,7 +254,7 @@ it runs in every CI pass without failing it.
   written argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
 - **Coverage:** one whole run of `make test COVERAGE=1 JOBS=2` at revision cf10c9f passed every
   test (183 passed, 5 expected failures, 1 unexpected pass) and reached 99.4 percent of the RTL lines
-  and 98.4 percent of its branches, but missed 9 of the 119 cover points, all in `afa_csr_check`
+  and 98.4 percent of its branches with the exclusions by function of ac03956, but missed 9 of the 119 cover points, all in `afa_csr_check`
   (interrupt sources of windows 2, 4, 8 and 9, and two classes while running). The csr unit tests
   `test_every_interrupt_source` and `test_class_counts_running` were added for them at 83c1f07.
   With that csr entry and the spray entry of e0bc864 in place of the run's own, the check passes
