@@ -283,10 +283,10 @@ it runs in every CI pass without failing it.
   revision 4cb2da3, before coverage was joined (lint, elab, formal and 101 CPU-minutes of tests),
   against an aim of half an hour. With coverage, the tests of `make test COVERAGE=1 JOBS=2` at
   revision cf10c9f took 64 min 14 s and 98.0 CPU-minutes, niced beside other work at a load
-  average of 13 to 18, so the tests cost no more CPU time with coverage than without. The run on
-  8 cores and `.ci/run` with coverage were not measured. The longest entries bound the 8-core time:
-  the short `control-256-spread` case (16 minutes), `make synth-check` (14 minutes) and the
-  full-size build with `link-pcs` (11 minutes).
+  average of 13 to 18, about the CPU time that the tests took without coverage at 4cb2da3. The
+  run on 8 cores and `.ci/run` with coverage were not measured. The longest entries bound the
+  8-core time: the short `control-256-spread` case (16 minutes), `make synth-check` (14 minutes)
+  and the full-size build with `link-pcs` (11 minutes).
 
 ## Layout
 
