@@ -32,6 +32,8 @@ EXCLUDE_TARGET = 32
 SILENCE_CYCLES = 64
 BURST_ERRORS = 4
 REJOIN_WINDOW = 700
+LATENCY_SPAN = 1000
+OPEN_LIMIT = 8000
 
 # Cells that left the failed link this long before the failure may still be lost inside the
 # receiver's pipeline, so they count as carried by that link
@@ -217,6 +219,7 @@ class FaultEnv(PerfEnv):
         self.down_written = {}
         self.cut_allowed = set()
         self.mcast_idents = {}
+        self.load_start = 0
         self.watch = {rtl.adapter_id: LinkWatch(self, rtl) for rtl in self.rtl}
         self.fabric.start_of = self.start_of
 
@@ -315,8 +318,7 @@ async def offer_until(env, traffic, stop):
 
 
 def offer_probes(env, traffic, length=300):
-    """Offer one packet on every (source, destination, class) stream of the traffic, so that each
-    stream has a packet sent after the failure."""
+    """Offer one packet on every (source, destination, class) stream of the traffic."""
     for source, dest in traffic.rates:
         for tclass in range(4):
             env.offer(env.make_packet(source, dest, length, 0, tclass))
@@ -505,17 +507,26 @@ class PathAudit:
         return max(times) if times else None
 
 
-def delivery_latency(env, audit):
-    """Cycles from the last cell's arrival on a link to the delivery record, for every packet
-    delivered by an RTL adapter: median, 99th percentile and largest."""
+def delivery_latency(env, audit, fail_at):
+    """Cycles from the last cell's arrival on a link to the delivery record, for every packet of
+    the load delivered by an RTL adapter: median, 99th percentile and largest."""
     latencies = []
+    spans = collections.defaultdict(list)
     for key, ident, length, time in env.scoreboard.history:
         if key[0] in RTL_IDS and ident not in env.mcast_idents:
             arrived = audit.last_arrival(key, ident, length)
-            if arrived is not None:
+            if arrived is not None and arrived >= env.load_start:
                 latencies.append(time - arrived)
+                spans[(arrived - fail_at) // LATENCY_SPAN].append(time - arrived)
     if not latencies:
         return None
+
+    # Median by arrival time
+    for span, values in sorted(spans.items()):
+        values.sort()
+        env.log.info(f"packets arriving {span * LATENCY_SPAN} to {(span + 1) * LATENCY_SPAN} "
+                     f"cycles from the failure: {len(values)}, median latency "
+                     f"{values[len(values) // 2]}")
     latencies.sort()
     figures = (latencies[len(latencies) // 2], latencies[len(latencies) * 99 // 100],
                latencies[-1])
@@ -528,7 +539,7 @@ async def audit_failure(env, failed, fail_at, bound, cut_allowance=1):
     """Check loss and resume against one link failure at cycle fail_at."""
     audit = PathAudit(env)
     gap = bound - REFRESH
-    latency = delivery_latency(env, audit)
+    latency = delivery_latency(env, audit, fail_at)
     problems, unseen, streams, lost = audit.check_losses(failed, fail_at - LINK_WINDOW)
     dropped = abandoned = 0
     for rtl in env.rtl:
@@ -616,6 +627,19 @@ async def link_fault(dut, case):
     bound = gap + REFRESH
     traffic = Traffic(env, "uniform", tuple(case["sizes"]), seed=case["seed"], load=case["load"],
                       start=env.now)
+
+    # Open every reorder context with one packet before the load. Each context holds its first
+    # cells for SKEW_HOLD, and at 0.8 load the egress needs over 5,000 cycles to drain the cells
+    # held at the start, which would still delay every delivery at the failure.
+    if case.get("open_first", True):
+        offer_probes(env, traffic)
+        await drain_all(env, OPEN_LIMIT)
+        owed = env.scoreboard.outstanding()
+        assert owed == 0, f"{owed} packets owed after the opening packets"
+        env.log.info(f"cycle {env.now}: every stream delivered its opening packet")
+        traffic = Traffic(env, "uniform", tuple(case["sizes"]), seed=case["seed"],
+                          load=case["load"], start=env.now)
+    env.load_start = env.now
     env.log.info(f"{name}: uniform traffic at {case['load']} of 800 Gb/s, {case['sizes']} bytes, "
                  f"link {link} of adapter {adapter} fails by {mode}, gap timeout {gap}, resume "
                  f"bound {bound}")

@@ -19,12 +19,7 @@ def run(label, testcases, extra_env=None):
 
 
 # A case that fails today runs as an expected failure, with its reason
-KNOWN_FAILURES = {
-    "link-pcs": "streams toward A resume up to 2,225 cycles after their gap timer starts, against "
-                "2,125, because afa_reorder starts the timer when the held cell reaches it, and a "
-                "packet takes a median of 349 cycles from its link to the output in this case "
-                "(234 at c31ad86, cause not found)",
-}
+KNOWN_FAILURES = {}
 
 
 def case_params():
