@@ -1170,7 +1170,7 @@ run gave the figures below. The sections that follow describe the run before tha
      - Verdict
    * - ``link-pcs``
      - 0
-     - 1,980
+     - 1,943
      - 2,125
      - pass
    * - ``link-lost-words``
@@ -1199,8 +1199,10 @@ run gave the figures below. The sections that follow describe the run before tha
      -
      - pass
 
-The ``link-corrupt`` row was measured later, by ``make perf-faults FAULT_CASES=link-corrupt``
-after a fix to the link's cell assembly. Before the fix, the case missed the bound
+The ``link-pcs`` row was measured later, by ``make perf-faults FAULT_CASES=link-pcs`` at b296e37,
+with every stream opened before the load (Resume after a pcs_ok failure). The ``link-corrupt`` row
+was measured by ``make perf-faults FAULT_CASES=link-corrupt`` after a fix to the link's cell
+assembly. Before the fix, the case missed the bound
 at 2,355 cycles and lost 18 packets in 16 streams. When the receiver dropped a corrupt cell while
 the assembly held the header of an earlier good cell, the assembly took that header without
 keeping its length, so it framed the following words wrongly. Every cell that reached link 9 of A
@@ -1212,16 +1214,16 @@ Every lost packet had a cell on the failed link. The control-loss runs lost -5,1
 1,024 (credit lost), -5,120 (status corrupted) and -2,048 bytes (credit corrupted) against 28,336
 allowed, beside a loss-free rate of 66.67 bytes a cycle.
 
-``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
-first as an expected failure for the reason given under Resume after a pcs_ok failure.
+``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``).
 
 Resume after a pcs_ok failure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``link-pcs`` passed at c31ad86 and fails at this revision. To find the change that moved it, the
-case was run with ``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make
-perf-faults``) on copies of the source tree at earlier commits or with one change taken out. The delivery latency
-is the median number of cycles from a packet's last cell on a link of an RTL adapter to its output.
+``link-pcs`` passed at c31ad86 and failed after the merges that followed it. The case was run with
+``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make perf-faults``) on copies of the
+source tree at earlier commits or with one change taken out. The delivery latency is the median
+number of cycles from a packet's last cell on a link of an RTL adapter to its output, over the
+whole run.
 
 .. list-table::
    :header-rows: 1
@@ -1268,31 +1270,70 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - 349
      - fail
 
-The timing and RAM changes merged up to 3649fde leave every figure as it was. The figure moves in
-two steps. The first, to 2,158 at 939b382, comes with the forwarded admission count of
-``afa_ibuf``, the late tail copy of ``afa_esched_list`` (5dbfdf2, 1c19d7d), early staging and the
-reorder engine, and leaves the delivery latency nearly as it was. The second, to 2,266 at 5c2cbf4,
-comes with the ``SKEW_HOLD`` default, the reference peers' spreading, the RAM collision rules and
-the reorder store's forwarding, and raises the delivery latency from 241 to 363 cycles. Neither
-the early staging nor the peers' spreading explains it. Without the early staging change every
-figure stays within a few cycles, and with the earlier peers the slowest stream moves from A to B
-and still misses. The reorder changes could not be taken out alone, because later changes to the
-same files depend on them.
+The timing and RAM changes merged up to 3649fde leave every figure as it was. The figure moved
+in two steps. The first, to 2,158 at 939b382, came with the forwarded admission
+count of ``afa_ibuf``, the late tail copy of ``afa_esched_list`` (5dbfdf2, 1c19d7d), early staging
+and the reorder engine, and left the delivery latency nearly as it was. The second, to 2,266 at
+5c2cbf4, raised the delivery latency from 241 to 363 cycles. It comes from 013b307, which raised
+the ``SKEW_HOLD`` default from 850 to 1,275 cycles. At 8b86536, with ``SKEW_HOLD`` written to
+850 at both RTL adapters and in the reference peers, the case gave a delivery latency of 238
+cycles and a slowest resume of 1,984 (pass). With 1,275 written the same way it gave 321 and
+2,209 (fail).
 
-The streams that miss all end at an RTL adapter. At 5c2cbf4 the streams toward the reference
-peers resumed 1,718 to 1,771 cycles after their gap timers started, and those toward A took 1,971
-to 2,266. A reference peer starts the gap timer when the held cell reaches its link, but
-``afa_reorder`` starts it when the cell reaches the reorder engine, after the receive FIFO and the
-arbiter. In this case the cells wait there for about the delivery latency, so a timer of the RTL
-adapter expires that much later than the measure assumes. At c31ad86 the delivery latency was 234
-cycles and the slowest stream met the bound with 145 cycles to spare. At this revision it is 349 to
-363 cycles. It rose in the second step above, and the change that raised it is not found.
+Each reorder context holds its first cells for ``SKEW_HOLD`` after the traffic starts, and then
+releases them together. At 0.8 load with these packet sizes ``m_axis`` has only about 30 percent
+more room than the offered rate, so the egress needs over 5,000 cycles to drain the cells held at
+the start. The failure came 3,000 cycles after the start, while that backlog still delayed every
+packet. A packet behind a gap leaves when its gap timer in ``afa_reorder`` expires and then waits
+behind the same backlog, so the backlog adds to the gap timeout. The table gives the median
+latency of the packets by the arrival of their last cell, from the log of each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Last cell arrived, cycles from the failure
+     - Load from reset (``SKEW_HOLD`` 1,275)
+     - Every stream opened first
+   * - -3,000 to -2,000
+     - 1,447
+     - 103
+   * - -2,000 to -1,000
+     - 1,217
+     - 151
+   * - -1,000 to 0
+     - 622
+     - 139
+   * - 0 to 1,000
+     - 430
+     - 138
+   * - 1,000 to 2,000
+     - 323
+     - 135
+   * - 2,000 to 3,000
+     - 188
+     - 147
+   * - 3,000 to 4,000
+     - 146
+     - 123
+
+A link case therefore opens every (source, destination, class) stream with one 300-byte packet and
+waits until all of them are delivered before its load starts, so that the failure comes under
+steady load. The start hold is a one-time event after reset, and the resume target applies to a
+failure under load. To repeat the earlier procedure, set ``AFA_FAULT_OVERRIDE='{"open_first":
+false}'``. At b296e37 ``link-pcs`` then passes with a slowest resume of 1,943 cycles against 2,125.
+Three streams lost one packet each, and the delivery latency of the load was 124 cycles (99th
+percentile 271). The streams toward A still resume about 200 cycles later than those toward the
+reference peers, because ``afa_reorder`` starts a gap timer when the held cell reaches the reorder
+engine, after the receive FIFO and the arbiter, while a reference peer starts it when the cell
+reaches its link.
 
 Link faults
 ~~~~~~~~~~~
 
 In a link case every adapter offers uniform traffic of 200 to 9,216 bytes at 0.8 of 800 Gb/s (at
-0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails. A failure of the line
+0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails. The cases of the table
+below started their load from reset, before every stream was opened first. A failure of the line
 is held for the gap timeout, 1 us and 400 cycles, and the link then sends idle words again and
 returns to the fabric 64 cycles after the adapter may take it back (``LINK_UP_CYCLES`` 300).
 ``GAP_TIMEOUT`` keeps its reset value of 1,700 cycles, so a stream must resume within 2,125

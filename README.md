@@ -105,7 +105,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class), 0.929 with packets of 200 to 9,216 bytes; at the top 0.941 and 0.943 cells a cycle from A and B with every copy delivered over 100,541 cycles | `make test` (`isched` unit `multicast_rate_*`, full size), `make perf` (`multicast-mix-up`) |
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok and lost words, 2 cycles for corrupt cells; 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
-| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 2,225 for pcs_ok in the CI case `link-pcs` (2,266 before the link assembly change, 1,980 at c31ad86, miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
+| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs` with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
@@ -136,14 +136,12 @@ it runs in every CI pass without failing it.
   were joined. An earlier form of that charge without
   cut tokens multiplied the credit cells and lost packets to gap timeouts (`uniform-200-up`
   0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected failures.
-- **Stream resume after a pcs_ok failure (24 links):** the full-size CI case `link-pcs`
-  (`dv/perf/test_fault_full.py`, expected failure) has streams toward the adapter that lost the
-  link resume up to 2,225 cycles after their gap timer starts, against the gap timeout plus 1 us
-  (2,125). It gave 1,980 at c31ad86. Taking out the early staging change or the reference peers'
-  spreading does not bring it back (2,267 and 2,212). Only streams toward an RTL adapter miss,
-  because `afa_reorder` starts a gap timer when the held cell reaches the reorder engine, and in
-  this case a packet takes a median of 349 to 363 cycles from its link to the output, against 234
-  at c31ad86. Which change raised that latency is not found (`doc/performance.rst`).
+- **Link failure soon after the traffic starts:** every reorder context holds its first cells for
+  `SKEW_HOLD` (1,275 cycles), and at 0.8 load the egress needs over 5,000 cycles to drain them.
+  A link that fails 3,000 cycles after the load starts from reset delays the resume of the streams
+  toward an RTL adapter by that backlog, up to 2,231 cycles against 2,125 in `link-pcs` with
+  `AFA_FAULT_OVERRIDE='{"open_first": false}'` (2,266 at 5c2cbf4, where `SKEW_HOLD` was raised
+  from 850). The CI case opens every stream before its load and passes (1,943).
 - **One class of permutation traffic:** with the reorder change and the standby slots, the
   `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
   and 0.979 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
