@@ -427,12 +427,12 @@ problem is the first counted drop or loss, or else the first shortfall.
      - 20,471 from 22,860
      - adapter 0 delivered 0.9862 of the bytes offered toward it
    * - ``control-64-spread``
-     - 797 / 801
-     - 805 / 458
-     - 802 / 766
-     - 0.876
-     - 20,471 from 59,442
-     - adapter 0 counted duplicates 881
+     - 798 / 801
+     - 801 / 802
+     - 804 / 806
+     - 1.018
+     - 20,592 from 59,544
+     - none
    * - ``control-256-spread``
      - 801 / 799
      - 802 / 92
@@ -454,6 +454,11 @@ problem is the first counted drop or loss, or else the first shortfall.
      - 0.997
      - 20,471 from 59,076
      - adapter 0 counted duplicates 38
+
+The ``control-64-spread`` row was measured alone at 8b86536, with the link assembly that reads
+ahead, by ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py
+control-64-spread``, the script behind ``make perf`` (Failed links at 64 adapters). The other rows
+come from the run described here.
 
 Eleven of the 27 throughput cases meet the target: every 9,216-byte case but ``hotspot-9216-spread``
 and every permutation case with mixed packets. The uniform and hot-spot cases with mixed packets
@@ -798,17 +803,21 @@ end of the window.
      - 60 to 106 in class 0
      - peer 3 counted ``drop_depth`` 1, and that packet is not delivered
    * - ``onecontext-200-spread``
-     - 680 / 661
+     - 680 / 659
      - 680 / 667
-     - 0.979 (0.972 / 0.980)
-     - 124 to 368 in class 0
-     - delivered 0.9793 of the bytes offered
+     - 0.981 (0.969 / 0.980)
+     - 120 to 260 in class 0
+     - delivered 0.9806 of the bytes offered
    * - ``onecontext-mix-spread``
      - 801 / 827
      - 800 / 831
      - 1.026 (1.032 / 1.039)
      - 13 to 151 in class 0
      - none (pass)
+
+The ``onecontext-200-spread`` row was measured again alone at 8b86536 with
+``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py onecontext-200-spread``, the
+script behind ``make perf``.
 
 With every link up, B now receives from A what it is offered. Before the standby slots, A sent B
 0.81 cells a cycle in ``permutation-200-up`` (B delivered 553 Gb/s) while every VOQ toward B held
@@ -820,11 +829,29 @@ dropped at its own VOQ depth limit, a drop outside the RTL adapters.
 Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and A holds its links
 in XOFF for 34 percent of link cycles in ``permutation-200-up`` (30 percent in
 ``onecontext-200-spread``) against none at B, and the fabric holds up to 38 cells for one link of A
-(56 with four links failed). With links 0, 5, 10 and 15 of A failed, A also sends B only 0.980 of
-what is offered while its class-0 VOQs hold credit and its backlog toward B grows from 172,600 to
-231,000 bytes over the window. B holds its links in XOFF for 17 percent of link cycles there,
-against 6 percent in ``onecontext-200-up``. Which of A's 20 working links and B's XOFF limits that
-case is not yet separated.
+(56 with four links failed).
+
+With links 0, 5, 10 and 15 of A failed, A sends B only 0.980 of what is offered, and the limit is
+on A's sending side, not B's XOFF. The figures below are from the run at 8b86536.
+
+* The bytes toward B that are still at A grew from 144,000 to 222,600 over the window, which is the
+  whole shortfall, while those in the fabric stayed between 10,000 and 22,600 and those handed to
+  B fell from 158,600 to 149,600.
+* The fabric never held A's links in XOFF, and A's 20 working links carried 0.76 words a link and
+  cycle (0.69 data, 0.07 control), so the links had room.
+* A's four class-0 VOQs toward B held 120 to 260 units of unused credit at the window's end.
+* B held its links in XOFF for 15 percent of link cycles overall. The fabric spread A's cells
+  unevenly over B's links, and links 14 and 16 had a cell ready in 0.90 of the cycles and were held
+  in 0.43, while links 4 and 12 had one in 0.05 and were never held. The fabric queue toward one
+  link of B never passed 21 cells, and no cell waited more than 380 cycles.
+
+A sent 0.98 cells a cycle toward its one destination, which needs 1.00 at this packet size. With
+every link up it sends 1.00 (``onecontext-200-up``), so the loss of four links costs the sender
+that margin. Which stage of A's sending side loses it was not measured.
+
+Toward A the shortfall stays on A's receive side. A held its links in XOFF for 31 percent of link
+cycles, the bytes still at peer 3 grew from 108,800 to 196,000 over the window, and the fabric
+held up to 52 cells for one link of A.
 
 One reorder context
 -------------------
@@ -978,20 +1005,26 @@ stood out, and the figures below were alike on all 20 working links of A.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Per working link of A, over the window
      - 5c2cbf4
+     - 8b86536
    * - Cycles with a cell ready for the link in the fabric
+     - 1.00
      - 1.00
    * - Of them, held by A's XOFF
      - 0.158 to 0.175
+     - 0.085 to 0.110
    * - Of them, link busy with an earlier cell
      - 0.747 to 0.765
+     - 0.813 to 0.837
    * - Mean and largest fabric transit of a unicast cell (cycles)
      - 515 to 951, at most 1,640
+     - 388 to 947, at most 1,403
    * - Status, credit and reachability cells received over the run
      - 1,008 to 1,035, 135 to 181, 213
+     - 800 to 829, 177 to 207, 205
 
 Every link of A had a cell waiting in the fabric for the whole window and was held by A's own XOFF
 for a sixth of it, while ``afa_reorder`` never raised ``hold``. The limit is therefore the rate at
@@ -999,8 +1032,13 @@ which A empties its receive FIFOs. Data and control took 0.713 and 0.168 of A's 
 the offered load needs about 0.94 of them. The cell assembly of each link held a whole cell in its
 register until ``afa_rxarb`` took it and read no word of the next cell meanwhile, so each cycle
 that a cell waited for the arbiter cost that link a word slot. The assembly now moves the cell to
-an output register and reads on (Link receiver in ``doc/link.rst``). ``control-64-spread`` was not
-run again with this change, and ``control-64-200-spread`` was not run at this revision.
+an output register and reads on (Link receiver in ``doc/link.rst``).
+
+At 8b86536, with that change, ``control-64-spread`` passes. A receives 1.002 of what is offered
+toward it (1.004 with the bytes in transit counted at both edges) and B 1.001, with no loss, no gap
+timeout, no duplicate and an empty stash at both window edges. The XOFF share of A's links fell
+from 0.158 to 0.175 to 0.085 to 0.110 (second column above), and B held its 24 links in XOFF for
+0.18 to 0.30 of the window.
 
 At 16 adapters the change shows in ``uniform-mix-spread`` (``make perf
 PERF_CASES=uniform-mix-spread``), run once on each side of it.

@@ -99,7 +99,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (`doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
 | Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges) with the whole-credit rule and 1.032 and 1.028 with the shaper charge; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge before standby slots were joined; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.979 (200-byte, 0.972 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 0.927 (mixed) toward the adapter that lost the links, with no loss, before the link assembly change of this revision (200-byte not run) | `make perf` |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.981 (200-byte, 0.969 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 1.018 with mixed packets (1.002 toward the adapter that lost the links, pass) and 0.880 with 200-byte packets (0.787 and 0.801 toward A and B), with no loss | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
@@ -144,13 +144,15 @@ it runs in every CI pass without failing it.
   from 850). The CI case opens every stream before its load and passes (1,943).
 - **One class of permutation traffic:** with the reorder change and the standby slots, the
   `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
-  and 0.979 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
+  and 0.981 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
   `onecontext-200-up` and `onecontext-mix-spread` pass. `onecontext-mix-up` fails only on one packet
-  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` A receives
-  0.972 of what is offered toward it while holding its links in XOFF for 30 percent of link cycles,
-  and sends B 0.980 while its VOQs toward B hold 124 to 368 units of unused credit and B holds its
-  links in XOFF for 17 percent of link cycles. Which of A's 20 working links and B's XOFF limits the
-  direction toward B is not yet separated.
+  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` (8b86536)
+  A receives 0.969 of what is offered toward it while holding its links in XOFF for 31 percent of
+  link cycles. A sends B 0.980, and that limit is on A's sending side, not B's XOFF. The whole
+  shortfall toward B stays at A (78,600 bytes over the window), the fabric never holds A's links
+  and holds at most 21 cells toward one link of B, and A's VOQs toward B hold 120 to 260 units of
+  unused credit. A sends 0.98 cells a cycle toward its one destination where 1.00 is needed, and
+  which stage of its sending side loses the rest with 20 links was not measured.
 - **Multicast at the top:** with 256 cells a link queue, A and B send 200 to 9,216-byte
   multicast at 0.933 and 0.947 cells a cycle of 0.944 offered, with every copy delivered and no
   drop (`multicast-mix-up`). Over 20,592 cycles the case misses 0.99 toward B (0.980), because the
@@ -174,13 +176,14 @@ it runs in every CI pass without failing it.
   before (`adapter 0 cycle 9839: flow 81`), `skew_and_gap_hold` carries 67.8 bytes a cycle against
   70.6, and `modes_links` finds one cell of A on a removed link. The cause of each is not found.
   Loss without a counted event is a defect, not a limit of the block.
-- **Failed links at 64 adapters:** after the merge of `main`, `control-64-spread` loses nothing
-  and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
-  A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
-  percent of it, because a link's cell assembly waited for the receive arbiter before reading the
-  next cell. The assembly now reads ahead, which raises `uniform-mix-spread` toward A from 0.979
-  to 0.989, but the 64-adapter case was not run again with that change.
-  `control-64-200-spread` (0.806 before the merge) was not run at this revision.
+- **Failed links at 64 adapters:** with the link assembly that reads ahead, `control-64-spread`
+  passes (1.018, and 1.002 toward A, at 8b86536), with A's links held by its XOFF for 8.5 to 11
+  percent of the window against 16 to 17.5 before. `control-64-200-spread` delivers 0.880 (0.806
+  before), 0.787 toward A and 0.801 toward B, with no loss or gap timeout and an empty reorder
+  stash. Every working link of A and B has a cell waiting in the fabric for the whole window and
+  is held by its adapter's XOFF for 27 to 32 percent (A) and 40 to 42 percent (B) of it. At this
+  packet size each adapter is offered one data cell a cycle, the most that `afa_rxarb` takes, and
+  0.76 control cells a cycle beside them.
 - **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
   whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
   adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
