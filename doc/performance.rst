@@ -1217,13 +1217,13 @@ run gave the figures below. The sections that follow describe the run before tha
      - 2,125
      - pass
    * - ``link-corrupt``
-     - 2
-     - 2,116
+     - 0
+     - 2,032
      - 2,125
      - pass
    * - ``link-pcs-light`` (0.6 load)
      - 0
-     - 2,022
+     - 1,894
      - 2,125
      - pass
    * - ``link-lost-words-light`` and ``link-corrupt-light``
@@ -1237,10 +1237,12 @@ run gave the figures below. The sections that follow describe the run before tha
      -
      - pass
 
-The ``link-pcs`` row was measured later, by ``make perf-faults FAULT_CASES=link-pcs`` at b296e37,
-with every stream opened before the load (Resume after a pcs_ok failure). The ``link-corrupt`` row
-was measured by ``make perf-faults FAULT_CASES=link-corrupt`` after a fix to the link's cell
-assembly. Before the fix, the case missed the bound
+The ``link-pcs``, ``link-corrupt`` and ``link-pcs-light`` rows were measured later, one case at a
+time by ``python3 dv/perf/run_faults.py`` (the script behind ``make perf-faults``) at b296e37, with
+every stream opened before the load (Resume after a pcs_ok failure). ``link-pcs`` and
+``link-pcs-light`` lost 3 packets in 3 streams, and ``link-corrupt`` 4 in 4 streams with 4 gap
+timeouts at A. Before that, ``link-corrupt`` gave 2,116 cycles and an exclusion of 2 cycles after a
+fix to the link's cell assembly. Before the fix, the case missed the bound
 at 2,355 cycles and lost 18 packets in 16 streams. When the receiver dropped a corrupt cell while
 the assembly held the header of an earlier good cell, the assembly took that header without
 keeping its length, so it framed the following words wrongly. Every cell that reached link 9 of A
