@@ -62,6 +62,11 @@ and likewise for B (``_1``).
    * - ``link_waits_0``
      - for each link, the share of window cycles in which the fabric had a cell ready for it, then
        the shares held by the adapter's XOFF, by a link not ready and by the four testbench slots
+   * - ``rx_arbiter_0``
+     - counters of ``afa_rxarb`` kept by the testbench adapter, per window cycle: the share of
+       cycles in which a data cell was taken or an output stage waited for its unit, and the mean
+       number of links presenting a cell and presenting a cell of each kind that was not taken
+       (``RX_PROBES`` in ``dv/perf/perf_env.py``)
    * - ``mc_cells_per_cycle_0``, ``mc_link_cells_0``, ``mc_link_flows_0``
      - multicast cells a cycle that the adapter sent in the window, and its multicast cells and
        (group, class) flows on each link

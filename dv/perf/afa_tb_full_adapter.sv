@@ -6,7 +6,8 @@ module afa_tb_full_adapter
 #(
     parameter int unsigned LINKS  = SIZE_FULL.links,
     parameter int unsigned SLOTS  = 4,
-    parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W
+    parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W,
+    parameter int unsigned PROBES = 9
 ) (
     input logic clk,
     input logic pclk,
@@ -24,19 +25,20 @@ module afa_tb_full_adapter
     output logic [        31:0]             packets_delivered,
 
     // Cells
-    input  logic [LINKS-1:0]             link_up,
-    input  logic [LINKS-1:0]             fabric_xoff,
-    input  logic [LINKS-1:0]             line_silent,
-    input  logic [LINKS-1:0]             line_idle,
-    input  logic [LINKS-1:0]             cut_allowed,
-    output logic [LINKS-1:0]             tx_start,
-    output logic [LINKS-1:0][       7:0] rx_ends,
-    output logic [LINKS-1:0]             line_pcs_ok,
-    output logic [SLOTS-1:0][SLOT_W-1:0] cell_out,
-    input  logic [SLOTS-1:0][SLOT_W-1:0] cell_in,
-    output logic [     63:0]             summary,
-    output logic [      7:0]             errors,
-    output logic [     31:0]             error_info,
+    input  logic [ LINKS-1:0]             link_up,
+    input  logic [ LINKS-1:0]             fabric_xoff,
+    input  logic [ LINKS-1:0]             line_silent,
+    input  logic [ LINKS-1:0]             line_idle,
+    input  logic [ LINKS-1:0]             cut_allowed,
+    output logic [ LINKS-1:0]             tx_start,
+    output logic [ LINKS-1:0][       7:0] rx_ends,
+    output logic [ LINKS-1:0]             line_pcs_ok,
+    output logic [ SLOTS-1:0][SLOT_W-1:0] cell_out,
+    input  logic [ SLOTS-1:0][SLOT_W-1:0] cell_in,
+    output logic [      63:0]             summary,
+    output logic [       7:0]             errors,
+    output logic [      31:0]             error_info,
+    output logic [PROBES-1:0][      31:0] rx_probe,
 
     // Configuration and status
     input  logic [APB_ADDR_W-1:0] paddr,
@@ -175,5 +177,28 @@ module afa_tb_full_adapter
   assign line_pcs_ok = pcs_ok;
 
   assign summary = {8'd0, errors != '0, record[0], 2'(0), out_valid, adapter_xoff, rx_ready};
+
+  // Count where the receive arbiter waits
+  logic [LINKS:0] held;
+  logic [LINKS:0] control;
+
+  assign held = u_top.u_rxarb.source_valid & ~u_top.u_rxarb.source_ready;
+  assign control = u_top.u_rxarb.is_status | u_top.u_rxarb.is_credit | u_top.u_rxarb.is_reach;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_probe <= '0;
+    end else begin
+      rx_probe[0] <= rx_probe[0] + 32'(u_top.u_rxarb.data_grant != '0);
+      rx_probe[1] <= rx_probe[1] + 32'(u_top.rx_data.valid && !u_top.rx_data.ready);
+      rx_probe[2] <= rx_probe[2] + 32'(u_top.status_rx.valid && !u_top.status_rx.ready);
+      rx_probe[3] <= rx_probe[3] + 32'(u_top.credit_rx.valid && !u_top.credit_rx.ready);
+      rx_probe[4] <= rx_probe[4] + 32'($countones(held & u_top.u_rxarb.is_data));
+      rx_probe[5] <= rx_probe[5] + 32'($countones(held & u_top.u_rxarb.is_status));
+      rx_probe[6] <= rx_probe[6] + 32'($countones(held & control & ~u_top.u_rxarb.is_status));
+      rx_probe[7] <= rx_probe[7] + 32'($countones(u_top.u_rxarb.source_valid));
+      rx_probe[8] <= rx_probe[8] + 32'(u_top.u_rxarb.data_request != '0 && u_top.u_rxarb.data_grant == '0);
+    end
+  end
 
 endmodule

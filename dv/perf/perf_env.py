@@ -47,6 +47,11 @@ BEAT_BYTES = 256
 # Credits per 65,536 cycles that earn 256 bytes a cycle, the egress interface's maximum
 EGRESS_CREDITS = 65536 * BEAT_BYTES // (CREDIT_UNITS * 64)
 
+# Receive arbiter counters of the testbench adapter, in the order of rx_probe
+RX_PROBES = ("data_taken", "data_stage_stalled", "status_stage_stalled", "credit_stage_stalled",
+             "data_held", "status_held", "other_control_held", "cells_offered",
+             "data_without_grant")
+
 FAST_TIMERS = {
     regs.CSR_LINK_UP_CYCLES: 300,
     regs.CSR_QUIET_CYCLES: 300,
@@ -254,6 +259,12 @@ class CellFabric(ClosFabric):
         return (1 | port.link << 1 | (len(words) - 1) << 6 | words[0] << 11 | payload << 139)
 
 
+def rx_probes(rtl):
+    """Receive arbiter counters of one adapter by name."""
+    value = rtl.rx_probe.value.to_unsigned()
+    return {name: value >> (32 * index) & 0xFFFFFFFF for index, name in enumerate(RX_PROBES)}
+
+
 class RtlAdapter:
     """Handles of one full-size adapter and its testbench link adapter."""
 
@@ -279,6 +290,7 @@ class RtlAdapter:
         self.m_tready = getattr(dut, f"{prefix}_m_axis_tready")
         self.errors = getattr(dut, f"{prefix}_errors")
         self.error_info = getattr(dut, f"{prefix}_error_info")
+        self.rx_probe = getattr(dut, f"{prefix}_rx_probe")
         self.bytes_accepted = getattr(dut, f"{prefix}_bytes_accepted")
         self.bytes_delivered = getattr(dut, f"{prefix}_bytes_delivered")
         self.apb = ApbMaster(ApbBus.from_prefix(dut, prefix), dut.pclk)
