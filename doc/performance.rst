@@ -1070,6 +1070,67 @@ The case still fails on B, 0.011 short of the target with the window edges count
 The run was made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py --out
 build/diag control-64-spread``, the script behind ``make perf``.
 
+200-byte packets at 64 adapters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``control-64-200-spread`` offers each RTL adapter 200-byte packets at 680 Gb/s, one data cell a
+cycle, which is the most that ``afa_rxarb`` takes. At 8b86536 it delivers 0.880 (0.806 before the
+merge of ``main``), 0.787 toward A and 0.801 toward B, with no loss, no gap timeout and an empty
+stash at both window edges. A second run with the receive arbiter counters (``rx_arbiter_0``)
+gave 0.880, 0.790 and 0.801. Both were made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3
+dv/perf/run_perf.py control-64-200-spread``, the script behind ``make perf``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Over the window
+     - A
+     - B
+   * - Links with a cell ready in the fabric, share of cycles
+     - 1.00
+     - 1.00
+   * - Of them, held by the adapter's XOFF
+     - 0.27 to 0.32
+     - 0.40 to 0.42
+   * - Control cells received a cycle
+     - 0.76
+     - 0.77
+   * - Data cells taken by ``afa_rxarb`` a cycle
+     - 0.795
+     - 0.809
+   * - Cycles in which the status output of ``afa_rxarb`` waited for ``afa_esched``
+     - 0.378
+     - 0.385
+   * - Links presenting a status cell that was not taken, mean
+     - 7.9
+     - 11.6
+   * - Links presenting a data cell that was not taken, mean
+     - 1.2
+     - 1.7
+   * - Cycles with a data cell presented and none taken
+     - 0
+     - 0
+
+The data path does not limit the case. ``afa_ebuf`` took every data cell that the arbiter
+offered, and the arbiter took a data cell in every cycle in which a link presented one. The links
+present too few data cells, because each link presents one cell at a time and its cell assembly
+stops once the cell behind that one is whole. A status cell that ``afa_esched`` cannot take
+therefore stops its link, and on average 7.9 of A's 20 working links wait that way. Their
+receive FIFOs fill and hold the links in XOFF.
+
+``afa_esched`` takes a status cell only in a cycle in which no grant is in its pick or decide
+stage (``status_ready`` in ``afa_esched_flow``), so that a status and a grant never write the
+flow banks in one cycle. At 64 adapters A receives about 0.57 status cells a cycle (the status
+share of the control cells its links received over the run) and grants 0.17 credits a cycle. With
+the 0.378 of cycles in which a status waited, the status output held a cell in about 0.95 of all
+cycles, so the intake runs at its limit. At 16 adapters (``uniform-200-spread``, 2,539-cycle window) the status output waited in
+0.33 of the cycles, but only 1.7 links waited on a status cell and the arbiter took a data cell in
+0.978 of the cycles.
+
+The cause is thus in the RTL, in the status intake of ``afa_esched`` and in a link that holds its
+data behind a waiting control cell. Neither is fixed at this revision.
+
 Control load and credit granularity
 -----------------------------------
 
