@@ -180,10 +180,13 @@ it runs in every CI pass without failing it.
   passes (1.018, and 1.002 toward A, at 8b86536), with A's links held by its XOFF for 8.5 to 11
   percent of the window against 16 to 17.5 before. `control-64-200-spread` delivers 0.880 (0.806
   before), 0.787 toward A and 0.801 toward B, with no loss or gap timeout and an empty reorder
-  stash. Every working link of A and B has a cell waiting in the fabric for the whole window and
-  is held by its adapter's XOFF for 27 to 32 percent (A) and 40 to 42 percent (B) of it. At this
-  packet size each adapter is offered one data cell a cycle, the most that `afa_rxarb` takes, and
-  0.76 control cells a cycle beside them.
+  stash. At this packet size each adapter is offered one data cell a cycle, the most that
+  `afa_rxarb` takes, beside 0.76 control cells a cycle. The arbiter takes a data cell whenever a
+  link presents one, but on average 7.9 of A's 20 links present a status cell that `afa_esched`
+  cannot take yet, and such a link reads no further cell, so its FIFO fills and holds the link in
+  XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
+  at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. This is not
+  fixed (`doc/performance.rst`, "200-byte packets at 64 adapters").
 - **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
   whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
   adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
