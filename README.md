@@ -185,8 +185,10 @@ it runs in every CI pass without failing it.
   link presents one, but on average 7.9 of A's 20 links present a status cell that `afa_esched`
   cannot take yet, and such a link reads no further cell, so its FIFO fills and holds the link in
   XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
-  at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. This is not
-  fixed (`doc/performance.rst`, "200-byte packets at 64 adapters").
+  at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. A copy of
+  the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
+  queue full most of the time, so the intake of `afa_esched` needs to take a status beside a grant.
+  This is not fixed (`doc/performance.rst`, "200-byte packets at 64 adapters").
 - **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
   whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
   adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
