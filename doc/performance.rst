@@ -1133,7 +1133,7 @@ a copy of the RTL in which the status output stage of ``afa_rxarb`` held 32 cell
 (``AFA_RTL_ROOT`` pointing at the copy, ``AFA_BUILD_TAG=_statusq``). It delivered 0.929, 0.867
 toward A and 0.875 toward B. The arbiter then took a data cell in 0.871 of the cycles at A, but the
 status output still waited in 0.402 of them and 6.3 links still waited on a status cell, so the
-queue was full most of the time. The status intake of ``afa_esched`` is therefore the limit, and
+queue was often full. The status intake of ``afa_esched`` is therefore the limit, and
 a deeper queue in ``afa_rxarb`` only moves the wait. Meeting the target at this load needs an
 intake that takes a status beside a grant, which is outside the receive path. Nothing was changed
 in the design.

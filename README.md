@@ -187,7 +187,7 @@ it runs in every CI pass without failing it.
   XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
   at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. A copy of
   the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
-  queue full most of the time, so the intake of `afa_esched` needs to take a status beside a grant.
+  queue often full, so the intake of `afa_esched` needs to take a status beside a grant.
   This is not fixed (`doc/performance.rst`, "200-byte packets at 64 adapters").
 - **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
   whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
