@@ -831,10 +831,9 @@ were last run, which was also before the reorder engine took one context at one 
 cases pass. ``onecontext-mix-up`` delivers everything but the one packet that the reference peer 3
 dropped at its own VOQ depth limit, a drop outside the RTL adapters.
 
-Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and A holds its links
-in XOFF for 34 percent of link cycles in ``permutation-200-up`` (30 percent in
-``onecontext-200-spread``) against none at B, and the fabric holds up to 38 cells for one link of A
-(56 with four links failed).
+Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and in
+``permutation-200-up`` A holds its links in XOFF for 34 percent of link cycles against none at B,
+and the fabric holds up to 38 cells for one link of A.
 
 With links 0, 5, 10 and 15 of A failed, A sends B only 0.980 of what is offered, and the limit is
 on A's sending side, not B's XOFF. The figures below are from the run at 8b86536.
@@ -854,9 +853,9 @@ A sent 0.98 cells a cycle toward its one destination, which needs 1.00 at this p
 every link up it sends 1.00 (``onecontext-200-up``), so the loss of four links costs the sender
 that margin. Which stage of A's sending side loses it was not measured.
 
-Toward A the shortfall stays on A's receive side. A held its links in XOFF for 31 percent of link
-cycles, the bytes still at peer 3 grew from 108,800 to 196,000 over the window, and the fabric
-held up to 52 cells for one link of A.
+Toward A the shortfall of ``onecontext-200-spread`` is also on A's receive side. A held its links
+in XOFF for 31 percent of link cycles, the bytes still at peer 3 grew from 108,800 to 196,000 over
+the window, and the fabric held up to 52 cells for one link of A.
 
 One reorder context
 -------------------

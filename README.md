@@ -107,7 +107,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok, lost words and corrupt cells (2 cycles for corrupt cells before every stream was opened first); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
 | Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,032 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs`, both with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 1,894; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
-| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
+| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.146 and 0.153 at 64 (`control-64-spread`, 8b86536), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 8 proofs of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, egress output, reorder slice intake, reorder timer scan) in 4 min 40 s with two at a time under a load average near 45; the reorder progress proof of `make formal-long` is not decided (stopped after 44 min, miss); 15 of the 18 deliberate test faults make their proof fail, and f14, f15 and f17 do not (miss, see known issues) | `make formal`, `make formal-long`, `make formal-faults` |
