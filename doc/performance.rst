@@ -1111,6 +1111,8 @@ dv/perf/run_perf.py control-64-200-spread``, the script behind ``make perf``.
      - 0
      - 0
 
+The first three rows come from the first run and the others from the second.
+
 The data path does not limit the case. ``afa_ebuf`` took every data cell that the arbiter
 offered, and the arbiter took a data cell in every cycle in which a link presented one. The links
 present too few data cells, because each link presents one cell at a time and its cell assembly
@@ -1123,17 +1125,18 @@ stage (``status_ready`` in ``afa_esched_flow``), so that a status and a grant ne
 flow banks in one cycle. At 64 adapters A receives about 0.57 status cells a cycle (the status
 share of the control cells its links received over the run) and grants 0.17 credits a cycle. With
 the 0.378 of cycles in which a status waited, the status output held a cell in about 0.95 of all
-cycles, so the intake runs at its limit. At 16 adapters (``uniform-200-spread``, 2,539-cycle window) the status output waited in
-0.33 of the cycles, but only 1.7 links waited on a status cell and the arbiter took a data cell in
-0.978 of the cycles.
+cycles, so the intake runs at its limit. At 16 adapters, in a short run of ``uniform-200-spread``
+(``python3 dv/perf/run_perf.py --window 2000 uniform-200-spread``, 2,539 cycles), the status
+output waited in 0.33 of the cycles, but only 1.7 links of A waited on a status cell and the
+arbiter took a data cell in 0.978 of the cycles.
 
 To see how much a deeper queue in front of ``afa_esched`` would recover, the case was run once on
 a copy of the RTL in which the status output stage of ``afa_rxarb`` held 32 cells instead of two
 (``AFA_RTL_ROOT`` pointing at the copy, ``AFA_BUILD_TAG=_statusq``). It delivered 0.929, 0.867
 toward A and 0.875 toward B. The arbiter then took a data cell in 0.871 of the cycles at A, but the
 status output still waited in 0.402 of them and 6.3 links still waited on a status cell, so the
-queue was often full. The status intake of ``afa_esched`` is therefore the limit, and
-a deeper queue in ``afa_rxarb`` only moves the wait. Meeting the target at this load needs an
+queue was often full. The status intake of ``afa_esched`` is therefore the limit, and a deeper
+queue in ``afa_rxarb`` only moves the wait. Meeting the target at this load needs an
 intake that takes a status beside a grant, which is outside the receive path. Nothing was changed
 in the design.
 
