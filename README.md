@@ -139,9 +139,10 @@ it runs in every CI pass without failing it.
 - **Link failure soon after the traffic starts:** every reorder context holds its first cells for
   `SKEW_HOLD` (1,275 cycles), and at 0.8 load the egress needs over 5,000 cycles to drain them.
   A link that fails 3,000 cycles after the load starts from reset delays the resume of the streams
-  toward an RTL adapter by that backlog, up to 2,231 cycles against 2,125 in `link-pcs` with
-  `AFA_FAULT_OVERRIDE='{"open_first": false}'` (2,266 at 5c2cbf4, where `SKEW_HOLD` was raised
-  from 850). The CI case opens every stream before its load and passes (1,943).
+  toward an RTL adapter by that backlog, up to 2,231 cycles against 2,125 in `link-pcs` at
+  8b86536, which started its load from reset as `AFA_FAULT_OVERRIDE='{"open_first": false}'` does
+  now (2,266 at 5c2cbf4, the merge that raised `SKEW_HOLD` from 850). The CI case opens every
+  stream before its load and passes (1,943).
 - **One class of permutation traffic:** with the reorder change and the standby slots, the
   `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
   and 0.981 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
@@ -183,8 +184,8 @@ it runs in every CI pass without failing it.
   stash. At this packet size each adapter is offered one data cell a cycle, the most that
   `afa_rxarb` takes, beside 0.76 control cells a cycle. The arbiter takes a data cell whenever a
   link presents one, but on average 7.9 of A's 20 links present a status cell that `afa_esched`
-  cannot take yet, and such a link reads no further cell, so its FIFO fills and holds the link in
-  XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
+  cannot take yet, and such a link stops reading once the cell behind it is whole, so its FIFO
+  fills and holds the link in XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
   at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. A copy of
   the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
   queue often full, so the intake of `afa_esched` needs to take a status beside a grant.
