@@ -1308,13 +1308,14 @@ run gave the figures below. The sections that follow describe the run before tha
      - pass
    * - ``multicast-pinned``
      - no cell on the failed link
-     - first cell on the new link 868 cycles after the failure (``SKEW_HOLD`` 850)
+     - first cell on the new link 1,293 cycles after the failure (``SKEW_HOLD`` 1,275)
      -
      - pass
 
-The ``link-pcs``, ``link-corrupt`` and ``link-pcs-light`` rows were measured later, one case at a
-time by ``python3 dv/perf/run_faults.py`` (the script behind ``make perf-faults``) at b296e37, with
-every stream opened before the load (Resume after a pcs_ok failure). ``link-pcs`` and
+The ``link-pcs``, ``link-corrupt``, ``link-pcs-light`` and ``multicast-pinned`` rows were measured
+later, one case at a time by ``python3 dv/perf/run_faults.py`` (the script behind ``make
+perf-faults``) at b296e37 and b3082b3, the link cases with every stream opened before the load
+(Resume after a pcs_ok failure). ``link-pcs`` and
 ``link-pcs-light`` lost 3 packets in 3 streams, and ``link-corrupt`` 4 in 4 streams with 4 gap
 timeouts at A. Before that, ``link-corrupt`` gave 2,116 cycles and an exclusion of 2 cycles after a
 fix to the link's cell assembly. Before the fix, the case missed the bound
