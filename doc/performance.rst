@@ -62,6 +62,11 @@ and likewise for B (``_1``).
    * - ``link_waits_0``
      - for each link, the share of window cycles in which the fabric had a cell ready for it, then
        the shares held by the adapter's XOFF, by a link not ready and by the four testbench slots
+   * - ``rx_arbiter_0``
+     - counters of ``afa_rxarb`` kept by the testbench adapter, per window cycle: the share of
+       cycles in which a data cell was taken or an output stage waited for its unit, and the mean
+       number of links presenting a cell and presenting a cell of each kind that was not taken
+       (``RX_PROBES`` in ``dv/perf/perf_env.py``)
    * - ``mc_cells_per_cycle_0``, ``mc_link_cells_0``, ``mc_link_flows_0``
      - multicast cells a cycle that the adapter sent in the window, and its multicast cells and
        (group, class) flows on each link
@@ -427,12 +432,12 @@ problem is the first counted drop or loss, or else the first shortfall.
      - 20,471 from 22,860
      - adapter 0 delivered 0.9862 of the bytes offered toward it
    * - ``control-64-spread``
-     - 797 / 801
-     - 805 / 458
-     - 802 / 766
-     - 0.876
-     - 20,471 from 59,442
-     - adapter 0 counted duplicates 881
+     - 798 / 801
+     - 801 / 802
+     - 804 / 806
+     - 1.018
+     - 20,592 from 59,544
+     - none
    * - ``control-256-spread``
      - 801 / 799
      - 802 / 92
@@ -454,6 +459,11 @@ problem is the first counted drop or loss, or else the first shortfall.
      - 0.997
      - 20,471 from 59,076
      - adapter 0 counted duplicates 38
+
+The ``control-64-spread`` row was measured alone at 8b86536, with the link assembly that reads
+ahead, by ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py
+control-64-spread``, the script behind ``make perf`` (Failed links at 64 adapters). The other rows
+come from the run described here.
 
 Eleven of the 27 throughput cases meet the target: every 9,216-byte case but ``hotspot-9216-spread``
 and every permutation case with mixed packets. The uniform and hot-spot cases with mixed packets
@@ -798,17 +808,21 @@ end of the window.
      - 60 to 106 in class 0
      - peer 3 counted ``drop_depth`` 1, and that packet is not delivered
    * - ``onecontext-200-spread``
-     - 680 / 661
+     - 680 / 659
      - 680 / 667
-     - 0.979 (0.972 / 0.980)
-     - 124 to 368 in class 0
-     - delivered 0.9793 of the bytes offered
+     - 0.981 (0.969 / 0.980)
+     - 120 to 260 in class 0
+     - delivered 0.9806 of the bytes offered
    * - ``onecontext-mix-spread``
      - 801 / 827
      - 800 / 831
      - 1.026 (1.032 / 1.039)
      - 13 to 151 in class 0
      - none (pass)
+
+The ``onecontext-200-spread`` row was measured again alone at 8b86536 with
+``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py onecontext-200-spread``, the
+script behind ``make perf``.
 
 With every link up, B now receives from A what it is offered. Before the standby slots, A sent B
 0.81 cells a cycle in ``permutation-200-up`` (B delivered 553 Gb/s) while every VOQ toward B held
@@ -817,14 +831,31 @@ were last run, which was also before the reorder engine took one context at one 
 cases pass. ``onecontext-mix-up`` delivers everything but the one packet that the reference peer 3
 dropped at its own VOQ depth limit, a drop outside the RTL adapters.
 
-Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and A holds its links
-in XOFF for 34 percent of link cycles in ``permutation-200-up`` (30 percent in
-``onecontext-200-spread``) against none at B, and the fabric holds up to 38 cells for one link of A
-(56 with four links failed). With links 0, 5, 10 and 15 of A failed, A also sends B only 0.980 of
-what is offered while its class-0 VOQs hold credit and its backlog toward B grows from 172,600 to
-231,000 bytes over the window. B holds its links in XOFF for 17 percent of link cycles there,
-against 6 percent in ``onecontext-200-up``. Which of A's 20 working links and B's XOFF limits that
-case is not yet separated.
+Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and in
+``permutation-200-up`` A holds its links in XOFF for 34 percent of link cycles against none at B,
+and the fabric holds up to 38 cells for one link of A.
+
+With links 0, 5, 10 and 15 of A failed, A sends B only 0.980 of what is offered, and the limit is
+on A's sending side, not B's XOFF. The figures below are from the run at 8b86536.
+
+* The bytes toward B that are still at A grew from 144,000 to 222,600 over the window, which is the
+  whole shortfall, while those in the fabric stayed between 10,000 and 22,600 and those handed to
+  B fell from 158,600 to 149,600.
+* The fabric never held A's links in XOFF, and A's 20 working links carried 0.76 words a link and
+  cycle (0.69 data, 0.07 control), so the links had room.
+* A's four class-0 VOQs toward B held 120 to 260 units of unused credit at the window's end.
+* B held its links in XOFF for 15 percent of link cycles overall. The fabric spread A's cells
+  unevenly over B's links, and links 14 and 16 had a cell ready in 0.90 of the cycles and were held
+  in 0.43, while links 4 and 12 had one in 0.05 and were never held. The fabric queue toward one
+  link of B never passed 21 cells, and no cell waited more than 380 cycles.
+
+A sent 0.98 cells a cycle toward its one destination, which needs 1.00 at this packet size. With
+every link up it sends 1.00 (``onecontext-200-up``), so the loss of four links costs the sender
+that margin. Which stage of A's sending side loses it was not measured.
+
+Toward A the shortfall of ``onecontext-200-spread`` is also on A's receive side. A held its links
+in XOFF for 31 percent of link cycles, the bytes still at peer 3 grew from 108,800 to 196,000 over
+the window, and the fabric held up to 52 cells for one link of A.
 
 One reorder context
 -------------------
@@ -978,20 +1009,26 @@ stood out, and the figures below were alike on all 20 working links of A.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Per working link of A, over the window
      - 5c2cbf4
+     - 8b86536
    * - Cycles with a cell ready for the link in the fabric
+     - 1.00
      - 1.00
    * - Of them, held by A's XOFF
      - 0.158 to 0.175
+     - 0.085 to 0.110
    * - Of them, link busy with an earlier cell
      - 0.747 to 0.765
+     - 0.813 to 0.837
    * - Mean and largest fabric transit of a unicast cell (cycles)
      - 515 to 951, at most 1,640
+     - 388 to 947, at most 1,403
    * - Status, credit and reachability cells received over the run
      - 1,008 to 1,035, 135 to 181, 213
+     - 800 to 829, 177 to 207, 205
 
 Every link of A had a cell waiting in the fabric for the whole window and was held by A's own XOFF
 for a sixth of it, while ``afa_reorder`` never raised ``hold``. The limit is therefore the rate at
@@ -999,8 +1036,13 @@ which A empties its receive FIFOs. Data and control took 0.713 and 0.168 of A's 
 the offered load needs about 0.94 of them. The cell assembly of each link held a whole cell in its
 register until ``afa_rxarb`` took it and read no word of the next cell meanwhile, so each cycle
 that a cell waited for the arbiter cost that link a word slot. The assembly now moves the cell to
-an output register and reads on (Link receiver in ``doc/link.rst``). ``control-64-spread`` was not
-run again with this change, and ``control-64-200-spread`` was not run at this revision.
+an output register and reads on (Link receiver in ``doc/link.rst``).
+
+At 8b86536, with that change, ``control-64-spread`` passes. A receives 1.002 of what is offered
+toward it (1.004 with the bytes in transit counted at both edges) and B 1.001, with no loss, no gap
+timeout, no duplicate and an empty stash at both window edges. The XOFF share of A's links fell
+from 0.158 to 0.175 to 0.085 to 0.110 (second column above), and B held its 24 links in XOFF for
+0.18 to 0.30 of the window.
 
 At 16 adapters the change shows in ``uniform-mix-spread`` (``make perf
 PERF_CASES=uniform-mix-spread``), run once on each side of it.
@@ -1026,6 +1068,77 @@ The case still fails on B, 0.011 short of the target with the window edges count
 
 The run was made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3 dv/perf/run_perf.py --out
 build/diag control-64-spread``, the script behind ``make perf``.
+
+200-byte packets at 64 adapters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``control-64-200-spread`` offers each RTL adapter 200-byte packets at 680 Gb/s, one data cell a
+cycle, which is the most that ``afa_rxarb`` takes. At 8b86536 it delivers 0.880 (0.806 before the
+merge of ``main``), 0.787 toward A and 0.801 toward B, with no loss, no gap timeout and an empty
+stash at both window edges. A second run with the receive arbiter counters (``rx_arbiter_0``)
+gave 0.880, 0.790 and 0.801. Both were made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3
+dv/perf/run_perf.py control-64-200-spread``, the script behind ``make perf``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Over the window
+     - A
+     - B
+   * - Links with a cell ready in the fabric, share of cycles
+     - 1.00
+     - 1.00
+   * - Of them, held by the adapter's XOFF
+     - 0.27 to 0.32
+     - 0.40 to 0.42
+   * - Control cells received a cycle
+     - 0.76
+     - 0.77
+   * - Data cells taken by ``afa_rxarb`` a cycle
+     - 0.795
+     - 0.809
+   * - Cycles in which the status output of ``afa_rxarb`` waited for ``afa_esched``
+     - 0.378
+     - 0.385
+   * - Links presenting a status cell that was not taken, mean
+     - 7.9
+     - 11.6
+   * - Links presenting a data cell that was not taken, mean
+     - 1.2
+     - 1.7
+   * - Cycles with a data cell presented and none taken
+     - 0
+     - 0
+
+The first three rows come from the first run and the others from the second.
+
+The data path does not limit the case. ``afa_ebuf`` took every data cell that the arbiter
+offered, and the arbiter took a data cell in every cycle in which a link presented one. The links
+present too few data cells, because each link presents one cell at a time and its cell assembly
+stops once the cell behind that one is whole. A status cell that ``afa_esched`` cannot take
+therefore stops its link, and on average 7.9 of A's 20 working links wait that way. Their
+receive FIFOs fill and hold the links in XOFF.
+
+``afa_esched`` takes a status cell only in a cycle in which no grant is in its pick or decide
+stage (``status_ready`` in ``afa_esched_flow``), so that a status and a grant never write the
+flow banks in one cycle. At 64 adapters A receives about 0.57 status cells a cycle (the status
+share of the control cells its links received over the run) and grants 0.17 credits a cycle. With
+the 0.378 of cycles in which a status waited, the status output held a cell in about 0.95 of all
+cycles, so the intake runs at its limit. At 16 adapters, in a short run of ``uniform-200-spread``
+(``python3 dv/perf/run_perf.py --window 2000 uniform-200-spread``, 2,539 cycles), the status
+output waited in 0.33 of the cycles, but only 1.7 links of A waited on a status cell and the
+arbiter took a data cell in 0.978 of the cycles.
+
+To see how much a deeper queue in front of ``afa_esched`` would recover, the case was run once on
+a copy of the RTL in which the status output stage of ``afa_rxarb`` held 32 cells instead of two
+(``AFA_RTL_ROOT`` pointing at the copy, ``AFA_BUILD_TAG=_statusq``). It delivered 0.929, 0.867
+toward A and 0.875 toward B. The arbiter then took a data cell in 0.871 of the cycles at A, but the
+status output still waited in 0.402 of them and 6.3 links still waited on a status cell, so the
+queue was often full. The status intake of ``afa_esched`` is therefore the limit, and a deeper
+queue in ``afa_rxarb`` only moves the wait. Meeting the target at this load needs an
+intake that takes a status beside a grant, which is outside the receive path. Nothing was changed
+in the design.
 
 Control load and credit granularity
 -----------------------------------
@@ -1170,7 +1283,7 @@ run gave the figures below. The sections that follow describe the run before tha
      - Verdict
    * - ``link-pcs``
      - 0
-     - 1,980
+     - 1,943
      - 2,125
      - pass
    * - ``link-lost-words``
@@ -1179,13 +1292,13 @@ run gave the figures below. The sections that follow describe the run before tha
      - 2,125
      - pass
    * - ``link-corrupt``
-     - 2
-     - 2,116
+     - 0
+     - 2,032
      - 2,125
      - pass
    * - ``link-pcs-light`` (0.6 load)
      - 0
-     - 2,022
+     - 1,894
      - 2,125
      - pass
    * - ``link-lost-words-light`` and ``link-corrupt-light``
@@ -1195,12 +1308,17 @@ run gave the figures below. The sections that follow describe the run before tha
      - pass
    * - ``multicast-pinned``
      - no cell on the failed link
-     - first cell on the new link 868 cycles after the failure (``SKEW_HOLD`` 850)
+     - first cell on the new link 1,293 cycles after the failure (``SKEW_HOLD`` 1,275)
      -
      - pass
 
-The ``link-corrupt`` row was measured later, by ``make perf-faults FAULT_CASES=link-corrupt``
-after a fix to the link's cell assembly. Before the fix, the case missed the bound
+The ``link-pcs``, ``link-corrupt``, ``link-pcs-light`` and ``multicast-pinned`` rows were measured
+later, one case at a time by ``python3 dv/perf/run_faults.py`` (the script behind ``make
+perf-faults``) at b296e37 and b3082b3, the link cases with every stream opened before the load
+(Resume after a pcs_ok failure). ``link-pcs`` and
+``link-pcs-light`` lost 3 packets in 3 streams, and ``link-corrupt`` 4 in 4 streams with 4 gap
+timeouts at A. Before that, ``link-corrupt`` gave 2,116 cycles and an exclusion of 2 cycles after a
+fix to the link's cell assembly. Before the fix, the case missed the bound
 at 2,355 cycles and lost 18 packets in 16 streams. When the receiver dropped a corrupt cell while
 the assembly held the header of an earlier good cell, the assembly took that header without
 keeping its length, so it framed the following words wrongly. Every cell that reached link 9 of A
@@ -1212,16 +1330,16 @@ Every lost packet had a cell on the failed link. The control-loss runs lost -5,1
 1,024 (credit lost), -5,120 (status corrupted) and -2,048 bytes (credit corrupted) against 28,336
 allowed, beside a loss-free rate of 66.67 bytes a cycle.
 
-``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``), the
-first as an expected failure for the reason given under Resume after a pcs_ok failure.
+``make test`` runs ``link-pcs`` and ``link-pcs-light`` (``dv/perf/test_fault_full.py``).
 
 Resume after a pcs_ok failure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``link-pcs`` passed at c31ad86 and fails at this revision. To find the change that moved it, the
-case was run with ``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make
-perf-faults``) on copies of the source tree at earlier commits or with one change taken out. The delivery latency
-is the median number of cycles from a packet's last cell on a link of an RTL adapter to its output.
+``link-pcs`` passed at c31ad86 and failed after the merges that followed it. The case was run with
+``python3 dv/perf/run_faults.py link-pcs`` (the script behind ``make perf-faults``) on copies of the
+source tree at earlier commits or with one change taken out. The delivery latency is the median
+number of cycles from a packet's last cell on a link of an RTL adapter to its output, over the
+whole run.
 
 .. list-table::
    :header-rows: 1
@@ -1268,31 +1386,70 @@ is the median number of cycles from a packet's last cell on a link of an RTL ada
      - 349
      - fail
 
-The timing and RAM changes merged up to 3649fde leave every figure as it was. The figure moves in
-two steps. The first, to 2,158 at 939b382, comes with the forwarded admission count of
-``afa_ibuf``, the late tail copy of ``afa_esched_list`` (5dbfdf2, 1c19d7d), early staging and the
-reorder engine, and leaves the delivery latency nearly as it was. The second, to 2,266 at 5c2cbf4,
-comes with the ``SKEW_HOLD`` default, the reference peers' spreading, the RAM collision rules and
-the reorder store's forwarding, and raises the delivery latency from 241 to 363 cycles. Neither
-the early staging nor the peers' spreading explains it. Without the early staging change every
-figure stays within a few cycles, and with the earlier peers the slowest stream moves from A to B
-and still misses. The reorder changes could not be taken out alone, because later changes to the
-same files depend on them.
+The timing and RAM changes merged up to 3649fde leave every figure as it was. The figure moved
+in two steps. The first, to 2,158 at 939b382, came with the forwarded admission
+count of ``afa_ibuf``, the late tail copy of ``afa_esched_list`` (5dbfdf2, 1c19d7d), early staging
+and the reorder engine, and left the delivery latency nearly as it was. The second, to 2,266 at
+5c2cbf4, raised the delivery latency from 241 to 363 cycles. It comes from 013b307, which raised
+the ``SKEW_HOLD`` default from 850 to 1,275 cycles. At 8b86536, with ``SKEW_HOLD`` written to
+850 at both RTL adapters and in the reference peers, the case gave a delivery latency of 238
+cycles and a slowest resume of 1,984 (pass). With 1,275 written the same way it gave 321 and
+2,209 (fail).
 
-The streams that miss all end at an RTL adapter. At 5c2cbf4 the streams toward the reference
-peers resumed 1,718 to 1,771 cycles after their gap timers started, and those toward A took 1,971
-to 2,266. A reference peer starts the gap timer when the held cell reaches its link, but
-``afa_reorder`` starts it when the cell reaches the reorder engine, after the receive FIFO and the
-arbiter. In this case the cells wait there for about the delivery latency, so a timer of the RTL
-adapter expires that much later than the measure assumes. At c31ad86 the delivery latency was 234
-cycles and the slowest stream met the bound with 145 cycles to spare. At this revision it is 349 to
-363 cycles. It rose in the second step above, and the change that raised it is not found.
+Each reorder context holds its first cells for ``SKEW_HOLD`` after the traffic starts, and then
+releases them together. At 0.8 load with these packet sizes ``m_axis`` has only about 30 percent
+more room than the offered rate, so the egress needs over 5,000 cycles to drain the cells held at
+the start. The failure came 3,000 cycles after the start, while that backlog still delayed every
+packet. A packet behind a gap leaves when its gap timer in ``afa_reorder`` expires and then waits
+behind the same backlog, so the backlog adds to the gap timeout. The table gives the median
+latency of the packets by the arrival of their last cell, from the log of each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Last cell arrived, cycles from the failure
+     - Load from reset (``SKEW_HOLD`` 1,275)
+     - Every stream opened first
+   * - -3,000 to -2,000
+     - 1,447
+     - 103
+   * - -2,000 to -1,000
+     - 1,217
+     - 151
+   * - -1,000 to 0
+     - 622
+     - 139
+   * - 0 to 1,000
+     - 430
+     - 138
+   * - 1,000 to 2,000
+     - 323
+     - 135
+   * - 2,000 to 3,000
+     - 188
+     - 147
+   * - 3,000 to 4,000
+     - 146
+     - 123
+
+A link case therefore opens every (source, destination, class) stream with one 300-byte packet and
+waits until all of them are delivered before its load starts, so that the failure comes under
+steady load. The start hold is a one-time event after reset, and the resume target applies to a
+failure under load. To repeat the earlier procedure, set ``AFA_FAULT_OVERRIDE='{"open_first":
+false}'``. At b296e37 ``link-pcs`` then passes with a slowest resume of 1,943 cycles against 2,125.
+Three streams lost one packet each, and the delivery latency of the load was 124 cycles (99th
+percentile 271). The streams toward A still resume about 200 cycles later than those toward the
+reference peers, because ``afa_reorder`` starts a gap timer when the held cell reaches the reorder
+engine, after the receive FIFO and the arbiter, while a reference peer starts it when the cell
+reaches its link.
 
 Link faults
 ~~~~~~~~~~~
 
 In a link case every adapter offers uniform traffic of 200 to 9,216 bytes at 0.8 of 800 Gb/s (at
-0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails. A failure of the line
+0.6 in the ``-light`` cases). After 3,000 cycles one link of A or B fails. The cases of the table
+below started their load from reset, before every stream was opened first. A failure of the line
 is held for the gap timeout, 1 us and 400 cycles, and the link then sends idle words again and
 returns to the fabric 64 cycles after the adapter may take it back (``LINK_UP_CYCLES`` 300).
 ``GAP_TIMEOUT`` keeps its reset value of 1,700 cycles, so a stream must resume within 2,125

@@ -99,15 +99,15 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (`doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
 | Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges) with the whole-credit rule and 1.032 and 1.028 with the shaper charge; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge before standby slots were joined; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.979 (200-byte, 0.972 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 0.927 (mixed) toward the adapter that lost the links, with no loss, before the link assembly change of this revision (200-byte not run) | `make perf` |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.981 (200-byte, 0.969 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 1.018 with mixed packets (1.002 toward the adapter that lost the links, pass) and 0.880 with 200-byte packets (0.787 and 0.801 toward A and B), with no loss | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class), 0.929 with packets of 200 to 9,216 bytes; at the top 0.941 and 0.943 cells a cycle from A and B with every copy delivered over 100,541 cycles | `make test` (`isched` unit `multicast_rate_*`, full size), `make perf` (`multicast-mix-up`) |
-| Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok and lost words, 2 cycles for corrupt cells; 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
-| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,116 (corrupt cells) against 2,125, and 2,225 for pcs_ok in the CI case `link-pcs` (2,266 before the link assembly change, 1,980 at c31ad86, miss, see known issues); at 0.6 at most 2,022; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
+| Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok, lost words and corrupt cells (2 cycles for corrupt cells before every stream was opened first); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
+| Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,032 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs`, both with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 1,894; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
-| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
+| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.146 and 0.153 at 64 (`control-64-spread`, 8b86536), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 8 proofs of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, egress output, reorder slice intake, reorder timer scan) in 4 min 40 s with two at a time under a load average near 45; the reorder progress proof of `make formal-long` is not decided (stopped after 44 min, miss); 15 of the 18 deliberate test faults make their proof fail, and f14, f15 and f17 do not (miss, see known issues) | `make formal`, `make formal-long`, `make formal-faults` |
@@ -137,23 +137,24 @@ it runs in every CI pass without failing it.
   were joined. An earlier form of that charge without
   cut tokens multiplied the credit cells and lost packets to gap timeouts (`uniform-200-up`
   0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected failures.
-- **Stream resume after a pcs_ok failure (24 links):** the full-size CI case `link-pcs`
-  (`dv/perf/test_fault_full.py`, expected failure) has streams toward the adapter that lost the
-  link resume up to 2,225 cycles after their gap timer starts, against the gap timeout plus 1 us
-  (2,125). It gave 1,980 at c31ad86. Taking out the early staging change or the reference peers'
-  spreading does not bring it back (2,267 and 2,212). Only streams toward an RTL adapter miss,
-  because `afa_reorder` starts a gap timer when the held cell reaches the reorder engine, and in
-  this case a packet takes a median of 349 to 363 cycles from its link to the output, against 234
-  at c31ad86. Which change raised that latency is not found (`doc/performance.rst`).
+- **Link failure soon after the traffic starts:** every reorder context holds its first cells for
+  `SKEW_HOLD` (1,275 cycles), and at 0.8 load the egress needs over 5,000 cycles to drain them.
+  A link that fails 3,000 cycles after the load starts from reset delays the resume of the streams
+  toward an RTL adapter by that backlog, up to 2,231 cycles against 2,125 in `link-pcs` at
+  8b86536, which started its load from reset as `AFA_FAULT_OVERRIDE='{"open_first": false}'` does
+  now (2,266 at 5c2cbf4, the merge that raised `SKEW_HOLD` from 850). The CI case opens every
+  stream before its load and passes (1,943).
 - **One class of permutation traffic:** with the reorder change and the standby slots, the
   `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
-  and 0.979 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
+  and 0.981 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
   `onecontext-200-up` and `onecontext-mix-spread` pass. `onecontext-mix-up` fails only on one packet
-  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` A receives
-  0.972 of what is offered toward it while holding its links in XOFF for 30 percent of link cycles,
-  and sends B 0.980 while its VOQs toward B hold 124 to 368 units of unused credit and B holds its
-  links in XOFF for 17 percent of link cycles. Which of A's 20 working links and B's XOFF limits the
-  direction toward B is not yet separated.
+  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` (8b86536)
+  A receives 0.969 of what is offered toward it while holding its links in XOFF for 31 percent of
+  link cycles. A sends B 0.980, and that limit is on A's sending side, not B's XOFF. The whole
+  shortfall toward B stays at A (78,600 bytes over the window), the fabric never holds A's links
+  and holds at most 21 cells toward one link of B, and A's VOQs toward B hold 120 to 260 units of
+  unused credit. A sends 0.98 cells a cycle toward its one destination where 1.00 is needed, and
+  which stage of its sending side loses the rest with 20 links was not measured.
 - **Multicast at the top:** with 256 cells a link queue, A and B send 200 to 9,216-byte
   multicast at 0.933 and 0.947 cells a cycle of 0.944 offered, with every copy delivered and no
   drop (`multicast-mix-up`). Over 20,592 cycles the case misses 0.99 toward B (0.980), because the
@@ -203,13 +204,19 @@ it runs in every CI pass without failing it.
   groups `skew_hold` and `control_loss`, `dv/model` and `dv/top/test_grant_checker.py` were run and
   pass. The mesh, specification and full-size entries and the other feature and fault groups were
   not run again.
-- **Failed links at 64 adapters:** after the merge of `main`, `control-64-spread` loses nothing
-  and counts no gap timeout, but A receives only 0.927 of what is offered toward it. Every link of
-  A has a cell waiting in the fabric for the whole window and is held by A's XOFF for 16 to 17.5
-  percent of it, because a link's cell assembly waited for the receive arbiter before reading the
-  next cell. The assembly now reads ahead, which raises `uniform-mix-spread` toward A from 0.979
-  to 0.989, but the 64-adapter case was not run again with that change.
-  `control-64-200-spread` (0.806 before the merge) was not run at this revision.
+- **Failed links at 64 adapters:** with the link assembly that reads ahead, `control-64-spread`
+  passes (1.018, and 1.002 toward A, at 8b86536), with A's links held by its XOFF for 8.5 to 11
+  percent of the window against 16 to 17.5 before. `control-64-200-spread` delivers 0.880 (0.806
+  before), 0.787 toward A and 0.801 toward B, with no loss or gap timeout and an empty reorder
+  stash. At this packet size each adapter is offered one data cell a cycle, the most that
+  `afa_rxarb` takes, beside 0.76 control cells a cycle. The arbiter takes a data cell whenever a
+  link presents one, but on average 7.9 of A's 20 links present a status cell that `afa_esched`
+  cannot take yet, and such a link stops reading once the cell behind it is whole, so its FIFO
+  fills and holds the link in XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
+  at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. A copy of
+  the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
+  queue often full, so the intake of `afa_esched` needs to take a status beside a grant.
+  This is not fixed (`doc/performance.rst`, "200-byte packets at 64 adapters").
 - **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
   whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
   adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
