@@ -169,41 +169,6 @@ it runs in every CI pass without failing it.
   link in XOFF holds back the rest of its class once 256 cells wait for it, and a link that takes
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
   `multicast-pinned`). `afa_isched` was not synthesized again after its multicast queue doubled.
-- **Packets lost at a peer reset:** a core reset clears every queue of the adapter, so the packets
-  that a peer holds for reordering when it resets are lost with it. In `peer_reset_under_load` (top
-  `resets`) peer 2 resets at cycle 5,583, while its contexts for classes 0 and 4 of B and class 5
-  of A are still in their skew hold (first cells at cycles 4,328 to 4,428, `SKEW_HOLD` 1,275). The
-  18 packets of those contexts had all reached the peer, 6 in each, and its reset discards them.
-  The stream from B was not stuck, and no link of the peer was in XOFF. The group failed because
-  no counter showed that loss. With the peers' earlier control rule (any link that reaches the
-  destination) it lost 13 packets at the reset and passed only because one of them had cells on
-  both sides of the reset, so a gap timeout was counted. The Python peers now count the packets
-  that their own reset discards, and the test requires the loss to stay within that count and the
-  reorder timeouts (18 lost and 18 discarded, 13 and 13 with the earlier rule). `resets` runs as a
-  plain test again.
-- **Peer control rule and the credit, skew and link map tests:** the reference peers keep the
-  per-destination rotation of status and credit cells that the specification asks for (Spraying by
-  plane capacity in `doc/interface.rst`). With it the top groups `churn` and `forfeit`
-  (`test_top_credit.py`), `skew_hold` (`test_top_faults.py`) and `modes_links`
-  (`test_top_features.py`) pass. They were also run with the earlier rule in a scratch copy of the
-  model, and none of their failures there is a fault of A. In `credit_flow_churn` A cut flow 81 to R
-  60 after one status and to R 84 after the next, which arrived 7 cycles later. The credit cell with
-  G 84 left on link 1 at cycle 9,832, three cycles before the one with G 60 on link 0, which waited
-  behind a 256-byte data cell. The specification lets credit cells arrive in any order, and the
-  source ignores the older G. The grant checker accepted an overtaken G only inside a step of more
-  than one credit, so it now also splits a shorter step, if the older G is an E that a status of the
-  flow carried (group `churn` passes with either rule). In `active_links_under_traffic` the cell of
-  A on link 5 at cycle 7,165 started 7 cycles after A's own write restored the link, and the test
-  had timed both adapters from B's later write. It now times each adapter from its own write, and
-  `modes_links` passes with either rule. In `skew_and_gap_hold` B carried 67.8 bytes a cycle over
-  cycles 2,500 to 4,500 against 70.6, but by cycle 4,500 it had received 1,080 data cells, against
-  1,044 with the rotation (78.6 in the window), and it sent 156 and 160 credits. The figure moves
-  with the phase of the credit loop under 2 us of skew (`doc/credit.rst`, Status pacing), so this is
-  not a loss of rate, and the test was left as it is. With these changes every group of
-  `test_top.py` and `test_top_credit.py`, the feature groups `modes_links` and `forfeit`, the fault
-  groups `skew_hold` and `control_loss`, `dv/model` and `dv/top/test_grant_checker.py` were run and
-  pass. The mesh, specification and full-size entries and the other feature and fault groups were
-  not run again.
 - **Failed links at 64 adapters:** with the link assembly that reads ahead, `control-64-spread`
   passes (1.018, and 1.002 toward A, at 8b86536), with A's links held by its XOFF for 8.5 to 11
   percent of the window against 16 to 17.5 before. `control-64-200-spread` delivers 0.880 (0.806
