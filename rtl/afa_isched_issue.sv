@@ -101,7 +101,9 @@ module afa_isched_issue
   logic class_grant_valid;
   logic [2:0] class_grant;
   logic [7:0][SLOT_IW-1:0] class_index;
+  logic [7:0] class_dest_ok;
   logic unicast_found;
+  logic unicast_dest_ok;
   logic [SLOT_IW-1:0] unicast_index;
   logic [SLOT_IW-1:0] slot_pointer;
   logic [1:0] lane_request;
@@ -181,6 +183,13 @@ module afa_isched_issue
   assign unicast_found = class_grant_valid;
   assign unicast_index = class_index[class_grant];
 
+  // Check each class's next stream against this cycle's dest_ok beside the class choice
+  always_comb begin
+    for (int c = 0; c < 8; c++) class_dest_ok[c] = issue.dest_ok_now[class_index[c]];
+  end
+
+  assign unicast_dest_ok = class_dest_ok[class_grant];
+
   // Weigh multicast against unicast
   afa_isched_mcast #(
       .SZ(SZ)
@@ -248,7 +257,8 @@ module afa_isched_issue
         if (lane_grant) begin
           issue_op = ISSUE_MCAST;
         end else begin
-          issue_op = ISSUE_UNICAST;
+          // Hold the cell when its destination lost dest_ok this cycle
+          if (unicast_dest_ok) issue_op = ISSUE_UNICAST;
           issue_index = unicast_index;
         end
       end

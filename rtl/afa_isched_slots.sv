@@ -112,6 +112,7 @@ module afa_isched_slots
   logic [SLOTS-1:0][COUNT_W-1:0] slot_enqueued;
 
   // Slot status
+  logic [255:0] dest_ok_last;
   logic [SLOTS-1:0] slot_available;
   logic [SLOTS-1:0] slot_next_ok;
   logic [SLOTS-1:0] slot_eop;
@@ -195,6 +196,14 @@ module afa_isched_slots
     end
   end
 
+  // Judge the send eligibility on the dest_ok of the cycle before, because the input comes late in
+  // the cycle. The issue choice confirms its slot against this cycle's dest_ok (dest_ok_now), so a
+  // destination whose dest_ok has just fallen gets no pick.
+  always_ff @(posedge clk) begin
+    if (!rst_n) dest_ok_last <= '0;
+    else dest_ok_last <= dest_ok;
+  end
+
   // Find what each slot can do. A standby slot sends nothing while its owner holds the stream.
   // An abandoned slot whose packet has sent no cell is withdrawn, not freed, because a packet that
   // has not started stays queued while its destination is unreachable.
@@ -210,7 +219,7 @@ module afa_isched_slots
       slot_live[s] = slot[s].valid && !slot[s].abandon;
       slot_kill[s] = slot[s].valid && dest_aged[slot[s].dest];
       slot_send_ok[s] = slot[s].valid && !slot_held[s] && !slot[s].between && !slot[s].abandon
-          && slot_available[s] && slot_next_ok[s] && dest_ok[slot[s].dest];
+          && slot_available[s] && slot_next_ok[s] && dest_ok_last[slot[s].dest];
       slot_free_ok[s] = slot[s].valid && !slot_held[s] && !slot[s].between && slot[s].abandon
           && !slot_unsent[s] && slot_available[s] && slot_next_ok[s];
     end
@@ -410,6 +419,7 @@ module afa_isched_slots
     for (int s = 0; s < SLOTS; s++) begin
       issue.send_ok[s] = slot_send_ok[s];
       issue.send_class[s] = slot[s].voq[2:0];
+      issue.dest_ok_now[s] = dest_ok[slot[s].dest];
     end
   end
 

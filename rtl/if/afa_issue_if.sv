@@ -10,6 +10,7 @@ interface afa_issue_if #(
   // What the slots can do
   logic   [    SLOTS-1:0]              send_ok;
   logic   [    SLOTS-1:0][CLASS_W-1:0] send_class;
+  logic   [    SLOTS-1:0]              dest_ok_now;  // this cycle's dest_ok at the slot's dest
   logic                                kill_found;
   logic   [  SLOT_IW-1:0]              kill_index;
   logic                                free_found;
@@ -33,6 +34,7 @@ interface afa_issue_if #(
   modport slots(
       output send_ok,
       output send_class,
+      output dest_ok_now,
       output kill_found,
       output kill_index,
       output free_found,
@@ -52,6 +54,7 @@ interface afa_issue_if #(
   modport issue(
       input send_ok,
       input send_class,
+      input dest_ok_now,
       input kill_found,
       input kill_index,
       input free_found,
