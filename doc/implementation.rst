@@ -385,7 +385,7 @@ of these units uses.
    * - ``afa_isched``
      - 136,834
      - 122,866
-     - stopped
+     - 202,750
      - not run
      - ``SIZE_SMALL``
    * - ``afa_esched``
@@ -478,6 +478,10 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
      - 4.5
      - 22,736
      - +579
+   * - ``afa_isched_small``
+     - 19.9
+     - 18,666
+     - +41
    * - ``afa_reorder_small``
      - 41.4
      - 81,061
@@ -499,9 +503,8 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
      - 12,535
      - +876
 
-The synthesis of ``afa_isched`` at ``SIZE_SMALL`` was stopped after 34 minutes, still in ABC on
-the slot table under a load average of about 45. At an earlier revision it mapped to 143,983
-cells (```afa_isched`` at full size`_).
+The cells and timing of ``afa_isched`` at ``SIZE_SMALL`` come from a later revision, 5ebdb00, with
+the standby slots and the registered ``dest_ok`` (```afa_isched`` at full size`_).
 
 No size set brings most units below 35,000 cells, because most of their logic either carries a
 whole cell or is sized by a fixed count that no size field sets:
@@ -662,12 +665,20 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 1,337
      - 0.1
 
-At 2138508, before the RAM wrappers held their last read word, ``afa_isched`` gave +53 ps on
-63,766 endpoints. With buffering alone it failed there by -65 ps on 199 endpoints, every one behind
-the input ``pick.dest_ok`` with its 20% budget, while every path from a flop met timing by
-+317 ps. Its worst path still starts at that input and runs through the send eligibility of a slot
-and the issue choice into the slot table (+52 ps). Inside the top, ``pick.dest_ok`` comes from a
-flop of ``afa_spray``.
+``afa_isched`` registers ``pick.dest_ok`` where it enters and judges the send eligibility of every
+slot on that copy, a cycle old. Only the slot that the issue choice takes is checked against the
+unregistered ``dest_ok``, and when its destination has lost ``dest_ok`` in this cycle nothing is
+issued. No pick therefore goes to a destination without ``dest_ok``, which the checker of the
+unit asserts as before. A destination whose ``dest_ok`` rises waits one cycle more. That normally
+happens when one of its links drops from three slots in use to two, so the link still has cells
+to send and loses no time. The ``isched`` unit tests, with ``one_destination_*`` at 1.000 cells a
+cycle, and the top-level ``basic``, ``output``, ``random`` and ``line_rate`` groups pass with this
+change. ``make perf`` was not run on it.
+
+Before this change the input, which a unit built alone sees 471 ps into the period, began the
+worst path of the unit, through the send eligibility and the issue choice into the slot table.
+At full size it gave +52 ps at be45ca9 and +53 ps at 2138508, where with buffering alone it failed
+by -65 ps on 199 endpoints while every path from a flop met timing by +317 ps.
 
 ``afa_reorder`` now releases the looked-up cells in fixed lanes, one per cell, and a packer
 compacts the valid lanes into the release queue a cycle later, so the decision no longer ranks the
@@ -972,13 +983,16 @@ progress in 7,675 flops, 5,376 of them in the ring of 16 packet lengths that eac
 grows little with the size (77,967 gates at the reduced size, 85,243 at full size), and at the
 reduced size it is the largest part of the unit.
 
-At the reduced size ``make synth AFA_UNIT=isched AFA_SIZE=SMALL FLOW_JOBS=1`` maps the unit and
-meets timing at the WC corner before placement. It was run on the RTL with the group visits, the
-group indexing and the tree search, before the decoded per-VOQ writes and the constant-index slot
-writes, which change how the logic is written but not what it does. Yosys ``equiv_induct`` proves
-the decoded writes of ``afa_isched_start`` equivalent to the earlier RTL at both sizes. The proof of
-the slot writes did not finish in 15 minutes, so they rest on the ``isched`` unit tests and the
-top-level ``basic`` and ``one_voq_line_rate`` groups, which pass.
+The decoded per-VOQ writes and the constant-index slot writes change how the logic is written but
+not what it does. Yosys ``equiv_induct`` proves the decoded writes of ``afa_isched_start``
+equivalent to the earlier RTL at both sizes. The proof of the slot writes did not finish in 15
+minutes, so they rest on the ``isched`` unit tests and the top-level ``basic`` and
+``one_voq_line_rate`` groups, which pass.
+
+At the reduced size ``make synth AFA_UNIT=isched AFA_SIZE=SMALL FLOW_JOBS=2`` maps the unit and
+meets timing at the WC corner before placement. The run below is of revision 5ebdb00, with the
+standby slots and the registered ``dest_ok`` (`Full-size units`_), at ``nice -n 10`` on the shared
+machine under a load average of 11 to 16.
 
 .. list-table::
    :header-rows: 1
@@ -987,17 +1001,19 @@ top-level ``basic`` and ``one_voq_line_rate`` groups, which pass.
    * - Figure
      - Value
    * - Cells, area
-     - 143,983 cells, 27,516 um2
+     - 202,750 cells, 37,034 um2, with 48 ``fakeregfile_128x64``
    * - Worst slack, buffered
-     - +5 ps, 0 failing endpoints of 16,192
+     - +41 ps, 0 failing endpoints of 18,666
    * - Worst path
-     - from ``pick.dest_ok`` through the send eligibility, the class and lane choices and the
-       issue choice to the registered ``pick.dest``
-   * - Yosys wall time
-     - 57.6 minutes, 28 of them CPU time in ABC, at ``nice -n 10`` on the shared machine
+     - from the destination register of a slot through the lookup of the registered
+       ``dest_ok``, the send eligibility and the class and issue choices back into the slot table
+   * - Wall time
+     - 19.9 minutes of Yosys and 23.6 minutes for the whole ``make synth``, 1.4 GB peak memory
 
-The worst path starts at an input port, which a unit built alone sees 471 ps into the period. In
-the top ``pick.dest_ok`` comes from a flop of ``afa_spray``.
+Before ``dest_ok`` was registered, the worst path started at the input ``pick.dest_ok`` and ran
+the same way. It gave +5 ps on 16,192 endpoints (143,983 cells, 27,516 um2) before the decoded
+per-VOQ writes, and at 943bad9 it failed by -163 ps on 294 of 18,056 endpoints, or by -177 ps on
+290 endpoints with the standby slots taken out.
 
 Whole top
 ~~~~~~~~~

@@ -206,15 +206,12 @@ it runs in every CI pass without failing it.
   changed at this revision and were not timed again. `afa_isched` was not timed again at full size
   after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping at
   full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start pipeline,
-  mostly its per-stream standby marks, and 2,670 in the slots. At the reduced size `make synth
-  AFA_UNIT=isched AFA_SIZE=SMALL` now fails by -163 ps on 294 of 18,056 endpoints. The 20 worst
-  paths all start at the input `pick.dest_ok`, with its 20% budget, and run through the send
-  eligibility and the issue choice into the slot table. The same run gave +5 ps at the revision in
-  `doc/implementation.rst`. On this revision without the standby slots it fails by -177 ps on 290
-  endpoints with the same worst path, so the standby slots did not cause it, and which earlier
-  change did is not separated. The timing
-  removes the buffers of synthesis and buffers again, as placement will, and models no wire. The
-  full-size top is not timed as a whole.
+  mostly its per-stream standby marks, and 2,670 in the slots. `afa_isched` now judges the send
+  eligibility on `pick.dest_ok` registered at its input and checks only the chosen slot against
+  the unregistered value. At revision 5ebdb00 `make synth AFA_UNIT=isched AFA_SIZE=SMALL` meets
+  timing on all 18,666 endpoints (+41 ps), where it failed by -163 ps on 294 endpoints behind
+  that input before. The timing removes the buffers of synthesis and buffers again, as placement
+  will, and models no wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
   (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
