@@ -1009,6 +1009,7 @@ machine under a load average of 11 to 16.
        ``dest_ok``, the send eligibility and the class and issue choices back into the slot table
    * - Wall time
      - 19.9 minutes of Yosys and 23.6 minutes for the whole ``make synth``, 1.4 GB peak memory
+       of any one process
 
 Before ``dest_ok`` was registered, the worst path started at the input ``pick.dest_ok`` and ran
 the same way. It gave +5 ps on 16,192 endpoints (143,983 cells, 27,516 um2) before the decoded
