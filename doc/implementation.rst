@@ -678,7 +678,9 @@ change. ``make perf`` was not run on it.
 Before this change the input, which a unit built alone sees 471 ps into the period, began the
 worst path of the unit, through the send eligibility and the issue choice into the slot table.
 At full size it gave +52 ps at be45ca9 and +53 ps at 2138508, where with buffering alone it failed
-by -65 ps on 199 endpoints while every path from a flop met timing by +317 ps.
+by -65 ps on 199 endpoints while every path from a flop met timing by +317 ps. The full-size
+synthesis of the present unit, with the standby slots and the 256-cell multicast queue, has
+456,253 cells and was not timed (```afa_isched`` at full size`_).
 
 ``afa_reorder`` now releases the looked-up cells in fixed lanes, one per cell, and a packer
 compacts the valid lanes into the release queue a cycle later, so the decision no longer ranks the
@@ -989,27 +991,45 @@ equivalent to the earlier RTL at both sizes. The proof of the slot writes did no
 minutes, so they rest on the ``isched`` unit tests and the top-level ``basic`` and
 ``one_voq_line_rate`` groups, which pass.
 
-At the reduced size ``make synth AFA_UNIT=isched AFA_SIZE=SMALL FLOW_JOBS=2`` maps the unit and
-meets timing at the WC corner before placement. The run below is of revision 5ebdb00, with the
-standby slots and the registered ``dest_ok`` (`Full-size units`_), at ``nice -n 10`` on the shared
-machine under a load average of 11 to 16.
+The table gives ``make synth AFA_UNIT=isched AFA_SIZE=<size> FLOW_JOBS=2`` on revision 5ebdb00,
+with the standby slots, the 256-cell multicast queue and the registered ``dest_ok`` (`Full-size
+units`_), at ``nice -n 10`` on the shared machine under a load average of 8 to 16. At the reduced
+size the unit meets timing at the WC corner before placement. The timing of the full-size netlist
+was stopped in its buffering step after 9.5 minutes, at 2.8 GB, because a layout run on the same
+machine had grown to 20 GB and left less than 0.5 GB free, so no full-size slack is known at this
+revision. The standby slots took the unit from 394,071 to 415,409 gates before mapping at full size
+(``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL``), 18,668 of them in the start pipeline, mostly
+its per-stream standby marks, and 2,670 in the slots.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 28 36 36
 
    * - Figure
-     - Value
+     - ``SIZE_SMALL``
+     - ``SIZE_FULL``
    * - Cells, area
-     - 202,750 cells, 37,034 um2, with 48 ``fakeregfile_128x64``
+     - 202,750 cells, 37,034 um2
+     - 456,253 cells, 208,441 um2
+   * - Macros
+     - 48 ``fakeregfile_128x64``
+     - 561 ``fakeregfile_128x64``
    * - Worst slack, buffered
      - +41 ps, 0 failing endpoints of 18,666
+     - not measured
    * - Worst path
      - from the destination register of a slot through the lookup of the registered
        ``dest_ok``, the send eligibility and the class and issue choices back into the slot table
-   * - Wall time
-     - 19.9 minutes of Yosys and 23.6 minutes for the whole ``make synth``, 1.4 GB peak memory
-       of any one process
+     - not measured
+   * - Yosys wall time
+     - 19.9 minutes
+     - 73.3 minutes
+   * - ``make synth`` wall time
+     - 23.6 minutes
+     - 82.7 minutes until the timing was stopped
+   * - Peak memory of any one process
+     - 1.4 GB
+     - 2.4 GB in Yosys, 2.8 GB in the timing when it was stopped
 
 Before ``dest_ok`` was registered, the worst path started at the input ``pick.dest_ok`` and ran
 the same way. It gave +5 ps on 16,192 endpoints (143,983 cells, 27,516 um2) before the decoded

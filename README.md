@@ -166,7 +166,8 @@ it runs in every CI pass without failing it.
   packets is packets still on their way at the window's end. As the specification requires, a
   link in XOFF holds back the rest of its class once 256 cells wait for it, and a link that takes
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
-  `multicast-pinned`). `afa_isched` was not synthesized again after its multicast queue doubled.
+  `multicast-pinned`). `afa_isched` with the doubled queue is synthesized at full size but not
+  timed (see Timing below).
 - **Packets lost at a peer reset:** the reference peers rotate their status and credit cells per
   destination, as `afa_spray_ctrl` does. With that rule `peer_reset_under_load` (top `resets`,
   expected failure) loses every packet from B to the resetting peer that was offered before the
@@ -203,15 +204,15 @@ it runs in every CI pass without failing it.
   the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`, table in
   `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and `afa_esched` (+110
   ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and ebuf queue tables
-  changed at this revision and were not timed again. `afa_isched` was not timed again at full size
-  after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping at
-  full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start pipeline,
-  mostly its per-stream standby marks, and 2,670 in the slots. `afa_isched` now judges the send
-  eligibility on `pick.dest_ok` registered at its input and checks only the chosen slot against
-  the unregistered value. At revision 5ebdb00 `make synth AFA_UNIT=isched AFA_SIZE=SMALL` meets
-  timing on all 18,666 endpoints (+41 ps), where it failed by -163 ps on 294 endpoints behind
-  that input before. The timing removes the buffers of synthesis and buffers again, as placement
-  will, and models no wire. The full-size top is not timed as a whole.
+  changed at this revision and were not timed again. `afa_isched` now judges the send eligibility
+  on `pick.dest_ok` registered at its input and checks only the chosen slot against the
+  unregistered value. At revision 5ebdb00 `make synth AFA_UNIT=isched AFA_SIZE=SMALL` meets timing
+  on all 18,666 endpoints (+41 ps), where it failed by -163 ps on 294 endpoints behind that input
+  before. At full size the same revision, with the standby slots and the 256-cell multicast queue,
+  maps to 456,253 cells (208,441 um2) in 73 minutes of Yosys, but its timing was stopped for lack
+  of memory on the shared machine, so the +52 ps above predates both. The timing removes the
+  buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
+  is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
   (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
