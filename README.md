@@ -210,9 +210,9 @@ it runs in every CI pass without failing it.
   on all 18,666 endpoints (+41 ps), where it failed by -163 ps on 294 endpoints behind that input
   before. At full size the same revision, with the standby slots and the 256-cell multicast queue,
   maps to 456,253 cells (208,441 um2) in 73 minutes of Yosys, but its timing was stopped for lack
-  of memory on the shared machine, so the +52 ps above predates both. The timing removes the
-  buffers of synthesis and buffers again, as placement will, and models no wire. The full-size top
-  is not timed as a whole.
+  of memory on the shared machine, so the +52 ps above is from be45ca9, before these changes. The
+  timing removes the buffers of synthesis and buffers again, as placement will, and models no wire.
+  The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
   (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
