@@ -385,7 +385,7 @@ of these units uses.
    * - ``afa_isched``
      - 136,834
      - 122,866
-     - stopped
+     - 202,750
      - not run
      - ``SIZE_SMALL``
    * - ``afa_esched``
@@ -478,6 +478,10 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
      - 4.5
      - 22,736
      - +579
+   * - ``afa_isched_small``
+     - 19.9
+     - 18,666
+     - +41
    * - ``afa_reorder_small``
      - 41.4
      - 81,061
@@ -499,9 +503,8 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
      - 12,535
      - +876
 
-The synthesis of ``afa_isched`` at ``SIZE_SMALL`` was stopped after 34 minutes, still in ABC on
-the slot table under a load average of about 45. At an earlier revision it mapped to 143,983
-cells (```afa_isched`` at full size`_).
+The cells and timing of ``afa_isched`` at ``SIZE_SMALL`` come from a later revision, 5ebdb00, with
+the standby slots and the registered ``dest_ok`` (```afa_isched`` at full size`_).
 
 No size set brings most units below 35,000 cells, because most of their logic either carries a
 whole cell or is sized by a fixed count that no size field sets:
@@ -662,12 +665,22 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 1,337
      - 0.1
 
-At 2138508, before the RAM wrappers held their last read word, ``afa_isched`` gave +53 ps on
-63,766 endpoints. With buffering alone it failed there by -65 ps on 199 endpoints, every one behind
-the input ``pick.dest_ok`` with its 20% budget, while every path from a flop met timing by
-+317 ps. Its worst path still starts at that input and runs through the send eligibility of a slot
-and the issue choice into the slot table (+52 ps). Inside the top, ``pick.dest_ok`` comes from a
-flop of ``afa_spray``.
+``afa_isched`` registers ``pick.dest_ok`` where it enters and judges the send eligibility of every
+slot on that copy, a cycle old. Only the slot that the issue choice takes is checked against the
+unregistered ``dest_ok``, and when its destination has lost ``dest_ok`` in this cycle nothing is
+issued. No pick therefore goes to a destination without ``dest_ok``, which the checker of the
+unit asserts as before. A destination whose ``dest_ok`` rises waits one cycle more. That normally
+happens when one of its links drops from three slots in use to two, so the link still has cells
+to send and loses no time. The ``isched`` unit tests, with ``one_destination_*`` at 1.000 cells a
+cycle, and the top-level ``basic``, ``output``, ``random`` and ``line_rate`` groups pass with this
+change. ``make perf`` was not run on it.
+
+Before this change the input, which a unit built alone sees 471 ps into the period, began the
+worst path of the unit, through the send eligibility and the issue choice into the slot table.
+At full size it gave +52 ps at be45ca9 and +53 ps at 2138508, where with buffering alone it failed
+by -65 ps on 199 endpoints while every path from a flop met timing by +317 ps. The full-size
+synthesis of the present unit, with the standby slots and the 256-cell multicast queue, has
+456,253 cells and was not timed (```afa_isched`` at full size`_).
 
 ``afa_reorder`` now releases the looked-up cells in fixed lanes, one per cell, and a packer
 compacts the valid lanes into the release queue a cycle later, so the decision no longer ranks the
@@ -972,32 +985,56 @@ progress in 7,675 flops, 5,376 of them in the ring of 16 packet lengths that eac
 grows little with the size (77,967 gates at the reduced size, 85,243 at full size), and at the
 reduced size it is the largest part of the unit.
 
-At the reduced size ``make synth AFA_UNIT=isched AFA_SIZE=SMALL FLOW_JOBS=1`` maps the unit and
-meets timing at the WC corner before placement. It was run on the RTL with the group visits, the
-group indexing and the tree search, before the decoded per-VOQ writes and the constant-index slot
-writes, which change how the logic is written but not what it does. Yosys ``equiv_induct`` proves
-the decoded writes of ``afa_isched_start`` equivalent to the earlier RTL at both sizes. The proof of
-the slot writes did not finish in 15 minutes, so they rest on the ``isched`` unit tests and the
-top-level ``basic`` and ``one_voq_line_rate`` groups, which pass.
+The decoded per-VOQ writes and the constant-index slot writes change how the logic is written but
+not what it does. Yosys ``equiv_induct`` proves the decoded writes of ``afa_isched_start``
+equivalent to the earlier RTL at both sizes. The proof of the slot writes did not finish in 15
+minutes, so they rest on the ``isched`` unit tests and the top-level ``basic`` and
+``one_voq_line_rate`` groups, which pass.
+
+The table gives ``make synth AFA_UNIT=isched AFA_SIZE=<size> FLOW_JOBS=2`` on revision 5ebdb00,
+with the standby slots, the 256-cell multicast queue and the registered ``dest_ok`` (`Full-size
+units`_), at ``nice -n 10`` on the shared machine under a load average of 8 to 16. At the reduced
+size the unit meets timing at the WC corner before placement. The timing of the full-size netlist
+was stopped in its buffering step after 9.5 minutes, at 2.8 GB, because a layout run on the same
+machine had grown to 20 GB and left less than 0.5 GB free, so no full-size slack is known at this
+revision. The standby slots took the unit from 394,071 to 415,409 gates before mapping at full size
+(``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL``), 18,668 of them in the start pipeline, mostly
+its per-stream standby marks, and 2,670 in the slots.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 28 36 36
 
    * - Figure
-     - Value
+     - ``SIZE_SMALL``
+     - ``SIZE_FULL``
    * - Cells, area
-     - 143,983 cells, 27,516 um2
+     - 202,750 cells, 37,034 um2
+     - 456,253 cells, 208,441 um2
+   * - Macros
+     - 48 ``fakeregfile_128x64``
+     - 561 ``fakeregfile_128x64``
    * - Worst slack, buffered
-     - +5 ps, 0 failing endpoints of 16,192
+     - +41 ps, 0 failing endpoints of 18,666
+     - not measured
    * - Worst path
-     - from ``pick.dest_ok`` through the send eligibility, the class and lane choices and the
-       issue choice to the registered ``pick.dest``
+     - from the destination register of a slot through the lookup of the registered
+       ``dest_ok``, the send eligibility and the class and issue choices back into the slot table
+     - not measured
    * - Yosys wall time
-     - 57.6 minutes, 28 of them CPU time in ABC, at ``nice -n 10`` on the shared machine
+     - 19.9 minutes
+     - 73.3 minutes
+   * - ``make synth`` wall time
+     - 23.6 minutes
+     - 82.7 minutes until the timing was stopped
+   * - Peak memory of any one process
+     - 1.4 GB
+     - 2.4 GB in Yosys, 2.8 GB in the timing when it was stopped
 
-The worst path starts at an input port, which a unit built alone sees 471 ps into the period. In
-the top ``pick.dest_ok`` comes from a flop of ``afa_spray``.
+Before ``dest_ok`` was registered, the worst path started at the input ``pick.dest_ok`` and ran
+the same way. It gave +5 ps on 16,192 endpoints (143,983 cells, 27,516 um2) before the decoded
+per-VOQ writes, and at 943bad9 it failed by -163 ps on 294 of 18,056 endpoints, or by -177 ps on
+290 endpoints with the standby slots taken out.
 
 Whole top
 ~~~~~~~~~

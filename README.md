@@ -168,7 +168,8 @@ it runs in every CI pass without failing it.
   packets is packets still on their way at the window's end. As the specification requires, a
   link in XOFF holds back the rest of its class once 256 cells wait for it, and a link that takes
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
-  `multicast-pinned`). `afa_isched` was not synthesized again after its multicast queue doubled.
+  `multicast-pinned`). `afa_isched` with the doubled queue is synthesized at full size but not
+  timed (see Timing below).
 - **Failed links at 64 adapters:** with the link assembly that reads ahead, `control-64-spread`
   passes (1.018, and 1.002 toward A, at 8b86536), with A's links held by its XOFF for 8.5 to 11
   percent of the window against 16 to 17.5 before. `control-64-200-spread` delivers 0.880 (0.806
@@ -202,18 +203,15 @@ it runs in every CI pass without failing it.
   the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`, table in
   `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and `afa_esched` (+110
   ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and ebuf queue tables
-  changed at this revision and were not timed again. `afa_isched` was not timed again at full size
-  after its standby slots were added, which took it from 394,071 to 415,409 gates before mapping at
-  full size (`make synth-stat AFA_UNIT=isched AFA_SIZE=FULL`), 18,668 of them in the start pipeline,
-  mostly its per-stream standby marks, and 2,670 in the slots. At the reduced size `make synth
-  AFA_UNIT=isched AFA_SIZE=SMALL` now fails by -163 ps on 294 of 18,056 endpoints. The 20 worst
-  paths all start at the input `pick.dest_ok`, with its 20% budget, and run through the send
-  eligibility and the issue choice into the slot table. The same run gave +5 ps at the revision in
-  `doc/implementation.rst`. On this revision without the standby slots it fails by -177 ps on 290
-  endpoints with the same worst path, so the standby slots did not cause it, and which earlier
-  change did is not separated. The timing
-  removes the buffers of synthesis and buffers again, as placement will, and models no wire. The
-  full-size top is not timed as a whole.
+  changed at this revision and were not timed again. `afa_isched` now judges the send eligibility
+  on `pick.dest_ok` registered at its input and checks only the chosen slot against the
+  unregistered value. At revision 5ebdb00 `make synth AFA_UNIT=isched AFA_SIZE=SMALL` meets timing
+  on all 18,666 endpoints (+41 ps), where it failed by -163 ps on 294 endpoints behind that input
+  before. At full size the same revision, with the standby slots and the 256-cell multicast queue,
+  maps to 456,253 cells (208,441 um2) in 73 minutes of Yosys, but its timing was stopped for lack
+  of memory on the shared machine, so the +52 ps above is from be45ca9, before these changes. The
+  timing removes the buffers of synthesis and buffers again, as placement will, and models no wire.
+  The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
   (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
