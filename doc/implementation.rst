@@ -308,7 +308,21 @@ so it has no row. Two later runs of ``make pnr PNR_UNITS=reach`` on copies of re
 with four and then two routing threads, again finished global routing, and the system stopped the
 detailed router each time when the shared machine ran out of memory. Each had reached 30 percent
 of its first iteration with 748 violations, at 9.4 GB and growing by about 1 GB a minute.
-No other unit has been laid out.
+
+``make pnr PNR_UNITS=rxarb`` on a copy of revision 8b86536 stopped at pin placement, because
+``afa_rxarb`` alone has 61,969 ports at every size. Its link receive interface (``afa_lrx_if``)
+carries all 24 lanes of ``MAX_LINKS`` whatever ``SZ.links`` is, 49,152 bits of payload alone, and
+the placer found room for 18,816 pins on a die of 1,039 um perimeter against the 7,932 um it asked
+for. In the top the unused lanes are tied off and removed, so a layout of the unit needs a wrapper
+that exposes only the lanes of its size, or an interface sized by ``SZ.links``. The other units
+have 1,176 (``afa_csr``) to 16,530 (``afa_spray``) ports, the same at both reduced sizes.
+
+``make pnr PNR_UNITS=req`` on the same copy took ``afa_req`` at ``SIZE_LAYOUT`` through placement
+(58,090 instances, 8,965 um2 of standard cells at 10% utilization), clock tree synthesis and global
+routing in 16 minutes, with a worst WC setup slack of +157 ps after global routing. Its detailed
+routing was stopped 19 minutes into the first iteration, at 80% with 8,377 violations and 20.0 GB,
+to free the machine for other runs, because the 23 GiB machine had 1 GB left. No other unit has
+been laid out.
 
 Layout size
 ~~~~~~~~~~~

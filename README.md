@@ -222,7 +222,11 @@ it runs in every CI pass without failing it.
   cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96
   minutes with 2,729 violations left, and the two later runs were stopped by the system at 9.4 GB
   when the shared machine ran out of memory, 30 percent into the first iteration (miss after three
-  attempts). No other unit has been laid out yet. Neither reduced size
+  attempts). `afa_req` at `SIZE_LAYOUT` (58,090 instances) was placed and globally routed (WC setup +157 ps
+  after global routing), and its detailed routing was stopped at 80 percent of the first iteration,
+  with 8,377 violations at 20.0 GB, when the machine had 1 GB left. `afa_rxarb` stopped at pin
+  placement, because its link receive interface carries all 24 lanes at every size (61,969 ports,
+  `doc/implementation.rst`). No other unit has been laid out yet. Neither reduced size
   brings any of the other ten units below 35,000 cells, and no size set can bring most of them
   there, because most of their logic carries a whole cell or is sized by a fixed count
   (`doc/implementation.rst`, "Cells of each unit"). The layout size `SIZE_LAYOUT` (2 links, 64 VOQs,
