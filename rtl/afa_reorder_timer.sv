@@ -40,7 +40,7 @@ module afa_reorder_timer
   logic [LANE_W-1:0] write_lane;
 
   assign write_row  = ROW_W'(write_context >> LANE_W);
-  assign write_lane = write_context[LANE_W-1:0];
+  assign write_lane = LANE_W'(write_context);
 
   // Give a scan that meets the write of its row the new timer. The undefined word could raise a
   // false expiry, and each one costs the engine an operation slot ahead of the arrivals.
