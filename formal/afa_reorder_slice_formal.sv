@@ -4,8 +4,8 @@ module afa_reorder_slice_formal
   import afa_pkg::*;
   import afa_reorder_pkg::*;
 #(
-    // One timer row of 16 contexts in the slice, two store rows of two ways and four stash
-    // entries, so that the clearing sweeps end 16 cycles after reset
+    // Two contexts in the slice, two store rows of two ways and four stash entries, so that the
+    // clearing sweeps end three cycles after reset and the first delivery falls within the depth
     parameter afa_size_t SZ = '{
         links: 8,
         adapters: 16,
@@ -14,7 +14,7 @@ module afa_reorder_slice_formal
         voqs: 128,
         ibufs: 512,
         ebufs: 512,
-        contexts: 32,
+        contexts: 4,
         flows: 128,
         sysports: 512,
         reorder_sets: 16,
@@ -114,6 +114,39 @@ module afa_reorder_slice_formal
   always_ff @(posedge clk) begin
     if (started) assume (generation == $past(generation));
   end
+`endif
+
+  // Count deliveries per context and follow the cells released from the store
+  logic [1:0] delivered;
+  logic delivery;
+  logic delivery_second;
+  logic held_delivered;
+
+  assign delivery = release_valid && release_pop && (release_head.op == REL_DELIVER);
+  assign delivery_second = release_head.context_id == CONTEXT_W'(2);
+  assign held_delivered = u_slice.s2_unicast
+      && ((u_slice.push_valid & u_slice.remove & u_slice.decision.lane_deliver) != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) delivered <= '0;
+    else if (delivery) delivered[delivery_second] <= 1'b1;
+  end
+
+  c_held_delivered :
+  cover property (@(posedge clk) disable iff (!rst_n) held_delivered);
+
+`ifdef PROGRESS
+  c_resync :
+  cover property (@(posedge clk) disable iff (!rst_n) u_slice.count_resync_pulse);
+
+  c_gap_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) u_slice.count_gap_timeout_pulse);
+`else
+  c_delivery_after_delivery :
+  cover property (@(posedge clk) disable iff (!rst_n) delivery && delivered[delivery_second]);
+
+  c_packet_continued :
+  cover property (@(posedge clk) disable iff (!rst_n) delivery && !release_head.meta.sop);
 `endif
 
   afa_reorder_slice #(

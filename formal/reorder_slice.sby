@@ -1,20 +1,34 @@
 [tasks]
 order
+order_reach
 progress
+progress_reach
 
 [options]
-mode bmc
-order: depth 25
-progress: depth 33
+order: mode bmc
+order: depth 14
+order_reach: mode cover
+order_reach: depth 14
+order_reach: skip 9
+progress: mode bmc
+progress: depth 21
+progress_reach: mode cover
+progress_reach: depth 21
 
 [engines]
-order: smtbmc --nounroll bitwuzla
+order: abc bmc3
 progress: abc bmc3
+order_reach: smtbmc bitwuzla
+progress_reach: smtbmc bitwuzla
 
 [script]
 order: read_slang -D FORMAL --top afa_reorder_slice_formal afa_pkg.sv afa_reorder_pkg.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_reorder_decide.sv afa_reorder_mcast.sv afa_reorder_store.sv afa_reorder_timer.sv afa_reorder_slice.sv afa_reorder_buffer_check.sv afa_reorder_slice_check.sv afa_reorder_slice_formal.sv
+order_reach: read_slang -D FORMAL --top afa_reorder_slice_formal afa_pkg.sv afa_reorder_pkg.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_reorder_decide.sv afa_reorder_mcast.sv afa_reorder_store.sv afa_reorder_timer.sv afa_reorder_slice.sv afa_reorder_buffer_check.sv afa_reorder_slice_check.sv afa_reorder_slice_formal.sv
 progress: read_slang -D FORMAL -D PROGRESS --top afa_reorder_slice_formal afa_pkg.sv afa_reorder_pkg.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_reorder_decide.sv afa_reorder_mcast.sv afa_reorder_store.sv afa_reorder_timer.sv afa_reorder_slice.sv afa_reorder_buffer_check.sv afa_reorder_slice_check.sv afa_reorder_slice_formal.sv
+progress_reach: read_slang -D FORMAL -D PROGRESS --top afa_reorder_slice_formal afa_pkg.sv afa_reorder_pkg.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_reorder_decide.sv afa_reorder_mcast.sv afa_reorder_store.sv afa_reorder_timer.sv afa_reorder_slice.sv afa_reorder_buffer_check.sv afa_reorder_slice_check.sv afa_reorder_slice_formal.sv
 prep -flatten -top afa_reorder_slice_formal
+order_reach: chformal -cover -remove c:u_slice.*
+progress_reach: chformal -cover -remove c:u_slice.*
 
 [files]
 ../rtl/afa_pkg.sv
