@@ -19,6 +19,7 @@ module afa_isched_credit_formal
     input logic [       COUNT_W-1:0] forfeit_enqueued,
     input logic                      enqueue_valid,
     input logic [        VOQ_IW-1:0] enqueue_voq,
+    input logic [       COUNT_W-1:0] enqueue_count,
     input logic                      lookup_read,
     input logic [        VOQ_IW-1:0] lookup_voq
 );
@@ -61,6 +62,49 @@ module afa_isched_credit_formal
       .forfeit_applied  (),
       .forfeit_cancelled(),
       .forfeit_units    ()
+  );
+
+  // Show a credit taken up to the bound, a forfeit and a cell of another session ignored
+  logic [COUNT_W-1:0] watched_usable;
+  logic watched_event;
+
+  assign watched_usable = cevt.credit - cevt.forfeited;
+  assign watched_event  = cevt.valid && (cevt.voq == u_bound_check.watched);
+
+  c_credit_at_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      watched_event && (watched_usable == u_bound_check.enqueued[0] + COUNT_W'(31)));
+
+  c_forfeit_applied :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_credit.stage1_forfeit_apply && (VOQ_W'(u_credit.stage1_voq) == u_bound_check.watched));
+
+  c_session_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) u_credit.session_mismatch);
+
+  // E and the grants of the destination follow the rules of the bound checker of afa_isched
+  afa_isched_bound_check #(
+      .SZ(SZ)
+  ) u_bound_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .session         (session),
+      .cell_valid      (credit_rx.valid),
+      .cell_ready      (credit_rx.ready),
+      .cell_payload    (cell_payload),
+      .enqueue_valid   (enqueue_valid),
+      .enqueue_voq     (VOQ_W'(enqueue_voq)),
+      .enqueue_count   (enqueue_count),
+      .forfeit_valid   (forfeit_valid),
+      .forfeit_voq     (VOQ_W'(forfeit_voq)),
+      .forfeit_enqueued(forfeit_enqueued),
+      .flush_valid     (flush_valid),
+      .flush_voq       (flush_voq),
+      .flush_enqueued  (flush_enqueued),
+      .event_valid     (cevt.valid),
+      .event_voq       (cevt.voq),
+      .event_credit    (cevt.credit),
+      .event_forfeited (cevt.forfeited)
   );
 
 endmodule

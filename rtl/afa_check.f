@@ -19,6 +19,7 @@ rtl/check/afa_esched_list_check.sv
 rtl/check/afa_esched_trip_check.sv
 rtl/check/afa_isched_check.sv
 rtl/check/afa_isched_credit_check.sv
+rtl/check/afa_isched_bound_check.sv
 rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv
 rtl/check/afa_ram_1r1w_check.sv

@@ -26,4 +26,5 @@ rtl/afa_isched.sv
 dv/unit/isched/afa_isched_tb.sv
 rtl/check/afa_isched_check.sv
 rtl/check/afa_isched_credit_check.sv
+rtl/check/afa_isched_bound_check.sv
 rtl/check/afa_isched_mcast_check.sv
