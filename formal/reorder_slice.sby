@@ -7,13 +7,16 @@ progress_reach
 [options]
 order: mode bmc
 order: depth 14
+order: aigsmt bitwuzla
 order_reach: mode cover
 order_reach: depth 14
 order_reach: skip 9
 progress: mode bmc
 progress: depth 21
+progress: aigsmt bitwuzla
 progress_reach: mode cover
 progress_reach: depth 21
+progress_reach: skip 9
 
 [engines]
 order: abc bmc3

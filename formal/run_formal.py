@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the SymbiYosys proofs, or show that each planted fault makes its proof fail."""
+"""Run the SymbiYosys proofs and covers, or show that each planted fault makes its proof fail."""
 
 import argparse
 import concurrent.futures
@@ -18,11 +18,13 @@ WORK = ROOT / "build" / "formal"
 TIMEOUT = 900
 LONG_TIMEOUT = 4 * 3600
 
-# Proofs as (sby file, task), longest first, a task of None runs the file's only task
+# Proofs and covers as (sby file, task), longest first, a task of None runs the file's only task
 PROOFS = [
-    ("reorder_slice.sby", "order"),
+    ("reorder_slice.sby", "order_reach"),
     ("ebuf_out.sby", None),
+    ("reorder_slice.sby", "order"),
     ("isched_credit.sby", None),
+    ("isched_credit_reach.sby", None),
     ("reorder_timer.sby", None),
     ("ibuf_free.sby", None),
     ("ebuf_free.sby", None),
@@ -33,6 +35,7 @@ PROOFS = [
 # Proofs that take too long for CI
 LONG_PROOFS = [
     ("reorder_slice.sby", "progress"),
+    ("reorder_slice.sby", "progress_reach"),
 ]
 
 
@@ -40,8 +43,23 @@ def proof_name(sby, task):
     return sby[:-len(".sby")] + (f"_{task}" if task else "")
 
 
+def cover_task(tree, sby, task):
+    """Tell whether the task runs in cover mode, from the options of its sby file."""
+    text = (tree / "formal" / sby).read_text()
+    options = text.split("[options]", 1)[1].split("\n[", 1)[0]
+    for line in options.splitlines():
+        prefix, _, setting = line.rpartition(":")
+        if setting.split() == ["mode", "cover"] and prefix.strip() in ("", task or ""):
+            return True
+    return False
+
+
 def run_sby(tree, sby, task, work, timeout=TIMEOUT):
-    """Run one proof in its own folder and return (status, seconds, failed assertion)."""
+    """Run one proof in its own folder and return (status, seconds, failed assertion, report).
+
+    A cover task passes only when it reached a cover statement and left none unreached, and its
+    report names each cover statement with the step that reached it.
+    """
     command = ["sby", "-f", "-d", str(work), str(tree / "formal" / sby)]
     if task:
         command.append(task)
@@ -52,32 +70,46 @@ def run_sby(tree, sby, task, work, timeout=TIMEOUT):
                                 capture_output=True, text=True, timeout=timeout)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
-        return "TIMEOUT", time.monotonic() - start, ""
+        return "TIMEOUT", time.monotonic() - start, "", ""
     seconds = time.monotonic() - start
     done = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     status = done[-1] if done else "ERROR"
     failed = re.findall(r"failed assertion \S+ at (\S+)", output)
-    return status, seconds, failed[0] if failed else ""
+    failed = failed[0] if failed else ""
+    if not cover_task(tree, sby, task):
+        return status, seconds, failed, ""
+
+    # Fail a cover task that leaves a cover statement unreached or reaches none
+    reached = re.findall(r"reached cover statement \S+?\.(\w+) at \S+ step (\d+)", output)
+    unreached = sorted(set(re.findall(r"Unreached cover statement at \S+: (\S+)", output)))
+    report = ", ".join(f"{name} in step {step}" for name, step in reached)
+    report = f"reached {report}" if reached else "no cover statement reached"
+    if unreached:
+        report += ", unreached " + ", ".join(unreached)
+    if status == "PASS" and (unreached or not reached):
+        status = "FAIL"
+    return status, seconds, failed, report
 
 
 def run_proofs(jobs, proofs, timeout):
     WORK.mkdir(parents=True, exist_ok=True)
-    print(f"formal: {len(proofs)} proofs, {jobs} at a time", flush=True)
+    print(f"formal: {len(proofs)} proofs and covers, {jobs} at a time", flush=True)
     failures = []
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = {pool.submit(run_sby, ROOT, sby, task, WORK / proof_name(sby, task), timeout):
                    proof_name(sby, task) for sby, task in proofs}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            status, seconds, failed = future.result()
+            status, seconds, failed, report = future.result()
             print(f"formal: {name} {status} in {seconds:.0f} s"
-                  + (f", fails at {failed}" if failed else ""), flush=True)
+                  + (f", fails at {failed}" if failed else "")
+                  + (f", {report}" if report else ""), flush=True)
             if status != "PASS":
                 failures.append(name)
     if failures:
-        print(f"formal: {len(failures)} proofs failed or were undecided: {', '.join(failures)}")
+        print(f"formal: {len(failures)} failed or were undecided: {', '.join(failures)}")
         return 1
-    print("formal: every proof passed")
+    print("formal: every proof passed and every cover was reached")
     return 0
 
 
@@ -98,7 +130,7 @@ def run_fault(fault):
     lines = target.read_text().splitlines(keepends=True)
     found = [number for number, line in enumerate(lines) if line.strip() == fault["old"]]
     if len(found) != 1:
-        return "NOT PLANTED", 0.0, f"{len(found)} lines match"
+        return "NOT PLANTED", 0.0, f"{len(found)} lines match", ""
     lines[found[0]] = lines[found[0]].replace(fault["old"], fault["new"], 1)
     target.write_text("".join(lines))
     sby, _, task = fault["proof"].partition(":")
@@ -114,7 +146,7 @@ def run_faults(jobs):
         futures = {pool.submit(run_fault, fault): fault for fault in table}
         for future in concurrent.futures.as_completed(futures):
             fault = futures[future]
-            status, seconds, failed = future.result()
+            status, seconds, failed, _ = future.result()
             caught = status == "FAIL" and failed
             print(f"formal faults: {fault['id']} on {fault['proof']}: {status} in {seconds:.0f} s"
                   + (f" at {failed}" if failed else ""), flush=True)
