@@ -64,6 +64,7 @@ module afa_isched_credit_formal
       .forfeit_units    ()
   );
 
+`ifdef BOUND
   // Show a credit taken up to the bound, a forfeit and a cell of another session ignored
   logic [COUNT_W-1:0] watched_usable;
   logic watched_event;
@@ -106,5 +107,6 @@ module afa_isched_credit_formal
       .event_credit    (cevt.credit),
       .event_forfeited (cevt.forfeited)
   );
+`endif
 
 endmodule

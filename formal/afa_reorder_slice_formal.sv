@@ -116,21 +116,26 @@ module afa_reorder_slice_formal
   end
 `endif
 
-  // Count deliveries per context and follow the cells released from the store
-  logic [1:0] delivered;
+`ifdef REACH
+  // Search the covers with one context, a cell offered in every cycle, every release popped at once
+  // and the timers off. A trace found so is also a trace of the proof, and the search is faster.
+  always_comb begin
+    assume (!arrival_second);
+    assume (arrival_valid);
+    assume (release_pop == release_valid);
+`ifndef PROGRESS
+    assume (gap_timeout == '1 && open_timeout == '1 && skew_hold == '1);
+`endif
+  end
+`endif
+
+  // Follow the deliveries and the cells released from the store
   logic delivery;
-  logic delivery_second;
   logic held_delivered;
 
   assign delivery = release_valid && release_pop && (release_head.op == REL_DELIVER);
-  assign delivery_second = release_head.context_id == CONTEXT_W'(2);
   assign held_delivered = u_slice.s2_unicast
       && ((u_slice.push_valid & u_slice.remove & u_slice.decision.lane_deliver) != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) delivered <= '0;
-    else if (delivery) delivered[delivery_second] <= 1'b1;
-  end
 
   c_held_delivered :
   cover property (@(posedge clk) disable iff (!rst_n) held_delivered);
@@ -142,9 +147,8 @@ module afa_reorder_slice_formal
   c_gap_timeout :
   cover property (@(posedge clk) disable iff (!rst_n) u_slice.count_gap_timeout_pulse);
 `else
-  c_delivery_after_delivery :
-  cover property (@(posedge clk) disable iff (!rst_n) delivery && delivered[delivery_second]);
-
+  // A cell that continues a packet can only be delivered after the start of its packet, so this
+  // also shows a second delivery of one context
   c_packet_continued :
   cover property (@(posedge clk) disable iff (!rst_n) delivery && !release_head.meta.sop);
 `endif

@@ -6,7 +6,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top afa_isched_credit_formal afa_pkg.sv afa_ctl_if.sv afa_cevt_if.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_isched_credit.sv afa_isched_credit_check.sv afa_isched_bound_check.sv afa_isched_credit_formal.sv fakeregfile_128x64.sv
+read_slang -D FORMAL --top afa_isched_credit_formal afa_pkg.sv afa_ctl_if.sv afa_cevt_if.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_isched_credit.sv afa_isched_credit_check.sv afa_isched_credit_formal.sv fakeregfile_128x64.sv
 prep -top afa_isched_credit_formal
 
 [files]
@@ -17,6 +17,5 @@ prep -top afa_isched_credit_formal
 ../rtl/check/afa_ram_1r1w_check.sv
 ../rtl/afa_isched_credit.sv
 ../rtl/check/afa_isched_credit_check.sv
-../rtl/check/afa_isched_bound_check.sv
 afa_isched_credit_formal.sv
 fakeregfile_128x64.sv

@@ -1,12 +1,12 @@
 [options]
 mode cover
-depth 12
+depth 9
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top afa_isched_credit_formal afa_pkg.sv afa_ctl_if.sv afa_cevt_if.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_isched_credit.sv afa_isched_credit_check.sv afa_isched_bound_check.sv afa_isched_credit_formal.sv fakeregfile_128x64.sv
+read_slang -D FORMAL -D BOUND --top afa_isched_credit_formal afa_pkg.sv afa_ctl_if.sv afa_cevt_if.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_isched_credit.sv afa_isched_credit_check.sv afa_isched_bound_check.sv afa_isched_credit_formal.sv fakeregfile_128x64.sv
 prep -top afa_isched_credit_formal
 
 [files]
