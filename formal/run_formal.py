@@ -21,12 +21,12 @@ LONG_TIMEOUT = 4 * 3600
 # Proofs and covers as (sby file, task), longest first, a task of None runs the file's only task
 PROOFS = [
     ("reorder_slice.sby", "order_reach"),
+    ("reorder_timer.sby", None),
     ("ebuf_out.sby", None),
     ("reorder_slice.sby", "order"),
     ("isched_credit.sby", None),
     ("isched_bound.sby", None),
     ("isched_bound_reach.sby", None),
-    ("reorder_timer.sby", None),
     ("ibuf_free.sby", None),
     ("ebuf_free.sby", None),
     ("ram_1r1w.sby", "model"),
