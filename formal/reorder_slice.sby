@@ -30,6 +30,7 @@ order_reach: read_slang -D FORMAL -D REACH --top afa_reorder_slice_formal afa_pk
 progress: read_slang -D FORMAL -D PROGRESS --top afa_reorder_slice_formal afa_pkg.sv afa_reorder_pkg.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_reorder_decide.sv afa_reorder_mcast.sv afa_reorder_store.sv afa_reorder_timer.sv afa_reorder_slice.sv afa_reorder_buffer_check.sv afa_reorder_slice_check.sv afa_reorder_slice_formal.sv
 progress_reach: read_slang -D FORMAL -D PROGRESS -D REACH --top afa_reorder_slice_formal afa_pkg.sv afa_reorder_pkg.sv afa_ram_1r1w.sv afa_ram_1r1w_check.sv afa_reorder_decide.sv afa_reorder_mcast.sv afa_reorder_store.sv afa_reorder_timer.sv afa_reorder_slice.sv afa_reorder_buffer_check.sv afa_reorder_slice_check.sv afa_reorder_slice_formal.sv
 prep -flatten -top afa_reorder_slice_formal
+progress: chformal -assert -remove t:$check n:*.a_held_progress_proof %d
 order_reach: chformal -cover -remove c:u_slice.*
 progress_reach: chformal -cover -remove c:u_slice.*
 

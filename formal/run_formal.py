@@ -143,14 +143,32 @@ def run_faults(jobs):
     table = list(faults())
     print(f"formal faults: {len(table)} planted faults, {jobs} at a time", flush=True)
     survivors = []
+
+    # Run each long proof once without a fault. Make formal already shows that the others pass, and
+    # a fault cannot count as caught by a proof that fails without it.
+    WORK.mkdir(parents=True, exist_ok=True)
+    long_names = {proof_name(sby, task): (sby, task) for sby, task in LONG_PROOFS}
+    failing = set()
+    for fault_proof in sorted({fault["proof"] for fault in table}):
+        sby, _, task = fault_proof.partition(":")
+        name = proof_name(sby, task or None)
+        if name in long_names:
+            status, seconds, failed, _ = run_sby(ROOT, sby, task or None, WORK / name, LONG_TIMEOUT)
+            print(f"formal faults: {name} without a fault {status} in {seconds:.0f} s"
+                  + (f" at {failed}" if failed else ""), flush=True)
+            if status != "PASS":
+                failing.add(fault_proof)
+
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = {pool.submit(run_fault, fault): fault for fault in table}
         for future in concurrent.futures.as_completed(futures):
             fault = futures[future]
             status, seconds, failed, _ = future.result()
-            caught = status == "FAIL" and failed
+            caught = status == "FAIL" and failed and fault["proof"] not in failing
             print(f"formal faults: {fault['id']} on {fault['proof']}: {status} in {seconds:.0f} s"
-                  + (f" at {failed}" if failed else ""), flush=True)
+                  + (f" at {failed}" if failed else "")
+                  + (", not counted, the proof fails without it"
+                     if fault["proof"] in failing else ""), flush=True)
             if not caught:
                 survivors.append(fault["id"])
     if survivors:

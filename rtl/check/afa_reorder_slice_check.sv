@@ -387,7 +387,7 @@ module afa_reorder_slice_check
 
 `ifdef FORMAL
   always_ff @(posedge clk) begin
-    if (rst_n && aged_inside) assert (age <= age_limit);
+    if (rst_n && aged_inside) a_held_progress_proof : assert (age <= age_limit);
   end
 `else
   a_held_progress :
