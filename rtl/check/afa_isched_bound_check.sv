@@ -30,6 +30,7 @@ module afa_isched_bound_check
   // A grant stays within 31 units of R, and R never passes the E + F of a status
   localparam logic [COUNT_W-1:0] GRANT_AHEAD = COUNT_W'(31);
   localparam logic [COUNT_W-1:0] CREDIT_AHEAD = COUNT_W'(32);
+  localparam logic [COUNT_W-1:0] CELL_UNITS_MAX = COUNT_W'(7);
   localparam int unsigned ENTRIES = 8;
 
   // At or below a limit by less than a quarter of the count space. Serial order only holds over
@@ -134,7 +135,7 @@ module afa_isched_bound_check
   assign enqueue_within = at_or_below(
       enqueued[enqueue_index], enqueue_count
   ) && at_or_below(
-      enqueue_count, enqueued[enqueue_index] + COUNT_W'(7)
+      enqueue_count, enqueued[enqueue_index] + CELL_UNITS_MAX
   );
   assign forfeit_within = at_or_below(
       given[forfeit_index], forfeit_enqueued
