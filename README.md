@@ -67,7 +67,7 @@ make lint test elab formal
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened design at `SIZE_SMALL` and at `SIZE_LAYOUT` (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
-| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake, the egress output, the intake of a reorder slice and the reorder timer scan (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
+| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with the bound on C − Q, the egress output, the delivery order of a reorder slice and the reorder timer scan, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
 | `make coverage` | every pytest entry of `make test` with Verilator line, branch and cover-point coverage, then a check of 90 percent of RTL lines and branches and of every cover point of `rtl/check`, outside CI until a whole run has been measured (`dv/README.rst`) |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
@@ -110,7 +110,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
-| Formal proofs at small sizes | every proof decided and passing | the 8 proofs of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, egress output, reorder slice intake, reorder timer scan) in 4 min 40 s with two at a time under a load average near 45; the reorder progress proof of `make formal-long` is not decided (stopped after 44 min, miss); 15 of the 18 deliberate test faults make their proof fail, and f14, f15 and f17 do not (miss, see known issues) | `make formal`, `make formal-long`, `make formal-faults` |
+| Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 6 min 30 s with two at a time under a load average of 12 to 15, against an aim of 5 min (miss under that load, 350 s of processor time); the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
 
 ## Known issues
 
@@ -274,15 +274,13 @@ it runs in every CI pass without failing it.
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
-- **Formal proofs:** in-order and whole-packet release in the reorder slice and the progress of a
-  held reorder cell are not proven. The reorder proof of `make formal` (depth 25) ends before the
-  first delivery, because the first cells of a context wait for the skew hold after reset, so the
-  planted faults f14 and f15 in the delivery path pass it, and against the deeper progress proof
-  they were stopped undecided. The progress proof of `make formal-long` (depth 33) finds no
-  violation even with a skew timer that never expires (f17), so it needs more depth, and without
-  a fault it was stopped undecided after 44 minutes.
-  Both properties run as concurrent assertions in the `reorder` unit tests. The bounds on C − Q
-  of `doc/credit.rst` are not proven, and no checker states them (`dv/README.rst`).
+- **Formal proofs:** the reorder proofs are bounded. The delivery order of a slice is proven to
+  depth 14 on two contexts, which covers the first deliveries after reset (a cover task shows a
+  held cell delivered in step 10 and two deliveries of one context by step 12), and each further
+  step costs the solver about three times the one before. The progress proof of `make formal-long` is decided at depth 21 and fails. The first held cell of a slice of two contexts waits 14 counted cycles against the gap timeout plus 12, while timer operations on stale timer copies and arrivals that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the design. Both properties also
+  run as concurrent assertions in the `reorder` unit tests. The upper bound on C − Q of
+  `doc/credit.rst` is proven on the credit intake with the destination's grant rule assumed. The
+  lower bound (Q − C below 144) is not proven, and no checker states it (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
