@@ -110,7 +110,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.166 at 64 (`control-64-spread`), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
-| Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 6 min 30 s with two at a time under a load average of 12 to 15, against an aim of 5 min (miss under that load, 350 s of processor time); the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
+| Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 2 min 49 s with two at a time under a load average of 7 to 10 (6 min 30 s in an earlier run under a load average of 12 to 15), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
 
 ## Known issues
 
@@ -279,7 +279,8 @@ it runs in every CI pass without failing it.
   held cell delivered in step 10 and two deliveries of one context by step 12), and each further
   step costs the solver about three times the one before. The progress proof of `make formal-long` is decided at depth 21 and fails. The first held cell of a slice of two contexts waits 14 counted cycles against the gap timeout plus 12, while timer operations on stale timer copies and arrivals that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the design. Both properties also
   run as concurrent assertions in the `reorder` unit tests. The upper bound on C − Q of
-  `doc/credit.rst` is proven on the credit intake with the destination's grant rule assumed. The
+  `doc/credit.rst` is proven on the credit intake to depth 9, with the destination's grant rule
+  assumed. The
   lower bound (Q − C below 144) is not proven, and no checker states it (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
