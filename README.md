@@ -277,11 +277,14 @@ it runs in every CI pass without failing it.
 - **Formal proofs:** the reorder proofs are bounded. The delivery order of a slice is proven to
   depth 14 on two contexts, which covers the first deliveries after reset (a cover task shows a
   held cell delivered in step 10 and two deliveries of one context by step 12), and each further
-  step costs the solver about three times the one before. The progress proof of `make formal-long` is decided at depth 21 and fails. The first held cell of a slice of two contexts waits 14 counted cycles against the gap timeout plus 12, while timer operations on stale timer copies and arrivals that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the design. Both properties also
-  run as concurrent assertions in the `reorder` unit tests. The upper bound on C − Q of
-  `doc/credit.rst` is proven on the credit intake to depth 9, with the destination's grant rule
-  assumed. The
-  lower bound (Q − C below 144) is not proven, and no checker states it (`dv/README.rst`).
+  step costs the solver about three times the one before. The progress proof of `make formal-long`
+  is decided at depth 21 and fails. The first held cell of a slice of two contexts waits 14 counted
+  cycles against the gap timeout plus 12, while timer operations on stale timer copies and arrivals
+  that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the
+  design. Both properties also run as concurrent assertions in the `reorder` unit tests. The upper
+  bound on C − Q of `doc/credit.rst` is proven on the credit intake to depth 9, with the
+  destination's grant rule assumed. The lower bound (Q − C below 144) is not proven, and no checker
+  states it (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
