@@ -118,7 +118,8 @@ module afa_reorder_slice_formal
 
 `ifdef REACH
   // Search the covers with one context, a cell offered in every cycle, every release popped at once
-  // and the timers off. A trace found so is also a trace of the proof, and the search is faster.
+  // and, for the order covers, every timeout at its largest value. A trace found so is also a trace
+  // of the proof, and the search is faster.
   always_comb begin
     assume (!arrival_second);
     assume (arrival_valid);
