@@ -146,7 +146,8 @@ module afa_reorder_slice_formal
   cover property (@(posedge clk) disable iff (!rst_n) u_slice.count_resync_pulse);
 
   c_gap_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) u_slice.s2_unicast && u_slice.count_gap_timeout);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_slice.s2_unicast && u_slice.count_gap_timeout);
 `else
   // A cell that continues a packet can only be delivered after the start of its packet, so this
   // also shows a second delivery of one context
