@@ -4,8 +4,8 @@ module afa_reorder_slice_formal
   import afa_pkg::*;
   import afa_reorder_pkg::*;
 #(
-    // One timer row of 16 contexts in the slice, two store rows of two ways and four stash
-    // entries, so that the clearing sweeps end 16 cycles after reset
+    // Two contexts in the slice, two store rows of two ways and four stash entries, so that the
+    // clearing sweeps end three cycles after reset and the first delivery falls within the depth
     parameter afa_size_t SZ = '{
         links: 8,
         adapters: 16,
@@ -14,7 +14,7 @@ module afa_reorder_slice_formal
         voqs: 128,
         ibufs: 512,
         ebufs: 512,
-        contexts: 32,
+        contexts: 4,
         flows: 128,
         sysports: 512,
         reorder_sets: 16,
@@ -114,6 +114,45 @@ module afa_reorder_slice_formal
   always_ff @(posedge clk) begin
     if (started) assume (generation == $past(generation));
   end
+`endif
+
+`ifdef REACH
+  // Search the covers with one context, a cell offered in every cycle, every release popped at once
+  // and, for the order covers, every timeout at its largest value. A trace found so is also a trace
+  // of the proof, and the search is faster.
+  always_comb begin
+    assume (!arrival_second);
+    assume (arrival_valid);
+    assume (release_pop == release_valid);
+`ifndef PROGRESS
+    assume (gap_timeout == '1 && open_timeout == '1 && skew_hold == '1);
+`endif
+  end
+`endif
+
+  // Follow the deliveries and the cells released from the store
+  logic delivery;
+  logic held_delivered;
+
+  assign delivery = release_valid && release_pop && (release_head.op == REL_DELIVER);
+  assign held_delivered = u_slice.s2_unicast
+      && ((u_slice.push_valid & u_slice.remove & u_slice.decision.lane_deliver) != '0);
+
+  c_held_delivered :
+  cover property (@(posedge clk) disable iff (!rst_n) held_delivered);
+
+`ifdef PROGRESS
+  c_resync :
+  cover property (@(posedge clk) disable iff (!rst_n) u_slice.count_resync_pulse);
+
+  c_gap_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_slice.s2_unicast && u_slice.count_gap_timeout);
+`else
+  // A cell that continues a packet can only be delivered after the start of its packet, so this
+  // also shows a second delivery of one context
+  c_packet_continued :
+  cover property (@(posedge clk) disable iff (!rst_n) delivery && !release_head.meta.sop);
 `endif
 
   afa_reorder_slice #(
