@@ -593,13 +593,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 23,726
      - 19.2
    * - ``afa_isched``
-     - be45ca9
-     - 444,338
-     - 190,967
-     - 505 fakeregfile_128x64
-     - 52
-     - 0 of 65,003
-     - 57.1
+     - 5ebdb00
+     - 456,253
+     - 208,441
+     - 561 fakeregfile_128x64
+     - 122
+     - 0 of 70,027
+     - 73.3
    * - ``afa_spray``
      - 7ed3718
      - 146,392
@@ -677,10 +677,10 @@ change. ``make perf`` was not run on it.
 
 Before this change the input, which a unit built alone sees 471 ps into the period, began the
 worst path of the unit, through the send eligibility and the issue choice into the slot table.
-At full size it gave +52 ps at be45ca9 and +53 ps at 2138508, where with buffering alone it failed
-by -65 ps on 199 endpoints while every path from a flop met timing by +317 ps. The full-size
-synthesis of the present unit, with the standby slots and the 256-cell multicast queue, has
-456,253 cells and was not timed (```afa_isched`` at full size`_).
+At full size it gave +52 ps at be45ca9 (444,338 cells, 190,967 um2, 505 macros) and +53 ps at
+2138508, where with buffering alone it failed by -65 ps on 199 endpoints while every path from a
+flop met timing by +317 ps. The worst path of the present unit runs from a slot register through
+the send eligibility and the issue choice into the standby flag of the retired slot.
 
 ``afa_reorder`` now releases the looked-up cells in fixed lanes, one per cell, and a packer
 compacts the valid lanes into the release queue a cycle later, so the decision no longer ranks the
@@ -993,11 +993,12 @@ minutes, so they rest on the ``isched`` unit tests and the top-level ``basic`` a
 
 The table gives ``make synth AFA_UNIT=isched AFA_SIZE=<size> FLOW_JOBS=2`` on revision 5ebdb00,
 with the standby slots, the 256-cell multicast queue and the registered ``dest_ok`` (`Full-size
-units`_), at ``nice -n 10`` on the shared machine under a load average of 8 to 16. At the reduced
-size the unit meets timing at the WC corner before placement. The timing of the full-size netlist
+units`_), at ``nice -n 10`` on the shared machine under a load average of 8 to 16. At both sizes
+the unit meets timing at the WC corner before placement. The first timing of the full-size netlist
 was stopped in its buffering step after 9.5 minutes, at 2.8 GB, because a layout run on the same
-machine had grown to 20 GB and left less than 0.5 GB free, so no full-size slack is known at this
-revision. The standby slots took the unit from 394,071 to 415,409 gates before mapping at full size
+machine had grown to 20 GB and left less than 0.5 GB free. The timing step of ``make synth`` was
+then run again alone on the same netlist, once 20 GB were free, and took 10.8 minutes. The standby
+slots took the unit from 394,071 to 415,409 gates before mapping at full size
 (``make synth-stat AFA_UNIT=isched AFA_SIZE=FULL``), 18,668 of them in the start pipeline, mostly
 its per-stream standby marks, and 2,670 in the slots.
 
@@ -1016,20 +1017,21 @@ its per-stream standby marks, and 2,670 in the slots.
      - 561 ``fakeregfile_128x64``
    * - Worst slack, buffered
      - +41 ps, 0 failing endpoints of 18,666
-     - not measured
+     - +122 ps, 0 failing endpoints of 70,027
    * - Worst path
      - from the destination register of a slot through the lookup of the registered
        ``dest_ok``, the send eligibility and the class and issue choices back into the slot table
-     - not measured
+     - from a slot register through the send eligibility and the issue choice into the standby
+       flag of the retired slot
    * - Yosys wall time
      - 19.9 minutes
      - 73.3 minutes
-   * - ``make synth`` wall time
-     - 23.6 minutes
-     - 82.7 minutes until the timing was stopped
+   * - Timing wall time
+     - 3.4 minutes
+     - 10.8 minutes
    * - Peak memory of any one process
      - 1.4 GB
-     - 2.4 GB in Yosys, 2.8 GB in the timing when it was stopped
+     - 2.4 GB in Yosys, at least 2.8 GB in the timing (its peak was not recorded)
 
 Before ``dest_ok`` was registered, the worst path started at the input ``pick.dest_ok`` and ran
 the same way. It gave +5 ps on 16,192 endpoints (143,983 cells, 27,516 um2) before the decoded

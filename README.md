@@ -166,8 +166,8 @@ it runs in every CI pass without failing it.
   packets is packets still on their way at the window's end. As the specification requires, a
   link in XOFF holds back the rest of its class once 256 cells wait for it, and a link that takes
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
-  `multicast-pinned`). `afa_isched` with the doubled queue is synthesized at full size but not
-  timed (see Timing below).
+  `multicast-pinned`). `afa_isched` with the doubled queue meets timing at full size (see Timing
+  below).
 - **Packets lost at a peer reset:** the reference peers rotate their status and credit cells per
   destination, as `afa_spray_ctrl` does. With that rule `peer_reset_under_load` (top `resets`,
   expected failure) loses every packet from B to the resetting peer that was offered before the
@@ -202,15 +202,14 @@ it runs in every CI pass without failing it.
 - **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
   381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each of
   the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`, table in
-  `doc/implementation.rst`). The smallest margins are `afa_isched` (+52 ps) and `afa_esched` (+110
+  `doc/implementation.rst`). The smallest margins are `afa_esched` (+110 ps) and `afa_isched` (+122
   ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and ebuf queue tables
   changed at this revision and were not timed again. `afa_isched` now judges the send eligibility
   on `pick.dest_ok` registered at its input and checks only the chosen slot against the
-  unregistered value. At revision 5ebdb00 `make synth AFA_UNIT=isched AFA_SIZE=SMALL` meets timing
-  on all 18,666 endpoints (+41 ps), where it failed by -163 ps on 294 endpoints behind that input
-  before. At full size the same revision, with the standby slots and the 256-cell multicast queue,
-  maps to 456,253 cells (208,441 um2) in 73 minutes of Yosys, but its timing was stopped for lack
-  of memory on the shared machine, so the +52 ps above is from be45ca9, before these changes. The
+  unregistered value. At revision 5ebdb00, with the standby slots and the 256-cell multicast queue,
+  `make synth AFA_UNIT=isched AFA_SIZE=FULL` gives 456,253 cells (208,441 um2) and +122 ps on all
+  70,027 endpoints, and `make synth AFA_UNIT=isched AFA_SIZE=SMALL` gives +41 ps on all 18,666
+  endpoints, where it failed by -163 ps on 294 endpoints behind that input before. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no wire.
   The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
