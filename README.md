@@ -111,7 +111,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 2 min 49 s with two at a time under a load average of 7 to 10 (6 min 30 s in an earlier run under a load average of 12 to 15), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
-| RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,899 of 2,914) and 98.4 percent of branches (1,993 of 2,026), with every unit at 96.5 percent or more, and 119 of 119 cover points, from the whole run at cf10c9f with the csr and spray unit entries of e0bc864 (`dv/README.rst`, Coverage) | `make test COVERAGE=1` |
+| RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,907 of 2,921) and 98.4 percent of branches (1,999 of 2,032), and 120 of 120 cover points, in the clean-clone run of `.ci/run` at 7c1776a (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
 
 ## Known issues
 
@@ -265,15 +265,8 @@ it runs in every CI pass without failing it.
   caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
   by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
   written argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
-- **Coverage:** one whole run of `make test COVERAGE=1 JOBS=2` at revision cf10c9f passed every
-  test (183 passed, 5 expected failures, 1 unexpected pass) and reached 99.4 percent of the RTL lines
-  and 98.4 percent of its branches with the exclusions by function of ac03956, but missed 9 of the 119 cover points, all in `afa_csr_check`
-  (interrupt sources of windows 2, 4, 8 and 9, and two classes while running). The csr unit tests
-  `test_every_interrupt_source` and `test_class_counts_running` were added for them at 83c1f07.
-  With that csr entry and the spray entry of e0bc864 in place of the run's own, the check passes
-  with 119 of 119, but the whole run was not repeated at either revision, because the machine had
-  no memory to spare for it. The lines and branches still missed are listed in
-  `dv/README.rst` (Coverage).
+- **Coverage:** the lines and branches still missed (14 lines and 33 branches, mostly `default`
+  arms and register reads that no test makes) are listed in `dv/README.rst` (Coverage).
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
