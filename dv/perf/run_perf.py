@@ -54,15 +54,43 @@ def row(result):
             f"{result['control_tx_0']:>6.3f} {result['control_rx_0']:>6.3f} {verdict(result)}")
 
 
+def rst_table(results):
+    """The Results table of doc/performance.rst, one row a case."""
+    lines = [".. list-table::", "   :header-rows: 1", "   :widths: 22 10 14 14 8 12 20", ""]
+    for heading in ("Case", "In A / B", "Out A", "Out B", "Ratio", "Window", "First problem"):
+        lines.append(f"   {'*' if heading == 'Case' else ' '} - {heading}")
+    for result in results:
+        problems = result.get("problems", []) + result.get("shortfalls", [])
+        lines.append(f"   * - ``{result['case']}``")
+        if "ratio" not in result:
+            lines += ["     - none"] * 5 + [f"     - {problems[0]}"]
+            continue
+        lines += [
+            f"     - {result['in_0_gbps']:.0f} / {result['in_1_gbps']:.0f}",
+            f"     - {result['out_0_offered_gbps']:.0f} / {result['out_0_gbps']:.0f}",
+            f"     - {result['out_1_offered_gbps']:.0f} / {result['out_1_gbps']:.0f}",
+            f"     - {result['ratio']:.3f}",
+            f"     - {result['window_cycles']:,} from {result['window_start']:,}",
+            f"     - {problems[0] if problems else 'none'}",
+        ]
+    return "\n".join(lines) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("cases", nargs="*", help="case names, every case when none is given")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--window", type=int, default=0, help="shorten every window to this")
     parser.add_argument("--out", type=pathlib.Path, default=OUT, help="folder of logs and results")
+    parser.add_argument("--rst", action="store_true",
+                        help="print the results of the last run in --out as the table of "
+                             "doc/performance.rst, without running")
     args = parser.parse_args()
     names = args.cases or [case["name"] for case in CASES["throughput"]]
     out = args.out.resolve()
+    if args.rst:
+        print(rst_table(json.loads((out / "results.json").read_text())), end="")
+        return 0
     out.mkdir(parents=True, exist_ok=True)
     full_build.build_once()
     print(f"running {len(names)} cases, {args.jobs} at a time, logs in {out}", flush=True)
