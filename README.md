@@ -279,7 +279,9 @@ it runs in every CI pass without failing it.
   is decided at depth 21 and fails. The first held cell of a slice of two contexts waits 14 counted
   cycles against the gap timeout plus 12, while timer operations on stale timer copies and arrivals
   that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the
-  design. Both properties also run as concurrent assertions in the `reorder` unit tests. The upper
+  design. Whether arrivals can hold off the timer scan of a held cell without bound is not shown,
+  because the same proof with a slack of 40 cycles was stopped undecided after 13 minutes. Both
+  properties also run as concurrent assertions in the `reorder` unit tests. The upper
   bound on C − Q of `doc/credit.rst` is proven on the credit intake to depth 9, with the
   destination's grant rule assumed. The lower bound (Q − C below 144) is not proven, and no checker
   states it (`dv/README.rst`).
