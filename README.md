@@ -102,7 +102,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.981 (200-byte, 0.969 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 1.018 with mixed packets (1.002 toward the adapter that lost the links, pass) and 0.880 with 200-byte packets (0.787 and 0.801 toward A and B), with no loss | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
-| One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 before the RAM collision rules were joined and 0.885 at this revision (miss, see known issues); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
+| One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 with the store and timer RAMs forwarding a written row (the test fails below 0.98); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
 | Multicast over all links, no unicast load | at least 0.9 cells a cycle | 0.977 (flows of eight classes), 0.987 (one class), 0.929 with packets of 200 to 9,216 bytes; at the top 0.941 and 0.943 cells a cycle from A and B with every copy delivered over 100,541 cycles | `make test` (`isched` unit `multicast_rate_*`, full size), `make perf` (`multicast-mix-up`) |
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok, lost words and corrupt cells (2 cycles for corrupt cells before every stream was opened first); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
 | Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,032 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs`, both with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 1,894; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
