@@ -98,8 +98,8 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (`doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | 9,216-byte and permutation mixed packets: 1.005 to 1.035 of offered (all pass); uniform mixed packets 0.957 and 0.972 toward A and B (0.959 and 0.974 with the bytes in transit counted alike at both window edges) with the whole-credit rule and 1.032 and 1.028 with the shaper charge; 200-byte packets at the interface's 680 Gb/s: 0.989 uniform, 0.871 permutation (0.993 with standby slots, 0.981 toward A and 0.999 toward B, run alone), 0.841 hot-spot with the whole-credit rule, and 0.989 uniform, 0.868 permutation and 0.902 hot-spot with the shaper charge before standby slots were joined; multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; one class of permutation traffic with standby slots, run case by case: 0.997 (200-byte) and 1.026 (mixed, one packet dropped by a reference peer); over 20,000-cycle windows or more | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: 9,216-byte and permutation mixed packets pass, `hotspot-9216-spread` with the window-edge rule (1.000 `B edge`); uniform mixed 0.986 and 0.987, hot-spot mixed 0.990 and 0.998 overall (0.966 to 0.989 toward an adapter); uniform 200-byte 0.969 and 0.973; one class of permutation traffic with standby slots, run case by case: 0.981 (200-byte, 0.969 toward A and 0.980 toward B) and 1.026 (mixed, pass); at 64 adapters 1.018 with mixed packets (1.002 toward the adapter that lost the links, pass) and 0.880 with 200-byte packets (0.787 and 0.801 toward A and B), with no loss | `make perf` |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.020 to 1.045); 200-byte packets at the interface's 680 Gb/s: uniform 0.993 (0.983 toward B, miss), permutation 0.991 (0.974 toward A, miss), hot-spot 0.906 (0.760 toward the hot spot, miss); one class of permutation traffic 0.998 (200-byte) and 1.027 (mixed); multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; 20,000-cycle windows, one run of every case at afd65c8 | `make perf` (`doc/performance.rst`) |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every uniform, permutation and hot-spot mixed case and every 9,216-byte case passes overall, `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B (miss); 200-byte uniform 0.995 and 0.996, permutation 0.984 and 0.988, hot-spot 0.901 and 0.902 (misses); one class of permutation traffic 1.027 (mixed) and 0.981 (200-byte, miss); at 64 adapters 1.018 (`control-64-spread`), 0.999 with 0.978 toward A (`control-64-plane`, miss), 0.880 and 0.882 with 200-byte packets (miss); at 256 adapters `control-256-spread` loses 91 packets (0.652, defect); one run of every case at afd65c8 | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 with the store and timer RAMs forwarding a written row (the test fails below 0.98); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
@@ -119,24 +119,16 @@ Each line is a test that fails, a target that is missed or a feature not yet bui
 reason. A test that fails here is marked as an expected failure in pytest with the same reason, so
 it runs in every CI pass without failing it.
 
-- **Throughput at 800 Gb/s:** 11 of the 27 throughput cases of `make perf` reach 99 percent, and
-  `hotspot-9216-spread` now passes with the bytes in transit counted alike at both window edges.
-  Uniform mixed packets reach 0.957 and 0.972 toward A and B over 20,000 cycles, and the shortfall
-  stays as the window grows to 100,000 cycles (0.973 and 0.974), with the bytes owed at the
-  sources growing. This is a rate deficit: a 2,048-byte credit carries about 1,830 bytes, so
-  shapers set to the egress interface's 256 bytes a cycle grant too little (with 2,200 credits a
-  port the case passes). With 200-byte packets a packet is charged 256 bytes of credit, so credit
-  leaves no margin (uniform 0.969 to 0.989). Permutation and hot-spot 200-byte cases reach 0.870
-  and 0.841. At the end of `permutation-200-up` every VOQ of A toward B held 560 to 1,764 units of
-  unused credit while A sent B 0.81 cells a cycle. With standby slots, run alone, B receives 0.999
-  of what is offered toward it and A 0.981, with A holding its links in XOFF for 34 percent of link
-  cycles, so the rest of that case's limit is on A's receive side. These figures were measured
-  with the whole-credit rule. The design now charges a port's shaper for requested and spent
-  units, returns the rounding to 64 bytes at the output and limits cut grants to one cut token per
-  credit (`doc/credit.rst`), and the five cases below were run again with it before standby slots
-  were joined. An earlier form of that charge without
-  cut tokens multiplied the credit cells and lost packets to gap timeouts (`uniform-200-up`
-  0.931). The short CI versions (`dv/perf/test_perf.py`) run as expected failures.
+- **Throughput at 800 Gb/s:** one `make perf` run of all 44 cases at afd65c8 (table in
+  `doc/performance.rst`) has 31 reach 99 percent overall and toward A and B, among them every
+  9,216-byte case and every uniform, permutation and hot-spot case with mixed packets. The 200-byte
+  uniform cases deliver 0.993 to 0.996 overall but `uniform-200-up` 0.983 toward B. The 200-byte
+  permutation cases deliver 0.984 to 0.991 and 0.974 to 0.978 toward A, which holds its links in
+  XOFF for 29 to 44 percent of link cycles. The 200-byte hot-spot cases deliver 0.90 and 0.75
+  toward the hot spot A, because 71 percent of A's credits are cut grants, limited to one cut
+  token a credit. `credit-16-lowflows` delivers 0.983 (0.959 and 0.955 toward A and B),
+  `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B. None of these loses a packet. The
+  short CI versions (`dv/perf/test_perf.py`) run as expected failures where they still fail.
 - **Link failure soon after the traffic starts:** every reorder context holds its first cells for
   `SKEW_HOLD` (1,275 cycles), and at 0.8 load the egress needs over 5,000 cycles to drain them.
   A link that fails 3,000 cycles after the load starts from reset delays the resume of the streams
@@ -144,17 +136,13 @@ it runs in every CI pass without failing it.
   8b86536, which started its load from reset as `AFA_FAULT_OVERRIDE='{"open_first": false}'` does
   now (2,266 at 5c2cbf4, the merge that raised `SKEW_HOLD` from 850). The CI case opens every
   stream before its load and passes (1,943).
-- **One class of permutation traffic:** with the reorder change and the standby slots, the
-  `onecontext` cases of `make perf`, run one at a time, deliver 0.997 and 1.026 with every link up
-  and 0.981 and 1.026 with four links of A failed (0.68 to 0.84 before both changes).
-  `onecontext-200-up` and `onecontext-mix-spread` pass. `onecontext-mix-up` fails only on one packet
-  that the reference peer 3 dropped at its VOQ depth limit. In `onecontext-200-spread` (8b86536)
-  A receives 0.969 of what is offered toward it while holding its links in XOFF for 31 percent of
-  link cycles. A sends B 0.980, and that limit is on A's sending side, not B's XOFF. The whole
-  shortfall toward B stays at A (78,600 bytes over the window), the fabric never holds A's links
-  and holds at most 21 cells toward one link of B, and A's VOQs toward B hold 120 to 260 units of
-  unused credit. A sends 0.98 cells a cycle toward its one destination where 1.00 is needed, and
-  which stage of its sending side loses the rest with 20 links was not measured.
+- **One class of permutation traffic:** in the `make perf` run at afd65c8 the `onecontext` cases
+  deliver 0.998 (200-byte) and 1.027 (mixed) with every link up, and 1.027 (mixed) and 0.981
+  (200-byte) with four links of A failed. In `onecontext-200-spread` (8b86536, run alone) A
+  receives 0.969 of what is offered toward it while holding its links in XOFF for 31 percent of
+  link cycles, and sends B 0.980. That limit is on A's sending side, not B's XOFF: the shortfall
+  toward B stays at A, the fabric never holds A's links, and A's VOQs toward B hold 120 to 260 units
+  of unused credit. Which stage of A's sending side loses the rest with 20 links was not measured.
 - **Multicast at the top:** with 256 cells a link queue, A and B send 200 to 9,216-byte
   multicast at 0.933 and 0.947 cells a cycle of 0.944 offered, with every copy delivered and no
   drop (`multicast-mix-up`). Over 20,592 cycles the case misses 0.99 toward B (0.980), because the
@@ -182,13 +170,13 @@ it runs in every CI pass without failing it.
   at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. A copy of
   the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
   queue often full, so the intake of `afa_esched` needs to take a status beside a grant.
-  This is not fixed (`doc/performance.rst`, "200-byte packets at 64 adapters").
-- **256 adapters:** with the whole-credit rule, each 200-byte packet of a low-rate flow took a
-  whole 2,048-byte credit, so the shapers' credits ran out (`credit-16-lowflows`: 0.56 toward each
-  adapter, 0.935 and 0.948 with the shaper charge, and `control-256-spread` 92 and 212 Gb/s into
-  the two RTL adapters, not run again with the shaper charge). `control-256-quiet` now counts
-  no flush while the tables are written, because age-out is timed only while the block runs, but
-  it was run with a 3,000-cycle window only.
+  This is not fixed (`doc/performance.rst`, "200-byte packets at 64 adapters"). In the `make perf`
+  run at afd65c8 `control-64-200-plane` delivers 0.882 and `control-64-plane` 0.978 toward A.
+- **Loss at 256 adapters with four failed links:** `control-256-spread` loses 91 packets, with 96
+  gap timeouts and 99 duplicates counted at the two RTL adapters, and delivers 0.652 (0.583 and
+  0.542 toward A and B) in the `make perf` run at afd65c8. The cause is not found. This is a defect,
+  not a limit. `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020)
+  pass.
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
   cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
@@ -234,14 +222,6 @@ it runs in every CI pass without failing it.
   lays these three out at it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000
   cells, `afa_esched` and the other units far above that count cannot be laid out on this machine
   without a change of their structure.
-- **Shaper charge in `make perf`:** with the shaper charge and the cut tokens,
-  `uniform-200-up` delivers 0.989 (0.985 and 0.984 toward A and B) and
-  `hotspot-200-up` 0.902 (0.755 toward the hot spot A, whose grants carry 862 bytes a credit
-  because 71 percent of them are cut grants limited to one a credit), both with no loss, drop or
-  gap timeout. `credit-16-lowflows` delivers 0.974 (0.935 and 0.948 toward A and B, 0.56 with the
-  whole-credit rule) with no loss. `permutation-200-up` delivers 0.868 with no loss and no cut
-  grant, limited at the source as before the standby slots were joined (these runs predate them), and `uniform-mix-up` passes at 1.025 (1.032 and 1.028
-  toward A and B) with no loss.
 - **Shaper charge review tests:** the cases C5, C7, C8, C10, C11 and C12 of `doc/design_review.rst`
   have tests (`dv/README.rst`, Shaper charge review tests). Two of them found faults of the
   specification and the design. The unused part of a credit can be used five cycles after the pick
