@@ -14,17 +14,16 @@ import full_build  # noqa: E402
 SHORT_WINDOW = 3000
 SHORT_CASES = [
     pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
-        reason="the case passes over 20,000 cycles with the shaper charge (1.025, make perf), "
-               "and a 3,000-cycle window is shorter than the target's", strict=False)),
+        reason="the case passes over 20,000 cycles (1.027, make perf at afd65c8), and a "
+               "3,000-cycle window is shorter than the target's", strict=False)),
     pytest.param("uniform-200-up", marks=pytest.mark.xfail(
-        reason="with 200-byte packets at one a cycle an adapter delivers 0.984 to 0.985 of what "
-               "is offered toward it over 20,000 cycles with the shaper charge and cut tokens, "
-               "with no loss, and a 3,000-cycle window is shorter than the target's",
-        strict=False)),
+        reason="with 200-byte packets at one a cycle B receives 0.983 of what is offered toward "
+               "it over 20,000 cycles (0.993 overall, make perf at afd65c8), with no loss, and a "
+               "3,000-cycle window is shorter than the target's", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="at 256 adapters an adapter delivers 75 to 212 Gb/s of 800 offered with gap "
-               "timeouts, because each 200-byte packet of the 240 low-rate flows can take a whole "
-               "2,048-byte credit and the shaper's credits run out", strict=False)),
+        reason="at 256 adapters with four failed links the case loses 91 packets with 96 gap "
+               "timeouts and delivers 0.652 (make perf at afd65c8), cause not found",
+        strict=False)),
 ]
 
 
