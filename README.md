@@ -112,6 +112,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 2 min 49 s with two at a time under a load average of 7 to 10 (6 min 30 s in an earlier run under a load average of 12 to 15), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
 | RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,907 of 2,921) and 98.4 percent of branches (1,999 of 2,032), and 120 of 120 cover points, in the clean-clone run of `.ci/run` at 7c1776a (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
+| CI time, `bash .ci/run` on a clean clone with an empty HOME | about half an hour on 8 cores, well inside two hours on 2 | 21 min 10 s on 8 cores at 7c1776a, with a `make perf` run of two simulations beside it, and 46 min 16 s with the run held to 2 cores by `taskset` at b75ef20 (the same tests, with documents changed), both passing | `.ci/run` |
 
 ## Known issues
 
@@ -269,14 +270,6 @@ it runs in every CI pass without failing it.
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
   until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
-- **CI time:** `bash .ci/run` on a clean clone with an empty HOME took 27 min 14 s on 8 cores at
-  revision 4cb2da3, before coverage was joined (lint, elab, formal and 101 CPU-minutes of tests),
-  against an aim of half an hour. With coverage, the tests of `make test COVERAGE=1 JOBS=2` at
-  revision cf10c9f took 64 min 14 s and 98.0 CPU-minutes, niced beside other work at a load
-  average of 13 to 18, about the CPU time that the tests took without coverage at 4cb2da3. The
-  run on 8 cores and `.ci/run` with coverage were not measured. The longest entries bound the
-  8-core time: the short `control-256-spread` case (16 minutes), `make synth-check` (14 minutes)
-  and the full-size build with `link-pcs` (11 minutes).
 
 ## Layout
 
