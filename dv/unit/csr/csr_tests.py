@@ -18,6 +18,14 @@ async def check_cfg(env, model, log):
     log.info("cfg outputs match %d register fields", len(CFG_FIELDS))
 
 
+async def wait_running(env, what):
+    for _ in range(20):
+        if await env.apb.read(address(0, STATUS)) == 1:
+            return
+        await env.core_cycles(10)
+    raise AssertionError(f"{what}: STATUS.running never read 1")
+
+
 async def check_registers(env, model):
     for offset, (name, _, _) in CORE_REGISTERS.items():
         value = await env.apb.read(address(0, offset))
@@ -213,12 +221,7 @@ async def test_class_counts_running(dut):
         await env.apb.write(address(0, CONTROL), 1)
 
         # Wait for running and check the count it runs with
-        for _ in range(20):
-            if await env.apb.read(address(0, STATUS)) == 1:
-                break
-            await env.core_cycles(10)
-        else:
-            raise AssertionError(f"{classes} classes: STATUS.running never read 1")
+        await wait_running(env, f"{classes} classes")
         assert dut.cfg_running.value == 1
         assert unsigned(dut.cfg_class_count) == classes, \
             f"cfg_class_count {unsigned(dut.cfg_class_count)} while running, expected {classes}"
@@ -405,12 +408,7 @@ async def test_apb_reset_keeps_session(dut):
     await core_reset_pulse(env)
     await env.apb.write(address(0, QUIET_CYCLES), 20)
     await env.apb.write(address(0, CONTROL), 1)
-    for _ in range(20):
-        if await env.apb.read(address(0, STATUS)) == 1:
-            break
-        await env.core_cycles(10)
-    else:
-        raise AssertionError("STATUS.running never read 1 after the core reset")
+    await wait_running(env, "after the core reset")
     assert unsigned(dut.cfg_session) == 2, f"session in use {unsigned(dut.cfg_session)}, expected 2"
     assert unsigned(dut.cfg_session) & 1 == 0, "epoch bit is not 0"
     assert await read_session(env) == 2

@@ -55,6 +55,16 @@ def heavy_units(env, until):
     return CREDIT_UNITS * sum(1 for cycle, _ in env.grants(HEAVY_VOQ) if cycle <= until)
 
 
+def check_port_paid(env, start, end, paid, label):
+    """The heavy flow's grants and what the other flows paid add up to what the port earned."""
+    heavy = heavy_units(env, end)
+    earned = earned_units(end - start)
+    env.dut._log.info("%s: heavy flow %d units, other flows pay %d, port earned %.0f", label, heavy,
+                      paid, earned)
+    assert abs(heavy + paid - earned) <= SLACK_UNITS, \
+        f"{label}: charged {heavy + paid} units against {earned:.0f} earned"
+
+
 async def run_requests(dut, request, budget=0xFFFFFF):
     """Sixteen flows each ask once for `request` units beside the heavy flow. With the idle budget
     at 0 the last grant of each flow is cut to its request."""
@@ -84,12 +94,7 @@ async def run_requests(dut, request, budget=0xFFFFFF):
             want[-1] = request
         assert values == want, f"VOQ {100 + index}: granted {values}, expected {want}"
         small_paid += reference_charge(request, 0)
-    heavy = heavy_units(env, end)
-    earned = earned_units(end - start)
-    dut._log.info("request %d: heavy flow %d units, small flows pay %d, port earned %.0f",
-                  request, heavy, small_paid, earned)
-    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
-        f"charged {heavy + small_paid} units against {earned:.0f} earned"
+    check_port_paid(env, start, end, small_paid, f"request {request}")
     cuts = sum(1 for index in range(len(flows)) if request % CREDIT_UNITS) if budget == 0 else 0
     counted = await env.reg_access(BUDGET_CUTS)
     assert counted == cuts, f"BUDGET_CUTS {counted}, expected {cuts}"
@@ -162,12 +167,7 @@ async def charge_idle_spent_at_budget(dut):
         values = [g - BASE for _, g in env.grants(100 + index)]
         assert values == [32, 64], f"VOQ {100 + index}: granted {values}"
         small_paid += 4 + (CREDIT_UNITS - 4) + 8
-    heavy = heavy_units(env, end)
-    earned = earned_units(end - start)
-    dut._log.info("heavy flow %d units, small flows pay %d, port earned %.0f", heavy, small_paid,
-                  earned)
-    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
-        f"charged {heavy + small_paid} units against {earned:.0f} earned"
+    check_port_paid(env, start, end, small_paid, "idle spent at the budget")
     peak = await env.reg_access(IDLE_PEAK)
     assert peak <= budget, f"IDLE_PEAK {peak} above the budget {budget}"
     assert await env.reg_access(BUDGET_CUTS) == 0
@@ -208,12 +208,7 @@ async def run_adoptions(dut, name, held, session, entry):
     adoptions = await env.reg_access(ADOPTIONS)
     assert adoptions == 1 + 2 * len(flows), f"ADOPTIONS {adoptions}"
 
-    heavy = heavy_units(env, end)
-    earned = earned_units(end - start)
-    dut._log.info("%s: heavy flow %d units, small flows pay %d, port earned %.0f", name, heavy,
-                  small_paid, earned)
-    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
-        f"charged {heavy + small_paid} units against {earned:.0f} earned"
+    check_port_paid(env, start, end, small_paid, name)
 
 
 @cocotb.test()
@@ -547,13 +542,7 @@ async def idle_starts_at_budget(dut):
     peak = await env.reg_access(IDLE_PEAK)
     assert peak <= budget, f"IDLE_PEAK {peak} above the budget {budget}"
 
-    heavy = heavy_units(env, end)
-    earned = earned_units(end - start)
-    small_paid = 4 * len(voqs)
-    dut._log.info("heavy flow %d units, small flows pay %d, port earned %.0f", heavy, small_paid,
-                  earned)
-    assert abs(heavy + small_paid - earned) <= SLACK_UNITS, \
-        f"charged {heavy + small_paid} units against {earned:.0f} earned"
+    check_port_paid(env, start, end, 4 * len(voqs), "idle starts")
 
 
 @cocotb.test()
@@ -684,9 +673,6 @@ async def pick_after_adoption_behind(dut):
 
     for voq in voqs:
         assert not env.grants(voq), f"VOQ {voq} granted {env.grants(voq)} with R behind G"
-    heavy = heavy_units(env, end)
-    earned = earned_units(end - start)
-    dut._log.info("heavy flow %d units against %.0f earned", heavy, earned)
-    assert abs(heavy - earned) <= SLACK_UNITS, f"heavy flow {heavy} units, {earned:.0f} earned"
+    check_port_paid(env, start, end, 0, "after the adoption")
     adoptions = await env.reg_access(ADOPTIONS)
     assert adoptions == 1 + 2 * len(flows), f"ADOPTIONS {adoptions}"

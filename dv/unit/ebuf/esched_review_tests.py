@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from esched_charge_tests import earned_units, heavy_setup, heavy_units
+from esched_charge_tests import check_port_paid, earned_units, heavy_setup
 from esched_credit_case_tests import SourceModel
 from esched_scoreboard import BALANCE_CAP, BALANCE_FLOOR, CREDIT_STEPS, UNIT_STEPS
 from esched_tests import (ADOPTIONS, BUDGET_CUTS, CREDIT_UNITS, IDLE_BUDGET, IDLE_PEAK, IDLE_TOTAL,
@@ -330,12 +330,7 @@ async def source_ignores_credit(dut):
         value = await env.reg_access(register)
         assert value == 0, f"{name} {value}"
 
-    paid = 4 + (CREDIT_UNITS - 4) + excess
-    heavy = heavy_units(env, end)
-    earned = earned_units(end - start)
-    dut._log.info("heavy flow %d units, flow 8 pays %d, port earned %.0f", heavy, paid, earned)
-    assert abs(heavy + paid - earned) <= 4 * CREDIT_UNITS, \
-        f"charged {heavy + paid} units against {earned:.0f} earned"
+    check_port_paid(env, start, end, 4 + (CREDIT_UNITS - 4) + excess, "flow 8")
 
 
 @cocotb.test()
@@ -423,12 +418,8 @@ async def idle_starts_26_at_budget(dut):
     assert peak <= FULL_IDLE_BUDGET, f"IDLE_PEAK {peak} above {FULL_IDLE_BUDGET}"
     assert cuts == 1, f"BUDGET_CUTS {cuts}, expected the one cut of the 27th flow"
 
-    paid = count * (4 + (CREDIT_UNITS - 4) + overdraft) + 4
-    heavy = heavy_units(env, end)
-    earned = earned_units(end - start)
-    dut._log.info("heavy flow %d units, small flows pay %d, port earned %.0f", heavy, paid, earned)
-    assert abs(heavy + paid - earned) <= 4 * CREDIT_UNITS, \
-        f"charged {heavy + paid} units against {earned:.0f} earned"
+    check_port_paid(env, start, end, count * (4 + (CREDIT_UNITS - 4) + overdraft) + 4,
+                    "small flows")
 
 
 @cocotb.test()

@@ -253,41 +253,32 @@ class SprayBench:
         self.expect_dest_ok, self.expect_link_ok = model.dest_ok(counts)
         self.cycle += 1
 
-    async def read_register(self, address):
+    async def register_access(self, address, write, value=0):
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.pick_valid.value = 0
         dut.icell_valid.value = 0
         dut.reg_req.value = 1
-        dut.reg_write.value = 0
+        dut.reg_write.value = int(write)
         dut.reg_addr.value = address
+        if write:
+            dut.reg_wdata.value = value
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.reg_ack.value):
-                value = int(dut.reg_rdata.value)
+                data = None if write else int(dut.reg_rdata.value)
                 break
         await FallingEdge(dut.clk)
         dut.reg_req.value = 0
-        return value
+        dut.reg_write.value = 0
+        return data
+
+    async def read_register(self, address):
+        return await self.register_access(address, False)
 
     async def write_register(self, address, value):
-        dut = self.dut
-        await FallingEdge(dut.clk)
-        dut.pick_valid.value = 0
-        dut.icell_valid.value = 0
-        dut.reg_req.value = 1
-        dut.reg_write.value = 1
-        dut.reg_addr.value = address
-        dut.reg_wdata.value = value
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.reg_ack.value):
-                break
-        await FallingEdge(dut.clk)
-        dut.reg_req.value = 0
-        dut.reg_write.value = 0
+        await self.register_access(address, True, value)
 
 
 @cocotb.test()
