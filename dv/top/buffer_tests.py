@@ -1,0 +1,560 @@
+"""Egress buffer and peer reset tests"""
+
+import dataclasses
+import itertools
+
+import cocotb
+
+import afa_regs as regs
+from pair_env import RTL_IDS
+from feature_tests import FeatureEnv
+from fault_tests import PacedOffer
+from review_tests import ODD_LENGTH, EgressLedger, RogueModel
+from cell_codec import MAX_PKT_UNITS, SEQ_MASK, count_diff, units_of
+from traffic_patterns import LINE_BYTES_PER_CYCLE
+
+A, B = RTL_IDS
+PEER = 2
+FAR_PEER = 3
+PEERS = (PEER, FAR_PEER)
+CREDIT_PHASE = 65536
+SHAPER_CREDIT_UNITS = 32
+
+
+class OutputBySource:
+    """Records every beat that leaves an RTL adapter's m_axis with its cycle and source."""
+
+    def __init__(self, env, rtl):
+        self.valid = rtl.m_tvalid
+        self.ready = rtl.m_tready
+        self.keep = getattr(env.dut, f"{rtl.prefix}_m_axis_tkeep")
+        self.user = getattr(env.dut, f"{rtl.prefix}_m_axis_tuser")
+        self.beats = []
+        env.cycle_hooks.append(self.sample)
+
+    def sample(self, now):
+        if self.valid.value and self.ready.value:
+            source = self.user.value.to_unsigned() >> 6 & 0xFF
+            self.beats.append((now, source, self.keep.value.to_unsigned().bit_length()))
+
+    def bytes_between(self, sources, start, end):
+        return sum(count for cycle, source, count in self.beats
+                   if start <= cycle < end and source in sources)
+
+
+async def buffer_watch(env, rtl, samples, running, poll):
+    """Read FREE_BUFFERS and ADMIT_DROPS of the adapter every `poll` cycles."""
+    while running():
+        free = await rtl.read(regs.EBUF_FREE_BUFFERS)
+        drops = await rtl.read(regs.EBUF_ADMIT_DROPS)
+        samples.append((env.now, free, drops))
+        await env.cycles(poll)
+
+
+def lost_by_source(env):
+    lost = {}
+    for key, packet in env.scoreboard.lost():
+        lost.setdefault(key[1], []).append(packet)
+    return lost
+
+
+async def conclude(env, problems, allow_loss=False, limit=30000):
+    """Wait for the packets still owed, run the end-of-test checks and fail on any problem."""
+    if not await env.wait_idle(limit, quiet=4000):
+        env.log.info(f"{env.scoreboard.outstanding()} packets still owed at cycle {env.now}")
+    try:
+        counts = await env.finish(allow_loss=allow_loss, uncounted_loss=allow_loss)
+    except AssertionError as error:
+        problems.append(str(error))
+        counts = None
+    for text in problems:
+        env.log.error(text)
+    assert not problems, problems[0]
+    return counts
+
+
+# Idle credit spent while the egress buffer sits at FULL_LEVEL
+
+# A 257-byte packet is charged 5 units and takes two buffers (doc/egress.rst, b of the rule)
+ODD_BUFFERS_PER_UNIT = 2 / 5
+ODD_UNITS = units_of(ODD_LENGTH)
+WARM_LENGTH = 64
+FILL_CLASS = 0
+IDLE_CLASSES = range(1, 8)
+FILL_GAP = 12
+LEVEL_POLL = 4
+SPEND_SETTLE = 800
+STATUS_SETTLE = 3
+
+
+async def spend_idle_credit(env, peer, voq, port, tclass, spent):
+    """Offer 257-byte packets one at a time, each when the VOQ is empty, until the VOQ's credit
+    is used up. Each packet therefore starts idle while any credit is left."""
+    queue = env.peers[peer].voqs[voq]
+    start = queue.dequeued
+    index = 0
+    while True:
+        if not queue.packets and queue.dequeued == queue.enqueued:
+            if count_diff(queue.credit, queue.dequeued) <= 0:
+                break
+            env.offer(env.packet(peer, B, ODD_LENGTH, port=port, tclass=tclass,
+                                 seed=f"spend-tern-{peer}-{voq}-{index}"))
+            index += 1
+        await env.cycles(1)
+    spent[(peer, voq)] = count_diff(queue.dequeued, start)
+
+
+async def fill_from_a(env, ports, stop):
+    """Keep A's VOQs toward every port of B backlogged with 257-byte packets until stop is set."""
+    index = 0
+    while not stop[0]:
+        for port in ports:
+            env.offer(env.packet(A, B, ODD_LENGTH, port=port, tclass=FILL_CLASS,
+                                 seed=f"fill-heron-{port}-{index}"))
+        index += 1
+        await env.cycles(FILL_GAP)
+
+
+@cocotb.test()
+async def idle_credit_at_full_level(dut):
+    """Every flow that holds idle credit toward B spends it in 257-byte packets at the moment
+    B's free buffers reach FULL_LEVEL, with B's output stopped.
+
+    Python peers 2 and 3 each send one 64-byte packet on 28 flows, more than IDLE_BUDGET lets
+    hold idle credit, so the idle credit of B's flows fills the budget. B's m_axis_tready is then
+    held low and A fills B's buffer through all four ports until FREE_BUFFERS reads FULL_LEVEL or
+    less. In that cycle every flow that holds idle credit starts spending it, one packet at a
+    time so that each packet starts idle. B must take every cell, count no ADMIT_DROPS and
+    deliver every packet once its output runs again, and the reset values must meet the sizing
+    rule of the egress guide with the credit in flight that the test measures.
+    """
+    env = FeatureEnv(dut, "idle_credit_at_full_level", forfeit=0, max_cycles=50000)
+    await env.bring_up()
+    rtl_b = env.rtl_of(B)
+    depth = await env.rtl_of(A).read(regs.IBUF_DEPTH_LIMIT)
+    for peer in env.peers.values():
+        peer.depth_limit = depth
+    ports = range(env.config.ports_used)
+    ebufs = await rtl_b.read(regs.EBUF_FREE_BUFFERS)
+    reserve = await rtl_b.read(regs.EBUF_RESERVE)
+    full_level = await rtl_b.read(regs.EBUF_FULL_LEVEL)
+    budget = await rtl_b.read(regs.ESCHED_IDLE_BUDGET)
+    rates = [await rtl_b.read(regs.shaper_address(port)) for port in ports]
+    env.log.info(f"B: {ebufs} free buffers, RESERVE {reserve}, FULL_LEVEL {full_level}, "
+                 f"IDLE_BUDGET {budget}, SHAPER_RATE {rates}")
+
+    # Give every flow one 64-byte packet, so each granted flow holds 31 units of idle credit
+    ledger = EgressLedger(env)
+    env.offer(env.packet(A, B, WARM_LENGTH, port=0, tclass=FILL_CLASS, seed="warm-a"))
+    flows = [(peer, port, tclass) for tclass in IDLE_CLASSES for port in ports
+             for peer in PEERS]
+    for peer, port, tclass in flows:
+        env.offer(env.packet(peer, B, WARM_LENGTH, port=port, tclass=tclass,
+                             seed=f"warm-{peer}-{port}-{tclass}"))
+    assert await env.wait_idle(12000), "warm-up packets not delivered"
+    await env.cycles(STATUS_SETTLE * env.config.timers["refresh"])
+
+    # Compare IDLE_TOTAL with the idle credit that the sources hold
+    holders = {}
+    for peer, port, tclass in flows:
+        voq = env.config.voq_base(B, port) + tclass
+        queue = env.peers[peer].voqs[voq]
+        room = count_diff(queue.credit, queue.dequeued)
+        if room > 0:
+            holders[(peer, voq)] = (port, tclass, room)
+    fill_voq = env.config.voq_base(B, 0) + FILL_CLASS
+    credit = await env.rtl_of(A).read(regs.credit_address(fill_voq))
+    dequeued = await env.rtl_of(A).read(regs.dequeued_address(fill_voq))
+    a_room = max(count_diff(credit, dequeued), 0)
+    held = sum(room for _, _, room in holders.values()) + a_room
+    expected_total = held + MAX_PKT_UNITS * (len(holders) + (a_room > 0))
+    idle_total = await rtl_b.read(regs.ESCHED_IDLE_TOTAL)
+    env.log.info(f"cycle {env.now}: {len(holders)} of {len(flows)} peer flows and "
+                 f"{int(a_room > 0)} flow of A hold {held} units of idle credit; IDLE_TOTAL "
+                 f"{idle_total}, {expected_total} from the sources' counts, IDLE_BUDGET {budget}")
+    problems = []
+    if idle_total != expected_total:
+        problems.append(f"IDLE_TOTAL {idle_total}, the sources hold {held} units on "
+                        f"{len(holders) + (a_room > 0)} flows, so {expected_total} expected")
+
+    # Stop B's output and fill its buffer from A through every port
+    rtl_b.sink.pause = True
+    samples = []
+    watching = [True]
+    watch = cocotb.start_soon(buffer_watch(env, rtl_b, samples, lambda: watching[0],
+                                           LEVEL_POLL))
+    stop_fill = [False]
+    fill = cocotb.start_soon(fill_from_a(env, ports, stop_fill))
+    baseline = sum(ledger.granted.values()) - sum(ledger.arrived.values())
+    in_flight = 0
+    start = env.now
+    env.log.info(f"cycle {start}: B's output stopped, A fills B through ports {list(ports)}")
+    while not samples or samples[-1][1] > full_level:
+        assert env.now - start < 8000, f"B's free buffers at {samples[-1][1]} after 8,000 cycles"
+        outstanding = sum(ledger.granted.values()) - sum(ledger.arrived.values()) - baseline
+        in_flight = max(in_flight, outstanding)
+        await env.cycles(1)
+    level_at = env.now
+    level_free = samples[-1][1]
+
+    # Spend every flow's idle credit at once
+    spent = {}
+    spenders = [cocotb.start_soon(spend_idle_credit(env, peer, voq, port, tclass, spent))
+                for (peer, voq), (port, tclass, _) in holders.items()]
+    stop_fill[0] = True
+    await fill
+    env.log.info(f"cycle {level_at}: {level_free} free buffers, at or below FULL_LEVEL "
+                 f"{full_level}, {env.now - start} cycles into the fill; up to {in_flight} units "
+                 f"granted and not yet arrived; {len(spenders)} flows start spending")
+    for spender in spenders:
+        await spender
+    env.log.info(f"cycle {env.now}: idle credit spent, {sum(spent.values())} units on "
+                 f"{len(spent)} flows")
+    await env.cycles(SPEND_SETTLE)
+    watching[0] = False
+    await watch
+
+    # Give the fullest point, then let B's output run again
+    after = [sample for sample in samples if sample[0] >= level_at]
+    fewest = min(after, key=lambda sample: sample[1])
+    drops = samples[-1][2]
+    env.log.info(f"fewest free buffers {fewest[1]} at cycle {fewest[0]}, "
+                 f"{level_free - fewest[1]} taken after the level was reached; ADMIT_DROPS "
+                 f"{drops}; {len(samples)} reads")
+    rtl_b.sink.pause = False
+
+    # Check the sizing rule with the reset values and the measured credit in flight
+    shaped = sum(rates) / (CREDIT_PHASE / SHAPER_CREDIT_UNITS)
+    need = ODD_BUFFERS_PER_UNIT * (in_flight + 64 * len(ports) + budget)
+    env.log.info(f"sizing rule: FULL_LEVEL - RESERVE = {full_level - reserve}, "
+                 f"b x (S x T + 64 x P + IDLE_BUDGET) = 2/5 x ({in_flight} + 64 x {len(ports)} + "
+                 f"{budget}) = {need:.0f}, S {shaped:.3f} units a cycle, T about "
+                 f"{in_flight / shaped:.0f} cycles")
+    if full_level - reserve < need:
+        problems.append(f"FULL_LEVEL {full_level} less RESERVE {reserve} is "
+                        f"{full_level - reserve} buffers, the sizing rule asks for {need:.0f}")
+    for (peer, voq), (_, _, room) in holders.items():
+        if spent.get((peer, voq), 0) < room:
+            problems.append(f"peer {peer} VOQ {voq} spent {spent.get((peer, voq), 0)} of its "
+                            f"{room} units of idle credit")
+    if fewest[1] <= reserve or drops:
+        problems.append(f"B's free buffers fell to {fewest[1]} (RESERVE {reserve}) and B counted "
+                        f"{drops} ADMIT_DROPS")
+    await conclude(env, problems)
+
+
+# A source that ignores its credit toward A
+
+ROGUE = PEER
+HONEST = (B, FAR_PEER)
+ROGUE_PORT = 0
+ROGUE_CLASS = 7
+ROGUE_LENGTH = 1500
+
+# The peer offers 100 bytes a cycle, above the 62.5 that A's output drains at quarter tready,
+# while the other two sources offer half the line rate between them on classes 0 to 3
+ROGUE_GAP = 15
+HONEST_LOAD = 0.5
+HONEST_CLASSES = 4
+HONEST_LENGTHS = (1000, 2000)
+QUARTER_READY = (False, True, True, True)
+BASE_CYCLES = 3000
+FLOOD_CYCLES = 5000
+AFTER_CYCLES = 3000
+FLOOD_POLL = 32
+
+
+async def offer_steady(env, pacer, stop):
+    while not stop[0]:
+        pacer.step()
+        await env.cycles(PacedOffer.STEP)
+
+
+@cocotb.test()
+async def source_ignores_credit_toward_a(dut):
+    """Peer 2 ignores its credit and floods one VOQ toward A at 100 bytes a cycle for 5,000
+    cycles, while B and peer 3 send A half the line rate within their credit. A's output is
+    ready one cycle in four, so it drains less than the flood alone.
+
+    The test measures the egress buffers the flood takes and the ADMIT_DROPS it causes. The
+    sources that keep to their credit must lose no packet, and every packet that A does not
+    deliver must be counted in ADMIT_DROPS.
+    """
+    env = FeatureEnv(dut, "source_ignores_credit_toward_a", forfeit=0, max_cycles=60000)
+    rogue = env.peers[ROGUE]
+    rogue.__class__ = RogueModel
+    await env.bring_up()
+    rtl_a = env.rtl_of(A)
+    depth = await env.rtl_of(B).read(regs.IBUF_DEPTH_LIMIT)
+    for peer in env.peers.values():
+        peer.depth_limit = depth
+    ebufs = await rtl_a.read(regs.EBUF_FREE_BUFFERS)
+    reserve = await rtl_a.read(regs.EBUF_RESERVE)
+    full_level = await rtl_a.read(regs.EBUF_FULL_LEVEL)
+    voq = env.config.voq_base(A, ROGUE_PORT) + ROGUE_CLASS
+
+    # Open every reorder context at A before the load
+    for tclass in range(HONEST_CLASSES):
+        for source in HONEST:
+            env.offer(env.packet(source, A, 1000, port=tclass, tclass=tclass,
+                                 seed=f"open-{source}-{tclass}"))
+    env.offer(env.packet(ROGUE, A, ROGUE_LENGTH, port=ROGUE_PORT, tclass=ROGUE_CLASS,
+                         seed="open-rogue"))
+    assert await env.wait_idle(8000), "first packets not delivered"
+
+    # Run the honest load against A's output at quarter tready
+    rtl_a.sink.set_pause_generator(itertools.cycle(QUARTER_READY))
+    meter = OutputBySource(env, rtl_a)
+    pacer = PacedOffer(env, HONEST, A, "honest-plover", HONEST_LENGTHS, HONEST_CLASSES,
+                       "honest")
+    pacer.rate = HONEST_LOAD * LINE_BYTES_PER_CYCLE / len(HONEST)
+    stop = [False]
+    load = cocotb.start_soon(offer_steady(env, pacer, stop))
+    samples = []
+    watching = [True]
+    watch = cocotb.start_soon(buffer_watch(env, rtl_a, samples, lambda: watching[0],
+                                           FLOOD_POLL))
+    base_start = env.now
+    env.log.info(f"cycle {base_start}: B and peer 3 offer A {HONEST_LOAD} of the line rate, "
+                 f"A ready one cycle in four; A has {ebufs} buffers, RESERVE {reserve}, "
+                 f"FULL_LEVEL {full_level}")
+    await env.cycles(BASE_CYCLES)
+
+    # Flood one VOQ of the peer past its credit
+    flood_start = env.now
+    queue = rogue.voqs[voq]
+    rogue.rogue_voqs = (voq,)
+    excess = 0
+    flood_packets = 0
+    while env.now < flood_start + FLOOD_CYCLES:
+        env.offer(env.packet(ROGUE, A, ROGUE_LENGTH, port=ROGUE_PORT, tclass=ROGUE_CLASS,
+                             seed=f"flood-{flood_packets}"))
+        flood_packets += 1
+        for _ in range(ROGUE_GAP):
+            excess = max(excess, count_diff(queue.dequeued, queue.credit))
+            await env.cycles(1)
+        if flood_packets % 100 == 0:
+            env.log.info(f"cycle {env.now}: {flood_packets} flood packets offered, up to "
+                         f"{excess} units beyond the credit, A's free buffers "
+                         f"{samples[-1][1]}, ADMIT_DROPS {samples[-1][2]}")
+    while queue.packets:
+        excess = max(excess, count_diff(queue.dequeued, queue.credit))
+        await env.cycles(1)
+    rogue.rogue_voqs = ()
+    flood_end = env.now
+
+    # Let the honest load run on, then drain A
+    await env.cycles(AFTER_CYCLES)
+    stop[0] = True
+    await load
+    after_end = env.now
+    watching[0] = False
+    await watch
+    rtl_a.sink.set_pause_generator(None)
+    rtl_a.sink.pause = False
+
+    # Give the occupancy, the drops and the honest sources' delivery in each phase
+    flood_samples = [sample for sample in samples if flood_start <= sample[0]]
+    fewest = min(flood_samples, key=lambda sample: sample[1])
+    at_reserve = sum(1 for sample in flood_samples if sample[1] <= reserve)
+    phases = {"before": (base_start, flood_start), "flood": (flood_start, flood_end),
+              "after": (flood_end, after_end)}
+    rates = {name: meter.bytes_between(HONEST, start, end) / (end - start)
+             for name, (start, end) in phases.items()}
+    env.log.info(f"peer {ROGUE} sent up to {excess} units beyond its credit in "
+                 f"{flood_packets} packets; A's free buffers down to {fewest[1]} at cycle "
+                 f"{fewest[0]} ({ebufs - fewest[1]} taken), at or below RESERVE in {at_reserve} "
+                 f"of {len(flood_samples)} reads; honest bytes a cycle out of A: "
+                 + ", ".join(f"{name} {rate:.1f}" for name, rate in rates.items()))
+
+    # Wait for everything owed, then compare the losses with ADMIT_DROPS
+    drained = await env.wait_idle(30000, quiet=4000)
+    drops = await rtl_a.read(regs.EBUF_ADMIT_DROPS)
+    lost = lost_by_source(env)
+    env.log.info(f"drained {drained}; lost packets by source "
+                 f"{ {source: len(packets) for source, packets in lost.items()} }, "
+                 f"ADMIT_DROPS at A {drops}")
+    problems = []
+    for source in HONEST:
+        if lost.get(source):
+            first = lost[source][0]
+            problems.append(f"{len(lost[source])} packets of source {source}, which keeps to its "
+                            f"credit, were not delivered, first packet {first.ident} offered at "
+                            f"cycle {first.time}")
+    total_lost = sum(len(packets) for packets in lost.values())
+    if total_lost != drops:
+        problems.append(f"{total_lost} packets not delivered against {drops} ADMIT_DROPS at A")
+    if excess < ebufs * 4:
+        problems.append(f"the peer sent only {excess} units beyond its credit, less than A's "
+                        f"whole buffer")
+    await conclude(env, problems, allow_loss=True)
+
+
+# Resets of one peer inside one purge walk of A's reorder engine
+
+RESETTING = PEER
+STEADY = (B, FAR_PEER)
+RESET_CLASS = 1
+RESET_LENGTH = 1000
+RESETS = 8
+
+# Sequence numbers the resetting peer's stream skips before the first reset, as if a run of its
+# cells were lost. A then holds the next cell 4,000 past its expected number, and the purge walk
+# at the reset looks up four numbers a step, so it runs at least 1,000 steps of 3 cycles.
+SEQ_SKIP = 4000
+WALK_STEPS = SEQ_SKIP // 4
+WALK_CYCLES = 3 * WALK_STEPS
+
+# The peer's own quiet time, longer than the longest fabric path of 68 cycles. A reset peer
+# sends nothing until a row names A, so the fabric sends its rows every 150 cycles instead of
+# 425 to let the eight resets fit in one walk.
+PEER_QUIET = 150
+REACH_PERIOD = 150
+RESET_SPACING = 40
+# B and peer 3 offer 0.85 of the line rate and the resetting peer 0.1, spread over the ports
+STEADY_LOAD = 0.85
+STEADY_LENGTHS = (1000, 2000)
+STEADY_CLASSES = 8
+RESET_PEER_GAP = 128
+WARM_CYCLES = 8000
+WINDOW = 4500
+
+# The steady streams are paced by A's shaped ports, so their bytes in a window differ from one
+# window to the next by the credit in flight over a round trip of about 300 cycles, under 7
+# percent of a 4,500-cycle window. A stall of the reorder intake for 2,200 cycles would take half.
+RATE_TOLERANCE = 0.1
+
+
+async def offer_resetting_peer(env, stop):
+    """Offer packets from the resetting peer toward A on one class until stop is set."""
+    index = 0
+    while not stop[0]:
+        env.offer(env.packet(RESETTING, A, RESET_LENGTH, port=index % env.config.ports_used,
+                             tclass=RESET_CLASS, seed=f"reset-wren-{index}"))
+        index += 1
+        await env.cycles(RESET_PEER_GAP)
+
+
+@cocotb.test()
+async def peer_resets_in_one_walk(dut):
+    """Peer 2 resets eight times within one purge walk of A's reorder engine while B and peer 3
+    load A at 0.85 of the line rate on every class and the peer adds 0.1.
+
+    The peer's stream on class 1 skips 4,000 sequence numbers just before the first reset, so
+    A's context for it holds a cell 4,000 ahead and the walk at the reset takes at least 3,000
+    cycles. Each further reset follows once A has received a cell of the peer's new session. The
+    bytes a cycle that A delivers from B and peer 3 over the 4,500 cycles from the first reset
+    must stay within RATE_TOLERANCE of the 4,500 cycles before it, GAP_TIMEOUTS of A must not
+    grow, PEER_RESETS must count each reset, and only the peer's own streams may lose packets.
+    """
+    env = FeatureEnv(dut, "peer_resets_in_one_walk", max_cycles=70000,
+                     fabric_args={"reach_period": REACH_PERIOD})
+    peer = env.peers[RESETTING]
+    peer.config = dataclasses.replace(env.config, timers=dict(env.config.timers))
+    peer.config.timers["quiet"] = PEER_QUIET
+    await env.bring_up()
+    rtl_a = env.rtl_of(A)
+    depth = await rtl_a.read(regs.IBUF_DEPTH_LIMIT)
+    for model in env.peers.values():
+        model.depth_limit = depth
+
+    # Watch what reaches A from the resetting peer
+    skip_base = [-1]
+    skipped = []
+    epochs = []
+    data = []
+
+    def arrival(adapter, link, cell, now):
+        if adapter != A or cell.source != RESETTING:
+            return
+        epochs.append((now, cell.epoch))
+        if cell.is_data and cell.tclass == RESET_CLASS:
+            data.append((now, cell.epoch))
+        if cell.is_data and cell.tclass == RESET_CLASS and not skipped \
+                and (cell.seq - skip_base[0]) & SEQ_MASK < SEQ_SKIP // 2 and skip_base[0] >= 0:
+            skipped.append(now)
+
+    env.fabric.rtl_delivery_listeners.append(arrival)
+
+    # Load A on every class and let every context start
+    meter = OutputBySource(env, rtl_a)
+    pacer = PacedOffer(env, STEADY, A, "steady-linnet", STEADY_LENGTHS, STEADY_CLASSES, "steady")
+    pacer.rate = STEADY_LOAD * LINE_BYTES_PER_CYCLE / len(STEADY)
+    stop = [False]
+    load = cocotb.start_soon(offer_steady(env, pacer, stop))
+    own = cocotb.start_soon(offer_resetting_peer(env, stop))
+    env.log.info(f"cycle {env.now}: B and peer 3 offer A {STEADY_LOAD} of the line rate, peer "
+                 f"{RESETTING} a packet every {RESET_PEER_GAP} cycles on class {RESET_CLASS}")
+    await env.cycles(WARM_CYCLES + WINDOW)
+    gaps_before = await rtl_a.read(regs.REORDER_GAP_TIMEOUTS)
+    resets_before = await rtl_a.read(regs.REACH_PEER_RESETS)
+
+    # Skip sequence numbers, then reset once the far cell has reached A
+    key = (A, RESET_CLASS)
+    skip_base[0] = (peer.seq[key] + SEQ_SKIP) & SEQ_MASK
+    peer.seq[key] += SEQ_SKIP
+    skip_at = env.now
+    while not skipped:
+        assert env.now - skip_at < 2000, "no cell past the skipped numbers reached A"
+        await env.cycles(1)
+    resets = []
+    walk = None
+    for index in range(RESETS):
+        peer.reset(env.now)
+        resets.append(env.now)
+
+        # Queue a packet at once, so its status leaves as soon as the quiet time ends
+        env.offer(env.packet(RESETTING, A, RESET_LENGTH, tclass=RESET_CLASS,
+                             seed=f"reset-kick-{index}"))
+
+        # The first data cell of the new session starts the walk, later resets need any cell
+        epoch = peer.epoch
+        watched = data if index == 0 else epochs
+        seen = len(watched)
+        while not any(cell_epoch == epoch for _, cell_epoch in watched[seen:]):
+            assert env.now - resets[-1] < 3000, f"A saw no cell of the peer after reset {index}"
+            await env.cycles(1)
+        if index == 0:
+            walk = env.now
+        if index < RESETS - 1:
+            await env.cycles(RESET_SPACING)
+    env.log.info(f"far cell at A at cycle {skipped[0]}; resets at cycles {resets}; the walk "
+                 f"starts with the first data cell after the first reset at cycle {walk}, "
+                 f"{resets[-1] - walk} cycles before the last reset, and takes at least "
+                 f"{WALK_CYCLES} cycles")
+
+    # Run past the window, stop the load and drain
+    first = resets[0]
+    while env.now < first + WINDOW:
+        await env.cycles(100)
+    stop[0] = True
+    await load
+    await own
+    before = meter.bytes_between(STEADY, first - WINDOW, first) / WINDOW
+    during = meter.bytes_between(STEADY, first, first + WINDOW) / WINDOW
+    beats = [cycle for cycle, source, _ in meter.beats
+             if source in STEADY and first - WINDOW <= cycle < first + WINDOW]
+    pause = max(zip((later - earlier for earlier, later in zip(beats, beats[1:])), beats))
+    drained = await env.wait_idle(30000, quiet=4000)
+    gaps_after = await rtl_a.read(regs.REORDER_GAP_TIMEOUTS)
+    resets_after = await rtl_a.read(regs.REACH_PEER_RESETS)
+    lost = lost_by_source(env)
+    env.log.info(f"B and peer 3 to A: {before:.1f} bytes a cycle before the first reset, "
+                 f"{during:.1f} after it, longest pause in their output {pause[0]} cycles from "
+                 f"cycle {pause[1]}; GAP_TIMEOUTS at A {gaps_before} then {gaps_after}; "
+                 f"PEER_RESETS {resets_before} then {resets_after}; drained {drained}; lost by source "
+                 f"{ {source: len(packets) for source, packets in lost.items()} }")
+    problems = []
+    if during < (1 - RATE_TOLERANCE) * before:
+        problems.append(f"B and peer 3 delivered {during:.1f} bytes a cycle at A during the "
+                        f"resets against {before:.1f} before, {during / before:.2f} of it")
+    if gaps_after != gaps_before:
+        problems.append(f"GAP_TIMEOUTS at A grew from {gaps_before} to {gaps_after}")
+    if resets_after - resets_before != RESETS:
+        problems.append(f"PEER_RESETS at A counted {resets_after - resets_before} of {RESETS} "
+                        f"resets")
+    for source in STEADY:
+        if lost.get(source):
+            problems.append(f"{len(lost[source])} packets from source {source} lost, first "
+                            f"offered at cycle {lost[source][0].time}")
+    await conclude(env, problems, allow_loss=True)
