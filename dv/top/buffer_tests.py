@@ -542,8 +542,8 @@ async def peer_resets_in_one_walk(dut):
     env.log.info(f"B and peer 3 to A: {before:.1f} bytes a cycle before the first reset, "
                  f"{during:.1f} after it, longest pause in their output {pause[0]} cycles from "
                  f"cycle {pause[1]}; GAP_TIMEOUTS at A {gaps_before} then {gaps_after}; "
-                 f"PEER_RESETS {resets_before} then {resets_after}; drained {drained}; lost by source "
-                 f"{ {source: len(packets) for source, packets in lost.items()} }")
+                 f"PEER_RESETS {resets_before} then {resets_after}; drained {drained}; lost by "
+                 f"source { {source: len(packets) for source, packets in lost.items()} }")
     problems = []
     if during < (1 - RATE_TOLERANCE) * before:
         problems.append(f"B and peer 3 delivered {during:.1f} bytes a cycle at A during the "
