@@ -88,7 +88,7 @@ Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adap
 rxarb and esched tests also at the layout size `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows). The
 top-level tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
 Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
-`test_top_features.py`, `test_top_spec.py`, `test_top_credit.py` and `test_top_review.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
+`test_top_features.py`, `test_top_spec.py`, `test_top_credit.py`, `test_top_review.py` and `test_top_buffer.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
 versions of `make perf` and `make perf-faults` on the full-size environment also run in
 `make test` (`dv/perf/test_perf.py` and `test_fault_full.py`). `dv/README.rst` describes the environment.
 
@@ -178,6 +178,22 @@ it runs in every CI pass without failing it.
   0.542 toward A and B) in the `make perf` run at afd65c8. The cause is not found. This is a defect,
   not a limit. `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020)
   pass.
+- **Idle credit spent at `FULL_LEVEL`:** the reset `FULL_LEVEL` (168) and `IDLE_BUDGET` (1,888)
+  of the reduced build leave 128 buffers between `FULL_LEVEL` and `RESERVE`, where the sizing rule
+  of `doc/egress.rst` asks for 1,001 with the credit in flight measured in the test. When ten flows
+  spend their 310 units of idle credit in 257-byte packets as B's free buffers reach `FULL_LEVEL`,
+  B falls to 25 free buffers and refuses 53 packets (`idle_credit_at_full_level`, expected
+  failure).
+- **Source that ignores its credit:** the destination does not police a source that sends beyond
+  its credit (`doc/credit.rst`, Bounds), and `doc/interface.rst` does not say what it does with
+  such data. A peer that floods A at 100 bytes a cycle past its credit takes up to 481 of A's 512
+  egress buffers, and peer 3, which keeps to its credit, loses one packet to `ADMIT_DROPS`
+  beside the flood's 84 (`source_ignores_credit_toward_a`, expected failure).
+- **Peer resets within one purge walk:** eight resets of one peer within a purge walk of A's
+  reorder engine stop the streams of the other sources toward A for 1,245 cycles, and A delivers
+  0.70 of their rate before the resets, because the arrivals of the later sessions wait on the
+  follow-on queue ahead of the slice's other arrivals (`doc/reorder.rst`, Resets and
+  resynchronization; `peer_resets_in_one_walk`, expected failure).
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
   cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
