@@ -240,6 +240,12 @@ async def idle_credit_at_full_level(dut):
     if fewest[1] <= reserve or drops:
         problems.append(f"B's free buffers fell to {fewest[1]} (RESERVE {reserve}) and B counted "
                         f"{drops} ADMIT_DROPS")
+
+    # Name the sources of any packet not delivered before the end-of-test checks
+    drained = await env.wait_idle(20000, quiet=4000)
+    lost = lost_by_source(env)
+    env.log.info(f"drained {drained}; lost packets by source "
+                 f"{ {source: len(packets) for source, packets in lost.items()} }")
     await conclude(env, problems)
 
 
