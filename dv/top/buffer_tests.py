@@ -10,7 +10,7 @@ from pair_env import RTL_IDS
 from feature_tests import FeatureEnv
 from fault_tests import PacedOffer
 from review_tests import ODD_LENGTH, EgressLedger, RogueModel
-from cell_codec import MAX_PKT_UNITS, SEQ_MASK, count_diff, units_of
+from cell_codec import MAX_PKT_UNITS, SEQ_MASK, count_diff
 from traffic_patterns import LINE_BYTES_PER_CYCLE
 
 A, B = RTL_IDS
@@ -75,9 +75,8 @@ async def conclude(env, problems, allow_loss=False, limit=30000):
 
 # Idle credit spent while the egress buffer sits at FULL_LEVEL
 
-# A 257-byte packet is charged 5 units and takes two buffers (doc/egress.rst, b of the rule)
+# A 257-byte packet is charged 5 units and takes two buffers
 ODD_BUFFERS_PER_UNIT = 2 / 5
-ODD_UNITS = units_of(ODD_LENGTH)
 WARM_LENGTH = 64
 FILL_CLASS = 0
 IDLE_CLASSES = range(1, 8)
