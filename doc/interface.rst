@@ -248,6 +248,19 @@ is slower than the shaper, ``port_full`` stops the shaper of the port and the po
 output's rate. The egress buffer then holds the port's ``PORT_THRESHOLD`` cells plus what the
 sources send on the credits granted in one round trip before ``port_full`` was set.
 
+Data beyond credit
+~~~~~~~~~~~~~~~~~~
+
+The destination does not police the start rule of its sources. Cells that a source sends beyond
+its credit are stored, reordered and delivered like any others, no counter counts them, and the
+status that shows them is charged and granted as a request (see the credit section, Bounds). Such
+data takes egress buffers outside the ``IDLE_BUDGET`` bound. While ``FREE_BUFFERS`` is at or below
+``FULL_LEVEL``, no port grants, so the sources that keep to their credit slow down for as long as
+the excess lasts. While it is at or below ``RESERVE``, every packet that opens is refused and
+counted in ``ADMIT_DROPS``, whatever its source. A source that keeps to its credit therefore loses
+a packet that it sent on credit granted before the ports stopped, or on idle credit, when the
+packet opens at that level.
+
 Admission and queueing
 ~~~~~~~~~~~~~~~~~~~~~~
 
