@@ -1,16 +1,19 @@
 """Egress buffer and peer reset tests"""
 
+import collections
 import dataclasses
 import itertools
 
 import cocotb
 
 import afa_regs as regs
-from pair_env import RTL_IDS
+from pair_env import LINKS, RTL_IDS
 from feature_tests import FeatureEnv
 from fault_tests import PacedOffer
 from review_tests import ODD_LENGTH, EgressLedger, RogueModel
-from cell_codec import MAX_PKT_UNITS, SEQ_MASK, count_diff
+from adapter_model import AdapterModel
+from cell_codec import (CELL_CREDIT, CELL_REACH, CELL_STATUS, MAX_PKT_UNITS, SEQ_MASK,
+                        control_cell, count_diff, credit_payload, parse_credit)
 from traffic_patterns import LINE_BYTES_PER_CYCLE
 
 A, B = RTL_IDS
@@ -563,3 +566,202 @@ async def peer_resets_in_one_walk(dut):
             problems.append(f"{len(lost[source])} packets from source {source} lost, first "
                             f"offered at cycle {lost[source][0].time}")
     await conclude(env, problems, allow_loss=True)
+
+
+# Control cells toward A faster than its control queues drain
+
+FLOODER = PEER
+DATA_SOURCES = (B, FAR_PEER)
+DATA_LOAD = 0.3
+DATA_LENGTHS = (1000, 2000)
+DATA_CLASSES = 8
+
+# Bursts of one control type from every link of the flooding peer, with pauses that let the
+# data held behind them in the fabric drain
+FLOOD_BURST = 500
+FLOOD_PAUSE = 700
+FLOOD_KINDS = ("status", "credit") * 3
+FLOOD_BACKLOG = 16
+CREDIT_ENTRIES = 8
+
+# Each control queue hands its reader at most one cell a cycle, so in a burst the status queue
+# takes at most the burst's cycles and its 32 cells. The allowance covers the lane and register
+# delay and one cell held at each link's control output.
+STATUS_QUEUE_DEPTH = 32
+QUEUE_DELAY = 16
+FLOOD_SETTLE = 600
+
+
+class FloodModel(AdapterModel):
+    """Reference peer that keeps its control queue toward A full of one kind of control cell.
+
+    Status cells are the peer's own statuses of its groups toward A, which show nothing queued.
+    Credit cells carry eight entries for A's VOQs toward the peer, each granting 0 in A's
+    session, so A checks and ignores every entry."""
+
+    flood_kind = None
+    flood_session = 0
+    flood_target = A
+
+    def flood_cell(self, now):
+        if self.flood_kind == "status":
+            groups = [group for group, (dest, _) in sorted(self.groups.items())
+                      if dest == self.flood_target]
+            self.send_status(groups[self.counters["flood_cells"] % len(groups)], now)
+        else:
+            base = self.config.voq_base(self.adapter_id, 0)
+            entries = [(base + index, 0) for index in range(CREDIT_ENTRIES)]
+            payload = credit_payload(self.flood_session, entries)
+            self.ctrl_fifo.append(control_cell(CELL_CREDIT, self.adapter_id, self.flood_target,
+                                               payload, self.epoch))
+        self.counters["flood_cells"] += 1
+
+    def tick(self, now, xoff=None):
+        if self.flood_kind is not None and self.running(now):
+            while len(self.ctrl_fifo) < FLOOD_BACKLOG:
+                self.flood_cell(now)
+        super().tick(now, xoff)
+
+
+class ControlTally:
+    """Counts the control cells that reach an RTL adapter by type, and the credit entries."""
+
+    def __init__(self, env, adapter):
+        self.adapter = adapter
+        self.cells = collections.Counter()
+        self.credit_entries = 0
+        self.odd_credit_cells = 0
+        env.fabric.rtl_delivery_listeners.append(self.on_delivery)
+
+    def on_delivery(self, adapter, link, cell, now):
+        if adapter != self.adapter or cell.is_data:
+            return
+        self.cells[cell.cell_type] += 1
+        if cell.cell_type == CELL_CREDIT:
+            entries = len(parse_credit(cell.payload)["entries"])
+            self.credit_entries += entries
+            self.odd_credit_cells += entries != CREDIT_ENTRIES
+
+
+# Control queue registers of the link window, read as 0 by a design without the queues
+QUEUE_REGISTERS = {
+    "status_drops": regs.address(regs.WIN_LINK, 0x010),
+    "credit_drops": regs.address(regs.WIN_LINK, 0x011),
+    "reach_drops": regs.address(regs.WIN_LINK, 0x012),
+    "status_peak": regs.address(regs.WIN_LINK, 0x014),
+    "credit_peak": regs.address(regs.WIN_LINK, 0x015),
+    "reach_peak": regs.address(regs.WIN_LINK, 0x016),
+}
+
+
+async def read_queue_counts(rtl):
+    counts = {name: await rtl.read(addr) for name, addr in QUEUE_REGISTERS.items()}
+    counts["credits_checked"] = (await rtl.read(regs.ISCHED_CREDITS_ACCEPTED)
+                                 + await rtl.read(regs.ISCHED_CREDITS_IGNORED))
+    return counts
+
+
+@cocotb.test()
+async def control_flood_beside_data(dut):
+    """Peer 2 sends A bursts of status cells and bursts of credit cells on all its links, each
+    burst faster than the queue of its type at A drains, while B and peer 3 send A 0.3 of the
+    line rate.
+
+    Every data packet must be delivered whole and in order, and A must deliver the data sources'
+    bytes a cycle over the bursts within RATE_TOLERANCE of the same span before them. The credit
+    queue drops must equal the credit cells that reached A less those that A's isched checked,
+    eight entries each, and the status queue drops must lie between the status cells that reached
+    A in each burst beyond one a cycle and the queue's depth, and all the status cells that
+    reached A.
+    """
+    env = FeatureEnv(dut, "control_flood_beside_data", max_cycles=60000)
+    flooder = env.peers[FLOODER]
+    flooder.__class__ = FloodModel
+    await env.bring_up()
+    rtl_a = env.rtl_of(A)
+    depth = await env.rtl_of(B).read(regs.IBUF_DEPTH_LIMIT)
+    for model in env.peers.values():
+        model.depth_limit = depth
+    flooder.flood_session = await rtl_a.read(regs.CSR_SESSION)
+    tally = ControlTally(env, A)
+
+    # Run the data load alone first
+    meter = OutputBySource(env, rtl_a)
+    pacer = PacedOffer(env, DATA_SOURCES, A, "flood-data-gannet", DATA_LENGTHS, DATA_CLASSES,
+                       "flood-data")
+    pacer.rate = DATA_LOAD * LINE_BYTES_PER_CYCLE / len(DATA_SOURCES)
+    stop = [False]
+    load = cocotb.start_soon(offer_steady(env, pacer, stop))
+    span = len(FLOOD_KINDS) * (FLOOD_BURST + FLOOD_PAUSE)
+    env.log.info(f"cycle {env.now}: B and peer 3 offer A {DATA_LOAD} of the line rate")
+    await env.cycles(WARM_CYCLES)
+    gaps_before = await rtl_a.read(regs.REORDER_GAP_TIMEOUTS)
+    before = await read_queue_counts(rtl_a)
+    cells_before = dict(tally.cells)
+    await env.cycles(span)
+
+    # Flood A in bursts of one type at a time
+    flood_start = env.now
+    bursts = []
+    for kind in FLOOD_KINDS:
+        cells = dict(tally.cells)
+        start = env.now
+        flooder.flood_kind = kind
+        await env.cycles(FLOOD_BURST)
+        flooder.flood_kind = None
+        await env.cycles(QUEUE_DELAY)
+        arrived = {cell_type: tally.cells[cell_type] - cells.get(cell_type, 0)
+                   for cell_type in (CELL_STATUS, CELL_CREDIT, CELL_REACH)}
+        bursts.append((kind, start, arrived))
+        counts = await read_queue_counts(rtl_a)
+        env.log.info(f"cycle {env.now}: {kind} burst from cycle {start}, A received "
+                     f"{arrived[CELL_STATUS]} status, {arrived[CELL_CREDIT]} credit and "
+                     f"{arrived[CELL_REACH]} reachability cells; queue drops "
+                     f"{counts['status_drops'] - before['status_drops']} status, "
+                     f"{counts['credit_drops'] - before['credit_drops']} credit, "
+                     f"{counts['reach_drops'] - before['reach_drops']} reachability")
+        await env.cycles(FLOOD_PAUSE - QUEUE_DELAY)
+    flood_end = env.now
+    await env.cycles(FLOOD_SETTLE)
+    after = await read_queue_counts(rtl_a)
+    cells = {cell_type: count - cells_before.get(cell_type, 0)
+             for cell_type, count in tally.cells.items()}
+    stop[0] = True
+    await load
+
+    # Compare the data rate and the queue drops with what reached A
+    before_rate = meter.bytes_between(DATA_SOURCES, flood_start - span, flood_start) / span
+    flood_rate = meter.bytes_between(DATA_SOURCES, flood_start, flood_end) / span
+    dropped = {name: after[name] - before[name] for name in after}
+    credit_cells = cells.get(CELL_CREDIT, 0)
+    taken = dropped["credits_checked"] / CREDIT_ENTRIES
+    status_cells = cells.get(CELL_STATUS, 0)
+    status_floor = sum(max(arrived[CELL_STATUS] - FLOOD_BURST - 2 * QUEUE_DELAY
+                           - STATUS_QUEUE_DEPTH - LINKS, 0)
+                       for kind, _, arrived in bursts if kind == "status")
+    env.log.info(f"data from B and peer 3: {before_rate:.1f} bytes a cycle before the flood, "
+                 f"{flood_rate:.1f} during it; credit cells {credit_cells} reached A, "
+                 f"{taken:.2f} checked, CREDIT_QUEUE_DROPS {dropped['credit_drops']}; status "
+                 f"cells {status_cells} reached A in the run, at least {status_floor} beyond the "
+                 f"queue in the bursts, STATUS_QUEUE_DROPS {dropped['status_drops']}; "
+                 f"REACH_QUEUE_DROPS {dropped['reach_drops']}; peaks "
+                 f"{after['status_peak']}, {after['credit_peak']}, {after['reach_peak']}")
+    problems = []
+    if flood_rate < (1 - RATE_TOLERANCE) * before_rate:
+        problems.append(f"B and peer 3 delivered {flood_rate:.1f} bytes a cycle at A during the "
+                        f"flood against {before_rate:.1f} before")
+    if tally.odd_credit_cells:
+        problems.append(f"{tally.odd_credit_cells} credit cells reached A without "
+                        f"{CREDIT_ENTRIES} entries")
+    if dropped["credit_drops"] != credit_cells - taken:
+        problems.append(f"CREDIT_QUEUE_DROPS {dropped['credit_drops']}, {credit_cells} credit "
+                        f"cells reached A and {taken:.2f} were checked")
+    if not status_floor:
+        problems.append("no status burst reached A faster than one cell a cycle")
+    if not status_floor <= dropped["status_drops"] <= status_cells:
+        problems.append(f"STATUS_QUEUE_DROPS {dropped['status_drops']}, expected from "
+                        f"{status_floor} to {status_cells}")
+    gaps_after = await rtl_a.read(regs.REORDER_GAP_TIMEOUTS)
+    if gaps_after != gaps_before:
+        problems.append(f"GAP_TIMEOUTS at A grew from {gaps_before} to {gaps_after}")
+    await conclude(env, problems)

@@ -14,6 +14,7 @@ GROUPS = {
     "full_level": ["idle_credit_at_full_level"],
     "ignores_credit": ["source_ignores_credit_toward_a"],
     "reset_burst": ["peer_resets_in_one_walk"],
+    "control_flood": ["control_flood_beside_data"],
 }
 
 
