@@ -302,27 +302,83 @@ target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
 The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and checked
 by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the sum of its
 steps on the shared machine under a load average of 25 to 45, 52 minutes of it in detailed routing.
-The same run took ``afa_reach`` (reduced size) through placement and global routing, and its
-detailed routing was stopped after 96 minutes, in its second iteration with 2,729 violations left,
-so it has no row. Two later runs of ``make pnr PNR_UNITS=reach`` on copies of revision 57d4c9a,
-with four and then two routing threads, again finished global routing, and the system stopped the
-detailed router each time when the shared machine ran out of memory. Each had reached 30 percent
-of its first iteration with 748 violations, at 9.4 GB and growing by about 1 GB a minute.
 
-``make pnr PNR_UNITS=rxarb`` on a copy of revision 8b86536 stopped at pin placement, because
-``afa_rxarb`` alone has 61,969 ports at every size. Its link receive interface (``afa_lrx_if``)
-carries all 24 lanes of ``MAX_LINKS`` whatever ``SZ.links`` is, 49,152 bits of payload alone, and
-the placer found room for 18,816 pins on a die of 1,039 um perimeter against the 7,932 um it asked
-for. In the top the unused lanes are tied off and removed, so a layout of the unit needs a wrapper
-that exposes only the lanes of its size, or an interface sized by ``SZ.links``. The other units
-have 1,176 (``afa_csr``) to 16,530 (``afa_spray``) ports, the same at both reduced sizes.
+Units not laid out
+~~~~~~~~~~~~~~~~~~
 
-``make pnr PNR_UNITS=req`` on the same copy took ``afa_req`` at ``SIZE_LAYOUT`` through placement
-(58,090 instances, 8,965 um2 of standard cells at 10% utilization), clock tree synthesis and global
-routing in 16 minutes, with a worst WC setup slack of +157 ps after global routing. Its detailed
-routing was stopped 19 minutes into the first iteration, at 80% with 8,377 violations and 20.0 GB,
-to free the machine for other runs, because the 23 GiB machine had 1 GB left. No other unit has
-been laid out.
+Each unit is laid out at the smallest size that its own unit tests run at. A unit that stays above
+60,000 cells at that size, or whose pins force a die that the detailed router cannot hold in the
+machine's memory, is not sent to ``make pnr`` again, because the flow needs about 18 GB for 60,000
+cells and the machine has 23 GiB. The table gives the figure that stopped each one. Cells are
+counted after mapping by ``make synth`` with the macros included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 16 56
+
+   * - Unit
+     - Size
+     - Cells
+     - What stopped it
+   * - ``afa_isched``
+     - reduced
+     - 202,750
+     - cells
+   * - ``afa_esched``
+     - layout
+     - 126,597
+     - cells
+   * - ``afa_reorder``
+     - reduced
+     - 488,219
+     - cells
+   * - ``afa_ibuf``
+     - reduced
+     - 90,244
+     - cells
+   * - ``afa_ebuf``
+     - reduced
+     - 161,954
+     - cells (two-bank revision 33d9cfc)
+   * - ``afa_spray``
+     - reduced
+     - 87,916
+     - cells
+   * - ``afa_pkt_in``
+     - reduced
+     - 84,734
+     - cells
+   * - ``afa_link``
+     - reduced
+     - 73,177
+     - cells
+   * - ``afa_req``
+     - layout
+     - 54,410
+     - memory. Placed (58,090 instances at 10% utilization), clock tree and global routing done
+       in 16 minutes with a worst WC setup slack of +157 ps after global routing. Detailed
+       routing reached 20.0 GB at 80% of its first iteration with 8,377 violations.
+   * - ``afa_reach``
+     - reduced
+     - 19,883
+     - memory. Its 9,036 ports size the die. Four runs finished global routing. The last, on a
+       copy of revision 33d9cfc with four threads, ended its first detailed routing iteration
+       with 3,735 violations and was stopped at 12.6 GB, 30% into the second iteration with
+       2,729 violations, when the machine had 2.5 GB left. The earlier runs were stopped at 96
+       minutes with 2,729 violations left and twice at 9.4 GB.
+   * - ``afa_rxarb``
+     - layout
+     - 44,100
+     - pins. It has 61,969 ports at every size, because its link receive interface
+       (``afa_lrx_if``) carries all 24 lanes of ``MAX_LINKS`` whatever ``SZ.links`` is, 49,152
+       bits of payload alone. The placer found room for 18,816 pins on a die of 1,039 um
+       perimeter against the 7,932 um it asked for. In the top the unused lanes are tied off and
+       removed.
+
+The cells of ``afa_spray``, ``afa_ebuf`` and ``afa_pkt_in`` were counted by ``make synth
+SYNTH_UNITS="spray ebuf pkt_in" AFA_SIZE=SMALL`` on a copy of revision 33d9cfc. The reduced
+``afa_ebuf`` meets 2,353 ps before placement with +696 ps. The other units have 1,176
+(``afa_csr``) to 16,530 (``afa_spray``) ports, the same at both reduced sizes.
 
 Layout size
 ~~~~~~~~~~~
@@ -551,11 +607,8 @@ whole cell or is sized by a fixed count that no size field sets:
 - ``afa_esched``: halving the flows takes the unit from 94,433 to 76,422 gates, and 16,921 flops
   with enables remain, which map as in ``afa_rxarb``.
 
-The smallest layouts are therefore ``afa_rxarb`` (44,100 cells) and ``afa_req`` (54,410 cells) at
-``SIZE_LAYOUT``, about 1.5 and 2 hours of routing at the rate above. ORFS needs about 18 GB for
-60,000 cells on ASAP7, so ``afa_esched`` at ``SIZE_LAYOUT`` (126,597 cells) and the other large
-units cannot be laid out on the shared machine (23 GiB) at any of these sizes. They need a change of
-their own structure, or a machine with more memory.
+So only ``afa_csr``, ``afa_req``, ``afa_reach`` and ``afa_rxarb`` come below 60,000 cells at a
+size that their tests run at, and `Units not laid out`_ gives what stopped the last three.
 
 Results
 -------
