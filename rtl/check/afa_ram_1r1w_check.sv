@@ -31,12 +31,21 @@ module afa_ram_1r1w_check #(
     if (started && !COVERED) assert (!collide);
   end
 `else
+  // Count the failures, so a testbench can tell which accesses were flagged without reading the
+  // simulator's output
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off UNUSEDSIGNAL */
+  int unsigned failures = 0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on PROCASSINIT */
+
   a_collision_covered :
   assert property (@(posedge clk) !started || COVERED || !collide)
-  else
-    $error(
-        "read of row %0d met its write, which collision rule %s leaves undefined", raddr, COLLISION
-    );
+  else begin
+    failures++;
+    $error("read of row %0d met its write, which collision rule %s leaves undefined", raddr,
+           COLLISION);
+  end
 `endif
 
 endmodule

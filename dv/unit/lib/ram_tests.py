@@ -1,5 +1,6 @@
 """RAM wrapper tests against the reference model."""
 
+import collections
 import json
 import os
 import pathlib
@@ -261,39 +262,68 @@ async def held_across_write(dut):
 COLLISIONS_PER_POINT = 6
 
 
+def flagged(dut, index):
+    """Return the number of failures that the checker of a point has counted."""
+    return int(getattr(dut, f"u_point_{index}").u_ram_check.failures.value)
+
+
 @cocotb.test()
 async def collision_flagged(dut):
     """Same-row reads and writes on every two-port point, and near misses beside them.
 
-    The test itself cannot see the wrapper checker, so it logs every pair it drives, and the
-    pytest entry matches the pairs against the checker's messages."""
+    The checker of each wrapper counts its failures. A same-row pair must raise the count of its
+    point by exactly one under rule NONE and leave it alone under the other rules, and a read of
+    the neighbouring row beside the write must leave it alone as well."""
     cases, points = load()
     seed = cases["seeds"]["collision_flagged"]
     cocotb.start_soon(Clock(dut.clk, 2352, unit="ps").start())
     drive_idle(dut)
-    pairs = 0
+    driven = collections.Counter()
+    flagged_pairs = collections.Counter()
+    near_misses = 0
+    flagged_on = set()
+    wrong = []
 
     for index, point in enumerate(points):
         if point["kind"] != "1r1w":
             continue
         rng = random.Random(f"{seed}/{point['depth']}x{point['width']}-{point['collision']}")
         stimulus = Stimulus(point, rng)
+        rule = point["collision"]
         dut.point.value = index
 
         # Let the checker see one edge of this point before the first pair
         await FallingEdge(dut.clk)
         for _ in range(COLLISIONS_PER_POINT):
             row = stimulus.address()
-            dut._log.info(f"collision point {index} row {row} rule {point['collision']}")
+            before = flagged(dut, index)
             await drive_pair(dut, row, row, stimulus.data())
+            raised = flagged(dut, index) - before
+            driven[rule] += 1
+            flagged_pairs[rule] += raised
+            if raised:
+                flagged_on.add(point["mapping"][0])
+            if raised != (1 if rule == "NONE" else 0):
+                wrong.append(f"point {index} row {row} rule {rule} flagged {raised} times")
+
+            # Read the neighbouring row beside the same write
             other = row ^ 1 if point["depth"] > 1 and (row ^ 1) < point["depth"] else None
             if other is not None:
-                dut._log.info(f"near miss point {index} rows {other} and {row}")
+                before = flagged(dut, index)
                 await drive_pair(dut, other, row, stimulus.data())
-            pairs += 1
+                raised = flagged(dut, index) - before
+                near_misses += 1
+                if raised:
+                    wrong.append(f"point {index} rows {other} and {row} flagged {raised} times")
         drive_idle(dut)
-    dut._log.info(f"collision_flagged: {pairs} same-row pairs driven")
-    assert pairs > 0, "no two-port point was driven"
+
+    dut._log.info(f"collision_flagged: same-row pairs driven {dict(driven)}, flagged "
+                  f"{dict(flagged_pairs)}, {near_misses} near misses, flagged on {sorted(flagged_on)}")
+    assert driven["NONE"] > 0 and driven["WRITE_FIRST"] > 0 and driven["DISCARD"] > 0, \
+        f"not every collision rule was driven: {dict(driven)}"
+    if os.environ["AFA_RAM_FORM"] == "synth":
+        assert flagged_on - {"flops"}, "no collision was flagged on a macro"
+    assert not wrong, f"{len(wrong)} pairs flagged wrongly: " + "; ".join(wrong[:8])
 
 
 async def drive_pair(dut, raddr, waddr, wdata):

@@ -1,11 +1,9 @@
 """Pytest entries of the RAM wrapper testbench, behavioural and as synthesized."""
 
-import collections
 import fcntl
 import json
 import os
 import pathlib
-import re
 import sys
 
 from cocotb_tools.runner import get_results
@@ -31,6 +29,13 @@ def build_dir(form):
     return ROOT / "build" / (f"ram_unit_{form}" + runner.COVERAGE_SUFFIX + runner.BUILD_TAG)
 
 
+def harness_runner():
+    """Return a runner that shows the checker of each point to the tests."""
+    simulator = runner.TopLevelVerilator()
+    simulator.public_depth = 3
+    return simulator
+
+
 def build_once(form):
     """Write the harness and build it once per form, under a lock."""
     folder = build_dir(form)
@@ -50,7 +55,7 @@ def build_once(form):
         harness = folder / "afa_ram_tb.sv"
         harness.write_text(ram_points.harness(points))
         print(f"building {len(points)} points into {folder} ({form} form)")
-        runner.TopLevelVerilator().build(
+        harness_runner().build(
             sources=WRAPPERS + CHECKERS + FORMS[form]["sources"] + [harness],
             hdl_toplevel="afa_ram_tb",
             build_dir=folder,
@@ -68,7 +73,7 @@ def run_test(form, test, extra_plusargs=(), errors_expected=False):
     results.unlink(missing_ok=True)
     print(f"running {test} on the {form} form")
     try:
-        runner.TopLevelVerilator().test(
+        harness_runner().test(
             hdl_toplevel="afa_ram_tb",
             hdl_toplevel_lang="verilog",
             test_module="ram_tests",
@@ -79,7 +84,8 @@ def run_test(form, test, extra_plusargs=(), errors_expected=False):
             plusargs=runner.plusargs(f"{folder.name}_{test}") + list(extra_plusargs),
             test_args=runner.test_args(),
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(HERE)]),
-                       "AFA_RAM_POINTS": str(folder / "points.json")},
+                       "AFA_RAM_POINTS": str(folder / "points.json"),
+                       "AFA_RAM_FORM": form},
             timescale=("1ns", "1ps"),
         )
     except SystemExit as error:
@@ -170,39 +176,13 @@ def test_ram_synth_held_across_write():
 
 # Let the simulation run on past the checker's errors, so every pair is seen
 ERROR_LIMIT = 100000
-DRIVEN = re.compile(r"collision point (\d+) row (\d+) rule (\w+)")
-FLAGGED = re.compile(r"u_point_(\d+)\.u_ram_check.*read of row (\d+) met its write, "
-                     r"which collision rule (\w+) leaves undefined")
 
 
-def check_collisions_flagged(form, capfd):
-    """Every same-row pair under rule NONE is flagged, and nothing else is."""
-    run_test(form, "collision_flagged", [f"+verilator+error+limit+{ERROR_LIMIT}"],
+def test_ram_model_collision_flagged():
+    run_test("model", "collision_flagged", [f"+verilator+error+limit+{ERROR_LIMIT}"],
              errors_expected=True)
-    output = capfd.readouterr()
-    text = output.out + output.err
-    driven = [(int(point), int(row), rule) for point, row, rule in DRIVEN.findall(text)]
-    flagged = collections.Counter((int(point), int(row)) for point, row, _ in FLAGGED.findall(text))
-    expected = collections.Counter((point, row) for point, row, rule in driven if rule == "NONE")
-    rules = collections.Counter(rule for _, _, rule in driven)
-    print(f"{form} form: {len(driven)} same-row pairs driven ({dict(rules)}), "
-          f"{sum(flagged.values())} flagged by the checker")
-    assert rules["NONE"] > 0 and rules["WRITE_FIRST"] > 0 and rules["DISCARD"] > 0, \
-        f"not every collision rule was driven: {dict(rules)}"
-    points = json.loads((build_dir(form) / "points.json").read_text())
-    mappings = {points[point]["mapping"][0] for point, _ in flagged}
-    print(f"{form} form: flagged on {sorted(mappings)}")
-    if form == "synth":
-        assert mappings - {"flops"}, "no collision was flagged on a macro"
-    missed = expected - flagged
-    extra = flagged - expected
-    assert not missed, f"pairs under rule NONE not flagged: {sorted(missed)[:8]}"
-    assert not extra, f"pairs flagged that the rule covers or that are no collision: {sorted(extra)[:8]}"
 
 
-def test_ram_model_collision_flagged(capfd):
-    check_collisions_flagged("model", capfd)
-
-
-def test_ram_synth_collision_flagged(capfd):
-    check_collisions_flagged("synth", capfd)
+def test_ram_synth_collision_flagged():
+    run_test("synth", "collision_flagged", [f"+verilator+error+limit+{ERROR_LIMIT}"],
+             errors_expected=True)
