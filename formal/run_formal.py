@@ -139,8 +139,11 @@ def run_fault(fault):
     return run_sby(tree, sby, task or None, tree / "work", timeout)
 
 
-def run_faults(jobs):
-    table = list(faults())
+def run_faults(jobs, only=None):
+    table = [fault for fault in faults() if only is None or fault["proof"].startswith(only)]
+    if not table:
+        print(f"formal faults: no fault on a proof named {only}")
+        return 1
     print(f"formal faults: {len(table)} planted faults, {jobs} at a time", flush=True)
     survivors = []
 
@@ -184,9 +187,11 @@ def main():
     parser.add_argument("--faults", action="store_true",
                         help="plant the faults of formal/faults.tsv instead")
     parser.add_argument("--long", action="store_true", help="run the proofs too long for CI")
+    parser.add_argument("--only", metavar="PROOF",
+                        help="with --faults, plant only the faults of the proofs that start so")
     arguments = parser.parse_args()
     if arguments.faults:
-        return run_faults(arguments.jobs)
+        return run_faults(arguments.jobs, arguments.only)
     if arguments.long:
         return run_proofs(arguments.jobs, LONG_PROOFS, LONG_TIMEOUT)
     return run_proofs(arguments.jobs, PROOFS, TIMEOUT)

@@ -4,6 +4,7 @@ module afa_isched_bound_check
   import afa_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL,
+    parameter int unsigned PACKET_UNITS = MAX_PKT_UNITS,
     localparam int unsigned VOQ_IW = $clog2(SZ.voqs)
 ) (
     input logic                      clk,
@@ -24,13 +25,18 @@ module afa_isched_bound_check
     input logic                      event_valid,
     input logic [         VOQ_W-1:0] event_voq,
     input logic [       COUNT_W-1:0] event_credit,
-    input logic [       COUNT_W-1:0] event_forfeited
+    input logic [       COUNT_W-1:0] event_forfeited,
+    input logic                      event_flushed,
+    input logic                      dequeue_valid,
+    input logic [        VOQ_IW-1:0] dequeue_voq,
+    input logic [       COUNT_W-1:0] dequeue_count
 );
 
   // A grant stays within 31 units of R, and R never passes the E + F of a status
   localparam logic [COUNT_W-1:0] GRANT_AHEAD = COUNT_W'(31);
   localparam logic [COUNT_W-1:0] CREDIT_AHEAD = COUNT_W'(32);
   localparam logic [COUNT_W-1:0] CELL_UNITS_MAX = COUNT_W'(7);
+  localparam logic [COUNT_W-1:0] OVERDRAFT_MAX = COUNT_W'(PACKET_UNITS - 1);
   localparam int unsigned ENTRIES = 8;
 
   // At or below a limit by less than a quarter of the count space. Serial order only holds over
@@ -82,6 +88,22 @@ module afa_isched_bound_check
   logic [COUNT_W-1:0] event_usable;
   logic event_within;
 
+  // Q and C - F of every followed VOQ, zero until first seen, and the flushes not yet applied
+  logic [COUNT_W-1:0] dequeued_seen[TRACKED];
+  logic [COUNT_W-1:0] usable_seen[TRACKED];
+  logic [TRACKED-1:0] dequeued_known;
+  logic [TRACKED-1:0] usable_known;
+  logic [TRACKED-1:0] flush_pending;
+  logic [COUNT_W-1:0] dequeued[TRACKED];
+  logic [COUNT_W-1:0] usable[TRACKED];
+  logic dequeue_ours;
+  logic [TRACK_W-1:0] dequeue_index;
+  logic [COUNT_W-1:0] dequeue_usable;
+  logic [COUNT_W-1:0] event_dequeued;
+  logic dequeue_above;
+  logic event_above;
+  logic overdraft_within;
+
   assign payload = afa_credit_payload_t'(cell_payload);
 
 `ifdef FORMAL
@@ -104,6 +126,8 @@ module afa_isched_bound_check
   assign flush_index = '0;
   assign event_ours = event_voq == watched;
   assign event_index = '0;
+  assign dequeue_ours = VOQ_W'(dequeue_voq) == watched;
+  assign dequeue_index = '0;
 `else
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -120,6 +144,8 @@ module afa_isched_bound_check
   assign flush_index = TRACK_W'(flush_voq);
   assign event_ours = 32'(event_voq) < SZ.voqs;
   assign event_index = TRACK_W'(event_voq);
+  assign dequeue_ours = 1'b1;
+  assign dequeue_index = TRACK_W'(dequeue_voq);
 `endif
 
   // Check the rules of the callers: E moves forward by a cell at most, a flush or forfeit gives an
@@ -197,11 +223,58 @@ module afa_isched_bound_check
   assign event_usable = event_credit - event_forfeited;
   assign event_within = !count_newer(event_usable, enqueued[event_index] + CREDIT_AHEAD);
 
+  // Keep Q and C - F of every followed VOQ as the start rule sees them
+  always_comb begin
+    for (int v = 0; v < TRACKED; v++) begin
+      dequeued[v] = dequeued_known[v] ? dequeued_seen[v] : '0;
+      usable[v]   = usable_known[v] ? usable_seen[v] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dequeued_known <= '0;
+      usable_known   <= '0;
+      flush_pending  <= '0;
+    end else begin
+      if (dequeue_valid && dequeue_ours) dequeued_known[dequeue_index] <= 1'b1;
+      if (event_valid && event_ours) usable_known[event_index] <= 1'b1;
+      if (event_valid && event_ours && event_flushed) flush_pending[event_index] <= 1'b0;
+      if (flush_valid && flush_ours) flush_pending[flush_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dequeue_valid && dequeue_ours) dequeued_seen[dequeue_index] <= dequeue_count;
+    if (event_valid && event_ours) usable_seen[event_index] <= event_usable;
+  end
+
+  // Q - (C - F) stays below a maximum packet, checked on every new Q and every new C - F. A flush
+  // sets Q to E at once and C - F a few cycles later, so a VOQ is not checked in between.
+  always_comb begin
+    dequeue_usable = usable[dequeue_index];
+    if (event_valid && event_ours && event_index == dequeue_index) dequeue_usable = event_usable;
+    event_dequeued = dequeued[event_index];
+    if (dequeue_valid && dequeue_ours && dequeue_index == event_index) begin
+      event_dequeued = dequeue_count;
+    end
+    dequeue_above = !at_or_below(dequeue_count, dequeue_usable + OVERDRAFT_MAX);
+    event_above = !at_or_below(event_dequeued, event_usable + OVERDRAFT_MAX);
+    overdraft_within = 1'b1;
+    if (dequeue_valid && dequeue_ours && !flush_pending[dequeue_index] && dequeue_above) begin
+      overdraft_within = 1'b0;
+    end
+    if (event_valid && event_ours && !flush_pending[event_index] && event_above) begin
+      overdraft_within = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assume (rule_broken == '0);
       if (event_valid && event_ours) assert (event_within);
+      assert (overdraft_within);
     end
   end
 `else
@@ -216,6 +289,15 @@ module afa_isched_bound_check
         event_voq,
         event_usable,
         enqueued[event_index]
+    );
+
+  a_overdraft_within_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) overdraft_within)
+  else
+    $error(
+        "Q - (C - F) of VOQ %0d is %0d units or more",
+        dequeue_valid ? VOQ_W'(dequeue_voq) : event_voq,
+        PACKET_UNITS
     );
 `endif
 
@@ -244,6 +326,10 @@ bind afa_isched afa_isched_bound_check #(
     .event_valid     (cevt.valid),
     .event_voq       (cevt.voq),
     .event_credit    (cevt.credit),
-    .event_forfeited (cevt.forfeited)
+    .event_forfeited (cevt.forfeited),
+    .event_flushed   (cevt.flushed),
+    .dequeue_valid   (sched_write_valid),
+    .dequeue_voq     (sched_write_voq),
+    .dequeue_count   (sched_write_dequeued)
 );
 `endif
