@@ -46,6 +46,10 @@ module afa_isched_bound_check
     return COUNT_W'(limit - count) < COUNT_W'(1 << (COUNT_W - 2));
   endfunction
 
+  function automatic logic near(input logic [COUNT_W-1:0] count, input logic [COUNT_W-1:0] other);
+    return at_or_below(count, other) || at_or_below(other, count);
+  endfunction
+
   // Follow one VOQ in a proof, any of them, and every VOQ in simulation
 `ifdef FORMAL
   localparam int unsigned TRACKED = 1;
@@ -71,9 +75,12 @@ module afa_isched_bound_check
   logic [COUNT_W-1:0] given[TRACKED];
   logic [TRACKED-1:0] rules_kept;
   logic [TRACKED-1:0] rule_broken;
+  logic [TRACKED-1:0] serial_kept;
+  logic [TRACKED-1:0] serial_broken;
   logic [ENTRIES-1:0] entry_ours;
   logic [ENTRIES-1:0][TRACK_W-1:0] entry_index;
   logic [ENTRIES-1:0] entry_within;
+  logic [ENTRIES-1:0] entry_near;
   logic enqueue_ours;
   logic [TRACK_W-1:0] enqueue_index;
   logic enqueue_within;
@@ -155,6 +162,8 @@ module afa_isched_bound_check
     for (int i = 0; i < ENTRIES; i++) begin
       entry_within[i] = at_or_below(payload.entry[i].granted, enqueued[entry_index[i]] +
                                     forfeited[entry_index[i]] + GRANT_AHEAD);
+      entry_near[i] =
+          near(payload.entry[i].granted, enqueued[entry_index[i]] + forfeited[entry_index[i]]);
     end
   end
 
@@ -175,11 +184,15 @@ module afa_isched_bound_check
   );
 
   always_comb begin
-    rule_broken = '0;
+    rule_broken   = '0;
+    serial_broken = '0;
     if (cell_valid && cell_ready && (payload.session == session)) begin
       for (int i = 0; i < ENTRIES; i++) begin
         if (payload.valid[i] && entry_ours[i] && !entry_within[i]) begin
           rule_broken[entry_index[i]] = 1'b1;
+        end
+        if (payload.valid[i] && entry_ours[i] && !entry_near[i]) begin
+          serial_broken[entry_index[i]] = 1'b1;
         end
       end
     end
@@ -203,12 +216,14 @@ module afa_isched_bound_check
       forfeited_known <= '0;
       given_known <= '0;
       rules_kept <= '1;
+      serial_kept <= '1;
     end else begin
       if (enqueue_valid && enqueue_ours) enqueued_known[enqueue_index] <= 1'b1;
       if (event_valid && event_ours) forfeited_known[event_index] <= 1'b1;
       if (forfeit_valid && forfeit_ours) given_known[forfeit_index] <= 1'b1;
       if (flush_valid && flush_ours) given_known[flush_index] <= 1'b1;
-      rules_kept <= rules_kept & ~rule_broken;
+      rules_kept  <= rules_kept & ~rule_broken;
+      serial_kept <= serial_kept & ~serial_broken;
     end
   end
 
@@ -250,7 +265,9 @@ module afa_isched_bound_check
   end
 
   // Q - (C - F) stays below a maximum packet, checked on every new Q and every new C - F. A flush
-  // sets Q to E at once and C - F a few cycles later, so a VOQ is not checked in between.
+  // sets Q to E at once and C - F a few cycles later, so a VOQ is not checked in between. A VOQ
+  // that was granted a quarter of the count space away from its E + F is not checked either,
+  // because Q and C - F are then too far apart for serial order.
   always_comb begin
     dequeue_usable = usable[dequeue_index];
     if (event_valid && event_ours && event_index == dequeue_index) dequeue_usable = event_usable;
@@ -258,13 +275,15 @@ module afa_isched_bound_check
     if (dequeue_valid && dequeue_ours && dequeue_index == event_index) begin
       event_dequeued = dequeue_count;
     end
-    dequeue_above = !at_or_below(dequeue_count, dequeue_usable + OVERDRAFT_MAX);
-    event_above = !at_or_below(event_dequeued, event_usable + OVERDRAFT_MAX);
+    dequeue_above = count_newer(dequeue_count, dequeue_usable + OVERDRAFT_MAX);
+    event_above = count_newer(event_dequeued, event_usable + OVERDRAFT_MAX);
     overdraft_within = 1'b1;
-    if (dequeue_valid && dequeue_ours && !flush_pending[dequeue_index] && dequeue_above) begin
+    if (dequeue_valid && dequeue_ours && serial_kept[dequeue_index] && !flush_pending[dequeue_index]
+        && dequeue_above) begin
       overdraft_within = 1'b0;
     end
-    if (event_valid && event_ours && !flush_pending[event_index] && event_above) begin
+    if (event_valid && event_ours && serial_kept[event_index] && !flush_pending[event_index]
+        && event_above) begin
       overdraft_within = 1'b0;
     end
   end
