@@ -67,7 +67,7 @@ make lint test elab formal COVERAGE=1
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel. With `COVERAGE=1` every testbench is built with line, branch and cover-point coverage, and the run then fails when less than 90 percent of the RTL lines or branches (checkers excluded) were hit or a cover point of `rtl/check` was not hit (`dv/README.rst`) |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened design at `SIZE_SMALL` and at `SIZE_LAYOUT` (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
-| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with the bound on C − Q, the egress output, the delivery order of a reorder slice and the reorder timer scan, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
+| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with both bounds on C − Q, the egress output, the delivery order of a reorder slice and the reorder timer scan, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
 | `make coverage` | the same as `make test COVERAGE=1`, which CI runs |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
@@ -262,10 +262,11 @@ it runs in every CI pass without failing it.
   that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the
   design. Whether arrivals can hold off the timer scan of a held cell without bound is not shown,
   because the same proof with a slack of 40 cycles was stopped undecided after 13 minutes. Both
-  properties also run as concurrent assertions in the `reorder` unit tests. The upper
-  bound on C − Q of `doc/credit.rst` is proven on the credit intake to depth 9, with the
-  destination's grant rule assumed. The lower bound (Q − C below 144) is not proven, and no checker
-  states it (`dv/README.rst`).
+  properties also run as concurrent assertions in the `reorder` unit tests. Both
+  bounds on C − Q of `doc/credit.rst` are proven on the credit intake to depth 9, with the
+  destination's grant rule and the start rule assumed, the lower bound (Q − C below 144) with
+  packets of at most 4 units. The start rule that the lower bound assumes is checked in
+  simulation only (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
