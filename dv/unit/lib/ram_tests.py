@@ -294,6 +294,7 @@ async def collision_flagged(dut):
 
         # Let the checker see one edge of this point before the first pair
         await FallingEdge(dut.clk)
+        start = flagged(dut, index)
         for _ in range(COLLISIONS_PER_POINT):
             row = stimulus.address()
             before = flagged(dut, index)
@@ -316,6 +317,8 @@ async def collision_flagged(dut):
                 if raised:
                     wrong.append(f"point {index} rows {other} and {row} flagged {raised} times")
         drive_idle(dut)
+        dut._log.info(f"point {index} {label(point)}: {COLLISIONS_PER_POINT} same-row pairs, "
+                      f"{flagged(dut, index) - start} flagged")
 
     dut._log.info(f"collision_flagged: same-row pairs driven {dict(driven)}, flagged "
                   f"{dict(flagged_pairs)}, {near_misses} near misses, flagged on {sorted(flagged_on)}")
