@@ -640,8 +640,8 @@ bound.
 
 Both bounds on C − Q are assertions of ``afa_isched_bound_check``, which runs in the ``afa_isched``
 unit tests and the top-level tests, and both are proven with SymbiYosys on the credit intake to
-depth 9, the lower bound with packets scaled down to 4 units (Verification environment, Formal
-proofs).
+depth 9, the lower bound with the start rule assumed and packets scaled down to 4 units
+(Verification environment, Formal proofs).
 
 ``afa_isched`` state pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
