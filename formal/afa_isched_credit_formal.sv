@@ -136,7 +136,6 @@ module afa_isched_credit_formal
 
   // Show a credit taken up to the bound, a forfeit and a cell of another session ignored, an
   // overdraft up to its bound and a forfeit applied while a packet is open
-
   c_credit_at_bound :
   cover property (@(posedge clk) disable iff (!rst_n)
       watched_event && (watched_usable == u_bound_check.enqueued[0] + COUNT_W'(31)));
