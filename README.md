@@ -67,7 +67,7 @@ make lint test elab formal COVERAGE=1
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel. With `COVERAGE=1` every testbench is built with line, branch and cover-point coverage, and the run then fails when less than 90 percent of the RTL lines or branches (checkers excluded) were hit or a cover point of `rtl/check` was not hit (`dv/README.rst`) |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened design at `SIZE_SMALL` and at `SIZE_LAYOUT` (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
-| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with the bound on C − Q, the egress output, the delivery order of a reorder slice and the reorder timer scan, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
+| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with both bounds on C − Q, the egress output, the delivery order of a reorder slice and the reorder timer scan, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
 | `make coverage` | the same as `make test COVERAGE=1`, which CI runs |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
@@ -110,7 +110,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.146 and 0.153 at 64 (`control-64-spread`, 8b86536), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
-| Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 2 min 49 s with two at a time under a load average of 7 to 10 (6 min 30 s in an earlier run under a load average of 12 to 15), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
+| Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, both C − Q bounds, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 2 min 23 s with two at a time under a load average of 7 to 10 (6 min 34 s in an earlier run under a load average of 15 to 27 beside other runs), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 20 of the 21 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
 | RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,907 of 2,921) and 98.4 percent of branches (1,999 of 2,032), and 120 of 120 cover points, in the clean-clone run of `.ci/run` at 7c1776a (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
 | CI time, `bash .ci/run` on a clean clone with an empty HOME | about half an hour on 8 cores, well inside two hours on 2 | 21 min 10 s on 8 cores at 7c1776a, with a `make perf` run of two simulations beside it, and 46 min 16 s with the run held to 2 cores by `taskset` at b75ef20 (the same tests, with documents changed), both passing | `.ci/run` |
 
@@ -284,10 +284,11 @@ it runs in every CI pass without failing it.
   that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the
   design. Whether arrivals can hold off the timer scan of a held cell without bound is not shown,
   because the same proof with a slack of 40 cycles was stopped undecided after 13 minutes. Both
-  properties also run as concurrent assertions in the `reorder` unit tests. The upper
-  bound on C − Q of `doc/credit.rst` is proven on the credit intake to depth 9, with the
-  destination's grant rule assumed. The lower bound (Q − C below 144) is not proven, and no checker
-  states it (`dv/README.rst`).
+  properties also run as concurrent assertions in the `reorder` unit tests. Both
+  bounds on C − Q of `doc/credit.rst` are proven on the credit intake to depth 9, with the
+  destination's grant rule and the start rule assumed, the lower bound (Q − C below 144) with
+  packets of at most 4 units. The start rule that the lower bound assumes is checked in
+  simulation only (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
   are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
   most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
