@@ -84,36 +84,75 @@ picked in the cycle after its last pick.
 Sizing the buffer level
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-After the ports stop, the sources still send the credit granted before the stop, and each port can
-grant twice more from its balance. Those cells must fit between ``FULL_LEVEL`` and ``RESERVE``,
-because a packet that opens with ``FREE_BUFFERS`` at or below ``RESERVE`` is refused. Set the
-registers so that
+After the ports stop, the sources still send the credit granted before the stop, each port can
+grant twice more from its balance, and every flow that holds idle credit can still spend it. Those
+cells must fit between ``FULL_LEVEL`` and ``RESERVE``, because a packet that opens with
+``FREE_BUFFERS`` at or below ``RESERVE`` is refused. Set the registers so that
 
-   ``FULL_LEVEL`` − ``RESERVE`` ≥ *b* × (*S* × *T* + 64 × *P* + ``IDLE_BUDGET``)
+   ``FULL_LEVEL`` − ``RESERVE`` ≥ *b* × (*S* × *T* + 64 × *P*) + 2/5 × ``IDLE_BUDGET``
 
 where *S* is the sum of the ``SHAPER_RATE`` of the ports divided by 2,048 (units a cycle), *T* is
 the cycles from a grant decision to the arrival of the last cell it pays for, *P* is the number of
-ports with backlogged flows and *b* is the buffers a unit of credit can take. *b* is 2/5 when every
-packet is longer than 192 bytes, because a 257-byte packet is charged 5 units and takes two
-buffers, and 1 when packets of 64 bytes or fewer travel alone in their cells.
+ports with backlogged flows and *b* is the buffers a unit of requested credit can take. *b* is 2/5
+when every packet is longer than 192 bytes, because a 257-byte packet is charged 5 units and takes
+two buffers, and 1 when packets of 64 bytes or fewer travel alone in their cells. Check the rule
+again whenever you change ``FULL_LEVEL``, ``RESERVE``, ``IDLE_BUDGET`` or a ``SHAPER_RATE``.
 
-The reset value of ``FULL_LEVEL`` is the reset ``RESERVE`` (40) plus a quarter of the buffers (168
-at the reduced size, 1,576 at full size). In ``odd_packets_from_reset`` at the reduced size, *S* is
-1.23 units a cycle and at most 243 units were granted and not yet arrived at any of the 58 reads of
-the test, so with *P* = 1 and no idle credit the rule asks for 123 buffers against the 128 between
-the reset values. The test took at most 420 buffers and left 92 free, 52 above ``RESERVE``, with no
-drop.
+The factor 2/5 of the idle term holds for packets of every size. A flow with idle credit has G
+ahead of R by *k* units, at most 31, and counts *k* + 144 against ``IDLE_BUDGET``. Without a new
+grant its source can send packets of at most *k* units in all within its credit, and then one idle
+start of at most 36 cells while C − Q is above 0. That is at most *k* + 35 buffers, which is below
+2/5 × (*k* + 144) for every *k* up to 31 (66 buffers against 70 at *k* = 31). In 257-byte packets
+the same flow takes at most 14 buffers, six packets within its 31 units and one idle start.
 
-The rule does not hold with the reset ``IDLE_BUDGET`` at either size when sources spend the whole
-budget in 257-byte packets while the buffer sits at ``FULL_LEVEL``. The budget then takes 755
-buffers at the reduced size and 1,843 at full size. If you need that case covered, lower
-``IDLE_BUDGET`` or raise ``FULL_LEVEL`` until the rule holds.
+The reset values follow the egress buffer count *N*: ``FULL_LEVEL`` is ``RESERVE`` + *N*/2 and
+``IDLE_BUDGET`` is 5/8 × *N*. The idle term then takes *N*/4 buffers and leaves the other *N*/4
+for the granted credit and the port balances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Reset value
+     - ``SIZE_FULL``
+     - ``SIZE_SMALL``, ``SIZE_LAYOUT``
+   * - egress buffers *N*
+     - 6,144
+     - 512
+   * - ``FULL_LEVEL``
+     - 3,112
+     - 296
+   * - ``IDLE_BUDGET``
+     - 3,840 units
+     - 320 units
+   * - ``FULL_LEVEL`` − ``RESERVE``
+     - 3,072 buffers
+     - 256 buffers
+   * - idle term, 2/5 × ``IDLE_BUDGET``
+     - 1,536 buffers
+     - 128 buffers
+   * - left for *b* × (*S* × *T* + 64 × *P*)
+     - 1,536 buffers, 3,840 units at *b* = 2/5
+     - 128 buffers, 320 units at *b* = 2/5
+
+At the reduced size, for example, the reset budget admits two flows with idle credit (175 and 145
+units), which take at most 102 buffers in packets of any size and 16 buffers in 257-byte packets.
+At full size the 3,840 units for granted credit cover one port shaped at 800 Gb/s (3.68 units a
+cycle) over a *T* of 1,000 cycles with its balance. With a longer *T*, more ports sharing the
+buffer or small packets you raise ``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
+
+In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 243 units
+were granted and not yet arrived at any of the 58 reads of the test, so with *P* = 1 the rule asks
+for 2/5 × (243 + 64) + 128 = 251 buffers against the 256 between the reset values. The test was
+run with the earlier reset values (``FULL_LEVEL`` 168, ``IDLE_BUDGET`` 1,888) and took at most 420
+buffers, leaving 92 free, 52 above ``RESERVE``, with no drop.
 
 At full size the case of ``odd_packets_from_reset`` cannot drop even without the level. A port
-shaped at 800 Gb/s (3.68 units a cycle) grants 4,688 units during ``SKEW_HOLD``, which take 1,875
-buffers as 257-byte packets. The grants of a 4 us round trip, longer than any fabric path, add 2,500
-buffers, so the buffer holds at most 4,375 cells, below the 4,568 at which ``FULL_LEVEL`` stops the
-ports and the 6,104 above ``RESERVE``. This figure is computed from the sizes and was not simulated.
+shaped at 800 Gb/s grants 4,688 units during ``SKEW_HOLD``, which take 1,875 buffers as 257-byte
+packets, fewer than the 3,032 at which ``FULL_LEVEL`` stops the ports. The grants of a 4 us round
+trip, longer than any fabric path, add 2,500 buffers and the idle budget 1,536, so the buffer holds
+at most 5,911 cells, below the 6,104 above ``RESERVE``. This figure is computed from the sizes and
+was not simulated.
 
 Staging and output
 ------------------

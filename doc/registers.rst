@@ -29,21 +29,24 @@ They are derived from the sizes in ``afa_pkg`` and listed below for both builds.
      - 1,024
      - 448
    * - ``afa_esched.IDLE_BUDGET``
-     - 32 packets of 9,216 bytes, or the egress buffers above their reset ``RESERVE`` (40) if
-       that is smaller
-     - 4,608
-     - 1,888
+     - 5/8 of a unit for each egress buffer
+     - 3,840
+     - 320
    * - ``afa_ebuf.FULL_LEVEL``
-     - the reset ``RESERVE`` plus a quarter of the egress buffers
-     - 1,576
-     - 168
+     - the reset ``RESERVE`` (40) plus half of the egress buffers
+     - 3,112
+     - 296
+
+The reduced column holds for ``SIZE_SMALL`` and ``SIZE_LAYOUT``, which both have 512 egress
+buffers. The full-size build has 6,144.
 
 The depth limit must let one VOQ request what the links carry over a refresh period and a credit
-round trip. It stops short of the whole ingress buffer to leave room for the other VOQs. The idle
-budget bounds the data that sources can start without a fresh grant, so it must fit in the egress
-buffer above its reserve. The ``IDLE_BUDGET`` figures are in units of 64 bytes. ``FULL_LEVEL``
-stops every port's shaper while the egress buffer runs low, and ``doc/egress.rst`` (Sizing the
-buffer level) gives how to set it against ``RESERVE``, ``IDLE_BUDGET`` and the shaper rates.
+round trip. It stops short of the whole ingress buffer to leave room for the other VOQs. The
+``IDLE_BUDGET`` figures are in units of 64 bytes. ``FULL_LEVEL`` stops every port's shaper while the
+egress buffer runs low, and it must leave room below it for the idle credit that sources can still
+spend and for the credit already granted. The egress buffer guide (Sizing the buffer level) gives
+the rule that the two reset values meet and that you follow when you change either of them,
+``RESERVE`` or the shaper rates.
 
 
 Window 0, afa_csr
@@ -412,8 +415,8 @@ Window 9, afa_ebuf
      - [4c+3:4c], default 1
    * - ``0x004``
      - ``FULL_LEVEL``
-     - free buffers at or below which every port_full bit is set, default 40 plus a quarter of
-       the buffers (1,576, reduced: 168)
+     - free buffers at or below which every port_full bit is set, default 40 plus half of the
+       buffers (3,112, reduced: 296)
    * - ``0x010/0x011``
      - ``TX_PACKETS lo/hi``
      - counter
@@ -448,7 +451,7 @@ Window 10, afa_esched
      - Fields and reset value
    * - ``0x000``
      - ``IDLE_BUDGET``
-     - units of 64 bytes, default 4608 (reduced build: 1888)
+     - units of 64 bytes, default 5/8 of a unit a buffer (3,840, reduced: 320)
    * - ``0x001``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1

@@ -29,7 +29,7 @@ module afa_ebuf_regs
 );
 
   localparam logic [EBUF_W:0] THRESHOLD_DEFAULT = (EBUF_W + 1)'((SZ.ebufs >= 4096) ? 1024 : SZ.ebufs / 4);
-  localparam logic [EBUF_W:0] FULL_LEVEL_DEFAULT = (EBUF_W + 1)'(BUFFER_RESERVE_DEFAULT + SZ.ebufs / 4);
+  localparam logic [EBUF_W:0] FULL_LEVEL_DEFAULT = (EBUF_W + 1)'(full_level_default(SZ.ebufs));
   localparam logic [REG_ADDR_W-1:0] TABLE_BASE = 16'h1000;
 
   typedef enum logic [REG_ADDR_W-1:0] {

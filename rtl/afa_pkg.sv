@@ -120,7 +120,6 @@ package afa_pkg;
   // Reset values that follow the build size
   localparam int unsigned BUFFER_RESERVE_DEFAULT = 40;
   localparam int unsigned DEPTH_LIMIT_MAX = 1024;
-  localparam int unsigned IDLE_BUDGET_PACKETS = 32;
 
   // Keep an eighth of a small ingress buffer for the other VOQs
   function automatic int unsigned depth_limit_default(input int unsigned ibufs);
@@ -129,13 +128,14 @@ package afa_pkg;
     return (share < DEPTH_LIMIT_MAX) ? share : DEPTH_LIMIT_MAX;
   endfunction
 
-  // Cap the idle credit at the egress buffer above its reserve
+  // Stop the ports with half of the egress buffers still free above the reserve
+  function automatic int unsigned full_level_default(input int unsigned ebufs);
+    return BUFFER_RESERVE_DEFAULT + ebufs / 2;
+  endfunction
+
+  // Let idle credit take at most a quarter of the egress buffers, at 2/5 of a buffer a unit
   function automatic int unsigned idle_budget_default(input int unsigned ebufs);
-    int unsigned room;
-    int unsigned packets;
-    room = (ebufs - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES / UNIT_BYTES);
-    packets = IDLE_BUDGET_PACKETS * MAX_PKT_UNITS;
-    return (room < packets) ? room : packets;
+    return ebufs * 5 / 8;
   endfunction
 
   // Head announcements run this many packets ahead of a unicast queue's head

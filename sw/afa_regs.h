@@ -244,8 +244,11 @@
 #define AFA_SHAPER_RATE_800G     7530u
 /* Ports that share m_axis (256 bytes a cycle) in equal parts */
 #define AFA_SHAPER_RATE_SHARED(ports) ((8192u + (ports) - 1u) / (ports))
-#define AFA_DEFAULT_IDLE_BUDGET_FULL    4608u
-#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 1888u
+/* Reset values of the buffer level and the idle budget, which follow the egress buffer count */
+#define AFA_DEFAULT_FULL_LEVEL_FULL     3112u
+#define AFA_DEFAULT_FULL_LEVEL_REDUCED  296u
+#define AFA_DEFAULT_IDLE_BUDGET_FULL    3840u
+#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 320u
 #define AFA_DEFAULT_RESEND_WAIT  72u
 
 #endif

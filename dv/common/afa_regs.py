@@ -267,8 +267,6 @@ TABLE_ADDRESS = {
 # Reset values that follow the build size, for a size dictionary such as SystemConfig.size
 BUFFER_RESERVE_DEFAULT = 40
 DEPTH_LIMIT_MAX = 1024
-IDLE_BUDGET_PACKETS = 32
-CELL_BYTES = 256
 UNIT_BYTES = 64
 MAX_PKT_UNITS = 9216 // UNIT_BYTES
 
@@ -279,14 +277,14 @@ def depth_limit_default(size):
 
 
 def idle_budget_default(size):
-    """Reset IDLE_BUDGET in units: 32 maximum packets, or the egress buffer above its reserve."""
-    room = (size["ebufs"] - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES // UNIT_BYTES)
-    return min(IDLE_BUDGET_PACKETS * MAX_PKT_UNITS, room)
+    """Reset IDLE_BUDGET in units: 5/8 of a unit a buffer, so that idle credit spent at 2/5 of a
+    buffer a unit takes at most a quarter of the egress buffers."""
+    return size["ebufs"] * 5 // 8
 
 
 def full_level_default(size):
-    """Reset FULL_LEVEL in buffers: the reserve and a quarter of the egress buffer above it."""
-    return BUFFER_RESERVE_DEFAULT + size["ebufs"] // 4
+    """Reset FULL_LEVEL in buffers: the reserve and half of the egress buffers."""
+    return BUFFER_RESERVE_DEFAULT + size["ebufs"] // 2
 
 
 def sized_defaults(size):

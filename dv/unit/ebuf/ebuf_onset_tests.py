@@ -1,5 +1,6 @@
 """Egress buffer under the credit-overshoot onset, at full size."""
 
+import afa_regs as regs
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -7,8 +8,10 @@ from ebuf_env import ADMIT_DROPS, FREE_BUFFERS, EbufEnv
 from ebuf_model import split_cells
 
 # Credit rules: every flow holding idle credit counts one maximum packet of 144 units against
-# IDLE_BUDGET, whose default is 4,608 units, so at most 32 sources can start a packet at once
-IDLE_BUDGET_DEFAULT = 4608
+# IDLE_BUDGET, so the reset budget of the full-size build (3,840 units) lets 26 sources start a
+# packet at once
+FULL_EBUFS = 6144
+IDLE_BUDGET_DEFAULT = regs.idle_budget_default({"ebufs": FULL_EBUFS})
 MAX_PACKET_UNITS = 144
 MAX_PACKET_BYTES = 9216
 HOT_PORT = 7

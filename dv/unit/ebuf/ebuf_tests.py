@@ -2,6 +2,7 @@
 
 import collections
 
+import afa_regs as regs
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -13,7 +14,6 @@ from ebuf_model import REL_ABORT, REL_DELIVER, REL_DROP, Cell, packed_cell, spli
 
 PORTS = 4
 ALL_PORTS = (1 << PORTS) - 1
-RESERVE_DEFAULT = 40
 
 # Egress latency target from the last cell of a packet to its first output beat
 LATENCY_LIMIT = 40
@@ -346,7 +346,7 @@ async def port_full_at_full_level(dut):
     await env.start()
     level = await env.reg_read(FULL_LEVEL)
     dut._log.info("FULL_LEVEL resets to %d", level)
-    assert level == RESERVE_DEFAULT + EBUFS // 4, f"FULL_LEVEL reset value {level}"
+    assert level == regs.full_level_default({"ebufs": EBUFS}), f"FULL_LEVEL reset value {level}"
 
     # Hold every cell, as the reorder does during its skew hold
     await env.reg_write(PORT_THRESHOLD, EBUFS - 1)
