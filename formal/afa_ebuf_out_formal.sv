@@ -6,18 +6,21 @@ module afa_ebuf_out_formal
 #(
     parameter afa_size_t SZ = SIZE_SMALL
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   discard_valid,
-    input logic     [CELLS_W-1:0] discard_cells,
-    input logic                   pick_fire,
-    input logic                   popped_valid,
-    input logic     [CELLS_W-1:0] popped_cells,
-    input logic    [OFFSET_W-1:0] popped_offset2,
-    input logic                   pointer_broken,
-    input logic                   read_yield,
-    input logic      [      71:0] word_code,
-    input logic                   m_axis_tready
+    input logic                clk,
+    input logic                rst_n,
+    input logic                discard_valid,
+    input logic [ CELLS_W-1:0] discard_cells,
+    input logic                pick_fire,
+    input logic                popped_valid,
+    input logic [ CELLS_W-1:0] popped_cells,
+    input logic [OFFSET_W-1:0] popped_offset2,
+    input logic                pointer_broken,
+    input logic                skip_pointer_broken,
+    input logic [  BANK_W-1:0] skip_bank,
+    input logic                read_yield,
+    input logic [        71:0] word_code,
+    input logic [        71:0] second_code,
+    input logic                m_axis_tready
 );
 
   logic started = 1'b0;
@@ -28,10 +31,12 @@ module afa_ebuf_out_formal
   logic ptr_read;
   logic [EBUF_W-1:0] ptr_next;
   logic ptr_broken;
-  logic [CODE_W-1:0] data_code;
-  logic row_write;
-  logic [STAGE_ADDR_W-1:0] stage_waddr;
-  logic [CODE_W-1:0] stage_wdata;
+  logic [EBUF_W-1:0] ptr_skip;
+  logic skip_broken;
+  logic [1:0][CODE_W-1:0] data_code;
+  logic [1:0] row_write;
+  logic [1:0][STAGE_ADDR_W-1:0] stage_waddr;
+  logic [1:0][CODE_W-1:0] stage_wdata;
   logic commit_valid;
   afa_ebuf_commit_t commit;
   logic [CELLS_W-1:0] release_rows;
@@ -50,15 +55,21 @@ module afa_ebuf_out_formal
     popped.last_length = LEN_W'(CELL_BYTES);
   end
 
+  // Put the cell two places ahead in any bank, so that pairs are read together or split
   assign ptr_next = '0;
 
-  // Keep the last pointer read, as the pointer RAM does while no read is issued
+  // Keep the last pointers read, as the pointer RAMs do while no read is issued
   always_ff @(posedge clk) begin
-    if (ptr_read) ptr_broken <= pointer_broken;
+    if (ptr_read) begin
+      ptr_broken  <= pointer_broken;
+      skip_broken <= skip_pointer_broken;
+      ptr_skip    <= EBUF_W'(skip_bank);
+    end
   end
 
   // Leave every word but the first zero, which is a codeword, to keep the decoders small
-  assign data_code = CODE_W'(word_code);
+  assign data_code[0] = CODE_W'(word_code);
+  assign data_code[1] = CODE_W'(second_code);
 
   // Count picks waiting for their packet from the queue
   always_ff @(posedge clk) begin
@@ -93,7 +104,11 @@ module afa_ebuf_out_formal
       .ptr_next        (ptr_next),
       .ptr_corrected   (1'b0),
       .ptr_broken      (ptr_broken),
+      .ptr_skip        (ptr_skip),
+      .skip_corrected  (1'b0),
+      .skip_broken     (skip_broken),
       .read_request    (),
+      .read_second     (),
       .read_bank       (),
       .read_yield      (read_yield),
       .data_read       (),

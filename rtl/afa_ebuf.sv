@@ -27,7 +27,7 @@ module afa_ebuf
     output logic [EVENT_W-1:0] events
 );
 
-  localparam int unsigned BANK_DEPTH = SZ.ebufs / 2;
+  localparam int unsigned BANK_DEPTH = SZ.ebufs / DATA_BANKS;
   localparam int unsigned INDEX_W = $clog2(BANK_DEPTH);
   localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
 
@@ -41,26 +41,32 @@ module afa_ebuf
   logic [CELL_W-1:0] arrive_payload;
   logic arrive_done;
   logic write_found;
-  logic write_bank;
+  logic [BANK_W-1:0] write_bank;
   logic [EBUF_W-1:0] write_buffer;
+  logic [DATA_BANKS-1:0] bank_read;
+  logic [DATA_BANKS-1:0] bank_open;
+  logic [DATA_BANKS-1:0] bank_choice;
+  logic [DATA_BANKS-1:0] bank_fallback;
 
   // Free lists
-  logic [1:0] free_push;
-  logic [1:0] free_pop;
-  logic [1:0] free_valid;
-  logic [1:0][INDEX_W-1:0] free_index;
-  logic [1:0][BANK_COUNT_W-1:0] free_count;
+  logic [DATA_BANKS-1:0] free_push;
+  logic [DATA_BANKS-1:0] free_pop;
+  logic [DATA_BANKS-1:0] free_valid;
+  logic [DATA_BANKS-1:0][INDEX_W-1:0] free_index;
+  logic [DATA_BANKS-1:0][BANK_COUNT_W-1:0] free_count;
+  logic [DATA_BANKS-1:0][INDEX_W-1:0] push_index;
   logic [EBUF_W:0] free_total;
-  logic release_push;
-  logic [EBUF_W-1:0] release_buffer;
+  logic [1:0] release_push;
+  logic [1:0][EBUF_W-1:0] release_buffer;
 
   // Buffer reads
   logic read_request;
-  logic read_bank;
+  logic read_second;
+  logic [1:0][BANK_W-1:0] read_bank;
   logic read_yield;
-  logic data_read;
-  logic [INDEX_W-1:0] data_read_index;
-  logic [CODE_W-1:0] data_code;
+  logic [1:0] data_read;
+  logic [1:0][INDEX_W-1:0] data_read_index;
+  logic [1:0][CODE_W-1:0] data_code;
 
   // Pointers
   logic ptr_write;
@@ -71,6 +77,11 @@ module afa_ebuf
   logic [EBUF_W-1:0] ptr_next;
   logic ptr_corrected;
   logic ptr_broken;
+  logic skip_write;
+  logic [EBUF_W-1:0] skip_waddr;
+  logic [EBUF_W-1:0] ptr_skip;
+  logic skip_corrected;
+  logic skip_broken;
 
   // Packets between the stages
   logic discard_valid;
@@ -115,9 +126,9 @@ module afa_ebuf
   logic spent_valid;
   logic [EBUF_W-1:0] spent_buffer;
   logic spent_take;
-  logic row_write;
-  logic [STAGE_ADDR_W-1:0] stage_waddr;
-  logic [CODE_W-1:0] stage_wdata;
+  logic [1:0] row_write;
+  logic [1:0][STAGE_ADDR_W-1:0] stage_waddr;
+  logic [1:0][CODE_W-1:0] stage_wdata;
   logic commit_valid;
   afa_ebuf_commit_t commit;
   logic [CELLS_W-1:0] release_rows;
@@ -163,20 +174,33 @@ module afa_ebuf
     end
   end
 
-  // Steer the write away from the bank being read, or make the read yield
+  // Steer the write away from the banks being read, or make the reads yield. Cells with an even
+  // sequence number go to banks 0 and 1 and odd ones to banks 2 and 3 while they can, so the
+  // cells of a packet alternate between the halves and a walk reads them two at a time.
   always_comb begin
+    for (int b = 0; b < DATA_BANKS; b++) begin
+      bank_read[b] = (read_request && read_bank[0] == BANK_W'(b)) ||
+          (read_second && read_bank[1] == BANK_W'(b));
+      bank_open[b] = free_valid[b] && !bank_read[b];
+    end
+    bank_choice   = bank_open;
+    bank_fallback = free_valid;
+    if (arrive_header.seq[0]) begin
+      if (bank_open[3:2] != '0) bank_choice = {bank_open[3:2], 2'b00};
+      if (free_valid[3:2] != '0) bank_fallback = {free_valid[3:2], 2'b00};
+    end else begin
+      if (bank_open[1:0] != '0) bank_choice = {2'b00, bank_open[1:0]};
+      if (free_valid[1:0] != '0) bank_fallback = {2'b00, free_valid[1:0]};
+    end
+
     write_found = 1'b1;
-    write_bank  = 1'b0;
+    write_bank  = '0;
     read_yield  = 1'b0;
-    if (read_request && free_valid[!read_bank]) begin
-      write_bank = !read_bank;
-    end else if (read_request && free_valid[read_bank]) begin
-      write_bank = read_bank;
+    if (bank_choice != '0) begin
+      write_bank = emptier_bank(bank_choice, free_count);
+    end else if (bank_fallback != '0) begin
+      write_bank = emptier_bank(bank_fallback, free_count);
       read_yield = arrive_valid && (!rdesc.valid || rdesc.ready);
-    end else if (free_valid[0] && free_valid[1]) begin
-      write_bank = free_count[1] > free_count[0];
-    end else if (free_valid[0] || free_valid[1]) begin
-      write_bank = free_valid[1];
     end else begin
       write_found = 1'b0;
     end
@@ -184,6 +208,19 @@ module afa_ebuf
 
   assign arrive_done  = arrive_valid && write_found && (!rdesc.valid || rdesc.ready);
   assign write_buffer = EBUF_W'({free_index[write_bank], write_bank});
+
+  // Pick the bank with the most free buffers among the candidates, in the same half
+  function automatic logic [BANK_W-1:0] emptier_bank(
+      input logic [DATA_BANKS-1:0] candidates,
+      input logic [DATA_BANKS-1:0][BANK_COUNT_W-1:0] counts);
+    logic [BANK_W-1:0] low;
+    logic [BANK_W-1:0] high;
+    low  = candidates[1] && (!candidates[0] || counts[1] > counts[0]) ? 2'd1 : 2'd0;
+    high = candidates[3] && (!candidates[2] || counts[3] > counts[2]) ? 2'd3 : 2'd2;
+    if (candidates[1:0] == '0) return high;
+    if (candidates[3:2] == '0) return low;
+    return (counts[high] > counts[low]) ? high : low;
+  endfunction
 
   afa_ebuf_data #(
       .SZ(SZ)
@@ -229,10 +266,17 @@ module afa_ebuf
     end
   end
 
-  // Free lists, one per bank
-  for (genvar b = 0; b < 2; b++) begin : g_free
-    assign free_pop[b]  = arrive_done && write_bank == 1'(b);
-    assign free_push[b] = release_push && release_buffer[0] == 1'(b);
+  // Free lists, one per bank. The two buffers freed in one cycle come from different banks,
+  // because they were read in the same cycle.
+  for (genvar b = 0; b < DATA_BANKS; b++) begin : g_free
+    logic second_push;
+
+    assign second_push = release_push[1] && release_buffer[1][BANK_W-1:0] == BANK_W'(b);
+    assign free_pop[b] = arrive_done && write_bank == BANK_W'(b);
+    assign free_push[b] = second_push ||
+        (release_push[0] && release_buffer[0][BANK_W-1:0] == BANK_W'(b));
+    assign push_index[b] = second_push ? release_buffer[1][INDEX_W+BANK_W-1:BANK_W] :
+        release_buffer[0][INDEX_W+BANK_W-1:BANK_W];
 
     afa_ebuf_free #(
         .DEPTH(BANK_DEPTH)
@@ -240,7 +284,7 @@ module afa_ebuf
         .clk       (clk),
         .rst_n     (rst_n),
         .push      (free_push[b]),
-        .push_index(release_buffer[INDEX_W:1]),
+        .push_index(push_index[b]),
         .pop       (free_pop[b]),
         .head_valid(free_valid[b]),
         .head_index(free_index[b]),
@@ -248,22 +292,30 @@ module afa_ebuf
     );
   end
 
-  assign free_total = (EBUF_W + 1)'(free_count[0]) + (EBUF_W + 1)'(free_count[1]);
+  always_comb begin
+    free_total = '0;
+    for (int b = 0; b < DATA_BANKS; b++) free_total += (EBUF_W + 1)'(free_count[b]);
+  end
 
   afa_ebuf_ptr #(
       .SZ(SZ)
   ) u_ptr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .inject   (inject),
-      .write    (ptr_write),
-      .waddr    (ptr_waddr),
-      .wdata    (ptr_wdata),
-      .read     (ptr_read),
-      .raddr    (ptr_raddr),
-      .next     (ptr_next),
-      .corrected(ptr_corrected),
-      .broken   (ptr_broken)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .inject        (inject),
+      .write         (ptr_write),
+      .waddr         (ptr_waddr),
+      .wdata         (ptr_wdata),
+      .skip_write    (skip_write),
+      .skip_waddr    (skip_waddr),
+      .read          (ptr_read),
+      .raddr         (ptr_raddr),
+      .next          (ptr_next),
+      .corrected     (ptr_corrected),
+      .broken        (ptr_broken),
+      .skip          (ptr_skip),
+      .skip_corrected(skip_corrected),
+      .skip_broken   (skip_broken)
   );
 
   afa_ebuf_release #(
@@ -284,6 +336,8 @@ module afa_ebuf
       .ptr_write       (ptr_write),
       .ptr_waddr       (ptr_waddr),
       .ptr_wdata       (ptr_wdata),
+      .skip_write      (skip_write),
+      .skip_waddr      (skip_waddr),
       .discard_valid   (discard_valid),
       .discard         (discard),
       .complete_valid  (complete_valid),
@@ -380,7 +434,11 @@ module afa_ebuf
       .ptr_next        (ptr_next),
       .ptr_corrected   (ptr_corrected),
       .ptr_broken      (ptr_broken),
+      .ptr_skip        (ptr_skip),
+      .skip_corrected  (skip_corrected),
+      .skip_broken     (skip_broken),
       .read_request    (read_request),
+      .read_second     (read_second),
       .read_bank       (read_bank),
       .read_yield      (read_yield),
       .data_read       (data_read),

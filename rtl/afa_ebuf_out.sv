@@ -4,25 +4,25 @@ module afa_ebuf_out
   import afa_pkg::*;
   import afa_ebuf_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                row_write,
-    input  logic             [STAGE_ADDR_W-1:0] stage_waddr,
-    input  logic             [      CODE_W-1:0] stage_wdata,
-    input  logic                                commit_valid,
-    input  afa_ebuf_commit_t                    commit,
-    output logic             [     CELLS_W-1:0] release_rows,
-    output logic                                packet_done,
-    output logic                                early_done,
-    output logic             [      SLOT_W-1:0] done_slot,
-    output logic                                m_axis_tvalid,
-    input  logic                                m_axis_tready,
-    output logic             [      CELL_W-1:0] m_axis_tdata,
-    output logic             [  CELL_BYTES-1:0] m_axis_tkeep,
-    output logic                                m_axis_tlast,
-    output logic             [            31:0] m_axis_tuser,
-    output logic                                tx_packet,
-    output logic                                ecc_drop
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic             [           1:0]                   row_write,
+    input  logic             [           1:0][STAGE_ADDR_W-1:0] stage_waddr,
+    input  logic             [           1:0][      CODE_W-1:0] stage_wdata,
+    input  logic                                                commit_valid,
+    input  afa_ebuf_commit_t                                    commit,
+    output logic             [   CELLS_W-1:0]                   release_rows,
+    output logic                                                packet_done,
+    output logic                                                early_done,
+    output logic             [    SLOT_W-1:0]                   done_slot,
+    output logic                                                m_axis_tvalid,
+    input  logic                                                m_axis_tready,
+    output logic             [    CELL_W-1:0]                   m_axis_tdata,
+    output logic             [CELL_BYTES-1:0]                   m_axis_tkeep,
+    output logic                                                m_axis_tlast,
+    output logic             [          31:0]                   m_axis_tuser,
+    output logic                                                tx_packet,
+    output logic                                                ecc_drop
 );
 
   typedef struct packed {
@@ -37,6 +37,8 @@ module afa_ebuf_out
   afa_ebuf_commit_t entry;
   logic [STAGE_W-1:0] read_row;
   logic [STAGE_ADDR_W-1:0] read_address;
+  logic read_odd;
+  logic [1:0][CODE_W-1:0] half_code;
   logic [CELLS_W-1:0] beat_index;
 
   // Sequencer
@@ -82,18 +84,35 @@ module afa_ebuf_out
       .count(commit_count)
   );
 
-  afa_ram_1r1w #(
-      .DEPTH(STAGE_ROWS + EARLY_SLOTS * EARLY_ROWS),
-      .WIDTH(CODE_W)
-  ) u_stage (
-      .clk  (clk),
-      .read (issue),
-      .raddr(read_address),
-      .rdata(read_code),
-      .write(row_write),
-      .waddr(stage_waddr),
-      .wdata(stage_wdata)
-  );
+  // Split the staging rows by the parity of their address, so that a walked pair of cells
+  // writes two neighbouring rows in one cycle
+  for (genvar h = 0; h < 2; h++) begin : g_stage
+    logic write_second;
+    logic [STAGE_ADDR_W-2:0] write_address;
+
+    assign write_second = row_write[1] && stage_waddr[1][0] == 1'(h);
+    assign write_address = write_second ? stage_waddr[1][STAGE_ADDR_W-1:1] :
+        stage_waddr[0][STAGE_ADDR_W-1:1];
+
+    afa_ram_1r1w #(
+        .DEPTH((STAGE_ROWS + EARLY_SLOTS * EARLY_ROWS) / 2),
+        .WIDTH(CODE_W)
+    ) u_stage (
+        .clk  (clk),
+        .read (issue && read_address[0] == 1'(h)),
+        .raddr(read_address[STAGE_ADDR_W-1:1]),
+        .rdata(half_code[h]),
+        .write(write_second || (row_write[0] && stage_waddr[0][0] == 1'(h))),
+        .waddr(write_address),
+        .wdata(write_second ? stage_wdata[1] : stage_wdata[0])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) read_odd <= read_address[0];
+  end
+
+  assign read_code = half_code[read_odd];
 
   // Every stage moves together and holds while the output is stalled
   assign advance = !m_axis_tvalid || m_axis_tready;

@@ -4,6 +4,8 @@ package afa_ebuf_pkg;
   import afa_pkg::*;
 
   localparam int unsigned CELLS_W = 6;
+  localparam int unsigned DATA_BANKS = 4;
+  localparam int unsigned BANK_W = $clog2(DATA_BANKS);
   localparam int unsigned ECC_WORDS = CELL_W / 64;
   localparam int unsigned CODE_W = ECC_WORDS * 72;
   localparam int unsigned STAGE_ROWS = 128;

@@ -5,67 +5,71 @@ module afa_ebuf_read
   import afa_ebuf_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL,
-    localparam int unsigned INDEX_W = $clog2(SZ.ebufs / 2)
+    localparam int unsigned INDEX_W = $clog2(SZ.ebufs / DATA_BANKS)
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                discard_valid,
-    input  afa_ebuf_chain_t                     discard,
-    output logic                                discard_room,
-    input  logic                                pick_fire,
-    output logic                                pop_enable,
-    input  logic                                popped_valid,
-    input  afa_ebuf_packet_t                    popped,
-    output logic                                ptr_read,
-    output logic             [      EBUF_W-1:0] ptr_raddr,
-    input  logic             [      EBUF_W-1:0] ptr_next,
-    input  logic                                ptr_corrected,
-    input  logic                                ptr_broken,
-    output logic                                read_request,
-    output logic                                read_bank,
-    input  logic                                read_yield,
-    output logic                                data_read,
-    output logic             [     INDEX_W-1:0] data_read_index,
-    input  logic             [      CODE_W-1:0] data_code,
-    output logic                                free_push,
-    output logic             [      EBUF_W-1:0] free_buffer,
-    input  logic                                adopt,
-    input  logic             [      SLOT_W-1:0] adopt_slot,
-    input  logic                                copy_valid,
-    input  logic                                copy_queued,
-    input  logic             [      EBUF_W-1:0] copy_buffer,
-    input  logic             [      SLOT_W-1:0] copy_slot,
-    output logic                                copy_take,
-    output logic                                copy_checked,
-    output logic             [      SLOT_W-1:0] checked_slot,
-    output logic             [      EBUF_W-1:0] walk_head_buffer,
-    input  logic                                walk_early,
-    input  logic                                commit_ready,
-    input  logic                                copies_done,
-    input  logic             [      SLOT_W-1:0] match_slot,
-    output logic                                marker_taken,
-    input  logic                                catchup_valid,
-    input  afa_ebuf_chain_t                     catchup,
-    input  logic             [      SLOT_W-1:0] catchup_slot,
-    output logic                                catchup_take,
-    output logic                                catchup_push,
-    output logic             [      EBUF_W-1:0] catchup_buffer,
-    output logic             [      SLOT_W-1:0] push_slot,
-    output logic                                catchup_busy,
-    output logic                                catchup_resume,
-    output afa_ebuf_chain_t                     resume,
-    output logic             [      SLOT_W-1:0] busy_slot,
-    input  logic                                spent_valid,
-    input  logic             [      EBUF_W-1:0] spent_buffer,
-    output logic                                spent_take,
-    output logic                                row_write,
-    output logic             [STAGE_ADDR_W-1:0] stage_waddr,
-    output logic             [      CODE_W-1:0] stage_wdata,
-    output logic                                commit_valid,
-    output afa_ebuf_commit_t                    commit,
-    input  logic             [     CELLS_W-1:0] release_rows,
-    input  logic                                packet_done,
-    output logic             [             6:0] corrected_words
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             discard_valid,
+    input  afa_ebuf_chain_t                                  discard,
+    output logic                                             discard_room,
+    input  logic                                             pick_fire,
+    output logic                                             pop_enable,
+    input  logic                                             popped_valid,
+    input  afa_ebuf_packet_t                                 popped,
+    output logic                                             ptr_read,
+    output logic             [ EBUF_W-1:0]                   ptr_raddr,
+    input  logic             [ EBUF_W-1:0]                   ptr_next,
+    input  logic                                             ptr_corrected,
+    input  logic                                             ptr_broken,
+    input  logic             [ EBUF_W-1:0]                   ptr_skip,
+    input  logic                                             skip_corrected,
+    input  logic                                             skip_broken,
+    output logic                                             read_request,
+    output logic                                             read_second,
+    output logic             [        1:0][      BANK_W-1:0] read_bank,
+    input  logic                                             read_yield,
+    output logic             [        1:0]                   data_read,
+    output logic             [        1:0][     INDEX_W-1:0] data_read_index,
+    input  logic             [        1:0][      CODE_W-1:0] data_code,
+    output logic             [        1:0]                   free_push,
+    output logic             [        1:0][      EBUF_W-1:0] free_buffer,
+    input  logic                                             adopt,
+    input  logic             [ SLOT_W-1:0]                   adopt_slot,
+    input  logic                                             copy_valid,
+    input  logic                                             copy_queued,
+    input  logic             [ EBUF_W-1:0]                   copy_buffer,
+    input  logic             [ SLOT_W-1:0]                   copy_slot,
+    output logic                                             copy_take,
+    output logic                                             copy_checked,
+    output logic             [ SLOT_W-1:0]                   checked_slot,
+    output logic             [ EBUF_W-1:0]                   walk_head_buffer,
+    input  logic                                             walk_early,
+    input  logic                                             commit_ready,
+    input  logic                                             copies_done,
+    input  logic             [ SLOT_W-1:0]                   match_slot,
+    output logic                                             marker_taken,
+    input  logic                                             catchup_valid,
+    input  afa_ebuf_chain_t                                  catchup,
+    input  logic             [ SLOT_W-1:0]                   catchup_slot,
+    output logic                                             catchup_take,
+    output logic                                             catchup_push,
+    output logic             [ EBUF_W-1:0]                   catchup_buffer,
+    output logic             [ SLOT_W-1:0]                   push_slot,
+    output logic                                             catchup_busy,
+    output logic                                             catchup_resume,
+    output afa_ebuf_chain_t                                  resume,
+    output logic             [ SLOT_W-1:0]                   busy_slot,
+    input  logic                                             spent_valid,
+    input  logic             [ EBUF_W-1:0]                   spent_buffer,
+    output logic                                             spent_take,
+    output logic             [        1:0]                   row_write,
+    output logic             [        1:0][STAGE_ADDR_W-1:0] stage_waddr,
+    output logic             [        1:0][      CODE_W-1:0] stage_wdata,
+    output logic                                             commit_valid,
+    output afa_ebuf_commit_t                                 commit,
+    input  logic             [CELLS_W-1:0]                   release_rows,
+    input  logic                                             packet_done,
+    output logic             [        6:0]                   corrected_words
 );
 
   localparam int unsigned DISCARD_DEPTH = 8;
@@ -75,9 +79,11 @@ module afa_ebuf_read
 
   // An early entry copies one cell of the open packet into the early rows. A marker commits the
   // early packet in its place among the walked packets, carried by a data entry that commits
-  // nothing or as an entry of its own.
+  // nothing or as an entry of its own. A paired entry holds two cells of a walked packet.
   typedef struct packed {
     logic [EBUF_W-1:0] buffer;
+    logic              pair;
+    logic [EBUF_W-1:0] second;
     logic              last;
     logic              data;
     logic              broken;
@@ -112,6 +118,7 @@ module afa_ebuf_read
   logic walk_active;
   logic walk_data;
   logic walk_catchup;
+  logic walk_pair;
   logic [SLOT_W-1:0] walk_slot;
   logic [CELLS_W-1:0] walk_remaining;
   logic can_emit;
@@ -134,6 +141,16 @@ module afa_ebuf_read
   logic carry_commit;
 
   // Data read pipeline
+  logic read_step;
+  logic head_split;
+  logic head_half;
+  logic [EBUF_W-1:0] read_buffer;
+  logic fetch_second;
+  logic check_second;
+  logic [CODE_W-1:0] check_second_code;
+  logic [ECC_WORDS-1:0] second_uncorrectable;
+  logic [ECC_WORDS-1:0] second_corrected;
+  logic [ECC_WORDS-1:0] check_second_corrected;
   logic fetch_valid;
   logic fetch_last;
   logic fetch_broken;
@@ -156,6 +173,7 @@ module afa_ebuf_read
   logic [ECC_WORDS-1:0] word_corrected;
   logic [ECC_WORDS-1:0] check_corrected;
   logic [STAGE_W-1:0] write_row;
+  logic [STAGE_W-1:0] second_row;
   logic [CELLS_W-1:0] packet_rows;
   logic packet_bad;
   logic [CELLS_W-1:0] commit_rows;
@@ -174,6 +192,7 @@ module afa_ebuf_read
   logic flight_any;
   logic address_any;
   logic [CELL_W-1:0] check_data;
+  logic [CELL_W-1:0] second_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   afa_ebuf_fifo #(
@@ -267,6 +286,8 @@ module afa_ebuf_read
     marker_defer = 1'b0;
     address_in = '{
         buffer: ptr_next,
+        pair: 1'b0,
+        second: ptr_skip,
         last: 1'b0,
         data: walk_data,
         broken: 1'b0,
@@ -287,6 +308,13 @@ module afa_ebuf_read
       // for the cells of an open one
       suspend   = 1'b1;
       walk_want = 1'b0;
+    end else if (walk_active && walk_pair && walk_remaining != CELLS_W'(1) && !skip_broken) begin
+      // Take two cells a step, the next pointer and the skip pointer of one buffer name them,
+      // and the skip pointer is read next
+      address_in.pair   = !ptr_broken;
+      address_in.last   = (walk_remaining == CELLS_W'(2)) || ptr_broken;
+      address_in.broken = ptr_broken;
+      ptr_raddr         = ptr_skip;
     end else if (walk_active) begin
       address_in.last   = (walk_remaining == CELLS_W'(1)) || ptr_broken;
       address_in.broken = ptr_broken;
@@ -338,6 +366,8 @@ module afa_ebuf_read
     if (copy_take) begin
       address_in = '{
           buffer: copy_buffer,
+          pair: 1'b0,
+          second: '0,
           last: 1'b0,
           data: 1'b1,
           broken: 1'b0,
@@ -369,6 +399,8 @@ module afa_ebuf_read
       address_push = 1'b1;
       address_in = '{
           buffer: '0,
+          pair: 1'b0,
+          second: '0,
           last: 1'b1,
           data: 1'b1,
           broken: 1'b0,
@@ -393,23 +425,28 @@ module afa_ebuf_read
     end
   end
 
+  // Walk a packet taken by the arbiter in pairs, and drop to single steps after a broken skip
+  // pointer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_active    <= 1'b0;
       walk_data      <= 1'b0;
       walk_catchup   <= 1'b0;
+      walk_pair      <= 1'b0;
       walk_slot      <= '0;
       walk_remaining <= '0;
     end else if (suspend) begin
       walk_active <= 1'b0;
     end else if (address_push && !copy_take && !marker_alone) begin
       if (walk_active) begin
-        walk_remaining <= walk_remaining - 1'b1;
+        walk_remaining <= walk_remaining - (address_in.pair ? CELLS_W'(2) : CELLS_W'(1));
         if (address_in.last) walk_active <= 1'b0;
+        if (skip_broken) walk_pair <= 1'b0;
       end else if (chain_pop) begin
         walk_active    <= !address_in.last;
         walk_data      <= address_in.data;
         walk_catchup   <= address_in.early;
+        walk_pair      <= address_in.data && !address_in.early;
         walk_slot      <= address_in.slot;
         walk_remaining <= chain_cells - 1'b1;
       end
@@ -425,67 +462,101 @@ module afa_ebuf_read
   assign catchup_resume = suspend;
   assign resume = '{head: ptr_next, cells: walk_remaining};
 
-  // Read data, yielding the bank when the arriving cell needs it
+  // Read data, yielding the banks when the arriving cell needs one. A pair whose cells share a
+  // bank is read in two steps.
   assign read_request = (address_count != '0) && address_head.data && !address_head.broken &&
       !address_head.marker;
-  assign read_bank = address_head.buffer[0];
-  assign address_pop = (address_count != '0) && !(read_request && read_yield);
-  assign data_read = address_pop && read_request;
-  assign data_read_index = address_head.buffer[INDEX_W:1];
+  assign read_buffer = head_half ? address_head.second : address_head.buffer;
+  assign head_split = address_head.pair && !head_half &&
+      address_head.buffer[BANK_W-1:0] == address_head.second[BANK_W-1:0];
+  assign read_second = read_request && address_head.pair && !head_half && !head_split;
+  assign read_bank[0] = read_buffer[BANK_W-1:0];
+  assign read_bank[1] = address_head.second[BANK_W-1:0];
+  assign read_step = (address_count != '0) && !(read_request && read_yield);
+  assign address_pop = read_step && !head_split;
+  assign data_read[0] = read_step && read_request;
+  assign data_read[1] = read_step && read_second;
+  assign data_read_index[0] = read_buffer[INDEX_W+BANK_W-1:BANK_W];
+  assign data_read_index[1] = address_head.second[INDEX_W+BANK_W-1:BANK_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_half <= 1'b0;
+    else if (read_step) head_half <= head_split;
+  end
+
   // Buffers of an early packet are freed in cycles that free nothing else
-  assign entry_free = address_pop && !address_head.broken && !address_head.early;
+  assign entry_free = read_step && !address_head.broken && !address_head.early;
   assign spent_take = spent_valid && !entry_free;
-  assign free_push = entry_free || spent_take;
-  assign free_buffer = entry_free ? address_head.buffer : spent_buffer;
+  assign free_push[0] = entry_free || spent_take;
+  assign free_buffer[0] = entry_free ? read_buffer : spent_buffer;
+  assign free_push[1] = entry_free && read_second;
+  assign free_buffer[1] = address_head.second;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_valid <= 1'b0;
-      check_valid <= 1'b0;
+      fetch_valid  <= 1'b0;
+      fetch_second <= 1'b0;
+      check_valid  <= 1'b0;
+      check_second <= 1'b0;
     end else begin
-      fetch_valid <= address_pop && address_head.data;
-      check_valid <= fetch_valid;
+      fetch_valid  <= read_step && address_head.data;
+      fetch_second <= read_step && read_second;
+      check_valid  <= fetch_valid;
+      check_second <= fetch_second;
     end
   end
 
   always_ff @(posedge clk) begin
-    fetch_last       <= address_head.last;
-    fetch_broken     <= address_head.broken;
-    fetch_early      <= address_head.early;
-    fetch_marker     <= address_head.marker;
-    fetch_slot       <= address_head.slot;
-    fetch_carry      <= address_head.carry;
+    fetch_last <= address_head.last && !head_split;
+    fetch_broken <= address_head.broken;
+    fetch_early <= address_head.early;
+    fetch_marker <= address_head.marker;
+    fetch_slot <= address_head.slot;
+    fetch_carry <= address_head.carry && !head_split;
     fetch_carry_slot <= address_head.carry_slot;
-    check_last       <= fetch_last;
-    check_broken     <= fetch_broken;
-    check_early      <= fetch_early;
-    check_marker     <= fetch_marker;
-    check_slot       <= fetch_slot;
-    check_carry      <= fetch_valid && fetch_carry;
+    check_last <= fetch_last;
+    check_broken <= fetch_broken;
+    check_early <= fetch_early;
+    check_marker <= fetch_marker;
+    check_slot <= fetch_slot;
+    check_carry <= fetch_valid && fetch_carry;
     check_carry_slot <= fetch_carry_slot;
-    check_bad        <= fetch_broken || (|word_uncorrectable);
-    check_code       <= data_code;
-    check_corrected  <= (fetch_valid && !fetch_broken && !fetch_marker) ? word_corrected : '0;
+    check_bad <= fetch_broken || (|word_uncorrectable) || (fetch_second && (|second_uncorrectable));
+    check_code <= data_code[0];
+    check_second_code <= data_code[1];
+    check_corrected <= (fetch_valid && !fetch_broken && !fetch_marker) ? word_corrected : '0;
+    check_second_corrected <= (fetch_valid && fetch_second) ? second_corrected : '0;
   end
 
   // Check every word, correction is left to the output side
   for (genvar w = 0; w < ECC_WORDS; w++) begin : g_check
     afa_secded_dec u_check (
-        .code         (data_code[72*w+:72]),
+        .code         (data_code[0][72*w+:72]),
         .data         (check_data[64*w+:64]),
         .corrected    (word_corrected[w]),
         .uncorrectable(word_uncorrectable[w])
     );
+
+    afa_secded_dec u_check_second (
+        .code         (data_code[1][72*w+:72]),
+        .data         (second_data[64*w+:64]),
+        .corrected    (second_corrected[w]),
+        .uncorrectable(second_uncorrectable[w])
+    );
   end
 
   // Fill staging rows and commit whole packets, early cells go to the rows past the ring
-  assign row_write = check_valid && !check_broken && !check_marker;
-  assign stage_write = row_write && !check_early;
-  assign stage_waddr = check_early ?
+  assign row_write[0] = check_valid && !check_broken && !check_marker;
+  assign row_write[1] = check_valid && check_second;
+  assign stage_write = row_write[0] && !check_early;
+  assign stage_waddr[0] = check_early ?
       STAGE_ADDR_W'(STAGE_ROWS + 32'(check_slot) * EARLY_ROWS + 32'(early_rows[check_slot])) :
       STAGE_ADDR_W'(write_row);
-  assign stage_wdata = check_code;
-  assign commit_rows = packet_rows + CELLS_W'(stage_write);
+  assign second_row = write_row + 1'b1;
+  assign stage_waddr[1] = STAGE_ADDR_W'(second_row);
+  assign stage_wdata[0] = check_code;
+  assign stage_wdata[1] = check_second_code;
+  assign commit_rows = packet_rows + CELLS_W'(stage_write) + CELLS_W'(row_write[1]);
   // The last entry of a catch-up walk ends the walk but commits nothing
   assign check_commit = check_valid && check_last && (!check_early || check_marker);
   assign carry_commit = check_valid && check_carry;
@@ -532,7 +603,7 @@ module afa_ebuf_read
       early_rows  <= '0;
       early_bad   <= '0;
     end else begin
-      if (stage_write) write_row <= write_row + 1'b1;
+      write_row <= write_row + STAGE_W'(stage_write) + STAGE_W'(row_write[1]);
       if (check_commit && !check_early) begin
         packet_rows <= '0;
         packet_bad  <= 1'b0;
@@ -580,8 +651,11 @@ module afa_ebuf_read
     else
       corrected_words <= 7'($countones(
           check_corrected
+      )) + 7'($countones(
+          check_second_corrected
       )) + 7'(((walk_active && address_push && !copy_take && !marker_alone) || suspend) &&
-              ptr_corrected);
+              ptr_corrected) +
+          7'(address_push && address_in.pair && !copy_take && !marker_alone && skip_corrected);
   end
 
 endmodule

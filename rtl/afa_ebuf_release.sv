@@ -21,6 +21,8 @@ module afa_ebuf_release
     output logic                              ptr_write,
     output logic             [    EBUF_W-1:0] ptr_waddr,
     output logic             [    EBUF_W-1:0] ptr_wdata,
+    output logic                              skip_write,
+    output logic             [    EBUF_W-1:0] skip_waddr,
     output logic                              discard_valid,
     output afa_ebuf_chain_t                   discard,
     output logic                              complete_valid,
@@ -43,6 +45,7 @@ module afa_ebuf_release
     logic               open;
     logic [EBUF_W-1:0]  head;
     logic [EBUF_W-1:0]  tail;
+    logic [EBUF_W-1:0]  prior;
     logic [CELLS_W-1:0] cells;
     logic               poison;
   } open_packet_t;
@@ -221,6 +224,8 @@ module afa_ebuf_release
     ptr_write         = 1'b0;
     ptr_waddr         = state.tail;
     ptr_wdata         = stage_buffer;
+    skip_write        = 1'b0;
+    skip_waddr        = state.prior;
     discard_now       = 1'b0;
     discard_now_chain = '{head: stage_buffer, cells: CELLS_W'(1)};
     complete_now      = 1'b0;
@@ -251,6 +256,7 @@ module afa_ebuf_release
                 open: 1'b0,
                 head: stage_buffer,
                 tail: stage_buffer,
+                prior: stage_buffer,
                 cells: CELLS_W'(1),
                 poison: stage_meta.poison
             };
@@ -262,14 +268,18 @@ module afa_ebuf_release
                 open: 1'b0,
                 head: stage_buffer,
                 tail: stage_buffer,
+                prior: stage_buffer,
                 cells: CELLS_W'(1),
                 poison: stage_meta.poison
             };
           end
         end else if (is_open) begin
+          // Link the cell behind the tail, and two places behind the cell before it
           ptr_write         = 1'b1;
+          skip_write        = state.cells >= CELLS_W'(2);
           link_now          = 1'b1;
           next_state.tail   = stage_buffer;
+          next_state.prior  = state.tail;
           next_state.cells  = grown_cells;
           next_state.poison = grown_poison;
           if (stage_meta.eop) begin
@@ -303,6 +313,7 @@ module afa_ebuf_release
 
     if (!stage_valid) begin
       ptr_write      = 1'b0;
+      skip_write     = 1'b0;
       discard_now    = 1'b0;
       complete_now   = 1'b0;
       admit_drop_now = 1'b0;

@@ -5,36 +5,38 @@ module afa_ebuf_check
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  alloc,
-    input logic [    EBUF_W-1:0] alloc_buffer,
-    input logic                  rdesc_valid,
-    input logic                  rdesc_ready,
-    input logic [    EBUF_W-1:0] rdesc_buffer,
-    input logic                  rel_valid,
-    input logic                  rel_ready,
-    input logic                  rel_has_buffer,
-    input logic [    EBUF_W-1:0] rel_buffer,
-    input logic                  free,
-    input logic [    EBUF_W-1:0] free_buffer,
-    input logic [      EBUF_W:0] free_total,
-    input logic [      EBUF_W:0] full_level,
-    input logic [          31:0] port_full,
-    input logic                  m_axis_tvalid,
-    input logic                  m_axis_tready,
-    input logic [    CELL_W-1:0] m_axis_tdata,
-    input logic [CELL_BYTES-1:0] m_axis_tkeep,
-    input logic                  m_axis_tlast,
-    input logic [          31:0] m_axis_tuser,
-    input logic                  commit_valid,
-    input logic                  commit_early,
-    input logic                  commit_bad,
-    input logic [           5:0] commit_rows,
-    input logic [           5:0] commit_cells,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              alloc,
+    input logic [    EBUF_W-1:0]             alloc_buffer,
+    input logic                              rdesc_valid,
+    input logic                              rdesc_ready,
+    input logic [    EBUF_W-1:0]             rdesc_buffer,
+    input logic                              rel_valid,
+    input logic                              rel_ready,
+    input logic                              rel_has_buffer,
+    input logic [    EBUF_W-1:0]             rel_buffer,
+    input logic [           1:0]             free,
+    input logic [           1:0][EBUF_W-1:0] free_buffer,
+    input logic [      EBUF_W:0]             free_total,
+    input logic [      EBUF_W:0]             full_level,
+    input logic [          31:0]             port_full,
+    input logic                              m_axis_tvalid,
+    input logic                              m_axis_tready,
+    input logic [    CELL_W-1:0]             m_axis_tdata,
+    input logic [CELL_BYTES-1:0]             m_axis_tkeep,
+    input logic                              m_axis_tlast,
+    input logic [          31:0]             m_axis_tuser,
+    input logic                              commit_valid,
+    input logic                              commit_early,
+    input logic                              commit_bad,
+    input logic [           5:0]             commit_rows,
+    input logic [           5:0]             commit_cells,
 
     input logic early_adopt,
-    input logic early_cancel
+    input logic early_cancel,
+    input logic pair_read,
+    input logic pair_split
 );
 
   localparam int unsigned INDEX_W = $clog2(SZ.ebufs);
@@ -79,15 +81,21 @@ module afa_ebuf_check
         else $error("buffer %0d released but not held by reorder", rel_buffer);
         state[rel_buffer[INDEX_W-1:0]] <= BUFFER_LINKED;
       end
-      if (free) begin
-        assert (state[free_buffer[INDEX_W-1:0]] == BUFFER_LINKED)
-        else
-          $error("buffer %0d freed from state %0d", free_buffer, state[free_buffer[INDEX_W-1:0]]);
-        state[free_buffer[INDEX_W-1:0]] <= BUFFER_FREE;
+      for (int f = 0; f < 2; f++) begin
+        if (free[f]) begin
+          assert (state[free_buffer[f][INDEX_W-1:0]] == BUFFER_LINKED)
+          else
+            $error(
+                "buffer %0d freed from state %0d",
+                free_buffer[f],
+                state[free_buffer[f][INDEX_W-1:0]]
+            );
+          state[free_buffer[f][INDEX_W-1:0]] <= BUFFER_FREE;
+        end
       end
       stored_count <= stored_count + 32'(alloc) - 32'(handoff);
       held_count   <= held_count + 32'(handoff) - 32'(take);
-      linked_count <= linked_count + 32'(take) - 32'(free);
+      linked_count <= linked_count + 32'(take) - 32'($countones(free));
     end
   end
 
@@ -153,6 +161,13 @@ module afa_ebuf_check
   c_commit_bad :
   cover property (@(posedge clk) disable iff (!rst_n) commit_valid && commit_bad);
 
+  // Walked pairs read two banks, and pairs in one bank take two steps
+  c_pair_read :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_read);
+
+  c_pair_split :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_split);
+
   c_output_held :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
 
@@ -189,5 +204,7 @@ bind afa_ebuf afa_ebuf_check #(
     .commit_rows   (commit.rows),
     .commit_cells  (commit.packet.cells),
     .early_adopt   (u_early.adopt),
-    .early_cancel  (u_early.g_slot[0].u_slot.cancel)
+    .early_cancel  (u_early.g_slot[0].u_slot.cancel),
+    .pair_read     (u_read.data_read[1]),
+    .pair_split    (u_read.head_split && u_read.read_step)
 );

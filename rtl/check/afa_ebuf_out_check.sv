@@ -4,24 +4,24 @@ module afa_ebuf_out_check
   import afa_pkg::*;
   import afa_ebuf_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    row_write,
-    input logic [STAGE_ADDR_W-1:0] stage_waddr,
-    input logic [      CODE_W-1:0] stage_wdata,
-    input logic                    commit_valid,
-    input logic                    commit_early,
-    input logic                    commit_bad,
-    input logic [     CELLS_W-1:0] commit_cells,
-    input logic                    issue,
-    input logic                    packet_done
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [        1:0]                   row_write,
+    input logic [        1:0][STAGE_ADDR_W-1:0] stage_waddr,
+    input logic [        1:0][      CODE_W-1:0] stage_wdata,
+    input logic                                 commit_valid,
+    input logic                                 commit_early,
+    input logic                                 commit_bad,
+    input logic [CELLS_W-1:0]                   commit_cells,
+    input logic                                 issue,
+    input logic                                 packet_done
 );
 
   localparam int unsigned DEPTH = PACKETS_IN_FLIGHT;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
 
-  logic [ECC_WORDS-1:0] word_uncorrectable;
-  logic ring_write;
+  logic [1:0][ECC_WORDS-1:0] word_uncorrectable;
+  logic [1:0] ring_write;
   logic ring_write_bad;
   logic [CELLS_W:0] ring_rows;
   logic ring_bad;
@@ -35,24 +35,28 @@ module afa_ebuf_out_check
   logic [INDEX_W:0] queued;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CELL_W-1:0] word_data;
-  logic [ECC_WORDS-1:0] word_corrected;
+  logic [1:0][CELL_W-1:0] word_data;
+  logic [1:0][ECC_WORDS-1:0] word_corrected;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decode every staged word
-  for (genvar w = 0; w < ECC_WORDS; w++) begin : g_decode
-    afa_secded_dec u_decode (
-        .code         (stage_wdata[72*w+:72]),
-        .data         (word_data[64*w+:64]),
-        .corrected    (word_corrected[w]),
-        .uncorrectable(word_uncorrectable[w])
-    );
+  // Decode every staged word of both write ports
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    for (genvar w = 0; w < ECC_WORDS; w++) begin : g_decode
+      afa_secded_dec u_decode (
+          .code         (stage_wdata[p][72*w+:72]),
+          .data         (word_data[p][64*w+:64]),
+          .corrected    (word_corrected[p][w]),
+          .uncorrectable(word_uncorrectable[p][w])
+      );
+    end
+
+    assign ring_write[p] = row_write[p] && (32'(stage_waddr[p]) < STAGE_ROWS);
   end
 
   // Collect the ring rows of the packet being staged, and whether one came back uncorrectable
-  assign ring_write = row_write && (32'(stage_waddr) < STAGE_ROWS);
-  assign ring_write_bad = ring_write && (|word_uncorrectable);
-  assign rows_now = ring_rows + (CELLS_W + 1)'(ring_write);
+  assign ring_write_bad = (ring_write[0] && (|word_uncorrectable[0])) ||
+      (ring_write[1] && (|word_uncorrectable[1]));
+  assign rows_now = ring_rows + (CELLS_W + 1)'(ring_write[0]) + (CELLS_W + 1)'(ring_write[1]);
   assign bad_now = ring_bad || ring_write_bad;
   assign ring_commit = commit_valid && !commit_early;
 

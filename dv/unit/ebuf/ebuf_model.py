@@ -105,13 +105,26 @@ class OutPacket:
         return (self.port, self.tclass)
 
 
+# Next sequence number of each stream, as the sources number their cells
+stream_seq = {}
+
+
+def next_seq(source, tclass, mcast=False, group=0):
+    """Take the next 16-bit sequence number of a (source, class) or multicast stream."""
+    stream = (source, tclass, mcast, group if mcast else 0)
+    seq = stream_seq.get(stream, 0)
+    stream_seq[stream] = (seq + 1) & 0xFFFF
+    return seq
+
+
 def split_cells(data, source, tclass, port, **extra):
-    """Cut a packet into cells of 256 bytes, the last one shorter."""
+    """Cut a packet into cells of 256 bytes, the last one shorter, numbered in their stream."""
     pieces = [data[i:i + CELL_BYTES] for i in range(0, len(data), CELL_BYTES)]
     cells = []
     for index, piece in enumerate(pieces):
+        seq = next_seq(source, tclass, extra.get("mcast", False), extra.get("group", 0))
         cells.append(Cell(source=source, tclass=tclass, port=port, payload=piece,
-                          sop=index == 0, eop=index == len(pieces) - 1, **extra))
+                          sop=index == 0, eop=index == len(pieces) - 1, seq=seq, **extra))
     return cells
 
 
@@ -123,6 +136,7 @@ def packed_cell(packets, source, tclass, port):
         offsets.append(len(payload))
         payload += data
     return Cell(source=source, tclass=tclass, port=port, payload=payload,
+                seq=next_seq(source, tclass),
                 offset2=offsets[1] if len(offsets) > 1 else 0,
                 offset3=offsets[2] if len(offsets) > 2 else 0)
 

@@ -104,7 +104,9 @@ async def bank_yield_near_full(dut):
             if int(ebuf.arrive_valid.value) and not int(ebuf.arrive_done.value):
                 if int(dut.rdesc_ready.value) and not int(dut.rdesc_valid.value):
                     stalls += 1
-                    assert int(ebuf.free_total.value) <= 2, "arrival stalled with buffers free"
+                    # Up to two buffers are freed a cycle, and a freed buffer takes two cycles
+                    # to reach the head of its free list
+                    assert int(ebuf.free_total.value) <= 4, "arrival stalled with buffers free"
 
     cocotb.start_soon(watch())
 
@@ -634,13 +636,13 @@ async def latency_with_paced_sources(dut, open_packets):
     assert max(latencies) <= LATENCY_LIMIT, f"latency {max(latencies)} with {open_packets} open"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def latency_behind_advanced_slots(dut):
     """A fast 9,216-byte packet that starts while three further advanced packets hold every slot.
 
-    Expected to fail: the slow packets have 32 to 34 cells and get a cell often enough not to go
-    stale, so the fast packet never passes one of them by four cells and is read after it is
-    complete, in 46 cycles.
+    The slow packets have 32 to 34 cells and get a cell often enough not to go stale, so the fast
+    packet never passes one of them by four cells and is read after it is complete, two cells a
+    cycle.
     """
     env = EbufEnv(dut, "latency-advanced-slots")
     await env.start()
@@ -729,14 +731,12 @@ async def check_weights_and_idle(dut, name, load_cells):
     assert idle == 0, f"output idle for {idle} cycles while a complete packet waited"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def weights_with_paced_sources(dut):
     """Class weights and no idle output with 16 sources completing 9,216-byte packets in turn.
 
-    Expected to fail: a slot is free again only once its packet has left the output and its 36
-    buffers are freed, one in each cycle in which the reader frees nothing else. Behind the
-    backlog the slots turn over too slowly, so a few long packets complete without one and the
-    output waits about ten cycles for each.
+    Behind the backlog the slots turn over slowly, so a few long packets complete without one and
+    are read after completion.
     """
 
     def load(env):
@@ -745,14 +745,13 @@ async def weights_with_paced_sources(dut):
     await check_weights_and_idle(dut, "weights-paced-sources", load)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def weights_with_open_packets(dut):
     """Class weights and no idle output with 16 sources completing 9,216-byte packets in pairs.
 
-    Expected to fail: a class 0 and a class 1 source complete together, so four long packets need
-    a slot between the start of one pair and the end of output of the pair before it. The packet
-    without a slot is read after completion, and the output waits about four cycles for it after
-    the other packet of its pair has left.
+    A class 0 and a class 1 source complete together, so four long packets need a slot between
+    the start of one pair and the end of output of the pair before it. The packet without a slot
+    is read after completion while the other packet of its pair leaves.
     """
 
     def load(env):
