@@ -14,11 +14,16 @@ Cell arrival
 ------------
 
 A cell on ``rx_data`` is written into a free buffer in the cycle after it is taken, and its buffer
-number and descriptor are offered to ``afa_reorder`` on ``rdesc``. Bit 0 of a buffer number is its
-bank. The write goes to the bank that the output reader is not using in that cycle. When that bank
-has no free buffer, the read waits one cycle and the write takes the other bank, so a cell is never
-refused while any buffer is free. ``rx_data.ready`` is low only while no buffer can be taken, while
-the previous descriptor has not been taken by ``afa_reorder``, and during reset.
+number and descriptor are offered to ``afa_reorder`` on ``rdesc``. The cells are held in four
+single-port banks, and bits [1:0] of a buffer number are its bank. The output reader uses at most
+two banks in a cycle, and the write goes to one of the others. A cell with an even ``seq`` goes to
+bank 0 or 1 and a cell with an odd ``seq`` to bank 2 or 3 while one of them has a free buffer and
+is not being read, the bank with more free buffers first. The cells of a packet carry consecutive
+sequence numbers, so its neighbouring cells sit in different banks and can be read in one cycle.
+When only the banks being read have a free buffer, the reads wait one cycle and the write takes one
+of those banks, so a cell is never refused while any buffer is free. ``rx_data.ready`` is low only
+while no buffer can be taken, while the previous descriptor has not been taken by ``afa_reorder``,
+and during reset.
 
 Release decisions
 -----------------
@@ -159,8 +164,9 @@ Staging and output
 
 Every packet is placed in the staging buffer, and every 64-bit word is checked, before its first
 beat. The staging buffer has a ring of 128 rows for packets read after they are complete and three
-early slots of 36 rows each. A packet with an uncorrectable word is discarded whole and counted in
-``ECC_DROPS``.
+early slots of 36 rows each. Its rows are split over two RAMs by the parity of the row number, so
+two neighbouring rows can be written in one cycle. A packet with an uncorrectable word is discarded
+whole and counted in ``ECC_DROPS``.
 
 Early staging
 ~~~~~~~~~~~~~
@@ -209,17 +215,28 @@ free. A slot is free again once its packet has left the output and its buffers a
 Reading after completion
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A packet that no slot took is read cell by cell, one cell a cycle, into the ring rows when the
-arbiter takes it. It is offered to the output only when its last cell has been checked, so its
-latency is about ten cycles plus one cycle per cell, and a 9,216-byte packet takes 46 cycles.
-Packets of up to 30 cells meet the 40-cycle target on this path. A longer packet comes here when
-it completes before packets with at least as many cells that hold every slot, or while every slot
-still holds a packet that has not left the output. Examples are a packet from a fast source that
-completes while three slower jumbo packets with nearly as many cells hold the slots, a 32-cell
-packet that completes before three 36-cell packets that started earlier, and jumbo packets that
-complete behind a backlog on their port. At most eight packets are between the arbiter and the
-end of their output, and a packet is taken from its queue only when the ring has room for a
-maximum packet, so a packet never waits for room halfway.
+A packet that no slot took is read into the ring rows when the arbiter takes it, two cells a
+cycle. Besides the next pointer, every buffer has a skip pointer that names the cell two places
+ahead, written when that cell is linked. The walk reads the head alone and then, in each cycle, the
+two pointers of one buffer, which name the next two cells, and continues from the skip pointer.
+Both cells are read in the same cycle when they sit in different banks, which holds whenever each
+was written to the half of its sequence number, and one after the other otherwise. The packet is
+offered to the output only when its last cell has been checked, so its latency is about ten cycles
+plus half a cycle per cell, 29 cycles for a 9,216-byte packet in ``latency_behind_advanced_slots``.
+
+A long packet comes here when it completes before packets with at least as many cells that hold
+every slot, or while every slot still holds a packet that has not left the output. Examples are a
+packet from a fast source that completes while three slower jumbo packets with nearly as many cells
+hold the slots, a 32-cell packet that completes before three 36-cell packets that started earlier,
+and jumbo packets that complete behind a backlog on their port. At most eight packets are between
+the arbiter and the end of their output, and a packet is taken from its queue only when the ring
+has room for a maximum packet, so a packet never waits for room halfway. The reader can fill the
+ring twice as fast as the output drains it, so a packet read behind others is normally checked
+before the output reaches it.
+
+A skip pointer has two SECDED copies like the next pointer. When both copies of a skip pointer are
+uncorrectable, the walk continues one cell a cycle through the next pointers. When both copies of
+a next pointer are uncorrectable, the packet is discarded and counted in ``ECC_DROPS``.
 
 Output
 ~~~~~~
@@ -232,12 +249,13 @@ packets, each shifted to byte 0, with the lengths given in the interface specifi
 A core reset while a packet is leaving ends its beats without ``tlast``, so the receiver must
 discard the beats it has collected when ``rst_n`` falls.
 
-``ECC_CORRECTED`` counts corrected data words and next pointers taken from their second copy.
-The next pointers between cells that an early slot copied as they were released are never read,
-so an error in one of them is neither used nor counted.
+``ECC_CORRECTED`` counts corrected data words and next and skip pointers taken from their second
+copy. The next pointers between cells that an early slot copied as they were released are never
+read, and a walk in pairs reads the next pointers of every other cell only, so an error in one of
+the others is neither used nor counted.
 ``INJECT_EBUF_DATA`` flips bit 0 (and bit 1 for a double error) of the first word of the next cell
 written. ``INJECT_EBUF_PTR_A`` and ``INJECT_EBUF_PTR_B`` do the same to one copy of the next
-pointer written.
+pointer written, and to the same copy of the skip pointer written beside it.
 
 .. list-table::
    :header-rows: 1
@@ -345,7 +363,8 @@ Unit tests
 ----------
 
 The testbenches in ``dv/unit/ebuf`` check ``afa_ebuf`` against a Python model of the release and
-unpacking rules, and ``afa_esched`` against values worked out from the rules above. Both run at
+unpacking rules, and ``afa_esched`` against values worked out from the rules above. The cells of the
+``afa_ebuf`` tests carry the sequence numbers of their streams, as the sources number them. Both run at
 ``SIZE_SMALL`` with the checkers bound, except ``credit_overshoot_onset``, which builds ``afa_ebuf``
 at ``SIZE_FULL``.
 
@@ -400,15 +419,16 @@ at ``SIZE_FULL``.
      - 3, 4, 8 and 16 sources send three 9,216-byte packets each to one port, one cell each in
        turn at nine cells in ten cycles, and every packet leaves within 40 cycles
    * - ``latency_behind_advanced_slots``
-     - expected to fail: a fast 9,216-byte packet that completes while three slow packets of 32 to
-       34 cells hold every slot is read after completion and misses the 40-cycle target
+     - a fast 9,216-byte packet that completes while three slow packets of 32 to 34 cells hold
+       every slot is read after completion and leaves within 40 cycles
    * - ``weights_with_paced_sources``
-     - expected to fail: behind a backlog of two-cell packets of two classes on one port, 16
-       sources send 9,216-byte packets of the same classes to that port and complete them in
-       turn. The first 32 packets follow the weights 3 and 1, but the output is idle for about
-       ten cycles at a time while a packet waits past the 40-cycle target
+     - behind a backlog of two-cell packets of two classes on one port, 16 sources send
+       9,216-byte packets of the same classes to that port and complete them in turn. The first
+       32 packets follow the weights 3 and 1 (a share of 0.65 to 0.85 for the weight 3), and the
+       output is never idle while a packet whose last cell was released more than 40 cycles ago
+       has not begun to leave
    * - ``weights_with_open_packets``
-     - expected to fail: the same with the sources completing their packets in pairs
+     - the same with the sources completing their packets in pairs
    * - ``early_slot_give_up``
      - early packets aborted, cut by a new start, poisoned or longer than 36 cells, and four long
        packets interleaved, with every buffer returned
@@ -589,10 +609,10 @@ a cell for 20 cycles hold every slot takes 17 cycles (``latency_with_stale_slots
      - at most 10 in every case
    * - ``latency_behind_advanced_slots``
      - 3
-     - 46 (expected failure)
+     - 29, read after completion
 
-The unit test ``credit_overshoot_onset`` runs at full size. The 32 sources that the default
-``IDLE_BUDGET`` admits (4,608 units at 144 units a packet) each start a 9,216-byte packet toward one
-port, with their cells interleaved one at a time. With the output stalled, all 1,152 cells are taken
+The unit test ``credit_overshoot_onset`` runs at full size. The 26 sources that the reset
+``IDLE_BUDGET`` admits (3,840 units at 144 units a packet) each start a 9,216-byte packet toward one
+port, with their cells interleaved one at a time. With the output stalled, all 936 cells are taken
 without a refused arrival, and every packet is delivered once the output runs. A second onset with
 the output ready 30 percent of the time gives the same result.
