@@ -146,11 +146,11 @@ At full size the 3,840 units for granted credit cover one port shaped at 800 Gb/
 cycle) over a *T* of 1,000 cycles with its balance. With a longer *T*, more ports sharing the
 buffer or small packets you raise ``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
 
-In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 243 units
+In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 237 units
 were granted and not yet arrived at any of the 58 reads of the test, so with *P* = 1 the rule asks
-for 2/5 × (243 + 64) + 128 = 251 buffers against the 256 between the reset values. The test was
-run with the earlier reset values (``FULL_LEVEL`` 168, ``IDLE_BUDGET`` 1,888) and took at most 420
-buffers, leaving 92 free, 52 above ``RESERVE``, with no drop.
+for 2/5 × (237 + 64) + 128 = 249 buffers against the 256 between the reset values. With the reset
+values the test took at most 298 buffers, while the reorder still held its first cells, and
+counted no ``ADMIT_DROPS``.
 
 At full size the case of ``odd_packets_from_reset`` cannot drop even without the level. A port
 shaped at 800 Gb/s grants 4,688 units during ``SKEW_HOLD``, which take 1,875 buffers as 257-byte

@@ -209,17 +209,17 @@ module afa_ebuf
   assign arrive_done  = arrive_valid && write_found && (!rdesc.valid || rdesc.ready);
   assign write_buffer = EBUF_W'({free_index[write_bank], write_bank});
 
-  // Pick the bank with the most free buffers among the candidates, in the same half
+  // Pick the bank with more free buffers among the candidates, which all sit in one half
   function automatic logic [BANK_W-1:0] emptier_bank(
       input logic [DATA_BANKS-1:0] candidates,
       input logic [DATA_BANKS-1:0][BANK_COUNT_W-1:0] counts);
-    logic [BANK_W-1:0] low;
-    logic [BANK_W-1:0] high;
-    low  = candidates[1] && (!candidates[0] || counts[1] > counts[0]) ? 2'd1 : 2'd0;
-    high = candidates[3] && (!candidates[2] || counts[3] > counts[2]) ? 2'd3 : 2'd2;
-    if (candidates[1:0] == '0) return high;
-    if (candidates[3:2] == '0) return low;
-    return (counts[high] > counts[low]) ? high : low;
+    logic [BANK_W-1:0] pick;
+    if (candidates[1:0] == '0) begin
+      pick = (candidates[3] && (!candidates[2] || counts[3] > counts[2])) ? 2'd3 : 2'd2;
+    end else begin
+      pick = (candidates[1] && (!candidates[0] || counts[1] > counts[0])) ? 2'd1 : 2'd0;
+    end
+    return pick;
   endfunction
 
   afa_ebuf_data #(
