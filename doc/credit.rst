@@ -204,7 +204,7 @@ a status can only lower the sum. The one exception is adoption. After a destinat
 after a ``FLOW`` entry is written, adoption can restore idle credit that the destination had
 forgotten, so the sum can exceed the budget until it drains, and no further idle credit is granted
 meanwhile. Outside those cases the data that sources may send beyond their requests is bounded by
-``IDLE_BUDGET`` itself, which the egress buffer must hold (3,840 units, 240 KiB, by default,
+``IDLE_BUDGET`` itself, which the egress buffer must hold (3,072 units, 192 KiB, by default,
 against 1.5 MiB).
 
 A cut grant also needs a cut token of its port. Each port earns one cut token for every credit its

@@ -110,9 +110,9 @@ start of at most 36 cells while C − Q is above 0. That is at most *k* + 35 buf
 2/5 × (*k* + 144) for every *k* up to 31 (66 buffers against 70 at *k* = 31). In 257-byte packets
 the same flow takes at most 14 buffers, six packets within its 31 units and one idle start.
 
-The reset values follow the egress buffer count *N*: ``FULL_LEVEL`` is ``RESERVE`` + *N*/2 and
-``IDLE_BUDGET`` is 5/8 × *N*. The idle term then takes *N*/4 buffers and leaves the other *N*/4
-for the granted credit and the port balances.
+The reset values follow the egress buffer count *N*: ``FULL_LEVEL`` is ``RESERVE`` + 3*N*/4 and
+``IDLE_BUDGET`` is *N*/2 units. The idle term then takes *N*/5 buffers and leaves the rest of the
+room below the level for the granted credit and the port balances.
 
 .. list-table::
    :header-rows: 1
@@ -125,39 +125,34 @@ for the granted credit and the port balances.
      - 6,144
      - 512
    * - ``FULL_LEVEL``
-     - 3,112
-     - 296
+     - 4,648
+     - 424
    * - ``IDLE_BUDGET``
-     - 3,840 units
-     - 320 units
+     - 3,072 units
+     - 256 units
    * - ``FULL_LEVEL`` − ``RESERVE``
-     - 3,072 buffers
-     - 256 buffers
+     - 4,608 buffers
+     - 384 buffers
    * - idle term, 2/5 × ``IDLE_BUDGET``
-     - 1,536 buffers
-     - 128 buffers
+     - 1,229 buffers
+     - 103 buffers
    * - left for *b* × (*S* × *T* + 64 × *P*)
-     - 1,536 buffers, 3,840 units at *b* = 2/5
-     - 128 buffers, 320 units at *b* = 2/5
+     - 3,379 buffers, 8,448 units at *b* = 2/5
+     - 281 buffers, 704 units at *b* = 2/5
 
-At the reduced size, for example, the reset budget admits two flows with idle credit (175 and 145
-units), which take at most 102 buffers in packets of any size and 16 buffers in 257-byte packets.
-At full size the 3,840 units for granted credit cover one port shaped at 800 Gb/s (3.68 units a
-cycle) over a *T* of 1,000 cycles with its balance. With a longer *T*, more ports sharing the
-buffer or small packets you raise ``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
+At the reduced size the reset values cover the build at its own line rate. Four ports shaped
+together to the rate of its 8 links give *S* = 1.23 units a cycle, and with paths of up to about
+300 cycles from a grant decision to the last cell (370 units) and *P* = 4 the rule asks for
+2/5 × (370 + 256) + 103 = 354 buffers against 384. The reset budget admits one flow with its
+largest idle credit (175 units), which takes at most 66 buffers in packets of any size and 14 in
+257-byte packets. At full size the 8,448 units cover the balances of all 32 ports (2,048 units)
+and one port shaped at 800 Gb/s (3.68 units a cycle) over a *T* of up to 1,739 cycles (4.1 us).
+With a longer *T*, more ports shaped beyond the line rate or small packets you raise
+``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
 
 In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 237 units
 were granted and not yet arrived at any of the 58 reads of the test, so with *P* = 1 the rule asks
-for 2/5 × (237 + 64) + 128 = 249 buffers against the 256 between the reset values. With the reset
-values the test took at most 298 buffers, while the reorder still held its first cells, and
-counted no ``ADMIT_DROPS``.
-
-At full size the case of ``odd_packets_from_reset`` cannot drop even without the level. A port
-shaped at 800 Gb/s grants 4,688 units during ``SKEW_HOLD``, which take 1,875 buffers as 257-byte
-packets, fewer than the 3,032 at which ``FULL_LEVEL`` stops the ports. The grants of a 4 us round
-trip, longer than any fabric path, add 2,500 buffers and the idle budget 1,536, so the buffer holds
-at most 5,911 cells, below the 6,104 above ``RESERVE``. This figure is computed from the sizes and
-was not simulated.
+for 2/5 × (237 + 64) + 103 = 224 buffers against the 384 between the reset values.
 
 Staging and output
 ------------------

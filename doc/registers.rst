@@ -29,13 +29,13 @@ They are derived from the sizes in ``afa_pkg`` and listed below for both builds.
      - 1,024
      - 448
    * - ``afa_esched.IDLE_BUDGET``
-     - 5/8 of a unit for each egress buffer
-     - 3,840
-     - 320
+     - half a unit for each egress buffer
+     - 3,072
+     - 256
    * - ``afa_ebuf.FULL_LEVEL``
-     - the reset ``RESERVE`` (40) plus half of the egress buffers
-     - 3,112
-     - 296
+     - the reset ``RESERVE`` (40) plus three quarters of the egress buffers
+     - 4,648
+     - 424
 
 The reduced column holds for ``SIZE_SMALL`` and ``SIZE_LAYOUT``, which both have 512 egress
 buffers. The full-size build has 6,144.
@@ -415,8 +415,8 @@ Window 9, afa_ebuf
      - [4c+3:4c], default 1
    * - ``0x004``
      - ``FULL_LEVEL``
-     - free buffers at or below which every port_full bit is set, default 40 plus half of the
-       buffers (3,112, reduced: 296)
+     - free buffers at or below which every port_full bit is set, default 40 plus three quarters
+       of the buffers (4,648, reduced: 424)
    * - ``0x010/0x011``
      - ``TX_PACKETS lo/hi``
      - counter
@@ -451,7 +451,7 @@ Window 10, afa_esched
      - Fields and reset value
    * - ``0x000``
      - ``IDLE_BUDGET``
-     - units of 64 bytes, default 5/8 of a unit a buffer (3,840, reduced: 320)
+     - units of 64 bytes, default half a unit a buffer (3,072, reduced: 256)
    * - ``0x001``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1

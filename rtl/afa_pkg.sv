@@ -128,14 +128,14 @@ package afa_pkg;
     return (share < DEPTH_LIMIT_MAX) ? share : DEPTH_LIMIT_MAX;
   endfunction
 
-  // Stop the ports with half of the egress buffers still free above the reserve
+  // Stop the ports with three quarters of the egress buffers still free above the reserve
   function automatic int unsigned full_level_default(input int unsigned ebufs);
-    return BUFFER_RESERVE_DEFAULT + ebufs / 2;
+    return BUFFER_RESERVE_DEFAULT + ebufs * 3 / 4;
   endfunction
 
-  // Let idle credit take at most a quarter of the egress buffers, at 2/5 of a buffer a unit
+  // Let idle credit take at most a fifth of the egress buffers, at 2/5 of a buffer a unit
   function automatic int unsigned idle_budget_default(input int unsigned ebufs);
-    return ebufs * 5 / 8;
+    return ebufs / 2;
   endfunction
 
   // Head announcements run this many packets ahead of a unicast queue's head

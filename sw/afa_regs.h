@@ -245,10 +245,10 @@
 /* Ports that share m_axis (256 bytes a cycle) in equal parts */
 #define AFA_SHAPER_RATE_SHARED(ports) ((8192u + (ports) - 1u) / (ports))
 /* Reset values of the buffer level and the idle budget, which follow the egress buffer count */
-#define AFA_DEFAULT_FULL_LEVEL_FULL     3112u
-#define AFA_DEFAULT_FULL_LEVEL_REDUCED  296u
-#define AFA_DEFAULT_IDLE_BUDGET_FULL    3840u
-#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 320u
+#define AFA_DEFAULT_FULL_LEVEL_FULL     4648u
+#define AFA_DEFAULT_FULL_LEVEL_REDUCED  424u
+#define AFA_DEFAULT_IDLE_BUDGET_FULL    3072u
+#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 256u
 #define AFA_DEFAULT_RESEND_WAIT  72u
 
 #endif

@@ -277,14 +277,14 @@ def depth_limit_default(size):
 
 
 def idle_budget_default(size):
-    """Reset IDLE_BUDGET in units: 5/8 of a unit a buffer, so that idle credit spent at 2/5 of a
-    buffer a unit takes at most a quarter of the egress buffers."""
-    return size["ebufs"] * 5 // 8
+    """Reset IDLE_BUDGET in units: half a unit a buffer, so that idle credit spent at 2/5 of a
+    buffer a unit takes at most a fifth of the egress buffers."""
+    return size["ebufs"] // 2
 
 
 def full_level_default(size):
-    """Reset FULL_LEVEL in buffers: the reserve and half of the egress buffers."""
-    return BUFFER_RESERVE_DEFAULT + size["ebufs"] // 2
+    """Reset FULL_LEVEL in buffers: the reserve and three quarters of the egress buffers."""
+    return BUFFER_RESERVE_DEFAULT + size["ebufs"] * 3 // 4
 
 
 def sized_defaults(size):

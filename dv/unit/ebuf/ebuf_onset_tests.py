@@ -8,7 +8,7 @@ from ebuf_env import ADMIT_DROPS, FREE_BUFFERS, EbufEnv
 from ebuf_model import split_cells
 
 # Credit rules: every flow holding idle credit counts one maximum packet of 144 units against
-# IDLE_BUDGET, so the reset budget of the full-size build (3,840 units) lets 26 sources start a
+# IDLE_BUDGET, so the reset budget of the full-size build (3,072 units) lets 21 sources start a
 # packet at once
 FULL_EBUFS = 6144
 IDLE_BUDGET_DEFAULT = regs.idle_budget_default({"ebufs": FULL_EBUFS})
