@@ -134,25 +134,27 @@ room below the level for the granted credit and the port balances.
      - 4,608 buffers
      - 384 buffers
    * - idle term, 2/5 × ``IDLE_BUDGET``
-     - 1,229 buffers
-     - 103 buffers
+     - 1,228.8 buffers
+     - 102.4 buffers
    * - left for *b* × (*S* × *T* + 64 × *P*)
-     - 3,379 buffers, 8,448 units at *b* = 2/5
-     - 281 buffers, 704 units at *b* = 2/5
+     - 3,379.2 buffers, 8,448 units at *b* = 2/5
+     - 281.6 buffers, 704 units at *b* = 2/5
 
 At the reduced size the reset values cover the build at its own line rate. Four ports shaped
 together to the rate of its 8 links give *S* = 1.23 units a cycle, and with paths of up to about
 300 cycles from a grant decision to the last cell (370 units) and *P* = 4 the rule asks for
-2/5 × (370 + 256) + 103 = 354 buffers against 384. The reset budget admits one flow with its
+2/5 × (370 + 256 + 256) = 352.8 buffers against 384. The reset budget admits one flow with its
 largest idle credit (175 units), which takes at most 66 buffers in packets of any size and 14 in
 257-byte packets. At full size the 8,448 units cover the balances of all 32 ports (2,048 units)
 and one port shaped at 800 Gb/s (3.68 units a cycle) over a *T* of up to 1,739 cycles (4.1 us).
 With a longer *T*, more ports shaped beyond the line rate or small packets you raise
 ``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
 
-In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 237 units
+In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 240 units
 were granted and not yet arrived at any of the 58 reads of the test, so with *P* = 1 the rule asks
-for 2/5 × (237 + 64) + 103 = 224 buffers against the 384 between the reset values.
+for 2/5 × (240 + 64 + 256) = 224 buffers against the 384 between the reset values. With the reset
+values the test took at most 162 buffers, while the reorder still held its first cells, and
+counted no ``ADMIT_DROPS``.
 
 Staging and output
 ------------------
