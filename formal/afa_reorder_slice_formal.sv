@@ -116,6 +116,15 @@ module afa_reorder_slice_formal
   end
 `endif
 
+`ifdef EXPIRY
+  // Keep every timer limit at a cycle or less, so that several expiries fall within the depth
+  always_comb begin
+    assume (gap_timeout <= 16'd1);
+    assume (open_timeout <= 20'd1);
+    assume (skew_hold <= 16'd1);
+  end
+`endif
+
 `ifdef REACH
   // Search the covers with one context, a cell offered in every cycle, every release popped at once
   // and, for the order covers, every timeout at its largest value. A trace found so is also a trace

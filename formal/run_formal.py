@@ -21,6 +21,7 @@ LONG_TIMEOUT = 4 * 3600
 # Proofs and covers as (sby file, task), longest first, a task of None runs the file's only task
 PROOFS = [
     ("reorder_slice.sby", "order_reach"),
+    ("reorder_slice.sby", "expiry"),
     ("reorder_timer.sby", None),
     ("ebuf_out.sby", None),
     ("reorder_slice.sby", "order"),

@@ -7,6 +7,7 @@ rtl/check/afa_csr_check.sv
 rtl/check/afa_spray_check.sv
 rtl/check/afa_reorder_buffer_check.sv
 rtl/check/afa_reorder_slice_check.sv
+rtl/check/afa_reorder_expiry_check.sv
 rtl/check/afa_reorder_timer_check.sv
 rtl/check/afa_reorder_check.sv
 rtl/check/afa_ibuf_check.sv

@@ -63,12 +63,12 @@ module afa_reorder_decide
     return purge;
   endfunction
 
-  // Drop the held cells under a new tag, and mark the purge walk that removes them
-  function automatic afa_ctx_t drop_held(input afa_ctx_t state);
+  // Drop the held cells under a free tag, and mark the purge walk that removes them
+  function automatic afa_ctx_t drop_held(input afa_ctx_t state, input logic [TAG_W-1:0] tag);
     afa_ctx_t dropped;
     dropped = state;
-    dropped.tag = state.tag + 1'b1;
-    dropped.purging = (state.held != '0);
+    dropped.tag = tag;
+    if (state.held != '0) dropped.purging[state.tag] = 1'b1;
     dropped.open = 1'b0;
     dropped.held = '0;
     dropped.next_known = 1'b0;
@@ -90,6 +90,20 @@ module afa_reorder_decide
   logic [SEQ_W-1:0] arrival_seq;
 
   assign arrival_seq = op.meta.seq;
+
+  // Pick the lowest tag that is neither current nor being purged. The follow-on queue holds at
+  // most FOLLOW_DEPTH purge walks, so with 16 tags one is always free.
+  logic [ TAGS-1:0] tag_busy;
+  logic [TAG_W-1:0] spare_tag;
+
+  always_comb begin
+    tag_busy = ctx_in.purging;
+    tag_busy[ctx_in.tag] = 1'b1;
+    spare_tag = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (!tag_busy[t]) spare_tag = TAG_W'(t);
+    end
+  end
 
   // Decision
   afa_ctx_t ctx;
@@ -123,7 +137,6 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] in_found_run;
   logic [2:0] released;
   logic next_ahead;
-  logic refuse;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
   logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
@@ -204,7 +217,6 @@ module afa_reorder_decide
     duplicate_held = 1'b0;
     released = '0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
-    refuse = op.requeue;
 
     // Held descriptor built from an arrival
     insert_entry.valid = 1'b1;
@@ -226,8 +238,6 @@ module afa_reorder_decide
     if ((op.kind == OP_ARRIVE) || (op.kind == OP_SCAN) || (op.kind == OP_TIMER)) begin
       if (ctx.mode == MODE_IDLE) begin
         ctx.generation = generation;
-      end else if ((ctx.generation != generation) && ctx.purging) begin
-        refuse = 1'b1;
       end else if (ctx.generation != generation) begin
         ctx_write = 1'b1;
         if (ctx.open) begin
@@ -244,7 +254,7 @@ module afa_reorder_decide
             (ctx.mode == MODE_GATHER) ? ctx.next_held : ctx.expected + 1'b1
           );
         end
-        ctx = drop_held(ctx);
+        ctx = drop_held(ctx, spare_tag);
         fresh_tag = 1'b1;
         ctx.mode = MODE_RUN;
         ctx.generation = generation;
@@ -266,9 +276,7 @@ module afa_reorder_decide
             ) && !seq_behind(
                 arrival_seq, ctx.expected
             ) && (arrival_seq != ctx.expected)) begin
-          if ((ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) && ctx.purging) begin
-            refuse = 1'b1;
-          end else if (ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) begin
+          if (ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) begin
             if (ctx.open) begin
               lane_abort[0] = 1'b1;
               slots = slots + 1'b1;
@@ -278,7 +286,7 @@ module afa_reorder_decide
               follow_purge = 1'b1;
               follow_op = purge_op(follow_op, ctx.tag, ctx.held, ctx.expected + 1'b1);
             end
-            ctx = drop_held(ctx);
+            ctx = drop_held(ctx, spare_tag);
             fresh_tag = 1'b1;
             ctx.mode = MODE_IDLE;
           end else begin
@@ -411,8 +419,8 @@ module afa_reorder_decide
           follow_op.pos = next_pos;
           follow_op.remaining = op.remaining - purge_found;
         end else begin
-          ctx_write   = 1'b1;
-          ctx.purging = 1'b0;
+          ctx_write = 1'b1;
+          ctx.purging[op.tag] = 1'b0;
         end
       end
 
@@ -578,26 +586,6 @@ module afa_reorder_decide
 
     insert_entry.tag = ctx.tag;
     ctx_out = ctx;
-
-    // Queue a refused operation again unchanged. A new tag must wait for the purge walk of the
-    // previous one, or the tag could come round to one whose cells are still being removed.
-    if (refuse) begin
-      ctx_out = ctx_in;
-      ctx_write = 1'b0;
-      lane_valid = '0;
-      lane_abort = '0;
-      tail_abort = 1'b0;
-      remove = '0;
-      insert = 1'b0;
-      follow_valid = 1'b1;
-      follow_op = op;
-      follow_op.requeue = 1'b0;
-      follow_at_end = 1'b0;
-      count_duplicate = 1'b0;
-      count_gap_timeout = 1'b0;
-      count_open_timeout = 1'b0;
-      count_resync = 1'b0;
-    end
   end
 
 endmodule

@@ -6,7 +6,8 @@ package afa_reorder_pkg;
   localparam int unsigned LOOKUP_WIDTH = 4;
   localparam int unsigned REORDER_SLICES = 2;
   localparam int unsigned SEQ_HI_W = SEQ_W - 2;
-  localparam int unsigned TAG_W = 3;
+  localparam int unsigned TAG_W = 4;
+  localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned TIME_W = 21;
   localparam int unsigned HELD_W = 13;
   // Multicast packets of one source leave on many links at once, so many can be open here. The
@@ -55,7 +56,7 @@ package afa_reorder_pkg;
     afa_ctx_mode_e           mode;
     logic [GENERATION_W-1:0] generation;
     logic [TAG_W-1:0]        tag;
-    logic                    purging;        // a purge walk of the previous tag is running
+    logic [TAGS-1:0]         purging;        // tags whose purge walk is running
     logic [SEQ_W-1:0]        expected;       // gather reference seq while gathering
     logic                    open;           // cells up to the next sop are dropped while clear
     logic [HELD_W-1:0]       held;
@@ -93,7 +94,6 @@ package afa_reorder_pkg;
     logic [HELD_W-1:0]    remaining;   // entries a purge still has to find
     logic                 scan;        // arrival that also carries the scan at pos
     logic [1:0]           scan_lanes;  // lookup lanes the carried scan may use
-    logic                 requeue;     // go round the follow-on queue once more
     logic [EBUF_W-1:0]    buffer;
     afa_rx_meta_t         meta;
   } afa_op_t;

@@ -47,6 +47,8 @@ module afa_reorder_slice
   localparam int unsigned FOLLOW_DEPTH = 8;
   localparam int unsigned FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);
   localparam int unsigned SCAN_PASSES = 3;
+  localparam int unsigned TIMER_TURN = 4;
+  localparam int unsigned TURN_W = $clog2(TIMER_TURN);
   localparam bit MCAST = (SLICE == 0);
 
   // Context index within the slice, the slice bit is implied
@@ -182,22 +184,55 @@ module afa_reorder_slice
       && room_new && (guess_context == arrival_context)
       && (arrival_meta.seq[1:0] != guess_pos[1:0]);
 
+  // Give each timer scan an operation by the TIMER_TURN-th cycle in which it is offered and the
+  // engine could take a new operation, whatever the arrivals and the follow-on queue
+  logic engine_open;
+  logic [TURN_W-1:0] timer_waited;
+  logic [TURN_W-1:0] mc_timer_waited;
+  logic timer_due;
+  logic mc_timer_due;
+  logic mc_timer_take;
+
+  assign engine_open = engine_ready && room_release && room_new;
+  assign timer_due = (timer_waited == TURN_W'(TIMER_TURN - 1));
+  assign mc_timer_due = (mc_timer_waited == TURN_W'(TIMER_TURN - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timer_waited <= '0;
+      mc_timer_waited <= '0;
+    end else begin
+      if (timer_take || !timer_valid) timer_waited <= '0;
+      else if (engine_open && !timer_due) timer_waited <= timer_waited + 1'b1;
+
+      if (mc_timer_take || !mc_timer_valid) mc_timer_waited <= '0;
+      else if (engine_open && !mc_timer_due) mc_timer_waited <= mc_timer_waited + 1'b1;
+    end
+  end
+
   always_comb begin
     select_op = '0;
     select_valid = 1'b0;
     follow_pop = 1'b0;
     timer_take = 1'b0;
+    mc_timer_take = 1'b0;
     take_arrival = 1'b0;
 
     if (engine_ready && room_release) begin
-      if ((follow_count != '0) && room_follow && !pass_scan) begin
+      if (timer_due && timer_valid && room_new) begin
+        select_op.kind = OP_TIMER;
+        select_op.context_id = timer_context;
+        select_valid = 1'b1;
+        timer_take = 1'b1;
+      end else if (mc_timer_due && mc_timer_valid && room_new) begin
+        select_op.kind = OP_MC_TIMER;
+        select_op.context_id = CONTEXT_W'(mc_timer_index);
+        select_valid = 1'b1;
+        mc_timer_take = 1'b1;
+      end else if ((follow_count != '0) && room_follow && !pass_scan) begin
         select_op = follow_head;
         select_valid = 1'b1;
         follow_pop = 1'b1;
-
-        // Send a waiting arrival round again while the stash is short, rather than hold up the
-        // scans and purge steps behind it that free the stash
-        select_op.requeue = (follow_head.kind == OP_ARRIVE) && !room_stash;
 
         if (carry_scan) begin
           select_op.kind = OP_ARRIVE;
@@ -221,6 +256,7 @@ module afa_reorder_slice
         select_op.kind = OP_MC_TIMER;
         select_op.context_id = CONTEXT_W'(mc_timer_index);
         select_valid = 1'b1;
+        mc_timer_take = 1'b1;
       end else if (timer_valid && room_new) begin
         select_op.kind = OP_TIMER;
         select_op.context_id = timer_context;

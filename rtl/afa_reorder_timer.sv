@@ -60,10 +60,33 @@ module afa_reorder_timer
     );
   end
 
-  // Expiry test on the row just read
+  // Contexts taken in the last RECENT cycles. Their copies are written only once the engine has
+  // decided, so they are not loaded again before, or each would take another operation.
+  localparam int unsigned RECENT = 3;
+
+  logic [RECENT-1:0] recent_valid;
+  logic [RECENT-1:0][INDEX_W-1:0] recent_context;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) recent_valid <= '0;
+    else recent_valid <= {recent_valid[RECENT-2:0], expired_take};
+    recent_context <= {recent_context[RECENT-2:0], expired_context};
+  end
+
+  // Expiry test on the row read in the last cycle
   logic data_valid;
   logic [ROW_W-1:0] data_row;
   logic [LANES-1:0] data_expired;
+  logic [LANES-1:0] data_recent;
+
+  always_comb begin
+    data_recent = '0;
+    for (int r = 0; r < RECENT; r++) begin
+      if (recent_valid[r] && (ROW_W'(recent_context[r] >> LANE_W) == data_row)) begin
+        data_recent[LANE_W'(recent_context[r])] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -77,7 +100,9 @@ module afa_reorder_timer
         TIMER_SKEW: data_expired[l] = age >= TIME_W'(skew_hold);
         default: data_expired[l] = 1'b0;
       endcase
-      if (!data_valid || ((ROW_W'(data_row) * LANES + l) >= CONTEXTS)) data_expired[l] = 1'b0;
+      if (!data_valid || data_recent[l] || ((ROW_W'(data_row) * LANES + l) >= CONTEXTS)) begin
+        data_expired[l] = 1'b0;
+      end
     end
   end
 
@@ -97,8 +122,10 @@ module afa_reorder_timer
     if (expired_take) pending_left[pending_lane] = 1'b0;
   end
 
-  assign load = (pending_left == '0);
-  assign scan_read = init || !data_valid || load;
+  // Read the next row whenever no expired lane is left over. A row read while lanes are still
+  // pending is read again once they are taken, so a loaded row is never more than a cycle old.
+  assign scan_read = init || (pending_left == '0);
+  assign load = data_valid && (pending_left == '0);
   assign expired_valid = |pending;
   assign expired_context = INDEX_W'({pending_row, pending_lane});
 
@@ -114,6 +141,9 @@ module afa_reorder_timer
         scan_row   <= (scan_row == ROW_W'(ROWS - 1)) ? '0 : scan_row + 1'b1;
         data_row   <= scan_row;
         data_valid <= !init;
+      end else begin
+        data_valid <= 1'b0;
+        if (data_valid) scan_row <= data_row;
       end
       if (load) begin
         pending <= data_expired;

@@ -42,8 +42,6 @@ module afa_reorder_slice_check
     input logic                            push_tail,
     input logic         [        SLOT_W:0] stash_used,
     input logic         [             7:0] follow_count,
-    input logic                            follow_push_arrival,
-    input logic                            follow_pop_arrival,
     input logic         [             7:0] release_count,
 
     input logic [15:0] gap_cycles,
@@ -101,7 +99,6 @@ module afa_reorder_slice_check
   logic [TALLY_W-1:0] in_store;
   logic [TALLY_W-1:0] in_queue;
   logic [TALLY_W-1:0] in_decision;
-  logic [TALLY_W-1:0] in_follow;
   logic [2:0] queued_buffers;
   logic [2:0] removed;
 
@@ -124,9 +121,7 @@ module afa_reorder_slice_check
       returned <= '0;
       in_store <= '0;
       in_queue <= '0;
-      in_follow <= '0;
     end else begin
-      in_follow <= in_follow + TALLY_W'(follow_push_arrival) - TALLY_W'(follow_pop_arrival);
       taken <= taken + TALLY_W'(rdesc_valid && rdesc_ready);
       returned <= returned + TALLY_W'(rel_valid && rel_ready && rel_has_buffer);
       in_store <= in_store + TALLY_W'(decide_unicast && store_insert) - TALLY_W'(removed);
@@ -137,7 +132,7 @@ module afa_reorder_slice_check
 
 `ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
-      (taken - returned) == (in_store + in_queue + in_decision + in_follow))
+      (taken - returned) == (in_store + in_queue + in_decision))
   else
     $error(
         "descriptor count mismatch: taken %0d returned %0d store %0d queue %0d",
@@ -284,7 +279,7 @@ module afa_reorder_slice_check
       assert (32'(follow_count) <= FOLLOW_DEPTH);
       assert (32'(release_count) <= RELEASE_DEPTH);
       if (decide_unicast && store_insert) assert (store_insert_room);
-      assert ((taken - returned) == (in_store + in_queue + in_decision + in_follow));
+      assert ((taken - returned) == (in_store + in_queue + in_decision));
       if (decide_unicast) begin
         assert (32'(decide_context) < CONTEXTS);
         assert (slice_of(decide_context) == 1'(SLICE));
@@ -452,42 +447,40 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .FOLLOW_DEPTH (FOLLOW_DEPTH),
     .RELEASE_DEPTH(RELEASE_DEPTH)
 ) u_reorder_slice_check (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .rdesc_valid        (arrival_valid),
-    .rdesc_ready        (arrival_take),
-    .rdesc_buffer       (arrival_buffer),
-    .rel_valid          (release_valid),
-    .rel_ready          (release_pop),
-    .rel_op             (release_head.op),
-    .rel_has_buffer     (release_head.has_buffer),
-    .rel_buffer         (release_head.buffer),
-    .rel_context        (release_head.context_id),
-    .rel_meta           (release_head.meta),
-    .compare_arrival    (s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_MCAST})),
-    .decide_valid       (s2_valid),
-    .decide_kind        (s2_op.kind),
-    .decide_context     (s2_op.context_id),
-    .decide_unicast     (s2_unicast),
-    .tag_now            (tag_now),
-    .tag_next           (ctx_next.tag),
-    .ctx_write          (ctx_write),
-    .store_insert       (insert),
-    .store_remove       (remove),
-    .store_insert_room  (u_store.insert_room),
-    .push_entry         (push_entry),
-    .push_valid         (push_valid),
-    .push_abort         (push_abort),
-    .push_tail          (push_tail),
-    .stash_used         (stash_used),
-    .follow_count       (8'(follow_count)),
-    .follow_push_arrival(follow_push && (follow_in.kind == OP_ARRIVE)),
-    .follow_pop_arrival (follow_pop && (follow_head.kind == OP_ARRIVE)),
-    .release_count      (8'(release_count)),
-    .gap_cycles         (gap_timeout),
-    .skew_cycles        (skew_hold),
-    .gap_timeout        (count_gap_timeout_pulse),
-    .gap_skip           (count_gap_timeout),
-    .expected_before    (ctx_candidate[ctx_forward].expected),
-    .expected_after     (ctx_next.expected)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rdesc_valid      (arrival_valid),
+    .rdesc_ready      (arrival_take),
+    .rdesc_buffer     (arrival_buffer),
+    .rel_valid        (release_valid),
+    .rel_ready        (release_pop),
+    .rel_op           (release_head.op),
+    .rel_has_buffer   (release_head.has_buffer),
+    .rel_buffer       (release_head.buffer),
+    .rel_context      (release_head.context_id),
+    .rel_meta         (release_head.meta),
+    .compare_arrival  (s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_MCAST})),
+    .decide_valid     (s2_valid),
+    .decide_kind      (s2_op.kind),
+    .decide_context   (s2_op.context_id),
+    .decide_unicast   (s2_unicast),
+    .tag_now          (tag_now),
+    .tag_next         (ctx_next.tag),
+    .ctx_write        (ctx_write),
+    .store_insert     (insert),
+    .store_remove     (remove),
+    .store_insert_room(u_store.insert_room),
+    .push_entry       (push_entry),
+    .push_valid       (push_valid),
+    .push_abort       (push_abort),
+    .push_tail        (push_tail),
+    .stash_used       (stash_used),
+    .follow_count     (8'(follow_count)),
+    .release_count    (8'(release_count)),
+    .gap_cycles       (gap_timeout),
+    .skew_cycles      (skew_hold),
+    .gap_timeout      (count_gap_timeout_pulse),
+    .gap_skip         (count_gap_timeout),
+    .expected_before  (ctx_candidate[ctx_forward].expected),
+    .expected_after   (ctx_next.expected)
 );

@@ -37,6 +37,15 @@ module afa_reorder_timer_check
   logic retarget;
   logic watched_write;
 
+  // The engine writes a taken context's copy three cycles after the take, and the scan does not
+  // load it again before, so the count starts again after those cycles
+  logic [2:0] watched_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) watched_taken <= '0;
+    else watched_taken <= {watched_taken[1:0], watched_offered && expired_take};
+  end
+
   assign watched_age = now - watched_timer.stamp;
   assign watched_offered = expired_valid && (expired_context == watched);
   assign watched_write = write && (retarget || (write_context == watched));
@@ -58,7 +67,7 @@ module afa_reorder_timer_check
       watched_armed <= 1'b1;
       watched_timer <= write_timer;
       reads_since   <= '0;
-    end else if (!watched_armed || !watched_expired || watched_offered) begin
+    end else if (!watched_armed || !watched_expired || watched_offered || (watched_taken != '0)) begin
       reads_since <= '0;
     end else if (scan_read && (reads_since != '1)) begin
       reads_since <= reads_since + 1'b1;

@@ -15,5 +15,6 @@ rtl/afa_reorder.sv
 dv/unit/reorder/afa_reorder_tb.sv
 rtl/check/afa_reorder_buffer_check.sv
 rtl/check/afa_reorder_slice_check.sv
+rtl/check/afa_reorder_expiry_check.sv
 rtl/check/afa_reorder_timer_check.sv
 rtl/check/afa_reorder_check.sv

@@ -67,6 +67,7 @@ class Bench:
         self.released = []
         self.hold_cycles = 0
         self.event_counts = [0, 0, 0, 0]
+        self.event_cycles = [[], [], [], []]
         self.generation = [0] * 256
         self.cells = {}
         self.next_buffer = 1
@@ -165,6 +166,8 @@ class Bench:
             events = int(dut.events.value)
             for bit in range(4):
                 self.event_counts[bit] += (events >> bit) & 1
+                if (events >> bit) & 1:
+                    self.event_cycles[bit].append(self.cycle)
 
     async def wait_cycles(self, count):
         target = self.cycle + count
@@ -315,6 +318,16 @@ async def start_context(bench, source, tclass, first_seq):
     await bench.wait_sent()
     # The full-size timer scan visits a context every 128 cycles, so the start may begin that late
     await bench.wait_cycles(bench.skew + 300)
+
+
+def slice_of(context):
+    """Engine slice of a context, the parity of its number."""
+    return bin(context).count("1") % 2
+
+
+def class_in_slice(source, engine_slice):
+    """Lowest class of a source whose context is decided in the given slice."""
+    return next(tclass for tclass in range(CLASSES) if slice_of(source * CLASSES + tclass) == engine_slice)
 
 
 def skewed(cells, rng, skew):
@@ -512,11 +525,19 @@ async def peer_reset_overtake(dut):
 
 @cocotb.test()
 async def peer_reset_burst(dut):
-    """Eight peer resets inside one purge walk leave no cell of the old epoch and lose none of the new."""
+    """Eight peer resets inside one purge walk stall no other context of the slice."""
     bench = Bench(dut, "peer_reset_burst")
     await bench.start()
     source, tclass = 3, 4
     context = source * CLASSES + tclass
+
+    # Open the reset context and four more contexts of its slice
+    others = [(other, class_in_slice(other, slice_of(context))) for other in (5, 6, 7, 9)]
+    next_seq = {}
+    for other, other_class in others:
+        first = bench.rng.randrange(SEQ_MOD)
+        bench.send(bench.packet_cells(other, other_class, first, [1]))
+        next_seq[(other, other_class)] = first + 1
     await start_context(bench, source, tclass, 64000)
 
     # Hold cells 3,000 past a gap, so that the purge walk of the first reset is long
@@ -525,25 +546,61 @@ async def peer_reset_burst(dut):
     await bench.wait_sent()
     await bench.wait_cycles(20)
 
-    # Reset the peer eight times, each reset taken by a cell of the context, which brings the tag
-    # round to that of the stale cells. Every new epoch starts with a cell that is dropped anyway.
-    first_reset = bench.cycle
+    # Offer the other contexts one cell every two cycles through the resets and the walk, which is
+    # the share of one slice when both slices are loaded evenly at one descriptor a cycle
+    begin = bench.cycle + 2
+    window = 3000
+    timed = []
+    offered_at = {}
+    streams = {key: [] for key in others}
+    for key in others:
+        while len(streams[key]) < window // 2 // len(others):
+            length = bench.rng.randint(1, 6)
+            streams[key] += bench.packet_cells(key[0], key[1], next_seq[key], [length])
+            next_seq[key] += length
+    background = [cell for group in zip(*streams.values()) for cell in group]
+    for index, cell in enumerate(background):
+        timed.append((begin + 2 * index, cell))
+        offered_at[cell.buffer] = begin + 2 * index
+
+    # Reset the peer eight times, nine cycles apart, each reset seen by a cell of the context that
+    # is dropped anyway. Each new generation is reported a cycle ahead of its cell.
+    first_reset = begin + 41
+    reset_cells = []
     for reset in range(1, 9):
-        bench.set_generation(source, reset)
-        bench.send([bench.cell(source, tclass, 0, False, True)])
-        await bench.wait_sent()
-        await bench.wait_cycles(8)
-        dut._log.info("peer reset %d taken at cycle %d", reset, bench.cycle - first_reset)
+        at = first_reset + 9 * (reset - 1)
+        cell = bench.cell(source, tclass, 0, False, True)
+        reset_cells.append((at, reset, cell))
+        timed.append((at + 1, cell))
 
     # Hold the last epoch's cells ahead of a late first cell, before the walk passes sequence 0.
-    # The cells wait for the end of the walk, and the model times them from their intake, so the
-    # first cell must come within the gap timeout of the others.
+    # The model times the cells from their intake, so the first cell must come within the gap
+    # timeout of the others.
     final = bench.packet_cells(source, tclass, 1, [3] * 13)
-    bench.send(skewed(final[1:], bench.rng, 4), at=first_reset + 1000)
-    bench.send(final[:1], at=first_reset + 1400)
-    await bench.wait_sent()
-    dut._log.info("last epoch taken in by cycle %d", bench.cycle - first_reset)
+    for index, cell in enumerate(skewed(final[1:], bench.rng, 4)):
+        timed.append((first_reset + 1000 + 2 * index, cell))
+    timed.append((first_reset + 1400, final[0]))
+    timed.sort(key=lambda item: item[0])
+    bench.schedule.extend(timed)
+
+    for at, reset, _ in reset_cells:
+        await bench.wait_cycles(at - bench.cycle)
+        bench.set_generation(source, reset)
+        dut._log.info("peer reset %d at cycle %d", reset, bench.cycle - first_reset)
+    await bench.wait_sent(limit=window + 2000)
     await bench.wait_cycles(600)
+
+    # The other contexts keep the offered rate, each cell taken within two intake queues of its
+    # offer
+    taken_at = {cell.buffer: cycle for cycle, cell, _ in bench.accepted}
+    late = [taken_at[cell.buffer] - offered_at[cell.buffer] for cell in background]
+    dut._log.info("other contexts: %d cells offered at 0.5 a cycle, taken at most %d cycles late",
+                  len(background), max(late))
+    assert max(late) <= 32, f"a cell of another context was taken {max(late)} cycles late"
+    span = taken_at[background[-1].buffer] - taken_at[background[0].buffer] + 1
+    rate = len(background) / span
+    dut._log.info("other contexts taken at %.3f a cycle", rate)
+    assert rate >= 0.5 * 0.99, f"other contexts taken at {rate:.3f} a cycle, offered 0.5"
 
     model = bench.check()
     actions = {item["buffer"]: item["action"] for item in bench.released if item["has_buffer"]}
@@ -552,9 +609,42 @@ async def peer_reset_burst(dut):
                  if item["action"] == "deliver" and item["context"] == context]
     assert delivered[-39:] == list(range(1, 40)), f"last epoch delivered as {delivered[-39:]}"
     assert model.counts["gap_timeouts"] == 0
-    # Cells of new epochs that waited for the walk can meet the context already in the last
-    # epoch and count as duplicates, which the model does not know of
-    await bench.check_counters(model, names=("gap_timeouts", "open_timeouts", "resyncs"))
+    await bench.check_counters(model)
+
+
+@cocotb.test()
+async def timer_beside_drains(dut):
+    """A gap timer that expires while three contexts of its slice drain still gets its turn."""
+    bench = Bench(dut, "timer_beside_drains")
+    await bench.start()
+    lost_source = 2
+    lost = (lost_source, class_in_slice(lost_source, 1))
+    draining = [(source, class_in_slice(source, 1)) for source in (4, 10, 11)]
+    for source, tclass in [lost] + draining:
+        bench.send(bench.packet_cells(source, tclass, 500, [1]))
+    await bench.wait_sent()
+    await bench.wait_cycles(bench.skew + 300)
+
+    # Hold cells behind a lost cell, and long runs behind a late cell in the other contexts
+    behind_loss = bench.packet_cells(lost[0], lost[1], 501, [2] * 4)
+    runs = [bench.packet_cells(source, tclass, 501, [2] * 50) for source, tclass in draining]
+    bench.send(behind_loss[1:])
+    expiry = bench.cycle + len(behind_loss) + bench.gap
+    for cells in runs:
+        bench.send(cells[1:])
+    await bench.wait_sent()
+
+    # Fill the three gaps just before the lost cell's gap timer expires
+    bench.send([cells[0] for cells in runs], at=expiry - 8)
+    await bench.wait_sent(limit=bench.gap + 200)
+    await bench.wait_cycles(800)
+    timeouts = bench.event_cycles[0]
+    assert timeouts, "no gap timeout"
+    dut._log.info("gap timer expired about cycle %d, timeout decided in cycle %d, drains of %d cells",
+                  expiry, timeouts[0], sum(len(cells) for cells in runs))
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 1
+    await bench.check_counters(model)
 
 
 @cocotb.test()
