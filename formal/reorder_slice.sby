@@ -19,7 +19,7 @@ progress_reach: mode cover
 progress_reach: depth 21
 progress_reach: skip 9
 expiry: mode bmc
-expiry: depth 28
+expiry: depth 30
 expiry: aigsmt bitwuzla
 
 [engines]

@@ -47,9 +47,9 @@ module afa_reorder_expiry_check
   localparam int unsigned ROW_MATES = (CONTEXTS < LANES) ? CONTEXTS - 1 : LANES - 1;
 
   // Every other context can be offered ahead once, and those of its own row once more after the
-  // scan comes round. Each offer is taken within TIMER_TURN counted cycles, the scan reads every
-  // row once, and three cycles pass from the last row read to the decision.
-  localparam int unsigned EXPIRY_BOUND = (CONTEXTS + ROW_MATES) * TIMER_TURN + ROWS + 3;
+  // scan comes round. Each offer is taken within TIMER_TURN counted cycles, the scan spends at
+  // most two cycles on every row, and three cycles pass from the last row read to the decision.
+  localparam int unsigned EXPIRY_BOUND = (CONTEXTS + ROW_MATES) * TIMER_TURN + 2 * ROWS + 3;
   localparam int unsigned WAIT_W = $clog2(EXPIRY_BOUND + 2);
 `ifdef FORMAL
   localparam int unsigned WATCHERS = 1;
