@@ -60,6 +60,12 @@ module afa_reorder_timer
     );
   end
 
+  logic [LANES-1:0] pending;
+  logic [ROW_W-1:0] pending_row;
+  logic [LANE_W-1:0] pending_lane;
+  logic [LANES-1:0] pending_left;
+  logic load;
+
   // Contexts taken in the last RECENT cycles. Their copies are written only once the engine has
   // decided, so they are not loaded again before, or each would take another operation.
   localparam int unsigned RECENT = 3;
@@ -79,8 +85,10 @@ module afa_reorder_timer
   logic [LANES-1:0] data_expired;
   logic [LANES-1:0] data_recent;
 
+  // A row is loaded only once the last pending lane is taken, so that lane counts as taken now
   always_comb begin
     data_recent = '0;
+    if ((pending != '0) && (pending_row == data_row)) data_recent[pending_lane] = 1'b1;
     for (int r = 0; r < RECENT; r++) begin
       if (recent_valid[r] && (ROW_W'(recent_context[r] >> LANE_W) == data_row)) begin
         data_recent[LANE_W'(recent_context[r])] = 1'b1;
@@ -107,11 +115,6 @@ module afa_reorder_timer
   end
 
   // Pending expired lanes of one row, handed out lowest first
-  logic [LANES-1:0] pending;
-  logic [ROW_W-1:0] pending_row;
-  logic [LANE_W-1:0] pending_lane;
-  logic [LANES-1:0] pending_left;
-  logic load;
 
   always_comb begin
     pending_lane = '0;

@@ -7,7 +7,8 @@ module afa_reorder_slice_check
     parameter afa_size_t   SZ            = SIZE_FULL,
     parameter int unsigned SLICE         = 0,
     parameter int unsigned FOLLOW_DEPTH  = 8,
-    parameter int unsigned RELEASE_DEPTH = 64
+    parameter int unsigned RELEASE_DEPTH = 64,
+    parameter int unsigned TIMER_TURN    = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -320,13 +321,19 @@ module afa_reorder_slice_check
 
   // Every buffer leaves within the longer of the gap timeout and the skew hold, plus a slack. A
   // cycle without room in the release queue is not counted, and a purge step restarts the count,
-  // because arrivals wait for the purge walk to end. The simulation slack lets every held cell and
-  // timer expiry of the slice go first.
+  // because the cells of an abandoned tag leave only with its walk. Both slacks hold the bound on
+  // expiry detection of the reorder guide. The proof adds 12 cycles for the scan that follows,
+  // and the simulation lets every held cell of the slice and both queues go first.
+  localparam int unsigned SLICE_CONTEXTS = CONTEXTS / REORDER_SLICES;
+  localparam int unsigned TIMER_ROWS = (SLICE_CONTEXTS + 15) / 16;
+  localparam int unsigned ROW_MATES = (SLICE_CONTEXTS < 16) ? SLICE_CONTEXTS - 1 : 15;
+  localparam int unsigned DETECT_BOUND = (SLICE_CONTEXTS + ROW_MATES) * TIMER_TURN
+      + 2 * TIMER_ROWS + 3;
 `ifdef FORMAL
-  localparam int unsigned PROGRESS_SLACK = 12;
+  localparam int unsigned PROGRESS_SLACK = DETECT_BOUND + 12;
 `else
   localparam int unsigned PROGRESS_SLACK = SZ.reorder_sets * SZ.reorder_ways + SZ.stash_entries
-      + CONTEXTS / 2 + FOLLOW_DEPTH + RELEASE_DEPTH + 32;
+      + DETECT_BOUND + FOLLOW_DEPTH + RELEASE_DEPTH + 32;
 `endif
   localparam int unsigned AGE_W = 20;
 
@@ -445,7 +452,8 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .SZ           (SZ),
     .SLICE        (SLICE),
     .FOLLOW_DEPTH (FOLLOW_DEPTH),
-    .RELEASE_DEPTH(RELEASE_DEPTH)
+    .RELEASE_DEPTH(RELEASE_DEPTH),
+    .TIMER_TURN   (TIMER_TURN)
 ) u_reorder_slice_check (
     .clk              (clk),
     .rst_n            (rst_n),
