@@ -13,7 +13,7 @@ order_reach: mode cover
 order_reach: depth 14
 order_reach: skip 9
 progress: mode bmc
-progress: depth 37
+progress: depth 38
 progress: aigsmt bitwuzla
 progress_reach: mode cover
 progress_reach: depth 21

@@ -326,8 +326,9 @@ module afa_reorder_decide
             end
             ctx.held = ctx.held + 1'b1;
           end
-        end else if ((ctx.mode == MODE_RUN) && (arrival_seq == ctx.expected)) begin
-          // In order, released at once
+        end else if ((ctx.mode == MODE_RUN) && (arrival_seq == ctx.expected) && !duplicate_held) begin
+          // In order, released at once. After a resynchronized start or a gap skip the expected
+          // cell itself stays held until its scan comes, and a copy of it is then a duplicate.
           ctx.out_of_window = '0;
           if (ctx.open && op.meta.sop) begin
             lane_abort[0] = 1'b1;
@@ -348,8 +349,10 @@ module afa_reorder_decide
           end
           // A scan still waiting at the released cell is stale
           if (ctx.walking && (ctx.walk_pos == expected_before)) ctx.walking = 1'b0;
-        end else if ((ctx.mode == MODE_RUN) && seq_ahead(arrival_seq, ctx.expected)) begin
-          // Ahead of the expected cell, held
+        end else if ((ctx.mode == MODE_RUN) && (duplicate_held || seq_ahead(
+                arrival_seq, ctx.expected
+            ))) begin
+          // Ahead of the expected cell, held unless already held
           ctx.out_of_window = '0;
           if (duplicate_held) begin
             count_duplicate = 1'b1;

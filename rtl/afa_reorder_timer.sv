@@ -60,6 +60,7 @@ module afa_reorder_timer
     );
   end
 
+  // Pending expired lanes of one row, handed out lowest first
   logic [LANES-1:0] pending;
   logic [ROW_W-1:0] pending_row;
   logic [LANE_W-1:0] pending_lane;
@@ -114,8 +115,7 @@ module afa_reorder_timer
     end
   end
 
-  // Pending expired lanes of one row, handed out lowest first
-
+  // Pick the lowest pending lane
   always_comb begin
     pending_lane = '0;
     for (int l = LANES - 1; l >= 0; l--) begin
