@@ -46,9 +46,9 @@ An operation is one of the following:
 * a timer expiry found by the timer scan.
 
 Follow-on scans and purge steps wait in an eight-entry queue and go first, unless an arrival
-carries the scan at the head. Timer expiries go before arrivals. An arrival is taken only while
-the release queue has room for the releases of every operation in flight and the stash has at
-least three free entries.
+carries the scan at the head. Timer expiries go before arrivals, and they also take a turn ahead
+of the follow-on queue (see Timers). An arrival is taken only while the release queue has room for
+the releases of every operation in flight and the stash has at least three free entries.
 
 A cell that is next in sequence is released in the decision cycle. A later cell is held. When the
 expected cell arrives and cells are held behind it, the same decision also releases the held cells
@@ -124,19 +124,47 @@ is free, which makes every link assert XOFF. A slice takes no arrival while fewe
 stash entries are free. No held cell is ever dropped for lack of room. The store is freed again by
 the drain or by a gap timeout.
 
-Each entry holds the context, the upper 14 sequence bits, a 3-bit incarnation tag of the context,
+Each entry holds the context, the upper 14 sequence bits, a 4-bit incarnation tag of the context,
 the buffer, the descriptor fields that are not implied by the context, and its arrival time.
 
 Timers
 ------
 
 The timer state of every context is copied into 16 lane RAMs of its slice, and the scanner of each
-slice reads one row of 16 contexts a cycle. An expired entry becomes a timer operation, and the
-engine checks the context again before it acts, so a copy that is a few cycles old never causes a
-wrong decision. A scan that reads a row in the cycle one of its lanes is written gets the new
+slice reads one row of 16 contexts a cycle. The expired contexts of a row are offered to the engine
+one at a time, lowest lane first, and the scanner reads the next row once all of them were taken.
+The engine checks the context again before it acts, so a copy that is a few cycles old never causes
+a wrong decision. A scan that reads a row in the cycle one of its lanes is written gets the new
 timer. The register-file macro leaves such a word undefined, and a false expiry would take an
-operation ahead of the arrivals. A timeout is acted on within ``contexts`` / 32 cycles plus a few
-cycles of pipeline after it expires.
+operation ahead of the arrivals.
+
+An offered expiry goes before arrivals. It also takes a turn ahead of the follow-on queue and of
+carried scans, by the fourth counted cycle in which it is offered (``TIMER_TURN``, N = 4), so
+neither arrivals nor follow-on operations can hold it off. A cycle is counted when the engine could
+take a new operation, that is, the release queue has room for 16 releases and the follow-on queue
+has an entry that no operation in flight has reserved. The multicast reassembly timer has its own
+turn of the same length, and the unicast timer goes first when both are due.
+
+With C contexts in the slice (``contexts`` / 2), R = C / 16 rows and M = min(C, 16) − 1 other
+contexts in a row, the timer operation of a context is decided at most
+
+   (C + M) × N + 2R + 3
+
+counted cycles after its timer expired. Every other context can be offered ahead of it once, and
+those of its own row once more after the scanner comes round, each within N counted cycles. The
+scanner spends at most two cycles on a row, because a row read while expired lanes wait is read
+again once they are taken, so a loaded row is never more than a cycle old. Three cycles pass from
+the last row read to the decision. A context taken in the last three cycles is not loaded again,
+because the engine writes its copy only after it has decided. The bound is 17 cycles for the two
+contexts of the proof, 327 at ``SIZE_SMALL`` and 4,287 (10.1 us) at ``SIZE_FULL``, and it can
+only be approached when every context of the slice expires at once. A context that expires alone
+is decided within N + 2R + 3 counted cycles. A cycle without room in the release queue
+stops the engine, so it is not counted. The follow-on queue is full only while eight scan or purge
+walks run, and each of them ends within its walk.
+
+In the ``timer_beside_drains`` unit test a gap timer expires while three other contexts of its
+slice drain 99 held cells each. The gap timeout was decided 8 cycles after the expiry. On a copy
+of the RTL of the previous revision, where the drains went ahead of the timer, it took 251 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +198,7 @@ Resets and resynchronization
 
 The engine compares the generation stored in each context with ``peer.generation`` of its source
 whenever it touches the context. On a change the open packet is discarded, the context expects
-sequence number 0, its tag is incremented and a purge walk drops the cells held under the old tag.
+sequence number 0 and moves to a new tag, and a purge walk drops the cells held under the old tag.
 The new sequence space runs at once, because entries of the old tag never match a lookup.
 
 ``afa_reach`` changes the generation in the cycle after the cell is reported on ``peer.seen_*``,
@@ -182,22 +210,36 @@ the adapter the report comes one cycle ahead of the descriptor.
 The purge walk looks up four sequence numbers a step over the window after the old expected cell,
 so it takes at most 1,024 steps, and it ends as soon as it has found every cell that was held. A
 step queues the next one three cycles after it is selected, so a walk alone in its slice takes at
-most 3,072 cycles (7.2 us at 425 MHz). Other operations in the follow-on queue slow it to one step
-in up to eight cycles, and backpressure on ``rel`` stops it.
+most 3,072 cycles (7.2 us at 425 MHz) and one operation in three. Other operations in the follow-on
+queue slow it to one step in up to eight cycles, and backpressure on ``rel`` stops it.
 
-``afa_reach`` takes every cell with a changed epoch as a peer reset, so two resets can be one
-cycle apart, and a context advances its tag once for each operation that sees a new generation.
-Eight resets within one walk would bring the tag round to the one being purged, and the walk
-would then remove new cells while old ones matched as new. So a context whose purge walk is
-running never takes a new tag. An operation that would change the tag (a new generation, or the
-fourth out-of-window cell in a row) is put back on the follow-on queue unchanged, and it is tried
-again until the walk has ended. It then sees the generation of that time, so several resets of a
-peer within one walk count as one for that context. While operations wait this way, they go
-round the follow-on queue ahead of the arrivals of their slice, so that slice takes few arrivals
-until the walk ends. A waiting arrival that reaches the head of the queue while fewer than three
-stash entries are free goes round once more, so that it never holds up the scans and purge steps
-that free the stash. The ``peer_reset_burst`` unit test resets one peer eight times within a
-walk of 750 steps, and the cells of the later epochs wait about 2,200 cycles for the walk to end.
+A peer reset never waits for a purge walk. ``afa_reach`` takes every cell with a changed epoch as a
+peer reset, so two resets can be one cycle apart, and every operation that sees a new generation
+moves its context to a new tag at once, also while walks of earlier tags of that context run. The
+context records the tags whose walks run (``purging``, one bit per tag), and a new tag is the lowest
+one that is neither current nor being purged. The follow-on queue holds at most eight operations,
+counting those in the pipeline, so at most eight walks run in a slice and at most nine tags of a
+context are in use. With 16 tags a free one always exists, whatever the reset rate and however
+long a walk is held up. A tag with no held cells needs no walk.
+
+So the rule for a peer reset is the following:
+
+* The operation of a context that first sees the new generation discards its open packet and held
+  cells, and an arrival it carries is decided at once in the new sequence space.
+* Every later cell of the new epoch is decided when it arrives, as in any other context, while the
+  walk runs.
+* No operation waits for a walk, so a reset takes no operation from other contexts beyond the
+  steps of its walks. Each running walk takes at most one operation in three of its slice until it
+  has found every cell of its tag, and arrivals of other contexts take the rest after the scans
+  of the follow-on queue.
+
+The ``peer_reset_burst`` unit test resets one peer eight times within a walk of 750 steps while
+four other contexts of the slice are offered one cell every two cycles, which is the share of one
+slice when both are loaded evenly at one descriptor a cycle. At both sizes the other contexts were
+taken at 0.500 cells a cycle, each cell at most 16 cycles after its offer, and every counter
+matched the model. The test fails when a cell of another context is taken more than 32 cycles late.
+Run on a copy of the RTL of the previous revision, whose operations of the reset context went round
+the follow-on queue until the walk ended, it failed with a cell taken 2,213 cycles late.
 
 The start of a context is unknown after the adapter's own reset and after four out-of-window cells
 in a row. The first three of those cells are dropped, the fourth is held as the first arrival, and
@@ -324,9 +366,12 @@ that the completed packets of every context equal the model's, and that the coun
 checker ``afa_reorder_check`` asserts the release handshake, the intake queue bounds, that every
 buffer is taken in and released once, and the descriptor count over the intake queues and the
 slices. The checker ``afa_reorder_slice_check`` asserts in each slice the queue and stash bounds,
-an insert only with room, the descriptor count (taken in = released + held + in flight, counting
-arrivals that wait in the follow-on queue), that
-every context is decided in its own slice, and delivery in order per context.
+an insert only with room, the descriptor count (taken in = released + held + in flight), that
+every context is decided in its own slice, and delivery in order per context. The checker
+``afa_reorder_expiry_check`` asserts in each slice that an offered timer expiry is taken within
+``TIMER_TURN`` counted cycles, and that the timer operation of an expired context is decided within
+the bound of Timers. It follows four contexts at a time, each the next one of its share to start a
+timer once the last was served.
 
 .. list-table::
    :header-rows: 1
@@ -374,8 +419,14 @@ every context is decided in its own slice, and delivery in order per context.
      - the same with one context, in ``reorder_rate_tests.py``, must be taken at 0.98 arrivals a
        cycle or more
    * - ``peer_reset_burst``
-     - eight peer resets of one source, nine cycles apart, inside the purge walk of the first. No
-       cell of the old epoch is delivered and the last epoch is delivered whole
+     - eight peer resets of one source, nine cycles apart, inside the purge walk of the first,
+       while four other contexts of the slice are offered one cell every two cycles. No cell of the
+       old epoch is delivered, the last epoch is delivered whole, every counter matches the model,
+       and the other contexts are taken at 0.495 cells a cycle or more, each cell within 32 cycles
+       of its offer
+   * - ``timer_beside_drains``
+     - a gap timer expires while three other contexts of its slice drain 99 held cells each, and
+       the gap timeout and every packet match the model
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,

@@ -45,7 +45,7 @@ two-instance top-level tests.
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a new purge tag only after the walk of the previous one, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
 | `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
@@ -67,7 +67,7 @@ make lint test elab formal COVERAGE=1
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel. With `COVERAGE=1` every testbench is built with line, branch and cover-point coverage, and the run then fails when less than 90 percent of the RTL lines or branches (checkers excluded) were hit or a cover point of `rtl/check` was not hit (`dv/README.rst`) |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened design at `SIZE_SMALL` and at `SIZE_LAYOUT` (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
-| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with the bound on C − Q, the egress output, the delivery order of a reorder slice and the reorder timer scan, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
+| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with the bound on C − Q, the egress output, the delivery order of a reorder slice, the reorder timer scan and the bound from a reorder timer expiry to its decision, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
 | `make coverage` | the same as `make test COVERAGE=1`, which CI runs |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
@@ -256,20 +256,21 @@ it runs in every CI pass without failing it.
 - **Formal proofs:** the reorder proofs are bounded. The delivery order of a slice is proven to
   depth 14 on two contexts, which covers the first deliveries after reset (a cover task shows a
   held cell delivered in step 10 and two deliveries of one context by step 12), and each further
-  step costs the solver about three times the one before. The progress proof of `make formal-long`
-  is decided at depth 21 and fails. The first held cell of a slice of two contexts waits 14 counted
-  cycles against the gap timeout plus 12, while timer operations on stale timer copies and arrivals
-  that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the
-  design. Whether arrivals can hold off the timer scan of a held cell without bound is not shown,
-  because the same proof with a slack of 40 cycles was stopped undecided after 13 minutes. Both
+  step costs the solver about three times the one before. The bound from a timer expiry to its
+  timer operation (`doc/reorder.rst`, Timers) is proven to depth 30 on two contexts (`expiry`),
+  which covers the first expiries after reset. The progress proof of `make formal-long` is
+  decided at depth 38 and fails. With a slack of the expiry bound plus 12 cycles, a held cell
+  eight sequence numbers ahead waits 30 counted cycles against 29 while its context fills four gaps
+  one at a time, so the slack is not a bound of the design for such traffic. These
   properties also run as concurrent assertions in the `reorder` unit tests. The upper
   bound on C − Q of `doc/credit.rst` is proven on the credit intake to depth 9, with the
   destination's grant rule assumed. The lower bound (Q − C below 144) is not proven, and no checker
   states it (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
-  are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
-  most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
-  until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
+  are dropped. A peer reset never waits for a purge walk, but each running walk takes
+  one operation in three of its slice until it has found the held cells of its tag (at most 1,024
+  steps), so arrivals of other contexts keep their rate beside one walk only up to two thirds of a
+  cell a cycle (`doc/reorder.rst`, Resets and resynchronization).
 
 ## Layout
 
