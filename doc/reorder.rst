@@ -163,8 +163,9 @@ stops the engine, so it is not counted. The follow-on queue is full only while e
 walks run, and each of them ends within its walk.
 
 In the ``timer_beside_drains`` unit test a gap timer expires while three other contexts of its
-slice drain 99 held cells each. The gap timeout was decided 8 cycles after the expiry. On a copy
-of the RTL of the previous revision, where the drains went ahead of the timer, it took 251 cycles.
+slice drain 99 held cells each. The gap timeout was decided about 8 cycles after the expiry. On a
+copy of the RTL of the previous revision, where the drains went ahead of the timer, it took 251
+cycles.
 
 .. list-table::
    :header-rows: 1
