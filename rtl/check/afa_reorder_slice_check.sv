@@ -162,11 +162,13 @@ module afa_reorder_slice_check
   localparam int unsigned TRACKED = CONTEXTS;
 `endif
   localparam int unsigned TRACK_W = (TRACKED > 1) ? $clog2(TRACKED) : 1;
+  localparam int unsigned RESTARTS = 8;
+  localparam int unsigned RESTART_W = $clog2(RESTARTS + 1);
 
   logic [TRACKED-1:0] delivered_any;
   logic [TRACKED-1:0][SEQ_W-1:0] delivered_last;
-  logic [TRACKED-1:0] restart_pending;
-  logic [TRACKED-1:0][TALLY_W-1:0] restart_at;
+  logic [TRACKED-1:0][RESTART_W-1:0] restart_count;
+  logic [TRACKED-1:0][RESTARTS-1:0][TALLY_W-1:0] restart_at;
   logic [TALLY_W-1:0] pushed;
   logic [TALLY_W-1:0] popped;
   logic [TRACK_W-1:0] rel_index;
@@ -174,7 +176,6 @@ module afa_reorder_slice_check
   logic rel_tracked;
   logic decide_tracked;
   logic [SEQ_W-1:0] rel_step;
-  logic [TALLY_W-1:0] restart_distance;
   logic rel_restart;
   logic [3:0] pushes;
 
@@ -194,8 +195,47 @@ module afa_reorder_slice_check
   assign decide_tracked = 1'b1;
 `endif
   assign rel_step = rel_meta.seq - delivered_last[rel_index];
-  assign restart_distance = popped - restart_at[rel_index];
-  assign rel_restart = restart_pending[rel_index] && !restart_distance[TALLY_W-1];
+
+  // Restarts of a context whose first release is still queued, oldest first. A release that
+  // reaches one or more of them starts a new sequence space.
+  logic pop_tracked;
+  logic restart_now;
+  logic [RESTART_W-1:0] reached;
+  logic [RESTARTS-1:0][TALLY_W-1:0] kept_at;
+  logic [RESTART_W-1:0] kept_count;
+  logic [RESTARTS-1:0][TALLY_W-1:0] next_at;
+  logic [RESTART_W-1:0] next_count;
+  logic restart_overflow;
+
+  assign pop_tracked = rel_valid && rel_ready && !rel_meta.mcast && rel_tracked;
+  assign restart_now = decide_unicast && decide_tracked && ctx_write && (tag_next != tag_now);
+  assign rel_restart = (reached != '0);
+
+  always_comb begin
+    reached = '0;
+    for (int i = 0; i < RESTARTS; i++) begin
+      logic [TALLY_W-1:0] distance;
+      distance = popped - restart_at[rel_index][i];
+      if ((i < 32'(restart_count[rel_index])) && !distance[TALLY_W-1]) reached = RESTART_W'(i + 1);
+    end
+
+    kept_at = restart_at[rel_index];
+    kept_count = restart_count[rel_index];
+    if (pop_tracked) begin
+      for (int i = 0; i < RESTARTS; i++) begin
+        kept_at[i] = ((i + 32'(reached)) < RESTARTS) ? restart_at[rel_index][i+32'(reached)] : '0;
+      end
+      kept_count = restart_count[rel_index] - reached;
+    end
+
+    next_at = (rel_index == decide_index) ? kept_at : restart_at[decide_index];
+    next_count = (rel_index == decide_index) ? kept_count : restart_count[decide_index];
+    restart_overflow = restart_now && (32'(next_count) >= RESTARTS);
+    if (restart_now && (32'(next_count) < RESTARTS)) begin
+      next_at[next_count] = pushed;
+      next_count = next_count + 1'b1;
+    end
+  end
 
   always_comb begin
     pushes = '0;
@@ -206,6 +246,9 @@ module afa_reorder_slice_check
   end
 
 `ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_overflow)
+  else $error("more than %0d restarts of context %0d queued", RESTARTS, decide_context);
+
   // The queue takes at most one lookup's width of releases a cycle
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pushes) <= LOOKUP_WIDTH)
   else $error("%0d releases from one decision", pushes);
@@ -215,25 +258,24 @@ module afa_reorder_slice_check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       delivered_any <= '0;
-      restart_pending <= '0;
+      restart_count <= '0;
       pushed <= '0;
       popped <= '0;
     end else begin
       pushed <= pushed + TALLY_W'(pushes);
       popped <= popped + TALLY_W'(rel_valid && rel_ready);
-      if (rel_valid && rel_ready && !rel_meta.mcast && rel_tracked) begin
-        if (rel_restart) begin
-          restart_pending[rel_index] <= 1'b0;
-          delivered_any[rel_index]   <= 1'b0;
-        end
+      if (pop_tracked) begin
+        if (rel_restart) delivered_any[rel_index] <= 1'b0;
         if (rel_op == REL_DELIVER) begin
           delivered_any[rel_index]  <= 1'b1;
           delivered_last[rel_index] <= rel_meta.seq;
         end
+        restart_at[rel_index] <= kept_at;
+        restart_count[rel_index] <= kept_count;
       end
-      if (decide_unicast && decide_tracked && ctx_write && (tag_next != tag_now)) begin
-        restart_pending[decide_index] <= 1'b1;
-        restart_at[decide_index] <= pushed;
+      if (restart_now) begin
+        restart_at[decide_index] <= next_at;
+        restart_count[decide_index] <= next_count;
       end
     end
   end
@@ -286,6 +328,7 @@ module afa_reorder_slice_check
         assert (slice_of(decide_context) == 1'(SLICE));
       end
       assert (32'(pushes) <= LOOKUP_WIDTH);
+      assert (!restart_overflow);
       if (rel_deliver && delivered_any[rel_index] && !rel_restart) assert (rel_in_order);
       if (rel_deliver && rel_meta.sop) assert (!packet_open[rel_index]);
       if (rel_deliver && !rel_meta.sop) assert (rel_continues);
