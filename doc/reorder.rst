@@ -221,7 +221,8 @@ context records the tags whose walks run (``purging``, one bit per tag), and a n
 one that is neither current nor being purged. The follow-on queue holds at most eight operations,
 counting those in the pipeline, so at most eight walks run in a slice and at most nine tags of a
 context are in use. With 16 tags a free one always exists, whatever the reset rate and however
-long a walk is held up. A tag with no held cells needs no walk.
+long a walk is held up. A tag with no held cells needs no walk. The fourth out-of-window cell in
+a row moves its context to a new tag in the same way.
 
 So the rule for a peer reset is the following:
 
