@@ -429,6 +429,9 @@ timer once the last was served.
    * - ``timer_beside_drains``
      - a gap timer expires while three other contexts of its slice drain 99 held cells each, and
        the gap timeout and every packet match the model
+   * - ``multicast_timer_beside_drains``
+     - the same with an open multicast packet whose entry times out beside three drains in slice
+       0, which takes the turn of the multicast timer
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,

@@ -648,6 +648,39 @@ async def timer_beside_drains(dut):
 
 
 @cocotb.test()
+async def multicast_timer_beside_drains(dut):
+    """A multicast entry that times out while three contexts of slice 0 drain still gets its turn."""
+    bench = Bench(dut, "multicast_timer_beside_drains")
+    await bench.start()
+    draining = [(source, class_in_slice(source, 0)) for source in (4, 10, 11)]
+    for source, tclass in draining:
+        bench.send(bench.packet_cells(source, tclass, 500, [1]))
+    await bench.wait_sent()
+    await bench.wait_cycles(bench.skew + 300)
+
+    # Leave a multicast packet open, and hold long runs behind a late cell in the other contexts
+    opened = [bench.cell(6, 3, (7 << 6) | index, index == 0, False, mcast=True, mc_group=5)
+              for index in range(2)]
+    bench.send(opened)
+    expiry = bench.cycle + len(opened) + bench.gap
+    runs = [bench.packet_cells(source, tclass, 501, [2] * 50) for source, tclass in draining]
+    for cells in runs:
+        bench.send(cells[1:])
+    await bench.wait_sent()
+
+    # Fill the three gaps just before the multicast entry times out
+    bench.send([cells[0] for cells in runs], at=expiry - 8)
+    await bench.wait_sent(limit=bench.gap + 200)
+    await bench.wait_cycles(800)
+    aborts = [item["cycle"] for item in bench.released if item["action"] == "abort" and item["meta"]["mcast"]]
+    assert aborts, "the open multicast packet was never discarded"
+    dut._log.info("multicast entry expired about cycle %d, discarded in cycle %d, drains of %d cells",
+                  expiry, aborts[0], sum(len(cells) for cells in runs))
+    model = bench.check()
+    await bench.check_counters(model)
+
+
+@cocotb.test()
 async def duplicates_and_multicast(dut):
     """Duplicates behind the window are dropped, multicast packets reassemble or are discarded."""
     bench = Bench(dut, "duplicates_and_multicast")
