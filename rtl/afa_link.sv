@@ -34,6 +34,10 @@ module afa_link
     input logic rx_cell_ready,
     output afa_header_t rx_cell_header,
     output logic [CELL_W-1:0] rx_cell_payload,
+    output logic rx_ctrl_valid,
+    input logic rx_ctrl_ready,
+    output afa_header_t rx_ctrl_header,
+    output logic [CTRL_PAYLOAD_W-1:0] rx_ctrl_payload,
     input logic hold,
     output logic [REG_DATA_W-1:0] rx_cells,
     output logic [REG_DATA_W-1:0] tx_cells,
@@ -155,7 +159,11 @@ module afa_link
       .rx_cell_valid  (rx_cell_valid),
       .rx_cell_ready  (rx_cell_ready),
       .rx_cell_header (rx_cell_header),
-      .rx_cell_payload(rx_cell_payload)
+      .rx_cell_payload(rx_cell_payload),
+      .rx_ctrl_valid  (rx_ctrl_valid),
+      .rx_ctrl_ready  (rx_ctrl_ready),
+      .rx_ctrl_header (rx_ctrl_header),
+      .rx_ctrl_payload(rx_ctrl_payload)
   );
 
   // Raise XOFF near full or on hold

@@ -4,7 +4,8 @@ module afa_link_asm
   import afa_pkg::*;
 #(
     parameter  int unsigned FIFO_WORDS = 256,
-    localparam int unsigned ADDR_W     = $clog2(FIFO_WORDS)
+    localparam int unsigned ADDR_W     = $clog2(FIFO_WORDS),
+    localparam int unsigned CTRL_WORDS = CTRL_PAYLOAD_W / WORD_W
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -18,8 +19,14 @@ module afa_link_asm
     output logic                                     rx_cell_valid,
     input  logic                                     rx_cell_ready,
     output afa_header_t                              rx_cell_header,
-    output logic        [CELL_WORDS-1:0][WORD_W-1:0] rx_cell_payload
+    output logic        [CELL_WORDS-1:0][WORD_W-1:0] rx_cell_payload,
+    output logic                                     rx_ctrl_valid,
+    input  logic                                     rx_ctrl_ready,
+    output afa_header_t                              rx_ctrl_header,
+    output logic        [CTRL_WORDS-1:0][WORD_W-1:0] rx_ctrl_payload
 );
+
+  localparam int unsigned INDEX_W = $clog2(CELL_WORDS);
 
   logic                                     word_held;
   logic                                     word_is_header;
@@ -32,6 +39,9 @@ module afa_link_asm
   afa_header_t                              cell_header;
   logic        [CELL_WORDS-1:0][WORD_W-1:0] cell_payload;
   logic                                     out_free;
+  logic                                     data_free;
+  logic                                     ctrl_free;
+  logic                                     cell_is_ctrl;
   logic                                     last_word;
   logic                                     move_full;
   logic                                     move_last;
@@ -52,7 +62,9 @@ module afa_link_asm
   // assembly register only while the output register is taken, so the next cell can be read
   // while the arbiter has not yet granted the last one.
   assign fifo_header = afa_header_t'(fifo_data);
-  assign out_free = !rx_cell_valid || rx_cell_ready;
+  assign data_free = !rx_cell_valid || rx_cell_ready;
+  assign ctrl_free = !rx_ctrl_valid || rx_ctrl_ready;
+  assign out_free = cell_is_ctrl ? ctrl_free : data_free;
   assign capture = word_held && (!cell_full || out_free) && !discard;
   assign last_word = capture && !word_is_header && (capture_left == 5'd1);
   assign move_full = cell_full && out_free;
@@ -112,6 +124,14 @@ module afa_link_asm
     end
   end
 
+  // Note the output that the cell in assembly will take
+  always_ff @(posedge clk) begin
+    if (!rst_n) cell_is_ctrl <= 1'b0;
+    else if (capture && word_is_header) begin
+      cell_is_ctrl <= fifo_header.cell_type inside {CELL_STATUS, CELL_CREDIT, CELL_REACH};
+    end
+  end
+
   // Clear stale words at each header so bytes past the cell read as zero
   always_ff @(posedge clk) begin
     if (capture && word_is_header) begin
@@ -122,21 +142,42 @@ module afa_link_asm
     end
   end
 
-  // Hand whole cells to the arbiter, straight from the last word when the output is free
+  // Hand whole data cells to the arbiter, straight from the last word when the output is free
   always_ff @(posedge clk) begin
     if (!rst_n) rx_cell_valid <= 1'b0;
-    else if (move_full || move_last) rx_cell_valid <= 1'b1;
+    else if (!cell_is_ctrl && (move_full || move_last)) rx_cell_valid <= 1'b1;
     else if (rx_cell_ready) rx_cell_valid <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
-    if (move_full) begin
+    if (!cell_is_ctrl && move_full) begin
       rx_cell_header  <= cell_header;
       rx_cell_payload <= cell_payload;
-    end else if (move_last) begin
+    end else if (!cell_is_ctrl && move_last) begin
       rx_cell_header <= cell_header;
       rx_cell_payload <= cell_payload;
       rx_cell_payload[capture_index] <= fifo_data;
+    end
+  end
+
+  // Hand control cells to their own output, so data cells behind them keep moving
+  always_ff @(posedge clk) begin
+    if (!rst_n) rx_ctrl_valid <= 1'b0;
+    else if (cell_is_ctrl && (move_full || move_last)) rx_ctrl_valid <= 1'b1;
+    else if (rx_ctrl_ready) rx_ctrl_valid <= 1'b0;
+  end
+
+  // Keep the first four payload words, the whole of a well-formed control cell
+  always_ff @(posedge clk) begin
+    if (cell_is_ctrl && move_full) begin
+      rx_ctrl_header  <= cell_header;
+      rx_ctrl_payload <= cell_payload[CTRL_WORDS-1:0];
+    end else if (cell_is_ctrl && move_last) begin
+      rx_ctrl_header  <= cell_header;
+      rx_ctrl_payload <= cell_payload[CTRL_WORDS-1:0];
+      if (capture_index < INDEX_W'(CTRL_WORDS)) begin
+        rx_ctrl_payload[capture_index[$clog2(CTRL_WORDS)-1:0]] <= fifo_data;
+      end
     end
   end
 

@@ -87,6 +87,7 @@ rtl/afa_reorder.sv
 rtl/afa_req_build.sv
 rtl/afa_req.sv
 rtl/afa_rxarb_skid.sv
+rtl/afa_rxarb_queue.sv
 rtl/afa_rxarb.sv
 rtl/afa_spray_data.sv
 rtl/afa_spray_ctrl.sv

@@ -231,6 +231,10 @@ module afa_top
           .rx_cell_ready    (lrx.ready[index]),
           .rx_cell_header   (lrx.header[index]),
           .rx_cell_payload  (lrx.payload[index]),
+          .rx_ctrl_valid    (lrx.ctrl_valid[index]),
+          .rx_ctrl_ready    (lrx.ctrl_ready[index]),
+          .rx_ctrl_header   (lrx.ctrl_header[index]),
+          .rx_ctrl_payload  (lrx.ctrl_payload[index]),
           .hold             (lrx.hold),
           .rx_cells         (link_rx_cells[index]),
           .tx_cells         (link_tx_cells[index]),
@@ -245,6 +249,9 @@ module afa_top
       assign lrx.valid[index]        = 1'b0;
       assign lrx.header[index]       = '0;
       assign lrx.payload[index]      = '0;
+      assign lrx.ctrl_valid[index]   = 1'b0;
+      assign lrx.ctrl_header[index]  = '0;
+      assign lrx.ctrl_payload[index] = '0;
       assign link_rx_cells[index]    = '0;
       assign link_tx_cells[index]    = '0;
       assign link_crc_errors[index]  = '0;
