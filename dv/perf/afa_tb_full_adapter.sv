@@ -7,7 +7,7 @@ module afa_tb_full_adapter
     parameter int unsigned LINKS  = SIZE_FULL.links,
     parameter int unsigned SLOTS  = 4,
     parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W,
-    parameter int unsigned PROBES = 9
+    parameter int unsigned PROBES = 16
 ) (
     input logic clk,
     input logic pclk,
@@ -180,10 +180,19 @@ module afa_tb_full_adapter
 
   // Count where the receive arbiter waits
   logic [LINKS:0] held;
-  logic [LINKS:0] control;
+  logic [LINKS:0] control_taken;
+  logic [LINKS-1:0] control_waiting;
+  logic [5:0] control_presented;
 
   assign held = u_top.u_rxarb.source_valid & ~u_top.u_rxarb.source_ready;
-  assign control = u_top.u_rxarb.is_status | u_top.u_rxarb.is_credit | u_top.u_rxarb.is_reach;
+  assign control_taken = u_top.u_rxarb.ctrl_source_valid & u_top.u_rxarb.ctrl_source_ready;
+  assign control_presented = 6'($countones(u_top.u_rxarb.ctrl_source_valid));
+
+  // Find links whose assembly holds a whole control cell behind a waiting one
+  for (genvar link = 0; link < LINKS; link++) begin : g_waiting
+    assign control_waiting[link] = u_top.g_link[link].g_used.u_link.u_asm.cell_full
+        && u_top.g_link[link].g_used.u_link.u_asm.cell_is_ctrl;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -194,10 +203,18 @@ module afa_tb_full_adapter
       rx_probe[2] <= rx_probe[2] + 32'(u_top.status_rx.valid && !u_top.status_rx.ready);
       rx_probe[3] <= rx_probe[3] + 32'(u_top.credit_rx.valid && !u_top.credit_rx.ready);
       rx_probe[4] <= rx_probe[4] + 32'($countones(held & u_top.u_rxarb.is_data));
-      rx_probe[5] <= rx_probe[5] + 32'($countones(held & u_top.u_rxarb.is_status));
-      rx_probe[6] <= rx_probe[6] + 32'($countones(held & control & ~u_top.u_rxarb.is_status));
-      rx_probe[7] <= rx_probe[7] + 32'($countones(u_top.u_rxarb.source_valid));
+      rx_probe[5] <= rx_probe[5] + 32'(control_presented);
+      rx_probe[6] <= rx_probe[6] + 32'($countones(control_taken));
+      rx_probe[7] <= rx_probe[7] + 32'($countones(u_top.u_rxarb.source_valid) + control_presented);
       rx_probe[8] <= rx_probe[8] + 32'(u_top.u_rxarb.data_request != '0 && u_top.u_rxarb.data_grant == '0);
+      rx_probe[9] <= rx_probe[9] + 32'($countones(control_waiting));
+      if (32'(control_presented) > rx_probe[10]) rx_probe[10] <= 32'(control_presented);
+      if (32'($countones(control_waiting)) > rx_probe[11])
+        rx_probe[11] <= 32'($countones(control_waiting));
+      rx_probe[12] <= u_top.u_rxarb.status_drops + u_top.u_rxarb.credit_drops + u_top.u_rxarb.reach_drops;
+      rx_probe[13] <= 32'(u_top.u_rxarb.status_peak);
+      rx_probe[14] <= 32'(u_top.u_rxarb.credit_peak);
+      rx_probe[15] <= 32'(u_top.u_rxarb.reach_peak);
     end
   end
 

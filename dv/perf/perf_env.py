@@ -48,9 +48,12 @@ BEAT_BYTES = 256
 EGRESS_CREDITS = 65536 * BEAT_BYTES // (CREDIT_UNITS * 64)
 
 # Receive arbiter counters of the testbench adapter, in the order of rx_probe
+# Names ending in _peak or _total are values at the sample, not counts over the window
 RX_PROBES = ("data_taken", "data_stage_stalled", "status_stage_stalled", "credit_stage_stalled",
-             "data_held", "status_held", "other_control_held", "cells_offered",
-             "data_without_grant")
+             "data_held", "control_presented", "control_taken", "cells_offered",
+             "data_without_grant", "control_cells_waiting", "control_presented_peak",
+             "control_waiting_peak", "control_drops_total", "status_queue_peak",
+             "credit_queue_peak", "reach_queue_peak")
 
 FAST_TIMERS = {
     regs.CSR_LINK_UP_CYCLES: 300,

@@ -371,8 +371,12 @@ async def throughput_case(dut, case):
     for adapter in RTL_IDS:
         after = end[f"rx_probes_{adapter}"]
         before = begin[f"rx_probes_{adapter}"]
-        result[f"rx_arbiter_{adapter}"] = {name: round((after[name] - before[name]) / cycles, 3)
-                                           for name in after}
+        result[f"rx_arbiter_{adapter}"] = {
+            name: after[name] if name.endswith(("_peak", "_total"))
+            else round((after[name] - before[name]) / cycles, 3) for name in after}
+        if after["control_drops_total"]:
+            problems.append(f"adapter {adapter} dropped {after['control_drops_total']} control "
+                            "cells at full receive queues")
     unnamed = collections.Counter()
     for (source, _, _), count in env.fabric.unnamed.items():
         unnamed["rtl" if source in RTL_IDS else "peers"] += count

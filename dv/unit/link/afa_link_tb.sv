@@ -25,6 +25,10 @@ module afa_link_tb
     input  logic                      rx_cell_ready,
     output logic [        WORD_W-1:0] rx_cell_header,
     output logic [        CELL_W-1:0] rx_cell_payload,
+    output logic                      rx_ctrl_valid,
+    input  logic                      rx_ctrl_ready,
+    output logic [        WORD_W-1:0] rx_ctrl_header,
+    output logic [CTRL_PAYLOAD_W-1:0] rx_ctrl_payload,
     input  logic                      hold,
     output logic [    REG_DATA_W-1:0] rx_cells,
     output logic [    REG_DATA_W-1:0] tx_cells,
@@ -36,6 +40,7 @@ module afa_link_tb
 
   afa_cfg_t    cfg;
   afa_header_t rx_header;
+  afa_header_t ctrl_header;
 
   always_comb begin
     cfg = '0;
@@ -68,6 +73,10 @@ module afa_link_tb
       .rx_cell_ready    (rx_cell_ready),
       .rx_cell_header   (rx_header),
       .rx_cell_payload  (rx_cell_payload),
+      .rx_ctrl_valid    (rx_ctrl_valid),
+      .rx_ctrl_ready    (rx_ctrl_ready),
+      .rx_ctrl_header   (ctrl_header),
+      .rx_ctrl_payload  (rx_ctrl_payload),
       .hold             (hold),
       .rx_cells         (rx_cells),
       .tx_cells         (tx_cells),
@@ -77,6 +86,7 @@ module afa_link_tb
   );
 
   assign rx_cell_header = rx_header;
+  assign rx_ctrl_header = ctrl_header;
 
   // Expose the receive FIFO fill for the overflow test
   assign fifo_occupancy = 9'(u_link.occupancy);

@@ -68,8 +68,11 @@ class LinkBench:
 
         # Receive sink
         self.ready_pattern = lambda cycle: True
+        self.ctrl_ready_pattern = lambda cycle: True
         self.hold_pattern = lambda cycle: False
         self.received = []
+        self.received_ctrl = []
+        self.received_log = []
 
         # Models
         self.expected_rx = WordReceiver()
@@ -86,6 +89,7 @@ class LinkBench:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.link_up_cycles.value = self.link_up_cycles
+        dut.rx_ctrl_ready.value = 1
         for name in ("rx_valid", "rx_ctrl", "rx_word", "cell_data_valid", "cell_ctrl_valid",
                      "cell_data_header", "cell_data_payload", "cell_ctrl_header",
                      "cell_ctrl_payload", "hold"):
@@ -127,11 +131,16 @@ class LinkBench:
         self._rx_valid = int(dut.rx_cell_valid.value)
         if self._rx_valid:
             self._rx_cell = (int(dut.rx_cell_header.value), int(dut.rx_cell_payload.value))
+        self._rx_ctrl_valid = int(dut.rx_ctrl_valid.value)
+        if self._rx_ctrl_valid:
+            self._rx_ctrl = (int(dut.rx_ctrl_header.value), int(dut.rx_ctrl_payload.value))
 
     _ready = 1
     _ctrl_ready = 1
     _rx_valid = 0
     _rx_cell = None
+    _rx_ctrl_valid = 0
+    _rx_ctrl = None
 
     def _drive(self):
         dut = self.dut
@@ -170,6 +179,12 @@ class LinkBench:
         dut.rx_cell_ready.value = self._ready
         if self._rx_valid and self._ready:
             self.received.append(self._rx_cell)
+            self.received_log.append(("data", self.cycle, self._rx_cell))
+        ctrl_ready = int(bool(self.ctrl_ready_pattern(self.cycle)))
+        dut.rx_ctrl_ready.value = ctrl_ready
+        if self._rx_ctrl_valid and ctrl_ready:
+            self.received_ctrl.append(self._rx_ctrl)
+            self.received_log.append(("control", self.cycle, self._rx_ctrl))
         dut.hold.value = int(bool(self.hold_pattern(self.cycle)))
 
     def reset(self, cycles):
@@ -178,10 +193,13 @@ class LinkBench:
         self.expected_rx = WordReceiver()
         self.tx_seen = WordReceiver()
         self.received = []
+        self.received_ctrl = []
+        self.received_log = []
         self.data_cells.clear()
         self.ctrl_cells.clear()
         self.slots_used = 0
         self._rx_valid = 0
+        self._rx_ctrl_valid = 0
 
     async def next_cycle(self):
         """Return once the bench has sampled and driven one more cycle."""

@@ -205,6 +205,24 @@ class WordReceiver:
         self.error_times.append(time)
 
 
+CTRL_PAYLOAD_BYTES = 64
+
+
+def split_outputs(cells):
+    """Good cells as the two receive outputs give them, each in arrival order.
+
+    Data cells leave whole on the data output. Status, credit and reachability cells leave on the
+    control output with their first 64 payload bytes.
+    """
+    data, control = [], []
+    for cell in cells:
+        if unpack_header(cell.header)["cell_type"] in CONTROL_TYPES:
+            control.append(Received(cell.header, cell.payload[:CTRL_PAYLOAD_BYTES]))
+        else:
+            data.append(cell)
+    return data, control
+
+
 def burst_in(error_times, count=4, window=1024):
     """True if some count errors fall within window cycles."""
     times = sorted(error_times)

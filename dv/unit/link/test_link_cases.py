@@ -7,7 +7,7 @@ import cocotb
 from link_env import FIFO_WORDS, LinkBench
 from link_model import (CELL_CREDIT, CELL_MCAST, CELL_REACH, CELL_STATUS, CELL_UNICAST,
                         CONTROL_TYPES, Cell, burst_in, header_crc, idle_word, pack_header,
-                        payload_words, unpack_header)
+                        payload_words, split_outputs, unpack_header)
 
 DATA_TYPES = (CELL_UNICAST, CELL_MCAST)
 EDGE_LENGTHS = [1, 15, 16, 17, 63, 64, 65, 79, 80, 81, 96, 97, 112, 113, 128, 129, 144, 145,
@@ -35,14 +35,20 @@ def header_without_fc(word):
 
 
 def check_received(bench):
-    """Cells on rx_cell must equal the model's good cells, with zeros past the last word."""
-    expected = bench.expected_rx.cells
-    got = bench.received
-    assert len(got) == len(expected), f"received {len(got)} cells, model has {len(expected)}"
-    for index, (cell, (header, payload)) in enumerate(zip(expected, got)):
-        assert header == cell.header, f"cell {index}: header {header:032x} != {cell.header:032x}"
-        want = int.from_bytes(cell.payload, "little")
-        assert payload == want, f"cell {index}: payload differs"
+    """Each output must carry the model's good cells of its kind, with zeros past the last word."""
+    for kind, expected, got in zip(("data", "control"), split_outputs(bench.expected_rx.cells),
+                                   (bench.received, bench.received_ctrl)):
+        assert len(got) == len(expected), \
+            f"received {len(got)} {kind} cells, model has {len(expected)}"
+        for index, (cell, (header, payload)) in enumerate(zip(expected, got)):
+            assert header == cell.header, \
+                f"{kind} cell {index}: header {header:032x} != {cell.header:032x}"
+            want = int.from_bytes(cell.payload, "little")
+            assert payload == want, f"{kind} cell {index}: payload differs"
+
+
+def delivered(bench):
+    return len(bench.received) + len(bench.received_ctrl)
 
 
 async def start(dut, link_up_cycles=200, wire_delay=2):
@@ -185,12 +191,63 @@ async def test_rx_back_to_back(dut):
               for _ in range(250)]
     bench.far.cells.extend(cells)
     bench.ready_pattern = lambda cycle: rng.random() < 0.75
-    await bench.wait_for(lambda: len(bench.received) == len(cells), 20000, "all cells")
+    await bench.wait_for(lambda: delivered(bench) == len(cells), 20000, "all cells")
     await bench.cycles(20)
     check_received(bench)
     assert bench.counter("rx_cells") == len(cells)
     assert bench.counter("crc_errors") == 0
     dut._log.info("%d cells received, most FIFO words %d", len(cells), bench.max_occupancy)
+
+
+@cocotb.test()
+async def test_data_passes_waiting_control(dut):
+    """Data cells behind a control cell that is not taken keep flowing, until a second control
+    cell is whole and waits in the assembly."""
+    rng = random.Random("link-data-behind-control")
+    bench = await start(dut)
+    await bench.bring_up()
+    bench.ctrl_ready_pattern = lambda cycle: False
+
+    first_data = [random_cell(rng) for _ in range(20)]
+    second_data = [random_cell(rng) for _ in range(6)]
+    cells = [random_cell(rng, cell_type=CELL_STATUS)] + first_data \
+        + [random_cell(rng, cell_type=CELL_CREDIT)] + second_data \
+        + [random_cell(rng, cell_type=CELL_REACH)]
+    bench.far.cells.extend(cells)
+    await bench.wait_for(lambda: len(bench.received) == len(first_data), 4000,
+                         "the data cells behind the first control cell")
+    await bench.cycles(300)
+    dut._log.info("%d data cells through with the control output stalled, %d FIFO words held",
+                  len(bench.received), int(dut.fifo_occupancy.value))
+    assert len(bench.received) == len(first_data), "data behind the second control cell moved"
+    assert not bench.received_ctrl
+
+    bench.ctrl_ready_pattern = lambda cycle: rng.random() < 0.3
+    await bench.wait_for(lambda: delivered(bench) == len(cells), 4000, "every cell")
+    await bench.cycles(20)
+    check_received(bench)
+    kinds = [kind for kind, _, _ in bench.received_log]
+    assert kinds.index("control") == len(first_data), "a control cell left before the data"
+
+
+@cocotb.test()
+async def test_mixed_cells_both_outputs_stalled(dut):
+    """Mixed data and control cells with both outputs stalled at random arrive in order on each
+    output."""
+    rng = random.Random("link-mixed-outputs")
+    bench = await start(dut)
+    await bench.bring_up()
+    cells = [random_cell(rng, cell_type=rng.choice(DATA_TYPES + CONTROL_TYPES))
+             for _ in range(400)]
+    bench.far.cells.extend(cells)
+    bench.ready_pattern = lambda cycle: rng.random() < 0.6
+    bench.ctrl_ready_pattern = lambda cycle: rng.random() < 0.2
+    await bench.wait_for(lambda: delivered(bench) == len(cells), 40000, "all cells")
+    await bench.cycles(20)
+    check_received(bench)
+    assert bench.counter("rx_cells") == len(cells)
+    dut._log.info("%d data and %d control cells, most FIFO words %d", len(bench.received),
+                  len(bench.received_ctrl), bench.max_occupancy)
 
 
 def corrupt_bit(word, bit):
@@ -296,11 +353,11 @@ async def test_cells_around_error_burst(dut):
         bench.far.raw.extend(bad_cell() for _ in range(4))
         bench.far.cells.extend(any_cell() for _ in range(60))
         good += 66
-        await bench.wait_for(lambda: len(bench.received) == good, 40000,
+        await bench.wait_for(lambda: delivered(bench) == good, 40000,
                              f"every good cell of burst {burst}")
         await bench.cycles(1200)
         dut._log.info("burst %d with the output ready %.2f of the time: %d cells delivered", burst,
-                      ready, len(bench.received))
+                      ready, delivered(bench))
     check_received(bench)
     assert bench.counter("crc_errors") == 16
     assert bench.counter("down_count") == 4

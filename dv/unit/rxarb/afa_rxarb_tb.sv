@@ -7,39 +7,43 @@ module afa_rxarb_tb
     localparam afa_size_t SZ = LAYOUT_SIZE ? SIZE_LAYOUT : SIZE_SMALL,
     localparam int unsigned LINKS = SZ.links
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        running,
-    input  logic [       ADAPTER_W-1:0]                 adapter_id,
-    input  logic [           LINKS-1:0]                 link_valid,
-    output logic [           LINKS-1:0]                 link_ready,
-    input  logic [    LINKS*WORD_W-1:0]                 link_header,
-    input  logic [    LINKS*CELL_W-1:0]                 link_payload,
-    output logic                                        hold,
-    input  logic                                        loop_valid,
-    output logic                                        loop_ready,
-    input  logic [          WORD_W-1:0]                 loop_header,
-    input  logic [          CELL_W-1:0]                 loop_payload,
-    output logic                                        data_valid,
-    input  logic                                        data_ready,
-    output logic [          WORD_W-1:0]                 data_header,
-    output logic [          CELL_W-1:0]                 data_payload,
-    output logic [                 2:0]                 ctrl_valid,
-    input  logic [                 2:0]                 ctrl_ready,
-    output logic [        3*WORD_W-1:0]                 ctrl_header,
-    output logic [3*CTRL_PAYLOAD_W-1:0]                 ctrl_payload,
-    output logic [        3*LINK_W-1:0]                 ctrl_link,
-    output logic                                        seen_valid,
-    output logic [       ADAPTER_W-1:0]                 seen_source,
-    output logic                                        seen_epoch,
-    input  logic                                        reorder_hold,
-    input  logic [       MAX_LINKS-1:0][REG_DATA_W-1:0] link_rx_cells,
-    input  logic [       MAX_LINKS-1:0]                 link_events,
-    input  logic                                        reg_req,
-    input  logic [      REG_ADDR_W-1:0]                 reg_addr,
-    output logic                                        reg_ack,
-    output logic [      REG_DATA_W-1:0]                 reg_rdata,
-    output logic [         EVENT_W-1:0]                 events
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            running,
+    input  logic [           ADAPTER_W-1:0]                 adapter_id,
+    input  logic [               LINKS-1:0]                 link_valid,
+    output logic [               LINKS-1:0]                 link_ready,
+    input  logic [        LINKS*WORD_W-1:0]                 link_header,
+    input  logic [        LINKS*CELL_W-1:0]                 link_payload,
+    input  logic [               LINKS-1:0]                 link_ctrl_valid,
+    output logic [               LINKS-1:0]                 link_ctrl_ready,
+    input  logic [        LINKS*WORD_W-1:0]                 link_ctrl_header,
+    input  logic [LINKS*CTRL_PAYLOAD_W-1:0]                 link_ctrl_payload,
+    output logic                                            hold,
+    input  logic                                            loop_valid,
+    output logic                                            loop_ready,
+    input  logic [              WORD_W-1:0]                 loop_header,
+    input  logic [              CELL_W-1:0]                 loop_payload,
+    output logic                                            data_valid,
+    input  logic                                            data_ready,
+    output logic [              WORD_W-1:0]                 data_header,
+    output logic [              CELL_W-1:0]                 data_payload,
+    output logic [                     2:0]                 ctrl_valid,
+    input  logic [                     2:0]                 ctrl_ready,
+    output logic [            3*WORD_W-1:0]                 ctrl_header,
+    output logic [    3*CTRL_PAYLOAD_W-1:0]                 ctrl_payload,
+    output logic [            3*LINK_W-1:0]                 ctrl_link,
+    output logic                                            seen_valid,
+    output logic [           ADAPTER_W-1:0]                 seen_source,
+    output logic                                            seen_epoch,
+    input  logic                                            reorder_hold,
+    input  logic [           MAX_LINKS-1:0][REG_DATA_W-1:0] link_rx_cells,
+    input  logic [           MAX_LINKS-1:0]                 link_events,
+    input  logic                                            reg_req,
+    input  logic [          REG_ADDR_W-1:0]                 reg_addr,
+    output logic                                            reg_ack,
+    output logic [          REG_DATA_W-1:0]                 reg_rdata,
+    output logic [             EVENT_W-1:0]                 events
 );
 
   afa_cfg_t cfg;
@@ -60,16 +64,23 @@ module afa_rxarb_tb
 
   // Links present drive their cells, the others stay idle
   always_comb begin
-    lrx.valid   = '0;
-    lrx.header  = '0;
-    lrx.payload = '0;
+    lrx.valid        = '0;
+    lrx.header       = '0;
+    lrx.payload      = '0;
+    lrx.ctrl_valid   = '0;
+    lrx.ctrl_header  = '0;
+    lrx.ctrl_payload = '0;
     for (int l = 0; l < LINKS; l++) begin
-      lrx.valid[l]   = link_valid[l];
-      lrx.header[l]  = link_header[l*WORD_W+:WORD_W];
-      lrx.payload[l] = link_payload[l*CELL_W+:CELL_W];
+      lrx.valid[l]        = link_valid[l];
+      lrx.header[l]       = link_header[l*WORD_W+:WORD_W];
+      lrx.payload[l]      = link_payload[l*CELL_W+:CELL_W];
+      lrx.ctrl_valid[l]   = link_ctrl_valid[l];
+      lrx.ctrl_header[l]  = link_ctrl_header[l*WORD_W+:WORD_W];
+      lrx.ctrl_payload[l] = link_ctrl_payload[l*CTRL_PAYLOAD_W+:CTRL_PAYLOAD_W];
     end
   end
   assign link_ready       = lrx.ready[LINKS-1:0];
+  assign link_ctrl_ready  = lrx.ctrl_ready[LINKS-1:0];
   assign hold             = lrx.hold;
 
   assign loopback.valid   = loop_valid;

@@ -17,6 +17,7 @@ SOURCES = [
     "rtl/if/afa_peer_if.sv",
     "rtl/if/afa_reg_if.sv",
     "rtl/afa_rxarb_skid.sv",
+    "rtl/afa_rxarb_queue.sv",
     "rtl/afa_rxarb.sv",
 ]
 

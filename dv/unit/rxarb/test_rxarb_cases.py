@@ -1,4 +1,5 @@
-"""Receive arbiter unit tests: routing, fairness, drops, peer reports and the link window."""
+"""Receive arbiter unit tests: routing, fairness, control queues, drops, peer reports and the
+link window."""
 
 import random
 from collections import deque
@@ -7,14 +8,22 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from rxarb_model import DEPTHS, ControlModel
+
 LINKS_BY_SIZE = {0: 8, 1: 2}
 LINKS = 8
 SOURCES = LINKS + 1
 LOOPBACK_LINK = 31
 ADAPTER_ID = 5
 STATUS, CREDIT, REACH = range(3)
+KIND_NAMES = {STATUS: "status", CREDIT: "credit", REACH: "reach"}
 
 CELL_UNICAST, CELL_MCAST, CELL_STATUS, CELL_CREDIT, CELL_REACH = 1, 2, 3, 4, 5
+CONTROL_TYPES = (CELL_STATUS, CELL_CREDIT, CELL_REACH)
+
+# Window 6 registers of the control queues
+DROPS_ADDRESS = {STATUS: 0x010, CREDIT: 0x011, REACH: 0x012}
+PEAK_ADDRESS = {STATUS: 0x014, CREDIT: 0x015, REACH: 0x016}
 
 
 def header(cell_type, source=0, dest=0, seq=0, epoch=0):
@@ -25,19 +34,6 @@ def field(word, msb, lsb):
     return (word >> lsb) & ((1 << (msb - lsb + 1)) - 1)
 
 
-def route(cell_type, dest):
-    """Output a cell type goes to, or None when it is dropped."""
-    if cell_type in (CELL_UNICAST, CELL_MCAST):
-        return "data"
-    if cell_type == CELL_STATUS:
-        return STATUS
-    if cell_type == CELL_CREDIT:
-        return CREDIT if dest == ADAPTER_ID else None
-    if cell_type == CELL_REACH:
-        return REACH
-    return None
-
-
 def use_build_size(dut):
     """Take the link count of SIZE_SMALL or SIZE_LAYOUT, as the testbench was built."""
     global LINKS, SOURCES
@@ -46,22 +42,32 @@ def use_build_size(dut):
     dut._log.info(f"testbench built with {LINKS} links")
 
 
+def arrival_link(source):
+    return source if source < LINKS else LOOPBACK_LINK
+
+
 class ArbBench:
+    """Links present data and control cells on their own outputs, the loopback lane one cell of
+    any type. Data cells are checked per source in order, control cells against the model."""
+
     def __init__(self, dut, rng):
         use_build_size(dut)
         self.dut = dut
         self.rng = rng
-        self.queues = [deque() for _ in range(SOURCES)]
-        self.presented = [None] * SOURCES
+        self.data_queues = [deque() for _ in range(SOURCES)]
+        self.ctrl_queues = [deque() for _ in range(SOURCES)]
+        self.data_presented = [None] * SOURCES
+        self.ctrl_presented = [None] * SOURCES
+        self.model = ControlModel(SOURCES, ADAPTER_ID)
         self.offer_rate = 1.0
         self.ready_rate = 1.0
+        self.ctrl_ready_rates = [None, None, None]
         self.running = 1
-        self.expected = {"data": [deque() for _ in range(SOURCES)],
-                         STATUS: [deque() for _ in range(SOURCES)],
-                         CREDIT: [deque() for _ in range(SOURCES)],
-                         REACH: [deque() for _ in range(SOURCES)]}
+        self.expected_data = [deque() for _ in range(SOURCES)]
         self.received = {"data": 0, STATUS: 0, CREDIT: 0, REACH: 0}
+        self.arrivals = {STATUS: [], CREDIT: [], REACH: []}
         self.accepted = [0] * SOURCES
+        self.serial = [0] * SOURCES
         self.dropped = 0
         self.data_accepts_per_cycle = []
         self.seen = []
@@ -73,7 +79,8 @@ class ArbBench:
         dut.rst_n.value = 0
         dut.running.value = 1
         dut.adapter_id.value = ADAPTER_ID
-        for name in ("link_valid", "link_header", "link_payload", "loop_valid", "loop_header",
+        for name in ("link_valid", "link_header", "link_payload", "link_ctrl_valid",
+                     "link_ctrl_header", "link_ctrl_payload", "loop_valid", "loop_header",
                      "loop_payload", "reorder_hold", "link_rx_cells", "link_events", "reg_req",
                      "reg_addr"):
             getattr(dut, name).value = 0
@@ -85,10 +92,23 @@ class ArbBench:
         dut.rst_n.value = 1
 
     def add(self, source, cell_type, dest=0, origin=0, epoch=0):
-        serial = len(self.queues[source]) + self.accepted[source]
+        serial = self.serial[source]
+        self.serial[source] += 1
         word = header(cell_type, origin, dest, source * 4096 + serial % 4096, epoch)
-        payload = self.rng.getrandbits(496) << 8 | source
-        self.queues[source].append((cell_type, dest, word, payload))
+        control = cell_type in CONTROL_TYPES
+        # Control payloads are 512 bits, data payloads carry the source in their low byte
+        payload = self.rng.getrandbits(496 if control else 2000) << 8 | source
+        queues = self.ctrl_queues if control and source < LINKS else self.data_queues
+        queues[source].append((cell_type, dest, word, payload))
+
+    def pending(self):
+        return sum(len(q) for q in self.data_queues + self.ctrl_queues) \
+            + sum(c is not None for c in self.data_presented + self.ctrl_presented)
+
+    def _present(self, queues, presented):
+        for source in range(SOURCES):
+            if presented[source] is None and queues[source] and self.rng.random() < self.offer_rate:
+                presented[source] = queues[source].popleft()
 
     async def step(self):
         dut = self.dut
@@ -96,84 +116,141 @@ class ArbBench:
         dut.running.value = self.running
 
         # Present cells, holding each one until it is taken
-        link_valid = 0
-        link_header = 0
-        link_payload = 0
-        for source in range(SOURCES):
-            if self.presented[source] is None and self.queues[source] \
-                    and self.rng.random() < self.offer_rate:
-                self.presented[source] = self.queues[source].popleft()
-            cell = self.presented[source]
-            if source < LINKS:
+        if self.ctrl_presented[LINKS] is None:
+            self._present(self.data_queues, self.data_presented)
+        else:
+            self._present(self.data_queues[:LINKS] + [deque()], self.data_presented)
+        self._present(self.ctrl_queues, self.ctrl_presented)
+        loop = self.data_presented[LINKS]
+        if loop is not None and loop[0] in CONTROL_TYPES:
+            self.ctrl_presented[LINKS], self.data_presented[LINKS] = loop, None
+        values = {"link_valid": 0, "link_header": 0, "link_payload": 0, "link_ctrl_valid": 0,
+                  "link_ctrl_header": 0, "link_ctrl_payload": 0}
+        for source in range(LINKS):
+            for prefix, cell, width in (("link_", self.data_presented[source], 2048),
+                                        ("link_ctrl_", self.ctrl_presented[source], 512)):
                 if cell:
-                    link_valid |= 1 << source
-                    link_header |= cell[2] << (128 * source)
-                    link_payload |= cell[3] << (2048 * source)
-            else:
-                dut.loop_valid.value = int(cell is not None)
-                if cell:
-                    dut.loop_header.value = cell[2]
-                    dut.loop_payload.value = cell[3]
-        dut.link_valid.value = link_valid
-        dut.link_header.value = link_header
-        dut.link_payload.value = link_payload
+                    values[prefix + "valid"] |= 1 << source
+                    values[prefix + "header"] |= cell[2] << (128 * source)
+                    values[prefix + "payload"] |= cell[3] << (width * source)
+        for name, value in values.items():
+            getattr(dut, name).value = value
+        loop = self.data_presented[LINKS] or self.ctrl_presented[LINKS]
+        dut.loop_valid.value = int(loop is not None)
+        if loop:
+            dut.loop_header.value = loop[2]
+            dut.loop_payload.value = loop[3]
         data_ready = int(self.rng.random() < self.ready_rate)
-        ctrl_ready = sum(1 << i for i in range(3) if self.rng.random() < self.ready_rate)
+        ctrl_ready = [int(self.rng.random() < (self.ready_rate if rate is None else rate))
+                      for rate in self.ctrl_ready_rates]
         dut.data_ready.value = data_ready
-        dut.ctrl_ready.value = ctrl_ready
+        dut.ctrl_ready.value = sum(bit << i for i, bit in enumerate(ctrl_ready))
 
         await ReadOnly()
 
-        # Cells taken at the next edge
+        # Data cells taken at the next edge
         ready = int(dut.link_ready.value) | (int(dut.loop_ready.value) << LINKS)
         data_accepts = 0
         for source in range(SOURCES):
-            cell = self.presented[source]
+            cell = self.data_presented[source]
             if cell and (ready >> source) & 1:
-                self.presented[source] = None
+                self.data_presented[source] = None
                 self.accepted[source] += 1
-                target = route(cell[0], cell[1]) if self.running else None
-                if target is None:
-                    self.dropped += 1
+                if self.running and cell[0] in (CELL_UNICAST, CELL_MCAST):
+                    self.expected_data[source].append(cell)
+                    data_accepts += 1
                 else:
-                    self.expected[target][source].append(cell)
-                    data_accepts += target == "data"
-            elif not cell:
-                assert not (ready >> source) & 1 or source >= LINKS, "ready without a cell"
+                    self.dropped += 1
+            elif not cell and source < LINKS:
+                assert not (ready >> source) & 1, "ready without a data cell"
         self.data_accepts_per_cycle.append(data_accepts)
         assert data_accepts <= 1, "more than one data cell in a cycle"
 
-        # Outputs leaving at the next edge
-        if int(dut.data_valid.value) and data_ready:
-            self._match("data", int(dut.data_header.value), int(dut.data_payload.value), None)
+        # Control cells taken at the next edge, as the model chooses them
+        ctrl_ready_bits = int(dut.link_ctrl_ready.value)
+        if self.ctrl_presented[LINKS] is not None:
+            ctrl_ready_bits |= int(dut.loop_ready.value) << LINKS
+        granted = set(self.model.grants([c is not None for c in self.ctrl_presented]))
+        taken = {s for s in range(SOURCES) if (ctrl_ready_bits >> s) & 1}
+        assert taken == granted, f"cycle {self.cycle}: control cells taken from {sorted(taken)}, " \
+            f"model takes {sorted(granted)}"
+
+        # Outputs against the model before the edge
+        outputs = self.model.outputs()
         ctrl_valid = int(dut.ctrl_valid.value)
-        for index in range(3):
-            if (ctrl_valid >> index) & 1 and (ctrl_ready >> index) & 1:
-                word = field(int(dut.ctrl_header.value), 128 * index + 127, 128 * index)
-                payload = field(int(dut.ctrl_payload.value), 512 * index + 511, 512 * index)
-                link = field(int(dut.ctrl_link.value), 5 * index + 4, 5 * index)
-                self._match(index, word, payload, link)
+        for kind in (STATUS, CREDIT, REACH):
+            valid = (ctrl_valid >> kind) & 1
+            assert valid == (outputs[kind] is not None), \
+                f"cycle {self.cycle}: {KIND_NAMES[kind]} output valid {valid} against the model"
+            if valid:
+                word = field(int(dut.ctrl_header.value), 128 * kind + 127, 128 * kind)
+                payload = field(int(dut.ctrl_payload.value), 512 * kind + 511, 512 * kind)
+                link = field(int(dut.ctrl_link.value), 5 * kind + 4, 5 * kind)
+                assert (link, word, payload) == outputs[kind], \
+                    f"cycle {self.cycle}: {KIND_NAMES[kind]} output differs from the model"
+                if ctrl_ready[kind]:
+                    self.received[kind] += 1
+                    self.arrivals[kind].append(outputs[kind])
+
+        model_cells = [None] * SOURCES
+        for source in granted:
+            cell_type, dest, word, payload = self.ctrl_presented[source]
+            model_cells[source] = (cell_type, dest, (arrival_link(source), word, payload))
+            self.ctrl_presented[source] = None
+            self.accepted[source] += 1
+            if self.model.kind(cell_type, dest, self.running) is None:
+                self.dropped += 1
+        self.model.clock(model_cells, ctrl_ready, self.running)
+
+        if int(dut.data_valid.value) and data_ready:
+            self._match_data(int(dut.data_header.value), int(dut.data_payload.value))
         if int(dut.seen_valid.value):
             self.seen.append((int(dut.seen_source.value), int(dut.seen_epoch.value)))
         self.cycle += 1
 
-    def _match(self, target, word, payload, link):
+    def _match_data(self, word, payload):
         source = payload & 0xFF
-        queue = self.expected[target][source]
-        assert queue, f"cycle {self.cycle}: unexpected cell from source {source} on {target}"
+        queue = self.expected_data[source]
+        assert queue, f"cycle {self.cycle}: unexpected data cell from source {source}"
         cell = queue.popleft()
-        assert word == cell[2] and payload == cell[3], f"cycle {self.cycle}: cell differs"
-        if link is not None:
-            assert link == (source if source < LINKS else LOOPBACK_LINK), "wrong arrival link"
-        self.received[target] += 1
+        assert word == cell[2] and payload == cell[3], f"cycle {self.cycle}: data cell differs"
+        self.received["data"] += 1
 
     async def run(self, cycles):
         for _ in range(cycles):
             await self.step()
 
     def outstanding(self):
-        return sum(len(q) for target in self.expected.values() for q in target) \
-            + sum(len(q) for q in self.queues) + sum(c is not None for c in self.presented)
+        model = self.model
+        return self.pending() + sum(len(q) for q in self.expected_data) \
+            + sum(len(model.stored[k]) + (model.out[k] is not None) for k in DEPTHS) \
+            + sum(stage is not None for stage in model.stage)
+
+    async def read(self, address):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.reg_req.value = 1
+        dut.reg_addr.value = address
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.reg_ack.value):
+                value = int(dut.reg_rdata.value)
+                break
+        await FallingEdge(dut.clk)
+        dut.reg_req.value = 0
+        return value
+
+    async def check_queue_registers(self):
+        """Drop counts and highest levels read back as the model has them."""
+        for kind in (STATUS, CREDIT, REACH):
+            drops = await self.read(DROPS_ADDRESS[kind])
+            peak = await self.read(PEAK_ADDRESS[kind])
+            self.dut._log.info("%s queue: %d dropped, at most %d cells held (model %d, %d)",
+                               KIND_NAMES[kind], drops, peak, self.model.drops[kind],
+                               self.model.peak[kind])
+            assert drops == self.model.drops[kind], f"{KIND_NAMES[kind]} drop count"
+            assert peak == self.model.peak[kind], f"{KIND_NAMES[kind]} highest level"
 
 
 @cocotb.test()
@@ -198,6 +275,7 @@ async def test_routing_under_backpressure(dut):
                   bench.cycle)
     assert bench.outstanding() == 0, "cells left behind"
     assert bench.dropped > 0
+    await bench.check_queue_registers()
 
 
 @cocotb.test()
@@ -313,3 +391,69 @@ async def test_link_window(dut):
     await ReadOnly()
     assert int(dut.hold.value) == 1
     dut._log.info("link window and hold checked")
+
+
+@cocotb.test()
+async def test_full_queue_drops_and_counts(dut):
+    """With the consumers stalled, each queue fills to its depth and the cells beyond it are
+    dropped and counted, while the data output keeps taking a cell a cycle."""
+    rng = random.Random("rxarb-full-queues")
+    bench = ArbBench(dut, rng)
+    await bench.start()
+    bench.ctrl_ready_rates = [0.0, 0.0, 0.0]
+    per_kind = {CELL_STATUS: DEPTHS[STATUS] + 13, CELL_CREDIT: DEPTHS[CREDIT] + 9,
+                CELL_REACH: DEPTHS[REACH] + 5}
+    for cell_type, count in per_kind.items():
+        for index in range(count):
+            bench.add(index % SOURCES, cell_type, dest=ADAPTER_ID, origin=3)
+    for index in range(400):
+        bench.add(index % LINKS, CELL_UNICAST, origin=4)
+    await bench.run(300)
+    busy = bench.data_accepts_per_cycle[5:300]
+    dut._log.info("data cells taken in %d of %d cycles with every control output stalled",
+                  sum(busy), len(busy))
+    assert sum(busy) == len(busy), "a data cell waited behind the stalled control queues"
+    assert not any(bench.ctrl_queues) and not bench.data_queues[LINKS] \
+        and all(cell is None for cell in bench.ctrl_presented), "control cells left at the links"
+    for kind in (STATUS, CREDIT, REACH):
+        assert bench.model.drops[kind] > 0, f"the {KIND_NAMES[kind]} queue never filled"
+
+    bench.ctrl_ready_rates = [0.5, 0.5, 0.5]
+    for _ in range(20):
+        await bench.run(50)
+        if bench.outstanding() == 0:
+            break
+    assert bench.outstanding() == 0, "cells left behind"
+    for kind in (STATUS, CREDIT, REACH):
+        assert bench.received[kind] == DEPTHS[kind], f"{KIND_NAMES[kind]} cells kept"
+    await bench.check_queue_registers()
+
+
+@cocotb.test()
+async def test_control_bursts_in_link_order(dut):
+    """Bursts of control cells from every source under random stalls leave each queue in the
+    model's order, which keeps the order of every link, and drops only where the model drops."""
+    rng = random.Random("rxarb-control-bursts")
+    bench = ArbBench(dut, rng)
+    await bench.start()
+    for burst in range(6):
+        for source in range(SOURCES):
+            for _ in range(rng.randrange(3, 9)):
+                bench.add(source, rng.choice(CONTROL_TYPES + (CELL_UNICAST,)),
+                          dest=ADAPTER_ID if rng.random() < 0.9 else 1, origin=6)
+        bench.ctrl_ready_rates = [rng.choice([0.05, 0.3, 0.9]) for _ in range(3)]
+        await bench.run(150)
+    bench.ctrl_ready_rates = [1.0, 1.0, 1.0]
+    for _ in range(20):
+        await bench.run(50)
+        if bench.outstanding() == 0:
+            break
+    assert bench.outstanding() == 0, "cells left behind"
+    for kind in (STATUS, CREDIT, REACH):
+        by_link = {}
+        for link, word, _ in bench.arrivals[kind]:
+            serial = field(word, 100, 85) % 4096
+            assert by_link.get(link, -1) < serial, f"{KIND_NAMES[kind]} cells of link {link} reordered"
+            by_link[link] = serial
+    dut._log.info("received %s, drops %s", bench.received, bench.model.drops)
+    await bench.check_queue_registers()
