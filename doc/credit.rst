@@ -390,8 +390,12 @@ backlog (case ``credit_stale_after_source_reset``).
 
 ``afa_isched`` checks one entry a cycle, accepted or ignored, and takes the next credit cell in the
 cycle the last entry of the previous one is checked. A credit cell of n entries therefore occupies
-the intake for n cycles (unit test ``credit_intake_rate``). A credit cell that waits there stays at
-the head of its link receive FIFO and holds back the data cells behind it.
+the intake for n cycles (unit test ``credit_intake_rate``). Credit cells that wait for the intake
+wait in the credit queue of ``afa_rxarb``, not on their links, so data cells behind them keep
+moving. A credit cell that finds that queue full is dropped and counted in ``CREDIT_QUEUE_DROPS``,
+and its flows see the credit missing from a later status and resend it as a lost credit (see
+Resend). A status cell dropped at a full status queue is counted in ``STATUS_QUEUE_DROPS`` and
+costs the destination only the wait for the next status of its group.
 
 Start rule
 ~~~~~~~~~~

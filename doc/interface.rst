@@ -592,6 +592,58 @@ Bits       Field               Meaning
 A link's row of the reachability table is replaced whole by each reachability cell. A row that is
 not refreshed within ``REACH_TIMEOUT`` is cleared.
 
+Receiving control cells
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A received control cell never holds back the data cells behind it on its link. Each link hands a
+whole status, credit or reachability cell to a control output of its own, beside its data output,
+and goes on assembling the cells behind it. The control output keeps the first 64 payload bytes.
+``afa_rxarb`` takes control cells in two lanes. Link *l* belongs to lane *l* mod 2, and the
+loopback lane of mesh mode to lane ``links`` mod 2. Each lane takes one control cell a cycle by
+round robin over its links and writes it in the next cycle to the queue of its type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 30 38
+
+   * - Queue
+     - Depth
+     - Read by
+     - Drops counted in
+   * - status
+     - 32
+     - ``afa_esched`` (``status_rx``)
+     - ``STATUS_QUEUE_DROPS``
+   * - credit
+     - 16
+     - ``afa_isched`` (``credit_rx``)
+     - ``CREDIT_QUEUE_DROPS``
+   * - reachability
+     - 16
+     - ``afa_reach`` (``reach_rx``)
+     - ``REACH_QUEUE_DROPS``
+
+A lane never waits for a queue. The depth counts every cell in the queue, the one presented to its
+reader included. A cell is written while the queue holds fewer cells than its depth, counting a
+cell of lane 0 written in the same cycle, and is otherwise dropped and counted. A cell that the
+reader takes in the same cycle does not make room for it. When both lanes carry a cell for one
+queue in the same cycle, the cell of lane 0 is written first. Cells that arrive while
+``STATUS.running`` is 0, credit cells for another adapter and cells of any other type are taken
+and dropped without a count.
+
+Dropping is safe because no control message is needed for correctness. A status or credit cell
+carries cumulative counts, so a dropped one costs only the wait for the next one (see the credit
+protocol). A dropped reachability cell leaves its link's row unchanged, and the row is cleared only
+when no reachability cell has refreshed it for ``REACH_TIMEOUT``. ``STATUS_QUEUE_PEAK``,
+``CREDIT_QUEUE_PEAK`` and ``REACH_QUEUE_PEAK`` give the most cells each queue has held since reset.
+
+The control cells of one link reach each queue in the order in which the link received them.
+Cells of different types from one link go to different readers, and their relative order is not
+kept. A link holds one control cell at its control output. A second control cell that is whole
+before its lane has taken the first waits in the link's cell assembly and holds the words behind
+it, but only until the lane takes the first cell, which is within one round of the lane (12 cycles
+at 24 links).
+
 Spraying by plane capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

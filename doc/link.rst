@@ -36,9 +36,12 @@ still being checked and drops them when the receiver drops the cell. While the r
 cell, the assembly reads no word, but it may still take a held header of an earlier good cell, and
 it keeps that header's length so the words behind it stay framed. A whole cell that the receive
 arbiter has not yet taken waits in an output register of its own, and the assembly meanwhile reads
-the next cell into the cell register. The link therefore drains its FIFO at one word a cycle while
-the arbiter serves other links, and a cell goes straight to the output register with its last word
-when that register is free. In ``uniform-mix-spread`` of ``make perf`` this cut the share of
+the next cell into the cell register. Data cells and control cells (status, credit and
+reachability) have separate output registers, so a control cell that waits for the arbiter never
+stops the data cells behind it. The link therefore drains its FIFO at one word a cycle while the
+arbiter serves other links, and a cell goes straight to its output register with its last word
+when that register is free. Only a second control cell that is whole while the first still waits
+stops the assembly, until the arbiter's control lane takes the first. In ``uniform-mix-spread`` of ``make perf`` this cut the share of
 cycles that A's links spent in XOFF from 0.045 to 0.015 and raised what A received from 0.979 to
 0.989 of the offered load. On the mesh testbench a full cell of 16 payload words reached the
 receive arbiter 6 cycles after its last word. At most one error is counted per received word, as
@@ -142,17 +145,33 @@ links that their buckets name, as described under multicast cells in the interfa
 Receive arbiter
 ---------------
 
-``afa_rxarb`` takes at most one data cell and one control cell a cycle, each by its own round robin
-over the links and the loopback lane. Status cells go to ``status_rx`` and reachability cells to
-``reach_rx``, both with the arrival link (31 for the loopback lane). Credit cells go to
-``credit_rx`` only when their destination is the adapter's own identity. Cells of other types,
+``afa_rxarb`` takes at most one data cell a cycle by round robin over the data outputs of the links
+and the loopback lane. Control cells go through two lanes and three queues, as the interface
+specification describes under receiving control cells, and leave on ``status_rx``, ``credit_rx``
+and ``reach_rx`` with the arrival link (31 for the loopback lane). Each queue presents its oldest
+cell from an output register, so a control cell that its lane takes in one cycle reaches its reader
+two cycles later at the earliest. Credit
+cells are queued only when their destination is the adapter's own identity. Cells of other types,
 foreign credit cells and every cell that arrives while ``STATUS.running`` is 0 are taken and
 dropped.
 
+The lanes and depths follow from the control load. A link can deliver at most one control cell in
+five cycles, because a control cell is five words long. In ``make perf`` an adapter with 20
+working links receives 0.76 control cells a cycle at 64 adapters with 200-byte packets and about
+0.95 at 256 adapters (``doc/performance.rst``), against one a cycle that a single grant could take,
+so two lanes leave each lane loaded to about half. With 13 requesters a lane serves every link
+within 12 cycles, so no link waits on a reader. The status queue covers bursts of two cells a
+cycle against ``afa_esched``'s intake, and the reachability queue covers a refresh that arrives on
+every link at once (25 cells, of which at most 12 are still queued when the lanes have taken the
+last). The credit queue covers bursts against ``afa_isched``, which checks one credit entry a
+cycle.
+
 The arbiter reports a source and epoch on the peer interface only for the first data, status or
-credit cell from that source and when the epoch changes. When a data cell and a control cell both
-show a change in one cycle, the data cell is reported and the control cell's change is reported
-with the next cell from its source. ``hold`` toward the links follows the reorder store's hold.
+credit cell from that source and when the epoch changes. Status and credit cells count once a lane
+has taken them, also when their queue drops them. When several cells show a change in one cycle,
+the data cell is reported first, then the cell of lane 0, then that of lane 1, and a change not
+reported is reported with the next cell from its source. ``hold`` toward the links follows the
+reorder store's hold.
 
 Registers and events
 --------------------
@@ -225,5 +244,17 @@ build with the checkers bound. They compare the design with Python models writte
      - mesh cells for the adapter itself in sequence on the loopback lane
    * - spray multicast numbering
      - packets of two classes interleaved over eight links, tag and cell index of every header
+   * - link data behind a waiting control cell
+     - 20 data cells pass a status cell held at a stalled control output, and the data behind a
+       second control cell waits until the first is taken
+   * - link mixed cells on both outputs
+     - 400 data and control cells with both outputs stalled at random, each output in order
    * - receive arbiter
-     - routing, drops, one data cell a cycle shared evenly, peer reports and the link window
+     - routing, drops, one data cell a cycle shared evenly, peer reports and the link window, and
+       every control cell taken, queued or dropped as the lane and queue model of
+       ``dv/unit/rxarb/rxarb_model.py`` decides
+   * - receive arbiter full queues
+     - every control output stalled: each queue fills to its depth, the rest is dropped and counted
+       in the drop registers while a data cell is taken every cycle
+   * - receive arbiter control bursts
+     - bursts from every link under random stalls, the cells of each link in order in each queue

@@ -319,6 +319,24 @@ Window 6, afa_link
    * - ``0x000``
      - ``LINK_UP``
      - RO [23:0]
+   * - ``0x010``
+     - ``STATUS_QUEUE_DROPS``
+     - status cells dropped at a full status queue of ``afa_rxarb``
+   * - ``0x011``
+     - ``CREDIT_QUEUE_DROPS``
+     - credit cells for this adapter dropped at a full credit queue
+   * - ``0x012``
+     - ``REACH_QUEUE_DROPS``
+     - reachability cells dropped at a full reachability queue
+   * - ``0x014``
+     - ``STATUS_QUEUE_PEAK``
+     - RO, most cells held by the status queue since reset, at most 32
+   * - ``0x015``
+     - ``CREDIT_QUEUE_PEAK``
+     - RO, most cells held by the credit queue since reset, at most 16
+   * - ``0x016``
+     - ``REACH_QUEUE_PEAK``
+     - RO, most cells held by the reachability queue since reset, at most 16
    * - ``0x1000 + 4*link + 0``
      - ``RX_CELLS``
      - counter

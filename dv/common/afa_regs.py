@@ -131,6 +131,12 @@ SPRAY_DROPPED_LINK_DOWN = address(WIN_SPRAY, 0x002)
 
 # Window 6, links
 LINK_UP = address(WIN_LINK, 0x000)
+LINK_STATUS_QUEUE_DROPS = address(WIN_LINK, 0x010)
+LINK_CREDIT_QUEUE_DROPS = address(WIN_LINK, 0x011)
+LINK_REACH_QUEUE_DROPS = address(WIN_LINK, 0x012)
+LINK_STATUS_QUEUE_PEAK = address(WIN_LINK, 0x014)
+LINK_CREDIT_QUEUE_PEAK = address(WIN_LINK, 0x015)
+LINK_REACH_QUEUE_PEAK = address(WIN_LINK, 0x016)
 
 
 def link_counter_address(link, index):
@@ -243,6 +249,9 @@ COUNTERS = {
     "idle_peak": ESCHED_IDLE_PEAK,
     "budget_cuts": ESCHED_BUDGET_CUTS,
     "credit_drops": ESCHED_CREDIT_DROPS,
+    "status_queue_drops": LINK_STATUS_QUEUE_DROPS,
+    "credit_queue_drops": LINK_CREDIT_QUEUE_DROPS,
+    "reach_queue_drops": LINK_REACH_QUEUE_DROPS,
 }
 
 # Packet-level drops that the ingress and egress count

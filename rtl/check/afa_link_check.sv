@@ -19,6 +19,10 @@ module afa_link_check
     input logic                     rx_cell_ready,
     input afa_header_t              rx_cell_header,
     input logic        [CELL_W-1:0] rx_cell_payload,
+    input logic                     rx_ctrl_valid,
+    input logic                     rx_ctrl_ready,
+    input afa_header_t              rx_ctrl_header,
+    input logic                     ctrl_waiting,
     input logic        [  ADDR_W:0] occupancy,
 
     input logic local_xoff,
@@ -69,6 +73,34 @@ module afa_link_check
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_cell_valid && !rx_cell_ready |=> rx_cell_valid
       && (rx_cell_header == last_header) && (rx_cell_payload == last_payload));
+
+  // Each output carries only its own kind of cell
+  a_rx_data_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_cell_valid |-> rx_cell_header.cell_type inside {CELL_UNICAST, CELL_MCAST});
+
+  a_rx_ctrl_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_ctrl_valid |-> rx_ctrl_header.cell_type inside {CELL_STATUS, CELL_CREDIT, CELL_REACH});
+
+  afa_header_t last_ctrl_header;
+
+  always_ff @(posedge clk) last_ctrl_header <= rx_ctrl_header;
+
+  a_rx_ctrl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_ctrl_valid && !rx_ctrl_ready |=> rx_ctrl_valid && (rx_ctrl_header == last_ctrl_header));
+
+  // A whole control cell waits in the assembly only behind another one
+  a_ctrl_waits_behind_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_waiting |-> rx_ctrl_valid);
+
+  c_data_beside_ctrl :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rx_ctrl_valid && !rx_ctrl_ready && rx_cell_valid && rx_cell_ready);
+
+  c_ctrl_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_waiting);
 
   // Down two cycles after pcs_ok falls, and a down link sends only control words
   a_down_on_pcs :
@@ -126,6 +158,10 @@ bind afa_link afa_link_check #(
     .rx_cell_ready  (rx_cell_ready),
     .rx_cell_header (rx_cell_header),
     .rx_cell_payload(rx_cell_payload),
+    .rx_ctrl_valid  (rx_ctrl_valid),
+    .rx_ctrl_ready  (rx_ctrl_ready),
+    .rx_ctrl_header (rx_ctrl_header),
+    .ctrl_waiting   (u_asm.cell_full && u_asm.cell_is_ctrl),
     .occupancy      (occupancy),
     .local_xoff     (local_xoff),
     .remote_xoff    (remote_xoff),

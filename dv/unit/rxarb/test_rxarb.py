@@ -18,6 +18,7 @@ SOURCES = [
     "rtl/if/afa_reg_if.sv",
     "rtl/afa_rxarb_skid.sv",
     "rtl/afa_rxarb_queue.sv",
+    "rtl/check/afa_rxarb_queue_check.sv",
     "rtl/afa_rxarb.sv",
 ]
 
