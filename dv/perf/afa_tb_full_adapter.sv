@@ -7,7 +7,7 @@ module afa_tb_full_adapter
     parameter int unsigned LINKS  = SIZE_FULL.links,
     parameter int unsigned SLOTS  = 4,
     parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W,
-    parameter int unsigned PROBES = 16
+    parameter int unsigned PROBES = 20
 ) (
     input logic clk,
     input logic pclk,
@@ -215,6 +215,10 @@ module afa_tb_full_adapter
       rx_probe[13] <= 32'(u_top.u_rxarb.status_peak);
       rx_probe[14] <= 32'(u_top.u_rxarb.credit_peak);
       rx_probe[15] <= 32'(u_top.u_rxarb.reach_peak);
+      rx_probe[16] <= u_top.u_rxarb.status_drops;
+      rx_probe[17] <= u_top.u_rxarb.credit_drops;
+      rx_probe[19] <= rx_probe[19] + 32'(1);
+      if (u_top.u_rxarb.credit_dropped != '0 && rx_probe[17] == '0) rx_probe[18] <= rx_probe[19];
     end
   end
 

@@ -53,7 +53,8 @@ RX_PROBES = ("data_taken", "data_stage_stalled", "status_stage_stalled", "credit
              "data_held", "control_presented", "control_taken", "cells_offered",
              "data_without_grant", "control_cells_waiting", "control_presented_peak",
              "control_waiting_peak", "control_drops_total", "status_queue_peak",
-             "credit_queue_peak", "reach_queue_peak")
+             "credit_queue_peak", "reach_queue_peak", "status_drops_total", "credit_drops_total",
+             "first_credit_drop_total", "cycles_total")
 
 FAST_TIMERS = {
     regs.CSR_LINK_UP_CYCLES: 300,

@@ -239,6 +239,12 @@ async def test_mixed_cells_both_outputs_stalled(dut):
     await bench.bring_up()
     cells = [random_cell(rng, cell_type=rng.choice(DATA_TYPES + CONTROL_TYPES))
              for _ in range(400)]
+
+    # Give some control cells other lengths, of which the control output keeps 64 bytes
+    for index in range(0, len(cells), 10):
+        if cells[index].cell_type in CONTROL_TYPES:
+            cells[index].length = rng.randint(1, 256)
+            cells[index].payload = rng.randbytes(cells[index].length)
     bench.far.cells.extend(cells)
     bench.ready_pattern = lambda cycle: rng.random() < 0.6
     bench.ctrl_ready_pattern = lambda cycle: rng.random() < 0.2
