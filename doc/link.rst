@@ -149,8 +149,9 @@ Receive arbiter
 and the loopback lane. Control cells go through two lanes and three queues, as the interface
 specification describes under receiving control cells, and leave on ``status_rx``, ``credit_rx``
 and ``reach_rx`` with the arrival link (31 for the loopback lane). Each queue presents its oldest
-cell from an output register, so a control cell that its lane takes in one cycle reaches its reader
-two cycles later at the earliest. Credit
+cell from an output register. A control cell that its lane takes in cycle *t* is in the lane
+register in *t* + 1, is written to its queue at the end of that cycle and reaches its reader in
+*t* + 3 at the earliest. Credit
 cells are queued only when their destination is the adapter's own identity. Cells of other types,
 foreign credit cells and every cell that arrives while ``STATUS.running`` is 0 are taken and
 dropped.
@@ -162,8 +163,8 @@ working links receives 0.76 control cells a cycle at 64 adapters with 200-byte p
 so two lanes leave each lane loaded to about half. With 13 requesters a lane serves every link
 within 12 cycles, so no link waits on a reader. The status queue covers bursts of two cells a
 cycle against ``afa_esched``'s intake, and the reachability queue covers a refresh that arrives on
-every link at once (25 cells, of which at most 12 are still queued when the lanes have taken the
-last). The credit queue covers bursts against ``afa_isched``, which checks one credit entry a
+every link at once. Of 25 such cells the queue holds at most 14 at once, because the lanes write two
+a cycle for 12 cycles while the reader takes one a cycle from the third cycle on. The credit queue covers bursts against ``afa_isched``, which checks one credit entry a
 cycle.
 
 The arbiter reports a source and epoch on the peer interface only for the first data, status or

@@ -321,13 +321,13 @@ Window 6, afa_link
      - RO [23:0]
    * - ``0x010``
      - ``STATUS_QUEUE_DROPS``
-     - status cells dropped at a full status queue of ``afa_rxarb``
+     - counter, status cells dropped at a full status queue of ``afa_rxarb``
    * - ``0x011``
      - ``CREDIT_QUEUE_DROPS``
-     - credit cells for this adapter dropped at a full credit queue
+     - counter, credit cells for this adapter dropped at a full credit queue
    * - ``0x012``
      - ``REACH_QUEUE_DROPS``
-     - reachability cells dropped at a full reachability queue
+     - counter, reachability cells dropped at a full reachability queue
    * - ``0x014``
      - ``STATUS_QUEUE_PEAK``
      - RO, most cells held by the status queue since reset, at most 32
