@@ -7,7 +7,7 @@ module afa_tb_full_adapter
     parameter int unsigned LINKS  = SIZE_FULL.links,
     parameter int unsigned SLOTS  = 4,
     parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W,
-    parameter int unsigned PROBES = 20
+    parameter int unsigned PROBES = 23
 ) (
     input logic clk,
     input logic pclk,
@@ -219,6 +219,9 @@ module afa_tb_full_adapter
       rx_probe[17] <= u_top.u_rxarb.credit_drops;
       rx_probe[19] <= rx_probe[19] + 32'(1);
       if (u_top.u_rxarb.credit_dropped != '0 && rx_probe[17] == '0) rx_probe[18] <= rx_probe[19];
+      if (u_top.u_rxarb.status_dropped != '0 && rx_probe[16] == '0) rx_probe[20] <= rx_probe[19];
+      if (u_top.u_rxarb.status_dropped != '0) rx_probe[21] <= rx_probe[19];
+      if (u_top.u_rxarb.credit_dropped != '0) rx_probe[22] <= rx_probe[19];
     end
   end
 

@@ -54,7 +54,8 @@ RX_PROBES = ("data_taken", "data_stage_stalled", "status_stage_stalled", "credit
              "data_without_grant", "control_cells_waiting", "control_presented_peak",
              "control_waiting_peak", "control_drops_total", "status_queue_peak",
              "credit_queue_peak", "reach_queue_peak", "status_drops_total", "credit_drops_total",
-             "first_credit_drop_total", "cycles_total")
+             "first_credit_drop_total", "cycles_total", "first_status_drop_total",
+             "last_status_drop_total", "last_credit_drop_total")
 
 FAST_TIMERS = {
     regs.CSR_LINK_UP_CYCLES: 300,

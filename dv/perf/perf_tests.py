@@ -374,6 +374,8 @@ async def throughput_case(dut, case):
         result[f"rx_arbiter_{adapter}"] = {
             name: after[name] if name.endswith(("_peak", "_total"))
             else round((after[name] - before[name]) / cycles, 3) for name in after}
+        result[f"rx_arbiter_{adapter}"]["control_drops_in_window"] = \
+            after["control_drops_total"] - before["control_drops_total"]
         if after["control_drops_total"]:
             problems.append(f"adapter {adapter} dropped {after['control_drops_total']} control "
                             "cells at full receive queues")
