@@ -64,9 +64,13 @@ and likewise for B (``_1``).
        the shares held by the adapter's XOFF, by a link not ready and by the four testbench slots
    * - ``rx_arbiter_0``
      - counters of ``afa_rxarb`` kept by the testbench adapter, per window cycle: the share of
-       cycles in which a data cell was taken or an output stage waited for its unit, and the mean
-       number of links presenting a cell and presenting a cell of each kind that was not taken
-       (``RX_PROBES`` in ``dv/perf/perf_env.py``)
+       cycles in which a data cell was taken or an output stage waited for its unit, the mean
+       number of links presenting a data cell that was not taken, of control cells presented and
+       taken, and of links whose assembly holds a second control cell. Names ending in ``_peak``
+       or ``_total`` are values at the window's end since reset: the most control cells presented
+       in one cycle, the highest level of each control queue, the drops at full queues and the
+       cycles of the first and last drop (``RX_PROBES`` in ``dv/perf/perf_env.py``).
+       ``control_drops_in_window`` counts the drops in the window
    * - ``mc_cells_per_cycle_0``, ``mc_link_cells_0``, ``mc_link_flows_0``
      - multicast cells a cycle that the adapter sent in the window, and its multicast cells and
        (group, class) flows on each link

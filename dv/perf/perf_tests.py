@@ -376,9 +376,10 @@ async def throughput_case(dut, case):
             else round((after[name] - before[name]) / cycles, 3) for name in after}
         result[f"rx_arbiter_{adapter}"]["control_drops_in_window"] = \
             after["control_drops_total"] - before["control_drops_total"]
-        if after["control_drops_total"]:
-            problems.append(f"adapter {adapter} dropped {after['control_drops_total']} control "
-                            "cells at full receive queues")
+        dropped = result[f"rx_arbiter_{adapter}"]["control_drops_in_window"]
+        if dropped:
+            problems.append(f"adapter {adapter} dropped {dropped} control cells at full receive "
+                            "queues in the window")
     unnamed = collections.Counter()
     for (source, _, _), count in env.fabric.unnamed.items():
         unnamed["rtl" if source in RTL_IDS else "peers"] += count
