@@ -1160,72 +1160,100 @@ build/diag control-64-spread``, the script behind ``make perf``.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``control-64-200-spread`` offers each RTL adapter 200-byte packets at 680 Gb/s, one data cell a
-cycle, which is the most that ``afa_rxarb`` takes. At 8b86536 it delivers 0.880 (0.806 before the
-merge of ``main``), 0.787 toward A and 0.801 toward B, with no loss, no gap timeout and an empty
-stash at both window edges. A second run with the receive arbiter counters (``rx_arbiter_0``)
-gave 0.880, 0.790 and 0.801. Both were made with ``AFA_PERF_OVERRIDE='{"diagnose": true}' python3
-dv/perf/run_perf.py control-64-200-spread``, the script behind ``make perf``.
+cycle, which is the most that ``afa_rxarb`` takes, beside about 0.86 control cells a cycle. Before
+the control queues, a link whose next cell was a status that ``afa_esched`` could not take stopped
+reading, so its receive FIFO filled and held the link in XOFF. On average 7.9 of A's 20 working
+links waited that way, and the case delivered 0.880 (0.787 toward A). A copy with a 32-cell status
+queue in front of the old single control grant delivered 0.929.
+
+With the control cells moved to their own outputs and queues (receiving control cells in the
+interface specification) the links no longer wait on a reader. The figures below are from
+``python3 dv/perf/run_perf.py --jobs 1 --out build/perf_ctlq CASE``, the script behind ``make
+perf``, on the branch with the control queues alone, and for the last column on a throwaway copy
+with the status intake of ``afa_esched`` that takes a status every cycle merged in.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 40 20 20 20
 
-   * - Over the window
-     - A
-     - B
-   * - Links with a cell ready in the fabric, share of cycles
-     - 1.00
-     - 1.00
-   * - Of them, held by the adapter's XOFF
-     - 0.27 to 0.32
-     - 0.40 to 0.42
+   * - Over the window, A (B)
+     - ``control-64-200-spread``
+     - ``control-64-spread``
+     - ``control-64-200-spread``, status intake every cycle
+   * - Delivered over offered
+     - 0.991
+     - 1.032
+     - 0.998
+   * - Toward A (toward B)
+     - 0.983 (0.981)
+     - 1.023 (1.018)
+     - 0.998 (0.995)
+   * - Link cycles held by the adapter's XOFF
+     - 0.070 (0.169)
+     - 0.071 (0.263)
+     - 0.036 (0.153)
    * - Control cells received a cycle
-     - 0.76
-     - 0.77
-   * - Data cells taken by ``afa_rxarb`` a cycle
-     - 0.795
-     - 0.809
-   * - Cycles in which the status output of ``afa_rxarb`` waited for ``afa_esched``
-     - 0.378
-     - 0.385
-   * - Links presenting a status cell that was not taken, mean
-     - 7.9
-     - 11.6
-   * - Links presenting a data cell that was not taken, mean
-     - 1.2
-     - 1.7
-   * - Cycles with a data cell presented and none taken
-     - 0
-     - 0
+     - 0.86 (0.87)
+     - 0.60 (0.63)
+     - 1.02 (1.03)
+   * - Data cells taken a cycle
+     - 0.989 (0.989)
+     - 0.957 (0.959)
+     - 0.999 (1.000)
+   * - Cycles in which the status output waited for ``afa_esched``
+     - 0.376 (0.376)
+     - 0.176 (0.180)
+     - 0.000 (0.000)
+   * - Links holding a second control cell in their assembly, mean
+     - 0.09 (0.16)
+     - 0.00 (0.00)
+     - 0.01 (0.01)
+   * - Most control cells presented in one cycle, and most links holding a second one
+     - 24, 16
+     - 24, 16
+     - 24, 16
+   * - Highest level of the status, credit and reachability queues
+     - 32, 16, 14
+     - 32, 4, 14
+     - 32, 9 (12), 14
+   * - Status cells dropped, whole run
+     - 6,930 (7,126)
+     - 284 (475)
+     - 2,197 (2,721)
+   * - Of them in the window
+     - 5,032 (5,240)
+     - 262 (325)
+     - 158 (148)
+   * - Credit cells dropped, whole run
+     - 5 (13)
+     - 0 (0)
+     - 0 (0)
+   * - Gap timeouts, lost packets
+     - 0, 0
+     - 0, 0
+     - 0, 0
 
-The first three rows come from the first run and the others from the second.
+No case lost a packet or counted a gap timeout. With the control queues alone, the status intake
+of ``afa_esched`` stays the limit, and the status queue drops what it cannot take, so the drops
+fall in the window. With the status intake that takes a status every cycle, the status output
+never waits and the remaining drops come from bursts. In that run A's first status drop came in
+cycle 51,066, before the window began in cycle 59,634, and of its 2,197 drops 1,945 fell before
+the window, 158 in it and 94 in the drain after it. Every drop costs only the wait for the next status of its group. The 16 links that held
+a second control cell at once, and the 24 control cells presented in one cycle, are bursts in
+which every link receives control cells back to back. The credit queue dropped 5 and 13 cells in
+the first run only.
 
-The data path does not limit the case. ``afa_ebuf`` took every data cell that the arbiter
-offered, and the arbiter took a data cell in every cycle in which a link presented one. The links
-present too few data cells, because each link presents one cell at a time and its cell assembly
-stops once the cell behind that one is whole. A status cell that ``afa_esched`` cannot take
-therefore stops its link, and on average 7.9 of A's 20 working links wait that way. Their
-receive FIFOs fill and hold the links in XOFF.
-
-``afa_esched`` takes a status cell only in a cycle in which no grant is in its pick or decide
-stage (``status_ready`` in ``afa_esched_flow``), so that a status and a grant never write the
-flow banks in one cycle. At 64 adapters A receives about 0.57 status cells a cycle (the status
-share of the control cells its links received over the run) and grants 0.17 credits a cycle. With
-the 0.378 of cycles in which a status waited, the status output held a cell in about 0.95 of all
-cycles, so the intake runs at its limit. At 16 adapters, in a short run of ``uniform-200-spread``
-(``python3 dv/perf/run_perf.py --window 2000 uniform-200-spread``, 2,539 cycles), the status
-output waited in 0.33 of the cycles, but only 1.7 links of A waited on a status cell and the
-arbiter took a data cell in 0.978 of the cycles.
-
-To see how much a deeper queue in front of ``afa_esched`` would recover, the case was run once on
-a copy of the RTL in which the status output stage of ``afa_rxarb`` held 32 cells instead of two
-(``AFA_RTL_ROOT`` pointing at the copy, ``AFA_BUILD_TAG=_statusq``). It delivered 0.929, 0.867
-toward A and 0.875 toward B. The arbiter then took a data cell in 0.871 of the cycles at A, but the
-status output still waited in 0.402 of them and 6.3 links still waited on a status cell, so the
-queue was often full. The status intake of ``afa_esched`` is therefore the limit, and a deeper
-queue in ``afa_rxarb`` only moves the wait. Meeting the target at this load needs an
-intake that takes a status beside a grant, which is outside the receive path. Nothing was changed
-in the design.
+``control-256-spread`` (same command, branch with the control queues alone) delivered 0.904, 0.810
+toward A and 0.807 toward B, against 0.652 with 91 packets lost before. Neither RTL adapter counted
+a gap timeout or a duplicate, and A's and B's links were held by their own XOFF in 0.000 and 0.0004
+of link cycles. The only packets missing are 5 that three low-rate peers dropped at their VOQ depth
+limit (``drop_depth``), 4 of them never delivered and 1 still owed after the drain. A received 0.88
+control cells a cycle and took 0.78 data cells a cycle. Its status output waited for ``afa_esched``
+in 0.388 of the cycles, and the status queue dropped 5,329 cells over the run, 4,067 of them in the
+window (B 6,998 and 5,342). The credit queue peaked at 6 cells (B 5) and dropped nothing, and the
+reachability queue peaked at 14. Links holding a second control cell in their assembly averaged
+0.32 at A and 0.96 at B, with at most 11 and 16 at once. This case was not run with the status
+intake that takes a status every cycle.
 
 Control load and credit granularity
 -----------------------------------
