@@ -21,8 +21,10 @@ SHORT_CASES = [
                "it over 20,000 cycles (0.993 overall, make perf at afd65c8), with no loss, and a "
                "3,000-cycle window is shorter than the target's", strict=False)),
     pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="at 256 adapters with four failed links the case loses 91 packets with 96 gap "
-               "timeouts and delivers 0.652 (make perf at afd65c8), cause not found",
+        reason="at 256 adapters with four failed links the case delivers 0.904 (0.810 toward "
+               "A) over 20,000 cycles with no gap timeout, and the status queue of afa_rxarb "
+               "drops the statuses that afa_esched cannot take (4,067 at A in the window, "
+               "python3 dv/perf/run_perf.py control-256-spread on the control queues)",
         strict=False)),
 ]
 
