@@ -395,7 +395,12 @@ wait in the credit queue of ``afa_rxarb``, not on their links, so data cells beh
 moving. A credit cell that finds that queue full is dropped and counted in ``CREDIT_QUEUE_DROPS``,
 and its flows see the credit missing from a later status and resend it as a lost credit (see
 Resend). A status cell dropped at a full status queue is counted in ``STATUS_QUEUE_DROPS`` and
-costs the destination only the wait for the next status of its group.
+costs the destination only the wait for the next status of its group. One entry a cycle is enough for the
+credit load of ``make perf``. In ``control-64-200-spread`` A accepted 0.16 credit entries a cycle
+over the window, and the credit queue held at most 12 cells with the status intake that takes a
+status every cycle merged in. Without it, one run of the same case filled the credit queue to its
+16 cells and dropped 5 and 13 credit cells over the run (``doc/performance.rst``, 200-byte packets
+at 64 adapters).
 
 Start rule
 ~~~~~~~~~~
