@@ -629,11 +629,12 @@ cell of lane 0 written in the same cycle, and is otherwise dropped and counted. 
 reader takes in the same cycle does not make room for it. When both lanes carry a cell for one
 queue in the same cycle, the cell of lane 0 is written first. Cells that arrive while
 ``STATUS.running`` is 0, credit cells for another adapter and cells of any other type are taken
-and dropped without a count.
+and dropped without entering a queue. They are not counted in the drop registers, and the link
+window's events report them.
 
-Dropping is safe because no control message is needed for correctness. A status or credit cell
-carries cumulative counts, so a dropped one costs only the wait for the next one (see the credit
-protocol). A dropped reachability cell leaves its link's row unchanged, and the row is cleared only
+Dropping is safe because every control message is replaced by a later one. A status or credit
+cell carries cumulative counts, so a dropped one costs only the wait for the next one, and a dropped
+credit that no later grant covers is resent as a lost credit (see the credit protocol). A dropped reachability cell leaves its link's row unchanged, and the row is cleared only
 when no reachability cell has refreshed it for ``REACH_TIMEOUT``. ``STATUS_QUEUE_PEAK``,
 ``CREDIT_QUEUE_PEAK`` and ``REACH_QUEUE_PEAK`` give the most cells each queue has held since reset.
 
