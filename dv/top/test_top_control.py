@@ -1,0 +1,31 @@
+"""Top-level control load test entries"""
+
+import pytest
+
+from test_top import run_group
+
+# Cocotb tests of control_tests, one entry per group so that xdist can run them side by side
+GROUPS = {
+    "status_load": ["data_behind_status_load"],
+}
+
+# Groups that fail today, with the reason and whether a pass is an error
+KNOWN_FAILURES = {
+    "status_load": ("status cells that afa_esched cannot take yet hold the head of A's links, the "
+                    "links go to XOFF and the data behind them waits in the fabric, so cells of "
+                    "one stream reach A further apart than the gap timeout and are lost", True),
+}
+
+
+def group_params():
+    for group in sorted(GROUPS):
+        marks = []
+        if group in KNOWN_FAILURES:
+            reason, strict = KNOWN_FAILURES[group]
+            marks.append(pytest.mark.xfail(reason=reason, strict=strict))
+        yield pytest.param(group, marks=marks, id=group)
+
+
+@pytest.mark.parametrize("group", group_params())
+def test_top_control(group):
+    run_group("control_tests", "_control", group, GROUPS[group])
