@@ -175,9 +175,16 @@ it runs in every CI pass without failing it.
   run at afd65c8 `control-64-200-plane` delivers 0.882 and `control-64-plane` 0.978 toward A.
 - **Loss at 256 adapters with four failed links:** `control-256-spread` loses 91 packets, with 96
   gap timeouts and 99 duplicates counted at the two RTL adapters, and delivers 0.652 (0.583 and
-  0.542 toward A and B) in the `make perf` run at afd65c8. The cause is not found. This is a defect,
-  not a limit. `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020)
-  pass.
+  0.542 toward A and B) in the `make perf` runs at afd65c8 and 33d9cfc. This is a defect, not a
+  limit. Each adapter receives 0.83 control cells a cycle, more status cells than `afa_esched`
+  takes, so on average 9.5 of A's 20 links and 13.4 of B's 24 present a status cell that waits,
+  and the data cells behind it wait too. The links are held by their own XOFF for 38 (A) and 48
+  (B) percent of the cycles, the fabric holds up to 547 cells for one link, and unicast cells
+  toward A spend a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Every cell
+  of the lost packets arrived, but 1,605 to 2,326 cycles apart, past the 1,700-cycle gap timeout.
+  The top test `data_behind_status_load` (expected failure) shows the same loss at the reduced size
+  with 0.875 status cells a cycle toward A and a gap timeout of 200 cycles: 153 packets lost.
+  `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020) pass.
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
   cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
