@@ -47,6 +47,7 @@ module afa_tb_full
     output logic [REG_DATA_W-1:0] a_prdata,
     output logic a_pslverr,
     output logic a_irq,
+    output logic [6*32-1:0] a_stage_probe,
 
     // Adapter B
     input logic b_rst_n,
@@ -88,7 +89,8 @@ module afa_tb_full
     output logic b_pready,
     output logic [REG_DATA_W-1:0] b_prdata,
     output logic b_pslverr,
-    output logic b_irq
+    output logic b_irq,
+    output logic [6*32-1:0] b_stage_probe
 );
 
   localparam int unsigned LINKS = SIZE_FULL.links;
@@ -148,7 +150,8 @@ module afa_tb_full
       .pready(a_pready),
       .prdata(a_prdata),
       .pslverr(a_pslverr),
-      .irq(a_irq)
+      .irq(a_irq),
+      .stage_probe(a_stage_probe)
   );
 
   afa_tb_full_adapter u_b (
@@ -187,7 +190,8 @@ module afa_tb_full
       .pready(b_pready),
       .prdata(b_prdata),
       .pslverr(b_pslverr),
-      .irq(b_irq)
+      .irq(b_irq),
+      .stage_probe(b_stage_probe)
   );
 
 endmodule

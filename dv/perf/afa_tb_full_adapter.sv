@@ -7,7 +7,8 @@ module afa_tb_full_adapter
     parameter int unsigned LINKS  = SIZE_FULL.links,
     parameter int unsigned SLOTS  = 4,
     parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W,
-    parameter int unsigned PROBES = 9
+    parameter int unsigned PROBES = 9,
+    parameter int unsigned STAGES = 6
 ) (
     input logic clk,
     input logic pclk,
@@ -50,7 +51,10 @@ module afa_tb_full_adapter
     output logic                  pready,
     output logic [REG_DATA_W-1:0] prdata,
     output logic                  pslverr,
-    output logic                  irq
+    output logic                  irq,
+
+    // Receive stage counters
+    output logic [STAGES-1:0][31:0] stage_probe
 );
 
   logic                              s_tvalid;
@@ -198,6 +202,20 @@ module afa_tb_full_adapter
       rx_probe[6] <= rx_probe[6] + 32'($countones(held & control & ~u_top.u_rxarb.is_status));
       rx_probe[7] <= rx_probe[7] + 32'($countones(u_top.u_rxarb.source_valid));
       rx_probe[8] <= rx_probe[8] + 32'(u_top.u_rxarb.data_request != '0 && u_top.u_rxarb.data_grant == '0);
+    end
+  end
+
+  // Count the stalls of each receive stage behind the arbiter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_probe <= '0;
+    end else begin
+      stage_probe[0] <= stage_probe[0] + 32'(u_top.rdesc.valid && u_top.rdesc.ready);
+      stage_probe[1] <= stage_probe[1] + 32'(u_top.rdesc.valid && !u_top.rdesc.ready);
+      stage_probe[2] <= stage_probe[2] + 32'(u_top.rel.valid && !u_top.rel.ready);
+      stage_probe[3] <= stage_probe[3] + 32'(u_top.reorder_hold);
+      stage_probe[4] <= stage_probe[4] + 32'(u_top.m_axis_tvalid && !u_top.m_axis_tready);
+      stage_probe[5] <= stage_probe[5] + 32'(u_top.u_rxarb.data_request == '0);
     end
   end
 

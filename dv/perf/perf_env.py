@@ -52,6 +52,10 @@ RX_PROBES = ("data_taken", "data_stage_stalled", "status_stage_stalled", "credit
              "data_held", "status_held", "other_control_held", "cells_offered",
              "data_without_grant")
 
+# Receive stage counters behind the arbiter, in the order of stage_probe
+STAGE_PROBES = ("reorder_taken", "reorder_intake_stalled", "release_stalled", "reorder_hold",
+                "output_stalled", "no_data_presented")
+
 FAST_TIMERS = {
     regs.CSR_LINK_UP_CYCLES: 300,
     regs.CSR_QUIET_CYCLES: 300,
@@ -259,6 +263,12 @@ class CellFabric(ClosFabric):
         return (1 | port.link << 1 | (len(words) - 1) << 6 | words[0] << 11 | payload << 139)
 
 
+def stage_probes(rtl):
+    """Receive stage counters of one adapter by name."""
+    value = rtl.stage_probe.value.to_unsigned()
+    return {name: value >> (32 * index) & 0xFFFFFFFF for index, name in enumerate(STAGE_PROBES)}
+
+
 def rx_probes(rtl):
     """Receive arbiter counters of one adapter by name."""
     value = rtl.rx_probe.value.to_unsigned()
@@ -291,6 +301,7 @@ class RtlAdapter:
         self.errors = getattr(dut, f"{prefix}_errors")
         self.error_info = getattr(dut, f"{prefix}_error_info")
         self.rx_probe = getattr(dut, f"{prefix}_rx_probe")
+        self.stage_probe = getattr(dut, f"{prefix}_stage_probe")
         self.bytes_accepted = getattr(dut, f"{prefix}_bytes_accepted")
         self.bytes_delivered = getattr(dut, f"{prefix}_bytes_delivered")
         self.apb = ApbMaster(ApbBus.from_prefix(dut, prefix), dut.pclk)

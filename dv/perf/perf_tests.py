@@ -11,7 +11,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from fault_full_tests import FaultEnv, PathAudit, audit_failure, drain_all
-from perf_env import FULL, LINKS, RTL_IDS, PerfEnv, Traffic, gbps, rx_probes
+from perf_env import (
+    FULL, LINKS, RTL_IDS, PerfEnv, Traffic, gbps, rx_probes, stage_probes,
+)
 from cell_codec import (  # noqa: E402
     CELL_CREDIT, CELL_REACH, CELL_STATUS, CELL_UNICAST, CREDIT_UNITS, MAX_PKT_UNITS, count_diff,
     units_of, unpack_header,
@@ -93,6 +95,7 @@ async def snapshot(env):
         values[f"offered_by_{rtl.adapter_id}"] = board.offered_by[rtl.adapter_id]
         values[f"in_flight_{rtl.adapter_id}"] = in_flight(env, rtl.adapter_id)
         values[f"rx_probes_{rtl.adapter_id}"] = rx_probes(rtl)
+        values[f"stage_probes_{rtl.adapter_id}"] = stage_probes(rtl)
     values["mc_cells"] = dict(env.fabric.mc_cells)
     values["link_waits"] = {key: list(value) for key, value in env.link_waits.items()}
     values["xoff"] = {f"{k[0]}_{k[1]}": v for k, v in env.xoff_cycles.items()}
@@ -366,6 +369,13 @@ async def throughput_case(dut, case):
             if counts[0]:
                 waits[link] = [round(count / cycles, 3) for count in counts]
         result[f"link_waits_{adapter}"] = waits
+
+    # Receive stages behind the arbiter: cycles a cycle, over the window
+    for adapter in RTL_IDS:
+        after = end[f"stage_probes_{adapter}"]
+        before = begin[f"stage_probes_{adapter}"]
+        result[f"rx_stages_{adapter}"] = {name: round((after[name] - before[name]) / cycles, 3)
+                                          for name in after}
 
     # Receive arbiter: cycles or links a cycle, over the window
     for adapter in RTL_IDS:
