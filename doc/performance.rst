@@ -546,7 +546,9 @@ cases to 0.993 to 0.996 overall. The cases that miss are these:
   stall while they present a status cell that ``afa_esched`` cannot take yet ("200-byte packets at
   64 adapters" below). ``control-64-plane`` delivers 0.978 toward A.
 * ``control-256-spread`` loses 91 packets, with 96 gap timeouts and 99 duplicates counted at the
-  two RTL adapters, and delivers 0.652. Its cause is not found yet. This is loss in normal
+  two RTL adapters, and delivers 0.652. Status cells that wait at the head of the links hold the
+  data behind them, and the cells of one stream reach the adapter further apart than the gap
+  timeout ("Loss at 256 adapters" below). This is loss in normal
   operation and a defect of the block, not a limit.
 * ``hotspot-9216-plane`` and ``hotspot-9216-spread`` deliver 0.980 and 0.983 toward B,
   ``onecontext-200-spread`` 0.981 and ``multicast-mix-up`` 0.987 toward B. ``multicast-mix-fail``
@@ -1222,6 +1224,40 @@ queue was often full. The status intake of ``afa_esched`` is therefore the limit
 queue in ``afa_rxarb`` only moves the wait. Meeting the target at this load needs an
 intake that takes a status beside a grant, which is outside the receive path. Nothing was changed
 in the design.
+
+Loss at 256 adapters
+~~~~~~~~~~~~~~~~~~~~
+
+``control-256-spread`` was run again at 33d9cfc with ``AFA_PERF_OVERRIDE='{"diagnose": true}'
+python3 dv/perf/run_perf.py control-256-spread``. It lost the same 91 packets, with 13 gap
+timeouts and 14 duplicates at A and 83 and 85 at B. Every cell of the lost packets reached its
+adapter, and the cells of each lost packet arrived 1,605 to 2,326 cycles apart, against the
+1,700-cycle gap timeout.
+
+The cells were late because they waited in the fabric behind the adapter's own XOFF. Each adapter
+received 0.83 control cells a cycle, most of them status cells, and ``afa_esched`` took them more
+slowly than they came. On average 9.5 of A's 20 links and 13.4 of B's 24 presented a status cell
+that waited for the status output, and the data cells behind it in the link waited with it. A held
+its links in XOFF for 38 percent of the window and B for 48 percent, and the arbiter took 0.57
+data cells a cycle. The fabric queue of one link grew to 547 cells, and the unicast cells toward A
+spent a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Of the 1,314 to 1,388
+cells on each link, 950 to 1,055 took longer than the gap timeout. Status cells are not held back by credit, so the
+queues kept growing while the load lasted. The queues did not grow alike, so the links of one
+stream drifted apart by more than the gap timeout.
+
+The same case was run the same way on a copy of the design in which ``afa_rxarb`` takes control cells from the
+links into status, credit and reachability queues of their own and drops a control cell that finds
+its queue full. The data of a link then never waits behind a control cell. Neither adapter counted
+a gap timeout or a duplicate, neither held a link in XOFF for more than 0.04 percent of the window,
+and the unicast cells spent a mean of 128 to 226 cycles in the fabric toward A (826 at most) and 66
+to 100 toward B. A dropped 5,329 status cells and B 6,998. The case still missed the throughput
+target (0.904, 0.810 toward A), and the reference peers dropped 5 packets at their VOQ depth limit.
+
+The top test ``data_behind_status_load`` reproduces the loss at the reduced size (see the
+verification guide). A rule that stops the gap timer while the adapter holds a link in XOFF was
+considered and not adopted. With the control queues no measured cell waited near the gap timeout,
+and at 256 adapters some link of A is in XOFF in nearly every cycle under load, so the rule would
+hold back the recovery from a failed link for as long as the load lasts.
 
 Control load and credit granularity
 -----------------------------------
