@@ -67,6 +67,10 @@ and likewise for B (``_1``).
        cycles in which a data cell was taken or an output stage waited for its unit, and the mean
        number of links presenting a cell and presenting a cell of each kind that was not taken
        (``RX_PROBES`` in ``dv/perf/perf_env.py``)
+   * - ``rx_stages_0``
+     - the share of window cycles in which ``afa_reorder`` took a cell, in which a cell waited at
+       its intake, a release waited for ``afa_ebuf``, the reorder store held the links, the output
+       waited for ``m_axis_tready``, and no link presented a data cell (``STAGE_PROBES``)
    * - ``mc_cells_per_cycle_0``, ``mc_link_cells_0``, ``mc_link_flows_0``
      - multicast cells a cycle that the adapter sent in the window, and its multicast cells and
        (group, class) flows on each link
@@ -919,6 +923,15 @@ dropped at its own VOQ depth limit, a drop outside the RTL adapters.
 Toward A the shortfall is on the receive side. A's traffic comes from peer 3, and in
 ``permutation-200-up`` A holds its links in XOFF for 34 percent of link cycles against none at B,
 and the fabric holds up to 38 cells for one link of A.
+
+The receive arbiter is the stage that limits. A 200-byte packet does not pack, so at 680 Gb/s A is
+offered one data cell a cycle, the most that ``afa_rxarb`` takes. In a run at 90432bc with the
+receive stage counters (``python3 dv/perf/run_perf.py permutation-200-up``), A's arbiter took a
+data cell in 0.992 of the window cycles, and on average 18.9 links held a data cell that waited for
+it. Behind the arbiter nothing waited for long: the reorder intake held the data output in 0.008
+of the cycles, and no release, store hold or output stall was counted. A held its links in XOFF
+for 44 percent of link cycles and delivered 0.974 of what was offered toward it, and B, with the
+arbiter busy in 0.999 of the cycles, 1.000.
 
 With links 0, 5, 10 and 15 of A failed, A sends B only 0.980 of what is offered, and the limit is
 on A's sending side, not B's XOFF. The figures below are from the run at 8b86536.
