@@ -930,7 +930,7 @@ receive stage counters (``python3 dv/perf/run_perf.py permutation-200-up``), A's
 data cell in 0.992 of the window cycles, and on average 18.9 links held a data cell that waited for
 it. Behind the arbiter nothing waited for long: the reorder intake held the data output in 0.008
 of the cycles, and no release, store hold or output stall was counted. A held its links in XOFF
-for 44 percent of link cycles and delivered 0.974 of what was offered toward it, and B, with the
+for 43.5 percent of link cycles and delivered 0.974 of what was offered toward it, and B, with the
 arbiter busy in 0.999 of the cycles, 1.000.
 
 With links 0, 5, 10 and 15 of A failed, A sends B only 0.980 of what is offered, and the limit is
