@@ -185,7 +185,11 @@ it runs in every CI pass without failing it.
   toward A spend a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Every cell
   of the lost packets arrived, but 1,605 to 2,326 cycles apart, past the 1,700-cycle gap timeout.
   The top test `data_behind_status_load` (expected failure) shows the same loss at the reduced size
-  with 0.875 status cells a cycle toward A and a gap timeout of 200 cycles: 153 packets lost.
+  with 0.875 status cells a cycle toward A and a gap timeout of 200 cycles: 153 packets lost. On a
+  copy of the design whose receive arbiter takes control cells into queues of their own and drops
+  them when a queue is full, both the test and `control-256-spread` lost no packet to a gap timeout
+  (no gap timeout or duplicate at A or B, fabric transit toward A at most 826 cycles), though the
+  case still delivered only 0.904 (`doc/performance.rst`, "Loss at 256 adapters").
   `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020) pass.
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
