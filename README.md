@@ -181,7 +181,7 @@ it runs in every CI pass without failing it.
   limit. Each adapter receives 0.83 control cells a cycle, more status cells than `afa_esched`
   takes, so on average 9.5 of A's 20 links and 13.4 of B's 24 present a status cell that waits,
   and the data cells behind it wait too. The links are held by their own XOFF for 38 (A) and 48
-  (B) percent of the cycles, the fabric holds up to 547 cells for one link, and unicast cells
+  (B) percent of link cycles, the fabric holds up to 547 cells for one link, and unicast cells
   toward A spend a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Every cell
   of the lost packets arrived, but 1,605 to 2,326 cycles apart, past the 1,700-cycle gap timeout.
   The top test `data_behind_status_load` (expected failure) shows the same loss at the reduced size
