@@ -1268,9 +1268,13 @@ target (0.904, 0.810 toward A), and the reference peers dropped 5 packets at the
 
 The top test ``data_behind_status_load`` reproduces the loss at the reduced size (see the
 verification guide). A rule that stops the gap timer while the adapter holds a link in XOFF was
-considered and not adopted. With the control queues no measured cell waited near the gap timeout,
-and at 256 adapters some link of A is in XOFF in nearly every cycle under load, so the rule would
-hold back the recovery from a failed link for as long as the load lasts.
+tried and not adopted. On a copy of the design whose reorder time base stood still in every cycle
+in which a link FIFO was at its XOFF level, that test still lost 29 packets, with 19 gap timeouts
+and 29 duplicates at A, against 153 packets and 118 gap timeouts without the rule. The backlog that
+builds in the fabric while the links are held drains afterwards at the link rate with no XOFF, so
+the late cells still arrive past the timeout. With the control queues no measured cell waited near
+the gap timeout. At 256 adapters some link of A is in XOFF in nearly every cycle under load, so the
+rule would also hold back the recovery from a failed link for as long as the load lasts.
 
 Control load and credit granularity
 -----------------------------------
