@@ -5,10 +5,10 @@ module afa_tb_full_adapter
   import afa_tb_pattern_pkg::*;
 #(
     parameter int unsigned LINKS  = SIZE_FULL.links,
+    parameter int unsigned STAGES = 6,
     parameter int unsigned SLOTS  = 4,
     parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W,
-    parameter int unsigned PROBES = 9,
-    parameter int unsigned STAGES = 6
+    parameter int unsigned PROBES = 9
 ) (
     input logic clk,
     input logic pclk,
