@@ -125,9 +125,7 @@ it runs in every CI pass without failing it.
   9,216-byte case and every uniform, permutation and hot-spot case with mixed packets. The 200-byte
   uniform cases deliver 0.993 to 0.996 overall but `uniform-200-up` 0.983 toward B. The 200-byte
   permutation cases deliver 0.984 to 0.991 and 0.974 to 0.978 toward A, which holds its links in
-  XOFF for 29 to 44 percent of link cycles. There the receive arbiter is the limit: a 200-byte
-  packet takes a cell of its own, and in `permutation-200-up` at 90432bc A's arbiter took a data
-  cell in 0.992 of the cycles, against its one a cycle, while the stages behind it waited in 0.008. The 200-byte hot-spot cases deliver 0.90 and 0.75
+  XOFF for 29 to 44 percent of link cycles. The 200-byte hot-spot cases deliver 0.90 and 0.75
   toward the hot spot A, because 71 percent of A's credits are cut grants, limited to one cut
   token a credit. `credit-16-lowflows` delivers 0.983 (0.959 and 0.955 toward A and B),
   `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B. None of these loses a packet. The
