@@ -71,6 +71,10 @@ and likewise for B (``_1``).
        in one cycle, the highest level of each control queue, the drops at full queues and the
        cycles of the first and last drop (``RX_PROBES`` in ``dv/perf/perf_env.py``).
        ``control_drops_in_window`` counts the drops in the window
+   * - ``rx_stages_0``
+     - the share of window cycles in which ``afa_reorder`` took a cell, in which a cell waited at
+       its intake, a release waited for ``afa_ebuf``, the reorder store held the links, the output
+       waited for ``m_axis_tready``, and no link presented a data cell (``STAGE_PROBES``)
    * - ``mc_cells_per_cycle_0``, ``mc_link_cells_0``, ``mc_link_flows_0``
      - multicast cells a cycle that the adapter sent in the window, and its multicast cells and
        (group, class) flows on each link
@@ -550,7 +554,9 @@ cases to 0.993 to 0.996 overall. The cases that miss are these:
   stall while they present a status cell that ``afa_esched`` cannot take yet ("200-byte packets at
   64 adapters" below). ``control-64-plane`` delivers 0.978 toward A.
 * ``control-256-spread`` loses 91 packets, with 96 gap timeouts and 99 duplicates counted at the
-  two RTL adapters, and delivers 0.652. Its cause is not found yet. This is loss in normal
+  two RTL adapters, and delivers 0.652. Status cells that wait at the head of the links hold the
+  data behind them, and the cells of one stream reach the adapter further apart than the gap
+  timeout ("Loss at 256 adapters" below). This is loss in normal
   operation and a defect of the block, not a limit.
 * ``hotspot-9216-plane`` and ``hotspot-9216-spread`` deliver 0.980 and 0.983 toward B,
   ``onecontext-200-spread`` 0.981 and ``multicast-mix-up`` 0.987 toward B. ``multicast-mix-fail``
@@ -922,6 +928,15 @@ Toward A the shortfall is on the receive side. A's traffic comes from peer 3, an
 ``permutation-200-up`` A holds its links in XOFF for 34 percent of link cycles against none at B,
 and the fabric holds up to 38 cells for one link of A.
 
+The receive arbiter is the stage that limits. A 200-byte packet does not pack, so at 680 Gb/s A is
+offered one data cell a cycle, the most that ``afa_rxarb`` takes. In a run at 90432bc with the
+receive stage counters (``python3 dv/perf/run_perf.py permutation-200-up``), A's arbiter took a
+data cell in 0.992 of the window cycles, and on average 18.9 links held a data cell that waited for
+it. Behind the arbiter nothing waited for long: the reorder intake held the data output in 0.008
+of the cycles, and no release, store hold or output stall was counted. A held its links in XOFF
+for 43.5 percent of link cycles and delivered 0.974 of what was offered toward it, and B, with the
+arbiter busy in 0.999 of the cycles, 1.000.
+
 With links 0, 5, 10 and 15 of A failed, A sends B only 0.980 of what is offered, and the limit is
 on A's sending side, not B's XOFF. The figures below are from the run at 8b86536.
 
@@ -1254,6 +1269,44 @@ window (B 6,998 and 5,342). The credit queue peaked at 6 cells (B 5) and dropped
 reachability queue peaked at 14. Links holding a second control cell in their assembly averaged
 0.32 at A and 0.96 at B, with at most 11 and 16 at once. This case was not run with the status
 intake that takes a status every cycle.
+
+Loss at 256 adapters
+~~~~~~~~~~~~~~~~~~~~
+
+``control-256-spread`` was run again at 33d9cfc with ``AFA_PERF_OVERRIDE='{"diagnose": true}'
+python3 dv/perf/run_perf.py control-256-spread``. It lost the same 91 packets, with 13 gap
+timeouts and 14 duplicates at A and 83 and 85 at B. Every cell of the lost packets reached its
+adapter, and the cells of each lost packet arrived 1,605 to 2,326 cycles apart, against the
+1,700-cycle gap timeout.
+
+The cells were late because they waited in the fabric behind the adapter's own XOFF. Each adapter
+received 0.83 control cells a cycle, most of them status cells, and ``afa_esched`` took them more
+slowly than they came. On average 9.5 of A's 20 links and 13.4 of B's 24 presented a status cell
+that waited for the status output, and the data cells behind it in the link waited with it. A held
+its links in XOFF for 38 percent of link cycles and B for 48 percent, and the arbiter took 0.57
+data cells a cycle. The fabric queue of one link grew to 547 cells, and the unicast cells toward A
+spent a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Of the 1,314 to 1,388
+cells on each link, 950 to 1,055 took longer than the gap timeout. Status cells are not held back by credit, so the
+queues kept growing while the load lasted. The queues did not grow alike, so the links of one
+stream drifted apart by more than the gap timeout.
+
+The same case was run the same way on a copy of the design in which ``afa_rxarb`` takes control cells from the
+links into status, credit and reachability queues of their own and drops a control cell that finds
+its queue full. The data of a link then never waits behind a control cell. Neither adapter counted
+a gap timeout or a duplicate, neither held its links in XOFF for more than 0.04 percent of link cycles,
+and the unicast cells spent a mean of 128 to 226 cycles in the fabric toward A (826 at most) and 66
+to 100 toward B. A dropped 5,329 status cells and B 6,998. The case still missed the throughput
+target (0.904, 0.810 toward A), and the reference peers dropped 5 packets at their VOQ depth limit.
+
+The top test ``data_behind_status_load`` reproduces the loss at the reduced size (see the
+verification guide). A rule that stops the gap timer while the adapter holds a link in XOFF was
+tried and not adopted. On a copy of the design whose reorder time base stood still in every cycle
+in which a link FIFO was at its XOFF level, that test still lost 29 packets, with 19 gap timeouts
+and 29 duplicates at A, against 153 packets and 118 gap timeouts without the rule. The backlog that
+builds in the fabric while the links are held drains afterwards at the link rate with no XOFF, so
+the late cells still arrive past the timeout. With the control queues no measured cell waited near
+the gap timeout. At 256 adapters some link of A is in XOFF in nearly every cycle under load, so the
+rule would also hold back the recovery from a failed link for as long as the load lasts.
 
 Control load and credit granularity
 -----------------------------------

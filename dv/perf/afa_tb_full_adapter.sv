@@ -5,6 +5,7 @@ module afa_tb_full_adapter
   import afa_tb_pattern_pkg::*;
 #(
     parameter int unsigned LINKS  = SIZE_FULL.links,
+    parameter int unsigned STAGES = 6,
     parameter int unsigned SLOTS  = 4,
     parameter int unsigned SLOT_W = 1 + LINK_W + 5 + WORD_W + CELL_W,
     parameter int unsigned PROBES = 23
@@ -50,7 +51,10 @@ module afa_tb_full_adapter
     output logic                  pready,
     output logic [REG_DATA_W-1:0] prdata,
     output logic                  pslverr,
-    output logic                  irq
+    output logic                  irq,
+
+    // Receive stage counters
+    output logic [STAGES-1:0][31:0] stage_probe
 );
 
   logic                              s_tvalid;
@@ -222,6 +226,20 @@ module afa_tb_full_adapter
       if (u_top.u_rxarb.status_dropped != '0 && rx_probe[16] == '0) rx_probe[20] <= rx_probe[19];
       if (u_top.u_rxarb.status_dropped != '0) rx_probe[21] <= rx_probe[19];
       if (u_top.u_rxarb.credit_dropped != '0) rx_probe[22] <= rx_probe[19];
+    end
+  end
+
+  // Count the stalls of each receive stage behind the arbiter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_probe <= '0;
+    end else begin
+      stage_probe[0] <= stage_probe[0] + 32'(u_top.rdesc.valid && u_top.rdesc.ready);
+      stage_probe[1] <= stage_probe[1] + 32'(u_top.rdesc.valid && !u_top.rdesc.ready);
+      stage_probe[2] <= stage_probe[2] + 32'(u_top.rel.valid && !u_top.rel.ready);
+      stage_probe[3] <= stage_probe[3] + 32'(u_top.reorder_hold);
+      stage_probe[4] <= stage_probe[4] + 32'(u_top.m_axis_tvalid && !u_top.m_axis_tready);
+      stage_probe[5] <= stage_probe[5] + 32'(u_top.u_rxarb.data_request == '0);
     end
   end
 
