@@ -190,6 +190,83 @@ not run again for this rule. The ``req`` unit tests ``early_status_step``,
 ``early_status_random`` and ``early_status_leaves_room`` check the step, the packet-end rule, the
 gap, the place kept for idle starts and that early statuses never outnumber the steps of growth.
 
+Status intake
+~~~~~~~~~~~~~
+
+``afa_esched`` takes a status cell from ``status_rx`` in every cycle in which its intake queue
+has room, and cells of any other type are taken and dropped. The queue holds
+``STATUS_QUEUE_DEPTH`` (8) cells. The flow table applies the cell at the head of the queue, all
+eight entries at once, in any cycle, beside a grant pick, decision or write. The head waits only
+while one of these holds:
+
+* a lane of the backlog lists has fewer than two free places. A status entry that makes a flow
+  backlogged puts the flow into the lane of its bank (eight places each), and the lists take one
+  flow a cycle from the lanes, after the flows that grants put back;
+* the resend queue has fewer than three free places (see below).
+
+``status_rx.ready`` is therefore low only while the intake queue is full, which needs more than
+eight cells to arrive while the head waits.
+
+The flow table is split into eight banks by the low three bits of the flow number, so the eight
+entries of a status cell fall into eight banks. Every bank has a read port and a write port for
+the status entries and a read port and a write port for the grant. Each bank is built from four
+``afa_ram_1r1w`` copies, one for each writer and reader, and a flag per row names the writer that
+holds the newest word. A word written in the cycle of a read of its row is forwarded to the
+reader. The ``FLOW`` configuration has one copy for the status entries and one for the grant pick
+and the register port, so a ``FLOW`` register access waits only for a cycle without a pick.
+
+Order of a status and a grant
+'''''''''''''''''''''''''''''
+
+A status entry is applied to its flow in the cycle after it leaves the queue. A grant is picked
+in one cycle (p), decided in the next (p + 1) and written to its flow in the cycle after that
+(p + 2). The grant takes its place in the order of events at its write. It is decided on the
+flow's state after every status applied up to and including cycle p + 1, and a status applied in
+cycle p + 2 or later sees the granted state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Status applied to the flow in
+     - Outcome
+   * - cycle p or earlier
+     - The status is applied first. The pick reads the state it wrote.
+   * - cycle p + 1, the grant's decision
+     - The status is applied first. The decision uses R and G as the status leaves them,
+       including an adoption with its session, which the grant's credit entry then echoes. The
+       grant writes its G over the status's word, with every other field as the status left it.
+   * - cycle p + 2, the grant's write
+     - The grant comes first, as the interface specification gives for a status and a grant in one
+       cycle. The status is applied to the granted word, so an adoption replaces the new G, a
+       status that shows the grant's credit ends its probe, and the status charges against the new
+       G.
+   * - cycle p + 3 or later
+     - The grant comes first. The status reads the granted word.
+
+In every row the flow ends in the state that applying the two one after the other gives, and the
+two charges add up to the advance of the charged point. A grant that takes a flow off its list in
+the cycle in which a status raises its request is followed by that status, which lists the flow
+again. The ``esched`` unit test ``status_and_grant_same_cycle`` moves an adoption and a raise of R
+from two cycles before a decision to five after it and checks every credit entry, with its
+session, against a reference that replays the decisions and the status in this order.
+
+Resends and the round-trip estimate
+'''''''''''''''''''''''''''''''''''
+
+The resends decided by one status wait in a queue of ``RESEND_QUEUE_DEPTH`` (4) entries for a cycle
+without a grant and with room in the credit cell queue, because a grant and a resend can use the
+same position of a credit cell. The round-trip estimate of a source is written two cycles after
+the status that gave a sample, so a status of the same source one or two cycles later reads an
+estimate without that sample. Such a status waits at least the longest sample still being written
+as well. A sample can raise the estimate to at most its own length, so the status never resends
+earlier than it would with the finished estimate. It can wait one step longer, or for
+``RESEND_WAIT`` when its source had no estimate yet, and a resend so held back comes with the
+next status of the flow.
+
+Load
+''''
+
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -214,9 +291,9 @@ the port makes no further pick until it holds a token again, which takes at most
 period. The held flows of a port take its tokens in list order, and a flow that keeps asking for a
 few units cannot starve another one (``esched`` unit ``held_flow_takes_its_turn``). While a port
 waits it grants nothing to its other flows either, and what it earns beyond two credits is lost.
-The port does not pick held flows again at a full balance, because every pick holds off the status
-intake for two cycles, and picks that bounce every few cycles on several ports stopped the status
-intake in ``make perf``. Cut grants are never more frequent than the port's credits,
+The port does not pick held flows again at a full balance, because such picks bounce every few
+cycles, and the one pick a cycle of the whole scheduler is shared by every port. A first form that
+did so stopped the status intake in ``make perf``, which picks then still held off. Cut grants are never more frequent than the port's credits,
 however many flows ask for a few units each. The tokens are kept while ``STATUS.running`` is 0, so
 a cut grant decided as the port stops still finds its token.
 
@@ -250,13 +327,9 @@ Status charges can take the balance below zero, and the port then grants nothing
 earned one credit again. The balance stops at −1,024 credits, which only an adoption that restored
 far more idle credit than any budget allows can reach, and charges below that are dropped.
 
-A grant charges R − G as it was read for its decision, and a status charges against the G it
-reads. No status is taken in the cycle of a pick or of a grant decision, so a status for the same
-flow is either written before the grant reads the flow or reads the G that the grant writes. A
-status taken in the cycle in which the grant writes the flow reads the written word, because the
-flow banks forward a write to a read of the same row in the same cycle. The two charges then add
-up to the advance of the charged point in whichever order they come (``esched`` unit
-``charge_status_beside_grant``).
+A grant charges R − G as it was decided, and a status charges against the G it is applied to,
+in the order given in `Status intake`_. The two charges then add up to the advance of the charged
+point in either order (``esched`` unit ``charge_status_beside_grant``).
 
 A flow with many small requests therefore costs its port the units it sends. An empty VOQ still
 holds up to 31 units of idle credit and still starts at once. Idle credit that a VOQ forfeits (see

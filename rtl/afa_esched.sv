@@ -41,6 +41,14 @@ module afa_esched
   logic cell_dropped;
   logic status_valid;
   logic status_ready;
+  logic intake_push;
+  afa_status_cell_t intake_cell;
+  afa_status_cell_t status_cell;
+  logic [$clog2(STATUS_QUEUE_DEPTH+1)-1:0] intake_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reserved bits and the source VOQ are not needed, the flows are named by first_flow
+  afa_status_payload_t status_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic sweep_done;
   logic lane_room;
   logic cell_room;
@@ -118,9 +126,32 @@ module afa_esched
   assign reach_self = reach.reachable | ((cfg.mesh_mode ? 256'(1) : 256'(0)) << cfg.adapter_id);
   assign reachable = reach_self[SZ.adapters-1:0];
 
-  // Only status cells are expected here, anything else is taken and dropped
-  assign status_valid = status_rx.valid && status_rx.header.cell_type == CELL_STATUS;
-  assign status_rx.ready = sweep_done && (status_rx.header.cell_type != CELL_STATUS || status_ready);
+  // Queue every status cell as it arrives. Only status cells are expected here, anything else
+  // is taken and dropped.
+  assign status_payload = afa_status_payload_t'(status_rx.payload);
+  assign status_rx.ready = intake_count < ($bits(intake_count))'(STATUS_QUEUE_DEPTH);
+  assign intake_push = status_rx.valid && status_rx.ready &&
+      status_rx.header.cell_type == CELL_STATUS;
+  assign intake_cell = '{
+          source: status_rx.header.source,
+          session: status_payload.session,
+          first_flow: status_payload.first_flow,
+          entry: status_payload.entry
+      };
+
+  afa_ebuf_fifo #(
+      .DEPTH(STATUS_QUEUE_DEPTH),
+      .WIDTH($bits(afa_status_cell_t))
+  ) u_intake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (intake_push),
+      .wdata(intake_cell),
+      .pop  (status_valid && status_ready),
+      .valid(status_valid),
+      .rdata(status_cell),
+      .count(intake_count)
+  );
 
   // Carry the port of a pick to its grant, where the unused part of its credit is returned
   always_ff @(posedge clk) begin
@@ -200,48 +231,47 @@ module afa_esched
   afa_esched_flow #(
       .SZ(SZ)
   ) u_flow (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .idle_budget   (idle_budget),
-      .stamp         (stamp),
-      .resend_wait   (resend_wait),
-      .reachable     (reachable),
-      .status_valid  (status_valid),
-      .status_ready  (status_ready),
-      .status_source (status_rx.header.source),
-      .status_payload(afa_status_payload_t'(status_rx.payload)),
-      .lane_room     (lane_room),
-      .cell_room     (cell_room),
-      .pick_valid    (pick_valid),
-      .pick_flow     (pick_flow),
-      .lane_push     (lane_push),
-      .lane_flow     (lane_flow),
-      .lane_list     (lane_list),
-      .reappend      (reappend),
-      .reappend_flow (reappend_flow),
-      .reappend_list (reappend_list),
-      .bundle_valid  (bundle_valid),
-      .bundle        (bundle),
-      .sweep_done    (sweep_done),
-      .adoptions     (adoptions),
-      .resends       (resends),
-      .granted       (granted),
-      .cut           (cut),
-      .cut_allowed   (cut_allowed),
-      .cut_grant     (cut_grant),
-      .held          (held),
-      .idle_level    (idle_level),
-      .refund_valid  (refund_valid),
-      .refund_units  (refund_units),
-      .charge_valid  (charge_valid),
-      .charge_port   (charge_port),
-      .charge_units  (charge_units),
-      .flow_start    (flow_start),
-      .flow_write    (flow_write),
-      .flow_index    (flow_index),
-      .flow_wdata    (flow_wdata[27:0]),
-      .flow_done     (flow_done),
-      .flow_rdata    (flow_rdata)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .idle_budget  (idle_budget),
+      .stamp        (stamp),
+      .resend_wait  (resend_wait),
+      .reachable    (reachable),
+      .status_valid (status_valid),
+      .status_ready (status_ready),
+      .status_cell  (status_cell),
+      .lane_room    (lane_room),
+      .cell_room    (cell_room),
+      .pick_valid   (pick_valid),
+      .pick_flow    (pick_flow),
+      .lane_push    (lane_push),
+      .lane_flow    (lane_flow),
+      .lane_list    (lane_list),
+      .reappend     (reappend),
+      .reappend_flow(reappend_flow),
+      .reappend_list(reappend_list),
+      .bundle_valid (bundle_valid),
+      .bundle       (bundle),
+      .sweep_done   (sweep_done),
+      .adoptions    (adoptions),
+      .resends      (resends),
+      .granted      (granted),
+      .cut          (cut),
+      .cut_allowed  (cut_allowed),
+      .cut_grant    (cut_grant),
+      .held         (held),
+      .idle_level   (idle_level),
+      .refund_valid (refund_valid),
+      .refund_units (refund_units),
+      .charge_valid (charge_valid),
+      .charge_port  (charge_port),
+      .charge_units (charge_units),
+      .flow_start   (flow_start),
+      .flow_write   (flow_write),
+      .flow_index   (flow_index),
+      .flow_wdata   (flow_wdata[27:0]),
+      .flow_done    (flow_done),
+      .flow_rdata   (flow_rdata)
   );
 
   afa_esched_cell #(

@@ -31,7 +31,7 @@ module afa_esched_list
   localparam int unsigned CLASSES = SZ.classes;
   localparam int unsigned LISTS = PORTS * CLASSES;
   localparam int unsigned CLASS_INDEX_W = $clog2(CLASSES);
-  localparam int unsigned LANE_DEPTH = 4;
+  localparam int unsigned LANE_DEPTH = 8;
   localparam int unsigned ADDR_W = $clog2(SZ.flows);
 
   typedef struct packed {

@@ -8,6 +8,8 @@ package afa_esched_pkg;
   localparam int unsigned BANKS = 8;
   localparam int unsigned IDLE_W = 32;
   localparam int unsigned CELL_QUEUE_DEPTH = 8;
+  localparam int unsigned STATUS_QUEUE_DEPTH = 8;
+  localparam int unsigned RESEND_QUEUE_DEPTH = 4;
 
   // A status charge is clamped to 65,535 units, which is exact because any charge above 32,768
   // units takes a balance of at most two credits to its floor of -1,024 credits
@@ -36,6 +38,14 @@ package afa_esched_pkg;
     logic [STAMP_W-1:0]   probe_time;
     logic [STAMP_W-1:0]   grant_time;
   } afa_flow_state_t;
+
+  // Status cell as the intake queue holds it
+  typedef struct packed {
+    logic [ADAPTER_W-1:0]          source;
+    logic [SESSION_W-1:0]          session;
+    logic [FLOW_W-1:0]             first_flow;
+    afa_status_entry_t [BANKS-1:0] entry;
+  } afa_status_cell_t;
 
   // Credit entries for one source
   typedef struct packed {

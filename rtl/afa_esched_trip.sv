@@ -12,11 +12,11 @@ module afa_esched_trip
     input  logic                             lookup,
     input  logic [ADAPTER_W-1:0]             lookup_source,
     output logic [  STAMP_W-1:0]             wait_steps,
+    output logic [  STAMP_W-1:0]             pending_steps,
     input  logic                             sample_valid,
     input  logic [ADAPTER_W-1:0]             sample_source,
     input  logic [    BANKS-1:0]             sample_seen,
-    input  logic [    BANKS-1:0][TRIP_W-1:0] sample_steps,
-    output logic                             lookup_hold
+    input  logic [    BANKS-1:0][TRIP_W-1:0] sample_steps
 );
 
   localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
@@ -46,12 +46,10 @@ module afa_esched_trip
   logic [TRIP_W-1:0] lookup_floored;
   logic wait_known;
   logic [STAMP_W-1:0] wait_default;
-
-  // A status of a source with samples in any stage waits, so every lookup sees the finished
-  // estimate
-  assign lookup_hold = (sample_valid && sample_source == lookup_source) ||
-      (update_valid && update_source == lookup_source) ||
-      (write_valid && write_source == lookup_source);
+  logic [TRIP_W-1:0] longest_floored;
+  logic [TRIP_W-1:0] update_bound;
+  logic [TRIP_W-1:0] write_bound;
+  logic [TRIP_W-1:0] pending_bound;
 
   // Take the samples of one status into a register stage
   always_ff @(posedge clk) begin
@@ -74,9 +72,9 @@ module afa_esched_trip
 
   assign update_index = SOURCE_W'(update_source);
 
-  // Read the estimate beside the longest sample, and write it back a cycle later for timing.
-  // The lookup hold keeps a second status of the source out of these stages, so the read never
-  // meets a write of its own source.
+  // Read the estimate beside the longest sample, and write it back a cycle later for timing. A
+  // status of the same source one cycle ahead writes in the cycle of the read, and the RAM
+  // returns the written word.
   always_ff @(posedge clk) begin
     if (!rst_n) write_valid <= 1'b0;
     else write_valid <= update_valid && 32'(update_source) < SOURCES;
@@ -86,7 +84,7 @@ module afa_esched_trip
     write_source  <= update_source;
     write_index   <= update_index;
     write_longest <= longest;
-    write_known   <= known[update_index];
+    write_known   <= known[update_index] || (write_valid && write_index == update_index);
   end
 
   // Follow a longer round trip at once and a shorter one a step at a time. Samples include up
@@ -107,7 +105,8 @@ module afa_esched_trip
   // lookup reads it with the floor already applied, which keeps the compare off its RAM output.
   afa_ram_1r1w #(
       .DEPTH(SOURCES),
-      .WIDTH(TRIP_W)
+      .WIDTH(TRIP_W),
+      .COLLISION("WRITE_FIRST")
   ) u_trip_update (
       .clk  (clk),
       .read (update_valid),
@@ -120,7 +119,8 @@ module afa_esched_trip
 
   afa_ram_1r1w #(
       .DEPTH(SOURCES),
-      .WIDTH(TRIP_W)
+      .WIDTH(TRIP_W),
+      .COLLISION("WRITE_FIRST")
   ) u_trip_lookup (
       .clk  (clk),
       .read (lookup),
@@ -134,7 +134,8 @@ module afa_esched_trip
   // Wait for the status in its apply stage: the estimate with the floor, or the register
   // while the source has no measured round trip
   assign lookup_index = SOURCE_W'(lookup_source);
-  assign lookup_known = 32'(lookup_source) < SOURCES && known[lookup_index];
+  assign lookup_known = 32'(lookup_source) < SOURCES &&
+      (known[lookup_index] || (write_valid && write_index == lookup_index));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -147,5 +148,15 @@ module afa_esched_trip
   end
 
   assign wait_steps = wait_known ? STAMP_W'(lookup_floored) : wait_default;
+
+  // Samples of the statuses one and two cycles ahead are not in the estimate read yet. Each can
+  // raise it to its longest sample at most, so the status also waits that long, which never
+  // resends earlier than the finished estimate would. The two waits are compared apart to keep
+  // the maximum off the RAM output.
+  assign longest_floored = (longest > TRIP_FLOOR) ? longest : TRIP_FLOOR;
+  assign update_bound = (update_valid && update_source == sample_source) ? longest_floored : '0;
+  assign write_bound = (trip_write && write_source == sample_source) ? trip_next_floored : '0;
+  assign pending_bound = (update_bound > write_bound) ? update_bound : write_bound;
+  assign pending_steps = STAMP_W'(pending_bound);
 
 endmodule

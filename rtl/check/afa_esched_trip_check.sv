@@ -30,10 +30,17 @@ module afa_esched_trip_check
   logic expected_known;
   logic [TRIP_W-1:0] expected_trip;
 
+  // A read beside the write of its source returns the written estimate
   always_ff @(posedge clk) begin
     if (trip_write) shadow_trip[write_index] <= trip_next;
-    if (update_valid) expected_old <= shadow_trip[update_index];
-    if (lookup) expected_trip <= shadow_trip[lookup_index];
+    if (update_valid) begin
+      expected_old <= (trip_write && write_index == update_index) ? trip_next :
+          shadow_trip[update_index];
+    end
+    if (lookup) begin
+      expected_trip <= (trip_write && write_index == lookup_index) ? trip_next :
+          shadow_trip[lookup_index];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -41,7 +48,8 @@ module afa_esched_trip_check
       looked_up <= 1'b0;
     end else begin
       looked_up <= lookup;
-      if (lookup) expected_known <= known[lookup_index];
+      if (lookup)
+        expected_known <= known[lookup_index] || (write_valid && write_index == lookup_index);
     end
   end
 

@@ -32,7 +32,8 @@ module afa_esched_tb
     output logic                      reg_ack,
     output logic [    REG_DATA_W-1:0] reg_rdata,
     output logic [       EVENT_W-1:0] events,
-    output logic                      grant_decide
+    output logic                      grant_decide,
+    output logic                      status_apply
 );
 
   afa_ctl_if status_rx ();
@@ -94,7 +95,8 @@ module afa_esched_tb
       .events   (events)
   );
 
-  // Expose the grant decision so tests can place a status against it
+  // Expose the grant decision and the status apply stage so tests can place one against the other
   assign grant_decide = u_esched.u_flow.decide_valid;
+  assign status_apply = u_esched.u_flow.apply_valid;
 
 endmodule
