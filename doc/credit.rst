@@ -284,18 +284,24 @@ meanwhile. Outside those cases the data that sources may send beyond their reque
 ``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by default,
 against 1.5 MiB).
 
-A cut grant also needs a cut token of its port. Each port earns one cut token for every credit its
-shaper earns and holds at most two. A pick whose grant would be cut while its port holds no token
-grants nothing and returns its credit to the shaper. The flow goes to the back of its list, and
-the port makes no further pick until it holds a token again, which takes at most one credit
-period. The held flows of a port take its tokens in list order, and a flow that keeps asking for a
-few units cannot starve another one (``esched`` unit ``held_flow_takes_its_turn``). While a port
-waits it grants nothing to its other flows either, and what it earns beyond two credits is lost.
-The port does not pick held flows again at a full balance, because such picks bounce every few
-cycles, and the one pick a cycle of the whole scheduler is shared by every port. A first form that
-did so stopped the status intake in ``make perf``, which picks then still held off. Cut grants are never more frequent than the port's credits,
-however many flows ask for a few units each. The tokens are kept while ``STATUS.running`` is 0, so
-a cut grant decided as the port stops still finds its token.
+A cut grant also needs a cut token of its port. Each port earns four cut tokens for every credit
+its shaper earns (one for each 512 bytes) and holds at most eight. A pick whose grant would be cut
+while its port holds no token grants nothing and returns its credit to the shaper. The flow goes
+to the back of its list, and the port makes no further pick until it holds a token again, which
+takes at most a quarter of a credit period. The held flows of a port take its tokens in list
+order, and a flow that keeps asking for a few units cannot starve another one (``esched`` unit
+``held_flow_takes_its_turn``). While a port waits it grants nothing to its other flows either, and
+what it earns beyond two credits is lost. The port does not pick held flows again at a full
+balance, because such picks bounce every few cycles and take the one pick a cycle that every port
+shares. A first form that did so stopped the status intake in ``make perf``, which picks then
+still held off. Cut grants are never more frequent than four a credit, however many flows ask for
+a few units each. The tokens are kept while ``STATUS.running`` is 0, so a cut grant decided as the
+port stops still finds its token.
+
+Four tokens a credit let a port's grants follow requests of 8 units (512 bytes) or more each, as
+cut grants, at its full rate. With one token a credit, cut grants of a few units were limited to
+one a credit, and the hot spot of ``hotspot-200-up``, whose grants were 71 percent cut, was
+granted 862 bytes a credit and received 0.755 of its offered load.
 
 ``IDLE_TOTAL`` reads the sum and ``IDLE_PEAK`` the highest sum since reset.
 
@@ -357,12 +363,16 @@ shaper puts on the links. It is bounded by the port's credits:
   credits the port earned and got back from returns, plus two for the balance at the start, plus
   twice ``IDLE_BUDGET`` / 32 for idle credit granted before the interval and spent in it or
   granted in it and not yet spent.
-* Cut grants number at most the cut tokens earned plus the two held at the start. A cut is never
-  decided against a token that a cut grant one stage ahead is taking.
+* Cut grants number at most the cut tokens earned, four a credit, plus the eight held at the
+  start. A cut is never decided against a token that a cut grant one stage ahead is taking.
 
-Over a long interval a port therefore issues at most twice as many entries as it earns credits,
-plus one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte
-packets, and at most 0.33 with 193-byte packets). Resends come on top and are rare.
+Over a long interval a port therefore issues at most five entries for each credit it earns, plus
+one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte packets,
+and at most 0.33 with 193-byte packets). Resends come on top and are rare. A credit cell carries
+the entries of one source, so in the worst case every entry takes a cell of its own, and a port
+sending 200-byte packets at its credit rate (about ten data cells a credit) puts at most five
+credit cells beside each ten data cells on the links. The ``esched`` unit test
+``credit_entries_follow_credits`` checks the bound.
 
 The cut token is what keeps this bound. Without it a cut grant costs only its R − G, and a port
 whose flows ask for a few units at a time makes many cut grants for each credit. In ``make perf``
@@ -705,8 +715,8 @@ bound.
        after adoption as described above
    * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
      - see `Idle credit reclaim`_
-   * - cut grants of a port at most its cut tokens plus two
-     - a cut grant takes a token, and a port earns one token for each credit
+   * - cut grants of a port at most its cut tokens plus eight
+     - a cut grant takes a token, and a port earns four tokens for each credit
    * - cells at the egress at most the buffers above ``RESERVE``
      - every port stops earning at ``FULL_LEVEL``, which must cover the credit granted and not yet
        arrived, as ``doc/egress.rst`` (Sizing the buffer level) gives
@@ -876,6 +886,9 @@ What the models leave out
   port's tokens go to its flows in list order (``esched`` unit ``held_flow_takes_its_turn``, model
   self-test ``test_held_cut_grants_take_tokens_in_turn``).
 * Status groups of one VOQ, and credit cells of at most two entries.
+* The pipelines of ``afa_esched`` are not modelled. The destination applies each status and each
+  grant whole, one at a time and in any order, which covers the order of `Status intake`_ for a
+  status and a grant that meet on one flow.
 * Time and the round-trip estimate are not modelled. Any status that arrives while the probe is
   missing may count as late and cause a resend, which covers every wait the RTL can choose, and
   the model checks that a resend at any such moment is safe and that the hand-over of the probe

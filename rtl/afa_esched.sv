@@ -79,7 +79,7 @@ module afa_esched
   logic return_valid;
   logic [PORT_W-1:0] return_port;
   logic [5:0] return_bytes;
-  logic [SZ.ports-1:0][1:0] cut_tokens;
+  logic [SZ.ports-1:0][TOKEN_W-1:0] cut_tokens;
   logic cut_grant;
   logic held;
   logic cut_pending;
@@ -165,7 +165,7 @@ module afa_esched
 
   // A cut grant of the same port one stage ahead has not yet taken its token
   assign cut_pending = cut_grant && grant_port == decide_port;
-  assign cut_allowed = cut_tokens[decide_port] > (cut_pending ? 2'd1 : 2'd0);
+  assign cut_allowed = cut_tokens[decide_port] > (cut_pending ? TOKEN_W'(1) : TOKEN_W'(0));
 
   afa_esched_return u_return (
       .clk         (clk),

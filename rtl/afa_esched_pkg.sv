@@ -11,6 +11,11 @@ package afa_esched_pkg;
   localparam int unsigned STATUS_QUEUE_DEPTH = 8;
   localparam int unsigned RESEND_QUEUE_DEPTH = 4;
 
+  // A port earns four cut tokens a credit and holds at most eight
+  localparam int unsigned CUT_TOKEN_SHIFT = 2;
+  localparam int unsigned CUT_TOKENS_MAX = 8;
+  localparam int unsigned TOKEN_W = $clog2(CUT_TOKENS_MAX + 1);
+
   // A status charge is clamped to 65,535 units, which is exact because any charge above 32,768
   // units takes a balance of at most two credits to its floor of -1,024 credits
   localparam int unsigned CHARGE_W = 16;

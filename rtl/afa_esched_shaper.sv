@@ -2,6 +2,9 @@
 
 module afa_esched_shaper
   import afa_esched_pkg::CHARGE_W;
+  import afa_esched_pkg::CUT_TOKEN_SHIFT;
+  import afa_esched_pkg::CUT_TOKENS_MAX;
+  import afa_esched_pkg::TOKEN_W;
 #(
     parameter  int unsigned PORTS  = 32,
     parameter  int unsigned LANES  = 8,
@@ -27,7 +30,7 @@ module afa_esched_shaper
     input  logic [PORT_W-1:0]               cut_port,
     input  logic                            hold,
     output logic [ PORTS-1:0]               credit,
-    output logic [ PORTS-1:0][         1:0] cut_tokens
+    output logic [ PORTS-1:0][ TOKEN_W-1:0] cut_tokens
 );
 
   // The balance counts 1/65,536 of a credit, 2,048 steps a unit and 32 a byte
@@ -41,7 +44,9 @@ module afa_esched_shaper
   // leaves room below for one cycle's changes.
   localparam logic signed [LEVEL_W-1:0] LEVEL_MAX = LEVEL_W'(2 * 65536);
   localparam logic signed [LEVEL_W-1:0] LEVEL_MIN = -LEVEL_W'(1 << 26);
-  localparam logic [1:0] TOKENS_MAX = 2'd2;
+  localparam int unsigned PHASE_W = 16;
+  localparam int unsigned EARN_W = PHASE_W + CUT_TOKEN_SHIFT + 1;
+  localparam int unsigned TOKEN_SUM_W = TOKEN_W + CUT_TOKEN_SHIFT + 2;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [SUM_W-1:0] lane_sum;
@@ -54,10 +59,12 @@ module afa_esched_shaper
     logic signed [LEVEL_W-1:0] next;
     logic earn;
     logic spend;
-    logic [15:0] phase;
-    logic [16:0] phase_sum;
+    logic [PHASE_W-1:0] phase;
+    logic [EARN_W-1:0] phase_sum;
+    logic [EARN_W-PHASE_W-1:0] token_gain;
     logic token_earn;
     logic token_take;
+    logic [TOKEN_SUM_W-1:0] token_sum;
     logic waiting;
 
     // Add up the status charges of the port
@@ -94,7 +101,7 @@ module afa_esched_shaper
     assign next = level + adjust + gain - (spend ? ONE_CREDIT : NONE);
     // A port that held a cut grant makes no pick until it holds a token again, a token earned
     // while the hold was in flight included. Picking at a full balance instead would bounce the
-    // held flows every few cycles, and each pick holds off the status intake.
+    // held flows every few cycles and take the pick from other ports.
     assign credit[p] = level >= ONE_CREDIT && (!waiting || cut_tokens[p] != '0);
 
     always_ff @(posedge clk) begin
@@ -104,24 +111,25 @@ module afa_esched_shaper
       else level <= next;
     end
 
-    // Earn one cut token for each credit earned
-    assign phase_sum  = {1'b0, phase} + {1'b0, rate[p]};
-    assign token_earn = earn && phase_sum[16];
+    // Earn cut tokens at four times the credit rate
+    assign phase_sum = EARN_W'(phase) + (EARN_W'(rate[p]) << CUT_TOKEN_SHIFT);
+    assign token_gain = earn ? phase_sum[EARN_W-1:PHASE_W] : '0;
+    assign token_earn = token_gain != '0;
     assign token_take = cut_take && cut_port == PORT_W'(p);
+    assign token_sum = TOKEN_SUM_W'(cut_tokens[p]) + TOKEN_SUM_W'(token_gain) -
+        TOKEN_SUM_W'(token_take && cut_tokens[p] != '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !running) phase <= '0;
-      else if (earn) phase <= phase_sum[15:0];
+      else if (earn) phase <= phase_sum[PHASE_W-1:0];
     end
 
     // Keep the tokens while the port is stopped, so a cut grant decided as it stops still finds
     // its token
     always_ff @(posedge clk) begin
       if (!rst_n) cut_tokens[p] <= '0;
-      else if (token_earn && !token_take && cut_tokens[p] != TOKENS_MAX)
-        cut_tokens[p] <= cut_tokens[p] + 1'b1;
-      else if (token_take && !token_earn && cut_tokens[p] != '0)
-        cut_tokens[p] <= cut_tokens[p] - 1'b1;
+      else if (token_sum > TOKEN_SUM_W'(CUT_TOKENS_MAX)) cut_tokens[p] <= TOKEN_W'(CUT_TOKENS_MAX);
+      else cut_tokens[p] <= TOKEN_W'(token_sum);
     end
 
     always_ff @(posedge clk) begin

@@ -6,6 +6,7 @@ from fractions import Fraction
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from esched_scoreboard import TOKEN_CAP, TOKENS_PER_CREDIT
 from esched_tests import (ADOPTIONS, BUDGET_CUTS, CREDIT_UNITS, IDLE_BUDGET, IDLE_PEAK, IDLE_TOTAL,
                           MAX_PKT_UNITS, SHAPER_RATE, EschedEnv)
 
@@ -418,17 +419,23 @@ async def charge_returns_rounding(dut):
         f"granted {heavy} units against {earned + returned / 64:.0f} earned and returned"
 
 
-def tokens_by(cycles):
-    """Cut tokens a port at RATE has earned after `cycles` cycles, one per credit."""
-    return cycles * RATE // 65536
+def tokens_by(cycles, rate=RATE):
+    """Cut tokens a port has earned after `cycles` cycles."""
+    return cycles * rate * TOKENS_PER_CREDIT // 65536
+
+
+def token_period(rate=RATE):
+    """Cycles between two cut tokens of a port."""
+    return 65536 // (rate * TOKENS_PER_CREDIT)
 
 
 def check_cuts_follow_tokens(env, voqs, start, base, rate=RATE):
-    """Cut grants, in order of time, never run ahead of the tokens earned plus two."""
+    """Cut grants, in order of time, never run ahead of the tokens earned plus the most a port
+    holds."""
     cuts = sorted(cycle for voq in voqs for cycle, g in env.grants(voq)
                   if (g - base) % CREDIT_UNITS != 0)
     for count, cycle in enumerate(cuts, 1):
-        allowed = (cycle - start) * rate // 65536 + 2
+        allowed = tokens_by(cycle - start, rate) + TOKEN_CAP
         assert count <= allowed, \
             f"cut grant {count} at cycle {cycle - start}, only {allowed} cut tokens by then"
     return cuts
@@ -449,18 +456,20 @@ async def repeat_statuses(env, request, period, stop):
 
 @cocotb.test()
 async def cut_grants_follow_tokens(dut):
-    """With the idle budget at 0, sixteen flows that ask for one unit each are cut, at most one
-    cut a credit.
+    """With the idle budget at 0, sixteen flows that ask for one unit each are cut, no faster than
+    the port's cut tokens.
 
     Every grant is cut to R, one unit, and charges one unit, so the port's balance alone would
-    let it grant every few cycles. It earns a credit and a cut token every eight cycles. A pick
-    that finds no cut token puts the flow at the back of its list, and the port waits for its
-    next token. Each flow ends with exactly one grant of one unit, the cuts never run ahead of
-    the tokens earned, and every flow is served within the first statuses' period.
+    let it grant every few cycles. It earns a credit every 64 cycles and a cut token every 16. A
+    pick that finds no cut token puts the flow at the back of its list, and the port waits for
+    its next token. Each flow ends with exactly one grant of one unit, the cuts never run ahead
+    of the tokens earned, and every flow is served within the first statuses' period.
     """
     env = EschedEnv(dut, "cut-tokens")
     await env.start()
-    await env.reg_access(SHAPER_RATE + PORT, RATE)
+    rate = 1024
+    period = 1000
+    await env.reg_access(SHAPER_RATE + PORT, rate)
     await env.reg_access(IDLE_BUDGET, 0)
     flows = list(range(8, 24))
     voqs = [100 + index for index in range(len(flows))]
@@ -474,26 +483,26 @@ async def cut_grants_follow_tokens(dut):
     dut.running.value = 1
     start = env.cycle
     done = False
-    cocotb.start_soon(repeat_statuses(env, 1, 200, lambda: done))
+    cocotb.start_soon(repeat_statuses(env, 1, period, lambda: done))
     while any(not env.grants(voq) for voq in voqs):
         assert env.cycle - start < WINDOW, "small flows not granted"
         await env.clocks(1)
     await env.clocks(WINDOW - (env.cycle - start))
     done = True
     dut.running.value = 0
-    await env.clocks(220)
+    await env.clocks(period + 20)
 
     for voq in voqs:
         values = [g - BASE for _, g in env.grants(voq)]
         assert values == [1], f"VOQ {voq}: granted {values}, expected one cut grant of 1 unit"
-    cuts = check_cuts_follow_tokens(env, voqs, start, BASE)
+    cuts = check_cuts_follow_tokens(env, voqs, start, BASE, rate)
     counted = await env.reg_access(BUDGET_CUTS)
     dut._log.info("%d cut grants over cycles %d to %d, BUDGET_CUTS %d", len(cuts),
                   cuts[0] - start, cuts[-1] - start, counted)
     assert counted == len(voqs), f"BUDGET_CUTS {counted}, expected {len(voqs)}"
-    assert cuts[-1] - start > (len(voqs) - 2) * 8, \
+    assert cuts[-1] - start > (len(voqs) - 2) * token_period(rate), \
         "every cut found a token, the hold was not exercised"
-    assert cuts[-1] - start < 200, "a held flow waited for its next status"
+    assert cuts[-1] - start < period, "a held flow waited for its next status"
 
 
 @cocotb.test()
@@ -549,11 +558,11 @@ async def idle_starts_at_budget(dut):
 async def held_flow_takes_its_turn(dut):
     """Three flows of a port take its cut tokens in turn, so none starves.
 
-    The port earns one token every 256 cycles and the idle budget is 0, so every grant is cut.
+    The port earns one token every 64 cycles and the idle budget is 0, so every grant is cut.
     Flows 8 and 16 ask for 4 more units in every refresh period and flow 24 asks for 4 units
     once. Their statuses arrive every period in that order, 10 cycles apart. Flow 24 is
-    granted within three token periods of its first status, and the cuts never run ahead of the
-    tokens earned.
+    granted within the port's first credit (256 cycles) and three token periods of its first
+    status, and the cuts never run ahead of the tokens earned.
     """
     env = EschedEnv(dut, "held-turn")
     await env.start()
@@ -592,13 +601,14 @@ async def held_flow_takes_its_turn(dut):
                   [(cycle - start, g - BASE) for cycle, g in late], len(env.grants(100)),
                   len(env.grants(101)))
     assert late and late[0][1] == BASE + 4, f"flow 24 granted {late}"
-    assert late[0][0] - start <= 3 * 256 + 64, \
-        f"flow 24 granted {late[0][0] - start} cycles after its status, 3 token periods allowed"
+    allowed = 65536 // rate + 3 * token_period(rate) + 64
+    assert late[0][0] - start <= allowed, \
+        f"flow 24 granted {late[0][0] - start} cycles after its status, {allowed} allowed"
     for voq in voqs[:2]:
         assert env.grants(voq), f"VOQ {voq} never granted"
     cuts = check_cuts_follow_tokens(env, voqs, start, BASE, rate)
     dut._log.info("%d cut grants in %d cycles, %d tokens earned", len(cuts), end - start,
-                  (end - start) * rate // 65536)
+                  tokens_by(end - start, rate))
 
 
 @cocotb.test()
@@ -632,14 +642,14 @@ async def cut_token_kept_over_stop(dut):
         await env.clocks(length)
         dut.running.value = 0
         running_cycles += length
-        tokens += length * RATE // 65536
+        tokens += tokens_by(length)
         await env.clocks(40)
 
     cuts = [cycle for voq in voqs for cycle, g in env.grants(voq) if (g - BASE) % CREDIT_UNITS]
     dut._log.info("%d cut grants in %d running cycles, %d tokens earned", len(cuts),
                   running_cycles, tokens)
     assert cuts, "no cut grant"
-    assert len(cuts) <= tokens + 2, f"{len(cuts)} cut grants against {tokens} tokens"
+    assert len(cuts) <= tokens + TOKEN_CAP, f"{len(cuts)} cut grants against {tokens} tokens"
 
 
 @cocotb.test()
@@ -676,3 +686,51 @@ async def pick_after_adoption_behind(dut):
     check_port_paid(env, start, end, 0, "after the adoption")
     adoptions = await env.reg_access(ADOPTIONS)
     assert adoptions == 1 + 2 * len(flows), f"ADOPTIONS {adoptions}"
+
+
+@cocotb.test()
+async def credit_entries_follow_credits(dut):
+    """A port issues at most five credit entries a credit, and its cut grants may follow requests
+    faster than one a credit.
+
+    Sixteen flows of one port ask for one more unit every 50 cycles with the idle budget at 0, so
+    every grant is cut, and the port earns a credit every eight cycles. Over 3,000 cycles the
+    entries of the port stay within the credits earned plus two and the cut tokens earned plus
+    eight, and the cut grants outnumber the credits earned.
+    """
+    env = EschedEnv(dut, "entry-bound")
+    await env.start()
+    await env.reg_access(SHAPER_RATE + PORT, RATE)
+    await env.reg_access(IDLE_BUDGET, 0)
+    flows = list(range(8, 24))
+    voqs = [100 + index for index in range(len(flows))]
+    for flow, voq in zip(flows, voqs):
+        await env.add_flow(flow, SOURCE, voq, PORT, 1)
+    for first in (8, 16):
+        await env.send_status(SOURCE, first, SESSION_A, [(BASE, BASE)] * 8)
+    await env.clocks(20)
+
+    dut.running.value = 1
+    start = env.cycle
+    request = 0
+    while env.cycle - start < WINDOW:
+        request += 1
+        for first in (8, 16):
+            entries = []
+            for voq in range(100 + first - 8, 108 + first - 8):
+                granted = env.grants(voq)
+                entries.append((BASE + request, granted[-1][1] if granted else BASE))
+            await env.send_status(SOURCE, first, SESSION_A, entries)
+        await env.clocks(50)
+    end = env.cycle
+    dut.running.value = 0
+    await env.clocks(40)
+
+    entries = [cycle for voq in voqs for cycle, _ in env.grants(voq) if start <= cycle <= end]
+    credits = (end - start) * RATE // 65536
+    bound = credits + 2 + tokens_by(end - start) + TOKEN_CAP
+    dut._log.info("%d credit entries in %d cycles, %d credits earned, at most %d entries",
+                  len(entries), end - start, credits, bound)
+    assert len(entries) <= bound, f"{len(entries)} credit entries against a bound of {bound}"
+    assert len(entries) > credits, f"{len(entries)} cut grants, no more than the {credits} credits"
+    check_cuts_follow_tokens(env, voqs, start, BASE)

@@ -13,7 +13,8 @@ UNIT_STEPS = 2048
 BYTE_STEPS = 32
 BALANCE_CAP = 2 * CREDIT_STEPS
 BALANCE_FLOOR = -1024 * CREDIT_STEPS
-TOKEN_CAP = 2
+TOKENS_PER_CREDIT = 4
+TOKEN_CAP = 8
 PORTS = 4
 SHAPER_RATE_RESET = 7530
 SMALL_PACKET_BYTES = 192
@@ -187,7 +188,7 @@ class ShaperScoreboard:
             if cut:
                 port.cut_grants += 1
                 port.tokens -= 1
-                if port.tokens < -(allowance // CREDIT_STEPS + 1):
+                if port.tokens < -(allowance * TOKENS_PER_CREDIT // CREDIT_STEPS + 1):
                     self.fail(f"port {flow.port} cut grant to VOQ {voq} G {granted} with no cut "
                               f"token")
             if advance:
@@ -245,7 +246,7 @@ class ShaperScoreboard:
                 continue
             port.balance = min(BALANCE_CAP, port.balance + port.rate)
             port.earned_since_start += port.rate
-            port.token_steps += port.rate
+            port.token_steps += port.rate * TOKENS_PER_CREDIT
             while port.token_steps >= CREDIT_STEPS:
                 port.token_steps -= CREDIT_STEPS
                 port.tokens = min(TOKEN_CAP, port.tokens + 1)
