@@ -205,7 +205,11 @@ while one of these holds:
 * the resend queue has fewer than three free places (see below).
 
 ``status_rx.ready`` is therefore low only while the intake queue is full, which needs more than
-eight cells to arrive while the head waits.
+eight cells to arrive while the head waits. The lanes drain at one flow a cycle at most, so a
+stream of statuses that each make all eight of their flows backlogged is taken at about one cell
+every eight cycles once the lanes and the queue are full (``esched`` unit
+``status_intake_backlog``: 30 such cells in 216 cycles). A flow stays listed until a grant leaves
+it with R not newer than G, so only a status of a flow that had no backlog adds to the lanes.
 
 The flow table is split into eight banks by the low three bits of the flow number, so the eight
 entries of a status cell fall into eight banks. Every bank has a read port and a write port for

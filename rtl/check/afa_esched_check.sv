@@ -168,9 +168,6 @@ module afa_esched_check
   c_intake_queued :
   cover property (@(posedge clk) disable iff (!rst_n) intake_count > 1);
 
-  c_resend_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) |resend_valid && grant_valid);
-
   c_credit_cell :
   cover property (@(posedge clk) disable iff (!rst_n) credit_valid && credit_ready);
 

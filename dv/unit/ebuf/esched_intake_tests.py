@@ -240,3 +240,67 @@ async def status_and_grant_same_cycle(dut):
         missing = {-1, 0, 1, 2} - offsets
         assert not missing, f"{name}: no trial put the status {sorted(missing)} cycles from a " \
             f"decision"
+
+
+@cocotb.test()
+async def status_intake_backlog(dut):
+    """Statuses that list more flows than the lists take at once wait in the intake queue.
+
+    Every group of the flow table is shown, in consecutive cycles, a status that makes all eight
+    of its flows backlogged, two rounds in a row. The lanes of the lists fill, the intake queue
+    holds the cells behind them, and every flow must still be granted up to its request in whole
+    credits, as the reference gives.
+    """
+    env = EschedEnv(dut, "intake-backlog")
+    await env.start()
+    monitor = StageMonitor(env)
+    await env.reg_access(IDLE_BUDGET, 0xFFFFFF)
+    for port in range(4):
+        await env.reg_access(SHAPER_RATE + port, 16384)
+
+    flows_total = 64 if int(dut.LAYOUT_SIZE.value) else 128
+    groups = list(range(1, flows_total // 8))
+    references = {}
+    for group in groups:
+        for index in range(8):
+            flow = 8 * group + index
+            await env.add_flow(flow, 3, flow, index % 4, index % 8)
+            references[flow] = FlowReference(SESSION_A, BASE, BASE)
+        await env.send_status(3, 8 * group, SESSION_A, [(BASE, BASE)] * 8)
+    await env.clocks(20)
+
+    dut._log.info("offering %d status cells back to back", 2 * len(groups))
+    start = env.cycle
+    dut.running.value = 1
+    dut.status_valid.value = 1
+    for round_index in range(2):
+        for group in groups:
+            entries = [(BASE + 40 * (round_index + 1) + index, BASE) for index in range(8)]
+            dut.status_header.value = status_header(3)
+            dut.status_payload.value = status_payload(8 * group, SESSION_A, entries)
+            while True:
+                await ReadOnly()
+                accepted = int(dut.status_ready.value)
+                await RisingEdge(dut.clk)
+                if accepted:
+                    break
+            for index, (enqueued, credit) in enumerate(entries):
+                references[8 * group + index].status(SESSION_A, enqueued, credit)
+    dut.status_valid.value = 0
+    offered = env.cycle - start
+
+    quiet = 0
+    count = len(env.cells)
+    while quiet < 300:
+        await env.clocks(10)
+        quiet = quiet + 10 if len(env.cells) == count else 0
+        count = len(env.cells)
+    dut.running.value = 0
+    await env.clocks(10)
+
+    dut._log.info("%d status cells taken in %d cycles, %d cycles refused", 2 * len(groups),
+                  offered, monitor.refused)
+    for flow, reference in references.items():
+        reference.drain()
+        got = credits_of(env, flow, start)
+        assert got == reference.credits, f"flow {flow}: credits {got}, reference {reference.credits}"
