@@ -225,6 +225,12 @@ Credit scheduler
 Flow table
 ~~~~~~~~~~
 
+Status cells wait in an intake queue of eight, which takes a cell in every cycle in which it has
+room. The flow table applies the cell at its head, all eight entries in one cycle, beside grant
+picks and decisions. The head waits only while a lane of the backlog lists or the resend queue
+lacks room (Status intake in the credit protocol section). The flow table has eight banks, each
+with a read and a write port for the status entries and another pair for the grant.
+
 Entry *i* of a status cell applies to flow ``first_flow`` + *i* when that flow is valid and its
 ``FLOW`` source is the cell's source adapter. The flow adopts R := E and G := C, and stores the
 status session, when any of the following holds:
@@ -249,8 +255,8 @@ takes one credit, and the grant returns the part it did not charge two cycles la
 shows idle credit spent takes that amount, and a unicast packet leaving on ``m_axis`` returns its
 rounding to 64 bytes. The credit protocol section gives the charge in full.
 
-Each port also earns one cut token per credit, up to two. A grant cut at the idle budget takes a
-token, and a pick that would be cut while the port holds none grants nothing, puts the flow at the
+Each port also earns four cut tokens per credit, up to eight. A grant cut at the idle budget takes
+a token, and a pick that would be cut while the port holds none grants nothing, puts the flow at the
 back of its list and stops the port's picks until it holds a token again.
 
 While the scheduler is running and its cell queue has room, one grant is picked in every cycle in
@@ -265,8 +271,10 @@ cycles after it is applied. A status can only lower the sum, except by adoption,
 consecutive cycles never pass the budget together. ``IDLE_TOTAL``, ``IDLE_PEAK`` and
 ``BUDGET_CUTS`` show the sum, its highest value and the cut grants.
 
-A status cell and a grant never update the flow table in the same cycle. A status cell waits for
-two cycles when a grant is picked, so the grant is computed from the state before the status.
+A status and a grant can update one flow in the same cycle. The grant takes its place in the order
+at its write, two cycles after its pick. It is decided on the state after every status applied up
+to its decision cycle, and a status applied in its write cycle or later is applied to the granted
+state. The credit protocol section gives the cases (Status intake).
 
 Reachability and resend
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -281,8 +289,9 @@ grant, and each source has a round-trip estimate learned from the time between a
 the status that shows it. A status that still lacks the probe and arrives later than the estimate
 (at least one refresh period, or ``RESEND_WAIT`` before the first estimate) makes the flow send its
 current G again, and ``RESENDS`` counts it. The credit protocol section gives the rule in full. A
-status from the source whose estimate is being updated waits for up to three cycles, so every
-status is compared with the finished estimate.
+status that follows within two cycles a status of the same source that gave a sample also waits
+for the longest of the samples not yet written, so it never resends earlier than the finished
+estimate would. Resends wait in a queue of four for a cycle without a grant.
 
 Credit cells
 ~~~~~~~~~~~~
@@ -294,10 +303,10 @@ last entry, the open cell is sent. The header carries ``CELL_CREDIT``, the sourc
 link transmitter fills ``fc`` and ``crc16``. No credit cell is offered while ``STATUS.running`` is
 0.
 
-Cells wait for the control lane in a queue of eight. While more than three are queued, no status
-cell is taken and no grant is picked. Up to five more cells can still arrive after that, one for
+Cells wait for the control lane in a queue of eight. While more than three are queued, no grant is
+picked and no resend leaves its queue. Up to five more cells can still arrive after that, one for
 the open cell, one for the entries leaving the flow table in that cycle and one for each of up to
-three picks or statuses in flight.
+three picks in flight.
 
 Writing a ``FLOW`` entry does not change the flow's counts. It clears the flow's synchronized flag,
 so the next status for the flow is adopted.
@@ -409,6 +418,19 @@ at ``SIZE_FULL``.
      - no resend of a credit in flight, one resend after a lost credit
    * - ``statuses_during_grants``
      - statuses from four sources between grants: G rises by 32 to R, no resend
+   * - ``status_intake_under_grants``
+     - seven groups of flows on four ports are shown one status cell a cycle for 1,500 cycles
+       while the ports grant about half a credit a cycle (``test_esched_intake``). No cell is
+       refused, over 200 are taken beside a grant decision, and every flow is granted in whole
+       credits up to its last request
+   * - ``status_and_grant_same_cycle``
+     - an adoption of a new session and a raise of R reach a flow from six cycles before a grant
+       decision to five after it. The credits sent, with their sessions, are those of a reference
+       that replays the decisions and the status in the order of the credit protocol section
+   * - ``status_intake_backlog``
+     - two rounds of statuses that make every flow of the table backlogged, back to back. The
+       intake queue fills behind the lanes of the lists, and every flow is still granted up to its
+       request
    * - ``idle_budget_many_flows``
      - sixteen last grants in consecutive cycles, exactly the flows that fit keep idle credit and
        ``IDLE_PEAK`` stays within ``IDLE_BUDGET``
@@ -466,16 +488,22 @@ at ``SIZE_FULL``.
        one unit, 16 cuts in all, and the port is charged 33 units per flow within four credits
    * - ``cut_grants_follow_tokens``
      - with ``IDLE_BUDGET`` at 0, sixteen flows ask for one unit each and their statuses repeat
-       every 200 cycles. Each gets exactly one grant of one unit before the first repeat, and the
-       n-th cut grant never comes before the port has earned n − 2 credits
+       every 1,000 cycles, with a cut token every 16 cycles. Each gets exactly one grant of one
+       unit before the first repeat, and the n-th cut grant never comes before the port has earned
+       n − 8 cut tokens
+   * - ``credit_entries_follow_credits``
+     - with ``IDLE_BUDGET`` at 0, sixteen flows ask for one more unit every 50 cycles for 3,000
+       cycles. The port's credit entries stay within the credits it earned plus two and the cut
+       tokens plus eight, and its cut grants outnumber its credits
    * - ``held_flow_takes_its_turn``
-     - a port that earns a cut token every 256 cycles, with every grant cut. Flows 8 and 16 ask
-       for 4 more units every refresh period and flow 24 once, their statuses 10 cycles apart in
-       that order. Flow 24 is granted within three token periods of its first status
+     - a port that earns a credit every 256 cycles and a cut token every 64, with every grant cut.
+       Flows 8 and 16 ask for 4 more units every refresh period and flow 24 once, their statuses
+       10 cycles apart in that order. Flow 24 is granted within the first credit and three token
+       periods of its first status
    * - ``cut_token_kept_over_stop``
      - ``STATUS.running`` falls 6 to 17 cycles after the port starts, around its first pick,
        decision and cut grant. The cut token assertion of the checker holds and the cuts stay
-       within the tokens earned plus two
+       within the tokens earned plus eight
    * - ``pick_after_adoption_behind``
      - sixteen listed flows adopt R 20 units behind G before their pick. They get no grant, and
        the backlogged flow takes everything the port earns within four credits

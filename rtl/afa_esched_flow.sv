@@ -113,12 +113,6 @@ module afa_esched_flow
   logic [BANKS-1:0] sample_seen;
   logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
 
-  // Shaper charges of the status lanes
-  logic [BANKS-1:0] spend_valid;
-  logic [BANKS-1:0][PORT_W-1:0] spend_port;
-  logic [BANKS-1:0][COUNT_W-1:0] spend_step;
-  logic [BANKS-1:0][COUNT_W-1:0] spend_idle;
-
   // Resend stage and queue
   logic [BANKS-1:0] resend_valid;
   logic [ADAPTER_W-1:0] resend_source;
@@ -355,93 +349,42 @@ module afa_esched_flow
 
   // Apply one status entry per bank
   for (genvar b = 0; b < BANKS; b++) begin : g_apply
-    logic [COUNT_W-1:0] enqueued;
-    logic [COUNT_W-1:0] credit;
-    logic unsynced;
-    logic [STAMP_W-1:0] age;
-    logic probe_shown;
-    logic probe_missing;
-    logic backlog;
     logic leaving;
-
-    assign enqueued = apply_entry[b].enqueued;
-    assign credit = apply_entry[b].credit;
 
     assign lane_ok[b] = apply_valid && (32'(apply_flow[b]) < FLOWS) &&
         flow_valid[b][ROW_W'(apply_row[b])] && config_rdata[b].source == apply_source;
-
-    // Adopt when C is ahead of G. A C behind G is a credit in flight or a lost one, which the
-    // resend rule handles, so it never rolls G back.
-    assign unsynced = !flow_synced[b][ROW_W'(apply_row[b])] ||
-        current[b].session != apply_session || count_newer(
-        credit, current[b].granted
-    );
-
-    // The probe is lost once a status that left the source a round trip after it still lacks it
-    assign age = stamp - current[b].probe_time;
-    assign probe_shown = current[b].armed && !count_newer(current[b].probe, credit);
-    assign probe_missing = current[b].armed && count_newer(current[b].probe, credit);
-
-    assign lane_adopt[b] = lane_ok[b] && unsynced;
-    assign lane_raise[b] = !unsynced && count_newer(enqueued, current[b].requested);
-    assign lane_resend[b] = lane_ok[b] && !unsynced && probe_missing && age > apply_wait &&
-        age > apply_pending && apply_reachable;
-
-    // Time from the probe's credit to the first status that shows it
-    assign sample_seen[b] = lane_ok[b] && !unsynced && probe_shown;
-    assign sample_steps[b] = (age > STAMP_W'({TRIP_W{1'b1}})) ? '1 : TRIP_W'(age);
-
-    always_comb begin
-      applied[b] = current[b];
-      if (unsynced) begin
-        applied[b].requested = enqueued;
-        applied[b].granted = credit;
-        applied[b].session = apply_session;
-        applied[b].armed = 1'b0;
-        applied[b].probe = credit;
-      end else begin
-        if (count_newer(enqueued, current[b].requested)) applied[b].requested = enqueued;
-
-        // A resend becomes the probe. A probe that was shown hands over to the newest grant,
-        // which has its own send time, while credit is still missing.
-        if (lane_resend[b]) begin
-          applied[b].probe = current[b].granted;
-          applied[b].probe_time = stamp;
-        end else if (probe_shown) begin
-          applied[b].armed = count_newer(current[b].granted, credit);
-          applied[b].probe = current[b].granted;
-          applied[b].probe_time = current[b].grant_time;
-        end
-      end
-    end
-
-    // Work out the backlog from the inputs, not from the applied state, to keep the path short
-    always_comb begin
-      if (unsynced) backlog = count_newer(enqueued, credit);
-      else if (count_newer(enqueued, current[b].requested))
-        backlog = count_newer(enqueued, current[b].granted);
-      else backlog = count_newer(current[b].requested, current[b].granted);
-    end
 
     // A flow that its grant takes off the list in this cycle is listed again by the status
     assign leaving = grant_valid && !reappend && grant_bank == 3'(b) &&
         grant_row == ROW_W'(apply_row[b]);
     assign lane_listed[b] = in_list[b][ROW_W'(apply_row[b])] && !leaving;
 
-    assign lane_push[b] = lane_ok[b] && apply_reachable && !lane_listed[b] && backlog;
+    afa_esched_lane u_lane (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .stamp        (stamp),
+        .lane_valid   (lane_ok[b]),
+        .entry        (apply_entry[b]),
+        .session      (apply_session),
+        .reachable    (apply_reachable),
+        .wait_steps   (apply_wait),
+        .pending_steps(apply_pending),
+        .synced       (flow_synced[b][ROW_W'(apply_row[b])]),
+        .listed       (lane_listed[b]),
+        .current      (current[b]),
+        .port         (config_rdata[b].port),
+        .adopt        (lane_adopt[b]),
+        .raise        (lane_raise[b]),
+        .resend       (lane_resend[b]),
+        .sample_seen  (sample_seen[b]),
+        .sample_steps (sample_steps[b]),
+        .applied      (applied[b]),
+        .push         (lane_push[b]),
+        .charge_valid (charge_valid[b]),
+        .charge_port  (charge_port[b]),
+        .charge_units (charge_units[b])
+    );
 
-    // Take the request growth and the idle credit, the charge is their overlap. An adoption of
-    // any kind charges nothing.
-    always_ff @(posedge clk) begin
-      if (!rst_n) spend_valid[b] <= 1'b0;
-      else spend_valid[b] <= lane_ok[b] && !lane_adopt[b];
-    end
-
-    always_ff @(posedge clk) begin
-      spend_port[b] <= config_rdata[b].port;
-      spend_step[b] <= enqueued - current[b].requested;
-      spend_idle[b] <= current[b].granted - current[b].requested;
-    end
     assign lane_flow[b] = apply_flow[b];
     assign lane_list[b] = LIST_W'({config_rdata[b].port, config_rdata[b].tclass});
   end
@@ -665,29 +608,9 @@ module afa_esched_flow
 
   assign bundle_valid = |bundle.valid;
 
-  // Shaper returns and charges
+  // Shaper returns
   assign refund_valid = grant_valid;
   assign refund_units = grant_refund;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_charge
-    logic step_newer;
-    logic idle_newer;
-    logic [COUNT_W-1:0] overlap;
-
-    assign step_newer = spend_step[b] != '0 && !spend_step[b][COUNT_W-1];
-    assign idle_newer = spend_idle[b] != '0 && !spend_idle[b][COUNT_W-1];
-    assign overlap = (spend_step[b] < spend_idle[b]) ? spend_step[b] : spend_idle[b];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) charge_valid[b] <= 1'b0;
-      else charge_valid[b] <= spend_valid[b] && step_newer && idle_newer;
-    end
-
-    always_ff @(posedge clk) begin
-      charge_port[b]  <= spend_port[b];
-      charge_units[b] <= (overlap > COUNT_W'({CHARGE_W{1'b1}})) ? '1 : overlap[CHARGE_W-1:0];
-    end
-  end
 
   // Flow flags, each bank written by its own status lane, the grant and the register port. A
   // status lists a flow that its grant takes off in the same cycle, so the status mark comes

@@ -45,6 +45,7 @@ rtl/afa_esched_return.sv
 rtl/afa_esched_list.sv
 rtl/afa_esched_trip.sv
 rtl/afa_esched_bank.sv
+rtl/afa_esched_lane.sv
 rtl/afa_esched_flow.sv
 rtl/afa_esched_cell.sv
 rtl/afa_esched_regs.sv

@@ -19,6 +19,8 @@ SHAPER_UNIT = 65536 // CREDIT_UNITS
 SHAPER_BYTE = SHAPER_UNIT // 64
 SHAPER_FLOOR = -1024 * 65536
 RESEND_WAIT_PERIODS = 9
+CUT_TOKENS_PER_CREDIT = 4
+CUT_TOKEN_CAP = 8
 
 
 @dataclass
@@ -498,13 +500,13 @@ class AdapterModel:
             self.shaper[port] = min(self.shaper[port] + SHAPER_BYTE * (-length % 64), 2 * 65536)
 
     def earn(self, port, steps):
-        """Add earned shaper steps to a port, with one cut token per credit. A port that waits
+        """Add earned shaper steps to a port, with four cut tokens per credit. A port that waits
         for a token picks again once it earns one."""
         self.shaper[port] = min(self.shaper[port] + steps, 2 * 65536)
-        phase = self.token_phase[port] + steps
+        phase = self.token_phase[port] + steps * CUT_TOKENS_PER_CREDIT
         if phase >= 65536:
             self.token_wait.discard(port)
-        self.cut_tokens[port] = min(self.cut_tokens[port] + phase // 65536, 2)
+        self.cut_tokens[port] = min(self.cut_tokens[port] + phase // 65536, CUT_TOKEN_CAP)
         self.token_phase[port] = phase % 65536
 
     def port_may_pick(self, port):

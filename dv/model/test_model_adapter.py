@@ -2,7 +2,8 @@
 
 import random
 
-from adapter_model import AdapterModel, Packet, pack, segment, split_packed
+from adapter_model import (CUT_TOKEN_CAP, CUT_TOKENS_PER_CREDIT, AdapterModel, Packet, pack, segment,
+                           split_packed)
 from cell_codec import (
     CELL_MCAST, CELL_REACH, CELL_STATUS, CELL_UNICAST, MAX_PKT_BYTES, SEQ_MASK, Cell, credit_payload,
     control_cell, parse_reach, parse_status, status_payload,
@@ -488,7 +489,9 @@ def test_held_cut_grants_take_tokens_in_turn():
         if granted_at is None and flows[2].granted == 104:
             granted_at = now
     print(f"flow 2 granted at cycle {granted_at}, {cuts} cut grants in {now} cycles")
-    assert granted_at is not None and granted_at <= 3 * 256 + 8, \
+    token_period = 65536 // (256 * CUT_TOKENS_PER_CREDIT)
+    tokens = now // token_period
+    assert granted_at is not None and granted_at <= 256 + 3 * token_period + 8, \
         f"flow 2 waited until {granted_at} for a cut token"
-    assert cuts <= now // 256 + 2, f"{cuts} cut grants against {now // 256} tokens"
+    assert cuts <= tokens + CUT_TOKEN_CAP, f"{cuts} cut grants against {tokens} tokens"
     assert port == 0
