@@ -190,6 +190,87 @@ not run again for this rule. The ``req`` unit tests ``early_status_step``,
 ``early_status_random`` and ``early_status_leaves_room`` check the step, the packet-end rule, the
 gap, the place kept for idle starts and that early statuses never outnumber the steps of growth.
 
+Status intake
+~~~~~~~~~~~~~
+
+``afa_esched`` takes a status cell from ``status_rx`` in every cycle in which its intake queue
+has room, and cells of any other type are taken and dropped. The queue holds
+``STATUS_QUEUE_DEPTH`` (8) cells. The flow table applies the cell at the head of the queue, all
+eight entries at once, in any cycle, beside a grant pick, decision or write. The head waits only
+while one of these holds:
+
+* a lane of the backlog lists has fewer than two free places. A status entry that makes a flow
+  backlogged puts the flow into the lane of its bank (eight places each), and the lists take one
+  flow a cycle from the lanes, after the flows that grants put back;
+* the resend queue has fewer than three free places (see below).
+
+``status_rx.ready`` is therefore low only while the intake queue is full, which needs more than
+eight cells to arrive while the head waits. The lanes drain at one flow a cycle at most, so a
+stream of statuses that each make all eight of their flows backlogged is taken at about one cell
+every eight cycles once the lanes and the queue are full (``esched`` unit
+``status_intake_backlog``: 30 such cells in 216 cycles). A flow stays listed until a grant leaves
+it with R not newer than G, so only a status of a flow that had no backlog adds to the lanes.
+
+The flow table is split into eight banks by the low three bits of the flow number, so the eight
+entries of a status cell fall into eight banks. Every bank has a read port and a write port for
+the status entries and a read port and a write port for the grant. Each bank is built from four
+``afa_ram_1r1w`` copies, one for each writer and reader, and a flag per row names the writer that
+holds the newest word. A word written in the cycle of a read of its row is forwarded to the
+reader. The ``FLOW`` configuration has one copy for the status entries and one for the grant pick
+and the register port, so a ``FLOW`` register access waits only for a cycle without a pick.
+
+Order of a status and a grant
+'''''''''''''''''''''''''''''
+
+A status entry is applied to its flow in the cycle after it leaves the queue. A grant is picked
+in one cycle (p), decided in the next (p + 1) and written to its flow in the cycle after that
+(p + 2). The grant takes its place in the order of events at its write. It is decided on the
+flow's state after every status applied up to and including cycle p + 1, and a status applied in
+cycle p + 2 or later sees the granted state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Status applied to the flow in
+     - Outcome
+   * - cycle p or earlier
+     - The status is applied first. The pick reads the state it wrote.
+   * - cycle p + 1, the grant's decision
+     - The status is applied first. The decision uses R and G as the status leaves them,
+       including an adoption with its session, which the grant's credit entry then echoes. The
+       grant writes its G over the status's word, with every other field as the status left it.
+   * - cycle p + 2, the grant's write
+     - The grant comes first, as the interface specification gives for a status and a grant in one
+       cycle. The status is applied to the granted word, so an adoption replaces the new G, a
+       status that shows the grant's credit ends its probe, and the status charges against the new
+       G.
+   * - cycle p + 3 or later
+     - The grant comes first. The status reads the granted word.
+
+In every row the flow ends in the state that applying the two one after the other gives, and the
+two charges add up to the advance of the charged point. A grant that takes a flow off its list in
+the cycle in which a status raises its request is followed by that status, which lists the flow
+again. The ``esched`` unit test ``status_and_grant_same_cycle`` moves an adoption and a raise of R
+from two cycles before a decision to five after it and checks every credit entry, with its
+session, against a reference that replays the decisions and the status in this order.
+
+Resends and the round-trip estimate
+'''''''''''''''''''''''''''''''''''
+
+The resends decided by one status wait in a queue of ``RESEND_QUEUE_DEPTH`` (4) entries for a cycle
+without a grant and with room in the credit cell queue, because a grant and a resend can use the
+same position of a credit cell. The round-trip estimate of a source is written two cycles after
+the status that gave a sample, so a status of the same source one or two cycles later reads an
+estimate without that sample. Such a status waits at least the longest sample still being written
+as well. A sample can raise the estimate to at most its own length, so the status never resends
+earlier than it would with the finished estimate. It can wait one step longer, or for
+``RESEND_WAIT`` when its source had no estimate yet, and a resend so held back comes with the
+next status of the flow.
+
+Load
+''''
+
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -207,18 +288,24 @@ meanwhile. Outside those cases the data that sources may send beyond their reque
 ``IDLE_BUDGET`` itself, which the egress buffer must hold (4,608 units, 288 KiB, by default,
 against 1.5 MiB).
 
-A cut grant also needs a cut token of its port. Each port earns one cut token for every credit its
-shaper earns and holds at most two. A pick whose grant would be cut while its port holds no token
-grants nothing and returns its credit to the shaper. The flow goes to the back of its list, and
-the port makes no further pick until it holds a token again, which takes at most one credit
-period. The held flows of a port take its tokens in list order, and a flow that keeps asking for a
-few units cannot starve another one (``esched`` unit ``held_flow_takes_its_turn``). While a port
-waits it grants nothing to its other flows either, and what it earns beyond two credits is lost.
-The port does not pick held flows again at a full balance, because every pick holds off the status
-intake for two cycles, and picks that bounce every few cycles on several ports stopped the status
-intake in ``make perf``. Cut grants are never more frequent than the port's credits,
-however many flows ask for a few units each. The tokens are kept while ``STATUS.running`` is 0, so
-a cut grant decided as the port stops still finds its token.
+A cut grant also needs a cut token of its port. Each port earns four cut tokens for every credit
+its shaper earns (one for each 512 bytes) and holds at most eight. A pick whose grant would be cut
+while its port holds no token grants nothing and returns its credit to the shaper. The flow goes
+to the back of its list, and the port makes no further pick until it holds a token again, which
+takes at most a quarter of a credit period. The held flows of a port take its tokens in list
+order, and a flow that keeps asking for a few units cannot starve another one (``esched`` unit
+``held_flow_takes_its_turn``). While a port waits it grants nothing to its other flows either, and
+what it earns beyond two credits is lost. The port does not pick held flows again at a full
+balance, because such picks bounce every few cycles and take the one pick a cycle that every port
+shares. A first form that did so stopped the status intake in ``make perf``, which picks then
+still held off. Cut grants are never more frequent than four a credit, however many flows ask for
+a few units each. The tokens are kept while ``STATUS.running`` is 0, so a cut grant decided as the
+port stops still finds its token.
+
+Four tokens a credit let a port's grants follow requests of 8 units (512 bytes) or more each, as
+cut grants, at its full rate. With one token a credit, cut grants of a few units were limited to
+one a credit, and the hot spot of ``hotspot-200-up``, whose grants were 71 percent cut, was
+granted 862 bytes a credit and received 0.755 of its offered load.
 
 ``IDLE_TOTAL`` reads the sum and ``IDLE_PEAK`` the highest sum since reset.
 
@@ -250,13 +337,9 @@ Status charges can take the balance below zero, and the port then grants nothing
 earned one credit again. The balance stops at −1,024 credits, which only an adoption that restored
 far more idle credit than any budget allows can reach, and charges below that are dropped.
 
-A grant charges R − G as it was read for its decision, and a status charges against the G it
-reads. No status is taken in the cycle of a pick or of a grant decision, so a status for the same
-flow is either written before the grant reads the flow or reads the G that the grant writes. A
-status taken in the cycle in which the grant writes the flow reads the written word, because the
-flow banks forward a write to a read of the same row in the same cycle. The two charges then add
-up to the advance of the charged point in whichever order they come (``esched`` unit
-``charge_status_beside_grant``).
+A grant charges R − G as it was decided, and a status charges against the G it is applied to,
+in the order given in `Status intake`_. The two charges then add up to the advance of the charged
+point in either order (``esched`` unit ``charge_status_beside_grant``).
 
 A flow with many small requests therefore costs its port the units it sends. An empty VOQ still
 holds up to 31 units of idle credit and still starts at once. Idle credit that a VOQ forfeits (see
@@ -284,12 +367,16 @@ shaper puts on the links. It is bounded by the port's credits:
   credits the port earned and got back from returns, plus two for the balance at the start, plus
   twice ``IDLE_BUDGET`` / 32 for idle credit granted before the interval and spent in it or
   granted in it and not yet spent.
-* Cut grants number at most the cut tokens earned plus the two held at the start. A cut is never
-  decided against a token that a cut grant one stage ahead is taking.
+* Cut grants number at most the cut tokens earned, four a credit, plus the eight held at the
+  start. A cut is never decided against a token that a cut grant one stage ahead is taking.
 
-Over a long interval a port therefore issues at most twice as many entries as it earns credits,
-plus one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte
-packets, and at most 0.33 with 193-byte packets). Resends come on top and are rare.
+Over a long interval a port therefore issues at most five entries for each credit it earns, plus
+one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte packets,
+and at most 0.33 with 193-byte packets). Resends come on top and are rare. A credit cell carries
+the entries of one source, so in the worst case every entry takes a cell of its own, and a port
+sending 200-byte packets at its credit rate (about ten data cells a credit) puts at most five
+credit cells beside each ten data cells on the links. The ``esched`` unit test
+``credit_entries_follow_credits`` checks the bound.
 
 The cut token is what keeps this bound. Without it a cut grant costs only its R − G, and a port
 whose flows ask for a few units at a time makes many cut grants for each credit. In ``make perf``
@@ -636,8 +723,8 @@ bound.
        after adoption as described above
    * - idle credit of a VOQ that stays empty returned within (N + 9) refresh periods
      - see `Idle credit reclaim`_
-   * - cut grants of a port at most its cut tokens plus two
-     - a cut grant takes a token, and a port earns one token for each credit
+   * - cut grants of a port at most its cut tokens plus eight
+     - a cut grant takes a token, and a port earns four tokens for each credit
    * - cells at the egress at most the buffers above ``RESERVE``
      - every port stops earning at ``FULL_LEVEL``, which must cover the credit granted and not yet
        arrived, as ``doc/egress.rst`` (Sizing the buffer level) gives
@@ -807,6 +894,9 @@ What the models leave out
   port's tokens go to its flows in list order (``esched`` unit ``held_flow_takes_its_turn``, model
   self-test ``test_held_cut_grants_take_tokens_in_turn``).
 * Status groups of one VOQ, and credit cells of at most two entries.
+* The pipelines of ``afa_esched`` are not modelled. The destination applies each status and each
+  grant whole, one at a time and in any order, which covers the order of `Status intake`_ for a
+  status and a grant that meet on one flow.
 * Time and the round-trip estimate are not modelled. Any status that arrives while the probe is
   missing may count as late and cause a resend, which covers every wait the RTL can choose, and
   the model checks that a resend at any such moment is safe and that the hand-over of the probe
