@@ -271,6 +271,15 @@ next status of the flow.
 Load
 ''''
 
+In ``make perf`` case ``control-256-spread`` (256 adapters, 240 of them with low-rate flows of
+200-byte packets, four links of A failed), run once at 17f92ce with the receive arbiter that
+passes one status cell a cycle, the checker counted 22,666 status cells at A and 22,195 at B over
+93,416 cycles, and at most 64 in one aligned window of 64 cycles, so the intake took one cell a
+cycle for whole windows. The intake queue never held more than the cell being taken
+(high-water 1 of 8) and the status output of ``afa_rxarb`` never waited for ``afa_esched``. The
+case delivered 0.904 (0.802 toward A and 0.815 toward B), against 0.652 before. The checker
+``afa_esched_check`` prints these counts at the end of every simulation.
+
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -384,7 +393,8 @@ that rule made 95 percent of the grants cut grants, raised control cells to 0.14
 with links in XOFF for 43 percent of the cycles, and lost packets to reorder gap timeouts
 (``uniform-200-up`` 0.931 with 8 timeouts, 15 packets lost in ``hotspot-200-up``).
 
-The rule as built was measured one case at a time with ``make perf PERF_CASES=...``:
+The rule with one cut token a credit, before the status intake took a cell in every cycle, was
+measured one case at a time with ``make perf PERF_CASES=...``:
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +453,52 @@ rule (0.870). A first form of the waiting port,
 which let a port pick held flows again whenever its balance was full, bounced those picks every
 few cycles on every port. The picks held off the status intake, the adapters held their links in
 XOFF for 94 percent of the window, and the case delivered 0.169 with 260 gap timeouts at A.
+
+With four cut tokens a credit and a status cell taken in every cycle, the 200-byte cases were run
+once each with ``make perf PERF_CASES=...`` at 17f92ce, still with the receive arbiter that stops
+a link behind a control cell it cannot take:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 10 14 26
+
+   * - Case
+     - Delivered over offered (A, B)
+     - Control share of A's link words (sent, received)
+     - Cut grants of A in the window
+     - A's links in XOFF
+     - Loss
+   * - ``uniform-200-up``
+     - 0.994 (0.989, 0.988)
+     - 0.161, 0.115
+     - 9,051 of 9,495
+     - 36 percent
+     - no packet lost, no drop
+   * - ``hotspot-200-up``
+     - 0.992 (0.980, 0.999)
+     - 0.148, 0.114
+     - 7,278 of 8,223
+     - 36 percent
+     - no packet lost, no drop
+   * - ``hotspot-200-plane``
+     - 0.997 (0.992, 1.006)
+     - 0.185, 0.134
+     - 7,839 of 8,776
+     - 22 percent
+     - no packet lost, no drop
+   * - ``hotspot-200-spread``
+     - 0.995 (0.988, 1.000)
+     - 0.179, 0.135
+     - 7,539 of 8,404
+     - 22 percent
+     - no packet lost, no drop
+
+The hot spot A now receives 0.980 to 0.992 of what is offered toward it, against 0.755, and its
+grants carry 465 to 491 bytes each. The sent control share of A rises from 0.110 to 0.148 in
+``hotspot-200-up``, within the bound above. What A still misses is held at its receive side: A
+holds its links in XOFF for 22 to 36 percent of the window, while the status output of
+``afa_rxarb`` never waited for ``afa_esched``. ``credit-16-lowflows``, ``permutation-200-up`` and
+``uniform-mix-up`` were not run again.
 
 Setting the shaper
 ~~~~~~~~~~~~~~~~~~

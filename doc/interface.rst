@@ -722,8 +722,11 @@ This section gives the outcome wherever two requests can meet on one address or 
   and the scheduler's start decision always sees the newest C and Q (see the credit section).
 * A reachability cell and a row timeout on one link in the same cycle: the cell wins and the row is
   replaced.
-* A status cell for a flow and a grant to the same flow in the same cycle: the grant is computed
-  from the state before the status and the status is applied after it.
+* A status cell for a flow and a grant to the same flow in the same cycle: the grant takes effect
+  in the cycle in which it is written to the flow, two cycles after its pick. A status applied to
+  the flow before that cycle, including in the cycle of the grant's decision, comes first and the
+  grant is computed from the state after it. A status applied in that cycle or later is applied
+  after the grant (see the credit section).
 * Two APB accesses never overlap, because the bridge holds ``PREADY`` low until the core answers.
 * Events from several units in one cycle set their interrupt status bits together. A write of one
   to a status bit in the same cycle as a new event of that bit leaves the bit set.

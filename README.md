@@ -47,7 +47,7 @@ two-instance top-level tests.
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
 | `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a new purge tag only after the walk of the previous one, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
-| `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
+| `afa_esched` | one status cell taken every cycle beside grant picks and decisions, flow table applied eight entries a cycle through banks with status and grant ports, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
 
 ## Build and test
@@ -125,9 +125,13 @@ it runs in every CI pass without failing it.
   9,216-byte case and every uniform, permutation and hot-spot case with mixed packets. The 200-byte
   uniform cases deliver 0.993 to 0.996 overall but `uniform-200-up` 0.983 toward B. The 200-byte
   permutation cases deliver 0.984 to 0.991 and 0.974 to 0.978 toward A, which holds its links in
-  XOFF for 29 to 44 percent of link cycles. The 200-byte hot-spot cases deliver 0.90 and 0.75
-  toward the hot spot A, because 71 percent of A's credits are cut grants, limited to one cut
-  token a credit. `credit-16-lowflows` delivers 0.983 (0.959 and 0.955 toward A and B),
+  XOFF for 29 to 44 percent of link cycles. The 200-byte hot-spot cases delivered 0.90 and 0.75
+  toward the hot spot A there, because 71 percent of A's credits were cut grants, limited to one
+  cut token a credit. With four cut tokens a credit and a status cell taken in every cycle (one
+  run each at 17f92ce, `doc/credit.rst`, Credit entries) they deliver 0.992 to 0.997 overall and
+  0.980 (`hotspot-200-up`), 0.992 (`-plane`) and 0.988 (`-spread`) toward A, with no loss, while A
+  holds its links in XOFF for 22 to 36 percent of the window, and `uniform-200-up` delivers 0.994
+  (0.989 and 0.988 toward A and B). `credit-16-lowflows` delivers 0.983 (0.959 and 0.955 toward A and B),
   `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B. None of these loses a packet. The
   short CI versions (`dv/perf/test_perf.py`) run as expected failures where they still fail.
 - **Link failure soon after the traffic starts:** every reorder context holds its first cells for
