@@ -202,7 +202,8 @@ while one of these holds:
 * a lane of the backlog lists has fewer than two free places. A status entry that makes a flow
   backlogged puts the flow into the lane of its bank (eight places each), and the lists take one
   flow a cycle from the lanes, after the flows that grants put back;
-* the resend queue has fewer than three free places (see below).
+* the resend queue has fewer than three free places (see below), which needs the credit cell queue
+  to stay full while resends wait.
 
 ``status_rx.ready`` is therefore low only while the intake queue is full, which needs more than
 eight cells to arrive while the head waits. The lanes drain at one flow a cycle at most, so a
@@ -258,9 +259,13 @@ session, against a reference that replays the decisions and the status in this o
 Resends and the round-trip estimate
 '''''''''''''''''''''''''''''''''''
 
-The resends decided by one status wait in a queue of ``RESEND_QUEUE_DEPTH`` (4) entries for a cycle
-without a grant and with room in the credit cell queue, because a grant and a resend can use the
-same position of a credit cell. The round-trip estimate of a source is written two cycles after
+The resends decided by one status wait in a queue of ``RESEND_QUEUE_DEPTH`` (6) entries for a cycle
+without a grant entry and with room in the credit cell queue, because a grant and a resend can use
+the same position of a credit cell. A held pick or one that grants nothing leaves the cycle free.
+While two or more entries wait, no grant is picked, so a cycle without a grant entry follows
+within two cycles and a run of grants cannot hold resends back (``esched`` unit
+``resends_beside_grant_run``: 16 resends, each sent within 40 cycles of its status, beside 590 grant
+decisions in 600 cycles). The round-trip estimate of a source is written two cycles after
 the status that gave a sample, so a status of the same source one or two cycles later reads an
 estimate without that sample. Such a status waits at least the longest sample still being written
 as well. A sample can raise the estimate to at most its own length, so the status never resends

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). The cases C13 to C16 come from a review of the receive control queues and the status intake (``doc/interface.rst``, Receiving control cells, and ``doc/credit.rst``, Status intake), and their fix columns give what must still change. Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
 
 The last column names the test or run that covers each finding. Where a test fails on this revision, it runs as an expected failure, and the README lists it among the known issues.
 
@@ -224,3 +224,23 @@ The last column names the test or run that covers each finding. Where a test fai
      - Worked cases of lost and reordered statuses and credits, a destination reset, the forfeit, the legal overdraft, the counter wrap, 26 idle starts at the budget and requests of 1, 32 and 33 units all kept the bounds. A 33-unit request at the budget needs a cut token for its last unit.
      - No change. The 33-unit request at the budget is tested.
      - ``esched`` unit ``charge_request_one_credit_and_unit_at_budget`` and ``idle_starts_26_at_budget`` (26 flows hold 4,472 units at an ``IDLE_BUDGET`` of 4,608 and the 27th is cut, all 26 start idle in one cycle 4,446 units beyond their requests, ``IDLE_PEAK`` 4,472). The requests of 1, 32 and 33 units are ``charge_request_one_unit``, ``charge_request_one_credit`` and ``charge_request_one_credit_and_unit``
+   * - C13
+     - medium
+     - A queued resend leaves only in a cycle in which no grant is in its write stage, and the head of the status intake waits while the resend queue holds two bundles, so a run of picks in every cycle stops the intake for as long as the run lasts. At full size, 32 ports sharing ``m_axis`` (``SHAPER_RATE`` 256) have each kept two credits and eight cut tokens through a quiet spell, the idle budget is used up, and a few hundred flows of a few sources each ask for a few units. Every grant is then a cut grant that returns most of its credit, so the ports pick in every cycle for about 500 cycles (256 stored tokens and 0.5 tokens a cycle earned), and the grants pack into few credit cells, so the cell queue keeps room. Statuses taken in cycles c and c + 1 each decide a resend. From cycle c + 4 the resend queue holds two bundles and the head of the intake queue waits. The intake queue is full eight cells later and the status queue of ``afa_rxarb`` 32 cells after that, and at 0.5 status cells a cycle about 200 statuses are dropped and counted in ``STATUS_QUEUE_DROPS`` before the run ends. A held pick or a pick that grants nothing also keeps the resends waiting, although it puts no entry in the cell.
+     - The resend queue holds six bundles, and no grant is picked while two of them wait, so a cycle without a grant entry follows within two cycles. A resend also leaves beside a held pick or one that grants nothing, and the cell builder takes the resend then, because the flow table passes a grant to it only when the grant has an entry. The intake waits only while three or more bundles wait, which needs the credit cell queue to stay full.
+     - ``esched`` unit ``resends_beside_grant_run``: four ports at the highest rate with ``IDLE_BUDGET`` 0 make 590 grant decisions in 600 cycles, every grant cut, and two statuses each decide eight resends. Each credit is sent again once within 40 cycles of its status and ``status_ready`` never falls. On a copy with the earlier rule the first resend left 527 cycles after its status
+   * - C14
+     - high
+     - The measured table under Credit entries in ``doc/credit.rst`` is of the rule with one cut token a credit (its 0.755 toward the hot spot is the figure that the section now gives for one token), and no ``make perf`` result is given for four tokens a credit. Recomputed for 200-byte packets, a port may now issue 4 cut grants, 1 full grant and 0.28 grants from returns per credit earned, 5.28 entries against 2.28. In the worst case each entry is a credit cell of 5 words beside 10.24 data cells of 14 words, so credit cells can take 26.4 of 169.8 link words (0.156) against 11.4 of 154.8 (0.074) with one token, on links whose control share is already about 0.23 in ``control-256-spread``. The section's figure of at most five credit cells beside each ten data cells leaves out the returns, which make it 5.16.
+     - Run the five cases of the table with four tokens a credit and replace it, with the control share and the share of cycles in XOFF. If the control share rises, bound the cut grants by the control load as well, for example with fewer tokens a credit or a cap on the cut grants of all ports together. Give 5.2 credit cells beside each ten data cells.
+     - ``make perf PERF_CASES=uniform-200-up,hotspot-200-up,credit-16-lowflows,permutation-200-up,uniform-mix-up`` (not run on this revision). ``esched`` unit ``credit_entries_follow_credits`` checks the bound on entries only
+   * - C15
+     - medium
+     - The control queues were added for the gap-timeout losses at 256 adapters with failed links (B4, ``control-256-spread``), but no ``make perf`` result of the merged change is given for ``control-64-spread`` or ``control-256-spread``. The lanes and queue depths in the receive arbiter section of ``doc/link.rst`` rest on 0.76 and 0.95 control cells a cycle, measured before the change with one cut token a credit. With four tokens and uniform traffic, A may receive up to 0.61 credit cells a cycle for its own sending at 800 Gb/s (5.28 entries per credit at 0.115 credits a cycle) against 0.26 with one token, before any status cell. The perf test now reports any drop at a full control queue as a problem, so whether these cases pass, and whether they still lose packets to gap timeouts, is not shown.
+     - Run the cases on the merged change and give, in the receive arbiter section, the control cells a cycle, the queue peaks and drops, the share of cycles in XOFF and the gap timeouts at A and B. Size the status and credit queues from the measured peaks if either drops.
+     - ``make perf PERF_CASES=control-64-spread,control-256-spread,uniform-mix-spread`` (not run on this revision)
+   * - C16
+     - low
+     - Three figures of the change do not match the RTL. The receive arbiter section of ``doc/link.rst`` says that a control cell taken by its lane in one cycle reaches its reader two cycles later at the earliest. Taken in cycle t, it is written to its queue in t + 1 and moved to the output register at the end of t + 2, so the reader sees it in t + 3. The same section gives at most 12 of 25 reachability cells still queued when the lanes have taken the last. With the reader taking one a cycle from its output register, the queue holds 14 then, which leaves 2 of its 16 places and not 4. The three drop registers of window 6 in ``doc/registers.rst`` give no access type, where every other count of the window is marked as a counter.
+     - Give three cycles and 14 cells in ``doc/link.rst``, and mark ``STATUS_QUEUE_DROPS``, ``CREDIT_QUEUE_DROPS`` and ``REACH_QUEUE_DROPS`` as counters. No design change.
+     - ``dv/unit/rxarb/rxarb_model.py`` gives both figures: a status cell taken in cycle 0 is presented in cycle 3, and 25 reachability cells taken at once with the reader always ready peak at 14 with no drop. ``test_rxarb`` compares the RTL with that model

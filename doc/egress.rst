@@ -291,7 +291,8 @@ the status that shows it. A status that still lacks the probe and arrives later 
 current G again, and ``RESENDS`` counts it. The credit protocol section gives the rule in full. A
 status that follows within two cycles a status of the same source that gave a sample also waits
 for the longest of the samples not yet written, so it never resends earlier than the finished
-estimate would. Resends wait in a queue of four for a cycle without a grant.
+estimate would. Resends wait in a queue of six for a cycle without a grant entry, and no grant is
+picked while two of them wait.
 
 Credit cells
 ~~~~~~~~~~~~
@@ -427,6 +428,10 @@ at ``SIZE_FULL``.
      - an adoption of a new session and a raise of R reach a flow from six cycles before a grant
        decision to five after it. The credits sent, with their sessions, are those of a reference
        that replays the decisions and the status in the order of the credit protocol section
+   * - ``resends_beside_grant_run``
+     - four ports pick in nearly every cycle with every grant cut, and two statuses each decide
+       eight resends. Each credit is sent again exactly once within 40 cycles, and
+       ``status_ready`` is never low for more than four cycles
    * - ``status_intake_backlog``
      - two rounds of statuses that make every flow of the table backlogged, back to back. The
        intake queue fills behind the lanes of the lists, and every flow is still granted up to its

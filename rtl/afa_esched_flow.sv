@@ -27,6 +27,7 @@ module afa_esched_flow
     output logic               [     FLOW_W-1:0]               reappend_flow,
     output logic               [     LIST_W-1:0]               reappend_list,
     output logic                                               bundle_valid,
+    output logic                                               resend_backlog,
     output afa_credit_bundle_t                                 bundle,
     output logic                                               sweep_done,
     output logic               [            3:0]               adoptions,
@@ -575,7 +576,8 @@ module afa_esched_flow
           granted: resend_granted
       };
 
-  // Resends wait for a cycle without a grant, because both use the bank positions of one cell
+  // Resends wait for a cycle without a grant entry, because both use the bank positions of one
+  // cell. Picks stop while two bundles wait, so a cycle without a grant follows two cycles later.
   afa_ebuf_fifo #(
       .DEPTH(RESEND_QUEUE_DEPTH),
       .WIDTH($bits(afa_credit_bundle_t))
@@ -590,15 +592,16 @@ module afa_esched_flow
       .count(resend_count)
   );
 
-  assign resend_pop = resend_queued && !grant_valid && cell_room;
+  assign resend_pop = resend_queued && !grant_live && cell_room;
+  assign resend_backlog = resend_count >= RESEND_COUNT_W'(2);
 
   // Credit entries, a grant at the bank position of its flow or the resends of one status
   always_comb begin
     bundle = '0;
-    if (grant_valid) begin
+    if (grant_live) begin
       bundle.source = grant_config.source;
       bundle.session = grant_state.session;
-      bundle.valid[grant_bank] = grant_live;
+      bundle.valid[grant_bank] = 1'b1;
       bundle.voq[grant_bank] = grant_config.voq;
       bundle.granted[grant_bank] = grant_next.granted;
     end else if (resend_pop) begin

@@ -9,7 +9,7 @@ package afa_esched_pkg;
   localparam int unsigned IDLE_W = 32;
   localparam int unsigned CELL_QUEUE_DEPTH = 8;
   localparam int unsigned STATUS_QUEUE_DEPTH = 8;
-  localparam int unsigned RESEND_QUEUE_DEPTH = 4;
+  localparam int unsigned RESEND_QUEUE_DEPTH = 6;
 
   // A port earns four cut tokens a credit and holds at most eight
   localparam int unsigned CUT_TOKEN_SHIFT = 2;

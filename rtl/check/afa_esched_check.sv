@@ -16,6 +16,7 @@ module afa_esched_check
     input logic            [                      WORD_W-1:0]              credit_header,
     input logic            [              CTRL_PAYLOAD_W-1:0]              credit_payload,
     input logic                                                            grant_valid,
+    input logic                                                            grant_live,
     input logic            [                      FLOW_W-1:0]              grant_flow,
     input logic            [                       BANKS-1:0][   ROWS-1:0] in_list,
     input logic                                                            pick_valid,
@@ -121,9 +122,9 @@ module afa_esched_check
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> in_list[grant_flow[2:0]][ROW_W'(grant_flow >> 3)]);
 
-  // A queued resend never leaves beside a grant
+  // A queued resend never leaves beside a grant entry
   a_bundle_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && resend_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_live && resend_pop));
 
   // The credit cell queue is never pushed when full
   a_cell_queue_room :
@@ -168,6 +169,10 @@ module afa_esched_check
   c_intake_queued :
   cover property (@(posedge clk) disable iff (!rst_n) intake_count > 1);
 
+  // Picks stop for queued resends
+  c_resend_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) resend_push && resend_count >= 2);
+
   c_credit_cell :
   cover property (@(posedge clk) disable iff (!rst_n) credit_valid && credit_ready);
 
@@ -187,6 +192,7 @@ bind afa_esched afa_esched_check #(
     .credit_header (credit_tx.header),
     .credit_payload(credit_tx.payload),
     .grant_valid   (u_flow.grant_valid),
+    .grant_live    (u_flow.grant_live),
     .grant_flow    (u_flow.grant_flow),
     .in_list       (u_flow.in_list),
     .pick_valid    (pick_valid),

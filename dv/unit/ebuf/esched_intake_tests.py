@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from esched_tests import (CREDIT_UNITS, IDLE_BUDGET, SHAPER_RATE, EschedEnv, status_header,
-                          status_payload)
+from esched_tests import (CREDIT_UNITS, IDLE_BUDGET, RESEND_WAIT, RESENDS, SHAPER_RATE, EschedEnv,
+                          status_header, status_payload)
 
 COUNT_MOD = 1 << 24
 HALF = 1 << 23
@@ -304,3 +304,96 @@ async def status_intake_backlog(dut):
         reference.drain()
         got = credits_of(env, flow, start)
         assert got == reference.credits, f"flow {flow}: credits {got}, reference {reference.credits}"
+
+
+@cocotb.test()
+async def resends_beside_grant_run(dut):
+    """Queued resends leave during a run of grants in every cycle, and the intake keeps taking
+    statuses.
+
+    Four ports at the highest rate with the idle budget at 0 pick in nearly every cycle, each
+    grant cut to a request of one unit, while a status every eight cycles lists eight more flows.
+    Two statuses of another source then each show the sixteen credits of their groups missing
+    after the resend wait. Every one of those credits must be sent again exactly once, within 40
+    cycles, and status_ready must never stay low for more than four cycles.
+    """
+    env = EschedEnv(dut, "resend-run")
+    await env.start()
+    monitor = StageMonitor(env)
+    await env.reg_access(IDLE_BUDGET, 0)
+    await env.reg_access(RESEND_WAIT, 1)
+    for port in range(4):
+        await env.reg_access(SHAPER_RATE + port, 0xFFFF)
+
+    flows_total = 64 if int(dut.LAYOUT_SIZE.value) else 128
+    resend_groups = [1, 2]
+    load_groups = list(range(3, flows_total // 8))
+    for group in resend_groups + load_groups:
+        source = 5 if group in resend_groups else 3
+        for index in range(8):
+            flow = 8 * group + index
+            await env.add_flow(flow, source, flow, flow % 4, (flow // 4) % 8)
+        await env.send_status(source, 8 * group, SESSION_A, [(BASE, BASE)] * 8)
+
+    # One cut grant of one unit to each flow of the resend groups arms its probe
+    dut.running.value = 1
+    for group in resend_groups:
+        await env.send_status(5, 8 * group, SESSION_A, [(BASE + 1, BASE)] * 8)
+    resend_voqs = [8 * group + index for group in resend_groups for index in range(8)]
+    while any(not env.grants(voq) for voq in resend_voqs):
+        await env.clocks(1)
+    await env.clocks(300)
+
+    dut._log.info("starting the grant run")
+    start = env.cycle
+    requests = {group: BASE for group in load_groups}
+    resend_sent = None
+    longest_refusal = 0
+    refusal = 0
+    dut.status_valid.value = 1
+    for step in range(600):
+        if step % 8 == 0:
+            group = load_groups[(step // 8) % len(load_groups)]
+            requests[group] += 1
+            entries = [(requests[group], requests[group] - 1)] * 8
+            header, payload = status_header(3), status_payload(8 * group, SESSION_A, entries)
+        elif step in (81, 82):
+            group = resend_groups[step - 81]
+            header, payload = status_header(5), status_payload(8 * group, SESSION_A,
+                                                              [(BASE + 1, BASE)] * 8)
+        else:
+            dut.status_valid.value = 0
+            await RisingEdge(dut.clk)
+            dut.status_valid.value = 1
+            continue
+        dut.status_header.value = header
+        dut.status_payload.value = payload
+        while True:
+            await ReadOnly()
+            accepted = int(dut.status_ready.value)
+            await RisingEdge(dut.clk)
+            if accepted:
+                break
+            refusal += 1
+            longest_refusal = max(longest_refusal, refusal)
+        refusal = 0
+        if step == 82:
+            resend_sent = env.cycle
+    dut.status_valid.value = 0
+    end = env.cycle
+    await env.clocks(100)
+    dut.running.value = 0
+    await env.clocks(20)
+
+    decisions = sum(1 for cycle in monitor.decisions if start <= cycle < end)
+    dut._log.info("%d grant decisions in %d cycles, longest refusal %d cycles", decisions,
+                  end - start, longest_refusal)
+    assert decisions > 0.8 * (end - start), f"only {decisions} grant decisions, no grant run"
+    assert longest_refusal <= 4, f"status_ready low for {longest_refusal} cycles"
+    for voq in resend_voqs:
+        again = [(cycle, g) for cycle, g in env.grants(voq) if cycle >= start]
+        assert [g for _, g in again] == [BASE + 1], f"VOQ {voq}: sent again {again}"
+        assert again[0][0] - resend_sent <= 40, \
+            f"VOQ {voq}: resent {again[0][0] - resend_sent} cycles after its status"
+    counted = await env.reg_access(RESENDS)
+    assert counted == len(resend_voqs), f"RESENDS {counted}, expected {len(resend_voqs)}"
