@@ -387,10 +387,11 @@ shaper puts on the links. It is bounded by the port's credits:
 Over a long interval a port therefore issues at most five entries for each credit it earns, plus
 one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte packets,
 and at most 0.33 with 193-byte packets). Resends come on top and are rare. A credit cell carries
-the entries of one source, so in the worst case every entry takes a cell of its own, and a port
-sending 200-byte packets at its credit rate (about ten data cells a credit) puts at most five
-credit cells beside each ten data cells on the links. The ``esched`` unit test
-``credit_entries_follow_credits`` checks the bound.
+the entries of one source, so in the worst case every entry takes a cell of its own. With 200-byte
+packets a credit carries 10.24 data cells and a port issues at most 5.28 entries for it (four cut
+grants, one whole grant and 0.28 from returns), so it puts at most 5.2 credit cells beside each ten
+data cells on the links, against 2.2 with one cut token a credit. The ``esched`` unit test
+``credit_entries_follow_credits`` checks the bound on entries.
 
 The cut token is what keeps this bound. Without it a cut grant costs only its R − G, and a port
 whose flows ask for a few units at a time makes many cut grants for each credit. In ``make perf``
@@ -398,112 +399,84 @@ that rule made 95 percent of the grants cut grants, raised control cells to 0.14
 with links in XOFF for 43 percent of the cycles, and lost packets to reorder gap timeouts
 (``uniform-200-up`` 0.931 with 8 timeouts, 15 packets lost in ``hotspot-200-up``).
 
-The rule with one cut token a credit, before the status intake took a cell in every cycle, was
-measured one case at a time with ``make perf PERF_CASES=...``:
+With four cut tokens a credit and a status cell taken in every cycle, the cases below were run once
+each with ``make perf PERF_CASES=...`` at 17f92ce, still with the receive arbiter that stops a link
+behind a control cell it cannot take. The one-token figures in brackets are from the same cases
+run one at a time before the status intake changed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 14 10 14 26
+   :widths: 20 18 18 14 14 16
 
    * - Case
      - Delivered over offered (A, B)
      - Control share of A's link words (sent, received)
      - Cut grants of A in the window
-     - A's links in XOFF
+     - A's and B's links in XOFF
      - Loss
    * - ``uniform-200-up``
-     - 0.989 (0.985, 0.984)
-     - 0.114, 0.110
-     - 2,526 of 3,888
-     - 23 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+     - 0.994 (0.989, 0.988) [0.989 (0.985, 0.984)]
+     - 0.161, 0.115 [0.114, 0.110]
+     - 9,051 of 9,495 [2,526 of 3,888]
+     - 36 and 38 percent [23 percent at A]
+     - none
    * - ``hotspot-200-up``
-     - 0.902 (0.755, 1.005)
-     - 0.110, 0.115
-     - 2,561 of 3,604
-     - 0 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
-
-   * - ``credit-16-lowflows``
-     - 0.974 (0.935, 0.948)
-     - 0.115, 0.115
-     - 2,312 of 4,142
-     - 14 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
-
-   * - ``permutation-200-up``
-     - 0.868 (0.976, 0.814)
-     - 0.051, 0.062
-     - 0 of 2,569
-     - 47 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
-
-   * - ``uniform-mix-up``
-     - 1.025 (1.032, 1.028)
-     - 0.069, 0.077
-     - 716 of 2,840
-     - 12 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
-
-``uniform-mix-up`` passes, where the whole-credit rule gave 0.957 and 0.972 toward A and B because a
-2,048-byte credit carried about 1,830 bytes of mixed packets. ``uniform-200-up`` misses the 0.99
-target toward each adapter. In ``hotspot-200-up`` A is the hot
-spot, and its grants carried 862 bytes a credit on average, because 71 percent of them were cut
-grants of a few units that a token allows once a credit. The whole-credit rule gave 0.841 overall
-in ``hotspot-200-up`` and 0.56 toward each adapter in ``credit-16-lowflows``, where the charge now
-gives 0.963 and 0.977 with the bytes in transit counted alike at both window edges. In
-``permutation-200-up`` no grant is cut, and at the end of the window A's VOQs toward B hold 212 to
-2,508 units of unused credit, so the shortfall toward B lies at the source as with the whole-credit
-rule (0.870). A first form of the waiting port,
-which let a port pick held flows again whenever its balance was full, bounced those picks every
-few cycles on every port. The picks held off the status intake, the adapters held their links in
-XOFF for 94 percent of the window, and the case delivered 0.169 with 260 gap timeouts at A.
-
-With four cut tokens a credit and a status cell taken in every cycle, the 200-byte cases were run
-once each with ``make perf PERF_CASES=...`` at 17f92ce, still with the receive arbiter that stops
-a link behind a control cell it cannot take:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 14 10 14 26
-
-   * - Case
-     - Delivered over offered (A, B)
-     - Control share of A's link words (sent, received)
-     - Cut grants of A in the window
-     - A's links in XOFF
-     - Loss
-   * - ``uniform-200-up``
-     - 0.994 (0.989, 0.988)
-     - 0.161, 0.115
-     - 9,051 of 9,495
-     - 36 percent
-     - no packet lost, no drop
-   * - ``hotspot-200-up``
-     - 0.992 (0.980, 0.999)
-     - 0.148, 0.114
-     - 7,278 of 8,223
-     - 36 percent
-     - no packet lost, no drop
+     - 0.992 (0.980, 0.999) [0.902 (0.755, 1.005)]
+     - 0.148, 0.114 [0.110, 0.115]
+     - 7,278 of 8,223 [2,561 of 3,604]
+     - 36 and 0 percent [0 percent at A]
+     - none
    * - ``hotspot-200-plane``
      - 0.997 (0.992, 1.006)
      - 0.185, 0.134
      - 7,839 of 8,776
-     - 22 percent
-     - no packet lost, no drop
+     - 22 and 0 percent
+     - none
    * - ``hotspot-200-spread``
      - 0.995 (0.988, 1.000)
      - 0.179, 0.135
      - 7,539 of 8,404
-     - 22 percent
-     - no packet lost, no drop
+     - 22 and 0 percent
+     - none
+   * - ``credit-16-lowflows``
+     - 0.982 (0.949, 0.946) [0.974 (0.935, 0.948)]
+     - 0.124, 0.118 [0.115, 0.115]
+     - 2,983 of 4,790 [2,312 of 4,142]
+     - 11 and 30 percent [14 percent at A]
+     - none
+   * - ``permutation-200-up``
+     - 0.990 (0.982, 0.989) [0.868 (0.976, 0.814)]
+     - 0.051, 0.063 [0.051, 0.062]
+     - 0 of 2,563 [0 of 2,569]
+     - 43 and 14 percent [47 percent at A]
+     - none
+   * - ``uniform-mix-up``
+     - 1.030 (1.035, 1.027) [1.025 (1.032, 1.028)]
+     - 0.069, 0.077 [0.069, 0.077]
+     - 699 of 2,851 [716 of 2,840]
+     - 8 and 17 percent [12 percent at A]
+     - none
 
-The hot spot A now receives 0.980 to 0.992 of what is offered toward it, against 0.755, and its
-grants carry 465 to 491 bytes each. The sent control share of A rises from 0.110 to 0.148 in
-``hotspot-200-up``, within the bound above. What A still misses is held at its receive side: A
-holds its links in XOFF for 22 to 36 percent of the window, while the status output of
-``afa_rxarb`` never waited for ``afa_esched``. ``credit-16-lowflows``, ``permutation-200-up`` and
-``uniform-mix-up`` were not run again.
+In every case no packet was lost, and no fault, loss or drop counter of the RTL adapters or the
+peers (gap timeouts included) moved.
+The hot spot A now receives 0.980 to 0.992 of what is offered toward it, against 0.755 with one
+token, because 89 percent of its grants are cut grants that now follow the requests, 465 to 491
+bytes each. The sent control share of A rises from 0.110 to 0.148 in ``hotspot-200-up`` and from
+0.114 to 0.161 in ``uniform-200-up``, where the links spend more of the window in XOFF (36 and 38
+percent against 23) and the case still delivers more. What the hot spot still misses is held at
+its receive side: A holds its links in XOFF for 22 to 36 percent of the window, while the status
+output of ``afa_rxarb`` never waited for ``afa_esched``. ``uniform-200-up`` and
+``credit-16-lowflows`` miss 0.99 toward each adapter, and ``permutation-200-up`` toward A.
+
+With one token a credit, ``uniform-mix-up`` passed where the whole-credit rule gave 0.957 and 0.972
+toward A and B, because a 2,048-byte credit carried about 1,830 bytes of mixed packets. The
+whole-credit rule gave 0.841 overall in ``hotspot-200-up`` and 0.56 toward each adapter in
+``credit-16-lowflows``. In ``permutation-200-up`` no grant is cut, and with one token A's VOQs
+toward B held 212 to 2,508 units of unused credit at the end of the window, so that shortfall lay
+at the source. A first form of the waiting port, which let a port pick held flows again whenever
+its balance was full, bounced those picks every few cycles on every port. The picks held off the
+status intake, the adapters held their links in XOFF for 94 percent of the window, and the case
+delivered 0.169 with 260 gap timeouts at A.
 
 Setting the shaper
 ~~~~~~~~~~~~~~~~~~
