@@ -232,7 +232,7 @@ The last column names the test or run that covers each finding. Where a test fai
    * - C14
      - high
      - The measured table under Credit entries in ``doc/credit.rst`` is of the rule with one cut token a credit (its 0.755 toward the hot spot is the figure that the section now gives for one token), and no ``make perf`` result is given for four tokens a credit. Recomputed for 200-byte packets, a port may now issue 4 cut grants, 1 full grant and 0.28 grants from returns per credit earned, 5.28 entries against 2.28. In the worst case each entry is a credit cell of 5 words beside 10.24 data cells of 14 words, so credit cells can take 26.4 of 169.8 link words (0.156) against 11.4 of 154.8 (0.074) with one token, on links whose control share is already about 0.23 in ``control-256-spread``. The section's figure of at most five credit cells beside each ten data cells leaves out the returns, which make it 5.16.
-     - The five cases were run with four tokens a credit, with ``hotspot-200-plane`` and ``-spread``, and the table under Credit entries now gives delivery, the control share and the share of cycles in XOFF at both adapters beside the one-token figures. The sent control share of A rises from 0.114 to 0.161 in ``uniform-200-up`` and from 0.110 to 0.148 in ``hotspot-200-up``, below the 0.156 computed for credit cells alone plus the status share, and every case delivers as much as or more than with one token, so the token rate is kept and no cap on control load was added. The section now gives 5.2 credit cells beside each ten data cells.
+     - The five cases were run with four tokens a credit, with ``hotspot-200-plane`` and ``-spread``, and the table under Credit entries now gives delivery, the control share and the share of cycles in XOFF at both adapters beside the one-token figures. The sent control share of A rises from 0.114 to 0.161 in ``uniform-200-up`` and from 0.110 to 0.148 in ``hotspot-200-up``, status and credit cells together, and every case delivers as much as or more than with one token, so the token rate is kept and no cap on control load was added. The section now gives 5.2 credit cells beside each ten data cells.
      - ``make perf PERF_CASES=uniform-200-up,hotspot-200-up,hotspot-200-plane,hotspot-200-spread,credit-16-lowflows,permutation-200-up,uniform-mix-up`` at 17f92ce, one case at a time: 0.994, 0.992, 0.997, 0.995, 0.982, 0.990 and 1.030, with no loss. ``esched`` unit ``credit_entries_follow_credits`` checks the bound on entries
    * - C15
      - medium
