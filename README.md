@@ -171,12 +171,16 @@ it runs in every CI pass without failing it.
   `afa_rxarb` takes, beside 0.76 control cells a cycle. The arbiter takes a data cell whenever a
   link presents one, but on average 7.9 of A's 20 links present a status cell that `afa_esched`
   cannot take yet, and such a link stops reading once the cell behind it is whole, so its FIFO
-  fills and holds the link in XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
-  at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. A copy of
+  fills and holds the link in XOFF. `afa_esched` then took a status only in a cycle with no grant in its pick or decide stage, and
+  at about 0.57 status cells a cycle its status intake was busy in 0.95 of the cycles. A copy of
   the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
-  queue often full, so the intake of `afa_esched` needs to take a status beside a grant.
-  This is not fixed (`doc/performance.rst`, "200-byte packets at 64 adapters"). In the `make perf`
+  queue often full (`doc/performance.rst`, "200-byte packets at 64 adapters"). In the `make perf`
   run at afd65c8 `control-64-200-plane` delivers 0.882 and `control-64-plane` 0.978 toward A.
+  `afa_esched` now takes a status cell in every cycle (`doc/credit.rst`, Status intake), and with
+  four cut tokens a credit `control-64-200-spread` delivers 0.990 (0.982 toward A and 0.979 toward
+  B, one run at 17f92ce with the receive arbiter of afd65c8), while the status output of
+  `afa_rxarb` never waits for `afa_esched`. It still misses 0.99 toward A and B. The other
+  64-adapter cases were not run again.
 - **Loss at 256 adapters with four failed links:** `control-256-spread` loses 91 packets, with 96
   gap timeouts and 99 duplicates counted at the two RTL adapters, and delivers 0.652 (0.583 and
   0.542 toward A and B) in the `make perf` run at afd65c8. The cause is not found. This is a defect,
