@@ -110,7 +110,7 @@ module afa_esched_flow
   afa_flow_state_t [BANKS-1:0] applied;
   logic apply_reachable;
   logic [STAMP_W-1:0] apply_wait;
-  logic [STAMP_W-1:0] apply_pending;
+  afa_trip_pending_t apply_pending;
   logic [BANKS-1:0] sample_seen;
   logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
 
@@ -341,7 +341,7 @@ module afa_esched_flow
       .lookup       (accept),
       .lookup_source(status_cell.source),
       .wait_steps   (apply_wait),
-      .pending_steps(apply_pending),
+      .pending      (apply_pending),
       .sample_valid (apply_valid),
       .sample_source(apply_source),
       .sample_seen  (sample_seen),
@@ -361,29 +361,29 @@ module afa_esched_flow
     assign lane_listed[b] = in_list[b][ROW_W'(apply_row[b])] && !leaving;
 
     afa_esched_lane u_lane (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .stamp        (stamp),
-        .lane_valid   (lane_ok[b]),
-        .entry        (apply_entry[b]),
-        .session      (apply_session),
-        .reachable    (apply_reachable),
-        .wait_steps   (apply_wait),
-        .pending_steps(apply_pending),
-        .synced       (flow_synced[b][ROW_W'(apply_row[b])]),
-        .listed       (lane_listed[b]),
-        .current      (current[b]),
-        .port         (config_rdata[b].port),
-        .adopt        (lane_adopt[b]),
-        .raise        (lane_raise[b]),
-        .resend       (lane_resend[b]),
-        .sample_seen  (sample_seen[b]),
-        .sample_steps (sample_steps[b]),
-        .applied      (applied[b]),
-        .push         (lane_push[b]),
-        .charge_valid (charge_valid[b]),
-        .charge_port  (charge_port[b]),
-        .charge_units (charge_units[b])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .stamp       (stamp),
+        .lane_valid  (lane_ok[b]),
+        .entry       (apply_entry[b]),
+        .session     (apply_session),
+        .reachable   (apply_reachable),
+        .wait_steps  (apply_wait),
+        .pending     (apply_pending),
+        .synced      (flow_synced[b][ROW_W'(apply_row[b])]),
+        .listed      (lane_listed[b]),
+        .current     (current[b]),
+        .port        (config_rdata[b].port),
+        .adopt       (lane_adopt[b]),
+        .raise       (lane_raise[b]),
+        .resend      (lane_resend[b]),
+        .sample_seen (sample_seen[b]),
+        .sample_steps(sample_steps[b]),
+        .applied     (applied[b]),
+        .push        (lane_push[b]),
+        .charge_valid(charge_valid[b]),
+        .charge_port (charge_port[b]),
+        .charge_units(charge_units[b])
     );
 
     assign lane_flow[b] = apply_flow[b];

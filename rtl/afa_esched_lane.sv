@@ -12,7 +12,7 @@ module afa_esched_lane
     input  logic              [SESSION_W-1:0] session,
     input  logic                              reachable,
     input  logic              [  STAMP_W-1:0] wait_steps,
-    input  logic              [  STAMP_W-1:0] pending_steps,
+    input  afa_trip_pending_t                 pending,
     input  logic                              synced,
     input  logic                              listed,
     input  afa_flow_state_t                   current,
@@ -36,6 +36,8 @@ module afa_esched_lane
   logic probe_shown;
   logic probe_missing;
   logic backlog;
+  logic [PENDING-1:0] pending_passed;
+  logic pending_clear;
 
   // Charge stage
   logic spend_valid;
@@ -60,8 +62,15 @@ module afa_esched_lane
 
   assign adopt = lane_valid && unsynced;
   assign raise = !unsynced && count_newer(enqueued, current.requested);
-  assign resend = lane_valid && !unsynced && probe_missing && age > wait_steps &&
-      age > pending_steps && reachable;
+  // A status also waits out the round-trip samples still being written
+  for (genvar k = 0; k < PENDING; k++) begin : g_pending
+    assign pending_passed[k] = !pending.seen[k] || age > STAMP_W'(pending.steps[k]);
+  end
+
+  assign pending_clear = &pending_passed && (pending.seen == '0 || age > RESEND_FLOOR);
+
+  assign resend = lane_valid && !unsynced && probe_missing && age > wait_steps && pending_clear &&
+      reachable;
 
   // Time from the probe's credit to the first status that shows it
   assign sample_seen = lane_valid && !unsynced && probe_shown;

@@ -44,6 +44,15 @@ package afa_esched_pkg;
     logic [STAMP_W-1:0]   grant_time;
   } afa_flow_state_t;
 
+  // Round-trip samples not yet in the estimate a status read: those of the status one cycle ahead
+  // and the longest sample and old estimate of the status two cycles ahead
+  localparam int unsigned PENDING = BANKS + 2;
+
+  typedef struct packed {
+    logic [PENDING-1:0]             seen;
+    logic [PENDING-1:0][TRIP_W-1:0] steps;
+  } afa_trip_pending_t;
+
   // Status cell as the intake queue holds it
   typedef struct packed {
     logic [ADAPTER_W-1:0]          source;

@@ -6,17 +6,17 @@ module afa_esched_trip
 #(
     parameter int unsigned SOURCES = 256
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic [  STAMP_W-1:0]             resend_wait,
-    input  logic                             lookup,
-    input  logic [ADAPTER_W-1:0]             lookup_source,
-    output logic [  STAMP_W-1:0]             wait_steps,
-    output logic [  STAMP_W-1:0]             pending_steps,
-    input  logic                             sample_valid,
-    input  logic [ADAPTER_W-1:0]             sample_source,
-    input  logic [    BANKS-1:0]             sample_seen,
-    input  logic [    BANKS-1:0][TRIP_W-1:0] sample_steps
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic              [  STAMP_W-1:0]             resend_wait,
+    input  logic                                          lookup,
+    input  logic              [ADAPTER_W-1:0]             lookup_source,
+    output logic              [  STAMP_W-1:0]             wait_steps,
+    output afa_trip_pending_t                             pending,
+    input  logic                                          sample_valid,
+    input  logic              [ADAPTER_W-1:0]             sample_source,
+    input  logic              [    BANKS-1:0]             sample_seen,
+    input  logic              [    BANKS-1:0][TRIP_W-1:0] sample_steps
 );
 
   localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
@@ -46,10 +46,8 @@ module afa_esched_trip
   logic [TRIP_W-1:0] lookup_floored;
   logic wait_known;
   logic [STAMP_W-1:0] wait_default;
-  logic [TRIP_W-1:0] longest_floored;
-  logic [TRIP_W-1:0] update_bound;
-  logic [TRIP_W-1:0] write_bound;
-  logic [TRIP_W-1:0] pending_bound;
+  logic update_same;
+  logic write_same;
 
   // Take the samples of one status into a register stage
   always_ff @(posedge clk) begin
@@ -147,16 +145,24 @@ module afa_esched_trip
     end
   end
 
-  assign wait_steps = wait_known ? STAMP_W'(lookup_floored) : wait_default;
+  assign wait_steps  = wait_known ? STAMP_W'(lookup_floored) : wait_default;
 
   // Samples of the statuses one and two cycles ahead are not in the estimate read yet. Each can
-  // raise it to its longest sample at most, so the status also waits that long, which never
-  // resends earlier than the finished estimate would. The two waits are compared apart to keep
-  // the maximum off the RAM output.
-  assign longest_floored = (longest > TRIP_FLOOR) ? longest : TRIP_FLOOR;
-  assign update_bound = (update_valid && update_source == sample_source) ? longest_floored : '0;
-  assign write_bound = (trip_write && write_source == sample_source) ? trip_next_floored : '0;
-  assign pending_bound = (update_bound > write_bound) ? update_bound : write_bound;
-  assign pending_steps = STAMP_W'(pending_bound);
+  // raise it to its longest sample at most, and a lowered estimate stays below the old one, so the
+  // status also waits longer than each of these, which never resends earlier than the finished
+  // estimate would. Each is compared apart in the status lanes, to keep a maximum off the path.
+  assign update_same = update_valid && update_source == sample_source;
+  assign write_same  = write_valid && write_source == sample_source;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      pending.seen[b]  = update_same && update_seen[b];
+      pending.steps[b] = update_steps[b];
+    end
+    pending.seen[BANKS] = write_same;
+    pending.steps[BANKS] = write_longest;
+    pending.seen[BANKS+1] = write_same && write_known;
+    pending.steps[BANKS+1] = write_old;
+  end
 
 endmodule
