@@ -267,9 +267,10 @@ within two cycles and a run of grants cannot hold resends back (``esched`` unit
 ``resends_beside_grant_run``: 16 resends, each sent within 40 cycles of its status, beside 590 grant
 decisions in 600 cycles). The round-trip estimate of a source is written two cycles after
 the status that gave a sample, so a status of the same source one or two cycles later reads an
-estimate without that sample. Such a status waits at least the longest sample still being written
-as well. A sample can raise the estimate to at most its own length, so the status never resends
-earlier than it would with the finished estimate. It can wait one step longer, or for
+estimate without that sample. Such a status also waits longer than each sample still being
+written and than the estimate that a sample two cycles ahead replaces. An update raises the
+estimate to its longest sample at most and lowers it below the old one, so the status never
+resends earlier than it would with the finished estimate. It can wait one step longer, or for
 ``RESEND_WAIT`` when its source had no estimate yet, and a resend so held back comes with the
 next status of the flow.
 
