@@ -81,8 +81,9 @@ both forms of the wrapper.
 The checker ``afa_ram_1r1w_check`` is bound to every wrapper and fails on a read beside a write of
 the same address under ``NONE``. It skips the first clock edge, because the wrapper has no reset.
 The admission counts of ``afa_ibuf_enq`` and ``afa_ibuf_deq``, the pick copy of the list tails and
-the link RAM of ``afa_esched_list``, the link RAM of ``afa_ebuf_queue``, the row RAMs of
-``afa_reorder_store`` and the timer lanes of ``afa_reorder_timer`` use ``WRITE_FIRST``.
+the link RAM of ``afa_esched_list``, the round-trip estimates of ``afa_esched_trip``, the link RAM
+of ``afa_ebuf_queue``, the row RAMs of ``afa_reorder_store`` and the timer lanes of
+``afa_reorder_timer`` use ``WRITE_FIRST``.
 Tables whose callers bypass the RAM with the word of their own pipeline use ``DISCARD``.
 
 Three settings differ from the ORFS defaults:
