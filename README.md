@@ -205,7 +205,14 @@ it runs in every CI pass without failing it.
   unregistered value. At revision 5ebdb00, with the standby slots and the 256-cell multicast queue,
   `make synth AFA_UNIT=isched AFA_SIZE=FULL` gives 456,253 cells (208,441 um2) and +122 ps on all
   70,027 endpoints, and `make synth AFA_UNIT=isched AFA_SIZE=SMALL` gives +41 ps on all 18,666
-  endpoints, where it failed by -163 ps on 294 endpoints behind that input before. The
+  endpoints, where it failed by -163 ps on 294 endpoints behind that input before. With the status
+  intake of every cycle and its two-port flow banks, `make synth AFA_UNIT=esched AFA_SIZE=LAYOUT`
+  at ab50a3e gives +186 ps on all 37,301 endpoints (+217 ps before) and 254,874 cells (126,597
+  before), because each bank now holds four copies of its state, in flops at that size. A first
+  run failed by -352 ps on 2,928 endpoints, on the path from the maximum of the round-trip
+  samples still being written into the resend decision, which each status lane now compares
+  sample by sample. At full size the flow banks take 160 `fakeregfile_128x64` macros against
+  48. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no wire.
   The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
