@@ -240,7 +240,8 @@ cycle p + 2 or later sees the granted state.
    * - cycle p + 1, the grant's decision
      - The status is applied first. The decision uses R and G as the status leaves them,
        including an adoption with its session, which the grant's credit entry then echoes. The
-       grant writes its G over the status's word, with every other field as the status left it.
+       grant writes its G, its grant time and, when no credit is awaited, its probe over the
+       status's word, with every other field as the status left it.
    * - cycle p + 2, the grant's write
      - The grant comes first, as the interface specification gives for a status and a grant in one
        cycle. The status is applied to the granted word, so an adoption replaces the new G, a
@@ -253,7 +254,7 @@ In every row the flow ends in the state that applying the two one after the othe
 two charges add up to the advance of the charged point. A grant that takes a flow off its list in
 the cycle in which a status raises its request is followed by that status, which lists the flow
 again. The ``esched`` unit test ``status_and_grant_same_cycle`` moves an adoption and a raise of R
-from two cycles before a decision to five after it and checks every credit entry, with its
+from six cycles before a decision to five after it and checks every credit entry, with its
 session, against a reference that replays the decisions and the status in this order.
 
 Resends and the round-trip estimate
