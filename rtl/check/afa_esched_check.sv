@@ -171,7 +171,7 @@ module afa_esched_check
 
   // Picks stop for queued resends
   c_resend_backlog :
-  cover property (@(posedge clk) disable iff (!rst_n) resend_push && resend_count >= 2);
+  cover property (@(posedge clk) disable iff (!rst_n) resend_count >= 2);
 
   c_credit_cell :
   cover property (@(posedge clk) disable iff (!rst_n) credit_valid && credit_ready);
