@@ -893,6 +893,12 @@ limit.
      - 1,690,993
      - 309 s
 
+``make model`` was run again after the status intake took a cell in every cycle and a port earned
+four cut tokens a credit, neither of which the models describe (see `What the models leave out`_).
+The four configurations passed with the same state counts (``msg_one`` 134 s, ``msg_pair`` 58 s,
+``pipe_one`` 5 s, ``pipe_pair`` 43 s), and the thirteen variants below failed as listed, about six
+minutes in all at a load average of 8 to 11.
+
 ``make model`` then runs thirteen variants that must fail, each with one rule or one bypass taken
 back to its earlier form. Each fails with the counterexample listed below, ``cx_behind_adoption``
 after 48 seconds and the others within 8 seconds. The two forfeit variants, the probe variant and

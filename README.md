@@ -108,7 +108,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,032 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs`, both with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 1,894; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.146 and 0.153 at 64 (`control-64-spread`, 8b86536), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
-| Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
+| Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45, and again after the status intake change at 456d9b0 in about 6 minutes at a load average of 8 to 11 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 2 min 49 s with two at a time under a load average of 7 to 10 (6 min 30 s in an earlier run under a load average of 12 to 15), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
 | RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,907 of 2,921) and 98.4 percent of branches (1,999 of 2,032), and 120 of 120 cover points, in the clean-clone run of `.ci/run` at 7c1776a (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
