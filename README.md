@@ -234,7 +234,8 @@ it runs in every CI pass without failing it.
   there, because most of their logic carries a whole cell or is sized by a fixed count
   (`doc/implementation.rst`, "Cells of each unit"). The layout size `SIZE_LAYOUT` (2 links, 64 VOQs,
   64 flows) gives the smallest layouts of `afa_rxarb` (44,100 cells), `afa_req` (54,410) and
-  `afa_esched` (126,597 against 171,951 at `SIZE_SMALL`), counted by `make synth`, so `make pnr`
+  `afa_esched` (126,597 against 171,951 at `SIZE_SMALL`, and 254,874 since its flow banks have
+  status and grant ports), counted by `make synth`, so `make pnr`
   lays these three out at it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000
   cells, `afa_esched` and the other units far above that count cannot be laid out on this machine
   without a change of their structure.
