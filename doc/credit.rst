@@ -202,7 +202,8 @@ while one of these holds:
 * a lane of the backlog lists has fewer than two free places. A status entry that makes a flow
   backlogged puts the flow into the lane of its bank (eight places each), and the lists take one
   flow a cycle from the lanes, after the flows that grants put back;
-* the resend queue has fewer than three free places (see below).
+* the resend queue has fewer than three free places (see below), which needs the credit cell queue
+  to stay full while resends wait.
 
 ``status_rx.ready`` is therefore low only while the intake queue is full, which needs more than
 eight cells to arrive while the head waits. The lanes drain at one flow a cycle at most, so a
@@ -239,7 +240,8 @@ cycle p + 2 or later sees the granted state.
    * - cycle p + 1, the grant's decision
      - The status is applied first. The decision uses R and G as the status leaves them,
        including an adoption with its session, which the grant's credit entry then echoes. The
-       grant writes its G over the status's word, with every other field as the status left it.
+       grant writes its G, its grant time and, when no credit is awaited, its probe over the
+       status's word, with every other field as the status left it.
    * - cycle p + 2, the grant's write
      - The grant comes first, as the interface specification gives for a status and a grant in one
        cycle. The status is applied to the granted word, so an adoption replaces the new G, a
@@ -252,24 +254,38 @@ In every row the flow ends in the state that applying the two one after the othe
 two charges add up to the advance of the charged point. A grant that takes a flow off its list in
 the cycle in which a status raises its request is followed by that status, which lists the flow
 again. The ``esched`` unit test ``status_and_grant_same_cycle`` moves an adoption and a raise of R
-from two cycles before a decision to five after it and checks every credit entry, with its
+from six cycles before a decision to five after it and checks every credit entry, with its
 session, against a reference that replays the decisions and the status in this order.
 
 Resends and the round-trip estimate
 '''''''''''''''''''''''''''''''''''
 
-The resends decided by one status wait in a queue of ``RESEND_QUEUE_DEPTH`` (4) entries for a cycle
-without a grant and with room in the credit cell queue, because a grant and a resend can use the
-same position of a credit cell. The round-trip estimate of a source is written two cycles after
+The resends decided by one status wait in a queue of ``RESEND_QUEUE_DEPTH`` (6) entries for a cycle
+without a grant entry and with room in the credit cell queue, because a grant and a resend can use
+the same position of a credit cell. A held pick or one that grants nothing leaves the cycle free.
+While two or more entries wait, no grant is picked, so a cycle without a grant entry follows
+within two cycles and a run of grants cannot hold resends back (``esched`` unit
+``resends_beside_grant_run``: 16 resends, each sent within 40 cycles of its status, beside 590 grant
+decisions in 600 cycles). The round-trip estimate of a source is written two cycles after
 the status that gave a sample, so a status of the same source one or two cycles later reads an
-estimate without that sample. Such a status waits at least the longest sample still being written
-as well. A sample can raise the estimate to at most its own length, so the status never resends
-earlier than it would with the finished estimate. It can wait one step longer, or for
+estimate without that sample. Such a status also waits longer than each sample still being
+written and than the estimate that a sample two cycles ahead replaces. An update raises the
+estimate to its longest sample at most and lowers it below the old one, so the status never
+resends earlier than it would with the finished estimate. It can wait one step longer, or for
 ``RESEND_WAIT`` when its source had no estimate yet, and a resend so held back comes with the
 next status of the flow.
 
 Load
 ''''
+
+In ``make perf`` case ``control-256-spread`` (256 adapters, 240 of them with low-rate flows of
+200-byte packets, four links of A failed), run once at 17f92ce with the receive arbiter that
+passes one status cell a cycle, the checker counted 22,666 status cells at A and 22,195 at B over
+93,416 cycles, and at most 64 in one aligned window of 64 cycles, so the intake took one cell a
+cycle for whole windows. The intake queue never held more than the cell being taken
+(high-water 1 of 8) and the status output of ``afa_rxarb`` never waited for ``afa_esched``. The
+case delivered 0.904 (0.802 toward A and 0.815 toward B), against 0.652 before. The checker
+``afa_esched_check`` prints these counts at the end of every simulation.
 
 Grants and the idle budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,10 +389,11 @@ shaper puts on the links. It is bounded by the port's credits:
 Over a long interval a port therefore issues at most five entries for each credit it earns, plus
 one for each 2,048 bytes of rounding returned (0.28 of a credit per credit with 200-byte packets,
 and at most 0.33 with 193-byte packets). Resends come on top and are rare. A credit cell carries
-the entries of one source, so in the worst case every entry takes a cell of its own, and a port
-sending 200-byte packets at its credit rate (about ten data cells a credit) puts at most five
-credit cells beside each ten data cells on the links. The ``esched`` unit test
-``credit_entries_follow_credits`` checks the bound.
+the entries of one source, so in the worst case every entry takes a cell of its own. With 200-byte
+packets a credit carries 10.24 data cells and a port issues at most 5.28 entries for it (four cut
+grants, one whole grant and 0.28 from returns), so it puts at most 5.2 credit cells beside each ten
+data cells on the links, against 2.2 with one cut token a credit. The ``esched`` unit test
+``credit_entries_follow_credits`` checks the bound on entries.
 
 The cut token is what keeps this bound. Without it a cut grant costs only its R − G, and a port
 whose flows ask for a few units at a time makes many cut grants for each credit. In ``make perf``
@@ -384,65 +401,84 @@ that rule made 95 percent of the grants cut grants, raised control cells to 0.14
 with links in XOFF for 43 percent of the cycles, and lost packets to reorder gap timeouts
 (``uniform-200-up`` 0.931 with 8 timeouts, 15 packets lost in ``hotspot-200-up``).
 
-The rule as built was measured one case at a time with ``make perf PERF_CASES=...``:
+With four cut tokens a credit and a status cell taken in every cycle, the cases below were run once
+each with ``make perf PERF_CASES=...`` at 17f92ce, still with the receive arbiter that stops a link
+behind a control cell it cannot take. The one-token figures in brackets are from the same cases
+run one at a time before the status intake changed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 14 10 14 26
+   :widths: 20 18 18 14 14 16
 
    * - Case
      - Delivered over offered (A, B)
      - Control share of A's link words (sent, received)
      - Cut grants of A in the window
-     - A's links in XOFF
+     - A's and B's links in XOFF
      - Loss
    * - ``uniform-200-up``
-     - 0.989 (0.985, 0.984)
-     - 0.114, 0.110
-     - 2,526 of 3,888
-     - 23 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+     - 0.994 (0.989, 0.988) [0.989 (0.985, 0.984)]
+     - 0.161, 0.115 [0.114, 0.110]
+     - 9,051 of 9,495 [2,526 of 3,888]
+     - 36 and 38 percent [23 percent at A]
+     - none
    * - ``hotspot-200-up``
-     - 0.902 (0.755, 1.005)
-     - 0.110, 0.115
-     - 2,561 of 3,604
-     - 0 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
-
+     - 0.992 (0.980, 0.999) [0.902 (0.755, 1.005)]
+     - 0.148, 0.114 [0.110, 0.115]
+     - 7,278 of 8,223 [2,561 of 3,604]
+     - 36 and 0 percent [0 percent at A]
+     - none
+   * - ``hotspot-200-plane``
+     - 0.997 (0.992, 1.006)
+     - 0.185, 0.134
+     - 7,839 of 8,776
+     - 22 and 0 percent
+     - none
+   * - ``hotspot-200-spread``
+     - 0.995 (0.988, 1.000)
+     - 0.179, 0.135
+     - 7,539 of 8,404
+     - 22 and 0 percent
+     - none
    * - ``credit-16-lowflows``
-     - 0.974 (0.935, 0.948)
-     - 0.115, 0.115
-     - 2,312 of 4,142
-     - 14 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
-
+     - 0.982 (0.949, 0.946) [0.974 (0.935, 0.948)]
+     - 0.124, 0.118 [0.115, 0.115]
+     - 2,983 of 4,790 [2,312 of 4,142]
+     - 11 and 30 percent [14 percent at A]
+     - none
    * - ``permutation-200-up``
-     - 0.868 (0.976, 0.814)
-     - 0.051, 0.062
-     - 0 of 2,569
-     - 47 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
-
+     - 0.990 (0.982, 0.989) [0.868 (0.976, 0.814)]
+     - 0.051, 0.063 [0.051, 0.062]
+     - 0 of 2,563 [0 of 2,569]
+     - 43 and 14 percent [47 percent at A]
+     - none
    * - ``uniform-mix-up``
-     - 1.025 (1.032, 1.028)
-     - 0.069, 0.077
-     - 716 of 2,840
-     - 12 percent
-     - no packet lost, no drop, no gap timeout at either RTL adapter or any peer
+     - 1.030 (1.035, 1.027) [1.025 (1.032, 1.028)]
+     - 0.069, 0.077 [0.069, 0.077]
+     - 699 of 2,851 [716 of 2,840]
+     - 8 and 17 percent [12 percent at A]
+     - none
 
-``uniform-mix-up`` passes, where the whole-credit rule gave 0.957 and 0.972 toward A and B because a
-2,048-byte credit carried about 1,830 bytes of mixed packets. ``uniform-200-up`` misses the 0.99
-target toward each adapter. In ``hotspot-200-up`` A is the hot
-spot, and its grants carried 862 bytes a credit on average, because 71 percent of them were cut
-grants of a few units that a token allows once a credit. The whole-credit rule gave 0.841 overall
-in ``hotspot-200-up`` and 0.56 toward each adapter in ``credit-16-lowflows``, where the charge now
-gives 0.963 and 0.977 with the bytes in transit counted alike at both window edges. In
-``permutation-200-up`` no grant is cut, and at the end of the window A's VOQs toward B hold 212 to
-2,508 units of unused credit, so the shortfall toward B lies at the source as with the whole-credit
-rule (0.870). A first form of the waiting port,
-which let a port pick held flows again whenever its balance was full, bounced those picks every
-few cycles on every port. The picks held off the status intake, the adapters held their links in
-XOFF for 94 percent of the window, and the case delivered 0.169 with 260 gap timeouts at A.
+In every case no packet was lost, and no fault, loss or drop counter of the RTL adapters or the
+peers (gap timeouts included) moved.
+The hot spot A now receives 0.980 to 0.992 of what is offered toward it, against 0.755 with one
+token, because 89 percent of its grants are cut grants that now follow the requests, 465 to 491
+bytes each. The sent control share of A rises from 0.110 to 0.148 in ``hotspot-200-up`` and from
+0.114 to 0.161 in ``uniform-200-up``, where the links spend more of the window in XOFF (36 and 38
+percent against 23) and the case still delivers more. What the hot spot still misses is held at
+its receive side: A holds its links in XOFF for 22 to 36 percent of the window, while the status
+output of ``afa_rxarb`` never waited for ``afa_esched``. ``uniform-200-up`` and
+``credit-16-lowflows`` miss 0.99 toward each adapter, and ``permutation-200-up`` toward A.
+
+With one token a credit, ``uniform-mix-up`` passed where the whole-credit rule gave 0.957 and 0.972
+toward A and B, because a 2,048-byte credit carried about 1,830 bytes of mixed packets. The
+whole-credit rule gave 0.841 overall in ``hotspot-200-up`` and 0.56 toward each adapter in
+``credit-16-lowflows``. In ``permutation-200-up`` no grant is cut, and with one token A's VOQs
+toward B held 212 to 2,508 units of unused credit at the end of the window, so that shortfall lay
+at the source. A first form of the waiting port, which let a port pick held flows again whenever
+its balance was full, bounced those picks every few cycles on every port. The picks held off the
+status intake, the adapters held their links in XOFF for 94 percent of the window, and the case
+delivered 0.169 with 260 gap timeouts at A.
 
 Setting the shaper
 ~~~~~~~~~~~~~~~~~~
@@ -870,6 +906,12 @@ limit.
      - 2 VOQs in one stream, backlog 2 each, 1 credit in flight
      - 1,690,993
      - 309 s
+
+``make model`` was run again after the status intake took a cell in every cycle and a port earned
+four cut tokens a credit, neither of which the models describe (see `What the models leave out`_).
+The four configurations passed with the same state counts (``msg_one`` 134 s, ``msg_pair`` 58 s,
+``pipe_one`` 5 s, ``pipe_pair`` 43 s), and the thirteen variants below failed as listed, about six
+minutes in all at a load average of 8 to 11.
 
 ``make model`` then runs thirteen variants that must fail, each with one rule or one bypass taken
 back to its earlier form. Each fails with the counterexample listed below, ``cx_behind_adoption``

@@ -27,6 +27,7 @@ module afa_esched_flow
     output logic               [     FLOW_W-1:0]               reappend_flow,
     output logic               [     LIST_W-1:0]               reappend_list,
     output logic                                               bundle_valid,
+    output logic                                               resend_backlog,
     output afa_credit_bundle_t                                 bundle,
     output logic                                               sweep_done,
     output logic               [            3:0]               adoptions,
@@ -109,7 +110,7 @@ module afa_esched_flow
   afa_flow_state_t [BANKS-1:0] applied;
   logic apply_reachable;
   logic [STAMP_W-1:0] apply_wait;
-  logic [STAMP_W-1:0] apply_pending;
+  afa_trip_pending_t apply_pending;
   logic [BANKS-1:0] sample_seen;
   logic [BANKS-1:0][TRIP_W-1:0] sample_steps;
 
@@ -340,7 +341,7 @@ module afa_esched_flow
       .lookup       (accept),
       .lookup_source(status_cell.source),
       .wait_steps   (apply_wait),
-      .pending_steps(apply_pending),
+      .pending      (apply_pending),
       .sample_valid (apply_valid),
       .sample_source(apply_source),
       .sample_seen  (sample_seen),
@@ -360,29 +361,29 @@ module afa_esched_flow
     assign lane_listed[b] = in_list[b][ROW_W'(apply_row[b])] && !leaving;
 
     afa_esched_lane u_lane (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .stamp        (stamp),
-        .lane_valid   (lane_ok[b]),
-        .entry        (apply_entry[b]),
-        .session      (apply_session),
-        .reachable    (apply_reachable),
-        .wait_steps   (apply_wait),
-        .pending_steps(apply_pending),
-        .synced       (flow_synced[b][ROW_W'(apply_row[b])]),
-        .listed       (lane_listed[b]),
-        .current      (current[b]),
-        .port         (config_rdata[b].port),
-        .adopt        (lane_adopt[b]),
-        .raise        (lane_raise[b]),
-        .resend       (lane_resend[b]),
-        .sample_seen  (sample_seen[b]),
-        .sample_steps (sample_steps[b]),
-        .applied      (applied[b]),
-        .push         (lane_push[b]),
-        .charge_valid (charge_valid[b]),
-        .charge_port  (charge_port[b]),
-        .charge_units (charge_units[b])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .stamp       (stamp),
+        .lane_valid  (lane_ok[b]),
+        .entry       (apply_entry[b]),
+        .session     (apply_session),
+        .reachable   (apply_reachable),
+        .wait_steps  (apply_wait),
+        .pending     (apply_pending),
+        .synced      (flow_synced[b][ROW_W'(apply_row[b])]),
+        .listed      (lane_listed[b]),
+        .current     (current[b]),
+        .port        (config_rdata[b].port),
+        .adopt       (lane_adopt[b]),
+        .raise       (lane_raise[b]),
+        .resend      (lane_resend[b]),
+        .sample_seen (sample_seen[b]),
+        .sample_steps(sample_steps[b]),
+        .applied     (applied[b]),
+        .push        (lane_push[b]),
+        .charge_valid(charge_valid[b]),
+        .charge_port (charge_port[b]),
+        .charge_units(charge_units[b])
     );
 
     assign lane_flow[b] = apply_flow[b];
@@ -575,7 +576,8 @@ module afa_esched_flow
           granted: resend_granted
       };
 
-  // Resends wait for a cycle without a grant, because both use the bank positions of one cell
+  // Resends wait for a cycle without a grant entry, because both use the bank positions of one
+  // cell. Picks stop while two bundles wait, so a cycle without a grant follows two cycles later.
   afa_ebuf_fifo #(
       .DEPTH(RESEND_QUEUE_DEPTH),
       .WIDTH($bits(afa_credit_bundle_t))
@@ -590,15 +592,16 @@ module afa_esched_flow
       .count(resend_count)
   );
 
-  assign resend_pop = resend_queued && !grant_valid && cell_room;
+  assign resend_pop = resend_queued && !grant_live && cell_room;
+  assign resend_backlog = resend_count >= RESEND_COUNT_W'(2);
 
   // Credit entries, a grant at the bank position of its flow or the resends of one status
   always_comb begin
     bundle = '0;
-    if (grant_valid) begin
+    if (grant_live) begin
       bundle.source = grant_config.source;
       bundle.session = grant_state.session;
-      bundle.valid[grant_bank] = grant_live;
+      bundle.valid[grant_bank] = 1'b1;
       bundle.voq[grant_bank] = grant_config.voq;
       bundle.granted[grant_bank] = grant_next.granted;
     end else if (resend_pop) begin

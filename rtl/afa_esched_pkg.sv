@@ -9,7 +9,7 @@ package afa_esched_pkg;
   localparam int unsigned IDLE_W = 32;
   localparam int unsigned CELL_QUEUE_DEPTH = 8;
   localparam int unsigned STATUS_QUEUE_DEPTH = 8;
-  localparam int unsigned RESEND_QUEUE_DEPTH = 4;
+  localparam int unsigned RESEND_QUEUE_DEPTH = 6;
 
   // A port earns four cut tokens a credit and holds at most eight
   localparam int unsigned CUT_TOKEN_SHIFT = 2;
@@ -43,6 +43,15 @@ package afa_esched_pkg;
     logic [STAMP_W-1:0]   probe_time;
     logic [STAMP_W-1:0]   grant_time;
   } afa_flow_state_t;
+
+  // Round-trip samples not yet in the estimate a status read: those of the status one cycle ahead
+  // and the longest sample and old estimate of the status two cycles ahead
+  localparam int unsigned PENDING = BANKS + 2;
+
+  typedef struct packed {
+    logic [PENDING-1:0]             seen;
+    logic [PENDING-1:0][TRIP_W-1:0] steps;
+  } afa_trip_pending_t;
 
   // Status cell as the intake queue holds it
   typedef struct packed {

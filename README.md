@@ -47,7 +47,7 @@ two-instance top-level tests.
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
 | `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
-| `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
+| `afa_esched` | one status cell taken every cycle beside grant picks and decisions, flow table applied eight entries a cycle through banks with status and grant ports, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
 
 ## Build and test
@@ -108,7 +108,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,032 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs`, both with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 1,894; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.146 and 0.153 at 64 (`control-64-spread`, 8b86536), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
-| Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
+| Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45, and again after the status intake change at 456d9b0 in about 6 minutes at a load average of 8 to 11 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | FORMAL_RESULT_PENDING | `make formal`, `make formal-long`, `make formal-faults` |
 | RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,907 of 2,921) and 98.4 percent of branches (1,999 of 2,032), and 120 of 120 cover points, in the clean-clone run of `.ci/run` at 7c1776a (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
@@ -125,9 +125,13 @@ it runs in every CI pass without failing it.
   9,216-byte case and every uniform, permutation and hot-spot case with mixed packets. The 200-byte
   uniform cases deliver 0.993 to 0.996 overall but `uniform-200-up` 0.983 toward B. The 200-byte
   permutation cases deliver 0.984 to 0.991 and 0.974 to 0.978 toward A, which holds its links in
-  XOFF for 29 to 44 percent of link cycles. The 200-byte hot-spot cases deliver 0.90 and 0.75
-  toward the hot spot A, because 71 percent of A's credits are cut grants, limited to one cut
-  token a credit. `credit-16-lowflows` delivers 0.983 (0.959 and 0.955 toward A and B),
+  XOFF for 29 to 44 percent of link cycles. The 200-byte hot-spot cases delivered 0.90 and 0.75
+  toward the hot spot A there, because 71 percent of A's credits were cut grants, limited to one
+  cut token a credit. With four cut tokens a credit and a status cell taken in every cycle (one
+  run each at 17f92ce, `doc/credit.rst`, Credit entries) they deliver 0.992 to 0.997 overall and
+  0.980 (`hotspot-200-up`), 0.992 (`-plane`) and 0.988 (`-spread`) toward A, with no loss, while A
+  holds its links in XOFF for 22 to 36 percent of the window, and `uniform-200-up` delivers 0.994
+  (0.989 and 0.988 toward A and B). `credit-16-lowflows` delivers 0.983 (0.959 and 0.955 toward A and B),
   `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B. None of these loses a packet. The
   short CI versions (`dv/perf/test_perf.py`) run as expected failures where they still fail.
 - **Link failure soon after the traffic starts:** every reorder context holds its first cells for
@@ -167,12 +171,16 @@ it runs in every CI pass without failing it.
   `afa_rxarb` takes, beside 0.76 control cells a cycle. The arbiter takes a data cell whenever a
   link presents one, but on average 7.9 of A's 20 links present a status cell that `afa_esched`
   cannot take yet, and such a link stops reading once the cell behind it is whole, so its FIFO
-  fills and holds the link in XOFF. `afa_esched` takes a status only in a cycle with no grant in its pick or decide stage, and
-  at about 0.57 status cells a cycle its status intake is busy in 0.95 of the cycles. A copy of
+  fills and holds the link in XOFF. `afa_esched` then took a status only in a cycle with no grant in its pick or decide stage, and
+  at about 0.57 status cells a cycle its status intake was busy in 0.95 of the cycles. A copy of
   the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
-  queue often full, so the intake of `afa_esched` needs to take a status beside a grant.
-  This is not fixed (`doc/performance.rst`, "200-byte packets at 64 adapters"). In the `make perf`
+  queue often full (`doc/performance.rst`, "200-byte packets at 64 adapters"). In the `make perf`
   run at afd65c8 `control-64-200-plane` delivers 0.882 and `control-64-plane` 0.978 toward A.
+  `afa_esched` now takes a status cell in every cycle (`doc/credit.rst`, Status intake), and with
+  four cut tokens a credit `control-64-200-spread` delivers 0.990 (0.982 toward A and 0.979 toward
+  B, one run at 17f92ce with the receive arbiter of afd65c8), while the status output of
+  `afa_rxarb` never waits for `afa_esched`. It still misses 0.99 toward A and B. The other
+  64-adapter cases were not run again.
 - **Loss at 256 adapters with four failed links:** `control-256-spread` loses 91 packets, with 96
   gap timeouts and 99 duplicates counted at the two RTL adapters, and delivers 0.652 (0.583 and
   0.542 toward A and B) in the `make perf` runs at afd65c8 and 33d9cfc. This is a defect, not a
@@ -231,7 +239,14 @@ it runs in every CI pass without failing it.
   unregistered value. At revision 5ebdb00, with the standby slots and the 256-cell multicast queue,
   `make synth AFA_UNIT=isched AFA_SIZE=FULL` gives 456,253 cells (208,441 um2) and +122 ps on all
   70,027 endpoints, and `make synth AFA_UNIT=isched AFA_SIZE=SMALL` gives +41 ps on all 18,666
-  endpoints, where it failed by -163 ps on 294 endpoints behind that input before. The
+  endpoints, where it failed by -163 ps on 294 endpoints behind that input before. With the status
+  intake of every cycle and its two-port flow banks, `make synth AFA_UNIT=esched AFA_SIZE=LAYOUT`
+  at ab50a3e gives +186 ps on all 37,301 endpoints (+217 ps before) and 254,874 cells (126,597
+  before), because each bank now holds four copies of its state, in flops at that size. A first
+  run failed by -352 ps on 2,928 endpoints, on the path from the maximum of the round-trip
+  samples still being written into the resend decision, which each status lane now compares
+  sample by sample. At full size the flow banks take 160 `fakeregfile_128x64` macros against
+  48. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no wire.
   The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
@@ -253,7 +268,8 @@ it runs in every CI pass without failing it.
   there, because most of their logic carries a whole cell or is sized by a fixed count
   (`doc/implementation.rst`, "Cells of each unit"). The layout size `SIZE_LAYOUT` (2 links, 64 VOQs,
   64 flows) gives the smallest layouts of `afa_rxarb` (44,100 cells), `afa_req` (54,410) and
-  `afa_esched` (126,597 against 171,951 at `SIZE_SMALL`), counted by `make synth`, so `make pnr`
+  `afa_esched` (126,597 against 171,951 at `SIZE_SMALL`, and 254,874 since its flow banks have
+  status and grant ports), counted by `make synth`, so `make pnr`
   lays these three out at it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000
   cells, `afa_esched` and the other units far above that count cannot be laid out on this machine
   without a change of their structure.
