@@ -1266,6 +1266,14 @@ and the unicast cells spent a mean of 128 to 226 cycles in the fabric toward A (
 to 100 toward B. A dropped 5,329 status cells and B 6,998. The case still missed the throughput
 target (0.904, 0.810 toward A), and the reference peers dropped 5 packets at their VOQ depth limit.
 
+On a copy whose ``afa_esched`` takes a status cell in every cycle beside its grants, but whose links
+still hold control cells in their data path, the case lost no packet either, with no gap timeout or
+duplicate, and delivered 0.924 (0.870 toward A). The margin was small. On average 3.0 of A's links
+still presented a status cell that waited for the single control grant of ``afa_rxarb``, A held
+its links in XOFF for 8.5 percent of link cycles and B for 24 percent, and unicast cells spent up
+to 2,216 cycles in the fabric toward A, 1,069 of them longer than the gap timeout. Only the
+control queues keep the data of a link from waiting behind its control cells.
+
 The top test ``data_behind_status_load`` reproduces the loss at the reduced size (see the
 verification guide). A rule that stops the gap timer while the adapter holds a link in XOFF was
 tried and not adopted. On a copy of the design whose reorder time base stood still in every cycle

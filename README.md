@@ -188,7 +188,8 @@ it runs in every CI pass without failing it.
   them when a queue is full, both the test and `control-256-spread` lost no packet to a gap timeout
   (no gap timeout or duplicate at A or B, fabric transit toward A at most 826 cycles), though the
   case still delivered only 0.904 (`doc/performance.rst`, "Loss at 256 adapters"). The test also
-  passed on a copy whose `afa_esched` takes a status cell in every cycle.
+  passed on a copy whose `afa_esched` takes a status cell in every cycle, and so did the case
+  (0.924, no gap timeout), but with cells toward A up to 2,216 cycles in the fabric.
   `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020) pass.
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
