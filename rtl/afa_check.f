@@ -7,6 +7,7 @@ rtl/check/afa_csr_check.sv
 rtl/check/afa_spray_check.sv
 rtl/check/afa_reorder_buffer_check.sv
 rtl/check/afa_reorder_slice_check.sv
+rtl/check/afa_reorder_expiry_check.sv
 rtl/check/afa_reorder_timer_check.sv
 rtl/check/afa_reorder_check.sv
 rtl/check/afa_ibuf_check.sv
@@ -23,3 +24,4 @@ rtl/check/afa_isched_bound_check.sv
 rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv
 rtl/check/afa_ram_1r1w_check.sv
+rtl/check/afa_rxarb_queue_check.sv

@@ -44,6 +44,8 @@ rtl/afa_esched_shaper.sv
 rtl/afa_esched_return.sv
 rtl/afa_esched_list.sv
 rtl/afa_esched_trip.sv
+rtl/afa_esched_bank.sv
+rtl/afa_esched_lane.sv
 rtl/afa_esched_flow.sv
 rtl/afa_esched_cell.sv
 rtl/afa_esched_regs.sv
@@ -87,6 +89,7 @@ rtl/afa_reorder.sv
 rtl/afa_req_build.sv
 rtl/afa_req.sv
 rtl/afa_rxarb_skid.sv
+rtl/afa_rxarb_queue.sv
 rtl/afa_rxarb.sv
 rtl/afa_spray_data.sv
 rtl/afa_spray_ctrl.sv

@@ -179,6 +179,12 @@
 
 /* Link window */
 #define AFA_LINK_UP                    AFA_REG(AFA_WIN_LINK, 0x000)
+#define AFA_LINK_STATUS_QUEUE_DROPS    AFA_REG(AFA_WIN_LINK, 0x010)
+#define AFA_LINK_CREDIT_QUEUE_DROPS    AFA_REG(AFA_WIN_LINK, 0x011)
+#define AFA_LINK_REACH_QUEUE_DROPS     AFA_REG(AFA_WIN_LINK, 0x012)
+#define AFA_LINK_STATUS_QUEUE_PEAK     AFA_REG(AFA_WIN_LINK, 0x014)
+#define AFA_LINK_CREDIT_QUEUE_PEAK     AFA_REG(AFA_WIN_LINK, 0x015)
+#define AFA_LINK_REACH_QUEUE_PEAK      AFA_REG(AFA_WIN_LINK, 0x016)
 #define AFA_LINK_RX_CELLS(link)        AFA_REG(AFA_WIN_LINK, AFA_TABLE_WORD + 4u * (link) + 0u)
 #define AFA_LINK_TX_CELLS(link)        AFA_REG(AFA_WIN_LINK, AFA_TABLE_WORD + 4u * (link) + 1u)
 #define AFA_LINK_CRC_ERRORS(link)      AFA_REG(AFA_WIN_LINK, AFA_TABLE_WORD + 4u * (link) + 2u)
@@ -244,8 +250,11 @@
 #define AFA_SHAPER_RATE_800G     7530u
 /* Ports that share m_axis (256 bytes a cycle) in equal parts */
 #define AFA_SHAPER_RATE_SHARED(ports) ((8192u + (ports) - 1u) / (ports))
-#define AFA_DEFAULT_IDLE_BUDGET_FULL    4608u
-#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 1888u
+/* Reset values of the buffer level and the idle budget, which follow the egress buffer count */
+#define AFA_DEFAULT_FULL_LEVEL_FULL     4648u
+#define AFA_DEFAULT_FULL_LEVEL_REDUCED  424u
+#define AFA_DEFAULT_IDLE_BUDGET_FULL    3072u
+#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 256u
 #define AFA_DEFAULT_RESEND_WAIT  72u
 
 #endif

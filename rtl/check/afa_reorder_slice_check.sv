@@ -7,7 +7,8 @@ module afa_reorder_slice_check
     parameter afa_size_t   SZ            = SIZE_FULL,
     parameter int unsigned SLICE         = 0,
     parameter int unsigned FOLLOW_DEPTH  = 8,
-    parameter int unsigned RELEASE_DEPTH = 64
+    parameter int unsigned RELEASE_DEPTH = 64,
+    parameter int unsigned TIMER_TURN    = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,8 +43,6 @@ module afa_reorder_slice_check
     input logic                            push_tail,
     input logic         [        SLOT_W:0] stash_used,
     input logic         [             7:0] follow_count,
-    input logic                            follow_push_arrival,
-    input logic                            follow_pop_arrival,
     input logic         [             7:0] release_count,
 
     input logic [15:0] gap_cycles,
@@ -101,7 +100,6 @@ module afa_reorder_slice_check
   logic [TALLY_W-1:0] in_store;
   logic [TALLY_W-1:0] in_queue;
   logic [TALLY_W-1:0] in_decision;
-  logic [TALLY_W-1:0] in_follow;
   logic [2:0] queued_buffers;
   logic [2:0] removed;
 
@@ -124,9 +122,7 @@ module afa_reorder_slice_check
       returned <= '0;
       in_store <= '0;
       in_queue <= '0;
-      in_follow <= '0;
     end else begin
-      in_follow <= in_follow + TALLY_W'(follow_push_arrival) - TALLY_W'(follow_pop_arrival);
       taken <= taken + TALLY_W'(rdesc_valid && rdesc_ready);
       returned <= returned + TALLY_W'(rel_valid && rel_ready && rel_has_buffer);
       in_store <= in_store + TALLY_W'(decide_unicast && store_insert) - TALLY_W'(removed);
@@ -137,7 +133,7 @@ module afa_reorder_slice_check
 
 `ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
-      (taken - returned) == (in_store + in_queue + in_decision + in_follow))
+      (taken - returned) == (in_store + in_queue + in_decision))
   else
     $error(
         "descriptor count mismatch: taken %0d returned %0d store %0d queue %0d",
@@ -166,11 +162,13 @@ module afa_reorder_slice_check
   localparam int unsigned TRACKED = CONTEXTS;
 `endif
   localparam int unsigned TRACK_W = (TRACKED > 1) ? $clog2(TRACKED) : 1;
+  localparam int unsigned RESTARTS = 8;
+  localparam int unsigned RESTART_W = $clog2(RESTARTS + 1);
 
   logic [TRACKED-1:0] delivered_any;
   logic [TRACKED-1:0][SEQ_W-1:0] delivered_last;
-  logic [TRACKED-1:0] restart_pending;
-  logic [TRACKED-1:0][TALLY_W-1:0] restart_at;
+  logic [TRACKED-1:0][RESTART_W-1:0] restart_count;
+  logic [TRACKED-1:0][RESTARTS-1:0][TALLY_W-1:0] restart_at;
   logic [TALLY_W-1:0] pushed;
   logic [TALLY_W-1:0] popped;
   logic [TRACK_W-1:0] rel_index;
@@ -178,7 +176,6 @@ module afa_reorder_slice_check
   logic rel_tracked;
   logic decide_tracked;
   logic [SEQ_W-1:0] rel_step;
-  logic [TALLY_W-1:0] restart_distance;
   logic rel_restart;
   logic [3:0] pushes;
 
@@ -198,8 +195,47 @@ module afa_reorder_slice_check
   assign decide_tracked = 1'b1;
 `endif
   assign rel_step = rel_meta.seq - delivered_last[rel_index];
-  assign restart_distance = popped - restart_at[rel_index];
-  assign rel_restart = restart_pending[rel_index] && !restart_distance[TALLY_W-1];
+
+  // Restarts of a context whose first release is still queued, oldest first. A release that
+  // reaches one or more of them starts a new sequence space.
+  logic pop_tracked;
+  logic restart_now;
+  logic [RESTART_W-1:0] reached;
+  logic [RESTARTS-1:0][TALLY_W-1:0] kept_at;
+  logic [RESTART_W-1:0] kept_count;
+  logic [RESTARTS-1:0][TALLY_W-1:0] next_at;
+  logic [RESTART_W-1:0] next_count;
+  logic restart_overflow;
+
+  assign pop_tracked = rel_valid && rel_ready && !rel_meta.mcast && rel_tracked;
+  assign restart_now = decide_unicast && decide_tracked && ctx_write && (tag_next != tag_now);
+  assign rel_restart = (reached != '0);
+
+  always_comb begin
+    reached = '0;
+    for (int i = 0; i < RESTARTS; i++) begin
+      logic [TALLY_W-1:0] distance;
+      distance = popped - restart_at[rel_index][i];
+      if ((i < 32'(restart_count[rel_index])) && !distance[TALLY_W-1]) reached = RESTART_W'(i + 1);
+    end
+
+    kept_at = restart_at[rel_index];
+    kept_count = restart_count[rel_index];
+    if (pop_tracked) begin
+      for (int i = 0; i < RESTARTS; i++) begin
+        kept_at[i] = ((i + 32'(reached)) < RESTARTS) ? restart_at[rel_index][i+32'(reached)] : '0;
+      end
+      kept_count = restart_count[rel_index] - reached;
+    end
+
+    next_at = (rel_index == decide_index) ? kept_at : restart_at[decide_index];
+    next_count = (rel_index == decide_index) ? kept_count : restart_count[decide_index];
+    restart_overflow = restart_now && (32'(next_count) >= RESTARTS);
+    if (restart_now && (32'(next_count) < RESTARTS)) begin
+      next_at[next_count] = pushed;
+      next_count = next_count + 1'b1;
+    end
+  end
 
   always_comb begin
     pushes = '0;
@@ -210,6 +246,9 @@ module afa_reorder_slice_check
   end
 
 `ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_overflow)
+  else $error("more than %0d restarts of context %0d queued", RESTARTS, decide_context);
+
   // The queue takes at most one lookup's width of releases a cycle
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pushes) <= LOOKUP_WIDTH)
   else $error("%0d releases from one decision", pushes);
@@ -219,25 +258,24 @@ module afa_reorder_slice_check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       delivered_any <= '0;
-      restart_pending <= '0;
+      restart_count <= '0;
       pushed <= '0;
       popped <= '0;
     end else begin
       pushed <= pushed + TALLY_W'(pushes);
       popped <= popped + TALLY_W'(rel_valid && rel_ready);
-      if (rel_valid && rel_ready && !rel_meta.mcast && rel_tracked) begin
-        if (rel_restart) begin
-          restart_pending[rel_index] <= 1'b0;
-          delivered_any[rel_index]   <= 1'b0;
-        end
+      if (pop_tracked) begin
+        if (rel_restart) delivered_any[rel_index] <= 1'b0;
         if (rel_op == REL_DELIVER) begin
           delivered_any[rel_index]  <= 1'b1;
           delivered_last[rel_index] <= rel_meta.seq;
         end
+        restart_at[rel_index] <= kept_at;
+        restart_count[rel_index] <= kept_count;
       end
-      if (decide_unicast && decide_tracked && ctx_write && (tag_next != tag_now)) begin
-        restart_pending[decide_index] <= 1'b1;
-        restart_at[decide_index] <= pushed;
+      if (restart_now) begin
+        restart_at[decide_index] <= next_at;
+        restart_count[decide_index] <= next_count;
       end
     end
   end
@@ -284,12 +322,13 @@ module afa_reorder_slice_check
       assert (32'(follow_count) <= FOLLOW_DEPTH);
       assert (32'(release_count) <= RELEASE_DEPTH);
       if (decide_unicast && store_insert) assert (store_insert_room);
-      assert ((taken - returned) == (in_store + in_queue + in_decision + in_follow));
+      assert ((taken - returned) == (in_store + in_queue + in_decision));
       if (decide_unicast) begin
         assert (32'(decide_context) < CONTEXTS);
         assert (slice_of(decide_context) == 1'(SLICE));
       end
       assert (32'(pushes) <= LOOKUP_WIDTH);
+      assert (!restart_overflow);
       if (rel_deliver && delivered_any[rel_index] && !rel_restart) assert (rel_in_order);
       if (rel_deliver && rel_meta.sop) assert (!packet_open[rel_index]);
       if (rel_deliver && !rel_meta.sop) assert (rel_continues);
@@ -325,13 +364,19 @@ module afa_reorder_slice_check
 
   // Every buffer leaves within the longer of the gap timeout and the skew hold, plus a slack. A
   // cycle without room in the release queue is not counted, and a purge step restarts the count,
-  // because arrivals wait for the purge walk to end. The simulation slack lets every held cell and
-  // timer expiry of the slice go first.
+  // because the cells of an abandoned tag leave only with its walk. Both slacks hold the bound on
+  // expiry detection of the reorder guide. The proof adds 12 cycles for the scan that follows,
+  // and the simulation lets every held cell of the slice and both queues go first.
+  localparam int unsigned SLICE_CONTEXTS = CONTEXTS / REORDER_SLICES;
+  localparam int unsigned TIMER_ROWS = (SLICE_CONTEXTS + 15) / 16;
+  localparam int unsigned ROW_MATES = (SLICE_CONTEXTS < 16) ? SLICE_CONTEXTS - 1 : 15;
+  localparam int unsigned DETECT_BOUND = (SLICE_CONTEXTS + ROW_MATES) * TIMER_TURN
+      + 2 * TIMER_ROWS + 3;
 `ifdef FORMAL
-  localparam int unsigned PROGRESS_SLACK = 12;
+  localparam int unsigned PROGRESS_SLACK = DETECT_BOUND + 12;
 `else
   localparam int unsigned PROGRESS_SLACK = SZ.reorder_sets * SZ.reorder_ways + SZ.stash_entries
-      + CONTEXTS / 2 + FOLLOW_DEPTH + RELEASE_DEPTH + 32;
+      + DETECT_BOUND + FOLLOW_DEPTH + RELEASE_DEPTH + 32;
 `endif
   localparam int unsigned AGE_W = 20;
 
@@ -450,44 +495,43 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .SZ           (SZ),
     .SLICE        (SLICE),
     .FOLLOW_DEPTH (FOLLOW_DEPTH),
-    .RELEASE_DEPTH(RELEASE_DEPTH)
+    .RELEASE_DEPTH(RELEASE_DEPTH),
+    .TIMER_TURN   (TIMER_TURN)
 ) u_reorder_slice_check (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .rdesc_valid        (arrival_valid),
-    .rdesc_ready        (arrival_take),
-    .rdesc_buffer       (arrival_buffer),
-    .rel_valid          (release_valid),
-    .rel_ready          (release_pop),
-    .rel_op             (release_head.op),
-    .rel_has_buffer     (release_head.has_buffer),
-    .rel_buffer         (release_head.buffer),
-    .rel_context        (release_head.context_id),
-    .rel_meta           (release_head.meta),
-    .compare_arrival    (s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_MCAST})),
-    .decide_valid       (s2_valid),
-    .decide_kind        (s2_op.kind),
-    .decide_context     (s2_op.context_id),
-    .decide_unicast     (s2_unicast),
-    .tag_now            (tag_now),
-    .tag_next           (ctx_next.tag),
-    .ctx_write          (ctx_write),
-    .store_insert       (insert),
-    .store_remove       (remove),
-    .store_insert_room  (u_store.insert_room),
-    .push_entry         (push_entry),
-    .push_valid         (push_valid),
-    .push_abort         (push_abort),
-    .push_tail          (push_tail),
-    .stash_used         (stash_used),
-    .follow_count       (8'(follow_count)),
-    .follow_push_arrival(follow_push && (follow_in.kind == OP_ARRIVE)),
-    .follow_pop_arrival (follow_pop && (follow_head.kind == OP_ARRIVE)),
-    .release_count      (8'(release_count)),
-    .gap_cycles         (gap_timeout),
-    .skew_cycles        (skew_hold),
-    .gap_timeout        (count_gap_timeout_pulse),
-    .gap_skip           (count_gap_timeout),
-    .expected_before    (ctx_candidate[ctx_forward].expected),
-    .expected_after     (ctx_next.expected)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rdesc_valid      (arrival_valid),
+    .rdesc_ready      (arrival_take),
+    .rdesc_buffer     (arrival_buffer),
+    .rel_valid        (release_valid),
+    .rel_ready        (release_pop),
+    .rel_op           (release_head.op),
+    .rel_has_buffer   (release_head.has_buffer),
+    .rel_buffer       (release_head.buffer),
+    .rel_context      (release_head.context_id),
+    .rel_meta         (release_head.meta),
+    .compare_arrival  (s1_valid && (s1_op.kind inside {OP_ARRIVE, OP_MCAST})),
+    .decide_valid     (s2_valid),
+    .decide_kind      (s2_op.kind),
+    .decide_context   (s2_op.context_id),
+    .decide_unicast   (s2_unicast),
+    .tag_now          (tag_now),
+    .tag_next         (ctx_next.tag),
+    .ctx_write        (ctx_write),
+    .store_insert     (insert),
+    .store_remove     (remove),
+    .store_insert_room(u_store.insert_room),
+    .push_entry       (push_entry),
+    .push_valid       (push_valid),
+    .push_abort       (push_abort),
+    .push_tail        (push_tail),
+    .stash_used       (stash_used),
+    .follow_count     (8'(follow_count)),
+    .release_count    (8'(release_count)),
+    .gap_cycles       (gap_timeout),
+    .skew_cycles      (skew_hold),
+    .gap_timeout      (count_gap_timeout_pulse),
+    .gap_skip         (count_gap_timeout),
+    .expected_before  (ctx_candidate[ctx_forward].expected),
+    .expected_after   (ctx_next.expected)
 );

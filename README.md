@@ -45,7 +45,7 @@ two-instance top-level tests.
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
 | `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a new purge tag only after the walk of the previous one, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
 | `afa_esched` | flow table applied eight entries a cycle, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
@@ -67,7 +67,7 @@ make lint test elab formal COVERAGE=1
 | `make test` | every pytest entry under `dv/`: the model self-tests, the unit testbenches (with both forms of the RAM wrappers, behavioural and as synthesized onto the macros), the two-instance top-level tests and the mutants, on Verilator with assertions on, in parallel. With `COVERAGE=1` every testbench is built with line, branch and cover-point coverage, and the run then fails when less than 90 percent of the RTL lines or branches (checkers excluded) were hit or a cover point of `rtl/check` was not hit (`dv/README.rst`) |
 | `make elab` | Yosys elaborates the full-size design (no latch allowed) and checks every net of the flattened design at `SIZE_SMALL` and at `SIZE_LAYOUT` (no undriven or multiply driven net, no combinational loop, no latch) |
 | `make synth-check` | run by `make test` (`dv/syn/test_synth_check.py`): `make synth` on `afa_csr`, `afa_reach` and `afa_link` at the reduced size, a check of their timing summaries, and the csr unit tests on the `afa_csr` netlist in Icarus with the ASAP7 cell models (`doc/implementation.rst`) |
-| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with the bound on C − Q, the egress output, the delivery order of a reorder slice and the reorder timer scan, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
+| `make formal` | SymbiYosys proofs at small sizes of the RAM wrapper's collision rule, the two free lists, the credit intake with both bounds on C − Q, the egress output, the delivery order of a reorder slice, the reorder timer scan and the bound from a reorder timer expiry to its decision, and the cover tasks that show the reorder and credit proofs reach deliveries and credits (`dv/README.rst`); `make formal-long` runs the progress proof of a reorder slice, outside CI; `make formal-faults` plants the deliberate test faults of `formal/faults.tsv` and expects each proof to fail |
 | `make coverage` | the same as `make test COVERAGE=1`, which CI runs |
 | `make model` | the rumur models of the credit protocol, outside CI (needs Debian's `rumur`) |
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
@@ -88,7 +88,7 @@ Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adap
 rxarb and esched tests also at the layout size `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows). The
 top-level tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
 Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
-`test_top_features.py`, `test_top_spec.py`, `test_top_credit.py` and `test_top_review.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
+`test_top_features.py`, `test_top_spec.py`, `test_top_credit.py`, `test_top_review.py` and `test_top_buffer.py`), or back to back in direct mesh mode (`dv/top/test_mesh.py`). Short
 versions of `make perf` and `make perf-faults` on the full-size environment also run in
 `make test` (`dv/perf/test_perf.py` and `test_fault_full.py`). `dv/README.rst` describes the environment.
 
@@ -110,7 +110,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.146 and 0.153 at 64 (`control-64-spread`, 8b86536), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
-| Formal proofs at small sizes | every proof decided and passing | the 11 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, C − Q bound, egress output, reorder delivery order, reorder timer scan, and the covers that show deliveries and credits reached) in 2 min 49 s with two at a time under a load average of 7 to 10 (6 min 30 s in an earlier run under a load average of 12 to 15), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided and fails (miss, see known issues); 19 of the 20 deliberate test faults make their proof fail, and f17 is not counted because the progress proof fails without it (miss) | `make formal`, `make formal-long`, `make formal-faults` |
+| Formal proofs at small sizes | every proof decided and passing | FORMAL_RESULT_PENDING | `make formal`, `make formal-long`, `make formal-faults` |
 | RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,907 of 2,921) and 98.4 percent of branches (1,999 of 2,032), and 120 of 120 cover points, in the clean-clone run of `.ci/run` at 7c1776a (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
 | CI time, `bash .ci/run` on a clean clone with an empty HOME | about half an hour on 8 cores, well inside two hours on 2 | 21 min 10 s on 8 cores at 7c1776a, with a `make perf` run of two simulations beside it, and 46 min 16 s with the run held to 2 cores by `taskset` at b75ef20 (the same tests, with documents changed), both passing | `.ci/run` |
 
@@ -191,6 +191,28 @@ it runs in every CI pass without failing it.
   passed on a copy whose `afa_esched` takes a status cell in every cycle, and so did the case
   (0.924, no gap timeout), but with cells toward A up to 2,216 cycles in the fabric.
   `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020) pass.
+- **Idle credit spent at `FULL_LEVEL`:** the reset `FULL_LEVEL` (168) and `IDLE_BUDGET` (1,888)
+  of the reduced build leave 128 buffers between `FULL_LEVEL` and `RESERVE`, where the sizing rule
+  of `doc/egress.rst` asks for 1,001 with the credit in flight measured in the test. When ten flows
+  spend their 310 units of idle credit in 257-byte packets as B's free buffers reach `FULL_LEVEL`,
+  B falls to 25 free buffers and refuses 53 packets (`idle_credit_at_full_level`, expected
+  failure).
+- **Source that ignores its credit:** the destination does not police a source that sends beyond
+  its credit (`doc/credit.rst`, Bounds), and `doc/interface.rst` does not say what it does with
+  such data. A peer that floods A at 100 bytes a cycle past its credit takes up to 481 of A's 512
+  egress buffers, and peer 3, which keeps to its credit, loses one packet to `ADMIT_DROPS`
+  beside the flood's 84 (`source_ignores_credit_toward_a`, expected failure).
+- **Peer resets within one purge walk:** eight resets of one peer within a purge walk of A's
+  reorder engine stop the streams of the other sources toward A for 1,245 cycles, and A delivers
+  0.70 of their rate before the resets, because the arrivals of the later sessions wait on the
+  follow-on queue ahead of the slice's other arrivals (`doc/reorder.rst`, Resets and
+  resynchronization; `peer_resets_in_one_walk`, expected failure).
+- **Control cell bursts:** the receive arbiter keeps a credit cell on its link until `afa_isched`
+  takes it, so bursts of credit cells toward A hold A's links. In `control_flood_beside_data`, 200
+  of the 1,019 flood credit cells that reached A were still waiting 600 cycles after the last burst,
+  and status bursts reached A at below one cell a cycle. No control cell was dropped and the data
+  kept 0.92 of its rate, but the control queue drop and peak registers that the test reads do not
+  exist in this design (expected failure).
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
   cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
@@ -269,20 +291,22 @@ it runs in every CI pass without failing it.
 - **Formal proofs:** the reorder proofs are bounded. The delivery order of a slice is proven to
   depth 14 on two contexts, which covers the first deliveries after reset (a cover task shows a
   held cell delivered in step 10 and two deliveries of one context by step 12), and each further
-  step costs the solver about three times the one before. The progress proof of `make formal-long`
-  is decided at depth 21 and fails. The first held cell of a slice of two contexts waits 14 counted
-  cycles against the gap timeout plus 12, while timer operations on stale timer copies and arrivals
-  that pass its queued scan go first, so the checker's slack of 12 cycles is not a bound of the
-  design. Whether arrivals can hold off the timer scan of a held cell without bound is not shown,
-  because the same proof with a slack of 40 cycles was stopped undecided after 13 minutes. Both
-  properties also run as concurrent assertions in the `reorder` unit tests. The upper
-  bound on C − Q of `doc/credit.rst` is proven on the credit intake to depth 9, with the
-  destination's grant rule assumed. The lower bound (Q − C below 144) is not proven, and no checker
-  states it (`dv/README.rst`).
+  step costs the solver about three times the one before. The bound from a timer expiry to its
+  timer operation (`doc/reorder.rst`, Timers) is proven to depth 30 on two contexts (`expiry`),
+  which covers the first expiries after reset. The progress proof of `make formal-long` is
+  decided at depth 38 and fails. With a slack of the expiry bound plus 12 cycles, a held cell
+  eight sequence numbers ahead waits 30 counted cycles against 29 while its context fills four gaps
+  one at a time, so the slack is not a bound of the design for such traffic. These
+  properties also run as concurrent assertions in the `reorder` unit tests. Both
+  bounds on C − Q of `doc/credit.rst` are proven on the credit intake to depth 9, with the
+  destination's grant rule and the start rule assumed, the lower bound (Q − C below 144) with
+  packets of at most 4 units. The start rule that the lower bound assumes is checked in
+  simulation only (`dv/README.rst`).
 - **Reorder limits:** during the skew hold, arrivals more than 2,048 sequence numbers from the first
-  are dropped. A context takes no new tag while the purge walk of its last peer reset runs (at
-  most 3,072 cycles alone), so a second reset within one walk holds up most arrivals of its slice
-  until the walk ends (about 2,200 cycles in `reorder` unit `peer_reset_burst`).
+  are dropped. A peer reset never waits for a purge walk, but each running walk takes
+  one operation in three of its slice until it has found the held cells of its tag (at most 1,024
+  steps), so arrivals of other contexts keep their rate beside one walk only up to two thirds of a
+  cell a cycle (`doc/reorder.rst`, Resets and resynchronization).
 
 ## Layout
 
