@@ -1283,20 +1283,21 @@ The cells were late because they waited in the fabric behind the adapter's own X
 received 0.83 control cells a cycle, most of them status cells, and ``afa_esched`` took them more
 slowly than they came. On average 9.5 of A's 20 links and 13.4 of B's 24 presented a status cell
 that waited for the status output, and the data cells behind it in the link waited with it. A held
-its links in XOFF for 38 percent of link cycles and B for 48 percent, and the arbiter took 0.57
-data cells a cycle. The fabric queue of one link grew to 547 cells, and the unicast cells toward A
-spent a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Of the 1,314 to 1,388
-cells on each link, 950 to 1,055 took longer than the gap timeout. Status cells are not held back by credit, so the
-queues kept growing while the load lasted. The queues did not grow alike, so the links of one
+its links in XOFF for 38 percent of link cycles and B for 48 percent, and the arbiter took 0.57 data
+cells a cycle. The fabric queue of one link grew to 547 cells, and the unicast cells toward A spent
+a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Of the 1,314 to 1,388 cells on
+each link, 950 to 1,055 took longer than the gap timeout. Status cells are not held back by credit,
+so the queues kept growing while the load lasted. The queues did not grow alike, so the links of one
 stream drifted apart by more than the gap timeout.
 
-The same case was run the same way on a copy of the design in which ``afa_rxarb`` takes control cells from the
-links into status, credit and reachability queues of their own and drops a control cell that finds
-its queue full. The data of a link then never waits behind a control cell. Neither adapter counted
-a gap timeout or a duplicate, neither held its links in XOFF for more than 0.04 percent of link cycles,
-and the unicast cells spent a mean of 128 to 226 cycles in the fabric toward A (826 at most) and 66
-to 100 toward B. A dropped 5,329 status cells and B 6,998. The case still missed the throughput
-target (0.904, 0.810 toward A), and the reference peers dropped 5 packets at their VOQ depth limit.
+The same case was run the same way on a copy of the design in which ``afa_rxarb`` takes control
+cells from the links into status, credit and reachability queues of their own and drops a control
+cell that finds its queue full. The data of a link then never waits behind a control cell. Neither
+adapter counted a gap timeout or a duplicate, neither held its links in XOFF for more than 0.04
+percent of link cycles, and the unicast cells spent a mean of 128 to 226 cycles in the fabric toward
+A (826 at most) and 66 to 100 toward B. A dropped 5,329 status cells and B 6,998. The case still
+missed the throughput target (0.904, 0.810 toward A), and the reference peers dropped 5 packets at
+their VOQ depth limit.
 
 On a copy whose ``afa_esched`` takes a status cell in every cycle beside its grants, but whose links
 still hold control cells in their data path, the case lost no packet either, with no gap timeout or
@@ -1306,8 +1307,8 @@ its links in XOFF for 8.5 percent of link cycles and B for 24 percent, and unica
 to 2,216 cycles in the fabric toward A, 1,069 of them longer than the gap timeout. Only the
 control queues keep the data of a link from waiting behind its control cells.
 
-The top test ``data_behind_status_load`` reproduces the loss at the reduced size (see the
-verification guide). A rule that stops the gap timer while the adapter holds a link in XOFF was
+The top test ``data_behind_status_load`` showed the loss at the reduced size before the control
+queues and passes with them (see the verification guide). A rule that stops the gap timer while the adapter holds a link in XOFF was
 tried and not adopted. On a copy of the design whose reorder time base stood still in every cycle
 in which a link FIFO was at its XOFF level, that test still lost 29 packets, with 19 gap timeouts
 and 29 duplicates at A, against 153 packets and 118 gap timeouts without the rule. The backlog that

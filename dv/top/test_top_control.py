@@ -10,11 +10,7 @@ GROUPS = {
 }
 
 # Groups that fail today, with the reason and whether a pass is an error
-KNOWN_FAILURES = {
-    "status_load": ("status cells that afa_esched cannot take yet hold the head of A's links, the "
-                    "links go to XOFF and the data behind them waits in the fabric, so cells of "
-                    "one stream reach A further apart than the gap timeout and are lost", True),
-}
+KNOWN_FAILURES = {}
 
 
 def group_params():

@@ -182,14 +182,14 @@ it runs in every CI pass without failing it.
   (B) percent of link cycles, the fabric holds up to 547 cells for one link, and unicast cells
   toward A spend a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Every cell
   of the lost packets arrived, but 1,605 to 2,326 cycles apart, past the 1,700-cycle gap timeout.
-  The top test `data_behind_status_load` (expected failure) shows the same loss at the reduced size
-  with 0.875 status cells a cycle toward A and a gap timeout of 200 cycles: 153 packets lost. On a
-  copy of the design whose receive arbiter takes control cells into queues of their own and drops
-  them when a queue is full, both the test and `control-256-spread` lost no packet to a gap timeout
-  (no gap timeout or duplicate at A or B, fabric transit toward A at most 826 cycles), though the
-  case still delivered only 0.904 (`doc/performance.rst`, "Loss at 256 adapters"). The test also
-  passed on a copy whose `afa_esched` takes a status cell in every cycle, and so did the case
-  (0.924, no gap timeout), but with cells toward A up to 2,216 cycles in the fabric.
+  The top test `data_behind_status_load` showed the same loss at the reduced size, with 0.875 status
+  cells a cycle toward A and a gap timeout of 200 cycles (153 packets lost). With the control queues
+  of `afa_rxarb` the test passes, and on a copy with those queues `control-256-spread` lost no
+  packet to a gap timeout (no gap timeout or duplicate at A or B, fabric transit toward A at most
+  826 cycles), though it still delivered only 0.904 (`doc/performance.rst`, "Loss at 256 adapters").
+  A copy whose `afa_esched` takes a status cell in every cycle, without the queues, also passed the
+  test and lost no packet in the case (0.924), but with cells toward A up to 2,216 cycles in the
+  fabric.
   `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020) pass.
 - **Idle credit spent at `FULL_LEVEL`:** the reset `FULL_LEVEL` (168) and `IDLE_BUDGET` (1,888)
   of the reduced build leave 128 buffers between `FULL_LEVEL` and `RESERVE`, where the sizing rule
