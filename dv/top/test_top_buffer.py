@@ -18,21 +18,11 @@ GROUPS = {
 }
 
 
-# Groups that fail on the RTL of this branch, with the measured figure and the reason
+# Groups that fail on this RTL, with the measured figure and the reason
 PENDING = {
-    "full_level": "the reset FULL_LEVEL (168) and IDLE_BUDGET (1,888) break the sizing rule of "
-                  "the egress guide, 128 buffers above RESERVE against 1,001 asked, and the spend "
-                  "took B to 25 free buffers with 53 ADMIT_DROPS",
     "ignores_credit": "the destination does not police a source that ignores its credit, so the "
                       "flood took 481 of A's 512 buffers and peer 3, which keeps to its credit, "
                       "lost a packet to ADMIT_DROPS",
-    "reset_burst": "arrivals of the later sessions wait for the purge walk and hold up their "
-                   "slice, so the other streams stopped for 1,245 cycles and A delivered 0.70 "
-                   "of their rate before the resets",
-    "control_flood": "the receive arbiter of this design has no control queues, so the queue "
-                     "registers read 0, the flood credit cells wait on A's links (200 of 1,019 "
-                     "still unchecked 600 cycles after the flood) and hold the status bursts "
-                     "below one cell a cycle",
 }
 
 
