@@ -262,7 +262,9 @@ it runs in every CI pass without failing it.
   decided at depth 38 and fails. With a slack of the expiry bound plus 12 cycles, a held cell
   seven sequence numbers ahead of a resynchronized start waits 30 counted cycles against 29, while
   arrivals of its context in almost every cycle pass the queued scan and leave it one or two lanes
-  a step, so the slack is not a bound of the drain beside such arrivals. These
+  a step, so the slack is not a bound of the drain beside such arrivals. Its cover task
+  `progress_reach` was stopped undecided after 45 minutes, with the held-cell and gap-timeout
+  covers not reached by step 15. These
   properties also run as concurrent assertions in the `reorder` unit tests. The upper
   bound on C − Q of `doc/credit.rst` is proven on the credit intake to depth 9, with the
   destination's grant rule assumed. The lower bound (Q − C below 144) is not proven, and no checker
