@@ -150,6 +150,12 @@ and one port shaped at 800 Gb/s (3.68 units a cycle) over a *T* of up to 1,739 c
 With a longer *T*, more ports shaped beyond the line rate or small packets you raise
 ``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
 
+The rule leaves the reduced build little room above the level. With the reset values every port
+stops once 88 of its 512 buffers are taken, so an output throttled near the link rate, or the cells
+that the reorder holds for ``SKEW_HOLD`` after a reset, stop the ports below the line rate. At
+these values the top-level test ``sustained_link_load`` reached 0.568 of the link load and
+``skew_and_gap_hold`` carried 40.0 bytes a cycle, and both miss their rate.
+
 In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 240 units
 were granted and not yet arrived at any of the 58 reads of the test, so with *P* = 1 the rule asks
 for 2/5 × (240 + 64 + 256) = 224 buffers against the 384 between the reset values. With the reset
