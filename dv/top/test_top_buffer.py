@@ -29,10 +29,6 @@ PENDING = {
     "reset_burst": "arrivals of the later sessions wait for the purge walk and hold up their "
                    "slice, so the other streams stopped for 1,245 cycles and A delivered 0.70 "
                    "of their rate before the resets",
-    "control_flood": "the receive arbiter of this design has no control queues, so the queue "
-                     "registers read 0, the flood credit cells wait on A's links (200 of 1,019 "
-                     "still unchecked 600 cycles after the flood) and hold the status bursts "
-                     "below one cell a cycle",
 }
 
 

@@ -194,12 +194,6 @@ it runs in every CI pass without failing it.
   0.70 of their rate before the resets, because the arrivals of the later sessions wait on the
   follow-on queue ahead of the slice's other arrivals (`doc/reorder.rst`, Resets and
   resynchronization; `peer_resets_in_one_walk`, expected failure).
-- **Control cell bursts:** the receive arbiter keeps a credit cell on its link until `afa_isched`
-  takes it, so bursts of credit cells toward A hold A's links. In `control_flood_beside_data`, 200
-  of the 1,019 flood credit cells that reached A were still waiting 600 cycles after the last burst,
-  and status bursts reached A at below one cell a cycle. No control cell was dropped and the data
-  kept 0.92 of its rate, but the control queue drop and peak registers that the test reads do not
-  exist in this design (expected failure).
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
   cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
