@@ -158,9 +158,9 @@ dropped.
 
 The lanes and depths follow from the control load. A link can deliver at most one control cell in
 five cycles, because a control cell is five words long. In ``make perf`` an adapter with 20
-working links receives 0.76 control cells a cycle at 64 adapters with 200-byte packets and about
-0.95 at 256 adapters (``doc/performance.rst``), against one a cycle that a single grant could take,
-so two lanes leave each lane loaded to about half. With 13 requesters a lane serves every link
+working links receives 0.86 to 1.02 control cells a cycle in ``control-64-200-spread`` and 0.88 in
+``control-256-spread`` (``doc/performance.rst``), about what a single grant a cycle could take, so
+two lanes leave each lane loaded to about half. With 13 requesters a lane serves every link
 within 12 cycles, so no link waits on a reader. The status queue covers bursts of two cells a
 cycle against ``afa_esched``'s intake, and the reachability queue covers a refresh that arrives on
 every link at once. Of 25 such cells the queue holds at most 14 at once, because the lanes write two
