@@ -42,8 +42,8 @@ two-instance top-level tests.
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
 | `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock with a standby slot that takes the stream at the owner's packet boundary, one cell a cycle toward one destination from one VOQ or several behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
-| `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
-| `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
+| `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, separate outputs for data and control cells so that a waiting control cell never stops the data behind it, link state with hysteresis, counters |
+| `afa_rxarb` | one data cell a cycle, two control lanes into status, credit and reachability queues that drop and count what finds them full, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
 | `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a new purge tag only after the walk of the previous one, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
