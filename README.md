@@ -42,8 +42,8 @@ two-instance top-level tests.
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
 | `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock with a standby slot that takes the stream at the owner's packet boundary, one cell a cycle toward one destination from one VOQ or several behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
-| `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, link state with hysteresis, counters |
-| `afa_rxarb` | data and control cell arbiters, peer epoch reports, link register window |
+| `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, separate outputs for data and control cells so that a waiting control cell never stops the data behind it, link state with hysteresis, counters |
+| `afa_rxarb` | one data cell a cycle, two control lanes into status, credit and reachability queues that drop and count what finds them full, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
 | `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer with SECDED, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
@@ -215,12 +215,6 @@ it runs in every CI pass without failing it.
   0.70 of their rate before the resets, because the arrivals of the later sessions wait on the
   follow-on queue ahead of the slice's other arrivals (`doc/reorder.rst`, Resets and
   resynchronization; `peer_resets_in_one_walk`, expected failure).
-- **Control cell bursts:** the receive arbiter keeps a credit cell on its link until `afa_isched`
-  takes it, so bursts of credit cells toward A hold A's links. In `control_flood_beside_data`, 200
-  of the 1,019 flood credit cells that reached A were still waiting 600 cycles after the last burst,
-  and status bursts reached A at below one cell a cycle. No control cell was dropped and the data
-  kept 0.92 of its rate, but the control queue drop and peak registers that the test reads do not
-  exist in this design (expected failure).
 - **Egress latency with open long packets:** the early staging slots go to the open packets with
   the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
   cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
