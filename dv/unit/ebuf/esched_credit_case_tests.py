@@ -114,6 +114,9 @@ async def credit_echo_per_flow(dut):
     await env.add_flow(8, SOURCE, 8, 0, 0)
     await env.reg_access(SHAPER_RATE + 0, 65535)
 
+    # Hold the idle credit of both grants, so neither is cut at the budget
+    await env.reg_access(IDLE_BUDGET, 0xFFFFFF)
+
     # Flow 0 adopts a session 5 status, flow 8 one of session 6 after the source reset
     await env.send_status(SOURCE, 0, 5, [(1, 0)] + EMPTY_ENTRIES)
     await env.send_status(SOURCE, 8, 6, [(1, 0)] + EMPTY_ENTRIES)
