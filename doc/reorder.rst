@@ -373,7 +373,12 @@ every context is decided in its own slice, and delivery in order per context. Th
 ``afa_reorder_expiry_check`` asserts in each slice that an offered timer expiry is taken within
 ``TIMER_TURN`` counted cycles, and that the timer operation of an expired context is decided within
 the bound of Timers. It follows four contexts at a time, each the next one of its share to start a
-timer once the last was served.
+timer once the last was served. The checker ``afa_reorder_timer_check`` follows one context at a
+time and asserts that, once its timer has expired, it is offered before the scanner has loaded
+R + 2 rows. Rows are counted as they are loaded, not as they are read, because a read made while
+expired lanes wait is dropped and the row is read again, so one round of the scanner can take up to
+2R reads. The three cycles after the context is taken are not counted, because the scanner skips it
+until the engine has written its copy.
 
 .. list-table::
    :header-rows: 1

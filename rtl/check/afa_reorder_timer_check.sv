@@ -24,18 +24,30 @@ module afa_reorder_timer_check
     input logic                     expired_take
 );
 
-  localparam int unsigned READS_W = $clog2(ROWS + 3) + 1;
+  localparam int unsigned LOADS_W = $clog2(ROWS + 3) + 1;
 
-  // Rows read since the watched timer expired, before it was offered
+  // Rows loaded since the watched timer expired, before it was offered
   logic [INDEX_W-1:0] watched;
   logic watched_armed;
   afa_timer_t watched_timer;
   logic [TIME_W-1:0] watched_age;
   logic watched_expired;
   logic watched_offered;
-  logic [READS_W-1:0] reads_since;
+  logic [LOADS_W-1:0] loads_since;
   logic retarget;
   logic watched_write;
+
+  // Count a row when its read is loaded. A read made while expired lanes still wait is dropped
+  // and the row is read again, so the scan can read a row twice in one round.
+  logic read_last;
+  logic row_loaded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_last <= 1'b0;
+    else read_last <= scan_read && !init;
+  end
+
+  assign row_loaded = read_last && scan_read;
 
   // The engine writes a taken context's copy three cycles after the take, and the scan does not
   // load it again before, so the count starts again after those cycles
@@ -62,15 +74,15 @@ module afa_reorder_timer_check
   always_ff @(posedge clk) begin
     if (!rst_n || init) begin
       watched_armed <= 1'b0;
-      reads_since   <= '0;
+      loads_since   <= '0;
     end else if (watched_write) begin
       watched_armed <= 1'b1;
       watched_timer <= write_timer;
-      reads_since   <= '0;
+      loads_since   <= '0;
     end else if (!watched_armed || !watched_expired || watched_offered || (watched_taken != '0)) begin
-      reads_since <= '0;
-    end else if (scan_read && (reads_since != '1)) begin
-      reads_since <= reads_since + 1'b1;
+      loads_since <= '0;
+    end else if (row_loaded && (loads_since != '1)) begin
+      loads_since <= loads_since + 1'b1;
     end
   end
 
@@ -85,7 +97,7 @@ module afa_reorder_timer_check
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && !init) assert (32'(reads_since) <= ROWS + 2);
+    if (rst_n && !init) assert (32'(loads_since) <= ROWS + 2);
   end
 `else
   // Watch one context at a time, the next one written once the last was offered
@@ -101,8 +113,8 @@ module afa_reorder_timer_check
   else $error("timer expiry taken with none offered");
 
   a_expiry_offered :
-  assert property (@(posedge clk) disable iff (!rst_n || init) 32'(reads_since) <= ROWS + 2)
-  else $error("context %0d expired and was not offered within %0d row reads", watched, ROWS + 2);
+  assert property (@(posedge clk) disable iff (!rst_n || init) 32'(loads_since) <= ROWS + 2)
+  else $error("context %0d expired and was not offered within %0d row loads", watched, ROWS + 2);
 `endif
 
 endmodule
