@@ -437,6 +437,10 @@ until the engine has written its copy.
    * - ``multicast_timer_beside_drains``
      - the same with an open multicast packet whose entry times out beside three drains in slice
        0, which takes the turn of the multicast timer
+   * - ``timer_scan_full_rows``
+     - all 64 contexts of slice 1 lose a cell in eight rounds at 10 percent release readiness, so
+       expired contexts wait in every row while the followed gap timer expires, and the scanner
+       reads most rows twice in one round
 
 The ``afa_reach`` tests check row replacement, the row timeout, the reachable bits, the generation
 bump and ``PEER_RESETS``, the beacon links, spacing, payload and CRC-32 against ``zlib.crc32``,

@@ -648,6 +648,48 @@ async def timer_beside_drains(dut):
 
 
 @cocotb.test()
+async def timer_scan_full_rows(dut):
+    """A gap timer expires while every row of its slice holds expired contexts that wait their turn."""
+    bench = Bench(dut, "timer_scan_full_rows", release_ready=0.1)
+    await bench.start()
+    contexts = [context for context in range(CLASSES * 16) if slice_of(context) == 1]
+    followed = 15 * CLASSES + class_in_slice(15, 1)
+    others = [context for context in contexts if context != followed]
+    first = {context: 500 + 37 * index for index, context in enumerate(contexts)}
+    dut._log.info("context %d in the last row of slice 1, %d others", followed, len(others))
+
+    # Open the followed context alone, so that the timer checker follows it
+    bench.send(bench.packet_cells(followed // CLASSES, followed % CLASSES, first[followed], [1]))
+    await bench.wait_sent()
+    await bench.wait_cycles(bench.skew + 300)
+    for context in others:
+        bench.send(bench.packet_cells(context // CLASSES, context % CLASSES, first[context], [1]))
+    await bench.wait_sent()
+    await bench.wait_cycles(bench.skew + 600)
+
+    # Lose one cell in every context, lane by lane over the rows, with the followed context at a
+    # different place each round. Release backpressure keeps expired contexts waiting in every row,
+    # so the scanner reads most rows twice while it goes round to the followed context.
+    by_lane = sorted(others, key=lambda context: (context % 32, context // 32))
+    for round_index, place in enumerate(range(63, 0, -8)):
+        order = by_lane[:place] + [followed] + by_lane[place:]
+        start = bench.cycle
+        for context in order:
+            seq = first[context] + 2 * round_index + 1
+            bench.send(bench.packet_cells(context // CLASSES, context % CLASSES, seq, [1, 1])[1:])
+        await bench.wait_sent()
+        dut._log.info("round %d: followed context sent %d of %d, taken in %d cycles", round_index,
+                      place + 1, len(order), bench.cycle - start)
+        await bench.wait_cycles(bench.gap + 800)
+    timeouts = bench.event_cycles[0]
+    assert timeouts, "no gap timeout"
+    dut._log.info("%d gap timeouts decided from cycle %d to %d", len(timeouts), timeouts[0], timeouts[-1])
+    model = bench.check()
+    assert model.counts["gap_timeouts"] == 8 * len(contexts)
+    await bench.check_counters(model)
+
+
+@cocotb.test()
 async def multicast_timer_beside_drains(dut):
     """A multicast entry that times out while three contexts of slice 0 drain still gets its turn."""
     bench = Bench(dut, "multicast_timer_beside_drains")
