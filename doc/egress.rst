@@ -110,9 +110,11 @@ start of at most 36 cells while C − Q is above 0. That is at most *k* + 35 buf
 2/5 × (*k* + 144) for every *k* up to 31 (66 buffers against 70 at *k* = 31). In 257-byte packets
 the same flow takes at most 14 buffers, six packets within its 31 units and one idle start.
 
-The reset values follow the egress buffer count *N*: ``FULL_LEVEL`` is ``RESERVE`` + 3*N*/4 and
-``IDLE_BUDGET`` is *N*/2 units. The idle term then takes *N*/5 buffers and leaves the rest of the
-room below the level for the granted credit and the port balances.
+The reset values follow the egress buffer count *N*. From 4,096 buffers up (``SIZE_FULL``),
+``FULL_LEVEL`` is ``RESERVE`` + 3*N*/4 and ``IDLE_BUDGET`` is *N*/2 units, so the idle term takes
+*N*/5 buffers and the rest of the room below the level holds the granted credit and the port
+balances. The reduced builds keep ``FULL_LEVEL`` at ``RESERVE`` + *N*/4 and ``IDLE_BUDGET`` at the
+buffers above the reserve in units, which do not meet the rule, as described below.
 
 .. list-table::
    :header-rows: 1
@@ -126,41 +128,43 @@ room below the level for the granted credit and the port balances.
      - 512
    * - ``FULL_LEVEL``
      - 4,648
-     - 424
+     - 168
    * - ``IDLE_BUDGET``
      - 3,072 units
-     - 256 units
+     - 1,888 units
    * - ``FULL_LEVEL`` − ``RESERVE``
      - 4,608 buffers
-     - 384 buffers
+     - 128 buffers
    * - idle term, 2/5 × ``IDLE_BUDGET``
      - 1,228.8 buffers
-     - 102.4 buffers
+     - 755.2 buffers
    * - left for *b* × (*S* × *T* + 64 × *P*)
      - 3,379.2 buffers, 8,448 units at *b* = 2/5
-     - 281.6 buffers, 704 units at *b* = 2/5
+     - none
 
-At the reduced size the reset values cover the build at its own line rate. Four ports shaped
-together to the rate of its 8 links give *S* = 1.23 units a cycle, and with paths of up to about
-300 cycles from a grant decision to the last cell (370 units) and *P* = 4 the rule asks for
-2/5 × (370 + 256 + 256) = 352.8 buffers against 384. The reset budget admits one flow with its
-largest idle credit (175 units), which takes at most 66 buffers in packets of any size and 14 in
-257-byte packets. At full size the 8,448 units cover the balances of all 32 ports (2,048 units)
-and one port shaped at 800 Gb/s (3.68 units a cycle) over a *T* of up to 1,739 cycles (4.1 us).
-With a longer *T*, more ports shaped beyond the line rate or small packets you raise
-``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
+At full size the 8,448 units cover the balances of all 32 ports (2,048 units) and one port shaped
+at 800 Gb/s (3.68 units a cycle) over a *T* of up to 1,739 cycles (4.1 us). With a longer *T*,
+more ports shaped beyond the line rate or small packets you raise ``FULL_LEVEL`` or lower
+``IDLE_BUDGET`` until the rule holds.
 
-The rule leaves the reduced build little room above the level. With the reset values every port
-stops once 88 of its 512 buffers are taken, so an output throttled near the link rate, or the cells
-that the reorder holds for ``SKEW_HOLD`` after a reset, stop the ports below the line rate. At
-these values the top-level test ``sustained_link_load`` reached 0.568 of the link load and
-``skew_and_gap_hold`` carried 40.0 bytes a cycle, and both miss their rate.
+The 512 buffers of the reduced builds cannot meet the rule at their own line rate and still leave
+room for the traffic of their tests. Four ports shaped together to the rate of 8 links give *S* =
+1.23 units a cycle, and with paths of up to about 300 cycles from a grant decision to the last cell
+(370 units) and *P* = 4 the rule asks for about 250 buffers plus 2/5 × ``IDLE_BUDGET`` below the
+level, out of the 472 above the reserve. Values that met it (``FULL_LEVEL`` 424 and
+``IDLE_BUDGET`` 256) stopped every port once 88 buffers were taken, so the top-level tests
+``sustained_link_load`` (0.568 of the link load) and ``skew_and_gap_hold`` (40.0 bytes a cycle)
+missed their rates, and the mesh test ``random_traffic`` lost about 20 packets with reserve drops
+and gap timeouts at any ``IDLE_BUDGET`` of 320 or less, a loss whose cause is not known. So the
+reduced builds keep the earlier values, and ``idle_credit_at_full_level``, which spends the whole
+budget in 257-byte packets at ``FULL_LEVEL``, fails on them. When you build a reduced size for
+your own use, set both registers by the rule.
 
-In ``odd_packets_from_reset`` at the reduced size, *S* is 1.23 units a cycle and at most 240 units
-were granted and not yet arrived at any of the 58 reads of the test, so with *P* = 1 the rule asks
-for 2/5 × (240 + 64 + 256) = 224 buffers against the 384 between the reset values. With the reset
-values the test took at most 162 buffers, while the reorder still held its first cells, and
-counted no ``ADMIT_DROPS``.
+In ``odd_packets_from_reset`` at the reduced size with ``FULL_LEVEL`` 424 and ``IDLE_BUDGET`` 256,
+*S* is 1.23 units a cycle and at most 240 units were granted and not yet arrived at any of the 58
+reads of the test, so with *P* = 1 the rule asks for 2/5 × (240 + 64 + 256) = 224 buffers against
+the 384 between those values. The test took at most 162 buffers, while the reorder still held its
+first cells, and counted no ``ADMIT_DROPS``.
 
 Staging and output
 ------------------

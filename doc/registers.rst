@@ -29,13 +29,15 @@ They are derived from the sizes in ``afa_pkg`` and listed below for both builds.
      - 1,024
      - 448
    * - ``afa_esched.IDLE_BUDGET``
-     - half a unit for each egress buffer
+     - half a unit for each egress buffer from 4,096 buffers up, else the buffers above the reset
+       ``RESERVE`` in units or 4,608, whichever is less
      - 3,072
-     - 256
+     - 1,888
    * - ``afa_ebuf.FULL_LEVEL``
-     - the reset ``RESERVE`` (40) plus three quarters of the egress buffers
+     - the reset ``RESERVE`` (40) plus three quarters of the egress buffers from 4,096 buffers up,
+       else plus a quarter of them
      - 4,648
-     - 424
+     - 168
 
 The reduced column holds for ``SIZE_SMALL`` and ``SIZE_LAYOUT``, which both have 512 egress
 buffers. The full-size build has 6,144.
@@ -433,8 +435,8 @@ Window 9, afa_ebuf
      - [4c+3:4c], default 1
    * - ``0x004``
      - ``FULL_LEVEL``
-     - free buffers at or below which every port_full bit is set, default 40 plus three quarters
-       of the buffers (4,648, reduced: 424)
+     - free buffers at or below which every port_full bit is set, default 4,648 (reduced: 168), see
+       the reset values above
    * - ``0x010/0x011``
      - ``TX_PACKETS lo/hi``
      - counter
@@ -469,7 +471,7 @@ Window 10, afa_esched
      - Fields and reset value
    * - ``0x000``
      - ``IDLE_BUDGET``
-     - units of 64 bytes, default half a unit a buffer (3,072, reduced: 256)
+     - units of 64 bytes, default 3,072 (reduced: 1,888), see the reset values above
    * - ``0x001``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1

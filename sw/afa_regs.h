@@ -252,9 +252,9 @@
 #define AFA_SHAPER_RATE_SHARED(ports) ((8192u + (ports) - 1u) / (ports))
 /* Reset values of the buffer level and the idle budget, which follow the egress buffer count */
 #define AFA_DEFAULT_FULL_LEVEL_FULL     4648u
-#define AFA_DEFAULT_FULL_LEVEL_REDUCED  424u
+#define AFA_DEFAULT_FULL_LEVEL_REDUCED  168u
 #define AFA_DEFAULT_IDLE_BUDGET_FULL    3072u
-#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 256u
+#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 1888u
 #define AFA_DEFAULT_RESEND_WAIT  72u
 
 #endif

@@ -278,6 +278,7 @@ BUFFER_RESERVE_DEFAULT = 40
 DEPTH_LIMIT_MAX = 1024
 UNIT_BYTES = 64
 MAX_PKT_UNITS = 9216 // UNIT_BYTES
+SIZED_LEVEL_EBUFS = 4096
 
 
 def depth_limit_default(size):
@@ -286,14 +287,21 @@ def depth_limit_default(size):
 
 
 def idle_budget_default(size):
-    """Reset IDLE_BUDGET in units: half a unit a buffer, so that idle credit spent at 2/5 of a
-    buffer a unit takes at most a fifth of the egress buffers."""
-    return size["ebufs"] // 2
+    """Reset IDLE_BUDGET in units: half a unit a buffer from SIZED_LEVEL_EBUFS buffers up, so
+    that idle credit spent at 2/5 of a buffer a unit takes at most a fifth of the egress buffers,
+    and below that the buffers above the reserve or 32 maximum packets, whichever is less."""
+    if size["ebufs"] >= SIZED_LEVEL_EBUFS:
+        return size["ebufs"] // 2
+    room = (size["ebufs"] - BUFFER_RESERVE_DEFAULT) * (256 // UNIT_BYTES)
+    return min(room, 32 * MAX_PKT_UNITS)
 
 
 def full_level_default(size):
-    """Reset FULL_LEVEL in buffers: the reserve and three quarters of the egress buffers."""
-    return BUFFER_RESERVE_DEFAULT + size["ebufs"] * 3 // 4
+    """Reset FULL_LEVEL in buffers: the reserve and three quarters of the egress buffers from
+    SIZED_LEVEL_EBUFS buffers up, and the reserve and a quarter of them below that."""
+    if size["ebufs"] >= SIZED_LEVEL_EBUFS:
+        return BUFFER_RESERVE_DEFAULT + size["ebufs"] * 3 // 4
+    return BUFFER_RESERVE_DEFAULT + size["ebufs"] // 4
 
 
 def sized_defaults(size):
