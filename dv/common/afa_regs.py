@@ -276,6 +276,7 @@ TABLE_ADDRESS = {
 # Reset values that follow the build size, for a size dictionary such as SystemConfig.size
 BUFFER_RESERVE_DEFAULT = 40
 DEPTH_LIMIT_MAX = 1024
+CELL_BYTES = 256
 UNIT_BYTES = 64
 MAX_PKT_UNITS = 9216 // UNIT_BYTES
 SIZED_LEVEL_EBUFS = 4096
@@ -292,7 +293,7 @@ def idle_budget_default(size):
     and below that the buffers above the reserve or 32 maximum packets, whichever is less."""
     if size["ebufs"] >= SIZED_LEVEL_EBUFS:
         return size["ebufs"] // 2
-    room = (size["ebufs"] - BUFFER_RESERVE_DEFAULT) * (256 // UNIT_BYTES)
+    room = (size["ebufs"] - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES // UNIT_BYTES)
     return min(room, 32 * MAX_PKT_UNITS)
 
 
