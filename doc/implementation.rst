@@ -327,8 +327,8 @@ counted after mapping by ``make synth`` with the macros included.
      - cells
    * - ``afa_esched``
      - layout
-     - 126,597
-     - cells
+     - 254,874
+     - cells (126,597 before the flow banks gained status and grant ports)
    * - ``afa_reorder``
      - reduced
      - 488,219

@@ -163,87 +163,39 @@ it runs in every CI pass without failing it.
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
   `multicast-pinned`). `afa_isched` with the doubled queue meets timing at full size (see Timing
   below).
-- **Failed links at 64 adapters:** with the link assembly that reads ahead, `control-64-spread`
-  passes (1.018, and 1.002 toward A, at 8b86536), with A's links held by its XOFF for 8.5 to 11
-  percent of the window against 16 to 17.5 before. `control-64-200-spread` delivers 0.880 (0.806
-  before), 0.787 toward A and 0.801 toward B, with no loss or gap timeout and an empty reorder
-  stash. At this packet size each adapter is offered one data cell a cycle, the most that
-  `afa_rxarb` takes, beside 0.76 control cells a cycle. The arbiter takes a data cell whenever a
-  link presents one, but on average 7.9 of A's 20 links present a status cell that `afa_esched`
-  cannot take yet, and such a link stops reading once the cell behind it is whole, so its FIFO
-  fills and holds the link in XOFF. `afa_esched` then took a status only in a cycle with no grant in its pick or decide stage, and
-  at about 0.57 status cells a cycle its status intake was busy in 0.95 of the cycles. A copy of
-  the RTL with a 32-cell status queue in `afa_rxarb` delivered 0.929 (0.867 toward A), with the
-  queue often full (`doc/performance.rst`, "200-byte packets at 64 adapters"). In the `make perf`
-  run at afd65c8 `control-64-200-plane` delivers 0.882 and `control-64-plane` 0.978 toward A.
-  `afa_esched` now takes a status cell in every cycle (`doc/credit.rst`, Status intake), and with
-  four cut tokens a credit `control-64-200-spread` delivers 0.990 (0.982 toward A and 0.979 toward
-  B, one run at 17f92ce with the receive arbiter of afd65c8), while the status output of
-  `afa_rxarb` never waits for `afa_esched`. It still misses 0.99 toward A and B. The other
-  64-adapter cases were not run again.
-- **Loss at 256 adapters with four failed links:** `control-256-spread` loses 91 packets, with 96
-  gap timeouts and 99 duplicates counted at the two RTL adapters, and delivers 0.652 (0.583 and
-  0.542 toward A and B) in the `make perf` runs at afd65c8 and 33d9cfc. This is a defect, not a
-  limit. Each adapter receives 0.83 control cells a cycle, more status cells than `afa_esched`
-  takes, so on average 9.5 of A's 20 links and 13.4 of B's 24 present a status cell that waits,
-  and the data cells behind it wait too. The links are held by their own XOFF for 38 (A) and 48
-  (B) percent of link cycles, the fabric holds up to 547 cells for one link, and unicast cells
-  toward A spend a mean of 3,848 to 4,731 cycles in the fabric, depending on the link. Every cell
-  of the lost packets arrived, but 1,605 to 2,326 cycles apart, past the 1,700-cycle gap timeout.
-  The top test `data_behind_status_load` showed the same loss at the reduced size, with 0.875 status
-  cells a cycle toward A and a gap timeout of 200 cycles (153 packets lost). With the control queues
-  of `afa_rxarb` the test passes, and on a copy with those queues `control-256-spread` lost no
-  packet to a gap timeout (no gap timeout or duplicate at A or B, fabric transit toward A at most
-  826 cycles), though it still delivered only 0.904 (`doc/performance.rst`, "Loss at 256 adapters").
-  A copy whose `afa_esched` takes a status cell in every cycle, without the queues, also passed the
-  test and lost no packet in the case (0.924), but with cells toward A up to 2,216 cycles in the
-  fabric.
-  `control-256-quiet` (1.029, no flush during traffic) and `control-256-wide` (1.020) pass.
-- **Idle credit spent at `FULL_LEVEL`:** the reset `FULL_LEVEL` (168) and `IDLE_BUDGET` (1,888)
-  of the reduced build leave 128 buffers between `FULL_LEVEL` and `RESERVE`, where the sizing rule
-  of `doc/egress.rst` asks for 1,001 with the credit in flight measured in the test. When ten flows
-  spend their 310 units of idle credit in 257-byte packets as B's free buffers reach `FULL_LEVEL`,
-  B falls to 25 free buffers and refuses 53 packets (`idle_credit_at_full_level`, expected
-  failure).
+- **Control cells at 64 and 256 adapters:** control cells now leave each link for control queues
+  as soon as they are whole, and `afa_esched` takes a status cell in every cycle, so a control cell
+  no longer holds back the data behind it. `control-256-spread`, which lost 91 packets to gap
+  timeouts before, loses none (CONTROL256). The short CI case of `control-256-spread` still
+  runs as an expected failure. At start-up and in bursts more than one status cell a cycle can
+  reach an adapter, and a full status queue of `afa_rxarb` then drops and counts the cell, as the
+  specification allows. The perf cases count a control cell dropped inside the window as a
+  problem, so CONTROLDROPS. The target of no dropped control cell at 256 adapters with
+  200-byte low-rate flows is therefore not met. The cause of the loss was status cells at the
+  head of the links: at 0.83 control cells a cycle, 9.5 of A's 20 links held a status cell that
+  `afa_esched` could not take, the links were in their own XOFF for 38 percent of link cycles, and
+  cells of one stream reached A up to 2,326 cycles apart against a gap timeout of 1,700
+  (`doc/performance.rst`, "Loss at 256 adapters"; top `data_behind_status_load`).
 - **Source that ignores its credit:** the destination does not police a source that sends beyond
-  its credit (`doc/credit.rst`, Bounds), and `doc/interface.rst` does not say what it does with
-  such data. A peer that floods A at 100 bytes a cycle past its credit takes up to 481 of A's 512
-  egress buffers, and peer 3, which keeps to its credit, loses one packet to `ADMIT_DROPS`
-  beside the flood's 84 (`source_ignores_credit_toward_a`, expected failure).
-- **Peer resets within one purge walk:** eight resets of one peer within a purge walk of A's
-  reorder engine stop the streams of the other sources toward A for 1,245 cycles, and A delivers
-  0.70 of their rate before the resets, because the arrivals of the later sessions wait on the
-  follow-on queue ahead of the slice's other arrivals (`doc/reorder.rst`, Resets and
-  resynchronization; `peer_resets_in_one_walk`, expected failure).
-- **Egress latency with open long packets:** the early staging slots go to the open packets with
-  the most cells, so with 3 to 16 jumbo packets open toward one port every packet leaves within 13
-  cycles of its last cell. A jumbo packet that completes before slower packets with nearly as many
-  cells, or while every slot still holds a packet waiting for the output, is read after it
-  completes and takes 46 cycles against 40 (`ebuf` unit `latency_behind_advanced_slots`,
-  `weights_with_paced_sources`, `weights_with_open_packets`, expected failures). Behind such a
-  backlog the output is idle for up to 14 cycles while a complete packet waits. Reading a
-  completed packet faster needs more bank bandwidth than the two single-port banks have under
-  full arrival load.
-- **Timing:** before placement, at the slow corner, the reduced top meets 2,353 ps on all of its
-  381,161 endpoints (worst +176 ps, in `afa_reorder`, at revision 21e5d87), and at full size each of
-  the twelve units meets it alone with its inputs budgeted 20% of the period (`make synth`, table in
-  `doc/implementation.rst`). The smallest margins are `afa_esched` (+110 ps) and `afa_isched` (+122
-  ps). `afa_reorder`, `afa_ebuf`, the RAM wrappers and the ibuf, esched and ebuf queue tables
-  changed at this revision and were not timed again. `afa_isched` now judges the send eligibility
-  on `pick.dest_ok` registered at its input and checks only the chosen slot against the
-  unregistered value. At revision 5ebdb00, with the standby slots and the 256-cell multicast queue,
-  `make synth AFA_UNIT=isched AFA_SIZE=FULL` gives 456,253 cells (208,441 um2) and +122 ps on all
-  70,027 endpoints, and `make synth AFA_UNIT=isched AFA_SIZE=SMALL` gives +41 ps on all 18,666
-  endpoints, where it failed by -163 ps on 294 endpoints behind that input before. With the status
-  intake of every cycle and its two-port flow banks, `make synth AFA_UNIT=esched AFA_SIZE=LAYOUT`
-  at ab50a3e gives +186 ps on all 37,301 endpoints (+217 ps before) and 254,874 cells (126,597
-  before), because each bank now holds four copies of its state, in flops at that size. A first
-  run failed by -352 ps on 2,928 endpoints, on the path from the maximum of the round-trip
-  samples still being written into the resend decision, which each status lane now compares
-  sample by sample. At full size the flow banks take 160 `fakeregfile_128x64` macros against
-  48. The
-  timing removes the buffers of synthesis and buffers again, as placement will, and models no wire.
-  The full-size top is not timed as a whole.
+  its credit (`doc/interface.rst`, Data beyond credit). A peer that floods A at 100 bytes a cycle
+  past its credit takes up to 481 of A's 512 egress buffers, and peer 3, which keeps to its
+  credit, loses one packet to `ADMIT_DROPS` beside the flood's 84, while `FULL_LEVEL` stops every
+  port's grants and the well-behaved sources fall from 37.1 to 15.1 bytes a cycle
+  (`source_ignores_credit_toward_a`, expected failure). Protecting them needs a check of each
+  flow's arrivals against its grants at the egress, which is not built.
+- **Timing:** before placement, at the slow corner, the reduced top met 2,353 ps on all of its
+  381,161 endpoints at revision 21e5d87 (worst +176 ps, in `afa_reorder`), and it has not been
+  timed again since. At full size `afa_esched` with its status intake of every cycle and two-port
+  flow banks fails by -262 ps on 730 of 43,678 endpoints (`make synth AFA_UNIT=esched
+  AFA_SIZE=FULL` at 456d9b0, 290,758 cells, 188 `fakeregfile_128x64` macros), on the path from
+  the pick register of its flow lists into the shaper balances, logic that the change did not
+  touch. The cause is not isolated (miss). At `SIZE_LAYOUT` the same unit meets the clock with
+  +186 ps on 37,301 endpoints after one fix of the resend decision (254,874 cells). `afa_ebuf` with
+  four banks meets it at full size with +412 ps on 115,393 endpoints (371,451 cells, at 89373d5).
+  `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00).
+  `afa_reorder`, `afa_rxarb` and `afa_link` changed at this revision and were not timed again. The
+  timing removes the buffers of synthesis and buffers again, as placement will, and models no
+  wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
   (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
@@ -251,23 +203,16 @@ it runs in every CI pass without failing it.
   (2 links) exists, but the pair testbench does not yet run at it.
 - **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router DRC
   violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps (5,565
-  cells, 642 um2, 62 minutes). `afa_reach` reached detailed routing three times: the first run was stopped after 96
-  minutes with 2,729 violations left, and the two later runs were stopped by the system at 9.4 GB
-  when the shared machine ran out of memory, 30 percent into the first iteration (miss after three
-  attempts). `afa_req` at `SIZE_LAYOUT` (58,090 instances) was placed and globally routed (WC setup +157 ps
-  after global routing), and its detailed routing was stopped at 80 percent of the first iteration,
-  with 8,377 violations at 20.0 GB, when the machine had 1 GB left. `afa_rxarb` stopped at pin
-  placement, because its link receive interface carries all 24 lanes at every size (61,969 ports,
-  `doc/implementation.rst`). No other unit has been laid out yet. Neither reduced size
-  brings any of the other ten units below 35,000 cells, and no size set can bring most of them
-  there, because most of their logic carries a whole cell or is sized by a fixed count
-  (`doc/implementation.rst`, "Cells of each unit"). The layout size `SIZE_LAYOUT` (2 links, 64 VOQs,
-  64 flows) gives the smallest layouts of `afa_rxarb` (44,100 cells), `afa_req` (54,410) and
-  `afa_esched` (126,597 against 171,951 at `SIZE_SMALL`, and 254,874 since its flow banks have
-  status and grant ports), counted by `make synth`, so `make pnr`
-  lays these three out at it and the rest at `SIZE_SMALL`. At the 18 GB that ORFS needs for 60,000
-  cells, `afa_esched` and the other units far above that count cannot be laid out on this machine
-  without a change of their structure.
+  cells, 642 um2, 62 minutes). No other unit has been laid out. Eight units stay above 60,000
+  cells at the smallest size their tests run at (`afa_isched` 202,750, `afa_esched` 126,597 before
+  its two-port flow banks, `afa_reorder` 488,219, `afa_ebuf` 161,954, `afa_ibuf` 90,244,
+  `afa_spray` 87,916, `afa_pkt_in` 84,734, `afa_link` 73,177), and ORFS needs about 18 GB for
+  60,000 cells on this 23 GiB machine. `afa_req` (54,410 cells) reached 20.0 GB at 80 percent of
+  its first detailed routing iteration, `afa_reach` (19,883 cells, 9,036 ports that size its die)
+  reached 12.6 GB in its second iteration with 2,729 violations in the fourth run, and
+  `afa_rxarb` (44,100 cells) stopped at pin placement with 61,969 ports, because its link receive
+  interface carries all 24 lanes at every size. These units are not sent to the flow again
+  (`doc/implementation.rst`, Units not laid out).
 - **Shaper charge review tests:** the cases C5, C7, C8, C10, C11 and C12 of `doc/design_review.rst`
   have tests (`dv/README.rst`, Shaper charge review tests). Two of them found faults of the
   specification and the design. The unused part of a credit can be used five cycles after the pick
@@ -276,23 +221,26 @@ it runs in every CI pass without failing it.
   undercharged. The charge lane now carries 65,535 units (`balance_debt_one_entry`), and the floor
   of −1,024 credits is reached over several statuses
   (`balance_floor_after_restored_idle`). The egress occupancy that the data of a source that
-  ignores its credit takes beyond the `IDLE_BUDGET` bound (C8) is not tested.
-- **Egress buffer level:** the output queue counts behind `port_full` miss the cells that
-  `afa_reorder` holds, so at a full-load start after reset, while every context holds its first
-  cells for `SKEW_HOLD`, a port granted beyond the 512 buffers of the reduced build and B counted
-  80 `ADMIT_DROPS` (top `odd_packets_from_reset`). `afa_ebuf` now sets every `port_full` bit while
-  `FREE_BUFFERS` is at or below `FULL_LEVEL` (reset value 168, 1,576 at full size), and the test
-  passes with at most 420 buffers taken. The sizing rule in `doc/egress.rst` (Sizing the buffer
-  level) is not met by the reset `IDLE_BUDGET` of either size if sources spend the whole budget in
-  257-byte packets while the buffer sits at `FULL_LEVEL` (755 and 1,843 buffers against 128 and
-  1,536). That case is not tested. Neither `make perf` nor the full-size entries were run with the
-  level, so its effect on the full-size throughput figures is not measured.
-- **Mutants:** of the 30 drawn faults in `dv/mutants/mutants.tsv`, 24 run in CI and all 24 are
-  caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m18, m21 and m26
-  by eqy, m18 before the decision split of the reorder slice) and one (m24) is waived on a
-  written argument that its condition cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
-- **Coverage:** the lines and branches still missed (14 lines and 33 branches, mostly `default`
-  arms and register reads that no test makes) are listed in `dv/README.rst` (Coverage).
+  ignores its credit takes (C8) is measured by `source_ignores_credit_toward_a` (see above).
+- **Egress buffer level of the reduced builds:** at full size the reset `FULL_LEVEL` (4,648) and
+  `IDLE_BUDGET` (3,072) meet the sizing rule of `doc/egress.rst` (Sizing the buffer level) for
+  packets of every size. The 512 buffers of `SIZE_SMALL` and `SIZE_LAYOUT` cannot meet it at their
+  own line rate and leave room for the tests' traffic, so the reduced builds keep 168 and 1,888.
+  When sources spend the whole budget in 257-byte packets while B sits at `FULL_LEVEL`, B falls to
+  25 free buffers and refuses 53 packets (`idle_credit_at_full_level`, expected failure). With
+  values that meet the rule (424 and 256) that test passes, but `sustained_link_load` and
+  `skew_and_gap_hold` miss their rates and the mesh test `random_traffic` loses about 20 packets
+  with reserve drops and gap timeouts at any `IDLE_BUDGET` of 320 or less. That loss is not
+  explained and is a defect to find.
+- **Mutants:** `dv/mutants/mutants.tsv` holds 29 of the 30 drawn faults, because the line of m13
+  left `afa_ebuf_read` with the four-bank read, and no row has been drawn in its place yet. 23 run
+  in CI and all 23 are caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes,
+  m18, m21 and m26 by eqy, m18 before the decision split of the reorder slice) and one (m24) is
+  waived on a written argument that its condition cannot occur. The reasons are in
+  `dv/mutants/test_mutants.py`.
+- **Coverage:** the lines and branches still missed (16 lines and 33 branches in the clean-clone
+  run at 5d98d9d, mostly `default` arms and register reads that no test makes) are listed in
+  `dv/README.rst` (Coverage).
 - **Register file read beside a write:** every `afa_ram_1r1w` instance states a collision rule
   (`NONE`, `WRITE_FIRST` or `DISCARD`), and a bound checker fires on a same-row read and write
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
