@@ -97,7 +97,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Figure | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (`doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
-| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port (`ebuf` unit); 27 to 28 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); 46 cycles for a jumbo packet that completes before slower packets with nearly as many cells (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
+| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port, 29 cycles for a jumbo packet that completes before slower packets with nearly as many cells (46 with two banks), at most 10 beside paced sources and no idle output cycle while a complete packet waits (`ebuf` unit, four banks read two cells a cycle); 27 and 29 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`, `weights_with_paced_sources`, `weights_with_open_packets`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
 | Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.020 to 1.045); 200-byte packets at the interface's 680 Gb/s: uniform 0.993 (0.983 toward B, miss), permutation 0.991 (0.974 toward A, miss), hot-spot 0.906 (0.760 toward the hot spot, miss); one class of permutation traffic 0.998 (200-byte) and 1.027 (mixed); multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; 20,000-cycle windows, one run of every case at afd65c8 | `make perf` (`doc/performance.rst`) |
 | The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every uniform, permutation and hot-spot mixed case and every 9,216-byte case passes overall, `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B (miss); 200-byte uniform 0.995 and 0.996, permutation 0.984 and 0.988, hot-spot 0.901 and 0.902 (misses); one class of permutation traffic 1.027 (mixed) and 0.981 (200-byte, miss); at 64 adapters 1.018 (`control-64-spread`), 0.999 with 0.978 toward A (`control-64-plane`, miss), 0.880 and 0.882 with 200-byte packets (miss); at 256 adapters `control-256-spread` loses 91 packets (0.652, defect); one run of every case at afd65c8 | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
