@@ -709,21 +709,21 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 97,150
      - 24.0
    * - ``afa_ebuf``
-     - ab81ac3
-     - 238,723
-     - 754,998
-     - 120 fakeram7_2048x39, 72 fakeram7_256x256, 453 fakeregfile_128x64
-     - 436
-     - 0 of 74,693
-     - 7.4
+     - 89373d5
+     - 371,451
+     - 787,949
+     - 216 fakeram7_256x256, 549 fakeregfile_128x64
+     - 412
+     - 0 of 115,393
+     - not recorded
    * - ``afa_esched``
-     - 1c19d7d
-     - 153,380
-     - 40,106
-     - 76 fakeregfile_128x64
-     - 110
-     - 0 of 20,766
-     - 7.2
+     - 456d9b0
+     - 290,758
+     - not recorded
+     - 188 fakeregfile_128x64
+     - -262
+     - 730 of 43,678
+     - not recorded
    * - ``afa_csr``
      - 7ed3718
      - 4,071
@@ -1234,6 +1234,13 @@ links remove at most that share. The largest other modules are ``afa_esched_flow
 cells), ``afa_isched_slots`` (119,125) and the two reorder slices (104,056 and 101,866), and how
 far each shrinks with a smaller size has not been measured. The pair testbench and its fabric
 configuration assume 8 links.
+
+The ``afa_ebuf`` row is the four-bank egress buffer, which reads a completed packet two cells a
+cycle, with its worst path from the pick register of the queue table into the remaining count. The
+``afa_esched`` row is the unit with its status intake of every cycle and two-port flow banks. It
+fails on the path from the pick register of its flow lists into the shaper balances, and the cause
+is not isolated. The two-bank ``afa_ebuf`` at revision ab81ac3 had 238,723 cells and +436 ps, and
+``afa_esched`` at revision 1c19d7d 153,380 cells and +110 ps.
 
 What was not run
 ----------------
