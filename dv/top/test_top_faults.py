@@ -26,8 +26,8 @@ KNOWN_FAILURES = {
                          "of B on link 0 of A, and unicast cells that wait behind them past the "
                          "gap timeout are lost", True),
     "skew_hold": ("with the status intake of every cycle and four cut tokens a credit in "
-                  "afa_esched, A carries 65.8 bytes a cycle against the 70.6 asked; a copy of this "
-                  "revision with the earlier afa_esched passes, and the cause is not isolated",
+                  "afa_esched, the run carries 65.8 bytes a cycle against the 70.6 asked; a copy of "
+                  "this revision with the earlier afa_esched passes, and the cause is not isolated",
                   False),
 }
 
