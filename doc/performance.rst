@@ -213,7 +213,320 @@ dropped cells of the peers, and the fabric's cells lost on the failed link.
 Results
 -------
 
-Every row below comes from one ``make perf`` run of all 44 cases at revision afd65c8, two at a
+Every row below comes from one ``make perf`` run, two cases at a time, on a copy of revision
+5d98d9d, the first revision with the control queues of ``afa_rxarb``, the status intake of every
+cycle and four cut tokens a credit in ``afa_esched``, the four-bank ``afa_ebuf`` and its full-size
+reset values of ``FULL_LEVEL`` (4,648) and ``IDLE_BUDGET`` (3,072). "In" is the rate ``s_axis``
+accepted, "out" the rate offered toward the adapter and the rate its ``m_axis`` delivered, all in
+Gb/s over the window. "Ratio" is delivered over offered bytes for every destination, and the first
+problem is the first counted drop or loss, or else the first shortfall. In that run
+``uniform-200-spread`` stopped on a bound checker of the reorder timer scan that counted the rows
+read instead of the rows loaded, and its row is the run of the same case on a copy of revision
+3876a89, which corrects only the checker. The cases ``control-64-200-spread``, ``control-64-plane``, ``control-64-200-plane``,
+``multicast-mix-up``, ``multicast-200-up`` and ``multicast-mix-fail`` had not finished when this table was written, so they have no row, and their last full figures are those of the run at afd65c8 below. On the copy of revision 3876a89, ``control-64-200-spread`` delivered 0.998 (0.996 and 0.997 toward A and B) and failed on 82 and 803 control cells dropped at full receive queues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 14 8 12 20
+
+   * - Case
+     - In A / B
+     - Out A
+     - Out B
+     - Ratio
+     - Window
+     - First problem
+   * - ``uniform-mix-up``
+     - 799 / 802
+     - 803 / 825
+     - 801 / 827
+     - 1.026
+     - 20,573 from 22,571
+     - none
+   * - ``uniform-mix-plane``
+     - 802 / 800
+     - 801 / 835
+     - 801 / 835
+     - 1.035
+     - 20,592 from 23,064
+     - none
+   * - ``uniform-mix-spread``
+     - 799 / 801
+     - 802 / 831
+     - 802 / 831
+     - 1.029
+     - 20,592 from 23,064
+     - none
+   * - ``uniform-200-up``
+     - 680 / 680
+     - 680 / 669
+     - 680 / 672
+     - 0.992
+     - 20,573 from 22,571
+     - adapter 0 delivered 0.9835 of the bytes offered toward it, 0.9842 with the bytes in transit at the window's edges
+   * - ``uniform-200-plane``
+     - 680 / 680
+     - 680 / 674
+     - 680 / 666
+     - 0.993
+     - 20,592 from 23,064
+     - adapter 1 delivered 0.9798 of the bytes offered toward it, 0.9805 with the bytes in transit at the window's edges
+   * - ``uniform-200-spread``
+     - 680 / 680
+     - 680 / 668
+     - 680 / 669
+     - 0.991
+     - 20,592 from 23,064
+     - adapter 0 delivered 0.9826 of the bytes offered toward it, 0.9833 with the bytes in transit at the window's edges
+   * - ``uniform-9216-up``
+     - 800 / 800
+     - 800 / 845
+     - 800 / 848
+     - 1.044
+     - 20,573 from 22,571
+     - none
+   * - ``uniform-9216-plane``
+     - 800 / 800
+     - 799 / 846
+     - 799 / 834
+     - 1.039
+     - 20,592 from 23,064
+     - none
+   * - ``uniform-9216-spread``
+     - 799 / 800
+     - 799 / 844
+     - 800 / 840
+     - 1.046
+     - 20,592 from 23,064
+     - none
+   * - ``permutation-mix-up``
+     - 800 / 800
+     - 800 / 835
+     - 801 / 836
+     - 1.035
+     - 20,573 from 22,571
+     - none
+   * - ``permutation-mix-plane``
+     - 800 / 800
+     - 800 / 832
+     - 800 / 837
+     - 1.030
+     - 20,592 from 23,064
+     - none
+   * - ``permutation-mix-spread``
+     - 800 / 800
+     - 800 / 835
+     - 800 / 839
+     - 1.034
+     - 20,592 from 23,064
+     - none
+   * - ``permutation-200-up``
+     - 680 / 680
+     - 680 / 668
+     - 680 / 680
+     - 0.994
+     - 20,573 from 22,571
+     - adapter 0 delivered 0.9824 of the bytes offered toward it, 0.9824 with the bytes in transit at the window's edges
+   * - ``permutation-200-plane``
+     - 680 / 680
+     - 680 / 662
+     - 680 / 666
+     - 0.984
+     - 20,592 from 23,064
+     - delivered 0.9843 of the bytes offered
+   * - ``permutation-200-spread``
+     - 680 / 680
+     - 680 / 658
+     - 680 / 633
+     - 0.965
+     - 20,592 from 23,064
+     - delivered 0.9645 of the bytes offered
+   * - ``permutation-9216-up``
+     - 800 / 800
+     - 800 / 838
+     - 801 / 831
+     - 1.034
+     - 20,573 from 22,571
+     - none
+   * - ``permutation-9216-plane``
+     - 800 / 800
+     - 800 / 835
+     - 799 / 832
+     - 1.026
+     - 20,592 from 23,064
+     - none
+   * - ``permutation-9216-spread``
+     - 800 / 800
+     - 800 / 834
+     - 800 / 834
+     - 1.030
+     - 20,592 from 23,064
+     - none
+   * - ``hotspot-mix-up``
+     - 801 / 800
+     - 800 / 834
+     - 76 / 81
+     - 1.027
+     - 20,573 from 22,571
+     - none
+   * - ``hotspot-mix-plane``
+     - 802 / 798
+     - 806 / 841
+     - 82 / 82
+     - 1.028
+     - 20,592 from 23,064
+     - none
+   * - ``hotspot-mix-spread``
+     - 799 / 800
+     - 800 / 840
+     - 79 / 81
+     - 1.029
+     - 20,592 from 23,064
+     - none
+   * - ``hotspot-200-up``
+     - 680 / 680
+     - 680 / 661
+     - 70 / 70
+     - 0.989
+     - 20,573 from 22,571
+     - delivered 0.9885 of the bytes offered
+   * - ``hotspot-200-plane``
+     - 680 / 680
+     - 680 / 667
+     - 70 / 70
+     - 0.993
+     - 20,592 from 23,064
+     - adapter 0 delivered 0.9812 of the bytes offered toward it, 0.9819 with the bytes in transit at the window's edges
+   * - ``hotspot-200-spread``
+     - 680 / 680
+     - 680 / 667
+     - 70 / 69
+     - 0.992
+     - 20,592 from 23,064
+     - adapter 0 delivered 0.9805 of the bytes offered toward it, 0.9813 with the bytes in transit at the window's edges
+   * - ``hotspot-9216-up``
+     - 800 / 799
+     - 800 / 830
+     - 79 / 81
+     - 1.028
+     - 20,573 from 22,571
+     - none
+   * - ``hotspot-9216-plane``
+     - 800 / 799
+     - 800 / 824
+     - 78 / 79
+     - 1.026
+     - 20,592 from 23,064
+     - none
+   * - ``hotspot-9216-spread``
+     - 800 / 800
+     - 802 / 828
+     - 88 / 84
+     - 1.013
+     - 20,592 from 23,064
+     - none
+   * - ``uniform-mix-oneport``
+     - 799 / 800
+     - 799 / 824
+     - 800 / 828
+     - 1.025
+     - 20,575 from 13,345
+     - none
+   * - ``credit-16-lowflows``
+     - 800 / 800
+     - 803 / 797
+     - 799 / 787
+     - 1.002
+     - 20,592 from 23,064
+     - none
+   * - ``credit-16-wideflows``
+     - 799 / 799
+     - 800 / 843
+     - 800 / 836
+     - 1.037
+     - 20,592 from 23,064
+     - none
+   * - ``control-64-spread``
+     - 798 / 801
+     - 801 / 820
+     - 805 / 818
+     - 1.033
+     - 20,575 from 59,646
+     - none
+   * - ``control-256-spread``
+     - 801 / 799
+     - 801 / 783
+     - 802 / 785
+     - 0.986
+     - 20,575 from 59,280
+     - adapter 0 dropped 14 control cells at full receive queues in the window
+   * - ``control-256-quiet``
+     - 721 / 720
+     - 718 / 746
+     - 722 / 746
+     - 1.022
+     - 20,575 from 59,280
+     - none
+   * - ``control-256-wide``
+     - 800 / 803
+     - 799 / 823
+     - 801 / 828
+     - 1.024
+     - 20,575 from 59,280
+     - none
+   * - ``onecontext-mix-up``
+     - 800 / 800
+     - 801 / 830
+     - 800 / 830
+     - 1.026
+     - 20,573 from 22,571
+     - none
+   * - ``onecontext-mix-spread``
+     - 800 / 800
+     - 801 / 830
+     - 800 / 832
+     - 1.030
+     - 20,592 from 23,064
+     - none
+   * - ``onecontext-200-up``
+     - 680 / 680
+     - 680 / 680
+     - 680 / 680
+     - 0.999
+     - 20,573 from 22,571
+     - none
+   * - ``onecontext-200-spread``
+     - 680 / 680
+     - 680 / 664
+     - 680 / 667
+     - 0.982
+     - 20,592 from 23,064
+     - delivered 0.9821 of the bytes offered
+
+27 of the 38 cases in the table meet the target, every 9,216-byte and mixed-packet case among
+them. ``control-256-spread``, which lost 91 packets at afd65c8, loses none, counts no gap timeout
+and delivers 0.986 (0.978 toward A and B). It fails only because the status queue of ``afa_rxarb``
+was full in bursts and dropped status cells, 14 at A and 32 at B in the window (95 and 115 in the
+whole run, with the queue at 31 of its 32 cells), which the case counts as a problem. The other
+cases that miss are these:
+
+* The 200-byte hot-spot cases deliver 0.989 to 0.993, and 0.972 (``-up``), 0.981 (``-plane``) and
+  0.981 (``-spread``) toward the hot spot A, against 0.75 with one cut token a credit.
+* The 200-byte uniform cases deliver 0.991 to 0.993, and 0.980 to 0.991 toward one adapter.
+* The 200-byte permutation cases deliver 0.994 (``-up``, 0.982 toward A), 0.984 (``-plane``) and
+  0.965 (``-spread``, 0.931 toward B), against 0.984 to 0.991 at afd65c8. Which change of this
+  revision costs ``permutation-200-spread`` the rest was not measured.
+* ``onecontext-200-spread`` delivers 0.982 (0.976 toward A).
+
+No case of the table loses a packet.
+
+Earlier runs
+~~~~~~~~~~~~
+
+Run at afd65c8
+^^^^^^^^^^^^^^
+
+The rows below come from one ``make perf`` run of all 44 cases at revision afd65c8, two at a
 time, which took 79 minutes on the shared 8-core machine. "In" is the rate ``s_axis``
 accepted, "out" the rate offered toward the adapter and the rate its ``m_axis`` delivered, all in
 Gb/s over the window. "Ratio" is delivered over offered bytes for every destination, and the first
@@ -562,8 +875,6 @@ cases to 0.993 to 0.996 overall. The cases that miss are these:
   ``onecontext-200-spread`` 0.981 and ``multicast-mix-up`` 0.987 toward B. ``multicast-mix-fail``
   loses 6 packets with a cell on the failed link, as the specification allows.
 
-Earlier runs
-~~~~~~~~~~~~
 
 The paragraphs below describe runs at earlier revisions, with the whole-credit rule, and are kept
 for the causes they found.

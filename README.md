@@ -98,8 +98,8 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (`doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port, 29 cycles for a jumbo packet that completes before slower packets with nearly as many cells (46 with two banks), at most 10 beside paced sources and no idle output cycle while a complete packet waits (`ebuf` unit, four banks read two cells a cycle); 27 and 29 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`, `weights_with_paced_sources`, `weights_with_open_packets`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.020 to 1.045); 200-byte packets at the interface's 680 Gb/s: uniform 0.993 (0.983 toward B, miss), permutation 0.991 (0.974 toward A, miss), hot-spot 0.906 (0.760 toward the hot spot, miss); one class of permutation traffic 0.998 (200-byte) and 1.027 (mixed); multicast of 200-byte packets to 3 members per group: 1.000 cells a cycle from each adapter, every copy delivered; 20,000-cycle windows, one run of every case at afd65c8 | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every uniform, permutation and hot-spot mixed case and every 9,216-byte case passes overall, `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B (miss); 200-byte uniform 0.995 and 0.996, permutation 0.984 and 0.988, hot-spot 0.901 and 0.902 (misses); one class of permutation traffic 1.027 (mixed) and 0.981 (200-byte, miss); at 64 adapters 1.018 (`control-64-spread`), 0.999 with 0.978 toward A (`control-64-plane`, miss), 0.880 and 0.882 with 200-byte packets (miss); at 256 adapters `control-256-spread` loses 91 packets (0.652, defect); one run of every case at afd65c8 | `make perf` |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.025 to 1.046); 200-byte packets at the interface's 680 Gb/s: uniform 0.992 (0.984 toward A, miss), permutation 0.994 (0.982 toward A, miss), hot-spot 0.989 (0.972 toward the hot spot, miss, 0.760 at afd65c8); one class of permutation traffic 0.998 (200-byte) and 1.026 (mixed); `credit-16-lowflows` 1.002; 20,000-cycle windows, one run at 5d98d9d (`doc/performance.rst`, Results) | `make perf` (`doc/performance.rst`) |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every mixed-packet and 9,216-byte case passes; 200-byte uniform 0.993 and 0.991 (0.980 and 0.983 toward one adapter, miss), permutation 0.984 and 0.965 (0.931 toward B in `-spread`, miss), hot-spot 0.993 and 0.992 (0.981 toward the hot spot, miss); one class of permutation traffic 1.030 (mixed); at 64 adapters 1.033 (`control-64-spread`); at 256 adapters `control-256-spread` 0.986 (0.978 toward A and B) with no loss and no gap timeout (91 packets lost at afd65c8), failing on 14 and 32 status cells dropped in the window at the full status queue; one run at 5d98d9d, `control-64-200-spread`, `control-64-plane`, `control-64-200-plane`, `multicast-mix-up`, `multicast-200-up` and `multicast-mix-fail` not finished in that run | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 with the store and timer RAMs forwarding a written row (the test fails below 0.98); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
@@ -107,12 +107,12 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok, lost words and corrupt cells (2 cycles for corrupt cells before every stream was opened first); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
 | Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,032 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs`, both with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 1,894; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
-| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.077 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.146 and 0.153 at 64 (`control-64-spread`, 8b86536), 0.188 and 0.226 at 256 (`control-256-spread`) | `make perf` |
+| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.085 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.143 and 0.151 at 64 (`control-64-spread`), 0.212 and 0.210 at 256 (`control-256-spread`), one run at 5d98d9d | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45, and again after the status intake change at 456d9b0 in about 6 minutes at a load average of 8 to 11 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 12 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, both C − Q bounds, egress output, reorder delivery order, reorder timer scan, the bound from a reorder timer expiry to its decision, and the covers that show deliveries and credits reached) in 10 min 51 s with two at a time beside a `make perf` run and CI under a load average of about 12 (3 min 53 s for the reorder tasks and 2 min 23 s for the others in earlier runs of their own), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided at depth 38 and fails (miss, see known issues); every one of the 21 deliberate test faults makes its proof fail, f17 on the expiry proof | `make formal`, `make formal-long`, `make formal-faults` |
-| RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (2,907 of 2,921) and 98.4 percent of branches (1,999 of 2,032), and 120 of 120 cover points, in the clean-clone run of `.ci/run` at 7c1776a (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
-| CI time, `bash .ci/run` on a clean clone with an empty HOME | about half an hour on 8 cores, well inside two hours on 2 | 21 min 10 s on 8 cores at 7c1776a, with a `make perf` run of two simulations beside it, and 46 min 16 s with the run held to 2 cores by `taskset` at b75ef20 (the same tests, with documents changed), both passing | `.ci/run` |
+| RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (3,013 of 3,029) and 98.3 percent of branches (2,102 of 2,138), and 137 of 137 cover points, in the clean-clone run of `.ci/run` at 615cf14 (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
+| CI time, `bash .ci/run` on a clean clone with an empty HOME | about half an hour on 8 cores, well inside two hours on 2 | 27 min 30 s on 8 cores at 615cf14 (111 CPU-minutes), with a `make perf` run of two simulations beside it, passing; on 2 cores 46 min 16 s at b75ef20 with 90 CPU-minutes, not measured again since the tests grew | `.ci/run` |
 
 ## Known issues
 
@@ -120,20 +120,17 @@ Each line is a test that fails, a target that is missed or a feature not yet bui
 reason. A test that fails here is marked as an expected failure in pytest with the same reason, so
 it runs in every CI pass without failing it.
 
-- **Throughput at 800 Gb/s:** one `make perf` run of all 44 cases at afd65c8 (table in
-  `doc/performance.rst`) has 31 reach 99 percent overall and toward A and B, among them every
-  9,216-byte case and every uniform, permutation and hot-spot case with mixed packets. The 200-byte
-  uniform cases deliver 0.993 to 0.996 overall but `uniform-200-up` 0.983 toward B. The 200-byte
-  permutation cases deliver 0.984 to 0.991 and 0.974 to 0.978 toward A, which holds its links in
-  XOFF for 29 to 44 percent of link cycles. The 200-byte hot-spot cases delivered 0.90 and 0.75
-  toward the hot spot A there, because 71 percent of A's credits were cut grants, limited to one
-  cut token a credit. With four cut tokens a credit and a status cell taken in every cycle (one
-  run each at 17f92ce, `doc/credit.rst`, Credit entries) they deliver 0.992 to 0.997 overall and
-  0.980 (`hotspot-200-up`), 0.992 (`-plane`) and 0.988 (`-spread`) toward A, with no loss, while A
-  holds its links in XOFF for 22 to 36 percent of the window, and `uniform-200-up` delivers 0.994
-  (0.989 and 0.988 toward A and B). `credit-16-lowflows` delivers 0.983 (0.959 and 0.955 toward A and B),
-  `hotspot-9216-plane` and `-spread` 0.980 and 0.983 toward B. None of these loses a packet. The
-  short CI versions (`dv/perf/test_perf.py`) run as expected failures where they still fail.
+- **Throughput at 800 Gb/s:** one `make perf` run at 5d98d9d (table in `doc/performance.rst`,
+  Results) has every 9,216-byte case and every uniform, permutation and hot-spot case with mixed
+  packets reach 99 percent overall and toward A and B. The 200-byte cases miss toward one adapter:
+  uniform 0.991 to 0.993 overall and 0.980 to 0.991 toward one adapter, hot-spot 0.989 to 0.993
+  and 0.972 (`-up`), 0.981 (`-plane`) and 0.981 (`-spread`) toward the hot spot A (0.75 at afd65c8,
+  before four cut tokens a credit), permutation 0.994 (`-up`, 0.982 toward A), 0.984 (`-plane`) and
+  0.965 (`-spread`, 0.931 toward B). `permutation-200-spread` delivered 0.988 at afd65c8, and which
+  change of this revision costs it the rest was not measured. In `permutation-200-up` A's arbiter
+  takes a data cell in 0.992 of cycles with 18.9 links waiting on it, so the single data lane of
+  `afa_rxarb` is its limit (`doc/performance.rst`). None of these cases loses a packet. The short CI
+  versions (`dv/perf/test_perf.py`) run as expected failures where they still fail.
 - **Link failure soon after the traffic starts:** every reorder context holds its first cells for
   `SKEW_HOLD` (1,275 cycles), and at 0.8 load the egress needs over 5,000 cycles to drain them.
   A link that fails 3,000 cycles after the load starts from reset delays the resume of the streams
@@ -166,11 +163,13 @@ it runs in every CI pass without failing it.
 - **Control cells at 64 and 256 adapters:** control cells now leave each link for control queues
   as soon as they are whole, and `afa_esched` takes a status cell in every cycle, so a control cell
   no longer holds back the data behind it. `control-256-spread`, which lost 91 packets to gap
-  timeouts before, loses none (CONTROL256). The short CI case of `control-256-spread` still
+  timeouts before, loses none and counts no gap timeout in the `make perf` run at 5d98d9d, delivering 0.986 (0.978 toward A and B). The short CI case of `control-256-spread` still
   runs as an expected failure. At start-up and in bursts more than one status cell a cycle can
   reach an adapter, and a full status queue of `afa_rxarb` then drops and counts the cell, as the
   specification allows. The perf cases count a control cell dropped inside the window as a
-  problem, so CONTROLDROPS. The target of no dropped control cell at 256 adapters with
+  problem, so `control-256-spread` fails on 14 and 32 status cells dropped in its window (95 and 115
+  in the run, the status queue at 31 of its 32 cells), and `control-64-200-spread` on a copy of
+  3876a89 delivers 0.998 and fails on 82 and 803 dropped control cells. The target of no dropped control cell at 256 adapters with
   200-byte low-rate flows is therefore not met. The cause of the loss was status cells at the
   head of the links: at 0.83 control cells a cycle, 9.5 of A's 20 links held a status cell that
   `afa_esched` could not take, the links were in their own XOFF for 38 percent of link cycles, and
