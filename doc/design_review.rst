@@ -238,7 +238,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - medium
      - The control queues were added for the gap-timeout losses at 256 adapters with failed links (B4, ``control-256-spread``), but no ``make perf`` result of the merged change is given for ``control-64-spread`` or ``control-256-spread``. The lanes and queue depths in the receive arbiter section of ``doc/link.rst`` rest on 0.76 and 0.95 control cells a cycle, measured before the change with one cut token a credit. With four tokens and uniform traffic, A may receive up to 0.61 credit cells a cycle for its own sending at 800 Gb/s (5.28 entries per credit at 0.115 credits a cycle) against 0.26 with one token, before any status cell. The perf test now reports any drop at a full control queue as a problem, so whether these cases pass, and whether they still lose packets to gap timeouts, is not shown.
      - Run the cases on the merged change and give, in the receive arbiter section, the control cells a cycle, the queue peaks and drops, the share of cycles in XOFF and the gap timeouts at A and B. Size the status and credit queues from the measured peaks if either drops.
-     - ``make perf`` at 5d98d9d: ``control-256-spread`` 0.986 with no loss and no gap timeout (0.652 and 91 packets lost before), A and B held by their own XOFF in almost no cycle, 0.836 and 0.843 control cells taken a cycle, status queue peak 31 of 32 with 14 and 32 status cells dropped in the window, so the case still fails on the drops; ``control-64-spread`` 1.033; ``uniform-mix-spread`` 1.029. The status queue was not resized
+     - ``make perf`` at 5d98d9d: ``control-256-spread`` 0.986 with no loss and no gap timeout (0.652 and 91 packets lost before), the links of A held by its own XOFF in at most 1.3 percent of the window and those of B in 10 to 22 percent, 0.836 and 0.843 control cells taken a cycle, status queue peak 31 of 32 with 14 and 32 status cells dropped in the window, so the case still fails on the drops; ``control-64-spread`` 1.033; ``uniform-mix-spread`` 1.029. The status queue was not resized
    * - C16
      - low
      - Three figures of the change do not match the RTL. The receive arbiter section of ``doc/link.rst`` says that a control cell taken by its lane in one cycle reaches its reader two cycles later at the earliest. Taken in cycle t, it is written to its queue in t + 1 and moved to the output register at the end of t + 2, so the reader sees it in t + 3. The same section gives at most 12 of 25 reachability cells still queued when the lanes have taken the last. With the reader taking one a cycle from its output register, the queue holds 14 then, which leaves 2 of its 16 places and not 4. The three drop registers of window 6 in ``doc/registers.rst`` give no access type, where every other count of the window is marked as a counter.
