@@ -175,6 +175,16 @@ it runs in every CI pass without failing it.
   `afa_esched` could not take, the links were in their own XOFF for 38 percent of link cycles, and
   cells of one stream reached A up to 2,326 cycles apart against a gap timeout of 1,700
   (`doc/performance.rst`, "Loss at 256 adapters"; top `data_behind_status_load`).
+- **Tests that fail since the status intake change:** with the status intake of every cycle and
+  four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 65.8 bytes a
+  cycle against the 70.6 it asks (a copy of this revision with the earlier `afa_esched` passes),
+  and the full-size `ingress_latency` finds its VOQ toward peer 3 without credit when it is timed
+  (0 units, 10 needed, with 4,100 units of idle credit charged at the peer). Both run as expected
+  failures, and neither cause is isolated. In one clean-clone CI run with the reduced
+  `FULL_LEVEL` 424 and `IDLE_BUDGET` 256, which the reduced builds no longer use,
+  `skew_and_gap_hold` stopped on an assertion of `afa_pkt_in_check` (an enqueue cell offered while
+  `afa_ibuf` was not ready). That was not reproduced or investigated and may be a defect of the
+  ingress handshake.
 - **Source that ignores its credit:** the destination does not police a source that sends beyond
   its credit (`doc/interface.rst`, Data beyond credit). A peer that floods A at 100 bytes a cycle
   past its credit takes up to 481 of A's 512 egress buffers, and peer 3, which keeps to its
