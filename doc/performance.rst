@@ -221,9 +221,8 @@ accepted, "out" the rate offered toward the adapter and the rate its ``m_axis`` 
 Gb/s over the window. "Ratio" is delivered over offered bytes for every destination, and the first
 problem is the first counted drop or loss, or else the first shortfall. In that run
 ``uniform-200-spread`` stopped on a bound checker of the reorder timer scan that counted the rows
-read instead of the rows loaded, and its row is the run of the same case on a copy of revision
-3876a89, which corrects only the checker. The cases ``control-64-200-spread``, ``control-64-plane``, ``control-64-200-plane``,
-``multicast-mix-up``, ``multicast-200-up`` and ``multicast-mix-fail`` had not finished when this table was written, so they have no row, and their last full figures are those of the run at afd65c8 below. On the copy of revision 3876a89, ``control-64-200-spread`` delivered 0.998 (0.996 and 0.997 toward A and B) and failed on 82 and 803 control cells dropped at full receive queues.
+read instead of the rows loaded, so it has no row. On a copy of revision 3876a89, which corrects
+only the checker, the same case delivered 0.991 (0.983 and 0.984 toward A and B) with no loss.
 
 .. list-table::
    :header-rows: 1
@@ -271,13 +270,6 @@ read instead of the rows loaded, and its row is the run of the same case on a co
      - 0.993
      - 20,592 from 23,064
      - adapter 1 delivered 0.9798 of the bytes offered toward it, 0.9805 with the bytes in transit at the window's edges
-   * - ``uniform-200-spread``
-     - 680 / 680
-     - 680 / 668
-     - 680 / 669
-     - 0.991
-     - 20,592 from 23,064
-     - adapter 0 delivered 0.9826 of the bytes offered toward it, 0.9833 with the bytes in transit at the window's edges
    * - ``uniform-9216-up``
      - 800 / 800
      - 800 / 845
@@ -502,8 +494,50 @@ read instead of the rows loaded, and its row is the run of the same case on a co
      - 0.982
      - 20,592 from 23,064
      - delivered 0.9821 of the bytes offered
+   * - ``control-64-200-spread``
+     - 680 / 680
+     - 680 / 678
+     - 680 / 678
+     - 0.998
+     - 20,575 from 59,646
+     - adapter 0 dropped 82 control cells at full receive queues in the window
+   * - ``control-64-plane``
+     - 801 / 798
+     - 802 / 822
+     - 804 / 806
+     - 1.020
+     - 20,575 from 59,646
+     - adapter 0 dropped 3 control cells at full receive queues in the window
+   * - ``control-64-200-plane``
+     - 680 / 680
+     - 680 / 676
+     - 680 / 677
+     - 0.997
+     - 20,575 from 59,646
+     - adapter 0 dropped 85 control cells at full receive queues in the window
+   * - ``multicast-mix-up``
+     - 801 / 800
+     - 799 / 798
+     - 800 / 790
+     - 0.994
+     - 20,575 from 23,183
+     - adapter 1 delivered 0.9867 of the bytes offered toward it, 0.9886 with the bytes in transit at the window's edges
+   * - ``multicast-200-up``
+     - 680 / 680
+     - 680 / 680
+     - 680 / 680
+     - 1.000
+     - 20,575 from 23,183
+     - none
+   * - ``multicast-mix-fail``
+     - 801 / 800
+     - 803 / 800
+     - 801 / 804
+     - 0.993
+     - 20,575 from 23,183
+     - none
 
-27 of the 38 cases in the table meet the target, every 9,216-byte and mixed-packet case among
+29 of the 43 cases in the table meet the target, every 9,216-byte and mixed-packet case among
 them. ``control-256-spread``, which lost 91 packets at afd65c8, loses none, counts no gap timeout
 and delivers 0.986 (0.978 toward A and B). It fails only because the status queue of ``afa_rxarb``
 was full in bursts and dropped status cells, 14 at A and 32 at B in the window (95 and 115 in the
@@ -516,9 +550,14 @@ cases that miss are these:
 * The 200-byte permutation cases deliver 0.994 (``-up``, 0.982 toward A), 0.984 (``-plane``) and
   0.965 (``-spread``, 0.931 toward B), against 0.984 to 0.991 at afd65c8. Which change of this
   revision costs ``permutation-200-spread`` the rest was not measured.
-* ``onecontext-200-spread`` delivers 0.982 (0.976 toward A).
+* ``onecontext-200-spread`` delivers 0.982 (0.976 toward A), and ``multicast-mix-up`` 0.994
+  (0.987 toward B).
+* ``control-64-200-spread``, ``control-64-200-plane`` and ``control-64-plane`` deliver 0.998, 0.997
+  and 1.020 (0.880, 0.882 and 0.978 toward A at afd65c8) and fail only on control cells dropped at
+  full receive queues in the window (82 and 803, 85 and 566, and 3 at A).
 
-No case of the table loses a packet.
+No case of the table loses a packet, except ``multicast-mix-fail`` (6 packets) where the specification allows it
+for packets with a cell on the failed link.
 
 Earlier runs
 ~~~~~~~~~~~~

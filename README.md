@@ -99,7 +99,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 27 cycles in the last VOQ groups beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (`doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port, 29 cycles for a jumbo packet that completes before slower packets with nearly as many cells (46 with two banks), at most 10 beside paced sources and no idle output cycle while a complete packet waits (`ebuf` unit, four banks read two cells a cycle); 27 and 29 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`, `weights_with_paced_sources`, `weights_with_open_packets`; top `latency`, `egress_latency_jumbo`; mesh `latency`) |
 | Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.025 to 1.046); 200-byte packets at the interface's 680 Gb/s: uniform 0.992 (0.984 toward A, miss), permutation 0.994 (0.982 toward A, miss), hot-spot 0.989 (0.972 toward the hot spot, miss, 0.760 at afd65c8); one class of permutation traffic 0.998 (200-byte) and 1.026 (mixed); `credit-16-lowflows` 1.002; 20,000-cycle windows, one run at 5d98d9d (`doc/performance.rst`, Results) | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every mixed-packet and 9,216-byte case passes; 200-byte uniform 0.993 and 0.991 (0.980 and 0.983 toward one adapter, miss), permutation 0.984 and 0.965 (0.931 toward B in `-spread`, miss), hot-spot 0.993 and 0.992 (0.981 toward the hot spot, miss); one class of permutation traffic 1.030 (mixed); at 64 adapters 1.033 (`control-64-spread`); at 256 adapters `control-256-spread` 0.986 (0.978 toward A and B) with no loss and no gap timeout (91 packets lost at afd65c8), failing on 14 and 32 status cells dropped in the window at the full status queue; one run at 5d98d9d, `control-64-200-spread`, `control-64-plane`, `control-64-200-plane`, `multicast-mix-up`, `multicast-200-up` and `multicast-mix-fail` not finished in that run | `make perf` |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every mixed-packet and 9,216-byte case passes; 200-byte uniform 0.993 and 0.991 (0.980 and 0.983 toward one adapter, miss), permutation 0.984 and 0.965 (0.931 toward B in `-spread`, miss), hot-spot 0.993 and 0.992 (0.981 toward the hot spot, miss); one class of permutation traffic 1.030 (mixed); at 64 adapters 1.033 (`control-64-spread`); at 256 adapters `control-256-spread` 0.986 (0.978 toward A and B) with no loss and no gap timeout (91 packets lost at afd65c8), failing on 14 and 32 status cells dropped in the window at the full status queue; at 64 adapters with 200-byte packets 0.998 (`control-64-200-spread`) and 0.997 (`-plane`), failing on control cells dropped at full receive queues; one run of every case at 5d98d9d (`uniform-200-spread` 0.991 on the checker fix) | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 with the store and timer RAMs forwarding a written row (the test fails below 0.98); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
@@ -138,24 +138,21 @@ it runs in every CI pass without failing it.
   8b86536, which started its load from reset as `AFA_FAULT_OVERRIDE='{"open_first": false}'` does
   now (2,266 at 5c2cbf4, the merge that raised `SKEW_HOLD` from 850). The CI case opens every
   stream before its load and passes (1,943).
-- **One class of permutation traffic:** in the `make perf` run at afd65c8 the `onecontext` cases
-  deliver 0.998 (200-byte) and 1.027 (mixed) with every link up, and 1.027 (mixed) and 0.981
-  (200-byte) with four links of A failed. In `onecontext-200-spread` (8b86536, run alone) A
-  receives 0.969 of what is offered toward it while holding its links in XOFF for 31 percent of
-  link cycles, and sends B 0.980. That limit is on A's sending side, not B's XOFF: the shortfall
-  toward B stays at A, the fabric never holds A's links, and A's VOQs toward B hold 120 to 260 units
-  of unused credit. Which stage of A's sending side loses the rest with 20 links was not measured.
+- **One class of permutation traffic:** in the `make perf` run at 5d98d9d the `onecontext` cases
+  deliver 0.998 (200-byte) and 1.026 (mixed) with every link up, and 1.030 (mixed) and 0.982
+  (200-byte, 0.976 toward A, miss) with four links of A failed. At 8b86536 the shortfall of
+  `onecontext-200-spread` lay on A's sending side toward B and in A's own receive XOFF, and which
+  stage of A's sending side loses the rest with 20 links was not measured.
 - **Multicast at the top:** with 256 cells a link queue, A and B send 200 to 9,216-byte
   multicast at 0.933 and 0.947 cells a cycle of 0.944 offered, with every copy delivered and no
-  drop (`multicast-mix-up`). Over 20,592 cycles the case misses 0.99 toward B (0.980), because the
+  drop (`multicast-mix-up`). Over 20,592 cycles the case misses 0.99 toward B (0.980 at afd65c8, 0.987 at 5d98d9d), because the
   bytes waiting at A and in transit grew and the window-edge rule counts one packet per source,
   while a multicast source has a packet in progress on each of its links. Over 100,541 cycles it
   passes (0.998 and 0.997). With link 9 of A failed beside unicast (`multicast-mix-fail`), 6
   packets are lost in 6 streams, each with a cell on the failed link, as the specification allows
   for a link failure. The 36 lost before were lost by the fabric model, which moved every multicast
-  flow of a plane when one member link failed. The case still fails on the ratio over every
-  destination (0.989, against 0.994 without the failure), and the shortfall beyond the lost
-  packets is packets still on their way at the window's end. As the specification requires, a
+  flow of a plane when one member link failed. At afd65c8 the case failed on the ratio over
+  every destination (0.989), and at 5d98d9d it passes (0.993). As the specification requires, a
   link in XOFF holds back the rest of its class once 256 cells wait for it, and a link that takes
   over a bucket sends no multicast for `SKEW_HOLD` (first cell 1,300 cycles after the failure in
   `multicast-pinned`). `afa_isched` with the doubled queue meets timing at full size (see Timing
@@ -168,8 +165,8 @@ it runs in every CI pass without failing it.
   reach an adapter, and a full status queue of `afa_rxarb` then drops and counts the cell, as the
   specification allows. The perf cases count a control cell dropped inside the window as a
   problem, so `control-256-spread` fails on 14 and 32 status cells dropped in its window (95 and 115
-  in the run, the status queue at 31 of its 32 cells), and `control-64-200-spread` on a copy of
-  3876a89 delivers 0.998 and fails on 82 and 803 dropped control cells. The target of no dropped control cell at 256 adapters with
+  in the run, the status queue at 31 of its 32 cells), and in the same run `control-64-200-spread` delivers 0.998 and fails on 82 and 803 dropped
+  control cells, `control-64-200-plane` 0.997 on 85 and 566, and `control-64-plane` 1.020 on 3. The target of no dropped control cell at 256 adapters with
   200-byte low-rate flows is therefore not met. The cause of the loss was status cells at the
   head of the links: at 0.83 control cells a cycle, 9.5 of A's 20 links held a status cell that
   `afa_esched` could not take, the links were in their own XOFF for 38 percent of link cycles, and
