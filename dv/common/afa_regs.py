@@ -276,6 +276,7 @@ TABLE_ADDRESS = {
 # Reset values that follow the build size, for a size dictionary such as SystemConfig.size
 BUFFER_RESERVE_DEFAULT = 40
 DEPTH_LIMIT_MAX = 1024
+IDLE_BUDGET_PACKETS = 32
 CELL_BYTES = 256
 UNIT_BYTES = 64
 MAX_PKT_UNITS = 9216 // UNIT_BYTES
@@ -294,7 +295,7 @@ def idle_budget_default(size):
     if size["ebufs"] >= SIZED_LEVEL_EBUFS:
         return size["ebufs"] // 2
     room = (size["ebufs"] - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES // UNIT_BYTES)
-    return min(room, 32 * MAX_PKT_UNITS)
+    return min(IDLE_BUDGET_PACKETS * MAX_PKT_UNITS, room)
 
 
 def full_level_default(size):

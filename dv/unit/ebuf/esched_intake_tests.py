@@ -79,6 +79,18 @@ def credits_of(env, voq, since):
             for v, g in cell["entries"] if v == voq]
 
 
+async def stop_when_quiet(env, dut):
+    """Let the grants drain until no credit cell has left for 300 cycles, then stop the block."""
+    quiet = 0
+    count = len(env.cells)
+    while quiet < 300:
+        await env.clocks(10)
+        quiet = quiet + 10 if len(env.cells) == count else 0
+        count = len(env.cells)
+    dut.running.value = 0
+    await env.clocks(10)
+
+
 @cocotb.test()
 async def status_intake_under_grants(dut):
     """A status cell offered in every cycle is taken in every cycle while grants are decided.
@@ -136,14 +148,7 @@ async def status_intake_under_grants(dut):
     end_of_statuses = env.cycle
 
     # Let the grants drain
-    quiet = 0
-    count = len(env.cells)
-    while quiet < 300:
-        await env.clocks(10)
-        quiet = quiet + 10 if len(env.cells) == count else 0
-        count = len(env.cells)
-    dut.running.value = 0
-    await env.clocks(10)
+    await stop_when_quiet(env, dut)
 
     decided = set(monitor.decisions)
     beside = sum(1 for cycle in monitor.taken if cycle in decided)
@@ -289,14 +294,7 @@ async def status_intake_backlog(dut):
     dut.status_valid.value = 0
     offered = env.cycle - start
 
-    quiet = 0
-    count = len(env.cells)
-    while quiet < 300:
-        await env.clocks(10)
-        quiet = quiet + 10 if len(env.cells) == count else 0
-        count = len(env.cells)
-    dut.running.value = 0
-    await env.clocks(10)
+    await stop_when_quiet(env, dut)
 
     dut._log.info("%d status cells taken in %d cycles, %d cycles refused", 2 * len(groups),
                   offered, monitor.refused)

@@ -365,19 +365,7 @@ async def test_link_window(dut):
         await FallingEdge(dut.clk)
         dut.link_events.value = 0
 
-    async def read(address):
-        await FallingEdge(dut.clk)
-        dut.reg_req.value = 1
-        dut.reg_addr.value = address
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.reg_ack.value):
-                value = int(dut.reg_rdata.value)
-                break
-        await FallingEdge(dut.clk)
-        dut.reg_req.value = 0
-        return value
+    read = bench.read
 
     await pulse(0b100100)
     assert await read(0x000) == 0b100100
