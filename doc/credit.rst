@@ -533,7 +533,8 @@ The head packet of a unicast VOQ may start when one of these holds:
 a. it is complete (announced on ``afa_head_if``) and C − Q is at least its ``pkt_units``;
 b. it is still arriving and C − Q is at least a maximum packet (144 units);
 c. its first cell arrived while the VOQ held nothing queued or in flight (E equal to Q) and
-   C − Q is above 0. This is the idle start.
+   C − Q is above 0 when the rule is checked, not only when that cell arrived. This is the idle
+   start.
 
 A started packet runs to its end as its cells arrive and never waits for credit in mid-flight. The
 next packet of the VOQ again needs (a), (b) or (c). After an idle start Q can pass C, by less than

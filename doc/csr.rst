@@ -50,7 +50,9 @@ Session
 
 The core loads ``cfg.session`` with the synchronized ``SESSION`` plus one while ``rst_n`` is low.
 The APB side adds one to ``SESSION`` when it sees ``rst_n`` rise, a software write in the same cycle
-taking precedence. Both therefore agree when a core reset lasts at least three ``pclk`` cycles and
+taking precedence. ``SESSION`` shows the increment one ``pclk`` cycle after
+``STATUS.core_in_reset`` falls, so a read that follows one that found ``core_in_reset`` clear sees
+it. Both therefore agree when a core reset lasts at least three ``pclk`` cycles and
 ``SESSION`` is not written as the reset ends. Release ``presetn`` before ``rst_n`` at power-on for
 the same reason.
 

@@ -235,11 +235,16 @@ A long packet comes here when it completes before packets with at least as many 
 every slot, or while every slot still holds a packet that has not left the output. Examples are a
 packet from a fast source that completes while three slower jumbo packets with nearly as many cells
 hold the slots, a 32-cell packet that completes before three 36-cell packets that started earlier,
-and jumbo packets that complete behind a backlog on their port. At most eight packets are between
-the arbiter and the end of their output, and a packet is taken from its queue only when the ring
-has room for a maximum packet, so a packet never waits for room halfway. The reader can fill the
-ring twice as fast as the output drains it, so a packet read behind others is normally checked
-before the output reaches it.
+and jumbo packets that complete behind a backlog on their port.
+
+About ten packets are taken ahead of the output port, so the class weights show at ``m_axis``
+only after that lead. With ``m_axis_tready`` held low, one-cell packets of one class queued first
+and then packets of a second class, up to 11 packets of the first class leave before the second
+class has its first turn at a ``CLASS_WEIGHT`` of 1 (15 at a weight of 5), and every later turn
+follows the weights. A packet is taken from its queue only when the ring has room for a maximum
+packet, so a packet never waits for room halfway. The reader can fill the ring twice as fast as
+the output drains it, so a packet read behind others is normally checked before the output
+reaches it.
 
 A skip pointer has two SECDED copies like the next pointer. When both copies of a skip pointer are
 uncorrectable, the walk continues one cell a cycle through the next pointers. When both copies of
@@ -364,8 +369,8 @@ Credit cells
 An entry is placed at position (flow number mod 8) of a credit cell. Entries for the same source
 and session join the open cell while their positions are free. Otherwise, or two cycles after its
 last entry, the open cell is sent. The header carries ``CELL_CREDIT``, the source adapter in
-``dest``, length 64 and the payload CRC-32. ``sop``, ``eop``, ``tclass`` and ``seq`` are 0, and the
-link transmitter fills ``fc`` and ``crc16``. No credit cell is offered while ``STATUS.running`` is
+``dest``, length 64 and the payload CRC-32. ``sop`` and ``eop`` are set, ``tclass`` and ``seq`` are 0,
+and the link transmitter fills ``fc`` and ``crc16``. No credit cell is offered while ``STATUS.running`` is
 0.
 
 Cells wait for the control lane in a queue of eight. While more than three are queued, no grant is

@@ -207,7 +207,7 @@ Registers
      - [15:0], default 40
    * - ``0x002``
      - ``DEPTH_LIMIT``
-     - [15:0] cells, default 1024 (reduced build 256)
+     - [15:0] cells, default 1024 (reduced builds 448)
    * - ``0x010``
      - ``ECC_CORRECTED``
      - 32-bit counter

@@ -320,8 +320,9 @@ Age-out is timed only while ``STATUS.running`` is 1. A destination that stays un
 between ``AGE_OUT`` and ``AGE_OUT`` x 17/16 cycles after it became unreachable or after
 ``STATUS.running`` rose, whichever is later. When it ages out:
 
-* every VOQ of the groups that name it in ``GROUP`` is flushed. Each flush frees the VOQ's cells,
-  counts in ``FLUSHES`` and sets Q to E, so ``DEQUEUED`` then equals E.
+* every VOQ of the groups that name it in ``GROUP`` is flushed, one VOQ at a time. Each flush frees
+  the VOQ's cells, counts in ``FLUSHES`` and sets Q to E, so ``DEQUEUED`` then equals E. A VOQ not
+  yet flushed when the destination becomes reachable again is not flushed and keeps its packets.
 * C is raised to E where it was behind E, and left as it was otherwise. Q therefore never passes
   C, the flushed cells hold no credit, and credit that the VOQ held beyond its backlog stays with
   it. ``CREDIT`` shows C less the units the VOQ forfeited, as always.
@@ -449,7 +450,10 @@ arithmetic: *a* is newer than *b* when (*a* − *b*) mod 2\ :sup:`16` is non-zer
    * - above 61,439 ((expected − seq) mod 2\ :sup:`16` from 1 to 4,096)
      - a duplicate, dropped and counted
    * - anything else
-     - out of window
+     - out of window, dropped
+
+Out-of-window cells, and the cells dropped after a discarded packet until the next start of
+packet, are counted in no register.
 
 The gap timer of a context runs only while a later cell is held, and is measured from the arrival
 of the oldest held cell. When it reaches ``GAP_TIMEOUT`` the missing cells are declared lost: the
@@ -513,6 +517,15 @@ packet that had a cell on the failed link then misses that cell index, or sees n
 are not affected. On a link failure, at either end, a multicast copy may be lost only if its packet
 had a cell on the failed link.
 
+The adapter needs the fabric to place the multicast copies toward a member so that the copies on
+any one receive link of that member, added to the link's share of the unicast sprayed to the
+member, stay within the link's rate. Unicast cells on a link that carries more wait behind the
+copies, and a unicast cell that reaches the receiver ``GAP_TIMEOUT`` after a later cell of its
+stream is declared lost. A fabric that sends each copy on the member's link at the position of the
+link it came in on meets this, because the multicast of one source then never gathers from several
+of its links onto one link of a member. A placement by flow hash can gather several flows on one
+member link and does not.
+
 A link that takes over a bucket sends no multicast cell for ``SKEW_HOLD`` cycles, so cells of the
 moved flows still in the fabric on the old path arrive first and no flow is reordered. If you write
 ``MC_BUCKET`` while multicast traffic runs, the moved flows take the same hold. Cells of a moved
@@ -523,7 +536,8 @@ Control cells
 -------------
 
 Status, credit and reachability cells are 64 bytes long, with ``sop`` and ``eop`` both set,
-because each is a whole message. Their payload is a 512-bit vector, byte
+because each is a whole message. Their ``tclass``, ``seq``, ``poison``, ``port``, ``offset2`` and
+``offset3`` are 0. Their payload is a 512-bit vector, byte
 *k* at bits [8k+7:8k].
 
 Status cell (``cell_type`` 3), sent by the source adapter to the destination of a VOQ group:
@@ -768,8 +782,8 @@ Active link map
 cell from this adapter and does not count toward the reachability of any destination. Its receive
 side is unchanged. Cells that arrive on it are checked, counted in ``RX_CELLS`` and taken like
 cells of any other link, reachability cells still refresh its row in ``REACH_ROW``, and its
-transmitter keeps sending idle words with its XOFF state. The link state in ``LINK_UP`` is not
-affected.
+transmitter keeps sending idle words with its XOFF state. Cells already queued on a link when it
+leaves the map are still sent. The link state in ``LINK_UP`` is not affected.
 
 In fabric mode the fabric elements keep sending on such a link, so no cell in flight toward you is
 lost. To take a link out of service in both directions, remove it at the far end as well. In mesh

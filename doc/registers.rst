@@ -125,7 +125,7 @@ Window 0, afa_csr
      - 1 enables the bit into irq, default 0
    * - ``0x017``
      - ``IRQ_MASK1``
-     - counter
+     - mask of ``IRQ_STATUS1``, 1 enables the bit into irq, default 0
    * - ``0x018``
      - ``INJECT``
      - [2:0] target (afa_inject_target_e), [3] double_bit, writing [4]=1 arms (one-cycle cfg pulse inject.arm)
@@ -224,8 +224,8 @@ Window 3, afa_req
      - forfeits of idle credit asked of ``afa_isched``
    * - ``0x003``
      - ``FORFEITS_DEFERRED``
-     - dormant VOQs left for the next visit because another VOQ of the group forfeited or the
-       group could not be sent
+     - every dormant VOQ of a group that is not sent at the visit, with or without credit to
+       forfeit, also while the adapter is stopped or the group has no valid ``GROUP`` entry
    * - ``0x004``
      - ``EARLY_SENT``
      - status cells sent early because their group grew by ``STATUS_STEP`` units
@@ -344,10 +344,10 @@ Window 6, afa_link
      - RO, most cells held by the reachability queue since reset, at most 16
    * - ``0x1000 + 4*link + 0``
      - ``RX_CELLS``
-     - counter
+     - every cell received whole with good checks, of every type, also while stopped
    * - ``0x1000 + 4*link + 1``
      - ``TX_CELLS``
-     - counter
+     - every cell sent, control cells included
    * - ``0x1000 + 4*link + 2``
      - ``CRC_ERRORS``
      - (CRC and framing)
