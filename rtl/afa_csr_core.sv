@@ -187,14 +187,19 @@ module afa_csr_core
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       // Answer every request seen during the reset with an error
-      state        <= CORE_IDLE;
-      bridge_ack   <= req_sync;
-      bridge_error <= 1'b1;
-      bridge_rdata <= '0;
-      unit_req     <= '0;
-      unit_write   <= 1'b0;
-      timer        <= '0;
-      merge        <= 1'b0;
+      state      <= CORE_IDLE;
+      bridge_ack <= req_sync;
+      unit_req   <= '0;
+      unit_write <= 1'b0;
+      timer      <= '0;
+      merge      <= 1'b0;
+
+      // Leave an answer already acknowledged as it is. The APB side samples it on pclk some
+      // cycles after the acknowledge, so a change now could be caught half old and half new.
+      if (!bridge_ack) begin
+        bridge_error <= 1'b1;
+        bridge_rdata <= '0;
+      end
     end else if (!req_sync && (state != CORE_IDLE)) begin
       // Abandon the access when the APB side withdraws it (APB reset)
       state    <= CORE_IDLE;

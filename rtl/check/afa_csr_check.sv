@@ -17,6 +17,8 @@ module afa_csr_check
     input logic [           9:0] unit_req,
     input logic                  bridge_req,
     input logic                  bridge_ack,
+    input logic [REG_DATA_W-1:0] bridge_rdata,
+    input logic                  bridge_error,
     input logic                  ack_seen,
     input logic                  req_seen,
     input logic                  cfg_enable,
@@ -49,6 +51,26 @@ module afa_csr_check
 
   assert property (@(posedge clk) disable iff (!rst_n) $rose(bridge_ack) |-> req_seen)
   else $error("bridge acknowledge raised without a request");
+
+  // Hold the answer under a raised acknowledge, also through a core reset. The APB side samples
+  // it on pclk a few cycles later, so the check is not disabled by rst_n. It starts once the
+  // acknowledge has been low, because the flops power up with random values in simulation.
+  logic [REG_DATA_W:0] answer;
+  logic                ack_last;
+  logic                ack_low_seen;
+
+  assign answer = {bridge_error, bridge_rdata};
+
+  // Use a plain always block, because the flag also has an initial value
+  initial ack_low_seen = 1'b0;
+
+  always @(posedge clk) begin
+    ack_last <= bridge_ack;
+    if (!bridge_ack) ack_low_seen <= 1'b1;
+  end
+
+  assert property (@(posedge clk) ack_low_seen && ack_last && bridge_ack |-> $stable(answer))
+  else $error("bridge answer changed while the acknowledge was raised");
 
   // One unit window at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unit_req))
@@ -105,26 +127,28 @@ endmodule
 bind afa_csr afa_csr_check #(
     .UNIT_WINDOWS(UNIT_WINDOWS)
 ) u_csr_check (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .pclk       (pclk),
-    .presetn    (presetn),
-    .psel       (psel),
-    .penable    (penable),
-    .paddr      (paddr),
-    .pready     (pready),
-    .pslverr    (pslverr),
-    .unit_req   (unit_req),
-    .bridge_req (bridge_req),
-    .bridge_ack (bridge_ack),
-    .ack_seen   (u_apb.ack_sync),
-    .req_seen   (u_core.req_sync),
-    .cfg_enable (cfg.enable),
-    .cfg_running(cfg.running),
-    .inject_arm (inject.arm),
-    .events     (u_core.unit_events),
-    .mesh_mode  (cfg.mesh_mode),
-    .plane_count(cfg.plane_count),
-    .class_count(cfg.class_count),
-    .system_size(cfg.system_size)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pclk        (pclk),
+    .presetn     (presetn),
+    .psel        (psel),
+    .penable     (penable),
+    .paddr       (paddr),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .unit_req    (unit_req),
+    .bridge_req  (bridge_req),
+    .bridge_ack  (bridge_ack),
+    .bridge_rdata(bridge_rdata),
+    .bridge_error(bridge_error),
+    .ack_seen    (u_apb.ack_sync),
+    .req_seen    (u_core.req_sync),
+    .cfg_enable  (cfg.enable),
+    .cfg_running (cfg.running),
+    .inject_arm  (inject.arm),
+    .events      (u_core.unit_events),
+    .mesh_mode   (cfg.mesh_mode),
+    .plane_count (cfg.plane_count),
+    .class_count (cfg.class_count),
+    .system_size (cfg.system_size)
 );
