@@ -9,7 +9,18 @@ import sys
 
 TITLE = re.compile(r"Final timing by corner, clk (\d+(?:\.\d+)?) ps$")
 ROW = re.compile(r"corner (\w+) (setup|hold) endpoints (\d+) failing (\d+) worst (-?\d+\.\d+|-)$")
+CROSSINGS_NONE = "Clock crossings none"
+CROSSINGS_TITLE = re.compile(r"Clock crossings, bound (\d+) ps$")
+CROSSING = re.compile(r"crossing (\w+) to (\w+) corner (\w+) (setup|hold) endpoints (\d+) "
+                      r"failing (\d+) worst (-?\d+\.\d+|-)$")
+SYNCHRONIZER = re.compile(r"synchronizer (\w+) cells (\d+) timed (\d+)$")
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+DIRECTIONS = (("clk", "pclk"), ("pclk", "clk"))
+SYNCHRONIZERS = ("acknowledge", "running", "core_reset", "request")
+
+# Designs with both clocks, whose report must bound the crossings
+TWO_CLOCK_DESIGNS = ("afa_csr_", "afa_top_")
 
 
 def read_json(path, problems):
@@ -61,6 +72,8 @@ def check(work, design, clock_ps):
     # Slack of each corner
     corners_path = reports / "6_corners.rpt"
     seen = {}
+    crossings = {}
+    synchronizers = {}
     if not corners_path.is_file():
         problems.append(f"{corners_path}: missing")
     else:
@@ -71,15 +84,26 @@ def check(work, design, clock_ps):
         elif round(float(title.group(1))) != clock_ps:
             problems.append(f"{corners_path}:1: clk period {title.group(1)} ps, "
                             f"expected {clock_ps} ps")
+        crossings_title = None
         for number, line in enumerate(lines[1:], start=2):
             row = ROW.match(line)
-            if not row:
+            crossing = CROSSING.match(line)
+            synchronizer = SYNCHRONIZER.match(line)
+            if line == CROSSINGS_NONE or CROSSINGS_TITLE.match(line):
+                crossings_title = line
+            elif row and crossings_title is None:
+                corner, kind, endpoints, failing, worst = row.groups()
+                seen[(corner, kind)] = (int(endpoints), int(failing), worst)
+            elif crossing and crossings_title is not None:
+                source, target, corner, kind, endpoints, failing, worst = crossing.groups()
+                crossings[(source, target, corner, kind)] = (int(endpoints), int(failing), worst)
+            elif synchronizer and crossings_title is not None:
+                name, count, timed = synchronizer.groups()
+                synchronizers[name] = (int(count), int(timed))
+            else:
                 problems.append(f"{corners_path}:{number}: cannot parse: {line}")
-                continue
-            corner, kind, endpoints, failing, worst = row.groups()
-            seen[(corner, kind)] = (int(endpoints), int(failing), worst)
         for corner in CORNERS:
-            for kind in ("setup", "hold"):
+            for kind in CHECKS:
                 if (corner, kind) not in seen:
                     problems.append(f"{corners_path}: no {corner} {kind} row")
                     continue
@@ -89,12 +113,64 @@ def check(work, design, clock_ps):
                 elif failing or float(worst) < 0:
                     problems.append(f"{design}: {corner} {kind} worst {worst} ps, "
                                     f"{failing} failing endpoints")
+        problems += check_crossings(design, corners_path, clock_ps, crossings_title, crossings,
+                                    synchronizers)
 
     slack = ", ".join(f"{corner} {kind} {seen[(corner, kind)][2]} ps"
                       for corner in CORNERS for kind in ("setup", "hold")
                       if (corner, kind) in seen)
     print(f"check-pnr: {design}: cells {cells}, area {area} um2, router DRC {drc}, {slack}",
           flush=True)
+    for (source, target, corner, kind), (endpoints, failing, worst) in crossings.items():
+        print(f"check-pnr: {design}: crossing {source} to {target} {corner} {kind}, "
+              f"{endpoints} endpoints, worst {worst} ps", flush=True)
+    for name, (count, timed) in synchronizers.items():
+        print(f"check-pnr: {design}: synchronizer {name} input untimed on {count - timed} of "
+              f"{count} cells", flush=True)
+    return problems
+
+
+def check_crossings(design, path, clock_ps, title, crossings, synchronizers):
+    """Return the problems of the clock crossing section of one corner report."""
+    if title is None:
+        return [f"{path}: no clock crossing section"]
+    if not design.startswith(TWO_CLOCK_DESIGNS):
+        if title != CROSSINGS_NONE or crossings or synchronizers:
+            return [f"{path}: clock crossings reported for a design with one clock"]
+        return []
+    if title == CROSSINGS_NONE:
+        return [f"{path}: no clock crossing bound for a design with two clocks"]
+
+    # Bound of one clk period, met in both directions at both corners
+    problems = []
+    bound = int(CROSSINGS_TITLE.match(title).group(1))
+    if bound != clock_ps:
+        problems.append(f"{path}: crossing bound {bound} ps, expected {clock_ps} ps")
+    for source, target in DIRECTIONS:
+        for corner in CORNERS:
+            for kind in CHECKS:
+                key = (source, target, corner, kind)
+                if key not in crossings:
+                    problems.append(f"{path}: no crossing {source} to {target} {corner} {kind} row")
+                    continue
+                endpoints, failing, worst = crossings[key]
+                if endpoints == 0 or worst == "-":
+                    problems.append(f"{design}: no crossing {source} to {target} endpoint timed "
+                                    f"at {corner} {kind}")
+                elif failing or float(worst) < 0:
+                    problems.append(f"{design}: crossing {source} to {target} {corner} {kind} "
+                                    f"worst {worst} ps, {failing} failing endpoints")
+
+    # Synchronizer inputs found and left untimed
+    for name in SYNCHRONIZERS:
+        if name not in synchronizers:
+            problems.append(f"{path}: no synchronizer {name} row")
+            continue
+        count, timed = synchronizers[name]
+        if count == 0:
+            problems.append(f"{design}: no synchronizer {name} cell found")
+        elif timed:
+            problems.append(f"{design}: synchronizer {name} input timed on {timed} cells")
     return problems
 
 

@@ -10,10 +10,34 @@ set apb_names {presetn paddr psel penable pwrite pwdata pstrb pready prdata pslv
 if { [llength [get_ports -quiet pclk]] > 0 } {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-  # The clocks are unrelated. A signal crossing between them goes through an afa_sync two-flop
-  # synchronizer, or is a request field held stable until its synchronized handshake returns, so
-  # no path from one domain to the other is timed.
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  # Clock crossings
+  #
+  # The clocks are unrelated, so no edge of one can be timed against an edge of the other.
+  # Bound every path between them to one clk period of data path instead, clock latency left
+  # out. The bridge needs this although its fields are held: the request fields must reach the
+  # core flops within about one pclk period and two clk periods of the request, the response
+  # fields the APB flops within two pclk periods of the acknowledge, and the bits of each session
+  # bus must arrive within one sample of each other.
+  foreach {from to} {clk pclk pclk clk} {
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] \
+      $clk_period -comment "crossing bound, handshake fields and session bus"
+    set_min_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] 0 \
+      -comment "crossing bound, handshake fields and session bus"
+  }
+
+  # Leave the first flop of each single-bit synchronizer untimed. Its input may change at any
+  # point of the capturing clock, and the second flop absorbs the metastability.
+  set apb_sync_cells [get_cells -hierarchical -quiet \
+    {*u_ack_sync.meta* *u_running_sync.meta* *u_rst_sync.meta*}]
+  set core_sync_cells [get_cells -hierarchical -quiet {*u_req_sync.meta*}]
+  if { [llength $apb_sync_cells] > 0 } {
+    set_false_path -from [get_clocks clk] -to $apb_sync_cells \
+      -comment "synchronizer input, acknowledge running and core reset"
+  }
+  if { [llength $core_sync_cells] > 0 } {
+    set_false_path -from [get_clocks pclk] -to $core_sync_cells \
+      -comment "synchronizer input, request"
+  }
 }
 
 # Sort the ports into the two domains by name
