@@ -9,6 +9,8 @@ from cocotbext.apb import Apb4Bus, ApbHost
 
 UNITS = 10
 WATCHDOG_CYCLES = 200_000
+CLK_PS = 2352
+PCLK_PS = 10_000
 
 
 def unsigned(signal):
@@ -25,6 +27,7 @@ class UnitStub:
         self.memory = {}
         self.delay = (0, 6)
         self.silent = False
+        self.reset_after_ack = None
         self.reads = []
         self.writes = []
         self.request_cycles = []
@@ -34,8 +37,9 @@ class UnitStub:
 
 
 class CsrEnv:
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, pclk_ps=PCLK_PS):
         self.dut = dut
+        self.pclk_ps = pclk_ps
         self.rng = random.Random(seed)
         self.units = [UnitStub(window, self.rng) for window in range(1, UNITS + 1)]
         self.core_cycle = 0
@@ -44,12 +48,14 @@ class CsrEnv:
         self.inject_pulses = []
         self.enable_cycle = None
         self.running_cycle = None
+        self.reset_edge = None
+        self.pready_at_reset = None
         self.apb = None
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2352, unit="ps").start())
-        cocotb.start_soon(Clock(dut.pclk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        cocotb.start_soon(Clock(dut.pclk, self.pclk_ps, unit="ps").start())
         dut.rst_n.value = 0
         dut.presetn.value = 0
         dut.unit_ack.value = 0
@@ -77,6 +83,8 @@ class CsrEnv:
         rdata_value = 0
         while True:
             await RisingEdge(dut.clk)
+            if self.reset_edge == self.core_cycle + 1:
+                dut.rst_n.value = 0
             dut.unit_ack.value = ack_value
             dut.unit_rdata.value = rdata_value
             dut.unit_events.value = self.events
@@ -85,6 +93,8 @@ class CsrEnv:
             self.core_cycle += 1
             if self.core_cycle > WATCHDOG_CYCLES:
                 raise RuntimeError("watchdog: test ran past its cycle limit")
+            if self.reset_edge is not None and self.core_cycle == self.reset_edge + 1:
+                self.pready_at_reset = int(dut.pready.value)
             if dut.inject_arm.value:
                 self.inject_pulses.append(self.core_cycle)
             if dut.cfg_enable.value and self.enable_cycle is None:
@@ -123,6 +133,11 @@ class CsrEnv:
                     rdata_value |= unit.value(addr) << (32 * index)
                 ack_value |= 1 << index
                 acked[index] = True
+
+                # Schedule a core reset, counted from the edge that raises the bridge acknowledge
+                if unit.reset_after_ack is not None:
+                    self.reset_edge = self.core_cycle + 2 + unit.reset_after_ack
+                    unit.reset_after_ack = None
 
     def pulse_events(self, value):
         self.events |= value

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from csr_env import CsrEnv, unsigned
+from csr_env import CLK_PS, CsrEnv, unsigned
 from csr_model import (CFG_FIELDS, CONTROL, CORE_REGISTERS, ID, ID_VALUE, INJECT, IRQ_MASK0,
                        IRQ_MASK1, IRQ_STATUS0, IRQ_STATUS1, PLANES, QUIET_CYCLES, SESSION, STATUS,
                        UNUSED_OFFSETS, CsrModel, address, irq_bit, merge)
@@ -316,6 +316,46 @@ async def test_core_reset(dut):
         assert session == 0x7F + index, f"session 0x{session:x} after reset {index}"
         assert unsigned(dut.cfg_session) == session
         await check_registers(env, model)
+    env.check_errors()
+
+
+@cocotb.test()
+@cocotb.parametrize(pclk_ps=(1700, 3100, 4700, 10_000, 23_000))
+async def test_answer_under_core_reset(dut, pclk_ps):
+    """A core reset between the acknowledge and its APB sample returns a whole answer."""
+    env = CsrEnv(dut, f"answer_reset_{pclk_ps}", pclk_ps=pclk_ps)
+    await env.start()
+    window = 4
+    unit = env.units[window - 1]
+
+    # Let the reset fall up to two pclk periods after the acknowledge, before the APB side samples
+    delays = [delay for delay in range(8) if (delay + 1) * CLK_PS < 2 * pclk_ps]
+    dut._log.info("pclk %d ps, reset %s clk cycles after the acknowledge", pclk_ps,
+                  ", ".join(str(delay + 1) for delay in delays))
+    for delay in delays:
+        offset = 0x040 + delay
+        served = unit.value(offset)
+        unit.delay = (0, 6)
+        unit.reset_after_ack = delay
+        env.reset_edge = None
+        env.pready_at_reset = None
+        await RisingEdge(dut.pclk)
+        await env.apb_start(False, address(window, offset))
+        value, error = await env.apb_finish()
+        assert env.pready_at_reset == 0, \
+            f"reset {delay + 1} cycles after the acknowledge came after the APB sample"
+        assert (value, error) in ((served, False), (0, True)), \
+            f"read 0x{value:08x} error {error}, expected 0x{served:08x} or the error with 0"
+        dut._log.info("  reset %d cycles after the acknowledge: %s", delay + 1,
+                      "error" if error else "served value")
+
+        # Release the reset and read again
+        await env.apb_cycles(4)
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await env.apb_cycles(4)
+        value, error = await env.apb_access(False, address(window, offset))
+        assert not error and value == served, f"read after the reset 0x{value:08x} error {error}"
     env.check_errors()
 
 
