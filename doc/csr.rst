@@ -32,7 +32,7 @@ Resets
 Event                      Result
 =========================  =====================================================================
 access during core reset   ``PSLVERR`` with read data 0, except ``SESSION`` and ``STATUS``
-core reset mid-access      the access ends with ``PSLVERR``
+core reset mid-access      the access ends with ``PSLVERR``, or with the answer already given
 core reset ends            core registers at their reset values, ``SESSION`` + 1 in both domains
 APB reset mid-access       the access is abandoned, the core drops it if it has not finished
 APB reset alone            ``SESSION`` reads the session in use (``cfg.session``)
@@ -42,6 +42,10 @@ first access after either  served normally
 
 The core side keeps its request synchronizer running through a core reset and answers every
 request it sees in reset with an error, so the APB side needs no view of ``rst_n`` to stay in step.
+An answer is never changed while its acknowledge is raised, because the APB side samples the read
+data and the error two to three ``pclk`` edges after the acknowledge. If the core has already
+answered when ``rst_n`` falls, the access therefore completes with that answer, and otherwise with
+``PSLVERR`` and read data 0. ``afa_csr_check`` asserts the rule on every ``clk`` edge, in reset too.
 After an APB reset the APB side waits 8 ``pclk`` cycles and for the core to be idle before it raises
 a new request, so a request cut by the reset is finished or dropped first.
 
@@ -83,7 +87,7 @@ Tests
 -----
 
 ``dv/unit/csr`` drives the unit with the cocotbext-apb host, a core clock of 2,352 ps and a
-``pclk`` of 10 ns, and stands in for the ten units with answers after random delays.
+``pclk`` of 10 ns unless a test sets another, and stands in for the ten units with answers after random delays.
 
 =============================  ========================================================================
 Test                           Checks
@@ -95,6 +99,9 @@ test_interrupts                event latching, masks into ``irq``, W1C with stro
 test_inject                    one arm pulse per arming write, target and double-bit fields
 test_running                   ``cfg.running`` 100 to 104 cycles after enable with ``QUIET_CYCLES`` = 100
 test_core_reset                ``PSLVERR`` in and across a core reset, first access after it, session count
+test_answer_under_core_reset   core reset 1 to 8 ``clk`` cycles after the acknowledge and before the APB
+                               sample, at ``pclk`` periods of 1.7, 3.1, 4.7, 10 and 23 ns. The read returns
+                               the served value or ``PSLVERR`` with 0, and the answer assertion holds
 test_apb_reset                 APB reset in a slow write, first access after it, core state untouched
 test_apb_reset_keeps_session   case ``credit_apb_reset_session``, written and wrapped sessions, and
                                resets that overlap

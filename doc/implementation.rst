@@ -134,10 +134,33 @@ endpoint's setup and hold slack agreed with the input-delay form to within 0.001
 the ports by name, so the same file serves the top and each unit, and it creates ``pclk`` only
 where the port exists.
 
-There are two timing exceptions. The two clocks are declared asynchronous to each other, because
-every signal that crosses between them goes through an ``afa_sync`` two-flop synchronizer or is a
-request field held stable until its synchronized handshake returns. The core-input path delays
-above stand in for input delays, for the reason given.
+The paths between ``clk`` and ``pclk`` are not left untimed, because the bridge relies on their
+delay although its fields are held. The request fields (``bridge_addr``, ``bridge_write``,
+``bridge_wdata``, ``bridge_strb``) must reach the core flops within about one ``pclk`` period and
+two ``clk`` periods of the request, the read data and error must reach the APB flops within two
+``pclk`` periods of the acknowledge, and the bits of each session bus must arrive within one sample
+of each other. The exceptions are listed below, each with its reason also given in the SDC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Paths
+     - Exception
+     - Reason
+   * - ``clk`` to ``pclk`` and ``pclk`` to ``clk``
+     - maximum delay 2,353 ps and minimum 0, clock latency ignored
+     - the clocks are unrelated, so the data path alone is bounded, to one ``clk`` period
+   * - ``clk`` into the first flop of ``u_ack_sync``, ``u_running_sync`` and ``u_rst_sync``,
+       ``pclk`` into that of ``u_req_sync``
+     - false path
+     - single-bit synchronizer inputs, which may change at any point of the capturing clock
+   * - core inputs into ``clk``
+     - maximum delay 80% and minimum -5% of the ``clk`` period
+     - stand in for input delays, for the reason given above
+
+The session buses also pass through ``afa_sync`` wrappers, but they keep the bound, because a
+multi-bit synchronizer is only safe when its bits arrive close together.
 
 Synthesis and timing
 --------------------
@@ -270,12 +293,17 @@ The final timing at both corners, the routing and the DRC counts are in
 
 The flow's own metrics give the worst slack over both corners together, so after the final report
 ``syn/pnr_corners.tcl`` writes the worst setup and hold slack of each corner, with the count of
-failing endpoints, to ``6_corners.rpt``. ``make pnr`` ends with ``make pnr-check``, which runs
-``syn/check_pnr.py`` on every unit of ``PNR_UNITS``. It fails when a router DRC violation remains,
-when the route log reports unrouted nets, when a corner has a failing endpoint or a negative worst
-slack, and when any report, metric or corner row is missing or cannot be parsed. On a layout made
-before the hook existed, the corner report can be written afterwards with the flow's ``run``
-target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
+failing endpoints, to ``6_corners.rpt``. A second section of that report gives the same figures
+for the paths from ``clk`` to ``pclk`` and back under their 2,353 ps bound, and for each single-bit
+synchronizer the number of its input flops found and the number still timed from the other clock.
+A design with one clock writes ``Clock crossings none`` there. ``make pnr`` ends with
+``make pnr-check``, which runs ``syn/check_pnr.py`` on every unit of ``PNR_UNITS`` and prints the
+crossing figures. It fails when a router DRC violation remains, when the route log reports unrouted
+nets, when a corner or a crossing has a failing endpoint or a negative worst slack, when a
+synchronizer input is missing or timed, and when any report, section, metric or row is missing or
+cannot be parsed. On a layout made before the hook existed, or before the crossing section, the
+corner report can be written afterwards with the flow's ``run`` target
+(``RUN_SCRIPT=syn/pnr_corners.tcl``).
 
 .. list-table::
    :header-rows: 1
