@@ -249,10 +249,10 @@ on the shared machine with the timing script of this revision.
      - Worst slack (ps)
      - Failing endpoints
    * - ``afa_csr``
-     - 4,168
-     - 550
-     - 1,337
-     - 1,437
+     - 4,019
+     - 540
+     - 1,441
+     - 1,441
      - 0
    * - ``afa_reach``
      - 19,883
@@ -261,14 +261,15 @@ on the shared machine with the timing script of this revision.
      - 1,184
      - 0
    * - ``afa_link``
-     - 73,177
-     - 11,659
-     - 17,394
-     - 1,021
+     - 86,539
+     - 13,668
+     - 20,854
+     - 1,032
      - 0
 
-The whole target took about 3 minutes, 52 seconds of it in Yosys for ``afa_link`` and about
-5 seconds in the gate-level run. You can check other units by naming them in the list, for
+The ``afa_csr`` endpoints include the 104 crossing endpoints, now timed under their bound. The
+whole target took about 21 minutes with a layout running beside it (about 3 minutes on an idle
+machine), and the gate-level run passed all 16 csr tests in about 13 seconds. You can check other units by naming them in the list, for
 example ``make synth-check SYNTH_CHECK_UNITS="csr pkt_in"``.
 
 Place and route
