@@ -71,7 +71,7 @@ if { [llength [get_clocks -quiet pclk]] == 0 } {
     }
   }
 
-  # Count the synchronizer flops that no crossing path reaches because of their false path
+  # Count the input flops of each synchronizer and the crossing paths still timed into them
   foreach {from name pattern} {
     clk acknowledge *u_ack_sync.meta*
     clk running *u_running_sync.meta*
