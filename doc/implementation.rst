@@ -321,17 +321,42 @@ corner report can be written afterwards with the flow's ``run`` target
      - Flow (min)
    * - ``afa_csr``
      - reduced
-     - 5,565
-     - 642
-     - +1,406
-     - +23
-     - +1,660
-     - +33
-     - 62
+     - 5,385
+     - 627
+     - +1,394
+     - +28
+     - +1,670
+     - +29
+     - 36
 
-The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and checked
-by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the sum of its
-steps on the shared machine under a load average of 25 to 45, 52 minutes of it in detailed routing.
+The row was laid out by ``make pnr PNR_UNITS=csr FLOW_JOBS=4`` on a copy of revision 61b2492, with
+the crossing bounds, and checked by ``make pnr-check``. Every net is routed, no router DRC violation
+remains, and every crossing meets its bound at both corners, as the table below gives. The input
+flop of each of the four single-bit synchronizers was found and is timed by no crossing path. The
+flow time is the sum of its steps on the shared machine, 23 minutes of it in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - Crossing
+     - Endpoints
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``clk`` to ``pclk``
+     - 41
+     - +2,129
+     - +76
+     - +2,249
+     - +38
+   * - ``pclk`` to ``clk``
+     - 63
+     - +2,170
+     - +77
+     - +2,269
+     - +38
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
