@@ -134,10 +134,33 @@ endpoint's setup and hold slack agreed with the input-delay form to within 0.001
 the ports by name, so the same file serves the top and each unit, and it creates ``pclk`` only
 where the port exists.
 
-There are two timing exceptions. The two clocks are declared asynchronous to each other, because
-every signal that crosses between them goes through an ``afa_sync`` two-flop synchronizer or is a
-request field held stable until its synchronized handshake returns. The core-input path delays
-above stand in for input delays, for the reason given.
+The paths between ``clk`` and ``pclk`` are not left untimed, because the bridge relies on their
+delay although its fields are held. The request fields (``bridge_addr``, ``bridge_write``,
+``bridge_wdata``, ``bridge_strb``) must reach the core flops within about one ``pclk`` period and
+two ``clk`` periods of the request, the read data and error must reach the APB flops within two
+``pclk`` periods of the acknowledge, and the bits of each session bus must arrive within one sample
+of each other. The exceptions are listed below, each with its reason also given in the SDC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Paths
+     - Exception
+     - Reason
+   * - ``clk`` to ``pclk`` and ``pclk`` to ``clk``
+     - maximum delay 2,353 ps and minimum 0, clock latency ignored
+     - the clocks are unrelated, so the data path alone is bounded, to one ``clk`` period
+   * - ``clk`` into the first flop of ``u_ack_sync``, ``u_running_sync`` and ``u_rst_sync``,
+       ``pclk`` into that of ``u_req_sync``
+     - false path
+     - single-bit synchronizer inputs, which may change at any point of the capturing clock
+   * - core inputs into ``clk``
+     - maximum delay 80% and minimum -5% of the ``clk`` period
+     - stand in for input delays, for the reason given above
+
+The session buses also pass through ``afa_sync`` wrappers, but they keep the bound, because a
+multi-bit synchronizer is only safe when its bits arrive close together.
 
 Synthesis and timing
 --------------------
@@ -226,10 +249,10 @@ on the shared machine with the timing script of this revision.
      - Worst slack (ps)
      - Failing endpoints
    * - ``afa_csr``
-     - 4,168
-     - 550
-     - 1,337
-     - 1,437
+     - 4,019
+     - 540
+     - 1,441
+     - 1,441
      - 0
    * - ``afa_reach``
      - 19,883
@@ -238,14 +261,15 @@ on the shared machine with the timing script of this revision.
      - 1,184
      - 0
    * - ``afa_link``
-     - 73,177
-     - 11,659
-     - 17,394
-     - 1,021
+     - 86,539
+     - 13,668
+     - 20,854
+     - 1,032
      - 0
 
-The whole target took about 3 minutes, 52 seconds of it in Yosys for ``afa_link`` and about
-5 seconds in the gate-level run. You can check other units by naming them in the list, for
+The ``afa_csr`` endpoints include the 104 crossing endpoints, now timed under their bound. The
+whole target took about 21 minutes with a layout running beside it (about 3 minutes on an idle
+machine), and the gate-level run passed all 16 csr tests in about 13 seconds. You can check other units by naming them in the list, for
 example ``make synth-check SYNTH_CHECK_UNITS="csr pkt_in"``.
 
 Place and route
@@ -270,12 +294,17 @@ The final timing at both corners, the routing and the DRC counts are in
 
 The flow's own metrics give the worst slack over both corners together, so after the final report
 ``syn/pnr_corners.tcl`` writes the worst setup and hold slack of each corner, with the count of
-failing endpoints, to ``6_corners.rpt``. ``make pnr`` ends with ``make pnr-check``, which runs
-``syn/check_pnr.py`` on every unit of ``PNR_UNITS``. It fails when a router DRC violation remains,
-when the route log reports unrouted nets, when a corner has a failing endpoint or a negative worst
-slack, and when any report, metric or corner row is missing or cannot be parsed. On a layout made
-before the hook existed, the corner report can be written afterwards with the flow's ``run``
-target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
+failing endpoints, to ``6_corners.rpt``. A second section of that report gives the same figures
+for the paths from ``clk`` to ``pclk`` and back under their 2,353 ps bound, and for each single-bit
+synchronizer the number of its input flops found and the number still timed from the other clock.
+A design with one clock writes ``Clock crossings none`` there. ``make pnr`` ends with
+``make pnr-check``, which runs ``syn/check_pnr.py`` on every unit of ``PNR_UNITS`` and prints the
+crossing figures. It fails when a router DRC violation remains, when the route log reports unrouted
+nets, when a corner or a crossing has a failing endpoint or a negative worst slack, when a
+synchronizer input is missing or timed, and when any report, section, metric or row is missing or
+cannot be parsed. On a layout made before the hook existed, or before the crossing section, the
+corner report can be written afterwards with the flow's ``run`` target
+(``RUN_SCRIPT=syn/pnr_corners.tcl``).
 
 .. list-table::
    :header-rows: 1
@@ -292,17 +321,42 @@ target (``RUN_SCRIPT=syn/pnr_corners.tcl``).
      - Flow (min)
    * - ``afa_csr``
      - reduced
-     - 5,565
-     - 642
-     - +1,406
-     - +23
-     - +1,660
-     - +33
-     - 62
+     - 5,385
+     - 627
+     - +1,394
+     - +28
+     - +1,670
+     - +29
+     - 36
 
-The row was laid out by ``make pnr PNR_UNITS="csr reach"`` on a copy of revision 2a84dd7 and checked
-by ``make pnr-check``: every net routed and no router DRC violation. The flow time is the sum of its
-steps on the shared machine under a load average of 25 to 45, 52 minutes of it in detailed routing.
+The row was laid out by ``make pnr PNR_UNITS=csr FLOW_JOBS=4`` on a copy of revision 61b2492, with
+the crossing bounds, and checked by ``make pnr-check``. Every net is routed, no router DRC violation
+remains, and every crossing meets its bound at both corners, as the table below gives. The input
+flop of each of the four single-bit synchronizers was found and is timed by no crossing path. The
+flow time is the sum of its steps on the shared machine, 23 minutes of it in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - Crossing
+     - Endpoints
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``clk`` to ``pclk``
+     - 41
+     - +2,129
+     - +76
+     - +2,249
+     - +38
+   * - ``pclk`` to ``clk``
+     - 63
+     - +2,170
+     - +77
+     - +2,269
+     - +38
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
