@@ -18,6 +18,11 @@ PEER = 2
 # its first ready cycle and its cells arrive from then on
 LINK_UP_CYCLES = 300
 
+# Spread the fabric paths over 20 to 400 cycles, well within the 2 us of path skew that SKEW_HOLD
+# covers. With the bench's paths of at most 60 cycles, cells held at A's egress after the reset
+# still reach the reorder engine in order, and a loss there goes unseen.
+FABRIC_ARGS = {"min_delay": 20, "max_delay": 400}
+
 # A's traffic toward itself from its first ready cycle
 SELF_LOAD = 0.5
 SELF_SIZES = (64, 9216)
@@ -95,7 +100,8 @@ async def offer_from_first_ready(env, record):
 
 
 async def traffic_from_first_ready(dut, name, quiet):
-    env = PerfEnv(dut, name, system_size=4, seed=f"{name}-fabric", max_cycles=80000)
+    env = PerfEnv(dut, name, system_size=4, seed=f"{name}-fabric", fabric_args=FABRIC_ARGS,
+                  max_cycles=80000)
     released = await release_resets(env)
     env.log.info(f"cycle {released}: rst_n released, QUIET_CYCLES {quiet}")
     await cocotb.triggers.gather(*(configure(env, rtl, quiet) for rtl in env.rtl))
