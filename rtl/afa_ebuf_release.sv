@@ -38,11 +38,12 @@ module afa_ebuf_release
   localparam int unsigned CONTEXT_INDEX_W = $clog2(CONTEXTS);
   localparam int unsigned MC_ADDR_W = $clog2(SZ.mc_groups);
   localparam int unsigned MC_INDEX_W = $clog2(MC_CONTEXTS);
-  localparam int unsigned SWEEP_DEPTH = (SZ.mc_groups > CONTEXTS) ? SZ.mc_groups : CONTEXTS;
-  localparam int unsigned SWEEP_W = $clog2(SWEEP_DEPTH);
+  localparam int unsigned MARK_BITS = (SZ.mc_groups < 64) ? SZ.mc_groups : 64;
+  localparam int unsigned MARK_ROWS = SZ.mc_groups / MARK_BITS;
+  localparam int unsigned MARK_BIT_W = $clog2(MARK_BITS);
+  localparam int unsigned MARK_ROW_W = (MARK_ROWS > 1) ? $clog2(MARK_ROWS) : 1;
 
   typedef struct packed {
-    logic               open;
     logic [EBUF_W-1:0]  head;
     logic [EBUF_W-1:0]  tail;
     logic [EBUF_W-1:0]  prior;
@@ -55,19 +56,23 @@ module afa_ebuf_release
     logic [PORT_W-1:0] port;
   } mc_entry_t;
 
-  // Multicast port table and open packets, cleared by a sweep after reset
-  logic sweep_done;
-  logic [SWEEP_W-1:0] sweep_index;
-  logic mc_pending;
-  logic mc_read_issued;
-  logic mc_table_write;
-  logic [MC_ADDR_W-1:0] mc_table_waddr;
-  mc_entry_t mc_table_wdata;
+  // Multicast port table. Each entry has a written mark, kept in rows of MARK_BITS, and a row
+  // reads as all clear until its first write after reset. Reset thus clears the table at once.
+  logic [MARK_ROWS-1:0] row_written;
+  logic mc_finish;
   logic mc_table_read;
   logic [MC_ADDR_W-1:0] mc_table_raddr;
   mc_entry_t mc_table_rdata;
+  logic [MC_ADDR_W-1:0] lookup_group;
+  logic [MARK_ROW_W-1:0] lookup_row;
+  logic [MARK_BIT_W-1:0] lookup_bit;
+  logic [MARK_BITS-1:0] mark_rdata;
+  logic [MARK_BITS-1:0] mark_wdata;
+  logic lookup_written;
+  mc_entry_t mc_entry;
 
   // Release pipeline
+  logic live;
   logic accept;
   logic [CONTEXT_INDEX_W-1:0] accept_context;
   logic stage_valid;
@@ -80,10 +85,9 @@ module afa_ebuf_release
   afa_rx_meta_t stage_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Context state
-  logic open_write;
-  logic [CONTEXT_INDEX_W-1:0] open_waddr;
-  open_packet_t open_wdata;
+  // Context state. The open flags sit in flops, so reset clears them and the chain fields in
+  // the RAM need no clearing.
+  logic [CONTEXTS-1:0] open_flags;
   open_packet_t ram_state;
   open_packet_t bypass_state;
   logic bypass_valid;
@@ -108,71 +112,79 @@ module afa_ebuf_release
   logic link_now_first;
   logic link_now_drop;
 
-  assign rel.ready = sweep_done && discard_room;
+  // Take no release in reset. A table access takes the read port for one cycle, in which no
+  // release is taken either.
+  always_ff @(posedge clk) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign rel.ready = live && discard_room && !mc_start;
   assign accept = rel.valid && rel.ready;
   assign accept_context = rel.meta.mcast ?
       CONTEXT_INDEX_W'(SZ.contexts + 32'(rel.context_id[MC_INDEX_W-1:0])) :
       CONTEXT_INDEX_W'(rel.context_id);
 
-  // Table port use, the release lookup wins the read port
-  assign mc_table_read = accept || (mc_pending && !mc_write && sweep_done && !mc_read_issued);
-  assign mc_table_raddr = accept ? MC_ADDR_W'(rel.meta.mc_group) : MC_ADDR_W'(mc_addr);
-  assign mc_table_write = (!sweep_done && 32'(sweep_index) < SZ.mc_groups)
-      || (mc_pending && mc_write);
-  assign mc_table_waddr = sweep_done ? MC_ADDR_W'(mc_addr) : MC_ADDR_W'(sweep_index);
-  assign mc_table_wdata = sweep_done ? mc_entry_t'(mc_wdata) : '0;
+  // Look up the port of a multicast release or a register access
+  assign mc_table_read = mc_start || (accept && rel.meta.mcast);
+  assign mc_table_raddr = mc_start ? MC_ADDR_W'(mc_addr) : MC_ADDR_W'(rel.meta.mc_group);
+
+  always_ff @(posedge clk) begin
+    if (mc_table_read) lookup_group <= mc_table_raddr;
+  end
+
+  assign lookup_row = MARK_ROW_W'(32'(lookup_group) >> MARK_BIT_W);
+  assign lookup_bit = MARK_BIT_W'(lookup_group);
+  assign lookup_written = row_written[lookup_row] && mark_rdata[lookup_bit];
+  assign mc_entry = lookup_written ? mc_table_rdata : '0;
+
+  // Set the written mark in the cycle the entry is written
+  assign mark_wdata = (row_written[lookup_row] ? mark_rdata : '0) | (MARK_BITS'(1) << lookup_bit);
 
   afa_ram_1r1w #(
-      .DEPTH(SZ.mc_groups),
-      .WIDTH($bits(mc_entry_t))
+      .DEPTH    (SZ.mc_groups),
+      .WIDTH    ($bits(mc_entry_t)),
+      .COLLISION("WRITE_FIRST")
   ) u_mc_table (
       .clk  (clk),
       .read (mc_table_read),
       .raddr(mc_table_raddr),
       .rdata(mc_table_rdata),
-      .write(mc_table_write),
-      .waddr(mc_table_waddr),
-      .wdata(mc_table_wdata)
+      .write(mc_finish && mc_write),
+      .waddr(lookup_group),
+      .wdata(mc_entry_t'(mc_wdata))
   );
 
+  afa_ram_1r1w #(
+      .DEPTH    (MARK_ROWS),
+      .WIDTH    (MARK_BITS),
+      .COLLISION("WRITE_FIRST")
+  ) u_mc_marks (
+      .clk  (clk),
+      .read (mc_table_read),
+      .raddr(MARK_ROW_W'(32'(mc_table_raddr) >> MARK_BIT_W)),
+      .rdata(mark_rdata),
+      .write(mc_finish && mc_write),
+      .waddr(lookup_row),
+      .wdata(mark_wdata)
+  );
+
+  // Finish a register access in the cycle after its read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sweep_done     <= 1'b0;
-      sweep_index    <= '0;
-      mc_pending     <= 1'b0;
-      mc_read_issued <= 1'b0;
-      mc_done        <= 1'b0;
-      mc_rdata       <= '0;
+      row_written <= '0;
+      mc_finish   <= 1'b0;
+      mc_done     <= 1'b0;
+      mc_rdata    <= '0;
     end else begin
-      mc_done <= 1'b0;
-      if (!sweep_done) begin
-        sweep_index <= sweep_index + 1'b1;
-        if (sweep_index == SWEEP_W'(SWEEP_DEPTH - 1)) sweep_done <= 1'b1;
-      end
-
-      // Serve one register access at a time
-      if (mc_start) mc_pending <= 1'b1;
-      if (mc_pending && sweep_done) begin
-        if (mc_write) begin
-          mc_pending <= 1'b0;
-          mc_done    <= 1'b1;
-        end else if (mc_read_issued) begin
-          mc_rdata       <= mc_table_rdata;
-          mc_pending     <= 1'b0;
-          mc_read_issued <= 1'b0;
-          mc_done        <= 1'b1;
-        end else if (!accept) begin
-          mc_read_issued <= 1'b1;
-        end
-      end
+      mc_finish <= mc_start;
+      mc_done   <= mc_finish;
+      if (mc_finish && mc_write) row_written[lookup_row] <= 1'b1;
+      if (mc_finish && !mc_write) mc_rdata <= mc_entry;
     end
   end
 
   // Open packet RAM, read at accept and written one cycle later
-  assign open_write = stage_valid || (!sweep_done && 32'(sweep_index) < CONTEXTS);
-  assign open_waddr = sweep_done ? stage_context : CONTEXT_INDEX_W'(sweep_index);
-  assign open_wdata = sweep_done ? next_state : '0;
-
   afa_ram_1r1w #(
       .DEPTH(CONTEXTS),
       .WIDTH($bits(open_packet_t)),
@@ -182,10 +194,15 @@ module afa_ebuf_release
       .read (accept),
       .raddr(accept_context),
       .rdata(ram_state),
-      .write(open_write),
-      .waddr(open_waddr),
-      .wdata(open_wdata)
+      .write(stage_valid),
+      .waddr(stage_context),
+      .wdata(next_state)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) open_flags <= '0;
+    else if (stage_valid) open_flags[stage_context] <= next_open;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,7 +228,7 @@ module afa_ebuf_release
 
   // The RAM returns the old word for a context written in the cycle it was read
   assign state = (bypass_valid && bypass_context == stage_context) ? bypass_state : ram_state;
-  assign is_open = state.open;
+  assign is_open = open_flags[stage_context];
   assign admit = free_total > reserve;
   assign grown_cells = state.cells + 1'b1;
   assign grown_poison = state.poison || stage_meta.poison ||
@@ -253,7 +270,6 @@ module afa_ebuf_release
             complete_now = 1'b1;
             complete_poisoned = stage_meta.poison;
             next_state = '{
-                open: 1'b0,
                 head: stage_buffer,
                 tail: stage_buffer,
                 prior: stage_buffer,
@@ -265,7 +281,6 @@ module afa_ebuf_release
             link_now = 1'b1;
             link_now_first = 1'b1;
             next_state = '{
-                open: 1'b0,
                 head: stage_buffer,
                 tail: stage_buffer,
                 prior: stage_buffer,
@@ -319,8 +334,6 @@ module afa_ebuf_release
       admit_drop_now = 1'b0;
       link_now       = 1'b0;
     end
-
-    next_state.open = next_open;
   end
 
   // Resolve the output port, a multicast group with no valid entry is dropped
@@ -335,13 +348,12 @@ module afa_ebuf_release
         tclass: stage_meta.tclass,
         mcast: stage_meta.mcast,
         mc_group: stage_meta.mc_group,
-        port: stage_meta.mcast ? mc_table_rdata.port : stage_meta.port
+        port: stage_meta.mcast ? mc_entry.port : stage_meta.port
     };
   end
 
   assign poison_drop_now = complete_now && complete_poisoned;
-  assign unmapped_now = complete_now && !complete_poisoned && stage_meta.mcast &&
-      !mc_table_rdata.valid;
+  assign unmapped_now = complete_now && !complete_poisoned && stage_meta.mcast && !mc_entry.valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

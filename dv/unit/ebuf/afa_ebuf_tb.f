@@ -22,6 +22,7 @@ rtl/afa_ebuf_out.sv
 rtl/afa_ebuf_regs.sv
 rtl/afa_ebuf.sv
 rtl/check/afa_ebuf_check.sv
+rtl/check/afa_ebuf_release_check.sv
 rtl/check/afa_ebuf_out_check.sv
 rtl/check/afa_free_list_check.sv
 rtl/check/afa_ebuf_free_check.sv

@@ -6,6 +6,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from ebuf_env import ADMIT_DROPS, FREE_BUFFERS, EbufEnv
 from ebuf_model import split_cells
+from ebuf_reset_case import tables_after_core_reset
 
 # Credit rules: every flow holding idle credit counts one maximum packet of 144 units against
 # IDLE_BUDGET, so the reset budget of the full-size build (3,072 units) lets 21 sources start a
@@ -74,3 +75,9 @@ async def credit_overshoot_onset(dut):
     refused = await env.reg_read(ADMIT_DROPS)
     dut._log.info("ADMIT_DROPS %d", refused)
     assert refused == 0, "a packet was refused at the reserve"
+
+
+@cocotb.test()
+async def first_accesses_after_reset(dut):
+    """Releases and MC_PORT accesses in the first cycles after a core reset, at full size."""
+    await tables_after_core_reset(dut, EbufEnv(dut, "tables-after-reset-full"))

@@ -11,6 +11,7 @@ from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS
                       MC_UNMAPPED_DROPS, POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO,
                       EbufEnv)
 from ebuf_model import REL_ABORT, REL_DELIVER, REL_DROP, Cell, packed_cell, split_cells
+from ebuf_reset_case import tables_after_core_reset
 
 PORTS = 4
 ALL_PORTS = (1 << PORTS) - 1
@@ -950,6 +951,12 @@ async def reset_in_mid_traffic(dut):
     env.compare()
     assert len(env.output) == 10
     dut._log.info("10 packets whole after reset")
+
+
+@cocotb.test()
+async def first_accesses_after_reset(dut):
+    """Releases and MC_PORT accesses in the first cycles after a core reset."""
+    await tables_after_core_reset(dut, EbufEnv(dut, "tables-after-reset"))
 
 
 @cocotb.test()
