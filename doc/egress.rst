@@ -279,9 +279,12 @@ pointer written, and to the same copy of the skip pointer written beside it.
    * - 3
      - one or more words corrected
 
-After a core reset the multicast table and the open-packet table are cleared one entry a cycle, in
-``mc_groups`` cycles or ``contexts`` + 32, whichever is more (8,192 at full size, 160 at the reduced
-size). ``rel.ready`` stays low and ``MC_PORT`` accesses wait until it is done.
+A core reset clears the multicast table and the open packets at once, and ``rel.ready`` rises in
+the first cycle after reset. The open flags are kept in flops. Each ``MC_PORT`` entry has a written
+mark, kept with 63 others in a RAM row, and a row reads as clear until its first write after reset.
+An entry you have not written since reset therefore reads 0, and its group is unmapped. An
+``MC_PORT`` access is acknowledged within eight cycles of its request. ``rel.ready`` is low in the
+one cycle in which the access reads the table.
 
 Credit scheduler
 ----------------
@@ -382,8 +385,8 @@ Unit tests
 The testbenches in ``dv/unit/ebuf`` check ``afa_ebuf`` against a Python model of the release and
 unpacking rules, and ``afa_esched`` against values worked out from the rules above. The cells of the
 ``afa_ebuf`` tests carry the sequence numbers of their streams, as the sources number them. Both run at
-``SIZE_SMALL`` with the checkers bound, except ``credit_overshoot_onset``, which builds ``afa_ebuf``
-at ``SIZE_FULL``.
+``SIZE_SMALL`` with the checkers bound. ``credit_overshoot_onset`` builds ``afa_ebuf`` at
+``SIZE_FULL`` instead, and ``first_accesses_after_reset`` runs at both sizes.
 
 .. list-table::
    :header-rows: 1
@@ -459,6 +462,12 @@ at ``SIZE_FULL``.
        cell is taken and delivered
    * - ``reset_in_mid_traffic``
      - no port active during reset, all buffers free and packets whole afterwards
+   * - ``first_accesses_after_reset``
+     - at both sizes, a 16-cycle core reset with five packets open and two ``MC_PORT`` entries
+       set, then cells released and ``MC_PORT`` read and written from the first cycle after it.
+       Every access is acknowledged within eight cycles, releases wait only in the cycles the
+       accesses take, the open packets are not continued and the groups set before reset are
+       unmapped
    * - ``random_release_stress``
      - ten contexts released in random turns with aborts, drops, poison and packing
    * - ``one_queue_back_to_back``, ``shallow_queues_on_one_port``, ``fill_and_drain``
