@@ -11,7 +11,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
@@ -466,9 +466,17 @@ class PerfEnv:
             for handle in rtl.cell_in:
                 handle.value = 0
         Clock(dut.clk, CLK_PS, unit="ps").start()
-        Clock(dut.pclk, PCLK_PS, unit="ps").start()
+        self.pclk_clock = Clock(dut.pclk, PCLK_PS, unit="ps")
+        self.pclk_clock.start()
         cocotb.start_soon(self.pump())
         await ClockCycles(dut.clk, 8)
+
+    async def set_pclk(self, period_ps):
+        """Run pclk at another period from its next falling edge."""
+        await FallingEdge(self.dut.pclk)
+        self.pclk_clock.stop()
+        self.pclk_clock = Clock(self.dut.pclk, period_ps, unit="ps")
+        self.pclk_clock.start(start_high=False)
 
     async def bring_up(self):
         await self.start()

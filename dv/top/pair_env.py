@@ -9,7 +9,7 @@ import sys
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -194,7 +194,8 @@ class PairEnv:
             rtl.rx_valid.value = 0
             rtl.pcs_ok.value = 0
         Clock(dut.clk, CLK_PS, unit="ps").start()
-        Clock(dut.pclk, PCLK_PS, unit="ps").start()
+        self.pclk_clock = Clock(dut.pclk, PCLK_PS, unit="ps")
+        self.pclk_clock.start()
         cocotb.start_soon(self.pump())
         cocotb.start_soon(self.collect())
         await ClockCycles(dut.clk, 8)
@@ -202,6 +203,13 @@ class PairEnv:
         # Drop beats sampled before the first reset edge, when flops still hold random values
         for rtl in self.rtl:
             rtl.sink.flush()
+
+    async def set_pclk(self, period_ps):
+        """Run pclk at another period from its next falling edge."""
+        await FallingEdge(self.dut.pclk)
+        self.pclk_clock.stop()
+        self.pclk_clock = Clock(self.dut.pclk, period_ps, unit="ps")
+        self.pclk_clock.start(start_high=False)
 
     async def pump(self):
         """Move every link word through the fabric model, once per core cycle."""
