@@ -1,0 +1,41 @@
+"""Full-size core reset and poisoned cell entries"""
+
+import pathlib
+import sys
+
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import full_build  # noqa: E402
+
+
+def run(label, testcases):
+    return full_build.run_tests("recovery_full_tests", label, testcases)
+
+
+def test_traffic_from_first_ready():
+    tests = ["first_ready_quiet_100", "first_ready_quiet_reset_value"]
+    total, failed = run("first_ready", tests)
+    assert total == len(tests), f"{total} of {len(tests)} tests ran"
+    assert failed == 0, f"{failed} of {total} runs lost packets or counted drops after the reset"
+
+
+@pytest.mark.xfail(strict=True, reason="MC_PORT accesses wait for the clearing sweep of the egress "
+                   "buffer (8,192 cycles at full size), so the first access after a 16-cycle core "
+                   "reset, a read of MC_PORT(0) or a write of MC_PORT(1), and the read back, end "
+                   "with PSLVERR after 263 to 280 core cycles at pclk 2,000, 4,000 and 9,400 ps")
+def test_first_access_after_reset():
+    total, failed = run("first_access", ["first_access_after_reset"])
+    assert total == 1, "the first-access test did not run"
+    assert failed == 0, "a first access after a core reset was not served normally"
+
+
+@pytest.mark.xfail(strict=True, reason="the poisoned cell leaves with the crc32 computed at the "
+                   "ingress, not that of its bytes as sent (0x09afda74 against 0x808b4e68 toward "
+                   "B), so B drops it as a CRC error: CRC_ERRORS +1, GAP_TIMEOUTS +1, "
+                   "POISON_DROPS +0")
+def test_poisoned_cell():
+    total, failed = run("poisoned_cell", ["poisoned_cell_full"])
+    assert total == 1, "the poisoned cell test did not run"
+    assert failed == 0, "the poisoned cell was not sent or discarded as specified"
