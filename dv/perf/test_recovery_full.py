@@ -21,10 +21,6 @@ def test_traffic_from_first_ready():
     assert failed == 0, f"{failed} of {total} runs lost packets or counted drops after the reset"
 
 
-@pytest.mark.xfail(strict=True, reason="MC_PORT accesses wait for the clearing sweep of the egress "
-                   "buffer (8,192 cycles at full size), so the first access after a 16-cycle core "
-                   "reset, a read of MC_PORT(0) or a write of MC_PORT(1), and the read back, end "
-                   "with PSLVERR after 263 to 280 core cycles at pclk 2,000, 4,000 and 9,400 ps")
 def test_first_access_after_reset():
     total, failed = run("first_access", ["first_access_after_reset"])
     assert total == 1, "the first-access test did not run"
