@@ -279,8 +279,8 @@ pointer written, and to the same copy of the skip pointer written beside it.
    * - 3
      - one or more words corrected
 
-A core reset clears the multicast table and the open packets at once, and ``rel.ready`` rises in
-the first cycle after reset. The open flags are kept in flops. Each ``MC_PORT`` entry has a written
+A core reset clears the multicast table and the open packets at once, and ``rel.ready`` rises one
+cycle after ``rst_n``. The open flags are kept in flops. Each ``MC_PORT`` entry has a written
 mark, kept with 63 others in a RAM row, and a row reads as clear until its first write after reset.
 An entry you have not written since reset therefore reads 0, and its group is unmapped. An
 ``MC_PORT`` access is acknowledged within eight cycles of its request. ``rel.ready`` is low in the
