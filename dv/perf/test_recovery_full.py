@@ -14,10 +14,6 @@ def run(label, testcases):
     return full_build.run_tests("recovery_full_tests", label, testcases)
 
 
-@pytest.mark.xfail(strict=True, reason="the egress releases nothing until about 8,230 cycles after "
-                   "rst_n, so A's traffic to itself from its first ready cycle loses 2 of 145 "
-                   "packets with QUIET_CYCLES 100 (DUPLICATES 18, GAP_TIMEOUTS 9, INTAKE_STALLS "
-                   "3,302) and 9 of 166 with 1,700 (DUPLICATES 27, GAP_TIMEOUTS 18)")
 def test_traffic_from_first_ready():
     tests = ["first_ready_quiet_100", "first_ready_quiet_reset_value"]
     total, failed = run("first_ready", tests)
@@ -25,10 +21,6 @@ def test_traffic_from_first_ready():
     assert failed == 0, f"{failed} of {total} runs lost packets or counted drops after the reset"
 
 
-@pytest.mark.xfail(strict=True, reason="MC_PORT accesses wait for the clearing sweep of the egress "
-                   "buffer (8,192 cycles at full size), so the first access after a 16-cycle core "
-                   "reset, a read of MC_PORT(0) or a write of MC_PORT(1), and the read back, end "
-                   "with PSLVERR after 263 to 280 core cycles at pclk 2,000, 4,000 and 9,400 ps")
 def test_first_access_after_reset():
     total, failed = run("first_access", ["first_access_after_reset"])
     assert total == 1, "the first-access test did not run"
