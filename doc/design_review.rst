@@ -138,7 +138,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - high
      - Sixty-four VOQs each sent one packet and went quiet. Each kept up to 31 units of idle credit plus its 144-unit overdraft allowance, the budget was used up for good, and after that no empty VOQ held credit, so the 48-cycle ingress latency held only on a fresh system.
      - A VOQ quiet for ``IDLE_FORFEIT`` refresh periods with no open packet forfeits C − E by advancing E and Q to C, so its next status settles the flow. An enqueue between the read of E and the write of the forfeit cancels it, and a dormant VOQ sends its group every ``IDLE_FORFEIT`` periods, which repeats a lost status.
-     - ``req`` unit ``dormancy_boundary``, ``forfeit_races``, ``forfeit_status_repeated`` and ``no_forfeit_while_open``; ``isched`` credit cases ``forfeit_surplus_returned``, ``forfeit_enqueue_race`` and ``forfeit_then_credit_in_flight``; ``esched`` credit cases ``credit_idle_never_returned``, ``credit_forfeit_status_lost`` and ``credit_forfeit_races``; ``make model`` (``cx_no_forfeit``, ``cx_forfeit_no_repeat``). Top ``idle_credit_reclaimed`` (64 VOQs each send one packet and go quiet, then a new VOQ holds credit and meets the ingress latency).
+     - ``req`` unit ``dormancy_boundary``, ``dormancy_consecutive_visits``, ``forfeit_races``, ``forfeit_status_repeated`` and ``no_forfeit_while_open``; ``isched`` credit cases ``forfeit_surplus_returned``, ``forfeit_enqueue_race`` and ``forfeit_then_credit_in_flight``; ``esched`` credit cases ``credit_idle_never_returned``, ``credit_forfeit_status_lost`` and ``credit_forfeit_races``; ``make model`` (``cx_no_forfeit``, ``cx_forfeit_no_repeat``). Top ``idle_credit_reclaimed`` (64 VOQs each send one packet and go quiet, then a new VOQ holds credit and meets the ingress latency).
    * - R7
      - medium
      - The idle budget was checked against a sum about six cycles old. Sixteen flows whose last grants fell in consecutive cycles under a budget of 400 units left eight of them with idle credit, 1,344 units.

@@ -440,7 +440,7 @@ module afa_req
     for (int i = 0; i < 8; i++) begin
       served[i]   = decide_built && (!candidate[i] || pick_index == 3'(i));
       deferred[i] = dormant[i] && !served[i];
-      if (visit_touched[i]) dormant_new[i] = '0;
+      if (decide_touched[i]) dormant_new[i] = '0;
       else if (dormant[i]) dormant_new[i] = deferred[i] ? cfg.idle_forfeit : '0;
       else dormant_new[i] = dormant_advanced[i];
     end

@@ -553,6 +553,70 @@ async def no_forfeit_while_open(dut):
     env.check()
 
 
+
+@cocotb.test()
+async def dormancy_consecutive_visits(dut):
+    """With the scanner visiting a group every cycle, an enqueue still clears the dormancy count."""
+    use_build_size(dut)
+    refresh, periods = GROUPS, 6
+    quiet = periods * refresh
+    env = ReqEnv(dut, "dormancy-consecutive", refresh, idle_forfeit=periods)
+    await env.start()
+    first, second, third = 17, 18, 25
+
+    # Give three VOQs a surplus and let them forfeit, two of them at one visit
+    for voq in (first, second, third):
+        env.enqueue(voq, 1)
+        env.give_credit(voq, 32)
+    await env.wait_cycles((periods + 3) * refresh)
+    assert {v for _, v, _ in env.requests} == {first, second, third}, f"requests {env.requests}"
+
+    # Enqueue on each VOQ long after its forfeit, with a fresh surplus
+    env.requests.clear()
+    for voq in (first, second, third):
+        env.give_credit(voq, 64)
+    await env.wait_cycles(4)
+    for voq in (first, second, third):
+        env.enqueue(voq, 1)
+    await env.wait_cycles(2)
+    last = env.cycle
+    await env.wait_cycles(quiet - 8)
+    assert not env.requests, f"forfeit {env.cycle - last} cycles after an enqueue: {env.requests}"
+    await env.wait_cycles(3 * refresh)
+    assert {v for _, v, _ in env.requests} == {first, second, third}, f"requests {env.requests}"
+
+    # Let both VOQs of a group turn dormant at one visit, so the second is held at N, then
+    # enqueue on the held VOQ before the group's next visit
+    env.requests.clear()
+    for voq in (first, second):
+        env.give_credit(voq, 96)
+    await env.wait_cycles(4)
+    for voq in (first, second):
+        env.enqueue(voq, 1)
+    while not env.requests:
+        await env.wait_cycles(1)
+    cycle, picked, _ = env.requests[0]
+    held = second if picked == first else first
+    env.enqueue(held, 1)
+    env.log.info(f"VOQ {picked} forfeited at cycle {cycle}, VOQ {held} enqueued while held")
+    await env.wait_cycles(quiet + 3 * refresh)
+    later = [(c - cycle, v) for c, v, _ in env.requests if v == held]
+    env.log.info(f"forfeits of VOQ {held} after its enqueue: {later}")
+    assert len(later) == 1 and later[0][0] >= quiet, f"requests {env.requests}"
+
+    # Random enqueues and credits, each forfeit checked against the last enqueue
+    rng = env.rng
+    voqs = [8, 11, 17, 18, 20, 25, 30, 41]
+    for step in range(12 * quiet):
+        if rng.random() < 0.02:
+            env.enqueue(rng.choice(voqs), rng.randint(1, 4))
+        if rng.random() < 0.02:
+            voq = rng.choice(voqs)
+            env.give_credit(voq, (env.credit[voq][-1][1] + rng.randint(1, 40)) & MASK24)
+        await env.wait_cycles(1)
+    env.log.info(f"{len(env.requests)} forfeits checked, {len(env.cells)} statuses")
+    env.check()
+
 @cocotb.test()
 async def forfeit_random(dut):
     """Random enqueues and credits, then quiet: every surplus is forfeited within N + 9 periods."""

@@ -23,6 +23,7 @@ def test_req():
 # early_status_random use groups up to 14, early_status_leaves_room uses VOQ 100.
 LAYOUT_SIZE_CASES = ["status_content", "refresh_under_load", "priority_queue",
                      "unreachable_and_stopped", "reset_in_traffic", "dormancy_boundary",
+                     "dormancy_consecutive_visits",
                      "forfeit_races", "forfeit_status_repeated", "no_forfeit_while_open",
                      "early_status_step"]
 
