@@ -116,7 +116,9 @@ frees, including cells enqueued while the command waited in the scheduler's dequ
      - Effect
    * - ``DEQ_SEND``
      - The head cell is read, corrected and sent on ``icell``. A cell with an uncorrectable word
-       leaves with ``poison`` set. Its buffer is freed.
+       leaves with ``poison`` set and a zero payload, and its ``crc32`` is replaced by the CRC-32
+       of those zero words, so that the far end discards the packet by its poison rather than as
+       a CRC error. Its buffer is freed.
    * - ``DEQ_FREE``
      - The head cell is removed and its buffer freed without a read.
    * - ``DEQ_FLUSH``
@@ -246,7 +248,8 @@ tests were run, all passing. No test runs a flush across a read yield.
      - double-bit error in copy A and then copy B of a queued packet, every cell delivered, and a
        single-bit error corrected
    * - ``data_double_error_poisons``
-     - double-bit data error delivers the cell poisoned, a single-bit error is corrected
+     - double-bit data errors in a 256-byte and a 40-byte cell deliver each cell poisoned, as
+       zeros whose ``zlib.crc32`` is its ``crc32``, and a single-bit error is corrected
    * - ``flush_frees_queue``
      - flush of a partly sent queue returns every buffer, and the queue works afterwards
    * - ``head_announcements``

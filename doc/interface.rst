@@ -404,7 +404,8 @@ Check codes
   ``fc``.
 * ``crc32`` is the IEEE 802.3 CRC-32 of the payload bytes as sent, zero padding included. It equals
   ``zlib.crc32`` of those bytes. The ingress computes it once for data cells and the builder of
-  each control cell computes it for that cell.
+  each control cell computes it for that cell. A data cell poisoned for an uncorrectable ingress
+  buffer word is sent with a zero payload and the CRC-32 of those zeros.
 
 A receiver drops and counts a cell whose CRC-16 or CRC-32 fails, whose type is invalid, or whose
 framing is wrong (a control word before the expected payload words are complete, or payload words

@@ -204,9 +204,8 @@ dropped cells of the peers, and the fabric's cells lost on the failed link.
      - the packet drops of the ingress, duplicate, out-of-window, resynchronized, timed-out,
        poisoned and discarded cells and packets, and peer resets
    * - Fabric model
-     - unreachable, dropped, corrupted and cut cells and poisoned cells with a bad CRC-32, and,
-       from the start of traffic, cells sent on a failed link by an RTL adapter or a peer and
-       cells lost on a link that fails
+     - unreachable, dropped, corrupted and cut cells, and, from the start of traffic, cells sent
+       on a failed link by an RTL adapter or a peer and cells lost on a link that fails
    * - Link checks
      - framing, XOFF, header CRC-16 and payload CRC-32 of every cell an RTL adapter sends
 

@@ -85,6 +85,24 @@ module afa_ibuf_deq
   localparam int unsigned FLUSH_DEPTH = 4;
   localparam int unsigned STAGES = 5;
 
+  typedef logic [CELL_WORDS:0][31:0] zero_crc_table_t;
+
+  // Build the CRC-32 of n zero payload words
+  function automatic zero_crc_table_t zero_crc_table();
+    zero_crc_table_t table_out;
+    logic [31:0] state;
+    state = '1;
+    for (int words = 0; words <= CELL_WORDS; words++) begin
+      table_out[words] = ~state;
+      for (int step = 0; step < WORD_W; step++) begin
+        state = state[0] ? ((state >> 1) ^ CRC32_POLY) : (state >> 1);
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam zero_crc_table_t ZERO_CRC = zero_crc_table();
+
   typedef struct packed {
     logic               valid;
     afa_deq_op_e        op;
@@ -158,6 +176,7 @@ module afa_ibuf_deq
 
   logic                 [ CELL_W-1:0] cell_4;
   afa_cell_meta_t                     meta_4;
+  logic                               lost_4;
   afa_ibuf_link_t                     successor_5;
 
   assign freeze  = yield;
@@ -423,15 +442,23 @@ module afa_ibuf_deq
       cell_4 <= data_cell;
       meta_4 <= data_meta;
       meta_4.poison <= data_meta.poison || data_uncorrectable;
+      lost_4 <= data_uncorrectable;
       successor_5 <= link_entry;
     end
+  end
+
+  // Send a cell with an uncorrectable word as zeros with their CRC-32. The CRC-32 taken at
+  // ingress would fail over the uncorrected bytes, and the far end would then drop the cell as
+  // damaged and lose the packet to a gap timeout instead of discarding it by its poison.
+  always_comb begin
+    icell.data = lost_4 ? '0 : cell_4;
+    icell.meta = meta_4;
+    if (lost_4) icell.meta.crc32 = ZERO_CRC[payload_words(meta_4.length)];
   end
 
   // Send the cell
   assign icell.valid = stage[4].valid && stage[4].op == DEQ_SEND && stage[4].release_cell
       && advance;
-  assign icell.data = cell_4;
-  assign icell.meta = meta_4;
   assign icell.link = stage[4].link;
 
   assign announce_valid = stage[4].valid && stage[4].announce && stage[4].active && advance;

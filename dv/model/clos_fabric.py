@@ -513,11 +513,7 @@ class ClosFabric:
         port.rx_header = None
         port.rx_words = []
         faults = check_cell(header, words)
-
-        # A poisoned cell may carry the data word that failed ECC under its original CRC-32
-        if faults == ["payload crc32"] and unpack_header(header).poison:
-            self.stats["poisoned_bad_crc32"] += 1
-        elif faults:
+        if faults:
             self.errors.append(f"cycle {now} adapter {port.adapter} link {port.link}: "
                                + ", ".join(faults))
             return

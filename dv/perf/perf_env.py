@@ -793,8 +793,7 @@ PEER_DROPS = (
     "drop_unmapped", "drop_depth", "drop_reserve", "truncated", "aborted", "duplicates",
     "out_of_window", "open_discards", "resyncs", "dropped_cells", "poison_drops", "mc_discards",
     "mc_unmapped", "gap_timeouts", "open_timeouts", "peer_resets")
-FABRIC_DROPS = ("cells_unreachable", "cells_dropped", "cells_corrupted", "cells_cut",
-                "poisoned_bad_crc32")
+FABRIC_DROPS = ("cells_unreachable", "cells_dropped", "cells_corrupted", "cells_cut")
 
 
 class Traffic:

@@ -1,6 +1,7 @@
 """Drivers, monitors and checks around the ingress buffer testbench wrapper."""
 
 import random
+import zlib
 from collections import deque
 
 import cocotb
@@ -123,6 +124,22 @@ class IbufEnv:
             sample["rdata"] = int(dut.regs_rdata.value)
         return sample
 
+    # Check a cell poisoned for an uncorrectable word
+    def check_poisoned(self, data, meta, cell):
+        words = max(4, (meta["length"] + 15) // 16)
+        sent = data.to_bytes(256, "little")[:16 * words]
+        if not meta["poison"]:
+            self.fail("cell with an uncorrectable word sent without poison")
+        if meta["crc32"] != zlib.crc32(sent):
+            self.fail(f"poisoned cell crc32 {meta['crc32']:#010x}, the payload sent has "
+                      f"{zlib.crc32(sent):#010x}")
+        if data != 0:
+            self.fail("poisoned cell payload is not zero")
+        kept = {name: value for name, value in meta.items() if name not in ("poison", "crc32")}
+        if any(kept[name] != cell.meta[name] for name in kept):
+            self.fail(f"poisoned cell descriptor differs: {meta} != {cell.meta}")
+        self.dut._log.info(f"poisoned cell of {meta['length']} bytes, crc32 {meta['crc32']:#010x}")
+
     # Compare outputs against the model
     def check_outputs(self, sample):
         if "icell" in sample:
@@ -135,10 +152,7 @@ class IbufEnv:
                 if link != expected_link:
                     self.fail(f"cell sent on link {link}, expected {expected_link}")
                 if cell.poison_expected:
-                    if not meta["poison"]:
-                        self.fail("cell with an uncorrectable word sent without poison")
-                    if data >> 64 != cell.data >> 64:
-                        self.fail("poisoned cell data differs beyond its first word")
+                    self.check_poisoned(data, meta, cell)
                 else:
                     if data != cell.data:
                         self.fail(f"cell data differs for VOQ {cell.meta['voq']}")

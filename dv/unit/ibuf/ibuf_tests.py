@@ -155,7 +155,8 @@ async def pointer_copy_repaired(dut):
 
 @cocotb.test()
 async def data_double_error_poisons(dut):
-    """A double-bit data error sends the cell poisoned, a single-bit error is corrected."""
+    """A double-bit data error sends the cell poisoned as zeros with their CRC-32, a single-bit
+    error is corrected."""
     env = await setup(dut, "data_poison")
     env.inject_request = (INJECT_IBUF_DATA, True)
     await env.wait_cycles(2)
@@ -169,11 +170,22 @@ async def data_double_error_poisons(dut):
     await env.drain()
     env.deq_source.extend(env.send(0, 60, 7) for _ in range(5))
     await env.drain()
+
+    # Poison a short single-cell packet, sent as four zero words
+    env.inject_request = (INJECT_IBUF_DATA, True)
+    await env.wait_cycles(2)
+    short = env.make_cell(0, 60, 1, 1, 40, pkt_units=1)
+    short.poison_expected = True
+    env.enq_source.append(short)
+    await env.drain()
+    env.deq_source.append(env.send(0, 60, 7))
+    await env.drain()
+
     lost = await env.register(ECC_UNCORRECTABLE)
     corrected = await env.register(ECC_CORRECTED)
     dut._log.info("ECC_UNCORRECTABLE %d, ECC_CORRECTED %d", lost, corrected)
-    assert lost == 1 and corrected == 1
-    assert env.events_seen[1] == 1 and env.events_seen[0] == 1
+    assert lost == 2 and corrected == 1
+    assert env.events_seen[1] == 2 and env.events_seen[0] == 1
     env.check_clean()
 
 
