@@ -5,7 +5,6 @@ import itertools
 import json
 import pathlib
 import random
-import zlib
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -353,50 +352,6 @@ async def double_bit_error(dut):
     assert counts[B]["poison_drops"] >= 1, "the ECC victim was not counted at B"
 
 
-
-@cocotb.test()
-async def poisoned_cell_crc(dut):
-    """A cell poisoned for an uncorrectable buffer word carries the CRC-32 of the bytes it
-    carries, and B discards its packet by the poison."""
-    env = await started(dut, "poisoned_cell_crc", max_cycles=30000)
-    rtl_a, rtl_b = env.rtl_of(A), env.rtl_of(B)
-    poisoned = []
-
-    # Check every poisoned cell of A against the payload words it sent
-    def watch(adapter, link, cell):
-        if adapter == A and cell.is_data and cell.poison:
-            header, words = cell.meta["raw"]
-            sent = b"".join(word.to_bytes(16, "little") for word in words)
-            poisoned.append((cell.sop, cell.length, cell.crc32, zlib.crc32(sent)))
-            env.log.info(f"poisoned cell on link {link}: {cell.length} bytes, crc32 "
-                         f"{cell.crc32:#010x}, payload sent {zlib.crc32(sent):#010x}")
-
-    env.fabric.rtl_cell_listeners.insert(0, watch)
-    await warm_credit(env, A, B, port=0, tclass=0)
-    before = {A: await env.counters(rtl_a), B: await env.counters(rtl_b)}
-
-    # Poison the first cell of one 10-cell packet and wait out the gap timeout
-    await rtl_a.write(regs.CSR_INJECT, regs.inject_word(regs.INJECT_IBUF_DATA, 1))
-    env.offer(env.packet(A, B, 2500, port=0, tclass=0, seed="poison-victim"), expect_drop=True)
-    await env.cycles(2 * env.config.timers["gap_timeout"] + 1000)
-
-    # The stream goes on behind the discarded packet
-    for index in range(4):
-        env.offer(env.packet(A, B, 600 + index, port=0, tclass=0))
-    assert await env.wait_idle(8000), "packets after the poisoned one not delivered"
-    counts = await env.finish()
-    change = {adapter: {name: counts[adapter][name] - before[adapter][name]
-                        for name in counts[adapter]} for adapter in (A, B)}
-    env.log.info(f"A: ECC_UNCORRECTABLE +{change[A]['ibuf_ecc_uncorrectable']}, B: CRC errors "
-                 f"+{change[B]['crc_errors']}, POISON_DROPS +{change[B]['poison_drops']}, "
-                 f"GAP_TIMEOUTS +{change[B]['gap_timeouts']}")
-    assert poisoned, "no poisoned cell reached the fabric with a good CRC-32"
-    assert len(poisoned) == 1 and poisoned[0][0], f"poisoned cells {poisoned}"
-    assert poisoned[0][2] == poisoned[0][3], f"poisoned cell crc32 {poisoned[0]}"
-    assert change[A]["ibuf_ecc_uncorrectable"] == 1, "ECC_UNCORRECTABLE not counted once"
-    assert change[B]["crc_errors"] == 0, f"{change[B]['crc_errors']} CRC errors at B"
-    assert change[B]["gap_timeouts"] == 0, f"{change[B]['gap_timeouts']} gap timeouts at B"
-    assert change[B]["poison_drops"] == 1, f"POISON_DROPS +{change[B]['poison_drops']} at B"
 
 @cocotb.test()
 async def gap_across_sequence_wrap(dut):

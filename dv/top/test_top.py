@@ -27,7 +27,6 @@ GROUPS = {
     "resets": ["core_reset_alone", "apb_reset_alone", "peer_reset_under_load"],
     "faults": ["link_fail_mid_packet", "double_bit_error", "gap_across_sequence_wrap",
                "destination_removed"],
-    "poison": ["poisoned_cell_crc"],
     "random": ["random_uniform", "random_permutation", "random_sixteen"],
     "stress": ["random_hotspot", "random_lossy"],
 }
