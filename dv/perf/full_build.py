@@ -58,19 +58,25 @@ def run_tests(test_module, label, testcases, extra_env=None):
                                           str(ROOT / "dv" / "model")])}
     env.update(extra_env or {})
     print(f"running {', '.join(testcases)}", flush=True)
-    runner.TopLevelVerilator().test(
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module=test_module,
-        testcase=testcases,
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR / f"run_{label}",
-        results_xml=str(results),
-        plusargs=runner.plusargs(f"{BUILD_DIR.name}_{label}"),
-        test_args=runner.test_args(),
-        extra_env=env,
-        timescale=("1ns", "1ps"),
-    )
+    results.unlink(missing_ok=True)
+
+    # The runner exits when a test fails, and the results file still says which
+    try:
+        runner.TopLevelVerilator().test(
+            hdl_toplevel=TOPLEVEL,
+            hdl_toplevel_lang="verilog",
+            test_module=test_module,
+            testcase=testcases,
+            build_dir=BUILD_DIR,
+            test_dir=BUILD_DIR / f"run_{label}",
+            results_xml=str(results),
+            plusargs=runner.plusargs(f"{BUILD_DIR.name}_{label}"),
+            test_args=runner.test_args(),
+            extra_env=env,
+            timescale=("1ns", "1ps"),
+        )
+    except SystemExit as error:
+        print(f"simulation of {label} exited with {error.code}", flush=True)
     return get_results(results)
 
 
