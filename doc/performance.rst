@@ -2187,3 +2187,67 @@ destination becomes reachable or ages out, so it adds nothing for a destination 
 reachable for a while. The same measurement with 16 adapters of 16 ports each, with the groups in
 their usual places, gave 26 cycles in groups 32, 135 and 255 on revision 2a84dd7, whose start
 pipeline is the same.
+
+Egress latency at full size
+---------------------------
+
+The ``egress_latency_full`` entry of ``dv/perf/test_perf.py`` measures the egress latency target
+on the full-size build. You run it with ``python3 -m pytest -q dv/perf/test_perf.py -k
+egress_latency_full`` (about 79,000 cycles, under 3 minutes). A is configured
+in a system of two adapters and sends packets to itself, while B stays idle. The fabric model is
+replaced by one that returns every cell A sends, data, status and credit alike, on the link it
+left on, 30 cycles after the link adapter hands it over. The fabric therefore adds no skew, and
+the credit cells reach A between the data cells as A sends them. ``m_axis_tready`` is always high.
+
+One packet of each class is sent first and is not timed, because a new context holds its first
+arrivals for ``SKEW_HOLD``. Then eight runs of 24 packets follow, seeded ``egress-loop-ash``,
+``-beech``, ``-cherry``, ``-damson``, ``-elder``, ``-fig``, ``-guelder`` and ``-hawthorn``. Each
+packet is 7,168 to 9,216 bytes long, takes the next port in turn and a random class, and is sent
+0 to 100 cycles after the one before it has been delivered. Its latency runs from the cycle in
+which the last word of its last cell to arrive is on a receive link (``rx_ends`` of the link
+adapter) to the cycle of its first output beat, and must be at most 40 cycles. Every packet must
+also be delivered in order with every byte checked, and every data cell must come back on its
+link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Run
+     - Worst (cycles)
+     - Packets over 40 cycles
+   * - ``egress-loop-ash``
+     - 47
+     - packet 22, 8,353 bytes
+   * - ``egress-loop-beech``
+     - 33
+     - none
+   * - ``egress-loop-cherry``
+     - 34
+     - none
+   * - ``egress-loop-damson``
+     - 50
+     - packet 85, 8,238 bytes
+   * - ``egress-loop-elder``
+     - 31
+     - none
+   * - ``egress-loop-fig``
+     - 33
+     - none
+   * - ``egress-loop-guelder``
+     - 28
+     - none
+   * - ``egress-loop-hawthorn``
+     - 41
+     - packet 178, 8,412 bytes
+
+The median of every run is 26 cycles, and three packets in three of the eight runs miss the target,
+so the entry is a strict expected failure. Every packet that misses has a data cell that ended on
+its link a few cycles after a later cell of the same packet. Each link returns its cells in order
+after the same delay, so A sent that cell late. The probable cause is the data lane of
+``afa_rxarb``, which takes one cell a cycle from the links by round robin. The cells arrive on
+successive links one a cycle, in step with the pointer, so a cell that arrives a few cycles late on
+a link that the pointer has just passed waits a whole round while every newly arriving cell ahead of
+the pointer is taken first. The arbiter itself was not observed, so this cause is not confirmed. A
+run of twelve seeds with 0 to 300 idle cycles between packets gave 41 to 54 cycles for five packets
+in four of the twelve runs.

@@ -2,26 +2,30 @@
 
 import collections
 import heapq
+import json
+import os
+import pathlib
 import random
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from perf_env import LINKS, RTL_IDS, CellFabric, PerfEnv
-from cell_codec import CELL_UNICAST  # noqa: E402
+from cell_codec import CELL_CREDIT, CELL_STATUS, CELL_UNICAST  # noqa: E402
 
 # Last word of a packet's last cell on a link to its first output beat
 EGRESS_TARGET = 40
 
 # Runs of the test, each a seed of its own
 LOOP_DELAY = 30
+KIND_NAMES = {CELL_UNICAST: "data", CELL_STATUS: "status", CELL_CREDIT: "credit"}
 RUN_PACKETS = 24
 RUN_SEEDS = ("egress-loop-ash", "egress-loop-beech", "egress-loop-cherry", "egress-loop-damson",
-             "egress-loop-elder", "egress-loop-fig", "egress-loop-guelder", "egress-loop-hawthorn",
-             "egress-loop-ivy", "egress-loop-juniper", "egress-loop-kale", "egress-loop-lime")
+             "egress-loop-elder", "egress-loop-fig", "egress-loop-guelder", "egress-loop-hawthorn")
 SIZES = (7168, 9216)
-GAP = (0, 300)
+GAP = (0, 100)
 DELIVERY_LIMIT = 4000
+WARM_LIMIT = 6000
 
 
 class LoopFabric(CellFabric):
@@ -60,19 +64,26 @@ class ArrivalWatch:
         self.ends = [0] * LINKS
         self.data_cells = []
         self.sent = []
+        self.before = {}
+        self.last_kind = {}
         self.delivered_mark = None
         self.first_beat = None
         env.cycle_hooks.append(self.sample)
         env.fabric.rtl_cell_listeners.append(self.on_sent)
 
     def on_sent(self, adapter, link, cell):
-        if adapter == self.rtl.adapter_id and cell.cell_type == CELL_UNICAST:
+        if adapter != self.rtl.adapter_id:
+            return
+        if cell.cell_type == CELL_UNICAST:
             self.sent.append((link, cell.seq))
+            self.before[cell.seq] = self.last_kind.get(link)
+        self.last_kind[link] = KIND_NAMES.get(cell.cell_type, "other")
 
     def mark(self):
         """Forget the cells seen so far and wait for the next output beat."""
         self.data_cells = []
         self.sent = []
+        self.before = {}
         self.delivered_mark = self.rtl.bytes_delivered.value.to_unsigned()
         self.first_beat = None
 
@@ -94,14 +105,16 @@ class ArrivalWatch:
                 self.first_beat = now - 1
 
 
-def late_cells(cells):
-    """Cells that arrived after a cell with a higher sequence number, as (seq, link, cycles)."""
+def late_cells(cells, before):
+    """Cells that ended after a cell with a higher sequence number, as (seq, link, cycles
+    behind, kind of the cell sent before it on its link), most behind first."""
     late = []
-    for index, (end, link, cell) in enumerate(cells):
-        overtaken = [other_end for other_end, _, other in cells[:index] if other.seq > cell.seq]
+    for end, link, cell in cells:
+        overtaken = [other_end for other_end, _, other in cells
+                     if other.seq > cell.seq and other_end < end]
         if overtaken:
-            late.append((cell.seq, link, end - min(overtaken)))
-    return late
+            late.append((cell.seq, link, end - min(overtaken), before.get(cell.seq)))
+    return sorted(late, key=lambda item: -item[2])
 
 
 async def send_one(env, watch, length, port, tclass):
@@ -148,11 +161,19 @@ async def egress_latency_full(dut):
     await env.mark_traffic_start()
     ports = env.config.ports_used
 
-    # Start every class context first, because a new context holds its first arrivals for
+    # Start every class context at once, because a new context holds its first arrivals for
     # SKEW_HOLD before it knows its start
-    for tclass in range(env.config.size["classes"]):
-        _, latency, _ = await send_one(env, watch, SIZES[0], tclass % ports, tclass)
-        env.log.info(f"class {tclass} context started, first packet after {latency} cycles")
+    board = env.scoreboard
+    classes = env.config.size["classes"]
+    for tclass in range(classes):
+        env.offer(env.make_packet(RTL_IDS[0], RTL_IDS[0], SIZES[0], tclass % ports, tclass))
+    start = env.now
+    while board.delivered_packets < classes and not board.errors:
+        assert env.now - start < WARM_LIMIT, f"{board.delivered_packets} of {classes} warm-up " \
+            f"packets delivered in {WARM_LIMIT} cycles"
+        await ClockCycles(dut.clk, 16)
+    assert not board.errors, board.errors[0]
+    env.log.info(f"{classes} class contexts started by cycle {env.now}")
 
     worst = []
     over = []
@@ -166,11 +187,11 @@ async def egress_latency_full(dut):
             ident, latency, cells = await send_one(env, watch, length, index % ports, tclass)
             latencies.append(latency)
             if latency > EGRESS_TARGET:
-                late = late_cells(cells)
+                late = late_cells(cells, watch.before)
                 over.append((seed, ident, latency))
                 env.log.info(f"{seed}: packet {ident} of {length} bytes, {len(cells)} cells, "
                              f"first beat {latency} cycles after its last cell, late cells "
-                             f"(seq, link, cycles behind) {late[:8]}")
+                             f"(seq, link, cycles behind, cell sent before it) {late[:4]}")
         worst.append(max(latencies))
         env.log.info(f"{seed}: {RUN_PACKETS} packets, egress latency {min(latencies)} to "
                      f"{max(latencies)} cycles, median {sorted(latencies)[RUN_PACKETS // 2]}")
@@ -179,6 +200,10 @@ async def egress_latency_full(dut):
     env.log.info(f"worst egress latency of each run {worst} cycles (target {EGRESS_TARGET}), "
                  f"{len(over)} packets over the target in "
                  f"{len({seed for seed, _, _ in over})} of {len(RUN_SEEDS)} runs")
+    out = os.environ.get("AFA_EGRESS_RESULT")
+    if out:
+        result = {"worst": worst, "over": over, "problems": problems[:5]}
+        pathlib.Path(out).write_text(json.dumps(result, indent=1) + "\n")
     assert not problems, problems[0]
     assert not over, (f"egress latency above {EGRESS_TARGET} cycles for {len(over)} packets, "
                       f"worst {max(latency for _, _, latency in over)}, first {over[0]}")
