@@ -88,9 +88,38 @@ and likewise for B (``_1``).
 
 ``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
 tests (``single_packets``, ``checks_catch_faults``, ``short_random``), ``multicast_copies``
-(``multicast-mix-up`` over a 3,000-cycle window, judged on its copies only), and
-``uniform-mix-up``, ``uniform-200-up`` and ``control-256-spread`` with a 3,000-cycle window as
-expected failures.
+(``multicast-mix-up`` over a 3,000-cycle window, judged on its copies only), the latency tests
+described at the end of this page, and three throughput cases over a short window. The warm-up of
+a short case is as long as its window. A short case must deliver 0.99 of what is offered over its
+window, overall and toward A and B with the bytes in transit at the window's edges, and any lost,
+damaged or dropped packet fails it. The two cases that still miss a target are strict expected
+failures, which fail CI when they pass or when they lose or damage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 34 32
+
+   * - Case
+     - Window
+     - Delivered (toward A / B with edges)
+     - Entry
+   * - ``uniform-mix-up``
+     - 6,000
+     - 1.032 (1.056 / 1.063)
+     - must pass
+   * - ``uniform-200-up``
+     - 3,000
+     - 0.985 (0.981 / 0.972), no loss
+     - expected failure on the rate
+   * - ``control-256-spread``
+     - 3,000
+     - 0.993 (1.026 / 1.032), no loss
+     - expected failure on 20 and 5 status cells dropped by ``afa_rxarb`` at A and B
+
+The figures were measured on the RTL of revision 30d3f92 with ``python3 dv/perf/run_perf.py
+--window``, and the register reads of the two counter snapshots add about 540 cycles to each
+window. Over 3,000 cycles ``uniform-mix-up`` delivered 1.050, but only 1.010 toward A with the
+edges, too close to 0.99 for a check in every CI run, so it runs with 6,000 cycles.
 
 Configuration
 -------------

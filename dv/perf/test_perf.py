@@ -1,5 +1,6 @@
 """Full-size top-level and throughput entries"""
 
+import json
 import pathlib
 import sys
 
@@ -10,27 +11,40 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import full_build  # noqa: E402
 
 
-# Short CI versions of throughput cases, each an expected failure with its reason
-SHORT_WINDOW = 3000
+class TargetMissed(AssertionError):
+    """A target missed by a run that lost, damaged and dropped no data."""
+
+
+def missed(reason):
+    """Strict expected failure that only a missed target satisfies."""
+    return pytest.mark.xfail(strict=True, raises=TargetMissed, reason=reason)
+
+
+# Short CI versions of throughput cases, each with its window
 SHORT_CASES = [
-    pytest.param("uniform-mix-up", marks=pytest.mark.xfail(
-        reason="the case passes over 20,000 cycles (1.027, make perf at afd65c8), and a "
-               "3,000-cycle window is shorter than the target's", strict=False)),
-    pytest.param("uniform-200-up", marks=pytest.mark.xfail(
-        reason="with 200-byte packets at one a cycle B receives 0.983 of what is offered toward "
-               "it over 20,000 cycles (0.993 overall, make perf at afd65c8), with no loss, and a "
-               "3,000-cycle window is shorter than the target's", strict=False)),
-    pytest.param("control-256-spread", marks=pytest.mark.xfail(
-        reason="at 256 adapters with four failed links the case delivers 0.904 (0.810 toward "
-               "A) over 20,000 cycles with no gap timeout, and the status queue of afa_rxarb "
-               "drops the statuses that afa_esched cannot take (4,067 at A in the window, "
-               "python3 dv/perf/run_perf.py control-256-spread on the control queues)",
-        strict=False)),
+    pytest.param("uniform-mix-up", 6000, id="uniform-mix-up"),
+    pytest.param("uniform-200-up", 3000, id="uniform-200-up", marks=missed(
+        "with 200-byte packets the case delivers 0.985 of the offered bytes over 3,539 cycles, "
+        "0.981 toward A and 0.972 toward B with the bytes in transit at the window's edges, with "
+        "no loss (0.992 overall and 0.984 toward A over 20,000 cycles in make perf at 5d98d9d)")),
+    pytest.param("control-256-spread", 3000, id="control-256-spread", marks=missed(
+        "at 256 adapters with four failed links the status queue of afa_rxarb drops the status "
+        "cells that afa_esched cannot take, 20 at A and 5 at B in the 3,541-cycle window, while "
+        "the case delivers 0.993 with no loss (14 and 32 dropped in the window of make perf at "
+        "5d98d9d)")),
 ]
+
+# Problems of a throughput run that count against its rate, not against its data
+RATE_PROBLEMS = ("control cells at full receive queues",)
 
 
 def run(label, testcases, extra_env=None):
     return full_build.run_tests("perf_tests", label, testcases, extra_env)
+
+
+def read_result(path, name):
+    assert path.exists(), f"{name} stopped before writing its result, see its log"
+    return json.loads(path.read_text())
 
 
 def test_full_top():
@@ -46,30 +60,51 @@ def test_multicast_short():
     assert failed == 0, "multicast copies were lost, duplicated or damaged"
 
 
-@pytest.mark.xfail(reason="the measured VOQ of A toward Python peer 3 holds no credit when it is "
-                          "timed (0 units, 10 needed, 4,100 units of idle credit charged at the "
-                          "peer) since the four cut tokens a credit and the full-size FULL_LEVEL of "
-                          "4,648, with IDLE_BUDGET written for every flow", strict=False)
+@pytest.mark.xfail(strict=True, reason="VOQ 2,030 of A toward Python peer 3 holds no credit when "
+                   "it is timed (0 units, 10 needed, 4,100 units of idle credit charged at the "
+                   "peer) since the four cut tokens a credit and the full-size FULL_LEVEL of "
+                   "4,648, with IDLE_BUDGET written for every flow")
 def test_ingress_latency():
     total, failed = run("ingress_latency", ["ingress_latency"])
     assert total == 1, "the ingress latency test did not run"
     assert failed == 0, "full-size ingress latency above its target or the traffic failed"
 
 
-@pytest.mark.xfail(strict=True, reason="in 4 of 12 runs of 24 packets a packet's first beat "
-                   "came 41 to 54 cycles after its last cell (25 to 34 for the others, target 40), "
-                   "each behind a data cell that ended a few cycles late on its link, probably "
-                   "because the data lane of afa_rxarb takes the links by round robin")
+@missed("in 3 of 8 runs of 24 packets one packet's first beat came 41 to 50 cycles after its "
+        "last cell (median 26, target 40), each behind a data cell that ended a few cycles late "
+        "on its link, probably because the data lane of afa_rxarb takes the links by round robin")
 def test_egress_latency_full():
+    result_file = full_build.BUILD_DIR / "egress_latency_full.json"
+    result_file.unlink(missing_ok=True)
     total, failed = full_build.run_tests("egress_tests", "egress_latency_full",
-                                         ["egress_latency_full"])
+                                         ["egress_latency_full"],
+                                         {"AFA_EGRESS_RESULT": str(result_file)})
     assert total == 1, "the egress latency test did not run"
-    assert failed == 0, "full-size egress latency above its target or a packet lost or damaged"
+    result = read_result(result_file, "the egress latency test")
+    assert not result["problems"], result["problems"][0]
+    if result["over"]:
+        raise TargetMissed(f"{len(result['over'])} packets above 40 cycles, worst of each run "
+                           f"{result['worst']}")
+    assert failed == 0, "the egress latency test failed with every packet in time"
 
 
-@pytest.mark.parametrize("case", SHORT_CASES)
-def test_throughput_short(case):
+@pytest.mark.parametrize("case, window", SHORT_CASES)
+def test_throughput_short(case, window):
+    result_file = full_build.BUILD_DIR / f"short_{case}.json"
+    result_file.unlink(missing_ok=True)
     total, failed = run(f"short_{case}", ["throughput"],
-                        {"AFA_PERF_CASE": case, "AFA_PERF_WINDOW": str(SHORT_WINDOW)})
+                        {"AFA_PERF_CASE": case, "AFA_PERF_WINDOW": str(window),
+                         "AFA_PERF_RESULT": str(result_file)})
     assert total == 1, "the throughput test did not run"
-    assert failed == 0, f"{case} with a {SHORT_WINDOW}-cycle window failed"
+    result = read_result(result_file, case)
+
+    # Fail on any lost, damaged or dropped packet before the rate is judged
+    data_problems = [text for text in result["problems"]
+                     if not any(kind in text for kind in RATE_PROBLEMS)]
+    assert not data_problems, f"{case}: {data_problems[0]}"
+    assert result["problem_count"] == len(result["problems"]), (
+        f"{case}: {result['problem_count']} problems, the first {result['problems'][0]}")
+    misses = result["problems"] + result["shortfalls"]
+    if misses:
+        raise TargetMissed(f"{case} over {result['window_cycles']} cycles: {misses[0]}")
+    assert failed == 0, f"{case} failed with no problem in its result"
