@@ -41,7 +41,7 @@ def rows():
 SURVIVORS = {}
 
 SELECTED = [
-    pytest.param(row, marks=pytest.mark.xfail(reason=SURVIVORS[row["id"]], strict=False))
+    pytest.param(row, marks=pytest.mark.xfail(reason=SURVIVORS[row["id"]], strict=True))
     if row["id"] in SURVIVORS else row
     for row in rows() if row["id"] not in WAIVED
 ]

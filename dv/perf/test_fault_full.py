@@ -26,7 +26,7 @@ def case_params():
     for case in CASES["ci"]:
         marks = []
         if case in KNOWN_FAILURES:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[case], strict=False))
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[case], strict=True))
         yield pytest.param(case, marks=marks, id=case)
 
 

@@ -102,7 +102,7 @@ def group_params():
     for group in sorted(GROUPS):
         marks = []
         if group in KNOWN_FAILURES:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[group], strict=False))
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[group], strict=True))
         yield pytest.param(group, marks=marks, id=group)
 
 

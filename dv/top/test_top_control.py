@@ -9,7 +9,7 @@ GROUPS = {
     "status_load": ["data_behind_status_load"],
 }
 
-# Groups that fail today, with the reason and whether a pass is an error
+# Groups that fail today, with the reason
 KNOWN_FAILURES = {}
 
 
@@ -17,8 +17,7 @@ def group_params():
     for group in sorted(GROUPS):
         marks = []
         if group in KNOWN_FAILURES:
-            reason, strict = KNOWN_FAILURES[group]
-            marks.append(pytest.mark.xfail(reason=reason, strict=strict))
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[group], strict=True))
         yield pytest.param(group, marks=marks, id=group)
 
 

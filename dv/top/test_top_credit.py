@@ -29,7 +29,7 @@ PENDING = {}
 def entry(group):
     marks = []
     if group in PENDING:
-        marks.append(pytest.mark.xfail(reason=PENDING[group], strict=False))
+        marks.append(pytest.mark.xfail(reason=PENDING[group], strict=True))
     return pytest.param(group, marks=marks)
 
 

@@ -20,15 +20,14 @@ GROUPS = {
     "mc_gather_hashed": ["multicast_gathered_link_hashed"],
 }
 
-# Groups that fail today, with the reason and whether a pass is an error
+# Groups that fail today, with the reason
 KNOWN_FAILURES = {
-    "mc_gather_hashed": ("the fabric option multicast_path flow gathers the four multicast flows "
-                         "of B on link 0 of A, and unicast cells that wait behind them past the "
-                         "gap timeout are lost", True),
-    "skew_hold": ("with the status intake of every cycle and four cut tokens a credit in "
-                  "afa_esched, the run carries 65.8 bytes a cycle against the 70.6 asked; a copy of "
-                  "this revision with the earlier afa_esched passes, and the cause is not isolated",
-                  False),
+    "mc_gather_hashed": "the fabric option multicast_path flow gathers the four multicast flows "
+                        "of B on link 0 of A, and unicast cells that wait behind them past the "
+                        "gap timeout are lost (110 packets never delivered)",
+    "skew_hold": "with the status intake of every cycle and four cut tokens a credit in "
+                 "afa_esched, the run carries 65.8 bytes a cycle against the 70.6 asked; a copy of "
+                 "this revision with the earlier afa_esched passes, and the cause is not isolated",
 }
 
 
@@ -36,8 +35,7 @@ def group_params():
     for group in sorted(GROUPS):
         marks = []
         if group in KNOWN_FAILURES:
-            reason, strict = KNOWN_FAILURES[group]
-            marks.append(pytest.mark.xfail(reason=reason, strict=strict))
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILURES[group], strict=True))
         yield pytest.param(group, marks=marks, id=group)
 
 
