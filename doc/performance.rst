@@ -2273,10 +2273,11 @@ link.
 The median of every run is 26 cycles, and three packets in three of the eight runs miss the target,
 so the entry is a strict expected failure. Every packet that misses has a data cell that ended on
 its link a few cycles after a later cell of the same packet. Each link returns its cells in order
-after the same delay, so A sent that cell late. The probable cause is the data lane of
-``afa_rxarb``, which takes one cell a cycle from the links by round robin. The cells arrive on
-successive links one a cycle, in step with the pointer, so a cell that arrives a few cycles late on
-a link that the pointer has just passed waits a whole round while every newly arriving cell ahead of
-the pointer is taken first. The arbiter itself was not observed, so this cause is not confirmed. A
-run of twelve seeds with 0 to 300 idle cycles between packets gave 41 to 54 cycles for five packets
-in four of the twelve runs.
+after the same delay, so A sent that cell late. In two of the three packets the cell furthest behind
+(7 and 14 cycles) followed a credit cell on its link, and in the third (3 cycles) a data cell. The
+probable cause is the data lane of ``afa_rxarb``, which takes one cell a cycle from the links by
+round robin. The cells arrive on successive links one a cycle, in step with the pointer, so a cell
+that arrives a few cycles late on a link that the pointer has just passed waits a whole round while
+every newly arriving cell ahead of the pointer is taken first. The arbiter itself was not observed,
+so this cause is not confirmed. A run of twelve seeds with 0 to 300 idle cycles between packets gave
+41 to 54 cycles for five packets in four of the twelve runs.
