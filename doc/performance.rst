@@ -88,9 +88,38 @@ and likewise for B (``_1``).
 
 ``make test`` runs the entries of ``dv/perf/test_perf.py`` on the same build: the full-size top
 tests (``single_packets``, ``checks_catch_faults``, ``short_random``), ``multicast_copies``
-(``multicast-mix-up`` over a 3,000-cycle window, judged on its copies only), and
-``uniform-mix-up``, ``uniform-200-up`` and ``control-256-spread`` with a 3,000-cycle window as
-expected failures.
+(``multicast-mix-up`` over a 3,000-cycle window, judged on its copies only), the latency tests
+described at the end of this page, and three throughput cases over a short window. The warm-up of
+a short case is as long as its window. A short case must deliver 0.99 of what is offered over its
+window, overall and toward A and B with the bytes in transit at the window's edges, and any lost,
+damaged or dropped packet fails it. The two cases that still miss a target are strict expected
+failures, which fail CI when they pass or when they lose or damage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 34 32
+
+   * - Case
+     - Window
+     - Delivered (toward A / B with edges)
+     - Entry
+   * - ``uniform-mix-up``
+     - 6,000
+     - 1.032 (1.056 / 1.063)
+     - must pass
+   * - ``uniform-200-up``
+     - 3,000
+     - 0.985 (0.981 / 0.972), no loss
+     - expected failure on the rate
+   * - ``control-256-spread``
+     - 3,000
+     - 0.993 (1.026 / 1.032), no loss
+     - expected failure on 20 and 5 status cells dropped by ``afa_rxarb`` at A and B
+
+The figures were measured on the RTL of revision 30d3f92 with ``python3 dv/perf/run_perf.py
+--window``, and the register reads of the two counter snapshots add about 540 cycles to each
+window. Over 3,000 cycles ``uniform-mix-up`` delivered 1.050, but only 1.010 toward A with the
+edges, too close to 0.99 for a check in every CI run, so it runs with 6,000 cycles.
 
 Configuration
 -------------
@@ -2186,3 +2215,68 @@ destination becomes reachable or ages out, so it adds nothing for a destination 
 reachable for a while. The same measurement with 16 adapters of 16 ports each, with the groups in
 their usual places, gave 26 cycles in groups 32, 135 and 255 on revision 2a84dd7, whose start
 pipeline is the same.
+
+Egress latency at full size
+---------------------------
+
+The ``egress_latency_full`` entry of ``dv/perf/test_perf.py`` measures the egress latency target
+on the full-size build. You run it with ``python3 -m pytest -q dv/perf/test_perf.py -k
+egress_latency_full`` (about 79,000 cycles, under 3 minutes). A is configured
+in a system of two adapters and sends packets to itself, while B stays idle. The fabric model is
+replaced by one that returns every cell A sends, data, status and credit alike, on the link it
+left on, 30 cycles after the link adapter hands it over. The fabric therefore adds no skew, and
+the credit cells reach A between the data cells as A sends them. ``m_axis_tready`` is always high.
+
+One packet of each class is sent first and is not timed, because a new context holds its first
+arrivals for ``SKEW_HOLD``. Then eight runs of 24 packets follow, seeded ``egress-loop-ash``,
+``-beech``, ``-cherry``, ``-damson``, ``-elder``, ``-fig``, ``-guelder`` and ``-hawthorn``. Each
+packet is 7,168 to 9,216 bytes long, takes the next port in turn and a random class, and is sent
+0 to 100 cycles after the one before it has been delivered. Its latency runs from the cycle in
+which the last word of its last cell to arrive is on a receive link (``rx_ends`` of the link
+adapter) to the cycle of its first output beat, and must be at most 40 cycles. Every packet must
+also be delivered in order with every byte checked, and every data cell must come back on its
+link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Run
+     - Worst (cycles)
+     - Packets over 40 cycles
+   * - ``egress-loop-ash``
+     - 47
+     - packet 22, 8,353 bytes
+   * - ``egress-loop-beech``
+     - 33
+     - none
+   * - ``egress-loop-cherry``
+     - 34
+     - none
+   * - ``egress-loop-damson``
+     - 50
+     - packet 85, 8,238 bytes
+   * - ``egress-loop-elder``
+     - 31
+     - none
+   * - ``egress-loop-fig``
+     - 33
+     - none
+   * - ``egress-loop-guelder``
+     - 28
+     - none
+   * - ``egress-loop-hawthorn``
+     - 41
+     - packet 178, 8,412 bytes
+
+The median of every run is 26 cycles, and three packets in three of the eight runs miss the target,
+so the entry is a strict expected failure. Every packet that misses has a data cell that ended on
+its link a few cycles after a later cell of the same packet. Each link returns its cells in order
+after the same delay, so A sent that cell late. In two of the three packets the cell furthest behind
+(7 and 14 cycles) followed a credit cell on its link, and in the third (3 cycles) a data cell. The
+probable cause is the data lane of ``afa_rxarb``, which takes one cell a cycle from the links by
+round robin. The cells arrive on successive links one a cycle, in step with the pointer, so a cell
+that arrives a few cycles late on a link that the pointer has just passed waits a whole round while
+every newly arriving cell ahead of the pointer is taken first. The arbiter itself was not observed,
+so this cause is not confirmed. A run of twelve seeds with 0 to 300 idle cycles between packets gave
+41 to 54 cycles for five packets in four of the twelve runs.
