@@ -73,6 +73,7 @@ module afa_reorder_decide
     dropped.held = '0;
     dropped.next_known = 1'b0;
     dropped.walking = 1'b0;
+    dropped.lapsed = 1'b0;
     return dropped;
   endfunction
 
@@ -118,7 +119,10 @@ module afa_reorder_decide
   logic [SEQ_W-1:0] beyond_seq;
   logic [TIME_W-1:0] beyond_stamp;
   logic beyond_old;
+  logic beyond_older;
   logic beyond_before_sop;
+  logic owner_gone;
+  logic searching;
   logic skip_now;
   logic [SEQ_W-1:0] expected_before;
   logic cell_fits;
@@ -128,6 +132,8 @@ module afa_reorder_decide
   logic duplicate_held;
   logic [LOOKUP_WIDTH-1:0] position_ahead;
   logic [LOOKUP_WIDTH-1:0] position_old;
+  logic [LOOKUP_WIDTH-1:0] position_owner;
+  logic [LOOKUP_WIDTH-1:0] position_older;
   logic [LOOKUP_WIDTH-1:0] position_before_sop;
   logic [LOOKUP_WIDTH-1:0] position_first_sop;
   logic walk_from_expected;
@@ -157,6 +163,8 @@ module afa_reorder_decide
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
       position_ahead[i] = seq_ahead(lane_seq[i], ctx_in.expected);
       position_old[i] = elapsed(hit[i].entry.stamp, now, TIME_W'(gap_timeout));
+      position_owner[i] = hit[i].entry.stamp == ctx_in.stamp;
+      position_older[i] = (now - hit[i].entry.stamp) > (now - ctx_in.stamp);
       position_before_sop[i] = ctx_in.sop_known && !seq_newer(lane_seq[i], ctx_in.first_sop);
       position_first_sop[i] = lane_seq[i] == ctx_in.first_sop;
     end
@@ -206,7 +214,9 @@ module afa_reorder_decide
     beyond_seq = '0;
     beyond_stamp = '0;
     beyond_old = 1'b0;
+    beyond_older = 1'b0;
     beyond_before_sop = 1'b0;
+    owner_gone = 1'b0;
     skip_now = 1'b0;
     expected_before = '0;
     cell_fits = 1'b0;
@@ -216,6 +226,7 @@ module afa_reorder_decide
     fresh_tag = 1'b0;
     duplicate_held = 1'b0;
     released = '0;
+    searching = 1'b0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
 
     // Held descriptor built from an arrival
@@ -305,6 +316,7 @@ module afa_reorder_decide
           ctx.stamp = now;
           ctx.held = '0;
           ctx.sop_known = 1'b0;
+          ctx.lapsed = 1'b0;
           ctx.out_of_window = '0;
         end
 
@@ -320,6 +332,8 @@ module afa_reorder_decide
             if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
               ctx.next_held = arrival_seq;
             end
+            if ((ctx.held == '0) || seq_newer(arrival_seq, ctx.far_held))
+              ctx.far_held = arrival_seq;
             if (op.meta.sop && (!ctx.sop_known || seq_newer(ctx.first_sop, arrival_seq))) begin
               ctx.first_sop = arrival_seq;
               ctx.sop_known = 1'b1;
@@ -360,6 +374,8 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
+            if ((ctx.held == '0) || seq_newer(arrival_seq, ctx.far_held))
+              ctx.far_held = arrival_seq;
             if (ctx.held == '0) begin
               ctx.next_known = 1'b1;
               ctx.next_held = arrival_seq;
@@ -369,9 +385,12 @@ module afa_reorder_decide
             end else if (ctx.walking && (ctx.walk_pos != ctx.expected) && seq_newer(
                     ctx.walk_pos, arrival_seq
                 )) begin
-              ctx.next_known = 1'b1;
-              ctx.next_held = arrival_seq;
-              ctx.stamp = now;
+              // Behind the walk, so this cell is the first past the gap. After a timeout the walk
+              // restarts from the expected cell instead and skips to it.
+              if (!ctx.lapsed) begin
+                ctx.next_known = 1'b1;
+                ctx.next_held  = arrival_seq;
+              end
               ctx.walking = 1'b0;
             end
             ctx.held = ctx.held + 1'b1;
@@ -429,6 +448,7 @@ module afa_reorder_decide
 
       // Timer expiry found by the scan, checked again against the context
       OP_TIMER: begin
+        searching = ctx.walking && !ctx.lapsed && (ctx.walk_pos != ctx.expected);
         if ((ctx.mode == MODE_GATHER) && elapsed(ctx.stamp, now, TIME_W'(skew_hold))) begin
           ctx_write = 1'b1;
           count_resync = 1'b1;
@@ -436,10 +456,12 @@ module afa_reorder_decide
           ctx.expected = ctx.next_held;
           ctx.open = 1'b0;
           ctx.out_of_window = '0;
+          ctx.lapsed = 1'b0;
           ctx = walk_from(ctx, ctx.next_held);
           follow_valid = 1'b1;
           follow_op.pos = ctx.next_held;
-        end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && ctx.next_known && elapsed(
+        end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && (ctx.next_known || searching)
+            && elapsed(
                 ctx.stamp, now, TIME_W'(gap_timeout)
             )) begin
           ctx_write = 1'b1;
@@ -450,10 +472,16 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end
           ctx.open = 1'b0;
-          ctx.expected = ctx.next_held;
-          ctx = walk_from(ctx, ctx.next_held);
-          follow_valid = 1'b1;
-          follow_op.pos = ctx.next_held;
+          if (ctx.next_known || (ctx.held == HELD_W'(1))) begin
+            // Skip to the first held cell, which is the highest one when it is the only one
+            ctx.expected = ctx.next_known ? ctx.next_held : ctx.far_held;
+            ctx = walk_from(ctx, ctx.expected);
+            follow_valid = 1'b1;
+            follow_op.pos = ctx.expected;
+          end else begin
+            // Leave the skip to the walk, which takes it as soon as it finds the cell
+            ctx.lapsed = 1'b1;
+          end
         end else if ((ctx.mode == MODE_RUN) && (ctx.held == '0) && ctx.open && elapsed(
                 ctx.stamp, now, TIME_W'(open_timeout)
             )) begin
@@ -510,6 +538,7 @@ module afa_reorder_decide
           cell_fits = (32'(slots) + ((ctx.open && hit[i].entry.sop) ? 2 : 1)) <= LOOKUP_WIDTH;
           if (run_going && in_walk[i] && hit[i].found && cell_fits) begin
             remove[i] = 1'b1;
+            if (position_owner[i]) owner_gone = 1'b1;
             if (position_first_sop[i]) ctx.sop_known = 1'b0;
             if (ctx.open && hit[i].entry.sop) begin
               lane_abort[i] = 1'b1;
@@ -533,6 +562,9 @@ module afa_reorder_decide
         if (none_held) ctx.stamp = now;
         ctx.held   = ctx.held - HELD_W'(released);
         next_ahead = (32'(run_first) + 32'(released)) != LOOKUP_WIDTH;
+
+        // Late cells filled the gap that timed out
+        if (released != '0) ctx.lapsed = 1'b0;
       end else begin
         gap_seen = 1'b1;
       end
@@ -545,23 +577,33 @@ module afa_reorder_decide
             beyond_seq = lane_seq[i];
             beyond_stamp = hit[i].entry.stamp;
             beyond_old = position_old[i];
+            beyond_older = position_older[i];
             beyond_before_sop = position_before_sop[i];
           end
         end
       end
 
       // Gaps before the first held sop of a resynchronized start are skipped without a timeout
-      skip_now = beyond_found && (beyond_old || beyond_before_sop);
+      skip_now = beyond_found && (beyond_old || beyond_before_sop || ctx.lapsed);
+
+      // Keep the arrival of the oldest held cell. Once the run has released it, take the cell
+      // past the gap, or restart from now while the walk has not found one, so that the timer
+      // never fires early.
+      if (!none_held && owner_gone) ctx.stamp = beyond_found ? beyond_stamp : now;
+      else if (!none_held && beyond_found && beyond_older) ctx.stamp = beyond_stamp;
 
       if (none_held) begin
         ctx.next_known = 1'b0;
+        ctx.lapsed = 1'b0;
       end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
         // Run cut short, or no room for the abort yet
         ctx = walk_from(ctx, ctx.expected);
         follow_at_end = !gap_seen && run_going;
       end else if (skip_now) begin
-        // Held cell already past the timeout, skip the gap at once
-        count_gap_timeout = !beyond_before_sop;
+        // Held cell already past the timeout, skip the gap at once, counted already when the
+        // timer expired during the walk
+        count_gap_timeout = !beyond_before_sop && !ctx.lapsed;
+        ctx.lapsed = 1'b0;
         if (!beyond_before_sop) ctx.sop_known = 1'b0;
         tail_abort = ctx.open;
         ctx.open = 1'b0;
@@ -569,8 +611,7 @@ module afa_reorder_decide
         ctx = walk_from(ctx, beyond_seq);
       end else if (beyond_found) begin
         ctx.next_known = 1'b1;
-        ctx.next_held = beyond_seq;
-        ctx.stamp = beyond_stamp;
+        ctx.next_held  = beyond_seq;
       end else if (next_ahead) begin
         ctx = walk_from(ctx, next_pos);
         follow_at_end = 1'b1;

@@ -72,13 +72,21 @@ module afa_reorder_slice
     return meta;
   endfunction
 
-  function automatic afa_timer_kind_e timer_kind(input afa_ctx_mode_e mode, input logic held,
-                                                 input logic next_known, input logic open);
-    if (mode == MODE_GATHER) return TIMER_SKEW;
-    if ((mode == MODE_RUN) && held && next_known) return TIMER_GAP;
-    if ((mode == MODE_RUN) && !held && open) return TIMER_OPEN;
+  // The gap timer also runs while a walk looks for the first held cell past the gap, but not
+  // while it drains from the expected cell or after the gap has timed out
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the timer fields of the context are read
+  function automatic afa_timer_kind_e timer_kind(input afa_ctx_t state);
+    logic held;
+    logic searching;
+    held = (state.held != '0);
+    searching = state.walking && !state.lapsed && (state.walk_pos != state.expected);
+    if (state.mode == MODE_GATHER) return TIMER_SKEW;
+    if ((state.mode == MODE_RUN) && held && (state.next_known || searching)) return TIMER_GAP;
+    if ((state.mode == MODE_RUN) && !held && state.open) return TIMER_OPEN;
     return TIMER_NONE;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Context clearing sweep after reset
   logic [CONTEXT_IDX_W:0] sweep_context;
@@ -504,16 +512,7 @@ module afa_reorder_slice
       .skew_hold(skew_hold),
       .write(ctx_wr_valid),
       .write_context(ctx_wr_addr),
-      .write_timer(
-      '{
-          kind:
-          timer_kind
-          (
-              ctx_wr_data.mode, ctx_wr_data.held != '0, ctx_wr_data.next_known, ctx_wr_data.open
-          ),
-          stamp: ctx_wr_data.stamp
-      }
-      ),
+      .write_timer('{kind: timer_kind(ctx_wr_data), stamp: ctx_wr_data.stamp}),
       .expired_valid(timer_valid),
       .expired_context(timer_local),
       .expired_take(timer_take)
