@@ -24,6 +24,12 @@ REG_RESYNCS = 0x006
 REG_MC_TABLE_DROPS = 0x007
 REG_INTAKE_STALLS = 0x008
 
+# Timer scan of the reorder guide, and the cycles from rdesc to the decision and on to rel
+CONTEXTS_SMALL = 128
+CONTEXTS_FULL = 2048
+TIMER_TURN = 4
+PIPELINE_CYCLES = 8
+
 
 def pack_meta(cell):
     """afa_rx_meta_t, most significant field first."""
@@ -459,6 +465,65 @@ async def gap_skip_several(dut):
     assert last - start < GAP_TIMEOUT + 100, "skips were not taken at once"
     assert model.counts["gap_timeouts"] == 4
     await bench.check_counters(model)
+
+
+@cocotb.test()
+async def gap_timer_during_fill(dut):
+    """A cell held at the far edge of the window times out on time while the gap fills in order."""
+    bench = Bench(dut, "gap_timer_during_fill")
+    await bench.start()
+    source, tclass, first = 12, 0, 30000
+    await start_context(bench, source, tclass, first)
+
+    # Hold the cell at the window edge, then fill the gap one cell every 3 cycles. The fabric
+    # swaps one early pair, as two links of the spray can, so that a walk looks for the edge cell.
+    edge = bench.packet_cells(source, tclass, first + WINDOW, [1])[0]
+    fill = bench.packet_cells(source, tclass, first + 1, [1] * (WINDOW - 1))
+    fill[16], fill[17] = fill[17], fill[16]
+    bench.send([edge])
+    await bench.wait_sent()
+    bench.send(fill, spacing=3)
+    dut._log.info("holding seq %d, filling %d cells in order", edge.seq, len(fill))
+    await bench.wait_sent(limit=4 * 3 * WINDOW)
+    await bench.wait_cycles(400)
+
+    # Bound of the reorder guide for a context that expires alone, plus the pipeline
+    contexts = CONTEXTS_FULL if int(dut.FULL_SIZE.value) else CONTEXTS_SMALL
+    rows = contexts // 2 // 16
+    bound = TIMER_TURN + 2 * rows + 3 + PIPELINE_CYCLES
+    accepted = {cell.buffer: cycle for cycle, cell, _ in bench.accepted}
+    released = {item["buffer"]: item for item in bench.released if item["has_buffer"]}
+    assert edge.buffer in released, "held cell never released"
+    waited = released[edge.buffer]["cycle"] - accepted[edge.buffer]
+    dut._log.info("held cell released %d cycles after it was taken, limit %d", waited, bench.gap + bound)
+    assert released[edge.buffer]["action"] == "deliver"
+    assert waited <= bench.gap + bound, f"held cell released {waited} cycles after it was taken"
+
+    # Every cell taken clear of the timeout is decided as the model decides it
+    model = bench.model()
+    assert model.counts["gap_timeouts"] == 1
+    model_action = {buffer: action for action, _, buffer in model.releases if buffer is not None}
+    deadline = accepted[edge.buffer] + bench.gap
+    compared = 0
+    for buffer, item in released.items():
+        if deadline <= accepted[buffer] <= deadline + bound:
+            continue
+        assert item["action"] == model_action[buffer], (
+            f"seq {bench.cells[buffer].seq} taken in cycle {accepted[buffer]}: {item['action']}, "
+            f"model {model_action[buffer]}")
+        compared += 1
+    assert len(released) == len(accepted), f"{len(accepted) - len(released)} cells never released"
+    dut._log.info("%d releases match the model, %d taken near the timeout left out", compared,
+                  len(released) - compared)
+
+    # One gap timeout, and every dropped fill cell counted as a duplicate
+    assert bench.event_counts[0] == 1, f"{bench.event_counts[0]} gap timeout events"
+    timeouts = await bench.read_register(REG_GAP_TIMEOUTS)
+    duplicates = await bench.read_register(REG_DUPLICATES)
+    dropped = sum(1 for item in released.values() if item["action"] == "drop")
+    dut._log.info("GAP_TIMEOUTS %d, DUPLICATES %d, %d cells dropped", timeouts, duplicates, dropped)
+    assert timeouts == 1, f"GAP_TIMEOUTS {timeouts}"
+    assert duplicates == dropped, f"DUPLICATES {duplicates}, {dropped} cells dropped"
 
 
 @cocotb.test()

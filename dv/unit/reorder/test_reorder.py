@@ -27,8 +27,9 @@ def test_reorder_full_size():
         test_module="reorder_tests",
         test_dir=HERE,
         parameters={"FULL_SIZE": 1},
-        testcase=["random_skew", "four_wide_drain", "gap_skip_several", "peer_reset_overtake",
-                  "peer_reset_burst", "hot_context", "line_rate_skew", "sustained_rate_spread"],
+        testcase=["random_skew", "four_wide_drain", "gap_skip_several", "gap_timer_during_fill",
+                  "peer_reset_overtake", "peer_reset_burst", "hot_context", "line_rate_skew",
+                  "sustained_rate_spread"],
     )
 
 
