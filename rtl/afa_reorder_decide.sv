@@ -317,6 +317,7 @@ module afa_reorder_decide
           ctx.held = '0;
           ctx.sop_known = 1'b0;
           ctx.lapsed = 1'b0;
+          ctx.oldest_known = 1'b1;
           ctx.out_of_window = '0;
         end
 
@@ -380,6 +381,7 @@ module afa_reorder_decide
               ctx.next_known = 1'b1;
               ctx.next_held = arrival_seq;
               ctx.stamp = now;
+              ctx.oldest_known = 1'b1;
             end else if (ctx.next_known) begin
               if (seq_newer(ctx.next_held, arrival_seq)) ctx.next_held = arrival_seq;
             end else if (ctx.walking && (ctx.walk_pos != ctx.expected) && seq_newer(
@@ -390,6 +392,10 @@ module afa_reorder_decide
               if (!ctx.lapsed) begin
                 ctx.next_known = 1'b1;
                 ctx.next_held  = arrival_seq;
+              end
+              if (!ctx.oldest_known) begin
+                ctx.stamp = now;
+                ctx.oldest_known = 1'b1;
               end
               ctx.walking = 1'b0;
             end
@@ -448,7 +454,8 @@ module afa_reorder_decide
 
       // Timer expiry found by the scan, checked again against the context
       OP_TIMER: begin
-        searching = ctx.walking && !ctx.lapsed && (ctx.walk_pos != ctx.expected);
+        searching = ctx.walking && ctx.oldest_known && !ctx.lapsed
+            && (ctx.walk_pos != ctx.expected);
         if ((ctx.mode == MODE_GATHER) && elapsed(ctx.stamp, now, TIME_W'(skew_hold))) begin
           ctx_write = 1'b1;
           count_resync = 1'b1;
@@ -587,10 +594,13 @@ module afa_reorder_decide
       skip_now = beyond_found && (beyond_old || beyond_before_sop || ctx.lapsed);
 
       // Keep the arrival of the oldest held cell. Once the run has released it, take the cell
-      // past the gap, or restart from now while the walk has not found one, so that the timer
-      // never fires early.
-      if (!none_held && owner_gone) ctx.stamp = beyond_found ? beyond_stamp : now;
-      else if (!none_held && beyond_found && beyond_older) ctx.stamp = beyond_stamp;
+      // past the gap, and until the walk finds one, stop the timer rather than let it fire early.
+      if (!none_held && (owner_gone || !ctx.oldest_known)) begin
+        ctx.stamp = beyond_stamp;
+        ctx.oldest_known = beyond_found;
+      end else if (!none_held && beyond_found && beyond_older) begin
+        ctx.stamp = beyond_stamp;
+      end
 
       if (none_held) begin
         ctx.next_known = 1'b0;

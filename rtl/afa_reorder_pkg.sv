@@ -64,6 +64,7 @@ package afa_reorder_pkg;
     logic [SEQ_W-1:0]        next_held;      // lowest held seq while gathering
     logic [SEQ_W-1:0]        far_held;       // highest held seq
     logic                    lapsed;         // gap timed out before its first held cell was found
+    logic                    oldest_known;   // stamp is the arrival of a held cell
     logic                    sop_known;
     logic [SEQ_W-1:0]        first_sop;
     logic                    walking;
