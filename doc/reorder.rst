@@ -175,9 +175,9 @@ cycles.
      - Runs while
      - Measured from
    * - gap
-     - a later cell is held and the first held cell past the gap is known
-     - the arrival of the oldest held cell, or after the context advanced, the arrival of the first
-       held cell past the new gap
+     - a later cell is held, except while a walk drains from the expected cell or looks for the
+       first held cell after the oldest one was released
+     - the arrival of the oldest held cell
    * - open
      - a packet is open and nothing is held
      - the last release
@@ -188,8 +188,34 @@ cycles.
 On a gap timeout the open packet is discarded (``REL_ABORT``), ``GAP_TIMEOUTS`` counts one, and
 the context continues at the first held cell. When the drain then reaches another gap whose first
 held cell is already older than ``GAP_TIMEOUT``, that gap is skipped in the same scan and counted
-again. After a partial drain, a scan walks forward four sequence numbers a cycle until it finds the
-first held cell past the gap. The gap timer does not run during that walk.
+again.
+
+After a partial drain, a walk looks up four sequence numbers a step until it finds the first held
+cell past the gap, and the gap timer keeps running. The context records the arrival time of its
+oldest held cell and the highest held sequence number. If the timer expires during the walk while
+one cell is held, the context skips to that cell at once. With more cells held, the gap is counted
+when the timer expires and is skipped as soon as the walk finds the cell past it.
+
+A context keeps one arrival time, so once a drain has released the oldest held cell, the arrival of
+the oldest remaining one is not known. The timer then stops until the walk finds the first held
+cell past the new gap and runs from that cell's arrival, or from an older one that a later lookup
+finds. It is never measured from a time earlier than the arrival of a held cell, so it never
+expires early.
+
+A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
+plus the timer bound above, when it is the only held cell or the first one past the gap is known.
+The scan that releases it follows within a few cycles. Otherwise the walk must reach it first. Each arrival of the context can carry the next step of the
+walk, and such a step covers only the banks up to that of the arrival, so a gap that fills in order
+can keep the walk one or two positions ahead of the expected cell until the gap is nearly filled.
+
+In the ``gap_timer_during_fill`` unit test one cell is held 4,095 sequence numbers ahead of the
+expected one while the gap fills one cell every 3 cycles, with one early pair swapped. The held
+cell was released 1,711 cycles after it was taken at ``SIZE_SMALL`` and 1,740 at ``SIZE_FULL``,
+with ``GAP_TIMEOUT`` at 1,700, against limits of 1,723 and 1,843 that add N + 2R + 3 and 8 cycles
+of pipeline. ``GAP_TIMEOUTS`` counted one. On a copy of the RTL of the previous revision, where the
+timer stopped during the walk, the slice checker stopped the ``SIZE_SMALL`` run with the cell held
+for 2,652 cycles against a limit of 2,651, and at ``SIZE_FULL`` the cell was released 12,285 cycles
+after it was taken, when the gap had filled.
 
 On an open timeout the open packet is discarded and ``OPEN_TIMEOUTS`` counts one. The expected
 sequence number is kept.
@@ -398,6 +424,9 @@ until the engine has written its copy.
      - a gap across sequence wrap filled late, a lost gap, and a lost gap across wrap
    * - ``gap_skip_several``
      - five lost cells in four gaps cost one gap timeout
+   * - ``gap_timer_during_fill``
+     - a cell held at the window edge is decided within ``GAP_TIMEOUT`` plus the timer bound of a
+       context that expires alone while the gap fills in order, with one gap timeout
    * - ``slow_open_packet``
      - a packet sent slower than the gap timeout is kept, a stalled packet times out and its late
        end is dropped
@@ -448,7 +477,8 @@ and what a core reset clears.
 The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bits, a generation
 step only with a changed epoch, and a stable beacon while it waits.
 
-``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``peer_reset_overtake``,
+``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``gap_timer_during_fill``,
+``peer_reset_overtake``,
 ``peer_reset_burst``, ``hot_context``, ``line_rate_skew``, ``sustained_rate_spread`` and
 ``single_context_rate`` also run at ``SIZE_FULL``. Run
 everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing.
