@@ -453,9 +453,9 @@ arithmetic: *a* is newer than *b* when (*a* − *b*) mod 2\ :sup:`16` is non-zer
 
 The gap timer of a context runs only while a later cell is held, and is measured from the arrival
 of the oldest held cell, also while the receiver is still looking for the first held cell past the
-gap. When it reaches ``GAP_TIMEOUT`` the missing cells are declared lost: the
-open packet is discarded, held cells up to the next start of packet are dropped, and the context
-continues at the first held cell. The skip repeats at once over every further gap whose held cell
+gap. When it reaches ``GAP_TIMEOUT`` the missing cells are declared lost: the open packet is
+discarded, held cells up to the next start of packet are dropped, and the context continues at the
+first held cell. The skip repeats at once over every further gap whose held cell
 is also older than the timeout, so a run of losses from one link fault costs one timeout.
 
 A packet that is open with nothing held is discarded after ``OPEN_TIMEOUT`` since its last

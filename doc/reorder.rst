@@ -426,7 +426,8 @@ until the engine has written its copy.
      - five lost cells in four gaps cost one gap timeout
    * - ``gap_timer_during_fill``
      - a cell held at the window edge is decided within ``GAP_TIMEOUT`` plus the timer bound of a
-       context that expires alone while the gap fills in order, with one gap timeout
+       context that expires alone, with one gap timeout, while the gap fills one cell every 3
+       cycles with one early pair swapped
    * - ``slow_open_packet``
      - a packet sent slower than the gap timeout is kept, a stalled packet times out and its late
        end is dropped
