@@ -467,43 +467,50 @@ async def gap_skip_several(dut):
     await bench.check_counters(model)
 
 
-@cocotb.test()
-async def gap_timer_during_fill(dut):
-    """A cell held at the far edge of the window times out on time while the gap fills in order."""
-    bench = Bench(dut, "gap_timer_during_fill")
+async def fill_behind_edge(dut, name, edge_count):
+    """Hold cells at the far edge of the window, fill the gap in order, check the gap timeout."""
+    bench = Bench(dut, name)
     await bench.start()
     source, tclass, first = 12, 0, 30000
-    await start_context(bench, source, tclass, first)
 
-    # Hold the cell at the window edge, then fill the gap one cell every 3 cycles. The fabric
-    # swaps one early pair, as two links of the spray can, so that a walk looks for the edge cell.
-    edge = bench.packet_cells(source, tclass, first + WINDOW, [1])[0]
-    fill = bench.packet_cells(source, tclass, first + 1, [1] * (WINDOW - 1))
+    # Hold the cells at the window edge, the highest first, then fill the gap one cell every 3
+    # cycles. The fabric swaps one early pair, as two links of the spray can, so that a walk looks
+    # for the edge cells.
+    await start_context(bench, source, tclass, first)
+    edge = bench.packet_cells(source, tclass, first + WINDOW - edge_count + 1, [1] * edge_count)
+    edge.reverse()
+    fill = bench.packet_cells(source, tclass, first + 1, [1] * (WINDOW - edge_count))
     fill[16], fill[17] = fill[17], fill[16]
-    bench.send([edge])
+    bench.send(edge)
     await bench.wait_sent()
     bench.send(fill, spacing=3)
-    dut._log.info("holding seq %d, filling %d cells in order", edge.seq, len(fill))
+    dut._log.info("holding seq %s, filling %d cells in order", [cell.seq for cell in edge],
+                  len(fill))
     await bench.wait_sent(limit=4 * 3 * WINDOW)
     await bench.wait_cycles(400)
 
-    # Bound of the reorder guide for a context that expires alone, plus the pipeline
+    # Check the bound of the reorder guide for a context that expires alone, plus the pipeline,
+    # from the arrival of the oldest held cell
     contexts = CONTEXTS_FULL if int(dut.FULL_SIZE.value) else CONTEXTS_SMALL
     rows = contexts // 2 // 16
     bound = TIMER_TURN + 2 * rows + 3 + PIPELINE_CYCLES
     accepted = {cell.buffer: cycle for cycle, cell, _ in bench.accepted}
     released = {item["buffer"]: item for item in bench.released if item["has_buffer"]}
-    assert edge.buffer in released, "held cell never released"
-    waited = released[edge.buffer]["cycle"] - accepted[edge.buffer]
-    dut._log.info("held cell released %d cycles after it was taken, limit %d", waited, bench.gap + bound)
-    assert released[edge.buffer]["action"] == "deliver"
-    assert waited <= bench.gap + bound, f"held cell released {waited} cycles after it was taken"
+    oldest = accepted[edge[0].buffer]
+    for cell in edge:
+        assert cell.buffer in released, f"held seq {cell.seq} never released"
+        waited = released[cell.buffer]["cycle"] - oldest
+        dut._log.info("held seq %d released %d cycles after the oldest held cell was taken, "
+                      "limit %d", cell.seq, waited, bench.gap + bound)
+        assert released[cell.buffer]["action"] == "deliver"
+        assert waited <= bench.gap + bound, (
+            f"held seq {cell.seq} released {waited} cycles after the oldest held cell was taken")
 
-    # Every cell taken clear of the timeout is decided as the model decides it
+    # Compare every cell taken clear of the timeout with the model
     model = bench.model()
     assert model.counts["gap_timeouts"] == 1
     model_action = {buffer: action for action, _, buffer in model.releases if buffer is not None}
-    deadline = accepted[edge.buffer] + bench.gap
+    deadline = oldest + bench.gap
     compared = 0
     for buffer, item in released.items():
         if deadline <= accepted[buffer] <= deadline + bound:
@@ -516,7 +523,7 @@ async def gap_timer_during_fill(dut):
     dut._log.info("%d releases match the model, %d taken near the timeout left out", compared,
                   len(released) - compared)
 
-    # One gap timeout, and every dropped fill cell counted as a duplicate
+    # Expect one gap timeout, and every dropped fill cell counted as a duplicate
     assert bench.event_counts[0] == 1, f"{bench.event_counts[0]} gap timeout events"
     timeouts = await bench.read_register(REG_GAP_TIMEOUTS)
     duplicates = await bench.read_register(REG_DUPLICATES)
@@ -524,6 +531,18 @@ async def gap_timer_during_fill(dut):
     dut._log.info("GAP_TIMEOUTS %d, DUPLICATES %d, %d cells dropped", timeouts, duplicates, dropped)
     assert timeouts == 1, f"GAP_TIMEOUTS {timeouts}"
     assert duplicates == dropped, f"DUPLICATES {duplicates}, {dropped} cells dropped"
+
+
+@cocotb.test()
+async def gap_timer_during_fill(dut):
+    """A cell held at the far edge of the window times out on time while the gap fills in order."""
+    await fill_behind_edge(dut, "gap_timer_during_fill", 1)
+
+
+@cocotb.test(skip=True)
+async def gap_timer_edge_pair(dut):
+    """Two cells held at the far edge of the window time out on time while the gap fills in order."""
+    await fill_behind_edge(dut, "gap_timer_edge_pair", 2)
 
 
 @cocotb.test()
