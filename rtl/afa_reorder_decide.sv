@@ -87,6 +87,25 @@ module afa_reorder_decide
     return walked;
   endfunction
 
+  // Track the highest held seq and the run of consecutive held cells that ends at it, before the
+  // count of held cells takes the arrival
+  function automatic afa_ctx_t hold_far(input afa_ctx_t state, input logic [SEQ_W-1:0] seq);
+    afa_ctx_t holding;
+    holding = state;
+    if (state.held == '0) begin
+      holding.far_held = seq;
+      holding.far_run  = seq;
+    end else if (seq == state.far_held + 1'b1) begin
+      holding.far_held = seq;
+    end else if (seq_newer(seq, state.far_held)) begin
+      holding.far_held = seq;
+      holding.far_run  = seq;
+    end else if (seq == state.far_run - 1'b1) begin
+      holding.far_run = seq;
+    end
+    return holding;
+  endfunction
+
   // Arrival fields
   logic [SEQ_W-1:0] arrival_seq;
 
@@ -123,6 +142,7 @@ module afa_reorder_decide
   logic beyond_before_sop;
   logic owner_gone;
   logic searching;
+  logic held_in_run;
   logic skip_now;
   logic [SEQ_W-1:0] expected_before;
   logic cell_fits;
@@ -227,6 +247,7 @@ module afa_reorder_decide
     duplicate_held = 1'b0;
     released = '0;
     searching = 1'b0;
+    held_in_run = 1'b0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
 
     // Held descriptor built from an arrival
@@ -333,8 +354,7 @@ module afa_reorder_decide
             if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
               ctx.next_held = arrival_seq;
             end
-            if ((ctx.held == '0) || seq_newer(arrival_seq, ctx.far_held))
-              ctx.far_held = arrival_seq;
+            ctx = hold_far(ctx, arrival_seq);
             if (op.meta.sop && (!ctx.sop_known || seq_newer(ctx.first_sop, arrival_seq))) begin
               ctx.first_sop = arrival_seq;
               ctx.sop_known = 1'b1;
@@ -375,8 +395,7 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
-            if ((ctx.held == '0) || seq_newer(arrival_seq, ctx.far_held))
-              ctx.far_held = arrival_seq;
+            ctx = hold_far(ctx, arrival_seq);
             if (ctx.held == '0) begin
               ctx.next_known = 1'b1;
               ctx.next_held = arrival_seq;
@@ -456,6 +475,7 @@ module afa_reorder_decide
       OP_TIMER: begin
         searching = ctx.walking && ctx.oldest_known && !ctx.lapsed
             && (ctx.walk_pos != ctx.expected);
+        held_in_run = (ctx.far_held - ctx.far_run) == SEQ_W'(ctx.held - 1'b1);
         if ((ctx.mode == MODE_GATHER) && elapsed(ctx.stamp, now, TIME_W'(skew_hold))) begin
           ctx_write = 1'b1;
           count_resync = 1'b1;
@@ -479,9 +499,9 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end
           ctx.open = 1'b0;
-          if (ctx.next_known || (ctx.held == HELD_W'(1))) begin
-            // Skip to the first held cell, which is the highest one when it is the only one
-            ctx.expected = ctx.next_known ? ctx.next_held : ctx.far_held;
+          if (ctx.next_known || held_in_run) begin
+            // Skip to the first held cell, which starts the far run when that run holds them all
+            ctx.expected = ctx.next_known ? ctx.next_held : ctx.far_run;
             ctx = walk_from(ctx, ctx.expected);
             follow_valid = 1'b1;
             follow_op.pos = ctx.expected;
@@ -572,6 +592,9 @@ module afa_reorder_decide
 
         // Late cells filled the gap that timed out
         if (released != '0) ctx.lapsed = 1'b0;
+
+        // Keep the far run from falling behind the expected cell
+        if (seq_newer(ctx.expected, ctx.far_run)) ctx.far_run = ctx.expected;
       end else begin
         gap_seen = 1'b1;
       end

@@ -63,6 +63,7 @@ package afa_reorder_pkg;
     logic                    next_known;
     logic [SEQ_W-1:0]        next_held;      // lowest held seq while gathering
     logic [SEQ_W-1:0]        far_held;       // highest held seq
+    logic [SEQ_W-1:0]        far_run;        // first seq of the held run ending at far_held
     logic                    lapsed;         // gap timed out before its first held cell was found
     logic                    oldest_known;   // stamp is the arrival of a held cell
     logic                    sop_known;
