@@ -192,9 +192,10 @@ again.
 
 After a partial drain, a walk looks up four sequence numbers a step until it finds the first held
 cell past the gap, and the gap timer keeps running. The context records the arrival time of its
-oldest held cell and the highest held sequence number. If the timer expires during the walk while
-one cell is held, the context skips to that cell at once. With more cells held, the gap is counted
-when the timer expires and is skipped as soon as the walk finds the cell past it.
+oldest held cell, the highest held sequence number and the start of the run of consecutive held
+cells that ends at the highest one. If the timer expires during the walk while every held cell lies
+in that run, the context skips to the start of the run at once. Otherwise the gap is counted when
+the timer expires and is skipped as soon as the walk finds the cell past it.
 
 A context keeps one arrival time, so once a drain has released the oldest held cell, the arrival of
 the oldest remaining one is not known. The timer then stops until the walk finds the first held
@@ -203,19 +204,40 @@ finds. It is never measured from a time earlier than the arrival of a held cell,
 expires early.
 
 A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
-plus the timer bound above, when it is the only held cell or the first one past the gap is known.
-The scan that releases it follows within a few cycles. Otherwise the walk must reach it first. Each arrival of the context can carry the next step of the
+plus the timer bound above, when the first held cell past the gap is known or every held cell lies
+in the run that ends at the highest one. The scan that releases it follows within a few cycles.
+Otherwise the walk must reach it first. Each arrival of the context can carry the next step of the
 walk, and such a step covers only the banks up to that of the arrival, so a gap that fills in order
 can keep the walk one or two positions ahead of the expected cell until the gap is nearly filled.
+The skip then waits for the gap to fill up to the first held cell.
 
-In the ``gap_timer_during_fill`` unit test one cell is held 4,095 sequence numbers ahead of the
-expected one while the gap fills one cell every 3 cycles, with one early pair swapped. The held
-cell was released 1,711 cycles after it was taken at ``SIZE_SMALL`` and 1,740 at ``SIZE_FULL``,
-with ``GAP_TIMEOUT`` at 1,700, against limits of 1,723 and 1,843 that add N + 2R + 3 and 8 cycles
-of pipeline. ``GAP_TIMEOUTS`` counted one. On a copy of the RTL of the previous revision, where the
-timer stopped during the walk, the slice checker stopped the ``SIZE_SMALL`` run with the cell held
-for 2,652 cycles against a limit of 2,651, and at ``SIZE_FULL`` the cell was released 12,285 cycles
-after it was taken, when the gap had filled.
+Two unit tests hold cells at the far edge of the window while the gap fills in order, one cell
+every 3 cycles with one early pair swapped. ``GAP_TIMEOUT`` was 1,700 and the limits of 1,723 at
+``SIZE_SMALL`` and 1,843 at ``SIZE_FULL`` add N + 2R + 3 and 8 cycles of pipeline. ``GAP_TIMEOUTS``
+counted one in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Held
+     - Released after the oldest arrival, ``SIZE_SMALL``
+     - Released after the oldest arrival, ``SIZE_FULL``
+   * - ``gap_timer_during_fill``
+     - S + 4,096
+     - 1,711
+     - 1,740
+   * - ``gap_timer_edge_pair``
+     - S + 4,095 and S + 4,096
+     - 1,712
+     - 1,740
+
+When the timer stopped during the walk, the slice checker stopped the ``SIZE_SMALL`` run of
+``gap_timer_during_fill`` with the cell held for 2,652 cycles against a limit of 2,651, and at
+``SIZE_FULL`` the cell was released 12,285 cycles after it was taken. When the timer ran during the
+walk but only a single held cell was skipped to at once, ``gap_timer_edge_pair`` stopped the same
+way at ``SIZE_SMALL``, and at ``SIZE_FULL`` the pair was released 12,284 cycles after the oldest
+arrival, when the gap had filled.
 
 On an open timeout the open packet is discarded and ``OPEN_TIMEOUTS`` counts one. The expected
 sequence number is kept.
@@ -428,6 +450,8 @@ until the engine has written its copy.
      - a cell held at the window edge is decided within ``GAP_TIMEOUT`` plus the timer bound of a
        context that expires alone, with one gap timeout, while the gap fills one cell every 3
        cycles with one early pair swapped
+   * - ``gap_timer_edge_pair``
+     - the same with two consecutive cells held at the window edge
    * - ``slow_open_packet``
      - a packet sent slower than the gap timeout is kept, a stalled packet times out and its late
        end is dropped
@@ -479,7 +503,7 @@ The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bit
 step only with a changed epoch, and a stable beacon while it waits.
 
 ``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``gap_timer_during_fill``,
-``peer_reset_overtake``,
-``peer_reset_burst``, ``hot_context``, ``line_rate_skew``, ``sustained_rate_spread`` and
-``single_context_rate`` also run at ``SIZE_FULL``. Run
-everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the time of writing.
+``gap_timer_edge_pair``, ``peer_reset_overtake``, ``peer_reset_burst``, ``hot_context``,
+``line_rate_skew``, ``sustained_rate_spread`` and ``single_context_rate`` also run at
+``SIZE_FULL``. Run everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the
+time of writing.

@@ -539,7 +539,7 @@ async def gap_timer_during_fill(dut):
     await fill_behind_edge(dut, "gap_timer_during_fill", 1)
 
 
-@cocotb.test(skip=True)
+@cocotb.test()
 async def gap_timer_edge_pair(dut):
     """Two cells held at the far edge of the window time out on time while the gap fills in order."""
     await fill_behind_edge(dut, "gap_timer_edge_pair", 2)
