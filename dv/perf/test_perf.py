@@ -60,10 +60,6 @@ def test_multicast_short():
     assert failed == 0, "multicast copies were lost, duplicated or damaged"
 
 
-@pytest.mark.xfail(strict=True, reason="VOQ 2,030 of A toward Python peer 3 holds no credit when "
-                   "it is timed (0 units, 10 needed, 4,100 units of idle credit charged at the "
-                   "peer) since the four cut tokens a credit and the full-size FULL_LEVEL of "
-                   "4,648, with IDLE_BUDGET written for every flow")
 def test_ingress_latency():
     total, failed = run("ingress_latency", ["ingress_latency"])
     assert total == 1, "the ingress latency test did not run"

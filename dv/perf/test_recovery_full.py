@@ -27,10 +27,6 @@ def test_first_access_after_reset():
     assert failed == 0, "a first access after a core reset was not served normally"
 
 
-@pytest.mark.xfail(strict=True, reason="the poisoned cell leaves with the crc32 computed at the "
-                   "ingress, not that of its bytes as sent (0x09afda74 against 0x808b4e68 toward "
-                   "B), so B drops it as a CRC error: CRC_ERRORS +1, GAP_TIMEOUTS +1, "
-                   "POISON_DROPS +0")
 def test_poisoned_cell():
     total, failed = run("poisoned_cell", ["poisoned_cell_full"])
     assert total == 1, "the poisoned cell test did not run"

@@ -11,11 +11,7 @@ GROUPS = {
 }
 
 # Groups that fail today, with the reason
-KNOWN_FAILURES = {
-    "poisoned_cell": "the poisoned cell leaves with the crc32 computed at the ingress, not that of "
-                     "its bytes as sent (0x7f247f14 against 0xf600eb08 toward B), so B drops it "
-                     "as a CRC error: CRC_ERRORS +1, GAP_TIMEOUTS +1, POISON_DROPS +0",
-}
+KNOWN_FAILURES = {}
 
 
 def group_params():
