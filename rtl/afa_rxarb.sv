@@ -77,7 +77,9 @@ module afa_rxarb
   logic        [       SOURCES-1:0]                     discard;
   logic        [       SOURCES-1:0]                     data_request;
   logic        [       SOURCES-1:0]                     data_grant;
-  logic        [       SOURCES-1:0]                     data_last;
+  logic        [       SOURCES-1:0]                     data_stay;
+  logic        [       SOURCES-1:0]                     data_blocked;
+  logic        [       SOURCES-1:0][       SOURCES-1:0] data_before;
   logic                                                 data_in_ready;
   afa_header_t                                          data_header;
   logic        [        CELL_W-1:0]                     data_payload;
@@ -154,14 +156,41 @@ module afa_rxarb
     end
   end
 
-  // Grant one data cell a cycle
-  assign data_grant   = data_in_ready ? round_robin(data_request, data_last) : '0;
-  assign source_ready = data_grant | discard;
+  // Keep the arrival order of every pair of sources
+  //
+  // Take the oldest data cell rather than the next after a pointer. Cells arrive on successive
+  // links in step with such a pointer, so a cell that came late on a link just passed waited for
+  // a whole round. A source with no waiting cell ranks after every waiting one, and the lower of
+  // two such sources ranks first, so cells presented together go lowest source first.
+  for (genvar first = 0; first < SOURCES; first++) begin : g_order
+    for (genvar second = first + 1; second < SOURCES; second++) begin : g_pair
+      logic earlier;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) data_last <= '0;
-    else if (data_grant != '0) data_last <= data_grant;
+      always_ff @(posedge clk) begin
+        if (!rst_n) earlier <= 1'b1;
+        else if (!(data_stay[first] && data_stay[second]))
+          earlier <= data_stay[first] || !data_stay[second];
+      end
+
+      assign data_before[first][second] = earlier;
+      assign data_before[second][first] = !earlier;
+    end
+    assign data_before[first][first] = 1'b0;
   end
+
+  // Grant the oldest data cell, one a cycle
+  always_comb begin
+    for (int i = 0; i < SOURCES; i++) begin
+      data_blocked[i] = 1'b0;
+      for (int j = 0; j < SOURCES; j++) begin
+        data_blocked[i] = data_blocked[i] || (data_request[j] && data_before[j][i]);
+      end
+    end
+  end
+
+  assign data_grant   = data_in_ready ? (data_request & ~data_blocked) : '0;
+  assign data_stay    = data_request & ~data_grant;
+  assign source_ready = data_grant | discard;
 
   always_comb begin
     data_header  = '0;
