@@ -1,4 +1,5 @@
-"""Cycle model of the control side of the receive arbiter: lanes, queues and the drop rule."""
+"""Cycle model of the receive arbiter: the data cell order, and the lanes, queues and drop rule
+of the control side."""
 
 CTRL_LANES = 2
 STATUS, CREDIT, REACH = range(3)
@@ -13,6 +14,33 @@ def round_robin(requests, last):
         return None
     above = [source for source in requests if last is None or source > last]
     return min(above) if above else min(requests)
+
+
+def oldest_data_cell(requests, since):
+    """Source of the data cell taken next: the cell presented first, and among cells presented
+    in the same cycle the one of the lowest source."""
+    return min(requests, key=lambda source: (since[source], source), default=None)
+
+
+def oldest_first_takes(due, cycles):
+    """Cycle in which each cell is taken when the output is always ready. due[source] lists the
+    cycles from which the cells of a source can be presented. A source presents one cell at a
+    time, so a cell is presented at its due cycle or in the cycle after its predecessor is taken.
+    """
+    pending = [list(cycles_due) for cycles_due in due]
+    since = [None] * len(due)
+    taken = [[] for _ in due]
+    for cycle in range(cycles):
+        for source, queue in enumerate(pending):
+            if since[source] is None and queue and queue[0] <= cycle:
+                queue.pop(0)
+                since[source] = cycle
+        requests = [source for source in range(len(due)) if since[source] is not None]
+        source = oldest_data_cell(requests, since)
+        if source is not None:
+            taken[source].append(cycle)
+            since[source] = None
+    return taken
 
 
 class ControlModel:

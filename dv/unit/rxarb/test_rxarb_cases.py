@@ -1,5 +1,5 @@
-"""Receive arbiter unit tests: routing, fairness, control queues, drops, peer reports and the
-link window."""
+"""Receive arbiter unit tests: routing, data cell order and wait, control queues, drops, peer
+reports and the link window."""
 
 import random
 from collections import deque
@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from rxarb_model import DEPTHS, ControlModel
+from rxarb_model import DEPTHS, ControlModel, oldest_data_cell, oldest_first_takes
 
 LINKS_BY_SIZE = {0: 8, 1: 2}
 LINKS = 8
@@ -48,7 +48,8 @@ def arrival_link(source):
 
 class ArbBench:
     """Links present data and control cells on their own outputs, the loopback lane one cell of
-    any type. Data cells are checked per source in order, control cells against the model."""
+    any type. Data cells are checked per source in order and each one taken must be the oldest
+    waiting, control cells are checked against the model."""
 
     def __init__(self, dut, rng):
         use_build_size(dut)
@@ -70,6 +71,9 @@ class ArbBench:
         self.serial = [0] * SOURCES
         self.dropped = 0
         self.data_accepts_per_cycle = []
+        self.data_since = [None] * SOURCES
+        self.data_waits = []
+        self.check_order = True
         self.seen = []
         self.cycle = 0
 
@@ -124,6 +128,9 @@ class ArbBench:
         loop = self.data_presented[LINKS]
         if loop is not None and loop[0] in CONTROL_TYPES:
             self.ctrl_presented[LINKS], self.data_presented[LINKS] = loop, None
+        for source, cell in enumerate(self.data_presented):
+            if cell is not None and self.data_since[source] is None:
+                self.data_since[source] = self.cycle
         values = {"link_valid": 0, "link_header": 0, "link_payload": 0, "link_ctrl_valid": 0,
                   "link_ctrl_header": 0, "link_ctrl_payload": 0}
         for source in range(LINKS):
@@ -148,19 +155,28 @@ class ArbBench:
 
         await ReadOnly()
 
-        # Data cells taken at the next edge
+        # Data cells taken at the next edge, the oldest first
         ready = int(dut.link_ready.value) | (int(dut.loop_ready.value) << LINKS)
+        requests = [s for s, cell in enumerate(self.data_presented)
+                    if cell and self.running and cell[0] in (CELL_UNICAST, CELL_MCAST)]
+        oldest = oldest_data_cell(requests, self.data_since)
         data_accepts = 0
         for source in range(SOURCES):
             cell = self.data_presented[source]
             if cell and (ready >> source) & 1:
                 self.data_presented[source] = None
                 self.accepted[source] += 1
-                if self.running and cell[0] in (CELL_UNICAST, CELL_MCAST):
+                if source in requests:
+                    assert source == oldest or not self.check_order, \
+                        f"cycle {self.cycle}: data cell taken from source {source} while source " \
+                        f"{oldest} waited since cycle {self.data_since[oldest]}, before cycle " \
+                        f"{self.data_since[source]}"
                     self.expected_data[source].append(cell)
+                    self.data_waits.append((source, self.data_since[source], self.cycle))
                     data_accepts += 1
                 else:
                     self.dropped += 1
+                self.data_since[source] = None
             elif not cell and source < LINKS:
                 assert not (ready >> source) & 1, "ready without a data cell"
         self.data_accepts_per_cycle.append(data_accepts)
@@ -292,11 +308,59 @@ async def test_one_data_cell_a_cycle_fairly(dut):
     await bench.run(900)
     busy = bench.data_accepts_per_cycle[10:900]
     share = [bench.received["data"]]
-    dut._log.info("data cells taken in %d of %d cycles, per source %s", sum(busy), len(busy),
-                  bench.accepted)
+    longest = max(taken - since for _, since, taken in bench.data_waits)
+    dut._log.info("data cells taken in %d of %d cycles, per source %s, longest wait %d cycles",
+                  sum(busy), len(busy), bench.accepted, longest)
     assert sum(busy) == len(busy), "a cycle without a data cell while every source waited"
-    assert max(bench.accepted) - min(bench.accepted) <= 1, "round robin is unfair"
+    assert max(bench.accepted) - min(bench.accepted) <= 1, "the data cells are shared unfairly"
+    assert longest <= SOURCES - 1, "a data cell waited longer than one cell of every other source"
     assert share[0] > 800
+
+
+@cocotb.test()
+async def test_late_cell_behind_the_pointer(dut):
+    """Cells come back one a cycle in link order, as a sprayed packet does from a fabric of fixed
+    delay, and twice a cell comes a few cycles late on a link that was just served. Each cell
+    must be taken in the cycle that the oldest-first model gives, so a late cell waits only for
+    the cells presented before it and never for a whole round of the links."""
+    bench = ArbBench(dut, random.Random("rxarb-late-cell"))
+    await bench.start()
+    bench.check_order = False
+    rounds = 8
+    start = 2
+    lateness = min(3, LINKS - 1)
+    late = {(LINKS // 2 - 1, 1): lateness, (LINKS - 1, 4): lateness}
+    due = [[start + link + LINKS * turn + late.get((link, turn), 0) for turn in range(rounds)]
+           for link in range(LINKS)] + [[]]
+    cycles = start + LINKS * rounds + 2 * SOURCES
+    expected = oldest_first_takes(due, cycles)
+    dut._log.info("%d links, %d cells a link, late cells %s", LINKS, rounds, sorted(late))
+
+    # Release each cell to its link when it is due
+    releases = [deque(cycles_due) for cycles_due in due]
+    while bench.cycle < cycles:
+        for link, queue in enumerate(releases):
+            while queue and queue[0] <= bench.cycle:
+                queue.popleft()
+                bench.add(link, CELL_UNICAST, origin=7)
+        await bench.step()
+
+    # Bound the wait of the late cells, then compare every cell with the model
+    taken = [[cycle for source, _, cycle in bench.data_waits if source == link]
+             for link in range(SOURCES)]
+    longest = max(cycle - due[link][turn] for link in range(LINKS)
+                  for turn, cycle in enumerate(taken[link]))
+    dut._log.info("longest wait from the due cycle %d cycles", longest)
+    for link, turn in sorted(late):
+        wait = taken[link][turn] - due[link][turn]
+        bound = expected[link][turn] - due[link][turn]
+        dut._log.info("late cell %d of link %d: taken %d cycles after it was due (model %d)",
+                      turn, link, wait, bound)
+        assert wait <= bound, f"late cell {turn} of link {link} waited {wait} cycles, " \
+            f"more than the {bound} of the cells presented before it"
+    for link in range(LINKS):
+        assert taken[link] == expected[link], \
+            f"link {link}: cells taken in cycles {taken[link]}, model {expected[link]}"
 
 
 @cocotb.test()
