@@ -145,11 +145,22 @@ links that their buckets name, as described under multicast cells in the interfa
 Receive arbiter
 ---------------
 
-``afa_rxarb`` takes at most one data cell a cycle by round robin over the data outputs of the links
-and the loopback lane. Control cells go through two lanes and three queues, as the interface
-specification describes under receiving control cells, and leave on ``status_rx``, ``credit_rx``
-and ``reach_rx`` with the arrival link (31 for the loopback lane). Each queue presents its oldest
-cell from an output register. A control cell that its lane takes in cycle *t* is in the lane
+``afa_rxarb`` takes at most one data cell a cycle from the data outputs of the links and the
+loopback lane, the oldest first. A cell's age counts from the first cycle it is presented, and cells
+presented in the same cycle are taken in link order with the loopback lane last. A flop for each
+pair of sources records which of their two cells came first (300 flops at full size), so the
+choice compares no ages. A data cell therefore waits only for cells presented before it, which is
+at most one from every other source. With the data output ready, a cell is taken within 24 cycles
+at full size (8 at ``SIZE_SMALL``), and under full load every source has one cell in every 25
+taken. A round robin has the same worst case but reaches it in normal operation. The cells of a
+sprayed packet arrive on successive links in step with its pointer, so a cell that arrives a few
+cycles late on a link just served waits a whole round behind newer cells, and so does the next cell
+of that link.
+
+Control cells go through two lanes and three queues, as the interface specification describes
+under receiving control cells, and leave on ``status_rx``, ``credit_rx`` and ``reach_rx`` with the
+arrival link (31 for the loopback lane). Each queue presents its oldest cell from an output
+register. A control cell that its lane takes in cycle *t* is in the lane
 register in *t* + 1, is written to its queue at the end of that cycle and reaches its reader in
 *t* + 3 at the earliest. Credit
 cells are queued only when their destination is the adapter's own identity. Cells of other types,
@@ -251,9 +262,12 @@ build with the checkers bound. They compare the design with Python models writte
    * - link mixed cells on both outputs
      - 400 data and control cells with both outputs stalled at random, each output in order
    * - receive arbiter
-     - routing, drops, one data cell a cycle shared evenly, peer reports and the link window, and
-       every control cell taken, queued or dropped as the lane and queue model of
-       ``dv/unit/rxarb/rxarb_model.py`` decides
+     - routing, drops, one data cell a cycle, the oldest first, with no wait longer than one cell
+       of every other source, peer reports and the link window, and every control cell taken,
+       queued or dropped as the lane and queue model of ``dv/unit/rxarb/rxarb_model.py`` decides
+   * - receive arbiter late cell
+     - cells returned one a cycle in link order with two cells late on links just served, each
+       taken in the cycle that the oldest-first model gives
    * - receive arbiter full queues
      - every control output stalled: each queue fills to its depth, the rest is dropped and counted
        in the drop registers while a data cell is taken every cycle
