@@ -25,3 +25,4 @@ rtl/check/afa_isched_mcast_check.sv
 rtl/check/afa_req_check.sv
 rtl/check/afa_ram_1r1w_check.sv
 rtl/check/afa_rxarb_queue_check.sv
+rtl/check/afa_rxarb_check.sv

@@ -19,6 +19,7 @@ SOURCES = [
     "rtl/afa_rxarb_skid.sv",
     "rtl/afa_rxarb_queue.sv",
     "rtl/check/afa_rxarb_queue_check.sv",
+    "rtl/check/afa_rxarb_check.sv",
     "rtl/afa_rxarb.sv",
 ]
 
