@@ -764,7 +764,11 @@ output arbiter (``pick_queue``) into the weight counter of a port (``remaining``
 cells, 758,281 um2 and +364 ps.
 
 ``afa_rxarb`` alone is timed for the first time. Its worst path runs from an input cell header to
-the ``ready`` output of a link, through the discard check and the round robin.
+the ``ready`` output of a link, through the discard check and the round robin that then chose the
+data cell. The data grant now takes the oldest cell, from the pair order flops through an AND-OR of
+25 terms. In a generic Yosys mapping of the grant alone at 25 sources, this path is 9
+gates deep against 34 for the round robin, and it adds 300 flops and about 2,100 gates. The unit
+has not been synthesized or timed with this grant.
 
 ``afa_ibuf`` keeps its data banks on 2048 x 39 macros and its queue tables in register files. Its
 worst path runs from the registered macro row of a data bank through the read mux into the SECDED
