@@ -325,6 +325,8 @@ async def test_late_cell_behind_the_pointer(dut):
     the cells presented before it and never for a whole round of the links."""
     bench = ArbBench(dut, random.Random("rxarb-late-cell"))
     await bench.start()
+
+    # Check the order at the end rather than each cycle, so a failure gives the late cell's wait
     bench.check_order = False
     rounds = 8
     start = 2
