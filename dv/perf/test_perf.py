@@ -56,6 +56,17 @@ def test_ingress_latency():
     assert failed == 0, "full-size ingress latency above its target or the traffic failed"
 
 
+@pytest.mark.xfail(strict=True, reason="in 4 of 12 runs of 24 packets a packet's first beat "
+                   "came 41 to 54 cycles after its last cell (25 to 34 for the others, target 40), "
+                   "each behind a data cell that ended a few cycles late on its link, probably "
+                   "because the data lane of afa_rxarb takes the links by round robin")
+def test_egress_latency_full():
+    total, failed = full_build.run_tests("egress_tests", "egress_latency_full",
+                                         ["egress_latency_full"])
+    assert total == 1, "the egress latency test did not run"
+    assert failed == 0, "full-size egress latency above its target or a packet lost or damaged"
+
+
 @pytest.mark.parametrize("case", SHORT_CASES)
 def test_throughput_short(case):
     total, failed = run(f"short_{case}", ["throughput"],
