@@ -270,6 +270,7 @@ BASE_CYCLES = 3000
 FLOOD_CYCLES = 5000
 AFTER_CYCLES = 3000
 FLOOD_POLL = 32
+HONEST_KEPT = 0.95
 
 
 async def offer_steady(env, pacer, stop):
@@ -284,9 +285,11 @@ async def source_ignores_credit_toward_a(dut):
     cycles, while B and peer 3 send A half the line rate within their credit. A's output is
     ready one cycle in four, so it drains less than the flood alone.
 
-    The test measures the egress buffers the flood takes and the ADMIT_DROPS it causes. The
-    sources that keep to their credit must lose no packet, and every packet that A does not
-    deliver must be counted in ADMIT_DROPS.
+    A must refuse the flood's packets beyond the peer's grants and POLICE_ALLOWANCE, count each
+    of them in POLICE_DROPS and lose nothing of B and peer 3. The two honest sources must keep
+    at least 0.95 of their offered rate out of A during and after the flood, the rate that they
+    reach before it, because A's output drains 62.5 bytes a cycle against their 36.8 and the
+    flood may only take its granted share.
     """
     env = FeatureEnv(dut, "source_ignores_credit_toward_a", forfeit=0, max_cycles=60000)
     rogue = env.peers[ROGUE]
@@ -375,13 +378,14 @@ async def source_ignores_credit_toward_a(dut):
                  f"of {len(flood_samples)} reads; honest bytes a cycle out of A: "
                  + ", ".join(f"{name} {rate:.1f}" for name, rate in rates.items()))
 
-    # Wait for everything owed, then compare the losses with ADMIT_DROPS
+    # Wait for everything owed, then compare the losses with POLICE_DROPS
     drained = await env.wait_idle(30000, quiet=4000)
+    police = await rtl_a.read(regs.EBUF_POLICE_DROPS)
     drops = await rtl_a.read(regs.EBUF_ADMIT_DROPS)
     lost = lost_by_source(env)
     env.log.info(f"drained {drained}; lost packets by source "
                  f"{ {source: len(packets) for source, packets in lost.items()} }, "
-                 f"ADMIT_DROPS at A {drops}")
+                 f"POLICE_DROPS at A {police}, ADMIT_DROPS at A {drops}")
     problems = []
     for source in HONEST:
         if lost.get(source):
@@ -389,9 +393,19 @@ async def source_ignores_credit_toward_a(dut):
             problems.append(f"{len(lost[source])} packets of source {source}, which keeps to its "
                             f"credit, were not delivered, first packet {first.ident} offered at "
                             f"cycle {first.time}")
-    total_lost = sum(len(packets) for packets in lost.values())
-    if total_lost != drops:
-        problems.append(f"{total_lost} packets not delivered against {drops} ADMIT_DROPS at A")
+    flood_lost = len(lost.get(ROGUE, []))
+    if flood_lost == 0:
+        problems.append("A delivered every packet of the flood")
+    if police != flood_lost:
+        problems.append(f"{flood_lost} packets of the flood not delivered against {police} "
+                        f"POLICE_DROPS at A")
+    if drops:
+        problems.append(f"A counted {drops} ADMIT_DROPS")
+    offered = HONEST_LOAD * LINE_BYTES_PER_CYCLE
+    for name in ("flood", "after"):
+        if rates[name] < HONEST_KEPT * offered:
+            problems.append(f"the honest sources carried {rates[name]:.1f} bytes a cycle out of A "
+                            f"{name} the flood, below {HONEST_KEPT} of the {offered:.1f} offered")
     if excess < ebufs * 4:
         problems.append(f"the peer sent only {excess} units beyond its credit, less than A's "
                         f"whole buffer")

@@ -23,9 +23,6 @@ PENDING = {
     "full_level": "the reduced build keeps FULL_LEVEL 168 and IDLE_BUDGET 1,888, which break the "
                   "sizing rule of the egress guide (128 buffers above RESERVE against 1,001 "
                   "asked), and the spend took B to 25 free buffers with 53 ADMIT_DROPS",
-    "ignores_credit": "the destination does not police a source that ignores its credit, so the "
-                      "flood took 481 of A's 512 buffers and peer 3, which keeps to its credit, "
-                      "lost a packet to ADMIT_DROPS",
 }
 
 
