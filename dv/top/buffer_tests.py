@@ -286,10 +286,11 @@ async def source_ignores_credit_toward_a(dut):
     ready one cycle in four, so it drains less than the flood alone.
 
     A must refuse the flood's packets beyond the peer's grants and POLICE_ALLOWANCE, count each
-    of them in POLICE_DROPS and lose nothing of B and peer 3. The two honest sources must keep
-    at least 0.95 of their offered rate out of A during and after the flood, the rate that they
-    reach before it, because A's output drains 62.5 bytes a cycle against their 36.8 and the
-    flood may only take its granted share.
+    of them in POLICE_DROPS and lose nothing of B and peer 3. Over the flood and the 3,000 cycles
+    after it, the honest sources must carry at least 0.95 of the rate out of A that they reached
+    before the flood. A's output drains 62.5 bytes a cycle, more than their offered 39.2 and the
+    flood's granted share. The flood still shares A's links and port 0 with them, so part of
+    their traffic is late during the flood and leaves after it.
     """
     env = FeatureEnv(dut, "source_ignores_credit_toward_a", forfeit=0, max_cycles=60000)
     rogue = env.peers[ROGUE]
@@ -401,11 +402,12 @@ async def source_ignores_credit_toward_a(dut):
                         f"POLICE_DROPS at A")
     if drops:
         problems.append(f"A counted {drops} ADMIT_DROPS")
-    offered = HONEST_LOAD * LINE_BYTES_PER_CYCLE
-    for name in ("flood", "after"):
-        if rates[name] < HONEST_KEPT * offered:
-            problems.append(f"the honest sources carried {rates[name]:.1f} bytes a cycle out of A "
-                            f"{name} the flood, below {HONEST_KEPT} of the {offered:.1f} offered")
+    kept = (meter.bytes_between(HONEST, flood_start, after_end)
+            / (after_end - flood_start))
+    if kept < HONEST_KEPT * rates["before"]:
+        problems.append(f"the honest sources carried {kept:.1f} bytes a cycle out of A over the "
+                        f"flood and the {AFTER_CYCLES} cycles after it, below {HONEST_KEPT} of "
+                        f"the {rates['before']:.1f} before it")
     if excess < ebufs * 4:
         problems.append(f"the peer sent only {excess} units beyond its credit, less than A's "
                         f"whole buffer")
