@@ -404,6 +404,8 @@ async def source_ignores_credit_toward_a(dut):
         problems.append(f"A counted {drops} ADMIT_DROPS")
     kept = (meter.bytes_between(HONEST, flood_start, after_end)
             / (after_end - flood_start))
+    env.log.info(f"honest bytes a cycle out of A over the flood and the {AFTER_CYCLES} cycles "
+                 f"after it: {kept:.1f}")
     if kept < HONEST_KEPT * rates["before"]:
         problems.append(f"the honest sources carried {kept:.1f} bytes a cycle out of A over the "
                         f"flood and the {AFTER_CYCLES} cycles after it, below {HONEST_KEPT} of "

@@ -716,3 +716,41 @@ async def grant_rate_follows_requests(dut):
     dut._log.info("%d units granted in %d cycles against %d requested", granted, window,
                   requested)
     assert granted >= 0.99 * requested, f"granted {granted / requested:.3f} of the requests"
+
+
+@cocotb.test()
+async def grants_reported_by_source(dut):
+    """Every grant is reported on the grant port with its source and units, so the units
+    reported for a source add up to the advance of G in its credit cells, cut grants included."""
+    env = EschedEnv(dut, "grant-report")
+    await env.start()
+    reported = {}
+    cut = [0]
+
+    async def watch_grants():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.grant_valid.value):
+                source = int(dut.grant_source.value)
+                units = int(dut.grant_units.value)
+                assert 0 < units <= CREDIT_UNITS, f"grant of {units} units reported"
+                reported[source] = reported.get(source, 0) + units
+                cut[0] += units < CREDIT_UNITS
+
+    cocotb.start_soon(watch_grants())
+    for index in range(4):
+        await env.add_flow(16 + index, 9, 200 + index, 2, index)
+    await env.add_flow(24, 5, 300, 2, 4)
+    await env.reg_access(SHAPER_RATE + 2, 8192)
+    await env.reg_access(IDLE_BUDGET, 400)
+    await env.send_status(9, 16, 0x44, [(5000 + 8, 5000)] * 4 + [(0, 0)] * 4)
+    await env.send_status(5, 24, 0x45, [(7000 + 100, 7000)] + [(0, 0)] * 7)
+    dut.running.value = 1
+    await env.clocks(1500)
+    advance = {9: sum(env.grants(200 + i)[-1][1] - 5000 for i in range(4)),
+               5: env.grants(300)[-1][1] - 7000}
+    dut._log.info("units reported by source %s, G advanced %s, %d cut grants", reported,
+                  advance, cut[0])
+    assert reported == advance, f"reported {reported}, credit cells show {advance}"
+    assert cut[0] > 0, "no cut grant was reported"
