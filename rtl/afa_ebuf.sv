@@ -150,7 +150,7 @@ module afa_ebuf
   logic [5:0] mc_rdata;
   logic admit_drop;
   logic police_drop;
-  logic [ALLOWANCE_W-1:0] police_allowance;
+  afa_allowance_t police_allowance;
   afa_rel_if admitted ();
   logic poison_drop;
   logic mc_unmapped_drop;

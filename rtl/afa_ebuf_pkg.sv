@@ -21,6 +21,7 @@ package afa_ebuf_pkg;
   // A source may have taken up to two maximum packets beyond the units granted to it
   localparam int unsigned ALLOWANCE_W = 16;
   localparam int unsigned ALLOWANCE_DEFAULT = 2 * MAX_PKT_UNITS;
+  typedef logic [ALLOWANCE_W-1:0] afa_allowance_t;
 
   // Multicast releases name their reassembly entry in the low bits of context_id
   localparam int unsigned MC_CONTEXTS = 32;

@@ -6,13 +6,13 @@ module afa_ebuf_police
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           afa_rel_if.sink                     upstream,
-           afa_rel_if.source                   downstream,
-           afa_grant_if.sink                   grant,
-    input  logic             [ALLOWANCE_W-1:0] allowance,
-    output logic                               police_drop
+    input  logic             clk,
+    input  logic             rst_n,
+           afa_rel_if.sink   upstream,
+           afa_rel_if.source downstream,
+           afa_grant_if.sink grant,
+    input  afa_allowance_t   allowance,
+    output logic             police_drop
 );
 
   localparam int unsigned SOURCES = SZ.adapters;

@@ -6,29 +6,29 @@ module afa_ebuf_regs
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           afa_reg_if.unit                   regs,
-    input  logic           [       EBUF_W:0] free_total,
-    input  logic                             tx_packet,
-    input  logic                             poison_drop,
-    input  logic                             mc_unmapped_drop,
-    input  logic                             ecc_drop,
-    input  logic                             admit_drop,
-    input  logic                             police_drop,
-    input  logic           [            6:0] corrected_words,
-    output logic           [       EBUF_W:0] reserve,
-    output logic           [       EBUF_W:0] port_threshold,
-    output logic           [       EBUF_W:0] full_level,
-    output logic           [           31:0] class_weight,
-    output logic           [ALLOWANCE_W-1:0] police_allowance,
-    output logic                             mc_start,
-    output logic                             mc_write,
-    output logic           [ MC_GROUP_W-1:0] mc_addr,
-    output logic           [            5:0] mc_wdata,
-    input  logic                             mc_done,
-    input  logic           [            5:0] mc_rdata,
-    output logic           [    EVENT_W-1:0] events
+    input  logic                            clk,
+    input  logic                            rst_n,
+           afa_reg_if.unit                  regs,
+    input  logic           [      EBUF_W:0] free_total,
+    input  logic                            tx_packet,
+    input  logic                            poison_drop,
+    input  logic                            mc_unmapped_drop,
+    input  logic                            ecc_drop,
+    input  logic                            admit_drop,
+    input  logic                            police_drop,
+    input  logic           [           6:0] corrected_words,
+    output logic           [      EBUF_W:0] reserve,
+    output logic           [      EBUF_W:0] port_threshold,
+    output logic           [      EBUF_W:0] full_level,
+    output logic           [          31:0] class_weight,
+    output afa_allowance_t                  police_allowance,
+    output logic                            mc_start,
+    output logic                            mc_write,
+    output logic           [MC_GROUP_W-1:0] mc_addr,
+    output logic           [           5:0] mc_wdata,
+    input  logic                            mc_done,
+    input  logic           [           5:0] mc_rdata,
+    output logic           [   EVENT_W-1:0] events
 );
 
   localparam logic [EBUF_W:0] THRESHOLD_DEFAULT = (EBUF_W + 1)'((SZ.ebufs >= 4096) ? 1024 : SZ.ebufs / 4);
@@ -93,16 +93,15 @@ module afa_ebuf_regs
   // Serve one access, table accesses wait for the release stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      regs.ack         <= 1'b0;
-      regs.rdata       <= '0;
-      waiting          <= 1'b0;
-      mc_start         <= 1'b0;
-      reserve          <= (EBUF_W + 1)'(BUFFER_RESERVE_DEFAULT);
-      port_threshold   <= THRESHOLD_DEFAULT;
-      full_level       <= FULL_LEVEL_DEFAULT;
-      class_weight     <= 32'h1111_1111;
-      police_allowance <= ALLOWANCE_W'(ALLOWANCE_DEFAULT);
-      tx_packets_hi    <= '0;
+      regs.ack       <= 1'b0;
+      regs.rdata     <= '0;
+      waiting        <= 1'b0;
+      mc_start       <= 1'b0;
+      reserve        <= (EBUF_W + 1)'(BUFFER_RESERVE_DEFAULT);
+      port_threshold <= THRESHOLD_DEFAULT;
+      full_level     <= FULL_LEVEL_DEFAULT;
+      class_weight   <= 32'h1111_1111;
+      tx_packets_hi  <= '0;
     end else begin
       regs.ack <= 1'b0;
       mc_start <= 1'b0;
@@ -121,12 +120,11 @@ module afa_ebuf_regs
           regs.rdata <= regs.write ? '0 : read_value;
           if (regs.write) begin
             unique case (regs.addr)
-              REG_RESERVE:          reserve <= regs.wdata[EBUF_W:0];
-              REG_PORT_THRESHOLD:   port_threshold <= regs.wdata[EBUF_W:0];
-              REG_CLASS_WEIGHT:     class_weight <= regs.wdata;
-              REG_FULL_LEVEL:       full_level <= regs.wdata[EBUF_W:0];
-              REG_POLICE_ALLOWANCE: police_allowance <= regs.wdata[ALLOWANCE_W-1:0];
-              default:              ;
+              REG_RESERVE:        reserve <= regs.wdata[EBUF_W:0];
+              REG_PORT_THRESHOLD: port_threshold <= regs.wdata[EBUF_W:0];
+              REG_CLASS_WEIGHT:   class_weight <= regs.wdata;
+              REG_FULL_LEVEL:     full_level <= regs.wdata[EBUF_W:0];
+              default:            ;
             endcase
           end else if (regs.addr == REG_TX_PACKETS_LO) begin
             tx_packets_hi <= tx_packets[63:32];
@@ -136,10 +134,18 @@ module afa_ebuf_regs
     end
   end
 
-  // Count the refusals of the egress admission
+  // Keep the admission allowance and count its refusals
   always_ff @(posedge clk) begin
-    if (!rst_n) police_drops <= '0;
-    else police_drops <= police_drops + 32'(police_drop);
+    if (!rst_n) begin
+      police_allowance <= ALLOWANCE_W'(ALLOWANCE_DEFAULT);
+      police_drops     <= '0;
+    end else begin
+      if (!waiting && regs.req && !regs.ack && !table_access && regs.write &&
+          regs.addr == REG_POLICE_ALLOWANCE) begin
+        police_allowance <= regs.wdata[ALLOWANCE_W-1:0];
+      end
+      police_drops <= police_drops + 32'(police_drop);
+    end
   end
 
   // Count

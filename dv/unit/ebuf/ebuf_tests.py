@@ -422,6 +422,8 @@ async def admission_by_source_credit(dut):
     assert sources[honest] == 30, f"{sources[honest]} packets of the honest source left"
     assert any(packet["mcast"] and packet["source"] == rogue for packet in env.output), \
         "multicast of the refused source was lost"
+    await env.reg_write(POLICE_ALLOWANCE, 0x1234)
+    assert await env.reg_read(POLICE_ALLOWANCE) == 0x1234, "POLICE_ALLOWANCE not written"
 
 
 @cocotb.test()
