@@ -201,9 +201,9 @@ The last column names the test or run that covers each finding. Where a test fai
      - ``esched`` unit ``stale_request_after_source_reset`` (212 stale credits against 212.6 earned, none after the adoption); top ``stale_grants_after_core_reset`` (B sends 19 stale credits against 18.7 earned, all with A's old session and ignored by A, until A's first status of the new session 9.16 refresh periods after A leaves reset)
    * - C8
      - medium
-     - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound. A flood beyond credit took 481 of 512 egress buffers, and a source that kept to its credit lost a packet to ``ADMIT_DROPS``.
-     - ``afa_ebuf`` keeps a balance per source of the units granted less the units admitted and refuses a unicast packet whose source is more than ``POLICE_ALLOWANCE`` beyond its grants, counted in ``POLICE_DROPS`` (``doc/interface.rst``, Data beyond credit).
-     - ``ebuf`` unit ``admission_by_source_credit``: 13 packets of 24 units admitted without grants at the default allowance of 288, the rest refused whole and counted, 6 of 10 after 160 granted units. ``esched`` unit ``grants_reported_by_source``. ``esched`` unit ``source_ignores_credit``: the status is charged and granted as before. Top ``source_ignores_credit_at_egress``: peer 2 sends 304 units beyond its credit to B, and B delivers them. Top ``source_ignores_credit_toward_a``: peer 2 floods A with 7,112 units beyond its credit, A refuses 274 of its 334 packets, all counted in ``POLICE_DROPS``, holds at most 69 of its 512 buffers, and B and peer 3 lose nothing
+     - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound.
+     - ``doc/credit.rst`` (Bounds) states that the bounds assume that every source keeps to the start rule and that the destination does not police it, and ``doc/interface.rst`` (Data beyond credit) says which buffers such data takes and which packets are then refused. No design change.
+     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. Top ``source_ignores_credit_at_egress``: peer 2 sends 304 units beyond its credit to B, which delivers them, counts nothing and grants them as a request. Top ``source_ignores_credit_toward_a`` (expected failure): peer 2 floods A with 7,784 units beyond its credit while A's output drains less than the flood, A holds up to 481 of its 512 egress buffers and counts 85 ``ADMIT_DROPS``, one of them a packet of peer 3, which keeps to its credit
    * - C9
      - high
      - No ``make perf`` result was given for the rule with cut tokens, so the bound on credit entries and the control load rested on arithmetic only.

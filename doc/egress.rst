@@ -39,9 +39,8 @@ multicast entry, so up to 32 multicast packets can be open at once.
    * - Release
      - Outcome
    * - ``REL_DELIVER``, ``sop``, no packet open
-     - A new packet is opened if its source is within its credit (below) and ``FREE_BUFFERS`` is
-       above ``RESERVE``. Otherwise the cell is freed, ``POLICE_DROPS`` or ``ADMIT_DROPS`` counts
-       the packet and the context drops its cells up to ``eop``.
+     - A new packet is opened if ``FREE_BUFFERS`` is above ``RESERVE``. Otherwise the cell is freed,
+       ``ADMIT_DROPS`` counts the packet and the context drops its cells up to ``eop``.
    * - ``REL_DELIVER`` without ``sop``, packet open
      - The cell is linked to the packet. With ``eop`` the packet is complete.
    * - ``REL_DELIVER``, ``sop``, packet open
@@ -53,22 +52,6 @@ multicast entry, so up to 32 multicast packets can be open at once.
    * - ``REL_ABORT``
      - The open packet is freed, and the buffer too when ``has_buffer`` is set. A refusing context
        stops refusing.
-
-Admission by source credit
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The rule is given in the interface specification (Data beyond credit). ``afa_ebuf_police`` sits
-between ``rel`` and the release stage and keeps the balance of every source in flops, one signed
-entry per adapter. ``afa_esched`` reports each grant on ``grant`` with its source and units (32,
-or R − G for a cut grant), at most one a cycle, and each admitted unicast cell takes its units
-away. Both are registered before the table, and a flag per source, set while the balance is below
-−``POLICE_ALLOWANCE``, is registered after it, so a start sees the releases and grants of three
-cycles before. A bit per unicast context marks a refused packet, so that its later cells cost the
-source nothing.
-
-A refused start is passed on to the release stage as ``REL_ABORT`` with its buffer. That frees the
-cell and, like any start that finds a packet open, the open packet that lost its end, and the
-later cells of the packet find no open packet and are freed.
 
 A complete packet with a poisoned cell, or with more than 36 cells, is freed and counted in
 ``POISON_DROPS``. A multicast packet whose group has no valid ``MC_PORT`` entry is freed and counted
@@ -109,9 +92,7 @@ Sizing the buffer level
 After the ports stop, the sources still send the credit granted before the stop, each port can
 grant twice more from its balance, and every flow that holds idle credit can still spend it. Those
 cells must fit between ``FULL_LEVEL`` and ``RESERVE``, because a packet that opens with
-``FREE_BUFFERS`` at or below ``RESERVE`` is refused. A source that ignores its credit adds only the
-excess that the admission by source credit lets through (interface specification, Data beyond
-credit). Set the registers so that
+``FREE_BUFFERS`` at or below ``RESERVE`` is refused. Set the registers so that
 
    ``FULL_LEVEL`` − ``RESERVE`` ≥ *b* × (*S* × *T* + 64 × *P*) + 2/5 × ``IDLE_BUDGET``
 
@@ -435,11 +416,6 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
      - double-bit data error drops its packet whole, single-bit and pointer errors repaired
    * - ``abort_admission_multicast``
      - abort, refusal at the reserve, ``MC_PORT`` and interleaved multicast packets
-   * - ``admission_by_source_credit``
-     - a source without grants has 13 packets of 24 units admitted within the default
-       ``POLICE_ALLOWANCE`` and the rest refused whole, single-cell and packed ones too, and 6 of 10
-       after a grant of 160 units, each refusal counted in ``POLICE_DROPS`` and none in
-       ``ADMIT_DROPS``. A source within its grants and the refused source's multicast lose nothing
    * - ``port_full_threshold``
      - ``port_full`` set with the output stalled and cleared after draining
    * - ``port_full_at_threshold``

@@ -251,33 +251,15 @@ sources send on the credits granted in one round trip before ``port_full`` was s
 Data beyond credit
 ~~~~~~~~~~~~~~~~~~
 
-The destination holds every source to the credit it granted. For each source, ``afa_ebuf`` keeps a
-balance of the units granted to the source's flows less the units of the source's unicast cells
-that it has admitted, each cell counted as ⌈bytes/64⌉ units as in Q. A unicast packet is refused
-when its first cell is released while its source's balance is below −``POLICE_ALLOWANCE``. The
-refused packet is dropped whole, its cells are freed as they are released and cost the source
-nothing, and it is counted once in ``POLICE_DROPS``. The check comes before the reserve, so a
-refused packet is never counted in ``ADMIT_DROPS`` as well. Multicast packets are not checked.
-
-A source beyond its credit therefore delivers what it is granted, and the excess it sends takes
-egress buffers only between its arrival and its release. Its admitted cells exceed its grants by
-at most ``POLICE_ALLOWANCE``, a maximum packet for each of its classes that was open at the
-refusal and the cells of three cycles, because the balance takes three cycles to follow a release.
-The sizing rule of the egress guide (Sizing the buffer level) holds when you leave that much more
-room for each such source.
-
-A source that keeps to the start rule loses no packet to the check as long as its data beyond the
-grants stays within ``POLICE_ALLOWANCE`` at each of its packet starts. A VOQ passes its credit
-only with an idle start, by less than 144 units, until the grant that answers its status. The
-default of 288 units therefore covers two flows of one source with such an overdraft at the same
-time. Raise it by 144 units for each further flow of a source that can start idle at once. The
-condition also needs the credit that the source spends to be granted by this destination since its
-last core reset, because grants before a reset and credit that a flow adopts from a status are not
-counted. A source that spends such credit beyond the allowance after your core reset can lose
-packets.
-
-Unused grants stay in the balance, up to the units of the whole egress buffer. Credit that a
-source forfeits or never receives therefore lets it send that much beyond its credit later.
+The destination does not police the start rule of its sources. Cells that a source sends beyond
+its credit are stored, reordered and delivered like any others, no counter counts them, and the
+status that shows them is charged and granted as a request (see the credit section, Bounds). Such
+data takes egress buffers outside the ``IDLE_BUDGET`` bound. While ``FREE_BUFFERS`` is at or below
+``FULL_LEVEL``, no port grants, so the sources that keep to their credit slow down for as long as
+the excess lasts. While it is at or below ``RESERVE``, every packet that opens is refused and
+counted in ``ADMIT_DROPS``, whatever its source. A source that keeps to its credit therefore loses
+a packet that it sent on credit granted before the ports stopped, or on idle credit, when the
+packet opens at that level.
 
 Admission and queueing
 ~~~~~~~~~~~~~~~~~~~~~~

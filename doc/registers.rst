@@ -437,10 +437,6 @@ Window 9, afa_ebuf
      - ``FULL_LEVEL``
      - free buffers at or below which every port_full bit is set, default 4,648 (reduced: 168), see
        the reset values above
-   * - ``0x005``
-     - ``POLICE_ALLOWANCE``
-     - [15:0] units that a source's admitted cells may exceed its grants by before its packets are
-       refused, default 288
    * - ``0x010/0x011``
      - ``TX_PACKETS lo/hi``
      - counter
@@ -459,9 +455,6 @@ Window 9, afa_ebuf
    * - ``0x016``
      - ``MC_UNMAPPED_DROPS``
      - multicast packets dropped because their group has no valid ``MC_PORT`` entry
-   * - ``0x017``
-     - ``POLICE_DROPS``
-     - unicast packets refused because their source is beyond its credit
    * - ``0x1000 + group``
      - ``MC_PORT``
      - [5] valid, [4:0] egress port of a multicast group

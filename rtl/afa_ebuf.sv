@@ -16,7 +16,6 @@ module afa_ebuf
     afa_rxcell_if.sink rx_data,
     afa_rdesc_if.source rdesc,
     afa_rel_if.sink rel,
-    afa_grant_if.sink grant,
     output logic [31:0] port_full,
     output logic m_axis_tvalid,
     input logic m_axis_tready,
@@ -149,9 +148,6 @@ module afa_ebuf
   logic mc_done;
   logic [5:0] mc_rdata;
   logic admit_drop;
-  logic police_drop;
-  afa_allowance_t police_allowance;
-  afa_rel_if admitted ();
   logic poison_drop;
   logic mc_unmapped_drop;
   logic ecc_drop;
@@ -322,25 +318,12 @@ module afa_ebuf
       .skip_broken   (skip_broken)
   );
 
-  // Refuse the packets of a source beyond its credit
-  afa_ebuf_police #(
-      .SZ(SZ)
-  ) u_police (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .upstream   (rel),
-      .downstream (admitted.source),
-      .grant      (grant),
-      .allowance  (police_allowance),
-      .police_drop(police_drop)
-  );
-
   afa_ebuf_release #(
       .SZ(SZ)
   ) u_release (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rel             (admitted.sink),
+      .rel             (rel),
       .free_total      (free_total),
       .reserve         (reserve),
       .discard_room    (discard_room),
@@ -536,13 +519,11 @@ module afa_ebuf
       .mc_unmapped_drop(mc_unmapped_drop),
       .ecc_drop        (ecc_drop),
       .admit_drop      (admit_drop),
-      .police_drop     (police_drop),
       .corrected_words (corrected_words),
       .reserve         (reserve),
       .port_threshold  (port_threshold),
       .full_level      (full_level),
       .class_weight    (class_weight),
-      .police_allowance(police_allowance),
       .mc_start        (mc_start),
       .mc_write        (mc_write),
       .mc_addr         (mc_addr),

@@ -18,11 +18,6 @@ package afa_ebuf_pkg;
   localparam int unsigned PACKETS_IN_FLIGHT = 8;
   localparam int unsigned POINTER_CODE_W = EBUF_W + 6;
 
-  // A source may have taken up to two maximum packets beyond the units granted to it
-  localparam int unsigned ALLOWANCE_W = 16;
-  localparam int unsigned ALLOWANCE_DEFAULT = 2 * MAX_PKT_UNITS;
-  typedef logic [ALLOWANCE_W-1:0] afa_allowance_t;
-
   // Multicast releases name their reassembly entry in the low bits of context_id
   localparam int unsigned MC_CONTEXTS = 32;
 

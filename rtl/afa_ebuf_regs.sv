@@ -2,7 +2,6 @@
 
 module afa_ebuf_regs
   import afa_pkg::*;
-  import afa_ebuf_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
@@ -15,13 +14,11 @@ module afa_ebuf_regs
     input  logic                            mc_unmapped_drop,
     input  logic                            ecc_drop,
     input  logic                            admit_drop,
-    input  logic                            police_drop,
     input  logic           [           6:0] corrected_words,
     output logic           [      EBUF_W:0] reserve,
     output logic           [      EBUF_W:0] port_threshold,
     output logic           [      EBUF_W:0] full_level,
     output logic           [          31:0] class_weight,
-    output afa_allowance_t                  police_allowance,
     output logic                            mc_start,
     output logic                            mc_write,
     output logic           [MC_GROUP_W-1:0] mc_addr,
@@ -47,9 +44,7 @@ module afa_ebuf_regs
     REG_ECC_DROPS         = 16'h013,
     REG_ADMIT_DROPS       = 16'h014,
     REG_ECC_CORRECTED     = 16'h015,
-    REG_MC_UNMAPPED_DROPS = 16'h016,
-    REG_POLICE_ALLOWANCE  = 16'h005,
-    REG_POLICE_DROPS      = 16'h017
+    REG_MC_UNMAPPED_DROPS = 16'h016
   } ebuf_reg_e;
 
   logic [63:0] tx_packets;
@@ -59,7 +54,6 @@ module afa_ebuf_regs
   logic [31:0] admit_drops;
   logic [31:0] ecc_corrected;
   logic [31:0] mc_unmapped_drops;
-  logic [31:0] police_drops;
   logic table_access;
   logic waiting;
   logic [REG_DATA_W-1:0] read_value;
@@ -84,8 +78,6 @@ module afa_ebuf_regs
       REG_ADMIT_DROPS:       read_value = admit_drops;
       REG_ECC_CORRECTED:     read_value = ecc_corrected;
       REG_MC_UNMAPPED_DROPS: read_value = mc_unmapped_drops;
-      REG_POLICE_ALLOWANCE:  read_value = 32'(police_allowance);
-      REG_POLICE_DROPS:      read_value = police_drops;
       default:               read_value = '0;
     endcase
   end
@@ -131,20 +123,6 @@ module afa_ebuf_regs
           end
         end
       end
-    end
-  end
-
-  // Keep the admission allowance and count its refusals
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      police_allowance <= ALLOWANCE_W'(ALLOWANCE_DEFAULT);
-      police_drops     <= '0;
-    end else begin
-      if (!waiting && regs.req && !regs.ack && !table_access && regs.write &&
-          regs.addr == REG_POLICE_ALLOWANCE) begin
-        police_allowance <= regs.wdata[ALLOWANCE_W-1:0];
-      end
-      police_drops <= police_drops + 32'(police_drop);
     end
   end
 

@@ -25,7 +25,6 @@ module afa_esched
     // Only reachability is used, not the link masks
     afa_reach_if.user reach,
     /* verilator lint_on UNUSEDSIGNAL */
-    afa_grant_if.source grant,
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
@@ -259,9 +258,6 @@ module afa_esched
       .adoptions     (adoptions),
       .resends       (resends),
       .granted       (granted),
-      .grant_event   (grant.valid),
-      .grant_source  (grant.adapter),
-      .grant_units   (grant.amount),
       .cut           (cut),
       .cut_allowed   (cut_allowed),
       .cut_grant     (cut_grant),

@@ -33,9 +33,6 @@ module afa_esched_flow
     output logic               [            3:0]               adoptions,
     output logic               [            3:0]               resends,
     output logic                                               granted,
-    output logic                                               grant_event,
-    output logic               [  ADAPTER_W-1:0]               grant_source,
-    output logic               [            5:0]               grant_units,
     output logic                                               cut,
     input  logic                                               cut_allowed,
     output logic                                               cut_grant,
@@ -673,24 +670,16 @@ module afa_esched_flow
   // Report
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      adoptions   <= '0;
-      resends     <= '0;
-      granted     <= 1'b0;
-      cut         <= 1'b0;
-      grant_event <= 1'b0;
+      adoptions <= '0;
+      resends   <= '0;
+      granted   <= 1'b0;
+      cut       <= 1'b0;
     end else begin
-      adoptions   <= 4'($countones(lane_adopt));
-      resends     <= resend_pop ? 4'($countones(resend_head.valid)) : '0;
-      granted     <= grant_live;
-      cut         <= grant_live && grant_cut;
-      grant_event <= grant_live;
+      adoptions <= 4'($countones(lane_adopt));
+      resends   <= resend_pop ? 4'($countones(resend_head.valid)) : '0;
+      granted   <= grant_live;
+      cut       <= grant_live && grant_cut;
     end
-  end
-
-  // Units a grant adds to G, for the egress admission of its source
-  always_ff @(posedge clk) begin
-    grant_source <= grant_config.source;
-    grant_units  <= grant_cut ? 6'(grant_state.requested - grant_state.granted) : 6'(CREDIT_UNITS);
   end
 
 endmodule

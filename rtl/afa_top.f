@@ -17,7 +17,6 @@ rtl/if/afa_aged_if.sv
 rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
 rtl/if/afa_rel_if.sv
-rtl/if/afa_grant_if.sv
 rtl/if/afa_rxcell_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/lib/afa_ram_1rw.sv
@@ -32,7 +31,6 @@ rtl/afa_ebuf_fifo.sv
 rtl/afa_ebuf_free.sv
 rtl/afa_ebuf_data.sv
 rtl/afa_ebuf_ptr.sv
-rtl/afa_ebuf_police.sv
 rtl/afa_ebuf_release.sv
 rtl/afa_ebuf_queue.sv
 rtl/afa_ebuf_early_slot.sv

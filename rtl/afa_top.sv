@@ -76,7 +76,6 @@ module afa_top
   afa_aged_if aged ();
   afa_rdesc_if rdesc ();
   afa_rel_if rel ();
-  afa_grant_if grant ();
 
   // Register windows
   afa_reg_if regs_pkt_in ();
@@ -327,7 +326,6 @@ module afa_top
       .rx_data      (rx_data.sink),
       .rdesc        (rdesc.source),
       .rel          (rel.sink),
-      .grant        (grant.sink),
       .port_full    (port_full),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -355,7 +353,6 @@ module afa_top
       .out_user (afa_m_tuser_t'(m_axis_tuser)),
       .peer     (peer.user),
       .reach    (reach.user),
-      .grant    (grant.source),
       .regs     (regs_esched.unit),
       .events   (events_esched)
   );

@@ -25,10 +25,6 @@ module afa_ebuf_tb
     input  logic [              EBUF_W-1:0] rel_buffer,
     input  logic [           CONTEXT_W-1:0] rel_context,
     input  logic [$bits(afa_rx_meta_t)-1:0] rel_meta,
-    input  logic                            grant_valid,
-    input  logic [           ADAPTER_W-1:0] grant_source,
-    input  logic [                     5:0] grant_units,
-    input  logic                            grant_follow,
     output logic [                    31:0] port_full,
     output logic                            m_axis_tvalid,
     input  logic                            m_axis_tready,
@@ -48,7 +44,6 @@ module afa_ebuf_tb
   afa_rxcell_if rx_data ();
   afa_rdesc_if rdesc ();
   afa_rel_if rel ();
-  afa_grant_if grant ();
   afa_reg_if regs ();
   afa_cfg_t cfg;
   afa_inject_t inject;
@@ -78,11 +73,6 @@ module afa_ebuf_tb
   assign rel.meta = afa_rx_meta_t'(rel_meta);
   assign rel_ready = rel.ready;
 
-  // Grant every released cell its own units, unless the test drives the grants itself
-  assign grant.valid = grant_follow ? rel.valid && rel.ready : grant_valid;
-  assign grant.adapter = grant_follow ? rel.meta.source : grant_source;
-  assign grant.amount = grant_follow ? 6'(CELL_BYTES / UNIT_BYTES) : grant_units;
-
   assign regs.req = reg_req;
   assign regs.write = reg_write;
   assign regs.addr = reg_addr;
@@ -100,7 +90,6 @@ module afa_ebuf_tb
       .rx_data      (rx_data.sink),
       .rdesc        (rdesc.source),
       .rel          (rel.sink),
-      .grant        (grant.sink),
       .port_full    (port_full),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),

@@ -33,10 +33,7 @@ module afa_esched_tb
     output logic [    REG_DATA_W-1:0] reg_rdata,
     output logic [       EVENT_W-1:0] events,
     output logic                      grant_decide,
-    output logic                      status_apply,
-    output logic                      grant_valid,
-    output logic [     ADAPTER_W-1:0] grant_source,
-    output logic [               5:0] grant_units
+    output logic                      status_apply
 );
 
   afa_ctl_if status_rx ();
@@ -44,7 +41,6 @@ module afa_esched_tb
   afa_peer_if peer ();
   afa_reach_if reach ();
   afa_reg_if regs ();
-  afa_grant_if grant ();
   afa_cfg_t cfg;
 
   always_comb begin
@@ -80,10 +76,6 @@ module afa_esched_tb
   assign reg_ack = regs.ack;
   assign reg_rdata = regs.rdata;
 
-  assign grant_valid = grant.valid;
-  assign grant_source = grant.adapter;
-  assign grant_units = grant.amount;
-
   afa_esched #(
       .SZ(LAYOUT_SIZE ? SIZE_LAYOUT : SIZE_SMALL)
   ) u_esched (
@@ -99,7 +91,6 @@ module afa_esched_tb
       .out_user (afa_m_tuser_t'(out_user)),
       .peer     (peer.user),
       .reach    (reach.user),
-      .grant    (grant.source),
       .regs     (regs.unit),
       .events   (events)
   );

@@ -22,8 +22,6 @@ ECC_DROPS = 0x013
 ADMIT_DROPS = 0x014
 ECC_CORRECTED = 0x015
 MC_UNMAPPED_DROPS = 0x016
-POLICE_ALLOWANCE = 0x005
-POLICE_DROPS = 0x017
 MC_PORT = 0x1000
 
 INJECT_EBUF_DATA = 4
@@ -61,15 +59,12 @@ class EbufEnv:
         self.last_release = 0
         self.eop_releases = []
         self.ebufs = EBUFS
-        self.grant_follow = True
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        for name in ("rx_valid", "rel_valid", "reg_req", "inject_arm", "m_axis_tready",
-                     "grant_valid"):
+        for name in ("rx_valid", "rel_valid", "reg_req", "inject_arm", "m_axis_tready"):
             getattr(dut, name).value = 0
-        dut.grant_follow.value = int(self.grant_follow)
         dut.rdesc_ready.value = 1
         dut.rst_n.value = 0
         for _ in range(4):

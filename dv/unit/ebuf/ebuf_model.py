@@ -212,34 +212,3 @@ class EgressModel:
 
     def expected_count(self):
         return sum(len(q) for q in self.queues.values())
-
-
-UNIT_BYTES = 64
-POLICE_ALLOWANCE_DEFAULT = 2 * 144
-
-
-@dataclass
-class SourceCredit:
-    """Egress admission: the units a source's admitted cells took against the units granted."""
-    allowance: int = POLICE_ALLOWANCE_DEFAULT
-    balance: dict = field(default_factory=dict)
-    refused: set = field(default_factory=set)
-    drops: int = 0
-
-    def grant(self, source, units):
-        self.balance[source] = self.balance.get(source, 0) + units
-
-    def admits(self, cell):
-        """Apply one unicast cell in release order and say whether it is kept."""
-        key = cell.context()
-        if cell.sop:
-            if self.balance.get(cell.source, 0) < -self.allowance:
-                self.refused.add(key)
-                self.drops += 1
-                return False
-            self.refused.discard(key)
-        elif key in self.refused:
-            return False
-        units = -(-cell.length // UNIT_BYTES)
-        self.balance[cell.source] = self.balance.get(cell.source, 0) - units
-        return True

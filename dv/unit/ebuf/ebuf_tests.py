@@ -8,10 +8,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS, FREE_BUFFERS,
                       FULL_LEVEL, INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
-                      MC_UNMAPPED_DROPS, POISON_DROPS, POLICE_ALLOWANCE, POLICE_DROPS,
-                      PORT_THRESHOLD, RESERVE, TX_PACKETS_LO, EbufEnv)
-from ebuf_model import (POLICE_ALLOWANCE_DEFAULT, REL_ABORT, REL_DELIVER, REL_DROP, Cell,
-                        SourceCredit, packed_cell, split_cells)
+                      MC_UNMAPPED_DROPS, POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO,
+                      EbufEnv)
+from ebuf_model import REL_ABORT, REL_DELIVER, REL_DROP, Cell, packed_cell, split_cells
 from ebuf_reset_case import tables_after_core_reset
 
 PORTS = 4
@@ -322,109 +321,6 @@ async def abort_admission_multicast(dut):
     count = await env.reg_read(TX_PACKETS_LO)
     assert count == len(env.output), "TX_PACKETS disagrees with the packets seen"
     dut._log.info("multicast routed by MC_PORT, TX_PACKETS %d", count)
-
-
-async def grant_units(env, source, units):
-    """Drive grants of at most one credit a cycle toward one source."""
-    dut = env.dut
-    while units > 0:
-        step = min(units, 32)
-        dut.grant_valid.value = 1
-        dut.grant_source.value = source
-        dut.grant_units.value = step
-        await RisingEdge(dut.clk)
-        units -= step
-    dut.grant_valid.value = 0
-
-
-async def send_policed(env, police, cells):
-    """Send the cells of one packet, tell the model whether the start is admitted, and let the
-    admission see every earlier release before the next packet."""
-    kept = [police.admits(cell) for cell in cells]
-    if not kept[0]:
-        env.admit_pending[cells[0].context()] = False
-    await env.send_all(cells)
-    await env.clocks(20)
-    env.admit_pending.pop(cells[0].context(), None)
-    return kept[0]
-
-
-@cocotb.test()
-async def admission_by_source_credit(dut):
-    """A source that takes more units than it was granted plus POLICE_ALLOWANCE has its next
-    packets refused whole and counted in POLICE_DROPS. A source within its grants and multicast
-    from the refused source lose nothing, and a grant lets the refused source in again."""
-    env = EbufEnv(dut, "police-admission")
-    env.grant_follow = False
-    await env.start()
-    allowance = await env.reg_read(POLICE_ALLOWANCE)
-    assert allowance == POLICE_ALLOWANCE_DEFAULT, f"POLICE_ALLOWANCE resets to {allowance}"
-    police = SourceCredit(allowance=allowance)
-    honest, rogue, tclass, port = 3, 5, 2, 1
-
-    # Grant the honest source 20 credits and let it send 600 units within them
-    await grant_units(env, honest, 20 * 32)
-    police.grant(honest, 20 * 32)
-    await env.clocks(4)
-    for index in range(25):
-        assert await send_policed(env, police, split_cells(random_bytes(env.rng, 1500), honest,
-                                                           tclass, port)), "honest start refused"
-    dut._log.info("honest source sent 600 units on 640 granted, balance %d",
-                  police.balance[honest])
-
-    # Let the rogue send 1,500-byte packets of 24 units without any grant
-    admitted = 0
-    refused = 0
-    for index in range(20):
-        if await send_policed(env, police, split_cells(random_bytes(env.rng, 1500), rogue,
-                                                       tclass, port)):
-            admitted += 1
-        else:
-            refused += 1
-    dut._log.info("rogue without credit: %d packets admitted, %d refused, balance %d",
-                  admitted, refused, police.balance[rogue])
-    assert admitted == allowance // 24 + 1, f"{admitted} rogue packets admitted"
-
-    # Refuse single-cell and packed packets the same way, but never multicast
-    await send_policed(env, police, [packed_cell([random_bytes(env.rng, 60),
-                                                  random_bytes(env.rng, 80)], rogue, tclass, port)])
-    await env.reg_write(MC_PORT + 7, 0x20 | 2)
-    env.model.mc_port[7] = 2
-    await env.send_all(split_cells(random_bytes(env.rng, 800), rogue, 4, 0, mcast=True, group=7,
-                                   entry=2))
-    await env.clocks(12)
-
-    # A grant of five credits lets the rogue in until its balance passes the allowance again
-    await grant_units(env, rogue, 5 * 32)
-    police.grant(rogue, 5 * 32)
-    await env.clocks(4)
-    again = 0
-    for index in range(10):
-        again += await send_policed(env, police, split_cells(random_bytes(env.rng, 1500), rogue,
-                                                             tclass, port))
-    dut._log.info("rogue after 160 granted units: %d of 10 packets admitted", again)
-    assert again == 6, f"{again} rogue packets admitted after the grant"
-
-    # The honest source still loses nothing
-    for index in range(5):
-        assert await send_policed(env, police, split_cells(random_bytes(env.rng, 700), honest,
-                                                           tclass, port)), "honest start refused"
-
-    await env.drain()
-    env.compare()
-    drops = await env.reg_read(POLICE_DROPS)
-    admit_drops = await env.reg_read(ADMIT_DROPS)
-    dut._log.info("POLICE_DROPS %d against %d refusals of the model, ADMIT_DROPS %d", drops,
-                  police.drops, admit_drops)
-    assert drops == police.drops, f"POLICE_DROPS {drops}, expected {police.drops}"
-    assert admit_drops == 0, "a refusal was counted in ADMIT_DROPS"
-    sources = collections.Counter(packet["source"] for packet in env.output
-                                  if not packet["mcast"])
-    assert sources[honest] == 30, f"{sources[honest]} packets of the honest source left"
-    assert any(packet["mcast"] and packet["source"] == rogue for packet in env.output), \
-        "multicast of the refused source was lost"
-    await env.reg_write(POLICE_ALLOWANCE, 0x1234)
-    assert await env.reg_read(POLICE_ALLOWANCE) == 0x1234, "POLICE_ALLOWANCE not written"
 
 
 @cocotb.test()
