@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). The cases C13 to C16 come from a review of the receive control queues and the status intake (``doc/interface.rst``, Receiving control cells, and ``doc/credit.rst``, Status intake), and their fix columns give what must still change. Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). The cases C13 to C16 come from a review of the receive control queues and the status intake (``doc/interface.rst``, Receiving control cells, and ``doc/credit.rst``, Status intake), and their fix columns give what must still change. The cases S1 to S5 come from a review of an egress admission check that kept one credit balance per source (grants added, admitted cells subtracted) and refused the packets of a source past an allowance. The check was taken out of the design because of S1 to S3. Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
 
 The last column names the test or run that covers each finding. Where a test fails on this revision, it runs as an expected failure, and the README lists it among the known issues.
 
@@ -244,3 +244,28 @@ The last column names the test or run that covers each finding. Where a test fai
      - Three figures of the change do not match the RTL. The receive arbiter section of ``doc/link.rst`` says that a control cell taken by its lane in one cycle reaches its reader two cycles later at the earliest. Taken in cycle t, it is written to its queue in t + 1 and moved to the output register at the end of t + 2, so the reader sees it in t + 3. The same section gives at most 12 of 25 reachability cells still queued when the lanes have taken the last. With the reader taking one a cycle from its output register, the queue holds 14 then, which leaves 2 of its 16 places and not 4. The three drop registers of window 6 in ``doc/registers.rst`` give no access type, where every other count of the window is marked as a counter.
      - Give three cycles and 14 cells in ``doc/link.rst``, and mark ``STATUS_QUEUE_DROPS``, ``CREDIT_QUEUE_DROPS`` and ``REACH_QUEUE_DROPS`` as counters. No design change.
      - ``dv/unit/rxarb/rxarb_model.py`` gives both figures: a status cell taken in cycle 0 is presented in cycle 3, and 25 reachability cells taken at once with the reader always ready peak at 14 with no drop. ``test_rxarb`` compares the RTL with that model
+   * - S1
+     - high
+     - A source idle-starts 144-unit packets on three VOQs toward a port that earns nothing while it is full, so it stands 429 units past its grants, and its next packet, to another port and fully within its credit, meets a balance of about −394 against an allowance of −288 and is refused. One source can hold idle starts on up to 256 VOQs toward one destination, 36,864 units, more than the whole egress buffer.
+     - Not taken into the design. A check must be made per flow, where an idle start overdraws by less than one maximum packet (``doc/credit.rst``, Start rule).
+     - Review of the documents only, nothing built
+   * - S2
+     - high
+     - After a core reset of the destination each flow adopts G := C from its first status and no grant is reported, so a source that spends 31 units of idle credit on each of 11 VOQs within its credit is refused at the eleventh packet, and the deficit stays.
+     - Not taken into the design. A check per flow must start from the adopted credit.
+     - Review of the documents only, nothing built
+   * - S3
+     - high
+     - A source that resets while 286 units past its grants leaves a deficit that no later grant covers, so its next idle start after the reset is refused.
+     - Not taken into the design. A new session must start the source's balance afresh.
+     - Review of the documents only, nothing built
+   * - S4
+     - medium
+     - Grants that a source never uses (forfeited idle credit, lost cells) raise its balance up to the whole buffer, so a source that later ignores its credit takes the buffer unchecked.
+     - Not taken into the design. The positive balance must be capped at what a source can hold unspent.
+     - Review of the documents only, nothing built
+   * - S5
+     - medium
+     - A packet is checked only at its first cell, so an admitted packet that runs on without an end holds buffers until it passes 36 cells.
+     - Not taken into the design. An open packet past a maximum packet must be aborted at once.
+     - Review of the documents only, nothing built
