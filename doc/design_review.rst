@@ -266,6 +266,6 @@ The last column names the test or run that covers each finding. Where a test fai
      - Review of the documents only, nothing built
    * - S5
      - medium
-     - A packet is checked only at its first cell, so an admitted packet that runs on without an end holds buffers until it passes 36 cells.
+     - A packet is checked only at its first cell, so an admitted packet that runs on past 36 cells without an end holds every buffer it takes until its end arrives.
      - Not taken into the design. An open packet past a maximum packet must be aborted at once.
      - Review of the documents only, nothing built
