@@ -598,3 +598,45 @@ async def flush_beside_walks(dut):
     await env.drain()
     await expect_free(env, BUFFERS)
     env.check_clean()
+
+
+@cocotb.test()
+async def admitted_packet_fits(dut):
+    """A packet admitted with few buffers free still finds room for a maximum packet."""
+    env = await setup(dut, "admitted_fits")
+    fill_voqs = (10, 11)
+    probe_voq = 12
+
+    for reserve in (None, 0):
+        # Set the reserve and fill the buffer down to 40 free
+        if reserve is not None:
+            await env.register(0x001, reserve)
+        reserve_value = await env.register(0x001)
+        for voq in fill_voqs:
+            for _ in range(59):
+                env.enq_source.extend(env.make_packet(0, voq, 4))
+        await env.drain()
+        await expect_free(env, BUFFERS - 472)
+
+        # Ask for admission and send a maximum packet if admitted
+        env.adm_answers.clear()
+        env.adm_queries.append((0, probe_voq))
+        await env.wait_cycles(6)
+        over, low = env.adm_answers[0]
+        dut._log.info("RESERVE %d, 40 free, answer over_limit %d free_low %d",
+                      reserve_value, over, low)
+        stalls = env.enq_stall_cycles
+        if not over and not low:
+            env.enq_source.extend(env.make_packet(0, probe_voq, 36))
+            await env.drain()
+            dut._log.info("admitted packet stalled %d cycles", env.enq_stall_cycles - stalls)
+            assert env.enq_stall_cycles == stalls, \
+                f"admitted packet stalled {env.enq_stall_cycles - stalls} cycles on enq.ready"
+            env.deq_source.extend(env.send(0, probe_voq, 0) for _ in range(36))
+
+        # Empty the buffer again
+        for voq in fill_voqs:
+            env.deq_source.extend(env.send(0, voq, 0) for _ in range(236))
+        await env.drain()
+        await expect_free(env, BUFFERS)
+    env.check_clean()
