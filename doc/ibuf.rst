@@ -44,9 +44,9 @@ Enqueue
 
 ``enq.ready`` is high except during the table clear and while fewer than 8 buffers are free. The
 admission floor keeps the buffer above that limit, so ``afa_pkt_in`` never sees it in operation.
-A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is presented in cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new
-cumulative E of the queue, and on the last cell of a packet ``pkt_units`` and ``ahead`` (described
-below). E is kept for multicast queues too, but only the unicast value has a meaning.
+A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is presented in
+cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new cumulative E of
+the queue, and on the last cell of a packet ``pkt_units`` and ``ahead`` (described below). E is kept for multicast queues too, but only the unicast value has a meaning.
 
 Packet lengths ahead of the head
 --------------------------------
