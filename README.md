@@ -129,8 +129,13 @@ it runs in every CI pass without failing it.
   0.965 (`-spread`, 0.931 toward B). `permutation-200-spread` delivered 0.988 at afd65c8, and which
   change of this revision costs it the rest was not measured. In `permutation-200-up` A's arbiter
   takes a data cell in 0.992 of cycles with 18.9 links waiting on it, so the single data lane of
-  `afa_rxarb` is its limit (`doc/performance.rst`). None of these cases loses a packet. The short CI
-  versions (`dv/perf/test_perf.py`) run as expected failures where they still fail.
+  `afa_rxarb` is its limit (`doc/performance.rst`). None of these cases loses a packet. With the
+  oldest-first data grant of `afa_rxarb`, `permutation-200-up` delivered 0.992 (0.990 toward A and
+  0.988 toward B, against 0.982 and 1.000 before), one run of that case, and the rest of `make perf`
+  was not run again. In CI (`dv/perf/test_perf.py`) `uniform-mix-up` is a plain test over a
+  6,000-cycle window (1.048 in the last run), and `uniform-200-up` (0.985 over 3,539 cycles, 0.982
+  toward A) and `control-256-spread` (0.972, 0.867 toward A, with status cells dropped) are strict
+  expected failures that fail CI on a lost, damaged or dropped packet.
 - **Link failure soon after the traffic starts:** every reorder context holds its first cells for
   `SKEW_HOLD` (1,275 cycles), and at 0.8 load the egress needs over 5,000 cycles to drain them.
   A link that fails 3,000 cycles after the load starts from reset delays the resume of the streams
@@ -172,23 +177,32 @@ it runs in every CI pass without failing it.
   `afa_esched` could not take, the links were in their own XOFF for 38 percent of link cycles, and
   cells of one stream reached A up to 2,326 cycles apart against a gap timeout of 1,700
   (`doc/performance.rst`, "Loss at 256 adapters"; top `data_behind_status_load`).
-- **Tests that fail since the status intake change:** with the status intake of every cycle and
+- **Egress latency of a jumbo packet at full size:** `egress_latency_full` sends A's own 7,168 to
+  9,216-byte packets one at a time over a fabric that adds no skew. With the oldest-first data
+  grant of `afa_rxarb` the worst packet of each of the 8 runs leaves 34 to 41 cycles after its
+  last cell (one packet at 41, target 40; 41 to 54 in 4 of 12 runs with the round robin before).
+  The slow packet follows a data cell that ended a few cycles late on its own link behind a credit
+  cell, and the remaining cycles lie after the arbiter, in the release of the cells that the
+  reorder engine held. Miss, strict expected failure.
+- **Test that fails since the status intake change:** with the status intake of every cycle and
   four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 65.8 bytes a
-  cycle against the 70.6 it asks (a copy of this revision with the earlier `afa_esched` passes),
-  and the full-size `ingress_latency` finds its VOQ toward peer 3 without credit when it is timed
-  (0 units, 10 needed, with 4,100 units of idle credit charged at the peer). Both run as expected
-  failures, and neither cause is isolated. In one clean-clone CI run with the reduced
-  `FULL_LEVEL` 424 and `IDLE_BUDGET` 256, which the reduced builds no longer use,
-  `skew_and_gap_hold` stopped on an assertion of `afa_pkt_in_check` (an enqueue cell offered while
-  `afa_ibuf` was not ready). That was not reproduced or investigated and may be a defect of the
-  ingress handshake.
+  cycle against the 70.6 it asks (a copy of an earlier revision with the earlier `afa_esched`
+  passes). Its cause is not isolated, and it is not the lost dormancy clear of `afa_req` that made
+  the full-size `ingress_latency` miss before (that test now passes, 26 to 39 cycles). Strict
+  expected failure.
+- **Multicast copies gathered on one link of a member:** `multicast_gathered_link_hashed` places the
+  copies of four multicast flows of B on link 0 of A, and the unicast cells on that link wait
+  behind them past `GAP_TIMEOUT` and are lost (110 packets). The adapter needs the fabric to keep
+  the copies on one receive link within that link's rate beside its unicast share
+  (`doc/interface.rst`, Multicast cells). Strict expected failure.
 - **Source that ignores its credit:** the destination does not police a source that sends beyond
   its credit (`doc/interface.rst`, Data beyond credit). A peer that floods A at 100 bytes a cycle
-  past its credit takes up to 481 of A's 512 egress buffers, and peer 3, which keeps to its
-  credit, loses one packet to `ADMIT_DROPS` beside the flood's 84, while `FULL_LEVEL` stops every
-  port's grants and the well-behaved sources fall from 37.1 to 15.1 bytes a cycle
-  (`source_ignores_credit_toward_a`, expected failure). Protecting them needs a check of each
-  flow's arrivals against its grants at the egress, which is not built.
+  past its credit takes up to 478 of A's 512 egress buffers, and B, which keeps to its credit,
+  loses one packet to `ADMIT_DROPS` (88 counted), while `FULL_LEVEL` stops every port's grants and
+  the well-behaved sources fall from 36.8 to 15.1 bytes a cycle (`source_ignores_credit_toward_a`,
+  strict expected failure). A check with one credit balance per source was built and taken out
+  again, because it refused packets of sources that keep to their credit (`doc/design_review.rst`,
+  S1 to S5). The check must be made per flow and count the credit that a flow adopts.
 - **Timing:** before placement, at the slow corner, the reduced top met 2,353 ps on all of its
   381,161 endpoints at revision 21e5d87 (worst +176 ps, in `afa_reorder`), and it has not been
   timed again since. At full size `afa_esched` with its status intake of every cycle and two-port
@@ -238,11 +252,13 @@ it runs in every CI pass without failing it.
   packets of every size. The 512 buffers of `SIZE_SMALL` and `SIZE_LAYOUT` cannot meet it at their
   own line rate and leave room for the tests' traffic, so the reduced builds keep 168 and 1,888.
   When sources spend the whole budget in 257-byte packets while B sits at `FULL_LEVEL`, B falls to
-  25 free buffers and refuses 53 packets (`idle_credit_at_full_level`, expected failure). With
-  values that meet the rule (424 and 256) that test passes, but `sustained_link_load` and
-  `skew_and_gap_hold` miss their rates and the mesh test `random_traffic` loses about 20 packets
-  with reserve drops and gap timeouts at any `IDLE_BUDGET` of 320 or less. That loss is not
-  explained and is a defect to find.
+  30 free buffers and refuses 60 packets (`idle_credit_at_full_level`, strict expected failure).
+  With values that meet the rule (424 and 256) that test passes, and the mesh test
+  `random_traffic` no longer loses packets now that the ingress admission keeps room for a whole
+  packet (a packet admitted near `RESERVE` used to run out of buffers partway). But then only one
+  VOQ can hold idle credit at a time, so the mesh `latency` test finds its second VOQ without
+  credit, and `skew_and_gap_hold` carries 34.2 bytes a cycle against 70.6. A larger egress buffer
+  in the reduced builds is the likely way out, and it was not tried.
 - **Mutants:** `dv/mutants/mutants.tsv` holds 29 of the 30 drawn faults, because the line of m13
   left `afa_ebuf_read` with the four-bank read, and no row has been drawn in its place yet. 23 run
   in CI and all 23 are caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes,
