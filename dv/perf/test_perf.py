@@ -29,8 +29,8 @@ SHORT_CASES = [
         "no loss (0.992 overall and 0.984 toward A over 20,000 cycles in make perf at 5d98d9d)")),
     pytest.param("control-256-spread", 3000, id="control-256-spread", marks=missed(
         "at 256 adapters with four failed links the status queue of afa_rxarb drops the status "
-        "cells that afa_esched cannot take, 20 at A and 5 at B in the 3,541-cycle window, while "
-        "the case delivers 0.993 with no loss (14 and 32 dropped in the window of make perf at "
+        "cells that afa_esched cannot take, 20 at A and 5 at B in one 3,541-cycle window, while "
+        "the case delivers 0.97 to 0.99 with no loss (14 and 32 dropped in the window of make perf at "
         "5d98d9d)")),
 ]
 
@@ -66,9 +66,10 @@ def test_ingress_latency():
     assert failed == 0, "full-size ingress latency above its target or the traffic failed"
 
 
-@missed("in 3 of 8 runs of 24 packets one packet's first beat came 41 to 50 cycles after its "
-        "last cell (median 26, target 40), each behind a data cell that ended a few cycles late "
-        "on its link, probably because the data lane of afa_rxarb takes the links by round robin")
+@missed("one packet in 8 runs of 24 packets left 41 cycles after its last cell (worst of each "
+        "run 34 to 41, target 40) behind a data cell that ended a few cycles late on its link, "
+        "with the oldest-first data grant of afa_rxarb; the remaining cycles lie in the release "
+        "of the cells that the reorder engine held")
 def test_egress_latency_full():
     result_file = full_build.BUILD_DIR / "egress_latency_full.json"
     result_file.unlink(missing_ok=True)
