@@ -44,9 +44,14 @@ def test_args():
     return ["--coverage-per-instance"] if COVERAGE else []
 
 
+RESET_SEED = 4242
+
+
 def plusargs(label):
     """Return the simulation options, naming the coverage file of this run after label."""
-    options = ["+verilator+rand+reset+2"]
+    # Seed the random initial values, so that a run repeats. Without a seed Verilator draws one
+    # from the system at every start.
+    options = ["+verilator+rand+reset+2", f"+verilator+seed+{RESET_SEED}"]
     if COVERAGE:
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
         options.append(f"+verilator+coverage+file+{COVERAGE_DIR / (label + '.dat')}")

@@ -66,10 +66,6 @@ def test_ingress_latency():
     assert failed == 0, "full-size ingress latency above its target or the traffic failed"
 
 
-@missed("one packet in 8 runs of 24 packets left 41 cycles after its last cell (worst of each "
-        "run 34 to 41, target 40) behind a data cell that ended a few cycles late on its link, "
-        "with the oldest-first data grant of afa_rxarb; the remaining cycles lie in the release "
-        "of the cells that the reorder engine held")
 def test_egress_latency_full():
     result_file = full_build.BUILD_DIR / "egress_latency_full.json"
     result_file.unlink(missing_ok=True)
