@@ -256,8 +256,9 @@ it runs in every CI pass without failing it.
   When sources spend the whole budget in 257-byte packets while B sits at `FULL_LEVEL`, B falls to
   30 free buffers and refuses 60 packets (`idle_credit_at_full_level`, strict expected failure).
   With values that meet the rule (424 and 256) that test passes, and the mesh test
-  `random_traffic` no longer loses packets now that the ingress admission keeps room for a whole
-  packet (a packet admitted near `RESERVE` used to run out of buffers partway). But then only one
+  `random_traffic` delivers every packet (the loss of about 20 packets seen earlier was not
+  reproduced this time, and the ingress admission, where a packet admitted near `RESERVE` could run
+  out of buffers partway, now keeps room for a whole packet). But then only one
   VOQ can hold idle credit at a time, so the mesh `latency` test finds its second VOQ without
   credit, and `skew_and_gap_hold` carries 34.2 bytes a cycle against 70.6. A larger egress buffer
   in the reduced builds is the likely way out, and it was not tried.
