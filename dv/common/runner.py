@@ -44,14 +44,16 @@ def test_args():
     return ["--coverage-per-instance"] if COVERAGE else []
 
 
+# Seed of the random initial values of the full-size entries
 RESET_SEED = 4242
 
 
-def plusargs(label):
+def plusargs(label, seed=None):
     """Return the simulation options, naming the coverage file of this run after label."""
-    # Seed the random initial values, so that a run repeats. Without a seed Verilator draws one
-    # from the system at every start.
-    options = ["+verilator+rand+reset+2", f"+verilator+seed+{RESET_SEED}"]
+    # Without a seed Verilator draws the random initial values from the system at every start
+    options = ["+verilator+rand+reset+2"]
+    if seed is not None:
+        options.append(f"+verilator+seed+{seed}")
     if COVERAGE:
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
         options.append(f"+verilator+coverage+file+{COVERAGE_DIR / (label + '.dat')}")

@@ -186,6 +186,14 @@ it runs in every CI pass without failing it.
   holds only narrowly and not for every initial state (miss). The slow packet follows a data cell
   that ended a few cycles late on its own link behind a credit cell, and the remaining cycles lie
   after the arbiter, in the release of the cells that the reorder engine held.
+- **Corrupt packet from one initial state (defect):** with the random initial values drawn from
+  seed 4242 (`RESET_SEED` applied to every bench), the mesh test `single_packets` delivered at
+  adapter 0 a 256-byte packet that no adapter sent, with `tuser` fields that name no source of the
+  system (source 73, port 24, multicast group 6,140) and a `tkeep` that is not contiguous. State
+  that reset does not clear therefore reaches the output in some initial states. The cause is not
+  found, and whether this revision's changes brought it in was not checked. The reduced benches
+  draw a new seed at every start, as before, so CI does not repeat that state. This is data
+  corruption and must be mended before a release.
 - **Test that fails since the status intake change:** with the status intake of every cycle and
   four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 65.8 bytes a
   cycle against the 70.6 it asks (a copy of an earlier revision with the earlier `afa_esched`
