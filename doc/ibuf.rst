@@ -43,10 +43,11 @@ Enqueue
 -------
 
 ``enq.ready`` is high except during the table clear and while fewer than 8 buffers are free. The
-admission floor keeps the buffer above that limit, so ``afa_pkt_in`` never sees it in operation.
-A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is presented in
-cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new cumulative E of
-the queue, and on the last cell of a packet ``pkt_units`` and ``ahead`` (described below). E is kept for multicast queues too, but only the unicast value has a meaning.
+admission reserve keeps the buffer far from that limit, so ``afa_pkt_in`` never sees it in
+operation. A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is
+presented in cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new
+cumulative E of the queue, and on the last cell of a packet ``pkt_units`` and ``ahead`` (described
+below). E is kept for multicast queues too, but only the unicast value has a meaning.
 
 Packet lengths ahead of the head
 --------------------------------
@@ -156,10 +157,7 @@ Admission
 ``adm.answer_valid`` follows ``adm.query_valid`` by ``ADM_LATENCY`` (2) cycles.
 ``answer_over_limit`` is set when the queue holds more cells than ``DEPTH_LIMIT``, counting every
 cell enqueued and not yet dequeued or flushed when the query was made. ``free_low`` is a registered
-level, set while fewer than ``RESERVE`` or 52 buffers are free, whichever is more. The floor of 52
-is a maximum packet (36 cells), the 8 buffers below which ``enq.ready`` falls, and up to 8 cells of
-earlier packets that are still between ``afa_pkt_in`` and the free count. A packet admitted at the
-floor therefore finds room for every cell, whatever value you write to ``RESERVE``.
+level, set while fewer than ``RESERVE`` buffers are free.
 
 Errors and injection
 --------------------
@@ -208,7 +206,7 @@ Registers
      - RO, buffers in both free lists
    * - ``0x001``
      - ``RESERVE``
-     - [15:0], default 40, refusal level below the floor of 52 (see Admission)
+     - [15:0], default 40
    * - ``0x002``
      - ``DEPTH_LIMIT``
      - [15:0] cells, default 1024 (reduced builds 448)

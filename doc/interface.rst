@@ -284,12 +284,10 @@ dropped whole and counted once, in the first counter of this list whose conditio
    * - ``DROP_DEPTH``
      - the VOQ holds more cells than ``DEPTH_LIMIT``
    * - ``DROP_RESERVE``
-     - free ingress buffers are below ``RESERVE`` or 52, whichever is more
+     - free ingress buffers are below ``RESERVE``
 
-A dropped packet takes no buffer, and every one of its beats is accepted and discarded. The floor
-of 52 buffers holds a maximum packet, the margin that ``enq.ready`` keeps and the cells of earlier
-packets still in flight, so every admitted packet finds room for all of its cells, for any
-``RESERVE``.
+A dropped packet takes no buffer, and every one of its beats is accepted and discarded. The reserve
+lets every admitted packet finish.
 
 A packet longer than 9,216 bytes is cut at 9,216 bytes. Its 36th cell is poisoned and ends the
 packet, and its further beats are accepted and discarded without taking buffers. A packet with

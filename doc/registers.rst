@@ -189,8 +189,7 @@ Window 2, afa_ibuf
      - RO
    * - ``0x001``
      - ``RESERVE``
-     - free buffers below which a packet is refused, default 40. The refusal level is never below
-       52 (a maximum packet, the ready margin and cells in flight), so a lower value acts as 52.
+     - buffers kept for admitted packets, default 40
    * - ``0x002``
      - ``DEPTH_LIMIT``
      - per-VOQ limit in cells, default 1024 (reduced build: 448)

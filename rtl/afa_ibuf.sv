@@ -376,14 +376,6 @@ module afa_ibuf
       ? QADDR_W'(SZ.voqs) + QADDR_W'(adm.query_voq[CLASS_W-1:0])
       : QADDR_W'(adm.query_voq);
 
-  // Never admit below a maximum packet and the ready margin, whatever RESERVE holds
-  logic [15:0] admit_level;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) admit_level <= 16'(ADMIT_FLOOR);
-    else admit_level <= (32'(reserve) > ADMIT_FLOOR) ? reserve : 16'(ADMIT_FLOOR);
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       adm_query_last        <= 1'b0;
@@ -394,7 +386,7 @@ module afa_ibuf
       adm_query_last        <= adm.query_valid;
       adm.answer_valid      <= adm_query_last;
       adm.answer_over_limit <= 32'(TOTAL_W'(adm_enqueued - adm_dequeued)) > 32'(depth_limit);
-      adm.free_low          <= 32'(free_total) < 32'(admit_level);
+      adm.free_low          <= 32'(free_total) < 32'(reserve);
     end
   end
 

@@ -15,13 +15,6 @@ package afa_ibuf_pkg;
   localparam int unsigned ROW_WORDS = DATA_WORDS + META_WORDS;
   localparam int unsigned ROW_W = ROW_WORDS * WORD_CODE_W;
 
-  // Admission floor
-  localparam int unsigned READY_MARGIN = 8;
-  // Cells of earlier packets can still be between the admission and the free count, in the
-  // segment, the packing hold, the CRC stages and the enqueue pipeline.
-  localparam int unsigned ADMIT_PIPELINE_CELLS = 8;
-  localparam int unsigned ADMIT_FLOOR = MAX_PKT_CELLS + READY_MARGIN + ADMIT_PIPELINE_CELLS;
-
   // One cell of a lane, as held in head, tail and next-pointer entries
   typedef struct packed {
     logic              eop;

@@ -38,17 +38,17 @@ two-instance top-level tests.
 | Unit | What works today |
 | --- | --- |
 | `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
-| `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees, a cell with an uncorrectable data word sent poisoned as zeros under their own CRC-32 |
+| `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
 | `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock with a standby slot that takes the stream at the owner's packet boundary, one cell a cycle toward one destination from one VOQ or several behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, separate outputs for data and control cells so that a waiting control cell never stops the data behind it, link state with hysteresis, counters |
-| `afa_rxarb` | one data cell a cycle, the one that has waited longest, two control lanes into status, credit and reachability queues that drop and count what finds them full, peer epoch reports, link register window |
+| `afa_rxarb` | one data cell a cycle, two control lanes into status, credit and reachability queues that drop and count what finds them full, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, a gap timer that also runs while a walk looks for the first held cell past the gap, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
-| `afa_ebuf` | egress buffer in four single-port banks with SECDED and skip pointers, so that a completed packet is read two cells a cycle, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port, multicast and open-packet tables cleared at reset without a sweep, so that releases and `MC_PORT` accesses never wait after a core reset |
+| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap and open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_ebuf` | egress buffer in four single-port banks with SECDED and skip pointers, so that a completed packet is read two cells a cycle, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port |
 | `afa_esched` | one status cell taken every cycle beside grant picks and decisions, flow table applied eight entries a cycle through banks with status and grant ports, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
-| `afa_csr` | APB slave with clock-domain bridge whose answer holds while it is acknowledged, also through a core reset, and whose crossings are bounded in the constraints, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
+| `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
 
 ## Build and test
 
@@ -223,9 +223,7 @@ it runs in every CI pass without failing it.
   +186 ps on 37,301 endpoints after one fix of the resend decision (254,874 cells). `afa_ebuf` with
   four banks meets it at full size with +412 ps on 115,393 endpoints (371,451 cells, at 89373d5).
   `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00).
-  `afa_reorder` (three context fields for the gap timer), `afa_rxarb` (oldest-first data grant),
-  `afa_ebuf` (table clear without a sweep, 2,080 open flags in flops at full size) and `afa_link`
-  changed since and were not timed again. The
+  `afa_reorder`, `afa_rxarb` and `afa_link` changed at this revision and were not timed again. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
@@ -233,12 +231,9 @@ it runs in every CI pass without failing it.
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
   lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed. `SIZE_LAYOUT`
   (2 links) exists, but the pair testbench does not yet run at it.
-- **Layout:** `make pnr PNR_UNITS=csr` has laid out `afa_csr` at the reduced size at 61b2492, with
-  every path between `clk` and `pclk` bounded to one core clock period and only the synchronizer
-  inputs false: every net routed, no router DRC violation, WC setup +1,394 ps and hold +28 ps,
-  BC setup +1,670 ps and hold +29 ps, every crossing bound met (worst +2,129 ps setup and +38 ps
-  hold), 5,385 cells, 627 um2, 36 minutes, checked by `make pnr-check`. The tree holds no ECO or
-  metal-change script. No other unit has been laid out. Eight units stay above 60,000
+- **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router DRC
+  violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps (5,565
+  cells, 642 um2, 62 minutes). No other unit has been laid out. Eight units stay above 60,000
   cells at the smallest size their tests run at (`afa_isched` 202,750, `afa_esched` 126,597 before
   its two-port flow banks, `afa_reorder` 488,219, `afa_ebuf` 161,954, `afa_ibuf` 90,244,
   `afa_spray` 87,916, `afa_pkt_in` 84,734, `afa_link` 73,177), and ORFS needs about 18 GB for
