@@ -192,8 +192,8 @@ it runs in every CI pass without failing it.
   partway. With the reduced egress values 424 and 256, `skew_and_gap_hold` stopped on the
   assertion of `afa_pkt_in_check` that an enqueue cell was offered while `afa_ibuf` was not ready.
   A floor of 52 free buffers (a maximum packet, the ready margin and the cells still on their way)
-  passed the ibuf unit test written for it and the top `skew_and_gap_hold`, `full_level` and mesh
-  `random_traffic`, but then `over_length_near_full` did not drain its queued packets, and the
+  passed the ibuf unit test written for it, `full_level` and mesh `random_traffic`, and
+  `skew_and_gap_hold` no longer stopped on that assertion (34.2 bytes a cycle), but then `over_length_near_full` did not drain its queued packets, and the
   reference model still admits by `RESERVE` alone, so the floor was taken out again. Not mended.
 - **Corrupt packet from one initial state (defect):** with the random initial values drawn from
   seed 4242 (`RESET_SEED` applied to every bench), the mesh test `single_packets` delivered at
