@@ -67,6 +67,29 @@ def access_faults(rows):
     return faults
 
 
+def poisoned_faults(dest, drained, outstanding, cells, ecc, moved):
+    """Faults of one poisoned packet toward dest: the poisoned cells seen on the links, the rise
+    of ECC_UNCORRECTABLE at the sender and the counter changes at the receiver."""
+    faults = []
+    if not drained:
+        faults.append(f"toward {dest}: {outstanding} packets still owed")
+    if len(cells) != 1:
+        faults.append(f"toward {dest}: {len(cells)} poisoned cells on the links, 1 expected")
+    for cell in cells:
+        if cell["crc32"] != cell["payload_crc32"]:
+            faults.append(f"toward {dest}: poisoned cell seq {cell['seq']} carries crc32 "
+                          f"{cell['crc32']:#010x}, its payload gives "
+                          f"{cell['payload_crc32']:#010x}")
+    if ecc != 1:
+        faults.append(f"toward {dest}: ECC_UNCORRECTABLE +{ecc}, 1 expected")
+    if moved["poison_drops"] != 1:
+        faults.append(f"toward {dest}: POISON_DROPS +{moved['poison_drops']}, 1 expected")
+    for name in ("crc_errors", "gap_timeouts"):
+        if moved.get(name):
+            faults.append(f"toward {dest}: {name.upper()} +{moved[name]}, 0 expected")
+    return faults
+
+
 def watch_poisoned(fabric, source):
     """Keep every poisoned data cell that source sends, with its crc32 field and the CRC-32 of
     the payload words as they were sent."""

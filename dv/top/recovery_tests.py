@@ -5,7 +5,8 @@ import cocotb
 
 from apb_access import ApbProbe
 from pair_env import RTL_IDS, PairEnv
-from recovery_checks import access_faults, first_access_rounds, watch_poisoned
+from recovery_checks import (access_faults, first_access_rounds, poisoned_faults,
+                             watch_poisoned)
 
 A, B = RTL_IDS
 PEER = 2
@@ -82,22 +83,7 @@ async def poisoned_cell_crc(dut):
         cells = poisoned[seen:]
         env.log.info(f"cycle {env.now}: toward {dest}, poisoned cells {cells}, "
                      f"ECC_UNCORRECTABLE +{ecc}, receiver {moved}")
-        if not drained:
-            faults.append(f"toward {dest}: {env.scoreboard.outstanding()} packets still owed")
-        if len(cells) != 1:
-            faults.append(f"toward {dest}: {len(cells)} poisoned cells on the links, 1 expected")
-        for cell in cells:
-            if cell["crc32"] != cell["payload_crc32"]:
-                faults.append(f"toward {dest}: poisoned cell seq {cell['seq']} carries crc32 "
-                              f"{cell['crc32']:#010x}, its payload gives "
-                              f"{cell['payload_crc32']:#010x}")
-        if ecc != 1:
-            faults.append(f"toward {dest}: ECC_UNCORRECTABLE +{ecc}, 1 expected")
-        if moved["poison_drops"] != 1:
-            faults.append(f"toward {dest}: POISON_DROPS +{moved['poison_drops']}, 1 expected")
-        for name in ("crc_errors", "gap_timeouts"):
-            if moved.get(name):
-                faults.append(f"toward {dest}: {name.upper()} +{moved[name]}, 0 expected")
+        faults += poisoned_faults(dest, drained, env.scoreboard.outstanding(), cells, ecc, moved)
 
     # Only the two victims may be missing, and they must be
     try:
