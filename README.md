@@ -241,9 +241,10 @@ it runs in every CI pass without failing it.
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
   lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed. `SIZE_LAYOUT`
   (2 links) exists, but the pair testbench does not yet run at it.
-- **Layout:** `make pnr` has laid out `afa_csr` at the reduced size: every net routed, no router DRC
-  violation, and WC setup +1,406 ps, WC hold +23 ps, BC setup +1,660 ps, BC hold +33 ps (5,565
-  cells, 642 um2, 62 minutes). No other unit has been laid out. Eight units stay above 60,000
+- **Layout:** `make pnr PNR_UNITS=csr` has laid out `afa_csr` at the reduced size at revision
+  61b2492: every net routed, no router DRC violation, WC setup +1,394 ps, WC hold +28 ps, BC setup
+  +1,670 ps, BC hold +29 ps, every clock crossing met at both corners (5,385 cells, 627 um2, 36
+  minutes). No other unit has been laid out. Eight units stay above 60,000
   cells at the smallest size their tests run at (`afa_isched` 202,750, `afa_esched` 126,597 before
   its two-port flow banks, `afa_reorder` 488,219, `afa_ebuf` 161,954, `afa_ibuf` 90,244,
   `afa_spray` 87,916, `afa_pkt_in` 84,734, `afa_link` 73,177), and ORFS needs about 18 GB for
