@@ -45,7 +45,9 @@ def main():
     seed = sys.argv[1]
     table = pathlib.Path(__file__).with_name("mutants.tsv")
     existing = table.read_text().splitlines() if table.exists() else []
-    next_id = len([r for r in existing if r and not r.startswith("#")]) + 1
+    # Number after the highest id, because rows whose line is gone leave the table
+    ids = [int(r.split("\t", 1)[0][1:]) for r in existing if r and not r.startswith("#")]
+    next_id = max(ids, default=0) + 1
     for index, line in enumerate(sys.stdin.read().splitlines()):
         kind, rest = line.split("\t", 1)
         path, number, text = rest.split(":", 2)
