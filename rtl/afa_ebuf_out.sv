@@ -51,6 +51,7 @@ module afa_ebuf_out
   logic [OFFSET_W:0] sub_end;
 
   // Output pipeline
+  logic out_valid;
   logic read_valid;
   beat_t read_beat;
   logic [CODE_W-1:0] read_code;
@@ -115,7 +116,7 @@ module afa_ebuf_out
   assign read_code = half_code[read_odd];
 
   // Every stage moves together and holds while the output is stalled
-  assign advance = !m_axis_tvalid || m_axis_tready;
+  assign advance = !out_valid || m_axis_tready;
 
   // Cut packed cells into their packets
   assign packed_cell = (entry.packet.cells == CELLS_W'(1)) && (entry.packet.offset2 != '0);
@@ -210,14 +211,14 @@ module afa_ebuf_out
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid    <= 1'b0;
-      shift_valid   <= 1'b0;
-      m_axis_tvalid <= 1'b0;
-      packet_error  <= 1'b0;
+      read_valid   <= 1'b0;
+      shift_valid  <= 1'b0;
+      out_valid    <= 1'b0;
+      packet_error <= 1'b0;
     end else if (advance) begin
-      read_valid    <= issue;
-      shift_valid   <= read_valid;
-      m_axis_tvalid <= shift_valid;
+      read_valid  <= issue;
+      shift_valid <= read_valid;
+      out_valid   <= shift_valid;
       if (shift_valid) packet_error <= !shift_beat.last && (packet_error || shift_error);
     end
   end
@@ -236,8 +237,12 @@ module afa_ebuf_out
     end
   end
 
+  // Hold tvalid low from the moment rst_n falls. The synchronous reset clears out_valid only at
+  // the next edge, and before the first edge after power-up out_valid holds any value.
+  assign m_axis_tvalid = out_valid && rst_n;
+
   assign tx_packet = m_axis_tvalid && m_axis_tready && m_axis_tlast;
   // A packet marked in error is discarded by the receiver, so it counts as a drop
-  assign ecc_drop  = skip || (tx_packet && m_axis_tuser[31]);
+  assign ecc_drop = skip || (tx_packet && m_axis_tuser[31]);
 
 endmodule

@@ -117,6 +117,10 @@ module afa_ebuf_check
       m_axis_tuser
   ));
 
+  // No beat is offered in reset, the first edge after power-up included
+  a_axis_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
   // Bytes are contiguous from byte 0
   a_axis_keep :
   assert property (@(posedge clk) disable iff (!rst_n)

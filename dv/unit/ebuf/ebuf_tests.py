@@ -4,7 +4,7 @@ import collections
 
 import afa_regs as regs
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS, FREE_BUFFERS,
                       FULL_LEVEL, INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
@@ -951,6 +951,47 @@ async def reset_in_mid_traffic(dut):
     env.compare()
     assert len(env.output) == 10
     dut._log.info("10 packets whole after reset")
+
+
+@cocotb.test()
+async def valid_low_in_reset(dut):
+    """m_axis_tvalid falls with rst_n, ahead of the clock edge that resets the core."""
+    env = EbufEnv(dut, "valid-in-reset")
+    await env.start()
+
+    # Stall the output with a beat offered
+    env.ready_probability = 0.0
+    await env.send_all(split_cells(random_bytes(env.rng, 900), 1, 2, 3))
+    for _ in range(2_000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.m_axis_tvalid.value):
+            break
+    assert int(dut.m_axis_tvalid.value), "no beat offered within 2,000 cycles"
+    dut._log.info("beat offered and stalled at cycle %d", env.cycle)
+
+    # Lower rst_n between edges with tready high
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.m_axis_tready.value = 1
+    env.ready_probability = 1.0
+    await ReadOnly()
+    assert not int(dut.m_axis_tvalid.value), "m_axis_tvalid high with rst_n low"
+    await RisingEdge(dut.clk)
+    assert not int(dut.m_axis_tvalid.value), "beat offered at a clock edge with rst_n low"
+    dut._log.info("m_axis_tvalid low from the fall of rst_n")
+
+    # Check that packets after the reset leave whole
+    await env.reset()
+    assert await env.reg_read(FREE_BUFFERS) == EBUFS
+    cells = []
+    for index in range(6):
+        cells += split_cells(random_bytes(env.rng, 700), index % 4, 1, index % PORTS)
+    await env.send_all(cells)
+    await env.drain()
+    env.compare()
+    assert len(env.output) == 6
+    dut._log.info("6 packets whole after reset")
 
 
 @cocotb.test()
