@@ -47,11 +47,14 @@ def test_args():
 # Seed of the random initial values of the full-size entries
 RESET_SEED = 4242
 
+# Initial values of the state that reset does not clear, as Verilator codes them
+INITIAL_VALUES = {"zeros": 0, "ones": 1, "random": 2}
 
-def plusargs(label, seed=None):
+
+def plusargs(label, seed=None, initial="random"):
     """Return the simulation options, naming the coverage file of this run after label."""
     # Without a seed Verilator draws the random initial values from the system at every start
-    options = ["+verilator+rand+reset+2"]
+    options = [f"+verilator+rand+reset+{INITIAL_VALUES[initial]}"]
     if seed is not None:
         options.append(f"+verilator+seed+{seed}")
     if COVERAGE:
@@ -99,10 +102,11 @@ def read_file_list(path):
 
 def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         extra_sources=(), build_args=(), testcase=None, seed=None, timescale=("1ns", "1ps"),
-        public_depth=1, build=None):
+        public_depth=1, build=None, initial="random"):
     """Build toplevel from file lists into build/<build or name> and run test_module against it.
 
-    Entries that give the same build name must give the same sources and options."""
+    Entries that give the same build name must give the same sources and options. initial
+    names the values that the state takes before reset (INITIAL_VALUES)."""
     sources = []
     for file_list in file_lists:
         sources += read_file_list(file_list)
@@ -131,7 +135,7 @@ def run(name, file_lists, toplevel, test_module, test_dir, parameters=None,
         build_dir=build_dir,
         testcase=testcase,
         seed=seed,
-        plusargs=plusargs(name + BUILD_TAG),
+        plusargs=plusargs(name + BUILD_TAG, initial=initial),
         test_args=test_args(),
         results_xml=str(build_dir / f"results_{name}.xml"),
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"), str(test_dir)])},

@@ -75,6 +75,7 @@ class WideSink(AxiStreamSink):
         self.env = env
         self.tkeep_errors = []
         self.tuser_errors = []
+        self.reset_errors = []
 
     async def _run(self):
         frame = None
@@ -83,7 +84,10 @@ class WideSink(AxiStreamSink):
         while True:
             pause_sample = bool(self.pause)
             await clock_edge
-            if bus.tready.value and bus.tvalid.value:
+            if bus.tready.value and bus.tvalid.value and not self.adapter.rst_n.value:
+                # Record a beat offered in reset apart, because it belongs to no packet
+                self.reset_errors.append(f"m_axis beat at cycle {self.env.cycle} with rst_n low")
+            elif bus.tready.value and bus.tvalid.value:
                 tuser = bus.tuser.value.to_unsigned()
                 if frame is None:
                     frame = AxiStreamFrame(bytearray(), [], [], [], [])
@@ -486,7 +490,8 @@ class MeshEnv:
         await self.drain(limit)
         missing = [] if self.loss_allowed else self.lost
         for adapter in self.adapters:
-            self.errors += adapter.sink.tkeep_errors + adapter.sink.tuser_errors
+            sink = adapter.sink
+            self.errors += sink.reset_errors + sink.tkeep_errors + sink.tuser_errors
         if missing or self.errors:
             await self.report_counters()
         for error in self.errors[:20]:
