@@ -30,6 +30,7 @@ module afa_link_tx
   // fc[0] is header bit 79, bit 63 of the CRC input
   localparam logic [111:0] XOFF_BIT = 112'(1) << 63;
   localparam logic [15:0] CRC_XOFF_DELTA = crc16_header(XOFF_BIT) ^ CRC_BASE;
+  localparam logic [WORD_W-1:0] XON_IDLE = {112'(0), CRC_BASE};
 
   // Header with fc cleared and its CRC-16 for fc = 0
   function automatic afa_header_t prepare_header(input afa_header_t header);
@@ -72,6 +73,8 @@ module afa_link_tx
   logic        [    WORD_W-1:0]             payload_word;
   logic        [    WORD_W-1:0]             next_word;
   logic                                     next_ctrl;
+  logic        [    WORD_W-1:0]             out_word;
+  logic                                     out_ctrl;
 
   // Accept data cells into the slot FIFO
   always_ff @(posedge clk) begin
@@ -125,8 +128,8 @@ module afa_link_tx
   // Register the word and the sequencer state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_word      <= {112'(0), CRC_BASE};
-      tx_ctrl      <= 1'b1;
+      out_word     <= XON_IDLE;
+      out_ctrl     <= 1'b1;
       write_slot   <= '0;
       read_slot    <= '0;
       queued       <= '0;
@@ -136,8 +139,8 @@ module afa_link_tx
       sending_ctrl <= 1'b0;
       prefer_ctrl  <= 1'b0;
     end else begin
-      tx_word <= next_word;
-      tx_ctrl <= next_ctrl;
+      out_word <= next_word;
+      out_ctrl <= next_ctrl;
 
       if (cell_data_valid) write_slot <= write_slot + 1'b1;
       if (slot_release) read_slot <= read_slot + 1'b1;
@@ -167,5 +170,10 @@ module afa_link_tx
       ctrl_payload <= cell_ctrl_payload;
     end
   end
+
+  // Send XON idle words from the moment rst_n falls. The synchronous reset clears out_word only
+  // at the next edge, and before the first edge after power-up out_word holds any value.
+  assign tx_word = rst_n ? out_word : XON_IDLE;
+  assign tx_ctrl = out_ctrl || !rst_n;
 
 endmodule

@@ -109,6 +109,10 @@ module afa_link_check
   a_down_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !up |=> tx_ctrl);
 
+  // A link in reset sends control words, the first edge after power-up included
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> tx_ctrl);
+
   // Link states and flow control
   c_link_up :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(up));

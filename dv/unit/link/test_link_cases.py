@@ -431,6 +431,28 @@ async def test_reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def test_reset_idle_at_once(dut):
+    """The words turn to XON idle as rst_n falls, ahead of the edge that resets the link."""
+    rng = random.Random("link-reset-at-once")
+    bench = await start(dut)
+    await bench.bring_up()
+    bench.data_cells.extend(random_cell(rng, CELL_UNICAST, 256) for _ in range(20))
+    await bench.wait_for(lambda: len(bench.tx_seen.cells) >= 2, 2000, "two cells sent")
+    dut._log.info("%d cells sent, reset while the next one is on the link",
+                  len(bench.tx_seen.cells))
+
+    # Sample the word of this cycle right after rst_n falls
+    bench.reset(12)
+    await bench.next_cycle()
+    assert not int(dut.rst_n.value), "rst_n not low"
+    word = (int(dut.tx_ctrl.value), int(dut.tx_word.value))
+    assert word == (1, idle_word(0)), f"word {word[1]:032x} ctrl {word[0]} sent with rst_n low"
+    await bench.cycles(14)
+    assert all(w == (1, idle_word(0)) for w in bench.reset_words), "reset words not XON idle"
+    dut._log.info("%d words in reset, all XON idle", len(bench.reset_words))
+
+
+@cocotb.test()
 async def test_word_loss_timing(dut):
     """A gap of 63 empty cycles keeps the link up, 64 take it down exactly three cycles later."""
     bench = await start(dut, link_up_cycles=100)
