@@ -195,15 +195,6 @@ it runs in every CI pass without failing it.
   passed the ibuf unit test written for it, `full_level` and mesh `random_traffic`, and
   `skew_and_gap_hold` no longer stopped on that assertion (34.2 bytes a cycle), but then `over_length_near_full` did not drain its queued packets, and the
   reference model still admits by `RESERVE` alone, so the floor was taken out again. Not mended.
-- **Corrupt packet from one initial state (defect):** with the random initial values drawn from
-  seed 4242 (`RESET_SEED` applied to every bench), the mesh test `single_packets` delivered at
-  adapter 0 a 256-byte packet that no adapter sent, with `tuser` fields that name no source of the
-  system (source 73, port 24, multicast group 6,140) and a `tkeep` that is not contiguous. State
-  that reset does not clear therefore reaches the output in some initial states. The cause is not
-  found. The previous revision (30d3f92) delivers the same packet at the same seed, so the fault
-  is older than this revision's changes. The reduced benches
-  draw a new seed at every start, as before, so CI does not repeat that state. This is data
-  corruption and must be mended before a release.
 - **Test that fails since the status intake change:** with the status intake of every cycle and
   four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 65.8 bytes a
   cycle against the 70.6 it asks (a copy of an earlier revision with the earlier `afa_esched`
