@@ -70,10 +70,10 @@ early slot has already copied them.
 Every bit of ``port_full`` is also set while ``FREE_BUFFERS`` is at or below ``FULL_LEVEL``, so no
 port earns credit until buffers are freed above that level. The queue counts miss the cells that
 ``afa_reorder`` holds, and after a core reset every reorder context holds its first cells for
-``SKEW_HOLD`` while the ports keep granting at their shaped rates. Before the level was added,
-257-byte packets from three sources at 0.9 of the reduced build's line rate toward one port took
-all 512 buffers within the hold, with ``IDLE_TOTAL`` at 0, and B counted 80
-``ADMIT_DROPS`` (top ``odd_packets_from_reset``).
+``SKEW_HOLD`` while the ports keep granting at their shaped rates. Without the level, 257-byte
+packets from three sources at 0.9 of the reduced build's line rate toward one port took all 512
+buffers of a build with 512 egress buffers within the hold, with ``IDLE_TOTAL`` at 0, and B
+counted 80 ``ADMIT_DROPS`` (top ``odd_packets_from_reset``).
 
 The output arbiter takes ports in round-robin order. Inside a port it serves a class for up to
 ``CLASS_WEIGHT`` packets in a row (a weight of 0 counts as 1) and then moves to the next class that
@@ -110,11 +110,10 @@ start of at most 36 cells while C − Q is above 0. That is at most *k* + 35 buf
 2/5 × (*k* + 144) for every *k* up to 31 (66 buffers against 70 at *k* = 31). In 257-byte packets
 the same flow takes at most 14 buffers, six packets within its 31 units and one idle start.
 
-The reset values follow the egress buffer count *N*. From 4,096 buffers up (``SIZE_FULL``),
-``FULL_LEVEL`` is ``RESERVE`` + 3*N*/4 and ``IDLE_BUDGET`` is *N*/2 units, so the idle term takes
-*N*/5 buffers and the rest of the room below the level holds the granted credit and the port
-balances. The reduced builds keep ``FULL_LEVEL`` at ``RESERVE`` + *N*/4 and ``IDLE_BUDGET`` at the
-buffers above the reserve in units, which do not meet the rule, as described below.
+The reset values follow the egress buffer count *N* in every build. ``FULL_LEVEL`` is
+``RESERVE`` + 3*N*/4 and ``IDLE_BUDGET`` is *N*/2 units, so the idle term takes *N*/5 buffers and
+the rest of the room below the level holds the granted credit and the port balances. The ports
+stop with *N*/4 − ``RESERVE`` buffers taken.
 
 .. list-table::
    :header-rows: 1
@@ -125,46 +124,37 @@ buffers above the reserve in units, which do not meet the rule, as described bel
      - ``SIZE_SMALL``, ``SIZE_LAYOUT``
    * - egress buffers *N*
      - 6,144
-     - 512
+     - 2,048
    * - ``FULL_LEVEL``
      - 4,648
-     - 168
+     - 1,576
    * - ``IDLE_BUDGET``
      - 3,072 units
-     - 1,888 units
+     - 1,024 units
    * - ``FULL_LEVEL`` − ``RESERVE``
      - 4,608 buffers
-     - 128 buffers
+     - 1,536 buffers
    * - idle term, 2/5 × ``IDLE_BUDGET``
      - 1,228.8 buffers
-     - 755.2 buffers
+     - 409.6 buffers
    * - left for *b* × (*S* × *T* + 64 × *P*)
-     - 3,379.2 buffers, 8,448 units at *b* = 2/5
-     - none
+     - 3,379.2 buffers
+     - 1,126.4 buffers
+   * - buffers taken when the ports stop
+     - 1,496
+     - 472
 
-At full size the 8,448 units cover the balances of all 32 ports (2,048 units) and one port shaped
-at 800 Gb/s (3.68 units a cycle) over a *T* of up to 1,739 cycles (4.1 us). With a longer *T*,
-more ports shaped beyond the line rate or small packets you raise ``FULL_LEVEL`` or lower
-``IDLE_BUDGET`` until the rule holds.
+At full size the room left covers the balances of all 32 ports (2,048 units) and one port shaped
+at 800 Gb/s (3.68 units a cycle) over a *T* of up to 1,739 cycles (4.1 us) when every packet is
+longer than 192 bytes (*b* = 2/5). With packets of 64 bytes or fewer alone in their cells (*b* =
+1) it covers a *T* of only 361 cycles. For such traffic, a longer *T* or more ports shaped beyond
+the line rate you raise ``FULL_LEVEL`` or lower ``IDLE_BUDGET`` until the rule holds.
 
-The 512 buffers of the reduced builds cannot meet the rule at their own line rate and still leave
-room for the traffic of their tests. Four ports shaped together to the rate of 8 links give *S* =
-1.23 units a cycle, and with paths of up to about 300 cycles from a grant decision to the last cell
-(370 units) and *P* = 4 the rule asks for about 250 buffers plus 2/5 × ``IDLE_BUDGET`` below the
-level, out of the 472 above the reserve. Values that met it (``FULL_LEVEL`` 424 and
-``IDLE_BUDGET`` 256) stopped every port once 88 buffers were taken, so the top-level tests
-``sustained_link_load`` (0.568 of the link load) and ``skew_and_gap_hold`` (40.0 bytes a cycle)
-missed their rates, and the mesh test ``random_traffic`` lost about 20 packets with reserve drops
-and gap timeouts at any ``IDLE_BUDGET`` of 320 or less, a loss whose cause is not known. So the
-reduced builds keep the earlier values, and ``idle_credit_at_full_level``, which spends the whole
-budget in 257-byte packets at ``FULL_LEVEL``, fails on them. When you build a reduced size for
-your own use, set both registers by the rule.
-
-In ``odd_packets_from_reset`` at the reduced size with ``FULL_LEVEL`` 424 and ``IDLE_BUDGET`` 256,
-*S* is 1.23 units a cycle and at most 240 units were granted and not yet arrived at any of the 58
-reads of the test, so with *P* = 1 the rule asks for 2/5 × (240 + 64 + 256) = 224 buffers against
-the 384 between those values. The test took at most 162 buffers, while the reorder still held its
-first cells, and counted no ``ADMIT_DROPS``.
+The reduced builds meet the rule for packets of every size. Four ports shaped together to the rate
+of 8 links give *S* = 1.23 units a cycle, the port balances take 256 units, and the paths of the
+top-level tests take up to about 300 cycles from a grant decision to the last cell (370 units). At
+*b* = 1 the rule asks for 626 + 409.6 = 1,035.6 buffers against the 1,536 between the reset
+values, and the room left covers a *T* of up to 707 cycles (2,081 cycles at *b* = 2/5).
 
 Staging and output
 ------------------

@@ -29,18 +29,20 @@ They are derived from the sizes in ``afa_pkg`` and listed below for both builds.
      - 1,024
      - 448
    * - ``afa_esched.IDLE_BUDGET``
-     - half a unit for each egress buffer from 4,096 buffers up, else the buffers above the reset
-       ``RESERVE`` in units or 4,608, whichever is less
+     - half a unit for each egress buffer
      - 3,072
-     - 1,888
+     - 1,024
    * - ``afa_ebuf.FULL_LEVEL``
-     - the reset ``RESERVE`` (40) plus three quarters of the egress buffers from 4,096 buffers up,
-       else plus a quarter of them
+     - the reset ``RESERVE`` (40) plus three quarters of the egress buffers
      - 4,648
-     - 168
+     - 1,576
+   * - ``afa_ebuf.PORT_THRESHOLD``
+     - 1,024 cells from 4,096 egress buffers up, else 128
+     - 1,024
+     - 128
 
-The reduced column holds for ``SIZE_SMALL`` and ``SIZE_LAYOUT``, which both have 512 egress
-buffers. The full-size build has 6,144.
+The reduced column holds for ``SIZE_SMALL`` and ``SIZE_LAYOUT``, which both have 512 ingress and
+2,048 egress buffers. The full-size build has 16,384 and 6,144.
 
 The depth limit must let one VOQ request what the links carry over a refresh period and a credit
 round trip. It stops short of the whole ingress buffer to leave room for the other VOQs. The
@@ -429,14 +431,15 @@ Window 9, afa_ebuf
      - default 40
    * - ``0x002``
      - ``PORT_THRESHOLD``
-     - cells per port above which port_full is set, default 1024 (reduced: 128)
+     - cells per port above which port_full is set, default 1,024 (reduced: 128), see the reset
+       values above
    * - ``0x003``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1
    * - ``0x004``
      - ``FULL_LEVEL``
-     - free buffers at or below which every port_full bit is set, default 4,648 (reduced: 168), see
-       the reset values above
+     - free buffers at or below which every port_full bit is set, default 4,648 (reduced: 1,576),
+       see the reset values above
    * - ``0x010/0x011``
      - ``TX_PACKETS lo/hi``
      - counter
@@ -471,7 +474,7 @@ Window 10, afa_esched
      - Fields and reset value
    * - ``0x000``
      - ``IDLE_BUDGET``
-     - units of 64 bytes, default 3,072 (reduced: 1,888), see the reset values above
+     - units of 64 bytes, default 3,072 (reduced: 1,024), see the reset values above
    * - ``0x001``
      - ``CLASS_WEIGHT``
      - [4c+3:4c], default 1

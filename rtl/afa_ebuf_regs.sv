@@ -28,7 +28,7 @@ module afa_ebuf_regs
     output logic           [   EVENT_W-1:0] events
 );
 
-  localparam logic [EBUF_W:0] THRESHOLD_DEFAULT = (EBUF_W + 1)'((SZ.ebufs >= 4096) ? 1024 : SZ.ebufs / 4);
+  localparam logic [EBUF_W:0] THRESHOLD_DEFAULT = (EBUF_W + 1)'((SZ.ebufs >= 4096) ? 1024 : 128);
   localparam logic [EBUF_W:0] FULL_LEVEL_DEFAULT = (EBUF_W + 1)'(full_level_default(SZ.ebufs));
   localparam logic [REG_ADDR_W-1:0] TABLE_BASE = 16'h1000;
 

@@ -48,7 +48,7 @@ package afa_pkg;
       classes: 8,
       voqs: 128,
       ibufs: 512,
-      ebufs: 512,
+      ebufs: 2048,
       contexts: 128,
       flows: 128,
       sysports: 512,
@@ -67,7 +67,7 @@ package afa_pkg;
       classes: 8,
       voqs: 64,
       ibufs: 512,
-      ebufs: 512,
+      ebufs: 2048,
       contexts: 128,
       flows: 64,
       sysports: 512,
@@ -128,26 +128,14 @@ package afa_pkg;
     return (share < DEPTH_LIMIT_MAX) ? share : DEPTH_LIMIT_MAX;
   endfunction
 
-  // Size the buffer level and idle budget for the sizing rule from this many egress buffers up.
-  // A reduced build keeps the level and budget of its tests' traffic instead, because its 512
-  // buffers cannot meet the rule at its own line rate and still leave room for that traffic.
-  localparam int unsigned SIZED_LEVEL_EBUFS = 4096;
-  localparam int unsigned IDLE_BUDGET_PACKETS = 32;
-
   // Stop the ports with three quarters of the egress buffers still free above the reserve
   function automatic int unsigned full_level_default(input int unsigned ebufs);
-    if (ebufs >= SIZED_LEVEL_EBUFS) return BUFFER_RESERVE_DEFAULT + ebufs * 3 / 4;
-    return BUFFER_RESERVE_DEFAULT + ebufs / 4;
+    return BUFFER_RESERVE_DEFAULT + ebufs * 3 / 4;
   endfunction
 
   // Let idle credit take at most a fifth of the egress buffers, at 2/5 of a buffer a unit
   function automatic int unsigned idle_budget_default(input int unsigned ebufs);
-    int unsigned room;
-    int unsigned packets;
-    if (ebufs >= SIZED_LEVEL_EBUFS) return ebufs / 2;
-    room = (ebufs - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES / UNIT_BYTES);
-    packets = IDLE_BUDGET_PACKETS * MAX_PKT_UNITS;
-    return (room < packets) ? room : packets;
+    return ebufs / 2;
   endfunction
 
   // Head announcements run this many packets ahead of a unicast queue's head

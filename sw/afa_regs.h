@@ -250,11 +250,13 @@
 #define AFA_SHAPER_RATE_800G     7530u
 /* Ports that share m_axis (256 bytes a cycle) in equal parts */
 #define AFA_SHAPER_RATE_SHARED(ports) ((8192u + (ports) - 1u) / (ports))
-/* Reset values of the buffer level and the idle budget, which follow the egress buffer count */
+/* Reset values that follow the egress buffer count */
 #define AFA_DEFAULT_FULL_LEVEL_FULL     4648u
-#define AFA_DEFAULT_FULL_LEVEL_REDUCED  168u
+#define AFA_DEFAULT_FULL_LEVEL_REDUCED  1576u
 #define AFA_DEFAULT_IDLE_BUDGET_FULL    3072u
-#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 1888u
+#define AFA_DEFAULT_IDLE_BUDGET_REDUCED 1024u
+#define AFA_DEFAULT_PORT_THRESHOLD_FULL    1024u
+#define AFA_DEFAULT_PORT_THRESHOLD_REDUCED 128u
 #define AFA_DEFAULT_RESEND_WAIT  72u
 
 #endif

@@ -276,11 +276,10 @@ TABLE_ADDRESS = {
 # Reset values that follow the build size, for a size dictionary such as SystemConfig.size
 BUFFER_RESERVE_DEFAULT = 40
 DEPTH_LIMIT_MAX = 1024
-IDLE_BUDGET_PACKETS = 32
 CELL_BYTES = 256
 UNIT_BYTES = 64
 MAX_PKT_UNITS = 9216 // UNIT_BYTES
-SIZED_LEVEL_EBUFS = 4096
+SIZED_THRESHOLD_EBUFS = 4096
 
 
 def depth_limit_default(size):
@@ -289,21 +288,19 @@ def depth_limit_default(size):
 
 
 def idle_budget_default(size):
-    """Reset IDLE_BUDGET in units: half a unit a buffer from SIZED_LEVEL_EBUFS buffers up, so
-    that idle credit spent at 2/5 of a buffer a unit takes at most a fifth of the egress buffers,
-    and below that the buffers above the reserve or 32 maximum packets, whichever is less."""
-    if size["ebufs"] >= SIZED_LEVEL_EBUFS:
-        return size["ebufs"] // 2
-    room = (size["ebufs"] - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES // UNIT_BYTES)
-    return min(IDLE_BUDGET_PACKETS * MAX_PKT_UNITS, room)
+    """Reset IDLE_BUDGET in units: half a unit a buffer, so that idle credit spent at 2/5 of a
+    buffer a unit takes at most a fifth of the egress buffers."""
+    return size["ebufs"] // 2
 
 
 def full_level_default(size):
-    """Reset FULL_LEVEL in buffers: the reserve and three quarters of the egress buffers from
-    SIZED_LEVEL_EBUFS buffers up, and the reserve and a quarter of them below that."""
-    if size["ebufs"] >= SIZED_LEVEL_EBUFS:
-        return BUFFER_RESERVE_DEFAULT + size["ebufs"] * 3 // 4
-    return BUFFER_RESERVE_DEFAULT + size["ebufs"] // 4
+    """Reset FULL_LEVEL in buffers: the reserve and three quarters of the egress buffers."""
+    return BUFFER_RESERVE_DEFAULT + size["ebufs"] * 3 // 4
+
+
+def port_threshold_default(size):
+    """Reset PORT_THRESHOLD in cells: 1,024 from SIZED_THRESHOLD_EBUFS buffers up, else 128."""
+    return 1024 if size["ebufs"] >= SIZED_THRESHOLD_EBUFS else 128
 
 
 def sized_defaults(size):
@@ -312,6 +309,7 @@ def sized_defaults(size):
         IBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
         EBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
         EBUF_FULL_LEVEL: full_level_default(size),
+        EBUF_PORT_THRESHOLD: port_threshold_default(size),
         IBUF_DEPTH_LIMIT: depth_limit_default(size),
         ESCHED_IDLE_BUDGET: idle_budget_default(size),
     }

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 SMALL = {
     "links": 8, "adapters": 16, "ports": 4, "classes": 8, "voqs": 128, "ibufs": 512,
-    "ebufs": 512, "contexts": 128, "flows": 128, "sysports": 512, "mc_groups": 64,
+    "ebufs": 2048, "contexts": 128, "flows": 128, "sysports": 512, "mc_groups": 64,
 }
 
 DEFAULT_TIMERS = {

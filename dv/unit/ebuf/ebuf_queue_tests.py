@@ -20,7 +20,7 @@ class QueueEnv:
         self.rng = random.Random(name)
         self.full = int(dut.FULL_SIZE.value) == 1
         self.ports = 32 if self.full else 4
-        self.buffers = 6144 if self.full else 512
+        self.buffers = 6144 if self.full else 2048
         self.free = deque(self.rng.sample(range(self.buffers), self.buffers))
         self.returning = []
         self.fifos = {}

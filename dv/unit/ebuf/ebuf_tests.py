@@ -111,25 +111,26 @@ async def bank_yield_near_full(dut):
 
     cocotb.start_soon(watch())
 
-    # Fill most buffers with cells held in the reorder stand-in
+    # Fill all but 32 buffers with cells held in the reorder stand-in
     env.auto_release = False
+    hold = EBUFS - 32
     first = []
-    for index in range(70):
+    for index in range(hold // 7 + 2):
         first += split_cells(random_bytes(env.rng, 256 * 7), 1 + index % 6, index % 2,
                              index % PORTS)
-    dut._log.info("holding %d cells", len(first))
-    await env.send_all(first[:480])
+    dut._log.info("holding %d of %d cells", hold, len(first))
+    await env.send_all(first[:hold])
     await env.clocks(20)
     free = await env.reg_read(FREE_BUFFERS)
     dut._log.info("free buffers after fill: %d", free)
-    assert free == EBUFS - 480
+    assert free == EBUFS - hold
 
     # Release the held cells while more arrive and the buffer hits full
     env.auto_release = True
     for buffer, cell in env.held:
         env.release(REL_DELIVER, buffer, cell)
     env.held = []
-    await env.send_all(first[480:])
+    await env.send_all(first[hold:])
     more = []
     for index in range(60):
         more += split_cells(random_bytes(env.rng, 256 * 6), 8 + index % 4, 2, index % PORTS)

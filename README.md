@@ -84,7 +84,7 @@ find. `$FLOW_HOME` must hold the OpenROAD flow scripts, because `make elab` and 
 use them.
 
 Unit testbenches run at the reduced size `afa_pkg::SIZE_SMALL` (8 links, 16 adapters, 4 ports,
-512 buffers each way). Some reorder, isched and ebuf tests also run at full size, and the req,
+512 ingress and 2,048 egress buffers). Some reorder, isched and ebuf tests also run at full size, and the req,
 rxarb and esched tests also at the layout size `SIZE_LAYOUT` (2 links, 64 VOQs, 64 flows). The
 top-level tests connect two `afa_top` instances at the reduced size through a Python model of a three-stage
 Clos fabric with Python peer adapters (`dv/top/test_top.py`, `test_top_faults.py`,
