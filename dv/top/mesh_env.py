@@ -83,7 +83,14 @@ class WideSink(AxiStreamSink):
         while True:
             pause_sample = bool(self.pause)
             await clock_edge
-            if bus.tready.value and bus.tvalid.value:
+
+            # Drop a packet cut by a core reset, and take no beat during the reset
+            in_reset = not self.adapter.rst_n.value
+            if in_reset and frame is not None:
+                self.env.log.info("adapter %d: %d beats of a packet cut by its core reset "
+                                  "dropped", self.adapter.adapter_id, len(frame.tuser))
+                frame = None
+            if not in_reset and bus.tready.value and bus.tvalid.value:
                 tuser = bus.tuser.value.to_unsigned()
                 if frame is None:
                     frame = AxiStreamFrame(bytearray(), [], [], [], [])
