@@ -78,43 +78,61 @@ async def conclude(env, problems, allow_loss=False, limit=30000):
 
 # Idle credit spent while the egress buffer sits at FULL_LEVEL
 
-# A 257-byte packet is charged 5 units and takes two buffers
+# Buffers a unit of requested credit can take: a 257-byte packet is charged 5 units and takes two
+# buffers, a packet of 64 bytes alone in its cell is charged 1 unit and takes one
 ODD_BUFFERS_PER_UNIT = 2 / 5
+SMALL_BUFFERS_PER_UNIT = 1
+IDLE_BUFFERS_PER_UNIT = 2 / 5
 WARM_LENGTH = 64
+SMALL_LENGTH = 64
+JUMBO_LENGTH = 9216
 FILL_CLASS = 0
 IDLE_CLASSES = range(1, 8)
-FILL_GAP = 12
+
+# Cycles between rounds of the fill, one packet a port a round. A takes one 64-byte packet a
+# cycle at most, so the small packets come every cycle.
+ODD_FILL_GAP = 12
+SMALL_FILL_GAP = 4
 LEVEL_POLL = 4
 SPEND_SETTLE = 800
 STATUS_SETTLE = 3
 
 
-async def spend_idle_credit(env, peer, voq, port, tclass, spent):
-    """Offer 257-byte packets one at a time, each when the VOQ is empty, until the VOQ's credit
-    is used up. Each packet therefore starts idle while any credit is left."""
+async def spend_idle_credit(env, peer, voq, port, tclass, spent, length, last_length):
+    """Offer packets of `length` bytes one at a time, each when the VOQ is empty, until the VOQ's
+    credit is used up. Each packet therefore starts idle while any credit is left. With
+    last_length set, the last unit of credit starts one packet of that length instead."""
     queue = env.peers[peer].voqs[voq]
     start = queue.dequeued
     index = 0
     while True:
         if not queue.packets and queue.dequeued == queue.enqueued:
-            if count_diff(queue.credit, queue.dequeued) <= 0:
+            room = count_diff(queue.credit, queue.dequeued)
+            if room <= 0:
                 break
-            env.offer(env.packet(peer, B, ODD_LENGTH, port=port, tclass=tclass,
+            size = last_length if last_length and room == 1 else length
+            enqueued = queue.enqueued
+            env.offer(env.packet(peer, B, size, port=port, tclass=tclass,
                                  seed=f"spend-tern-{peer}-{voq}-{index}"))
             index += 1
+
+            # Wait for the packet to reach the VOQ, because a small one waits for packing first
+            while queue.enqueued == enqueued:
+                await env.cycles(1)
         await env.cycles(1)
     spent[(peer, voq)] = count_diff(queue.dequeued, start)
 
 
-async def fill_from_a(env, ports, stop):
-    """Keep A's VOQs toward every port of B backlogged with 257-byte packets until stop is set."""
+async def fill_from_a(env, ports, stop, length, gap):
+    """Keep A's VOQs toward every port of B backlogged with packets of `length` bytes until stop
+    is set."""
     index = 0
     while not stop[0]:
         for port in ports:
-            env.offer(env.packet(A, B, ODD_LENGTH, port=port, tclass=FILL_CLASS,
+            env.offer(env.packet(A, B, length, port=port, tclass=FILL_CLASS,
                                  seed=f"fill-heron-{port}-{index}"))
         index += 1
-        await env.cycles(FILL_GAP)
+        await env.cycles(gap)
 
 
 @cocotb.test()
@@ -124,13 +142,33 @@ async def idle_credit_at_full_level(dut):
 
     Python peers 2 and 3 each send one 64-byte packet on 28 flows, more than IDLE_BUDGET lets
     hold idle credit, so the idle credit of B's flows fills the budget. B's m_axis_tready is then
-    held low and A fills B's buffer through all four ports until FREE_BUFFERS reads FULL_LEVEL or
-    less. In that cycle every flow that holds idle credit starts spending it, one packet at a
-    time so that each packet starts idle. B must take every cell, count no ADMIT_DROPS and
-    deliver every packet once its output runs again, and the reset values must meet the sizing
-    rule of the egress guide with the credit in flight that the test measures.
+    held low and A fills B's buffer with 257-byte packets through all four ports until
+    FREE_BUFFERS reads FULL_LEVEL or less. In that cycle every flow that holds idle credit starts
+    spending it, one packet at a time so that each packet starts idle. B must take every cell,
+    count no ADMIT_DROPS and deliver every packet once its output runs again, and the reset
+    values must meet the sizing rule of the egress guide with the credit in flight that the test
+    measures.
     """
-    env = FeatureEnv(dut, "idle_credit_at_full_level", forfeit=0, max_cycles=50000)
+    await spend_at_full_level(dut, "idle_credit_at_full_level", ODD_LENGTH, ODD_FILL_GAP,
+                              ODD_BUFFERS_PER_UNIT, ODD_LENGTH, None)
+
+
+@cocotb.test()
+async def idle_credit_at_full_level_small_packets(dut):
+    """The same spend at FULL_LEVEL with the packet sizes that take the most buffers a unit.
+
+    A fills B's buffer with 64-byte packets, one to a cell, so that the granted credit in flight
+    takes a buffer a unit. Every flow that holds idle credit spends it in 64-byte packets and
+    starts a 9,216-byte packet with its last unit, so a flow that holds k units takes k + 35
+    buffers. The sizing rule is checked at b = 1.
+    """
+    await spend_at_full_level(dut, "idle_credit_at_full_level_small_packets", SMALL_LENGTH,
+                              SMALL_FILL_GAP, SMALL_BUFFERS_PER_UNIT, SMALL_LENGTH, JUMBO_LENGTH)
+
+
+async def spend_at_full_level(dut, name, fill_length, fill_gap, buffers_per_unit, spend_length,
+                              last_length):
+    env = FeatureEnv(dut, name, forfeit=0, max_cycles=50000)
     await env.bring_up()
     rtl_b = env.rtl_of(B)
     depth = await env.rtl_of(A).read(regs.IBUF_DEPTH_LIMIT)
@@ -186,11 +224,12 @@ async def idle_credit_at_full_level(dut):
     watch = cocotb.start_soon(buffer_watch(env, rtl_b, samples, lambda: watching[0],
                                            LEVEL_POLL))
     stop_fill = [False]
-    fill = cocotb.start_soon(fill_from_a(env, ports, stop_fill))
+    fill = cocotb.start_soon(fill_from_a(env, ports, stop_fill, fill_length, fill_gap))
     baseline = sum(ledger.granted.values()) - sum(ledger.arrived.values())
     in_flight = 0
     start = env.now
-    env.log.info(f"cycle {start}: B's output stopped, A fills B through ports {list(ports)}")
+    env.log.info(f"cycle {start}: B's output stopped, A fills B through ports {list(ports)} "
+                 f"with {fill_length}-byte packets")
     while not samples or samples[-1][1] > full_level:
         assert env.now - start < 8000, f"B's free buffers at {samples[-1][1]} after 8,000 cycles"
         outstanding = sum(ledger.granted.values()) - sum(ledger.arrived.values()) - baseline
@@ -201,7 +240,8 @@ async def idle_credit_at_full_level(dut):
 
     # Spend every flow's idle credit at once
     spent = {}
-    spenders = [cocotb.start_soon(spend_idle_credit(env, peer, voq, port, tclass, spent))
+    spenders = [cocotb.start_soon(spend_idle_credit(env, peer, voq, port, tclass, spent,
+                                                    spend_length, last_length))
                 for (peer, voq), (port, tclass, _) in holders.items()]
     stop_fill[0] = True
     await fill
@@ -227,11 +267,12 @@ async def idle_credit_at_full_level(dut):
 
     # Check the sizing rule with the reset values and the measured credit in flight
     shaped = sum(rates) / (CREDIT_PHASE / SHAPER_CREDIT_UNITS)
-    need = ODD_BUFFERS_PER_UNIT * (in_flight + 64 * len(ports) + budget)
+    need = (buffers_per_unit * (in_flight + 64 * len(ports))
+            + IDLE_BUFFERS_PER_UNIT * budget)
     env.log.info(f"sizing rule: FULL_LEVEL - RESERVE = {full_level - reserve}, "
-                 f"b x (S x T + 64 x P + IDLE_BUDGET) = 2/5 x ({in_flight} + 64 x {len(ports)} + "
-                 f"{budget}) = {need:.0f}, S {shaped:.3f} units a cycle, T about "
-                 f"{in_flight / shaped:.0f} cycles")
+                 f"b x (S x T + 64 x P) + 2/5 x IDLE_BUDGET = {buffers_per_unit:g} x "
+                 f"({in_flight} + 64 x {len(ports)}) + 2/5 x {budget} = {need:.0f}, "
+                 f"S {shaped:.3f} units a cycle, T about {in_flight / shaped:.0f} cycles")
     if full_level - reserve < need:
         problems.append(f"FULL_LEVEL {full_level} less RESERVE {reserve} is "
                         f"{full_level - reserve} buffers, the sizing rule asks for {need:.0f}")

@@ -12,6 +12,7 @@ import test_top  # noqa: E402
 # Cocotb tests of buffer_tests, one group per pytest entry so that xdist runs them side by side
 GROUPS = {
     "full_level": ["idle_credit_at_full_level"],
+    "full_level_small": ["idle_credit_at_full_level_small_packets"],
     "ignores_credit": ["source_ignores_credit_toward_a"],
     "reset_burst": ["peer_resets_in_one_walk"],
     "control_flood": ["control_flood_beside_data"],
@@ -20,9 +21,6 @@ GROUPS = {
 
 # Groups that fail on this RTL, with the measured figure and the reason
 PENDING = {
-    "full_level": "the reduced build keeps FULL_LEVEL 168 and IDLE_BUDGET 1,888, which break the "
-                  "sizing rule of the egress guide (128 buffers above RESERVE against 992 asked), "
-                  "and the spend took B to 30 free buffers with 60 ADMIT_DROPS",
     "ignores_credit": "the destination does not police a source that ignores its credit, so the "
                       "flood took 478 of A's 512 buffers and B, which keeps to its credit, lost a "
                       "packet to ADMIT_DROPS (88 counted)",
