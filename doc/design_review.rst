@@ -203,7 +203,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - medium
      - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound.
      - ``doc/credit.rst`` (Bounds) states that the bounds assume that every source keeps to the start rule and that the destination does not police it, and ``doc/interface.rst`` (Data beyond credit) says which buffers such data takes and which packets are then refused. No design change.
-     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. Top ``source_ignores_credit_at_egress``: peer 2 sends 304 units beyond its credit to B, which delivers them, counts nothing and grants them as a request. Top ``source_ignores_credit_toward_a`` (expected failure): peer 2 floods A with 7,784 units beyond its credit while A's output drains less than the flood, A holds up to 481 of its 512 egress buffers and counts 85 ``ADMIT_DROPS``, one of them a packet of peer 3, which keeps to its credit
+     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. Top ``source_ignores_credit_at_egress``: peer 2 sends 304 units beyond its credit to B, which delivers them, counts nothing and grants them as a request. Top ``source_ignores_credit_toward_a`` (expected failure): peer 2 floods A with 9,368 units beyond its credit while A's output drains less than the flood, A holds up to 1,197 of its 2,048 egress buffers, ``FULL_LEVEL`` stops A's ports until the flood's data drain, and B and peer 3, which keep to their credit, lose 31 packets at their own ingress reserve
    * - C9
      - high
      - No ``make perf`` result was given for the rule with cut tokens, so the bound on credit entries and the control load rested on arithmetic only.

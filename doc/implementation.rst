@@ -435,6 +435,13 @@ SYNTH_UNITS="spray ebuf pkt_in" AFA_SIZE=SMALL`` on a copy of revision 33d9cfc. 
 ``afa_ebuf`` meets 2,353 ps before placement with +696 ps. The other units have 1,176
 (``afa_csr``) to 16,530 (``afa_spray``) ports, the same at both reduced sizes.
 
+Every ``afa_ebuf`` figure at a reduced size in this guide was taken with 512 egress buffers. The
+reduced builds now have 2,048, so that their reset ``FULL_LEVEL`` and ``IDLE_BUDGET`` meet the
+sizing rule of the egress buffer guide (Sizing the buffer level), and the unit has not been
+synthesized again. By the mapping rule above its data banks grow from 36 to 72
+``fakeram7_256x256`` macros and its register files from 102 to 202, because the pointer copies,
+the queue link and descriptor tables and the free lists have four times the rows.
+
 Layout size
 ~~~~~~~~~~~
 

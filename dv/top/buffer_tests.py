@@ -308,7 +308,7 @@ HONEST_CLASSES = 4
 HONEST_LENGTHS = (1000, 2000)
 QUARTER_READY = (False, True, True, True)
 BASE_CYCLES = 3000
-FLOOD_CYCLES = 5000
+FLOOD_CYCLES = 6000
 AFTER_CYCLES = 3000
 FLOOD_POLL = 32
 
@@ -321,7 +321,7 @@ async def offer_steady(env, pacer, stop):
 
 @cocotb.test()
 async def source_ignores_credit_toward_a(dut):
-    """Peer 2 ignores its credit and floods one VOQ toward A at 100 bytes a cycle for 5,000
+    """Peer 2 ignores its credit and floods one VOQ toward A at 100 bytes a cycle for 6,000
     cycles, while B and peer 3 send A half the line rate within their credit. A's output is
     ready one cycle in four, so it drains less than the flood alone.
 

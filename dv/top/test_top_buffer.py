@@ -22,8 +22,9 @@ GROUPS = {
 # Groups that fail on this RTL, with the measured figure and the reason
 PENDING = {
     "ignores_credit": "the destination does not police a source that ignores its credit, so the "
-                      "flood took 478 of A's 512 buffers and B, which keeps to its credit, lost a "
-                      "packet to ADMIT_DROPS (88 counted)",
+                      "flood took 1,197 of A's 2,048 buffers, FULL_LEVEL stopped every port of A "
+                      "while it drained, and B and peer 3, which keep to their credit, lost 31 "
+                      "packets at their own ingress reserve (no ADMIT_DROPS at A)",
 }
 
 

@@ -217,10 +217,11 @@ it runs in every CI pass without failing it.
   (`doc/interface.rst`, Multicast cells). Strict expected failure.
 - **Source that ignores its credit:** the destination does not police a source that sends beyond
   its credit (`doc/interface.rst`, Data beyond credit). A peer that floods A at 100 bytes a cycle
-  past its credit takes up to 478 of A's 512 egress buffers, and B, which keeps to its credit,
-  loses one packet to `ADMIT_DROPS` (88 counted), while `FULL_LEVEL` stops every port's grants and
-  the well-behaved sources fall from 36.8 to 15.1 bytes a cycle (`source_ignores_credit_toward_a`,
-  strict expected failure). A check with one credit balance per source was built and taken out
+  past its credit for 6,000 cycles takes up to 1,197 of A's 2,048 egress buffers. `FULL_LEVEL`
+  stops every port's grants until the flood's data drain, so the well-behaved sources fall from
+  36.6 to 15.3 bytes a cycle during the flood and to 0 in the 3,000 cycles after it, and B and
+  peer 3, which keep to their credit, lose 31 packets at their own ingress reserve
+  (`source_ignores_credit_toward_a`, strict expected failure). A check with one credit balance per source was built and taken out
   again, because it refused packets of sources that keep to their credit (`doc/design_review.rst`,
   S1 to S5). The check must be made per flow and count the credit that a flow adopts.
 - **Timing:** before placement, at the slow corner, the reduced top met 2,353 ps on all of its
@@ -263,18 +264,13 @@ it runs in every CI pass without failing it.
   of −1,024 credits is reached over several statuses
   (`balance_floor_after_restored_idle`). The egress occupancy that the data of a source that
   ignores its credit takes (C8) is measured by `source_ignores_credit_toward_a` (see above).
-- **Egress buffer level of the reduced builds:** at full size the reset `FULL_LEVEL` (4,648) and
-  `IDLE_BUDGET` (3,072) meet the sizing rule of `doc/egress.rst` (Sizing the buffer level) for
-  packets of every size. The 512 buffers of `SIZE_SMALL` and `SIZE_LAYOUT` cannot meet it at their
-  own line rate and leave room for the tests' traffic, so the reduced builds keep 168 and 1,888.
-  When sources spend the whole budget in 257-byte packets while B sits at `FULL_LEVEL`, B falls to
-  30 free buffers and refuses 60 packets (`idle_credit_at_full_level`, strict expected failure).
-  With values that meet the rule (424 and 256) and an admission floor in the ingress buffer (below),
-  that test passes and the mesh test `random_traffic` delivers every packet (the loss of about 20
-  packets seen earlier was not reproduced). But then only one
-  VOQ can hold idle credit at a time, so the mesh `latency` test finds its second VOQ without
-  credit, and `skew_and_gap_hold` carries 34.2 bytes a cycle against 70.6. A larger egress buffer
-  in the reduced builds is the likely way out, and it was not tried.
+- **Buffer level at full size with small packets:** the full-size reset values (`FULL_LEVEL`
+  4,648, `IDLE_BUDGET` 3,072) meet the sizing rule of `doc/egress.rst` (Sizing the buffer level)
+  for a *T* of up to 1,739 cycles when every packet is longer than 192 bytes, but for a *T* of
+  only 361 cycles when packets of 64 bytes or fewer travel alone in their cells. At one buffer a
+  unit, 800 Gb/s of granted credit over 1,739 cycles alone takes more than the 6,144 buffers. The
+  reduced builds meet the rule for packets of every size, and `idle_credit_at_full_level` and
+  `idle_credit_at_full_level_small_packets` test both cases there.
 - **Mutants:** `dv/mutants/mutants.tsv` holds 29 of the 30 drawn faults, because the line of m13
   left `afa_ebuf_read` with the four-bank read, and no row has been drawn in its place yet. 23 run
   in CI and all 23 are caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes,
