@@ -26,8 +26,9 @@ KNOWN_FAILURES = {
                         "of B on link 0 of A, and unicast cells that wait behind them past the "
                         "gap timeout are lost (110 packets never delivered)",
     "skew_hold": "with the status intake of every cycle and four cut tokens a credit in "
-                 "afa_esched, the run carries 65.8 bytes a cycle against the 70.6 asked; a copy of "
-                 "this revision with the earlier afa_esched passes, and the cause is not isolated",
+                 "afa_esched, the run carries 63.0 bytes a cycle against the 70.6 asked (65.8 with "
+                 "IDLE_BUDGET 1,888); a copy of an earlier revision with the earlier afa_esched "
+                 "passes, and the cause is not isolated",
 }
 
 

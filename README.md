@@ -205,9 +205,9 @@ it runs in every CI pass without failing it.
   draw a new seed at every start, as before, so CI does not repeat that state. This is data
   corruption and must be mended before a release.
 - **Test that fails since the status intake change:** with the status intake of every cycle and
-  four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 65.8 bytes a
-  cycle against the 70.6 it asks (a copy of an earlier revision with the earlier `afa_esched`
-  passes). Its cause is not isolated, and it is not the lost dormancy clear of `afa_req` that made
+  four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 63.0 bytes a
+  cycle against the 70.6 it asks, and 65.8 with `IDLE_BUDGET` at 1,888 instead of its reset value
+  of 1,024 (a copy of an earlier revision with the earlier `afa_esched` passes). Its cause is not isolated, and it is not the lost dormancy clear of `afa_req` that made
   the full-size `ingress_latency` miss before (that test now passes, 26 to 39 cycles). Strict
   expected failure.
 - **Multicast copies gathered on one link of a member:** `multicast_gathered_link_hashed` places the
