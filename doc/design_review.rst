@@ -73,7 +73,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.
      - A packet starts only when its credit covers it, or a maximum packet while it is still arriving, and idle credit is capped by a budget that also counts one maximum packet per idle-start flow.
-     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the same 32 packets (1,152 cells) exceed the 512 egress buffers, so a reduced build needs a smaller ``IDLE_BUDGET``. Top ``credit_overshoot_onset`` and ``credit_overshoot_default_budget`` on the reduced build: 14 Python sources start a 9,216-byte packet each toward one port of an RTL adapter at once, 11 of them on idle credit with ``IDLE_BUDGET`` sized to the egress buffer and all 14 at the reset value, with no egress drop and every packet delivered.
+     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the reset ``IDLE_BUDGET`` of 1,024 units admits at least five such sources. Top ``credit_overshoot_onset`` and ``credit_overshoot_default_budget`` on the reduced build: 14 Python sources start a 9,216-byte packet each toward one port of an RTL adapter at once, all 14 on idle credit with ``IDLE_BUDGET`` sized to the egress buffer and 6 at the reset value, with no egress drop and every packet delivered.
    * - B3
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.

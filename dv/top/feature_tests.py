@@ -402,7 +402,8 @@ async def credit_overshoot_onset(dut):
 
 @cocotb.test()
 async def credit_overshoot_default_budget(dut):
-    """The same onset with the reset IDLE_BUDGET, which admits one source on idle credit."""
+    """The same onset with the reset IDLE_BUDGET, which admits at least five sources on idle
+    credit."""
     await overshoot_run(dut, "credit_overshoot_default_budget", sized_budget=False)
 
 
