@@ -73,7 +73,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - critical
      - Letting any credit start a packet let 255 sources each send 9,216 bytes on one 2 KiB credit, 2.35 MB into a 1.5 MiB egress buffer.
      - A packet starts only when its credit covers it, or a maximum packet while it is still arriving, and idle credit is capped by a budget that also counts one maximum packet per idle-start flow.
-     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the same 32 packets (1,152 cells) exceed the 512 egress buffers, so a reduced build needs a smaller ``IDLE_BUDGET``. Top ``credit_overshoot_onset`` and ``credit_overshoot_default_budget`` on the reduced build: 14 Python sources start a 9,216-byte packet each toward one port of an RTL adapter at once, 11 of them on idle credit with ``IDLE_BUDGET`` sized to the egress buffer and all 14 at the reset value, with no egress drop and every packet delivered.
+     - top ``random_hotspot``; ``ebuf`` unit ``credit_overshoot_onset`` at full size, with early staging: the 32 sources the default idle budget admits each start a 9,216-byte packet toward one port, and every cell is taken and delivered with the output stalled and with it ready 30 percent of the time. At the reduced size the reset ``IDLE_BUDGET`` of 1,024 units admits at least five such sources. Top ``credit_overshoot_onset`` and ``credit_overshoot_default_budget`` on the reduced build: 14 Python sources start a 9,216-byte packet each toward one port of an RTL adapter at once, all 14 on idle credit with ``IDLE_BUDGET`` sized to the egress buffer and 6 at the reset value, with no egress drop and every packet delivered.
    * - B3
      - high
      - About 2,400 held cells in 1,024 sets of eight overflowed a set in roughly half of all gap events, with no overflow path.
@@ -203,7 +203,7 @@ The last column names the test or run that covers each finding. Where a test fai
      - medium
      - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound.
      - ``doc/credit.rst`` (Bounds) states that the bounds assume that every source keeps to the start rule and that the destination does not police it, and ``doc/interface.rst`` (Data beyond credit) says which buffers such data takes and which packets are then refused. No design change.
-     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. Top ``source_ignores_credit_at_egress``: peer 2 sends 304 units beyond its credit to B, which delivers them, counts nothing and grants them as a request. Top ``source_ignores_credit_toward_a`` (expected failure): peer 2 floods A with 7,784 units beyond its credit while A's output drains less than the flood, A holds up to 481 of its 512 egress buffers and counts 85 ``ADMIT_DROPS``, one of them a packet of peer 3, which keeps to its credit
+     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. Top ``source_ignores_credit_at_egress``: peer 2 sends 304 units beyond its credit to B, which delivers them, counts nothing and grants them as a request. Top ``source_ignores_credit_toward_a`` (expected failure): peer 2 floods A with 9,368 units beyond its credit while A's output drains less than the flood, A holds up to 1,197 of its 2,048 egress buffers, ``FULL_LEVEL`` stops A's ports until the flood's data drain, and B and peer 3, which keep to their credit, lose 31 packets at their own ingress reserve
    * - C9
      - high
      - No ``make perf`` result was given for the rule with cut tokens, so the bound on credit entries and the control load rested on arithmetic only.

@@ -84,8 +84,14 @@ class WideSink(AxiStreamSink):
         while True:
             pause_sample = bool(self.pause)
             await clock_edge
-            if bus.tready.value and bus.tvalid.value and not self.adapter.rst_n.value:
-                # Record a beat offered in reset apart, because it belongs to no packet
+
+            # Drop a packet cut by a core reset, and record a beat offered in reset apart
+            in_reset = not self.adapter.rst_n.value
+            if in_reset and frame is not None:
+                self.env.log.info("adapter %d: %d beats of a packet cut by its core reset "
+                                  "dropped", self.adapter.adapter_id, len(frame.tuser))
+                frame = None
+            if in_reset and bus.tready.value and bus.tvalid.value:
                 self.reset_errors.append(f"m_axis beat at cycle {self.env.cycle} with rst_n low")
             elif bus.tready.value and bus.tvalid.value:
                 tuser = bus.tuser.value.to_unsigned()
