@@ -744,10 +744,10 @@ Resets
 Bounds
 ~~~~~~
 
-The bounds below assume that every source keeps to the start rule. The destination does not police
-it. A source that sends beyond its credit is charged for the data only when a status shows it,
-after the data has arrived, and the egress buffer holds that data outside the ``IDLE_BUDGET``
-bound.
+The bounds below assume that every source keeps to the start rule. A source that sends beyond its
+credit is charged for the data only when a status shows it, after the data has arrived. The egress
+buffer admits a flow's packets only up to its grants and ``POLICE_START`` and refuses the rest, as
+the interface specification (Data beyond credit) gives.
 
 .. list-table::
    :header-rows: 1

@@ -53,10 +53,156 @@ multicast entry, so up to 32 multicast packets can be open at once.
      - The open packet is freed, and the buffer too when ``has_buffer`` is set. A refusing context
        stops refusing.
 
-A complete packet with a poisoned cell, or with more than 36 cells, is freed and counted in
-``POISON_DROPS``. A multicast packet whose group has no valid ``MC_PORT`` entry is freed and counted
+A packet that is still open when a 37th cell of its context is released is freed together with
+that cell and counted in ``POISON_DROPS``, and the later cells of the packet find no packet open
+and are freed. An open packet therefore never holds more than 36 buffers. A complete packet with a
+poisoned cell is freed and counted in ``POISON_DROPS``. A multicast packet whose group has no valid ``MC_PORT`` entry is freed and counted
 in ``MC_UNMAPPED_DROPS``, unless it is also poisoned, in which case only ``POISON_DROPS`` counts it.
 Every other complete packet is queued.
+
+Admission by flow credit
+------------------------
+
+``afa_ebuf_police`` sits between ``rel`` and the release stage and refuses the packets of a flow
+that has taken more than its credit. The flow is the one of the credit protocol, found from the
+cell's source adapter, ``port`` and ``tclass`` through the ``FLOW`` table. For every flow it
+keeps a balance *B* in units of 64 bytes:
+
+* the flow's adoption starts the check with *B* = ``POLICE_START``;
+* a grant to the flow adds the units it raised G by (32, or R − G for a cut grant);
+* an admitted cell of the flow takes away ⌈``length``/64⌉ units, as Q does at the source;
+* *B* never rises above ``POLICE_CEILING``.
+
+A unicast packet whose first cell is released while *B* is 0 or less is refused. Its first cell
+is passed on as ``REL_ABORT`` with its buffer, which frees the cell and any packet of the context
+left open, and ``POLICE_DROPS`` counts the packet. The later cells of a refused packet find no
+packet open and are freed, and they cost the flow nothing. A packet that is admitted runs to its
+end, or to its 36th cell (Release decisions), whatever *B* becomes. This is the start rule seen
+from the destination (credit section, Start rule): a packet may start while C − Q is above 0, and
+the flow may then overdraw by less than one maximum packet, so *B* of a flow that keeps to its
+credit stays above −144.
+
+The check applies only to a flow that has adopted a status since reset or since its ``FLOW`` entry
+was written. Until then its cells are neither checked nor counted, because the destination has not
+granted the credit they were sent on. Multicast takes no credit and is not checked. Cells that
+``afa_reorder`` drops, and packets refused at the reserve after the check, are counted as
+admitted, because the source spent credit on them.
+
+Per-flow state
+~~~~~~~~~~~~~~
+
+The counts are kept relative to the flow's last adoption. *B* is the grants since the adoption
+(T) less the admitted units (A), plus ``POLICE_START``. A cell that finds *B* above
+``POLICE_CEILING`` first raises A until *B* equals the ceiling. Between two cells of a flow only
+grants change *B*, so this gives the same *B* as a ceiling applied at every grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Table
+     - Kept in
+     - Contents
+   * - key map
+     - RAM, {source, port, class}
+     - the flow number last written with that key
+   * - key copy
+     - RAM, by flow
+     - valid, source, port and class of the ``FLOW`` entry, to check a key map entry that a later
+       write has left behind
+   * - grant total T
+     - two RAMs, by flow
+     - 24 bits, one copy for the grant path and one for the release path
+   * - taken A
+     - RAM, by flow
+     - 24 bits and a flag set while the flow's packet is refused
+   * - armed, fresh grant, fresh release
+     - flops, by bank and row as in the flow table
+     - the flow is checked, no grant has been counted since the adoption, the next cell starts
+       A afresh
+
+The key map holds one entry per source, port and class (65,536 at ``SIZE_FULL``, 512 at
+``SIZE_SMALL``) and needs no clearing at reset, because an entry counts only when the key copy
+of the flow it names holds the same key and is valid. Reset clears the flags, so every flow is
+unchecked until its next adoption.
+
+``afa_esched`` reports three events on ``police``: each grant with its flow and units, the flows
+that adopt in a cycle (up to one per bank), and each ``FLOW`` write. An adoption sets the three
+flags of its flow. The next grant then sets T to its own units instead of adding them, and the next
+cell sets A to 0 and reads T as 0 while no grant has been counted. A ``FLOW`` write writes the key
+copy and the key map and clears the flow's flags. A grant reported in the cycle of its flow's
+adoption is not counted, which ``POLICE_START`` covers.
+
+Pipeline
+~~~~~~~~
+
+A release passes three stages. The first registers it and reads the key map. The second reads the
+key copy, T and A of the flow named. The third decides, passes the release on and writes A. The
+stages move together whenever the third is empty or the release stage takes its release, so
+``rel.ready`` follows the release stage and a release takes two cycles longer to reach it. The A
+written by a release is forwarded to the release behind it, whose read met the write. The grant
+path reads T in the cycle after the grant's report and writes both copies in the next, with the
+same forwarding. A grant counts for the release path from the cycle after that write, which is far
+earlier than a cell sent on it can arrive.
+
+Setting the registers
+~~~~~~~~~~~~~~~~~~~~~
+
+A flow that keeps to its credit is never refused while both of these hold:
+
+* ``POLICE_START`` covers what the flow may send after its adoption without a later grant: the
+  credit its source held unused when it built the status, the cells then on their way, and one
+  idle start. A source that keeps to its credit holds at most one credit beyond its backlog, and
+  after a source reset it holds none;
+* ``POLICE_CEILING`` covers what the flow is granted before the cells paid for by it are released,
+  including the cells that ``afa_reorder`` holds for ``SKEW_HOLD`` after a reset.
+
+The ports stop granting at ``FULL_LEVEL``, so granted credit not yet released is bounded by the
+buffers below that level and the credit in flight (Sizing the buffer level). The defaults are
+``POLICE_START`` = 288 (two maximum packets) and ``POLICE_CEILING`` = the buffers above
+``RESERVE`` in units (1,888 at ``SIZE_SMALL``, 24,416 at ``SIZE_FULL``).
+
+Worked cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A source idle-starts 144-unit packets on three VOQs toward a port that earns nothing, then
+       sends a packet within its credit to another port
+     - Each of the three flows had C − Q above 0, so *B* was above 0 at each start and ends above
+       −144. The packet to the other port is checked against its own flow only and is admitted.
+   * - The destination's core resets. Each flow adopts G := C from its first status, with no grant,
+       and 11 VOQs of one source then spend 31 units of idle credit each
+     - Reset cleared the flags, so cells that arrive before the adoption are not checked. Each
+       adoption starts its flow at 288, and each flow ends at 257.
+   * - A source resets while its flow stands 286 units past its grants (a flooding flow) or 143
+       (an idle start)
+     - The quiet time lets every cell of the old session arrive first. The new session's status is
+       adopted, the next cell starts A afresh, and no deficit remains.
+   * - Cells of a flow are lost, or its idle credit is forfeited
+     - *B* keeps the unused units up to ``POLICE_CEILING``, never beyond.
+   * - A packet runs past 36 cells without an end
+     - Its 37th cell frees it at once (Release decisions), so it never holds a 37th buffer.
+   * - A source sends a 144-unit packet with *B* at 1
+     - It is admitted whole and *B* ends at −143. The flow's next packet waits for a grant.
+   * - A grant and an adoption of one flow in one cycle, or a status that adopts while cells of the
+       old session are still released
+     - The grant is not counted and the adoption starts the flow at ``POLICE_START``, which covers
+       that grant and the cells.
+   * - A ``FLOW`` entry is rewritten with another key
+     - The old key's map entry still names the flow, but its key copy no longer matches, so cells
+       of the old key go unchecked. The flow is unchecked until its next adoption.
+   * - Multicast packets of a source whose unicast is refused
+     - Not checked and not counted.
+
+A source that ignores its credit delivers what it is granted and at most ``POLICE_START`` plus one
+maximum packet more after each adoption. A flow whose grants go unused, because its cells were lost
+or its idle credit was forfeited, gathers *B* up to the ceiling, and can then send that much beyond
+its credit once.
 
 Output queues
 -------------

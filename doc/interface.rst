@@ -251,15 +251,18 @@ sources send on the credits granted in one round trip before ``port_full`` was s
 Data beyond credit
 ~~~~~~~~~~~~~~~~~~
 
-The destination does not police the start rule of its sources. Cells that a source sends beyond
-its credit are stored, reordered and delivered like any others, no counter counts them, and the
-status that shows them is charged and granted as a request (see the credit section, Bounds). Such
-data takes egress buffers outside the ``IDLE_BUDGET`` bound. While ``FREE_BUFFERS`` is at or below
-``FULL_LEVEL``, no port grants, so the sources that keep to their credit slow down for as long as
-the excess lasts. While it is at or below ``RESERVE``, every packet that opens is refused and
-counted in ``ADMIT_DROPS``, whatever its source. A source that keeps to its credit therefore loses
-a packet that it sent on credit granted before the ports stopped, or on idle credit, when the
-packet opens at that level.
+The destination holds each flow to the credit it granted. A unicast packet is refused when its
+first cell is released while the flow has taken its grants since its last adoption plus
+``POLICE_START`` units, each cell counted as ⌈bytes/64⌉ units as in Q. The refused packet is
+dropped whole, its cells are freed and cost the flow nothing, and it is counted once in
+``POLICE_DROPS``. The check comes before the reserve, so a refused packet is never counted in
+``ADMIT_DROPS`` as well. Unused grants count only up to ``POLICE_CEILING`` units. Multicast packets
+are not checked. The egress guide (Admission by flow credit) gives the state, the worked cases and
+the settings under which a flow that keeps to its credit is never refused.
+
+A source beyond its credit therefore delivers what it is granted, its excess takes egress buffers
+only between its arrival and its release, and the sources that keep to their credit keep their
+share of the ports.
 
 Admission and queueing
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -437,6 +437,13 @@ Window 9, afa_ebuf
      - ``FULL_LEVEL``
      - free buffers at or below which every port_full bit is set, default 4,648 (reduced: 168), see
        the reset values above
+   * - ``0x005``
+     - ``POLICE_START``
+     - [15:0] units a flow may take beyond its grants after its adoption, default 288
+   * - ``0x006``
+     - ``POLICE_CEILING``
+     - [15:0] units of unused grants a flow keeps, default the buffers above ``RESERVE`` in units,
+       24,416 (reduced: 1,888)
    * - ``0x010/0x011``
      - ``TX_PACKETS lo/hi``
      - counter
@@ -455,6 +462,9 @@ Window 9, afa_ebuf
    * - ``0x016``
      - ``MC_UNMAPPED_DROPS``
      - multicast packets dropped because their group has no valid ``MC_PORT`` entry
+   * - ``0x017``
+     - ``POLICE_DROPS``
+     - unicast packets refused because their flow had taken its credit
    * - ``0x1000 + group``
      - ``MC_PORT``
      - [5] valid, [4:0] egress port of a multicast group
