@@ -1,6 +1,7 @@
 rtl/check/afa_link_check.sv
 rtl/check/afa_ebuf_check.sv
 rtl/check/afa_ebuf_release_check.sv
+rtl/check/afa_ebuf_police_check.sv
 rtl/check/afa_ebuf_out_check.sv
 rtl/check/afa_ebuf_queue_check.sv
 rtl/check/afa_pkt_in_check.sv

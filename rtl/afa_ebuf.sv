@@ -16,6 +16,7 @@ module afa_ebuf
     afa_rxcell_if.sink rx_data,
     afa_rdesc_if.source rdesc,
     afa_rel_if.sink rel,
+    afa_police_if.sink police,
     output logic [31:0] port_full,
     output logic m_axis_tvalid,
     input logic m_axis_tready,
@@ -148,6 +149,10 @@ module afa_ebuf
   logic mc_done;
   logic [5:0] mc_rdata;
   logic admit_drop;
+  logic police_drop;
+  afa_police_units_t police_start;
+  afa_police_units_t police_ceiling;
+  afa_rel_if admitted ();
   logic poison_drop;
   logic mc_unmapped_drop;
   logic ecc_drop;
@@ -318,12 +323,26 @@ module afa_ebuf
       .skip_broken   (skip_broken)
   );
 
+  // Refuse the packets of a flow beyond its credit
+  afa_ebuf_police #(
+      .SZ(SZ)
+  ) u_police (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .upstream   (rel),
+      .downstream (admitted.source),
+      .police     (police),
+      .start      (police_start),
+      .ceiling    (police_ceiling),
+      .police_drop(police_drop)
+  );
+
   afa_ebuf_release #(
       .SZ(SZ)
   ) u_release (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rel             (rel),
+      .rel             (admitted.sink),
       .free_total      (free_total),
       .reserve         (reserve),
       .discard_room    (discard_room),
@@ -519,11 +538,14 @@ module afa_ebuf
       .mc_unmapped_drop(mc_unmapped_drop),
       .ecc_drop        (ecc_drop),
       .admit_drop      (admit_drop),
+      .police_drop     (police_drop),
       .corrected_words (corrected_words),
       .reserve         (reserve),
       .port_threshold  (port_threshold),
       .full_level      (full_level),
       .class_weight    (class_weight),
+      .police_start    (police_start),
+      .police_ceiling  (police_ceiling),
       .mc_start        (mc_start),
       .mc_write        (mc_write),
       .mc_addr         (mc_addr),

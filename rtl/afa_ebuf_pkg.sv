@@ -18,6 +18,11 @@ package afa_ebuf_pkg;
   localparam int unsigned PACKETS_IN_FLIGHT = 8;
   localparam int unsigned POINTER_CODE_W = EBUF_W + 6;
 
+  // Admission by flow credit, in units
+  localparam int unsigned POLICE_W = 16;
+  localparam int unsigned POLICE_START_DEFAULT = 2 * MAX_PKT_UNITS;
+  typedef logic [POLICE_W-1:0] afa_police_units_t;
+
   // Multicast releases name their reassembly entry in the low bits of context_id
   localparam int unsigned MC_CONTEXTS = 32;
 

@@ -2,35 +2,41 @@
 
 module afa_ebuf_regs
   import afa_pkg::*;
+  import afa_ebuf_pkg::*;
 #(
     parameter afa_size_t SZ = SIZE_FULL
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-           afa_reg_if.unit                  regs,
-    input  logic           [      EBUF_W:0] free_total,
-    input  logic                            tx_packet,
-    input  logic                            poison_drop,
-    input  logic                            mc_unmapped_drop,
-    input  logic                            ecc_drop,
-    input  logic                            admit_drop,
-    input  logic           [           6:0] corrected_words,
-    output logic           [      EBUF_W:0] reserve,
-    output logic           [      EBUF_W:0] port_threshold,
-    output logic           [      EBUF_W:0] full_level,
-    output logic           [          31:0] class_weight,
-    output logic                            mc_start,
-    output logic                            mc_write,
-    output logic           [MC_GROUP_W-1:0] mc_addr,
-    output logic           [           5:0] mc_wdata,
-    input  logic                            mc_done,
-    input  logic           [           5:0] mc_rdata,
-    output logic           [   EVENT_W-1:0] events
+    input  logic                               clk,
+    input  logic                               rst_n,
+           afa_reg_if.unit                     regs,
+    input  logic              [      EBUF_W:0] free_total,
+    input  logic                               tx_packet,
+    input  logic                               poison_drop,
+    input  logic                               mc_unmapped_drop,
+    input  logic                               ecc_drop,
+    input  logic                               admit_drop,
+    input  logic                               police_drop,
+    input  logic              [           6:0] corrected_words,
+    output logic              [      EBUF_W:0] reserve,
+    output logic              [      EBUF_W:0] port_threshold,
+    output logic              [      EBUF_W:0] full_level,
+    output logic              [          31:0] class_weight,
+    output afa_police_units_t                  police_start,
+    output afa_police_units_t                  police_ceiling,
+    output logic                               mc_start,
+    output logic                               mc_write,
+    output logic              [MC_GROUP_W-1:0] mc_addr,
+    output logic              [           5:0] mc_wdata,
+    input  logic                               mc_done,
+    input  logic              [           5:0] mc_rdata,
+    output logic              [   EVENT_W-1:0] events
 );
 
   localparam logic [EBUF_W:0] THRESHOLD_DEFAULT = (EBUF_W + 1)'((SZ.ebufs >= 4096) ? 1024 : SZ.ebufs / 4);
   localparam logic [EBUF_W:0] FULL_LEVEL_DEFAULT = (EBUF_W + 1)'(full_level_default(SZ.ebufs));
   localparam logic [REG_ADDR_W-1:0] TABLE_BASE = 16'h1000;
+  localparam int unsigned CEILING_DEFAULT =
+      (SZ.ebufs - BUFFER_RESERVE_DEFAULT) * (CELL_BYTES / UNIT_BYTES);
 
   typedef enum logic [REG_ADDR_W-1:0] {
     REG_FREE_BUFFERS      = 16'h000,
@@ -44,7 +50,10 @@ module afa_ebuf_regs
     REG_ECC_DROPS         = 16'h013,
     REG_ADMIT_DROPS       = 16'h014,
     REG_ECC_CORRECTED     = 16'h015,
-    REG_MC_UNMAPPED_DROPS = 16'h016
+    REG_MC_UNMAPPED_DROPS = 16'h016,
+    REG_POLICE_START      = 16'h005,
+    REG_POLICE_CEILING    = 16'h006,
+    REG_POLICE_DROPS      = 16'h017
   } ebuf_reg_e;
 
   logic [63:0] tx_packets;
@@ -54,6 +63,7 @@ module afa_ebuf_regs
   logic [31:0] admit_drops;
   logic [31:0] ecc_corrected;
   logic [31:0] mc_unmapped_drops;
+  logic [31:0] police_drops;
   logic table_access;
   logic waiting;
   logic [REG_DATA_W-1:0] read_value;
@@ -78,6 +88,9 @@ module afa_ebuf_regs
       REG_ADMIT_DROPS:       read_value = admit_drops;
       REG_ECC_CORRECTED:     read_value = ecc_corrected;
       REG_MC_UNMAPPED_DROPS: read_value = mc_unmapped_drops;
+      REG_POLICE_START:      read_value = 32'(police_start);
+      REG_POLICE_CEILING:    read_value = 32'(police_ceiling);
+      REG_POLICE_DROPS:      read_value = police_drops;
       default:               read_value = '0;
     endcase
   end
@@ -123,6 +136,21 @@ module afa_ebuf_regs
           end
         end
       end
+    end
+  end
+
+  // Keep the admission settings and count its refusals
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      police_start   <= POLICE_W'(POLICE_START_DEFAULT);
+      police_ceiling <= POLICE_W'(CEILING_DEFAULT);
+      police_drops   <= '0;
+    end else begin
+      if (!waiting && regs.req && !regs.ack && !table_access && regs.write) begin
+        if (regs.addr == REG_POLICE_START) police_start <= regs.wdata[POLICE_W-1:0];
+        if (regs.addr == REG_POLICE_CEILING) police_ceiling <= regs.wdata[POLICE_W-1:0];
+      end
+      police_drops <= police_drops + 32'(police_drop);
     end
   end
 

@@ -106,6 +106,7 @@ module afa_ebuf_release
   logic complete_poisoned;
   logic admit_drop_now;
   logic poison_drop_now;
+  logic overlong_now;
   logic unmapped_now;
   afa_ebuf_packet_t complete_now_packet;
   logic link_now;
@@ -248,6 +249,7 @@ module afa_ebuf_release
     complete_now      = 1'b0;
     complete_poisoned = 1'b0;
     admit_drop_now    = 1'b0;
+    overlong_now      = 1'b0;
     link_now          = 1'b0;
     link_now_first    = 1'b0;
     link_now_drop     = 1'b0;
@@ -288,6 +290,15 @@ module afa_ebuf_release
                 poison: stage_meta.poison
             };
           end
+        end else if (is_open && state.cells >= CELLS_W'(MAX_PKT_CELLS)) begin
+          // Free a packet that runs past a maximum packet at once, with the cell
+          ptr_write         = 1'b1;
+          discard_now       = 1'b1;
+          discard_now_chain = '{head: state.head, cells: grown_cells};
+          next_open         = 1'b0;
+          link_now          = 1'b1;
+          link_now_drop     = 1'b1;
+          overlong_now      = 1'b1;
         end else if (is_open) begin
           // Link the cell behind the tail, and two places behind the cell before it
           ptr_write         = 1'b1;
@@ -332,6 +343,7 @@ module afa_ebuf_release
       discard_now    = 1'b0;
       complete_now   = 1'b0;
       admit_drop_now = 1'b0;
+      overlong_now   = 1'b0;
       link_now       = 1'b0;
     end
   end
@@ -352,7 +364,7 @@ module afa_ebuf_release
     };
   end
 
-  assign poison_drop_now = complete_now && complete_poisoned;
+  assign poison_drop_now = (complete_now && complete_poisoned) || overlong_now;
   assign unmapped_now = complete_now && !complete_poisoned && stage_meta.mcast && !mc_entry.valid;
 
   always_ff @(posedge clk) begin

@@ -25,6 +25,7 @@ module afa_esched
     // Only reachability is used, not the link masks
     afa_reach_if.user reach,
     /* verilator lint_on UNUSEDSIGNAL */
+    afa_police_if.source police,
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
@@ -258,6 +259,7 @@ module afa_esched
       .adoptions     (adoptions),
       .resends       (resends),
       .granted       (granted),
+      .police        (police),
       .cut           (cut),
       .cut_allowed   (cut_allowed),
       .cut_grant     (cut_grant),

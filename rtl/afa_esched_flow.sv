@@ -7,48 +7,49 @@ module afa_esched_flow
     parameter afa_size_t SZ = SIZE_FULL,
     localparam int unsigned LIST_W = $clog2(SZ.ports * SZ.classes)
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic               [     IDLE_W-1:0]               idle_budget,
-    input  logic               [    STAMP_W-1:0]               stamp,
-    input  logic               [    STAMP_W-1:0]               resend_wait,
-    input  logic               [SZ.adapters-1:0]               reachable,
-    input  logic                                               status_valid,
-    output logic                                               status_ready,
-    input  afa_status_cell_t                                   status_cell,
-    input  logic                                               lane_room,
-    input  logic                                               cell_room,
-    input  logic                                               pick_valid,
-    input  logic               [     FLOW_W-1:0]               pick_flow,
-    output logic               [      BANKS-1:0]               lane_push,
-    output logic               [      BANKS-1:0][  FLOW_W-1:0] lane_flow,
-    output logic               [      BANKS-1:0][  LIST_W-1:0] lane_list,
-    output logic                                               reappend,
-    output logic               [     FLOW_W-1:0]               reappend_flow,
-    output logic               [     LIST_W-1:0]               reappend_list,
-    output logic                                               bundle_valid,
-    output logic                                               resend_backlog,
-    output afa_credit_bundle_t                                 bundle,
-    output logic                                               sweep_done,
-    output logic               [            3:0]               adoptions,
-    output logic               [            3:0]               resends,
-    output logic                                               granted,
-    output logic                                               cut,
-    input  logic                                               cut_allowed,
-    output logic                                               cut_grant,
-    output logic                                               held,
-    output logic               [     IDLE_W-1:0]               idle_level,
-    output logic                                               refund_valid,
-    output logic               [            5:0]               refund_units,
-    output logic               [      BANKS-1:0]               charge_valid,
-    output logic               [      BANKS-1:0][  PORT_W-1:0] charge_port,
-    output logic               [      BANKS-1:0][CHARGE_W-1:0] charge_units,
-    input  logic                                               flow_start,
-    input  logic                                               flow_write,
-    input  logic               [     FLOW_W-1:0]               flow_index,
-    input  logic               [           27:0]               flow_wdata,
-    output logic                                               flow_done,
-    output logic               [           31:0]               flow_rdata
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                [     IDLE_W-1:0]               idle_budget,
+    input  logic                [    STAMP_W-1:0]               stamp,
+    input  logic                [    STAMP_W-1:0]               resend_wait,
+    input  logic                [SZ.adapters-1:0]               reachable,
+    input  logic                                                status_valid,
+    output logic                                                status_ready,
+    input  afa_status_cell_t                                    status_cell,
+    input  logic                                                lane_room,
+    input  logic                                                cell_room,
+    input  logic                                                pick_valid,
+    input  logic                [     FLOW_W-1:0]               pick_flow,
+    output logic                [      BANKS-1:0]               lane_push,
+    output logic                [      BANKS-1:0][  FLOW_W-1:0] lane_flow,
+    output logic                [      BANKS-1:0][  LIST_W-1:0] lane_list,
+    output logic                                                reappend,
+    output logic                [     FLOW_W-1:0]               reappend_flow,
+    output logic                [     LIST_W-1:0]               reappend_list,
+    output logic                                                bundle_valid,
+    output logic                                                resend_backlog,
+    output afa_credit_bundle_t                                  bundle,
+    output logic                                                sweep_done,
+    output logic                [            3:0]               adoptions,
+    output logic                [            3:0]               resends,
+    output logic                                                granted,
+           afa_police_if.source                                 police,
+    output logic                                                cut,
+    input  logic                                                cut_allowed,
+    output logic                                                cut_grant,
+    output logic                                                held,
+    output logic                [     IDLE_W-1:0]               idle_level,
+    output logic                                                refund_valid,
+    output logic                [            5:0]               refund_units,
+    output logic                [      BANKS-1:0]               charge_valid,
+    output logic                [      BANKS-1:0][  PORT_W-1:0] charge_port,
+    output logic                [      BANKS-1:0][CHARGE_W-1:0] charge_units,
+    input  logic                                                flow_start,
+    input  logic                                                flow_write,
+    input  logic                [     FLOW_W-1:0]               flow_index,
+    input  logic                [           27:0]               flow_wdata,
+    output logic                                                flow_done,
+    output logic                [           31:0]               flow_rdata
 );
 
   localparam int unsigned FLOWS = SZ.flows;
@@ -670,16 +671,35 @@ module afa_esched_flow
   // Report
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      adoptions <= '0;
-      resends   <= '0;
-      granted   <= 1'b0;
-      cut       <= 1'b0;
+      adoptions           <= '0;
+      resends             <= '0;
+      granted             <= 1'b0;
+      cut                 <= 1'b0;
+      police.grant        <= 1'b0;
+      police.adopt        <= '0;
+      police.config_write <= 1'b0;
     end else begin
-      adoptions <= 4'($countones(lane_adopt));
-      resends   <= resend_pop ? 4'($countones(resend_head.valid)) : '0;
-      granted   <= grant_live;
-      cut       <= grant_live && grant_cut;
+      adoptions           <= 4'($countones(lane_adopt));
+      resends             <= resend_pop ? 4'($countones(resend_head.valid)) : '0;
+      granted             <= grant_live;
+      cut                 <= grant_live && grant_cut;
+      police.grant        <= grant_live;
+      police.adopt        <= sweep_done ? lane_adopt : '0;
+      police.config_write <= flow_pending && flow_write;
     end
+  end
+
+  // Report grants, adoptions and FLOW writes to the egress admission
+  always_ff @(posedge clk) begin
+    police.grant_flow <= grant_flow;
+    police.grant_units <= grant_cut ? 6'(grant_state.requested - grant_state.granted) :
+        6'(CREDIT_UNITS);
+    police.adopt_flow <= apply_flow;
+    police.config_flow <= flow_index;
+    police.config_valid <= flow_wdata[0];
+    police.config_source <= flow_wdata[8:1];
+    police.config_port <= flow_wdata[24:20];
+    police.config_class <= flow_wdata[27:25];
   end
 
 endmodule

@@ -17,6 +17,7 @@ rtl/if/afa_aged_if.sv
 rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
 rtl/if/afa_rel_if.sv
+rtl/if/afa_police_if.sv
 rtl/if/afa_rxcell_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/lib/afa_ram_1rw.sv
@@ -31,6 +32,7 @@ rtl/afa_ebuf_fifo.sv
 rtl/afa_ebuf_free.sv
 rtl/afa_ebuf_data.sv
 rtl/afa_ebuf_ptr.sv
+rtl/afa_ebuf_police.sv
 rtl/afa_ebuf_release.sv
 rtl/afa_ebuf_queue.sv
 rtl/afa_ebuf_early_slot.sv

@@ -76,6 +76,7 @@ module afa_top
   afa_aged_if aged ();
   afa_rdesc_if rdesc ();
   afa_rel_if rel ();
+  afa_police_if police ();
 
   // Register windows
   afa_reg_if regs_pkt_in ();
@@ -326,6 +327,7 @@ module afa_top
       .rx_data      (rx_data.sink),
       .rdesc        (rdesc.source),
       .rel          (rel.sink),
+      .police       (police.sink),
       .port_full    (port_full),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -353,6 +355,7 @@ module afa_top
       .out_user (afa_m_tuser_t'(m_axis_tuser)),
       .peer     (peer.user),
       .reach    (reach.user),
+      .police   (police.source),
       .regs     (regs_esched.unit),
       .events   (events_esched)
   );

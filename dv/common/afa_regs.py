@@ -169,12 +169,22 @@ EBUF_RESERVE = address(WIN_EBUF, 0x001)
 EBUF_PORT_THRESHOLD = address(WIN_EBUF, 0x002)
 EBUF_CLASS_WEIGHT = address(WIN_EBUF, 0x003)
 EBUF_FULL_LEVEL = address(WIN_EBUF, 0x004)
+EBUF_POLICE_START = address(WIN_EBUF, 0x005)
+EBUF_POLICE_CEILING = address(WIN_EBUF, 0x006)
 EBUF_TX_PACKETS = address(WIN_EBUF, 0x010)
 EBUF_POISON_DROPS = address(WIN_EBUF, 0x012)
 EBUF_ECC_DROPS = address(WIN_EBUF, 0x013)
 EBUF_ADMIT_DROPS = address(WIN_EBUF, 0x014)
 EBUF_ECC_CORRECTED = address(WIN_EBUF, 0x015)
 EBUF_MC_UNMAPPED_DROPS = address(WIN_EBUF, 0x016)
+EBUF_POLICE_DROPS = address(WIN_EBUF, 0x017)
+
+# Reset POLICE_START in units, two maximum packets, and POLICE_CEILING, the buffers above RESERVE
+POLICE_START_DEFAULT = 2 * 144
+
+
+def police_ceiling_default(ebufs):
+    return (ebufs - 40) * 4
 
 
 def mc_port_address(group):
@@ -238,6 +248,7 @@ COUNTERS = {
     "poison_drops": EBUF_POISON_DROPS,
     "ecc_drops": EBUF_ECC_DROPS,
     "admit_drops": EBUF_ADMIT_DROPS,
+    "police_drops": EBUF_POLICE_DROPS,
     "credits_sent": ESCHED_CREDITS_SENT,
     "credit_cells": ESCHED_CREDIT_CELLS,
     "resends": ESCHED_RESENDS,
@@ -256,7 +267,8 @@ COUNTERS = {
 
 # Packet-level drops that the ingress and egress count
 PACKET_DROPS = ("drop_unmapped", "drop_aged", "drop_class", "drop_depth", "drop_reserve",
-                "truncated", "aborted", "poison_drops", "ecc_drops", "admit_drops")
+                "truncated", "aborted", "poison_drops", "ecc_drops", "admit_drops",
+                "police_drops")
 
 # Events that each may cost packets: cells dropped on links or timed out in reorder
 LOSS_EVENTS = ("dropped_link_down", "gap_timeouts", "open_timeouts", "abandoned_cells",

@@ -2,6 +2,7 @@ rtl/afa_pkg.sv
 rtl/if/afa_rxcell_if.sv
 rtl/if/afa_rdesc_if.sv
 rtl/if/afa_rel_if.sv
+rtl/if/afa_police_if.sv
 rtl/if/afa_reg_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/check/afa_ram_1r1w_check.sv
@@ -13,6 +14,7 @@ rtl/afa_ebuf_fifo.sv
 rtl/afa_ebuf_free.sv
 rtl/afa_ebuf_data.sv
 rtl/afa_ebuf_ptr.sv
+rtl/afa_ebuf_police.sv
 rtl/afa_ebuf_release.sv
 rtl/afa_ebuf_queue.sv
 rtl/afa_ebuf_early_slot.sv
@@ -23,6 +25,7 @@ rtl/afa_ebuf_regs.sv
 rtl/afa_ebuf.sv
 rtl/check/afa_ebuf_check.sv
 rtl/check/afa_ebuf_release_check.sv
+rtl/check/afa_ebuf_police_check.sv
 rtl/check/afa_ebuf_out_check.sv
 rtl/check/afa_free_list_check.sv
 rtl/check/afa_ebuf_free_check.sv

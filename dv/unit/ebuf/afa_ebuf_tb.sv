@@ -25,6 +25,17 @@ module afa_ebuf_tb
     input  logic [              EBUF_W-1:0] rel_buffer,
     input  logic [           CONTEXT_W-1:0] rel_context,
     input  logic [$bits(afa_rx_meta_t)-1:0] rel_meta,
+    input  logic                            police_grant,
+    input  logic [              FLOW_W-1:0] police_grant_flow,
+    input  logic [                     5:0] police_grant_units,
+    input  logic                            police_adopt,
+    input  logic [              FLOW_W-1:0] police_adopt_flow,
+    input  logic                            police_config,
+    input  logic [              FLOW_W-1:0] police_config_flow,
+    input  logic                            police_config_valid,
+    input  logic [           ADAPTER_W-1:0] police_config_source,
+    input  logic [              PORT_W-1:0] police_config_port,
+    input  logic [             CLASS_W-1:0] police_config_class,
     output logic [                    31:0] port_full,
     output logic                            m_axis_tvalid,
     input  logic                            m_axis_tready,
@@ -44,6 +55,7 @@ module afa_ebuf_tb
   afa_rxcell_if rx_data ();
   afa_rdesc_if rdesc ();
   afa_rel_if rel ();
+  afa_police_if police ();
   afa_reg_if regs ();
   afa_cfg_t cfg;
   afa_inject_t inject;
@@ -73,6 +85,22 @@ module afa_ebuf_tb
   assign rel.meta = afa_rx_meta_t'(rel_meta);
   assign rel_ready = rel.ready;
 
+  // Drive the flow table's reports, an adoption in the bank of its flow
+  assign police.grant = police_grant;
+  assign police.grant_flow = police_grant_flow;
+  assign police.grant_units = police_grant_units;
+  always_comb begin
+    police.adopt = '0;
+    police.adopt[police_adopt_flow[2:0]] = police_adopt;
+    for (int b = 0; b < 8; b++) police.adopt_flow[b] = police_adopt_flow;
+  end
+  assign police.config_write = police_config;
+  assign police.config_flow = police_config_flow;
+  assign police.config_valid = police_config_valid;
+  assign police.config_source = police_config_source;
+  assign police.config_port = police_config_port;
+  assign police.config_class = police_config_class;
+
   assign regs.req = reg_req;
   assign regs.write = reg_write;
   assign regs.addr = reg_addr;
@@ -90,6 +118,7 @@ module afa_ebuf_tb
       .rx_data      (rx_data.sink),
       .rdesc        (rdesc.source),
       .rel          (rel.sink),
+      .police       (police.sink),
       .port_full    (port_full),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),

@@ -3,6 +3,7 @@ rtl/if/afa_ctl_if.sv
 rtl/if/afa_peer_if.sv
 rtl/if/afa_reach_if.sv
 rtl/if/afa_reg_if.sv
+rtl/if/afa_police_if.sv
 rtl/lib/afa_ram_1r1w.sv
 rtl/check/afa_ram_1r1w_check.sv
 rtl/afa_ebuf_fifo.sv

@@ -33,7 +33,13 @@ module afa_esched_tb
     output logic [    REG_DATA_W-1:0] reg_rdata,
     output logic [       EVENT_W-1:0] events,
     output logic                      grant_decide,
-    output logic                      status_apply
+    output logic                      status_apply,
+    output logic                      police_grant,
+    output logic [        FLOW_W-1:0] police_grant_flow,
+    output logic [               5:0] police_grant_units,
+    output logic [               7:0] police_adopt,
+    output logic [      8*FLOW_W-1:0] police_adopt_flow,
+    output logic                      police_config
 );
 
   afa_ctl_if status_rx ();
@@ -41,6 +47,7 @@ module afa_esched_tb
   afa_peer_if peer ();
   afa_reach_if reach ();
   afa_reg_if regs ();
+  afa_police_if police ();
   afa_cfg_t cfg;
 
   always_comb begin
@@ -76,6 +83,13 @@ module afa_esched_tb
   assign reg_ack = regs.ack;
   assign reg_rdata = regs.rdata;
 
+  assign police_grant = police.grant;
+  assign police_grant_flow = police.grant_flow;
+  assign police_grant_units = police.grant_units;
+  assign police_adopt = police.adopt;
+  assign police_adopt_flow = police.adopt_flow;
+  assign police_config = police.config_write;
+
   afa_esched #(
       .SZ(LAYOUT_SIZE ? SIZE_LAYOUT : SIZE_SMALL)
   ) u_esched (
@@ -91,6 +105,7 @@ module afa_esched_tb
       .out_user (afa_m_tuser_t'(out_user)),
       .peer     (peer.user),
       .reach    (reach.user),
+      .police   (police.source),
       .regs     (regs.unit),
       .events   (events)
   );

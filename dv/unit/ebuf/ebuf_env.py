@@ -22,6 +22,9 @@ ECC_DROPS = 0x013
 ADMIT_DROPS = 0x014
 ECC_CORRECTED = 0x015
 MC_UNMAPPED_DROPS = 0x016
+POLICE_START = 0x005
+POLICE_CEILING = 0x006
+POLICE_DROPS = 0x017
 MC_PORT = 0x1000
 
 INJECT_EBUF_DATA = 4
@@ -63,7 +66,8 @@ class EbufEnv:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        for name in ("rx_valid", "rel_valid", "reg_req", "inject_arm", "m_axis_tready"):
+        for name in ("rx_valid", "rel_valid", "reg_req", "inject_arm", "m_axis_tready",
+                     "police_grant", "police_adopt", "police_config"):
             getattr(dut, name).value = 0
         dut.rdesc_ready.value = 1
         dut.rst_n.value = 0
