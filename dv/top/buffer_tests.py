@@ -270,6 +270,7 @@ BASE_CYCLES = 3000
 FLOOD_CYCLES = 5000
 AFTER_CYCLES = 3000
 FLOOD_POLL = 32
+HONEST_KEPT = 0.95
 
 
 async def offer_steady(env, pacer, stop):
@@ -284,9 +285,12 @@ async def source_ignores_credit_toward_a(dut):
     cycles, while B and peer 3 send A half the line rate within their credit. A's output is
     ready one cycle in four, so it drains less than the flood alone.
 
-    The test measures the egress buffers the flood takes and the ADMIT_DROPS it causes. The
-    sources that keep to their credit must lose no packet, and every packet that A does not
-    deliver must be counted in ADMIT_DROPS.
+    A must refuse the flood's packets beyond the flow's grants and POLICE_START, count each of
+    them in POLICE_DROPS and lose nothing of B and peer 3. Over the flood and the 3,000 cycles
+    after it, the honest sources must carry at least 0.95 of the rate out of A that they reached
+    before the flood. A's output drains 62.5 bytes a cycle, more than their offered 39.2 and the
+    flood's granted share. The flood still shares A's links and port 0 with them, so part of
+    their traffic is late during the flood and leaves after it.
     """
     env = FeatureEnv(dut, "source_ignores_credit_toward_a", forfeit=0, max_cycles=60000)
     rogue = env.peers[ROGUE]
@@ -375,13 +379,14 @@ async def source_ignores_credit_toward_a(dut):
                  f"of {len(flood_samples)} reads; honest bytes a cycle out of A: "
                  + ", ".join(f"{name} {rate:.1f}" for name, rate in rates.items()))
 
-    # Wait for everything owed, then compare the losses with ADMIT_DROPS
+    # Wait for everything owed, then compare the losses with POLICE_DROPS
     drained = await env.wait_idle(30000, quiet=4000)
+    police = await rtl_a.read(regs.EBUF_POLICE_DROPS)
     drops = await rtl_a.read(regs.EBUF_ADMIT_DROPS)
     lost = lost_by_source(env)
     env.log.info(f"drained {drained}; lost packets by source "
                  f"{ {source: len(packets) for source, packets in lost.items()} }, "
-                 f"ADMIT_DROPS at A {drops}")
+                 f"POLICE_DROPS at A {police}, ADMIT_DROPS at A {drops}")
     problems = []
     for source in HONEST:
         if lost.get(source):
@@ -389,9 +394,22 @@ async def source_ignores_credit_toward_a(dut):
             problems.append(f"{len(lost[source])} packets of source {source}, which keeps to its "
                             f"credit, were not delivered, first packet {first.ident} offered at "
                             f"cycle {first.time}")
-    total_lost = sum(len(packets) for packets in lost.values())
-    if total_lost != drops:
-        problems.append(f"{total_lost} packets not delivered against {drops} ADMIT_DROPS at A")
+    flood_lost = len(lost.get(ROGUE, []))
+    if flood_lost == 0:
+        problems.append("A delivered every packet of the flood")
+    if police != flood_lost:
+        problems.append(f"{flood_lost} packets of the flood not delivered against {police} "
+                        f"POLICE_DROPS at A")
+    if drops:
+        problems.append(f"A counted {drops} ADMIT_DROPS")
+    kept = (meter.bytes_between(HONEST, flood_start, after_end)
+            / (after_end - flood_start))
+    env.log.info(f"honest bytes a cycle out of A over the flood and the {AFTER_CYCLES} cycles "
+                 f"after it: {kept:.1f}")
+    if kept < HONEST_KEPT * rates["before"]:
+        problems.append(f"the honest sources carried {kept:.1f} bytes a cycle out of A over the "
+                        f"flood and the {AFTER_CYCLES} cycles after it, below {HONEST_KEPT} of "
+                        f"the {rates['before']:.1f} before it")
     if excess < ebufs * 4:
         problems.append(f"the peer sent only {excess} units beyond its credit, less than A's "
                         f"whole buffer")

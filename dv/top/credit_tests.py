@@ -1381,3 +1381,75 @@ async def credit_idle_start_under_load(dut):
         problems.append(f"empty VOQs holding credit started in {late} cycles, target "
                         f"{INGRESS_TARGET}")
     await drain_and_check(env, problems)
+
+
+# Destination core reset under load, with the admission by flow credit checking every flow
+
+RESET_SOURCES = (B, PEER, FAR_PEER)
+RESET_GAP = 24
+RESET_LOAD_BEFORE = 2000
+RESET_LOAD_AFTER = 6000
+
+
+async def offer_to_a(env, stop, counts):
+    index = 0
+    while not stop[0]:
+        source = RESET_SOURCES[index % len(RESET_SOURCES)]
+        env.offer(env.packet(source, A, 200 + (index * 397) % 2800,
+                             port=index % env.config.ports_used, tclass=index % 8,
+                             seed=f"dest-reset-{index}"))
+        counts[source] = counts.get(source, 0) + 1
+        index += 1
+        await env.cycles(RESET_GAP)
+
+
+@cocotb.test()
+async def destination_reset_under_load(dut):
+    """A's core resets while B and peers 2 and 3 keep sending it packets within their credit.
+    Every flow at A is unchecked until it adopts a status of its source and is checked from
+    then on. The check must refuse no packet (POLICE_DROPS 0), and no packet offered after A
+    runs again may be lost."""
+    env = FeatureEnv(dut, "destination_reset_under_load", max_cycles=90000)
+    await env.bring_up()
+    rtl = env.rtl_of(A)
+    stop = [False]
+    offered = {}
+    load = cocotb.start_soon(offer_to_a(env, stop, offered))
+    await env.cycles(RESET_LOAD_BEFORE)
+
+    env.log.info(f"resetting the core of A at cycle {env.now} under load")
+    env.assert_core_reset(rtl)
+    await env.cycles(24)
+    await env.release_core_reset(rtl)
+    await env.configure(rtl)
+    await env.enable(rtl)
+    await env.wait_running(rtl)
+    running_at = env.now
+    env.log.info(f"A runs again at cycle {running_at}")
+    await env.cycles(RESET_LOAD_AFTER)
+    stop[0] = True
+    await load
+    await env.wait_idle(30000, quiet=4000)
+
+    refused = await rtl.read(regs.EBUF_POLICE_DROPS)
+    adoptions = await rtl.read(regs.ESCHED_ADOPTIONS)
+    admit_drops = await rtl.read(regs.EBUF_ADMIT_DROPS)
+    env.log.info(f"offered by source {offered}; at A after its reset: {adoptions} adoptions, "
+                 f"POLICE_DROPS {refused}, ADMIT_DROPS {admit_drops}")
+    problems = []
+    if refused:
+        problems.append(f"A refused {refused} packets of sources that keep to their credit")
+    if adoptions == 0:
+        problems.append("no flow of A adopted a status after the reset, so nothing was checked")
+    late = [(key, packet) for key, packet in env.scoreboard.lost() if packet.time >= running_at]
+    if late:
+        key, packet = late[0]
+        problems.append(f"{len(late)} packets offered after A ran again were lost, first "
+                        f"{packet.ident} from {key[1]} offered at cycle {packet.time}")
+    try:
+        await env.finish(allow_loss=True, uncounted_loss=True)
+    except AssertionError as error:
+        problems.append(str(error))
+    for text in problems:
+        env.log.error(text)
+    assert not problems, problems[0]

@@ -510,8 +510,9 @@ async def occupancy_and_idle(env, samples, running):
 async def source_ignores_credit_at_egress(dut):
     """Peer 2 ignores its credit for a burst of 13 packets of 1,500 bytes toward port 1 of B.
 
-    B does not police the source. It delivers the whole burst, 312 units less the credit that the
-    peer held, with nothing dropped or counted as lost, while IDLE_TOTAL stays within IDLE_BUDGET.
+    B admits the flow's packets up to its grants and POLICE_START and refuses the rest, each
+    refusal counted in POLICE_DROPS and nothing else dropped or lost, while IDLE_TOTAL stays
+    within IDLE_BUDGET.
     Once the statuses show the burst, B grants it as a request, so the peer's C ends within a
     credit above its E and IDLE_TOTAL ends at that surplus plus the 144 units of an overdraft.
     """
@@ -551,11 +552,12 @@ async def source_ignores_credit_at_egress(dut):
         await env.cycles(1)
     excess = max(excess, count_diff(queue.dequeued, queue.credit))
     rogue.rogue_voqs = ()
-    assert await env.wait_idle(20000), f"{env.scoreboard.outstanding()} packets still owed"
+    await env.wait_idle(20000, quiet=4000)
     await env.cycles(ROGUE_HOLD)
     polling[0] = False
     await poll
-    counts = await env.finish()
+    counts = await env.finish(allow_loss=True)
+    lost = [packet for key, packet in env.scoreboard.lost()]
 
     # Compare the idle credit with the budget, and the peer's final C with its E
     burst_units = ROGUE_PACKETS * math.ceil(ROGUE_LENGTH / 64)
@@ -578,8 +580,16 @@ async def source_ignores_credit_at_egress(dut):
                         f"to less than a credit beyond it")
     if samples[-1][2] != idle_end:
         problems.append(f"IDLE_TOTAL ends at {samples[-1][2]}, {idle_end} expected")
+    refused = counts[B]["police_drops"]
+    env.log.info(f"B refused {refused} of the {ROGUE_PACKETS} packets of the burst")
+    if len(lost) != refused or any(packet.source != ROGUE for packet in lost):
+        problems.append(f"{len(lost)} packets lost against {refused} POLICE_DROPS at B")
+    admitted_units = (ROGUE_PACKETS - refused) * math.ceil(ROGUE_LENGTH / 64)
+    if admitted_units - held_credit > regs.POLICE_START_DEFAULT + MAX_PKT_UNITS:
+        problems.append(f"B admitted {admitted_units} units of the burst on {held_credit} of "
+                        f"credit, more than POLICE_START and a maximum packet beyond it")
     raised = {name: counts[B][name] for name in regs.PACKET_DROPS + regs.LOSS_EVENTS
-              if counts[B][name]}
+              if counts[B][name] and name != "police_drops"}
     if raised:
         problems.append(f"B counted {raised}")
     for text in problems:

@@ -23,9 +23,6 @@ PENDING = {
     "full_level": "the reduced build keeps FULL_LEVEL 168 and IDLE_BUDGET 1,888, which break the "
                   "sizing rule of the egress guide (128 buffers above RESERVE against 992 asked), "
                   "and the spend took B to 30 free buffers with 60 ADMIT_DROPS",
-    "ignores_credit": "the destination does not police a source that ignores its credit, so the "
-                      "flood took 478 of A's 512 buffers and B, which keeps to its credit, lost a "
-                      "packet to ADMIT_DROPS (88 counted)",
 }
 
 

@@ -19,6 +19,7 @@ GROUPS = {
     "line_small": ["credit_small_packet_line_rate"],
     "line_low_flows": ["credit_low_flows_beside_heavy"],
     "line_idle_start": ["credit_idle_start_under_load"],
+    "destination_reset": ["destination_reset_under_load"],
 }
 
 

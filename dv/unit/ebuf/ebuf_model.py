@@ -181,6 +181,11 @@ class EgressModel:
                 return
             self.open_packets[context] = [cell]
         elif context in self.open_packets:
+            if len(self.open_packets[context]) >= MAX_PKT_CELLS:
+                # A 37th cell frees the open packet at once, later cells find none open
+                del self.open_packets[context]
+                self.poison_drops += 1
+                return
             self.open_packets[context].append(cell)
         else:
             if cell.eop:
@@ -212,3 +217,64 @@ class EgressModel:
 
     def expected_count(self):
         return sum(len(q) for q in self.queues.values())
+
+
+UNIT_BYTES = 64
+POLICE_START_DEFAULT = 2 * 144
+CREDIT_UNITS = 32
+
+
+@dataclass
+class FlowCredit:
+    """Egress admission by flow credit: a balance per flow, started at POLICE_START by each
+    adoption, raised by each grant up to POLICE_CEILING and lowered by each admitted cell."""
+    start: int = POLICE_START_DEFAULT
+    ceiling: int = (512 - 40) * 4
+    keys: dict = field(default_factory=dict)
+    armed: set = field(default_factory=set)
+    balance: dict = field(default_factory=dict)
+    refusing: set = field(default_factory=set)
+    cells: dict = field(default_factory=dict)
+    drops: int = 0
+
+    def configure(self, flow, source, port, tclass, valid=True):
+        self.keys = {key: f for key, f in self.keys.items() if f != flow}
+        if valid:
+            self.keys[(source, port, tclass)] = flow
+        self.armed.discard(flow)
+
+    def reset(self):
+        self.armed.clear()
+
+    def adopt(self, flow):
+        self.armed.add(flow)
+        self.balance[flow] = self.start
+
+    def grant(self, flow, units):
+        if flow in self.armed:
+            self.balance[flow] = min(self.balance[flow] + units, self.ceiling)
+
+    def admits(self, cell):
+        """Apply one released cell and say whether its packet is kept."""
+        if cell.mcast:
+            return True
+        flow = self.keys.get((cell.source, cell.port, cell.tclass))
+        if flow is None or flow not in self.armed:
+            return True
+        units = -(-cell.length // UNIT_BYTES)
+        if cell.sop:
+            self.cells[flow] = 1
+            if self.balance[flow] <= 0:
+                self.refusing.add(flow)
+                self.drops += 1
+                return False
+            self.refusing.discard(flow)
+            self.balance[flow] -= units
+            return True
+        if flow in self.refusing:
+            return False
+        if self.cells.get(flow, 0) >= MAX_PKT_CELLS:
+            return False
+        self.cells[flow] = self.cells.get(flow, 0) + 1
+        self.balance[flow] -= units
+        return True

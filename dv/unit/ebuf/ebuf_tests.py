@@ -8,9 +8,10 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS, FREE_BUFFERS,
                       FULL_LEVEL, INJECT_EBUF_DATA, INJECT_EBUF_PTR_A, INJECT_EBUF_PTR_B, MC_PORT,
-                      MC_UNMAPPED_DROPS, POISON_DROPS, PORT_THRESHOLD, RESERVE, TX_PACKETS_LO,
-                      EbufEnv)
-from ebuf_model import REL_ABORT, REL_DELIVER, REL_DROP, Cell, packed_cell, split_cells
+                      MC_UNMAPPED_DROPS, POISON_DROPS, POLICE_CEILING, POLICE_DROPS, POLICE_START,
+                      PORT_THRESHOLD, RESERVE, TX_PACKETS_LO, EbufEnv)
+from ebuf_model import (CREDIT_UNITS, POLICE_START_DEFAULT, REL_ABORT, REL_DELIVER, REL_DROP, Cell,
+                        FlowCredit, packed_cell, split_cells)
 from ebuf_reset_case import tables_after_core_reset
 
 PORTS = 4
@@ -245,10 +246,12 @@ async def ecc_errors(dut):
         await env.send_all(filler)
     await env.clocks(20)
 
-    # Double-bit errors in one pointer copy of packets 3 and 4
+    # Double-bit errors in one pointer copy of packets 3 and 4. An arm waits for the next
+    # pointer write, so packet 3 is released before packet 4's arm.
     await env.send(packets[3][0])
     await env.inject(INJECT_EBUF_PTR_A, True)
     await env.send_all(packets[3][1:])
+    await env.clocks(8)
     await env.send(packets[4][0])
     await env.inject(INJECT_EBUF_PTR_B, True)
     await env.send_all(packets[4][1:])
@@ -1025,3 +1028,268 @@ async def random_release_stress(dut):
     dut._log.info("%d packets out, %d aborted, %d poison drops", len(env.output), aborted, drops)
     assert len(env.output) == env.model.expected_count()
     assert drops == env.model.poison_drops
+
+
+# Admission by flow credit
+
+POLICE_CEILING_DEFAULT = (EBUFS - 40) * 4
+
+
+async def configure_flow(env, credit, flow, source, port, tclass):
+    """Report a FLOW write as the flow table does."""
+    dut = env.dut
+    dut.police_config_flow.value = flow
+    dut.police_config_valid.value = 1
+    dut.police_config_source.value = source
+    dut.police_config_port.value = port
+    dut.police_config_class.value = tclass
+    dut.police_config.value = 1
+    await RisingEdge(dut.clk)
+    dut.police_config.value = 0
+    credit.configure(flow, source, port, tclass)
+
+
+async def adopt_flow(env, credit, flow):
+    dut = env.dut
+    dut.police_adopt_flow.value = flow
+    dut.police_adopt.value = 1
+    await RisingEdge(dut.clk)
+    dut.police_adopt.value = 0
+    credit.adopt(flow)
+    await env.clocks(4)
+
+
+async def grant_flow(env, credit, flow, units):
+    """Report grants of at most one credit a cycle."""
+    dut = env.dut
+    while units > 0:
+        step = min(units, CREDIT_UNITS)
+        dut.police_grant_flow.value = flow
+        dut.police_grant_units.value = step
+        dut.police_grant.value = 1
+        await RisingEdge(dut.clk)
+        credit.grant(flow, step)
+        units -= step
+    dut.police_grant.value = 0
+    await env.clocks(4)
+
+
+async def send_checked(env, credit, cells):
+    """Send the cells of one packet after the model has judged its start, and let the check see
+    every earlier release before the next packet."""
+    kept = [credit.admits(cell) for cell in cells]
+    if not kept[0]:
+        env.admit_pending[cells[0].context()] = False
+    await env.send_all(cells)
+    await env.clocks(20)
+    env.admit_pending.pop(cells[0].context(), None)
+    return kept[0]
+
+
+async def send_packets(env, credit, count, length, source, tclass, port):
+    admitted = 0
+    for _ in range(count):
+        admitted += await send_checked(env, credit, split_cells(random_bytes(env.rng, length),
+                                                                source, tclass, port))
+    return admitted
+
+
+async def finish_checked(env, credit):
+    """Drain, match the output with the model and POLICE_DROPS with its refusals."""
+    await env.drain()
+    env.compare()
+    drops = await env.reg_read(POLICE_DROPS)
+    admit_drops = await env.reg_read(ADMIT_DROPS)
+    env.dut._log.info("POLICE_DROPS %d against %d refusals of the model, ADMIT_DROPS %d", drops,
+                      credit.drops, admit_drops)
+    assert drops == credit.drops, f"POLICE_DROPS {drops}, expected {credit.drops}"
+    assert admit_drops == 0, "a refusal was counted in ADMIT_DROPS"
+    return drops
+
+
+@cocotb.test()
+async def police_idle_starts_on_three_flows(dut):
+    """S1: a source idle-starts a maximum packet on three VOQs toward one port with nothing but
+    8 units of idle credit each, and POLICE_START at 0, so the check allows exactly the start
+    rule. Every idle start and the next packet to another port within its credit are admitted.
+    A further packet of a flow with no credit left is refused, and a grant lets it in again."""
+    env = EbufEnv(dut, "police-idle-starts")
+    await env.start()
+    credit = FlowCredit()
+    start = await env.reg_read(POLICE_START)
+    ceiling = await env.reg_read(POLICE_CEILING)
+    assert start == POLICE_START_DEFAULT, f"POLICE_START resets to {start}"
+    assert ceiling == POLICE_CEILING_DEFAULT, f"POLICE_CEILING resets to {ceiling}"
+    await env.reg_write(POLICE_START, 0)
+    credit.start = 0
+    source = 3
+    idle_flows = {20 + tclass: tclass for tclass in range(3)}
+    for flow, tclass in idle_flows.items():
+        await configure_flow(env, credit, flow, source, 1, tclass)
+        await adopt_flow(env, credit, flow)
+        await grant_flow(env, credit, flow, 8)
+    await configure_flow(env, credit, 30, source, 2, 0)
+    await adopt_flow(env, credit, 30)
+    await grant_flow(env, credit, 30, 32)
+
+    # Idle-start a 144-unit packet on each of the three flows toward port 1
+    for flow, tclass in idle_flows.items():
+        assert await send_packets(env, credit, 1, 9216, source, tclass, 1) == 1, \
+            f"idle start of flow {flow} refused"
+    dut._log.info("three idle starts admitted, balances %s",
+                  {flow: credit.balance[flow] for flow in idle_flows})
+
+    # The source's next packet to port 2 is within its credit there
+    assert await send_packets(env, credit, 1, 2048, source, 0, 2) == 1, "in-credit packet refused"
+
+    # A flow past its credit is refused until a grant covers its overdraft
+    assert await send_packets(env, credit, 2, 1500, source, 0, 1) == 0, "flooding flow admitted"
+    await env.reg_write(MC_PORT + 7, 0x20 | 2)
+    env.model.mc_port[7] = 2
+    await env.send_all(split_cells(random_bytes(env.rng, 800), source, 4, 0, mcast=True, group=7,
+                                   entry=2))
+    await grant_flow(env, credit, 20, 200)
+    again = await send_packets(env, credit, 4, 1500, source, 0, 1)
+    dut._log.info("after 200 granted units %d of 4 packets of 24 units admitted", again)
+    assert again == 3, f"{again} packets admitted after the grant, the model admits 3"
+    drops = await finish_checked(env, credit)
+    assert drops == 3
+    assert any(packet["mcast"] and packet["source"] == source for packet in env.output), \
+        "multicast of the refused source was lost"
+
+
+@cocotb.test()
+async def police_after_destination_reset(dut):
+    """S2: after a core reset the flows are unchecked until they adopt, and each adoption starts
+    its flow at POLICE_START with no grant. Eleven flows of one source spend 31 units each and
+    lose nothing. One of them then keeps sending without a grant and is refused where the model
+    refuses it."""
+    env = EbufEnv(dut, "police-destination-reset")
+    await env.start()
+    credit = FlowCredit()
+    source = 5
+    flows = {40 + index: (index % 4, index // 4) for index in range(11)}
+    for flow, (port, tclass) in flows.items():
+        await configure_flow(env, credit, flow, source, port, tclass)
+        await adopt_flow(env, credit, flow)
+    await send_packets(env, credit, 14, 1500, source, 0, 0)
+    await env.drain()
+    refused_before = await env.reg_read(POLICE_DROPS)
+    assert refused_before == credit.drops, "refusals before the reset differ from the model"
+
+    # Reset and program the table again, as after a destination core reset
+    await env.reset()
+    credit.reset()
+    credit.drops = 0
+    for flow, (port, tclass) in flows.items():
+        await configure_flow(env, credit, flow, source, port, tclass)
+    unchecked = await send_packets(env, credit, 20, 1500, source, 0, 0)
+    assert unchecked == 20, "a flow was checked before its adoption"
+
+    for flow in flows:
+        await adopt_flow(env, credit, flow)
+    for flow, (port, tclass) in flows.items():
+        assert await send_packets(env, credit, 1, 1984, source, tclass, port) == 1, \
+            f"flow {flow} refused within its adopted credit"
+    dut._log.info("11 flows spent 31 units each after adoption, balances %s",
+                  sorted(set(credit.balance[flow] for flow in flows)))
+
+    admitted = await send_packets(env, credit, 12, 1984, source, 0, 0)
+    dut._log.info("flooding flow: %d of 12 packets of 31 units admitted", admitted)
+    assert admitted == 9, f"{admitted} packets admitted, the model admits 9"
+    assert await finish_checked(env, credit) == 3
+
+
+@cocotb.test()
+async def police_source_reset_in_deficit(dut):
+    """S3: a flow overdraws with idle starts and then floods until it is refused. Its source's
+    reset brings a status of a new session, whose adoption starts the flow afresh, so its next
+    packets are admitted and no deficit remains."""
+    env = EbufEnv(dut, "police-source-reset")
+    await env.start()
+    credit = FlowCredit()
+    source, flow = 7, 60
+    await configure_flow(env, credit, flow, source, 3, 1)
+    await adopt_flow(env, credit, flow)
+    await grant_flow(env, credit, flow, 16)
+    admitted = await send_packets(env, credit, 5, 9216, source, 1, 3)
+    dut._log.info("%d of 5 maximum packets admitted on 16 granted units, balance %d", admitted,
+                  credit.balance[flow])
+    assert admitted == 3, f"{admitted} admitted, the model admits 3"
+    assert credit.balance[flow] < 0
+
+    await adopt_flow(env, credit, flow)
+    after = await send_packets(env, credit, 3, 9216, source, 1, 3)
+    dut._log.info("after the new session's adoption %d of 3 maximum packets admitted", after)
+    assert after == 2, f"{after} admitted after the adoption, the model admits 2"
+    assert await finish_checked(env, credit) == 3
+
+
+@cocotb.test()
+async def police_unused_grants_capped(dut):
+    """S4: grants that a flow never uses raise its balance only up to POLICE_CEILING, so the
+    flow can send at most that much beyond its credit later. A flow beside it that sends what it
+    is granted loses nothing."""
+    env = EbufEnv(dut, "police-ceiling")
+    await env.start()
+    credit = FlowCredit()
+    await env.reg_write(POLICE_CEILING, 400)
+    assert await env.reg_read(POLICE_CEILING) == 400, "POLICE_CEILING not written"
+    credit.ceiling = 400
+    rogue, honest = 70, 71
+    await configure_flow(env, credit, rogue, 9, 0, 2)
+    await configure_flow(env, credit, honest, 10, 0, 2)
+    await adopt_flow(env, credit, rogue)
+    await adopt_flow(env, credit, honest)
+    await grant_flow(env, credit, rogue, 100 * CREDIT_UNITS)
+    dut._log.info("3,200 units granted and unused, the model's balance is %d",
+                  credit.balance[rogue])
+
+    honest_admitted = 0
+    rogue_admitted = 0
+    for _ in range(24):
+        await grant_flow(env, credit, honest, 24)
+        honest_admitted += await send_packets(env, credit, 1, 1500, 10, 2, 0)
+        rogue_admitted += await send_packets(env, credit, 1, 1500, 9, 2, 0)
+    dut._log.info("rogue %d of 24 packets of 24 units admitted, honest %d of 24", rogue_admitted,
+                  honest_admitted)
+    assert honest_admitted == 24, "the flow within its credit lost a packet"
+    assert rogue_admitted == 17, f"{rogue_admitted} rogue packets admitted, the model admits 17"
+    assert await finish_checked(env, credit) == 7
+
+
+@cocotb.test()
+async def police_open_packet_cut(dut):
+    """S5: a packet that runs past 36 cells is freed at its 37th, so it never holds more
+    buffers, and counted in POISON_DROPS. The flow is charged for 36 cells only, and a flow
+    that keeps sending such packets without credit is refused."""
+    env = EbufEnv(dut, "police-open-packet")
+    await env.start()
+    credit = FlowCredit()
+    source, flow = 11, 80
+    await configure_flow(env, credit, flow, source, 2, 5)
+    await adopt_flow(env, credit, flow)
+    await grant_flow(env, credit, flow, 200)
+
+    # Send 38 cells of a 40-cell packet and look at the buffers before its end arrives
+    cells = split_cells(random_bytes(env.rng, 40 * 256), source, 5, 2)
+    kept = [credit.admits(cell) for cell in cells]
+    await env.send_all(cells[:38])
+    await env.clocks(200)
+    free = await env.reg_read(FREE_BUFFERS)
+    dut._log.info("FREE_BUFFERS %d after 38 cells of an open packet", free)
+    assert free == EBUFS, f"the open packet still holds {EBUFS - free} buffers"
+    await env.send_all(cells[38:])
+    await env.clocks(20)
+    assert kept[0] and credit.balance[flow] == POLICE_START_DEFAULT + 200 - 144
+
+    # A packet within its credit follows, then packets of 40 cells without grants
+    assert await send_packets(env, credit, 1, 2000, source, 5, 2) == 1, "in-credit packet refused"
+    admitted = await send_packets(env, credit, 5, 40 * 256, source, 5, 2)
+    dut._log.info("%d of 5 overlong packets admitted, balance %d", admitted,
+                  credit.balance[flow])
+    assert admitted == 3, f"{admitted} admitted, the model admits 3"
+    poison = await env.reg_read(POISON_DROPS)
+    assert poison == 4, f"POISON_DROPS {poison}, expected the 4 admitted overlong packets"
+    assert env.model.poison_drops == 4
+    assert await finish_checked(env, credit) == 2

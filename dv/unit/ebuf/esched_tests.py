@@ -716,3 +716,56 @@ async def grant_rate_follows_requests(dut):
     dut._log.info("%d units granted in %d cycles against %d requested", granted, window,
                   requested)
     assert granted >= 0.99 * requested, f"granted {granted / requested:.3f} of the requests"
+
+
+@cocotb.test()
+async def grants_reported_by_flow(dut):
+    """Every grant is reported to the egress admission with its flow and units, so the units
+    reported for a flow add up to the advance of G in its credit cells, cut grants included.
+    Each flow's first status is reported as an adoption in the bank of its flow, and each FLOW
+    write as a write."""
+    env = EschedEnv(dut, "grant-report")
+    await env.start()
+    reported = {}
+    adopted = {}
+    cut = [0]
+    writes = [0]
+    flow_w = 11
+
+    async def watch_reports():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.police_grant.value):
+                flow = int(dut.police_grant_flow.value)
+                units = int(dut.police_grant_units.value)
+                assert 0 < units <= CREDIT_UNITS, f"grant of {units} units reported"
+                reported[flow] = reported.get(flow, 0) + units
+                cut[0] += units < CREDIT_UNITS
+            lanes = int(dut.police_adopt.value)
+            flows = int(dut.police_adopt_flow.value)
+            for bank in range(8):
+                if lanes >> bank & 1:
+                    flow = flows >> (bank * flow_w) & ((1 << flow_w) - 1)
+                    assert flow % 8 == bank, f"flow {flow} adopted in bank {bank}"
+                    adopted[flow] = adopted.get(flow, 0) + 1
+            writes[0] += int(dut.police_config.value)
+
+    cocotb.start_soon(watch_reports())
+    for index in range(4):
+        await env.add_flow(16 + index, 9, 200 + index, 2, index)
+    await env.add_flow(24, 5, 300, 2, 4)
+    await env.reg_access(SHAPER_RATE + 2, 8192)
+    await env.reg_access(IDLE_BUDGET, 400)
+    await env.send_status(9, 16, 0x44, [(5000 + 8, 5000)] * 4 + [(0, 0)] * 4)
+    await env.send_status(5, 24, 0x45, [(7000 + 100, 7000)] + [(0, 0)] * 7)
+    dut.running.value = 1
+    await env.clocks(1500)
+    advance = {16 + i: env.grants(200 + i)[-1][1] - 5000 for i in range(4)}
+    advance[24] = env.grants(300)[-1][1] - 7000
+    dut._log.info("units reported by flow %s, G advanced %s, %d cut grants, adoptions %s",
+                  reported, advance, cut[0], adopted)
+    assert reported == advance, f"reported {reported}, credit cells show {advance}"
+    assert cut[0] > 0, "no cut grant was reported"
+    assert adopted == {flow: 1 for flow in advance}, f"adoptions reported {adopted}"
+    assert writes[0] == 5, f"{writes[0]} FLOW writes reported"
