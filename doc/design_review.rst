@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). The cases C13 to C16 come from a review of the receive control queues and the status intake (``doc/interface.rst``, Receiving control cells, and ``doc/credit.rst``, Status intake), and their fix columns give what must still change. The cases S1 to S5 come from a review of an egress admission check that kept one credit balance per source (grants added, admitted cells subtracted) and refused the packets of a source past an allowance. The check was taken out of the design because of S1 to S3. Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). The cases C13 to C16 come from a review of the receive control queues and the status intake (``doc/interface.rst``, Receiving control cells, and ``doc/credit.rst``, Status intake), and their fix columns give what must still change. The cases S1 to S5 come from a review of an egress admission check that kept one credit balance per source (grants added, admitted cells subtracted) and refused the packets of a source past an allowance. The check was replaced by one per flow (``doc/egress.rst``, Admission by flow credit), because of S1 to S3. Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
 
 The last column names the test or run that covers each finding. Where a test fails on this revision, it runs as an expected failure, and the README lists it among the known issues.
 
@@ -202,8 +202,8 @@ The last column names the test or run that covers each finding. Where a test fai
    * - C8
      - medium
      - A faulty source that ignores C sent 2,000 units beyond G. The destination charged them only when the status showed them, after the data had arrived, and held them outside the ``IDLE_BUDGET`` bound.
-     - ``doc/credit.rst`` (Bounds) states that the bounds assume that every source keeps to the start rule and that the destination does not police it, and ``doc/interface.rst`` (Data beyond credit) says which buffers such data takes and which packets are then refused. No design change.
-     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. Top ``source_ignores_credit_at_egress``: peer 2 sends 304 units beyond its credit to B, which delivers them, counts nothing and grants them as a request. Top ``source_ignores_credit_toward_a`` (expected failure): peer 2 floods A with 7,784 units beyond its credit while A's output drains less than the flood, A holds up to 481 of its 512 egress buffers and counts 85 ``ADMIT_DROPS``, one of them a packet of peer 3, which keeps to its credit
+     - ``afa_ebuf`` refuses a unicast packet whose flow has taken its grants since its adoption and ``POLICE_START``, counted in ``POLICE_DROPS`` (``doc/interface.rst``, Data beyond credit, and ``doc/egress.rst``, Admission by flow credit).
+     - ``esched`` unit ``source_ignores_credit``: a status 2,000 units past G is charged the 28 spent idle units and granted as a request in 63 credits, and ``IDLE_TOTAL`` never counts it. Top ``source_ignores_credit_at_egress``: peer 2 sends a burst beyond its credit to B, which refuses what passes its grants and ``POLICE_START`` and grants the rest as a request. Top ``source_ignores_credit_toward_a``: peer 2 floods A with 7,112 units beyond its credit, A refuses 276 of its 334 packets (``POLICE_DROPS`` 276, ``ADMIT_DROPS`` 0) and holds at most 66 of its 512 buffers, and B and peer 3 lose nothing and carry 37.9 bytes a cycle over the flood and the 3,000 cycles after it against 36.6 before it
    * - C9
      - high
      - No ``make perf`` result was given for the rule with cut tokens, so the bound on credit entries and the control load rested on arithmetic only.
@@ -247,25 +247,25 @@ The last column names the test or run that covers each finding. Where a test fai
    * - S1
      - high
      - A source idle-starts 144-unit packets on three VOQs toward a port that earns nothing while it is full, so it stands 429 units past its grants, and its next packet, to another port and fully within its credit, meets a balance of about −394 against an allowance of −288 and is refused. One source can hold idle starts on up to 256 VOQs toward one destination, 36,864 units, more than the whole egress buffer.
-     - Not taken into the design. A check must be made per flow, where an idle start overdraws by less than one maximum packet (``doc/credit.rst``, Start rule).
-     - Review of the documents only, nothing built
+     - The balance is kept per flow, where an idle start overdraws by less than one maximum packet (``doc/credit.rst``, Start rule), and a packet starts while the flow's balance is above 0. The idle starts on other flows do not touch the flow of the next packet.
+     - ``ebuf`` unit ``police_idle_starts_on_three_flows``: with ``POLICE_START`` 0, three flows holding 8 units each idle-start 144-unit packets and a packet within its credit to another port follows, all admitted, and the next two packets of a flow at −136 are refused (3 refusals, as the model gives)
    * - S2
      - high
      - After a core reset of the destination each flow adopts G := C from its first status and no grant is reported, so a source that spends 31 units of idle credit on each of 11 VOQs within its credit is refused at the eleventh packet, and the deficit stays.
-     - Not taken into the design. A check per flow must start from the adopted credit.
-     - Review of the documents only, nothing built
+     - Reset clears every flow's flags, so a flow is unchecked until it adopts a status, and the adoption starts its balance at ``POLICE_START`` (288), which covers the credit the source holds unspent at the adoption.
+     - ``ebuf`` unit ``police_after_destination_reset``: 20 packets before the adoption unchecked, 11 flows each spend 31 units after it with no grant, and the flow that keeps sending is refused after 9 more packets of 31 units, as the model gives. Top ``destination_reset_under_load``: A's core resets under 485 packets from B and peers 2 and 3, 128 flows adopt, ``POLICE_DROPS`` 0, ``ADMIT_DROPS`` 0, and no packet offered after A runs again is lost
    * - S3
      - high
      - A source that resets while 286 units past its grants leaves a deficit that no later grant covers, so its next idle start after the reset is refused.
-     - Not taken into the design. A new session must start the source's balance afresh.
-     - Review of the documents only, nothing built
+     - The status of the new session is adopted, and the adoption starts the flow afresh at ``POLICE_START``. The source's quiet time lets its cells of the old session arrive first.
+     - ``ebuf`` unit ``police_source_reset_in_deficit``: a flow 128 units past its credit has two packets refused, and after the adoption two of three maximum packets are admitted, as the model gives
    * - S4
      - medium
      - Grants that a source never uses (forfeited idle credit, lost cells) raise its balance up to the whole buffer, so a source that later ignores its credit takes the buffer unchecked.
-     - Not taken into the design. The positive balance must be capped at what a source can hold unspent.
-     - Review of the documents only, nothing built
+     - The balance of a flow never rises above ``POLICE_CEILING``, by default the buffers above ``RESERVE`` in units. A flow with unused grants can still send up to the ceiling beyond its credit once, because the destination cannot tell unused grants from credit in flight or cells held in ``afa_reorder``.
+     - ``ebuf`` unit ``police_unused_grants_capped``: 3,200 unused units count as a ceiling of 400, 17 packets of 24 units are admitted and 7 refused, as the model gives, and a flow beside it within its credit loses nothing
    * - S5
      - medium
      - A packet is checked only at its first cell, so an admitted packet that runs on past 36 cells without an end holds every buffer it takes until its end arrives.
-     - Not taken into the design. An open packet past a maximum packet must be aborted at once.
-     - Review of the documents only, nothing built
+     - The release stage frees an open packet at its 37th cell, with that cell, and counts it in ``POISON_DROPS``. The admission charges the flow for 36 cells at most.
+     - ``ebuf`` unit ``police_open_packet_cut``: all 512 buffers free after 38 cells of a 40-cell packet, ``POISON_DROPS`` 4 for four such packets, and the flow charged 144 units for each

@@ -115,9 +115,10 @@ grants change *B*, so this gives the same *B* as a ceiling applied at every gran
      - 24 bits, one copy for the grant path and one for the release path
    * - taken A
      - RAM, by flow
-     - 24 bits and a flag set while the flow's packet is refused
+     - 24 bits, a flag set while the flow's packet is refused and the cells of that packet, so
+       that cells past the 36th cost nothing
    * - armed, fresh grant, fresh release
-     - flops, by bank and row as in the flow table
+     - flops, by flow
      - the flow is checked, no grant has been counted since the adoption, the next cell starts
        A afresh
 
@@ -130,8 +131,9 @@ unchecked until its next adoption.
 that adopt in a cycle (up to one per bank), and each ``FLOW`` write. An adoption sets the three
 flags of its flow. The next grant then sets T to its own units instead of adding them, and the next
 cell sets A to 0 and reads T as 0 while no grant has been counted. A ``FLOW`` write writes the key
-copy and the key map and clears the flow's flags. A grant reported in the cycle of its flow's
-adoption is not counted, which ``POLICE_START`` covers.
+copy and the key map and clears the flow's flags. A grant written in the cycle of its flow's
+adoption is not counted, and one reported in that cycle counts after the adoption, so *B* can
+differ from the order of the flow table by one credit, which ``POLICE_START`` covers.
 
 Pipeline
 ~~~~~~~~
@@ -191,8 +193,7 @@ Worked cases
      - It is admitted whole and *B* ends at −143. The flow's next packet waits for a grant.
    * - A grant and an adoption of one flow in one cycle, or a status that adopts while cells of the
        old session are still released
-     - The grant is not counted and the adoption starts the flow at ``POLICE_START``, which covers
-       that grant and the cells.
+     - The adoption starts the flow at ``POLICE_START``, which covers that grant and the cells.
    * - A ``FLOW`` entry is rewritten with another key
      - The old key's map entry still names the flow, but its key copy no longer matches, so cells
        of the old key go unchecked. The flow is unchecked until its next adoption.
@@ -537,7 +538,9 @@ The testbenches in ``dv/unit/ebuf`` check ``afa_ebuf`` against a Python model of
 unpacking rules, and ``afa_esched`` against values worked out from the rules above. The cells of the
 ``afa_ebuf`` tests carry the sequence numbers of their streams, as the sources number them. Both run at
 ``SIZE_SMALL`` with the checkers bound. ``credit_overshoot_onset`` builds ``afa_ebuf`` at
-``SIZE_FULL`` instead, and ``first_accesses_after_reset`` runs at both sizes.
+``SIZE_FULL`` instead, and ``first_accesses_after_reset`` runs at both sizes. The ``police`` tests
+drive the flow table's reports directly and compare every packet and ``POLICE_DROPS`` with the
+model of the rule in ``dv/unit/ebuf/ebuf_model.py``.
 
 .. list-table::
    :header-rows: 1
@@ -562,6 +565,22 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
      - double-bit data error drops its packet whole, single-bit and pointer errors repaired
    * - ``abort_admission_multicast``
      - abort, refusal at the reserve, ``MC_PORT`` and interleaved multicast packets
+   * - ``police_idle_starts_on_three_flows``
+     - S1 with ``POLICE_START`` 0: idle starts of 144 units on three flows with 8 units of credit
+       each and a packet within its credit to another port are admitted, the next packets of a
+       flow past its credit are refused until a grant covers them, and multicast is not checked
+   * - ``police_after_destination_reset``
+     - S2: after a reset the flows are unchecked until their adoption, 11 flows spend 31 units
+       each without a grant, and a flow that keeps sending is refused after 9 more packets
+   * - ``police_source_reset_in_deficit``
+     - S3: a flow 128 units past its credit is refused, and the adoption of a new session lets
+       its next packets in
+   * - ``police_unused_grants_capped``
+     - S4: 3,200 unused units count as a ``POLICE_CEILING`` of 400, the flow's excess is refused
+       after 17 packets of 24 units, and a flow within its credit beside it loses nothing
+   * - ``police_open_packet_cut``
+     - S5: a packet past 36 cells frees its buffers at its 37th cell and counts in
+       ``POISON_DROPS``, and the flow is charged 144 units for it
    * - ``port_full_threshold``
      - ``port_full`` set with the output stalled and cleared after draining
    * - ``port_full_at_threshold``
@@ -689,6 +708,10 @@ unpacking rules, and ``afa_esched`` against values worked out from the rules abo
    * - ``grant_rate_follows_requests``
      - the same flows at 0.95 of the shaper rates are granted at least 0.99 of the units they
        request over 20,000 cycles
+   * - ``grants_reported_by_flow``
+     - the units reported to the admission for each of five flows add up to the advance of its G
+       in the credit cells, cut grants included, each flow's first status is reported as one
+       adoption in its own bank, and every ``FLOW`` write is reported
    * - ``charge_request_one_unit``, ``charge_request_one_credit``,
        ``charge_request_one_credit_and_unit``
      - sixteen flows each ask once for 1, 32 or 33 units beside a deeply backlogged flow of the

@@ -215,14 +215,16 @@ it runs in every CI pass without failing it.
   behind them past `GAP_TIMEOUT` and are lost (110 packets). The adapter needs the fabric to keep
   the copies on one receive link within that link's rate beside its unicast share
   (`doc/interface.rst`, Multicast cells). Strict expected failure.
-- **Source that ignores its credit:** the destination does not police a source that sends beyond
-  its credit (`doc/interface.rst`, Data beyond credit). A peer that floods A at 100 bytes a cycle
-  past its credit takes up to 478 of A's 512 egress buffers, and B, which keeps to its credit,
-  loses one packet to `ADMIT_DROPS` (88 counted), while `FULL_LEVEL` stops every port's grants and
-  the well-behaved sources fall from 36.8 to 15.1 bytes a cycle (`source_ignores_credit_toward_a`,
-  strict expected failure). A check with one credit balance per source was built and taken out
-  again, because it refused packets of sources that keep to their credit (`doc/design_review.rst`,
-  S1 to S5). The check must be made per flow and count the credit that a flow adopts.
+- **Source that ignores its credit:** the destination refuses a flow's packets beyond its grants
+  since its adoption and `POLICE_START` (`doc/egress.rst`, Admission by flow credit), and the
+  flood of `source_ignores_credit_toward_a` now costs B and peer 3 nothing. Two limits remain. A
+  flow whose grants go unused, because its cells were lost or its idle credit was forfeited, keeps
+  them up to `POLICE_CEILING` (by default the buffers above `RESERVE`, 24,416 units at full size)
+  and can later send that much beyond its credit once (`doc/design_review.rst`, S4). The defaults
+  of `POLICE_START` and `POLICE_CEILING` rest on the reasoning in the egress guide and on the
+  reduced-size tests, and no full-size run measures the credit a flow holds at its adoption or
+  between a grant and the release of its cells. The key map of the check holds one entry per
+  source, port and class, 65,536 words of 11 bits at full size.
 - **Timing:** before placement, at the slow corner, the reduced top met 2,353 ps on all of its
   381,161 endpoints at revision 21e5d87 (worst +176 ps, in `afa_reorder`), and it has not been
   timed again since. At full size `afa_esched` with its status intake of every cycle and two-port
@@ -261,8 +263,7 @@ it runs in every CI pass without failing it.
   entry that showed more than 255 idle units spent was charged only 255, so its port was
   undercharged. The charge lane now carries 65,535 units (`balance_debt_one_entry`), and the floor
   of −1,024 credits is reached over several statuses
-  (`balance_floor_after_restored_idle`). The egress occupancy that the data of a source that
-  ignores its credit takes (C8) is measured by `source_ignores_credit_toward_a` (see above).
+  (`balance_floor_after_restored_idle`).
 - **Egress buffer level of the reduced builds:** at full size the reset `FULL_LEVEL` (4,648) and
   `IDLE_BUDGET` (3,072) meet the sizing rule of `doc/egress.rst` (Sizing the buffer level) for
   packets of every size. The 512 buffers of `SIZE_SMALL` and `SIZE_LAYOUT` cannot meet it at their
