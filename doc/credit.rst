@@ -734,7 +734,8 @@ Resets
    * - destination core reset
      - Every flow becomes unsynchronized and grants nothing until it adopts a status. Credits
        already in flight are still accepted, and the next status that shows C ahead of G corrects
-       G.
+       G. The egress admission leaves each flow unchecked until that adoption (Egress buffer and
+       credit scheduler, Admission by flow credit).
    * - APB reset alone
      - No effect. ``SESSION`` keeps the session in use.
    * - APB reset while the core is in reset

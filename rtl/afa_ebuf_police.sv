@@ -84,6 +84,8 @@ module afa_ebuf_police
   logic [COUNT_W-1:0] total;
   taken_t taken;
   logic [COUNT_W-1:0] taken_base;
+  logic [COUNT_W-1:0] ceiling_base;
+  logic capped;
   logic signed [BALANCE_W-1:0] balance_raw;
   logic signed [BALANCE_W-1:0] balance;
   logic refuse;
@@ -245,11 +247,12 @@ module afa_ebuf_police
     if (fresh_cell[s2_flow]) taken.taken = '0;
   end
 
+  // Work out the capped case beside the balance, so that the compare only selects
   assign balance_raw = BALANCE_W'($signed(total - taken.taken)) + BALANCE_W'(start);
-  assign balance = (balance_raw > $signed(
-      {2'b00, COUNT_W'(ceiling)}
-  )) ? BALANCE_W'(ceiling) : balance_raw;
-  assign taken_base = total + COUNT_W'(start) - COUNT_W'(balance);
+  assign ceiling_base = total + COUNT_W'(start) - COUNT_W'(ceiling);
+  assign capped = balance_raw > $signed({2'b00, COUNT_W'(ceiling)});
+  assign balance = capped ? BALANCE_W'(ceiling) : balance_raw;
+  assign taken_base = capped ? ceiling_base : taken.taken;
 
   // Refuse a start with no credit left. A packet past its 36th cell is freed by the release
   // stage, so its later cells cost nothing.
