@@ -84,9 +84,10 @@ credit stays above −144.
 
 The check applies only to a flow that has adopted a status since reset or since its ``FLOW`` entry
 was written. Until then its cells are neither checked nor counted, because the destination has not
-granted the credit they were sent on. Multicast takes no credit and is not checked. Cells that
-``afa_reorder`` drops, and packets refused at the reserve after the check, are counted as
-admitted, because the source spent credit on them.
+granted the credit they were sent on. Multicast takes no credit and is not checked. Packets
+refused at the reserve after the check are counted, because the source spent credit on them.
+Cells that ``afa_reorder`` drops (``REL_DROP``) are not counted, as cells lost in the fabric are
+not.
 
 Per-flow state
 ~~~~~~~~~~~~~~
