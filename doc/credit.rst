@@ -734,7 +734,8 @@ Resets
    * - destination core reset
      - Every flow becomes unsynchronized and grants nothing until it adopts a status. Credits
        already in flight are still accepted, and the next status that shows C ahead of G corrects
-       G.
+       G. The egress admission leaves each flow unchecked until that adoption (Egress buffer and
+       credit scheduler, Admission by flow credit).
    * - APB reset alone
      - No effect. ``SESSION`` keeps the session in use.
    * - APB reset while the core is in reset
@@ -744,10 +745,10 @@ Resets
 Bounds
 ~~~~~~
 
-The bounds below assume that every source keeps to the start rule. The destination does not police
-it. A source that sends beyond its credit is charged for the data only when a status shows it,
-after the data has arrived, and the egress buffer holds that data outside the ``IDLE_BUDGET``
-bound.
+The bounds below assume that every source keeps to the start rule. A source that sends beyond its
+credit is charged for the data only when a status shows it, after the data has arrived. The egress
+buffer admits a flow's packets only up to its grants and ``POLICE_START`` and refuses the rest, as
+the interface specification (Data beyond credit) gives.
 
 .. list-table::
    :header-rows: 1
