@@ -545,6 +545,106 @@ async def gap_timer_edge_pair(dut):
     await fill_behind_edge(dut, "gap_timer_edge_pair", 2)
 
 
+async def fill_below_scattered(dut, name, offsets, spacing, swap):
+    """Hold cells that are not one run, fill the gap below them in order, check the gap timeouts.
+
+    The held cells are given as offsets from the last delivered cell, in arrival order 3 cycles
+    apart. Every held cell must be decided within GAP_TIMEOUT of the oldest cell still held, plus
+    the timer bound of a context that expires alone, and GAP_TIMEOUTS must count one for each gap
+    the model skips."""
+    bench = Bench(dut, name)
+    await bench.start()
+    contexts = CONTEXTS_FULL if int(dut.FULL_SIZE.value) else CONTEXTS_SMALL
+    rows = contexts // 2 // 16
+    bound = TIMER_TURN + 2 * rows + 3 + PIPELINE_CYCLES
+    source, tclass, first = 9, 5, bench.rng.randrange(SEQ_MOD)
+    await start_context(bench, source, tclass, first)
+
+    # Send the held cells, then the rest of the window in order from cycle 20
+    held = [bench.cell(source, tclass, first + offset, True, True) for offset in offsets]
+    start = bench.cycle + 2
+    bench.send(held, at=start, spacing=3)
+    fill = [bench.cell(source, tclass, first + offset, True, True)
+            for offset in range(1, WINDOW) if offset not in offsets]
+    if swap:
+        fill[16], fill[17] = fill[17], fill[16]
+    bench.send(fill, at=start + 20, spacing=spacing)
+    dut._log.info("holding offsets %s, filling %d cells every %d cycles%s", offsets, len(fill),
+                  spacing, ", one early pair swapped" if swap else "")
+    await bench.wait_sent(limit=2 * spacing * WINDOW)
+    await bench.wait_cycles(bench.gap + 400)
+
+    # Decide every held cell in time, from the oldest cell held when it left
+    accepted = {cell.buffer: cycle for cycle, cell, _ in bench.accepted}
+    released = {item["buffer"]: item for item in bench.released if item["has_buffer"]}
+    for cell in held:
+        assert cell.buffer in released, f"held seq {cell.seq} never released"
+    windows = []
+    for cell in held:
+        left = released[cell.buffer]["cycle"]
+        oldest = min(accepted[other.buffer] for other in held
+                     if released[other.buffer]["cycle"] >= left)
+        waited = left - oldest
+        dut._log.info("held seq %d released %d cycles after the oldest held cell was taken, "
+                      "limit %d", cell.seq, waited, bench.gap + bound)
+        assert waited <= bench.gap + bound, (
+            f"held seq {cell.seq} released {waited} cycles after the oldest held cell was taken, "
+            f"limit {bench.gap + bound}")
+        windows.append((accepted[cell.buffer] + bench.gap,
+                        accepted[cell.buffer] + bench.gap + bound))
+
+    # Compare every cell taken clear of a timeout with the model
+    model = bench.model()
+    model_action = {buffer: action for action, _, buffer in model.releases if buffer is not None}
+    compared = 0
+    for buffer, item in released.items():
+        if any(low <= accepted[buffer] <= high for low, high in windows):
+            continue
+        assert item["action"] == model_action[buffer], (
+            f"seq {bench.cells[buffer].seq} taken in cycle {accepted[buffer]}: {item['action']}, "
+            f"model {model_action[buffer]}")
+        compared += 1
+    assert len(released) == len(accepted), f"{len(accepted) - len(released)} cells never released"
+    dut._log.info("%d releases match the model, %d taken near a timeout left out", compared,
+                  len(released) - compared)
+
+    # Count one gap timeout per skipped gap, and every dropped fill cell as a duplicate
+    timeouts = await bench.read_register(REG_GAP_TIMEOUTS)
+    duplicates = await bench.read_register(REG_DUPLICATES)
+    dropped = sum(1 for item in released.values() if item["action"] == "drop")
+    dut._log.info("GAP_TIMEOUTS %d (model %d), DUPLICATES %d, %d cells dropped", timeouts,
+                  model.counts["gap_timeouts"], duplicates, dropped)
+    assert bench.event_counts[0] == model.counts["gap_timeouts"], (
+        f"{bench.event_counts[0]} gap timeout events, model {model.counts['gap_timeouts']}")
+    assert timeouts == model.counts["gap_timeouts"], (
+        f"GAP_TIMEOUTS {timeouts}, model {model.counts['gap_timeouts']}")
+    assert duplicates == dropped, f"DUPLICATES {duplicates}, {dropped} cells dropped"
+
+
+@cocotb.test()
+async def gap_skip_below_edge(dut):
+    """A cell held below the window edge is skipped to at the gap timeout while the gap fills."""
+    await fill_below_scattered(dut, "gap_skip_below_edge", (WINDOW, 1001), 3, True)
+
+
+@cocotb.test()
+async def gap_skip_below_edge_far(dut):
+    """The same with the lower held cell 3,001 cells ahead and one fill cell every 4 cycles."""
+    await fill_below_scattered(dut, "gap_skip_below_edge_far", (WINDOW, 3001), 4, True)
+
+
+@cocotb.test()
+async def gap_skip_after_drain(dut):
+    """A cell at the window edge times out on time after the fill released an older held cell."""
+    await fill_below_scattered(dut, "gap_skip_after_drain", (3, WINDOW), 3, False)
+
+
+@cocotb.test()
+async def gap_skip_after_drain_late(dut):
+    """The same with the older held cell 41 cells ahead and one fill cell every 4 cycles."""
+    await fill_below_scattered(dut, "gap_skip_after_drain_late", (41, WINDOW), 4, True)
+
+
 @cocotb.test()
 async def slow_open_packet(dut):
     """A packet sent slower than the gap timeout is not cut, a packet missing its end times out."""
