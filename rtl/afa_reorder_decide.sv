@@ -87,21 +87,40 @@ module afa_reorder_decide
     return walked;
   endfunction
 
-  // Track the highest held seq and the run of consecutive held cells that ends at it, before the
-  // count of held cells takes the arrival
-  function automatic afa_ctx_t hold_far(input afa_ctx_t state, input logic [SEQ_W-1:0] seq);
+  // Track the highest held seq and the run of consecutive held cells that ends at it, and one
+  // more run below it, before the count of held cells takes the arrival. A new far run pushes the
+  // old one down to the mid run. A cell that extends neither run and finds the mid run taken is
+  // not tracked, so the runs then hold fewer cells than the count.
+  function automatic afa_ctx_t hold_far(input afa_ctx_t state, input logic [SEQ_W-1:0] seq,
+                                        input logic [TIME_W-1:0] time_now);
     afa_ctx_t holding;
     holding = state;
     if (state.held == '0) begin
-      holding.far_held = seq;
-      holding.far_run  = seq;
+      holding.far_held  = seq;
+      holding.far_run   = seq;
+      holding.far_stamp = time_now;
+      holding.mid_valid = 1'b0;
     end else if (seq == state.far_held + 1'b1) begin
       holding.far_held = seq;
     end else if (seq_newer(seq, state.far_held)) begin
-      holding.far_held = seq;
-      holding.far_run  = seq;
+      holding.mid_valid = 1'b1;
+      holding.mid_run   = state.far_run;
+      holding.mid_held  = state.far_held;
+      holding.mid_stamp = state.far_stamp;
+      holding.far_held  = seq;
+      holding.far_run   = seq;
+      holding.far_stamp = time_now;
     end else if (seq == state.far_run - 1'b1) begin
       holding.far_run = seq;
+    end else if (state.mid_valid && (seq == state.mid_held + 1'b1)) begin
+      holding.mid_held = seq;
+    end else if (state.mid_valid && (seq == state.mid_run - 1'b1)) begin
+      holding.mid_run = seq;
+    end else if (!state.mid_valid) begin
+      holding.mid_valid = 1'b1;
+      holding.mid_run   = seq;
+      holding.mid_held  = seq;
+      holding.mid_stamp = time_now;
     end
     return holding;
   endfunction
@@ -163,6 +182,14 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] in_found_run;
   logic [2:0] released;
   logic next_ahead;
+  logic [HELD_W-1:0] rest_far;
+  logic [HELD_W-1:0] rest_mid;
+  logic tracked_mid;
+  logic tracked_far;
+  logic tracked;
+  logic tracked_old;
+  logic [SEQ_W-1:0] tracked_seq;
+  logic [TIME_W-1:0] tracked_stamp;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
   logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
@@ -248,6 +275,14 @@ module afa_reorder_decide
     released = '0;
     searching = 1'b0;
     held_in_run = 1'b0;
+    rest_far = '0;
+    rest_mid = '0;
+    tracked_mid = 1'b0;
+    tracked_far = 1'b0;
+    tracked = 1'b0;
+    tracked_old = 1'b0;
+    tracked_seq = '0;
+    tracked_stamp = '0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
 
     // Held descriptor built from an arrival
@@ -354,7 +389,7 @@ module afa_reorder_decide
             if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
               ctx.next_held = arrival_seq;
             end
-            ctx = hold_far(ctx, arrival_seq);
+            ctx = hold_far(ctx, arrival_seq, now);
             if (op.meta.sop && (!ctx.sop_known || seq_newer(ctx.first_sop, arrival_seq))) begin
               ctx.first_sop = arrival_seq;
               ctx.sop_known = 1'b1;
@@ -395,7 +430,7 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
-            ctx = hold_far(ctx, arrival_seq);
+            ctx = hold_far(ctx, arrival_seq, now);
             if (ctx.held == '0) begin
               ctx.next_known = 1'b1;
               ctx.next_held = arrival_seq;
@@ -550,6 +585,10 @@ module afa_reorder_decide
         in_walk[i] = (i >= 32'(run_first)) && (!op.scan || (i <= 32'(op.scan_lanes)));
       end
 
+      // Count the held cells outside the tracked runs before the drain
+      rest_far = ctx.held - HELD_W'(ctx.far_held - ctx.far_run) - 1'b1;
+      rest_mid = rest_far - HELD_W'(ctx.mid_held - ctx.mid_run) - 1'b1;
+
       // Mark the found cells from the start of the walk. When the run ends at a gap, exactly these
       // are released, so the search past the gap does not wait for the run.
       for (int i = 0; i < LOOKUP_WIDTH; i++) begin
@@ -593,8 +632,13 @@ module afa_reorder_decide
         // Late cells filled the gap that timed out
         if (released != '0) ctx.lapsed = 1'b0;
 
-        // Keep the far run from falling behind the expected cell
+        // Keep the runs from falling behind the expected cell
         if (seq_newer(ctx.expected, ctx.far_run)) ctx.far_run = ctx.expected;
+        if (ctx.mid_valid && seq_newer(ctx.expected, ctx.mid_held)) begin
+          ctx.mid_valid = 1'b0;
+        end else if (ctx.mid_valid && seq_newer(ctx.expected, ctx.mid_run)) begin
+          ctx.mid_run = ctx.expected;
+        end
       end else begin
         gap_seen = 1'b1;
       end
@@ -613,12 +657,32 @@ module afa_reorder_decide
         end
       end
 
-      // Gaps before the first held sop of a resynchronized start are skipped without a timeout
-      skip_now = beyond_found && (beyond_old || beyond_before_sop || ctx.lapsed);
+      // Take the first held cell past the gap from the tracked runs when they hold every cell
+      // left. The search then ends here, and the timer runs from the oldest arrival in the runs.
+      tracked_mid = ctx.mid_valid && seq_newer(ctx.mid_run, ctx.expected)
+          && (rest_mid == HELD_W'(released));
+      tracked_far = (rest_far == HELD_W'(released));
+      tracked = gap_seen && !none_held && (tracked_mid || tracked_far);
+      tracked_seq = tracked_mid ? ctx.mid_run : ctx.far_run;
+      tracked_stamp = (tracked_mid && ((now - ctx.mid_stamp) > (now - ctx.far_stamp)))
+          ? ctx.mid_stamp : ctx.far_stamp;
+      tracked_old = tracked && elapsed(tracked_stamp, now, TIME_W'(gap_timeout));
+      if (tracked && !beyond_found) begin
+        beyond_found = 1'b1;
+        beyond_seq = tracked_seq;
+        beyond_before_sop = ctx.sop_known && !seq_newer(tracked_seq, ctx.first_sop);
+      end
+
+      // Skip at once when a cell left is past the timeout. Gaps before the first held sop of a
+      // resynchronized start are skipped without a timeout.
+      skip_now = beyond_found && (beyond_old || tracked_old || beyond_before_sop || ctx.lapsed);
 
       // Keep the arrival of the oldest held cell. Once the run has released it, take the cell
       // past the gap, and until the walk finds one, stop the timer rather than let it fire early.
-      if (!none_held && (owner_gone || !ctx.oldest_known)) begin
+      if (tracked) begin
+        ctx.stamp = tracked_stamp;
+        ctx.oldest_known = 1'b1;
+      end else if (!none_held && (owner_gone || !ctx.oldest_known)) begin
         ctx.stamp = beyond_stamp;
         ctx.oldest_known = beyond_found;
       end else if (!none_held && beyond_found && beyond_older) begin

@@ -64,6 +64,11 @@ package afa_reorder_pkg;
     logic [SEQ_W-1:0]        next_held;      // lowest held seq while gathering
     logic [SEQ_W-1:0]        far_held;       // highest held seq
     logic [SEQ_W-1:0]        far_run;        // first seq of the held run ending at far_held
+    logic [TIME_W-1:0]       far_stamp;      // oldest arrival in the far run
+    logic                    mid_valid;      // every seq from mid_run to mid_held is held
+    logic [SEQ_W-1:0]        mid_run;
+    logic [SEQ_W-1:0]        mid_held;
+    logic [TIME_W-1:0]       mid_stamp;      // oldest arrival in the mid run
     logic                    lapsed;         // gap timed out before its first held cell was found
     logic                    oldest_known;   // stamp is the arrival of a held cell
     logic                    sop_known;
