@@ -51,7 +51,8 @@ module afa_reorder_slice_check
     input logic gap_timeout,
     input logic gap_skip,
     input logic [SEQ_W-1:0] expected_before,
-    input logic [SEQ_W-1:0] expected_after
+    input logic [SEQ_W-1:0] expected_after,
+    input afa_ctx_t ctx_after
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
@@ -440,6 +441,43 @@ module afa_reorder_slice_check
   else $error("buffer %0d held for %0d cycles, limit %0d", aged_buffer, age, age_limit);
 `endif
 
+  // Keep the tracked runs ahead of the expected cell, the mid run below the far run, and no more
+  // cells in them than the context holds. The skip at a gap timeout takes the first held cell
+  // from these runs when they hold the count.
+  logic [SEQ_W:0] tracked_cells;
+  logic tracked_valid;
+  logic tracked_written;
+
+  assign tracked_cells = (SEQ_W + 1)'(ctx_after.far_held - ctx_after.far_run) + 1'b1
+      + (ctx_after.mid_valid ? (SEQ_W + 1)'(ctx_after.mid_held - ctx_after.mid_run) + 1'b1 : '0);
+  assign tracked_written = decide_unicast && ctx_write && (ctx_after.mode == MODE_RUN)
+      && (ctx_after.held != '0);
+  assign tracked_valid = (tracked_cells <= (SEQ_W + 1)'(ctx_after.held))
+      && !seq_newer(ctx_after.expected, ctx_after.far_run)
+      && (!ctx_after.mid_valid || (!seq_newer(ctx_after.expected, ctx_after.mid_run)
+      && seq_newer(ctx_after.far_run, ctx_after.mid_held)));
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (rst_n && tracked_written) a_tracked_runs_proof : assert (tracked_valid);
+  end
+`else
+  a_tracked_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) tracked_written |-> tracked_valid)
+  else
+    $error(
+        "context %0d tracks %0d held cells of %0d, expected %0d, mid %0d to %0d, far %0d to %0d",
+        decide_context,
+        tracked_cells,
+        ctx_after.held,
+        ctx_after.expected,
+        ctx_after.mid_run,
+        ctx_after.mid_held,
+        ctx_after.far_run,
+        ctx_after.far_held
+    );
+`endif
+
   // Release of one to four cells by one operation
   for (genvar count = 1; count <= LOOKUP_WIDTH; count++) begin : g_release_cover
     c_release :
@@ -533,5 +571,6 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .gap_timeout      (count_gap_timeout_pulse),
     .gap_skip         (count_gap_timeout),
     .expected_before  (ctx_candidate[ctx_forward].expected),
-    .expected_after   (ctx_next.expected)
+    .expected_after   (ctx_next.expected),
+    .ctx_after        (ctx_next)
 );
