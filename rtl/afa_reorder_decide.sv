@@ -190,6 +190,7 @@ module afa_reorder_decide
   logic tracked_old;
   logic [SEQ_W-1:0] tracked_seq;
   logic [TIME_W-1:0] tracked_stamp;
+  logic walk_search;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
   logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
@@ -283,6 +284,7 @@ module afa_reorder_decide
     tracked_old = 1'b0;
     tracked_seq = '0;
     tracked_stamp = '0;
+    walk_search = 1'b0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
 
     // Held descriptor built from an arrival
@@ -396,6 +398,15 @@ module afa_reorder_decide
             end
             ctx.held = ctx.held + 1'b1;
           end
+        end else if ((ctx.mode == MODE_RUN) && ctx.lapsed && ctx.walking
+            && (ctx.walk_pos != ctx.expected) && seq_newer(ctx.walk_pos, arrival_seq)
+            && ((arrival_seq == ctx.expected) || seq_ahead(arrival_seq, ctx.expected))) begin
+          // The gap timed out and the walk has passed this cell, so it lies below the first held
+          // cell and is dropped like a cell behind the window
+          ctx.out_of_window = '0;
+          count_duplicate = 1'b1;
+          lane_valid[0] = 1'b1;
+          slots = slots + 1'b1;
         end else if ((ctx.mode == MODE_RUN) && (arrival_seq == ctx.expected) && !duplicate_held) begin
           // In order, released at once. After a resynchronized start or a gap skip the expected
           // cell itself stays held until its scan comes, and a copy of it is then a duplicate.
@@ -441,12 +452,9 @@ module afa_reorder_decide
             end else if (ctx.walking && (ctx.walk_pos != ctx.expected) && seq_newer(
                     ctx.walk_pos, arrival_seq
                 )) begin
-              // Behind the walk, so this cell is the first past the gap. After a timeout the walk
-              // restarts from the expected cell instead and skips to it.
-              if (!ctx.lapsed) begin
-                ctx.next_known = 1'b1;
-                ctx.next_held  = arrival_seq;
-              end
+              // Behind the walk, so this cell is the first past the gap
+              ctx.next_known = 1'b1;
+              ctx.next_held  = arrival_seq;
               if (!ctx.oldest_known) begin
                 ctx.stamp = now;
                 ctx.oldest_known = 1'b1;
@@ -712,6 +720,7 @@ module afa_reorder_decide
       end else if (next_ahead) begin
         ctx = walk_from(ctx, next_pos);
         follow_at_end = 1'b1;
+        walk_search = 1'b1;
       end
 
       if (ctx.walking) begin
@@ -724,6 +733,7 @@ module afa_reorder_decide
     // stays off the walk.
     follow_op.kind = follow_purge ? OP_PURGE : OP_SCAN;
     follow_op.scan = 1'b0;
+    follow_op.search = walk_search && !follow_purge;
 
     insert_entry.tag = ctx.tag;
     ctx_out = ctx;

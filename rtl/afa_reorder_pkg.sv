@@ -103,6 +103,7 @@ package afa_reorder_pkg;
     logic [HELD_W-1:0]    remaining;   // entries a purge still has to find
     logic                 scan;        // arrival that also carries the scan at pos
     logic [1:0]           scan_lanes;  // lookup lanes the carried scan may use
+    logic                 search;      // scan looks for the first held cell past a gap
     logic [EBUF_W-1:0]    buffer;
     afa_rx_meta_t         meta;
   } afa_op_t;

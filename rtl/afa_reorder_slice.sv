@@ -145,6 +145,7 @@ module afa_reorder_slice
   logic select_valid;
   afa_op_t select_op;
   logic take_arrival;
+  logic search_step;
 
   // Leave room for the releases, follow-on and stash entry of every operation in flight
   assign in_flight = 2'(s1_valid) + 2'(s2_valid);
@@ -156,7 +157,8 @@ module afa_reorder_slice
 
   // Carry a queued scan on an arrival of its context. The arrival takes the bank of its own
   // sequence number and the scan the banks from its position up to that one, so the store needs
-  // no second read port.
+  // no second read port. A search past a gap is not carried, because arrivals that fill the gap
+  // in order would give it one or two lanes a step and hold it just ahead of them.
   afa_op_t follow_head;
   logic [CONTEXT_W-1:0] arrival_context;
   logic scan_same_context;
@@ -166,7 +168,8 @@ module afa_reorder_slice
   assign arrival_context = CONTEXT_W'({arrival_meta.source, CLASS_SHIFT'(arrival_meta.tclass)});
   assign scan_same_context = arrival_valid && !arrival_meta.mcast && room_stash
       && (follow_head.kind == OP_SCAN) && (follow_head.context_id == arrival_context);
-  assign carry_scan = scan_same_context && (arrival_meta.seq[1:0] != follow_head.pos[1:0]);
+  assign carry_scan = scan_same_context && (arrival_meta.seq[1:0] != follow_head.pos[1:0])
+      && !follow_head.search;
 
   // Let an arrival that needs the bank of the queued scan go first, up to three in a row, so that
   // a later arrival can carry the scan
@@ -187,11 +190,12 @@ module afa_reorder_slice
   logic guess_valid;
   logic [CONTEXT_W-1:0] guess_context;
   logic [SEQ_W-1:0] guess_pos;
+  logic guess_search;
   logic carry_guess;
 
   assign carry_guess = guess_valid && arrival_valid && !arrival_meta.mcast && room_stash
       && room_new && (guess_context == arrival_context)
-      && (arrival_meta.seq[1:0] != guess_pos[1:0]);
+      && (arrival_meta.seq[1:0] != guess_pos[1:0]) && !guess_search;
 
   // Give each timer scan an operation by the TIMER_TURN-th cycle in which it is offered and the
   // engine could take a new operation, whatever the arrivals and the follow-on queue
@@ -226,6 +230,7 @@ module afa_reorder_slice
     timer_take = 1'b0;
     mc_timer_take = 1'b0;
     take_arrival = 1'b0;
+    search_step = 1'b0;
 
     if (engine_ready && room_release) begin
       if (timer_due && timer_valid && room_new) begin
@@ -279,6 +284,15 @@ module afa_reorder_slice
         select_op.meta = arrival_meta;
         select_valid = 1'b1;
         take_arrival = 1'b1;
+      end else if (guess_valid && guess_search && room_new) begin
+        // Take the guessed step of a search in a cycle that nothing else takes, so that a search
+        // is not held to one step for every three cycles of the loop
+        select_op.kind = OP_SCAN;
+        select_op.context_id = guess_context;
+        select_op.pos = guess_pos;
+        select_op.search = 1'b1;
+        select_valid = 1'b1;
+        search_step = 1'b1;
       end
     end
   end
@@ -519,22 +533,26 @@ module afa_reorder_slice
       .expired_take(timer_take)
   );
 
-  // Leave the next scan to the carried scan right behind when it starts where this lookup ends.
-  // The positions are compared from the ops, so only the flag of the decision comes late.
+  // Leave the next scan to the scan right behind, or to the search step taken now, when it starts
+  // where this lookup ends. The positions are compared from the ops, so only the flag of the
+  // decision comes late.
   logic [SEQ_W-1:0] decide_end;
   logic handover;
 
   assign decide_end = s2_op.pos + (s2_op.scan ? SEQ_W'(s2_op.scan_lanes) : SEQ_W'(LOOKUP_WIDTH));
-  assign handover = s1_valid && s1_op.scan && (s1_op.context_id == s2_op.context_id)
-      && (s1_op.pos == decide_end) && decision.follow_at_end;
+  assign handover = decision.follow_at_end && ((s1_valid && (s1_op.scan || (s1_op.kind == OP_SCAN))
+      && (s1_op.context_id == s2_op.context_id) && (s1_op.pos == decide_end))
+      || (search_step && (guess_context == s2_op.context_id) && (guess_pos == decide_end)));
 
-  // Move the guess past every scan taken, and drop it when a scan of its context ends the walk
+  // Move the guess past every scan taken, and drop it when a scan of its context ends the walk.
+  // A scan that found the walk elsewhere writes no context and keeps the guess, because guessed
+  // steps of a search overtake the scans queued behind them.
   logic [SEQ_W-1:0] scan_end;
   logic walk_ended;
 
   assign scan_end = select_op.pos + (select_op.scan ? SEQ_W'(select_op.scan_lanes)
       : SEQ_W'(LOOKUP_WIDTH));
-  assign walk_ended = s2_unicast && (s2_op.kind == OP_SCAN || s2_op.scan)
+  assign walk_ended = s2_unicast && (s2_op.scan || ((s2_op.kind == OP_SCAN) && ctx_write))
       && (s2_op.context_id == guess_context) && !(follow_valid && (follow_in.kind == OP_SCAN));
 
   always_ff @(posedge clk) begin
@@ -551,6 +569,7 @@ module afa_reorder_slice
     if (select_valid && (select_op.kind == OP_SCAN || select_op.scan)) begin
       guess_context <= select_op.context_id;
       guess_pos <= scan_end;
+      guess_search <= select_op.search;
     end
   end
 

@@ -1131,3 +1131,15 @@ async def sustained_rate_spread(dut):
     intake_stalls = await bench.read_register(REG_INTAKE_STALLS)
     assert intake_stalls == bench.stall_cycles, f"INTAKE_STALLS {intake_stalls}, testbench saw {bench.stall_cycles}"
     assert rate >= 0.98, f"arrivals taken at {rate:.3f} cells a cycle, below 0.98"
+
+
+@cocotb.test()
+async def gap_skip_scattered(dut):
+    """Three cells held apart below the window edge, the lowest found by a walk before the timeout."""
+    await fill_below_scattered(dut, "gap_skip_scattered", (WINDOW, 3001, 2001), 3, True)
+
+
+@cocotb.test()
+async def gap_skip_scattered_far(dut):
+    """Three cells held apart, the lowest beyond the reach of the walk before the timeout."""
+    await fill_below_scattered(dut, "gap_skip_scattered_far", (WINDOW, 3501, 3001), 3, True)

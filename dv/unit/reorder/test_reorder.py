@@ -29,8 +29,9 @@ def test_reorder_full_size():
         parameters={"FULL_SIZE": 1},
         testcase=["random_skew", "four_wide_drain", "gap_skip_several", "gap_timer_during_fill",
                   "gap_timer_edge_pair", "gap_skip_below_edge", "gap_skip_below_edge_far",
-                  "gap_skip_after_drain", "gap_skip_after_drain_late", "peer_reset_overtake",
-                  "peer_reset_burst", "hot_context", "line_rate_skew", "sustained_rate_spread"],
+                  "gap_skip_after_drain", "gap_skip_after_drain_late", "gap_skip_scattered",
+                  "gap_skip_scattered_far", "peer_reset_overtake", "peer_reset_burst",
+                  "hot_context", "line_rate_skew", "sustained_rate_spread"],
     )
 
 
