@@ -184,12 +184,13 @@ module afa_reorder_decide
   logic next_ahead;
   logic [HELD_W-1:0] rest_far;
   logic [HELD_W-1:0] rest_mid;
+  logic mid_ahead;
+  logic [TIME_W-1:0] runs_stamp;
   logic tracked_mid;
   logic tracked_far;
   logic tracked;
   logic tracked_old;
   logic [SEQ_W-1:0] tracked_seq;
-  logic [TIME_W-1:0] tracked_stamp;
   logic walk_search;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
@@ -278,12 +279,13 @@ module afa_reorder_decide
     held_in_run = 1'b0;
     rest_far = '0;
     rest_mid = '0;
+    mid_ahead = 1'b0;
+    runs_stamp = '0;
     tracked_mid = 1'b0;
     tracked_far = 1'b0;
     tracked = 1'b0;
     tracked_old = 1'b0;
     tracked_seq = '0;
-    tracked_stamp = '0;
     walk_search = 1'b0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
 
@@ -667,14 +669,14 @@ module afa_reorder_decide
 
       // Take the first held cell past the gap from the tracked runs when they hold every cell
       // left. The search then ends here, and the timer runs from the oldest arrival in the runs.
-      tracked_mid = ctx.mid_valid && seq_newer(ctx.mid_run, ctx.expected)
-          && (rest_mid == HELD_W'(released));
+      mid_ahead = ctx.mid_valid && seq_newer(ctx.mid_run, ctx.expected);
+      runs_stamp = (mid_ahead && ((now - ctx.mid_stamp) > (now - ctx.far_stamp)))
+          ? ctx.mid_stamp : ctx.far_stamp;
+      tracked_mid = mid_ahead && (rest_mid == HELD_W'(released));
       tracked_far = (rest_far == HELD_W'(released));
       tracked = gap_seen && !none_held && (tracked_mid || tracked_far);
       tracked_seq = tracked_mid ? ctx.mid_run : ctx.far_run;
-      tracked_stamp = (tracked_mid && ((now - ctx.mid_stamp) > (now - ctx.far_stamp)))
-          ? ctx.mid_stamp : ctx.far_stamp;
-      tracked_old = tracked && elapsed(tracked_stamp, now, TIME_W'(gap_timeout));
+      tracked_old = tracked && elapsed(runs_stamp, now, TIME_W'(gap_timeout));
       if (tracked && !beyond_found) begin
         beyond_found = 1'b1;
         beyond_seq = tracked_seq;
@@ -685,14 +687,17 @@ module afa_reorder_decide
       // resynchronized start are skipped without a timeout.
       skip_now = beyond_found && (beyond_old || tracked_old || beyond_before_sop || ctx.lapsed);
 
-      // Keep the arrival of the oldest held cell. Once the run has released it, take the cell
-      // past the gap, and until the walk finds one, stop the timer rather than let it fire early.
-      if (tracked) begin
-        ctx.stamp = tracked_stamp;
+      // Keep the arrival of the oldest held cell. Once a drain has released it, take the oldest
+      // arrival in the runs at the gap, or a cell past the gap that arrived earlier. With cells
+      // held outside the runs this can be later than the oldest of them, but never earlier than a
+      // held cell. A drain that goes on may have released part of the mid run, so it leaves the
+      // stamp to the step that reaches the gap.
+      if (!none_held && gap_seen && (tracked || owner_gone || !ctx.oldest_known)) begin
+        ctx.stamp = (beyond_found && !tracked && ((now - beyond_stamp) > (now - runs_stamp)))
+            ? beyond_stamp : runs_stamp;
         ctx.oldest_known = 1'b1;
-      end else if (!none_held && (owner_gone || !ctx.oldest_known)) begin
-        ctx.stamp = beyond_stamp;
-        ctx.oldest_known = beyond_found;
+      end else if (!none_held && owner_gone) begin
+        ctx.oldest_known = 1'b0;
       end else if (!none_held && beyond_found && beyond_older) begin
         ctx.stamp = beyond_stamp;
       end
