@@ -157,10 +157,12 @@ module afa_reorder_slice
 
   // Carry a queued scan on an arrival of its context. The arrival takes the bank of its own
   // sequence number and the scan the banks from its position up to that one, so the store needs
-  // no second read port. A search past a gap is not carried, because arrivals that fill the gap
-  // in order would give it one or two lanes a step and hold it just ahead of them.
+  // no second read port. A search past a gap is not carried by an arrival less than a lookup
+  // behind it. Arrivals that fill the gap in order would give it one lane a step and hold it just
+  // ahead of them.
   afa_op_t follow_head;
   logic [CONTEXT_W-1:0] arrival_context;
+  logic [SEQ_W-1:0] head_lead;
   logic scan_same_context;
   logic carry_scan;
 
@@ -168,8 +170,9 @@ module afa_reorder_slice
   assign arrival_context = CONTEXT_W'({arrival_meta.source, CLASS_SHIFT'(arrival_meta.tclass)});
   assign scan_same_context = arrival_valid && !arrival_meta.mcast && room_stash
       && (follow_head.kind == OP_SCAN) && (follow_head.context_id == arrival_context);
+  assign head_lead = follow_head.pos - arrival_meta.seq;
   assign carry_scan = scan_same_context && (arrival_meta.seq[1:0] != follow_head.pos[1:0])
-      && !follow_head.search;
+      && !(follow_head.search && (head_lead < SEQ_W'(LOOKUP_WIDTH)));
 
   // Let an arrival that needs the bank of the queued scan go first, up to three in a row, so that
   // a later arrival can carry the scan
@@ -191,11 +194,14 @@ module afa_reorder_slice
   logic [CONTEXT_W-1:0] guess_context;
   logic [SEQ_W-1:0] guess_pos;
   logic guess_search;
+  logic [SEQ_W-1:0] guess_lead;
   logic carry_guess;
 
+  assign guess_lead = guess_pos - arrival_meta.seq;
   assign carry_guess = guess_valid && arrival_valid && !arrival_meta.mcast && room_stash
       && room_new && (guess_context == arrival_context)
-      && (arrival_meta.seq[1:0] != guess_pos[1:0]) && !guess_search;
+      && (arrival_meta.seq[1:0] != guess_pos[1:0])
+      && !(guess_search && (guess_lead < SEQ_W'(LOOKUP_WIDTH)));
 
   // Give each timer scan an operation by the TIMER_TURN-th cycle in which it is offered and the
   // engine could take a new operation, whatever the arrivals and the follow-on queue
@@ -262,6 +268,7 @@ module afa_reorder_slice
         select_op.pos = guess_pos;
         select_op.scan = 1'b1;
         select_op.scan_lanes = arrival_meta.seq[1:0] - guess_pos[1:0];
+        select_op.search = guess_search;
         select_op.buffer = arrival_buffer;
         select_op.meta = arrival_meta;
         select_valid = 1'b1;
