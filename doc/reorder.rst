@@ -78,6 +78,12 @@ starts leaves the work to that scan and queues nothing. A scan whose context end
 the guess. Every carried scan is checked against the walk position of its context like any other
 scan, so a wrong guess only uses lanes that the arrival did not need.
 
+A search for the first held cell past a gap (see Timers) is not carried by an arrival less than a
+lookup behind it. Arrivals that fill the gap in order would each take the bank just past the
+search and leave it one lane, so it would stay just ahead of them. In a cycle in which the slice
+has no other operation, it takes the guessed step of a search on its own, and a decision leaves
+its next scan to such a step as it does to a carried scan.
+
 Held cells therefore cost no operation of their own in the common case. One context with most
 cells out of order is taken at 1.000 arrivals a cycle, with no intake stall, in the
 ``single_context_rate`` unit test at both sizes, which offers one cell a cycle with each cell up to
@@ -175,8 +181,7 @@ cycles.
      - Runs while
      - Measured from
    * - gap
-     - a later cell is held, except while a walk drains from the expected cell or looks for the
-       first held cell after the oldest one was released
+     - a later cell is held, except while a drain releases held cells from the expected one
      - the arrival of the oldest held cell
    * - open
      - a packet is open and nothing is held
@@ -186,58 +191,98 @@ cycles.
      - the first arrival
 
 On a gap timeout the open packet is discarded (``REL_ABORT``), ``GAP_TIMEOUTS`` counts one, and
-the context continues at the first held cell. When the drain then reaches another gap whose first
-held cell is already older than ``GAP_TIMEOUT``, that gap is skipped in the same scan and counted
-again.
+the context continues at the first held cell. When the drain then stops at another gap while a
+held cell is already older than ``GAP_TIMEOUT``, that gap is skipped in the same decision and
+counted again, so every skipped gap counts one.
 
-After a partial drain, a walk looks up four sequence numbers a step until it finds the first held
-cell past the gap, and the gap timer keeps running. The context records the arrival time of its
-oldest held cell, the highest held sequence number and the start of the run of consecutive held
-cells that ends at the highest one. If the timer expires during the walk while every held cell lies
-in that run, the context skips to the start of the run at once. Otherwise the gap is counted when
-the timer expires and is skipped as soon as the walk finds the cell past it.
+The context records the lowest held cell while it is known, the run of consecutive held cells that
+ends at the highest held cell (the far run), one more run of consecutive held cells below it (the
+mid run), and the oldest arrival in each run. A held cell that extends neither run starts the mid
+run when there is none, and a cell held past the far run starts a new far run and turns the old
+one into the mid run. When a drain stops at a gap and the held count equals the cells of the two
+runs, the first held cell past the gap is the first cell of the lower run and the arrival of the
+oldest held cell is known. The timer then runs from that arrival, and the context skips to the run
+at once when a cell in the runs is already older than ``GAP_TIMEOUT``.
 
-A context keeps one arrival time, so once a drain has released the oldest held cell, the arrival of
-the oldest remaining one is not known. The timer then stops until the walk finds the first held
-cell past the new gap and runs from that cell's arrival, or from an older one that a later lookup
-finds. It is never measured from a time earlier than the arrival of a held cell, so it never
-expires early.
+Otherwise a search looks up four sequence numbers a step until it finds the first held cell past
+the gap (see Carried scans). It covers at least four sequence numbers every three cycles, and up
+to four a cycle in a slice with nothing else to do. The timer keeps running, measured from the
+oldest arrival in the runs or from an older cell that a lookup found. With cells held outside the
+runs, this can be later than the arrival of the oldest held cell but is never earlier than the
+arrival of a held cell, so the timer never expires early. When it expires before the search ends,
+the gap is counted, cells that arrive behind the search are dropped as duplicates, and the context
+skips to the first held cell as soon as the search finds it.
 
 A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
 plus the timer bound above, when the first held cell past the gap is known or every held cell lies
-in the run that ends at the highest one. The scan that releases it follows within a few cycles.
-Otherwise the walk must reach it first. Each arrival of the context can carry the next step of the
-walk, and such a step covers only the banks up to that of the arrival, so a gap that fills in order
-can keep the walk one or two positions ahead of the expected cell until the gap is nearly filled.
-The skip then waits for the gap to fill up to the first held cell.
+in the two runs. The scan that releases it follows within a few cycles. With held cells outside
+the runs, the decision can also wait for the search, which crosses the window in at most 1,024
+steps.
 
-Two unit tests hold cells at the far edge of the window while the gap fills in order, one cell
-every 3 cycles with one early pair swapped. ``GAP_TIMEOUT`` was 1,700 and the limits of 1,723 at
-``SIZE_SMALL`` and 1,843 at ``SIZE_FULL`` add N + 2R + 3 and 8 cycles of pipeline. ``GAP_TIMEOUTS``
-counted one in every run.
+The unit tests below hold cells near the far edge of the window while the gap below them fills in
+order from cycle 20, one cell every 3 or 4 cycles, some with one early pair swapped. S is the last
+delivered sequence number and ``GAP_TIMEOUT`` is 1,700. Each held cell must be released within
+1,723 cycles at ``SIZE_SMALL`` and 1,843 at ``SIZE_FULL`` of the arrival of the oldest cell still
+held, which adds the bound of a context that expires alone and 8 cycles of pipeline, and
+``GAP_TIMEOUTS`` must match the model. The table gives the last release.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Held
-     - Released after the oldest arrival, ``SIZE_SMALL``
-     - Released after the oldest arrival, ``SIZE_FULL``
+     - Held, in order of arrival
+     - Fill
+     - ``GAP_TIMEOUTS``
+     - Released, ``SIZE_SMALL``
+     - Released, ``SIZE_FULL``
    * - ``gap_timer_during_fill``
      - S + 4,096
+     - 3 cycles, pair swapped
+     - 1
      - 1,711
      - 1,740
    * - ``gap_timer_edge_pair``
-     - S + 4,095 and S + 4,096
+     - S + 4,096, S + 4,095
+     - 3 cycles, pair swapped
+     - 1
      - 1,712
      - 1,740
-
-When the timer stopped during the walk, the slice checker stopped the ``SIZE_SMALL`` run of
-``gap_timer_during_fill`` with the cell held for 2,652 cycles against a limit of 2,651, and at
-``SIZE_FULL`` the cell was released 12,285 cycles after it was taken. When the timer ran during the
-walk but only a single held cell was skipped to at once, ``gap_timer_edge_pair`` stopped the same
-way at ``SIZE_SMALL``, and at ``SIZE_FULL`` the pair was released 12,284 cycles after the oldest
-arrival, when the gap had filled.
+   * - ``gap_skip_below_edge``
+     - S + 4,096, S + 1,001
+     - 3 cycles, pair swapped
+     - 2
+     - 1,716
+     - 1,740
+   * - ``gap_skip_below_edge_far``
+     - S + 4,096, S + 3,001
+     - 4 cycles, pair swapped
+     - 2
+     - 1,716
+     - 1,742
+   * - ``gap_skip_after_drain``
+     - S + 3, S + 4,096
+     - 3 cycles
+     - 1
+     - 1,715
+     - 1,734
+   * - ``gap_skip_after_drain_late``
+     - S + 41, S + 4,096
+     - 4 cycles, pair swapped
+     - 1
+     - 1,715
+     - 1,735
+   * - ``gap_skip_scattered``
+     - S + 4,096, S + 3,001, S + 2,001
+     - 3 cycles, pair swapped
+     - 3
+     - 1,719
+     - 1,743
+   * - ``gap_skip_scattered_far``
+     - S + 4,096, S + 3,501, S + 3,001
+     - 3 cycles, pair swapped
+     - 3
+     - 1,719
+     - 1,743
 
 On an open timeout the open packet is discarded and ``OPEN_TIMEOUTS`` counts one. The expected
 sequence number is kept.
@@ -417,7 +462,9 @@ checker ``afa_reorder_check`` asserts the release handshake, the intake queue bo
 buffer is taken in and released once, and the descriptor count over the intake queues and the
 slices. The checker ``afa_reorder_slice_check`` asserts in each slice the queue and stash bounds,
 an insert only with room, the descriptor count (taken in = released + held + in flight), that
-every context is decided in its own slice, and delivery in order per context. The checker
+every context is decided in its own slice, delivery in order per context, and that the mid and far
+runs of every context written lie at or past its expected cell, in that order, and hold no more
+cells than the context. The checker
 ``afa_reorder_expiry_check`` asserts in each slice that an offered timer expiry is taken within
 ``TIMER_TURN`` counted cycles, and that the timer operation of an expired context is decided within
 the bound of Timers. It follows four contexts at a time, each the next one of its share to start a
@@ -452,6 +499,15 @@ until the engine has written its copy.
        cycles with one early pair swapped
    * - ``gap_timer_edge_pair``
      - the same with two consecutive cells held at the window edge
+   * - ``gap_skip_below_edge``, ``gap_skip_below_edge_far``
+     - a cell held at the window edge and one 1,001 or 3,001 cells ahead, while the gap fills in
+       order, are decided within the same bound with two gap timeouts (see Timers)
+   * - ``gap_skip_after_drain``, ``gap_skip_after_drain_late``
+     - a cell held 3 or 41 cells ahead and one at the window edge, the fill releases the first and
+       the edge cell is decided within the same bound with one gap timeout
+   * - ``gap_skip_scattered``, ``gap_skip_scattered_far``
+     - three cells held apart, the lowest outside the two tracked runs and found by a search while
+       the gap fills in order, are decided within the same bound with three gap timeouts
    * - ``slow_open_packet``
      - a packet sent slower than the gap timeout is kept, a stalled packet times out and its late
        end is dropped
@@ -502,8 +558,7 @@ and what a core reset clears.
 The checker ``afa_reach_check`` asserts whole-row replacement, the reachable bits, a generation
 step only with a changed epoch, and a stable beacon while it waits.
 
-``random_skew``, ``four_wide_drain``, ``gap_skip_several``, ``gap_timer_during_fill``,
-``gap_timer_edge_pair``, ``peer_reset_overtake``, ``peer_reset_burst``, ``hot_context``,
-``line_rate_skew``, ``sustained_rate_spread`` and ``single_context_rate`` also run at
-``SIZE_FULL``. Run everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the
+``random_skew``, ``four_wide_drain``, the ``gap_timer`` and ``gap_skip`` tests,
+``peer_reset_overtake``, ``peer_reset_burst``, ``hot_context``, ``line_rate_skew``,
+``sustained_rate_spread`` and ``single_context_rate`` also run at ``SIZE_FULL``. Run everything with ``python -m pytest -q dv/unit/reorder``. All tests passed at the
 time of writing.

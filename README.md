@@ -310,12 +310,12 @@ it runs in every CI pass without failing it.
   are dropped. A peer reset never waits for a purge walk, but each running walk takes
   one operation in three of its slice until it has found the held cells of its tag (at most 1,024
   steps), so arrivals of other contexts keep their rate beside one walk only up to two thirds of a
-  cell a cycle (`doc/reorder.rst`, Resets and resynchronization). The gap timer runs while a walk
-  looks for the first held cell past a gap, and a timed-out gap is skipped at once when every held
-  cell lies in one run ending at the highest. Held cells scattered below that run are skipped only
-  when the walk finds them, and arrivals that fill the gap in order move the walk one or two
-  positions a step, so such a cell can be decided long after `GAP_TIMEOUT` (`doc/reorder.rst`,
-  Timers). No test has that case, and the slice checker's bound would stop a run that met it.
+  cell a cycle (`doc/reorder.rst`, Resets and resynchronization). A context tracks two runs of
+  held cells. When held cells past a gap lie outside them, the first is found by a search of up to
+  1,024 steps, and a gap timeout that expires before the search ends is decided when it ends. The
+  timer then also runs from the oldest arrival the context knows, which can be later than that of
+  the oldest held cell (`doc/reorder.rst`, Timers). In the unit tests such a search always ended
+  before the timeout.
 
 ## Layout
 
