@@ -192,6 +192,7 @@ module afa_reorder_decide
   logic tracked_old;
   logic [SEQ_W-1:0] tracked_seq;
   logic walk_search;
+  logic passed_by_search;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
   logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
@@ -287,6 +288,7 @@ module afa_reorder_decide
     tracked_old = 1'b0;
     tracked_seq = '0;
     walk_search = 1'b0;
+    passed_by_search = 1'b0;
     next_ahead = seq_ahead(next_pos, ctx_in.expected);
 
     // Held descriptor built from an arrival
@@ -381,6 +383,10 @@ module afa_reorder_decide
           ctx.out_of_window = '0;
         end
 
+        // After a gap timeout, a cell that the search has passed lies below the first held cell
+        passed_by_search = ctx.lapsed && ctx.walking && (ctx.walk_pos != ctx.expected) &&
+            seq_newer(ctx.walk_pos, arrival_seq) && !seq_newer(ctx.expected, arrival_seq);
+
         if (ctx.mode == MODE_GATHER) begin
           gather_offset = arrival_seq - ctx.expected;
           if (duplicate_held || ((gather_offset >= HALF_WINDOW)
@@ -400,11 +406,8 @@ module afa_reorder_decide
             end
             ctx.held = ctx.held + 1'b1;
           end
-        end else if ((ctx.mode == MODE_RUN) && ctx.lapsed && ctx.walking
-            && (ctx.walk_pos != ctx.expected) && seq_newer(ctx.walk_pos, arrival_seq)
-            && ((arrival_seq == ctx.expected) || seq_ahead(arrival_seq, ctx.expected))) begin
-          // The gap timed out and the walk has passed this cell, so it lies below the first held
-          // cell and is dropped like a cell behind the window
+        end else if ((ctx.mode == MODE_RUN) && passed_by_search) begin
+          // Dropped like a cell behind the window
           ctx.out_of_window = '0;
           count_duplicate = 1'b1;
           lane_valid[0] = 1'b1;

@@ -52,7 +52,10 @@ module afa_reorder_slice_check
     input logic gap_skip,
     input logic [SEQ_W-1:0] expected_before,
     input logic [SEQ_W-1:0] expected_after,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the run fields of the written context are checked
     input afa_ctx_t ctx_after
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
@@ -445,6 +448,9 @@ module afa_reorder_slice_check
   // cells in them than the context holds. The skip at a gap timeout takes the first held cell
   // from these runs when they hold the count.
   logic [SEQ_W:0] tracked_cells;
+  logic far_placed;
+  logic mid_placed;
+  logic mid_below_far;
   logic tracked_valid;
   logic tracked_written;
 
@@ -452,10 +458,11 @@ module afa_reorder_slice_check
       + (ctx_after.mid_valid ? (SEQ_W + 1)'(ctx_after.mid_held - ctx_after.mid_run) + 1'b1 : '0);
   assign tracked_written = decide_unicast && ctx_write && (ctx_after.mode == MODE_RUN)
       && (ctx_after.held != '0);
-  assign tracked_valid = (tracked_cells <= (SEQ_W + 1)'(ctx_after.held))
-      && !seq_newer(ctx_after.expected, ctx_after.far_run)
-      && (!ctx_after.mid_valid || (!seq_newer(ctx_after.expected, ctx_after.mid_run)
-      && seq_newer(ctx_after.far_run, ctx_after.mid_held)));
+  assign far_placed = !seq_newer(ctx_after.expected, ctx_after.far_run);
+  assign mid_placed = !seq_newer(ctx_after.expected, ctx_after.mid_run) && mid_below_far;
+  assign mid_below_far = seq_newer(ctx_after.far_run, ctx_after.mid_held);
+  assign tracked_valid = (tracked_cells <= (SEQ_W + 1)'(ctx_after.held)) && far_placed
+      && (!ctx_after.mid_valid || mid_placed);
 
 `ifdef FORMAL
   always_ff @(posedge clk) begin
