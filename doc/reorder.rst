@@ -205,9 +205,10 @@ oldest held cell is known. The timer then runs from that arrival, and the contex
 at once when a cell in the runs is already older than ``GAP_TIMEOUT``.
 
 Otherwise a search looks up four sequence numbers a step until it finds the first held cell past
-the gap (see Carried scans). It covers at least four sequence numbers every three cycles, and up
-to four a cycle in a slice with nothing else to do. The timer keeps running, measured from the
-oldest arrival in the runs or from an older cell that a lookup found. With cells held outside the
+the gap (see Carried scans). A step covers four sequence numbers, or one to three when an arrival
+of the context carries it, and a slice with no other operation takes the next step at once rather
+than wait for the step before to be decided. The timer keeps running, measured from the oldest
+arrival in the runs or from an older cell that a lookup found. With cells held outside the
 runs, this can be later than the arrival of the oldest held cell but is never earlier than the
 arrival of a held cell, so the timer never expires early. When it expires before the search ends,
 the gap is counted, cells that arrive behind the search are dropped as duplicates, and the context
