@@ -447,6 +447,8 @@ module afa_reorder_slice_check
   // Keep the tracked runs ahead of the expected cell, the mid run below the far run, and no more
   // cells in them than the context holds. The skip at a gap timeout takes the first held cell
   // from these runs when they hold the count.
+  logic [SEQ_W-1:0] far_span;
+  logic [SEQ_W-1:0] mid_span;
   logic [SEQ_W:0] tracked_cells;
   logic far_placed;
   logic mid_placed;
@@ -454,8 +456,11 @@ module afa_reorder_slice_check
   logic tracked_valid;
   logic tracked_written;
 
-  assign tracked_cells = (SEQ_W + 1)'(ctx_after.far_held - ctx_after.far_run) + 1'b1
-      + (ctx_after.mid_valid ? (SEQ_W + 1)'(ctx_after.mid_held - ctx_after.mid_run) + 1'b1 : '0);
+  // Take the spans modulo the sequence space, as a run can cross the wrap
+  assign far_span = ctx_after.far_held - ctx_after.far_run;
+  assign mid_span = ctx_after.mid_held - ctx_after.mid_run;
+  assign tracked_cells = (SEQ_W + 1)'(far_span) + 1'b1
+      + (ctx_after.mid_valid ? (SEQ_W + 1)'(mid_span) + 1'b1 : '0);
   assign tracked_written = decide_unicast && ctx_write && (ctx_after.mode == MODE_RUN)
       && (ctx_after.held != '0);
   assign far_placed = !seq_newer(ctx_after.expected, ctx_after.far_run);
