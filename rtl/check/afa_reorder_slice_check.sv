@@ -469,11 +469,9 @@ module afa_reorder_slice_check
   assign tracked_valid = (tracked_cells <= (SEQ_W + 1)'(ctx_after.held)) && far_placed
       && (!ctx_after.mid_valid || mid_placed);
 
-`ifdef FORMAL
-  always_ff @(posedge clk) begin
-    if (rst_n && tracked_written) a_tracked_runs_proof : assert (tracked_valid);
-  end
-`else
+  // Check this in simulation only. In the order proof it took the solver over ten times as long
+  // as the rest of the proof.
+`ifndef FORMAL
   a_tracked_runs :
   assert property (@(posedge clk) disable iff (!rst_n) tracked_written |-> tracked_valid)
   else
