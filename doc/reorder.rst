@@ -463,9 +463,9 @@ checker ``afa_reorder_check`` asserts the release handshake, the intake queue bo
 buffer is taken in and released once, and the descriptor count over the intake queues and the
 slices. The checker ``afa_reorder_slice_check`` asserts in each slice the queue and stash bounds,
 an insert only with room, the descriptor count (taken in = released + held + in flight), that
-every context is decided in its own slice, delivery in order per context, and that the mid and far
-runs of every context written lie at or past its expected cell, in that order, and hold no more
-cells than the context. The checker
+every context is decided in its own slice, delivery in order per context, and, in simulation
+only, that the mid and far runs of every context written lie at or past its expected cell, in that
+order, and hold no more cells than the context. The checker
 ``afa_reorder_expiry_check`` asserts in each slice that an offered timer expiry is taken within
 ``TIMER_TURN`` counted cycles, and that the timer operation of an expired context is decided within
 the bound of Timers. It follows four contexts at a time, each the next one of its share to start a
