@@ -88,7 +88,7 @@ Held cells therefore cost no operation of their own in the common case. One cont
 cells out of order is taken at 1.000 arrivals a cycle, with no intake stall, in the
 ``single_context_rate`` unit test at both sizes, which offers one cell a cycle with each cell up to
 60 cycles late (more than the path skew of the fabric model). Spread over eight contexts and both slices, the ``sustained_rate_spread`` test
-measured 0.998 arrivals a cycle at ``SIZE_SMALL`` and 1.000 at ``SIZE_FULL``.
+measured 0.999 arrivals a cycle at ``SIZE_SMALL`` and 1.000 at ``SIZE_FULL``.
 
 Per-cell outcome
 ~~~~~~~~~~~~~~~~
