@@ -51,7 +51,11 @@ module afa_reorder_slice_check
     input logic gap_timeout,
     input logic gap_skip,
     input logic [SEQ_W-1:0] expected_before,
-    input logic [SEQ_W-1:0] expected_after
+    input logic [SEQ_W-1:0] expected_after,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the run fields of the written context are checked
+    input afa_ctx_t ctx_after
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CONTEXTS = SZ.contexts;
@@ -440,6 +444,50 @@ module afa_reorder_slice_check
   else $error("buffer %0d held for %0d cycles, limit %0d", aged_buffer, age, age_limit);
 `endif
 
+  // Keep the tracked runs ahead of the expected cell, the mid run below the far run, and no more
+  // cells in them than the context holds. The skip at a gap timeout takes the first held cell
+  // from these runs when they hold the count.
+  logic [SEQ_W-1:0] far_span;
+  logic [SEQ_W-1:0] mid_span;
+  logic [SEQ_W:0] tracked_cells;
+  logic far_placed;
+  logic mid_placed;
+  logic mid_below_far;
+  logic tracked_valid;
+  logic tracked_written;
+
+  // Take the spans modulo the sequence space, as a run can cross the wrap
+  assign far_span = ctx_after.far_held - ctx_after.far_run;
+  assign mid_span = ctx_after.mid_held - ctx_after.mid_run;
+  assign tracked_cells = (SEQ_W + 1)'(far_span) + 1'b1
+      + (ctx_after.mid_valid ? (SEQ_W + 1)'(mid_span) + 1'b1 : '0);
+  assign tracked_written = decide_unicast && ctx_write && (ctx_after.mode == MODE_RUN)
+      && (ctx_after.held != '0);
+  assign far_placed = !seq_newer(ctx_after.expected, ctx_after.far_run);
+  assign mid_placed = !seq_newer(ctx_after.expected, ctx_after.mid_run) && mid_below_far;
+  assign mid_below_far = seq_newer(ctx_after.far_run, ctx_after.mid_held);
+  assign tracked_valid = (tracked_cells <= (SEQ_W + 1)'(ctx_after.held)) && far_placed
+      && (!ctx_after.mid_valid || mid_placed);
+
+  // Check this in simulation only. In the order proof it took the solver over ten times as long
+  // as the rest of the proof.
+`ifndef FORMAL
+  a_tracked_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) tracked_written |-> tracked_valid)
+  else
+    $error(
+        "context %0d tracks %0d held cells of %0d, expected %0d, mid %0d to %0d, far %0d to %0d",
+        decide_context,
+        tracked_cells,
+        ctx_after.held,
+        ctx_after.expected,
+        ctx_after.mid_run,
+        ctx_after.mid_held,
+        ctx_after.far_run,
+        ctx_after.far_held
+    );
+`endif
+
   // Release of one to four cells by one operation
   for (genvar count = 1; count <= LOOKUP_WIDTH; count++) begin : g_release_cover
     c_release :
@@ -533,5 +581,6 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .gap_timeout      (count_gap_timeout_pulse),
     .gap_skip         (count_gap_timeout),
     .expected_before  (ctx_candidate[ctx_forward].expected),
-    .expected_after   (ctx_next.expected)
+    .expected_after   (ctx_next.expected),
+    .ctx_after        (ctx_next)
 );
