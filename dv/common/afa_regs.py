@@ -275,6 +275,11 @@ TABLE_ADDRESS = {
 
 # Reset values that follow the build size, for a size dictionary such as SystemConfig.size
 BUFFER_RESERVE_DEFAULT = 40
+# Ingress RESERVE keeps at least the 35 cells a maximum packet takes before its last, the 6 cells
+# of earlier packets still on their way to the free count and the 8 buffers below which enq.ready
+# falls, and resets to that minimum
+IBUF_RESERVE_MIN = 49
+IBUF_RESERVE_DEFAULT = IBUF_RESERVE_MIN
 DEPTH_LIMIT_MAX = 1024
 IDLE_BUDGET_PACKETS = 32
 CELL_BYTES = 256
@@ -309,7 +314,7 @@ def full_level_default(size):
 def sized_defaults(size):
     """Address and reset value of every register whose reset value follows the build size."""
     return {
-        IBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
+        IBUF_RESERVE: IBUF_RESERVE_DEFAULT,
         EBUF_RESERVE: BUFFER_RESERVE_DEFAULT,
         EBUF_FULL_LEVEL: full_level_default(size),
         IBUF_DEPTH_LIMIT: depth_limit_default(size),

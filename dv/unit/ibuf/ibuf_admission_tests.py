@@ -1,8 +1,12 @@
-"""Admission answers for a VOQ whose counts change in the cycle of the query."""
+"""Admission answers of the ingress buffer, beside enqueues and at the reserve."""
 
+import itertools
+
+import afa_regs as regs
 import cocotb
 
-from ibuf_env import DEPTH_LIMIT, IbufEnv
+from ibuf_env import DEPTH_LIMIT, FREE_BUFFERS, RESERVE, IbufEnv
+from ibuf_model import BUFFERS
 
 CELLS = 24
 LIMIT = 10
@@ -58,4 +62,116 @@ async def admission_beside_enqueue(dut):
     check_answers(answers, QUERIES, rising=False)
 
     await env.drain()
+    env.check_clean()
+
+
+# afa_pkt_in places up to six cells of earlier packets on enq after the cycle whose free count
+# its admission answer reflects: five from the cycles between that count and the answer, and one
+# held for packing. They reach enq one a cycle, the admitted packet's first cell right behind.
+EARLIER_CELLS = 6
+MAX_PACKET_CELLS = 36
+FILL_VOQS = (40, 41, 42, 43)
+EARLIER_VOQ = 50
+PROBE_VOQ = 60
+
+
+async def fill_to(env, free):
+    """Queue single-VOQ packets until exactly free buffers are left, and return the cells."""
+    cells = dict.fromkeys(FILL_VOQS, 0)
+    left = BUFFERS - free
+    voqs = itertools.cycle(FILL_VOQS)
+    while left:
+        voq = next(voqs)
+        size = min(left, MAX_PACKET_CELLS)
+        env.enq_source.extend(env.make_packet(0, voq, size))
+        cells[voq] += size
+        left -= size
+    await env.drain()
+    reading = await env.register(FREE_BUFFERS)
+    assert reading == free, f"FREE_BUFFERS {reading} after the fill, expected {free}"
+    return cells
+
+
+async def probe_worst_case(env, free, send_anyway=False):
+    """Ask for admission with free buffers counted and six earlier cells on their way, then send
+    a maximum packet from the first cycle afa_pkt_in could, with one idle cycle before its last
+    cell. Return the admission answer and the cycles the buffer held enq.ready low meanwhile."""
+    cells = await fill_to(env, free)
+    state = {"answer": None, "sent": False}
+
+    def after_earlier(env):
+        # Runs in the first free cycle behind the earlier cells
+        env.enq_generator = None
+        assert len(env.adm_answers) == 1, f"{len(env.adm_answers)} admission answers"
+        state["answer"] = env.adm_answers.popleft()
+        over_limit, free_low = state["answer"]
+        if send_anyway or not (over_limit or free_low):
+            packet = env.make_packet(0, PROBE_VOQ, MAX_PACKET_CELLS)
+            env.enq_source.extend(packet[:-1] + [None] + packet[-1:])
+            state["sent"] = True
+
+    env.adm_answers.clear()
+    stalls = env.enq_stall_cycles
+    env.enq_source.extend(env.make_packet(0, EARLIER_VOQ, EARLIER_CELLS))
+    env.adm_queries.append((0, PROBE_VOQ))
+    env.enq_generator = after_earlier
+    while env.enq_generator is not None:
+        await env.wait_cycles(1)
+    await env.drain()
+    stalled = env.enq_stall_cycles - stalls
+    env.dut._log.info("%d free: answer over_limit %d free_low %d, maximum packet %s, enq.ready "
+                      "low for %d cycles", free, *state["answer"],
+                      "sent" if state["sent"] else "not sent", stalled)
+
+    # Empty the buffer again
+    cells[EARLIER_VOQ] = EARLIER_CELLS
+    if state["sent"]:
+        cells[PROBE_VOQ] = MAX_PACKET_CELLS
+    for voq, count in cells.items():
+        env.deq_source.extend(env.send(0, voq) for _ in range(count))
+    await env.drain()
+    reading = await env.register(FREE_BUFFERS)
+    assert reading == BUFFERS, f"FREE_BUFFERS {reading} after emptying, expected {BUFFERS}"
+    return state["answer"], stalled
+
+
+@cocotb.test()
+async def admitted_packet_fits(dut):
+    """A maximum packet admitted at RESERVE free buffers, with the most cells afa_pkt_in can still
+    have on their way, never meets enq.ready low, for every value RESERVE takes."""
+    env = IbufEnv(dut, "admitted_packet_fits")
+    await env.start()
+
+    # Admit at the reset value, with exactly RESERVE free
+    reserve = await env.register(RESERVE)
+    dut._log.info("RESERVE reads %d after reset", reserve)
+    answer, stalled = await probe_worst_case(env, reserve)
+    assert answer == (0, 0), f"refused with RESERVE {reserve} buffers free, answer {answer}"
+    assert stalled == 0, \
+        f"maximum packet admitted at RESERVE {reserve} met enq.ready low for {stalled} cycles"
+    assert reserve == regs.IBUF_RESERVE_DEFAULT, \
+        f"RESERVE resets to {reserve}, expected {regs.IBUF_RESERVE_DEFAULT}"
+
+    # Refuse one buffer below RESERVE
+    answer, _ = await probe_worst_case(env, reserve - 1)
+    assert answer == (0, 1), f"answer {answer} with {reserve - 1} buffers free, RESERVE {reserve}"
+
+    # Keep the minimum against lower writes, and take any higher value
+    for written, kept in ((0, regs.IBUF_RESERVE_MIN), (regs.IBUF_RESERVE_MIN - 1,
+                                                       regs.IBUF_RESERVE_MIN),
+                          (regs.IBUF_RESERVE_MIN + 7, regs.IBUF_RESERVE_MIN + 7),
+                          (regs.IBUF_RESERVE_MIN, regs.IBUF_RESERVE_MIN)):
+        await env.register(RESERVE, written)
+        reading = await env.register(RESERVE)
+        dut._log.info("RESERVE written %d reads %d", written, reading)
+        assert reading == kept, f"RESERVE written {written} reads {reading}, expected {kept}"
+        answer, stalled = await probe_worst_case(env, reading)
+        assert answer == (0, 0) and stalled == 0, \
+            f"RESERVE {reading}: answer {answer}, enq.ready low for {stalled} cycles"
+
+    # Show that the case reaches the bound, one buffer fewer stalls the packet
+    answer, stalled = await probe_worst_case(env, regs.IBUF_RESERVE_MIN - 1, send_anyway=True)
+    assert stalled > 0, \
+        f"sent at {regs.IBUF_RESERVE_MIN - 1} free the packet never met enq.ready low, so the " \
+        "case does not reach the minimum"
     env.check_clean()
