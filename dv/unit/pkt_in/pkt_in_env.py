@@ -87,6 +87,7 @@ class IngressEnv:
         self.slots = deque()              # Beat or None per cycle
         self.accepted = []                # (cycle, Beat)
         self.seen = []
+        self.query_cycles = []
         self.pending_answers = deque([None] * ADM_LATENCY)
         self.errors = []
 
@@ -127,6 +128,7 @@ class IngressEnv:
         await self.wait_cycles(cycles)
         self.accepted.clear()
         self.seen.clear()
+        self.query_cycles.clear()
         self.config = IngressConfig()
         dut.rst_n.value = 1
 
@@ -212,6 +214,7 @@ class IngressEnv:
 
             await ReadOnly()
             if dut.query_valid.value:
+                self.query_cycles.append(self.cycle)
                 key = (bool(dut.query_mcast.value), dut.query_voq.value.to_unsigned())
                 self.pending_answers.append(key in self.full_voqs)
             else:

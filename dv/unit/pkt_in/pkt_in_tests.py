@@ -347,3 +347,49 @@ async def test_running_falls_in_packet(dut):
         assert len(env.accepted) - start == len(beats) + len(follower), \
             f"round {round_index}: the next packet was not taken once running rose"
     await env.check(dut._log)
+
+
+@cocotb.test()
+async def test_cells_behind_query(dut):
+    """At most six cells of earlier packets reach enq from the cycle of a packet's admission query
+    on, the most that the least RESERVE of the ingress buffer allows for."""
+    env = IngressEnv(dut, "behind_query")
+    await env.start(pack_hold=0)
+    await map_destinations(env)
+    env.set_running(True)
+    await env.wait_cycles(4)
+    rng = env.rng
+    limit = 6
+    most = {}
+
+    # Send a small packet, a run of full beats and a maximum packet back to back
+    for hold in (0, 2, 15):
+        env.set_pack_hold(hold)
+        await env.wait_cycles(2)
+        for lead_gap in (0, 1, 3):
+            for run_beats in range(1, 9):
+                queries = len(env.query_cycles)
+                cells = len(env.seen)
+                env.send(packet_beats(payload(rng, 100), adapter=0, port=0, tclass=0),
+                         gap=lead_gap)
+                env.send(packet_beats(payload(rng, 256 * run_beats), adapter=1, port=0,
+                                      tclass=0))
+                env.send(packet_beats(payload(rng, 9216), adapter=2, port=0, tclass=0))
+                await env.drain()
+
+                # Count the cells ahead of the maximum packet from the cycle of its query
+                assert len(env.query_cycles) == queries + 3, "a packet was not queried"
+                query = env.query_cycles[-1]
+                scenario = env.seen[cells:]
+                first = next(index for index, cell in enumerate(scenario)
+                             if cell.sop and cell.dest == 2)
+                behind = sum(1 for cell in scenario[:first] if cell.cycle >= query)
+                most[hold] = max(most.get(hold, 0), behind)
+                assert behind <= limit, \
+                    f"pack hold {hold}, gap {lead_gap}, {run_beats} beats ahead: {behind} " \
+                    f"earlier cells reached enq from the query cycle on"
+        dut._log.info("pack hold %d: at most %d earlier cells on enq from the query on", hold,
+                      most[hold])
+    await env.check(dut._log)
+    assert max(most.values()) == limit, \
+        f"the case reached {max(most.values())} cells, not the {limit} the bound allows for"
