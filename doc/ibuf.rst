@@ -43,11 +43,12 @@ Enqueue
 -------
 
 ``enq.ready`` is high except during the table clear and while fewer than 8 buffers are free. The
-admission reserve keeps the buffer far from that limit, so ``afa_pkt_in`` never sees it in
-operation. A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is
-presented in cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new
-cumulative E of the queue, and on the last cell of a packet ``pkt_units`` and ``ahead`` (described
-below). E is kept for multicast queues too, but only the unicast value has a meaning.
+least ``RESERVE`` keeps every admitted packet above that limit (see Admission), so ``afa_pkt_in``
+never sees ``enq.ready`` low in operation. A cell accepted in cycle *t* is written in cycle *t* + 1,
+and its ``qevt`` event is presented in cycle *t* + 2. The event carries ``cell_units`` =
+ceil(``length`` / 64) and the new cumulative E of the queue, and on the last cell of a packet
+``pkt_units`` and ``ahead`` (described below). E is kept for multicast queues too, but only the
+unicast value has a meaning.
 
 Packet lengths ahead of the head
 --------------------------------
@@ -157,7 +158,13 @@ Admission
 ``adm.answer_valid`` follows ``adm.query_valid`` by ``ADM_LATENCY`` (2) cycles.
 ``answer_over_limit`` is set when the queue holds more cells than ``DEPTH_LIMIT``, counting every
 cell enqueued and not yet dequeued or flushed when the query was made. ``free_low`` is a registered
-level, set while fewer than ``RESERVE`` buffers are free.
+level, set while fewer than ``RESERVE`` buffers are free. In the answer it counts every cell
+accepted on ``enq`` before the cycle of the query.
+
+``RESERVE`` is never below 49, and a write of a lower value stores 49. A packet admitted with 49 or
+more buffers free places 35 cells before its last, and up to 6 cells of earlier packets reach ``enq``
+from the cycle of its query on (see the packet ingress guide, Admission). Its last cell therefore
+still finds the 8 free buffers that ``enq.ready`` needs.
 
 Errors and injection
 --------------------
@@ -206,7 +213,7 @@ Registers
      - RO, buffers in both free lists
    * - ``0x001``
      - ``RESERVE``
-     - [15:0], default 40
+     - [15:0], default 49, a lower write stores 49
    * - ``0x002``
      - ``DEPTH_LIMIT``
      - [15:0] cells, default 1024 (reduced builds 448)
@@ -257,6 +264,10 @@ tests were run, all passing. No test runs a flush across a read yield.
        packet's last cell leaves
    * - ``admission_answers``
      - depth answer two cycles after the query, ``free_low`` against ``RESERVE``
+   * - ``admitted_packet_fits``
+     - a 36-cell packet admitted at ``RESERVE`` free buffers behind 6 cells sent from its query
+       on, with an idle cycle before its last cell, never meets ``enq.ready`` low; refused one
+       buffer below; writes of 0 and 48 read 49, 56 reads 56; sent anyway at 48 free it stalls
    * - ``stream_one_voq``
      - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
    * - ``head_announcements_back_to_back``

@@ -286,8 +286,11 @@ dropped whole and counted once, in the first counter of this list whose conditio
    * - ``DROP_RESERVE``
      - free ingress buffers are below ``RESERVE``
 
-A dropped packet takes no buffer, and every one of its beats is accepted and discarded. The reserve
-lets every admitted packet finish.
+A dropped packet takes no buffer, and every one of its beats is accepted and discarded. The free
+buffers are counted at the first beat, when up to six cells of the packets just ahead of it may
+not yet be enqueued. ``RESERVE`` resets to 49 and is never lower, which covers those cells, a
+maximum packet and the 8 buffers that the ingress buffer keeps free, so every admitted packet finds
+a buffer for each of its cells.
 
 A packet longer than 9,216 bytes is cut at 9,216 bytes. Its 36th cell is poisoned and ends the
 packet, and its further beats are accepted and discarded without taking buffers. A packet with

@@ -53,6 +53,11 @@ DROP_RESERVE    ``adm.free_low`` in the cycle of the answer
 The class count is compared with the class of the sideband, before the class map. The first
 three reasons are decided without an admission query.
 
+``adm.free_low`` counts the cells that ``afa_ibuf`` accepted before the cycle of the query. From
+that cycle on, at most six cells of earlier packets reach ``enq``: one from each of the five cycles
+before the answer, and the packed cell that the packet's first beat closes. The least ``RESERVE``
+of the ingress buffer allows for them, so every admitted packet finds a buffer for each cell.
+
 The aged state of every destination adapter comes from ``afa_isched`` (``aged.dest``), the same
 register the scheduler uses to flush and hold the destination's VOQs, so a destination is refused
 at admission in exactly the cycles in which the scheduler holds it aged. A destination ages between
@@ -140,6 +145,9 @@ test_aged_destination         a destination lost, traffic before its age-out, af
                               it returns, with multicast and other destinations beside it
 test_running_falls_in_packet  ``cfg.running`` cleared inside packets of 2 to 36 beats, the rest
                               of the packet taken and the next one held until running is set
+test_cells_behind_query       a small packet, 1 to 8 full beats and a maximum packet back to
+                              back under holds 0, 2 and 15, at most six earlier cells on ``enq``
+                              from the maximum packet's query on, and six reached
 ============================  ================================================================
 
 Every test passes. The size sweep also checks that no cell leaves more than 8 cycles after its

@@ -31,7 +31,7 @@ module afa_ibuf
   // Room for the dequeue side's announcements plus one direct one per multicast class
   localparam int unsigned ANNOUNCE_DEPTH = 16;
   localparam int unsigned ANNOUNCE_AW = $clog2(ANNOUNCE_DEPTH);
-  localparam logic [15:0] RESERVE_DEFAULT = 16'(BUFFER_RESERVE_DEFAULT);
+  localparam logic [15:0] RESERVE_LEAST = 16'(RESERVE_MIN);
   localparam logic [15:0] DEPTH_LIMIT_DEFAULT = 16'(depth_limit_default(SZ.ibufs));
 
   localparam logic [REG_ADDR_W-1:0] ADDR_FREE_BUFFERS = 'h000;
@@ -468,7 +468,7 @@ module afa_ibuf
     if (!rst_n) begin
       regs.ack          <= 1'b0;
       regs.rdata        <= '0;
-      reserve           <= RESERVE_DEFAULT;
+      reserve           <= RESERVE_LEAST;
       depth_limit       <= DEPTH_LIMIT_DEFAULT;
       ecc_corrected     <= '0;
       ecc_uncorrectable <= '0;
@@ -477,7 +477,10 @@ module afa_ibuf
       regs.ack   <= regs.req && !regs.ack;
       regs.rdata <= '0;
       if (regs.req && !regs.ack && regs.write) begin
-        if (regs.addr == ADDR_RESERVE) reserve <= regs.wdata[15:0];
+        // Store a lower reserve as the least one, which every admitted packet needs
+        if (regs.addr == ADDR_RESERVE) begin
+          reserve <= (regs.wdata[15:0] < RESERVE_LEAST) ? RESERVE_LEAST : regs.wdata[15:0];
+        end
         if (regs.addr == ADDR_DEPTH_LIMIT) depth_limit <= regs.wdata[15:0];
       end
       if (regs.req && !regs.write) begin

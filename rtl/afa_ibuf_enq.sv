@@ -90,7 +90,6 @@ module afa_ibuf_enq
     afa_ibuf_enq_state_t state;
   } own_commit_t;
 
-  localparam int unsigned READY_MARGIN = 8;
   localparam int unsigned AHEAD_W = $clog2(HEAD_LOOKAHEAD);
 
   logic                              accept;

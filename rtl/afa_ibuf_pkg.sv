@@ -15,6 +15,15 @@ package afa_ibuf_pkg;
   localparam int unsigned ROW_WORDS = DATA_WORDS + META_WORDS;
   localparam int unsigned ROW_W = ROW_WORDS * WORD_CODE_W;
 
+  // Least admission reserve
+  localparam int unsigned READY_MARGIN = 8;
+  // Up to six cells of earlier packets are outside the free count that an admission answer
+  // reflects: five from the afa_pkt_in cycles between that count and the answer, and one held for
+  // packing. With them and the 35 cells before its last, a maximum packet admitted at the reserve
+  // still finds READY_MARGIN buffers free for its last cell.
+  localparam int unsigned ADMIT_LAG_CELLS = 6;
+  localparam int unsigned RESERVE_MIN = MAX_PKT_CELLS - 1 + ADMIT_LAG_CELLS + READY_MARGIN;
+
   // One cell of a lane, as held in head, tail and next-pointer entries
   typedef struct packed {
     logic              eop;

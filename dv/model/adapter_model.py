@@ -14,6 +14,9 @@ from system_config import VOQS_PER_GROUP
 
 IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
 
+# Ingress RESERVE at reset, also the least value the register keeps
+IBUF_RESERVE_MIN = 49
+
 # Shaper steps, 65,536 to a credit
 SHAPER_UNIT = 65536 // CREDIT_UNITS
 SHAPER_BYTE = SHAPER_UNIT // 64
@@ -144,7 +147,7 @@ class AdapterModel:
         self.class_map = list(range(config.size["classes"]))
         self.class_weight = [1] * config.size["classes"]
         self.depth_limit = 256
-        self.reserve = 40
+        self.reserve = IBUF_RESERVE_MIN
         self.delivered = []
         self.counters = collections.Counter()
         self.mesh = False
@@ -225,6 +228,10 @@ class AdapterModel:
         return now >= self.running_at
 
     # Ingress admission and segmentation
+    def set_reserve(self, value):
+        """Write RESERVE, which keeps its least value against a lower write."""
+        self.reserve = max(value, IBUF_RESERVE_MIN)
+
     def voq_of(self, packet):
         base = self.sysports.get(self.config.sysport(packet.dest, packet.port))
         if base is None:

@@ -82,6 +82,25 @@ def test_admission_drops():
     assert adapter.counters["drop_unmapped"] == adapter.counters["drop_depth"] == 1
 
 
+def test_reserve_floor():
+    adapter, _ = model()
+    print(f"RESERVE resets to {adapter.reserve}")
+    assert adapter.reserve == 49
+
+    # Refuse below RESERVE and admit at it
+    adapter.free_buffers = 48
+    assert adapter.offer(Packet(data=b"x" * 9216, dest=1, port=0), 0) == "reserve"
+    adapter.free_buffers = 49
+    assert adapter.offer(Packet(data=b"x" * 9216, dest=1, port=0), 10) is None
+    assert adapter.free_buffers == 13
+    assert adapter.counters["drop_reserve"] == 1
+
+    # Keep the least value against lower writes
+    for written, kept in ((0, 49), (48, 49), (60, 60)):
+        adapter.set_reserve(written)
+        assert adapter.reserve == kept, f"RESERVE written {written} holds {adapter.reserve}"
+
+
 def give_credit(adapter, voq, granted, source=1):
     payload = credit_payload(adapter.session, [(voq, granted)])
     adapter.on_credit(control_cell(4, source, adapter.adapter_id, payload))

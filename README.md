@@ -186,15 +186,6 @@ it runs in every CI pass without failing it.
   holds only narrowly and not for every initial state (miss). The slow packet follows a data cell
   that ended a few cycles late on its own link behind a credit cell, and the remaining cycles lie
   after the arbiter, in the release of the cells that the reorder engine held.
-- **Packet admitted near the ingress reserve (defect):** `afa_pkt_in` admits a packet while at
-  least `RESERVE` (40) ingress buffers are free, a packet can take 36 cells, and `afa_ibuf` takes no
-  cell below 8 free buffers, so a long packet admitted near the reserve can run out of buffers
-  partway. With the reduced egress values 424 and 256, `skew_and_gap_hold` stopped on the
-  assertion of `afa_pkt_in_check` that an enqueue cell was offered while `afa_ibuf` was not ready.
-  A floor of 52 free buffers (a maximum packet, the ready margin and the cells still on their way)
-  passed the ibuf unit test written for it, `full_level` and mesh `random_traffic`, and
-  `skew_and_gap_hold` no longer stopped on that assertion (34.2 bytes a cycle), but then `over_length_near_full` did not drain its queued packets, and the
-  reference model still admits by `RESERVE` alone, so the floor was taken out again. Not mended.
 - **Corrupt packet from one initial state (defect):** with the random initial values drawn from
   seed 4242 (`RESET_SEED` applied to every bench), the mesh test `single_packets` delivered at
   adapter 0 a 256-byte packet that no adapter sent, with `tuser` fields that name no source of the
@@ -269,7 +260,7 @@ it runs in every CI pass without failing it.
   own line rate and leave room for the tests' traffic, so the reduced builds keep 168 and 1,888.
   When sources spend the whole budget in 257-byte packets while B sits at `FULL_LEVEL`, B falls to
   30 free buffers and refuses 60 packets (`idle_credit_at_full_level`, strict expected failure).
-  With values that meet the rule (424 and 256) and an admission floor in the ingress buffer (below),
+  With values that meet the rule (424 and 256) and an ingress admission floor of 52 buffers,
   that test passes and the mesh test `random_traffic` delivers every packet (the loss of about 20
   packets seen earlier was not reproduced). But then only one
   VOQ can hold idle credit at a time, so the mesh `latency` test finds its second VOQ without
