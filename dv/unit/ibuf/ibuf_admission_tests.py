@@ -117,7 +117,9 @@ async def probe_worst_case(env, free, send_anyway=False):
     env.enq_generator = after_earlier
     while env.enq_generator is not None:
         await env.wait_cycles(1)
-    await env.drain()
+
+    # A stalled packet waits for the dequeues below, so give it only the time it needs
+    await env.drain(limit=MAX_PACKET_CELLS + 200)
     stalled = env.enq_stall_cycles - stalls
     env.dut._log.info("%d free: answer over_limit %d free_low %d, maximum packet %s, enq.ready "
                       "low for %d cycles", free, *state["answer"],
