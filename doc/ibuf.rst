@@ -162,9 +162,9 @@ level, set while fewer than ``RESERVE`` buffers are free. In the answer it count
 accepted on ``enq`` before the cycle of the query.
 
 ``RESERVE`` is never below 49, and a write of a lower value stores 49. A packet admitted with 49 or
-more buffers free places 35 cells before its last, and up to 6 cells of earlier packets reach ``enq``
-from the cycle of its query on (see the packet ingress guide, Admission). Its last cell therefore
-still finds the 8 free buffers that ``enq.ready`` needs.
+more buffers free places 35 cells before its last, and up to 6 cells of earlier packets reach
+``enq`` from the cycle of its query on (see the packet ingress guide, Admission). Its last cell
+therefore still finds the 8 free buffers that ``enq.ready`` needs.
 
 Errors and injection
 --------------------

@@ -65,9 +65,9 @@ async def admission_beside_enqueue(dut):
     env.check_clean()
 
 
-# afa_pkt_in places up to six cells of earlier packets on enq after the cycle whose free count
-# its admission answer reflects: five from the cycles between that count and the answer, and one
-# held for packing. They reach enq one a cycle, the admitted packet's first cell right behind.
+# From the cycle of a packet's admission query on, which the answer's free count leaves out,
+# afa_pkt_in places up to six cells of earlier packets on enq, one a cycle, and the packet's first
+# cell right behind them (test_cells_behind_query of the pkt_in bench).
 EARLIER_CELLS = 6
 MAX_PACKET_CELLS = 36
 FILL_VOQS = (40, 41, 42, 43)
