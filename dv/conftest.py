@@ -16,6 +16,7 @@ SHARED_BUILDS = (
     ("dv/perf/", "top_full"),
     ("dv/top/test_mesh.py", "top_mesh"),
     ("dv/top/test_grant_checker.py", None),
+    ("dv/top/test_top_layout.py", "top_pair_layout"),
     ("dv/top/", "top_pair"),
 )
 

@@ -7,6 +7,12 @@ SMALL = {
     "ebufs": 512, "contexts": 128, "flows": 128, "sysports": 512, "mc_groups": 64,
 }
 
+# Reduced build with two links, 64 VOQs and 64 flows
+LAYOUT = dict(SMALL, links=2, voqs=64, flows=64)
+
+# Size sets by name, as in afa_pkg
+SIZES = {"small": SMALL, "layout": LAYOUT}
+
 DEFAULT_TIMERS = {
     "refresh": 425, "gap_timeout": 1700, "open_timeout": 27200, "skew_hold": 1275,
     "link_up": 4250, "reach_timeout": 4250, "age_out": 42500, "quiet": 1700, "pack_hold": 2,

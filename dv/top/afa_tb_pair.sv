@@ -2,78 +2,82 @@
 
 module afa_tb_pair
   import afa_pkg::*;
-(
+#(
+    // Size set of both adapters: 0 is SIZE_SMALL, 1 is SIZE_LAYOUT
+    parameter  int unsigned SIZE_SET = 0,
+    localparam afa_size_t   SZ       = (SIZE_SET == 1) ? SIZE_LAYOUT : SIZE_SMALL
+) (
     input logic clk,
     input logic pclk,
 
     // Adapter A
-    input  logic                               a_rst_n,
-    input  logic                               a_presetn,
-    input  logic                               a_s_axis_tvalid,
-    output logic                               a_s_axis_tready,
-    input  logic [                 CELL_W-1:0] a_s_axis_tdata,
-    input  logic [             CELL_BYTES-1:0] a_s_axis_tkeep,
-    input  logic                               a_s_axis_tlast,
-    input  logic [                       31:0] a_s_axis_tuser,
-    output logic                               a_m_axis_tvalid,
-    input  logic                               a_m_axis_tready,
-    output logic [                 CELL_W-1:0] a_m_axis_tdata,
-    output logic [             CELL_BYTES-1:0] a_m_axis_tkeep,
-    output logic                               a_m_axis_tlast,
-    output logic [                       31:0] a_m_axis_tuser,
-    output logic [SIZE_SMALL.links*WORD_W-1:0] a_link_tx_data,
-    output logic [       SIZE_SMALL.links-1:0] a_link_tx_ctrl,
-    output logic [     2*SIZE_SMALL.links-1:0] a_link_tx_summary,
-    input  logic [SIZE_SMALL.links*WORD_W-1:0] a_link_rx_data,
-    input  logic [       SIZE_SMALL.links-1:0] a_link_rx_ctrl,
-    input  logic [       SIZE_SMALL.links-1:0] a_link_rx_valid,
-    input  logic [       SIZE_SMALL.links-1:0] a_link_pcs_ok,
-    input  logic [             APB_ADDR_W-1:0] a_paddr,
-    input  logic                               a_psel,
-    input  logic                               a_penable,
-    input  logic                               a_pwrite,
-    input  logic [             REG_DATA_W-1:0] a_pwdata,
-    input  logic [                        3:0] a_pstrb,
-    output logic                               a_pready,
-    output logic [             REG_DATA_W-1:0] a_prdata,
-    output logic                               a_pslverr,
-    output logic                               a_irq,
+    input  logic                       a_rst_n,
+    input  logic                       a_presetn,
+    input  logic                       a_s_axis_tvalid,
+    output logic                       a_s_axis_tready,
+    input  logic [         CELL_W-1:0] a_s_axis_tdata,
+    input  logic [     CELL_BYTES-1:0] a_s_axis_tkeep,
+    input  logic                       a_s_axis_tlast,
+    input  logic [               31:0] a_s_axis_tuser,
+    output logic                       a_m_axis_tvalid,
+    input  logic                       a_m_axis_tready,
+    output logic [         CELL_W-1:0] a_m_axis_tdata,
+    output logic [     CELL_BYTES-1:0] a_m_axis_tkeep,
+    output logic                       a_m_axis_tlast,
+    output logic [               31:0] a_m_axis_tuser,
+    output logic [SZ.links*WORD_W-1:0] a_link_tx_data,
+    output logic [       SZ.links-1:0] a_link_tx_ctrl,
+    output logic [     2*SZ.links-1:0] a_link_tx_summary,
+    input  logic [SZ.links*WORD_W-1:0] a_link_rx_data,
+    input  logic [       SZ.links-1:0] a_link_rx_ctrl,
+    input  logic [       SZ.links-1:0] a_link_rx_valid,
+    input  logic [       SZ.links-1:0] a_link_pcs_ok,
+    input  logic [     APB_ADDR_W-1:0] a_paddr,
+    input  logic                       a_psel,
+    input  logic                       a_penable,
+    input  logic                       a_pwrite,
+    input  logic [     REG_DATA_W-1:0] a_pwdata,
+    input  logic [                3:0] a_pstrb,
+    output logic                       a_pready,
+    output logic [     REG_DATA_W-1:0] a_prdata,
+    output logic                       a_pslverr,
+    output logic                       a_irq,
 
     // Adapter B
-    input  logic                               b_rst_n,
-    input  logic                               b_presetn,
-    input  logic                               b_s_axis_tvalid,
-    output logic                               b_s_axis_tready,
-    input  logic [                 CELL_W-1:0] b_s_axis_tdata,
-    input  logic [             CELL_BYTES-1:0] b_s_axis_tkeep,
-    input  logic                               b_s_axis_tlast,
-    input  logic [                       31:0] b_s_axis_tuser,
-    output logic                               b_m_axis_tvalid,
-    input  logic                               b_m_axis_tready,
-    output logic [                 CELL_W-1:0] b_m_axis_tdata,
-    output logic [             CELL_BYTES-1:0] b_m_axis_tkeep,
-    output logic                               b_m_axis_tlast,
-    output logic [                       31:0] b_m_axis_tuser,
-    output logic [SIZE_SMALL.links*WORD_W-1:0] b_link_tx_data,
-    output logic [       SIZE_SMALL.links-1:0] b_link_tx_ctrl,
-    output logic [     2*SIZE_SMALL.links-1:0] b_link_tx_summary,
-    input  logic [SIZE_SMALL.links*WORD_W-1:0] b_link_rx_data,
-    input  logic [       SIZE_SMALL.links-1:0] b_link_rx_ctrl,
-    input  logic [       SIZE_SMALL.links-1:0] b_link_rx_valid,
-    input  logic [       SIZE_SMALL.links-1:0] b_link_pcs_ok,
-    input  logic [             APB_ADDR_W-1:0] b_paddr,
-    input  logic                               b_psel,
-    input  logic                               b_penable,
-    input  logic                               b_pwrite,
-    input  logic [             REG_DATA_W-1:0] b_pwdata,
-    input  logic [                        3:0] b_pstrb,
-    output logic                               b_pready,
-    output logic [             REG_DATA_W-1:0] b_prdata,
-    output logic                               b_pslverr,
-    output logic                               b_irq
+    input  logic                       b_rst_n,
+    input  logic                       b_presetn,
+    input  logic                       b_s_axis_tvalid,
+    output logic                       b_s_axis_tready,
+    input  logic [         CELL_W-1:0] b_s_axis_tdata,
+    input  logic [     CELL_BYTES-1:0] b_s_axis_tkeep,
+    input  logic                       b_s_axis_tlast,
+    input  logic [               31:0] b_s_axis_tuser,
+    output logic                       b_m_axis_tvalid,
+    input  logic                       b_m_axis_tready,
+    output logic [         CELL_W-1:0] b_m_axis_tdata,
+    output logic [     CELL_BYTES-1:0] b_m_axis_tkeep,
+    output logic                       b_m_axis_tlast,
+    output logic [               31:0] b_m_axis_tuser,
+    output logic [SZ.links*WORD_W-1:0] b_link_tx_data,
+    output logic [       SZ.links-1:0] b_link_tx_ctrl,
+    output logic [     2*SZ.links-1:0] b_link_tx_summary,
+    input  logic [SZ.links*WORD_W-1:0] b_link_rx_data,
+    input  logic [       SZ.links-1:0] b_link_rx_ctrl,
+    input  logic [       SZ.links-1:0] b_link_rx_valid,
+    input  logic [       SZ.links-1:0] b_link_pcs_ok,
+    input  logic [     APB_ADDR_W-1:0] b_paddr,
+    input  logic                       b_psel,
+    input  logic                       b_penable,
+    input  logic                       b_pwrite,
+    input  logic [     REG_DATA_W-1:0] b_pwdata,
+    input  logic [                3:0] b_pstrb,
+    output logic                       b_pready,
+    output logic [     REG_DATA_W-1:0] b_prdata,
+    output logic                       b_pslverr,
+    output logic                       b_irq
 );
 
-  localparam int unsigned LINKS = SIZE_SMALL.links;
+  localparam int unsigned LINKS = SZ.links;
 
   // Idle words with XOFF clear and set
   localparam logic [WORD_W-1:0] IDLE_XON = {
@@ -109,7 +113,7 @@ module afa_tb_pair
   assign b_link_tx_summary = {b_tx_xoff, b_tx_idle};
 
   afa_top #(
-      .SZ(SIZE_SMALL)
+      .SZ(SZ)
   ) u_a (
       .clk          (clk),
       .rst_n        (a_rst_n),
@@ -146,7 +150,7 @@ module afa_tb_pair
   );
 
   afa_top #(
-      .SZ(SIZE_SMALL)
+      .SZ(SZ)
   ) u_b (
       .clk          (clk),
       .rst_n        (b_rst_n),

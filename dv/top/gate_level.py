@@ -118,9 +118,8 @@ def test_gate_reset_known():
 def pair_wrapper(build_dir):
     """Write afa_tb_pair with plain afa_top instances, which the netlist's module matches."""
     text = PAIR_WRAPPER.read_text()
-    text, count = re.subn(r"afa_top\s*#\(\s*\.SZ\(SIZE_SMALL\)\s*\)\s*(u_[ab])", r"afa_top \1",
-                          text)
-    assert count == 2, f"{PAIR_WRAPPER.name} has {count} afa_top instances at SIZE_SMALL, not 2"
+    text, count = re.subn(r"afa_top\s*#\(\s*\.SZ\(SZ\)\s*\)\s*(u_[ab])", r"afa_top \1", text)
+    assert count == 2, f"{PAIR_WRAPPER.name} has {count} sized afa_top instances, not 2"
     wrapper = build_dir / "afa_tb_pair_gates.sv"
     wrapper.write_text(text)
     return wrapper

@@ -21,11 +21,13 @@ from adapter_model import AdapterModel, Packet  # noqa: E402
 from cell_codec import CELL_UNICAST, parse_m_tuser, s_tuser  # noqa: E402
 from clos_fabric import ClosFabric  # noqa: E402
 from delivery_scoreboard import Scoreboard  # noqa: E402
-from system_config import SystemConfig  # noqa: E402
+from system_config import SIZES, SystemConfig  # noqa: E402
 
 CLK_PS = 2352
 PCLK_PS = 4000
 RTL_IDS = (0, 1)
+
+# Links of the SIZE_SMALL build, which the test modules that import them run at
 LINKS = 8
 ALL_LINKS = (1 << LINKS) - 1
 
@@ -47,6 +49,15 @@ PEER_TIMERS = {
 
 class WatchdogError(Exception):
     pass
+
+
+def size_of(dut):
+    """Return the name and size set of the build, found from the width of its link ports."""
+    links = len(dut.a_link_tx_ctrl)
+    for name, size in SIZES.items():
+        if size["links"] == links:
+            return name, size
+    raise AssertionError(f"no size set has {links} links")
 
 
 class WideAxiStreamSink(AxiStreamSink):
@@ -145,6 +156,9 @@ class PairEnv:
                  fabric_args=None, mc_groups=None, timers=None):
         self.dut = dut
         self.name = name
+        self.size_name, size = size_of(dut)
+        self.links = size["links"]
+        self.all_links = (1 << self.links) - 1
 
         # Hold clocks and resets low before any driver touches the bus, because the checkers
         # are only disabled by a reset that is already low at the first evaluation
@@ -153,8 +167,8 @@ class PairEnv:
             signal.value = Immediate(0)
         self.log = logging.getLogger(f"cocotb.{name}")
         self.log.setLevel(logging.INFO)
-        self.config = SystemConfig(system_size=system_size, plane_count=plane_count,
-                                   mc_groups=mc_groups or {})
+        self.config = SystemConfig(system_size=system_size, size=dict(size),
+                                   plane_count=plane_count, mc_groups=mc_groups or {})
         for addr, value in (timers or {}).items():
             if addr in PEER_TIMERS:
                 self.config.timers[PEER_TIMERS[addr]] = value
@@ -215,6 +229,8 @@ class PairEnv:
         """Move every link word through the fabric model, once per core cycle."""
         clock_edge = RisingEdge(self.dut.clk)
         fabric = self.fabric
+        links = self.links
+        all_links = self.all_links
         while True:
             await clock_edge
             self.now += 1
@@ -225,9 +241,9 @@ class PairEnv:
                 if rtl.in_reset:
                     continue
                 summary = rtl.tx_summary.value.to_unsigned()
-                idle = summary & ALL_LINKS
-                if idle == ALL_LINKS:
-                    fabric.rtl_idle(rtl.adapter_id, idle, summary >> LINKS, now)
+                idle = summary & all_links
+                if idle == all_links:
+                    fabric.rtl_idle(rtl.adapter_id, idle, summary >> links, now)
                 else:
                     fabric.rtl_tx(rtl.adapter_id, rtl.tx_data.value.to_unsigned(),
                                   rtl.tx_ctrl.value.to_unsigned(), now)
@@ -321,7 +337,7 @@ class PairEnv:
         config = self.config
         await rtl.write(regs.CSR_ADAPTER, rtl.adapter_id | config.system_size << 8)
         await rtl.write(regs.CSR_PLANES, config.plane_count | config.size["classes"] << 8)
-        await rtl.write(regs.CSR_ACTIVE_LINKS, ALL_LINKS)
+        await rtl.write(regs.CSR_ACTIVE_LINKS, self.all_links)
         for addr, value in self.timers.items():
             await rtl.write(addr, value)
         for table, index, word in config.table_writes(rtl.adapter_id):
@@ -337,7 +353,7 @@ class PairEnv:
         while self.now - start < limit:
             status = await rtl.read(regs.CSR_STATUS)
             links = await rtl.read(regs.LINK_UP)
-            if status & regs.STATUS_RUNNING and links & ALL_LINKS == ALL_LINKS:
+            if status & regs.STATUS_RUNNING and links & self.all_links == self.all_links:
                 self.log.info(f"adapter {rtl.adapter_id} running at cycle {self.now}, "
                               f"links up {links:#x}")
                 return
@@ -419,7 +435,7 @@ class PairEnv:
         for name, addr in regs.COUNTERS.items():
             values[name] = await rtl.read(addr)
         values["crc_errors"] = 0
-        for link in range(LINKS):
+        for link in range(self.links):
             values["crc_errors"] += await rtl.read(regs.link_counter_address(link, 2))
         return values
 

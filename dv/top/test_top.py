@@ -14,7 +14,10 @@ sys.path.insert(0, str(ROOT / "dv" / "common"))
 import runner  # noqa: E402
 
 NAME = "top_pair"
-BUILD_DIR = ROOT / "build" / (NAME + runner.COVERAGE_SUFFIX)
+
+# Build folder and SIZE_SET value of each size set the pair testbench runs at
+SIZES = {"small": (NAME, 0), "layout": (NAME + "_layout", 1)}
+
 TEST_DIR = ROOT / "dv" / "top"
 TOPLEVEL = "afa_tb_pair"
 FILE_LISTS = ("rtl/afa_top.f", "rtl/afa_check.f")
@@ -39,22 +42,31 @@ def sources():
     return files + [WRAPPER]
 
 
-def build_once():
-    """Build the pair testbench once for every group, under a lock."""
-    BUILD_DIR.parent.mkdir(parents=True, exist_ok=True)
-    with open(BUILD_DIR.parent / f"{NAME}.lock", "w") as lock:
+def build_dir(size="small"):
+    return ROOT / "build" / (SIZES[size][0] + runner.COVERAGE_SUFFIX)
+
+
+BUILD_DIR = build_dir()
+
+
+def build_once(size="small"):
+    """Build the pair testbench at one size once for every group, under a lock."""
+    folder = build_dir(size)
+    folder.parent.mkdir(parents=True, exist_ok=True)
+    with open(folder.parent / f"{SIZES[size][0]}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        stamp = BUILD_DIR / "build.stamp"
+        stamp = folder / "build.stamp"
         newest = max(path.stat().st_mtime for path in sources())
         if stamp.exists() and stamp.stat().st_mtime >= newest:
             return
-        print(f"building {TOPLEVEL} into {BUILD_DIR}")
+        print(f"building {TOPLEVEL} at size {size} into {folder}")
 
         # Same options as runner.run so that the two builds behave alike
         runner.TopLevelVerilator().build(
             sources=sources(),
             hdl_toplevel=TOPLEVEL,
-            build_dir=BUILD_DIR,
+            build_dir=folder,
+            parameters={"SIZE_SET": SIZES[size][1]},
             build_args=runner.verilator_args(),
             timescale=("1ns", "1ps"),
             waves=False,
@@ -62,10 +74,12 @@ def build_once():
         stamp.touch()
 
 
-def run_group(test_module, tag, group, tests):
-    """Run one group of cocotb tests of test_module on the shared pair build and check them."""
-    build_once()
-    results = BUILD_DIR / f"results{tag}_{group}.xml"
+def run_group(test_module, tag, group, tests, size="small"):
+    """Run one group of cocotb tests of test_module on the shared pair build of one size and
+    check them."""
+    build_once(size)
+    folder = build_dir(size)
+    results = folder / f"results{tag}_{group}.xml"
     results.unlink(missing_ok=True)
     print(f"running {', '.join(tests)}")
 
@@ -76,10 +90,10 @@ def run_group(test_module, tag, group, tests):
             hdl_toplevel_lang="verilog",
             test_module=test_module,
             testcase=tests,
-            build_dir=BUILD_DIR,
-            test_dir=BUILD_DIR / f"run{tag}_{group}",
+            build_dir=folder,
+            test_dir=folder / f"run{tag}_{group}",
             results_xml=str(results),
-            plusargs=runner.plusargs(f"{BUILD_DIR.name}{tag}_{group}"),
+            plusargs=runner.plusargs(f"{folder.name}{tag}_{group}"),
             test_args=runner.test_args(),
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv" / "common"),
                                                       str(TEST_DIR),
