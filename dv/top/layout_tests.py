@@ -1,0 +1,396 @@
+"""Top-level tests of the layout-size pair"""
+
+import dataclasses
+import json
+import pathlib
+import random
+
+import cocotb
+
+import afa_regs as regs
+from pair_env import RTL_IDS, PairEnv
+from adapter_model import AdapterModel
+from cell_codec import CELL_UNICAST, MAX_PKT_BYTES, Cell, parse_m_tuser
+
+CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+                    / "layout_cases.json").read_text())
+A, B = RTL_IDS
+PEER = 2
+
+# Stream of the crafted cells
+GAP_CLASS = 5
+GAP_PORT = 1
+CELL_LENGTH = 64
+FILL_START = 20
+FABRIC_DELAY = 30
+
+# Decision bound of a context that expires alone (Reordering and reachability, Timers) is
+# N + 2R + 3 counted cycles, with N = TIMER_TURN and R = contexts / 32 rows. The scan that
+# releases the decided cell adds up to 8 cycles, as the reorder unit tests allow.
+TIMER_TURN = 4
+RELEASE_SCAN = 8
+
+# Egress latency target from the last word of a cell on its link to the first output beat
+# (Performance, Egress latency at full size)
+EGRESS_LATENCY = 40
+
+# Whole 256-byte cells of the fill toward the silent destination
+CELL_BYTES = 256
+MAX_PKT_CELLS = MAX_PKT_BYTES // CELL_BYTES
+SILENT_SHAPER_RATE = 8192
+
+
+def alone_bound(contexts):
+    rows = contexts // 2 // 16
+    return TIMER_TURN + 2 * rows + 3
+
+
+class SilentModel(AdapterModel):
+    """Reference peer that grants no credit until granting is set."""
+
+    granting = False
+
+    def grant(self, now, elapsed):
+        if self.granting:
+            super().grant(now, elapsed)
+
+
+class OutputWatch:
+    """First output beat of every packet of one stream at A, with its sequence tag."""
+
+    def __init__(self, env, source, tclass):
+        dut = env.dut
+        self.env = env
+        self.key = (source, tclass)
+        self.valid = dut.a_m_axis_tvalid
+        self.ready = dut.a_m_axis_tready
+        self.last = dut.a_m_axis_tlast
+        self.user = dut.a_m_axis_tuser
+        self.data = dut.a_m_axis_tdata
+        self.inside = False
+        self.packets = []               # (cycle, 64 bytes)
+        env.cycle_hooks.append(self.on_cycle)
+
+        # Take this stream's packets off the scoreboard, which knows only offered packets
+        plain = env.scoreboard.deliver
+
+        def deliver(dest, data, source, port, tclass, *rest):
+            if dest == A and (source, tclass) == self.key:
+                return None
+            return plain(dest, data, source, port, tclass, *rest)
+
+        env.scoreboard.deliver = deliver
+
+    def on_cycle(self, now):
+        if not (self.valid.value and self.ready.value):
+            return
+        first = not self.inside
+        self.inside = not self.last.value
+        if not first:
+            return
+        fields = parse_m_tuser(self.user.value.to_unsigned())
+        if (fields["source"], fields["tclass"]) != self.key:
+            return
+        data = self.data.value.to_unsigned() & ((1 << 8 * CELL_LENGTH) - 1)
+        self.packets.append((now, data.to_bytes(CELL_LENGTH, "little"), fields))
+
+
+def crafted_payload(seq):
+    rng = random.Random(f"layout-gap-{seq}")
+    return seq.to_bytes(4, "little") + bytes(rng.getrandbits(8) for _ in range(CELL_LENGTH - 4))
+
+
+def reference_run(env, start, arrivals, gap_timeout, end):
+    """Replay the arrivals at A into the reference model. Return its deliveries, the cycle in
+    which each held cell was decided, the cycles of its gap skips and its counters."""
+    model = AdapterModel(A, env.config)
+    model.config = dataclasses.replace(env.config, timers=dict(env.config.timers,
+                                                                gap_timeout=gap_timeout))
+    context = model.contexts[(PEER, GAP_CLASS)]
+    context.known = True
+    context.expected = start
+    by_cycle = {}
+    for cycle, cell in arrivals.values():
+        by_cycle.setdefault(cycle, []).append(cell)
+    first = min(by_cycle)
+    decided = {}
+    skips = []
+    for now in range(first, end):
+        held = set(context.held)
+        timeouts = model.counters["gap_timeouts"]
+        for cell in by_cycle.get(now, []):
+            model.reorder(cell.copy(), now)
+        model.run_timers(now)
+        for seq in held - set(context.held):
+            decided[seq] = now
+        skips += [now] * (model.counters["gap_timeouts"] - timeouts)
+    delivered = [int.from_bytes(item.data[:4], "little") for item in model.delivered]
+    return delivered, decided, skips, model.counters
+
+
+async def gap_run(dut, case):
+    """Cells of one context held at two places of the window while the gap fills in order.
+
+    The gap timer runs from the arrival of the oldest held cell, also while the receiver looks
+    for the first held cell past the gap, and at GAP_TIMEOUT the context skips every gap whose
+    held cell is older than the timeout (interface specification, Data cells and sequence
+    numbers). Every held cell must leave A within GAP_TIMEOUT of the oldest arrival plus the
+    decision bound of a context that expires alone and the egress latency target. GAP_TIMEOUTS
+    counts one for each gap skipped, and fill cells that arrive after their gap was skipped are
+    duplicates. The reference model replayed with the arrival cycles gives the releases.
+    """
+    gap_timeout = CASES["gap_timeout"]
+    env = PairEnv(dut, case["name"], max_cycles=60000,
+                  timers={regs.CSR_GAP_TIMEOUT: gap_timeout},
+                  fabric_args={"min_delay": FABRIC_DELAY, "max_delay": FABRIC_DELAY, "jitter": 0})
+    await env.bring_up()
+    rtl_a = env.rtl_of(A)
+    peer = env.peers[PEER]
+    timeout = await rtl_a.read(regs.CSR_GAP_TIMEOUT)
+    assert timeout == gap_timeout, f"GAP_TIMEOUT reads {timeout}, {gap_timeout} written"
+
+    # Start the context with one packet of the peer
+    env.offer(env.packet(PEER, A, CELL_LENGTH, port=GAP_PORT, tclass=GAP_CLASS, seed="gap-warm"))
+    assert await env.wait_idle(6000), "first packet of the context not delivered"
+    last = (peer.seq[(A, GAP_CLASS)] - 1) & 0xFFFF
+    watch = OutputWatch(env, PEER, GAP_CLASS)
+    before = await env.counters(rtl_a)
+
+    # Plan two held cells 3 cycles apart, then the fill from S + 1 one cell a period
+    first, second, period = case["first"], case["second"], case["period"]
+    held = (first, second)
+    fill = [offset for offset in range(1, max(held)) if offset not in held]
+    schedule = [(0, first), (3, second)]
+    schedule += [(FILL_START + period * index, offset) for index, offset in enumerate(fill)]
+    env.log.info(f"S = {last}: held S + {first} at cycle 0 and S + {second} at cycle 3, fill of "
+                 f"{len(fill)} cells from S + 1 to S + {fill[-1]} one every {period} cycles")
+
+    # Record the arrival of each crafted cell, its last word on A's link
+    arrivals = {}
+
+    def arrived(adapter, link, cell, now):
+        if adapter == A and cell.cell_type == CELL_UNICAST and cell.source == PEER \
+                and cell.tclass == GAP_CLASS and cell.seq != last:
+            arrivals[cell.seq] = (now, cell)
+
+    env.fabric.rtl_delivery_listeners.append(arrived)
+
+    # Send through the peer's links in turn
+    origin = env.now
+    for index, (cycle, offset) in enumerate(schedule):
+        while env.now - origin < cycle:
+            await env.cycles(1)
+        seq = (last + offset) & 0xFFFF
+        cell = Cell(cell_type=CELL_UNICAST, source=PEER, dest=A, tclass=GAP_CLASS, seq=seq,
+                    epoch=peer.epoch, sop=1, eop=1, length=CELL_LENGTH, port=GAP_PORT,
+                    payload=crafted_payload(seq)).seal()
+        peer.send(index % env.links, cell, env.now)
+        if offset in held:
+            env.log.info(f"cycle {env.now}: S + {offset} sent")
+
+    # Wait for every decision and the late fill cells
+    settle = timeout + alone_bound(env.config.size["contexts"]) + RELEASE_SCAN + EGRESS_LATENCY
+    await env.cycles(settle)
+    after = await env.counters(rtl_a)
+    end = env.now
+    assert len(arrivals) == len(schedule), \
+        f"{len(arrivals)} of {len(schedule)} crafted cells reached A"
+
+    # Replay the same arrivals into the reference model
+    start = (last + 1) & 0xFFFF
+    expected, decided, skips, counters = reference_run(env, start, arrivals, timeout, end)
+    assert skips, "the reference model skipped no gap"
+    skip_at = skips[0]
+    env.log.info(f"the model skips {len(skips)} gaps at cycles {skips}, "
+                 f"{counters['duplicates']} duplicates")
+
+    # Collect what A delivered
+    delivered = []
+    problems = []
+    for cycle, data, fields in watch.packets:
+        seq = int.from_bytes(data[:4], "little")
+        if data != crafted_payload(seq):
+            problems.append(f"cycle {cycle}: packet of the stream with a payload of no sent cell")
+        delivered.append((seq, cycle))
+    seen = {seq: cycle for seq, cycle in delivered}
+    order = [(seq - start) & 0xFFFF for seq, _ in delivered]
+    if order != sorted(order) or len(set(order)) != len(order):
+        problems.append(f"A delivered the stream out of order or twice: offsets "
+                        f"{[o + 1 for o in order][:8]}...")
+
+    # Check the held cells against the model's decision, the decision bound and egress latency
+    bound = alone_bound(env.config.size["contexts"]) + RELEASE_SCAN + EGRESS_LATENCY
+    model_seqs = set(expected)
+    for offset in sorted(held):
+        seq = (last + offset) & 0xFFFF
+        arrival = arrivals[seq][0]
+        if seq not in model_seqs or seq not in decided:
+            problems.append(f"the reference model did not deliver S + {offset}")
+            continue
+        rank = sum(1 for other in held if decided.get((last + other) & 0xFFFF) == decided[seq]
+                   and other < offset)
+        limit = decided[seq] + bound + rank
+        if seq not in seen:
+            problems.append(f"S + {offset} (arrived at cycle {arrival}) not delivered by cycle "
+                            f"{end}, the model decided it at {decided[seq]}, limit {limit}")
+        elif seen[seq] > limit:
+            problems.append(f"S + {offset} left {seen[seq] - arrival} cycles after its arrival, "
+                            f"limit {limit - arrival} (the model decided it after "
+                            f"{decided[seq] - arrival})")
+        else:
+            env.log.info(f"S + {offset} left {seen[seq] - arrival} cycles after its arrival, "
+                         f"limit {limit - arrival}")
+
+    # Check the fill cells. Those that arrived before the model's skip are delivered, those that
+    # arrived more than the decision bound after it are duplicates, and in between either.
+    window = alone_bound(env.config.size["contexts"]) + RELEASE_SCAN
+    missing = []
+    kept = []
+    for offset in fill:
+        seq = (last + offset) & 0xFFFF
+        cycle = arrivals[seq][0]
+        if cycle < skip_at and seq not in seen:
+            missing.append(offset)
+        if cycle > skip_at + window and seq in seen and seq not in model_seqs:
+            kept.append(offset)
+    if missing:
+        problems.append(f"{len(missing)} fill cells that arrived before the skip were not "
+                        f"delivered, S + {missing[0]} to S + {missing[-1]}")
+    if kept:
+        problems.append(f"{len(kept)} fill cells that arrived more than {window} cycles after "
+                        f"their gap was skipped were delivered, S + {kept[0]} to S + {kept[-1]}")
+    late = sum(1 for offset in fill if (last + offset) & 0xFFFF not in seen)
+    gap_timeouts = after["gap_timeouts"] - before["gap_timeouts"]
+    duplicates = after["duplicates"] - before["duplicates"]
+    env.log.info(f"A delivered {len(delivered)} cells of the stream, GAP_TIMEOUTS +{gap_timeouts}, "
+                 f"DUPLICATES +{duplicates}; the model delivered {len(expected)}")
+    if gap_timeouts != counters["gap_timeouts"]:
+        problems.append(f"GAP_TIMEOUTS counted {gap_timeouts}, the model {counters['gap_timeouts']}")
+    if duplicates != late:
+        problems.append(f"DUPLICATES counted {duplicates} for {late} fill cells not delivered")
+    if counters["duplicates"] + counters["dropped_cells"] != len(fill) + len(held) \
+            - len(expected):
+        problems.append("the reference model left cells neither delivered nor dropped")
+    for text in problems[:12]:
+        env.log.error(text)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    await env.finish()
+
+
+def gap_test(case):
+    async def run(dut):
+        await gap_run(dut, case)
+
+    run.__doc__ = gap_run.__doc__
+    return cocotb.test(name=case["name"])(run)
+
+
+for gap_case in CASES["held_run"] + CASES["held_apart"] + CASES["held_after_run"]:
+    globals()[gap_case["name"]] = gap_test(gap_case)
+
+
+async def reserve_run(dut, case):
+    """A maximum packet offered with the ingress buffer at RESERVE plus a margin.
+
+    A packet is refused when free ingress buffers are below RESERVE, and the reserve lets every
+    admitted packet finish (interface specification, Admission and queueing). The destination
+    grants no credit while the ingress buffer is filled with whole 256-byte cells toward it and
+    the 9,216-byte packet is offered with its 36 beats back to back. An admitted packet takes all
+    of its cells and is delivered whole once the destination grants, and a refused one is counted
+    in DROP_RESERVE. The reference model, set to the RESERVE and FREE_BUFFERS read from A, decides
+    admission.
+    """
+    env = PairEnv(dut, case["name"], max_cycles=40000,
+                  timers={regs.CSR_PACK_HOLD: 0, regs.IBUF_DEPTH_LIMIT: 65535})
+    peer = env.peers[PEER]
+    peer.__class__ = SilentModel
+    peer.config = dataclasses.replace(env.config, shaper_rate=SILENT_SHAPER_RATE)
+    await env.bring_up()
+    rtl_a = env.rtl_of(A)
+    reserve = await rtl_a.read(regs.IBUF_RESERVE)
+    free = await rtl_a.read(regs.IBUF_FREE_BUFFERS)
+    target = reserve + case["margin"]
+    env.log.info(f"RESERVE {reserve}, FREE_BUFFERS {free}, filling to {target} free")
+
+    # Set the reference admission from the registers as read
+    model = AdapterModel(A, env.config)
+    model.config = dataclasses.replace(env.config, timers=dict(env.config.timers, pack_hold=0))
+    model.reserve = reserve
+    model.free_buffers = free
+    model.depth_limit = 65535
+
+    # Fill with whole cells toward the silent peer, the short packet last
+    need = free - target
+    sizes = [MAX_PKT_CELLS] * (need // MAX_PKT_CELLS)
+    if need % MAX_PKT_CELLS:
+        sizes.append(need % MAX_PKT_CELLS)
+    for index, cells in enumerate(sizes):
+        packet = env.packet(A, PEER, cells * CELL_BYTES, port=index % env.config.ports_used,
+                            tclass=index % 4, seed=f"reserve-fill-{index}")
+        verdict = model.offer(packet, env.now)
+        assert verdict is None, f"the model refuses fill packet {index} ({verdict})"
+        env.offer(packet)
+    while not rtl_a.source.idle():
+        await env.cycles(16)
+    await env.cycles(64)
+    filled = await rtl_a.read(regs.IBUF_FREE_BUFFERS)
+    env.log.info(f"cycle {env.now}: {len(sizes)} fill packets of {need} cells in, FREE_BUFFERS "
+                 f"{filled}")
+    assert filled == model.free_buffers, \
+        f"FREE_BUFFERS reads {filled} after the fill, {model.free_buffers} expected"
+
+    # Offer the maximum packet and watch its beats
+    accepted = []
+
+    def beat(now):
+        if rtl_a.s_tvalid.value and rtl_a.s_tready.value:
+            accepted.append(now)
+
+    env.cycle_hooks.append(beat)
+    packet = env.packet(A, PEER, MAX_PKT_BYTES, port=0, tclass=6, seed="reserve-jumbo")
+    verdict = model.offer(packet, env.now)
+    env.log.info(f"cycle {env.now}: 9,216-byte packet offered at {filled} free, the model "
+                 f"{'refuses it' if verdict else 'admits it'}")
+    env.offer(packet, expect_drop=verdict is not None)
+    while not rtl_a.source.idle():
+        await env.cycles(16)
+    await env.cycles(64)
+    env.cycle_hooks.remove(beat)
+    after = await rtl_a.read(regs.IBUF_FREE_BUFFERS)
+    drops = await rtl_a.read(regs.PKT_IN_DROP_RESERVE)
+    span = accepted[-1] - accepted[0] + 1 if accepted else 0
+    env.log.info(f"{len(accepted)} beats accepted over {span} cycles, FREE_BUFFERS {after}, "
+                 f"DROP_RESERVE {drops}")
+    problems = []
+    if len(accepted) != MAX_PKT_CELLS or span != MAX_PKT_CELLS:
+        problems.append(f"{len(accepted)} beats accepted over {span} cycles, 36 back to back "
+                        f"expected")
+    if after != model.free_buffers:
+        problems.append(f"FREE_BUFFERS {after} after the packet, the model {model.free_buffers}")
+    if drops != model.counters["drop_reserve"]:
+        problems.append(f"DROP_RESERVE {drops}, the model {model.counters['drop_reserve']}")
+
+    # Let the destination grant, and drain
+    peer.granting = True
+    drained = await env.wait_idle(30000)
+    if not drained:
+        problems.append(f"{env.scoreboard.outstanding()} packets still owed after the grants")
+    for text in problems:
+        env.log.error(text)
+    counts = await env.finish(expect_drops=model.counters["drop_reserve"])
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    assert counts[A]["drop_reserve"] == model.counters["drop_reserve"], "DROP_RESERVE at the end"
+    assert counts[A]["ibuf_free"] == free, \
+        f"FREE_BUFFERS ends at {counts[A]['ibuf_free']}, {free} at the start"
+
+
+def reserve_test(case):
+    async def run(dut):
+        await reserve_run(dut, case)
+
+    run.__doc__ = reserve_run.__doc__
+    return cocotb.test(name=case["name"])(run)
+
+
+for reserve_case in CASES["reserve_margins"]:
+    globals()[reserve_case["name"]] = reserve_test(reserve_case)
