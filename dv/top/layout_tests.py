@@ -319,8 +319,10 @@ async def reserve_run(dut, case):
     model.free_buffers = free
     model.depth_limit = 65535
 
-    # Fill with whole cells toward the silent peer, the short packet last
-    need = free - target
+    # Fill with whole cells toward the silent peer, the short packet last, leaving out the lead
+    # packet that goes just ahead of the maximum packet
+    lead = case.get("lead", 0)
+    need = free - target - lead
     sizes = [MAX_PKT_CELLS] * (need // MAX_PKT_CELLS)
     if need % MAX_PKT_CELLS:
         sizes.append(need % MAX_PKT_CELLS)
@@ -339,7 +341,7 @@ async def reserve_run(dut, case):
     assert filled == model.free_buffers, \
         f"FREE_BUFFERS reads {filled} after the fill, {model.free_buffers} expected"
 
-    # Offer the maximum packet and watch its beats
+    # Offer the lead packet and the maximum packet back to back, and watch the beats
     accepted = []
 
     def beat(now):
@@ -347,10 +349,18 @@ async def reserve_run(dut, case):
             accepted.append(now)
 
     env.cycle_hooks.append(beat)
+    if lead:
+        packet = env.packet(A, PEER, lead * CELL_BYTES, port=1, tclass=6, seed="reserve-lead")
+        verdict = model.offer(packet, env.now)
+        assert verdict is None, f"the model refuses the lead packet ({verdict})"
+        env.offer(packet)
+        env.log.info(f"cycle {env.now}: {lead}-cell lead packet offered, {model.free_buffers} "
+                     f"free after it in the model")
     packet = env.packet(A, PEER, MAX_PKT_BYTES, port=0, tclass=6, seed="reserve-jumbo")
+    offered_at = model.free_buffers
     verdict = model.offer(packet, env.now)
-    env.log.info(f"cycle {env.now}: 9,216-byte packet offered at {filled} free, the model "
-                 f"{'refuses it' if verdict else 'admits it'}")
+    env.log.info(f"cycle {env.now}: 9,216-byte packet offered at {offered_at} free in the "
+                 f"model, which {'refuses' if verdict else 'admits'} it")
     env.offer(packet, expect_drop=verdict is not None)
     while not rtl_a.source.idle():
         await env.cycles(16)
@@ -362,9 +372,10 @@ async def reserve_run(dut, case):
     env.log.info(f"{len(accepted)} beats accepted over {span} cycles, FREE_BUFFERS {after}, "
                  f"DROP_RESERVE {drops}")
     problems = []
-    if len(accepted) != MAX_PKT_CELLS or span != MAX_PKT_CELLS:
-        problems.append(f"{len(accepted)} beats accepted over {span} cycles, 36 back to back "
-                        f"expected")
+    beats = lead + MAX_PKT_CELLS
+    if len(accepted) != beats or span != beats:
+        problems.append(f"{len(accepted)} beats accepted over {span} cycles, {beats} back to "
+                        f"back expected")
     if after != model.free_buffers:
         problems.append(f"FREE_BUFFERS {after} after the packet, the model {model.free_buffers}")
     if drops != model.counters["drop_reserve"]:

@@ -41,6 +41,11 @@ KNOWN_FAILURES = {
     "gap_after_run_41": HELD_AFTER_FAST,
     "reserve_plus_1": RESERVE.format(41),
     "reserve_exact": RESERVE.format(40),
+    "reserve_behind_packet": RESERVE.format("41 (77 before the lead packet)"),
+    "reserve_short_behind_packet": ("the 9,216-byte packet that the reference model refuses at 39 "
+                                    "free buffers behind a 36-cell lead packet is admitted and "
+                                    "stops the run on the afa_pkt_in_check enqueue-ready "
+                                    "assertion"),
 }
 
 
