@@ -52,11 +52,11 @@ class WatchdogError(Exception):
 
 
 def size_of(dut):
-    """Return the name and size set of the build, found from the width of its link ports."""
+    """Return the size set of the build, found from the width of its link ports."""
     links = len(dut.a_link_tx_ctrl)
-    for name, size in SIZES.items():
+    for size in SIZES.values():
         if size["links"] == links:
-            return name, size
+            return size
     raise AssertionError(f"no size set has {links} links")
 
 
@@ -156,7 +156,7 @@ class PairEnv:
                  fabric_args=None, mc_groups=None, timers=None):
         self.dut = dut
         self.name = name
-        self.size_name, size = size_of(dut)
+        size = size_of(dut)
         self.links = size["links"]
         self.all_links = (1 << self.links) - 1
 
