@@ -325,11 +325,20 @@ async def held_cells(dut, case):
         env.log.info(f"{run.name}: {describe(run.held)} held from cycle {run.start}, fill every "
                      f"{run.spacing} cycles to cycle {run.end}, S = {run.start_seq}, class "
                      f"{run.tclass}")
-    end = max(run.end for run in runs)
-    while env.now < end + END_WAIT:
-        await ClockCycles(dut.clk, 256)
-        if env.now % 4096 < 256:
-            env.log.info(f"cycle {env.now}: {len(env.delivered_at)} packets out of A")
+    # Report the counters over each run's window, up to the start of the next run
+    end = max(run.end for run in runs) + END_WAIT
+    marks = [run.start + RUN_STAGGER for run in runs[:-1]] + [end]
+    last = dict(before)
+    for run, mark in zip(runs, marks):
+        while env.now < mark:
+            await ClockCycles(dut.clk, 256)
+        counts = {"gap_timeouts": await rtl.read(regs.REORDER_GAP_TIMEOUTS),
+                  "duplicates": await rtl.read(regs.REORDER_DUPLICATES)}
+        env.log.info(f"cycle {env.now}: window of {run.name}, GAP_TIMEOUTS "
+                     f"+{counts['gap_timeouts'] - last['gap_timeouts']}, DUPLICATES "
+                     f"+{counts['duplicates'] - last['duplicates']}, "
+                     f"{len(env.delivered_at)} packets out of A")
+        last = counts
 
     # Counters of A and the model's outcomes
     moved = {"gap_timeouts": await rtl.read(regs.REORDER_GAP_TIMEOUTS) - before["gap_timeouts"],
