@@ -19,7 +19,7 @@ t      beat accepted, system-port lookup issued from ``s_axis_tuser`` on a first
 t+1    bytes masked by ``s_axis_tkeep``, byte count, class map, VOQ = base + offset
 t+2    admission query (``adm.query_*``) for a first beat that is mapped, in a class below
        the class count and not for an aged-out destination
-t+4    admission answer and ``adm.free_low`` sampled, segmentation and packing
+t+4    admission answer and reserve decision sampled, segmentation and packing
 t+5    cell register
 t+6    raw CRC of the 256-byte cell
 t+7    CRC corrected for the payload words sent, cell on ``enq``
@@ -47,16 +47,21 @@ DROP_CLASS      ``tclass`` from the sideband not below ``cfg.class_count``
 DROP_UNMAPPED   index out of range or entry not valid
 DROP_AGED       unicast, and the destination adapter is aged out
 DROP_DEPTH      ``adm.answer_over_limit`` for the query
-DROP_RESERVE    ``adm.free_low`` in the cycle of the answer
+DROP_RESERVE    fewer free buffers than ``RESERVE`` once the earlier cells are taken (below)
 ==============  ==================================================================
 
 The class count is compared with the class of the sideband, before the class map. The first
 three reasons are decided without an admission query.
 
-``adm.free_low`` counts the cells that ``afa_ibuf`` accepted before the cycle of the query. From
-that cycle on, at most six cells of earlier packets reach ``enq``: one from each of the five cycles
-before the answer, and the packed cell that the packet's first beat closes. The least ``RESERVE``
-of the ingress buffer allows for them, so every admitted packet finds a buffer for each cell.
+The reserve decision counts every cell of the earlier admitted packets as taken, as the
+interface specification requires (Admission and queueing). ``adm.free_low`` and
+``adm.free_spare`` count a cell only from the third cycle after ``enq`` takes it, so the unit
+keeps its own count of the cells that it has started in segmentation and that the levels do not
+yet count. A cell is started when its first beat is kept, and a packed cell when it opens. The
+packet is refused when ``adm.free_low`` is set or these cells exceed ``adm.free_spare``. The
+comparison is registered in the cycle before the first beat reaches segmentation. Both outcomes
+for a cell started in that cycle are compared in advance, so the cell of the beat just ahead is
+counted without lengthening the segmentation path.
 
 The aged state of every destination adapter comes from ``afa_isched`` (``aged.dest``), the same
 register the scheduler uses to flush and hold the destination's VOQs, so a destination is refused
@@ -145,9 +150,11 @@ test_aged_destination         a destination lost, traffic before its age-out, af
                               it returns, with multicast and other destinations beside it
 test_running_falls_in_packet  ``cfg.running`` cleared inside packets of 2 to 36 beats, the rest
                               of the packet taken and the next one held until running is set
-test_cells_behind_query       a small packet, 1 to 8 full beats and a maximum packet back to
-                              back under holds 0, 2 and 15, at most six earlier cells on ``enq``
-                              from the maximum packet's query on, and six reached
+test_reserve_counts_cells     360 bursts under holds 0, 2 and 15 against a stand-in for the
+                              buffer's free levels, each from 1 below to 12 above ``RESERVE``,
+                              half of them with earlier cells aimed at the bound; every decision
+                              against the rule, and at least 20 packets admitted at ``RESERVE``
+                              and 20 refused one below with earlier cells not yet on ``enq``
 ============================  ================================================================
 
 Every test passes. The size sweep also checks that no cell leaves more than 8 cycles after its

@@ -160,6 +160,7 @@ module afa_ibuf
   logic                                                          count_repaired;
   logic                                                          count_link_lost;
   logic                                                          adm_query_last;
+  logic                                                          below_reserve;
 
   // Clear the queue tables one entry a cycle after reset
   always_ff @(posedge clk) begin
@@ -371,10 +372,12 @@ module afa_ibuf
       .wdata(packet_write_entry)
   );
 
-  // Admission answer two cycles after the query
+  // Admission answer two cycles after the query, free levels every cycle
   assign adm_queue = adm.query_mcast
       ? QADDR_W'(SZ.voqs) + QADDR_W'(adm.query_voq[CLASS_W-1:0])
       : QADDR_W'(adm.query_voq);
+
+  assign below_reserve = 32'(free_total) < 32'(reserve);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,11 +385,13 @@ module afa_ibuf
       adm.answer_valid      <= 1'b0;
       adm.answer_over_limit <= 1'b0;
       adm.free_low          <= 1'b1;
+      adm.free_spare        <= '0;
     end else begin
       adm_query_last        <= adm.query_valid;
       adm.answer_valid      <= adm_query_last;
       adm.answer_over_limit <= 32'(TOTAL_W'(adm_enqueued - adm_dequeued)) > 32'(depth_limit);
-      adm.free_low          <= 32'(free_total) < 32'(reserve);
+      adm.free_low          <= below_reserve;
+      adm.free_spare        <= below_reserve ? '0 : IBUF_W'(32'(free_total) - 32'(reserve));
     end
   end
 

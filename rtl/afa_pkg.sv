@@ -210,6 +210,8 @@ package afa_pkg;
 
   // Pipeline and queue constants shared by units
   localparam int unsigned ADM_LATENCY = 2;
+  // A cell accepted on enq in cycle t is counted in adm.free_low and adm.free_spare from t + 3
+  localparam int unsigned ADM_COUNT_LAG = 3;
   localparam int unsigned TX_SLOTS = 4;
   localparam logic [LINK_W-1:0] LOOPBACK_LINK = 5'd31;
   localparam int unsigned REORDER_WINDOW = 4096;

@@ -257,6 +257,8 @@ module afa_pkt_in
   logic                        drop_reserve;
   logic                        truncated;
   logic                        aborted;
+  logic                        cell_started;
+  logic                        free_short;
 
   afa_pkt_in_segment u_segment (
       .clk             (clk),
@@ -276,10 +278,11 @@ module afa_pkt_in
       .beat_port       (info_4.port),
       .beat_tclass     (info_4.tclass),
       .over_limit      (adm.answer_valid && adm.answer_over_limit),
-      .free_low        (adm.free_low),
+      .free_low        (free_short),
       .cell_valid      (cell_valid),
       .cell_data       (cell_data),
       .cell_meta       (cell_meta),
+      .cell_started    (cell_started),
       .drop_unmapped   (drop_refused),
       .drop_depth      (drop_depth),
       .drop_reserve    (drop_reserve),
@@ -303,6 +306,39 @@ module afa_pkt_in
       .out_data  (enq.data),
       .out_meta  (enq.meta)
   );
+
+  // Count the cells of earlier packets that the free levels of the buffer leave out, from their
+  // start in segmentation until the buffer counts them
+  localparam int unsigned ON_WAY_W = 4;
+
+  if (ADM_COUNT_LAG < 3) begin : g_count_lag_check
+    $error("afa_pkt_in delays enqueues by at least two cycles for the free levels");
+  end
+
+  logic [ADM_COUNT_LAG-2:0] placed;
+  logic [     ON_WAY_W-1:0] on_way;
+  logic                     short_now;
+  logic                     short_after;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      placed <= '0;
+      on_way <= '0;
+    end else begin
+      placed <= {placed[ADM_COUNT_LAG-3:0], enq.valid && enq.ready};
+      on_way <= on_way + ON_WAY_W'(cell_started) - ON_WAY_W'(placed[ADM_COUNT_LAG-2]);
+    end
+  end
+
+  // Refuse below RESERVE with every earlier cell taken, the cell started this cycle included.
+  // Both outcomes are compared ahead of cell_started to keep it off the long path.
+  assign short_now   = adm.free_low || (IBUF_W'(on_way) > adm.free_spare);
+  assign short_after = adm.free_low || (IBUF_W'(on_way) >= adm.free_spare);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) free_short <= 1'b1;
+    else free_short <= cell_started ? short_after : short_now;
+  end
 
   // Count packets, bytes, drops and cuts
   logic [2*REG_DATA_W-1:0] rx_packets;

@@ -24,6 +24,7 @@ module afa_pkt_in_segment
     output logic                            cell_valid,
     output logic           [    CELL_W-1:0] cell_data,
     output afa_cell_meta_t                  cell_meta,
+    output logic                            cell_started,
     output logic                            drop_unmapped,
     output logic                            drop_depth,
     output logic                            drop_reserve,
@@ -152,6 +153,7 @@ module afa_pkt_in_segment
   assign hold_leave = (hold_state == HOLD_READY) ||
       ((hold_state == HOLD_OPEN) && ((beat_valid && !join_pack) || hold_expire));
   assign bypass = keep && !candidate && (hold_state == HOLD_EMPTY);
+  assign cell_started = keep && !join_pack;
   assign shifted_data = CELL_W'(beat_data[PACK_DATA_W-1:0]) << {hold_meta.length, 3'b000};
 
   always_ff @(posedge clk) begin

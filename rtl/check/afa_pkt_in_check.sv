@@ -2,7 +2,9 @@
 
 module afa_pkt_in_check
   import afa_pkg::*;
-(
+#(
+    parameter int unsigned ON_WAY_W = 4
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            s_axis_tvalid,
@@ -13,6 +15,11 @@ module afa_pkt_in_check
     input logic                            answer_valid,
     input logic                            enq_valid,
     input logic                            enq_ready,
+    input logic                            answer_over_limit,
+    input logic                            free_low,
+    input logic           [    IBUF_W-1:0] free_spare,
+    input logic           [  ON_WAY_W-1:0] on_way,
+    input logic                            cell_started,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the framing fields of the descriptor are checked here
     input afa_cell_meta_t                  enq_meta,
@@ -44,6 +51,19 @@ module afa_pkt_in_check
   // Admission answers arrive at a fixed latency
   assert property (@(posedge clk) disable iff (!rst_n) query_valid |-> ##ADM_LATENCY answer_valid)
   else $error("admission answer missing");
+
+  // Cells of earlier packets on their way: four registers after segmentation and the two
+  // cycles before the buffer's free levels count an enqueue
+  localparam int unsigned ON_WAY_MOST = 6;
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(on_way) <= ON_WAY_MOST)
+  else $error("more cells on their way to the buffer than the pipeline holds");
+
+  // A packet decided with the earlier cells on their way taking exactly the spare buffers
+  c_admit_spare_on_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !free_low && (on_way != '0) && (free_spare == IBUF_W'(on_way) + IBUF_W'(cell_started))
+      ##1 answer_valid && !answer_over_limit);
 
   // Cell descriptors
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,17 +100,24 @@ module afa_pkt_in_check
 
 endmodule
 
-bind afa_pkt_in afa_pkt_in_check u_pkt_in_check (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tkeep (s_axis_tkeep),
-    .packet_open  (packet_open),
-    .query_valid  (adm.query_valid),
-    .answer_valid (adm.answer_valid),
-    .enq_valid    (enq.valid),
-    .enq_ready    (enq.ready),
-    .enq_meta     (enq.meta),
-    .reg_ack      (regs.ack)
+bind afa_pkt_in afa_pkt_in_check #(
+    .ON_WAY_W(ON_WAY_W)
+) u_pkt_in_check (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_tvalid    (s_axis_tvalid),
+    .s_axis_tready    (s_axis_tready),
+    .s_axis_tkeep     (s_axis_tkeep),
+    .packet_open      (packet_open),
+    .query_valid      (adm.query_valid),
+    .answer_valid     (adm.answer_valid),
+    .enq_valid        (enq.valid),
+    .enq_ready        (enq.ready),
+    .answer_over_limit(adm.answer_over_limit),
+    .free_low         (adm.free_low),
+    .free_spare       (adm.free_spare),
+    .on_way           (on_way),
+    .cell_started     (cell_started),
+    .enq_meta         (enq.meta),
+    .reg_ack          (regs.ack)
 );

@@ -15,12 +15,13 @@ module afa_ibuf_tb
     input  logic [                CELL_W-1:0] enq_data,
     input  logic [$bits(afa_cell_meta_t)-1:0] enq_meta,
 
-    input  logic             adm_query_valid,
-    input  logic             adm_query_mcast,
-    input  logic [VOQ_W-1:0] adm_query_voq,
-    output logic             adm_answer_valid,
-    output logic             adm_answer_over_limit,
-    output logic             adm_free_low,
+    input  logic              adm_query_valid,
+    input  logic              adm_query_mcast,
+    input  logic [ VOQ_W-1:0] adm_query_voq,
+    output logic              adm_answer_valid,
+    output logic              adm_answer_over_limit,
+    output logic              adm_free_low,
+    output logic [IBUF_W-1:0] adm_free_spare,
 
     output logic                   qevt_valid,
     output logic                   qevt_mcast,
@@ -97,6 +98,7 @@ module afa_ibuf_tb
   assign adm_answer_valid = adm.answer_valid;
   assign adm_answer_over_limit = adm.answer_over_limit;
   assign adm_free_low = adm.free_low;
+  assign adm_free_spare = adm.free_spare;
 
   assign qevt_valid = qevt.valid;
   assign qevt_mcast = qevt.mcast;

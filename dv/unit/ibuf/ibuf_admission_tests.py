@@ -65,14 +65,12 @@ async def admission_beside_enqueue(dut):
     env.check_clean()
 
 
-# From the cycle of a packet's admission query on, which the answer's free count leaves out,
-# afa_pkt_in places up to six cells of earlier packets on enq, one a cycle, and the packet's first
-# cell right behind them (test_cells_behind_query of the pkt_in bench).
-EARLIER_CELLS = 6
 MAX_PACKET_CELLS = 36
 FILL_VOQS = (40, 41, 42, 43)
-EARLIER_VOQ = 50
+BURST_VOQ = 50
 PROBE_VOQ = 60
+# A cell driven on enq in cycle t is counted in free_low and free_spare from cycle t + 3
+ADM_COUNT_LAG = 3
 
 
 async def fill_to(env, free):
@@ -92,88 +90,124 @@ async def fill_to(env, free):
     return cells
 
 
-async def probe_worst_case(env, free, send_anyway=False):
-    """Ask for admission with free buffers counted and six earlier cells on their way, then send
-    a maximum packet from the first cycle afa_pkt_in could, with one idle cycle before its last
-    cell. Return the admission answer and the cycles the buffer held enq.ready low meanwhile."""
-    cells = await fill_to(env, free)
-    state = {"answer": None, "sent": False}
-
-    def after_earlier(env):
-        # Runs in the first free cycle behind the earlier cells
-        env.enq_generator = None
-        assert len(env.adm_answers) == 1, f"{len(env.adm_answers)} admission answers"
-        state["answer"] = env.adm_answers.popleft()
-        over_limit, free_low = state["answer"]
-        if send_anyway or not (over_limit or free_low):
-            packet = env.make_packet(0, PROBE_VOQ, MAX_PACKET_CELLS)
-            env.enq_source.extend(packet[:-1] + [None] + packet[-1:])
-            state["sent"] = True
-
-    env.adm_answers.clear()
-    stalls = env.enq_stall_cycles
-    env.enq_source.extend(env.make_packet(0, EARLIER_VOQ, EARLIER_CELLS))
-    env.adm_queries.append((0, PROBE_VOQ))
-    env.enq_generator = after_earlier
-    while env.enq_generator is not None:
-        await env.wait_cycles(1)
-
-    # A stalled packet waits for the dequeues below, so give it only the time it needs
-    await env.drain(limit=MAX_PACKET_CELLS + 200)
-    stalled = env.enq_stall_cycles - stalls
-    env.dut._log.info("%d free: answer over_limit %d free_low %d, maximum packet %s, enq.ready "
-                      "low for %d cycles", free, *state["answer"],
-                      "sent" if state["sent"] else "not sent", stalled)
-
-    # Empty the buffer again
-    cells[EARLIER_VOQ] = EARLIER_CELLS
-    if state["sent"]:
-        cells[PROBE_VOQ] = MAX_PACKET_CELLS
+async def empty(env, cells):
+    """Send every queued cell and check that the buffer is whole again."""
     for voq, count in cells.items():
         env.deq_source.extend(env.send(0, voq) for _ in range(count))
     await env.drain()
     reading = await env.register(FREE_BUFFERS)
     assert reading == BUFFERS, f"FREE_BUFFERS {reading} after emptying, expected {BUFFERS}"
-    return state["answer"], stalled
+
+
+async def probe(env, free, send_anyway=False):
+    """Ask for admission with exactly free buffers and every earlier cell counted, then send a
+    maximum packet if it is admitted (or anyway), with one idle cycle before its last cell.
+    Return the answer, free_spare in the cycle of the answer and the cycles that enq.ready was
+    low meanwhile."""
+    cells = await fill_to(env, free)
+    env.adm_answers.clear()
+    env.adm_queries.append((0, PROBE_VOQ))
+    await env.wait_cycles(4)
+    assert len(env.adm_answers) == 1, f"{len(env.adm_answers)} admission answers"
+    answer = env.adm_answers.popleft()
+    spare = env.level_log[-1][2]
+    stalls = env.enq_stall_cycles
+    sent = send_anyway or answer == (0, 0)
+    if sent:
+        packet = env.make_packet(0, PROBE_VOQ, MAX_PACKET_CELLS)
+        env.enq_source.extend(packet[:-1] + [None] + packet[-1:])
+        cells[PROBE_VOQ] = MAX_PACKET_CELLS
+
+    # A stalled packet waits for the dequeues below, so give it only the time it needs
+    await env.drain(limit=MAX_PACKET_CELLS + 200)
+    stalled = env.enq_stall_cycles - stalls
+    env.dut._log.info("%d free: answer over_limit %d free_low %d, free_spare %d, maximum packet "
+                      "%s, enq.ready low for %d cycles", free, *answer, spare,
+                      "sent" if sent else "not sent", stalled)
+    await empty(env, cells)
+    return answer, spare, stalled
 
 
 @cocotb.test()
 async def admitted_packet_fits(dut):
-    """A maximum packet admitted at RESERVE free buffers, with the most cells afa_pkt_in can still
-    have on their way, never meets enq.ready low, for every value RESERVE takes."""
+    """A maximum packet admitted at RESERVE free buffers never meets enq.ready low, for every
+    value RESERVE takes, and one buffer fewer stalls it."""
     env = IbufEnv(dut, "admitted_packet_fits")
     await env.start()
 
     # Admit at the reset value, with exactly RESERVE free
     reserve = await env.register(RESERVE)
     dut._log.info("RESERVE reads %d after reset", reserve)
-    answer, stalled = await probe_worst_case(env, reserve)
-    assert answer == (0, 0), f"refused with RESERVE {reserve} buffers free, answer {answer}"
-    assert stalled == 0, \
-        f"maximum packet admitted at RESERVE {reserve} met enq.ready low for {stalled} cycles"
     assert reserve == regs.IBUF_RESERVE_DEFAULT, \
         f"RESERVE resets to {reserve}, expected {regs.IBUF_RESERVE_DEFAULT}"
+    answer, spare, stalled = await probe(env, reserve)
+    assert answer == (0, 0) and spare == 0, \
+        f"{reserve} free with RESERVE {reserve}: answer {answer}, free_spare {spare}"
+    assert stalled == 0, \
+        f"maximum packet admitted at RESERVE {reserve} met enq.ready low for {stalled} cycles"
 
     # Refuse one buffer below RESERVE
-    answer, _ = await probe_worst_case(env, reserve - 1)
-    assert answer == (0, 1), f"answer {answer} with {reserve - 1} buffers free, RESERVE {reserve}"
+    answer, spare, _ = await probe(env, reserve - 1)
+    assert answer == (0, 1) and spare == 0, \
+        f"{reserve - 1} free with RESERVE {reserve}: answer {answer}, free_spare {spare}"
 
     # Keep the minimum against lower writes, and take any higher value
-    for written, kept in ((0, regs.IBUF_RESERVE_MIN), (regs.IBUF_RESERVE_MIN - 1,
-                                                       regs.IBUF_RESERVE_MIN),
-                          (regs.IBUF_RESERVE_MIN + 7, regs.IBUF_RESERVE_MIN + 7),
-                          (regs.IBUF_RESERVE_MIN, regs.IBUF_RESERVE_MIN)):
+    least = regs.IBUF_RESERVE_MIN
+    for written, kept in ((0, least), (least - 1, least), (least + 7, least + 7), (least, least)):
         await env.register(RESERVE, written)
         reading = await env.register(RESERVE)
         dut._log.info("RESERVE written %d reads %d", written, reading)
         assert reading == kept, f"RESERVE written {written} reads {reading}, expected {kept}"
-        answer, stalled = await probe_worst_case(env, reading)
-        assert answer == (0, 0) and stalled == 0, \
-            f"RESERVE {reading}: answer {answer}, enq.ready low for {stalled} cycles"
+        answer, spare, stalled = await probe(env, reading + 3)
+        assert answer == (0, 0) and spare == 3 and stalled == 0, \
+            f"RESERVE {reading}, {reading + 3} free: answer {answer}, free_spare {spare}, " \
+            f"enq.ready low for {stalled} cycles"
 
     # Show that the case reaches the bound, one buffer fewer stalls the packet
-    answer, stalled = await probe_worst_case(env, regs.IBUF_RESERVE_MIN - 1, send_anyway=True)
+    _, _, stalled = await probe(env, least - 1, send_anyway=True)
     assert stalled > 0, \
-        f"sent at {regs.IBUF_RESERVE_MIN - 1} free the packet never met enq.ready low, so the " \
-        "case does not reach the minimum"
+        f"sent at {least - 1} free the packet never met enq.ready low, so the case does not " \
+        "reach the minimum"
+    env.check_clean()
+
+
+@cocotb.test()
+async def free_levels_count_enqueues(dut):
+    """free_low and free_spare count every cell driven on enq exactly ADM_COUNT_LAG cycles
+    later, as the pkt_in count of cells on their way expects."""
+    env = IbufEnv(dut, "free_levels_count_enqueues")
+    await env.start()
+    reserve = await env.register(RESERVE)
+    start = reserve + 24
+    cells = await fill_to(env, start)
+
+    # Send cells in runs with gaps, across RESERVE
+    begin = env.cycle
+    pattern = [1, 1, 1, None, 1, None, None, 1, 1, 1, 1, 1, None, 1] * 3
+    sent = 0
+    for step in pattern:
+        if step is None:
+            env.enq_source.append(None)
+        else:
+            env.enq_source.extend(env.make_packet(0, BURST_VOQ, 1))
+            sent += 1
+    cells[BURST_VOQ] = sent
+    await env.drain()
+
+    # Compare every cycle with the cells driven ADM_COUNT_LAG or more cycles before
+    driven = [cycle for cycle in env.enq_cycles if cycle >= begin]
+    checked = 0
+    for cycle, free_low, free_spare in env.level_log:
+        if cycle < begin:
+            continue
+        free = start - sum(1 for sent_cycle in driven if sent_cycle <= cycle - ADM_COUNT_LAG)
+        want = (int(free < reserve), max(0, free - reserve))
+        assert (free_low, free_spare) == want, \
+            f"cycle {cycle}: free_low {free_low} free_spare {free_spare}, expected {want} " \
+            f"with {free} free"
+        checked += 1
+    dut._log.info("%d cells driven from %d free, levels checked over %d cycles down to %d free",
+                  sent, start, checked, start - sent)
+    assert start - sent < reserve, "the run did not cross RESERVE"
+    await empty(env, cells)
     env.check_clean()

@@ -54,6 +54,8 @@ class IbufEnv:
         self.reg_result = None
         self.adm_answers = deque()
         self.adm_queries = deque()
+        self.level_log = []             # (cycle, free_low, free_spare)
+        self.enq_cycles = []            # cycles in which a cell was driven on enq
         self.inject_request = None
         self.enq_generator = None
         self.deq_generator = None
@@ -120,6 +122,7 @@ class IbufEnv:
         if sample["adm_answer_valid"]:
             sample["adm"] = (int(dut.adm_answer_over_limit.value), int(dut.adm_free_low.value))
         sample["free_low"] = int(dut.adm_free_low.value)
+        sample["free_spare"] = int(dut.adm_free_spare.value)
         if sample["regs_ack"]:
             sample["rdata"] = int(dut.regs_rdata.value)
         return sample
@@ -192,6 +195,7 @@ class IbufEnv:
             self.head_log.append((self.cycle, key, number))
         if "adm" in sample:
             self.adm_answers.append(sample["adm"])
+        self.level_log.append((self.cycle, sample["free_low"], sample["free_spare"]))
         for bit in range(4):
             if sample["events"] >> bit & 1:
                 self.events_seen[bit] += 1
@@ -251,6 +255,7 @@ class IbufEnv:
                     dut.enq_valid.value = 1
                     dut.enq_data.value = cell.data
                     dut.enq_meta.value = pack_meta(cell.meta)
+                    self.enq_cycles.append(self.cycle)
                     self.model.enqueue(cell)
                     key = queue_of(cell.meta["mcast"], cell.meta["voq"])
                     self.driven[key] = self.driven.get(key, 0) + 1

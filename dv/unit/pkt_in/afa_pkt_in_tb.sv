@@ -21,6 +21,7 @@ module afa_pkt_in_tb
     input  logic                   answer_valid,
     input  logic                   answer_over_limit,
     input  logic                   free_low,
+    input  logic [     IBUF_W-1:0] free_spare,
     output logic                   enq_valid,
     input  logic                   enq_ready,
     output logic [     CELL_W-1:0] enq_data,
@@ -69,6 +70,7 @@ module afa_pkt_in_tb
   assign adm.answer_valid      = answer_valid;
   assign adm.answer_over_limit = answer_over_limit;
   assign adm.free_low          = free_low;
+  assign adm.free_spare        = free_spare;
 
   assign enq_valid             = enq.valid;
   assign enq.ready             = enq_ready;

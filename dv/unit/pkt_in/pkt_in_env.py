@@ -1,5 +1,6 @@
 """Drivers and monitors around the packet ingress testbench wrapper."""
 
+import bisect
 import os
 import random
 from collections import deque
@@ -26,6 +27,10 @@ DROP_CLASS = 0x01A
 SYSPORT = 0x1000
 
 ADM_LATENCY = 2
+# A cell accepted on enq in cycle t is counted in free_low and free_spare from cycle t + 3
+ADM_COUNT_LAG = 3
+# free_spare while a level set by the test is high, far above any count of cells on their way
+SPARE_ABOVE_LEVEL = 1000
 WATCHDOG_CYCLES = 400_000
 
 
@@ -80,6 +85,9 @@ class IngressEnv:
         self.full_voqs = set()
         self.free_low_level = False
         self.free_low_log = []            # (cycle, level) changes
+        self.pool_log = []                # (cycle, free buffers, RESERVE) from which a pool counts
+        self.enq_cycles = []              # cycles of the cells taken on enq
+        self.reserve_log = []             # (cycle, buffers above RESERVE, cells before) by the rule
         self.hold_log = []                # (cycle, pack hold) changes
         self.class_log = []               # (cycle, class count) changes
         self.aged_log = []                # (cycle, aged-out adapters) from the test's timing
@@ -87,7 +95,6 @@ class IngressEnv:
         self.slots = deque()              # Beat or None per cycle
         self.accepted = []                # (cycle, Beat)
         self.seen = []
-        self.query_cycles = []
         self.pending_answers = deque([None] * ADM_LATENCY)
         self.errors = []
 
@@ -107,6 +114,7 @@ class IngressEnv:
         dut.answer_valid.value = 0
         dut.answer_over_limit.value = 0
         dut.free_low.value = 0
+        dut.free_spare.value = SPARE_ABOVE_LEVEL
         dut.enq_ready.value = 1
         dut.reg_req.value = 0
         dut.reg_write.value = 0
@@ -128,7 +136,8 @@ class IngressEnv:
         await self.wait_cycles(cycles)
         self.accepted.clear()
         self.seen.clear()
-        self.query_cycles.clear()
+        self.enq_cycles.clear()
+        self.pool_log.clear()
         self.config = IngressConfig()
         dut.rst_n.value = 1
 
@@ -140,9 +149,51 @@ class IngressEnv:
         self.dut.running.value = int(running)
 
     def set_free_low(self, level):
+        """Drive free_low as a level, with free_spare far above it while low is clear."""
         self.free_low_level = level
         self.dut.free_low.value = int(level)
+        self.dut.free_spare.value = 0 if level else SPARE_ABOVE_LEVEL
         self.free_low_log.append((self.cycle, level))
+        self.pool_log.append((self.cycle, None, None))
+
+    def set_pool(self, free, reserve):
+        """Stand in for the buffer from this cycle on: free buffers less every cell taken on enq,
+        counted ADM_COUNT_LAG cycles after the enqueue, against RESERVE. Set it with the unit
+        idle, so that no cell is on its way."""
+        self.pool_log.append((self.cycle, free, reserve))
+
+    def pool_at(self, cycle):
+        pool = None
+        for entry in self.pool_log:
+            if entry[0] <= cycle:
+                pool = entry
+        return pool if pool is not None and pool[1] is not None else None
+
+    def drive_pool(self):
+        pool = self.pool_at(self.cycle)
+        if pool is None:
+            return
+        start, free, reserve = pool
+        counted = (bisect.bisect_right(self.enq_cycles, self.cycle - ADM_COUNT_LAG)
+                   - bisect.bisect_left(self.enq_cycles, start))
+        left = free - max(0, counted)
+        self.dut.free_low.value = int(left < reserve)
+        self.dut.free_spare.value = max(0, left - reserve)
+
+    def reserve_short(self, cycle, cells):
+        """The rule: refuse when the free buffers, less every cell of the earlier packets, are
+        below RESERVE. cells holds the cells started before the first beat in cycle."""
+        pool = self.pool_at(cycle)
+        if pool is None:
+            return self.free_low_at(cycle)
+        start, free, reserve = pool
+        taken = 0
+        for cell in reversed(cells):
+            if cell.cycle < start:
+                break
+            taken += 1
+        self.reserve_log.append((cycle, free - taken - reserve, len(cells)))
+        return free - taken < reserve
 
     def set_class_count(self, count):
         self.dut.class_count.value = count
@@ -200,6 +251,7 @@ class IngressEnv:
                 dut.answer_valid.value = 1
                 dut.answer_over_limit.value = int(answer)
 
+            self.drive_pool()
             if self.current is None and self.slots:
                 self.current = self.slots.popleft()
             current = self.current
@@ -214,7 +266,6 @@ class IngressEnv:
 
             await ReadOnly()
             if dut.query_valid.value:
-                self.query_cycles.append(self.cycle)
                 key = (bool(dut.query_mcast.value), dut.query_voq.value.to_unsigned())
                 self.pending_answers.append(key in self.full_voqs)
             else:
@@ -222,6 +273,8 @@ class IngressEnv:
             if dut.enq_valid.value:
                 self.seen.append(SeenCell(dut))
                 self.seen[-1].cycle = self.cycle
+                if dut.enq_ready.value:
+                    self.enq_cycles.append(self.cycle)
             if current is not None and dut.s_axis_tready.value:
                 self.accepted.append((self.cycle, current))
                 self.current = None
@@ -266,8 +319,9 @@ class IngressEnv:
 
     # Checking
     def expected(self):
+        self.reserve_log.clear()
         model = IngressModel(self.config, lambda mcast, voq: (mcast, voq) in self.full_voqs,
-                             self.free_low_at, self.pack_hold_at,
+                             self.reserve_short, self.pack_hold_at,
                              aged=lambda cycle: self.level_at(self.aged_log, cycle, frozenset()),
                              class_count=lambda cycle: self.level_at(self.class_log, cycle, 8))
         for cycle, beat in self.accepted:

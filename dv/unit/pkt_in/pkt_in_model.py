@@ -93,14 +93,14 @@ class IngressConfig:
 class IngressModel:
     """Turns accepted beats, each with its cycle number, into the expected cell sequence."""
 
-    def __init__(self, config, over_limit, free_low, pack_hold, aged=lambda cycle: set(),
+    def __init__(self, config, over_limit, reserve_short, pack_hold, aged=lambda cycle: set(),
                  class_count=None):
         self.config = config
         self.aged = aged                  # cycle of the first beat -> aged-out adapters
         self.class_count = class_count or (lambda cycle: config.class_count)
         self.pack_hold = pack_hold        # cycle -> hold setting
         self.over_limit = over_limit      # (mcast, voq) -> bool
-        self.free_low = free_low          # cycle of the first beat -> bool
+        self.reserve_short = reserve_short  # (cycle of the first beat, cells before) -> bool
         self.cells = []
         self.counters = Counters()
         self.pack = None                  # open packed cell
@@ -209,13 +209,17 @@ class IngressModel:
             self.counters.drop_aged += 1
         elif self.over_limit(beat.mcast, voq):
             self.counters.drop_depth += 1
-        elif self.free_low(cycle):
+        elif self.reserve_short(cycle, self.started()):
             self.counters.drop_reserve += 1
         else:
             drop = False
         self.packet = {"drop": drop, "cut": False, "cells": 0, "units": 0, "voq": voq,
                        "mcast": beat.mcast, "dest": beat.adapter, "port": beat.port,
                        "tclass": mapped_class, "mc_group": beat.mc_group}
+
+    def started(self):
+        """Every cell started so far, the open packed cell included."""
+        return self.cells + ([self.pack] if self.pack is not None else [])
 
     def finish(self):
         self.close_pack()

@@ -349,47 +349,70 @@ async def test_running_falls_in_packet(dut):
     await env.check(dut._log)
 
 
+def lead_packets(rng, cells):
+    """Packets of exactly the given cells, none of which packs with another."""
+    packets = []
+    while cells:
+        beats = min(cells, rng.choice([1, 1, 2, 3, 5, 8]))
+        size = 256 * beats - rng.randrange(0, 56)
+        if beats == 1 and rng.random() < 0.5:
+            size = rng.randrange(1, 193)
+        packets.append((size, {"adapter": len(packets) % 2, "port": 2, "tclass": 5}))
+        cells -= beats
+    return packets
+
+
 @cocotb.test()
-async def test_cells_behind_query(dut):
-    """At most six cells of earlier packets reach enq from the cycle of a packet's admission query
-    on, the most that the least RESERVE of the ingress buffer allows for."""
-    env = IngressEnv(dut, "behind_query")
+async def test_reserve_counts_cells(dut):
+    """Refuse a packet when the free buffers less every cell of the earlier packets are below
+    RESERVE, while some of those cells are still on their way to the buffer."""
+    env = IngressEnv(dut, "reserve_count")
     await env.start(pack_hold=0)
     await map_destinations(env)
     env.set_running(True)
     await env.wait_cycles(4)
     rng = env.rng
-    limit = 6
-    most = {}
+    reserve = 43
+    rounds = 120
 
-    # Send a small packet, a run of full beats and a maximum packet back to back
     for hold in (0, 2, 15):
         env.set_pack_hold(hold)
-        await env.wait_cycles(2)
-        for lead_gap in (0, 1, 3):
-            for run_beats in range(1, 9):
-                queries = len(env.query_cycles)
-                cells = len(env.seen)
-                env.send(packet_beats(payload(rng, 100), adapter=0, port=0, tclass=0),
-                         gap=lead_gap)
-                env.send(packet_beats(payload(rng, 256 * run_beats), adapter=1, port=0,
-                                      tclass=0))
-                env.send(packet_beats(payload(rng, 9216), adapter=2, port=0, tclass=0))
-                await env.drain()
+        dut._log.info("pack hold %d: %d rounds from a pool near RESERVE %d", hold, rounds, reserve)
+        for round_index in range(rounds):
+            # Start every round with no cell on its way
+            await env.drain(extra=30)
+            margin = rng.randrange(-1, 13)
+            env.set_pool(reserve + margin, reserve)
 
-                # Count the cells ahead of the maximum packet from the cycle of its query
-                assert len(env.query_cycles) == queries + 3, "a packet was not queried"
-                query = env.query_cycles[-1]
-                scenario = env.seen[cells:]
-                first = next(index for index, cell in enumerate(scenario)
-                             if cell.sop and cell.dest == 2)
-                behind = sum(1 for cell in scenario[:first] if cell.cycle >= query)
-                most[hold] = max(most.get(hold, 0), behind)
-                assert behind <= limit, \
-                    f"pack hold {hold}, gap {lead_gap}, {run_beats} beats ahead: {behind} " \
-                    f"earlier cells reached enq from the query cycle on"
-        dut._log.info("pack hold %d: at most %d earlier cells on enq from the query on", hold,
-                      most[hold])
+            # Aim the earlier cells at the margin or one past it, or send a random burst
+            if round_index % 2 == 0:
+                packets = lead_packets(rng, max(0, margin + rng.choice([0, 1])))
+                packets.append((rng.choice([9216, 9216, 1000, 100]),
+                                {"adapter": 3, "port": 2, "tclass": 5}))
+            else:
+                packets = []
+                for _ in range(rng.randrange(2, 7)):
+                    size = rng.choice([rng.randrange(1, 193), rng.randrange(1, 193),
+                                       rng.randrange(193, 2049), 9216])
+                    packets.append((size, {"adapter": rng.randrange(2), "port": 1,
+                                           "tclass": 3}))
+            for size, sideband in packets:
+                env.send(packet_beats(payload(rng, size), **sideband),
+                         gap=rng.choice([0, 0, 0, 0, 1, 2, 3]))
+    await env.drain(extra=30)
     await env.check(dut._log)
-    assert max(most.values()) == limit, \
-        f"the case reached {max(most.values())} cells, not the {limit} the bound allows for"
+
+    # Show that the rounds decided packets at the bound with earlier cells on their way
+    tally = {"admitted at RESERVE": 0, "refused one below": 0}
+    most = 0
+    for cycle, left, started in env.reserve_log:
+        on_way = sum(1 for cell in env.seen[:started] if cell.cycle > cycle)
+        most = max(most, on_way)
+        if on_way and left == 0:
+            tally["admitted at RESERVE"] += 1
+        if on_way and left == -1:
+            tally["refused one below"] += 1
+    dut._log.info("%d reserve decisions, %s with earlier cells still to reach enq, at most %d of "
+                  "them", len(env.reserve_log), tally, most)
+    for name, count in tally.items():
+        assert count >= 20, f"only {count} packets {name} with earlier cells on their way"
