@@ -17,12 +17,9 @@ package afa_ibuf_pkg;
 
   // Least admission reserve
   localparam int unsigned READY_MARGIN = 8;
-  // Up to six cells of earlier packets are outside the free count that an admission answer
-  // reflects: five from the afa_pkt_in cycles between that count and the answer, and one held for
-  // packing. With them and the 35 cells before its last, a maximum packet admitted at the reserve
-  // still finds READY_MARGIN buffers free for its last cell.
-  localparam int unsigned ADMIT_LAG_CELLS = 6;
-  localparam int unsigned RESERVE_MIN = MAX_PKT_CELLS - 1 + ADMIT_LAG_CELLS + READY_MARGIN;
+  // Admission counts every cell of the earlier packets as taken, so a maximum packet admitted
+  // at the reserve places its 35 cells before the last and still finds READY_MARGIN free.
+  localparam int unsigned RESERVE_MIN = MAX_PKT_CELLS - 1 + READY_MARGIN;
 
   // One cell of a lane, as held in head, tail and next-pointer entries
   typedef struct packed {

@@ -135,12 +135,12 @@
 #define AFA_IBUF_POINTER_REPAIRED  AFA_REG(AFA_WIN_IBUF, 0x012)
 
 /* Reset values of the ingress buffer window, full-size and reduced builds */
-#define AFA_DEFAULT_IBUF_RESERVE        49u
+#define AFA_DEFAULT_IBUF_RESERVE        43u
 #define AFA_DEFAULT_DEPTH_LIMIT_FULL    1024u
 #define AFA_DEFAULT_DEPTH_LIMIT_REDUCED 448u
 
 /* Least ingress RESERVE, a lower write stores it */
-#define AFA_IBUF_RESERVE_MIN 49u
+#define AFA_IBUF_RESERVE_MIN 43u
 
 /* Status request window */
 #define AFA_REQ_STATUS_SENT     AFA_REG(AFA_WIN_REQ, 0x000)

@@ -275,10 +275,9 @@ TABLE_ADDRESS = {
 
 # Reset values that follow the build size, for a size dictionary such as SystemConfig.size
 BUFFER_RESERVE_DEFAULT = 40
-# Ingress RESERVE keeps at least the 35 cells a maximum packet takes before its last, the 6 cells
-# of earlier packets still on their way to the free count and the 8 buffers below which enq.ready
-# falls, and resets to that minimum
-IBUF_RESERVE_MIN = 49
+# Ingress RESERVE keeps at least the 35 cells a maximum packet takes before its last and the 8
+# buffers below which enq.ready falls, and resets to that minimum
+IBUF_RESERVE_MIN = 43
 IBUF_RESERVE_DEFAULT = IBUF_RESERVE_MIN
 DEPTH_LIMIT_MAX = 1024
 IDLE_BUDGET_PACKETS = 32
