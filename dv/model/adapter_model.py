@@ -15,7 +15,7 @@ from system_config import VOQS_PER_GROUP
 IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
 
 # Ingress RESERVE at reset, also the least value the register keeps
-IBUF_RESERVE_MIN = 49
+IBUF_RESERVE_MIN = 43
 
 # Shaper steps, 65,536 to a credit
 SHAPER_UNIT = 65536 // CREDIT_UNITS
@@ -272,11 +272,15 @@ class AdapterModel:
                 self.open_pack = (pack_voq, members, now)
                 return None
             self.close_pack(now)
+        # Take the buffers at admission, the open packed cell's included, so that the next
+        # packet is decided with every cell ahead of it counted
         if can_pack(packet):
             self.open_pack = (voq, [packet], now)
+            self.free_buffers -= 1
             return None
 
         cells = segment(packet)
+        self.free_buffers -= len(cells)
         self.enqueue(voq, packet, cells, now)
         return None
 
@@ -286,7 +290,6 @@ class AdapterModel:
         self.enqueue(voq, members[0], [pack(members)], now)
 
     def enqueue(self, voq, packet, cells, now):
-        self.free_buffers -= len(cells)
         if packet.mcast:
             self.mc_queues[packet.tclass].append(cells)
             return

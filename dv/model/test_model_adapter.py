@@ -85,20 +85,45 @@ def test_admission_drops():
 def test_reserve_floor():
     adapter, _ = model()
     print(f"RESERVE resets to {adapter.reserve}")
-    assert adapter.reserve == 49
+    assert adapter.reserve == 43
 
     # Refuse below RESERVE and admit at it
-    adapter.free_buffers = 48
+    adapter.free_buffers = 42
     assert adapter.offer(Packet(data=b"x" * 9216, dest=1, port=0), 0) == "reserve"
-    adapter.free_buffers = 49
+    adapter.free_buffers = 43
     assert adapter.offer(Packet(data=b"x" * 9216, dest=1, port=0), 10) is None
-    assert adapter.free_buffers == 13
+    assert adapter.free_buffers == 7
     assert adapter.counters["drop_reserve"] == 1
 
     # Keep the least value against lower writes
-    for written, kept in ((0, 49), (48, 49), (60, 60)):
+    for written, kept in ((0, 43), (42, 43), (60, 60)):
         adapter.set_reserve(written)
         assert adapter.reserve == kept, f"RESERVE written {written} holds {adapter.reserve}"
+
+
+def test_reserve_counts_cells_ahead():
+    adapter, _ = model()
+    adapter.config.timers["pack_hold"] = 4
+
+    # Count a maximum packet ahead in full at the next first beat
+    adapter.free_buffers = 80
+    assert adapter.offer(Packet(data=b"x" * 9216, dest=1, port=0), 0) is None
+    assert adapter.offer(Packet(data=b"x" * 9216, dest=1, port=1), 1) is None
+    assert adapter.offer(Packet(data=b"x" * 256, dest=1, port=2), 2) == "reserve"
+    print(f"two maximum packets from 80 free leave {adapter.free_buffers}")
+    assert adapter.free_buffers == 8
+
+    # Count an open packed cell as taken
+    adapter.free_buffers = 44
+    assert adapter.offer(Packet(data=b"x" * 100, dest=1, port=0), 10) is None
+    assert adapter.free_buffers == 43, "the open packed cell is not counted"
+    assert adapter.offer(Packet(data=b"x" * 50, dest=1, port=0), 11) is None
+    assert adapter.free_buffers == 43, "a packet that joins the packed cell took a buffer"
+    assert adapter.offer(Packet(data=b"x" * 100, dest=2, port=0), 12) is None
+    assert adapter.offer(Packet(data=b"x" * 100, dest=1, port=1), 13) == "reserve"
+    print(f"packed cells from 44 free leave {adapter.free_buffers}")
+    assert adapter.free_buffers == 42
+    assert adapter.counters["drop_reserve"] == 2
 
 
 def give_credit(adapter, voq, granted, source=1):
