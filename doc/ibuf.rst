@@ -157,14 +157,18 @@ Admission
 
 ``adm.answer_valid`` follows ``adm.query_valid`` by ``ADM_LATENCY`` (2) cycles.
 ``answer_over_limit`` is set when the queue holds more cells than ``DEPTH_LIMIT``, counting every
-cell enqueued and not yet dequeued or flushed when the query was made. ``free_low`` is a registered
-level, set while fewer than ``RESERVE`` buffers are free. In the answer it counts every cell
-accepted on ``enq`` before the cycle of the query.
+cell enqueued and not yet dequeued or flushed when the query was made.
 
-``RESERVE`` is never below 49, and a write of a lower value stores 49. A packet admitted with 49 or
-more buffers free places 35 cells before its last, and up to 6 cells of earlier packets reach
-``enq`` from the cycle of its query on (see the packet ingress guide, Admission). Its last cell
-therefore still finds the 8 free buffers that ``enq.ready`` needs.
+``free_low`` and ``free_spare`` are registered levels, updated every cycle and not tied to a
+query. ``free_low`` is set while fewer than ``RESERVE`` buffers are free, and ``free_spare`` gives
+the free buffers beyond ``RESERVE`` (0 while ``free_low`` is set). A cell accepted on ``enq`` in
+cycle *t* is counted in both from cycle *t* + ``ADM_COUNT_LAG`` (3). ``afa_pkt_in`` takes the
+cells that the levels do not yet count from ``free_spare`` itself (packet ingress guide,
+Admission).
+
+``RESERVE`` is never below 43, and a write of a lower value stores 43. A packet admitted at 43
+free buffers, with every cell ahead of it counted, places 35 cells before its last, so its last
+cell still finds the 8 free buffers that ``enq.ready`` needs.
 
 Errors and injection
 --------------------
@@ -213,7 +217,7 @@ Registers
      - RO, buffers in both free lists
    * - ``0x001``
      - ``RESERVE``
-     - [15:0], default 49, a lower write stores 49
+     - [15:0], default 43, a lower write stores 43
    * - ``0x002``
      - ``DEPTH_LIMIT``
      - [15:0] cells, default 1024 (reduced builds 448)
@@ -265,9 +269,14 @@ tests were run, all passing. No test runs a flush across a read yield.
    * - ``admission_answers``
      - depth answer two cycles after the query, ``free_low`` against ``RESERVE``
    * - ``admitted_packet_fits``
-     - a 36-cell packet admitted at ``RESERVE`` free buffers behind 6 cells sent from its query
-       on, with an idle cycle before its last cell, never meets ``enq.ready`` low; refused one
-       buffer below; writes of 0 and 48 read 49, 56 reads 56; sent anyway at 48 free it stalls
+     - a 36-cell packet admitted at ``RESERVE`` free buffers, with an idle cycle before its last
+       cell, never meets ``enq.ready`` low; refused one buffer below; writes of 0 and 42 read 43,
+       50 reads 50, each admitted 3 buffers above with ``free_spare`` 3; sent anyway at 42 free
+       it stalls
+   * - ``free_levels_count_enqueues``
+     - 30 single-cell packets in runs with gaps from 24 buffers above ``RESERVE`` to 6 below it,
+       ``free_low`` and ``free_spare`` in every cycle against the cells driven 3 or more cycles
+       earlier
    * - ``stream_one_voq``
      - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
    * - ``head_announcements_back_to_back``

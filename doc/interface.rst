@@ -287,10 +287,11 @@ dropped whole and counted once, in the first counter of this list whose conditio
      - free ingress buffers are below ``RESERVE``
 
 A dropped packet takes no buffer, and every one of its beats is accepted and discarded. The free
-buffers are counted at the first beat, when up to six cells of the packets just ahead of it may
-not yet be enqueued. ``RESERVE`` resets to 49 and is never lower, which covers those cells, a
-maximum packet and the 8 buffers that the ingress buffer keeps free, so every admitted packet finds
-a buffer for each of its cells.
+ingress buffers are counted at the first beat, and every cell of the packets admitted before it
+counts as taken, including cells not yet written to the buffer and a packed cell that is still
+open. While such cells are on their way, this count is lower than ``FREE_BUFFERS``. ``RESERVE``
+resets to 43 and is never lower, which covers a maximum packet and the 8 buffers that the ingress
+buffer keeps free, so every admitted packet finds a buffer for each of its cells.
 
 A packet longer than 9,216 bytes is cut at 9,216 bytes. Its 36th cell is poisoned and ends the
 packet, and its further beats are accepted and discarded without taking buffers. A packet with

@@ -53,15 +53,14 @@ DROP_RESERVE    fewer free buffers than ``RESERVE`` once the earlier cells are t
 The class count is compared with the class of the sideband, before the class map. The first
 three reasons are decided without an admission query.
 
-The reserve decision counts every cell of the earlier admitted packets as taken, as the
-interface specification requires (Admission and queueing). ``adm.free_low`` and
-``adm.free_spare`` count a cell only from the third cycle after ``enq`` takes it, so the unit
-keeps its own count of the cells that it has started in segmentation and that the levels do not
-yet count. A cell is started when its first beat is kept, and a packed cell when it opens. The
-packet is refused when ``adm.free_low`` is set or these cells exceed ``adm.free_spare``. The
-comparison is registered in the cycle before the first beat reaches segmentation. Both outcomes
-for a cell started in that cycle are compared in advance, so the cell of the beat just ahead is
-counted without lengthening the segmentation path.
+The reserve decision counts the free buffers as the interface specification gives them (Admission
+and queueing). ``adm.free_low`` and ``adm.free_spare`` count a cell only from the third cycle after
+``enq`` takes it, so the unit keeps its own count of the cells that it has started in segmentation
+and that the levels do not yet count. A beat that is kept starts a cell, except a packet that joins
+a packed cell, which was counted when it opened. The packet is refused when ``adm.free_low`` is set
+or these cells exceed ``adm.free_spare``. The comparison is registered in the cycle before the
+first beat reaches segmentation. Both outcomes for a cell started in that cycle are compared in
+advance, so the cell of the beat just ahead is counted without lengthening the segmentation path.
 
 The aged state of every destination adapter comes from ``afa_isched`` (``aged.dest``), the same
 register the scheduler uses to flush and hold the destination's VOQs, so a destination is refused

@@ -189,9 +189,9 @@ Window 2, afa_ibuf
      - RO
    * - ``0x001``
      - ``RESERVE``
-     - free buffers below which a packet is refused, default 49. A write below 49 stores 49, the
-       least value with which every admitted packet finds a buffer for each of its cells (ingress
-       buffer guide, Admission)
+     - free buffers below which a packet is refused, counted as the interface specification
+       gives (Admission and queueing), default 43. A write below 43 stores 43, the least value
+       with which every admitted packet finds a buffer for each of its cells
    * - ``0x002``
      - ``DEPTH_LIMIT``
      - per-VOQ limit in cells, default 1024 (reduced build: 448)
