@@ -52,8 +52,8 @@ module afa_pkt_in_check
   assert property (@(posedge clk) disable iff (!rst_n) query_valid |-> ##ADM_LATENCY answer_valid)
   else $error("admission answer missing");
 
-  // Cells of earlier packets on their way: four registers after segmentation and the two
-  // cycles before the buffer's free levels count an enqueue
+  // Bound the cells on their way by the four registers after segmentation and the two cycles
+  // before the free levels of the buffer count an enqueue
   localparam int unsigned ON_WAY_MOST = 6;
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(on_way) <= ON_WAY_MOST)
