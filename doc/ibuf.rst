@@ -43,11 +43,12 @@ Enqueue
 -------
 
 ``enq.ready`` is high except during the table clear and while fewer than 8 buffers are free. The
-admission reserve keeps the buffer far from that limit, so ``afa_pkt_in`` never sees it in
-operation. A cell accepted in cycle *t* is written in cycle *t* + 1, and its ``qevt`` event is
-presented in cycle *t* + 2. The event carries ``cell_units`` = ceil(``length`` / 64) and the new
-cumulative E of the queue, and on the last cell of a packet ``pkt_units`` and ``ahead`` (described
-below). E is kept for multicast queues too, but only the unicast value has a meaning.
+least ``RESERVE`` keeps every admitted packet above that limit (see Admission), so ``afa_pkt_in``
+never sees ``enq.ready`` low in operation. A cell accepted in cycle *t* is written in cycle *t* + 1,
+and its ``qevt`` event is presented in cycle *t* + 2. The event carries ``cell_units`` =
+ceil(``length`` / 64) and the new cumulative E of the queue, and on the last cell of a packet
+``pkt_units`` and ``ahead`` (described below). E is kept for multicast queues too, but only the
+unicast value has a meaning.
 
 Packet lengths ahead of the head
 --------------------------------
@@ -156,8 +157,18 @@ Admission
 
 ``adm.answer_valid`` follows ``adm.query_valid`` by ``ADM_LATENCY`` (2) cycles.
 ``answer_over_limit`` is set when the queue holds more cells than ``DEPTH_LIMIT``, counting every
-cell enqueued and not yet dequeued or flushed when the query was made. ``free_low`` is a registered
-level, set while fewer than ``RESERVE`` buffers are free.
+cell enqueued and not yet dequeued or flushed when the query was made.
+
+``free_low`` and ``free_spare`` are registered levels, updated every cycle and not tied to a
+query. ``free_low`` is set while fewer than ``RESERVE`` buffers are free, and ``free_spare`` gives
+the free buffers beyond ``RESERVE`` (0 while ``free_low`` is set). A cell accepted on ``enq`` in
+cycle *t* is counted in both from cycle *t* + ``ADM_COUNT_LAG`` (3). ``afa_pkt_in`` takes the
+cells that the levels do not yet count from ``free_spare`` itself (packet ingress guide,
+Admission).
+
+``RESERVE`` is never below 43, and a write of a lower value stores 43. A packet admitted at 43
+free buffers, with every cell ahead of it counted, places 35 cells before its last, so its last
+cell still finds the 8 free buffers that ``enq.ready`` needs.
 
 Errors and injection
 --------------------
@@ -206,7 +217,7 @@ Registers
      - RO, buffers in both free lists
    * - ``0x001``
      - ``RESERVE``
-     - [15:0], default 40
+     - [15:0], default 43, a lower write stores 43
    * - ``0x002``
      - ``DEPTH_LIMIT``
      - [15:0] cells, default 1024 (reduced builds 448)
@@ -257,6 +268,15 @@ tests were run, all passing. No test runs a flush across a read yield.
        packet's last cell leaves
    * - ``admission_answers``
      - depth answer two cycles after the query, ``free_low`` against ``RESERVE``
+   * - ``admitted_packet_fits``
+     - a 36-cell packet admitted at ``RESERVE`` free buffers, with an idle cycle before its last
+       cell, never meets ``enq.ready`` low; refused one buffer below; writes of 0 and 42 read 43,
+       50 reads 50, each admitted 3 buffers above with ``free_spare`` 3; sent anyway at 42 free
+       it stalls
+   * - ``free_levels_count_enqueues``
+     - 30 single-cell packets in runs with gaps from 24 buffers above ``RESERVE`` to 6 below it,
+       ``free_low`` and ``free_spare`` in every cycle against the cells driven 3 or more cycles
+       earlier
    * - ``stream_one_voq``
      - 600 cells through one VOQ at one enqueue and one dequeue a cycle, 606 cycles in all
    * - ``head_announcements_back_to_back``

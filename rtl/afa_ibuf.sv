@@ -31,7 +31,7 @@ module afa_ibuf
   // Room for the dequeue side's announcements plus one direct one per multicast class
   localparam int unsigned ANNOUNCE_DEPTH = 16;
   localparam int unsigned ANNOUNCE_AW = $clog2(ANNOUNCE_DEPTH);
-  localparam logic [15:0] RESERVE_DEFAULT = 16'(BUFFER_RESERVE_DEFAULT);
+  localparam logic [15:0] RESERVE_LEAST = 16'(RESERVE_MIN);
   localparam logic [15:0] DEPTH_LIMIT_DEFAULT = 16'(depth_limit_default(SZ.ibufs));
 
   localparam logic [REG_ADDR_W-1:0] ADDR_FREE_BUFFERS = 'h000;
@@ -160,6 +160,7 @@ module afa_ibuf
   logic                                                          count_repaired;
   logic                                                          count_link_lost;
   logic                                                          adm_query_last;
+  logic                                                          below_reserve;
 
   // Clear the queue tables one entry a cycle after reset
   always_ff @(posedge clk) begin
@@ -371,10 +372,12 @@ module afa_ibuf
       .wdata(packet_write_entry)
   );
 
-  // Admission answer two cycles after the query
+  // Admission answer two cycles after the query, free levels every cycle
   assign adm_queue = adm.query_mcast
       ? QADDR_W'(SZ.voqs) + QADDR_W'(adm.query_voq[CLASS_W-1:0])
       : QADDR_W'(adm.query_voq);
+
+  assign below_reserve = 32'(free_total) < 32'(reserve);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,11 +385,13 @@ module afa_ibuf
       adm.answer_valid      <= 1'b0;
       adm.answer_over_limit <= 1'b0;
       adm.free_low          <= 1'b1;
+      adm.free_spare        <= '0;
     end else begin
       adm_query_last        <= adm.query_valid;
       adm.answer_valid      <= adm_query_last;
       adm.answer_over_limit <= 32'(TOTAL_W'(adm_enqueued - adm_dequeued)) > 32'(depth_limit);
-      adm.free_low          <= 32'(free_total) < 32'(reserve);
+      adm.free_low          <= below_reserve;
+      adm.free_spare        <= below_reserve ? '0 : IBUF_W'(32'(free_total) - 32'(reserve));
     end
   end
 
@@ -468,7 +473,7 @@ module afa_ibuf
     if (!rst_n) begin
       regs.ack          <= 1'b0;
       regs.rdata        <= '0;
-      reserve           <= RESERVE_DEFAULT;
+      reserve           <= RESERVE_LEAST;
       depth_limit       <= DEPTH_LIMIT_DEFAULT;
       ecc_corrected     <= '0;
       ecc_uncorrectable <= '0;
@@ -477,7 +482,10 @@ module afa_ibuf
       regs.ack   <= regs.req && !regs.ack;
       regs.rdata <= '0;
       if (regs.req && !regs.ack && regs.write) begin
-        if (regs.addr == ADDR_RESERVE) reserve <= regs.wdata[15:0];
+        // Store a lower reserve as the least one, which every admitted packet needs
+        if (regs.addr == ADDR_RESERVE) begin
+          reserve <= (regs.wdata[15:0] < RESERVE_LEAST) ? RESERVE_LEAST : regs.wdata[15:0];
+        end
         if (regs.addr == ADDR_DEPTH_LIMIT) depth_limit <= regs.wdata[15:0];
       end
       if (regs.req && !regs.write) begin

@@ -15,6 +15,12 @@ package afa_ibuf_pkg;
   localparam int unsigned ROW_WORDS = DATA_WORDS + META_WORDS;
   localparam int unsigned ROW_W = ROW_WORDS * WORD_CODE_W;
 
+  // Least admission reserve
+  localparam int unsigned READY_MARGIN = 8;
+  // Admission counts every cell of the earlier packets as taken, so a maximum packet admitted
+  // at the reserve places its 35 cells before the last and still finds READY_MARGIN free.
+  localparam int unsigned RESERVE_MIN = MAX_PKT_CELLS - 1 + READY_MARGIN;
+
   // One cell of a lane, as held in head, tail and next-pointer entries
   typedef struct packed {
     logic              eop;

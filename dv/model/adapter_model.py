@@ -14,6 +14,9 @@ from system_config import VOQS_PER_GROUP
 
 IN_FLIGHT_BOUND = 4 * CREDIT_UNITS
 
+# Ingress RESERVE at reset, also the least value the register keeps
+IBUF_RESERVE_MIN = 43
+
 # Shaper steps, 65,536 to a credit
 SHAPER_UNIT = 65536 // CREDIT_UNITS
 SHAPER_BYTE = SHAPER_UNIT // 64
@@ -144,7 +147,7 @@ class AdapterModel:
         self.class_map = list(range(config.size["classes"]))
         self.class_weight = [1] * config.size["classes"]
         self.depth_limit = 256
-        self.reserve = 40
+        self.reserve = IBUF_RESERVE_MIN
         self.delivered = []
         self.counters = collections.Counter()
         self.mesh = False
@@ -225,6 +228,10 @@ class AdapterModel:
         return now >= self.running_at
 
     # Ingress admission and segmentation
+    def set_reserve(self, value):
+        """Write RESERVE, which keeps its least value against a lower write."""
+        self.reserve = max(value, IBUF_RESERVE_MIN)
+
     def voq_of(self, packet):
         base = self.sysports.get(self.config.sysport(packet.dest, packet.port))
         if base is None:
@@ -265,11 +272,15 @@ class AdapterModel:
                 self.open_pack = (pack_voq, members, now)
                 return None
             self.close_pack(now)
+        # Take the buffers at admission, the open packed cell's included, so that the next
+        # packet is decided with every cell ahead of it counted
         if can_pack(packet):
             self.open_pack = (voq, [packet], now)
+            self.free_buffers -= 1
             return None
 
         cells = segment(packet)
+        self.free_buffers -= len(cells)
         self.enqueue(voq, packet, cells, now)
         return None
 
@@ -279,7 +290,6 @@ class AdapterModel:
         self.enqueue(voq, members[0], [pack(members)], now)
 
     def enqueue(self, voq, packet, cells, now):
-        self.free_buffers -= len(cells)
         if packet.mcast:
             self.mc_queues[packet.tclass].append(cells)
             return

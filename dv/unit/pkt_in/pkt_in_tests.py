@@ -347,3 +347,72 @@ async def test_running_falls_in_packet(dut):
         assert len(env.accepted) - start == len(beats) + len(follower), \
             f"round {round_index}: the next packet was not taken once running rose"
     await env.check(dut._log)
+
+
+def lead_packets(rng, cells):
+    """Packets of exactly the given cells, none of which packs with another."""
+    packets = []
+    while cells:
+        beats = min(cells, rng.choice([1, 1, 2, 3, 5, 8]))
+        size = 256 * beats - rng.randrange(0, 56)
+        if beats == 1 and rng.random() < 0.5:
+            size = rng.randrange(1, 193)
+        packets.append((size, {"adapter": len(packets) % 2, "port": 2, "tclass": 5}))
+        cells -= beats
+    return packets
+
+
+@cocotb.test()
+async def test_reserve_counts_cells(dut):
+    """Refuse a packet when the free buffers less every cell of the earlier packets are below
+    RESERVE, while some of those cells are still on their way to the buffer."""
+    env = IngressEnv(dut, "reserve_count")
+    await env.start(pack_hold=0)
+    await map_destinations(env)
+    env.set_running(True)
+    await env.wait_cycles(4)
+    rng = env.rng
+    reserve = 43
+    rounds = 120
+
+    for hold in (0, 2, 15):
+        env.set_pack_hold(hold)
+        dut._log.info("pack hold %d: %d rounds from a pool near RESERVE %d", hold, rounds, reserve)
+        for round_index in range(rounds):
+            # Start every round with no cell on its way
+            await env.drain(extra=30)
+            margin = rng.randrange(-1, 13)
+            env.set_pool(reserve + margin, reserve)
+
+            # Aim the earlier cells at the margin or one past it, or send a random burst
+            if round_index % 2 == 0:
+                packets = lead_packets(rng, max(0, margin + rng.choice([0, 1])))
+                packets.append((rng.choice([9216, 9216, 1000, 100]),
+                                {"adapter": 3, "port": 2, "tclass": 5}))
+            else:
+                packets = []
+                for _ in range(rng.randrange(2, 7)):
+                    size = rng.choice([rng.randrange(1, 193), rng.randrange(1, 193),
+                                       rng.randrange(193, 2049), 9216])
+                    packets.append((size, {"adapter": rng.randrange(2), "port": 1,
+                                           "tclass": 3}))
+            for size, sideband in packets:
+                env.send(packet_beats(payload(rng, size), **sideband),
+                         gap=rng.choice([0, 0, 0, 0, 1, 2, 3]))
+    await env.drain(extra=30)
+    await env.check(dut._log)
+
+    # Show that the rounds decided packets at the bound with earlier cells on their way
+    tally = {"admitted at RESERVE": 0, "refused one below": 0}
+    most = 0
+    for cycle, left, started in env.reserve_log:
+        on_way = sum(1 for cell in env.seen[:started] if cell.cycle > cycle)
+        most = max(most, on_way)
+        if on_way and left == 0:
+            tally["admitted at RESERVE"] += 1
+        if on_way and left == -1:
+            tally["refused one below"] += 1
+    dut._log.info("%d reserve decisions, %s with earlier cells still to reach enq, at most %d of "
+                  "them", len(env.reserve_log), tally, most)
+    for name, count in tally.items():
+        assert count >= 20, f"only {count} packets {name} with earlier cells on their way"

@@ -37,8 +37,8 @@ two-instance top-level tests.
 
 | Unit | What works today |
 | --- | --- |
-| `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
-| `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees |
+| `afa_pkt_in` | 2,048-bit ingress at one beat a cycle, system-port table and class map, admission drops at the first beat with every cell of the earlier packets counted as taken, cut-through cells, packing of up to three packets of at most 192 bytes, per-cell CRC-32, abort and over-length poisoning, refusal of classes at or above the class count and of aged-out destinations, counted in `DROP_CLASS` and `DROP_AGED` |
+| `afa_ibuf` | two banks of single-port RAM with SECDED and write steering, read yield, duplicated SECDED next pointers, four interleaved lists per queue, 2,048 VOQs and 8 multicast queues, packet lengths announced 16 packets ahead of the head, multicast walks and sends by buffer, flush free path with a report of every cell it frees, `RESERVE` kept at 43 or more so that every admitted packet finds a buffer for each cell |
 | `afa_req` | E and C tables written by events, paced status scanner and idle-to-backlogged priority queue, VOQ group table, dormancy count per VOQ and repeated status of dormant groups, early status once a group's arrivals since its last status reach `STATUS_STEP`, at most one per `STATUS_GAP` cycles |
 | `afa_isched` | credit intake of one entry a cycle with session check, start rules with the idle-start overdraft, forfeit of the idle credit of dormant VOQs, class weights, stream lock with a standby slot that takes the stream at the owner's packet boundary, one cell a cycle toward one destination from one VOQ or several behind any backlog, link slot reservation, multicast walked ahead into per-link descriptor FIFOs and moved to the new link when its link is lost, abandon and flush of unreachable destinations, destination age-out timed only while the block runs |
 | `afa_spray` | per-destination round robin over eligible links, slot counts, sequence numbers per (destination, class), control lane, multicast flow-hash buckets, mesh loopback lane |
@@ -186,15 +186,6 @@ it runs in every CI pass without failing it.
   holds only narrowly and not for every initial state (miss). The slow packet follows a data cell
   that ended a few cycles late on its own link behind a credit cell, and the remaining cycles lie
   after the arbiter, in the release of the cells that the reorder engine held.
-- **Packet admitted near the ingress reserve (defect):** `afa_pkt_in` admits a packet while at
-  least `RESERVE` (40) ingress buffers are free, a packet can take 36 cells, and `afa_ibuf` takes no
-  cell below 8 free buffers, so a long packet admitted near the reserve can run out of buffers
-  partway. With the reduced egress values 424 and 256, `skew_and_gap_hold` stopped on the
-  assertion of `afa_pkt_in_check` that an enqueue cell was offered while `afa_ibuf` was not ready.
-  A floor of 52 free buffers (a maximum packet, the ready margin and the cells still on their way)
-  passed the ibuf unit test written for it, `full_level` and mesh `random_traffic`, and
-  `skew_and_gap_hold` no longer stopped on that assertion (34.2 bytes a cycle), but then `over_length_near_full` did not drain its queued packets, and the
-  reference model still admits by `RESERVE` alone, so the floor was taken out again. Not mended.
 - **Test that fails since the status intake change:** with the status intake of every cycle and
   four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 63.0 bytes a
   cycle against the 70.6 it asks, and 65.8 with `IDLE_BUDGET` at 1,888 instead of its reset value
