@@ -26,6 +26,8 @@ PEER = 2
 
 # Held cells: every packet one 64-byte cell from the peer's sequence space toward A
 GAP_TIMEOUT = 1700
+# Largest POLICE_START and POLICE_CEILING
+POLICE_MAX = 0xFFFF
 CELL_LENGTH = 64
 HELD_SPACING = 3
 FILL_DELAY = 20
@@ -305,6 +307,10 @@ async def held_cells(dut, case):
     await env.bring_up()
     rtl = env.rtl[0]
     await rtl.write(regs.CSR_GAP_TIMEOUT, GAP_TIMEOUT)
+
+    # Raise A's allowance past the grants, because the crafted cells travel without credit
+    await rtl.write(regs.EBUF_POLICE_START, POLICE_MAX)
+    await rtl.write(regs.EBUF_POLICE_CEILING, POLICE_MAX)
     env.config.timers["skew_hold"] = await rtl.read(regs.CSR_SKEW_HOLD)
     await env.mark_traffic_start()
     runs = [HeldRun(env, item, index) for index, item in enumerate(CASES["held"][case])]

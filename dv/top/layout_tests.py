@@ -23,6 +23,8 @@ GAP_PORT = 1
 CELL_LENGTH = 64
 FILL_START = 20
 FABRIC_DELAY = 30
+# Largest POLICE_START and POLICE_CEILING
+POLICE_MAX = 0xFFFF
 
 # Decision bound of a context that expires alone (Reordering and reachability, Timers) is
 # N + 2R + 3 counted cycles, with N = TIMER_TURN and R = contexts / 32 rows. The scan that
@@ -148,6 +150,10 @@ async def gap_run(dut, case):
     peer = env.peers[PEER]
     timeout = await rtl_a.read(regs.CSR_GAP_TIMEOUT)
     assert timeout == gap_timeout, f"GAP_TIMEOUT reads {timeout}, {gap_timeout} written"
+
+    # Raise A's allowance past the grants, because the crafted cells travel without credit
+    await rtl_a.write(regs.EBUF_POLICE_START, POLICE_MAX)
+    await rtl_a.write(regs.EBUF_POLICE_CEILING, POLICE_MAX)
 
     # Start the context with one packet of the peer
     env.offer(env.packet(PEER, A, CELL_LENGTH, port=GAP_PORT, tclass=GAP_CLASS, seed="gap-warm"))
