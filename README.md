@@ -98,8 +98,8 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 39 cycles on four VOQs beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (run with the dormancy clear mended, at 73d0f8a; the entry passes at this revision, `doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
 | Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port, 29 cycles for a jumbo packet that completes before slower packets with nearly as many cells (46 with two banks), at most 10 beside paced sources and no idle output cycle while a complete packet waits (`ebuf` unit, four banks read two cells a cycle); 27 and 29 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); at full size, A's own 7,168 to 9,216-byte packets through a fabric without skew, worst of each of 8 runs of 24 packets 27 to 40 cycles at the testbench's seed, one packet at 41 with another initial state (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`, `weights_with_paced_sources`, `weights_with_open_packets`; top `latency`, `egress_latency_jumbo`; mesh `latency`; full-size `egress_latency_full` in `dv/perf/test_perf.py`) |
-| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.025 to 1.046); 200-byte packets at the interface's 680 Gb/s: uniform 0.992 (0.984 toward A, miss), permutation 0.994 (0.982 toward A, miss), hot-spot 0.989 (0.972 toward the hot spot, miss, 0.760 at afd65c8); one class of permutation traffic 0.998 (200-byte) and 1.026 (mixed); `credit-16-lowflows` 1.002; 20,000-cycle windows, one run at 5d98d9d (`doc/performance.rst`, Results) | `make perf` (`doc/performance.rst`) |
-| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every mixed-packet and 9,216-byte case passes; 200-byte uniform 0.993 and 0.991 (0.980 and 0.983 toward one adapter, miss), permutation 0.984 and 0.965 (0.931 toward B in `-spread`, miss), hot-spot 0.993 and 0.992 (0.981 toward the hot spot, miss); one class of permutation traffic 1.030 (mixed); at 64 adapters 1.033 (`control-64-spread`); at 256 adapters `control-256-spread` 0.986 (0.978 toward A and B) with no loss and no gap timeout (91 packets lost at afd65c8), failing on 14 and 32 status cells dropped in the window at the full status queue; at 64 adapters with 200-byte packets 0.998 (`control-64-200-spread`) and 0.997 (`-plane`), failing on control cells dropped at full receive queues; one run of every case at 5d98d9d (`uniform-200-spread` 0.991 on the checker fix) | `make perf` |
+| Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.026 to 1.045); 200-byte packets at the interface's 680 Gb/s: uniform 0.991 (0.983 toward B, miss), permutation 0.981 (0.971 toward B, miss), hot-spot 0.995 (0.989 toward the hot spot, miss); one class of permutation traffic 0.972 (200-byte, miss, with 4 packets refused at a peer's `DEPTH_LIMIT`) and 1.030 (mixed); `credit-16-lowflows` 1.008; 20,000-cycle windows, one run of `make perf` at 18ec056 (`doc/performance.rst`, Results, gives the earlier run at 5d98d9d) | `make perf` (`doc/performance.rst`) |
+| The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every mixed-packet and 9,216-byte case passes; 200-byte uniform 0.995 and 0.993 (0.990 and 0.985 toward one adapter, miss), permutation 0.988 and 0.982 (0.963 toward A in `-spread`, miss), hot-spot 0.993 and 0.994 (0.982 and 0.985 toward the hot spot, miss); one class of permutation traffic 1.028 (mixed) and 0.976 (200-byte, miss); at 64 adapters `control-64-spread` 1.033 with 1 control cell dropped in the window; at 256 adapters `control-256-spread` 0.987 (0.982 and 0.976 toward A and B) with no loss, failing on 10 and 19 control cells dropped in the window at full receive queues; at 64 adapters with 200-byte packets 0.998 (`control-64-200-spread` and `-plane`), failing on control cells dropped at full receive queues; one run of every case at 18ec056 | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
 | Several VOQs toward one destination, backlogged | one cell a cycle, turns shared fairly | 1.000 cells a cycle from four VOQs of one stream and from 16 VOQs in four streams, with 200-byte, 257-byte and mixed packets; every VOQ within 21 cells of an even share of 2,000 cycles (4 to 21 by case, 34 to 50 allowed), the same at full size with 200-byte and mixed packets | `make test` (`isched` unit `one_destination_*`) |
 | One reorder context, cells out of order over the links | one cell a cycle | 1.000 cells a cycle with no intake stall at full size; at the reduced size 1.000 with the store and timer RAMs forwarding a written row (the test fails below 0.98); eight contexts 0.998 (reduced) and 1.000 (full size) | `make test` (`reorder` unit `single_context_rate`, `sustained_rate_spread`) |
@@ -107,7 +107,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Link exclusion after a link-down indication | within 32 cycles | 0 cycles at 24 links under 0.8 of 800 Gb/s for pcs_ok, lost words and corrupt cells (2 cycles for corrupt cells before every stream was opened first); 0 to 3 cycles on the reduced build | `make perf-faults`, `make test` (top `link_fault_*`, `multicast_pinned_link`) |
 | Stream resume after a link failure | gap timeout plus 1 us | 24 links at 0.8 of 800 Gb/s: at most 1,935 cycles (lost words) and 2,032 (corrupt cells) against 2,125, and 1,943 for pcs_ok in the CI case `link-pcs`, both with every stream opened before the load (2,231 with the load started from reset, because the cells held for `SKEW_HOLD` at each context's start still wait at the egress at the failure, `doc/performance.rst`); at 0.6 at most 1,894; reduced build: at most 718 cycles against 1,025 (gap timeout 600) | `make perf-faults`, `make test` (top `link_fault_*`) |
 | Control-message loss on a backlogged VOQ | at most one refresh period of its rate | 24 links: -5,120 to 1,024 bytes for a lost or corrupted status or credit, against 28,336; reduced build: 2,048 bytes for a lost or corrupted status, 0 for a credit, against 8,269 | `make perf-faults`, `make test` (top `control_loss`) |
-| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.085 and 0.091 at 16 adapters (`uniform-mix-spread`), 0.143 and 0.151 at 64 (`control-64-spread`), 0.212 and 0.210 at 256 (`control-256-spread`), one run at 5d98d9d | `make perf` |
+| Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.084 and 0.090 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.148 at 64 (`control-64-spread`), 0.213 and 0.211 at 256 (`control-256-spread`), one run at 18ec056 | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45, and again after the status intake change at 456d9b0 in about 6 minutes at a load average of 8 to 11 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
 | Formal proofs at small sizes | every proof decided and passing | the 12 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, both C − Q bounds, egress output, reorder delivery order, reorder timer scan, the bound from a reorder timer expiry to its decision, and the covers that show deliveries and credits reached) in 10 min 51 s with two at a time beside a `make perf` run and CI under a load average of about 12 (3 min 53 s for the reorder tasks and 2 min 23 s for the others in earlier runs of their own), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided at depth 38 and fails (miss, see known issues); every one of the 21 deliberate test faults makes its proof fail, f17 on the expiry proof in 227 s run alone (under the load of CI and `make perf` it once reached the 900 s limit of a task, which fails the target) | `make formal`, `make formal-long`, `make formal-faults` |
@@ -120,22 +120,19 @@ Each line is a test that fails, a target that is missed or a feature not yet bui
 reason. A test that fails here is marked as an expected failure in pytest with the same reason, so
 it runs in every CI pass without failing it.
 
-- **Throughput at 800 Gb/s:** one `make perf` run at 5d98d9d (table in `doc/performance.rst`,
-  Results) has every 9,216-byte case and every uniform, permutation and hot-spot case with mixed
-  packets reach 99 percent overall and toward A and B. The 200-byte cases miss toward one adapter:
-  uniform 0.991 to 0.993 overall and 0.980 to 0.991 toward one adapter, hot-spot 0.989 to 0.993
-  and 0.972 (`-up`), 0.981 (`-plane`) and 0.981 (`-spread`) toward the hot spot A (0.75 at afd65c8,
-  before four cut tokens a credit), permutation 0.994 (`-up`, 0.982 toward A), 0.984 (`-plane`) and
-  0.965 (`-spread`, 0.931 toward B). `permutation-200-spread` delivered 0.988 at afd65c8, and which
-  change of this revision costs it the rest was not measured. In `permutation-200-up` A's arbiter
-  takes a data cell in 0.992 of cycles with 18.9 links waiting on it, so the single data lane of
-  `afa_rxarb` is its limit (`doc/performance.rst`). None of these cases loses a packet. With the
-  oldest-first data grant of `afa_rxarb`, `permutation-200-up` delivered 0.992 (0.990 toward A and
-  0.988 toward B, against 0.982 and 1.000 before), one run of that case, and the rest of `make perf`
-  was not run again. In CI (`dv/perf/test_perf.py`) `uniform-mix-up` is a plain test over a
-  6,000-cycle window (1.048 in the last run), and `uniform-200-up` (0.985 over 3,539 cycles, 0.982
-  toward A) and `control-256-spread` (0.972, 0.867 toward A, with status cells dropped) are strict
-  expected failures that fail CI on a lost, damaged or dropped packet.
+- **Throughput at 800 Gb/s:** in one `make perf` run at 18ec056, 28 of the 44 cases pass. Every
+  9,216-byte case and every uniform, permutation and hot-spot case with mixed packets reaches 99
+  percent overall and toward A and B. The 200-byte cases miss toward one adapter: uniform 0.991 to
+  0.995 overall and 0.983 to 0.990 toward one adapter, hot-spot 0.993 to 0.995 and 0.982 to 0.989
+  toward the hot spot A, permutation 0.981 (`-up`, 0.972 and 0.971 toward A and B), 0.988
+  (`-plane`) and 0.982 (`-spread`, 0.963 toward A). In `permutation-200-up` the receive arbiters of
+  A and B take a data cell in 0.989 and 0.978 of cycles with about 23 links waiting on each, so the
+  single data lane of `afa_rxarb` is the limit (`doc/performance.rst`), and the permutation cases
+  are lower than the 0.994, 0.984 and 0.965 of the run at 5d98d9d. Which change between the two
+  revisions costs that was not measured. None of these cases loses a packet. In CI
+  (`dv/perf/test_perf.py`) `uniform-mix-up` is a plain test over a 6,000-cycle window, and
+  `uniform-200-up` and `control-256-spread` are strict expected failures that fail CI on a lost,
+  damaged or dropped packet.
 - **Link failure soon after the traffic starts:** every reorder context holds its first cells for
   `SKEW_HOLD` (1,275 cycles), and at 0.8 load the egress needs over 5,000 cycles to drain them.
   A link that fails 3,000 cycles after the load starts from reset delays the resume of the streams
@@ -143,14 +140,16 @@ it runs in every CI pass without failing it.
   8b86536, which started its load from reset as `AFA_FAULT_OVERRIDE='{"open_first": false}'` does
   now (2,266 at 5c2cbf4, the merge that raised `SKEW_HOLD` from 850). The CI case opens every
   stream before its load and passes (1,943).
-- **One class of permutation traffic:** in the `make perf` run at 5d98d9d the `onecontext` cases
-  deliver 0.998 (200-byte) and 1.026 (mixed) with every link up, and 1.030 (mixed) and 0.982
-  (200-byte, 0.976 toward A, miss) with four links of A failed. At 8b86536 the shortfall of
-  `onecontext-200-spread` lay on A's sending side toward B and in A's own receive XOFF, and which
-  stage of A's sending side loses the rest with 20 links was not measured.
+- **One class of permutation traffic:** in the `make perf` run at 18ec056 the `onecontext` cases
+  deliver 0.972 (200-byte, 0.959 and 0.963 toward A and B, miss, with 4 packets refused at peer
+  3's `DEPTH_LIMIT`, which the specification allows and the case counts as a problem) and 1.030
+  (mixed) with every link up, and 1.028 (mixed) and 0.976 (200-byte, 0.971 toward A, miss) with
+  four links of A failed (0.998 and 0.982 for the 200-byte cases at 5d98d9d). At 8b86536 the
+  shortfall of `onecontext-200-spread` lay on A's sending side toward B and in A's own receive
+  XOFF, and which stage of A's sending side loses the rest with 20 links was not measured.
 - **Multicast at the top:** with 256 cells a link queue, A and B send 200 to 9,216-byte
   multicast at 0.933 and 0.947 cells a cycle of 0.944 offered, with every copy delivered and no
-  drop (`multicast-mix-up`). Over 20,592 cycles the case misses 0.99 toward B (0.980 at afd65c8, 0.987 at 5d98d9d), because the
+  drop (`multicast-mix-up`). Over 20,592 cycles the case misses 0.99 toward B (0.987 at 5d98d9d and at 18ec056), because the
   bytes waiting at A and in transit grew and the window-edge rule counts one packet per source,
   while a multicast source has a packet in progress on each of its links. Over 100,541 cycles it
   passes (0.998 and 0.997). With link 9 of A failed beside unicast (`multicast-mix-fail`), 6
@@ -165,13 +164,16 @@ it runs in every CI pass without failing it.
 - **Control cells at 64 and 256 adapters:** control cells now leave each link for control queues
   as soon as they are whole, and `afa_esched` takes a status cell in every cycle, so a control cell
   no longer holds back the data behind it. `control-256-spread`, which lost 91 packets to gap
-  timeouts before, loses none and counts no gap timeout in the `make perf` run at 5d98d9d, delivering 0.986 (0.978 toward A and B). The short CI case of `control-256-spread` still
-  runs as an expected failure. At start-up and in bursts more than one status cell a cycle can
-  reach an adapter, and a full status queue of `afa_rxarb` then drops and counts the cell, as the
-  specification allows. The perf cases count a control cell dropped inside the window as a
-  problem, so `control-256-spread` fails on 14 and 32 status cells dropped in its window (95 and 115
-  in the run, the status queue at 31 of its 32 cells), and in the same run `control-64-200-spread` delivers 0.998 and fails on 82 and 803 dropped
-  control cells, `control-64-200-plane` 0.997 on 85 and 566, and `control-64-plane` 1.020 on 3. The target of no dropped control cell at 256 adapters with
+  timeouts before, loses none in the `make perf` run at 18ec056, delivering 0.987 (0.982 and
+  0.976 toward A and B). The short CI case of `control-256-spread` still runs as an expected
+  failure. At start-up and in bursts more than one status cell a cycle can reach an adapter, and a
+  full status queue of `afa_rxarb` then drops and counts the cell, as the specification allows.
+  The perf cases count a control cell dropped inside the window as a problem, so
+  `control-256-spread` fails on 10 and 19 status cells dropped in its window (65 and 122 in the
+  run, the status queue at 31 of its 32 cells), and in the same run `control-64-200-spread`
+  delivers 0.998 and fails on 174 and 279 dropped control cells, `control-64-200-plane` 0.998 on
+  26 and 1,201, `control-64-spread` 1.033 on 1 and `control-256-wide` 1.025 on 9. The target of no
+  dropped control cell at 256 adapters with
   200-byte low-rate flows is therefore not met. The cause of the loss was status cells at the
   head of the links: at 0.83 control cells a cycle, 9.5 of A's 20 links held a status cell that
   `afa_esched` could not take, the links were in their own XOFF for 38 percent of link cycles, and
@@ -223,8 +225,9 @@ it runs in every CI pass without failing it.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
   (2,053,012 cells, 107.7 minutes of synthesis). Icarus ran out of memory at 12.8 GiB while
   compiling it, and Verilator, with its preprocessor's token limit raised for the netlist's long
-  lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed. `SIZE_LAYOUT`
-  (2 links) exists, but the pair testbench does not yet run at it.
+  lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed. The pair
+  testbench now runs at `SIZE_LAYOUT` (2 links, `dv/top/test_top_layout.py`), but `make gate` still
+  synthesizes and simulates the `SIZE_SMALL` top.
 - **Layout:** `make pnr PNR_UNITS=csr` has laid out `afa_csr` at the reduced size at revision
   61b2492: every net routed, no router DRC violation, WC setup +1,394 ps, WC hold +28 ps, BC setup
   +1,670 ps, BC hold +29 ps, every clock crossing met at both corners (5,385 cells, 627 um2, 36
