@@ -21,7 +21,10 @@ module afa_ebuf_police
   localparam int unsigned SOURCE_INDEX_W = $clog2(SZ.adapters);
   localparam int unsigned PORT_INDEX_W = $clog2(SZ.ports);
   localparam int unsigned KEY_W = SOURCE_INDEX_W + PORT_INDEX_W + CLASS_W;
-  localparam int unsigned KEYS = 1 << KEY_W;
+  localparam int unsigned MAP_SLOTS = 4;
+  localparam int unsigned MAP_SLOT_W = $clog2(MAP_SLOTS);
+  localparam int unsigned ROW_W = KEY_W - MAP_SLOT_W;
+  localparam int unsigned ROWS = 1 << ROW_W;
   localparam int unsigned BALANCE_W = COUNT_W + 2;
   localparam int unsigned UNITS_W = 3;
   localparam int unsigned BANKS = 8;
@@ -32,6 +35,9 @@ module afa_ebuf_police
     logic [PORT_INDEX_W-1:0]   port;
     logic [CLASS_W-1:0]        tclass;
   } key_copy_t;
+
+  // Key map word, the flows of four keys that differ in their low bits
+  typedef logic [MAP_SLOTS-1:0][FLOW_INDEX_W-1:0] map_word_t;
 
   // Units taken since the adoption, and the state of the flow's packet
   typedef struct packed {
@@ -47,9 +53,25 @@ module afa_ebuf_police
 
   // Release stages
   logic move;
+  logic intake;
   logic upstream_checked;
   logic [KEY_W-1:0] upstream_key;
   logic [FLOW_INDEX_W-1:0] map_flow;
+  logic s1_held;
+  logic [FLOW_INDEX_W-1:0] s1_flow_held;
+
+  // Key map port
+  logic map_read;
+  logic [ROW_W-1:0] map_raddr;
+  map_word_t map_rdata;
+  logic map_forward;
+  map_word_t map_forward_word;
+  map_word_t map_word;
+  logic map_write;
+  logic [ROW_W-1:0] map_waddr;
+  logic [MAP_SLOT_W-1:0] map_wslot;
+  logic [FLOW_INDEX_W-1:0] map_wflow;
+  map_word_t map_wdata;
 
   logic s1_valid;
   afa_rel_op_e s1_op;
@@ -117,9 +139,11 @@ module afa_ebuf_police
     return {SOURCE_INDEX_W'(source), PORT_INDEX_W'(port), tclass};
   endfunction
 
-  // Classify the release
+  // Classify the release. A FLOW write takes the key map's read port, so no release enters in
+  // its cycle.
   assign move = rst_n && (!s2_valid || downstream.ready);
-  assign upstream.ready = move;
+  assign upstream.ready = move && !police.config_write;
+  assign intake = upstream.valid && upstream.ready;
   assign upstream_key = key_of(upstream.meta.source, upstream.meta.port, upstream.meta.tclass);
   assign upstream_checked = upstream.op == REL_DELIVER && !upstream.meta.mcast &&
       32'(upstream.meta.source) < SZ.adapters && 32'(upstream.meta.port) < SZ.ports;
@@ -130,7 +154,7 @@ module afa_ebuf_police
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
     end else if (move) begin
-      s1_valid <= upstream.valid;
+      s1_valid <= intake;
       s2_valid <= s1_valid;
     end
   end
@@ -155,19 +179,66 @@ module afa_ebuf_police
     end
   end
 
+  // Read the word of the release's key, or of the FLOW write's key
+  assign map_read = intake || police.config_write;
+  assign map_raddr = police.config_write ? config_key[KEY_W-1:MAP_SLOT_W] :
+      upstream_key[KEY_W-1:MAP_SLOT_W];
+
   afa_ram_1r1w #(
-      .DEPTH(KEYS),
-      .WIDTH(FLOW_INDEX_W),
+      .DEPTH(ROWS),
+      .WIDTH($bits(map_word_t)),
       .COLLISION("DISCARD")
   ) u_key_map (
       .clk  (clk),
-      .read (move && upstream.valid),
-      .raddr(upstream_key),
-      .rdata(map_flow),
-      .write(config_ok && config_copy.valid),
-      .waddr(config_key),
-      .wdata(config_flow)
+      .read (map_read),
+      .raddr(map_raddr),
+      .rdata(map_rdata),
+      .write(map_write),
+      .waddr(map_waddr),
+      .wdata(map_wdata)
   );
+
+  // Forward a word written in the cycle of its read, which the RAM discards
+  always_ff @(posedge clk) begin
+    if (!rst_n) map_forward <= 1'b0;
+    else if (map_read) map_forward <= map_write && map_waddr == map_raddr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (map_read && map_write && map_waddr == map_raddr) map_forward_word <= map_wdata;
+  end
+
+  assign map_word = map_forward ? map_forward_word : map_rdata;
+
+  // Keep the flow of a stalled release whose word a FLOW write is about to replace
+  always_ff @(posedge clk) begin
+    if (!rst_n) s1_held <= 1'b0;
+    else if (move) s1_held <= 1'b0;
+    else if (police.config_write) s1_held <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!move && police.config_write) s1_flow_held <= map_flow;
+  end
+
+  assign map_flow = s1_held ? s1_flow_held : map_word[s1_key[MAP_SLOT_W-1:0]];
+
+  // Write the FLOW entry into the word read in the cycle before, beside its neighbours
+  always_ff @(posedge clk) begin
+    if (!rst_n) map_write <= 1'b0;
+    else map_write <= config_ok && config_copy.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    map_waddr <= config_key[KEY_W-1:MAP_SLOT_W];
+    map_wslot <= config_key[MAP_SLOT_W-1:0];
+    map_wflow <= config_flow;
+  end
+
+  always_comb begin
+    map_wdata = map_word;
+    map_wdata[map_wslot] = map_wflow;
+  end
 
   afa_ram_1r1w #(
       .DEPTH(FLOWS),
@@ -330,7 +401,7 @@ module afa_ebuf_police
   assign grant_total = fresh_grant[grant_flow] ? COUNT_W'(grant_units) :
       grant_old + COUNT_W'(grant_units);
 
-  // Write the key copy and the key map of each FLOW entry
+  // Check each FLOW entry
   assign config_ok = police.config_write && 32'(police.config_flow) < FLOWS &&
       (!police.config_valid || (32'(police.config_source) < SZ.adapters &&
        32'(police.config_port) < SZ.ports));

@@ -4,34 +4,120 @@ module afa_ebuf_police_check
   import afa_pkg::*;
   import afa_ebuf_pkg::*;
 #(
-    parameter int unsigned BALANCE_W = 26
+    parameter int unsigned BALANCE_W = 26,
+    parameter int unsigned KEY_W = 16,
+    parameter int unsigned FLOW_INDEX_W = 11,
+    parameter int unsigned MAP_SLOTS = 4,
+    localparam int unsigned MAP_SLOT_W = $clog2(MAP_SLOTS)
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        leave,
-    input logic                        checked,
-    input logic                        refuse,
-    input logic                        counted,
-    input logic                        armed_flow,
-    input afa_rel_op_e                 s2_op,
-    input logic                        s2_mcast,
-    input logic                        s2_sop,
-    input logic                        s2_has_buffer,
-    input logic        [   EBUF_W-1:0] s2_buffer,
-    input afa_rel_op_e                 downstream_op,
-    input logic                        downstream_has_buffer,
-    input logic        [   EBUF_W-1:0] downstream_buffer,
-    input logic                        grant_event,
-    input logic        [          5:0] grant_units,
-    input logic                        police_drop,
-    input logic signed [BALANCE_W-1:0] balance,
-    input logic        [  COUNT_W-1:0] total,
-    input logic        [  COUNT_W-1:0] taken_after,
-    input logic        [ POLICE_W-1:0] start,
-    input logic        [ POLICE_W-1:0] ceiling
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     leave,
+    input logic                                     checked,
+    input logic                                     refuse,
+    input logic                                     counted,
+    input logic                                     armed_flow,
+    input afa_rel_op_e                              s2_op,
+    input logic                                     s2_mcast,
+    input logic                                     s2_sop,
+    input logic                                     s2_has_buffer,
+    input logic        [                EBUF_W-1:0] s2_buffer,
+    input afa_rel_op_e                              downstream_op,
+    input logic                                     downstream_has_buffer,
+    input logic        [                EBUF_W-1:0] downstream_buffer,
+    input logic                                     grant_event,
+    input logic        [                       5:0] grant_units,
+    input logic                                     police_drop,
+    input logic signed [             BALANCE_W-1:0] balance,
+    input logic        [               COUNT_W-1:0] total,
+    input logic        [               COUNT_W-1:0] taken_after,
+    input logic        [              POLICE_W-1:0] start,
+    input logic        [              POLICE_W-1:0] ceiling,
+    input logic                                     config_write,
+    input logic                                     upstream_ready,
+    input logic                                     intake,
+    input logic        [                 KEY_W-1:0] upstream_key,
+    input logic                                     move,
+    input logic                                     s1_valid,
+    input logic        [          FLOW_INDEX_W-1:0] map_flow,
+    input logic                                     map_write,
+    input logic        [      KEY_W-MAP_SLOT_W-1:0] map_waddr,
+    input logic        [            MAP_SLOT_W-1:0] map_wslot,
+    input logic        [          FLOW_INDEX_W-1:0] map_wflow,
+    input logic        [MAP_SLOTS*FLOW_INDEX_W-1:0] map_wdata
 );
 
+  localparam int unsigned KEYS = 1 << KEY_W;
+
   logic signed [BALANCE_W-1:0] balance_after;
+  logic written[KEYS];
+  logic [FLOW_INDEX_W-1:0] shadow[KEYS];
+  logic [KEY_W-1:0] write_key;
+  logic neighbour_lost;
+  logic s1_known;
+  logic [FLOW_INDEX_W-1:0] s1_expected;
+
+  // Keep every key map entry written since reset, key by key
+  assign write_key = {map_waddr, map_wslot};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < KEYS; k++) written[k] <= 1'b0;
+    end else if (map_write) begin
+      written[write_key] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (map_write) shadow[write_key] <= map_wflow;
+  end
+
+  // Compare the neighbours of each word written with the entries last written
+  always_comb begin
+    neighbour_lost = 1'b0;
+    for (int s = 0; s < MAP_SLOTS; s++) begin
+      if (s != 32'(map_wslot) && written[{map_waddr, MAP_SLOT_W'(s)}] &&
+          map_wdata[s*FLOW_INDEX_W+:FLOW_INDEX_W] != shadow[{map_waddr, MAP_SLOT_W'(s)}]) begin
+        neighbour_lost = 1'b1;
+      end
+    end
+  end
+
+  a_map_neighbours_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) map_write |-> !neighbour_lost);
+
+  a_map_entry_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_write |-> map_wdata[32'(map_wslot)*FLOW_INDEX_W+:FLOW_INDEX_W] == map_wflow);
+
+  // Expect the entry as of the release's read, a write in that cycle included
+  always_ff @(posedge clk) begin
+    if (!rst_n) s1_known <= 1'b0;
+    else if (move) begin
+      if (map_write && write_key == upstream_key) begin
+        s1_known <= intake;
+        s1_expected <= map_wflow;
+      end else begin
+        s1_known <= intake && written[upstream_key];
+        s1_expected <= shadow[upstream_key];
+      end
+    end
+  end
+
+  a_map_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move && s1_valid && s1_known |-> map_flow == s1_expected);
+
+  // A FLOW write holds the release for its cycle
+  a_config_holds_release :
+  assert property (@(posedge clk) disable iff (!rst_n) config_write |-> !upstream_ready);
+
+  c_config_beside_release :
+  cover property (@(posedge clk) disable iff (!rst_n) config_write && s1_valid);
+
+  c_release_meets_map_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    intake && map_write && write_key[KEY_W-1:MAP_SLOT_W] == upstream_key[KEY_W-1:MAP_SLOT_W]);
 
   // Only a unicast start of an armed flow is refused, and it leaves as an abort of its own cell
   a_refuse_unicast_start :
@@ -96,7 +182,10 @@ module afa_ebuf_police_check
 endmodule
 
 bind afa_ebuf_police afa_ebuf_police_check #(
-    .BALANCE_W(BALANCE_W)
+    .BALANCE_W(BALANCE_W),
+    .KEY_W(KEY_W),
+    .FLOW_INDEX_W(FLOW_INDEX_W),
+    .MAP_SLOTS(MAP_SLOTS)
 ) u_police_check (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -120,5 +209,17 @@ bind afa_ebuf_police afa_ebuf_police_check #(
     .total                (total),
     .taken_after          (taken_next.taken),
     .start                (start),
-    .ceiling              (ceiling)
+    .ceiling              (ceiling),
+    .config_write         (police.config_write),
+    .upstream_ready       (upstream.ready),
+    .intake               (intake),
+    .upstream_key         (upstream_key),
+    .move                 (move),
+    .s1_valid             (s1_valid),
+    .map_flow             (map_flow),
+    .map_write            (map_write),
+    .map_waddr            (map_waddr),
+    .map_wslot            (map_wslot),
+    .map_wflow            (map_wflow),
+    .map_wdata            (map_wdata)
 );

@@ -1335,3 +1335,111 @@ async def police_open_packet_cut(dut):
     assert poison == 4, f"POISON_DROPS {poison}, expected the 4 admitted overlong packets"
     assert env.model.poison_drops == 4
     assert await finish_checked(env, credit) == 2
+
+
+async def configure_back_to_back(env, credit, entries):
+    """Report FLOW writes in consecutive cycles, each a tuple of flow, source, port and class."""
+    dut = env.dut
+    for flow, source, port, tclass in entries:
+        dut.police_config_flow.value = flow
+        dut.police_config_valid.value = 1
+        dut.police_config_source.value = source
+        dut.police_config_port.value = port
+        dut.police_config_class.value = tclass
+        dut.police_config.value = 1
+        await RisingEdge(dut.clk)
+        credit.configure(flow, source, port, tclass)
+    dut.police_config.value = 0
+
+
+async def count_writes_beside_releases(dut, counts):
+    """Count FLOW writes that meet a waiting release, and releases taken in the cycle after a
+    FLOW write, whose key map read meets that write."""
+    config_before = False
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        config = bool(int(dut.police_config.value))
+        waiting = bool(int(dut.rel_valid.value))
+        taken = waiting and bool(int(dut.rel_ready.value))
+        if config and waiting:
+            counts["held"] += 1
+        if config_before and taken:
+            counts["after_write"] += 1
+        config_before = config
+
+
+async def refusal_round(env, credit, flows, source, port):
+    """Grant each flow 8 units and send it two packets of 24 units, so the model admits the
+    first and refuses the second of every flow it checks."""
+    for flow in flows:
+        await adopt_flow(env, credit, flow)
+        await grant_flow(env, credit, flow, 8)
+    admitted = 0
+    for flow, tclass in flows.items():
+        admitted += await send_packets(env, credit, 2, 1500, source, tclass, port)
+    return admitted
+
+
+@cocotb.test()
+async def police_neighbour_flow_writes(dut):
+    """FLOW writes to the four keys of one key map word, back to back and beside the releases of
+    the same word, keep every neighbour. A lost entry leaves its flow unchecked, so its packets
+    past its credit would pass where the model refuses them."""
+    env = EbufEnv(dut, "police-neighbour-writes")
+    await env.start()
+    credit = FlowCredit()
+    await env.reg_write(POLICE_START, 0)
+    credit.start = 0
+    source, port = 6, 1
+    flows = {90 + tclass: tclass for tclass in range(4)}
+
+    # Write the four keys of one word in four consecutive cycles
+    await configure_back_to_back(env, credit,
+                                 [(flow, source, port, tclass) for flow, tclass in flows.items()])
+    await env.clocks(4)
+    admitted = await refusal_round(env, credit, flows, source, port)
+    dut._log.info("after four back-to-back writes %d of 8 packets admitted", admitted)
+    assert admitted == 4, f"{admitted} packets admitted, the model admits 4"
+
+    # Rewrite classes 0 and 1 in pairs while classes 2 and 3 of the same word are released
+    counts = {"held": 0, "after_write": 0}
+    counter = cocotb.start_soon(count_writes_beside_releases(dut, counts))
+    rewritten = {flow: tclass for flow, tclass in flows.items() if tclass < 2}
+    streaming = {flow: tclass for flow, tclass in flows.items() if tclass >= 2}
+    for flow in streaming:
+        await grant_flow(env, credit, flow, 56)
+    stop = []
+
+    async def rewrite_storm():
+        writes = 0
+        while not stop:
+            await configure_back_to_back(env, credit, [(flow, source, port, tclass)
+                                                       for flow, tclass in rewritten.items()])
+            writes += 2
+            await env.clocks(env.rng.randrange(1, 4))
+        return writes
+
+    storm = cocotb.start_soon(rewrite_storm())
+    streamed = 0
+    for _ in range(4):
+        for flow, tclass in streaming.items():
+            streamed += await send_packets(env, credit, 1, 1500, source, tclass, port)
+    stop.append(True)
+    writes = await storm
+    counter.cancel()
+    dut._log.info("%d FLOW writes beside the releases, %d of 8 streamed packets admitted, "
+                  "%d writes held a release, %d releases read the word after a write", writes,
+                  streamed, counts["held"], counts["after_write"])
+    assert streamed == 4, f"{streamed} streamed packets admitted, the model admits 4"
+    assert counts["held"] > 0, "no FLOW write met a waiting release"
+    assert counts["after_write"] > 0, "no release read the key map in the cycle of its write"
+
+    # The rewritten flows are checked again after their adoption, the streamed ones still are
+    await env.clocks(4)
+    admitted = await refusal_round(env, credit, rewritten, source, port)
+    dut._log.info("rewritten flows: %d of 4 packets admitted", admitted)
+    assert admitted == 2, f"{admitted} packets admitted, the model admits 2"
+    later = await send_packets(env, credit, 2, 1500, source, 3, port)
+    assert later == 0, f"{later} packets of a streamed flow past its credit admitted"
+    assert await finish_checked(env, credit) == 12
