@@ -106,7 +106,7 @@ grants change *B*, so this gives the same *B* as a ceiling applied at every gran
      - Contents
    * - key map
      - RAM, {source, port, class}
-     - the flow number last written with that key
+     - the flow number last written with that key, four keys to a word
    * - key copy
      - RAM, by flow
      - valid, source, port and class of the ``FLOW`` entry, to check a key map entry that a later
@@ -124,15 +124,18 @@ grants change *B*, so this gives the same *B* as a ceiling applied at every gran
        A afresh
 
 The key map holds one entry per source, port and class (65,536 at ``SIZE_FULL``, 512 at
-``SIZE_SMALL``) and needs no clearing at reset, because an entry counts only when the key copy
-of the flow it names holds the same key and is valid. Reset clears the flags, so every flow is
-unchecked until its next adoption.
+``SIZE_SMALL`` and ``SIZE_LAYOUT``). A word holds the entries of the four keys that differ only in
+the two low bits of the class, so the word is addressed by the key without those bits and the
+entry is selected by them. At ``SIZE_FULL`` the map is 16,384 words of 44 bits, 128 register files
+of 128 x 64, and at the reduced sizes it fits in one. The map needs no clearing at reset, because
+an entry counts only when the key copy of the flow it names holds the same key and is valid. Reset
+clears the flags, so every flow is unchecked until its next adoption.
 
 ``afa_esched`` reports three events on ``police``: each grant with its flow and units, the flows
 that adopt in a cycle (up to one per bank), and each ``FLOW`` write. An adoption sets the three
 flags of its flow. The next grant then sets T to its own units instead of adding them, and the next
 cell sets A to 0 and reads T as 0 while no grant has been counted. A ``FLOW`` write writes the key
-copy and the key map and clears the flow's flags. A grant written in the cycle of its flow's
+copy and the flow's entry of the key map and clears the flow's flags. A grant written in the cycle of its flow's
 adoption is not counted, and one reported in that cycle counts after the adoption, so *B* can
 differ from the order of the flow table by one credit, which ``POLICE_START`` covers.
 
@@ -143,7 +146,15 @@ A release passes three stages. The first registers it and reads the key map. The
 key copy, T and A of the flow named. The third decides, passes the release on and writes A. The
 stages move together whenever the third is empty or the release stage takes its release, so
 ``rel.ready`` follows the release stage and a release takes two cycles longer to reach it. The A
-written by a release is forwarded to the release behind it, whose read met the write. The grant
+written by a release is forwarded to the release behind it, whose read met the write.
+
+A ``FLOW`` write changes one entry of a key map word, so it reads the word in the cycle of its
+report and writes the word back with the new entry in the next. It takes the read port from the
+first stage, and ``rel.ready`` is low in that cycle. A read that meets the write of its word
+returns the written word, so writes to neighbouring keys in consecutive cycles are all kept and a
+release never reads a word older than the last write. A release held in the first stage while a
+``FLOW`` write reads keeps the flow it read. The flow table reports at most one ``FLOW`` write a
+cycle, and only for a register write, so the release loses a cycle rarely. The grant
 path reads T in the cycle after the grant's report and writes both copies in the next, with the
 same forwarding. A grant counts for the release path from the cycle after that write, which is far
 earlier than a cell sent on it can arrive.
@@ -572,6 +583,10 @@ model of the rule in ``dv/unit/ebuf/ebuf_model.py``.
    * - ``police_open_packet_cut``
      - S5: a packet past 36 cells frees its buffers at its 37th cell and counts in
        ``POISON_DROPS``, and the flow is charged 144 units for it
+   * - ``police_neighbour_flow_writes``
+     - ``FLOW`` writes to the four keys of one key map word in consecutive cycles, then pairs of
+       writes to two of them while the other two release packets past their credit, and every
+       flow is still refused where the model refuses it
    * - ``port_full_threshold``
      - ``port_full`` set with the output stalled and cleared after draining
    * - ``port_full_at_threshold``

@@ -206,7 +206,8 @@ it runs in every CI pass without failing it.
   of `POLICE_START` and `POLICE_CEILING` rest on the reasoning in the egress guide and on the
   reduced-size tests, and no full-size run measures the credit a flow holds at its adoption or
   between a grant and the release of its cells. The key map of the check holds one entry per
-  source, port and class, 65,536 words of 11 bits at full size.
+  source, port and class, four 11-bit entries to a word, 16,384 words of 44 bits (128 register
+  files) at full size.
 - **Timing:** before placement, at the slow corner, the reduced top met 2,353 ps on all of its
   381,161 endpoints at revision 21e5d87 (worst +176 ps, in `afa_reorder`), and it has not been
   timed again since. At full size `afa_esched` with its status intake of every cycle and two-port
