@@ -1046,6 +1046,12 @@ PROBES = 4
 PROBE_TRIES = 16
 PROBE_SETTLE = 2000
 
+# Cycles from a grant decision to the last cell it pays for on the paths of the top-level tests,
+# and the buffers a unit can take with packets of any size (the T and b of the sizing rule)
+GRANT_TO_LAST_CELL = 300
+BUFFERS_PER_UNIT = 1
+IDLE_BUFFERS_PER_UNIT = 2 / 5
+
 
 def small_packet_streams(line):
     return [Stream(source, SMALL_CLASS, 200, line / len(SMALL_SOURCES))
@@ -1066,14 +1072,17 @@ Edge = collections.namedtuple("Edge", "now offered sent delivered by_stream")
 class ShapedEnv(FeatureEnv):
     """Pair environment with one port of B shaped at a rate of its own."""
 
-    def __init__(self, dut, name, port, rate, **args):
+    def __init__(self, dut, name, port, rate, idle_budget=None, **args):
         super().__init__(dut, name, **args)
         self.shaped = (port, rate)
+        self.idle_budget = idle_budget
 
     async def configure(self, rtl):
         await super().configure(rtl)
         if rtl.adapter_id == B:
             await rtl.write(regs.shaper_address(self.shaped[0]), self.shaped[1])
+            if self.idle_budget is not None:
+                await rtl.write(regs.ESCHED_IDLE_BUDGET, self.idle_budget)
 
 
 class PortMeter:
@@ -1145,13 +1154,13 @@ class PacedLoad:
             await self.env.cycles(1)
 
 
-async def shaped_port(dut, name, streams, seed, system_size=4, cycles=0):
+async def shaped_port(dut, name, streams, seed, system_size=4, cycles=0, idle_budget=None):
     """Bring up the pair with B's port shaped at its line rate and start the load."""
     line = line_bytes()
     model = PortModel(line, streams(line))
     window = model.window(1 - LINE_TARGET)
-    env = ShapedEnv(dut, name, LINE_PORT, model.rate, system_size=system_size,
-                    max_cycles=cycles or LINE_WARMUP + 2 * window + 30000)
+    env = ShapedEnv(dut, name, LINE_PORT, model.rate, idle_budget=idle_budget,
+                    system_size=system_size, max_cycles=cycles or LINE_WARMUP + 2 * window + 30000)
     await env.bring_up()
 
     # Give the peers the reset depth limit of the RTL ingress
@@ -1341,13 +1350,36 @@ async def probe_start(env, load, stream):
         load.held.discard(key)
 
 
+async def sizing_problems(env):
+    """Check B's FULL_LEVEL against the sizing rule of the egress guide for the ports that have
+    flows, at the b of packets of any size."""
+    rtl_b = env.rtl_of(B)
+    reserve = await rtl_b.read(regs.EBUF_RESERVE)
+    full_level = await rtl_b.read(regs.EBUF_FULL_LEVEL)
+    budget = await rtl_b.read(regs.ESCHED_IDLE_BUDGET)
+    ports = range(env.config.ports_used)
+    rates = [await rtl_b.read(regs.shaper_address(port)) for port in ports]
+    shaped = sum(rates) * CREDIT_UNITS / PHASE
+    need = (BUFFERS_PER_UNIT * (shaped * GRANT_TO_LAST_CELL + 64 * len(ports))
+            + IDLE_BUFFERS_PER_UNIT * budget)
+    env.log.info(f"sizing rule at B: FULL_LEVEL - RESERVE = {full_level - reserve}, b x (S x T "
+                 f"+ 64 x P) + 2/5 x IDLE_BUDGET = {BUFFERS_PER_UNIT} x ({shaped:.3f} x "
+                 f"{GRANT_TO_LAST_CELL} + 64 x {len(ports)}) + 2/5 x {budget} = {need:.0f}")
+    if full_level - reserve < need:
+        return [f"FULL_LEVEL {full_level} less RESERVE {reserve} is {full_level - reserve} "
+                f"buffers, the sizing rule asks for {need:.0f} at IDLE_BUDGET {budget}"]
+    return []
+
+
 @cocotb.test()
 async def credit_idle_start_under_load(dut):
     """Under the load of credit_low_flows_beside_heavy, an empty VOQ of A that holds credit
-    starts its next packet within the ingress latency target."""
+    starts its next packet within the ingress latency target. B's IDLE_BUDGET is raised within
+    the sizing rule, because the reduced reset value lets at most seven of the 22 flows hold idle
+    credit at once."""
     env, model, window, meter, load = await shaped_port(
         dut, "credit_idle_start_under_load", mixed_streams, "idle-start-heron",
-        system_size=MIXED_SIZE, cycles=LINE_WARMUP + 60000)
+        system_size=MIXED_SIZE, cycles=LINE_WARMUP + 60000, idle_budget=IDLE_BUDGET)
     await env.cycles(LINE_WARMUP)
     start = meter.mark(load)
     probes = [stream for stream in model.streams
@@ -1372,7 +1404,7 @@ async def credit_idle_start_under_load(dut):
                  f"{(end.delivered - start.delivered) / (end.now - start.now):.2f} bytes a cycle "
                  f"while the probes ran, latencies {latencies}, tries without credit (cycle, "
                  f"class, units) {empty}")
-    problems = []
+    problems = await sizing_problems(env)
     if len(latencies) < PROBES:
         problems.append(f"only {len(latencies)} of {PROBE_TRIES} tries found an empty VOQ of A "
                         f"holding credit, first without at {empty[:1]}")
