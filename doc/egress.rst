@@ -304,6 +304,12 @@ top-level tests take up to about 300 cycles from a grant decision to the last ce
 *b* = 1 the rule asks for 626 + 409.6 = 1,035.6 buffers against the 1,536 between the reset
 values, and the room left covers a *T* of up to 707 cycles (2,081 cycles at *b* = 2/5).
 
+Each flow that holds idle credit counts at least 145 units, so ``IDLE_BUDGET`` also limits how
+many flows can hold it at once: seven at the reduced reset value of 1,024 units and 21 at the
+full-size value of 3,072 units. When more low-rate flows must start idle under load, raise
+``IDLE_BUDGET`` as far as the rule allows for your traffic. With the figures above, the reduced
+builds meet the rule at *b* = 1 with ``IDLE_BUDGET`` up to 2,275 units.
+
 Staging and output
 ------------------
 
