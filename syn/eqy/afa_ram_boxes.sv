@@ -2,9 +2,10 @@
 
 (* blackbox *)
 module afa_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH     = 256,
+    parameter  int unsigned WIDTH     = 64,
+    parameter  string       COLLISION = "NONE",
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              read,
