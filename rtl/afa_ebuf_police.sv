@@ -55,6 +55,11 @@ module afa_ebuf_police
   logic move;
   logic intake;
   logic upstream_checked;
+  logic upstream_start;
+  logic path_busy;
+  logic bypass_open;
+  logic bypass;
+  logic pass_s2;
   logic [KEY_W-1:0] upstream_key;
   logic [FLOW_INDEX_W-1:0] map_flow;
   logic s1_held;
@@ -80,6 +85,7 @@ module afa_ebuf_police
   logic [CONTEXT_W-1:0] s1_context;
   afa_rx_meta_t s1_meta;
   logic s1_checked;
+  logic s1_forward;
   logic [KEY_W-1:0] s1_key;
 
   logic s2_valid;
@@ -89,6 +95,7 @@ module afa_ebuf_police
   logic [CONTEXT_W-1:0] s2_context;
   afa_rx_meta_t s2_meta;
   logic s2_checked;
+  logic s2_forward;
   logic [KEY_W-1:0] s2_key;
   logic [FLOW_INDEX_W-1:0] s2_flow;
 
@@ -141,12 +148,24 @@ module afa_ebuf_police
 
   // Classify the release. A FLOW write takes the key map's read port, so no release enters in
   // its cycle.
-  assign move = rst_n && (!s2_valid || downstream.ready);
-  assign upstream.ready = move && !police.config_write;
-  assign intake = upstream.valid && upstream.ready;
   assign upstream_key = key_of(upstream.meta.source, upstream.meta.port, upstream.meta.tclass);
   assign upstream_checked = upstream.op == REL_DELIVER && !upstream.meta.mcast &&
       32'(upstream.meta.source) < SZ.adapters && 32'(upstream.meta.port) < SZ.ports;
+  assign upstream_start = upstream_checked && upstream.meta.sop;
+
+  // Pass every release but a start straight on while the stages hold nothing bound for the
+  // release stage. Its units still enter the stages as a count-only entry. A start, and every
+  // release behind it until the stages drain, leaves from stage two to keep the order.
+  assign path_busy = (s1_valid && s1_forward) || (s2_valid && s2_forward);
+  assign pass_s2 = s2_valid && s2_forward;
+  assign bypass_open = rst_n && !path_busy && !police.config_write;
+  assign bypass = bypass_open && !upstream_start;
+
+  // Keep the ready free of the release's fields. With the stages drained, a start waits for the
+  // release stage too.
+  assign move = rst_n && (!pass_s2 || downstream.ready);
+  assign upstream.ready = move && !police.config_write && (path_busy || downstream.ready);
+  assign intake = upstream.valid && upstream.ready;
 
   // Stage one reads the key map, stage two the flow's key copy, grants and units taken
   always_ff @(posedge clk) begin
@@ -167,6 +186,7 @@ module afa_ebuf_police
       s1_context <= upstream.context_id;
       s1_meta <= upstream.meta;
       s1_checked <= upstream_checked;
+      s1_forward <= !bypass;
       s1_key <= upstream_key;
       s2_op <= s1_op;
       s2_has_buffer <= s1_has_buffer;
@@ -174,6 +194,7 @@ module afa_ebuf_police
       s2_context <= s1_context;
       s2_meta <= s1_meta;
       s2_checked <= s1_checked;
+      s2_forward <= s1_forward;
       s2_key <= s1_key;
       s2_flow <= map_flow;
     end
@@ -343,16 +364,16 @@ module afa_ebuf_police
     end
   end
 
-  assign leave = s2_valid && downstream.ready;
+  assign leave = s2_valid && move;
   assign taken_write = leave && checked;
 
   // Turn a refused start into an abort, which frees the cell and any packet left open
-  assign downstream.valid = s2_valid;
-  assign downstream.op = refuse ? REL_ABORT : s2_op;
-  assign downstream.has_buffer = s2_has_buffer || refuse;
-  assign downstream.buffer = s2_buffer;
-  assign downstream.context_id = s2_context;
-  assign downstream.meta = s2_meta;
+  assign downstream.valid = pass_s2 || (bypass && upstream.valid);
+  assign downstream.op = !pass_s2 ? upstream.op : refuse ? REL_ABORT : s2_op;
+  assign downstream.has_buffer = pass_s2 ? s2_has_buffer || refuse : upstream.has_buffer;
+  assign downstream.buffer = pass_s2 ? s2_buffer : upstream.buffer;
+  assign downstream.context_id = pass_s2 ? s2_context : upstream.context_id;
+  assign downstream.meta = pass_s2 ? s2_meta : upstream.meta;
 
   always_ff @(posedge clk) begin
     if (!rst_n) police_drop <= 1'b0;

@@ -39,6 +39,13 @@ module afa_ebuf_police_check
     input logic        [                 KEY_W-1:0] upstream_key,
     input logic                                     move,
     input logic                                     s1_valid,
+    input logic                                     s1_forward,
+    input logic                                     s2_valid,
+    input logic                                     s2_forward,
+    input logic                                     upstream_start,
+    input logic                                     pass_s2,
+    input logic                                     downstream_valid,
+    input logic                                     downstream_ready,
     input logic        [          FLOW_INDEX_W-1:0] map_flow,
     input logic                                     map_write,
     input logic        [      KEY_W-MAP_SLOT_W-1:0] map_waddr,
@@ -56,6 +63,12 @@ module afa_ebuf_police_check
   logic neighbour_lost;
   logic s1_known;
   logic [FLOW_INDEX_W-1:0] s1_expected;
+  logic [31:0] taken_count;
+  logic [31:0] passed_count;
+  logic [31:0] s1_tag;
+  logic [31:0] s2_tag;
+  logic [31:0] pass_tag;
+  logic pass;
 
   // Keep every key map entry written since reset, key by key
   assign write_key = {map_waddr, map_wslot};
@@ -126,12 +139,12 @@ module afa_ebuf_police_check
 
   a_refuse_as_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-    refuse |-> downstream_op == REL_ABORT && downstream_has_buffer &&
+    refuse |-> pass_s2 && downstream_op == REL_ABORT && downstream_has_buffer &&
         downstream_buffer == s2_buffer);
 
   a_pass_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !refuse |-> downstream_op == s2_op && downstream_has_buffer == s2_has_buffer &&
+    pass_s2 && !refuse |-> downstream_op == s2_op && downstream_has_buffer == s2_has_buffer &&
         downstream_buffer == s2_buffer);
 
   // Refuse only with no credit left, and never charge a refused cell
@@ -166,6 +179,60 @@ module afa_ebuf_police_check
   a_grant_units :
   assert property (@(posedge clk) disable iff (!rst_n)
     grant_event |-> grant_units != '0 && 32'(grant_units) <= CREDIT_UNITS);
+
+  // Number every release taken and expect them at the release stage in that order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count  <= '0;
+      passed_count <= '0;
+    end else begin
+      if (intake) taken_count <= taken_count + 1;
+      if (pass) passed_count <= passed_count + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      s1_tag <= taken_count;
+      s2_tag <= s1_tag;
+    end
+  end
+
+  assign pass = downstream_valid && downstream_ready;
+  assign pass_tag = pass_s2 ? s2_tag : taken_count;
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pass |-> pass_tag == passed_count);
+
+  a_bypass_taken_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pass && !pass_s2 |-> intake);
+
+  a_bypass_behind_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    downstream_valid && !pass_s2 |-> !(s1_valid && s1_forward) && !(s2_valid && s2_forward));
+
+  // Never pass a start of a checked flow around the decision
+  a_bypass_not_start :
+  assert property (@(posedge clk) disable iff (!rst_n) downstream_valid && !pass_s2 |->
+      !upstream_start);
+
+  a_count_only_not_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_valid && !s2_forward |-> !(checked && s2_sop) && !refuse);
+
+  c_bypass_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    downstream_valid && !pass_s2 && !downstream_ready);
+
+  c_bypass_beside_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pass && !pass_s2 && s2_valid && !s2_forward && checked);
+
+  c_follower_through_stages :
+  cover property (@(posedge clk) disable iff (!rst_n) pass && pass_s2 && !s2_sop);
+
+  c_bypass_after_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) pass && !pass_s2 && $past(pass && pass_s2));
 
   c_refused :
   cover property (@(posedge clk) disable iff (!rst_n) leave && refuse);
@@ -216,6 +283,13 @@ bind afa_ebuf_police afa_ebuf_police_check #(
     .upstream_key         (upstream_key),
     .move                 (move),
     .s1_valid             (s1_valid),
+    .s1_forward           (s1_forward),
+    .s2_valid             (s2_valid),
+    .s2_forward           (s2_forward),
+    .upstream_start       (upstream_start),
+    .pass_s2              (pass_s2),
+    .downstream_valid     (downstream.valid),
+    .downstream_ready     (downstream.ready),
     .map_flow             (map_flow),
     .map_write            (map_write),
     .map_waddr            (map_waddr),
