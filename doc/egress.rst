@@ -142,11 +142,24 @@ differ from the order of the flow table by one credit, which ``POLICE_START`` co
 Pipeline
 ~~~~~~~~
 
-A release passes three stages. The first registers it and reads the key map. The second reads the
-key copy, T and A of the flow named. The third decides, passes the release on and writes A. The
-stages move together whenever the third is empty or the release stage takes its release, so
-``rel.ready`` follows the release stage and a release takes two cycles longer to reach it. The A
-written by a release is forwarded to the release behind it, whose read met the write.
+Only the first cell of a checked packet can be refused, so only such a start waits for the
+decision. Every other release is passed to the release stage in the cycle it is taken, and it
+enters the check as a count-only entry that updates A and is not passed on again. A checked
+start is a ``REL_DELIVER`` of a unicast cell with ``sop`` set whose source and port are in range.
+
+An entry passes three stages. The first registers it and reads the key map. The second reads the
+key copy, T and A of the flow named. The third decides, passes a start on and writes A. A start
+reaches the release stage two cycles after it is taken. The releases behind it take the same path
+until the stages hold no release for the release stage again, so the releases reach the release
+stage in the order ``afa_reorder`` gives them. The bypass then opens with the next release that
+is not a start. The A written by an entry is forwarded to the entry behind it, whose read met the
+write, and a count-only entry counts exactly as a passed release does.
+
+The stages move together whenever the third holds no release for the release stage or the release
+stage takes it. ``rel.ready`` follows the release stage while the stages hold no release for it,
+and follows the stages otherwise. A start that finds the stages empty therefore also waits for
+the release stage to be ready. The added latency is zero for every release but a checked start
+and the releases that follow one back to back, and two cycles for those.
 
 A ``FLOW`` write changes one entry of a key map word, so it reads the word in the cycle of its
 report and writes the word back with the new entry in the next. It takes the read port from the

@@ -11,10 +11,11 @@ from ebuf_env import (ADMIT_DROPS, CLASS_WEIGHT, ECC_CORRECTED, ECC_DROPS, EBUFS
                       MC_UNMAPPED_DROPS, POISON_DROPS, POLICE_CEILING, POLICE_DROPS, POLICE_START,
                       PORT_THRESHOLD, RESERVE, TX_PACKETS_LO, EbufEnv)
 from ebuf_model import (CREDIT_UNITS, POLICE_START_DEFAULT, REL_ABORT, REL_DELIVER, REL_DROP, Cell,
-                        FlowCredit, packed_cell, split_cells)
+                        FlowCredit, packed_cell, split_cells, unpack_meta)
 from ebuf_reset_case import tables_after_core_reset
 
 PORTS = 4
+ADAPTERS = 16
 ALL_PORTS = (1 << PORTS) - 1
 
 # Egress latency target from the last cell of a packet to its first output beat
@@ -1443,3 +1444,157 @@ async def police_neighbour_flow_writes(dut):
     later = await send_packets(env, credit, 2, 1500, source, 3, port)
     assert later == 0, f"{later} packets of a streamed flow past its credit admitted"
     assert await finish_checked(env, credit) == 12
+
+
+def bypass_packets(env, flows, lengths, count):
+    """Cut count packets for each (source, tclass, port) in flows, lengths drawn from lengths,
+    and merge their cells at random with each context in order."""
+    streams = []
+    for source, tclass, port in flows:
+        cells = []
+        for _ in range(count):
+            cells += split_cells(random_bytes(env.rng, env.rng.choice(lengths)), source, tclass,
+                                 port)
+        streams.append(cells)
+    return interleave(env.rng, streams)
+
+
+async def store_held(env, cells):
+    """Store the cells without releasing them and return each cell's buffer."""
+    env.held = []
+    await env.send_all(cells)
+    while len(env.held) < len(cells):
+        await RisingEdge(env.dut.clk)
+    return {id(cell): buffer for buffer, cell in env.held}
+
+
+async def release_with_gaps(env, order, buffers, gaps):
+    """Release the cells in order, each after a gap drawn from gaps once the one before is
+    taken. Without gaps the cells are queued at once, so the driver offers one every cycle."""
+    if gaps == (0,):
+        for cell in order:
+            env.release(REL_DELIVER, buffers[id(cell)], cell)
+    else:
+        for cell in order:
+            while env.releases:
+                await RisingEdge(env.dut.clk)
+            for _ in range(env.rng.choice(gaps)):
+                await RisingEdge(env.dut.clk)
+            env.release(REL_DELIVER, buffers[id(cell)], cell)
+    while env.releases:
+        await RisingEdge(env.dut.clk)
+
+
+async def stall_release_stage(env, stop):
+    """Read the multicast port table over and over, which takes the release stage's table port
+    and holds its ready low for a cycle each time."""
+    reads = 0
+    while not stop:
+        await env.reg_read(MC_PORT + env.rng.randrange(8))
+        reads += 1
+    return reads
+
+
+async def watch_admission(dut, taken, passed):
+    """Record every release taken on rel and every release the check passes to the release
+    stage, with its cycle."""
+    admitted = dut.u_ebuf.admitted
+    cycle = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        cycle += 1
+        if int(dut.rel_valid.value) and int(dut.rel_ready.value):
+            taken.append((cycle, int(dut.rel_buffer.value), unpack_meta(int(dut.rel_meta.value))))
+        if int(admitted.valid.value):
+            ready = int(admitted.ready.value)
+            passed.append((cycle, int(admitted.buffer.value), int(admitted.op.value), ready))
+
+
+def check_admission(name, taken, offered):
+    """Match the releases passed on with those taken, in order, and check the delay of each:
+    two cycles or more for a checked start, none for any other release taken after every
+    earlier one has left."""
+    stalls = sum(1 for entry in offered if not entry[3])
+    passed = [entry for entry in offered if entry[3]]
+    assert [entry[1] for entry in passed] == [entry[1] for entry in taken], \
+        f"{name}: releases reached the release stage out of order or not at all"
+    direct = 0
+    for index, ((cycle, _, meta), (left, _, _, _)) in enumerate(zip(taken, passed)):
+        start = (meta["sop"] and not meta["mcast"] and meta["source"] < ADAPTERS
+                 and meta["port"] < PORTS)
+        if start:
+            assert left >= cycle + 2, f"{name}: a start passed the check in {left - cycle} cycles"
+        elif index == 0 or passed[index - 1][0] < cycle:
+            assert left == cycle, f"{name}: release {index} waited {left - cycle} cycles " \
+                "with nothing ahead of it"
+        direct += left == cycle
+    aborts = sum(1 for entry in passed if entry[2] == REL_ABORT)
+    return direct, stalls, aborts
+
+
+@cocotb.test()
+async def police_bypass_keeps_order(dut):
+    """A multicast packet, then starts and continuation cells of checked flows and an unchecked
+    flow, are released back to back, with gaps, and beside release stage stalls. Only the starts
+    and the releases queued behind them wait for the decision, the rest pass around it.
+    Refusals, POLICE_DROPS and every packet on every queue match the model in order."""
+    env = EbufEnv(dut, "police-bypass-order")
+    await env.start()
+    credit = FlowCredit(ceiling=POLICE_CEILING_DEFAULT)
+    await env.reg_write(POLICE_START, 0)
+    credit.start = 0
+    await env.reg_write(MC_PORT + 5, 0x20 | 3)
+    env.model.mc_port[5] = 3
+    checked_flows = {100 + index: (12 + index, index % 3, index % PORTS) for index in range(4)}
+    unchecked = (11, 4, 2)
+    for flow, (source, tclass, port) in checked_flows.items():
+        await configure_flow(env, credit, flow, source, port, tclass)
+        await adopt_flow(env, credit, flow)
+
+    # Judge each release in the order the check takes it
+    def apply_in_order(op, context, cell):
+        admit = credit.admits(cell) if op == REL_DELIVER else True
+        key = ("mc", context & 7) if cell.mcast else context
+        env.model.release(op, key, cell, admit=admit)
+
+    env.apply = apply_in_order
+    env.auto_release = False
+    lengths = (64, 200, 256, 700, 1500)
+    phases = (("back to back", (0,), False), ("with gaps", (0, 0, 1, 2, 3), False),
+              ("beside stalls", (0,), True), ("with gaps beside stalls", (0, 1, 2), True))
+    for name, gaps, stalls in phases:
+        for flow in checked_flows:
+            await grant_flow(env, credit, flow, 16)
+        mcast = split_cells(random_bytes(env.rng, 600), 10, 1, 0, mcast=True, group=5, entry=1)
+        order = mcast + bypass_packets(env, list(checked_flows.values()) + [unchecked], lengths, 4)
+        buffers = await store_held(env, order)
+        drops_before = credit.drops
+        taken, offered = [], []
+        watcher = cocotb.start_soon(watch_admission(dut, taken, offered))
+        stop = []
+        stalling = cocotb.start_soon(stall_release_stage(env, stop)) if stalls else None
+        await release_with_gaps(env, order, buffers, gaps)
+        stop.append(True)
+        reads = await stalling if stalling else 0
+        await env.clocks(8)
+        watcher.cancel()
+
+        # Check the path of every release and the refusals of the phase
+        direct, stalled, aborts = check_admission(name, taken, offered)
+        refused = credit.drops - drops_before
+        starts = sum(1 for cell in order if cell.sop)
+        dut._log.info("%s: %d cells of %d packets, %d passed in the cycle taken, %d refused "
+                      "(model %d), %d cycles the release stage held a release, %d table reads",
+                      name, len(order), starts, direct, aborts, refused, stalled, reads)
+        assert len(taken) == len(order), f"{name}: {len(taken)} of {len(order)} cells taken"
+        assert aborts == refused, f"{name}: {aborts} aborts, the model refuses {refused}"
+        assert direct >= len(mcast), f"{name}: the leading multicast cells waited for the check"
+        if stalls:
+            assert stalled > 0, f"{name}: the release stage never held a release"
+        await env.drain()
+
+    assert credit.drops > 0, "the model refused nothing, so no refusal was tested"
+    drops = await finish_checked(env, credit)
+    dut._log.info("%d packets out, %d refusals", len(env.output), drops)
+    assert len(env.output) == env.model.expected_count()
