@@ -143,9 +143,10 @@ Pipeline
 ~~~~~~~~
 
 Only the first cell of a checked packet can be refused, so only such a start waits for the
-decision. Every other release is passed to the release stage in the cycle it is taken, and it
-enters the check as a count-only entry that updates A and is not passed on again. A checked
-start is a ``REL_DELIVER`` of a unicast cell with ``sop`` set whose source and port are in range.
+decision. Every other release is passed to the release stage in the cycle it is taken (the
+bypass), and it enters the check as a count-only entry that updates A and is not passed on
+again. A checked start is a ``REL_DELIVER`` of a unicast cell with ``sop`` set whose source and
+port are in range.
 
 An entry passes three stages. The first registers it and reads the key map. The second reads the
 key copy, T and A of the flow named. The third decides, passes a start on and writes A. A start
@@ -158,8 +159,10 @@ write, and a count-only entry counts exactly as a passed release does.
 The stages move together whenever the third holds no release for the release stage or the release
 stage takes it. ``rel.ready`` follows the release stage while the stages hold no release for it,
 and follows the stages otherwise. A start that finds the stages empty therefore also waits for
-the release stage to be ready. The added latency is zero for every release but a checked start
-and the releases that follow one back to back, and two cycles for those.
+the release stage to be ready. The added latency is two cycles for a checked start and for every
+release taken while the stages hold a release for the release stage, and zero for every other
+release. A single cycle without a release does not drain the stages, so the two cycles carry over
+to the releases behind a start until two cycles in a row pass without a release taken.
 
 A ``FLOW`` write changes one entry of a key map word, so it reads the word in the cycle of its
 report and writes the word back with the new entry in the next. It takes the read port from the
