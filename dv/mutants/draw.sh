@@ -3,9 +3,10 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+# Count, seed, and the control lines among them (half by default)
 count=${1:-30}
 seed=${2:-aedicule-first-draw}
-half=$((count / 2))
+half=${3:-$((count / 2))}
 
 # List lines that an operator of the fixed list can change
 candidates() {

@@ -258,12 +258,13 @@ it runs in every CI pass without failing it.
   unit, 800 Gb/s of granted credit over 1,739 cycles alone takes more than the 6,144 buffers. The
   reduced builds meet the rule for packets of every size, and `idle_credit_at_full_level` and
   `idle_credit_at_full_level_small_packets` test both cases there.
-- **Mutants:** `dv/mutants/mutants.tsv` holds 29 of the 30 drawn faults, because the line of m13
-  left `afa_ebuf_read` with the four-bank read, and no row has been drawn in its place yet. 23 run
-  in CI and all 23 are caught. Five are proved equivalent (m20 and m27 by Yosys equivalence passes,
-  m18, m21 and m26 by eqy, m18 before the decision split of the reorder slice) and one (m24) is
-  waived on a written argument that its condition cannot occur. The reasons are in
-  `dv/mutants/test_mutants.py`.
+- **Mutants:** `dv/mutants/mutants.tsv` holds 30 faults. m13 left the table when its line left
+  `afa_ebuf_read` with the four-bank read, and m31 was drawn in its place from the seed
+  `aedicule-second-draw` as a control line (`dv/mutants/draw.sh 1 aedicule-second-draw 1`). 24
+  run in CI. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m21 and m26 by
+  eqy, m18 by Yosys equivalence passes on the reorder slice before its tracked runs of held cells,
+  and not proved again since) and one (m24) is waived on a written argument that its condition
+  cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
 - **Coverage:** the lines and branches still missed (16 lines and 33 branches in the clean-clone
   run at 5d98d9d, mostly `default` arms and register reads that no test makes) are listed in
   `dv/README.rst` (Coverage).
