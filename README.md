@@ -262,8 +262,8 @@ it runs in every CI pass without failing it.
   `afa_ebuf_read` with the four-bank read, and m31 was drawn in its place from the seed
   `aedicule-second-draw` as a control line (`dv/mutants/draw.sh 1 aedicule-second-draw 1`). 24
   run in CI. Five are proved equivalent (m20 and m27 by Yosys equivalence passes, m21 and m26 by
-  eqy, m18 by Yosys equivalence passes on the reorder slice before its tracked runs of held cells,
-  and not proved again since) and one (m24) is waived on a written argument that its condition
+  eqy, m18 by Yosys equivalence passes on the reorder slice before its decision split, and not
+  proved again since) and one (m24) is waived on a written argument that its condition
   cannot occur. The reasons are in `dv/mutants/test_mutants.py`.
 - **Coverage:** the lines and branches still missed (16 lines and 33 branches in the clean-clone
   run at 5d98d9d, mostly `default` arms and register reads that no test makes) are listed in
