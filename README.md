@@ -219,7 +219,10 @@ it runs in every CI pass without failing it.
   the pick register of its flow lists into the shaper balances, logic that the change did not
   touch. The cause is not isolated (miss). At `SIZE_LAYOUT` the same unit meets the clock with
   +186 ps on 37,301 endpoints after one fix of the resend decision (254,874 cells). `afa_ebuf` with
-  four banks meets it at full size with +412 ps on 115,393 endpoints (371,451 cells, at 89373d5).
+  four banks and the admission by flow credit meets it at full size with +207 ps on 134,719
+  endpoints (`make synth AFA_UNIT=ebuf AFA_SIZE=FULL` at 5039293, 455,205 cells, 216
+  `fakeram7_256x256` and 742 `fakeregfile_128x64` macros), the worst path from the flow register
+  of the check into its RAM of units taken. The bypass of that check added later was not timed.
   `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00).
   `afa_reorder`, `afa_rxarb` and `afa_link` changed at this revision and were not timed again. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
