@@ -74,6 +74,8 @@ module afa_reorder_decide
     dropped.next_known = 1'b0;
     dropped.walking = 1'b0;
     dropped.lapsed = 1'b0;
+    dropped.held_map = '0;
+    dropped.start_map = '0;
     return dropped;
   endfunction
 
@@ -85,6 +87,29 @@ module afa_reorder_decide
     walked.walk_pos = seq;
     walked.next_known = 1'b0;
     return walked;
+  endfunction
+
+  // Look for the oldest held cell from seq, with the first held cell past the gap known
+  function automatic afa_ctx_t seek_from(input afa_ctx_t state, input logic [SEQ_W-1:0] seq);
+    afa_ctx_t seeking;
+    seeking = state;
+    seeking.walking = 1'b1;
+    seeking.walk_pos = seq;
+    return seeking;
+  endfunction
+
+  // Next position of a walk from seq that holds a marked block, seq itself when its block is marked
+  function automatic logic [SEQ_W-1:0] map_jump(input logic [MAP_BITS-1:0] map,
+                                                input logic [SEQ_W-1:0] seq);
+    logic [MAP_BITS-1:0] rotated;
+    logic [MAP_INDEX_W-1:0] distance;
+    rotated  = MAP_BITS'({map, map} >> block_of(seq));
+    distance = '0;
+    for (int i = MAP_BITS - 1; i > 0; i--) begin
+      if (rotated[i]) distance = MAP_INDEX_W'(i);
+    end
+    if (rotated[0] || (rotated == '0)) return seq;
+    return {seq[SEQ_W-1:BLOCK_W] + (SEQ_W - BLOCK_W)'(distance), BLOCK_W'(0)};
   endfunction
 
   // Track the highest held seq and the run of consecutive held cells that ends at it, and one
@@ -155,9 +180,7 @@ module afa_reorder_decide
   logic gap_seen;
   logic beyond_found;
   logic [SEQ_W-1:0] beyond_seq;
-  logic [TIME_W-1:0] beyond_stamp;
   logic beyond_old;
-  logic beyond_older;
   logic beyond_before_sop;
   logic owner_gone;
   logic searching;
@@ -172,7 +195,6 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] position_ahead;
   logic [LOOKUP_WIDTH-1:0] position_old;
   logic [LOOKUP_WIDTH-1:0] position_owner;
-  logic [LOOKUP_WIDTH-1:0] position_older;
   logic [LOOKUP_WIDTH-1:0] position_before_sop;
   logic [LOOKUP_WIDTH-1:0] position_first_sop;
   logic walk_from_expected;
@@ -193,6 +215,10 @@ module afa_reorder_decide
   logic [SEQ_W-1:0] tracked_seq;
   logic walk_search;
   logic passed_by_search;
+  logic is_start;
+  logic seek_step;
+  logic start_found;
+  logic [TIME_W-1:0] start_stamp;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
   logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
@@ -208,13 +234,24 @@ module afa_reorder_decide
 
   assign pos_before = op.pos - 1'b1;
 
+  // Where a walk past this lookup goes next, from the maps before this decision and the block of
+  // an arrival it may hold. The maps are registered, so the jumps stay off the decision logic.
+  logic [MAP_BITS-1:0] arrival_block;
+  logic [SEQ_W-1:0] lookup_end;
+  logic [SEQ_W-1:0] held_jump;
+  logic [SEQ_W-1:0] start_jump;
+
+  assign arrival_block = (op.kind == OP_ARRIVE) ? (MAP_BITS'(1) << block_of(op.meta.seq)) : '0;
+  assign lookup_end = op.scan ? op.pos + SEQ_W'(op.scan_lanes) : op.pos + SEQ_W'(LOOKUP_WIDTH);
+  assign held_jump = map_jump(ctx_in.held_map | arrival_block, lookup_end);
+  assign start_jump = map_jump(ctx_in.start_map | arrival_block, lookup_end);
+
   // Compare every looked-up position up front, so the decision only selects among the results
   always_comb begin
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
       position_ahead[i] = seq_ahead(lane_seq[i], ctx_in.expected);
       position_old[i] = elapsed(hit[i].entry.stamp, now, TIME_W'(gap_timeout));
       position_owner[i] = hit[i].entry.stamp == ctx_in.stamp;
-      position_older[i] = (now - hit[i].entry.stamp) > (now - ctx_in.stamp);
       position_before_sop[i] = ctx_in.sop_known && !seq_newer(lane_seq[i], ctx_in.first_sop);
       position_first_sop[i] = lane_seq[i] == ctx_in.first_sop;
     end
@@ -262,16 +299,18 @@ module afa_reorder_decide
     gap_seen = 1'b0;
     beyond_found = 1'b0;
     beyond_seq = '0;
-    beyond_stamp = '0;
     beyond_old = 1'b0;
-    beyond_older = 1'b0;
+    is_start = 1'b0;
+    seek_step = 1'b0;
+    start_found = 1'b0;
+    start_stamp = '0;
     beyond_before_sop = 1'b0;
     owner_gone = 1'b0;
     skip_now = 1'b0;
     expected_before = '0;
     cell_fits = 1'b0;
     purge_found = '0;
-    next_pos = op.scan ? op.pos + SEQ_W'(op.scan_lanes) : op.pos + SEQ_W'(LOOKUP_WIDTH);
+    next_pos = lookup_end;
     released_in_order = 1'b0;
     fresh_tag = 1'b0;
     duplicate_held = 1'b0;
@@ -396,6 +435,8 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
+            is_start = (ctx.held == '0) ||
+                (seq_newer(arrival_seq, ctx.far_held) && (arrival_seq != ctx.far_held + 1'b1));
             if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
               ctx.next_held = arrival_seq;
             end
@@ -446,6 +487,8 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
+            is_start = (ctx.held == '0) ||
+                (seq_newer(arrival_seq, ctx.far_held) && (arrival_seq != ctx.far_held + 1'b1));
             ctx = hold_far(ctx, arrival_seq, now);
             if (ctx.held == '0) begin
               ctx.next_known = 1'b1;
@@ -457,14 +500,11 @@ module afa_reorder_decide
             end else if (ctx.walking && (ctx.walk_pos != ctx.expected) && seq_newer(
                     ctx.walk_pos, arrival_seq
                 )) begin
-              // Behind the walk, so this cell is the first past the gap
+              // Behind the walk, so this cell is the first past the gap. The walk goes on
+              // looking for the oldest held cell if that left before.
               ctx.next_known = 1'b1;
               ctx.next_held  = arrival_seq;
-              if (!ctx.oldest_known) begin
-                ctx.stamp = now;
-                ctx.oldest_known = 1'b1;
-              end
-              ctx.walking = 1'b0;
+              if (ctx.oldest_known) ctx.walking = 1'b0;
             end
             ctx.held = ctx.held + 1'b1;
           end
@@ -521,7 +561,7 @@ module afa_reorder_decide
 
       // Timer expiry found by the scan, checked again against the context
       OP_TIMER: begin
-        searching = ctx.walking && ctx.oldest_known && !ctx.lapsed
+        searching = ctx.walking && ctx.oldest_known && !ctx.lapsed && !ctx.next_known
             && (ctx.walk_pos != ctx.expected);
         held_in_run = (ctx.far_held - ctx.far_run) == SEQ_W'(ctx.held - 1'b1);
         if ((ctx.mode == MODE_GATHER) && elapsed(ctx.stamp, now, TIME_W'(skew_hold))) begin
@@ -535,8 +575,8 @@ module afa_reorder_decide
           ctx = walk_from(ctx, ctx.next_held);
           follow_valid = 1'b1;
           follow_op.pos = ctx.next_held;
-        end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && (ctx.next_known || searching)
-            && elapsed(
+        end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0)
+            && ((ctx.next_known && ctx.oldest_known) || searching) && elapsed(
                 ctx.stamp, now, TIME_W'(gap_timeout)
             )) begin
           ctx_write = 1'b1;
@@ -572,6 +612,12 @@ module afa_reorder_decide
       end
     endcase
 
+    // Mark the block of a held arrival
+    if (insert) begin
+      ctx.held_map[block_of(arrival_seq)] = 1'b1;
+      if (is_start) ctx.start_map[block_of(arrival_seq)] = 1'b1;
+    end
+
     // Take the carried scan after the arrival, from lane 1
     if (op.scan && !walk_valid) begin
       walk_valid = (ctx.mode == MODE_RUN) && ctx.walking && (ctx.walk_pos == op.pos)
@@ -594,6 +640,7 @@ module afa_reorder_decide
       ctx_write   = 1'b1;
       ctx.walking = 1'b0;
       none_held   = (ctx.held == '0);
+      seek_step   = ctx.next_known && !walk_from_expected;
       for (int i = 0; i < LOOKUP_WIDTH; i++) begin
         in_walk[i] = (i >= 32'(run_first)) && (!op.scan || (i <= 32'(op.scan_lanes)));
       end
@@ -656,16 +703,21 @@ module afa_reorder_decide
         gap_seen = 1'b1;
       end
 
-      // First held cell past the gap in this lookup
+      // First held cell and first held run start past the gap in this lookup. A walk that only
+      // looks for the oldest held cell already knows the first held cell.
       if (gap_seen) begin
         for (int i = LOOKUP_WIDTH - 1; i >= 0; i--) begin
           if (in_walk[i] && hit[i].found && !in_found_run[i] && position_ahead[i]) begin
-            beyond_found = 1'b1;
-            beyond_seq = lane_seq[i];
-            beyond_stamp = hit[i].entry.stamp;
-            beyond_old = position_old[i];
-            beyond_older = position_older[i];
-            beyond_before_sop = position_before_sop[i];
+            if (!seek_step) begin
+              beyond_found = 1'b1;
+              beyond_seq = lane_seq[i];
+              beyond_old = position_old[i];
+              beyond_before_sop = position_before_sop[i];
+            end
+            if (hit[i].entry.start) begin
+              start_found = 1'b1;
+              start_stamp = hit[i].entry.stamp;
+            end
           end
         end
       end
@@ -677,7 +729,7 @@ module afa_reorder_decide
           ? ctx.mid_stamp : ctx.far_stamp;
       tracked_mid = mid_ahead && (rest_mid == HELD_W'(released));
       tracked_far = (rest_far == HELD_W'(released));
-      tracked = gap_seen && !none_held && (tracked_mid || tracked_far);
+      tracked = gap_seen && !seek_step && !none_held && (tracked_mid || tracked_far);
       tracked_seq = tracked_mid ? ctx.mid_run : ctx.far_run;
       tracked_old = tracked && elapsed(runs_stamp, now, TIME_W'(gap_timeout));
       if (tracked && !beyond_found) begin
@@ -690,24 +742,35 @@ module afa_reorder_decide
       // resynchronized start are skipped without a timeout.
       skip_now = beyond_found && (beyond_old || tracked_old || beyond_before_sop || ctx.lapsed);
 
-      // Keep the arrival of the oldest held cell. Once a drain has released it, take the oldest
-      // arrival in the runs at the gap, or a cell past the gap that arrived earlier. With cells
-      // held outside the runs this can be later than the oldest of them, but never earlier than a
-      // held cell. A drain that goes on may have released part of the mid run, so it leaves the
-      // stamp to the step that reaches the gap.
+      // Keep the arrival of the oldest held cell, which is the lowest held run start. Once a drain
+      // has released it, take the first run start past the gap from this lookup, or from the runs
+      // when they hold every cell left, or else leave the timer stopped until a walk finds it. A
+      // drain that goes on may have released part of the mid run, so it leaves the stamp to the
+      // step that reaches the gap.
       if (!none_held && gap_seen && (tracked || owner_gone || !ctx.oldest_known)) begin
-        ctx.stamp = (beyond_found && !tracked && ((now - beyond_stamp) > (now - runs_stamp)))
-            ? beyond_stamp : runs_stamp;
-        ctx.oldest_known = 1'b1;
+        if (start_found) begin
+          ctx.stamp = start_stamp;
+          ctx.oldest_known = 1'b1;
+        end else if (tracked) begin
+          ctx.stamp = runs_stamp;
+          ctx.oldest_known = 1'b1;
+        end else begin
+          ctx.oldest_known = 1'b0;
+        end
       end else if (!none_held && owner_gone) begin
         ctx.oldest_known = 1'b0;
-      end else if (!none_held && beyond_found && beyond_older) begin
-        ctx.stamp = beyond_stamp;
       end
 
       if (none_held) begin
         ctx.next_known = 1'b0;
         ctx.lapsed = 1'b0;
+      end else if (seek_step) begin
+        // Look on for the oldest held cell from the next marked block
+        if (!ctx.oldest_known && next_ahead) begin
+          ctx = seek_from(ctx, start_jump);
+          follow_at_end = (start_jump == next_pos);
+          walk_search = 1'b1;
+        end
       end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
         // Run cut short, or no room for the abort yet
         ctx = walk_from(ctx, ctx.expected);
@@ -725,9 +788,15 @@ module afa_reorder_decide
       end else if (beyond_found) begin
         ctx.next_known = 1'b1;
         ctx.next_held  = beyond_seq;
+        if (!ctx.oldest_known && next_ahead) begin
+          ctx = seek_from(ctx, start_jump);
+          follow_at_end = (start_jump == next_pos);
+          walk_search = 1'b1;
+        end
       end else if (next_ahead) begin
-        ctx = walk_from(ctx, next_pos);
-        follow_at_end = 1'b1;
+        // Look on for the first held cell from the next block that holds one
+        ctx = walk_from(ctx, held_jump);
+        follow_at_end = (held_jump == next_pos);
         walk_search = 1'b1;
       end
 
@@ -739,11 +808,26 @@ module afa_reorder_decide
 
     // Take the kind from the purge branches alone. Every other follow-on is a scan, so the kind
     // stays off the walk.
-    follow_op.kind = follow_purge ? OP_PURGE : OP_SCAN;
-    follow_op.scan = 1'b0;
+    follow_op.kind   = follow_purge ? OP_PURGE : OP_SCAN;
+    follow_op.scan   = 1'b0;
     follow_op.search = walk_search && !follow_purge;
 
+    // Clear the block the expected cell has left, unless the highest held cell wrapped into it
+    if ((ctx_in.mode == MODE_RUN) && (ctx.mode == MODE_RUN) && !fresh_tag && (block_of(
+            ctx.expected
+        ) != block_of(
+            ctx_in.expected
+        )) && !((ctx.held != '0) && (block_of(
+            ctx.far_held
+        ) == block_of(
+            ctx_in.expected
+        )))) begin
+      ctx.held_map[block_of(ctx_in.expected)]  = 1'b0;
+      ctx.start_map[block_of(ctx_in.expected)] = 1'b0;
+    end
+
     insert_entry.tag = ctx.tag;
+    insert_entry.start = is_start;
     ctx_out = ctx;
   end
 

@@ -20,6 +20,11 @@ package afa_reorder_pkg;
   localparam int unsigned WAY_W = 4;
   localparam int unsigned SLOT_W = 5;
 
+  // Held-cell maps of a context, one bit per block of 16 sequence numbers of the window
+  localparam int unsigned BLOCK_W = 4;
+  localparam int unsigned MAP_BITS = REORDER_WINDOW >> BLOCK_W;
+  localparam int unsigned MAP_INDEX_W = $clog2(MAP_BITS);
+
   // Held descriptor, unicast only, so source and class come from the context
   typedef struct packed {
     logic                 valid;
@@ -32,6 +37,7 @@ package afa_reorder_pkg;
     logic                 sop;
     logic                 eop;
     logic                 poison;
+    logic                 start;       // held past every other held cell, not next to the highest
     logic [LEN_W-1:0]     length;
     logic [OFFSET_W-1:0]  offset2;
     logic [OFFSET_W-1:0]  offset3;
@@ -77,6 +83,8 @@ package afa_reorder_pkg;
     logic [SEQ_W-1:0]        walk_pos;
     logic [OOW_W-1:0]        out_of_window;
     logic [TIME_W-1:0]       stamp;
+    logic [MAP_BITS-1:0]     held_map;       // blocks with a held cell
+    logic [MAP_BITS-1:0]     start_map;      // blocks with a held run start
   } afa_ctx_t;
 
   typedef struct packed {
@@ -152,6 +160,14 @@ package afa_reorder_pkg;
   function automatic logic slice_of(input logic [CONTEXT_W-1:0] context_id);
     return ^context_id;
   endfunction
+
+  // Block of the held-cell maps that holds a sequence number
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The block is the middle of the sequence number
+  function automatic logic [MAP_INDEX_W-1:0] block_of(input logic [SEQ_W-1:0] seq);
+    return seq[BLOCK_W+:MAP_INDEX_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Test the age of a time stamp, modulo the time base
   function automatic logic elapsed(input logic [TIME_W-1:0] stamp,

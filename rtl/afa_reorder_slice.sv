@@ -72,18 +72,19 @@ module afa_reorder_slice
     return meta;
   endfunction
 
-  // The gap timer also runs while a walk looks for the first held cell past the gap, unless the
-  // oldest held cell has left or the gap has timed out already
+  // The gap timer also runs while a walk looks for the first held cell past the gap, and stops
+  // while a walk looks for the oldest held cell or once the gap has timed out
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the timer fields of the context are read
   function automatic afa_timer_kind_e timer_kind(input afa_ctx_t state);
     logic held;
     logic searching;
     held = (state.held != '0);
-    searching = state.walking && state.oldest_known && !state.lapsed
-        && (state.walk_pos != state.expected);
+    searching = state.walking && !state.lapsed && (state.walk_pos != state.expected);
     if (state.mode == MODE_GATHER) return TIMER_SKEW;
-    if ((state.mode == MODE_RUN) && held && (state.next_known || searching)) return TIMER_GAP;
+    if ((state.mode == MODE_RUN) && held && state.oldest_known && (state.next_known || searching)) begin
+      return TIMER_GAP;
+    end
     if ((state.mode == MODE_RUN) && !held && state.open) return TIMER_OPEN;
     return TIMER_NONE;
   endfunction

@@ -64,8 +64,8 @@ module afa_reorder_expiry_check
     if (ctx_data.mode == MODE_GATHER) written_timer = TIMER_SKEW;
     else if (ctx_data.mode != MODE_RUN) written_timer = TIMER_NONE;
     else if (ctx_data.held != '0) begin
-      written_timer = (ctx_data.next_known || (ctx_data.walking && ctx_data.oldest_known
-          && !ctx_data.lapsed && (ctx_data.walk_pos != ctx_data.expected))) ? TIMER_GAP : TIMER_NONE;
+      written_timer = (ctx_data.oldest_known && (ctx_data.next_known || (ctx_data.walking
+          && !ctx_data.lapsed && (ctx_data.walk_pos != ctx_data.expected)))) ? TIMER_GAP : TIMER_NONE;
     end else written_timer = ctx_data.open ? TIMER_OPEN : TIMER_NONE;
   end
 

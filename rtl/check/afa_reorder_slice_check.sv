@@ -486,6 +486,13 @@ module afa_reorder_slice_check
         ctx_after.far_run,
         ctx_after.far_held
     );
+
+  // Keep a walk going while the arrival of the oldest held cell is unknown, as the gap timer
+  // stops until the walk finds it
+  a_oldest_sought :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracked_written |-> ctx_after.oldest_known || ctx_after.walking)
+  else $error("context holds %0d cells with its oldest unknown and no walk", ctx_after.held);
 `endif
 
   // Release of one to four cells by one operation
