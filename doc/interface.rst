@@ -468,7 +468,8 @@ of the oldest held cell, also while the receiver is still looking for the first 
 gap. When it reaches ``GAP_TIMEOUT`` the missing cells are declared lost: the open packet is
 discarded, held cells up to the next start of packet are dropped, and the context continues at the
 first held cell. The skip repeats at once over every further gap whose held cell
-is also older than the timeout, so a run of losses from one link fault costs one timeout.
+is also older than the timeout, so a run of losses from one link fault costs one timeout. The
+reorder guide (Timers) gives the cycles from the timeout to the decision.
 
 A packet that is open with nothing held is discarded after ``OPEN_TIMEOUT`` since its last
 released cell. This timeout is far longer than the slowest scheduling interval of a weighted class,

@@ -181,7 +181,8 @@ cycles.
      - Runs while
      - Measured from
    * - gap
-     - a later cell is held, except while a drain releases held cells from the expected one
+     - a later cell is held, except while a drain releases held cells from the expected one and
+       while a walk looks for the oldest held cell
      - the arrival of the oldest held cell
    * - open
      - a packet is open and nothing is held
@@ -195,30 +196,44 @@ the context continues at the first held cell. When the drain then stops at anoth
 held cell is already older than ``GAP_TIMEOUT``, that gap is skipped in the same decision and
 counted again, so every skipped gap counts one.
 
-The context records the lowest held cell while it is known, the run of consecutive held cells that
-ends at the highest held cell (the far run), one more run of consecutive held cells below it (the
-mid run), and the oldest arrival in each run. A held cell that extends neither run starts the mid
-run when there is none, and a cell held past the far run starts a new far run and turns the old
-one into the mid run. When a drain stops at a gap and the held count equals the cells of the two
-runs, the first held cell past the gap is the first cell of the lower run and the arrival of the
-oldest held cell is known. The timer then runs from that arrival, and the context skips to the run
-at once when a cell in the runs is already older than ``GAP_TIMEOUT``.
+The oldest held cell of a context is always its lowest held run start. A run start is a cell that
+was held past every other held cell of the context and not next to the highest of them, and its
+entry in the store is marked. Run starts arrive in the order of their sequence numbers, and a cell
+held below a run start arrived after it. The context records the lowest held cell while it is known, the run of
+consecutive held cells that ends at the highest held cell (the far run), one more run of
+consecutive held cells below it (the mid run), and the oldest arrival in each run. A held cell that
+extends neither run starts the mid run when there is none, and a cell held past the far run starts
+a new far run and turns the old one into the mid run.
 
-Otherwise a search looks up four sequence numbers a step until it finds the first held cell past
-the gap (see Carried scans). A step covers four sequence numbers, or one to three when an arrival
-of the context carries it, and a slice with no other operation takes the next step at once rather
-than wait for the step before to be decided. The timer keeps running, measured from the oldest
-arrival in the runs or from an older cell that a lookup found. With cells held outside the
-runs, this can be later than the arrival of the oldest held cell but is never earlier than the
-arrival of a held cell, so the timer never expires early. When it expires before the search ends,
-the gap is counted, cells that arrive behind the search are dropped as duplicates, and the context
-skips to the first held cell as soon as the search finds it.
+Each context also keeps two maps of 256 bits, one bit per block of 16 sequence numbers of the
+window: the blocks that hold a held cell and the blocks that hold a held run start. A bit is set
+when a cell is held and cleared when the expected cell leaves its block, so the maps are exact for
+every block past the one of the expected cell. The one exception is a cell held near the far edge
+of the window whose block wraps onto that of the expected cell, whose bit is kept.
+
+When a drain stops at a gap, the first held cell past the gap is the first one that its lookup
+found, or the first cell of the lower tracked run when the held count equals the cells of the two
+runs. Otherwise a walk looks it up: it finishes the block of the gap four sequence numbers a step,
+then jumps to the next block marked in the held map and steps through that block, so it takes at
+most eight steps. A step covers four sequence numbers, or one to three when an arrival of the
+context carries it, and a slice with no other operation takes the next step at once rather than
+wait for the step before to be decided. The gap timer runs during this walk. When it expires before
+the walk ends, the gap is counted, cells that arrive behind the walk are dropped as duplicates, and
+the context skips to the first held cell as soon as the walk finds it.
+
+When the drain released the oldest held cell, the timer takes the arrival of the first marked run
+start past the gap from the same lookup, or of the lower tracked run when the runs hold every cell
+left. Otherwise the timer stops, and a walk through the run start map finds that arrival in at most
+eight more steps, after the first held cell past the gap is known. So the timer never runs from a
+time later or earlier than the arrival of the oldest held cell, and the skip repeats at once over
+every further gap whose first held cell, found in the lookup, in the runs or by such a walk, is
+already older than ``GAP_TIMEOUT``.
 
 A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
-plus the timer bound above, when the first held cell past the gap is known or every held cell lies
-in the two runs. The scan that releases it follows within a few cycles. With held cells outside
-the runs, the decision can also wait for the search, which crosses the window in at most 1,024
-steps.
+plus the timer bound above. The scan that releases it follows within a few cycles. Only when a drain
+released the oldest held cell less than sixteen walk steps before the next oldest reached
+``GAP_TIMEOUT``, and neither that cell nor the first held cell past the gap was in its lookup or in
+the tracked runs, does the decision wait for those walks to end.
 
 The unit tests below hold cells near the far edge of the window while the gap below them fills in
 order from cycle 20, one cell every 3 or 4 cycles, some with one early pair swapped. S is the last

@@ -297,12 +297,7 @@ it runs in every CI pass without failing it.
   are dropped. A peer reset never waits for a purge walk, but each running walk takes
   one operation in three of its slice until it has found the held cells of its tag (at most 1,024
   steps), so arrivals of other contexts keep their rate beside one walk only up to two thirds of a
-  cell a cycle (`doc/reorder.rst`, Resets and resynchronization). A context tracks two runs of
-  held cells. When held cells past a gap lie outside them, the first is found by a search of up to
-  1,024 steps, and a gap timeout that expires before the search ends is decided when it ends. The
-  timer then also runs from the oldest arrival the context knows, which can be later than that of
-  the oldest held cell (`doc/reorder.rst`, Timers). In the unit tests such a search always ended
-  before the timeout.
+  cell a cycle (`doc/reorder.rst`, Resets and resynchronization).
 
 ## Layout
 
