@@ -545,13 +545,13 @@ async def gap_timer_edge_pair(dut):
     await fill_behind_edge(dut, "gap_timer_edge_pair", 2)
 
 
-async def fill_below_scattered(dut, name, offsets, spacing, swap):
+async def fill_below_scattered(dut, name, offsets, spacing, swap, arrivals=None):
     """Hold cells that are not one run, fill the gap below them in order, check the gap timeouts.
 
-    The held cells are given as offsets from the last delivered cell, in arrival order 3 cycles
-    apart. Every held cell must be decided within GAP_TIMEOUT of the oldest cell still held, plus
-    the timer bound of a context that expires alone, and GAP_TIMEOUTS must count one for each gap
-    the model skips."""
+    The held cells are given as offsets from the last delivered cell, in arrival order. They arrive
+    3 cycles apart, or at the given cycles from the first when arrivals is set. Every held cell
+    must be decided within GAP_TIMEOUT of the oldest cell still held, plus the timer bound of a
+    context that expires alone, and GAP_TIMEOUTS must count one for each gap the model skips."""
     bench = Bench(dut, name)
     await bench.start()
     contexts = CONTEXTS_FULL if int(dut.FULL_SIZE.value) else CONTEXTS_SMALL
@@ -560,17 +560,23 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap):
     source, tclass, first = 9, 5, bench.rng.randrange(SEQ_MOD)
     await start_context(bench, source, tclass, first)
 
-    # Send the held cells, then the rest of the window in order from cycle 20
+    # Send the held cells, and the rest of the window in order from cycle 20
     held = [bench.cell(source, tclass, first + offset, True, True) for offset in offsets]
     start = bench.cycle + 2
-    bench.send(held, at=start, spacing=3)
+    if arrivals is None:
+        arrivals = [3 * index for index in range(len(held))]
     fill = [bench.cell(source, tclass, first + offset, True, True)
             for offset in range(1, WINDOW) if offset not in offsets]
     if swap:
         fill[16], fill[17] = fill[17], fill[16]
-    bench.send(fill, at=start + 20, spacing=spacing)
-    dut._log.info("holding offsets %s, filling %d cells every %d cycles%s", offsets, len(fill),
-                  spacing, ", one early pair swapped" if swap else "")
+
+    # Merge both by time, because the testbench offers its schedule strictly in order
+    timed = [(start + arrival, cell) for arrival, cell in zip(arrivals, held)]
+    timed += [(start + 20 + spacing * index, cell) for index, cell in enumerate(fill)]
+    timed.sort(key=lambda item: item[0])
+    bench.schedule.extend(timed)
+    dut._log.info("holding offsets %s from cycles %s, filling %d cells every %d cycles%s", offsets,
+                  arrivals, len(fill), spacing, ", one early pair swapped" if swap else "")
     await bench.wait_sent(limit=2 * spacing * WINDOW)
     await bench.wait_cycles(bench.gap + 400)
 
@@ -580,6 +586,7 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap):
     for cell in held:
         assert cell.buffer in released, f"held seq {cell.seq} never released"
     windows = []
+    late = []
     for cell in held:
         left = released[cell.buffer]["cycle"]
         oldest = min(accepted[other.buffer] for other in held
@@ -587,14 +594,24 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap):
         waited = left - oldest
         dut._log.info("held seq %d released %d cycles after the oldest held cell was taken, "
                       "limit %d", cell.seq, waited, bench.gap + bound)
-        assert waited <= bench.gap + bound, (
-            f"held seq {cell.seq} released {waited} cycles after the oldest held cell was taken, "
-            f"limit {bench.gap + bound}")
+        if waited > bench.gap + bound:
+            late.append((waited, cell.seq))
         windows.append((accepted[cell.buffer] + bench.gap,
                         accepted[cell.buffer] + bench.gap + bound))
 
-    # Compare every cell taken clear of a timeout with the model
+    # Read the counters before any check, so that a failing run still reports them
     model = bench.model()
+    timeouts = await bench.read_register(REG_GAP_TIMEOUTS)
+    duplicates = await bench.read_register(REG_DUPLICATES)
+    dropped = sum(1 for item in released.values() if item["action"] == "drop")
+    dut._log.info("GAP_TIMEOUTS %d (model %d), DUPLICATES %d, %d cells dropped", timeouts,
+                  model.counts["gap_timeouts"], duplicates, dropped)
+    if late:
+        waited, seq = max(late)
+        raise AssertionError(f"{len(late)} held cells released late, seq {seq} {waited} cycles "
+                             f"after the oldest held cell was taken, limit {bench.gap + bound}")
+
+    # Compare every cell taken clear of a timeout with the model
     model_action = {buffer: action for action, _, buffer in model.releases if buffer is not None}
     compared = 0
     for buffer, item in released.items():
@@ -609,11 +626,6 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap):
                   len(released) - compared)
 
     # Count one gap timeout per skipped gap, and every dropped fill cell as a duplicate
-    timeouts = await bench.read_register(REG_GAP_TIMEOUTS)
-    duplicates = await bench.read_register(REG_DUPLICATES)
-    dropped = sum(1 for item in released.values() if item["action"] == "drop")
-    dut._log.info("GAP_TIMEOUTS %d (model %d), DUPLICATES %d, %d cells dropped", timeouts,
-                  model.counts["gap_timeouts"], duplicates, dropped)
     assert bench.event_counts[0] == model.counts["gap_timeouts"], (
         f"{bench.event_counts[0]} gap timeout events, model {model.counts['gap_timeouts']}")
     assert timeouts == model.counts["gap_timeouts"], (
