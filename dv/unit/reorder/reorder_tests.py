@@ -1155,3 +1155,48 @@ async def gap_skip_scattered(dut):
 async def gap_skip_scattered_far(dut):
     """Three cells held apart, the lowest beyond the reach of the walk before the timeout."""
     await fill_below_scattered(dut, "gap_skip_scattered_far", (WINDOW, 3501, 3001), 3, True)
+
+
+# Fails today, run as an expected failure by test_reorder.py
+@cocotb.test(skip=True)
+async def gap_skip_four_places(dut):
+    """Four cells held apart, two of them outside the tracked runs, skipped with four gap timeouts."""
+    await fill_below_scattered(dut, "gap_skip_four_places", (WINDOW, 3001, 2001, 1001), 3, True)
+
+
+# Fails today, run as an expected failure by test_reorder.py
+@cocotb.test(skip=True)
+async def gap_skip_many_places(dut):
+    """Twelve cells held at random places over the window, one in each twelfth, in random order."""
+    rng = random.Random("gap_skip_many_places")
+    width = WINDOW // 12
+    offsets = [width * index + rng.randint(2 if index == 0 else 1, width) for index in range(12)]
+    rng.shuffle(offsets)
+    await fill_below_scattered(dut, "gap_skip_many_places", tuple(offsets), 4, True)
+
+
+@cocotb.test()
+async def gap_timer_oldest_untracked(dut):
+    """The oldest cell left after the fill releases S + 20 has been pushed out of the tracked runs."""
+    # S + 1,001 arrives in cycle 3 and must be skipped to by cycle 1,703 plus the bound, although
+    # the three later cells arrive from cycle 600 on and take both runs
+    await fill_below_scattered(dut, "gap_timer_oldest_untracked", (20, 1001, 2001, 3001, WINDOW), 3,
+                               False, arrivals=(0, 3, 600, 900, 1000))
+
+
+# Fails today, run as an expected failure by test_reorder.py
+@cocotb.test(skip=True)
+async def gap_timer_oldest_in_middle(dut):
+    """The oldest cell left after the fill releases S + 400 is neither the lowest nor in a run."""
+    # S + 2,001 arrives in cycle 3, S + 1,001 below it in 600, and both runs are taken from cycle
+    # 900 on. The fill releases S + 400 in cycle 1,214, and the skip is due in cycle 1,703.
+    await fill_below_scattered(dut, "gap_timer_oldest_in_middle", (400, 2001, 1001, 3001, WINDOW), 3,
+                               False, arrivals=(0, 3, 600, 900, 1000))
+
+
+# Fails today, run as an expected failure by test_reorder.py
+@cocotb.test(skip=True)
+async def gap_skip_far_after_drain(dut):
+    """The fill releases the oldest held cell just before the next, 1,448 cells further on, times out."""
+    # The fill cell at S + 552 arrives in cycle 1,673, 30 cycles before S + 2,001 times out
+    await fill_below_scattered(dut, "gap_skip_far_after_drain", (553, 2001, 3001, WINDOW), 3, False)
