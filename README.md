@@ -301,8 +301,11 @@ it runs in every CI pass without failing it.
   held cells. When held cells past a gap lie outside them, the first is found by a search of up to
   1,024 steps, and a gap timeout that expires before the search ends is decided when it ends. The
   timer then also runs from the oldest arrival the context knows, which can be later than that of
-  the oldest held cell (`doc/reorder.rst`, Timers). In the unit tests such a search always ended
-  before the timeout.
+  the oldest held cell (`doc/reorder.rst`, Timers). Four reorder unit tests fail on this at both
+  sizes, releasing a held cell 239 to 929 cycles past its limit (strict expected failures). In
+  `gap_skip_four_places`, `gap_skip_many_places` and `gap_skip_far_after_drain` the search ends
+  after the timeout, and in `gap_timer_oldest_in_middle` the timer runs from an arrival about 600
+  cycles after that of the oldest held cell.
 
 ## Layout
 
