@@ -1157,15 +1157,13 @@ async def gap_skip_scattered_far(dut):
     await fill_below_scattered(dut, "gap_skip_scattered_far", (WINDOW, 3501, 3001), 3, True)
 
 
-# Fails today, run as an expected failure by test_reorder.py
-@cocotb.test(skip=True)
+@cocotb.test()
 async def gap_skip_four_places(dut):
     """Four cells held apart, two of them outside the tracked runs, skipped with four gap timeouts."""
     await fill_below_scattered(dut, "gap_skip_four_places", (WINDOW, 3001, 2001, 1001), 3, True)
 
 
-# Fails today, run as an expected failure by test_reorder.py
-@cocotb.test(skip=True)
+@cocotb.test()
 async def gap_skip_many_places(dut):
     """Twelve cells held at random places over the window, one in each twelfth, in random order."""
     rng = random.Random("gap_skip_many_places")
@@ -1184,8 +1182,7 @@ async def gap_timer_oldest_untracked(dut):
                                False, arrivals=(0, 3, 600, 900, 1000))
 
 
-# Fails today, run as an expected failure by test_reorder.py
-@cocotb.test(skip=True)
+@cocotb.test()
 async def gap_timer_oldest_in_middle(dut):
     """The oldest cell left after the fill releases S + 400 is neither the lowest nor in a run."""
     # S + 2,001 arrives in cycle 3, S + 1,001 below it in 600, and both runs are taken from cycle
@@ -1194,8 +1191,7 @@ async def gap_timer_oldest_in_middle(dut):
                                False, arrivals=(0, 3, 600, 900, 1000))
 
 
-# Fails today, run as an expected failure by test_reorder.py
-@cocotb.test(skip=True)
+@cocotb.test()
 async def gap_skip_far_after_drain(dut):
     """The fill releases the oldest held cell just before the next, 1,448 cells further on, times out."""
     # The fill cell at S + 552 arrives in cycle 1,673, 30 cycles before S + 2,001 times out
