@@ -104,7 +104,8 @@ def crafted_payload(seq):
 
 def reference_run(env, start, arrivals, gap_timeout, end):
     """Replay the arrivals at A into the reference model. Return its deliveries, the cycle in
-    which each held cell was decided, the cycles of its gap skips and its counters."""
+    which each held cell was decided with the arrival of the oldest cell then held, the cycles of
+    its gap skips and its counters."""
     model = AdapterModel(A, env.config)
     model.config = dataclasses.replace(env.config, timers=dict(env.config.timers,
                                                                 gap_timeout=gap_timeout))
@@ -116,22 +117,24 @@ def reference_run(env, start, arrivals, gap_timeout, end):
         by_cycle.setdefault(cycle, []).append(cell)
     first = min(by_cycle)
     decided = {}
+    oldest = {}
     skips = []
     for now in range(first, end):
-        held = set(context.held)
+        held = dict(context.held)
         timeouts = model.counters["gap_timeouts"]
         for cell in by_cycle.get(now, []):
             model.reorder(cell.copy(), now)
         model.run_timers(now)
-        for seq in held - set(context.held):
+        for seq in held.keys() - context.held.keys():
             decided[seq] = now
+            oldest[seq] = min(arrival for _, arrival in held.values())
         skips += [now] * (model.counters["gap_timeouts"] - timeouts)
     delivered = [int.from_bytes(item.data[:4], "little") for item in model.delivered]
-    return delivered, decided, skips, model.counters
+    return delivered, decided, oldest, skips, model.counters
 
 
 async def gap_run(dut, case):
-    """Cells of one context held at two places of the window while the gap fills in order.
+    """Cells of one context held at several places of the window while the gap fills in order.
 
     The gap timer runs from the arrival of the oldest held cell, also while the receiver looks
     for the first held cell past the gap, and at GAP_TIMEOUT the context skips every gap whose
@@ -162,14 +165,16 @@ async def gap_run(dut, case):
     watch = OutputWatch(env, PEER, GAP_CLASS)
     before = await env.counters(rtl_a)
 
-    # Plan two held cells 3 cycles apart, then the fill from S + 1 one cell a period
-    first, second, period = case["first"], case["second"], case["period"]
-    held = (first, second)
+    # Plan the held cells at their cycles and the fill from S + 1 one cell a period
+    period = case["period"]
+    held = [offset for _, offset in case["held"]]
     fill = [offset for offset in range(1, max(held)) if offset not in held]
-    schedule = [(0, first), (3, second)]
+    schedule = [(cycle, offset) for cycle, offset in case["held"]]
     schedule += [(FILL_START + period * index, offset) for index, offset in enumerate(fill)]
-    env.log.info(f"S = {last}: held S + {first} at cycle 0 and S + {second} at cycle 3, fill of "
-                 f"{len(fill)} cells from S + 1 to S + {fill[-1]} one every {period} cycles")
+    schedule.sort(key=lambda item: item[0])
+    places = ", ".join(f"S + {offset} at cycle {cycle}" for cycle, offset in case["held"])
+    env.log.info(f"S = {last}: held {places}, fill of {len(fill)} cells from S + 1 to "
+                 f"S + {fill[-1]} one every {period} cycles")
 
     # Record the arrival of each crafted cell, its last word on A's link
     arrivals = {}
@@ -204,9 +209,9 @@ async def gap_run(dut, case):
 
     # Replay the same arrivals into the reference model
     start = (last + 1) & 0xFFFF
-    expected, decided, skips, counters = reference_run(env, start, arrivals, timeout, end)
+    expected, decided, oldest, skips, counters = reference_run(env, start, arrivals, timeout,
+                                                               end)
     assert skips, "the reference model skipped no gap"
-    skip_at = skips[0]
     env.log.info(f"the model skips {len(skips)} gaps at cycles {skips}, "
                  f"{counters['duplicates']} duplicates")
 
@@ -236,35 +241,39 @@ async def gap_run(dut, case):
         rank = sum(1 for other in held if decided.get((last + other) & 0xFFFF) == decided[seq]
                    and other < offset)
         limit = decided[seq] + bound + rank
+        since = oldest[seq]
         if seq not in seen:
             problems.append(f"S + {offset} (arrived at cycle {arrival}) not delivered by cycle "
                             f"{end}, the model decided it at {decided[seq]}, limit {limit}")
         elif seen[seq] > limit:
-            problems.append(f"S + {offset} left {seen[seq] - arrival} cycles after its arrival, "
-                            f"limit {limit - arrival} (the model decided it after "
-                            f"{decided[seq] - arrival})")
+            problems.append(f"S + {offset} left {seen[seq] - arrival} cycles after its arrival "
+                            f"and {seen[seq] - since} after the oldest held cell, limit "
+                            f"{limit - since} (the model decided it after {decided[seq] - since})")
         else:
-            env.log.info(f"S + {offset} left {seen[seq] - arrival} cycles after its arrival, "
-                         f"limit {limit - arrival}")
+            env.log.info(f"S + {offset} left {seen[seq] - arrival} cycles after its arrival "
+                         f"and {seen[seq] - since} after the oldest held cell, limit "
+                         f"{limit - since}")
 
-    # Check the fill cells. Those that arrived before the model's skip are delivered, those that
-    # arrived more than the decision bound after it are duplicates, and in between either.
+    # Check the fill cells against the model. A cell that arrived within the decision bound
+    # after one of the model's skips can go either way.
     window = alone_bound(env.config.size["contexts"]) + RELEASE_SCAN
     missing = []
     kept = []
     for offset in fill:
         seq = (last + offset) & 0xFFFF
         cycle = arrivals[seq][0]
-        if cycle < skip_at and seq not in seen:
+        if any(skip <= cycle <= skip + window for skip in skips):
+            continue
+        if seq in model_seqs and seq not in seen:
             missing.append(offset)
-        if cycle > skip_at + window and seq in seen and seq not in model_seqs:
+        if seq not in model_seqs and seq in seen:
             kept.append(offset)
     if missing:
-        problems.append(f"{len(missing)} fill cells that arrived before the skip were not "
-                        f"delivered, S + {missing[0]} to S + {missing[-1]}")
+        problems.append(f"{len(missing)} fill cells that the model delivers were not delivered, "
+                        f"S + {missing[0]} to S + {missing[-1]}")
     if kept:
-        problems.append(f"{len(kept)} fill cells that arrived more than {window} cycles after "
-                        f"their gap was skipped were delivered, S + {kept[0]} to S + {kept[-1]}")
+        problems.append(f"{len(kept)} fill cells that the model drops as duplicates were "
+                        f"delivered, S + {kept[0]} to S + {kept[-1]}")
     late = sum(1 for offset in fill if (last + offset) & 0xFFFF not in seen)
     gap_timeouts = after["gap_timeouts"] - before["gap_timeouts"]
     duplicates = after["duplicates"] - before["duplicates"]
@@ -291,7 +300,8 @@ def gap_test(case):
     return cocotb.test(name=case["name"])(run)
 
 
-for gap_case in CASES["held_run"] + CASES["held_apart"] + CASES["held_after_run"]:
+for gap_case in (CASES["held_run"] + CASES["held_apart"] + CASES["held_after_run"]
+                 + CASES["held_places"]):
     globals()[gap_case["name"]] = gap_test(gap_case)
 
 
