@@ -114,13 +114,14 @@ class HeldEnv(PerfEnv):
 
 
 class HeldRun:
-    """One context of the peer toward A: its start cell, two held cells, the in-order fill that
+    """One context of the peer toward A: its start cell, the held cells, the in-order fill that
     leaves them out, and two cells past the window edge."""
 
     def __init__(self, env, case, index):
         self.env = env
         self.name = case["name"]
         self.held = list(case["held"])
+        self.delays = list(case.get("delays", [0, HELD_SPACING]))
         self.spacing = case["spacing"]
         self.start_seq = case["start"]
         self.tclass = case["tclass"]
@@ -153,7 +154,7 @@ class HeldRun:
         self.start = start
         offsets = range(1, WINDOW_EDGE + 1 + TAIL_CELLS)
         cells = {offset: self.craft(offset) for offset in offsets}
-        times = {self.held[0]: start, self.held[1]: start + HELD_SPACING}
+        times = {offset: start + delay for offset, delay in zip(self.held, self.delays)}
         when = start + FILL_DELAY
         for offset in offsets:
             if offset in times:
@@ -228,6 +229,12 @@ def expected_outcomes(config, arrivals):
     return outcomes
 
 
+def oldest_held(arrived, released, when):
+    """Arrival of the oldest cell that the model holds in cycle when."""
+    return min(arrived[offset] for offset, time in released.items()
+               if arrived[offset] <= when <= time and arrived[offset] < time)
+
+
 def describe(offsets):
     return ", ".join(f"S + {offset}" for offset in offsets)
 
@@ -280,8 +287,13 @@ def judge_run(env, run):
             continue
         since = left - arrived[offset]
         model_since = due - arrived[offset]
-        figures.append(f"S + {offset} left {since} cycles after it arrived (model "
-                       f"{model_since}, limit {model_since + HELD_ALLOWANCE})")
+        figure = (f"S + {offset} left {since} cycles after it arrived (model {model_since}, "
+                  f"limit {model_since + HELD_ALLOWANCE})")
+        oldest = oldest_held(arrived, first, due)
+        if oldest < arrived[offset]:
+            figure += (f", {left - oldest} after the oldest held cell (limit "
+                       f"{due - oldest + HELD_ALLOWANCE})")
+        figures.append(figure)
         if left > due + HELD_ALLOWANCE:
             faults.append(f"{run.name}: S + {offset} left {left - due} cycles after the model's "
                           f"decision, {HELD_ALLOWANCE} allowed ({since} cycles after it "
@@ -386,6 +398,12 @@ async def held_far_cells(dut):
 async def held_near_cells(dut):
     """A near S + m and then S + 4,096 held while the gap fills in order up to S + m."""
     await held_cells(dut, "near")
+
+
+@cocotb.test()
+async def held_scattered_cells(dut):
+    """Cells held at four or five places of the window while the gap fills in order."""
+    await held_cells(dut, "scattered")
 
 
 class CreditGate:
