@@ -302,7 +302,10 @@ it runs in every CI pass without failing it.
   1,024 steps, and a gap timeout that expires before the search ends is decided when it ends. The
   timer then also runs from the oldest arrival the context knows, which can be later than that of
   the oldest held cell (`doc/reorder.rst`, Timers). In the unit tests such a search always ended
-  before the timeout.
+  before the timeout. At the top level with cells held at four or five places it does not: held
+  cells leave up to 2,078 cycles after the oldest held cell arrived at `SIZE_LAYOUT` (limit 1,766,
+  `gap_four_places`) and up to 4,330 at full size (limit 1,877, `held_scattered_cells`), with
+  `GAP_TIMEOUTS` as the model counts (`dv/README.rst`).
 
 ## Layout
 
