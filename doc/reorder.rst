@@ -230,10 +230,12 @@ every further gap whose first held cell, found in the lookup, in the runs or by 
 already older than ``GAP_TIMEOUT``.
 
 A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
-plus the timer bound above. The scan that releases it follows within a few cycles. Only when a drain
-released the oldest held cell less than sixteen walk steps before the next oldest reached
-``GAP_TIMEOUT``, and neither that cell nor the first held cell past the gap was in its lookup or in
-the tracked runs, does the decision wait for those walks to end.
+plus the timer bound above. The scan that releases it follows within a few cycles. When the skip
+repeats over further gaps, each further gap is skipped at most one walk of eight steps after the
+skip before it, and in the same step when its first held cell is in the lookup or in the tracked
+runs. Only when a drain released the oldest held cell less than sixteen walk steps before the next
+oldest reached ``GAP_TIMEOUT``, and neither that cell nor the first held cell past the gap was in
+its lookup or in the tracked runs, does the decision also wait for those walks to end.
 
 The unit tests below hold cells at places up to the far edge of the window while the gap below
 them fills in order from cycle 20, one cell every 3 or 4 cycles, some with one early pair swapped.
@@ -241,7 +243,9 @@ The held cells arrive 3 cycles apart from cycle 0 unless the table gives their c
 parentheses. S is the last delivered sequence number and ``GAP_TIMEOUT`` is 1,700. Each held cell
 must be released within 1,723 cycles at ``SIZE_SMALL`` and 1,843 at ``SIZE_FULL`` of the arrival
 of the oldest cell still held, which adds the bound of a context that expires alone and 8 cycles
-of pipeline, and ``GAP_TIMEOUTS`` must match the model. The table gives the last release.
+of pipeline, plus 24 cycles (a walk of eight steps, one step in three cycles) for each held cell
+released after the timeout before it. ``GAP_TIMEOUTS`` must match the model. The table gives the
+last release.
 
 .. list-table::
    :header-rows: 1
@@ -304,15 +308,15 @@ of pipeline, and ``GAP_TIMEOUTS`` must match the model. The table gives the last
      - S + 4,096, S + 3,001, S + 2,001, S + 1,001
      - 3 cycles, pair swapped
      - 4
-     - 2,058
-     - 2,082
+     - 1,737
+     - 1,752
    * - ``gap_skip_many_places``
      - S plus 3,167, 1,244, 2,871, 1,515, 3,994, 2,586, 1,988, 590, 308, 772, 3,479 and
        2,371
      - 4 cycles, pair swapped
      - 11
-     - 2,647
-     - 2,666
+     - 1,814
+     - 1,846
    * - ``gap_timer_oldest_untracked``
      - S + 20 (0), S + 1,001 (3), S + 2,001 (600), S + 3,001 (900), S + 4,096 (1,000)
      - 3 cycles
@@ -323,23 +327,15 @@ of pipeline, and ``GAP_TIMEOUTS`` must match the model. The table gives the last
      - S + 400 (0), S + 2,001 (3), S + 1,001 (600), S + 3,001 (900), S + 4,096 (1,000)
      - 3 cycles
      - 4
-     - 2,652
-     - 2,649
+     - 1,730
+     - 1,762
    * - ``gap_skip_far_after_drain``
      - S + 553, S + 2,001, S + 3,001, S + 4,096
      - 3 cycles
      - 3
-     - 2,163
-     - 2,166
+     - 1,718
+     - 1,734
 
-Four of these tests fail at both sizes and run as strict expected failures. In
-``gap_skip_four_places`` and ``gap_skip_many_places`` the skip to a held cell outside the two runs
-waits for the search, which ends after the timeout. In ``gap_skip_far_after_drain`` the fill
-releases S + 553 about 25 cycles before S + 2,001 times out, and the search then has to cross
-1,448 sequence numbers. In ``gap_timer_oldest_in_middle`` the oldest cell left after the fill
-releases S + 400 is S + 2,001, which is neither the lowest held cell nor in a run, and the timer
-runs from the arrival of S + 1,001 in cycle 600 instead. ``GAP_TIMEOUTS`` matches the model in
-all of them.
 
 On an open timeout the open packet is discarded and ``OPEN_TIMEOUTS`` counts one. The expected
 sequence number is kept.
@@ -567,16 +563,14 @@ until the engine has written its copy.
        the gap fills in order, are decided within the same bound with three gap timeouts
    * - ``gap_skip_four_places``, ``gap_skip_many_places``
      - four cells, or twelve at random places over the window, held apart while the gap fills in
-       order, are decided within the same bound with the gap timeouts of the model (expected
-       failures)
+       order, are decided within the same bound, plus one walk for each further gap skipped, with
+       the gap timeouts of the model
    * - ``gap_timer_oldest_untracked``, ``gap_timer_oldest_in_middle``
      - the fill releases the oldest held cell, and the oldest cell left was pushed out of the two
        tracked runs by later arrivals. It is decided within the same bound from its own arrival
-       (the second is an expected failure)
    * - ``gap_skip_far_after_drain``
      - the fill releases the oldest held cell about 25 cycles before the next oldest, 1,448 cells
        further on and outside the runs, times out. That cell is decided within the same bound
-       (expected failure)
    * - ``slow_open_packet``
      - a packet sent slower than the gap timeout is kept, a stalled packet times out and its late
        end is dropped

@@ -29,6 +29,9 @@ CONTEXTS_SMALL = 128
 CONTEXTS_FULL = 2048
 TIMER_TURN = 4
 PIPELINE_CYCLES = 8
+# A further gap skipped at once waits for at most one walk of eight steps, each queued three cycles
+# after the one before (reorder guide, Timers)
+WALK_CYCLES = 8 * 3
 
 
 def pack_meta(cell):
@@ -592,10 +595,15 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap, arrivals=None)
         oldest = min(accepted[other.buffer] for other in held
                      if released[other.buffer]["cycle"] >= left)
         waited = left - oldest
+
+        # Allow one walk for every gap skipped before this one since the timeout
+        skipped = sum(1 for other in held
+                      if oldest + bench.gap <= released[other.buffer]["cycle"] < left)
+        limit = bench.gap + bound + WALK_CYCLES * skipped
         dut._log.info("held seq %d released %d cycles after the oldest held cell was taken, "
-                      "limit %d", cell.seq, waited, bench.gap + bound)
-        if waited > bench.gap + bound:
-            late.append((waited, cell.seq))
+                      "limit %d after %d skips", cell.seq, waited, limit, skipped)
+        if waited > limit:
+            late.append((waited, cell.seq, limit))
         windows.append((accepted[cell.buffer] + bench.gap,
                         accepted[cell.buffer] + bench.gap + bound))
 
@@ -607,9 +615,9 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap, arrivals=None)
     dut._log.info("GAP_TIMEOUTS %d (model %d), DUPLICATES %d, %d cells dropped", timeouts,
                   model.counts["gap_timeouts"], duplicates, dropped)
     if late:
-        waited, seq = max(late)
+        waited, seq, limit = max(late)
         raise AssertionError(f"{len(late)} held cells released late, seq {seq} {waited} cycles "
-                             f"after the oldest held cell was taken, limit {bench.gap + bound}")
+                             f"after the oldest held cell was taken, limit {limit}")
 
     # Compare every cell taken clear of a timeout with the model
     model_action = {buffer: action for action, _, buffer in model.releases if buffer is not None}
