@@ -323,6 +323,12 @@ last release.
      - 4
      - 1,715
      - 1,762
+   * - ``gap_timer_oldest_untracked_far``
+     - S + 20 (0), S + 3,001 (3), S + 3,501 (600), S + 4,001 (900), S + 4,096 (1,000)
+     - 3 cycles
+     - 4
+     - 1,715
+     - 1,762
    * - ``gap_timer_oldest_in_middle``
      - S + 400 (0), S + 2,001 (3), S + 1,001 (600), S + 3,001 (900), S + 4,096 (1,000)
      - 3 cycles
@@ -565,7 +571,7 @@ until the engine has written its copy.
      - four cells, or twelve at random places over the window, held apart while the gap fills in
        order, are decided within the same bound, plus one walk for each further gap skipped, with
        the gap timeouts of the model
-   * - ``gap_timer_oldest_untracked``, ``gap_timer_oldest_in_middle``
+   * - ``gap_timer_oldest_untracked``, ``_far``, ``gap_timer_oldest_in_middle``
      - the fill releases the oldest held cell, and the oldest cell left was pushed out of the two
        tracked runs by later arrivals. It is decided within the same bound from its own arrival
    * - ``gap_skip_far_after_drain``

@@ -1191,6 +1191,13 @@ async def gap_timer_oldest_untracked(dut):
 
 
 @cocotb.test()
+async def gap_timer_oldest_untracked_far(dut):
+    """The same with the three later cells close to S + 3,001, so every held cell lies far past S + 20."""
+    await fill_below_scattered(dut, "gap_timer_oldest_untracked_far", (20, 3001, 3501, 4001, WINDOW),
+                               3, False, arrivals=(0, 3, 600, 900, 1000))
+
+
+@cocotb.test()
 async def gap_timer_oldest_in_middle(dut):
     """The oldest cell left after the fill releases S + 400 is neither the lowest nor in a run."""
     # S + 2,001 arrives in cycle 3, S + 1,001 below it in 600, and both runs are taken from cycle

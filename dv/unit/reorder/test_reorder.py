@@ -30,7 +30,8 @@ def test_reorder_full_size():
                   "gap_timer_edge_pair", "gap_skip_below_edge", "gap_skip_below_edge_far",
                   "gap_skip_after_drain", "gap_skip_after_drain_late", "gap_skip_scattered",
                   "gap_skip_scattered_far", "gap_skip_four_places", "gap_skip_many_places",
-                  "gap_timer_oldest_untracked", "gap_timer_oldest_in_middle",
+                  "gap_timer_oldest_untracked", "gap_timer_oldest_untracked_far",
+                  "gap_timer_oldest_in_middle",
                   "gap_skip_far_after_drain", "peer_reset_overtake", "peer_reset_burst",
                   "hot_context", "line_rate_skew", "sustained_rate_spread"],
     )
