@@ -29,6 +29,9 @@ CONTEXTS_SMALL = 128
 CONTEXTS_FULL = 2048
 TIMER_TURN = 4
 PIPELINE_CYCLES = 8
+# A further gap skipped at once waits for at most one walk of eight steps, each queued three cycles
+# after the one before (reorder guide, Timers)
+WALK_CYCLES = 8 * 3
 
 
 def pack_meta(cell):
@@ -545,13 +548,13 @@ async def gap_timer_edge_pair(dut):
     await fill_behind_edge(dut, "gap_timer_edge_pair", 2)
 
 
-async def fill_below_scattered(dut, name, offsets, spacing, swap):
+async def fill_below_scattered(dut, name, offsets, spacing, swap, arrivals=None):
     """Hold cells that are not one run, fill the gap below them in order, check the gap timeouts.
 
-    The held cells are given as offsets from the last delivered cell, in arrival order 3 cycles
-    apart. Every held cell must be decided within GAP_TIMEOUT of the oldest cell still held, plus
-    the timer bound of a context that expires alone, and GAP_TIMEOUTS must count one for each gap
-    the model skips."""
+    The held cells are given as offsets from the last delivered cell, in arrival order. They arrive
+    3 cycles apart, or at the given cycles from the first when arrivals is set. Every held cell
+    must be decided within GAP_TIMEOUT of the oldest cell still held, plus the timer bound of a
+    context that expires alone, and GAP_TIMEOUTS must count one for each gap the model skips."""
     bench = Bench(dut, name)
     await bench.start()
     contexts = CONTEXTS_FULL if int(dut.FULL_SIZE.value) else CONTEXTS_SMALL
@@ -560,17 +563,23 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap):
     source, tclass, first = 9, 5, bench.rng.randrange(SEQ_MOD)
     await start_context(bench, source, tclass, first)
 
-    # Send the held cells, then the rest of the window in order from cycle 20
+    # Send the held cells, and the rest of the window in order from cycle 20
     held = [bench.cell(source, tclass, first + offset, True, True) for offset in offsets]
     start = bench.cycle + 2
-    bench.send(held, at=start, spacing=3)
+    if arrivals is None:
+        arrivals = [3 * index for index in range(len(held))]
     fill = [bench.cell(source, tclass, first + offset, True, True)
             for offset in range(1, WINDOW) if offset not in offsets]
     if swap:
         fill[16], fill[17] = fill[17], fill[16]
-    bench.send(fill, at=start + 20, spacing=spacing)
-    dut._log.info("holding offsets %s, filling %d cells every %d cycles%s", offsets, len(fill),
-                  spacing, ", one early pair swapped" if swap else "")
+
+    # Merge both by time, because the testbench offers its schedule strictly in order
+    timed = [(start + arrival, cell) for arrival, cell in zip(arrivals, held)]
+    timed += [(start + 20 + spacing * index, cell) for index, cell in enumerate(fill)]
+    timed.sort(key=lambda item: item[0])
+    bench.schedule.extend(timed)
+    dut._log.info("holding offsets %s from cycles %s, filling %d cells every %d cycles%s", offsets,
+                  arrivals, len(fill), spacing, ", one early pair swapped" if swap else "")
     await bench.wait_sent(limit=2 * spacing * WINDOW)
     await bench.wait_cycles(bench.gap + 400)
 
@@ -580,21 +589,37 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap):
     for cell in held:
         assert cell.buffer in released, f"held seq {cell.seq} never released"
     windows = []
+    late = []
     for cell in held:
         left = released[cell.buffer]["cycle"]
         oldest = min(accepted[other.buffer] for other in held
                      if released[other.buffer]["cycle"] >= left)
         waited = left - oldest
+
+        # Allow one walk for every gap skipped before this one since the timeout
+        skipped = sum(1 for other in held
+                      if oldest + bench.gap <= released[other.buffer]["cycle"] < left)
+        limit = bench.gap + bound + WALK_CYCLES * skipped
         dut._log.info("held seq %d released %d cycles after the oldest held cell was taken, "
-                      "limit %d", cell.seq, waited, bench.gap + bound)
-        assert waited <= bench.gap + bound, (
-            f"held seq {cell.seq} released {waited} cycles after the oldest held cell was taken, "
-            f"limit {bench.gap + bound}")
+                      "limit %d after %d skips", cell.seq, waited, limit, skipped)
+        if waited > limit:
+            late.append((waited, cell.seq, limit))
         windows.append((accepted[cell.buffer] + bench.gap,
                         accepted[cell.buffer] + bench.gap + bound))
 
-    # Compare every cell taken clear of a timeout with the model
+    # Read the counters before any check, so that a failing run still reports them
     model = bench.model()
+    timeouts = await bench.read_register(REG_GAP_TIMEOUTS)
+    duplicates = await bench.read_register(REG_DUPLICATES)
+    dropped = sum(1 for item in released.values() if item["action"] == "drop")
+    dut._log.info("GAP_TIMEOUTS %d (model %d), DUPLICATES %d, %d cells dropped", timeouts,
+                  model.counts["gap_timeouts"], duplicates, dropped)
+    if late:
+        waited, seq, limit = max(late)
+        raise AssertionError(f"{len(late)} held cells released late, seq {seq} {waited} cycles "
+                             f"after the oldest held cell was taken, limit {limit}")
+
+    # Compare every cell taken clear of a timeout with the model
     model_action = {buffer: action for action, _, buffer in model.releases if buffer is not None}
     compared = 0
     for buffer, item in released.items():
@@ -609,11 +634,6 @@ async def fill_below_scattered(dut, name, offsets, spacing, swap):
                   len(released) - compared)
 
     # Count one gap timeout per skipped gap, and every dropped fill cell as a duplicate
-    timeouts = await bench.read_register(REG_GAP_TIMEOUTS)
-    duplicates = await bench.read_register(REG_DUPLICATES)
-    dropped = sum(1 for item in released.values() if item["action"] == "drop")
-    dut._log.info("GAP_TIMEOUTS %d (model %d), DUPLICATES %d, %d cells dropped", timeouts,
-                  model.counts["gap_timeouts"], duplicates, dropped)
     assert bench.event_counts[0] == model.counts["gap_timeouts"], (
         f"{bench.event_counts[0]} gap timeout events, model {model.counts['gap_timeouts']}")
     assert timeouts == model.counts["gap_timeouts"], (
@@ -1143,3 +1163,51 @@ async def gap_skip_scattered(dut):
 async def gap_skip_scattered_far(dut):
     """Three cells held apart, the lowest beyond the reach of the walk before the timeout."""
     await fill_below_scattered(dut, "gap_skip_scattered_far", (WINDOW, 3501, 3001), 3, True)
+
+
+@cocotb.test()
+async def gap_skip_four_places(dut):
+    """Four cells held apart, two of them outside the tracked runs, skipped with four gap timeouts."""
+    await fill_below_scattered(dut, "gap_skip_four_places", (WINDOW, 3001, 2001, 1001), 3, True)
+
+
+@cocotb.test()
+async def gap_skip_many_places(dut):
+    """Twelve cells held at random places over the window, one in each twelfth, in random order."""
+    rng = random.Random("gap_skip_many_places")
+    width = WINDOW // 12
+    offsets = [width * index + rng.randint(2 if index == 0 else 1, width) for index in range(12)]
+    rng.shuffle(offsets)
+    await fill_below_scattered(dut, "gap_skip_many_places", tuple(offsets), 4, True)
+
+
+@cocotb.test()
+async def gap_timer_oldest_untracked(dut):
+    """The oldest cell left after the fill releases S + 20 has been pushed out of the tracked runs."""
+    # S + 1,001 arrives in cycle 3 and must be skipped to by cycle 1,703 plus the bound, although
+    # the three later cells arrive from cycle 600 on and take both runs
+    await fill_below_scattered(dut, "gap_timer_oldest_untracked", (20, 1001, 2001, 3001, WINDOW), 3,
+                               False, arrivals=(0, 3, 600, 900, 1000))
+
+
+@cocotb.test()
+async def gap_timer_oldest_untracked_far(dut):
+    """The same with the three later cells close to S + 3,001, so every held cell lies far past S + 20."""
+    await fill_below_scattered(dut, "gap_timer_oldest_untracked_far", (20, 3001, 3501, 4001, WINDOW),
+                               3, False, arrivals=(0, 3, 600, 900, 1000))
+
+
+@cocotb.test()
+async def gap_timer_oldest_in_middle(dut):
+    """The oldest cell left after the fill releases S + 400 is neither the lowest nor in a run."""
+    # S + 2,001 arrives in cycle 3, S + 1,001 below it in 600, and both runs are taken from cycle
+    # 900 on. The fill releases S + 400 in cycle 1,214, and the skip is due in cycle 1,703.
+    await fill_below_scattered(dut, "gap_timer_oldest_in_middle", (400, 2001, 1001, 3001, WINDOW), 3,
+                               False, arrivals=(0, 3, 600, 900, 1000))
+
+
+@cocotb.test()
+async def gap_skip_far_after_drain(dut):
+    """The fill releases the oldest held cell just before the next, 1,448 cells further on, times out."""
+    # The fill cell at S + 552 arrives in cycle 1,673, 30 cycles before S + 2,001 times out
+    await fill_below_scattered(dut, "gap_skip_far_after_drain", (553, 2001, 3001, WINDOW), 3, False)
