@@ -467,8 +467,8 @@ The gap timer of a context runs only while a later cell is held, and is measured
 of the oldest held cell, also while the receiver is still looking for the first held cell past the
 gap. When it reaches ``GAP_TIMEOUT`` the missing cells are declared lost: the open packet is
 discarded, held cells up to the next start of packet are dropped, and the context continues at the
-first held cell. The skip repeats at once over every further gap whose held cell
-is also older than the timeout, so a run of losses from one link fault costs one timeout. The
+first held cell. The skip repeats at once over every further gap with a held cell past it that is
+also older than the timeout, so a run of losses from one link fault costs one timeout. The
 reorder guide (Timers) gives the cycles from the timeout to the decision.
 
 A packet that is open with nothing held is discarded after ``OPEN_TIMEOUT`` since its last

@@ -225,9 +225,9 @@ When the drain released the oldest held cell, the timer takes the arrival of the
 start past the gap from the same lookup, or of the lower tracked run when the runs hold every cell
 left. Otherwise the timer stops, and a walk through the run start map finds that arrival in at most
 eight more steps, after the first held cell past the gap is known. So the timer never runs from a
-time later or earlier than the arrival of the oldest held cell, and the skip repeats at once over
-every further gap whose first held cell, found in the lookup, in the runs or by such a walk, is
-already older than ``GAP_TIMEOUT``.
+time later or earlier than the arrival of the oldest held cell. The skip repeats at once over every
+further gap while the oldest held cell is still held and older than ``GAP_TIMEOUT``, because its
+timer would expire again at once, and over a gap whose first held cell is itself that old.
 
 A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
 plus the timer bound above. The scan that releases it follows within a few cycles. When the skip

@@ -218,6 +218,7 @@ module afa_reorder_decide
   logic is_start;
   logic seek_step;
   logic start_found;
+  logic oldest_old;
   logic [TIME_W-1:0] start_stamp;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
@@ -303,6 +304,7 @@ module afa_reorder_decide
     is_start = 1'b0;
     seek_step = 1'b0;
     start_found = 1'b0;
+    oldest_old = 1'b0;
     start_stamp = '0;
     beyond_before_sop = 1'b0;
     owner_gone = 1'b0;
@@ -738,9 +740,12 @@ module afa_reorder_decide
         beyond_before_sop = ctx.sop_known && !seq_newer(tracked_seq, ctx.first_sop);
       end
 
-      // Skip at once when a cell left is past the timeout. Gaps before the first held sop of a
-      // resynchronized start are skipped without a timeout.
-      skip_now = beyond_found && (beyond_old || tracked_old || beyond_before_sop || ctx.lapsed);
+      // Skip at once when a cell left is past the timeout, and also when the oldest held cell is
+      // still held and its timer has run out, as that timer would expire again at once. Gaps
+      // before the first held sop of a resynchronized start are skipped without a timeout.
+      oldest_old = ctx.oldest_known && !owner_gone && elapsed(ctx.stamp, now, TIME_W'(gap_timeout));
+      skip_now = beyond_found && (beyond_old || tracked_old || beyond_before_sop || ctx.lapsed
+          || oldest_old);
 
       // Keep the arrival of the oldest held cell, which is the lowest held run start. Once a drain
       // has released it, take the first run start past the gap from this lookup, or from the runs
@@ -765,11 +770,20 @@ module afa_reorder_decide
         ctx.next_known = 1'b0;
         ctx.lapsed = 1'b0;
       end else if (seek_step) begin
-        // Look on for the oldest held cell from the next marked block
+        // Look on for the oldest held cell from the next marked block, or skip to the first held
+        // cell when the oldest one found is past the timeout
         if (!ctx.oldest_known && next_ahead) begin
           ctx = seek_from(ctx, start_jump);
           follow_at_end = (start_jump == next_pos);
           walk_search = 1'b1;
+        end else if (ctx.oldest_known && elapsed(ctx.stamp, now, TIME_W'(gap_timeout))) begin
+          count_gap_timeout = !ctx.lapsed;
+          ctx.lapsed = 1'b0;
+          ctx.sop_known = 1'b0;
+          tail_abort = ctx.open;
+          ctx.open = 1'b0;
+          ctx.expected = ctx.next_held;
+          ctx = walk_from(ctx, ctx.next_held);
         end
       end else if (!gap_seen || (skip_now && ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
         // Run cut short, or no room for the abort yet
@@ -794,7 +808,15 @@ module afa_reorder_decide
           walk_search = 1'b1;
         end
       end else if (next_ahead) begin
-        // Look on for the first held cell from the next block that holds one
+        // Look on for the first held cell from the next block that holds one. A timer that has run
+        // out counts the gap now, and the walk skips to the cell when it finds it.
+        if (oldest_old && !ctx.lapsed && !(ctx.open && (slots == 3'(LOOKUP_WIDTH)))) begin
+          count_gap_timeout = 1'b1;
+          ctx.lapsed = 1'b1;
+          ctx.sop_known = 1'b0;
+          tail_abort = ctx.open;
+          ctx.open = 1'b0;
+        end
         ctx = walk_from(ctx, held_jump);
         follow_at_end = (held_jump == next_pos);
         walk_search = 1'b1;
