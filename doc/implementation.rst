@@ -698,21 +698,21 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - Failing endpoints
      - Yosys (min)
    * - ``afa_pkt_in``
-     - 7ed3718
-     - 89,243
-     - 19,845
+     - 7d53ae1
+     - 89,627
+     - 19,846
      - 2 fakeram7_256x256
-     - 861
-     - 0 of 21,333
-     - 2.3
+     - 838
+     - 0 of 21,340
+     - 3.8
    * - ``afa_ibuf``
-     - 1c19d7d
-     - 175,096
-     - 1,954,746
+     - 7d53ae1
+     - 175,015
+     - 1,954,637
      - 504 fakeram7_2048x39, 886 fakeregfile_128x64
-     - 193
-     - 0 of 75,793
-     - 5.4
+     - 182
+     - 0 of 75,822
+     - 6.9
    * - ``afa_req``
      - f1ffa70
      - 125,286
@@ -738,21 +738,21 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 29,049
      - 5.0
    * - ``afa_link``
-     - 7ed3718
-     - 73,177
-     - 11,659
+     - 7d53ae1
+     - 89,391
+     - 13,966
      - 4 fakeregfile_128x64
      - 1,021
-     - 0 of 17,394
-     - 0.7
+     - 0 of 20,854
+     - 1.9
    * - ``afa_rxarb``
-     - 7ed3718
-     - 100,188
-     - 13,189
+     - 7d53ae1
+     - 420,887
+     - 51,747
      - none
-     - 734
-     - 0 of 13,069
-     - 5.8
+     - 856
+     - 0 of 54,139
+     - 18.2
    * - ``afa_reach``
      - 7ed3718
      - 65,277

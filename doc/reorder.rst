@@ -308,7 +308,7 @@ last release.
      - S + 4,096, S + 3,001, S + 2,001, S + 1,001
      - 3 cycles, pair swapped
      - 4
-     - 1,737
+     - 1,736
      - 1,752
    * - ``gap_skip_many_places``
      - S plus 3,167, 1,244, 2,871, 1,515, 3,994, 2,586, 1,988, 590, 308, 772, 3,479 and
@@ -333,7 +333,7 @@ last release.
      - S + 400 (0), S + 2,001 (3), S + 1,001 (600), S + 3,001 (900), S + 4,096 (1,000)
      - 3 cycles
      - 4
-     - 1,730
+     - 1,728
      - 1,762
    * - ``gap_skip_far_after_drain``
      - S + 553, S + 2,001, S + 3,001, S + 4,096

@@ -219,6 +219,8 @@ module afa_reorder_decide
   logic seek_step;
   logic start_found;
   logic oldest_old;
+  logic left_block;
+  logic wrapped_block;
   logic [TIME_W-1:0] start_stamp;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
@@ -305,6 +307,8 @@ module afa_reorder_decide
     seek_step = 1'b0;
     start_found = 1'b0;
     oldest_old = 1'b0;
+    left_block = 1'b0;
+    wrapped_block = 1'b0;
     start_stamp = '0;
     beyond_before_sop = 1'b0;
     owner_gone = 1'b0;
@@ -830,20 +834,15 @@ module afa_reorder_decide
 
     // Take the kind from the purge branches alone. Every other follow-on is a scan, so the kind
     // stays off the walk.
-    follow_op.kind   = follow_purge ? OP_PURGE : OP_SCAN;
-    follow_op.scan   = 1'b0;
+    follow_op.kind = follow_purge ? OP_PURGE : OP_SCAN;
+    follow_op.scan = 1'b0;
     follow_op.search = walk_search && !follow_purge;
 
     // Clear the block the expected cell has left, unless the highest held cell wrapped into it
-    if ((ctx_in.mode == MODE_RUN) && (ctx.mode == MODE_RUN) && !fresh_tag && (block_of(
-            ctx.expected
-        ) != block_of(
-            ctx_in.expected
-        )) && !((ctx.held != '0) && (block_of(
-            ctx.far_held
-        ) == block_of(
-            ctx_in.expected
-        )))) begin
+    left_block = (ctx_in.mode == MODE_RUN) && (ctx.mode == MODE_RUN) && !fresh_tag &&
+        (block_of(ctx.expected) != block_of(ctx_in.expected));
+    wrapped_block = (ctx.held != '0) && (block_of(ctx.far_held) == block_of(ctx_in.expected));
+    if (left_block && !wrapped_block) begin
       ctx.held_map[block_of(ctx_in.expected)]  = 1'b0;
       ctx.start_map[block_of(ctx_in.expected)] = 1'b0;
     end

@@ -26,24 +26,7 @@ def run(label, testcases, extra_env=None):
         return get_results(results) if results.exists() else (0, 0)
 
 
-# Held cell runs that fail today, with the reason
-KNOWN_FAILURES = {
-    "scattered": ("oldest-untracked-far: S + 3,001, S + 3,501 and S + 4,096 leave 672, 394 and "
-                  "1,633 cycles after the model's decision (177 allowed), each about when the "
-                  "next younger held cell times out. The same cells pass in the reorder unit "
-                  "test gap_timer_oldest_untracked_far at full size and at SIZE_LAYOUT at the "
-                  "top, and the cause is not found"),
-}
-
-
-def held_params():
-    for case in sorted(CASES["held"]):
-        marks = [pytest.mark.xfail(reason=KNOWN_FAILURES[case], strict=True)] \
-            if case in KNOWN_FAILURES else []
-        yield pytest.param(case, marks=marks)
-
-
-@pytest.mark.parametrize("case", held_params())
+@pytest.mark.parametrize("case", sorted(CASES["held"]))
 def test_held_cells(case):
     total, failed = run(f"held_{case}", [f"held_{case}_cells"])
     assert total == 1, f"the held cell test of the {case} runs did not run to its end"

@@ -224,7 +224,10 @@ it runs in every CI pass without failing it.
   `fakeram7_256x256` and 742 `fakeregfile_128x64` macros), the worst path from the flow register
   of the check into its RAM of units taken. The bypass of that check added later was not timed.
   `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00).
-  `afa_reorder`, `afa_rxarb` and `afa_link` changed at this revision and were not timed again. The
+  At full size at 7d53ae1 `afa_pkt_in` meets it with +838 ps, `afa_ibuf` with +182 ps, `afa_rxarb`
+  with +856 ps (420,887 cells, most of them the age flops of its oldest-first grant) and
+  `afa_link` with +1,021 ps (`make synth SYNTH_UNITS="pkt_in ibuf rxarb link" AFA_SIZE=FULL`,
+  `doc/implementation.rst`). `afa_reorder` with its held-cell maps is timed below. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
