@@ -300,12 +300,7 @@ it runs in every CI pass without failing it.
   are dropped. A peer reset never waits for a purge walk, but each running walk takes
   one operation in three of its slice until it has found the held cells of its tag (at most 1,024
   steps), so arrivals of other contexts keep their rate beside one walk only up to two thirds of a
-  cell a cycle (`doc/reorder.rst`, Resets and resynchronization). At full size at the top,
-  held cells at S + 3,001, S + 3,501, S + 4,001 and S + 4,096 behind a released S + 20
-  (`test_held_cells[scattered]`, run `oldest-untracked-far`) leave 394 to 1,633 cycles after the
-  model's decision, each about when the next younger held cell times out. The same cells are
-  decided in time in the reorder unit test at full size and at the top at `SIZE_LAYOUT`, and the
-  cause is not found (strict expected failure).
+  cell a cycle (`doc/reorder.rst`, Resets and resynchronization).
 
 ## Layout
 
