@@ -45,7 +45,7 @@ two-instance top-level tests.
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, separate outputs for data and control cells so that a waiting control cell never stops the data behind it, link state with hysteresis, counters |
 | `afa_rxarb` | one data cell a cycle, two control lanes into status, credit and reachability queues that drop and count what finds them full, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap timeouts that skip every overdue gap with two tracked runs of held cells a context, open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap timeouts timed from the oldest held cell and skipping every overdue gap, with two tracked runs and two 256-bit maps of held cells and run starts a context, open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer in four single-port banks with SECDED and skip pointers, so that a completed packet is read two cells a cycle, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port, refusal of a unicast packet whose flow has taken its grants and `POLICE_START` (counted in `POLICE_DROPS`), an open packet freed at its 37th cell |
 | `afa_esched` | one status cell taken every cycle beside grant picks and decisions, flow table applied eight entries a cycle through banks with status and grant ports, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
