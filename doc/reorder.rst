@@ -213,9 +213,9 @@ of the window whose block wraps onto that of the expected cell, whose bit is kep
 
 When a drain stops at a gap, the first held cell past the gap is the first one that its lookup
 found, or the first cell of the lower tracked run when the held count equals the cells of the two
-runs. Otherwise a walk looks it up: it finishes the block of the gap four sequence numbers a step,
-then jumps to the next block marked in the held map and steps through that block, so it takes at
-most eight steps. A step covers four sequence numbers, or one to three when an arrival of the
+runs. Otherwise a walk looks it up: it finishes the block of the gap, then jumps to the next block
+marked in the held map and steps through that block, so it looks up at most 32 sequence numbers,
+eight steps of four. A step covers four sequence numbers, or one to three when an arrival of the
 context carries it, and a slice with no other operation takes the next step at once rather than
 wait for the step before to be decided. The gap timer runs during this walk. When it expires before
 the walk ends, the gap is counted, cells that arrive behind the walk are dropped as duplicates, and
@@ -223,17 +223,17 @@ the context skips to the first held cell as soon as the walk finds it.
 
 When the drain released the oldest held cell, the timer takes the arrival of the first marked run
 start past the gap from the same lookup, or of the lower tracked run when the runs hold every cell
-left. Otherwise the timer stops, and a walk through the run start map finds that arrival in at most
-eight more steps, after the first held cell past the gap is known. So the timer never runs from a
+left. Otherwise the timer stops, and a walk through the run start map finds that arrival within 32
+more sequence numbers, after the first held cell past the gap is known. So the timer never runs from a
 time later or earlier than the arrival of the oldest held cell. The skip repeats at once over every
 further gap while the oldest held cell is still held and older than ``GAP_TIMEOUT``, because its
 timer would expire again at once, and over a gap whose first held cell is itself that old.
 
 A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
 plus the timer bound above. The scan that releases it follows within a few cycles. When the skip
-repeats over further gaps, each further gap is skipped at most one walk of eight steps after the
-skip before it, and in the same step when its first held cell is in the lookup or in the tracked
-runs. Only when a drain released the oldest held cell less than sixteen walk steps before the next
+repeats over further gaps, each further gap is skipped at most one walk (eight steps of four) after
+the skip before it, and in the same step when its first held cell is in the lookup or in the
+tracked runs. Only when a drain released the oldest held cell less than two walks before the next
 oldest reached ``GAP_TIMEOUT``, and neither that cell nor the first held cell past the gap was in
 its lookup or in the tracked runs, does the decision also wait for those walks to end.
 
