@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). The cases C13 to C16 come from a review of the receive control queues and the status intake (``doc/interface.rst``, Receiving control cells, and ``doc/credit.rst``, Status intake), and their fix columns give what must still change. The cases S1 to S5 come from a review of an egress admission check that kept one credit balance per source (grants added, admitted cells subtracted) and refused the packets of a source past an allowance. The check was replaced by one per flow (``doc/egress.rst``, Admission by flow credit), because of S1 to S3. Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
+The architecture was reviewed before design work began, by working concrete cases through it: operations meeting on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the plan and the requirements added the cases R1 to R5. The cases M1 to M3 come from the rework of the multicast lane, P1 from the throughput runs with failed links, I1 and I3 from simulating the RAM wrappers in the form that synthesis builds, and I2 from the timing work on the egress scheduler. The cases C1 to C12 come from a review of the shaper charge and the cut token (``doc/credit.rst``, Shaper charge). The cases C13 to C16 come from a review of the receive control queues and the status intake (``doc/interface.rst``, Receiving control cells, and ``doc/credit.rst``, Status intake), and their fix columns give what must still change. The cases S1 to S5 come from a review of an egress admission check that kept one credit balance per source (grants added, admitted cells subtracted) and refused the packets of a source past an allowance. The check was replaced by one per flow (``doc/egress.rst``, Admission by flow credit), because of S1 to S3. The cases H1 to H6 come from a review of the held-cell maps of the reorder engine (``doc/reorder.rst``, Timers). Every finding below changed the design or the specification as stated, except where its fix column says that nothing was changed and why.
 
 The last column names the test or run that covers each finding. Where a test fails on this revision, it runs as an expected failure, and the README lists it among the known issues.
 
@@ -269,3 +269,33 @@ The last column names the test or run that covers each finding. Where a test fai
      - A packet is checked only at its first cell, so an admitted packet that runs on past 36 cells without an end holds every buffer it takes until its end arrives.
      - The release stage frees an open packet at its 37th cell, with that cell, and counts it in ``POISON_DROPS``. The admission charges the flow for 36 cells at most.
      - ``ebuf`` unit ``police_open_packet_cut``: all 512 buffers free after 38 cells of a 40-cell packet, ``POISON_DROPS`` 4 for four such packets, and the flow charged 144 units for each
+   * - H1
+     - medium
+     - A walk step carried by an arrival of its context takes one to three lanes. A context that fills its gap in order at one cell a cycle with the walk seven numbers ahead leaves the walk one lane a step, so a walk of eight steps of four becomes up to 31 steps.
+     - The bound is stated in sequence numbers: a walk looks up at most 32, and an unhindered walk covers at least one a cycle. The reorder unit tests allow 32 cycles for each further gap.
+     - ``reorder`` unit ``gap_skip_four_places`` and ``gap_skip_many_places`` (last held cell 1,736 and 1,814 cycles after the oldest arrival at ``SIZE_SMALL``, within the per-skip allowance)
+   * - H2
+     - medium
+     - A drain that stops at a gap shortly before the timeout, with the first held cell past it outside the lookup and the runs, starts a walk, and the skip then waits for the walk even though the drain did not release the oldest held cell.
+     - The guide states the case: a drain that stops less than one walk before the timeout (two when it released the oldest held cell) can delay the decision to the end of those walks.
+     - ``reorder`` unit ``gap_skip_far_after_drain`` (the drain stops about 25 cycles before the timeout, last held cell 1,718 cycles after its arrival at ``SIZE_SMALL``, limit 1,723)
+   * - H3
+     - medium
+     - The decision bound leaves out the held cells that a skip releases ahead of a cell. With 1,000 held cells between two gaps, the second gap is skipped about 1,000 cycles after the first.
+     - The guide states that held cells released ahead of a cell leave at one a cycle.
+     - ``reorder`` unit ``gap_skip_many_places``; the case itself has no test
+   * - H4
+     - low
+     - The guide said five lost cells in four gaps cost one gap timeout, while ``GAP_TIMEOUTS`` counts one per gap skipped.
+     - The row and the interface specification say that the gaps wait for the timeout once and count four.
+     - ``reorder`` unit ``gap_skip_several`` (``GAP_TIMEOUTS`` 4, as the model counts)
+   * - H5
+     - low
+     - Nothing said that a tag change clears the maps, so a walk of a new tag could jump to a block marked by cells of the old tag.
+     - The guide states that a new tag starts with both maps clear, as the design does.
+     - ``reorder`` unit ``peer_reset_overtake`` and ``peer_reset_burst`` reset contexts that hold cells; no test walks a new tag across blocks marked by the old one
+   * - H6
+     - medium
+     - The timer bound is counted in cycles in which the engine can take an operation. While eight purge walks of up to 1,024 steps fill the follow-on queue of a slice, no cycle counts, so a gap timeout can wait for thousands of cycles.
+     - Nothing was changed. The case needs eight peer resets in one slice with cells held near the window edge, and the README lists it among the known issues.
+     - none

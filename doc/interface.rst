@@ -468,7 +468,7 @@ of the oldest held cell, also while the receiver is still looking for the first 
 gap. When it reaches ``GAP_TIMEOUT`` the missing cells are declared lost: the open packet is
 discarded, held cells up to the next start of packet are dropped, and the context continues at the
 first held cell. The skip repeats at once over every further gap with a held cell past it that is
-also older than the timeout, so a run of losses from one link fault costs one timeout. The
+also older than the timeout, so a run of losses from one link fault waits for the timeout once. The
 reorder guide (Timers) gives the cycles from the timeout to the decision.
 
 A packet that is open with nothing held is discarded after ``OPEN_TIMEOUT`` since its last

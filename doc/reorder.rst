@@ -209,7 +209,8 @@ Each context also keeps two maps of 256 bits, one bit per block of 16 sequence n
 window: the blocks that hold a held cell and the blocks that hold a held run start. A bit is set
 when a cell is held and cleared when the expected cell leaves its block, so the maps are exact for
 every block past the one of the expected cell. The one exception is a cell held near the far edge
-of the window whose block wraps onto that of the expected cell, whose bit is kept.
+of the window whose block wraps onto that of the expected cell, whose bit is kept. A new tag starts
+with both maps clear.
 
 When a drain stops at a gap, the first held cell past the gap is the first one that its lookup
 found, or the first cell of the lower tracked run when the held count equals the cells of the two
@@ -217,7 +218,9 @@ runs. Otherwise a walk looks it up: it finishes the block of the gap, then jumps
 marked in the held map and steps through that block, so it looks up at most 32 sequence numbers,
 eight steps of four. A step covers four sequence numbers, or one to three when an arrival of the
 context carries it, and a slice with no other operation takes the next step at once rather than
-wait for the step before to be decided. The gap timer runs during this walk. When it expires before
+wait for the step before to be decided. A step is queued three cycles after the step before it or
+carried by an arrival, so a walk that no other operation of its slice holds up covers at least one
+sequence number a cycle. The gap timer runs during this walk. When it expires before
 the walk ends, the gap is counted, cells that arrive behind the walk are dropped as duplicates, and
 the context skips to the first held cell as soon as the walk finds it.
 
@@ -230,12 +233,13 @@ further gap while the oldest held cell is still held and older than ``GAP_TIMEOU
 timer would expire again at once, and over a gap whose first held cell is itself that old.
 
 A held cell is therefore decided at most ``GAP_TIMEOUT`` after the arrival of the oldest held cell
-plus the timer bound above. The scan that releases it follows within a few cycles. When the skip
-repeats over further gaps, each further gap is skipped at most one walk (eight steps of four) after
-the skip before it, and in the same step when its first held cell is in the lookup or in the
-tracked runs. Only when a drain released the oldest held cell less than two walks before the next
-oldest reached ``GAP_TIMEOUT``, and neither that cell nor the first held cell past the gap was in
-its lookup or in the tracked runs, does the decision also wait for those walks to end.
+plus the timer bound above. The scan that releases it follows within a few cycles, and the held
+cells released ahead of it leave at one a cycle. When the skip repeats over further gaps, each
+further gap is skipped at most one walk after the skip before it, and in the same step when its
+first held cell is in the lookup or in the tracked runs. When a drain stops at a gap less than one
+walk before the timeout, or less than two when it released the oldest held cell, and the cells it
+needs are neither in its lookup nor in the tracked runs, the decision waits for those walks to
+end.
 
 The unit tests below hold cells at places up to the far edge of the window while the gap below
 them fills in order from cycle 20, one cell every 3 or 4 cycles, some with one early pair swapped.
@@ -243,7 +247,7 @@ The held cells arrive 3 cycles apart from cycle 0 unless the table gives their c
 parentheses. S is the last delivered sequence number and ``GAP_TIMEOUT`` is 1,700. Each held cell
 must be released within 1,723 cycles at ``SIZE_SMALL`` and 1,843 at ``SIZE_FULL`` of the arrival
 of the oldest cell still held, which adds the bound of a context that expires alone and 8 cycles
-of pipeline, plus 24 cycles (a walk of eight steps, one step in three cycles) for each held cell
+of pipeline, plus 32 cycles (a walk of 32 sequence numbers at one a cycle) for each held cell
 released after the timeout before it. ``GAP_TIMEOUTS`` must match the model. The table gives the
 last release.
 
@@ -551,7 +555,7 @@ until the engine has written its copy.
    * - ``wrap_gap``
      - a gap across sequence wrap filled late, a lost gap, and a lost gap across wrap
    * - ``gap_skip_several``
-     - five lost cells in four gaps cost one gap timeout
+     - five lost cells in four gaps wait for ``GAP_TIMEOUT`` once, and ``GAP_TIMEOUTS`` counts four
    * - ``gap_timer_during_fill``
      - a cell held at the window edge is decided within ``GAP_TIMEOUT`` plus the timer bound of a
        context that expires alone, with one gap timeout, while the gap fills one cell every 3

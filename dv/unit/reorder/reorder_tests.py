@@ -29,9 +29,9 @@ CONTEXTS_SMALL = 128
 CONTEXTS_FULL = 2048
 TIMER_TURN = 4
 PIPELINE_CYCLES = 8
-# A further gap skipped at once waits for at most one walk of eight steps, each queued three cycles
-# after the one before (reorder guide, Timers)
-WALK_CYCLES = 8 * 3
+# A further gap skipped at once waits for at most one walk of 32 sequence numbers, which covers at
+# least one a cycle (reorder guide, Timers)
+WALK_CYCLES = 32
 
 
 def pack_meta(cell):

@@ -300,7 +300,10 @@ it runs in every CI pass without failing it.
   are dropped. A peer reset never waits for a purge walk, but each running walk takes
   one operation in three of its slice until it has found the held cells of its tag (at most 1,024
   steps), so arrivals of other contexts keep their rate beside one walk only up to two thirds of a
-  cell a cycle (`doc/reorder.rst`, Resets and resynchronization).
+  cell a cycle (`doc/reorder.rst`, Resets and resynchronization). The bound from a timer expiry to
+  its decision is counted in cycles in which the engine can take an operation, and while eight
+  purge walks fill the follow-on queue of a slice no cycle counts, so a gap timeout can then wait
+  for thousands of cycles (found by review, `doc/design_review.rst` H6, no test).
 
 ## Layout
 
