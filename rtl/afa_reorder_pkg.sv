@@ -20,8 +20,13 @@ package afa_reorder_pkg;
   localparam int unsigned WAY_W = 4;
   localparam int unsigned SLOT_W = 5;
 
-  // Held-cell maps of a context, one bit per block of 16 sequence numbers of the window
+  // Held-cell maps of a context, one bit per block of 16 sequence numbers of the window. The
+  // proofs take blocks of 256, which keeps the state of the maps small for the solver.
+`ifdef FORMAL
+  localparam int unsigned BLOCK_W = 8;
+`else
   localparam int unsigned BLOCK_W = 4;
+`endif
   localparam int unsigned MAP_BITS = REORDER_WINDOW >> BLOCK_W;
   localparam int unsigned MAP_INDEX_W = $clog2(MAP_BITS);
 
