@@ -45,7 +45,7 @@ two-instance top-level tests.
 | `afa_link` x 24 | framing, CRC-16 and CRC-32 checks, flow control in headers and idle words, receive FIFO with rollback of bad cells, separate outputs for data and control cells so that a waiting control cell never stops the data behind it, link state with hysteresis, counters |
 | `afa_rxarb` | one data cell a cycle, two control lanes into status, credit and reachability queues that drop and count what finds them full, peer epoch reports, link register window |
 | `afa_reach` | reachability rows replaced whole with timeout, peer epoch and generation, mesh beacons |
-| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap timeouts that skip every overdue gap with two tracked runs of held cells a context, open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
+| `afa_reorder` | 2,048 contexts over two engine slices chosen by context parity, each with its own banked two-choice reorder store with stash and hold, release of up to four held cells with the arrival that fills a gap, drain scans carried on arrivals of the same context so that one context takes one cell a cycle, a free tag at every peer reset while the purge walks of earlier tags run, a timer scan with a guaranteed turn ahead of the follow-on queue, gap timeouts timed from the oldest held cell and skipping every overdue gap, with two tracked runs and two 256-bit maps of held cells and run starts a context, open-packet timeouts, resynchronization after resets, multicast reassembly in 32 entries with a counted drop when full |
 | `afa_ebuf` | egress buffer in four single-port banks with SECDED and skip pointers, so that a completed packet is read two cells a cycle, reassembly, output queues per port and class, `port_full` per port and for every port at a low buffer level, weighted output arbiter, three early staging slots that copy the open packets with the most cells as their cells are released and pass to a leading packet, whole-packet check before the first beat, unpacking to lane zero, counted drop of a multicast group without a port, refusal of a unicast packet whose flow has taken its grants and `POLICE_START` (counted in `POLICE_DROPS`), an open packet freed at its 37th cell |
 | `afa_esched` | one status cell taken every cycle beside grant picks and decisions, flow table applied eight entries a cycle through banks with status and grant ports, self-synchronizing adoption, 32 port shapers, idle-credit budget that no grant passes, packed credit cells with per-flow session echo, grants and resends only to reachable sources, resend after a learned per-source round trip |
 | `afa_csr` | APB slave with clock-domain bridge, PSLVERR during core reset, mode and timer registers, session register, interrupts, ECC error injection |
@@ -110,7 +110,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.084 and 0.090 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.148 at 64 (`control-64-spread`), 0.213 and 0.211 at 256 (`control-256-spread`), one run at 18ec056 | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45, and again after the status intake change at 456d9b0 in about 6 minutes at a load average of 8 to 11 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
-| Formal proofs at small sizes | every proof decided and passing | the 12 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, both C − Q bounds, egress output, reorder delivery order, reorder timer scan, the bound from a reorder timer expiry to its decision, and the covers that show deliveries and credits reached) in 10 min 51 s with two at a time beside a `make perf` run and CI under a load average of about 12 (3 min 53 s for the reorder tasks and 2 min 23 s for the others in earlier runs of their own), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided at depth 38 and fails (miss, see known issues); every one of the 21 deliberate test faults makes its proof fail, f17 on the expiry proof in 227 s run alone (under the load of CI and `make perf` it once reached the 900 s limit of a task, which fails the target) | `make formal`, `make formal-long`, `make formal-faults` |
+| Formal proofs at small sizes | every proof decided and passing | the 12 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, both C − Q bounds, egress output, reorder delivery order, reorder timer scan, the bound from a reorder timer expiry to its decision, and the covers that show deliveries and credits reached) in 5 min 39 s with two at a time beside a synthesis run, the reorder expiry task the longest at 190 s, against an aim of 5 min; the reorder progress proof of `make formal-long` is decided at depth 38 and fails (miss, see known issues); every one of the 21 deliberate test faults makes its proof fail, f17 on the expiry proof in 227 s run alone (under the load of CI and `make perf` it once reached the 900 s limit of a task, which fails the target) | `make formal`, `make formal-long`, `make formal-faults` |
 | RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (3,013 of 3,029) and 98.3 percent of branches (2,102 of 2,138), and 137 of 137 cover points, in the clean-clone run of `.ci/run` at 615cf14 (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
 | CI time, `bash .ci/run` on a clean clone with an empty HOME | about half an hour on 8 cores, well inside two hours on 2 | 27 min 30 s on 8 cores at 615cf14 (111 CPU-minutes), with a `make perf` run of two simulations beside it, passing; on 2 cores 46 min 16 s at b75ef20 with 90 CPU-minutes, not measured again since the tests grew | `.ci/run` |
 
@@ -224,7 +224,10 @@ it runs in every CI pass without failing it.
   `fakeram7_256x256` and 742 `fakeregfile_128x64` macros), the worst path from the flow register
   of the check into its RAM of units taken. The bypass of that check added later was not timed.
   `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00).
-  `afa_reorder`, `afa_rxarb` and `afa_link` changed at this revision and were not timed again. The
+  At full size at 7d53ae1 `afa_pkt_in` meets it with +838 ps, `afa_ibuf` with +182 ps, `afa_rxarb`
+  with +856 ps (420,887 cells, most of them the age flops of its oldest-first grant) and
+  `afa_link` with +1,021 ps (`make synth SYNTH_UNITS="pkt_in ibuf rxarb link" AFA_SIZE=FULL`,
+  `doc/implementation.rst`). `afa_reorder` with its held-cell maps is timed below. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
@@ -276,7 +279,9 @@ it runs in every CI pass without failing it.
   under `NONE`. The `DISCARD` instances were chosen from the reduced-size unit runs.
 - **Both pointer copies uncorrectable:** the affected list lane of the ingress buffer is lost until a
   core reset, reported by an interrupt event.
-- **Formal proofs:** the reorder proofs are bounded. The delivery order of a slice is proven to
+- **Formal proofs:** the reorder proofs are bounded, and they build the held-cell maps of a context
+  with blocks of 256 sequence numbers (16 bits a map) rather than 16, because the 256-bit maps
+  raised the expiry task to 459 s. The delivery order of a slice is proven to
   depth 14 on two contexts, which covers the first deliveries after reset (a cover task shows a
   held cell delivered in step 10 and two deliveries of one context by step 12), and each further
   step costs the solver about three times the one before. The bound from a timer expiry to its
@@ -297,12 +302,10 @@ it runs in every CI pass without failing it.
   are dropped. A peer reset never waits for a purge walk, but each running walk takes
   one operation in three of its slice until it has found the held cells of its tag (at most 1,024
   steps), so arrivals of other contexts keep their rate beside one walk only up to two thirds of a
-  cell a cycle (`doc/reorder.rst`, Resets and resynchronization). At full size at the top,
-  held cells at S + 3,001, S + 3,501, S + 4,001 and S + 4,096 behind a released S + 20
-  (`test_held_cells[scattered]`, run `oldest-untracked-far`) leave 394 to 1,633 cycles after the
-  model's decision, each about when the next younger held cell times out. The same cells are
-  decided in time in the reorder unit test at full size and at the top at `SIZE_LAYOUT`, and the
-  cause is not found (strict expected failure).
+  cell a cycle (`doc/reorder.rst`, Resets and resynchronization). The bound from a timer expiry to
+  its decision is counted in cycles in which the engine can take an operation, and while eight
+  purge walks fill the follow-on queue of a slice no cycle counts, so a gap timeout can then wait
+  for thousands of cycles (found by review, `doc/design_review.rst` H6, no test).
 
 ## Layout
 
