@@ -219,8 +219,7 @@ module afa_reorder_decide
   logic seek_step;
   logic start_found;
   logic oldest_old;
-  logic left_block;
-  logic wrapped_block;
+  logic start_old;
   logic [TIME_W-1:0] start_stamp;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
@@ -248,6 +247,20 @@ module afa_reorder_decide
   assign lookup_end = op.scan ? op.pos + SEQ_W'(op.scan_lanes) : op.pos + SEQ_W'(LOOKUP_WIDTH);
   assign held_jump = map_jump(ctx_in.held_map | arrival_block, lookup_end);
   assign start_jump = map_jump(ctx_in.start_map | arrival_block, lookup_end);
+
+  // Decide from the context read whether the oldest held cell is past the timeout, and whether the
+  // last decision left a block behind the expected cell
+  logic oldest_overdue;
+  logic block_left;
+
+  assign oldest_overdue = ctx_in.oldest_known && (ctx_in.held != '0) && elapsed(
+      ctx_in.stamp, now, TIME_W'(gap_timeout)
+  );
+  assign block_left = ctx_in.last_run && (ctx_in.mode == MODE_RUN) && (block_of(
+      ctx_in.expected
+  ) != ctx_in.last_block) && !((ctx_in.held != '0) && (block_of(
+      ctx_in.far_held
+  ) == ctx_in.last_block));
 
   // Compare every looked-up position up front, so the decision only selects among the results
   always_comb begin
@@ -307,8 +320,7 @@ module afa_reorder_decide
     seek_step = 1'b0;
     start_found = 1'b0;
     oldest_old = 1'b0;
-    left_block = 1'b0;
-    wrapped_block = 1'b0;
+    start_old = 1'b0;
     start_stamp = '0;
     beyond_before_sop = 1'b0;
     owner_gone = 1'b0;
@@ -723,6 +735,7 @@ module afa_reorder_decide
             if (hit[i].entry.start) begin
               start_found = 1'b1;
               start_stamp = hit[i].entry.stamp;
+              start_old   = position_old[i];
             end
           end
         end
@@ -747,7 +760,7 @@ module afa_reorder_decide
       // Skip at once when a cell left is past the timeout, and also when the oldest held cell is
       // still held and its timer has run out, as that timer would expire again at once. Gaps
       // before the first held sop of a resynchronized start are skipped without a timeout.
-      oldest_old = ctx.oldest_known && !owner_gone && elapsed(ctx.stamp, now, TIME_W'(gap_timeout));
+      oldest_old = oldest_overdue && !owner_gone;
       skip_now = beyond_found && (beyond_old || tracked_old || beyond_before_sop || ctx.lapsed
           || oldest_old);
 
@@ -780,7 +793,7 @@ module afa_reorder_decide
           ctx = seek_from(ctx, start_jump);
           follow_at_end = (start_jump == next_pos);
           walk_search = 1'b1;
-        end else if (ctx.oldest_known && elapsed(ctx.stamp, now, TIME_W'(gap_timeout))) begin
+        end else if (start_found && start_old) begin
           count_gap_timeout = !ctx.lapsed;
           ctx.lapsed = 1'b0;
           ctx.sop_known = 1'b0;
@@ -834,18 +847,18 @@ module afa_reorder_decide
 
     // Take the kind from the purge branches alone. Every other follow-on is a scan, so the kind
     // stays off the walk.
-    follow_op.kind = follow_purge ? OP_PURGE : OP_SCAN;
-    follow_op.scan = 1'b0;
+    follow_op.kind   = follow_purge ? OP_PURGE : OP_SCAN;
+    follow_op.scan   = 1'b0;
     follow_op.search = walk_search && !follow_purge;
 
-    // Clear the block the expected cell has left, unless the highest held cell wrapped into it
-    left_block = (ctx_in.mode == MODE_RUN) && (ctx.mode == MODE_RUN) && !fresh_tag &&
-        (block_of(ctx.expected) != block_of(ctx_in.expected));
-    wrapped_block = (ctx.held != '0) && (block_of(ctx.far_held) == block_of(ctx_in.expected));
-    if (left_block && !wrapped_block) begin
-      ctx.held_map[block_of(ctx_in.expected)]  = 1'b0;
-      ctx.start_map[block_of(ctx_in.expected)] = 1'b0;
+    // Clear the block that the expected cell left in the decision before, unless the highest held
+    // cell wrapped into it. The clear comes one decision late, which keeps it off the decision.
+    if (!fresh_tag && block_left) begin
+      ctx.held_map[ctx_in.last_block]  = 1'b0;
+      ctx.start_map[ctx_in.last_block] = 1'b0;
     end
+    ctx.last_run = (ctx_in.mode == MODE_RUN) && (ctx.mode == MODE_RUN) && !fresh_tag;
+    ctx.last_block = block_of(ctx_in.expected);
 
     insert_entry.tag = ctx.tag;
     insert_entry.start = is_start;

@@ -90,6 +90,8 @@ package afa_reorder_pkg;
     logic [TIME_W-1:0]       stamp;
     logic [MAP_BITS-1:0]     held_map;       // blocks with a held cell
     logic [MAP_BITS-1:0]     start_map;      // blocks with a held run start
+    logic                    last_run;       // the last decision kept the tag and ran
+    logic [MAP_INDEX_W-1:0]  last_block;     // block of the expected cell before it
   } afa_ctx_t;
 
   typedef struct packed {
