@@ -98,17 +98,38 @@ module afa_reorder_decide
     return seeking;
   endfunction
 
-  // Next position of a walk from seq that holds a marked block, seq itself when its block is marked
+  // Lowest set bit of a map, from a prefix OR so that the search is a tree rather than a chain
+  function automatic logic [MAP_INDEX_W-1:0] lowest_block(input logic [MAP_BITS-1:0] map);
+    logic [MAP_BITS-1:0] below;
+    logic [MAP_BITS-1:0] first;
+    logic [MAP_INDEX_W-1:0] index;
+    below = map << 1;
+    for (int span = 1; span < MAP_BITS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    first = map & ~below;
+    index = '0;
+    for (int i = 0; i < MAP_BITS; i++) begin
+      if (first[i]) index = index | MAP_INDEX_W'(i);
+    end
+    return index;
+  endfunction
+
+  // Next position of a walk from seq that holds a marked block, seq itself when its block is
+  // marked. The blocks at or after that of seq are searched beside the whole map, for the wrap.
   function automatic logic [SEQ_W-1:0] map_jump(input logic [MAP_BITS-1:0] map,
                                                 input logic [SEQ_W-1:0] seq);
-    logic [MAP_BITS-1:0] rotated;
+    logic [MAP_INDEX_W-1:0] from;
+    logic [MAP_BITS-1:0] ahead;
+    logic [MAP_INDEX_W-1:0] target;
     logic [MAP_INDEX_W-1:0] distance;
-    rotated  = MAP_BITS'({map, map} >> block_of(seq));
-    distance = '0;
-    for (int i = MAP_BITS - 1; i > 0; i--) begin
-      if (rotated[i]) distance = MAP_INDEX_W'(i);
+    from = block_of(seq);
+    for (int i = 0; i < MAP_BITS; i++) begin
+      ahead[i] = map[i] && (MAP_INDEX_W'(i) >= from);
     end
-    if (rotated[0] || (rotated == '0)) return seq;
+    target   = (ahead != '0) ? lowest_block(ahead) : lowest_block(map);
+    distance = target - from;
+    if ((map == '0) || (distance == '0)) return seq;
     return {seq[SEQ_W-1:BLOCK_W] + (SEQ_W - BLOCK_W)'(distance), BLOCK_W'(0)};
   endfunction
 
