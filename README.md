@@ -110,7 +110,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Control share of link words, four links down | reported | sent and received by the RTL adapter: 0.084 and 0.090 at 16 adapters (`uniform-mix-spread`), 0.141 and 0.148 at 64 (`control-64-spread`), 0.213 and 0.211 at 256 (`control-256-spread`), one run at 18ec056 | `make perf` |
 | Credit protocol model checking | no violation | the 4 models pass and the 13 counter-variants fail as they must, about 24 minutes in all on a shared machine at a load average of 30 to 45, and again after the status intake change at 456d9b0 in about 6 minutes at a load average of 8 to 11 | `make model` |
 | Reorder start under 2 us of path skew | no packet lost | 24 contexts started under skew, largest arrival skew 995 cycles, none lost | `make test` (top `skew_at_context_start`, `skew_and_gap_hold`) |
-| Formal proofs at small sizes | every proof decided and passing | the 12 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, both C − Q bounds, egress output, reorder delivery order, reorder timer scan, the bound from a reorder timer expiry to its decision, and the covers that show deliveries and credits reached) in 5 min 39 s with two at a time beside a synthesis run, the reorder expiry task the longest at 190 s, against an aim of 5 min; the reorder progress proof of `make formal-long` is decided at depth 38 and fails (miss, see known issues); every one of the 21 deliberate test faults makes its proof fail, f17 on the expiry proof in 227 s run alone (under the load of CI and `make perf` it once reached the 900 s limit of a task, which fails the target) | `make formal`, `make formal-long`, `make formal-faults` |
+| Formal proofs at small sizes | every proof decided and passing | the 12 proofs and cover tasks of `make formal` pass (RAM wrapper in both forms, both free lists, credit intake, both C − Q bounds, egress output, reorder delivery order, reorder timer scan, the bound from a reorder timer expiry to its decision, and the covers that show deliveries and credits reached) in 7 min 39 s with two at a time beside a synthesis run and a full-size simulation, the reorder expiry task the longest at 352 s (190 s in an earlier run beside one synthesis run), against an aim of 5 min; the reorder progress proof of `make formal-long` is decided at depth 38 and fails (miss, see known issues); every one of the 21 deliberate test faults makes its proof fail, f17 on the expiry proof in 227 s run alone (under the load of CI and `make perf` it once reached the 900 s limit of a task, which fails the target) | `make formal`, `make formal-long`, `make formal-faults` |
 | RTL coverage of the tests, checkers excluded | at least 90 percent of lines and of branches, every cover point of `rtl/check` | 99.5 percent of lines (3,013 of 3,029) and 98.3 percent of branches (2,102 of 2,138), and 137 of 137 cover points, in the clean-clone run of `.ci/run` at 615cf14 (per-unit figures from the run at cf10c9f in `dv/README.rst`, Coverage) | `make test COVERAGE=1` |
 | CI time, `bash .ci/run` on a clean clone with an empty HOME | about half an hour on 8 cores, well inside two hours on 2 | 27 min 30 s on 8 cores at 615cf14 (111 CPU-minutes), with a `make perf` run of two simulations beside it, passing; on 2 cores 46 min 16 s at b75ef20 with 90 CPU-minutes, not measured again since the tests grew | `.ci/run` |
 
