@@ -227,7 +227,13 @@ it runs in every CI pass without failing it.
   At full size at 7d53ae1 `afa_pkt_in` meets it with +838 ps, `afa_ibuf` with +182 ps, `afa_rxarb`
   with +856 ps (420,887 cells, most of them the age flops of its oldest-first grant) and
   `afa_link` with +1,021 ps (`make synth SYNTH_UNITS="pkt_in ibuf rxarb link" AFA_SIZE=FULL`,
-  `doc/implementation.rst`). `afa_reorder` with its held-cell maps is timed below. The
+  `doc/implementation.rst`). `afa_reorder` with its held-cell maps failed the clock at
+  `SIZE_SMALL` by -2,314 ps on 7,824 endpoints at 9a875f0 (`make synth AFA_UNIT=reorder
+  AFA_SIZE=SMALL`), on the path from the forwarded context through the map search into the map
+  bits. The search kept the lowest marked block by a chain of 255 selects, and `yosys ltp` of
+  `afa_reorder_decide` gave 297 levels against 176 before the maps. A prefix OR brought it to 178,
+  and the synthesis of that revision had not finished when this was written, so the unit is not
+  yet shown to meet the clock (miss until timed). The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
