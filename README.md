@@ -232,8 +232,9 @@ it runs in every CI pass without failing it.
   AFA_SIZE=SMALL`), on the path from the forwarded context through the map search into the map
   bits. The search kept the lowest marked block by a chain of 255 selects, and `yosys ltp` of
   `afa_reorder_decide` gave 297 levels against 176 before the maps. A prefix OR brought it to 178,
-  and the synthesis of that revision had not finished when this was written, so the unit is not
-  yet shown to meet the clock (miss until timed). The
+  and at 19b904e the unit still fails by -1,768 ps on 5,342 endpoints (second attempt, miss), the
+  worst path from the `GAP_TIMEOUT` input through the overdue tests of the decision into the
+  follow-on queue entry. The last timing before the maps was +138 ps at this size. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
