@@ -133,6 +133,12 @@ module afa_reorder_decide
     return {seq[SEQ_W-1:BLOCK_W] + (SEQ_W - BLOCK_W)'(distance), BLOCK_W'(0)};
   endfunction
 
+  // Tell whether a cell held now is a run start: past every held cell and not next to the highest
+  function automatic logic starts_run(
+      input logic [HELD_W-1:0] held, input logic [SEQ_W-1:0] far_held, input logic [SEQ_W-1:0] seq);
+    return (held == '0) || (seq_newer(seq, far_held) && (seq != far_held + 1'b1));
+  endfunction
+
   // Track the highest held seq and the run of consecutive held cells that ends at it, and one
   // more run below it, before the count of held cells takes the arrival. A new far run pushes the
   // old one down to the mid run. A cell that extends neither run and finds the mid run taken is
@@ -473,9 +479,8 @@ module afa_reorder_decide
             lane_valid[0] = 1'b1;
             slots = slots + 1'b1;
           end else begin
-            insert = 1'b1;
-            is_start = (ctx.held == '0) ||
-                (seq_newer(arrival_seq, ctx.far_held) && (arrival_seq != ctx.far_held + 1'b1));
+            insert   = 1'b1;
+            is_start = starts_run(ctx.held, ctx.far_held, arrival_seq);
             if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
               ctx.next_held = arrival_seq;
             end
@@ -526,8 +531,7 @@ module afa_reorder_decide
             slots = slots + 1'b1;
           end else begin
             insert = 1'b1;
-            is_start = (ctx.held == '0) ||
-                (seq_newer(arrival_seq, ctx.far_held) && (arrival_seq != ctx.far_held + 1'b1));
+            is_start = starts_run(ctx.held, ctx.far_held, arrival_seq);
             ctx = hold_far(ctx, arrival_seq, now);
             if (ctx.held == '0) begin
               ctx.next_known = 1'b1;

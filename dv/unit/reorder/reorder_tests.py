@@ -32,6 +32,8 @@ PIPELINE_CYCLES = 8
 # A further gap skipped at once waits for at most one walk of 32 sequence numbers, which covers at
 # least one a cycle (reorder guide, Timers)
 WALK_CYCLES = 32
+# Arrival cycles of the five held cells of the oldest-cell tests, the later three taking both runs
+SPREAD_ARRIVALS = (0, 3, 600, 900, 1000)
 
 
 def pack_meta(cell):
@@ -1187,14 +1189,14 @@ async def gap_timer_oldest_untracked(dut):
     # S + 1,001 arrives in cycle 3 and must be skipped to by cycle 1,703 plus the bound, although
     # the three later cells arrive from cycle 600 on and take both runs
     await fill_below_scattered(dut, "gap_timer_oldest_untracked", (20, 1001, 2001, 3001, WINDOW), 3,
-                               False, arrivals=(0, 3, 600, 900, 1000))
+                               False, arrivals=SPREAD_ARRIVALS)
 
 
 @cocotb.test()
 async def gap_timer_oldest_untracked_far(dut):
     """The same with the three later cells close to S + 3,001, so every held cell lies far past S + 20."""
     await fill_below_scattered(dut, "gap_timer_oldest_untracked_far", (20, 3001, 3501, 4001, WINDOW),
-                               3, False, arrivals=(0, 3, 600, 900, 1000))
+                               3, False, arrivals=SPREAD_ARRIVALS)
 
 
 @cocotb.test()
@@ -1203,7 +1205,7 @@ async def gap_timer_oldest_in_middle(dut):
     # S + 2,001 arrives in cycle 3, S + 1,001 below it in 600, and both runs are taken from cycle
     # 900 on. The fill releases S + 400 in cycle 1,214, and the skip is due in cycle 1,703.
     await fill_below_scattered(dut, "gap_timer_oldest_in_middle", (400, 2001, 1001, 3001, WINDOW), 3,
-                               False, arrivals=(0, 3, 600, 900, 1000))
+                               False, arrivals=SPREAD_ARRIVALS)
 
 
 @cocotb.test()
