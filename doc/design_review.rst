@@ -122,8 +122,8 @@ The last column names the test or run that covers each finding. Where a test fai
    * - M2
      - high
      - When a lost link's buckets moved, the next cells of a flow could leave on the new link while earlier cells of the flow waited in the old link's queue or were still in the fabric, and arrive first.
-     - The cells queued for a link that holds no bucket are relinked in order to the links their buckets name now, and only the packet already started on the lost link is freed and counted in ``ABANDONED_CELLS``. No cell joins a link queue from the first moved bucket until the relink ends. A link that takes over a bucket sends no multicast for ``SKEW_HOLD`` cycles.
-     - ``isched`` unit ``multicast_link_lost`` and ``multicast_link_lost_spread``
+     - The cells queued for a link that holds no bucket are relinked in order to the links their buckets name now, each packet whole, and only the packet already started on the lost link is freed and counted in ``ABANDONED_CELLS``. From the first moved bucket until the relink ends, only the rest of a packet partly queued on a link that keeps its buckets joins a link queue, and the relink waits until that packet is queued whole. A link that takes over a bucket sends no multicast for ``SKEW_HOLD`` cycles.
+     - ``isched`` unit ``multicast_link_lost``, ``multicast_link_lost_spread``, ``multicast_relink_behind_locked_packet`` and ``multicast_relink_second_loss``
    * - M3
      - medium
      - With packets of one class sent on several links at once, a receiver can hold far more open multicast packets than the eight reassembly entries, and a start that found the table full was dropped without a trace.

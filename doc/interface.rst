@@ -514,11 +514,22 @@ When a link leaves the set, ``afa_spray`` moves its buckets to other links, and 
 holds no bucket the scheduler relinks the cells queued for it. A packet that already has a cell on
 the lost link cannot be completed elsewhere, because its packet tag names that link. Its remaining
 cells are freed unsent and counted in ``ABANDONED_CELLS``, and the receiver discards the packet.
-Every other queued cell moves, in order, to the link that its flow's bucket names now, so only
-packets with a cell on the lost link are lost. The relink takes two cycles for each queued cell,
-and a cell whose new link queue is full waits for room. From the first moved bucket until the
-relink ends no cell joins a link queue, so the later cells of a moved flow cannot overtake the
-relinked ones. Each relink read takes the place of a multicast send.
+Every other queued packet moves whole, in order, to the link that its flow's bucket names when its
+first cell moves, so only packets with a cell on the lost link are lost. The relink takes two
+cycles for each queued cell, and a cell whose new link queue is full waits for room. Each relink
+read takes the place of a multicast send. A link that waits for its relink sends nothing, even
+when it holds a bucket again.
+
+From the first moved bucket until the relink ends, the only cells that join a link queue are the
+rest of a packet already partly queued on a link that keeps its buckets. The relink starts once
+every such packet is queued whole. A relinked packet therefore never lands between the cells of a
+packet of its class, and the later cells of a moved flow cannot overtake the relinked ones.
+
+Lost links are relinked one at a time, in turn. If a link that took relinked cells is lost before
+the relink ends, the later packets of those classes stay queued on the first link, and a second
+relink of that link moves them after the cells of the second link have moved, so each flow stays
+in order. The same happens to a packet whose new link is itself waiting for its relink and is
+full or still holds an unfinished packet of its class.
 
 A link that fails at a receiving adapter loses the multicast cells that were on their way over it,
 and the fabric delivers the later cells of the same flows on another link of that adapter. A

@@ -7,6 +7,7 @@ rtl/check/afa_ebuf_queue_check.sv
 rtl/check/afa_pkt_in_check.sv
 rtl/check/afa_csr_check.sv
 rtl/check/afa_spray_check.sv
+rtl/check/afa_spray_data_check.sv
 rtl/check/afa_reorder_buffer_check.sv
 rtl/check/afa_reorder_slice_check.sv
 rtl/check/afa_reorder_expiry_check.sv

@@ -100,6 +100,7 @@ module afa_isched_mcast
   logic [7:0] lock_valid;
   logic [7:0][LINK_W-1:0] lock_link;
   logic [7:0][LINK_W-1:0] move_target;
+  logic [7:0] lock_busy;
 
   // Relink of the FIFO of a link that lost its last bucket
   logic [LINKS-1:0] relink_due;
@@ -114,7 +115,15 @@ module afa_isched_mcast
   logic drain_done;
   logic [7:0] seen;
   logic [7:0] lock_here;
+  logic [7:0] relink_open;
+  logic [7:0][LINK_W-1:0] relink_link;
+  logic [7:0] deferred;
+  logic [7:0][LINKS-1:0] pass_links;
+  logic drain_clear;
   logic abandon;
+  logic [LINK_W-1:0] live_link;
+  logic live_blocked;
+  logic defer;
   logic [LINK_W-1:0] relink_target;
   logic hold_valid;
   logic hold_write;
@@ -294,17 +303,21 @@ module afa_isched_mcast
   end
 
   // Move staged cells of an announced packet to the link FIFO, one a cycle. Moves wait while a
-  // relink is due, because a moved flow's later cells must queue behind its relinked ones.
+  // relink is due, because a moved flow's later cells must queue behind its relinked ones. A
+  // packet already locked to a link that no relink will drain goes on moving until the drain
+  // starts, because a relinked packet of its class must not land between its cells.
   always_comb begin
     for (int c = 0; c < 8; c++) begin
       move_target[c] = lock_valid[c] ? lock_link[c] : class_link[c];
+      lock_busy[c] = lock_valid[c] && !relink_due[LINK_IW'(lock_link[c])];
       move_ok[c] = stage_filled[c] != '0 && announce_count[c] != '0 && 32'(move_target[c]) < LINKS
-          && 32'(claimed[LINK_IW'(move_target[c])]) < DEPTH;
+          && 32'(claimed[LINK_IW'(move_target[c])]) < DEPTH
+          && (!move_pause || (lock_busy[c] && !drain_active));
     end
   end
 
   always_comb begin
-    move = |move_ok && !move_pause;
+    move = |move_ok;
     move_class = class_pick(move_ok, move_pointer);
   end
 
@@ -313,12 +326,13 @@ module afa_isched_mcast
 
   // Send from a link with a free slot, or free the abandoned cells left on a link without a
   // bucket. A relink read takes the descriptor RAM's read port, so nothing is sent in its cycle.
-  // Sends go on while a relinked cell waits for room, because they make that room.
+  // Sends go on while a relinked cell waits for room, because they make that room. A link that
+  // waits for its relink sends nothing, even when it holds a bucket again, because its queue
+  // still holds cells that must move first.
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
-      send_ok[l] = filled[l] != '0 && !drain_fetch
-          && ((pinned[l] && link_ok[l] && !settling[l])
-          || (!pinned[l] && !pinned_last[l] && !relink_due[l]));
+      send_ok[l] = filled[l] != '0 && !drain_fetch && !relink_due[l]
+          && ((pinned[l] && link_ok[l] && !settling[l]) || (!pinned[l] && !pinned_last[l]));
     end
   end
 
@@ -441,18 +455,34 @@ module afa_isched_mcast
     end
   end
 
-  // Start a relink once a link holds no bucket, one link at a time
+  // Start a relink once a link holds no bucket, one link at a time in turn after the last one,
+  // and only after every locked packet on a link that stays has moved in whole
   always_comb begin
-    due_link = '0;
+    logic found_high;
+    logic [LINK_IW-1:0] first_high;
+    logic [LINK_IW-1:0] first_any;
+    found_high = 1'b0;
+    first_high = '0;
+    first_any  = '0;
     for (int l = LINKS - 1; l >= 0; l--) begin
-      if (relink_due[l]) due_link = LINK_IW'(l);
+      if (relink_due[l]) begin
+        first_any = LINK_IW'(l);
+        if (LINK_IW'(l) > drain_link) begin
+          found_high = 1'b1;
+          first_high = LINK_IW'(l);
+        end
+      end
     end
+    due_link = found_high ? first_high : first_any;
   end
 
   assign move_pause = bucket_changed != '0 || relink_due != '0 || drain_active;
   assign drain_fetch = drain_active && drain_left != '0 && filled[drain_link] != '0 && !fetched
       && (!hold_valid || hold_write);
   assign drain_done = drain_active && drain_left == '0 && !fetched && !hold_valid;
+
+  // A drain that put cells back on its own link runs again, after the other links it waits for
+  assign drain_clear = drain_done && deferred == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -464,19 +494,30 @@ module afa_isched_mcast
       fetched <= 1'b0;
       seen <= '0;
       lock_here <= '0;
+      relink_open <= '0;
+      deferred <= '0;
+      pass_links <= '0;
     end else begin
       bucket_changed <= {bucket_changed[0], bucket_last_valid && bucket_last != bucket_link};
-      relink_due <= (relink_due | (pinned_last & ~pinned)) & ~(LINKS'(drain_done) << drain_link);
+      relink_due <= (relink_due | (pinned_last & ~pinned)) & ~(LINKS'(drain_clear) << drain_link);
       fetched <= drain_fetch;
       if (drain_fetch) drain_left <= drain_left - (DEPTH_W + 1)'(1);
       if (fetched && read_entry.last) seen[read_entry.tclass] <= 1'b1;
+      if (fetched && !abandon) relink_open[read_entry.tclass] <= !read_entry.last;
+      if (fetched && defer) deferred[read_entry.tclass] <= 1'b1;
+      if (fetched && !abandon && LINK_IW'(relink_target) != drain_link) begin
+        pass_links[read_entry.tclass][LINK_IW'(relink_target)] <= 1'b1;
+      end
       if (drain_done) begin
         drain_active <= 1'b0;
-      end else if (!drain_active && relink_due != '0 && !moving) begin
+      end else if (!drain_active && relink_due != '0 && !moving && lock_busy == '0) begin
         drain_active <= 1'b1;
         drain_link <= due_link;
         drain_left <= claimed[due_link];
         seen <= '0;
+        relink_open <= '0;
+        deferred <= '0;
+        pass_links <= '0;
         for (int c = 0; c < 8; c++) begin
           lock_here[c] <= lock_valid[c] && lock_link[c] == LINK_W'(due_link);
         end
@@ -485,9 +526,31 @@ module afa_isched_mcast
   end
 
   // Free the rest of a packet already started on the lost link, because its tag names that link.
-  // Every other cell goes to the link its bucket names now.
+  // Every other packet goes whole to the link its bucket names at its first cell, so a bucket
+  // that moves during the drain cannot split it.
   assign abandon = open[drain_link][read_entry.tclass] && !seen[read_entry.tclass];
-  assign relink_target = abandon ? LINK_W'(drain_link) : bucket_link[read_entry.bucket];
+  assign live_link = bucket_link[read_entry.bucket];
+
+  // Put a packet back on the drained link instead when its class already sent cells this pass
+  // to a link that has since been lost, so the flow stays in order behind them. The same holds
+  // for a link that waits for its own relink but holds a bucket again, when it is full or its
+  // class is locked there. Later packets of the class follow it back.
+  assign live_blocked = relink_due[LINK_IW'(live_link)] && LINK_IW'(live_link) != drain_link
+      && ((lock_valid[read_entry.tclass] && lock_link[read_entry.tclass] == live_link)
+      || 32'(claimed[LINK_IW'(live_link)]) >= DEPTH);
+  assign defer = !abandon && !relink_open[read_entry.tclass] && (deferred[read_entry.tclass]
+      || live_blocked || (pass_links[read_entry.tclass] & relink_due) != '0);
+
+  always_comb begin
+    if (abandon || defer) relink_target = LINK_W'(drain_link);
+    else if (relink_open[read_entry.tclass]) relink_target = relink_link[read_entry.tclass];
+    else relink_target = live_link;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetched && !abandon) relink_link[read_entry.tclass] <= relink_target;
+  end
+
   assign hold_write = hold_valid && 32'(claimed[hold_link]) < DEPTH;
 
   always_ff @(posedge clk) begin
@@ -515,7 +578,7 @@ module afa_isched_mcast
       open <= '0;
     end else begin
       if (sent) open[sent_link][read_entry.tclass] <= !read_entry.last;
-      if (drain_done) open[drain_link] <= '0;
+      if (drain_clear) open[drain_link] <= '0;
     end
   end
 

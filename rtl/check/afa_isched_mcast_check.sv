@@ -9,6 +9,7 @@ module afa_isched_mcast_check
     parameter  int unsigned PENDING      = 8,
     parameter  int unsigned CELL_COUNT_W = IBUF_W + 1,
     localparam int unsigned DEPTH_W      = $clog2(DEPTH),
+    localparam int unsigned LINK_IW      = $clog2(LINKS),
     localparam int unsigned STAGE_W      = $clog2(STAGE)
 ) (
     input logic clk,
@@ -36,7 +37,13 @@ module afa_isched_mcast_check
     input logic drain_active,
     input logic drain_fetch,
     input logic hold_write,
-    input logic moving
+    input logic moving,
+    input logic [7:0] lock_valid,
+    input logic [7:0][LINK_W-1:0] lock_link,
+    input logic [7:0] lock_busy,
+    input logic [7:0] lock_here,
+    input logic [CLASS_W-1:0] hold_class,
+    input logic [LINK_W-1:0] hold_link
 );
 
   // Keep every FIFO within its claims and its depth
@@ -81,9 +88,25 @@ module afa_isched_mcast_check
       granted && send && !send_free |-> link_ok[send_link])
   else $error("multicast send on link %0d without link_ok", send_link);
 
-  // Keep a relink apart from moves and sends, which share its FIFOs and RAM ports
-  assert property (@(posedge clk) disable iff (!rst_n) move |-> !drain_active && relink_due == '0)
+  // Keep a relink apart from moves and sends, which share its FIFOs and RAM ports. Only a packet
+  // locked to a link that stays may move while a relink waits.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      move |-> !drain_active && (relink_due == '0 || lock_busy[move_class]))
   else $error("move of class %0d while a relink is due", move_class);
+
+  // Never relink a packet behind the unfinished packet of its class on the new link
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_write |-> !(lock_valid[hold_class] && !lock_here[hold_class]
+      && lock_link[hold_class] == hold_link))
+  else
+    $error(
+        "relinked cell of class %0d lands inside a locked packet on link %0d", hold_class, hold_link
+    );
+
+  // Send nothing from a link that waits for its relink
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted && send |-> !relink_due[LINK_IW'(send_link)])
+  else $error("multicast send on link %0d while it waits for its relink", send_link);
 
   assert property (@(posedge clk) disable iff (!rst_n) drain_fetch |-> !(granted && send))
   else $error("relink read beside a multicast send");
@@ -123,5 +146,11 @@ bind afa_isched_mcast afa_isched_mcast_check #(
     .drain_active  (drain_active),
     .drain_fetch   (drain_fetch),
     .hold_write    (hold_write),
-    .moving        (moving)
+    .moving        (moving),
+    .lock_valid    (lock_valid),
+    .lock_link     (lock_link),
+    .lock_busy     (lock_busy),
+    .lock_here     (lock_here),
+    .hold_class    (hold_entry.tclass),
+    .hold_link     (LINK_W'(hold_link))
 );

@@ -618,3 +618,26 @@ def check_multicast_delivered(env, packets):
     for flow, cells in env.mc_sent.items():
         order = [(number, index) for _, number, index, _ in cells]
         assert order == sorted(order), f"flow {flow} out of order"
+
+
+def check_packets_apart(env, packets):
+    """The cells of one class on one link come packet by packet, since the receiver numbers
+    multicast packets per (class, link). A packet whose rest was freed simply ends early."""
+    by_id = {packet.id: packet for packet in packets}
+    lanes = {}
+    for cells in env.mc_sent.values():
+        for cycle, number, index, link in cells:
+            lanes.setdefault((by_id[number].voq, link), []).append((cycle, number, index))
+    for (tclass, link), cells in sorted(lanes.items()):
+        cells.sort()
+        finished = set()
+        current = None
+        for cycle, number, index in cells:
+            if number != current:
+                assert number not in finished, \
+                    (f"class {tclass} on link {link}: cell {index} of packet {number} at cycle "
+                     f"{cycle} resumes it after packet {current} came between its cells")
+                if current is not None:
+                    finished.add(current)
+                current = number
+

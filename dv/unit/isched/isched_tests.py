@@ -4,7 +4,8 @@ import cocotb
 
 from isched_env import (ABANDONED_CELLS, ADAPTERS, CELLS_SENT, CLASS_WEIGHT, CREDIT_TABLE,
                         DEQUEUED_TABLE, FLUSHES, MC_WEIGHT, IschedEnv, LinkModel,
-                        check_counters, check_multicast_delivered, groups_by_link, mc_bucket)
+                        check_counters, check_multicast_delivered, check_packets_apart,
+                        groups_by_link, mc_bucket)
 from isched_model import DEQ_FLUSH, DEQ_FREE, DEQ_SEND, MAX_PKT_UNITS
 
 
@@ -1230,3 +1231,103 @@ async def multicast_link_lost_full_target(dut):
     assert abandoned == len(env.mc_freed), \
         f"ABANDONED_CELLS {abandoned}, {len(env.mc_freed)} multicast cells freed"
     env.check()
+
+
+@cocotb.test()
+async def multicast_relink_behind_locked_packet(dut):
+    """A packet queued for a lost link is relinked to a link on which a long packet of its class
+    is still being moved. The long packet moves in whole first, so the two never interleave on
+    that link and both leave whole."""
+    env = IschedEnv(dut, "multicast-relink-behind-locked")
+    env.links = LinkModel(8)
+    env.skew_hold = 100
+    await env.start()
+    lost_link, kept_link = 3, 5
+    table = groups_by_link(env, 2, 256)
+    lost_group, kept_group = table[lost_link][0], table[kept_link][0]
+
+    # Queue a short packet for a link that is already down, then a long one for a working link
+    env.links.down.add(lost_link)
+    short = env.add_packet(2, 28, mcast=True, group=lost_group)
+    long = env.add_packet(2, 128, mcast=True, group=kept_group)
+    later = [env.add_packet(2, 4 * (2 + number), mcast=True, group=group)
+             for number, group in enumerate((lost_group, kept_group, lost_group))]
+    packets = [short, long] + later
+
+    # Stop the buffer once the long packet has started on its link, most of it not yet walked
+    await env.wait_until(lambda: long.sent > 0, 600, "first cell of the long packet")
+    env.ready_probability = 0.0
+    await env.wait_cycles(20)
+    walked = sum(1 for _, _, number, _ in env.walk_log if number == long.id)
+    env.log.info(f"long packet {long.id}: {long.sent} cells sent and {walked} of {long.cells} "
+                 f"walked on link {kept_link} when the buffer stopped at cycle {env.cycle}")
+    assert walked < long.cells - 4, "the long packet was walked in whole before the loss"
+
+    # Move the lost link's buckets to the kept link while the long packet is locked there
+    moved = [bucket for bucket, link in enumerate(env.bucket_link) if link == lost_link]
+    for bucket in moved:
+        env.bucket_link[bucket] = kept_link
+    env.log.info(f"{len(moved)} buckets of link {lost_link} moved to link {kept_link} at cycle "
+                 f"{env.cycle}")
+    await env.wait_cycles(60)
+    env.ready_probability = 1.0
+    await env.wait_until(lambda: all(p.sent == p.cells for p in packets), 3000,
+                         "every cell sent")
+    await env.wait_cycles(30)
+
+    # Each packet whole on its flow's link, and the packets of class 2 one after another there
+    order = [(number, index) for _, number, index, link in
+             sorted(cell for cells in env.mc_sent.values() for cell in cells) if link == kept_link]
+    env.log.info(f"class 2 on link {kept_link}: " + ", ".join(
+        f"packet {number} from cell {index}" for position, (number, index) in enumerate(order)
+        if position == 0 or order[position - 1][0] != number))
+    check_packets_apart(env, packets)
+    started, relinked = check_relinked(env, packets, lost_link)
+    assert not started and not env.mc_freed, "a packet with no cell on the lost link lost cells"
+    check_multicast_delivered(env, packets)
+    assert await env.read(ABANDONED_CELLS) == 0
+    env.check()
+
+
+@cocotb.test()
+async def multicast_relink_second_loss(dut):
+    """A second link is lost while the relink of the first moves a long packet onto it, and the
+    packet's bucket moves on to a third link. The packet still goes whole to one link at a time,
+    so it leaves whole and in order on the third link."""
+    env = IschedEnv(dut, "multicast-relink-second-loss")
+    env.links = LinkModel(8)
+    env.skew_hold = 100
+    await env.start()
+    first_link, second_link, third_link = 2, 4, 6
+    group = groups_by_link(env, 1, 256)[first_link][0]
+    bucket = mc_bucket(group, 1)
+
+    # Queue a long packet and a short one behind it for a link that is already down
+    env.links.down.add(first_link)
+    packets = [env.add_packet(1, 128, mcast=True, group=group),
+               env.add_packet(1, 12, mcast=True, group=group)]
+    await env.wait_cycles(150)
+    assert not env.mc_sent, "a cell left before the loss"
+
+    # Move the first link's buckets to the second, and lose that one in mid-relink
+    env.bucket_link = [second_link if link == first_link else link for link in env.bucket_link]
+    env.log.info(f"bucket {bucket} of group {group:#x} moved to link {second_link} at cycle "
+                 f"{env.cycle}")
+    await env.wait_cycles(24)
+    env.links.down.add(second_link)
+    env.bucket_link = [third_link if link == second_link else link for link in env.bucket_link]
+    env.log.info(f"link {second_link} lost, bucket {bucket} moved to link {third_link} at cycle "
+                 f"{env.cycle}")
+    await env.wait_until(lambda: all(p.sent == p.cells for p in packets), 3000, "every cell sent")
+    await env.wait_cycles(30)
+
+    # Both packets whole and in order on the third link, nothing freed
+    cells = [(number, index, link) for _, number, index, link in env.mc_sent[(group, 1)]]
+    env.log.info(f"{len(cells)} cells sent, first on link {cells[0][2]} at cycle "
+                 f"{env.mc_sent[(group, 1)][0][0]}")
+    assert cells == [(p.id, index, third_link) for p in packets for index in range(p.cells)], \
+        f"packets split or reordered: {cells}"
+    assert not env.mc_freed, f"{len(env.mc_freed)} cells freed with none sent on a lost link"
+    check_packets_apart(env, packets)
+    env.check()
+

@@ -63,3 +63,17 @@ def test_isched_unicast_full_size():
         parameters={"FULL_SIZE": 1},
         testcase=FULL_SIZE_UNICAST,
     )
+
+
+def test_isched_multicast_relink_full_size():
+    runner.run(
+        name="isched_unit_full_relink",
+        build="isched_unit_full",
+        file_lists=["dv/unit/isched/afa_isched_tb.f"],
+        toplevel="afa_isched_tb",
+        test_module="isched_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
+        testcase=["multicast_relink_behind_locked_packet", "multicast_relink_second_loss"],
+    )
+

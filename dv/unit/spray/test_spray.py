@@ -25,6 +25,7 @@ SOURCES = [
     "rtl/afa_spray_loop.sv",
     "rtl/afa_spray.sv",
     "rtl/check/afa_spray_check.sv",
+    "rtl/check/afa_spray_data_check.sv",
 ]
 
 
