@@ -1,5 +1,6 @@
 """Top-level tests of the layout-size pair"""
 
+import collections
 import dataclasses
 import json
 import pathlib
@@ -10,7 +11,7 @@ import cocotb
 import afa_regs as regs
 from pair_env import RTL_IDS, PairEnv
 from adapter_model import AdapterModel
-from cell_codec import CELL_UNICAST, MAX_PKT_BYTES, Cell, parse_m_tuser
+from cell_codec import CELL_MCAST, CELL_UNICAST, MAX_PKT_BYTES, Cell, parse_m_tuser
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
                     / "layout_cases.json").read_text())
@@ -421,3 +422,397 @@ def reserve_test(case):
 
 for reserve_case in CASES["reserve_margins"]:
     globals()[reserve_case["name"]] = reserve_test(reserve_case)
+
+
+# Multicast relink after a link loss
+RELINK = CASES["mc_relink"]
+TAG_COUNT_BITS = 5
+INDEX_BITS = 6
+INDEX_MASK = (1 << INDEX_BITS) - 1
+
+
+def cell_chunks(data):
+    return [data[start:start + CELL_BYTES] for start in range(0, len(data), CELL_BYTES)]
+
+
+class BeatWatch:
+    """First and last accepted beat of every packet on A's s_axis, in order."""
+
+    def __init__(self, env):
+        dut = env.dut
+        self.valid = dut.a_s_axis_tvalid
+        self.ready = dut.a_s_axis_tready
+        self.last = dut.a_s_axis_tlast
+        self.first = []
+        self.end = []
+        self.inside = False
+        env.cycle_hooks.append(self.on_cycle)
+
+    def on_cycle(self, now):
+        if not (self.valid.value and self.ready.value):
+            return
+        if not self.inside:
+            self.first.append(now)
+        self.inside = not self.last.value
+        if self.last.value:
+            self.end.append(now)
+
+
+class CellLedger:
+    """Every multicast cell that A sent, matched by payload to the packet it belongs to."""
+
+    def __init__(self, packets):
+        self.packets = packets
+        self.chunks = [cell_chunks(packet.data) for packet in packets]
+        self.by_flow = collections.defaultdict(list)
+        for number, (packet, chunks) in enumerate(zip(packets, self.chunks)):
+            for index, chunk in enumerate(chunks):
+                self.by_flow[(packet.mc_group, packet.tclass)].append((number, index, chunk))
+        self.seen = collections.defaultdict(dict)   # number -> index -> [(cycle, link, kind, tag)]
+        self.ordered = []                           # (cycle, link, cell, kind, (number, index))
+
+    def identify(self, cell, complete):
+        """Return the (packet number, cell index) that the cell's payload belongs to, looking
+        past the index in its header, which may be wrong."""
+        claimed = cell.seq & INDEX_MASK
+        places = self.by_flow.get((cell.dest, cell.tclass), [])
+        if complete:
+            match = [(n, i) for n, i, chunk in places if chunk == cell.payload]
+        elif cell.payload:
+            match = [(n, i) for n, i, chunk in places if chunk.startswith(cell.payload)]
+        else:
+            match = [(n, i) for n, i, _ in places if i == claimed]
+        if not match:
+            return None
+
+        # Prefer the claimed index, then a cell not yet seen, for short chunks that are equal
+        match.sort(key=lambda place: (place[1] != claimed, place[1] in self.seen[place[0]]))
+        return match[0]
+
+    def load(self, paths, source):
+        records = []
+        for cell_paths in paths.values():
+            for path in cell_paths:
+                cell = path.cell
+                if path.uplink[0] != source or cell.cell_type != CELL_MCAST:
+                    continue
+                reasons = {reason for reason, *_ in path.lost}
+                kind = "cut" if path.cut else "down" if "uplink down" in reasons else "sent"
+                records.append((path.sent, path.uplink[1], cell, kind))
+        records.sort(key=lambda record: (record[0], record[1]))
+        for cycle, link, cell, kind in records:
+            place = self.identify(cell, kind != "cut")
+            self.ordered.append((cycle, link, cell, kind, place))
+            if place is not None:
+                number, index = place
+                self.seen[number].setdefault(index, []).append(
+                    (cycle, link, kind, cell.seq >> INDEX_BITS))
+
+    def numbering_problems(self, name):
+        """Check the tag and index of every whole cell on every link, class by class."""
+        problems = []
+        state = {}
+        for cycle, link, cell, kind, place in self.ordered:
+            if kind != "sent":
+                continue
+            tag = cell.seq >> INDEX_BITS
+            index = cell.seq & INDEX_MASK
+            count = tag & ((1 << TAG_COUNT_BITS) - 1)
+            where = f"cycle {cycle}, link {link}, class {cell.tclass}"
+            if place is None:
+                problems.append(f"{where}: tag {tag} index {index} matches no offered packet")
+                continue
+            number, true_index = place
+            faults = []
+            if tag >> TAG_COUNT_BITS != link:
+                faults.append(f"the tag names link {tag >> TAG_COUNT_BITS}")
+            if index != true_index:
+                faults.append(f"the cell carries index {index}")
+            entry = state.setdefault((link, cell.tclass), {"open": None, "tag": None, "next": 0,
+                                                           "count": None})
+            if cell.sop:
+                last = entry["count"]
+                if entry["open"] is not None:
+                    total = len(self.chunks[entry["open"]])
+                    faults.append(f"while {name(entry['open'])} under tag {entry['tag']} has "
+                                  f"sent {entry['next']} of its {total} cells")
+                elif last is not None and count != (last + 1) % (1 << TAG_COUNT_BITS):
+                    faults.append(f"the tag count follows {last}")
+            elif entry["open"] is None:
+                faults.append("sop is clear and no packet of the class is open")
+            elif (number, tag, true_index) != (entry["open"], entry["tag"], entry["next"]):
+                faults.append(f"cell {entry['next']} of {name(entry['open'])} under tag "
+                              f"{entry['tag']} was due")
+            if faults:
+                problems.append(f"{where}: cell {true_index} of {name(number)} under tag {tag}, "
+                                + ", ".join(faults))
+            if cell.sop or faults:
+                entry.update(open=number, tag=tag, count=count)
+            entry["next"] = true_index + 1
+            if cell.eop:
+                entry["open"] = None
+        return problems
+
+
+async def relink_run(dut, case):
+    """A link is lost while packets of one class are open on both links.
+
+    A is the only member of eight multicast groups, and the fabric returns every copy on the
+    link it left on. After one unicast packet per class has opened A's contexts and one short
+    packet per (group, class) flow has shown the link of each flow's bucket, A takes about 100
+    multicast packets of 1 to 9,216 bytes in random classes and groups. Link 1 fails a set time
+    after the last beat of a long packet whose flow is on link 0, with an earlier packet of the
+    same class queued for link 1, and stays down.
+
+    Cells of one class leave one packet after another on each link, and each packet keeps one
+    tag, from cell index 0 up (Links, spray and receive arbiter, Cell build). On the relink only
+    packets with a cell on the lost link are lost (Aedicule-FA interface specification, Multicast
+    cells), so every other packet is delivered whole and in order, and ABANDONED_CELLS and
+    DROPPED_LINK_DOWN count only cells of packets that had a cell on link 1. The test also checks
+    that the case was produced: a relinked packet of a class followed, on link 0, a packet of
+    that class that entered after it and had started on link 0 before the relink.
+    """
+    lost_link = RELINK["lost_link"]
+    timers = {regs.CSR_SKEW_HOLD: RELINK["skew_hold"],
+              regs.CSR_LINK_UP_CYCLES: RELINK["link_up_cycles"],
+              regs.CSR_QUIET_CYCLES: RELINK["quiet_cycles"]}
+    delay = RELINK["return_delay"]
+    env = PairEnv(dut, case["name"], max_cycles=90000, timers=timers,
+                  fabric_args={"min_delay": delay, "max_delay": delay, "jitter": 0})
+    rng = random.Random(case["seed"])
+    ports = env.config.ports_used
+    classes = env.config.size["classes"]
+    kept_link = 1 - lost_link
+
+    # Make A the only member of eight groups
+    groups = sorted(rng.sample(range(env.config.size["mc_groups"]), RELINK["groups"]))
+    for group in groups:
+        env.config.mc_groups[group] = {A: rng.randrange(ports)}
+    env.log.info(f"groups {groups}, MC_PORT {[env.config.mc_groups[g][A] for g in groups]}")
+    await env.bring_up()
+    env.fabric.record_paths()
+    rtl_a = env.rtl_of(A)
+
+    # Open every class context of A with one unicast packet to itself
+    for tclass in range(classes):
+        env.offer(env.packet(A, A, CELL_LENGTH, port=tclass % ports, tclass=tclass,
+                             seed=f"{case['seed']}-open-{tclass}"))
+    assert await env.wait_idle(8000), "the unicast packets that open the contexts were lost"
+    env.log.info(f"cycle {env.now}: {classes} class contexts open")
+
+    # Send one short packet per flow to learn the link of its bucket
+    packets = []
+    flow_link = {}
+
+    def note_flow(adapter, link, cell):
+        if adapter == A and cell.cell_type == CELL_MCAST:
+            flow_link.setdefault((cell.dest, cell.tclass), set()).add(link)
+
+    env.fabric.rtl_cell_listeners.append(note_flow)
+    for group in groups:
+        for tclass in range(classes):
+            packet = env.packet(A, 0, CELL_LENGTH, tclass=tclass, mcast=1, mc_group=group,
+                                seed=f"{case['seed']}-flow-{group}-{tclass}")
+            packets.append(packet)
+            env.offer(packet)
+    assert await env.wait_idle(8000), "a packet that shows a flow's link was lost"
+    env.fabric.rtl_cell_listeners.remove(note_flow)
+    split = {flow: links for flow, links in flow_link.items() if len(links) != 1}
+    assert not split and len(flow_link) == len(groups) * classes, \
+        f"flows not seen on exactly one link: {split or len(flow_link)}"
+    flow_link = {flow: links.pop() for flow, links in flow_link.items()}
+    on_lost = sum(1 for link in flow_link.values() if link == lost_link)
+    env.log.info(f"cycle {env.now}: {on_lost} of {len(flow_link)} flows on link {lost_link}")
+
+    # Draw the packets, and pick the long packet on the kept link after which the link fails
+    lengths = RELINK["lengths"]
+    burst = []
+    for index in range(RELINK["packets"]):
+        group = rng.choice(groups)
+        tclass = rng.randrange(classes)
+        burst.append(env.packet(A, 0, rng.randint(*lengths), tclass=tclass, mcast=1,
+                                mc_group=group, seed=f"{case['seed']}-{index}"))
+    cells_of = [len(cell_chunks(packet.data)) for packet in burst]
+    target = None
+    total = 0
+    for index, packet in enumerate(burst):
+        total += cells_of[index]
+        if total > RELINK["free_run_cells"]:
+            break
+        earlier = [other for other in burst[:index] if other.tclass == packet.tclass
+                   and flow_link[(other.mc_group, other.tclass)] == lost_link]
+        if flow_link[(packet.mc_group, packet.tclass)] == kept_link and earlier \
+                and cells_of[index] >= RELINK["open_cells"] \
+                and total - cells_of[index] >= RELINK["lead_cells"]:
+            target = index
+            break
+    assert target is not None, f"seed {case['seed']} draws no long packet on link {kept_link} " \
+        f"behind a packet of its class on link {lost_link}"
+    env.log.info(f"packet {target} of the burst ({cells_of[target]} cells, group "
+                 f"{burst[target].mc_group}, class {burst[target].tclass}) sets the failure")
+
+    # Offer the first packets back to back, and the rest only when the buffer can take them
+    first = len(packets)
+    packets += burst
+
+    def name(number):
+        if number < first:
+            return f"flow packet {number}"
+        packet = packets[number]
+        return f"packet {number - first} of the burst (group {packet.mc_group}, " \
+            f"{len(packet.data)} bytes)"
+
+    reserve = await rtl_a.read(regs.IBUF_RESERVE)
+    before = await env.counters(rtl_a)
+    beats = BeatWatch(env)
+    origin = env.now
+    env.log.info(f"cycle {origin}: burst of {len(burst)} packets, {sum(cells_of)} cells")
+
+    async def feed():
+        offered = 0
+        for index, packet in enumerate(burst):
+            if offered + cells_of[index] > RELINK["free_run_cells"]:
+                while True:
+                    while not rtl_a.source.idle():
+                        await env.cycles(8)
+                    await env.cycles(16)
+                    free = await rtl_a.read(regs.IBUF_FREE_BUFFERS)
+                    if free - cells_of[index] >= reserve + RELINK["reserve_margin"]:
+                        break
+                    await env.cycles(64)
+            env.offer(packet)
+            offered += cells_of[index]
+            if index % 20 == 19:
+                env.log.info(f"cycle {env.now}: {index + 1} packets offered")
+
+    feeder = cocotb.start_soon(feed())
+
+    # Fail the link a set time after the last beat of the chosen packet
+    while len(beats.end) <= target:
+        await env.cycles(1)
+    await env.cycles(RELINK["fail_after_last_beat"])
+    fail_at = env.now
+    env.fabric.fail_link(A, lost_link, line="pcs", now=fail_at)
+    env.log.info(f"cycle {fail_at}: link_pcs_ok[{lost_link}] falls, {len(beats.end)} packets in")
+
+    # Wait for the rest, then for every delivery that can still come
+    await feeder
+    while not rtl_a.source.idle():
+        await env.cycles(64)
+    env.log.info(f"cycle {env.now}: every packet offered")
+    await env.wait_idle(60000, quiet=env.config.timers["gap_timeout"] + 1000)
+    env.log.info(f"cycle {env.now}: deliveries have stopped")
+    after = await env.counters(rtl_a)
+    delta = {key: after[key] - before[key] for key in after}
+
+    # Match every cell A sent to its packet, and check the numbering on each link
+    ledger = CellLedger(packets)
+    ledger.load(env.fabric.paths, A)
+    problems = ledger.numbering_problems(name)
+    assert len(beats.end) == len(burst), f"{len(beats.end)} of {len(burst)} packets accepted"
+    end = [None] * first + beats.end
+    start = [None] * first + beats.first
+
+    # Sort the packets by the links their cells used
+    lost_packets = set()
+    unseen = 0
+    for number, packet in enumerate(packets):
+        seen = ledger.seen[number]
+        count = len(ledger.chunks[number])
+        links = {link for records in seen.values() for _, link, _, _ in records}
+        flow = flow_link[(packet.mc_group, packet.tclass)]
+        if not seen and flow == lost_link and number >= first and end[number] < fail_at:
+            lost_packets.add(number)
+            unseen += count
+            continue
+        if lost_link in links:
+            lost_packets.add(number)
+            unseen += count - len(seen)
+            if kept_link in links:
+                problems.append(f"{name(number)} has cells on both links")
+            continue
+        missing = [index for index in range(count) if index not in seen]
+        twice = [index for index, records in seen.items() if len(records) > 1]
+        tags = sorted({records[0][3] for records in seen.values()})
+        if missing:
+            problems.append(f"{name(number)}, with no cell on link {lost_link}, sent "
+                            f"{count - len(missing)} of its {count} cells")
+        if twice:
+            problems.append(f"{name(number)} sent cell indexes {twice} twice")
+        if len(tags) > 1:
+            problems.append(f"{name(number)} left under tags {tags}")
+    env.log.info(f"{len(lost_packets)} packets had a cell on link {lost_link} or were queued for "
+                 f"it, with {unseen} cells never sent")
+
+    # Check the counters against the cells of those packets
+    freed = delta["abandoned_cells"] + delta["dropped_link_down"]
+    env.log.info(f"ABANDONED_CELLS +{delta['abandoned_cells']}, DROPPED_LINK_DOWN "
+                 f"+{delta['dropped_link_down']}, against {unseen} unsent cells of those packets")
+    if freed > unseen:
+        problems.append(f"ABANDONED_CELLS and DROPPED_LINK_DOWN count {freed} cells, the packets "
+                        f"with a cell on link {lost_link} left {unseen} unsent")
+    wholly = sum(1 for number in lost_packets if not ledger.seen[number])
+    if wholly > delta["dropped_link_down"]:
+        problems.append(f"{wholly} packets queued for link {lost_link} sent no cell, and "
+                        f"DROPPED_LINK_DOWN counts {delta['dropped_link_down']}")
+    refused = sum(delta[key] for key in ("drop_depth", "drop_reserve", "drop_class"))
+    if refused:
+        problems.append(f"{refused} packets refused at admission")
+
+    # Check that every lost packet had a cell on the lost link
+    number_of = {packet.ident: number for number, packet in enumerate(packets)}
+    for _, packet in env.scoreboard.lost():
+        number = number_of.get(packet.ident)
+        if number is not None and number not in lost_packets:
+            seen = ledger.seen[number]
+            problems.append(f"{name(number)} not delivered, though it had no cell on link "
+                            f"{lost_link} ({len(seen)} of {len(ledger.chunks[number])} cells sent "
+                            f"on link {kept_link})")
+
+    # Find a relinked packet that followed an earlier-started packet of its class on link 0
+    starts = {}
+    for cycle, link, cell, kind, place in ledger.ordered:
+        if kind == "sent" and link == kept_link and place is not None and place[1] == 0:
+            starts.setdefault(place[0], cycle)
+    by_class = collections.defaultdict(list)
+    for number, cycle in sorted(starts.items(), key=lambda item: item[1]):
+        by_class[packets[number].tclass].append((cycle, number))
+    cases = []
+    for tclass, order in by_class.items():
+        for (_, ahead), (cycle, number) in zip(order, order[1:]):
+            relinked = (number >= first and number not in lost_packets and end[number] < fail_at
+                        and flow_link[(packets[number].mc_group, tclass)] == lost_link
+                        and cycle > fail_at)
+            queued = (ahead >= first and end[ahead] < fail_at
+                      and flow_link[(packets[ahead].mc_group, tclass)] == kept_link
+                      and start[ahead] > end[number])
+            if relinked and queued:
+                cases.append((ahead, number))
+    for ahead, number in cases:
+        env.log.info(f"relink case: {name(number)}, class {packets[number].tclass}, queued for "
+                     f"link {lost_link}, followed {name(ahead)} ({len(ledger.chunks[ahead])} "
+                     f"cells, last beat {fail_at - end[ahead]} cycles before the failure) on "
+                     f"link {kept_link}")
+    if not cases:
+        problems.append(f"no relinked packet followed a packet of its class that had started on "
+                        f"link {kept_link}, so the case was not produced")
+
+    for text in problems[:16]:
+        env.log.error(text)
+    try:
+        await env.finish(allow_loss=True)
+    except AssertionError as error:
+        problems.append(f"end of test: {error}")
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+def relink_test(case):
+    async def run(dut):
+        await relink_run(dut, case)
+
+    run.__doc__ = relink_run.__doc__
+    return cocotb.test(name=case["name"])(run)
+
+
+for relink_case in RELINK["runs"]:
+    globals()[relink_case["name"]] = relink_test(relink_case)

@@ -19,7 +19,7 @@ SMOKE = {"basic": ["reset_values", "single_packets", "packing"]}
 # Cocotb tests of layout_tests, one per entry, because a checker that fires ends the simulation
 GROUPS = {case["name"]: [case["name"]]
           for case in CASES["held_run"] + CASES["held_apart"] + CASES["held_after_run"]
-          + CASES["held_places"] + CASES["reserve_margins"]}
+          + CASES["held_places"] + CASES["reserve_margins"] + CASES["mc_relink"]["runs"]}
 
 # Groups that fail on this RTL, with the reason
 KNOWN_FAILURES = {}
