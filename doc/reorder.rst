@@ -35,6 +35,8 @@ So back-to-back operations on one context always see each other's results, with 
 the forwarded context off the decision path, each slice decides twice in parallel, once from the
 context read in stage 2 and once from the context written by the previous decision, and a select
 registered in stage 2 picks one outcome. This adds no stage and no cycle of latency.
+``GAP_TIMEOUT``, ``OPEN_TIMEOUT`` and ``SKEW_HOLD`` are registered at the input of each slice, so a
+new setting applies one cycle after it reaches the core.
 
 An operation is one of the following:
 

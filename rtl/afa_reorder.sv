@@ -117,6 +117,18 @@ module afa_reorder
     assign arrival_buffer[slice] = intake_buffer[intake_read];
     assign arrival_meta[slice]   = intake_meta[intake_read];
 
+    // Register the timeouts for each slice. They are held settings, and the age tests of the
+    // decision would otherwise start late, at the end of the input budget.
+    logic [15:0] gap_limit;
+    logic [19:0] open_limit;
+    logic [15:0] skew_limit;
+
+    always_ff @(posedge clk) begin
+      gap_limit  <= cfg.gap_timeout_cycles;
+      open_limit <= cfg.open_timeout_cycles;
+      skew_limit <= cfg.skew_hold_cycles;
+    end
+
     afa_reorder_slice #(
         .SZ   (SZ),
         .SLICE(slice)
@@ -124,9 +136,9 @@ module afa_reorder
         .clk                     (clk),
         .rst_n                   (rst_n),
         .now                     (now),
-        .gap_timeout             (cfg.gap_timeout_cycles),
-        .open_timeout            (cfg.open_timeout_cycles),
-        .skew_hold               (cfg.skew_hold_cycles),
+        .gap_timeout             (gap_limit),
+        .open_timeout            (open_limit),
+        .skew_hold               (skew_limit),
         .peer_generation         (peer.generation),
         .ready                   (slice_ready[slice]),
         .arrival_valid           (arrival_valid[slice]),

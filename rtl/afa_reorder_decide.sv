@@ -177,6 +177,29 @@ module afa_reorder_decide
     return holding;
   endfunction
 
+  // Place of a possible expected cell against the tracked runs and the first held sop
+  typedef struct packed {
+    logic past_far_run;
+    logic past_mid_held;
+    logic past_mid_run;
+    logic mid_run_ahead;
+    logic past_first_sop;
+  } expected_marks_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the run and sop fields of the context are read
+  function automatic expected_marks_t mark_expected(input afa_ctx_t state,
+                                                    input logic [SEQ_W-1:0] seq);
+    expected_marks_t marks;
+    marks.past_far_run   = seq_newer(seq, state.far_run);
+    marks.past_mid_held  = seq_newer(seq, state.mid_held);
+    marks.past_mid_run   = seq_newer(seq, state.mid_run);
+    marks.mid_run_ahead  = seq_newer(state.mid_run, seq);
+    marks.past_first_sop = seq_newer(seq, state.first_sop);
+    return marks;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Arrival fields
   logic [SEQ_W-1:0] arrival_seq;
 
@@ -213,7 +236,6 @@ module afa_reorder_decide
   logic searching;
   logic held_in_run;
   logic skip_now;
-  logic [SEQ_W-1:0] expected_before;
   logic cell_fits;
   logic [HELD_W-1:0] purge_found;
   logic [SEQ_W-1:0] next_pos;
@@ -248,6 +270,23 @@ module afa_reorder_decide
   logic oldest_old;
   logic start_old;
   logic [TIME_W-1:0] start_stamp;
+  expected_marks_t expected_marks;
+  expected_marks_t [LOOKUP_WIDTH-1:0] lane_marks;
+  logic far_moved;
+  logic mid_moved;
+  logic far_old;
+  logic mid_old;
+  logic mid_older;
+  logic runs_mid;
+  logic far_run_before_sop;
+  logic mid_run_before_sop;
+  logic arrival_ahead;
+  logic arrival_behind;
+  logic arrival_at;
+  logic arrival_before;
+  logic held_after_arrival;
+  logic walk_restarted;
+  logic restart_at_pos;
 
   // Sequence number of each lookup lane. A carried scan starts in lane 1.
   logic [LOOKUP_WIDTH-1:0][SEQ_W-1:0] lane_seq;
@@ -300,6 +339,33 @@ module afa_reorder_decide
     end
   end
 
+  // Compare the arrival and the walk with the context read, and the arrival with the zero that a
+  // peer reset leaves. A reset or a resynchronization stops the walk, so the walk compares are
+  // only used while the walk read still stands.
+  logic arrival_ahead_read;
+  logic arrival_behind_read;
+  logic arrival_ahead_zero;
+  logic arrival_behind_zero;
+  logic arrival_before_read;
+  logic arrival_before_zero;
+  logic next_after_expected;
+  logic walk_at_expected;
+  logic walk_at_pos;
+  logic walk_past_arrival;
+  logic expected_past_arrival;
+
+  assign arrival_ahead_read = seq_ahead(arrival_seq, ctx_in.expected);
+  assign arrival_behind_read = seq_behind(arrival_seq, ctx_in.expected);
+  assign arrival_ahead_zero = seq_ahead(arrival_seq, '0);
+  assign arrival_behind_zero = seq_behind(arrival_seq, '0);
+  assign arrival_before_read = (ctx_in.expected == arrival_seq + 1'b1);
+  assign arrival_before_zero = (arrival_seq == '1);
+  assign next_after_expected = (ctx_in.next_held == ctx_in.expected + 1'b1);
+  assign walk_at_expected = (ctx_in.walk_pos == ctx_in.expected);
+  assign walk_at_pos = (ctx_in.walk_pos == op.pos);
+  assign walk_past_arrival = seq_newer(ctx_in.walk_pos, arrival_seq);
+  assign expected_past_arrival = seq_newer(ctx_in.expected, arrival_seq);
+
   // Compare a carried scan with the expected cell before and after the arrival released it
   logic carried_at_expected;
   logic carried_after_expected;
@@ -349,10 +415,22 @@ module afa_reorder_decide
     oldest_old = 1'b0;
     start_old = 1'b0;
     start_stamp = '0;
+    expected_marks = '0;
+    lane_marks = '0;
+    far_moved = 1'b0;
+    mid_moved = 1'b0;
+    far_old = 1'b0;
+    mid_old = 1'b0;
+    mid_older = 1'b0;
+    runs_mid = 1'b0;
+    far_run_before_sop = 1'b0;
+    mid_run_before_sop = 1'b0;
+    held_after_arrival = 1'b0;
+    walk_restarted = 1'b0;
+    restart_at_pos = 1'b0;
     beyond_before_sop = 1'b0;
     owner_gone = 1'b0;
     skip_now = 1'b0;
-    expected_before = '0;
     cell_fits = 1'b0;
     purge_found = '0;
     next_pos = lookup_end;
@@ -422,17 +500,19 @@ module afa_reorder_decide
       end
     end
 
+    // Take the arrival compares for the expected cell the generation check left
+    arrival_ahead = fresh_tag ? arrival_ahead_zero : arrival_ahead_read;
+    arrival_behind = fresh_tag ? arrival_behind_zero : arrival_behind_read;
+    arrival_at = fresh_tag ? (arrival_seq == '0) : (arrival_seq == ctx_in.expected);
+    arrival_before = fresh_tag ? arrival_before_zero : arrival_before_read;
+
     unique case (op.kind)
       // Unicast arrival
       OP_ARRIVE: begin
         ctx_write = 1'b1;
 
         // Start of an unknown sequence, or repeated cells outside the window
-        if ((ctx.mode == MODE_RUN) && !seq_ahead(
-                arrival_seq, ctx.expected
-            ) && !seq_behind(
-                arrival_seq, ctx.expected
-            ) && (arrival_seq != ctx.expected)) begin
+        if ((ctx.mode == MODE_RUN) && !arrival_ahead && !arrival_behind && !arrival_at) begin
           if (ctx.out_of_window >= OOW_W'(OUT_OF_WINDOW_RESYNC - 1)) begin
             if (ctx.open) begin
               lane_abort[0] = 1'b1;
@@ -468,8 +548,8 @@ module afa_reorder_decide
         end
 
         // After a gap timeout, a cell that the search has passed lies below the first held cell
-        passed_by_search = ctx.lapsed && ctx.walking && (ctx.walk_pos != ctx.expected) &&
-            seq_newer(ctx.walk_pos, arrival_seq) && !seq_newer(ctx.expected, arrival_seq);
+        passed_by_search = ctx.lapsed && ctx.walking && !walk_at_expected && walk_past_arrival
+            && !expected_past_arrival;
 
         if (ctx.mode == MODE_GATHER) begin
           gather_offset = arrival_seq - ctx.expected;
@@ -497,7 +577,7 @@ module afa_reorder_decide
           count_duplicate = 1'b1;
           lane_valid[0] = 1'b1;
           slots = slots + 1'b1;
-        end else if ((ctx.mode == MODE_RUN) && (arrival_seq == ctx.expected) && !duplicate_held) begin
+        end else if ((ctx.mode == MODE_RUN) && arrival_at && !duplicate_held) begin
           // In order, released at once. After a resynchronized start or a gap skip the expected
           // cell itself stays held until its scan comes, and a copy of it is then a duplicate.
           ctx.out_of_window = '0;
@@ -511,18 +591,15 @@ module afa_reorder_decide
           released_in_order = 1'b1;
           if (ctx.open || op.meta.sop) ctx.open = !op.meta.eop;
           if (arrival_seq == ctx.first_sop) ctx.sop_known = 1'b0;
-          expected_before = ctx.expected;
           ctx.expected = ctx.expected + 1'b1;
           if (ctx.held == '0) ctx.stamp = now;
-          if (ctx.next_known && (ctx.next_held == ctx.expected)) begin
+          if (ctx.next_known && next_after_expected) begin
             ctx.next_known = 1'b0;
             ctx.walking = 1'b0;
           end
           // A scan still waiting at the released cell is stale
-          if (ctx.walking && (ctx.walk_pos == expected_before)) ctx.walking = 1'b0;
-        end else if ((ctx.mode == MODE_RUN) && (duplicate_held || seq_ahead(
-                arrival_seq, ctx.expected
-            ))) begin
+          if (ctx.walking && walk_at_expected) ctx.walking = 1'b0;
+        end else if ((ctx.mode == MODE_RUN) && (duplicate_held || arrival_ahead)) begin
           // Ahead of the expected cell, held unless already held
           ctx.out_of_window = '0;
           if (duplicate_held) begin
@@ -540,9 +617,7 @@ module afa_reorder_decide
               ctx.oldest_known = 1'b1;
             end else if (ctx.next_known) begin
               if (seq_newer(ctx.next_held, arrival_seq)) ctx.next_held = arrival_seq;
-            end else if (ctx.walking && (ctx.walk_pos != ctx.expected) && seq_newer(
-                    ctx.walk_pos, arrival_seq
-                )) begin
+            end else if (ctx.walking && !walk_at_expected && walk_past_arrival) begin
               // Behind the walk, so this cell is the first past the gap. The walk goes on
               // looking for the oldest held cell if that left before.
               ctx.next_known = 1'b1;
@@ -551,7 +626,7 @@ module afa_reorder_decide
             end
             ctx.held = ctx.held + 1'b1;
           end
-        end else if ((ctx.mode == MODE_RUN) && seq_behind(arrival_seq, ctx.expected)) begin
+        end else if ((ctx.mode == MODE_RUN) && arrival_behind) begin
           // Behind the window, a duplicate
           ctx.out_of_window = '0;
           count_duplicate = 1'b1;
@@ -559,26 +634,30 @@ module afa_reorder_decide
           slots = slots + 1'b1;
         end
 
-        // Restart the walk when held cells follow with none located
-        if ((ctx.mode == MODE_RUN) && (ctx.held != '0) && !ctx.next_known && !ctx.walking) begin
+        // Restart the walk when held cells follow with none located. The count is tested without
+        // the adder, from the count the generation check left and the insert.
+        held_after_arrival = insert ? !(!fresh_tag && (ctx_in.held == '1))
+            : !(fresh_tag || (ctx_in.held == '0));
+        if ((ctx.mode == MODE_RUN) && held_after_arrival && !ctx.next_known && !ctx.walking) begin
           ctx.walking  = 1'b1;
           ctx.walk_pos = ctx.expected;
           if (op.scan ? (released_in_order ? carried_after_expected : carried_at_expected)
-              : (ctx.expected == arrival_seq + 1'b1)) begin
+              : (released_in_order || arrival_before)) begin
             // The walk starts inside this lookup, so take its first step now and save a scan
             walk_valid = 1'b1;
             run_first  = 2'd1;
           end else begin
-            follow_valid  = 1'b1;
-            follow_op.pos = ctx.expected;
+            walk_restarted = 1'b1;
+            follow_valid   = 1'b1;
+            follow_op.pos  = ctx.expected;
           end
         end
       end
 
       // Drain from the expected cell, or look for the first held cell past a gap
       OP_SCAN: begin
-        walk_valid = (ctx.mode == MODE_RUN) && ctx.walking && (ctx.walk_pos == op.pos)
-            && ((op.pos == ctx.expected) || seq_ahead(op.pos, ctx.expected));
+        walk_valid = (ctx.mode == MODE_RUN) && ctx.walking && walk_at_pos
+            && (carried_at_expected || carried_ahead);
       end
 
       // Discard held cells of an abandoned tag
@@ -663,7 +742,10 @@ module afa_reorder_decide
 
     // Take the carried scan after the arrival, from lane 1
     if (op.scan && !walk_valid) begin
-      walk_valid = (ctx.mode == MODE_RUN) && ctx.walking && (ctx.walk_pos == op.pos)
+      if (fresh_tag) restart_at_pos = (op.pos == SEQ_W'(released_in_order));
+      else restart_at_pos = released_in_order ? carried_after_expected : carried_at_expected;
+      walk_valid = (ctx.mode == MODE_RUN) && ctx.walking
+          && (walk_restarted ? restart_at_pos : walk_at_pos)
           && (released_in_order ? (carried_after_expected || carried_ahead_after)
           : (carried_at_expected || carried_ahead));
       run_first = 2'd1;
@@ -692,6 +774,16 @@ module afa_reorder_decide
       rest_far = ctx.held - HELD_W'(ctx.far_held - ctx.far_run) - 1'b1;
       rest_mid = rest_far - HELD_W'(ctx.mid_held - ctx.mid_run) - 1'b1;
 
+      // Compare every place the run can leave the expected cell, and age both run stamps, before
+      // the run is known. The run then only selects among the results.
+      expected_marks = mark_expected(ctx, ctx.expected);
+      for (int i = 0; i < LOOKUP_WIDTH; i++) lane_marks[i] = mark_expected(ctx, lane_next[i]);
+      far_old = elapsed(ctx.far_stamp, now, TIME_W'(gap_timeout));
+      mid_old = elapsed(ctx.mid_stamp, now, TIME_W'(gap_timeout));
+      mid_older = (now - ctx.mid_stamp) > (now - ctx.far_stamp);
+      far_run_before_sop = !seq_newer(ctx.far_run, ctx.first_sop);
+      mid_run_before_sop = !seq_newer(ctx.mid_run, ctx.first_sop);
+
       // Mark the found cells from the start of the walk. When the run ends at a gap, exactly these
       // are released, so the search past the gap does not wait for the run.
       for (int i = 0; i < LOOKUP_WIDTH; i++) begin
@@ -718,6 +810,7 @@ module afa_reorder_decide
             slots = slots + 1'b1;
             if (ctx.open || hit[i].entry.sop) ctx.open = !hit[i].entry.eop;
             ctx.expected = lane_next[i];
+            expected_marks = lane_marks[i];
             released = released + 1'b1;
           end else if (run_going && in_walk[i]) begin
             run_going = 1'b0;
@@ -736,11 +829,15 @@ module afa_reorder_decide
         if (released != '0) ctx.lapsed = 1'b0;
 
         // Keep the runs from falling behind the expected cell
-        if (seq_newer(ctx.expected, ctx.far_run)) ctx.far_run = ctx.expected;
-        if (ctx.mid_valid && seq_newer(ctx.expected, ctx.mid_held)) begin
+        if (expected_marks.past_far_run) begin
+          ctx.far_run = ctx.expected;
+          far_moved   = 1'b1;
+        end
+        if (ctx.mid_valid && expected_marks.past_mid_held) begin
           ctx.mid_valid = 1'b0;
-        end else if (ctx.mid_valid && seq_newer(ctx.expected, ctx.mid_run)) begin
+        end else if (ctx.mid_valid && expected_marks.past_mid_run) begin
           ctx.mid_run = ctx.expected;
+          mid_moved   = 1'b1;
         end
       end else begin
         gap_seen = 1'b1;
@@ -768,18 +865,20 @@ module afa_reorder_decide
 
       // Take the first held cell past the gap from the tracked runs when they hold every cell
       // left. The search then ends here, and the timer runs from the oldest arrival in the runs.
-      mid_ahead = ctx.mid_valid && seq_newer(ctx.mid_run, ctx.expected);
-      runs_stamp = (mid_ahead && ((now - ctx.mid_stamp) > (now - ctx.far_stamp)))
-          ? ctx.mid_stamp : ctx.far_stamp;
+      mid_ahead = ctx.mid_valid && !mid_moved && expected_marks.mid_run_ahead;
+      runs_mid = mid_ahead && mid_older;
+      runs_stamp = runs_mid ? ctx.mid_stamp : ctx.far_stamp;
       tracked_mid = mid_ahead && (rest_mid == HELD_W'(released));
       tracked_far = (rest_far == HELD_W'(released));
       tracked = gap_seen && !seek_step && !none_held && (tracked_mid || tracked_far);
       tracked_seq = tracked_mid ? ctx.mid_run : ctx.far_run;
-      tracked_old = tracked && elapsed(runs_stamp, now, TIME_W'(gap_timeout));
+      tracked_old = tracked && (runs_mid ? mid_old : far_old);
       if (tracked && !beyond_found) begin
         beyond_found = 1'b1;
-        beyond_seq = tracked_seq;
-        beyond_before_sop = ctx.sop_known && !seq_newer(tracked_seq, ctx.first_sop);
+        beyond_seq   = tracked_seq;
+        if (tracked_mid) beyond_before_sop = ctx.sop_known && mid_run_before_sop;
+        else if (far_moved) beyond_before_sop = ctx.sop_known && !expected_marks.past_first_sop;
+        else beyond_before_sop = ctx.sop_known && far_run_before_sop;
       end
 
       // Skip at once when a cell left is past the timeout, and also when the oldest held cell is
