@@ -323,17 +323,22 @@ module afa_ebuf
       .skip_broken   (skip_broken)
   );
 
-  // Refuse the packets of a flow beyond its credit
+  // Refuse the packets of a flow beyond its credit. The flow of a start is looked up while its
+  // cell is offered, ahead of the release.
   afa_ebuf_police #(
       .SZ(SZ)
   ) u_police (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .upstream   (rel),
-      .downstream (admitted.source),
-      .police     (police),
-      .start      (police_start),
-      .ceiling    (police_ceiling),
+      .clk(clk),
+      .rst_n(rst_n),
+      .upstream(rel),
+      .downstream(admitted.source),
+      .police(police),
+      .arrival(rx_data.valid && rx_data.header.cell_type != CELL_MCAST && rx_data.header.sop),
+      .arrival_source(rx_data.header.source),
+      .arrival_port(rx_data.header.port),
+      .arrival_class(rx_data.header.tclass),
+      .start(police_start),
+      .ceiling(police_ceiling),
       .police_drop(police_drop)
   );
 
