@@ -118,6 +118,9 @@ grants change *B*, so this gives the same *B* as a ceiling applied at every gran
      - RAM, by flow
      - 24 bits, a flag set while the flow's packet is refused and the cells of that packet, so
        that cells past the 36th cost nothing
+   * - flow cache
+     - flops, eight entries
+     - key, flow, key copy match, armed flag, T and A of a key looked up ahead of its release
    * - armed, fresh grant, fresh release
      - flops, by flow
      - the flow is checked, no grant has been counted since the adoption, the next cell starts
@@ -142,38 +145,54 @@ differ from the order of the flow table by one credit, which ``POLICE_START`` co
 Pipeline
 ~~~~~~~~
 
-Only the first cell of a checked packet can be refused, so only such a start waits for the
-decision. Every other release is passed to the release stage in the cycle it is taken (the
-bypass), and it enters the check as a count-only entry that updates A and is not passed on
-again. A checked start is a ``REL_DELIVER`` of a unicast cell with ``sop`` set whose source and
-port are in range.
+Only the first cell of a checked packet can be refused. A checked start is a ``REL_DELIVER`` of a
+unicast cell with ``sop`` set whose source and port are in range. Its flow is found while the cell
+is offered on ``rx_data``, well ahead of its release. The lookup reads the key map in that cycle,
+the key copy, T and A of the flow named in the next, and places the result in the flow cache in
+the cycle after. The cache has eight entries, one per key. An entry holds the flow, whether the
+key copy matches, whether the flow is armed, and T and A. Every grant, count and adoption of the
+flow updates the entry in the cycle it is applied, so an entry always holds the balance as of the
+cycle before.
 
-An entry passes three stages. The first registers it and reads the key map. The second reads the
-key copy, T and A of the flow named. The third decides, passes a start on and writes A. A start
-reaches the release stage two cycles after it is taken. The releases behind it take the same path
+A release whose key is in the cache is decided in the cycle it is taken and passed to the release
+stage in that cycle (the bypass). Its units update the entry at once, so a release of the same
+flow in the next cycle sees them. Releases that are not checked pass in the cycle they are taken
+too. The added latency is therefore zero for a start whose cell was offered on ``rx_data`` three
+or more cycles before its release, as every cell is in the adapter, and for every release behind
+it.
+
+Every release also enters two stages as a count-only entry, which writes A into its RAM in the
+order of the releases. The A written by an entry is forwarded to the entry behind it, whose read
+met the write. The lookups ahead use the key map port and the three flow RAM ports only in cycles
+that the stages leave free, one lookup waits for them, and a further start offered meanwhile is
+not looked up ahead. A new entry takes a free place or else replaces the entries in turn.
+
+A release whose key is not in the cache is looked up in the stages instead. The first registers it
+and reads the key map. The second reads the key copy, T and A of the flow named. The third
+decides, passes a start on, writes A and updates any cache entry of the flow. Such a start reaches
+the release stage two cycles after it is taken, and the releases behind it take the same path
 until the stages hold no release for the release stage again, so the releases reach the release
-stage in the order ``afa_reorder`` gives them. The bypass then opens with the next release that
-is not a start. The A written by an entry is forwarded to the entry behind it, whose read met the
-write, and a count-only entry counts exactly as a passed release does.
+stage in the order ``afa_reorder`` gives them. A release whose key has a looked-up release still in
+the stages also waits for the stages, because the entry does not hold that release's units yet.
+This happens to a start that was offered less than three cycles before its release, that found
+the RAMs busy, or whose entry was replaced by eight other keys or removed by a ``FLOW`` write.
 
 The stages move together whenever the third holds no release for the release stage or the release
 stage takes it. ``rel.ready`` follows the release stage while the stages hold no release for it,
-and follows the stages otherwise. A start that finds the stages empty therefore also waits for
-the release stage to be ready. The added latency is two cycles for a checked start and for every
-release taken while the stages hold a release for the release stage, and zero for every other
-release. A single cycle without a release does not drain the stages, so the two cycles carry over
-to the releases behind a start until two cycles in a row pass without a release taken.
+and follows the stages otherwise. An uncached start that finds the stages empty therefore also
+waits for the release stage to be ready.
 
 A ``FLOW`` write changes one entry of a key map word, so it reads the word in the cycle of its
 report and writes the word back with the new entry in the next. It takes the read port from the
 first stage, and ``rel.ready`` is low in that cycle. A read that meets the write of its word
 returns the written word, so writes to neighbouring keys in consecutive cycles are all kept and a
 release never reads a word older than the last write. A release held in the first stage while a
-``FLOW`` write reads keeps the flow it read. The flow table reports at most one ``FLOW`` write a
-cycle, and only for a register write, so the release loses a cycle rarely. The grant
-path reads T in the cycle after the grant's report and writes both copies in the next, with the
-same forwarding. A grant counts for the release path from the cycle after that write, which is far
-earlier than a cell sent on it can arrive.
+``FLOW`` write reads keeps the flow it read. The write also removes the cache entries of its flow
+and of its key and drops any lookup ahead already past the key map. The flow table reports at most
+one ``FLOW`` write a cycle, and only for a register write, so the release loses a cycle rarely. The
+grant path reads T in the cycle after the grant's report and writes both copies in the next, with
+the same forwarding. A grant counts for the release path from the cycle after that write, which is
+far earlier than a cell sent on it can arrive.
 
 Setting the registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -609,6 +628,15 @@ model of the rule in ``dv/unit/ebuf/ebuf_model.py``.
      - ``FLOW`` writes to the four keys of one key map word in consecutive cycles, then pairs of
        writes to two of them while the other two release packets past their credit, and every
        flow is still refused where the model refuses it
+   * - ``police_bypass_keeps_order``
+     - a multicast packet and the starts and later cells of four checked flows and one unchecked
+       flow, released back to back, with gaps and beside release stage stalls, reach the release
+       stage in order and in the cycle they are taken, and refusals match the model
+   * - ``check_adds_no_latency``
+     - unicast packets of armed flows leave as many cycles after their last release as
+       multicast packets of the same sizes to the same port, for a 64-byte and a 9,216-byte
+       start alone, for a start followed by a long packet and another start, and for three long
+       packets back to back (``test_ebuf_police_latency``)
    * - ``port_full_threshold``
      - ``port_full`` set with the output stalled and cleared after draining
    * - ``port_full_at_threshold``

@@ -1512,20 +1512,16 @@ async def watch_admission(dut, taken, passed):
 
 
 def check_admission(name, taken, offered):
-    """Match the releases passed on with those taken, in order, and check the delay of each:
-    two cycles or more for a checked start, none for any other release taken after every
-    earlier one has left."""
+    """Match the releases passed on with those taken, in order, and check that each release
+    taken after every earlier one has left, a checked start included, passes at once. The starts
+    of these tests find their flows looked up when their cells were stored."""
     stalls = sum(1 for entry in offered if not entry[3])
     passed = [entry for entry in offered if entry[3]]
     assert [entry[1] for entry in passed] == [entry[1] for entry in taken], \
         f"{name}: releases reached the release stage out of order or not at all"
     direct = 0
-    for index, ((cycle, _, meta), (left, _, _, _)) in enumerate(zip(taken, passed)):
-        start = (meta["sop"] and not meta["mcast"] and meta["source"] < ADAPTERS
-                 and meta["port"] < PORTS)
-        if start:
-            assert left >= cycle + 2, f"{name}: a start passed the check in {left - cycle} cycles"
-        elif index == 0 or passed[index - 1][0] < cycle:
+    for index, ((cycle, _, _), (left, _, _, _)) in enumerate(zip(taken, passed)):
+        if index == 0 or passed[index - 1][0] < cycle:
             assert left == cycle, f"{name}: release {index} waited {left - cycle} cycles " \
                 "with nothing ahead of it"
         direct += left == cycle
@@ -1536,8 +1532,8 @@ def check_admission(name, taken, offered):
 @cocotb.test()
 async def police_bypass_keeps_order(dut):
     """A multicast packet, then starts and continuation cells of checked flows and an unchecked
-    flow, are released back to back, with gaps, and beside release stage stalls. Only the starts
-    and the releases queued behind them wait for the decision, the rest pass around it.
+    flow, are released back to back, with gaps, and beside release stage stalls. Every release,
+    a start included, reaches the release stage in the cycle it is taken.
     Refusals, POLICE_DROPS and every packet on every queue match the model in order."""
     env = EbufEnv(dut, "police-bypass-order")
     await env.start()

@@ -20,6 +20,18 @@ def test_ebuf():
     )
 
 
+def test_ebuf_police_latency():
+    runner.run(
+        name="ebuf_police_latency",
+        file_lists=["dv/unit/ebuf/afa_ebuf_tb.f"],
+        toplevel="afa_ebuf_tb",
+        test_module="ebuf_latency_tests",
+        test_dir=HERE,
+        public_depth=2,
+        build="ebuf_unit",
+    )
+
+
 def test_ebuf_full_size():
     runner.run(
         name="ebuf_unit_full",
