@@ -637,6 +637,15 @@ model of the rule in ``dv/unit/ebuf/ebuf_model.py``.
        multicast packets of the same sizes to the same port, for a 64-byte and a 9,216-byte
        start alone, for a start followed by a long packet and another start, and for three long
        packets back to back (``test_ebuf_police_latency``)
+   * - ``uncached_starts_in_stages``
+     - packets of twelve flows stored before any is released, then released back to back, with
+       gaps and as they are stored, so that some starts are decided at once and some in the
+       stages, with ``POLICE_START`` 0 and a ``POLICE_CEILING`` of 100. Refusals and
+       ``POLICE_DROPS`` match the model on both paths
+   * - ``entry_installed_beside_lookups``
+     - a flow whose cache entry was replaced is released one cell in two beside a cached flow
+       while a new start of it brings the entry back, at twelve offsets. Every count and
+       ``POLICE_DROPS`` match the model
    * - ``port_full_threshold``
      - ``port_full`` set with the output stalled and cleared after draining
    * - ``port_full_at_threshold``

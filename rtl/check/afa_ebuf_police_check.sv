@@ -60,6 +60,7 @@ module afa_ebuf_police_check
     input logic                                                 upstream_has_buffer,
     input logic        [                EBUF_W-1:0]             upstream_buffer,
     input logic                                                 fast,
+    input logic                                                 hazard,
     input logic                                                 fast_take,
     input logic                                                 fast_checked,
     input logic                                                 fast_refuse,
@@ -426,6 +427,10 @@ module afa_ebuf_police_check
       BALANCE_W'(MAX_PKT_UNITS)
   ));
 
+  c_cached_behind_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    intake && upstream_lookup && cache_hit != '0 && hazard);
+
   c_decisions_beside :
   cover property (@(posedge clk) disable iff (!rst_n) cached_decide && stage_decide);
 
@@ -487,6 +492,7 @@ bind afa_ebuf_police afa_ebuf_police_check #(
     .upstream_has_buffer  (upstream.has_buffer),
     .upstream_buffer      (upstream.buffer),
     .fast                 (fast),
+    .hazard               (hazard),
     .fast_take            (fast_take),
     .fast_checked         (fast_checked),
     .fast_refuse          (fast_refuse),

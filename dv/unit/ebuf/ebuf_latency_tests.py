@@ -1,6 +1,7 @@
 """Egress latency with the admission by flow credit in place."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from ebuf_env import MC_PORT, POLICE_CEILING, POLICE_START, EbufEnv
 from ebuf_model import REL_ABORT, REL_DELIVER, FlowCredit, split_cells
@@ -96,8 +97,8 @@ async def uncached_starts_in_stages(dut):
     """Packets of twelve flows are stored before any is released, so the flow cache cannot keep
     every flow looked up. The starts whose entries were replaced are decided in the stages and
     the others at once. The releases follow back to back and with gaps, so that the stages drain
-    between them. Both paths refuse and charge as the model does, with POLICE_START at 0 and
-    grants above a POLICE_CEILING of 100."""
+    between them, and last each cell is released as it is stored. Both paths refuse and charge as
+    the model does, with POLICE_START at 0 and grants above a POLICE_CEILING of 100."""
     env = EbufEnv(dut, "police-uncached")
     await env.start()
     credit = FlowCredit()
@@ -142,8 +143,93 @@ async def uncached_starts_in_stages(dut):
         in_stages += sum(1 for delay in delays if delay >= 2)
         await env.drain()
 
+    # Release each cell as it is stored, with gaps. Starts then find their keys looked up while
+    # earlier cells of the same key are still decided in the stages.
+    env.auto_release = True
+    for index, flow in enumerate(flows):
+        await grant_flow(env, credit, flow, 32 * (1 + index % 5))
+    order = bypass_packets(env, list(flows.values()), (700, 1500, 4096), 3)
+    drops_before = credit.drops
+    taken, offered = [], []
+    watcher = cocotb.start_soon(watch_admission(dut, taken, offered))
+    for cell in order:
+        await env.send(cell, gap=env.rng.choice((0, 0, 1, 2)))
+    while env.releases:
+        await RisingEdge(dut.clk)
+    await env.clocks(8)
+    watcher.cancel()
+    delays, aborts = start_delays("released as stored", taken, offered)
+    refused = credit.drops - drops_before
+    dut._log.info("released as stored: %d cells, start delays %s, %d refused (model %d)",
+                  len(order), delays, aborts, refused)
+    assert aborts == refused, f"released as stored: {aborts} aborts, the model refuses {refused}"
+    at_once += sum(1 for delay in delays if delay == 0)
+    in_stages += sum(1 for delay in delays if delay >= 2)
+
     dut._log.info("%d starts decided at once, %d in the stages", at_once, in_stages)
     assert at_once > 0 and in_stages > 0, "the starts did not take both paths"
     assert credit.drops > 0, "the model refused nothing, so no refusal was tested"
+    await finish_checked(env, credit)
+    assert len(env.output) == env.model.expected_count()
+
+
+async def send_later(env, cell, delay):
+    await env.clocks(delay)
+    await env.send(cell)
+
+
+@cocotb.test()
+async def entry_installed_beside_lookups(dut):
+    """A flow whose cache entry was replaced has its later cells looked up in the stages, one
+    in two releases, beside a cached flow. A new start of the first flow arrives meanwhile and
+    brings its entry back, at each of twelve offsets. A cell of the flow that finds its entry
+    while an earlier cell is still in the stages must wait for the stages, so every count and
+    POLICE_DROPS match the model."""
+    env = EbufEnv(dut, "police-entry-beside-lookups")
+    await env.start()
+    credit = FlowCredit()
+    cached, replaced = (2, 1, 0), (1, 0, 0)
+    for flow, (source, tclass, port) in ((100, replaced), (101, cached)):
+        await configure_flow(env, credit, flow, source, port, tclass)
+        await adopt_flow(env, credit, flow)
+        await grant_flow(env, credit, flow, 1024)
+
+    def apply_in_order(op, context, cell):
+        admit = credit.admits(cell) if op == REL_DELIVER else True
+        env.model.release(op, context, cell, admit=admit)
+
+    env.apply = apply_in_order
+    env.auto_release = False
+    for offset in range(12):
+        # Store the first flow's packet, sixteen other starts to replace its entry, then the
+        # cached flow's packet
+        first = split_cells(random_bytes(env.rng, 1500), *replaced)
+        others = [split_cells(random_bytes(env.rng, 64), 3, tclass, port)[0]
+                  for port in range(PORTS) for tclass in range(4)]
+        beside = split_cells(random_bytes(env.rng, 1500), *cached)
+        buffers = await store_held(env, first + others + beside)
+        env.held = []
+
+        # Release the start, let the stages drain, then alternate the two flows
+        env.release(REL_DELIVER, buffers[id(first[0])], first[0])
+        await env.clocks(6)
+        restart = split_cells(random_bytes(env.rng, 64), *replaced)[0]
+        sender = cocotb.start_soon(send_later(env, restart, offset))
+        for cell_a, cell_b in zip(beside, first[1:] + [None]):
+            env.release(REL_DELIVER, buffers[id(cell_a)], cell_a)
+            if cell_b is not None:
+                env.release(REL_DELIVER, buffers[id(cell_b)], cell_b)
+        await sender
+        while env.releases or not env.held:
+            await RisingEdge(dut.clk)
+        for cell in others:
+            env.release(REL_DELIVER, buffers[id(cell)], cell)
+        for buffer, cell in env.held:
+            env.release(REL_DELIVER, buffer, cell)
+        env.held = []
+        await env.drain()
+        dut._log.info("start offered %d cycles into the alternation: %d packets out", offset,
+                      len(env.output))
+
     await finish_checked(env, credit)
     assert len(env.output) == env.model.expected_count()
