@@ -66,10 +66,9 @@ def test_ingress_latency():
     assert failed == 0, "full-size ingress latency above its target or the traffic failed"
 
 
-@missed("one packet of 192 leaves 41 cycles after its last cell (worst of each run 29, 32, 38, 37, "
-        "30, 36, 41, 38), its last cells 2 to 5 cycles late on their links, and the two stages "
-        "of the egress admission by flow credit add two cycles to a release that follows a "
-        "packet start closely")
+@missed("one packet of 192 leaves 43 cycles after its last cell (worst of each run 39, 39, 30, 43, "
+        "27, 33, 30, 39), its last cells 5 to 7 cycles late on their links behind other cells, "
+        "and a build without the egress admission by flow credit gives the same figures")
 def test_egress_latency_full():
     result_file = full_build.BUILD_DIR / "egress_latency_full.json"
     result_file.unlink(missing_ok=True)

@@ -97,7 +97,7 @@ versions of `make perf` and `make perf-faults` on the full-size environment also
 | Figure | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Ingress latency, first beat to first link word, empty VOQ holding credit | at most 48 cycles | 26 cycles (Clos), 26 to 28 cycles (mesh, 64 to 1,500 bytes), 26 cycles on a VOQ that holds credit again after 64 quiet VOQs forfeited theirs; at full size 26 to 39 cycles on four VOQs beside 0.8 load on other VOQs, with `IDLE_BUDGET` sized so that every flow can hold its idle credit (run with the dormancy clear mended, at 73d0f8a; the entry passes at this revision, `doc/performance.rst`) | `make test` (top `latency`, mesh `latency`, top `idle_credit_reclaimed`, full-size `ingress_latency` in `dv/perf/test_perf.py`) |
-| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port, 29 cycles for a jumbo packet that completes before slower packets with nearly as many cells (46 with two banks), at most 10 beside paced sources and no idle output cycle while a complete packet waits (`ebuf` unit, four banks read two cells a cycle); 27 and 29 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); at full size, A's own 7,168 to 9,216-byte packets through a fabric without skew, worst of each of 8 runs of 24 packets 29 to 41 cycles at the testbench's seed, one packet at 41 (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`, `weights_with_paced_sources`, `weights_with_open_packets`; top `latency`, `egress_latency_jumbo`; mesh `latency`; full-size `egress_latency_full` in `dv/perf/test_perf.py`) |
+| Egress latency, last word of the last cell to the first output beat | at most 40 cycles | 10 to 11 cycles for 64 to 9,216 bytes and packed cells, 13 cycles or less with 3, 4, 8 and 16 jumbo packets open toward one port, 29 cycles for a jumbo packet that completes before slower packets with nearly as many cells (46 with two banks), at most 10 beside paced sources and no idle output cycle while a complete packet waits (`ebuf` unit, four banks read two cells a cycle); 27 and 29 cycles at 9,216 bytes and 28 at 600 bytes (Clos), 23 to 24 cycles (mesh); at full size, A's own 7,168 to 9,216-byte packets through a fabric without skew, worst of each of 8 runs of 24 packets 27 to 43 cycles at the testbench's seed, median 27 in every run, one packet at 43 (miss, see known issues) | `make test` (`ebuf` unit `latency_and_throughput`, `latency_with_active_slots`, `latency_with_paced_sources`, `latency_behind_advanced_slots`, `weights_with_paced_sources`, `weights_with_open_packets`; top `latency`, `egress_latency_jumbo`; mesh `latency`; full-size `egress_latency_full` in `dv/perf/test_perf.py`) |
 | Delivered over offered, admissible uniform, permutation and hot-spot traffic, 24 links | at least 99 percent at 800 Gb/s | every 9,216-byte and mixed-packet case passes (1.026 to 1.045); 200-byte packets at the interface's 680 Gb/s: uniform 0.991 (0.983 toward B, miss), permutation 0.981 (0.971 toward B, miss), hot-spot 0.995 (0.989 toward the hot spot, miss); one class of permutation traffic 0.972 (200-byte, miss, with 4 packets refused at a peer's `DEPTH_LIMIT`) and 1.030 (mixed); `credit-16-lowflows` 1.008; 20,000-cycle windows, one run of `make perf` at 18ec056 (`doc/performance.rst`, Results, gives the earlier run at 5d98d9d) | `make perf` (`doc/performance.rst`) |
 | The same with four failed links | at least 99 percent | spread over planes or all four in one plane: every mixed-packet and 9,216-byte case passes; 200-byte uniform 0.995 and 0.993 (0.990 and 0.985 toward one adapter, miss), permutation 0.988 and 0.982 (0.963 toward A in `-spread`, miss), hot-spot 0.993 and 0.994 (0.982 and 0.985 toward the hot spot, miss); one class of permutation traffic 1.028 (mixed) and 0.976 (200-byte, miss); at 64 adapters `control-64-spread` 1.033 with 1 control cell dropped in the window; at 256 adapters `control-256-spread` 0.987 (0.982 and 0.976 toward A and B) with no loss, failing on 10 and 19 control cells dropped in the window at full receive queues; at 64 adapters with 200-byte packets 0.998 (`control-64-200-spread` and `-plane`), failing on control cells dropped at full receive queues; one run of every case at 18ec056 | `make perf` |
 | One VOQ with back-to-back packets | one cell a cycle | 1.000 cells a cycle behind 1,000 queued packets of 200 bytes, 257 bytes and mixed sizes; 1.000 of the reduced build's link capacity at the top | `make test` (`isched` unit `backlog_*`, top `one_voq_line_rate`) |
@@ -180,15 +180,14 @@ it runs in every CI pass without failing it.
   cells of one stream reached A up to 2,326 cycles apart against a gap timeout of 1,700
   (`doc/performance.rst`, "Loss at 256 adapters"; top `data_behind_status_load`).
 - **Egress latency of a jumbo packet at full size (miss):** `egress_latency_full` sends A's own
-  7,168 to 9,216-byte packets one at a time over a fabric that adds no skew. With the egress
-  admission by flow credit, the worst packet of each of the 8 runs leaves 29 to 41 cycles after
-  its last cell at the testbench's fixed seed, and one packet of 192 takes 41 (strict expected
-  failure). The check's two stages take only packet starts and the releases that follow them
-  closely (`doc/egress.rst`, Admission by flow credit); with every release through them the worst
-  was 43, and without the check 27 to 40 (41 in one run with another initial state). The slow
-  packets follow data cells that ended 2 to 5 cycles late on their own links behind control
-  cells, and the remaining cycles lie after the arbiter, in the release of the cells that the
-  reorder engine held.
+  7,168 to 9,216-byte packets one at a time over a fabric that adds no skew. The worst packet of
+  each of the 8 runs leaves 27 to 43 cycles after its last cell at the testbench's fixed seed, the
+  median of every run is 27, and one packet of 192 takes 43 (strict expected failure). The egress
+  admission by flow credit looks up the flow of a start while its cell arrives and adds no cycle
+  to the releases (`doc/egress.rst`, Admission by flow credit), and a build with the check taken
+  out gives the same latency for every run. The slow packet's last cells ended 5 to 7 cycles late
+  on their own links, behind other data cells and a credit cell, and the remaining cycles lie
+  after the arbiter, in the release of the cells that the reorder engine held.
 - **Test that fails since the status intake change:** with the status intake of every cycle and
   four cut tokens a credit in `afa_esched`, the top test `skew_and_gap_hold` carries 63.0 bytes a
   cycle against the 70.6 it asks, and 65.8 with `IDLE_BUDGET` at 1,888 instead of its reset value
@@ -222,7 +221,7 @@ it runs in every CI pass without failing it.
   four banks and the admission by flow credit meets it at full size with +207 ps on 134,719
   endpoints (`make synth AFA_UNIT=ebuf AFA_SIZE=FULL` at 5039293, 455,205 cells, 216
   `fakeram7_256x256` and 742 `fakeregfile_128x64` macros), the worst path from the flow register
-  of the check into its RAM of units taken. The bypass of that check added later was not timed.
+  of the check into its RAM of units taken. The bypass of that check and its flow cache, added later, were not timed.
   `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00).
   At full size at 7d53ae1 `afa_pkt_in` meets it with +838 ps, `afa_ibuf` with +182 ps, `afa_rxarb`
   with +856 ps (420,887 cells, most of them the age flops of its oldest-first grant) and
