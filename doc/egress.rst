@@ -562,7 +562,8 @@ The testbenches in ``dv/unit/ebuf`` check ``afa_ebuf`` against a Python model of
 unpacking rules, and ``afa_esched`` against values worked out from the rules above. The cells of the
 ``afa_ebuf`` tests carry the sequence numbers of their streams, as the sources number them. Both run at
 ``SIZE_SMALL`` with the checkers bound. ``credit_overshoot_onset`` builds ``afa_ebuf`` at
-``SIZE_FULL`` instead, and ``first_accesses_after_reset`` runs at both sizes. The ``police`` tests
+``SIZE_FULL`` instead, and ``first_accesses_after_reset`` and the two ``checked_start`` tests run
+at both sizes. The ``police`` tests
 drive the flow table's reports directly and compare every packet and ``POLICE_DROPS`` with the
 model of the rule in ``dv/unit/ebuf/ebuf_model.py``.
 
@@ -609,6 +610,17 @@ model of the rule in ``dv/unit/ebuf/ebuf_model.py``.
      - ``FLOW`` writes to the four keys of one key map word in consecutive cycles, then pairs of
        writes to two of them while the other two release packets past their credit, and every
        flow is still refused where the model refuses it
+   * - ``checked_start_alone``
+     - packets of 64 to 9,216 bytes one at a time on four flows with credit, some with their first
+       cell two to five cells late, and the same packets again as multicast, which is never
+       checked. The stand-in reorder unit releases each stream in order 3 cycles after the cell
+       that completes its run. Each unicast packet must leave within 40 cycles of its last cell and
+       no later after it than its multicast twin, and a packet of an adopted flow without credit
+       is still refused and counted in ``POLICE_DROPS``
+   * - ``checked_start_beside_last_cells``
+     - the same with groups of one or two jumbo packets whose last cells arrive together, each
+       group ending one to three cells after the next group starts. A packet that waits for the
+       output is timed against the 40 cycles from the end of the packet ahead of it
    * - ``port_full_threshold``
      - ``port_full`` set with the output stalled and cleared after draining
    * - ``port_full_at_threshold``

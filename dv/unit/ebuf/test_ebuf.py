@@ -51,3 +51,28 @@ def test_ebuf_queue_full_size():
         test_dir=HERE,
         parameters={"FULL_SIZE": 1},
     )
+
+
+def test_ebuf_start():
+    runner.run(
+        name="ebuf_start",
+        build="ebuf_unit",
+        file_lists=["dv/unit/ebuf/afa_ebuf_tb.f"],
+        toplevel="afa_ebuf_tb",
+        test_module="ebuf_start_tests",
+        test_dir=HERE,
+        public_depth=2,
+    )
+
+
+def test_ebuf_start_full_size():
+    runner.run(
+        name="ebuf_start_full",
+        build="ebuf_unit_full",
+        file_lists=["dv/unit/ebuf/afa_ebuf_tb.f"],
+        toplevel="afa_ebuf_tb",
+        test_module="ebuf_start_tests",
+        test_dir=HERE,
+        parameters={"FULL_SIZE": 1},
+        public_depth=2,
+    )
