@@ -1,6 +1,7 @@
 """Top-level tests of the layout-size pair"""
 
 import dataclasses
+import heapq
 import json
 import pathlib
 import random
@@ -11,6 +12,7 @@ import afa_regs as regs
 from pair_env import RTL_IDS, PairEnv
 from adapter_model import AdapterModel
 from cell_codec import CELL_UNICAST, MAX_PKT_BYTES, Cell, parse_m_tuser
+from clos_fabric import ClosFabric
 
 CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
                     / "layout_cases.json").read_text())
@@ -421,3 +423,108 @@ def reserve_test(case):
 
 for reserve_case in CASES["reserve_margins"]:
     globals()[reserve_case["name"]] = reserve_test(reserve_case)
+
+
+# A's own jumbo packets, each cell returned on the link it left on
+LOOP_DELAY = 30
+LOOP_SIZES = (7168, 9216)
+LOOP_PACKETS = 32
+LOOP_GAP = (0, 100)
+LOOP_SEED = "layout-loop-rowan"
+DELIVERY_LIMIT = 4000
+
+
+class LoopFabric(ClosFabric):
+    """Fabric that returns every cell an adapter sends to itself on the link it left on, after
+    the same delay, so it adds no skew."""
+
+    def route(self, source, dest, cell, now):
+        if dest != source.adapter:
+            super().route(source, dest, cell, now)
+            return
+        copy = cell.copy()
+        copy.meta["from"] = (source.adapter, source.link)
+        source.backlog += 1
+        self.order += 1
+        heapq.heappush(source.queue, (now + LOOP_DELAY, self.order, copy))
+
+
+class FirstBeats:
+    """Cycle of the first output beat of every packet at A."""
+
+    def __init__(self, env):
+        self.rtl = env.rtl_of(A)
+        self.last = env.dut.a_m_axis_tlast
+        self.inside = False
+        self.cycles = []
+        env.cycle_hooks.append(self.on_cycle)
+
+    def on_cycle(self, now):
+        if not (self.rtl.m_tvalid.value and self.rtl.m_tready.value):
+            return
+        if not self.inside:
+            self.cycles.append(now)
+        self.inside = not self.last.value
+
+
+@cocotb.test()
+async def egress_latency_own_jumbo(dut):
+    """A sends itself 7,168 to 9,216-byte packets one at a time, with the egress admission by
+    flow credit at its reset settings, over a fabric that returns every cell on the link it left
+    on after 30 cycles. Every packet must leave A within the egress latency target of the last
+    word of its last cell on a link, and arrive whole and in order."""
+    env = PairEnv(dut, "egress_latency_own_jumbo", system_size=2, max_cycles=60000)
+    env.fabric.__class__ = LoopFabric
+    await env.bring_up()
+    rtl_a = env.rtl_of(A)
+    ports = env.config.ports_used
+    classes = env.config.size["classes"]
+
+    # Check the admission settings that the flows start from
+    start = await rtl_a.read(regs.EBUF_POLICE_START)
+    ceiling = await rtl_a.read(regs.EBUF_POLICE_CEILING)
+    env.log.info(f"POLICE_START {start}, POLICE_CEILING {ceiling}")
+    assert start == regs.POLICE_START_DEFAULT, f"POLICE_START reads {start}"
+    assert ceiling == regs.police_ceiling_default(env.config.size["ebufs"]), \
+        f"POLICE_CEILING reads {ceiling}"
+
+    # Start every class context, because a new context holds its first arrivals for SKEW_HOLD
+    for tclass in range(classes):
+        env.offer(env.packet(A, A, LOOP_SIZES[0], port=tclass % ports, tclass=tclass,
+                             seed=f"loop-warm-{tclass}"))
+    assert await env.wait_idle(8000), "warm-up packets not delivered"
+    env.log.info(f"{classes} class contexts started by cycle {env.now}")
+
+    beats = FirstBeats(env)
+    rng = random.Random(LOOP_SEED)
+    latencies = []
+    over = []
+    for index in range(LOOP_PACKETS):
+        await env.cycles(rng.randint(*LOOP_GAP))
+        length = rng.randint(*LOOP_SIZES)
+        tclass = rng.randrange(classes)
+        env.last_word_to_rtl.clear()
+        beats.cycles.clear()
+        env.offer(env.packet(A, A, length, port=index % ports, tclass=tclass,
+                             seed=f"loop-{index}"))
+        assert await env.wait_idle(DELIVERY_LIMIT), \
+            f"packet {index} of {length} bytes not delivered in {DELIVERY_LIMIT} cycles"
+
+        # Count from the last word of its last cell into A to its first beat
+        ends = [now for adapter, source, _, now in env.last_word_to_rtl
+                if adapter == A and source == A]
+        assert ends and beats.cycles, f"packet {index}: arrival or output not seen"
+        latency = beats.cycles[0] - max(ends)
+        latencies.append(latency)
+        env.log.info(f"packet {index} of {length} bytes on class {tclass}: first beat {latency} "
+                     f"cycles after its last cell")
+        if latency > EGRESS_LATENCY:
+            over.append((index, length, latency))
+    env.log.info(f"{LOOP_PACKETS} packets, egress latency {min(latencies)} to {max(latencies)} "
+                 f"cycles, median {sorted(latencies)[LOOP_PACKETS // 2]}, {len(over)} above "
+                 f"{EGRESS_LATENCY}")
+    counts = await env.finish()
+    assert counts[A]["adoptions"] > 0, "A adopted no status, so no flow of A was checked"
+    assert counts[A]["police_drops"] == 0, "a packet of A's own flows was refused"
+    assert not over, f"{len(over)} packets above {EGRESS_LATENCY} cycles, first (index, bytes, " \
+        f"cycles) {over[0]}"

@@ -20,6 +20,7 @@ SMOKE = {"basic": ["reset_values", "single_packets", "packing"]}
 GROUPS = {case["name"]: [case["name"]]
           for case in CASES["held_run"] + CASES["held_apart"] + CASES["held_after_run"]
           + CASES["held_places"] + CASES["reserve_margins"]}
+GROUPS["egress_latency_own_jumbo"] = ["egress_latency_own_jumbo"]
 
 # Groups that fail on this RTL, with the reason
 KNOWN_FAILURES = {}
