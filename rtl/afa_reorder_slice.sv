@@ -113,9 +113,13 @@ module afa_reorder_slice
   logic [FOLLOW_PTR_W-1:0] follow_read;
   logic [FOLLOW_PTR_W-1:0] follow_write;
   logic [FOLLOW_PTR_W:0] follow_count;
+  logic [FOLLOW_PTR_W:0] follow_queued;
   logic follow_push;
   logic follow_pop;
   afa_op_t follow_in;
+  logic follow_late_valid;
+  logic follow_late_push;
+  afa_op_t follow_late_op;
 
   // Release queue
   afa_release_t release_fifo[RELEASE_DEPTH];
@@ -152,8 +156,8 @@ module afa_reorder_slice
   assign in_flight = 2'(s1_valid) + 2'(s2_valid);
   assign room_release = ((RELEASE_PTR_W + 1)'(RELEASE_DEPTH) - release_count)
       >= (RELEASE_PTR_W + 1)'(4 * LOOKUP_WIDTH);
-  assign room_follow = (32'(follow_count) + 32'(in_flight)) <= FOLLOW_DEPTH;
-  assign room_new = (32'(follow_count) + 32'(in_flight)) < FOLLOW_DEPTH;
+  assign room_follow = (32'(follow_queued) + 32'(in_flight)) <= FOLLOW_DEPTH;
+  assign room_new = (32'(follow_queued) + 32'(in_flight)) < FOLLOW_DEPTH;
   assign room_stash = (32'(stash_used) + 3) <= STASH;
 
   // Carry a queued scan on an arrival of its context. The arrival takes the bank of its own
@@ -167,7 +171,8 @@ module afa_reorder_slice
   logic scan_same_context;
   logic carry_scan;
 
-  assign follow_head = follow_fifo[follow_read];
+  assign follow_head = ((follow_count == '0) && follow_late_valid) ? follow_late_op
+      : follow_fifo[follow_read];
   assign arrival_context = CONTEXT_W'({arrival_meta.source, CLASS_SHIFT'(arrival_meta.tclass)});
   assign scan_same_context = arrival_valid && !arrival_meta.mcast && room_stash
       && (follow_head.kind == OP_SCAN) && (follow_head.context_id == arrival_context);
@@ -250,7 +255,7 @@ module afa_reorder_slice
         select_op.context_id = CONTEXT_W'(mc_timer_index);
         select_valid = 1'b1;
         mc_timer_take = 1'b1;
-      end else if ((follow_count != '0) && room_follow && !pass_scan) begin
+      end else if ((follow_queued != '0) && room_follow && !pass_scan) begin
         select_op = follow_head;
         select_valid = 1'b1;
         follow_pop = 1'b1;
@@ -581,11 +586,26 @@ module afa_reorder_slice
     end
   end
 
-  // Follow-on queue, with the late push selecting between two counts
-  logic [FOLLOW_PTR_W:0] follow_count_kept;
+  // Follow-on queue. The entry and push of a decision are registered and applied a cycle later,
+  // because the walk that decides them ends too late for the pointers and the slot write. The
+  // late push counts as queued, and the late entry is the head when nothing else is stored, so the
+  // select sees the queue of an immediate write.
+  assign follow_push   = s2_unicast && follow_valid && !handover;
+  assign follow_queued = follow_count + (FOLLOW_PTR_W + 1)'(follow_late_push);
 
-  assign follow_push = s2_unicast && follow_valid && !handover;
-  assign follow_count_kept = follow_count - (FOLLOW_PTR_W + 1)'(follow_pop);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_late_valid <= 1'b0;
+      follow_late_push  <= 1'b0;
+    end else begin
+      follow_late_valid <= s2_valid;
+      follow_late_push  <= follow_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    follow_late_op <= follow_in;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -593,17 +613,16 @@ module afa_reorder_slice
       follow_write <= '0;
       follow_count <= '0;
     end else begin
-      if (follow_push) follow_write <= follow_write + 1'b1;
+      if (follow_late_push) follow_write <= follow_write + 1'b1;
       if (follow_pop) follow_read <= follow_read + 1'b1;
-      follow_count <= follow_push ? follow_count_kept + 1'b1 : follow_count_kept;
+      follow_count <= follow_queued - (FOLLOW_PTR_W + 1)'(follow_pop);
     end
   end
 
   // Write the free slot under every decision and advance only on a push. Every operation in flight
-  // holds a reserved slot, so the write never lands on a queued entry and the late push is kept
-  // off the write enable.
+  // holds a reserved slot, so the write never lands on a queued entry.
   always_ff @(posedge clk) begin
-    if (s2_valid) follow_fifo[follow_write] <= follow_in;
+    if (follow_late_valid) follow_fifo[follow_write] <= follow_late_op;
   end
 
   // Releases of the decision in fixed lanes, looked-up cell i in lane i. The data of a lane does not

@@ -211,6 +211,6 @@ bind afa_reorder_slice afa_reorder_expiry_check #(
     .engine_ready  (engine_ready),
     .compare_valid (s1_valid),
     .decide_busy   (s2_valid),
-    .follow_count  (8'(follow_count)),
+    .follow_count  (8'(follow_queued)),
     .release_count (8'(release_count))
 );

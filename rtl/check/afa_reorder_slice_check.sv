@@ -581,7 +581,7 @@ bind afa_reorder_slice afa_reorder_slice_check #(
     .push_abort       (push_abort),
     .push_tail        (push_tail),
     .stash_used       (stash_used),
-    .follow_count     (8'(follow_count)),
+    .follow_count     (8'(follow_queued)),
     .release_count    (8'(release_count)),
     .gap_cycles       (gap_timeout),
     .skew_cycles      (skew_hold),
