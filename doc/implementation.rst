@@ -588,7 +588,7 @@ of these units uses.
      - ``SIZE_SMALL``
 
 Every synthesis that was timed meets 2,353 ps at the WC corner before placement, timed as in
-`Synthesis and timing`_. The Yosys time is the wall time of its two steps.
+`Synthesis and timing`_, except ``afa_reorder``. The Yosys time is the wall time of its two steps.
 
 .. list-table::
    :header-rows: 1
@@ -615,9 +615,9 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
      - 18,666
      - +41
    * - ``afa_reorder_small``
-     - 41.4
-     - 81,061
-     - +138
+     - 71.1
+     - 88,965
+     - -126
    * - ``afa_req_layout``
      - 2.2
      - 10,874
@@ -637,6 +637,11 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
 
 The cells and timing of ``afa_isched`` at ``SIZE_SMALL`` come from a later revision, 5ebdb00, with
 the standby slots and the registered ``dest_ok`` (```afa_isched`` at full size`_).
+``afa_reorder`` at ``SIZE_SMALL`` was timed at 3ac249e, with its held-cell maps and the age tests
+and expected-cell compares of the decision made ahead of the run choice (557,721 cells). It misses
+by -126 ps on 326 endpoints, the worst path from the kind of the decided operation through the
+decision into the count of the follow-on queue. At cbb4678 the follow-on queue is written one
+cycle after the decision, and that revision has not been timed.
 
 No size set brings most units below 35,000 cells, because most of their logic either carries a
 whole cell or is sized by a fixed count that no size field sets:

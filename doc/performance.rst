@@ -2239,52 +2239,63 @@ link.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 24 19 19 19 19
 
    * - Run
      - Round-robin data lane
      - Oldest-first, another initial state
      - Oldest-first, testbench seed
+     - Flow lookup ahead, testbench seed
    * - ``egress-loop-ash``
      - 47
      - 38
      - 27
+     - 39
    * - ``egress-loop-beech``
      - 33
      - 40
      - 27
+     - 39
    * - ``egress-loop-cherry``
      - 34
      - 40
      - 39
+     - 30
    * - ``egress-loop-damson``
      - 50
      - 34
      - 29
+     - 43
    * - ``egress-loop-elder``
      - 31
      - 34
      - 35
+     - 27
    * - ``egress-loop-fig``
      - 33
      - 34
      - 27
+     - 33
    * - ``egress-loop-guelder``
      - 28
      - 39
      - 40
+     - 30
    * - ``egress-loop-hawthorn``
      - 41
      - 41
      - 27
+     - 39
 
 The table gives the worst latency of each run in cycles. With the round-robin data lane of
 ``afa_rxarb``, three packets in three of the eight runs missed the target. Every packet that
 missed had a data cell that ended on its link a few cycles after a later cell of the same packet,
 because A sent it late behind a credit or data cell, and the round robin then made that cell wait
 while every newly arriving cell ahead of the pointer was taken first. The data lane now takes the
-cell that has waited longest (``doc/link.rst``). With the testbench's fixed seed of the random
-initial values every packet meets the target, and the entry is a plain test. In one run before the
-seed was fixed, with other initial values, one packet of ``egress-loop-hawthorn`` took 41 cycles,
-so the target is met only narrowly. The remaining cycles come after the arbiter, in the release of
-the cells that the reorder engine held behind the late cell.
+cell that has waited longest (``doc/link.rst``). The last column is the build with the egress
+admission by flow credit, which looks up the flow of a start while its cell arrives
+(``doc/egress.rst``, Admission by flow credit). The median of every run is 27 cycles, and one
+packet of ``egress-loop-damson`` takes 43, so the entry is a strict expected failure. A build with
+the check tied off gives the same figures. That packet's last cells ended 5 to 7 cycles late on
+their own links, behind other data cells and a credit cell, and the remaining cycles come after
+the arbiter, in the release of the cells that the reorder engine held behind the late cells.

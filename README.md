@@ -199,6 +199,15 @@ it runs in every CI pass without failing it.
   behind them past `GAP_TIMEOUT` and are lost (110 packets). The adapter needs the fabric to keep
   the copies on one receive link within that link's rate beside its unicast share
   (`doc/interface.rst`, Multicast cells). Strict expected failure.
+- **Multicast relink after two link faults:** the relink of a lost link's multicast queue keeps
+  each class's packets whole and in order on the links that stay, and two sequences of several
+  link faults are known to stop it, found by reading the relink and not yet tested. If the link
+  that a relinked packet is being written to is lost while its queue is full, the relink waits
+  for good. If two lost links come back up and hold buckets again before their relinks, while
+  each still holds the rest of a packet it had started to send, their relinks can hand cells to
+  each other for good. Either stops multicast from the adapter until reset. Cells of a packet
+  abandoned on a lost link are sent rather than freed when that link holds a bucket again by then,
+  so the receiver discards them and `ABANDONED_CELLS` counts fewer cells than were abandoned.
 - **Source that ignores its credit:** the destination refuses a flow's packets beyond its grants
   since its adoption and `POLICE_START` (`doc/egress.rst`, Admission by flow credit), and the
   flood of `source_ignores_credit_toward_a` now costs B and peer 3 nothing. Two limits remain. A
@@ -222,18 +231,17 @@ it runs in every CI pass without failing it.
   endpoints (`make synth AFA_UNIT=ebuf AFA_SIZE=FULL` at 5039293, 455,205 cells, 216
   `fakeram7_256x256` and 742 `fakeregfile_128x64` macros), the worst path from the flow register
   of the check into its RAM of units taken. The bypass of that check and its flow cache, added later, were not timed.
-  `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00).
+  `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00), and the
+  relink order of its multicast queues added at da7fe27 has not been timed.
   At full size at 7d53ae1 `afa_pkt_in` meets it with +838 ps, `afa_ibuf` with +182 ps, `afa_rxarb`
   with +856 ps (420,887 cells, most of them the age flops of its oldest-first grant) and
   `afa_link` with +1,021 ps (`make synth SYNTH_UNITS="pkt_in ibuf rxarb link" AFA_SIZE=FULL`,
-  `doc/implementation.rst`). `afa_reorder` with its held-cell maps failed the clock at
-  `SIZE_SMALL` by -2,314 ps on 7,824 endpoints at 9a875f0 (`make synth AFA_UNIT=reorder
-  AFA_SIZE=SMALL`), on the path from the forwarded context through the map search into the map
-  bits. The search kept the lowest marked block by a chain of 255 selects, and `yosys ltp` of
-  `afa_reorder_decide` gave 297 levels against 176 before the maps. A prefix OR brought it to 178,
-  and at 19b904e the unit still fails by -1,768 ps on 5,342 endpoints (second attempt, miss), the
-  worst path from the `GAP_TIMEOUT` input through the overdue tests of the decision into the
-  follow-on queue entry. The last timing before the maps was +138 ps at this size. The
+  `doc/implementation.rst`). `afa_reorder` with its held-cell maps misses the clock at
+  `SIZE_SMALL` by -126 ps on 326 of 88,965 endpoints at 3ac249e (`make synth AFA_UNIT=reorder
+  AFA_SIZE=SMALL`, 557,721 cells, miss), the worst path from the kind of the decided operation
+  through the decision into the count of the follow-on queue. At cbb4678 the follow-on queue is
+  written one cycle after the decision to take that queue's logic off the path, and that
+  revision has not been timed. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
