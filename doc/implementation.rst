@@ -641,7 +641,9 @@ the standby slots and the registered ``dest_ok`` (```afa_isched`` at full size`_
 and expected-cell compares of the decision made ahead of the run choice (557,721 cells). It misses
 by -126 ps on 326 endpoints, the worst path from the kind of the decided operation through the
 decision into the count of the follow-on queue. At cbb4678 the follow-on queue is written one
-cycle after the decision, and that revision has not been timed.
+cycle after the decision, and the unit misses by -183 ps on 149 of 89,159 endpoints (559,915
+cells, 81.6 minutes of Yosys), the worst path from the decided operation into the registered
+queue entry.
 
 No size set brings most units below 35,000 cells, because most of their logic either carries a
 whole cell or is sized by a fixed count that no size field sets:

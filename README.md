@@ -239,9 +239,11 @@ it runs in every CI pass without failing it.
   `doc/implementation.rst`). `afa_reorder` with its held-cell maps misses the clock at
   `SIZE_SMALL` by -126 ps on 326 of 88,965 endpoints at 3ac249e (`make synth AFA_UNIT=reorder
   AFA_SIZE=SMALL`, 557,721 cells, miss), the worst path from the kind of the decided operation
-  through the decision into the count of the follow-on queue. At cbb4678 the follow-on queue is
-  written one cycle after the decision to take that queue's logic off the path, and that
-  revision has not been timed. The
+  through the decision into the count of the follow-on queue. At cbb4678, which writes the
+  follow-on queue one cycle after the decision, it misses by -183 ps on 149 of 89,159 endpoints
+  (559,915 cells), the worst path from the decided operation into the registered queue entry.
+  After three attempts at this clock the miss stands, and the next step would be to take the
+  walk position out of the decision and form the queue entry from the written context. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
