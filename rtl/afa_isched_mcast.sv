@@ -187,6 +187,28 @@ module afa_isched_mcast
     return found_high ? first_high : first_any;
   endfunction
 
+  // Pick the first ready link at or above the pointer, or above it when past is set, else the
+  // first at all
+  function automatic logic [LINK_IW-1:0] link_pick(
+      input logic [LINKS-1:0] ready, input logic [LINK_IW-1:0] pointer, input logic past);
+    logic found_high;
+    logic [LINK_IW-1:0] first_high;
+    logic [LINK_IW-1:0] first_any;
+    found_high = 1'b0;
+    first_high = '0;
+    first_any  = '0;
+    for (int l = LINKS - 1; l >= 0; l--) begin
+      if (ready[l]) begin
+        first_any = LINK_IW'(l);
+        if (LINK_IW'(l) > pointer || (!past && LINK_IW'(l) == pointer)) begin
+          found_high = 1'b1;
+          first_high = LINK_IW'(l);
+        end
+      end
+    end
+    return found_high ? first_high : first_any;
+  endfunction
+
   // Hash (group, class) into the 64 buckets
   function automatic logic [5:0] flow_hash(input logic [MC_GROUP_W-1:0] group_id,
                                            input logic [2:0] class_id);
@@ -337,23 +359,8 @@ module afa_isched_mcast
   end
 
   always_comb begin
-    logic found_high;
-    logic [LINK_IW-1:0] first_high;
-    logic [LINK_IW-1:0] first_any;
-    found_high = 1'b0;
-    first_high = '0;
-    first_any  = '0;
-    for (int l = LINKS - 1; l >= 0; l--) begin
-      if (send_ok[l]) begin
-        first_any = LINK_IW'(l);
-        if (LINK_IW'(l) >= send_pointer) begin
-          found_high = 1'b1;
-          first_high = LINK_IW'(l);
-        end
-      end
-    end
     send = |send_ok;
-    send_index = found_high ? first_high : first_any;
+    send_index = link_pick(send_ok, send_pointer, 1'b0);
   end
 
   assign send_link = LINK_W'(send_index);
@@ -457,24 +464,7 @@ module afa_isched_mcast
 
   // Start a relink once a link holds no bucket, one link at a time in turn after the last one,
   // and only after every locked packet on a link that stays has moved in whole
-  always_comb begin
-    logic found_high;
-    logic [LINK_IW-1:0] first_high;
-    logic [LINK_IW-1:0] first_any;
-    found_high = 1'b0;
-    first_high = '0;
-    first_any  = '0;
-    for (int l = LINKS - 1; l >= 0; l--) begin
-      if (relink_due[l]) begin
-        first_any = LINK_IW'(l);
-        if (LINK_IW'(l) > drain_link) begin
-          found_high = 1'b1;
-          first_high = LINK_IW'(l);
-        end
-      end
-    end
-    due_link = found_high ? first_high : first_any;
-  end
+  assign due_link = link_pick(relink_due, drain_link, 1'b1);
 
   assign move_pause = bucket_changed != '0 || relink_due != '0 || drain_active;
   assign drain_fetch = drain_active && drain_left != '0 && filled[drain_link] != '0 && !fetched
