@@ -255,6 +255,14 @@ class ClosFabric:
         self.order += 1
         heapq.heappush(target.queue, (ready, self.order, copy))
 
+    def loop_back(self, source, cell, now, delay):
+        """Return a cell to its own sender on the link it left on, after a fixed delay."""
+        copy = cell.copy()
+        copy.meta["from"] = (source.adapter, source.link)
+        source.backlog += 1
+        self.order += 1
+        heapq.heappush(source.queue, (now + delay, self.order, copy))
+
     def multicast_target(self, source, dest, flow, plane_ports, candidates):
         """Member link of one multicast flow. Each copy leaves on the member's link at the
         position of the link the cell came in on, so the flows of one source never gather from

@@ -1,7 +1,6 @@
 """Full-size egress latency"""
 
 import collections
-import heapq
 import json
 import os
 import pathlib
@@ -40,11 +39,7 @@ class LoopFabric(CellFabric):
         if dest != source.adapter:
             super().route(source, dest, cell, now)
             return
-        copy = cell.copy()
-        copy.meta["from"] = (source.adapter, source.link)
-        source.backlog += 1
-        self.order += 1
-        heapq.heappush(source.queue, (now + LOOP_DELAY, self.order, copy))
+        self.loop_back(source, cell, now, LOOP_DELAY)
 
     def next_for(self, port, now, adapter_xoff):
         cell = super().next_for(port, now, adapter_xoff)

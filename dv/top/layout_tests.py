@@ -2,7 +2,6 @@
 
 import collections
 import dataclasses
-import heapq
 import json
 import pathlib
 import random
@@ -835,11 +834,7 @@ class LoopFabric(ClosFabric):
         if dest != source.adapter:
             super().route(source, dest, cell, now)
             return
-        copy = cell.copy()
-        copy.meta["from"] = (source.adapter, source.link)
-        source.backlog += 1
-        self.order += 1
-        heapq.heappush(source.queue, (now + LOOP_DELAY, self.order, copy))
+        self.loop_back(source, cell, now, LOOP_DELAY)
 
 
 class FirstBeats:

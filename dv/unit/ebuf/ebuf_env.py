@@ -79,16 +79,20 @@ class EbufEnv:
         cocotb.start_soon(self.drive_releases())
         cocotb.start_soon(self.drive_ready())
         cocotb.start_soon(self.collect_output())
-        # Wait for the multicast table sweep after reset
-        for _ in range(20_000):
+        await self.wait_rel_ready()
+        self.ebufs = await self.reg_read(FREE_BUFFERS)
+        dut._log.info("%d egress buffers free after reset", self.ebufs)
+
+    async def wait_rel_ready(self, limit=20_000):
+        """Wait for rel.ready to rise after reset."""
+        dut = self.dut
+        for _ in range(limit):
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.rel_ready.value):
                 break
         await RisingEdge(dut.clk)
         assert int(dut.rel_ready.value), "rel.ready never rose after reset"
-        self.ebufs = await self.reg_read(FREE_BUFFERS)
-        dut._log.info("%d egress buffers free after reset", self.ebufs)
 
     async def reset(self, cycles=5):
         """Pulse the core reset and forget everything in flight."""

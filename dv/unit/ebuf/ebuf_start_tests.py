@@ -21,7 +21,6 @@ ALONE_SIZES = (64, 256, 1500, 4096, 7168, 9216)
 ALONE_JUMBOS = 6
 ALONE_GAP = 200
 TRAIN_GROUPS = 14
-SETTLE_CYCLES = 20_000
 OUTPUT_LIMIT = 20_000
 
 # Cycles from a descriptor to the release of its cell, the three stages of afa_reorder
@@ -186,17 +185,6 @@ class RxTimes:
                 self.taken.append(self.env.cycle)
 
 
-async def settle(env):
-    dut = env.dut
-    for _ in range(SETTLE_CYCLES):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if int(dut.rel_ready.value):
-            break
-    await RisingEdge(dut.clk)
-    assert int(dut.rel_ready.value), "rel.ready never rose after reset"
-
-
 async def run_phase(env, times, releaser, traffic, tail):
     """Send the traffic from reset with every credited flow adopted and granted. Return the
     latency of each packet from the last of its cells taken, raw and from the cycle after the
@@ -206,7 +194,7 @@ async def run_phase(env, times, releaser, traffic, tail):
     name = "multicast" if multicast else "unicast"
     await env.reset()
     releaser.restart([cell for cell, _ in traffic.order] + [c for cells in tail for c in cells])
-    await settle(env)
+    await env.wait_rel_ready()
     credit = FlowCredit()
 
     # Judge each release in the order the check takes it
