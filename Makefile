@@ -129,20 +129,39 @@ endif
 
 .PHONY: pnr pnr-check synth-stat synth-check gate
 
-# Synthesize unit by unit, then the top, and time each netlist at the slow corner
+# Synthesize the units and the top, SYNTH_JOBS designs at a time, time each netlist at the slow
+# corner, and fail when a design does not build or a summary shows a failing endpoint. The longest
+# runs come first so that the parallel runs end together.
+SYNTH_JOBS ?= 4
+SYNTH_ORDER = reorder ebuf isched top esched rxarb req ibuf spray pkt_in link reach csr
+SYNTH_LIST = $(filter $(SYNTH_UNITS),$(SYNTH_ORDER)) $(filter-out $(SYNTH_ORDER),$(SYNTH_UNITS))
+synth_size = $(if $(filter top,$(1)),$(SYNTH_TOP_SIZE),$(SYNTH_UNIT_SIZE))
+synth_design = afa_$(1)_$(call lower,$(call synth_size,$(1)))
+SYNTH_SUMMARIES = $(foreach unit,$(SYNTH_LIST),\
+  $(SYN_WORK)/reports/asap7/$(call synth_design,$(unit))/base/timing_synth_summary.txt)
+
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@for unit in $(SYNTH_UNITS); do \
-	  size=$(SYNTH_UNIT_SIZE); \
-	  if [ $$unit = top ]; then size=$(SYNTH_TOP_SIZE); fi; \
-	  design=afa_$${unit}_$${size,,}; \
-	  echo "synth: $$design, reports in $(SYN_WORK)/reports/asap7/$$design"; \
-	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size synth || exit 1; \
-	  echo "synth: timing $$design"; \
-	  $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size RUN_LOG_NAME_STEM=timing_synth \
-	    RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl run > /dev/null || exit 1; \
-	  cat $(SYN_WORK)/reports/asap7/$$design/base/timing_synth_summary.txt; \
-	done
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: $(SYNTH_LIST), $(SYNTH_JOBS) at a time, logs in $(SYN_WORK)/synth_<design>.log"
+	@status=0; $(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) \
+	  SYNTH_UNIT_SIZE=$(SYNTH_UNIT_SIZE) SYNTH_TOP_SIZE=$(SYNTH_TOP_SIZE) \
+	  $(addprefix synth-design-,$(SYNTH_LIST)) || status=$$?; \
+	  $(PYTHON) syn/check_timing.py --clock-ps $(CLOCK_PS) $(SYNTH_SUMMARIES) || status=1; \
+	  exit $$status
+
+# Synthesize and time one design, its old summary removed first so that it cannot pass again
+synth-design-%:
+	@design=$(call synth_design,$*); size=$(call synth_size,$*); \
+	  log=$(SYN_WORK)/synth_$$design.log; start=$$(date +%s); \
+	  rm -f $(SYN_WORK)/reports/asap7/$$design/base/timing_synth_summary.txt; \
+	  echo "synth: $$design started"; \
+	  { $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$* AFA_SIZE=$$size synth && \
+	    $(FLOW) WORK_HOME=$(SYN_WORK) AFA_UNIT=$* AFA_SIZE=$$size \
+	      RUN_LOG_NAME_STEM=timing_synth RUN_SCRIPT=$(CURDIR)/syn/timing_synth.tcl run; } \
+	    > $$log 2>&1 || { tail -20 $$log; echo "synth: $$design failed, see $$log"; exit 1; }; \
+	  echo "synth: $$design done in $$(( ($$(date +%s) - start) / 60 )) min"; \
+	  cat $(SYN_WORK)/reports/asap7/$$design/base/timing_synth_summary.txt
 
 # Synthesize small units through make synth, check their timing summaries, and run the csr unit
 # tests on the afa_csr netlist. The work folder is cleared first so that an old summary cannot pass.
@@ -154,9 +173,7 @@ synth-check: | build
 	@test -n "$$FLOW_HOME" || { echo "synth-check: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(SYNTH_CHECK_WORK)
 	@$(MAKE) --no-print-directory synth AFA_SIZE=SMALL SYNTH_UNITS="$(SYNTH_CHECK_UNITS)" \
-	  FLOW_JOBS=$(SYNTH_CHECK_JOBS) SYN_WORK=$(SYNTH_CHECK_WORK)
-	@$(PYTHON) syn/check_timing.py --clock-ps $(CLOCK_PS) $(foreach unit,$(SYNTH_CHECK_UNITS),\
-	  $(SYNTH_CHECK_WORK)/reports/asap7/afa_$(unit)_small/base/timing_synth_summary.txt)
+	  SYNTH_JOBS=1 FLOW_JOBS=$(SYNTH_CHECK_JOBS) SYN_WORK=$(SYNTH_CHECK_WORK)
 	AFA_CSR_NETLIST=$(SYNTH_CHECK_WORK)/results/asap7/afa_csr_small/base/1_2_yosys.v \
 	  $(PYTHON) -m pytest -q dv/unit/csr/gate_level.py
 
