@@ -194,13 +194,16 @@ synth-stat: | build
 	  out=build/stat_afa_$${unit}_$(shell echo $(AFA_SIZE) | tr A-Z a-z).txt; \
 	  AFA_UNIT=$$unit STAT_FILE=$$out yosys -q -c syn/stat.tcl
 
-# Place and route unit by unit to the final report (outside CI, hours)
+# Place and route unit by unit to the final report (outside CI, hours). A unit whose layout fails
+# does not stop the others, and the check at the end fails for it.
 pnr:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@for design in $(PNR_DESIGNS); do \
-	  unit=$${design%:*}; size=$${design#*:}; \
+	  unit=$${design%:*}; size=$${design#*:}; start=$$(date +%s); \
 	  echo "pnr: afa_$$unit at SIZE_$$size, logs in $(PNR_WORK)/logs"; \
-	  $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size finish || exit 1; \
+	  $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size finish || \
+	    echo "pnr: afa_$$unit at SIZE_$$size failed"; \
+	  echo "pnr: afa_$$unit at SIZE_$$size ended after $$(( ($$(date +%s) - start) / 60 )) min"; \
 	done
 	@$(MAKE) --no-print-directory pnr-check PNR_NAMES="$(PNR_NAMES)"
 

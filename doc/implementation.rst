@@ -172,13 +172,19 @@ inside OpenROAD (``syn/timing_synth.tcl``). ``AFA_SIZE`` sets one size for every
 
 ::
 
-   make synth                                  # units at full size, then the reduced top
+   make synth                                  # units at full size and the reduced top
    make synth AFA_UNIT=reorder                 # one unit at full size
    make synth SYNTH_UNITS=top                  # the reduced top
    make synth SYNTH_UNITS="link top" AFA_SIZE=SMALL
 
-The runs use ``nice -n 10`` and at most four threads (``FLOW_JOBS``). Each design gets its own
-folders under ``build/syn`` (``SYN_WORK``), named ``afa_<unit>_full`` or ``afa_top_small``:
+``SYNTH_JOBS`` designs (four by default) are built at a time, the longest first, each with at most
+``FLOW_JOBS`` threads (four by default) at ``nice -n 10``. Each Yosys run of a full-size unit stays
+below about 3 GB, so four at a time fit in 24 GiB beside nothing else large. Each design writes its
+flow output to ``build/syn/synth_<design>.log`` and prints its timing summary when it ends. A design
+that fails does not stop the others. At the end ``syn/check_timing.py`` reads every summary, and
+``make synth`` fails when a design did not build, a summary is missing or cannot be parsed, or any
+unit has a failing endpoint or negative slack. Each design gets its own folders under ``build/syn``
+(``SYN_WORK``), named ``afa_<unit>_full`` or ``afa_top_small``:
 
 .. list-table::
    :header-rows: 1
@@ -220,9 +226,9 @@ Synthesis check in CI
 ---------------------
 
 ``make synth-check`` is the short form of ``make synth``. ``make test`` runs it beside the other
-tests (``dv/syn/test_synth_check.py``), so CI runs it too. It clears ``build/synth_check``, runs ``make synth`` on the units named in
-``SYNTH_CHECK_UNITS`` at the reduced size with two threads, and then checks each timing summary
-with ``syn/check_timing.py``. Because it goes through ``make synth``, the flow configuration,
+tests (``dv/syn/test_synth_check.py``), so CI runs it too. It clears ``build/synth_check`` and runs
+``make synth`` on the units named in ``SYNTH_CHECK_UNITS`` at the reduced size, one at a time with
+two threads, which checks each timing summary with ``syn/check_timing.py``. Because it goes through ``make synth``, the flow configuration,
 ``syn/constraint.sdc`` and ``syn/timing_synth.tcl`` are exactly those of the long runs. The
 target fails when:
 

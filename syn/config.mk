@@ -64,15 +64,23 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement. A unit alone has thousands of ports (afa_reach has 9,036), so its die is
-# sized for the pins, not the cells, and the pins use two layers in each direction.
-export CORE_UTILIZATION ?= $(if $(AFA_ALONE),10,40)
+# Floorplan and placement. A unit alone has thousands of ports, which use two layers in each
+# direction. The die of a unit with many ports for its cells is sized for the pins, and the others
+# are kept small, because every input that enters a flop directly needs hold buffers for the
+# latency of the clock tree, which grows with the die.
+AFA_PIN_BOUND_UNITS = reach rxarb spray
+export CORE_UTILIZATION ?= $(if $(filter $(AFA_ALONE),$(AFA_PIN_BOUND_UNITS)),10,40)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Timing repair after the clock tree, with room for the hold buffers of the inputs
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(AFA_ROOT)/syn/cts_repair.tcl
+export AFA_HOLD_BUFFER_PERCENT ?= 80
 
 # Final slack of each corner, read by syn/check_pnr.py
 export POST_FINAL_REPORT_TCL = $(AFA_ROOT)/syn/pnr_corners.tcl

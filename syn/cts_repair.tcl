@@ -1,0 +1,17 @@
+# Timing repair after the clock tree
+
+# Repair setup and hold as the flow would, with room for more hold buffers. Every core input must
+# hold until 5% of the period after the clock edge at the port, while the unit's own clock tree
+# reaches its flops up to about 650 ps later at the slow corner. Each input that enters a flop
+# directly therefore needs a chain of hold buffers, more than the 20% of the instance count that
+# repair_timing inserts by default.
+set repair_args {-setup_margin 0 -hold_margin 0 -repair_tns 100 -verbose}
+lappend repair_args -max_buffer_percent $::env(AFA_HOLD_BUFFER_PERCENT)
+log_cmd repair_timing {*}$repair_args
+
+# Legalize the inserted buffers
+if { [catch { detailed_placement } message] } {
+  save_progress 4_1_error
+  error "Detailed placement failed after the timing repair: $message"
+}
+check_placement -verbose
