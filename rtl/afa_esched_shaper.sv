@@ -56,7 +56,10 @@ module afa_esched_shaper
     logic signed [LEVEL_W-1:0] adjust;
     logic signed [LEVEL_W-1:0] level;
     logic signed [LEVEL_W-1:0] gain;
-    logic signed [LEVEL_W-1:0] next;
+    logic signed [LEVEL_W-1:0] kept;
+    logic signed [LEVEL_W-1:0] spent;
+    logic signed [LEVEL_W-1:0] kept_level;
+    logic signed [LEVEL_W-1:0] spent_level;
     logic earn;
     logic spend;
     logic [PHASE_W-1:0] phase;
@@ -98,7 +101,15 @@ module afa_esched_shaper
     assign spend = consume && consume_port == PORT_W'(p);
     // Keep every term signed, so the balance is sign-extended below zero
     assign gain = earn ? $signed(LEVEL_W'({1'b0, rate[p]})) : NONE;
-    assign next = level + adjust + gain - (spend ? ONE_CREDIT : NONE);
+
+    // Work out the clamped balance both with and without a spend, and let the spend only choose
+    // between them. The spend comes from the port pick late in the cycle, and at 32 ports it
+    // cannot also pass through the adder and the clamp.
+    assign kept = level + adjust + gain;
+    assign spent = kept - ONE_CREDIT;
+    assign kept_level = (kept > LEVEL_MAX) ? LEVEL_MAX : (kept < LEVEL_MIN) ? LEVEL_MIN : kept;
+    assign spent_level = (spent > LEVEL_MAX) ? LEVEL_MAX : (spent < LEVEL_MIN) ? LEVEL_MIN : spent;
+
     // A port that held a cut grant makes no pick until it holds a token again, a token earned
     // while the hold was in flight included. Picking at a full balance instead would bounce the
     // held flows every few cycles and take the pick from other ports.
@@ -106,9 +117,8 @@ module afa_esched_shaper
 
     always_ff @(posedge clk) begin
       if (!rst_n || !running) level <= '0;
-      else if (next > LEVEL_MAX) level <= LEVEL_MAX;
-      else if (next < LEVEL_MIN) level <= LEVEL_MIN;
-      else level <= next;
+      else if (spend) level <= spent_level;
+      else level <= kept_level;
     end
 
     // Earn cut tokens at four times the credit rate
