@@ -48,6 +48,12 @@ module afa_esched_shaper
   localparam int unsigned EARN_W = PHASE_W + CUT_TOKEN_SHIFT + 1;
   localparam int unsigned TOKEN_SUM_W = TOKEN_W + CUT_TOKEN_SHIFT + 2;
 
+  function automatic logic signed [LEVEL_W-1:0] clamp(input logic signed [LEVEL_W-1:0] value);
+    if (value > LEVEL_MAX) return LEVEL_MAX;
+    if (value < LEVEL_MIN) return LEVEL_MIN;
+    return value;
+  endfunction
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [SUM_W-1:0] lane_sum;
     logic [SUM_W-1:0] charge_sum;
@@ -55,11 +61,9 @@ module afa_esched_shaper
     logic signed [LEVEL_W-1:0] return_steps;
     logic signed [LEVEL_W-1:0] adjust;
     logic signed [LEVEL_W-1:0] level;
-    logic signed [LEVEL_W-1:0] gain;
-    logic signed [LEVEL_W-1:0] kept;
-    logic signed [LEVEL_W-1:0] spent;
-    logic signed [LEVEL_W-1:0] kept_level;
-    logic signed [LEVEL_W-1:0] spent_level;
+    logic signed [LEVEL_W-1:0] rate_steps;
+    logic signed [LEVEL_W-1:0] base;
+    logic [1:0][1:0][LEVEL_W-1:0] outcome;
     logic earn;
     logic spend;
     logic [PHASE_W-1:0] phase;
@@ -100,15 +104,19 @@ module afa_esched_shaper
     assign earn = running && !port_full[p];
     assign spend = consume && consume_port == PORT_W'(p);
     // Keep every term signed, so the balance is sign-extended below zero
-    assign gain = earn ? $signed(LEVEL_W'({1'b0, rate[p]})) : NONE;
+    assign rate_steps = $signed(LEVEL_W'({1'b0, rate[p]}));
+    assign base = level + adjust;
 
-    // Work out the clamped balance both with and without a spend, and let the spend only choose
-    // between them. The spend comes from the port pick late in the cycle, and at 32 ports it
-    // cannot also pass through the adder and the clamp.
-    assign kept = level + adjust + gain;
-    assign spent = kept - ONE_CREDIT;
-    assign kept_level = (kept > LEVEL_MAX) ? LEVEL_MAX : (kept < LEVEL_MIN) ? LEVEL_MIN : kept;
-    assign spent_level = (spent > LEVEL_MAX) ? LEVEL_MAX : (spent < LEVEL_MIN) ? LEVEL_MIN : spent;
+    // Work out the clamped balance for every choice of earn and spend, and let those two only
+    // select one. port_full is an input and the spend comes late from the 32-port pick, so
+    // neither can also pass through the adder and the clamp.
+    for (genvar e = 0; e < 2; e++) begin : g_earn
+      for (genvar s = 0; s < 2; s++) begin : g_spend
+        assign outcome[e][s] = clamp(
+            base + (e != 0 ? rate_steps : NONE) - (s != 0 ? ONE_CREDIT : NONE)
+        );
+      end
+    end
 
     // A port that held a cut grant makes no pick until it holds a token again, a token earned
     // while the hold was in flight included. Picking at a full balance instead would bounce the
@@ -117,8 +125,7 @@ module afa_esched_shaper
 
     always_ff @(posedge clk) begin
       if (!rst_n || !running) level <= '0;
-      else if (spend) level <= spent_level;
-      else level <= kept_level;
+      else level <= outcome[earn][spend];
     end
 
     // Earn cut tokens at four times the credit rate
