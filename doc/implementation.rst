@@ -785,13 +785,13 @@ shared machine at ``nice -n 10``, under a load average of 10 to 20 from other wo
      - 0 of 115,393
      - not recorded
    * - ``afa_esched``
-     - 456d9b0
-     - 290,758
-     - not recorded
+     - db1cc7c
+     - 293,180
+     - 88,648
      - 188 fakeregfile_128x64
-     - -262
-     - 730 of 43,678
-     - not recorded
+     - 51
+     - 0 of 43,922
+     - 22.0
    * - ``afa_csr``
      - 7ed3718
      - 4,071
@@ -861,6 +861,24 @@ banked flags alone (revision 0773372) the unit took 16.7 minutes in Yosys and me
 +323 ps on 27,772 endpoints, with 209,787 cells. With the tables in register files it takes 7.2
 minutes. The worst path runs inside the round-trip estimates (``u_trip``, from ``update_steps``
 to ``write_longest``).
+
+At full size the spend of a port shaper is decided late, by the class choice and the 32-port round
+robin of ``afa_esched_list`` (about 1.3 ns), and it then went through the 32-bit balance adder and
+its clamp. At 327c5a5 ``make synth AFA_UNIT=esched AFA_SIZE=FULL`` failed by -424 ps on 966 of
+43,921 endpoints (292,853 cells), every one a balance bit, and at 456d9b0 by -262 ps. At
+``SIZE_LAYOUT`` the pick has 4 ports, which is why that size met timing. The shaper now works out
+the clamped balance for each value of the spend from registers and lets the spend select one. That
+alone left the input ``port_full`` 105 ps short on 42 endpoints, because the earned rate then passed
+the adder, the subtraction of the spend and the clamp in series. ``port_full`` now selects among the
+balances in the same way, so four balances are worked out per port, and the shaper grew from 61,602
+to 63,855 cells. A Yosys script run by hand on ``afa_esched_shaper`` alone at 32 ports, outside any
+make target, proves the shaper equal to its earlier form with ``equiv_simple`` and ``equiv_induct``,
+so the unit behaves cycle for cycle as before at its ports. The worst path now runs from the charge
+port of a status lane into the charge sum of a shaper (+51 ps), logic that neither change touched.
+At ``SIZE_LAYOUT``, ``make synth AFA_UNIT=esched AFA_SIZE=LAYOUT`` gives +246 ps on 37,544 endpoints
+with 251,824 cells. The esched unit tests at ``SIZE_SMALL`` and ``SIZE_LAYOUT``, the list tests at
+full size, the 13 top-level tests that ``pytest dv/top -k "esched or egress or credit"`` selects and
+``make lint`` pass on the changed shaper. ``make perf`` was not run on it.
 
 Reduced-size units
 ~~~~~~~~~~~~~~~~~~
@@ -1309,10 +1327,10 @@ configuration assume 8 links.
 
 The ``afa_ebuf`` row is the four-bank egress buffer, which reads a completed packet two cells a
 cycle, with its worst path from the pick register of the queue table into the remaining count. The
-``afa_esched`` row is the unit with its status intake of every cycle and two-port flow banks. It
-fails on the path from the pick register of its flow lists into the shaper balances, and the cause
-is not isolated. The two-bank ``afa_ebuf`` at revision ab81ac3 had 238,723 cells and +436 ps, and
-``afa_esched`` at revision 1c19d7d 153,380 cells and +110 ps.
+``afa_esched`` row is the unit with its status intake of every cycle and two-port flow banks, after
+its shapers took the spend and ``port_full`` as selects (see `Full-size units`_). The two-bank
+``afa_ebuf`` at revision ab81ac3 had 238,723 cells and +436 ps, and ``afa_esched`` at revision
+1c19d7d 153,380 cells and +110 ps.
 
 What was not run
 ----------------

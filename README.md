@@ -222,11 +222,16 @@ it runs in every CI pass without failing it.
 - **Timing:** before placement, at the slow corner, the reduced top met 2,353 ps on all of its
   381,161 endpoints at revision 21e5d87 (worst +176 ps, in `afa_reorder`), and it has not been
   timed again since. At full size `afa_esched` with its status intake of every cycle and two-port
-  flow banks fails by -262 ps on 730 of 43,678 endpoints (`make synth AFA_UNIT=esched
-  AFA_SIZE=FULL` at 456d9b0, 290,758 cells, 188 `fakeregfile_128x64` macros), on the path from
-  the pick register of its flow lists into the shaper balances, logic that the change did not
-  touch. The cause is not isolated (miss). At `SIZE_LAYOUT` the same unit meets the clock with
-  +186 ps on 37,301 endpoints after one fix of the resend decision (254,874 cells). `afa_ebuf` with
+  flow banks meets it with +51 ps on 43,922 endpoints (`make synth AFA_UNIT=esched
+  AFA_SIZE=FULL` at db1cc7c, 293,180 cells, 188 `fakeregfile_128x64` macros), the worst path from
+  the charge port of a status lane into the charge sum of a shaper. At 327c5a5 it failed by
+  -424 ps on 966 endpoints, because the spend of a port came late from the 32-port pick of the
+  flow lists and then passed the balance adder and its clamp. The shaper now works out the
+  clamped balance for each value of the spend and of `port_full` from registers and lets those
+  two select one, which a Yosys equivalence check shows leaves the shaper unchanged
+  (`doc/implementation.rst`, Full-size units). At `SIZE_LAYOUT` the same unit meets the clock
+  with +246 ps on 37,544 endpoints (`make synth AFA_UNIT=esched AFA_SIZE=LAYOUT` at db1cc7c,
+  251,824 cells). `afa_ebuf` with
   four banks and the admission by flow credit meets it at full size with +207 ps on 134,719
   endpoints (`make synth AFA_UNIT=ebuf AFA_SIZE=FULL` at 5039293, 455,205 cells, 216
   `fakeram7_256x256` and 742 `fakeregfile_128x64` macros), the worst path from the flow register
