@@ -9,8 +9,9 @@ set repair_args {-setup_margin 0 -hold_margin 0 -repair_tns 100 -verbose}
 lappend repair_args -max_buffer_percent $::env(AFA_HOLD_BUFFER_PERCENT)
 log_cmd repair_timing {*}$repair_args
 
-# Legalize the inserted buffers
-if { [catch { detailed_placement } message] } {
+# Legalize the inserted buffers. The hold buffers of the inputs crowd the die edge near their
+# pins, so they may move further than the default 500 sites and 100 rows.
+if { [catch { detailed_placement -max_displacement {2000 400} } message] } {
   save_progress 4_1_error
   error "Detailed placement failed after the timing repair: $message"
 }
