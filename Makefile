@@ -195,15 +195,31 @@ synth-stat: | build
 	  AFA_UNIT=$$unit STAT_FILE=$$out yosys -q -c syn/stat.tcl
 
 # Place and route unit by unit to the final report (outside CI, hours). A unit whose layout fails
-# does not stop the others, and the check at the end fails for it.
+# does not stop the others, and the check at the end fails for it. A unit of more than
+# PNR_MAX_CELLS cells after synthesis is stopped after its floorplan, because the detailed router
+# cannot hold it in the memory of this machine, and fails the check too.
+PNR_MAX_CELLS ?= 150000
 pnr:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@for design in $(PNR_DESIGNS); do \
 	  unit=$${design%:*}; size=$${design#*:}; start=$$(date +%s); \
-	  echo "pnr: afa_$$unit at SIZE_$$size, logs in $(PNR_WORK)/logs"; \
-	  $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size finish || \
-	    echo "pnr: afa_$$unit at SIZE_$$size failed"; \
-	  echo "pnr: afa_$$unit at SIZE_$$size ended after $$(( ($$(date +%s) - start) / 60 )) min"; \
+	  name=afa_$${unit}_$${size,,}; \
+	  echo "pnr: $$name, logs in $(PNR_WORK)/logs/asap7/$$name"; \
+	  if $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size floorplan; then \
+	    cells=$$(sed -n 's/^number instances in verilog is \([0-9]*\)$$/\1/p' \
+	      $(PNR_WORK)/logs/asap7/$$name/base/2_1_floorplan.log); \
+	    if [ -z "$$cells" ]; then \
+	      echo "pnr: $$name: no cell count in its floorplan log"; \
+	    elif [ $$cells -gt $(PNR_MAX_CELLS) ]; then \
+	      echo "pnr: $$name has $$cells cells, above PNR_MAX_CELLS=$(PNR_MAX_CELLS), not routed"; \
+	    else \
+	      $(FLOW) WORK_HOME=$(PNR_WORK) AFA_UNIT=$$unit AFA_SIZE=$$size finish || \
+	        echo "pnr: $$name failed"; \
+	    fi; \
+	  else \
+	    echo "pnr: $$name failed before placement"; \
+	  fi; \
+	  echo "pnr: $$name ended after $$(( ($$(date +%s) - start) / 60 )) min"; \
 	done
 	@$(MAKE) --no-print-directory pnr-check PNR_NAMES="$(PNR_NAMES)"
 
