@@ -283,16 +283,44 @@ Place and route
 
 ``make pnr`` runs the ORFS flow to the final report for each unit in ``PNR_UNITS`` (all twelve by
 default) at the unit's layout size (see `Layout size`_), into ``build/syn_pnr``. The reduced top is
-far past 40,000 cells, so the layout is built unit by unit from the same configuration and SDC. A
-unit alone has thousands of ports, so its die is sized for the pins at 10% utilization, and the pins
-use M4 and M6 horizontally and M5 and M7 vertically. ORFS needs about 18 GB for 60,000 cells on
-ASAP7, so run one unit at a time on a shared machine and start with the small ones. Because the run
-takes hours, start it on a copy of the repository so that edits do not reach it halfway:
+far past 40,000 cells, so the layout is built unit by unit from the same configuration and SDC. The
+pins of a unit alone use M4 and M6 horizontally and M5 and M7 vertically. A unit whose layout fails
+does not stop the others, and ``make pnr-check`` at the end fails for every unit without a passing
+layout. Each unit is first taken to its floorplan, and a unit of more than ``PNR_MAX_CELLS``
+(150,000) cells after synthesis goes no further, because the detailed router cannot hold it in the
+memory of a 24 GiB machine, so its check fails for lack of a route. Run one unit at a time on a
+shared machine. Because the run takes hours, start it on a copy of the repository so that edits do
+not reach it halfway:
 
 ::
 
    git archive HEAD | tar -x -C build/syn_pnr/src
    make -C build/syn_pnr/src pnr PNR_WORK=$PWD/build/syn_pnr PNR_UNITS="reach link"
+
+The die of a unit is set by ``CORE_UTILIZATION``. Most units use 40%. ``afa_reach``, ``afa_rxarb``
+and ``afa_spray`` have many ports for their cells and keep 10%, so that their pins fit on the
+edge. A larger die costs hold buffers, as the next section explains.
+
+Clock tree and input hold
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every core input must hold until 5% of the period (118 ps) after the clock edge at the port. The
+unit's own clock tree reaches its flops much later. In ``afa_pkt_in`` at 40% utilization the
+network latency at the slow corner runs from 306 ps (the ``fakeram7_256x256`` macros) to 649 ps
+(flops), and at 10% utilization it reached about 700 ps. Every input that enters a flop directly
+(the 2,048 data bits, keep and information of ``s_axis``) therefore needs up to about 500 ps of
+hold delay at the slow corner. Before any repair, 4,432 endpoints of ``afa_pkt_in`` failed hold by
+up to -491 ps at 40% (7,038 endpoints, -613 ps, at 10%).
+
+The flow's timing repair after the clock tree stops at a buffer count of 20% of the instances,
+and both of those runs failed there (``RSZ-0060``). The flow's own repair step is therefore
+skipped (``SKIP_CTS_REPAIR_TIMING = 1``), and ``syn/cts_repair.tcl`` (``POST_CTS_TCL``) runs the
+same ``repair_timing`` for setup and hold with margins of 0, allowing buffers up to 80% of the
+instances (``AFA_HOLD_BUFFER_PERCENT``). It then legalizes the placement with a displacement of up
+to 2,000 sites and 400 rows, because the hold buffers crowd the die edge near their pins and 341 of
+them found no site within the default 500 sites and 100 rows. In ``afa_pkt_in`` the repair
+inserted 51,306 hold buffers (21% more cell area) and left no hold violation. No constraint changes:
+the input budgets, the clock and both corners stay as in `Constraints`_.
 
 The final timing at both corners, the routing and the DRC counts are in
 ``reports/asap7/afa_<unit>_<size>/base/6_finish.rpt`` and ``6_report.json``, where ``<size>`` is
