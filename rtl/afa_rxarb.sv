@@ -15,7 +15,7 @@ module afa_rxarb
     // Only the run state and the adapter identity are used here
     input afa_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    afa_lrx_if.arbiter lrx,
+    afa_lrx_if.arbiter lrx[SZ.links],
     afa_rxcell_if.sink loopback,
     afa_rxcell_if.source rx_data,
     afa_ctl_if.source status_rx,
@@ -23,11 +23,11 @@ module afa_rxarb
     afa_ctl_if.source reach_rx,
     afa_peer_if.observer peer,
     input logic reorder_hold,
-    input logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_rx_cells,
-    input logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_tx_cells,
-    input logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_crc_errors,
-    input logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_down_count,
-    input logic [MAX_LINKS-1:0] link_events,
+    input logic [SZ.links-1:0][REG_DATA_W-1:0] link_rx_cells,
+    input logic [SZ.links-1:0][REG_DATA_W-1:0] link_tx_cells,
+    input logic [SZ.links-1:0][REG_DATA_W-1:0] link_crc_errors,
+    input logic [SZ.links-1:0][REG_DATA_W-1:0] link_down_count,
+    input logic [SZ.links-1:0] link_events,
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
@@ -114,17 +114,35 @@ module afa_rxarb
 
   // Gather the links and the loopback lane
   logic                                                 loop_is_ctrl;
+  logic        [         LINKS-1:0]                     link_valid;
+  afa_header_t [         LINKS-1:0]                     link_header;
+  logic        [         LINKS-1:0][        CELL_W-1:0] link_payload;
+  logic        [         LINKS-1:0]                     link_ctrl_valid;
+  afa_header_t [         LINKS-1:0]                     link_ctrl_header;
+  logic        [         LINKS-1:0][CTRL_PAYLOAD_W-1:0] link_ctrl_payload;
 
   assign loop_is_ctrl = is_ctrl_type(loopback.header.cell_type);
 
+  for (genvar l = 0; l < LINKS; l++) begin : g_lane
+    assign link_valid[l]        = lrx[l].valid;
+    assign link_header[l]       = lrx[l].header;
+    assign link_payload[l]      = lrx[l].payload;
+    assign link_ctrl_valid[l]   = lrx[l].ctrl_valid;
+    assign link_ctrl_header[l]  = lrx[l].ctrl_header;
+    assign link_ctrl_payload[l] = lrx[l].ctrl_payload;
+    assign lrx[l].ready         = source_ready[l];
+    assign lrx[l].ctrl_ready    = ctrl_source_ready[l];
+    assign lrx[l].hold          = reorder_hold;
+  end
+
   always_comb begin
     for (int i = 0; i < LINKS; i++) begin
-      source_valid[i]        = lrx.valid[i];
-      source_header[i]       = lrx.header[i];
-      source_payload[i]      = lrx.payload[i];
-      ctrl_source_valid[i]   = lrx.ctrl_valid[i];
-      ctrl_source_header[i]  = lrx.ctrl_header[i];
-      ctrl_source_payload[i] = lrx.ctrl_payload[i];
+      source_valid[i]        = link_valid[i];
+      source_header[i]       = link_header[i];
+      source_payload[i]      = link_payload[i];
+      ctrl_source_valid[i]   = link_ctrl_valid[i];
+      ctrl_source_header[i]  = link_ctrl_header[i];
+      ctrl_source_payload[i] = link_ctrl_payload[i];
       source_link[i]         = LINK_W'(i);
     end
     source_valid[LOOP_INDEX]        = loopback.valid && !loop_is_ctrl;
@@ -136,16 +154,7 @@ module afa_rxarb
     source_link[LOOP_INDEX]         = LOOPBACK_LINK;
   end
 
-  always_comb begin
-    lrx.ready      = '0;
-    lrx.ctrl_ready = '0;
-    for (int i = 0; i < LINKS; i++) begin
-      lrx.ready[i]      = source_ready[i];
-      lrx.ctrl_ready[i] = ctrl_source_ready[i];
-    end
-  end
   assign loopback.ready = source_ready[LOOP_INDEX] || ctrl_source_ready[LOOP_INDEX];
-  assign lrx.hold = reorder_hold;
 
   // Sort data cells, and discard what no unit takes
   always_comb begin
@@ -423,7 +432,7 @@ module afa_rxarb
   end
 
   // Track link state from the change pulses
-  logic [MAX_LINKS-1:0] link_up;
+  logic [LINKS-1:0] link_up;
 
   always_ff @(posedge clk) begin
     if (!rst_n) link_up <= '0;
@@ -468,8 +477,9 @@ module afa_rxarb
           ADDR_REACH_PEAK: regs.rdata <= REG_DATA_W'(reach_peak);
           default: ;
         endcase
+        // Absent links have no counters and read 0
         if ((regs.addr >= ADDR_COUNTERS)
-            && (regs.addr < ADDR_COUNTERS + REG_ADDR_W'(4 * MAX_LINKS))) begin
+            && (regs.addr < ADDR_COUNTERS + REG_ADDR_W'(4 * LINKS))) begin
           case (counter_select)
             2'd0: regs.rdata <= link_rx_cells[counter_link];
             2'd1: regs.rdata <= link_tx_cells[counter_link];

@@ -68,7 +68,7 @@ module afa_top
   afa_ctl_if credit_rx ();
   afa_ctl_if reach_rx ();
   afa_ltx_if ltx ();
-  afa_lrx_if lrx ();
+  afa_lrx_if lrx[SZ.links] ();
   afa_rxcell_if rx_data ();
   afa_rxcell_if loopback ();
   afa_peer_if peer ();
@@ -91,24 +91,24 @@ module afa_top
   afa_reg_if regs_esched ();
 
   // Interrupt sources
-  logic [  EVENT_W-1:0]                 events_pkt_in;
-  logic [  EVENT_W-1:0]                 events_ibuf;
-  logic [  EVENT_W-1:0]                 events_req;
-  logic [  EVENT_W-1:0]                 events_isched;
-  logic [  EVENT_W-1:0]                 events_spray;
-  logic [  EVENT_W-1:0]                 events_link;
-  logic [  EVENT_W-1:0]                 events_reach;
-  logic [  EVENT_W-1:0]                 events_reorder;
-  logic [  EVENT_W-1:0]                 events_ebuf;
-  logic [  EVENT_W-1:0]                 events_esched;
+  logic [ EVENT_W-1:0]                 events_pkt_in;
+  logic [ EVENT_W-1:0]                 events_ibuf;
+  logic [ EVENT_W-1:0]                 events_req;
+  logic [ EVENT_W-1:0]                 events_isched;
+  logic [ EVENT_W-1:0]                 events_spray;
+  logic [ EVENT_W-1:0]                 events_link;
+  logic [ EVENT_W-1:0]                 events_reach;
+  logic [ EVENT_W-1:0]                 events_reorder;
+  logic [ EVENT_W-1:0]                 events_ebuf;
+  logic [ EVENT_W-1:0]                 events_esched;
 
-  logic [MAX_LINKS-1:0]                 link_events;
-  logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_rx_cells;
-  logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_tx_cells;
-  logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_crc_errors;
-  logic [MAX_LINKS-1:0][REG_DATA_W-1:0] link_down_count;
-  logic                                 reorder_hold;
-  logic [         31:0]                 port_full;
+  logic [SZ.links-1:0]                 link_events;
+  logic [SZ.links-1:0][REG_DATA_W-1:0] link_rx_cells;
+  logic [SZ.links-1:0][REG_DATA_W-1:0] link_tx_cells;
+  logic [SZ.links-1:0][REG_DATA_W-1:0] link_crc_errors;
+  logic [SZ.links-1:0][REG_DATA_W-1:0] link_down_count;
+  logic                                reorder_hold;
+  logic [        31:0]                 port_full;
 
   // Packet ingress
   afa_pkt_in #(
@@ -228,15 +228,15 @@ module afa_top
           .slot_release     (ltx.slot_release[index]),
           .up               (ltx.up[index]),
           .ctrl_ready       (ltx.ctrl_ready[index]),
-          .rx_cell_valid    (lrx.valid[index]),
-          .rx_cell_ready    (lrx.ready[index]),
-          .rx_cell_header   (lrx.header[index]),
-          .rx_cell_payload  (lrx.payload[index]),
-          .rx_ctrl_valid    (lrx.ctrl_valid[index]),
-          .rx_ctrl_ready    (lrx.ctrl_ready[index]),
-          .rx_ctrl_header   (lrx.ctrl_header[index]),
-          .rx_ctrl_payload  (lrx.ctrl_payload[index]),
-          .hold             (lrx.hold),
+          .rx_cell_valid    (lrx[index].valid),
+          .rx_cell_ready    (lrx[index].ready),
+          .rx_cell_header   (lrx[index].header),
+          .rx_cell_payload  (lrx[index].payload),
+          .rx_ctrl_valid    (lrx[index].ctrl_valid),
+          .rx_ctrl_ready    (lrx[index].ctrl_ready),
+          .rx_ctrl_header   (lrx[index].ctrl_header),
+          .rx_ctrl_payload  (lrx[index].ctrl_payload),
+          .hold             (lrx[index].hold),
           .rx_cells         (link_rx_cells[index]),
           .tx_cells         (link_tx_cells[index]),
           .crc_errors       (link_crc_errors[index]),
@@ -247,17 +247,6 @@ module afa_top
       assign ltx.slot_release[index] = 1'b0;
       assign ltx.up[index]           = 1'b0;
       assign ltx.ctrl_ready[index]   = 1'b0;
-      assign lrx.valid[index]        = 1'b0;
-      assign lrx.header[index]       = '0;
-      assign lrx.payload[index]      = '0;
-      assign lrx.ctrl_valid[index]   = 1'b0;
-      assign lrx.ctrl_header[index]  = '0;
-      assign lrx.ctrl_payload[index] = '0;
-      assign link_rx_cells[index]    = '0;
-      assign link_tx_cells[index]    = '0;
-      assign link_crc_errors[index]  = '0;
-      assign link_down_count[index]  = '0;
-      assign link_events[index]      = 1'b0;
     end
   end
 

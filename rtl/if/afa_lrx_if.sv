@@ -1,21 +1,21 @@
-// Received whole cells from the links to the receive arbiter
+// Received whole cells from one link to the receive arbiter
 
 interface afa_lrx_if;
   import afa_pkg::*;
 
-  logic        [MAX_LINKS-1:0]                     valid;
-  logic        [MAX_LINKS-1:0]                     ready;
-  afa_header_t [MAX_LINKS-1:0]                     header;
-  logic        [MAX_LINKS-1:0][        CELL_W-1:0] payload;
+  logic                             valid;
+  logic                             ready;
+  afa_header_t                      header;
+  logic        [        CELL_W-1:0] payload;
 
   // Control cells, beside the data cells
-  logic        [MAX_LINKS-1:0]                     ctrl_valid;
-  logic        [MAX_LINKS-1:0]                     ctrl_ready;
-  afa_header_t [MAX_LINKS-1:0]                     ctrl_header;
-  logic        [MAX_LINKS-1:0][CTRL_PAYLOAD_W-1:0] ctrl_payload;
+  logic                             ctrl_valid;
+  logic                             ctrl_ready;
+  afa_header_t                      ctrl_header;
+  logic        [CTRL_PAYLOAD_W-1:0] ctrl_payload;
 
-  // Force XOFF on every link, for a full reorder stash or egress buffer
-  logic                                            hold;
+  // Force XOFF, for a full reorder stash or egress buffer
+  logic                             hold;
 
   modport link(
       output valid,

@@ -37,8 +37,8 @@ module afa_rxarb_tb
     output logic [           ADAPTER_W-1:0]                 seen_source,
     output logic                                            seen_epoch,
     input  logic                                            reorder_hold,
-    input  logic [           MAX_LINKS-1:0][REG_DATA_W-1:0] link_rx_cells,
-    input  logic [           MAX_LINKS-1:0]                 link_events,
+    input  logic [               LINKS-1:0][REG_DATA_W-1:0] link_rx_cells,
+    input  logic [               LINKS-1:0]                 link_events,
     input  logic                                            reg_req,
     input  logic [          REG_ADDR_W-1:0]                 reg_addr,
     output logic                                            reg_ack,
@@ -47,7 +47,8 @@ module afa_rxarb_tb
 );
 
   afa_cfg_t cfg;
-  afa_lrx_if lrx ();
+  logic [LINKS-1:0] lane_hold;
+  afa_lrx_if lrx[LINKS] ();
   afa_rxcell_if loopback ();
   afa_rxcell_if rx_data ();
   afa_ctl_if status_rx ();
@@ -62,26 +63,19 @@ module afa_rxarb_tb
     cfg.adapter_id = adapter_id;
   end
 
-  // Links present drive their cells, the others stay idle
-  always_comb begin
-    lrx.valid        = '0;
-    lrx.header       = '0;
-    lrx.payload      = '0;
-    lrx.ctrl_valid   = '0;
-    lrx.ctrl_header  = '0;
-    lrx.ctrl_payload = '0;
-    for (int l = 0; l < LINKS; l++) begin
-      lrx.valid[l]        = link_valid[l];
-      lrx.header[l]       = link_header[l*WORD_W+:WORD_W];
-      lrx.payload[l]      = link_payload[l*CELL_W+:CELL_W];
-      lrx.ctrl_valid[l]   = link_ctrl_valid[l];
-      lrx.ctrl_header[l]  = link_ctrl_header[l*WORD_W+:WORD_W];
-      lrx.ctrl_payload[l] = link_ctrl_payload[l*CTRL_PAYLOAD_W+:CTRL_PAYLOAD_W];
-    end
+  // Drive each link lane from its slice of the flat vectors
+  for (genvar l = 0; l < LINKS; l++) begin : g_lane
+    assign lrx[l].valid        = link_valid[l];
+    assign lrx[l].header       = link_header[l*WORD_W+:WORD_W];
+    assign lrx[l].payload      = link_payload[l*CELL_W+:CELL_W];
+    assign lrx[l].ctrl_valid   = link_ctrl_valid[l];
+    assign lrx[l].ctrl_header  = link_ctrl_header[l*WORD_W+:WORD_W];
+    assign lrx[l].ctrl_payload = link_ctrl_payload[l*CTRL_PAYLOAD_W+:CTRL_PAYLOAD_W];
+    assign link_ready[l]       = lrx[l].ready;
+    assign link_ctrl_ready[l]  = lrx[l].ctrl_ready;
+    assign lane_hold[l]        = lrx[l].hold;
   end
-  assign link_ready       = lrx.ready[LINKS-1:0];
-  assign link_ctrl_ready  = lrx.ctrl_ready[LINKS-1:0];
-  assign hold             = lrx.hold;
+  assign hold             = &lane_hold;
 
   assign loopback.valid   = loop_valid;
   assign loopback.header  = loop_header;

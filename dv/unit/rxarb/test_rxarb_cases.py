@@ -419,11 +419,13 @@ async def test_peer_epoch_reports(dut):
 
 @cocotb.test()
 async def test_link_window(dut):
-    """LINK_UP follows the link change pulses and the counters read back per link."""
+    """LINK_UP follows the link change pulses, the counters read back per link, and the counters
+    of links beyond the link count read 0."""
     bench = ArbBench(dut, random.Random("rxarb-window"))
     await bench.start()
-    counters = [0x1000 + 17 * link for link in range(24)]
+    counters = [0x1000 + 17 * link for link in range(LINKS)]
     dut.link_rx_cells.value = sum(value << (32 * link) for link, value in enumerate(counters))
+    high, low = min(5, LINKS - 1), min(2, LINKS - 2)
 
     async def pulse(mask):
         await FallingEdge(dut.clk)
@@ -433,12 +435,13 @@ async def test_link_window(dut):
 
     read = bench.read
 
-    await pulse(0b100100)
-    assert await read(0x000) == 0b100100
-    await pulse(0b000100)
-    assert await read(0x000) == 0b100000
-    for link in (0, 3, 7, 23):
-        assert await read(0x1000 + 4 * link) == counters[link]
+    await pulse((1 << high) | (1 << low))
+    assert await read(0x000) == (1 << high) | (1 << low)
+    await pulse(1 << low)
+    assert await read(0x000) == 1 << high
+    for link in (0, 1, 3, 7, 23):
+        expected = counters[link] if link < LINKS else 0
+        assert await read(0x1000 + 4 * link) == expected, f"counter of link {link}"
     assert await read(0x0FF) == 0
     dut.reorder_hold.value = 1
     await RisingEdge(dut.clk)
