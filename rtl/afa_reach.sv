@@ -16,6 +16,7 @@ module afa_reach
     afa_ltx_if.monitor links,
     afa_peer_if.keeper peer,
     afa_reach_if.keeper reach,
+    afa_route_if.keeper route[SZ.links],
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
 );
@@ -102,8 +103,14 @@ module afa_reach
     end
   end
 
+  // Publish the rows of the present links
+  for (genvar l = 0; l < SZ.links; l++) begin : g_route
+    assign route[l].dests = row[l];
+  end
+
   // Transpose into per-destination masks
-  logic [MAX_LINKS-1:0] usable_links;
+  logic [MAX_LINKS-1:0]                usable_links;
+  logic [ ADAPTERS-1:0][MAX_LINKS-1:0] link_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) usable_links <= '0;
@@ -112,7 +119,7 @@ module afa_reach
 
   for (genvar d = 0; d < ADAPTERS; d++) begin : g_column
     for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
-      assign reach.link_mask[d][l] = row[l][d];
+      assign link_mask[d][l] = row[l][d];
     end
   end
 
@@ -121,7 +128,7 @@ module afa_reach
       reach.reachable <= '0;
     end else begin
       for (int d = 0; d < ADAPTERS; d++) begin
-        reach.reachable[d] <= |(reach.link_mask[d] & usable_links);
+        reach.reachable[d] <= |(link_mask[d] & usable_links);
       end
     end
   end

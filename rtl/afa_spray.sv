@@ -17,10 +17,7 @@ module afa_spray
     afa_ctl_if.sink credit_tx,
     afa_ctl_if.sink reach_tx,
     afa_ltx_if.spray ltx,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Reachability is recomputed here from the link set and slot counts
-    afa_reach_if.user reach,
-    /* verilator lint_on UNUSEDSIGNAL */
+    afa_route_if.user route[SZ.links],
     afa_rxcell_if.source loopback,
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
@@ -69,6 +66,24 @@ module afa_spray
 
   assign link_set = ltx.up & cfg.active_links & PRESENT;
 
+  // Gather the links that reach each destination, none beyond the present links
+  logic [MAX_LINKS-1:0][        255:0] link_rows;
+  logic [        255:0][MAX_LINKS-1:0] link_mask;
+
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_route
+    if (l < LINKS) begin : g_present
+      assign link_rows[l] = route[l].dests;
+    end else begin : g_absent
+      assign link_rows[l] = '0;
+    end
+  end
+
+  for (genvar d = 0; d < 256; d++) begin : g_column
+    for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
+      assign link_mask[d][l] = link_rows[l][d];
+    end
+  end
+
   // Answer a pick with a link in the same cycle, the first pick after reset takes the lowest link
   logic [ ADAPTERS-1:0][LINK_W-1:0] last_link;
   logic [MAX_LINKS-1:0]             pick_mask;
@@ -79,7 +94,7 @@ module afa_spray
   logic [ADAPTER_W-1:0]             pick_dest;
 
   assign pick_dest = pick.dest;
-  assign pick_mask = reach.link_mask[pick_dest];
+  assign pick_mask = link_mask[pick_dest];
   assign pick_self = cfg.mesh_mode && (pick_dest == cfg.adapter_id);
   assign pick_candidates = pick_mask & link_set & slot_free;
   assign pick_rotate = pick.valid && !pick.mcast && !pick_self && (pick_candidates != '0);
@@ -148,7 +163,7 @@ module afa_spray
       pick.link_ok <= slot_good_next & link_set;
       for (int d = 0; d < 256; d++) begin
         if (d < ADAPTERS) begin
-          pick.dest_ok[d] <= |(reach.link_mask[d] & link_set & slot_good_next)
+          pick.dest_ok[d] <= |(link_mask[d] & link_set & slot_good_next)
               || (loop_good_next && (ADAPTER_W'(d) == cfg.adapter_id));
         end else begin
           pick.dest_ok[d] <= 1'b0;
@@ -217,7 +232,7 @@ module afa_spray
       .reach_header     (reach_tx.header),
       .reach_payload    (reach_tx.payload),
       .reach_link       (reach_tx.link),
-      .link_mask        (reach.link_mask),
+      .link_mask        (link_mask),
       .link_set         (link_set),
       .link_up          (ltx.up),
       .link_ctrl_ready  (ltx.ctrl_ready),

@@ -15,6 +15,7 @@ rtl/if/afa_qevt_if.sv
 rtl/if/afa_rdesc_if.sv
 rtl/if/afa_aged_if.sv
 rtl/if/afa_reach_if.sv
+rtl/if/afa_route_if.sv
 rtl/if/afa_reg_if.sv
 rtl/if/afa_rel_if.sv
 rtl/if/afa_police_if.sv

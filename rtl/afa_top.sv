@@ -73,6 +73,7 @@ module afa_top
   afa_rxcell_if loopback ();
   afa_peer_if peer ();
   afa_reach_if reach ();
+  afa_route_if route[SZ.links] ();
   afa_aged_if aged ();
   afa_rdesc_if rdesc ();
   afa_rel_if rel ();
@@ -197,7 +198,7 @@ module afa_top
       .credit_tx(credit_tx.sink),
       .reach_tx (reach_tx.sink),
       .ltx      (ltx.spray),
-      .reach    (reach.user),
+      .route    (route),
       .loopback (loopback.source),
       .regs     (regs_spray.unit),
       .events   (events_spray)
@@ -286,6 +287,7 @@ module afa_top
       .links   (ltx.monitor),
       .peer    (peer.keeper),
       .reach   (reach.keeper),
+      .route   (route),
       .regs    (regs_reach.unit),
       .events  (events_reach)
   );

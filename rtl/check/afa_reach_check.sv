@@ -96,7 +96,7 @@ bind afa_reach afa_reach_check #(
     .rx_link     (reach_rx.link),
     .rx_row      (rx_row),
     .row         (row),
-    .link_mask   (reach.link_mask),
+    .link_mask   (link_mask),
     .reachable   (reach.reachable),
     .usable_links(usable_links),
     .seen_valid  (seen_valid),

@@ -63,7 +63,6 @@ module afa_esched_tb
   assign peer.epoch = '0;
 
   assign reach.reachable = reachable;
-  assign reach.link_mask = '0;
 
   assign status_rx.valid = status_valid;
   assign status_rx.header = afa_header_t'(status_header);

@@ -189,7 +189,6 @@ module afa_isched_tb
   assign group.forfeit_voq = forfeit_voq;
   assign group.forfeit_enqueued = forfeit_enqueued;
   assign reach.reachable = reachable;
-  assign reach.link_mask = '0;
 
   assign regs.req = reg_req;
   assign regs.write = reg_write;

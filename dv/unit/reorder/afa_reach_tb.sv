@@ -54,6 +54,7 @@ module afa_reach_tb
   afa_ltx_if ltx ();
   afa_peer_if peer ();
   afa_reach_if reach ();
+  afa_route_if route[SIZE_SMALL.links] ();
   afa_reg_if regs ();
 
   // Configuration
@@ -94,7 +95,19 @@ module afa_reach_tb
   assign peer_generation = peer.generation;
   assign peer_epoch = peer.epoch;
 
-  assign link_mask = reach.link_mask;
+  // Show the rows as per-destination link masks
+  logic [SIZE_SMALL.links-1:0][255:0] link_rows;
+
+  for (genvar l = 0; l < SIZE_SMALL.links; l++) begin : g_route
+    assign link_rows[l] = route[l].dests;
+  end
+
+  always_comb begin
+    link_mask = '0;
+    for (int l = 0; l < SIZE_SMALL.links; l++) begin
+      for (int d = 0; d < 256; d++) link_mask[d*MAX_LINKS+l] = link_rows[l][d];
+    end
+  end
   assign reachable = reach.reachable;
 
   assign regs.req = reg_req;
@@ -115,6 +128,7 @@ module afa_reach_tb
       .links   (ltx.monitor),
       .peer    (peer.keeper),
       .reach   (reach.keeper),
+      .route   (route),
       .regs    (regs.unit),
       .events  (events)
   );

@@ -83,7 +83,6 @@ module afa_req_tb
   assign cevt.flushed = cevt_flushed;
 
   assign reach.reachable = reachable;
-  assign reach.link_mask = '0;
   assign group_valid = group.valid;
   assign group_dest = group.dest;
   assign forfeit_valid = group.forfeit_valid;

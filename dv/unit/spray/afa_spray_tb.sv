@@ -54,7 +54,7 @@ module afa_spray_tb
   afa_ctl_if credit_tx ();
   afa_ctl_if reach_tx ();
   afa_ltx_if ltx ();
-  afa_reach_if reach ();
+  afa_route_if route[SIZE_SMALL.links] ();
   afa_rxcell_if loopback ();
   afa_reg_if regs ();
 
@@ -106,9 +106,17 @@ module afa_spray_tb
   assign ltx.up            = link_up;
   assign ltx.ctrl_ready    = ctrl_ready;
 
+  // Rows of the present links from the per-destination masks
+  logic [SIZE_SMALL.links-1:0][255:0] link_rows;
+
   always_comb begin
-    for (int d = 0; d < 256; d++) reach.link_mask[d] = link_mask[d*MAX_LINKS+:MAX_LINKS];
-    reach.reachable = '0;
+    for (int l = 0; l < SIZE_SMALL.links; l++) begin
+      for (int d = 0; d < 256; d++) link_rows[l][d] = link_mask[d*MAX_LINKS+l];
+    end
+  end
+
+  for (genvar l = 0; l < SIZE_SMALL.links; l++) begin : g_route
+    assign route[l].dests = link_rows[l];
   end
 
   assign loop_valid     = loopback.valid;
@@ -135,7 +143,7 @@ module afa_spray_tb
       .credit_tx(credit_tx.sink),
       .reach_tx (reach_tx.sink),
       .ltx      (ltx.spray),
-      .reach    (reach.user),
+      .route    (route),
       .loopback (loopback.source),
       .regs     (regs.unit),
       .events   (events)

@@ -15,7 +15,7 @@ SOURCES = [
     "rtl/if/afa_icell_if.sv",
     "rtl/if/afa_ctl_if.sv",
     "rtl/if/afa_ltx_if.sv",
-    "rtl/if/afa_reach_if.sv",
+    "rtl/if/afa_route_if.sv",
     "rtl/if/afa_rxcell_if.sv",
     "rtl/if/afa_reg_if.sv",
     "rtl/lib/afa_ram_1r1w.sv",
