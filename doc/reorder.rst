@@ -486,8 +486,10 @@ replaces the row of ``reach_rx.link`` whole in the cycle after it arrives. A cel
 ``from_adapter`` set replaces the row with the single bit of ``sender``. A row that receives no cell
 for ``REACH_TIMEOUT`` cycles is cleared. A cell and a timeout in the same cycle leave the new row.
 
-``reach.link_mask[d]`` is the column of destination *d* across the rows. ``reach.reachable[d]`` is
-registered and is set when a link in ``link_mask[d]`` is up and set in ``ACTIVE_LINKS``.
+The row of each present link *l* goes to ``afa_spray`` on lane ``route[l]``, one lane a link,
+so a reduced build carries ``SZ.links`` rows. The link mask of destination *d* is the column of *d*
+across the rows. ``reach.reachable[d]`` is registered and is set when a link in that mask is up and
+set in ``ACTIVE_LINKS``.
 
 Every good cell is reported on ``peer.seen_*``. The first cell from a peer after this adapter's
 reset records its epoch. A later cell with a different epoch records the new epoch, increments the
