@@ -127,7 +127,7 @@ SYNTH_UNIT_SIZE = $(AFA_SIZE)
 SYNTH_TOP_SIZE = $(AFA_SIZE)
 endif
 
-.PHONY: pnr pnr-check synth-stat synth-check gate
+.PHONY: pnr pnr-check ports synth-stat synth-check gate
 
 # Synthesize the units and the top, SYNTH_JOBS designs at a time, time each netlist at the slow
 # corner, and fail when a design does not build or a summary shows a failing endpoint. The longest
@@ -193,6 +193,11 @@ synth-stat: | build
 	@unit=$(if $(AFA_UNIT),$(AFA_UNIT),top); \
 	  out=build/stat_afa_$${unit}_$(shell echo $(AFA_SIZE) | tr A-Z a-z).txt; \
 	  AFA_UNIT=$$unit STAT_FILE=$$out yosys -q -c syn/stat.tcl
+
+# Count the ports and port bits of each unit of PNR_UNITS built alone at its layout size
+ports: | build
+	@test -n "$$FLOW_HOME" || { echo "ports: FLOW_HOME is not set"; exit 1; }
+	@PORT_DESIGNS="$(PNR_DESIGNS)" PORTS_FILE=build/ports.txt yosys -q -c syn/ports.tcl
 
 # Place and route unit by unit to the final report (outside CI, hours)
 pnr:
