@@ -13,7 +13,7 @@ module afa_reach
     /* verilator lint_on UNUSEDSIGNAL */
     afa_ctl_if.sink reach_rx,
     afa_ctl_if.source reach_tx,
-    afa_ltx_if.monitor links,
+    afa_ltx_if.monitor links[SZ.links],
     afa_peer_if.keeper peer,
     afa_reach_if.keeper reach,
     afa_route_if.keeper route[SZ.links],
@@ -109,12 +109,21 @@ module afa_reach
   end
 
   // Transpose into per-destination masks
+  logic [MAX_LINKS-1:0]                links_up;
   logic [MAX_LINKS-1:0]                usable_links;
   logic [ ADAPTERS-1:0][MAX_LINKS-1:0] link_mask;
 
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_up
+    if (l < SZ.links) begin : g_present
+      assign links_up[l] = links[l].up;
+    end else begin : g_absent
+      assign links_up[l] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) usable_links <= '0;
-    else usable_links <= links.up & cfg.active_links & link_present;
+    else usable_links <= links_up & cfg.active_links & link_present;
   end
 
   for (genvar d = 0; d < ADAPTERS; d++) begin : g_column

@@ -16,7 +16,8 @@ module afa_spray
     afa_ctl_if.sink status_tx,
     afa_ctl_if.sink credit_tx,
     afa_ctl_if.sink reach_tx,
-    afa_ltx_if.spray ltx,
+    afa_ltx_if.spray ltx[SZ.links],
+    afa_txcell_if.source txcell,
     afa_route_if.user route[SZ.links],
     afa_rxcell_if.source loopback,
     afa_reg_if.unit regs,
@@ -64,7 +65,28 @@ module afa_spray
   logic                               loop_good_next;
   logic                               loop_next;
 
-  assign link_set = ltx.up & cfg.active_links & PRESENT;
+  // Gather the transmit state of the present links, the absent links idle
+  logic [MAX_LINKS-1:0]               link_up;
+  logic [MAX_LINKS-1:0]               link_slot_release;
+  logic [MAX_LINKS-1:0]               link_ctrl_ready;
+  logic [MAX_LINKS-1:0]               link_data_valid;
+  logic [MAX_LINKS-1:0]               link_ctrl_valid;
+
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_lane
+    if (l < LINKS) begin : g_present
+      assign link_up[l]           = ltx[l].up;
+      assign link_slot_release[l] = ltx[l].slot_release;
+      assign link_ctrl_ready[l]   = ltx[l].ctrl_ready;
+      assign ltx[l].data_valid    = link_data_valid[l];
+      assign ltx[l].ctrl_valid    = link_ctrl_valid[l];
+    end else begin : g_absent
+      assign link_up[l]           = 1'b0;
+      assign link_slot_release[l] = 1'b0;
+      assign link_ctrl_ready[l]   = 1'b0;
+    end
+  end
+
+  assign link_set = link_up & cfg.active_links & PRESENT;
 
   // Gather the links that reach each destination, none beyond the present links
   logic [MAX_LINKS-1:0][        255:0] link_rows;
@@ -135,7 +157,7 @@ module afa_spray
   always_comb begin
     for (int l = 0; l < MAX_LINKS; l++) begin
       slot_free[l] = slot_count[l] < QUEUED_W'(TX_SLOTS);
-      slot_count_next[l] = slot_count[l] + QUEUED_W'(reserve[l]) - QUEUED_W'(ltx.slot_release[l])
+      slot_count_next[l] = slot_count[l] + QUEUED_W'(reserve[l]) - QUEUED_W'(link_slot_release[l])
           - QUEUED_W'(drop_link[l]);
       slot_good_next[l] = PRESENT[l] && (slot_count_next[l] <= QUEUED_W'(TX_SLOTS - 2));
     end
@@ -190,10 +212,10 @@ module afa_spray
       .cell_data   (icell.data),
       .cell_meta   (icell.meta),
       .cell_link   (icell.link),
-      .link_up     (ltx.up),
-      .data_valid  (ltx.data_valid),
-      .data_header (ltx.data_header),
-      .data_payload(ltx.data_payload),
+      .link_up     (link_up),
+      .data_valid  (link_data_valid),
+      .data_header (txcell.data_header),
+      .data_payload(txcell.data_payload),
       .data_next   (data_next),
       .loop_next   (loop_next),
       .loop_valid  (loop_data_valid),
@@ -234,15 +256,15 @@ module afa_spray
       .reach_link       (reach_tx.link),
       .link_mask        (link_mask),
       .link_set         (link_set),
-      .link_up          (ltx.up),
-      .link_ctrl_ready  (ltx.ctrl_ready),
+      .link_up          (link_up),
+      .link_ctrl_ready  (link_ctrl_ready),
       .slot_count       (slot_count),
       .data_next        (data_next),
       .loop_next        (loop_next),
       .loop_ctrl_ready  (loop_ctrl_ready),
-      .ctrl_valid       (ltx.ctrl_valid),
-      .ctrl_header      (ltx.ctrl_header),
-      .ctrl_payload     (ltx.ctrl_payload),
+      .ctrl_valid       (link_ctrl_valid),
+      .ctrl_header      (txcell.ctrl_header),
+      .ctrl_payload     (txcell.ctrl_payload),
       .loop_ctrl_valid  (loop_ctrl_valid),
       .loop_ctrl_header (loop_ctrl_header),
       .loop_ctrl_payload(loop_ctrl_payload),
@@ -345,7 +367,7 @@ module afa_spray
       drained <= ($bits(
           drained
       ))'($countones(
-          ltx.slot_release & ~ltx.up & PRESENT
+          link_slot_release & ~link_up & PRESENT
       )) + ($bits(
           drained
       ))'(data_dropped);

@@ -9,6 +9,7 @@ rtl/if/afa_head_if.sv
 rtl/if/afa_icell_if.sv
 rtl/if/afa_lrx_if.sv
 rtl/if/afa_ltx_if.sv
+rtl/if/afa_txcell_if.sv
 rtl/if/afa_peer_if.sv
 rtl/if/afa_pick_if.sv
 rtl/if/afa_qevt_if.sv

@@ -67,7 +67,8 @@ module afa_top
   afa_ctl_if status_rx ();
   afa_ctl_if credit_rx ();
   afa_ctl_if reach_rx ();
-  afa_ltx_if ltx ();
+  afa_ltx_if ltx[SZ.links] ();
+  afa_txcell_if txcell ();
   afa_lrx_if lrx[SZ.links] ();
   afa_rxcell_if rx_data ();
   afa_rxcell_if loopback ();
@@ -197,7 +198,8 @@ module afa_top
       .status_tx(status_tx.sink),
       .credit_tx(credit_tx.sink),
       .reach_tx (reach_tx.sink),
-      .ltx      (ltx.spray),
+      .ltx      (ltx),
+      .txcell   (txcell.source),
       .route    (route),
       .loopback (loopback.source),
       .regs     (regs_spray.unit),
@@ -220,15 +222,15 @@ module afa_top
           .rx_ctrl          (link_rx_ctrl[index]),
           .rx_valid         (link_rx_valid[index]),
           .pcs_ok           (link_pcs_ok[index]),
-          .cell_data_valid  (ltx.data_valid[index]),
-          .cell_data_header (ltx.data_header),
-          .cell_data_payload(ltx.data_payload),
-          .cell_ctrl_valid  (ltx.ctrl_valid[index]),
-          .cell_ctrl_header (ltx.ctrl_header),
-          .cell_ctrl_payload(ltx.ctrl_payload),
-          .slot_release     (ltx.slot_release[index]),
-          .up               (ltx.up[index]),
-          .ctrl_ready       (ltx.ctrl_ready[index]),
+          .cell_data_valid  (ltx[index].data_valid),
+          .cell_data_header (txcell.data_header),
+          .cell_data_payload(txcell.data_payload),
+          .cell_ctrl_valid  (ltx[index].ctrl_valid),
+          .cell_ctrl_header (txcell.ctrl_header),
+          .cell_ctrl_payload(txcell.ctrl_payload),
+          .slot_release     (ltx[index].slot_release),
+          .up               (ltx[index].up),
+          .ctrl_ready       (ltx[index].ctrl_ready),
           .rx_cell_valid    (lrx[index].valid),
           .rx_cell_ready    (lrx[index].ready),
           .rx_cell_header   (lrx[index].header),
@@ -244,10 +246,6 @@ module afa_top
           .down_count       (link_down_count[index]),
           .link_event       (link_events[index])
       );
-    end else begin : g_unused
-      assign ltx.slot_release[index] = 1'b0;
-      assign ltx.up[index]           = 1'b0;
-      assign ltx.ctrl_ready[index]   = 1'b0;
     end
   end
 
@@ -284,7 +282,7 @@ module afa_top
       .cfg     (cfg),
       .reach_rx(reach_rx.sink),
       .reach_tx(reach_tx.source),
-      .links   (ltx.monitor),
+      .links   (ltx),
       .peer    (peer.keeper),
       .reach   (reach.keeper),
       .route   (route),

@@ -51,7 +51,7 @@ module afa_reach_tb
   afa_cfg_t cfg;
   afa_ctl_if reach_rx ();
   afa_ctl_if reach_tx ();
-  afa_ltx_if ltx ();
+  afa_ltx_if ltx[SIZE_SMALL.links] ();
   afa_peer_if peer ();
   afa_reach_if reach ();
   afa_route_if route[SIZE_SMALL.links] ();
@@ -87,7 +87,9 @@ module afa_reach_tb
   assign tx_payload = reach_tx.payload;
   assign tx_link = reach_tx.link;
 
-  assign ltx.up = links_up;
+  for (genvar l = 0; l < SIZE_SMALL.links; l++) begin : g_up
+    assign ltx[l].up = links_up[l];
+  end
 
   assign peer.seen_valid = seen_valid;
   assign peer.seen_source = seen_source;
@@ -125,7 +127,7 @@ module afa_reach_tb
       .cfg     (cfg),
       .reach_rx(reach_rx.sink),
       .reach_tx(reach_tx.source),
-      .links   (ltx.monitor),
+      .links   (ltx),
       .peer    (peer.keeper),
       .reach   (reach.keeper),
       .route   (route),

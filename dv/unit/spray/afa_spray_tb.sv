@@ -48,12 +48,15 @@ module afa_spray_tb
 );
 
   afa_cfg_t cfg;
+  logic [SIZE_SMALL.links-1:0] lane_data_valid;
+  logic [SIZE_SMALL.links-1:0] lane_ctrl_valid;
   afa_pick_if pick ();
   afa_icell_if icell ();
   afa_ctl_if status_tx ();
   afa_ctl_if credit_tx ();
   afa_ctl_if reach_tx ();
-  afa_ltx_if ltx ();
+  afa_ltx_if ltx[SIZE_SMALL.links] ();
+  afa_txcell_if txcell ();
   afa_route_if route[SIZE_SMALL.links] ();
   afa_rxcell_if loopback ();
   afa_reg_if regs ();
@@ -97,14 +100,26 @@ module afa_spray_tb
   assign reach_tx.link     = '0;
 
   // Links
-  assign data_valid        = ltx.data_valid;
-  assign data_header       = ltx.data_header;
-  assign data_payload      = ltx.data_payload;
-  assign ctrl_valid        = ltx.ctrl_valid;
-  assign ctrl_header       = ltx.ctrl_header;
-  assign ltx.slot_release  = slot_release;
-  assign ltx.up            = link_up;
-  assign ltx.ctrl_ready    = ctrl_ready;
+  assign data_header       = txcell.data_header;
+  assign data_payload      = txcell.data_payload;
+  assign ctrl_header       = txcell.ctrl_header;
+
+  always_comb begin
+    data_valid = '0;
+    ctrl_valid = '0;
+    for (int l = 0; l < SIZE_SMALL.links; l++) begin
+      data_valid[l] = lane_data_valid[l];
+      ctrl_valid[l] = lane_ctrl_valid[l];
+    end
+  end
+
+  for (genvar l = 0; l < SIZE_SMALL.links; l++) begin : g_lane
+    assign lane_data_valid[l]  = ltx[l].data_valid;
+    assign lane_ctrl_valid[l]  = ltx[l].ctrl_valid;
+    assign ltx[l].slot_release = slot_release[l];
+    assign ltx[l].up           = link_up[l];
+    assign ltx[l].ctrl_ready   = ctrl_ready[l];
+  end
 
   // Rows of the present links from the per-destination masks
   logic [SIZE_SMALL.links-1:0][255:0] link_rows;
@@ -142,7 +157,8 @@ module afa_spray_tb
       .status_tx(status_tx.sink),
       .credit_tx(credit_tx.sink),
       .reach_tx (reach_tx.sink),
-      .ltx      (ltx.spray),
+      .ltx      (ltx),
+      .txcell   (txcell.source),
       .route    (route),
       .loopback (loopback.source),
       .regs     (regs.unit),

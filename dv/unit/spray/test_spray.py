@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/if/afa_icell_if.sv",
     "rtl/if/afa_ctl_if.sv",
     "rtl/if/afa_ltx_if.sv",
+    "rtl/if/afa_txcell_if.sv",
     "rtl/if/afa_route_if.sv",
     "rtl/if/afa_rxcell_if.sv",
     "rtl/if/afa_reg_if.sv",
