@@ -415,25 +415,120 @@ counted after mapping by ``make synth`` with the macros included.
        routing reached 20.0 GB at 80% of its first iteration with 8,377 violations.
    * - ``afa_reach``
      - reduced
-     - 19,883
-     - memory. Its 9,036 ports size the die. Four runs finished global routing. The last, on a
-       copy of revision 33d9cfc with four threads, ended its first detailed routing iteration
-       with 3,735 violations and was stopped at 12.6 GB, 30% into the second iteration with
-       2,729 violations, when the machine had 2.5 GB left. The earlier runs were stopped at 96
-       minutes with 2,729 violations left and twice at 9.4 GB.
+     - 16,036
+     - memory, while it had 9,036 ports and 19,883 cells, because the ports sized the die. Four
+       runs finished global routing. The last, on a copy of revision 33d9cfc with four threads,
+       ended its first detailed routing iteration with 3,735 violations and was stopped at
+       12.6 GB, 30% into the second iteration with 2,729 violations, when the machine had 2.5 GB
+       left. The earlier runs were stopped at 96 minutes with 2,729 violations left and twice at
+       9.4 GB. It now has 4,932 port bits (see `Ports of each unit`_) and has not been laid out
+       again.
    * - ``afa_rxarb``
      - layout
-     - 44,100
-     - pins. It has 61,969 ports at every size, because its link receive interface
-       (``afa_lrx_if``) carries all 24 lanes of ``MAX_LINKS`` whatever ``SZ.links`` is, 49,152
-       bits of payload alone. The placer found room for 18,816 pins on a die of 1,039 um
-       perimeter against the 7,932 um it asked for. In the top the unused lanes are tied off and
-       removed.
+     - 357,472
+     - cells. Its three control queues hold their cells in flops (269,395 gates, 248,287 of them
+       in the queues). It first stopped at pin placement with 61,969 ports, when its link
+       receive interface carried all 24 lanes of ``MAX_LINKS`` at every size, and now has 12,500
+       port bits at ``SIZE_LAYOUT``.
 
 The cells of ``afa_spray``, ``afa_ebuf`` and ``afa_pkt_in`` were counted by ``make synth
 SYNTH_UNITS="spray ebuf pkt_in" AFA_SIZE=SMALL`` on a copy of revision 33d9cfc. The reduced
-``afa_ebuf`` meets 2,353 ps before placement with +696 ps. The other units have 1,176
-(``afa_csr``) to 16,530 (``afa_spray``) ports, the same at both reduced sizes.
+``afa_ebuf`` meets 2,353 ps before placement with +696 ps. The cells of ``afa_rxarb`` and
+``afa_reach`` were counted by ``make synth AFA_UNIT=rxarb AFA_SIZE=LAYOUT`` and ``make synth
+AFA_UNIT=reach AFA_SIZE=SMALL`` with ``FLOW_JOBS=2``, and the gates by ``make synth-stat``. Both
+meet 2,353 ps before placement, ``afa_rxarb`` with +1,095 ps and ``afa_reach`` with +1,145 ps.
+
+Ports of each unit
+~~~~~~~~~~~~~~~~~~
+
+A unit built alone has a pin for every bit of its ports, so its ports carry only what its size
+uses. Every array of links on a unit boundary is sized by ``SZ.links``. The per-link signals go
+on arrays of interface lanes, one lane for each present link (``afa_lrx_if`` into
+``afa_rxarb``, ``afa_ltx_if`` from ``afa_spray`` to the links and to ``afa_reach``, and
+``afa_route_if`` with each link's reachability row from ``afa_reach`` to ``afa_spray``). The
+link counters into ``afa_rxarb`` are vectors of ``SZ.links`` entries. An interface parameter
+would not do this, because slang gives the interface of a top-level port its default parameters.
+Inside a unit the lanes are gathered into vectors of ``MAX_LINKS`` bits with the absent links
+idle, as ``afa_top`` tied them before, so the logic and the full-size build are unchanged.
+
+``make ports`` reads each unit of ``PNR_UNITS`` alone at its layout size, as the flow does, and
+writes its ports and port bits to ``build/ports.txt``. The figures of this revision:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 16 36
+
+   * - Unit
+     - Size
+     - Ports
+     - Port bits
+     - Largest groups
+   * - ``afa_rxarb``
+     - layout
+     - 60
+     - 12,500
+     - two link lanes, loopback and data cells
+   * - ``afa_spray``
+     - reduced
+     - 93
+     - 12,098
+     - cell buses, eight route lanes of 256 bits
+   * - ``afa_link``
+     - reduced
+     - 32
+     - 6,236
+     - cell buses
+   * - ``afa_ebuf``
+     - reduced
+     - 44
+     - 5,183
+     - cell buses
+   * - ``afa_pkt_in``
+     - reduced
+     - 28
+     - 5,076
+     - cell buses
+   * - ``afa_reach``
+     - reduced
+     - 42
+     - 4,932
+     - eight route lanes of 256 bits, peer state
+   * - ``afa_ibuf``
+     - reduced
+     - 54
+     - 4,804
+     - cell buses
+   * - ``afa_isched``
+     - reduced
+     - 63
+     - 4,627
+     - VOQ group table
+   * - ``afa_req``
+     - layout
+     - 35
+     - 3,647
+     - VOQ group table
+   * - ``afa_esched``
+     - layout
+     - 39
+     - 3,331
+     - peer state
+   * - ``afa_reorder``
+     - reduced
+     - 24
+     - 1,511
+     - peer state
+   * - ``afa_csr``
+     - reduced
+     - 86
+     - 1,176
+     - register buses
+
+Before the link arrays were sized by ``SZ.links``, ``afa_rxarb`` had 77,377 port bits,
+``afa_spray`` 16,530, ``afa_isched`` 10,771, ``afa_req`` 9,791, ``afa_esched`` 9,475 and
+``afa_reach`` 9,044. Arrays of adapters still have 256 entries at every size: the route lanes, the
+peer generations and epochs, ``reach.reachable``, ``aged.dest``, ``pick.dest_ok`` and the VOQ
+group table. So do ``pick.link_ok`` (24 bits) and ``port_full`` (32 bits).
 
 Every ``afa_ebuf`` figure at a reduced size in this guide was taken with 512 egress buffers. The
 reduced builds now have 2,048, so that their reset ``FULL_LEVEL`` and ``IDLE_BUDGET`` meet the
@@ -564,9 +659,9 @@ of these units uses.
      - ``SIZE_SMALL``
    * - ``afa_rxarb``
      - 65,170
-     - 30,697
+     - 269,395
      - 58,382
-     - 44,100
+     - 357,472
      - ``SIZE_LAYOUT``
    * - ``afa_pkt_in``
      - 70,197

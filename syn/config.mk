@@ -64,7 +64,7 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement. A unit alone has thousands of ports (afa_reach has 9,036), so its die is
+# Floorplan and placement. A unit alone has thousands of ports (afa_reach has 4,932), so its die is
 # sized for the pins, not the cells, and the pins use two layers in each direction.
 export CORE_UTILIZATION ?= $(if $(AFA_ALONE),10,40)
 export IO_PLACER_H = M4 M6

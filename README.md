@@ -73,7 +73,7 @@ make lint test elab formal COVERAGE=1
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
 | `make gate` | synthesis of the reduced top without timing, then a reset check from X in Icarus and a two-adapter packet test in Verilator on its netlist, outside CI (`doc/implementation.rst`, `dv/README.rst`) |
-| `make synth`, `make synth-stat`, `make pnr` | synthesis with timing, a gate count per module, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
+| `make synth`, `make synth-stat`, `make ports`, `make pnr` | synthesis with timing, a gate count per module, the ports and port bits of each unit built alone, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
 `bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
 Verilog, ccache, the compiler and Python's pip), installs the pinned Python packages and runs
@@ -263,8 +263,11 @@ it runs in every CI pass without failing it.
   its first detailed routing iteration, `afa_reach` (19,883 cells, 9,036 ports that size its die)
   reached 12.6 GB in its second iteration with 2,729 violations in the fourth run, and
   `afa_rxarb` (44,100 cells) stopped at pin placement with 61,969 ports, because its link receive
-  interface carries all 24 lanes at every size. These units are not sent to the flow again
-  (`doc/implementation.rst`, Units not laid out).
+  interface carried all 24 lanes at every size. The link arrays on unit boundaries now follow
+  `SZ.links`, so `make ports` counts 4,932 port bits on `afa_reach` (16,036 cells) and 12,500 on
+  `afa_rxarb` at the layout size, but `afa_rxarb` has grown to 357,472 cells with its control
+  queues. These units are not sent to the flow again (`doc/implementation.rst`, Units not laid
+  out).
 - **Shaper charge review tests:** the cases C5, C7, C8, C10, C11 and C12 of `doc/design_review.rst`
   have tests (`dv/README.rst`, Shaper charge review tests). Two of them found faults of the
   specification and the design. The unused part of a credit can be used five cycles after the pick
