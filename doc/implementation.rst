@@ -597,7 +597,8 @@ the cells after mapping by ``make synth AFA_UNIT=<unit> AFA_SIZE=<size>``, with 
 included. Both ran on the RTL of this revision on the shared machine, the synthesis one unit at a
 time with ``FLOW_JOBS=2``. The synthesis of ``afa_esched`` and ``afa_ibuf``, and of ``afa_req``
 at ``SIZE_LAYOUT``, ran on a copy taken while ``SIZE_LAYOUT`` still had 4 links, a field that none
-of these units uses.
+of these units uses. The ``afa_rxarb`` and ``afa_reach`` rows were taken again after their link
+arrays were sized by ``SZ.links``.
 
 .. list-table::
    :header-rows: 1
@@ -658,9 +659,9 @@ of these units uses.
      - not run
      - ``SIZE_SMALL``
    * - ``afa_rxarb``
-     - 65,170
+     - 300,988
      - 269,395
-     - 58,382
+     - not run
      - 357,472
      - ``SIZE_LAYOUT``
    * - ``afa_pkt_in``
@@ -672,7 +673,7 @@ of these units uses.
    * - ``afa_reach``
      - 9,656
      - 7,674
-     - not run
+     - 16,036
      - not run
      - ``SIZE_SMALL``
    * - ``afa_csr``
