@@ -16,11 +16,9 @@ module afa_spray
     afa_ctl_if.sink status_tx,
     afa_ctl_if.sink credit_tx,
     afa_ctl_if.sink reach_tx,
-    afa_ltx_if.spray ltx,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Reachability is recomputed here from the link set and slot counts
-    afa_reach_if.user reach,
-    /* verilator lint_on UNUSEDSIGNAL */
+    afa_ltx_if.spray ltx[SZ.links],
+    afa_txcell_if.source txcell,
+    afa_route_if.user route[SZ.links],
     afa_rxcell_if.source loopback,
     afa_reg_if.unit regs,
     output logic [EVENT_W-1:0] events
@@ -67,7 +65,46 @@ module afa_spray
   logic                               loop_good_next;
   logic                               loop_next;
 
-  assign link_set = ltx.up & cfg.active_links & PRESENT;
+  // Gather the transmit state of the present links, the absent links idle
+  logic [MAX_LINKS-1:0]               link_up;
+  logic [MAX_LINKS-1:0]               link_slot_release;
+  logic [MAX_LINKS-1:0]               link_ctrl_ready;
+  logic [MAX_LINKS-1:0]               link_data_valid;
+  logic [MAX_LINKS-1:0]               link_ctrl_valid;
+
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_lane
+    if (l < LINKS) begin : g_present
+      assign link_up[l]           = ltx[l].up;
+      assign link_slot_release[l] = ltx[l].slot_release;
+      assign link_ctrl_ready[l]   = ltx[l].ctrl_ready;
+      assign ltx[l].data_valid    = link_data_valid[l];
+      assign ltx[l].ctrl_valid    = link_ctrl_valid[l];
+    end else begin : g_absent
+      assign link_up[l]           = 1'b0;
+      assign link_slot_release[l] = 1'b0;
+      assign link_ctrl_ready[l]   = 1'b0;
+    end
+  end
+
+  assign link_set = link_up & cfg.active_links & PRESENT;
+
+  // Gather the links that reach each destination, none beyond the present links
+  logic [MAX_LINKS-1:0][        255:0] link_rows;
+  logic [        255:0][MAX_LINKS-1:0] link_mask;
+
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_route
+    if (l < LINKS) begin : g_present
+      assign link_rows[l] = route[l].dests;
+    end else begin : g_absent
+      assign link_rows[l] = '0;
+    end
+  end
+
+  for (genvar d = 0; d < 256; d++) begin : g_column
+    for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
+      assign link_mask[d][l] = link_rows[l][d];
+    end
+  end
 
   // Answer a pick with a link in the same cycle, the first pick after reset takes the lowest link
   logic [ ADAPTERS-1:0][LINK_W-1:0] last_link;
@@ -79,7 +116,7 @@ module afa_spray
   logic [ADAPTER_W-1:0]             pick_dest;
 
   assign pick_dest = pick.dest;
-  assign pick_mask = reach.link_mask[pick_dest];
+  assign pick_mask = link_mask[pick_dest];
   assign pick_self = cfg.mesh_mode && (pick_dest == cfg.adapter_id);
   assign pick_candidates = pick_mask & link_set & slot_free;
   assign pick_rotate = pick.valid && !pick.mcast && !pick_self && (pick_candidates != '0);
@@ -120,7 +157,7 @@ module afa_spray
   always_comb begin
     for (int l = 0; l < MAX_LINKS; l++) begin
       slot_free[l] = slot_count[l] < QUEUED_W'(TX_SLOTS);
-      slot_count_next[l] = slot_count[l] + QUEUED_W'(reserve[l]) - QUEUED_W'(ltx.slot_release[l])
+      slot_count_next[l] = slot_count[l] + QUEUED_W'(reserve[l]) - QUEUED_W'(link_slot_release[l])
           - QUEUED_W'(drop_link[l]);
       slot_good_next[l] = PRESENT[l] && (slot_count_next[l] <= QUEUED_W'(TX_SLOTS - 2));
     end
@@ -148,7 +185,7 @@ module afa_spray
       pick.link_ok <= slot_good_next & link_set;
       for (int d = 0; d < 256; d++) begin
         if (d < ADAPTERS) begin
-          pick.dest_ok[d] <= |(reach.link_mask[d] & link_set & slot_good_next)
+          pick.dest_ok[d] <= |(link_mask[d] & link_set & slot_good_next)
               || (loop_good_next && (ADAPTER_W'(d) == cfg.adapter_id));
         end else begin
           pick.dest_ok[d] <= 1'b0;
@@ -175,10 +212,10 @@ module afa_spray
       .cell_data   (icell.data),
       .cell_meta   (icell.meta),
       .cell_link   (icell.link),
-      .link_up     (ltx.up),
-      .data_valid  (ltx.data_valid),
-      .data_header (ltx.data_header),
-      .data_payload(ltx.data_payload),
+      .link_up     (link_up),
+      .data_valid  (link_data_valid),
+      .data_header (txcell.data_header),
+      .data_payload(txcell.data_payload),
       .data_next   (data_next),
       .loop_next   (loop_next),
       .loop_valid  (loop_data_valid),
@@ -217,17 +254,17 @@ module afa_spray
       .reach_header     (reach_tx.header),
       .reach_payload    (reach_tx.payload),
       .reach_link       (reach_tx.link),
-      .link_mask        (reach.link_mask),
+      .link_mask        (link_mask),
       .link_set         (link_set),
-      .link_up          (ltx.up),
-      .link_ctrl_ready  (ltx.ctrl_ready),
+      .link_up          (link_up),
+      .link_ctrl_ready  (link_ctrl_ready),
       .slot_count       (slot_count),
       .data_next        (data_next),
       .loop_next        (loop_next),
       .loop_ctrl_ready  (loop_ctrl_ready),
-      .ctrl_valid       (ltx.ctrl_valid),
-      .ctrl_header      (ltx.ctrl_header),
-      .ctrl_payload     (ltx.ctrl_payload),
+      .ctrl_valid       (link_ctrl_valid),
+      .ctrl_header      (txcell.ctrl_header),
+      .ctrl_payload     (txcell.ctrl_payload),
       .loop_ctrl_valid  (loop_ctrl_valid),
       .loop_ctrl_header (loop_ctrl_header),
       .loop_ctrl_payload(loop_ctrl_payload),
@@ -330,7 +367,7 @@ module afa_spray
       drained <= ($bits(
           drained
       ))'($countones(
-          ltx.slot_release & ~ltx.up & PRESENT
+          link_slot_release & ~link_up & PRESENT
       )) + ($bits(
           drained
       ))'(data_dropped);

@@ -9,12 +9,14 @@ rtl/if/afa_head_if.sv
 rtl/if/afa_icell_if.sv
 rtl/if/afa_lrx_if.sv
 rtl/if/afa_ltx_if.sv
+rtl/if/afa_txcell_if.sv
 rtl/if/afa_peer_if.sv
 rtl/if/afa_pick_if.sv
 rtl/if/afa_qevt_if.sv
 rtl/if/afa_rdesc_if.sv
 rtl/if/afa_aged_if.sv
 rtl/if/afa_reach_if.sv
+rtl/if/afa_route_if.sv
 rtl/if/afa_reg_if.sv
 rtl/if/afa_rel_if.sv
 rtl/if/afa_police_if.sv

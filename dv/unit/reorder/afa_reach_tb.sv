@@ -51,9 +51,10 @@ module afa_reach_tb
   afa_cfg_t cfg;
   afa_ctl_if reach_rx ();
   afa_ctl_if reach_tx ();
-  afa_ltx_if ltx ();
+  afa_ltx_if ltx[SIZE_SMALL.links] ();
   afa_peer_if peer ();
   afa_reach_if reach ();
+  afa_route_if route[SIZE_SMALL.links] ();
   afa_reg_if regs ();
 
   // Configuration
@@ -86,7 +87,9 @@ module afa_reach_tb
   assign tx_payload = reach_tx.payload;
   assign tx_link = reach_tx.link;
 
-  assign ltx.up = links_up;
+  for (genvar l = 0; l < SIZE_SMALL.links; l++) begin : g_up
+    assign ltx[l].up = links_up[l];
+  end
 
   assign peer.seen_valid = seen_valid;
   assign peer.seen_source = seen_source;
@@ -94,7 +97,19 @@ module afa_reach_tb
   assign peer_generation = peer.generation;
   assign peer_epoch = peer.epoch;
 
-  assign link_mask = reach.link_mask;
+  // Show the rows as per-destination link masks
+  logic [SIZE_SMALL.links-1:0][255:0] link_rows;
+
+  for (genvar l = 0; l < SIZE_SMALL.links; l++) begin : g_route
+    assign link_rows[l] = route[l].dests;
+  end
+
+  always_comb begin
+    link_mask = '0;
+    for (int l = 0; l < SIZE_SMALL.links; l++) begin
+      for (int d = 0; d < 256; d++) link_mask[d*MAX_LINKS+l] = link_rows[l][d];
+    end
+  end
   assign reachable = reach.reachable;
 
   assign regs.req = reg_req;
@@ -112,9 +127,10 @@ module afa_reach_tb
       .cfg     (cfg),
       .reach_rx(reach_rx.sink),
       .reach_tx(reach_tx.source),
-      .links   (ltx.monitor),
+      .links   (ltx),
       .peer    (peer.keeper),
       .reach   (reach.keeper),
+      .route   (route),
       .regs    (regs.unit),
       .events  (events)
   );
