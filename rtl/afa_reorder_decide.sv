@@ -27,6 +27,7 @@ module afa_reorder_decide
     output afa_held_t                    insert_entry,
     output logic                         follow_valid,
     output afa_op_t                      follow_op,
+    output logic                         follow_at_walk,
     output logic                         follow_at_end,
     output logic                         count_duplicate,
     output logic                         count_gap_timeout,
@@ -177,6 +178,42 @@ module afa_reorder_decide
     return holding;
   endfunction
 
+  // Held cells outside the far run and outside both runs
+  typedef struct packed {
+    logic [HELD_W-1:0] far;
+    logic [HELD_W-1:0] mid;
+  } rest_counts_t;
+
+  // Follow hold_far in the counts of held cells outside the runs, so that the walk takes them
+  // without a subtract behind the arrival
+  function automatic rest_counts_t rest_after_hold(input afa_ctx_t state, input rest_counts_t rest,
+                                                   input logic [SEQ_W-1:0] seq);
+    rest_counts_t after;
+    after = rest;
+    if (state.held == '0) begin
+      after.far = '0;
+      after.mid = ~HELD_W'(state.mid_held - state.mid_run);
+    end else if (seq == state.far_held + 1'b1) begin
+      after = rest;
+    end else if (seq_newer(seq, state.far_held)) begin
+      after.far = state.held;
+      after.mid = rest.far;
+    end else if (seq == state.far_run - 1'b1) begin
+      after = rest;
+    end else if (state.mid_valid && (seq == state.mid_held + 1'b1)) begin
+      after.far = rest.far + 1'b1;
+    end else if (state.mid_valid && (seq == state.mid_run - 1'b1)) begin
+      after.far = rest.far + 1'b1;
+    end else if (!state.mid_valid) begin
+      after.far = rest.far + 1'b1;
+      after.mid = rest.far;
+    end else begin
+      after.far = rest.far + 1'b1;
+      after.mid = rest.mid + 1'b1;
+    end
+    return after;
+  endfunction
+
   // Place of a possible expected cell against the tracked runs and the first held sop
   typedef struct packed {
     logic past_far_run;
@@ -253,6 +290,7 @@ module afa_reorder_decide
   logic [LOOKUP_WIDTH-1:0] in_found_run;
   logic [2:0] released;
   logic next_ahead;
+  rest_counts_t rest;
   logic [HELD_W-1:0] rest_far;
   logic [HELD_W-1:0] rest_mid;
   logic mid_ahead;
@@ -313,6 +351,16 @@ module afa_reorder_decide
   assign lookup_end = op.scan ? op.pos + SEQ_W'(op.scan_lanes) : op.pos + SEQ_W'(LOOKUP_WIDTH);
   assign held_jump = map_jump(ctx_in.held_map | arrival_block, lookup_end);
   assign start_jump = map_jump(ctx_in.start_map | arrival_block, lookup_end);
+
+  // Count the held cells outside the runs of the context read, and of the same runs with no held
+  // cell left after a peer reset
+  rest_counts_t rest_read;
+  rest_counts_t rest_fresh;
+
+  assign rest_read.far  = ctx_in.held - HELD_W'(ctx_in.far_held - ctx_in.far_run) - 1'b1;
+  assign rest_read.mid  = rest_read.far - HELD_W'(ctx_in.mid_held - ctx_in.mid_run) - 1'b1;
+  assign rest_fresh.far = ~HELD_W'(ctx_in.far_held - ctx_in.far_run);
+  assign rest_fresh.mid = rest_fresh.far - HELD_W'(ctx_in.mid_held - ctx_in.mid_run) - 1'b1;
 
   // Decide from the context read whether the oldest held cell is past the timeout, and whether the
   // last decision left a block behind the expected cell
@@ -500,6 +548,9 @@ module afa_reorder_decide
       end
     end
 
+    // Count the held cells outside the runs from the count the generation check left
+    rest = fresh_tag ? rest_fresh : rest_read;
+
     // Take the arrival compares for the expected cell the generation check left
     arrival_ahead = fresh_tag ? arrival_ahead_zero : arrival_ahead_read;
     arrival_behind = fresh_tag ? arrival_behind_zero : arrival_behind_read;
@@ -561,6 +612,7 @@ module afa_reorder_decide
           end else begin
             insert   = 1'b1;
             is_start = starts_run(ctx.held, ctx.far_held, arrival_seq);
+            rest     = rest_after_hold(ctx, rest, arrival_seq);
             if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
               ctx.next_held = arrival_seq;
             end
@@ -609,6 +661,7 @@ module afa_reorder_decide
           end else begin
             insert = 1'b1;
             is_start = starts_run(ctx.held, ctx.far_held, arrival_seq);
+            rest = rest_after_hold(ctx, rest, arrival_seq);
             ctx = hold_far(ctx, arrival_seq, now);
             if (ctx.held == '0) begin
               ctx.next_known = 1'b1;
@@ -649,7 +702,6 @@ module afa_reorder_decide
           end else begin
             walk_restarted = 1'b1;
             follow_valid   = 1'b1;
-            follow_op.pos  = ctx.expected;
           end
         end
       end
@@ -696,7 +748,6 @@ module afa_reorder_decide
           ctx.lapsed = 1'b0;
           ctx = walk_from(ctx, ctx.next_held);
           follow_valid = 1'b1;
-          follow_op.pos = ctx.next_held;
         end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0)
             && ((ctx.next_known && ctx.oldest_known) || searching) && elapsed(
                 ctx.stamp, now, TIME_W'(gap_timeout)
@@ -714,7 +765,6 @@ module afa_reorder_decide
             ctx.expected = ctx.next_known ? ctx.next_held : ctx.far_run;
             ctx = walk_from(ctx, ctx.expected);
             follow_valid = 1'b1;
-            follow_op.pos = ctx.expected;
           end else begin
             // Leave the skip to the walk, which takes it as soon as it finds the cell
             ctx.lapsed = 1'b1;
@@ -771,8 +821,8 @@ module afa_reorder_decide
       end
 
       // Count the held cells outside the tracked runs before the drain
-      rest_far = ctx.held - HELD_W'(ctx.far_held - ctx.far_run) - 1'b1;
-      rest_mid = rest_far - HELD_W'(ctx.mid_held - ctx.mid_run) - 1'b1;
+      rest_far = rest.far;
+      rest_mid = rest.mid;
 
       // Compare every place the run can leave the expected cell, and age both run stamps, before
       // the run is known. The run then only selects among the results.
@@ -963,10 +1013,7 @@ module afa_reorder_decide
         walk_search = 1'b1;
       end
 
-      if (ctx.walking) begin
-        follow_valid  = 1'b1;
-        follow_op.pos = ctx.walk_pos;
-      end
+      if (ctx.walking) follow_valid = 1'b1;
     end
 
     // Take the kind from the purge branches alone. Every other follow-on is a scan, so the kind
@@ -974,6 +1021,10 @@ module afa_reorder_decide
     follow_op.kind   = follow_purge ? OP_PURGE : OP_SCAN;
     follow_op.scan   = 1'b0;
     follow_op.search = walk_search && !follow_purge;
+
+    // Leave the position of a scan follow-on to the written context, whose walk starts there. Only
+    // a purge sets its position here, so the walk stays off the queue entry.
+    follow_at_walk   = follow_valid && !follow_purge;
 
     // Clear the block that the expected cell left in the decision before, unless the highest held
     // cell wrapped into it. The clear comes one decision late, which keeps it off the decision.

@@ -145,6 +145,7 @@ package afa_reorder_pkg;
     afa_held_t               insert_entry;
     logic                    follow_valid;
     afa_op_t                 follow_op;
+    logic                    follow_at_walk;      // follow-on starts at the walk of ctx
     logic                    follow_at_end;
     logic                    count_duplicate;
     logic                    count_gap_timeout;

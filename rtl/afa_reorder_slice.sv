@@ -119,6 +119,8 @@ module afa_reorder_slice
   afa_op_t follow_in;
   logic follow_late_valid;
   logic follow_late_push;
+  logic follow_late_walk;
+  afa_op_t follow_late_decided;
   afa_op_t follow_late_op;
 
   // Release queue
@@ -452,6 +454,7 @@ module afa_reorder_slice
         .insert_entry      (decision_candidate[candidate].insert_entry),
         .follow_valid      (decision_candidate[candidate].follow_valid),
         .follow_op         (decision_candidate[candidate].follow_op),
+        .follow_at_walk    (decision_candidate[candidate].follow_at_walk),
         .follow_at_end     (decision_candidate[candidate].follow_at_end),
         .count_duplicate   (decision_candidate[candidate].count_duplicate),
         .count_gap_timeout (decision_candidate[candidate].count_gap_timeout),
@@ -604,7 +607,14 @@ module afa_reorder_slice
   end
 
   always_ff @(posedge clk) begin
-    follow_late_op <= follow_in;
+    follow_late_decided <= follow_in;
+    follow_late_walk <= decision.follow_at_walk;
+  end
+
+  // Take the position of a scan from the walk of the written context
+  always_comb begin
+    follow_late_op = follow_late_decided;
+    if (follow_late_walk) follow_late_op.pos = ctx_wr_data.walk_pos;
   end
 
   always_ff @(posedge clk) begin
