@@ -180,39 +180,42 @@ module afa_reorder_decide
 
   // Held cells outside the far run and outside both runs
   typedef struct packed {
-    logic [HELD_W-1:0] far;
-    logic [HELD_W-1:0] mid;
+    logic [HELD_W-1:0] outside_far;
+    logic [HELD_W-1:0] outside_runs;
   } rest_counts_t;
 
   // Follow hold_far in the counts of held cells outside the runs, so that the walk takes them
   // without a subtract behind the arrival
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the run fields of the context are read
   function automatic rest_counts_t rest_after_hold(input afa_ctx_t state, input rest_counts_t rest,
                                                    input logic [SEQ_W-1:0] seq);
     rest_counts_t after;
     after = rest;
     if (state.held == '0) begin
-      after.far = '0;
-      after.mid = ~HELD_W'(state.mid_held - state.mid_run);
+      after.outside_far  = '0;
+      after.outside_runs = ~HELD_W'(state.mid_held - state.mid_run);
     end else if (seq == state.far_held + 1'b1) begin
       after = rest;
     end else if (seq_newer(seq, state.far_held)) begin
-      after.far = state.held;
-      after.mid = rest.far;
+      after.outside_far  = state.held;
+      after.outside_runs = rest.outside_far;
     end else if (seq == state.far_run - 1'b1) begin
       after = rest;
     end else if (state.mid_valid && (seq == state.mid_held + 1'b1)) begin
-      after.far = rest.far + 1'b1;
+      after.outside_far = rest.outside_far + 1'b1;
     end else if (state.mid_valid && (seq == state.mid_run - 1'b1)) begin
-      after.far = rest.far + 1'b1;
+      after.outside_far = rest.outside_far + 1'b1;
     end else if (!state.mid_valid) begin
-      after.far = rest.far + 1'b1;
-      after.mid = rest.far;
+      after.outside_far  = rest.outside_far + 1'b1;
+      after.outside_runs = rest.outside_far;
     end else begin
-      after.far = rest.far + 1'b1;
-      after.mid = rest.mid + 1'b1;
+      after.outside_far  = rest.outside_far + 1'b1;
+      after.outside_runs = rest.outside_runs + 1'b1;
     end
     return after;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Place of a possible expected cell against the tracked runs and the first held sop
   typedef struct packed {
@@ -357,10 +360,15 @@ module afa_reorder_decide
   rest_counts_t rest_read;
   rest_counts_t rest_fresh;
 
-  assign rest_read.far  = ctx_in.held - HELD_W'(ctx_in.far_held - ctx_in.far_run) - 1'b1;
-  assign rest_read.mid  = rest_read.far - HELD_W'(ctx_in.mid_held - ctx_in.mid_run) - 1'b1;
-  assign rest_fresh.far = ~HELD_W'(ctx_in.far_held - ctx_in.far_run);
-  assign rest_fresh.mid = rest_fresh.far - HELD_W'(ctx_in.mid_held - ctx_in.mid_run) - 1'b1;
+  logic [HELD_W-1:0] far_span;
+  logic [HELD_W-1:0] mid_span;
+
+  assign far_span = HELD_W'(ctx_in.far_held - ctx_in.far_run);
+  assign mid_span = HELD_W'(ctx_in.mid_held - ctx_in.mid_run);
+  assign rest_read.outside_far = ctx_in.held - far_span - 1'b1;
+  assign rest_read.outside_runs = rest_read.outside_far - mid_span - 1'b1;
+  assign rest_fresh.outside_far = ~far_span;
+  assign rest_fresh.outside_runs = rest_fresh.outside_far - mid_span - 1'b1;
 
   // Decide from the context read whether the oldest held cell is past the timeout, and whether the
   // last decision left a block behind the expected cell
@@ -821,8 +829,8 @@ module afa_reorder_decide
       end
 
       // Count the held cells outside the tracked runs before the drain
-      rest_far = rest.far;
-      rest_mid = rest.mid;
+      rest_far = rest.outside_far;
+      rest_mid = rest.outside_runs;
 
       // Compare every place the run can leave the expected cell, and age both run stamps, before
       // the run is known. The run then only selects among the results.
