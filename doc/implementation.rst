@@ -615,9 +615,9 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
      - 18,666
      - +41
    * - ``afa_reorder_small``
-     - 71.1
-     - 88,965
-     - -126
+     - 58.7
+     - 89,161
+     - -52
    * - ``afa_req_layout``
      - 2.2
      - 10,874
@@ -637,13 +637,16 @@ Every synthesis that was timed meets 2,353 ps at the WC corner before placement,
 
 The cells and timing of ``afa_isched`` at ``SIZE_SMALL`` come from a later revision, 5ebdb00, with
 the standby slots and the registered ``dest_ok`` (```afa_isched`` at full size`_).
-``afa_reorder`` at ``SIZE_SMALL`` was timed at 3ac249e, with its held-cell maps and the age tests
-and expected-cell compares of the decision made ahead of the run choice (557,721 cells). It misses
-by -126 ps on 326 endpoints, the worst path from the kind of the decided operation through the
-decision into the count of the follow-on queue. At cbb4678 the follow-on queue is written one
-cycle after the decision, and the unit misses by -183 ps on 149 of 89,159 endpoints (559,915
-cells, 81.6 minutes of Yosys), the worst path from the decided operation into the registered
-queue entry.
+``afa_reorder`` at ``SIZE_SMALL`` was timed at f42dcf8 with ``make synth AFA_UNIT=reorder
+AFA_SIZE=SMALL`` (551,727 cells). It misses by -52 ps on 25 of 89,161 endpoints. Every failing
+path starts at the time base ``now`` and runs through the age tests of the decision into the walk
+position, the expected cell or ``sop_known`` of the written context. The follow-on queue entry of
+a scan takes its position from that written context a cycle after the decision, and the decision
+carries the count of held cells outside the two tracked runs through the arrival, so a walk
+behind an arrival needs no subtract. At cbb4678 the unit missed by -183 ps on 149 of 89,159
+endpoints (559,915 cells), from the arrival through that subtract into the registered queue
+entry, and at 3ac249e by -126 ps on 326 endpoints. Taking the age tests a cycle ahead would be the
+next step.
 
 No size set brings most units below 35,000 cells, because most of their logic either carries a
 whole cell or is sized by a fixed count that no size field sets:

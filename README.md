@@ -237,13 +237,14 @@ it runs in every CI pass without failing it.
   with +856 ps (420,887 cells, most of them the age flops of its oldest-first grant) and
   `afa_link` with +1,021 ps (`make synth SYNTH_UNITS="pkt_in ibuf rxarb link" AFA_SIZE=FULL`,
   `doc/implementation.rst`). `afa_reorder` with its held-cell maps misses the clock at
-  `SIZE_SMALL` by -126 ps on 326 of 88,965 endpoints at 3ac249e (`make synth AFA_UNIT=reorder
-  AFA_SIZE=SMALL`, 557,721 cells, miss), the worst path from the kind of the decided operation
-  through the decision into the count of the follow-on queue. At cbb4678, which writes the
-  follow-on queue one cycle after the decision, it misses by -183 ps on 149 of 89,159 endpoints
-  (559,915 cells), the worst path from the decided operation into the registered queue entry.
-  After three attempts at this clock the miss stands, and the next step would be to take the
-  walk position out of the decision and form the queue entry from the written context. The
+  `SIZE_SMALL` by -52 ps on 25 of 89,161 endpoints at f42dcf8 (`make synth AFA_UNIT=reorder
+  AFA_SIZE=SMALL`, 551,727 cells, 58.7 minutes of Yosys, miss). There the follow-on queue entry of a scan
+  takes its position from the written context a cycle after the decision, and a walk takes the
+  count of held cells outside the tracked runs from the arrival rather than subtracting after it.
+  At cbb4678 it missed by -183 ps on 149 endpoints. Every failing path now starts at the time base
+  (`now`) and ends in the walk position, the expected cell or `sop_known` of the written context,
+  through the age tests of the decision. The next step would be to make those age tests a cycle
+  ahead. The full size has not been synthesized since the maps were added. The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
