@@ -203,7 +203,7 @@ ports: | build
 # does not stop the others, and the check at the end fails for it. A unit of more than
 # PNR_MAX_CELLS cells after synthesis is stopped after its floorplan, because the detailed router
 # cannot hold it in the memory of this machine, and fails the check too.
-PNR_MAX_CELLS ?= 150000
+PNR_MAX_CELLS ?= 60000
 pnr:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@for design in $(PNR_DESIGNS); do \

@@ -287,8 +287,8 @@ far past 40,000 cells, so the layout is built unit by unit from the same configu
 pins of a unit alone use M4 and M6 horizontally and M5 and M7 vertically. A unit whose layout fails
 does not stop the others, and ``make pnr-check`` at the end fails for every unit without a passing
 layout. Each unit is first taken to its floorplan, and a unit of more than ``PNR_MAX_CELLS``
-(150,000) cells after synthesis goes no further, because the detailed router cannot hold it in the
-memory of a 24 GiB machine, so its check fails for lack of a route. Run one unit at a time on a
+(60,000) cells after synthesis goes no further, because the detailed router cannot hold it in the
+memory of a 24 GiB machine (see `Units not laid out`_), so its check fails for lack of a route. Run one unit at a time on a
 shared machine. Because the run takes hours, start it on a copy of the repository so that edits do
 not reach it halfway:
 
@@ -355,19 +355,20 @@ corner report can be written afterwards with the flow's ``run`` target
      - Flow (min)
    * - ``afa_csr``
      - reduced
-     - 5,385
-     - 627
-     - +1,394
-     - +28
-     - +1,670
-     - +29
-     - 36
+     - 4,932
+     - 607
+     - +1,436
+     - +15
+     - +1,681
+     - +36
+     - 27
 
-The row was laid out by ``make pnr PNR_UNITS=csr FLOW_JOBS=4`` on a copy of revision 61b2492, with
-the crossing bounds, and checked by ``make pnr-check``. Every net is routed, no router DRC violation
-remains, and every crossing meets its bound at both corners, as the table below gives. The input
-flop of each of the four single-bit synchronizers was found and is timed by no crossing path. The
-flow time is the sum of its steps on the shared machine, 23 minutes of it in detailed routing.
+The row was laid out by ``make pnr PNR_UNITS=csr FLOW_JOBS=2`` on a copy of revision 1586332, with
+the die and hold repair of this revision (38 hold buffers), and checked by ``make pnr-check``.
+Every net is routed, no router DRC violation remains, and every crossing meets its bound at both
+corners, as the table below gives. The input flop of each of the four single-bit synchronizers was
+found and is timed by no crossing path. The flow time is the wall time of ``make pnr`` on a machine
+shared with other layout and synthesis runs.
 
 .. list-table::
    :header-rows: 1
@@ -381,89 +382,102 @@ flow time is the sum of its steps on the shared machine, 23 minutes of it in det
      - BC hold (ps)
    * - ``clk`` to ``pclk``
      - 41
-     - +2,129
+     - +2,138
      - +76
-     - +2,249
+     - +2,254
      - +38
    * - ``pclk`` to ``clk``
      - 63
-     - +2,170
+     - +2,173
      - +77
-     - +2,269
+     - +2,271
      - +38
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-Each unit is laid out at the smallest size that its own unit tests run at. A unit that stays above
-60,000 cells at that size, or whose pins force a die that the detailed router cannot hold in the
-machine's memory, is not sent to ``make pnr`` again, because the flow needs about 18 GB for 60,000
-cells and the machine has 23 GiB. The table gives the figure that stopped each one. Cells are
-counted after mapping by ``make synth`` with the macros included.
+Only ``afa_csr`` has a passing layout. The detailed router of this flow needs far more memory
+than its cell count suggests, and its use grows steadily through the first routing iteration:
+``afa_csr`` (4,932 cells) peaked at 3.5 GB, ``afa_reach`` (16,036 cells, 10% utilization) stood at
+6.8 GB at 20% of the first iteration with one thread and 9.8 GB at 40% with two, and ``afa_req``
+(55,160 cells) at 12.7 GB at 20%. Both runs were ended by the kernel for lack of memory while
+other runs shared the machine, and at those rates neither would fit in 24 GiB alone. ``make pnr``
+therefore stops every unit above ``PNR_MAX_CELLS`` after its floorplan, and ``make pnr-check``
+fails for it. Each unit is laid out at the smallest size that its own unit tests run at. The table
+gives the state of each unit. Cells are counted after mapping, with the macros included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 16 56
+   :widths: 16 12 14 58
 
    * - Unit
      - Size
      - Cells
-     - What stopped it
-   * - ``afa_isched``
+     - State
+   * - ``afa_csr``
      - reduced
-     - 202,750
-     - cells
-   * - ``afa_esched``
-     - layout
-     - 254,874
-     - cells (126,597 before the flow banks gained status and grant ports)
-   * - ``afa_reorder``
-     - reduced
-     - 488,219
-     - cells
-   * - ``afa_ibuf``
-     - reduced
-     - 90,244
-     - cells
-   * - ``afa_ebuf``
-     - reduced
-     - 161,954
-     - cells (two-bank revision 33d9cfc)
-   * - ``afa_spray``
-     - reduced
-     - 87,916
-     - cells
-   * - ``afa_pkt_in``
-     - reduced
-     - 84,734
-     - cells
-   * - ``afa_link``
-     - reduced
-     - 73,177
-     - cells
-   * - ``afa_req``
-     - layout
-     - 54,410
-     - memory. Placed (58,090 instances at 10% utilization), clock tree and global routing done
-       in 16 minutes with a worst WC setup slack of +157 ps after global routing. Detailed
-       routing reached 20.0 GB at 80% of its first iteration with 8,377 violations.
+     - 4,932
+     - laid out and passing (`Place and route`_)
    * - ``afa_reach``
      - reduced
      - 16,036
-     - memory, while it had 9,036 ports and 19,883 cells, because the ports sized the die. Four
-       runs finished global routing. The last, on a copy of revision 33d9cfc with four threads,
-       ended its first detailed routing iteration with 3,735 violations and was stopped at
-       12.6 GB, 30% into the second iteration with 2,729 violations, when the machine had 2.5 GB
-       left. The earlier runs were stopped at 96 minutes with 2,729 violations left and twice at
-       9.4 GB. It now has 4,932 port bits (see `Ports of each unit`_) and has not been laid out
-       again.
+     - clock tree (281 hold buffers) and global routing done, +500 ps WC setup and +42 ps hold
+       after global routing. Detailed routing ran out of memory as above.
+   * - ``afa_req``
+     - layout
+     - 55,160
+     - clock tree (1,757 hold buffers) and global routing done, +30 ps setup and +21 ps hold
+       after global routing. Detailed routing ran out of memory as above.
+   * - ``afa_pkt_in``
+     - reduced
+     - 85,395
+     - past ``PNR_MAX_CELLS``. With ``PNR_MAX_CELLS`` raised it was placed at 40% utilization
+       and its clock tree built with 51,306 hold buffers and no hold violation left (`Clock tree
+       and input hold`_). Global routing and detailed routing were not completed.
+   * - ``afa_link``
+     - reduced
+     - 73,177
+     - past ``PNR_MAX_CELLS``
+   * - ``afa_spray``
+     - reduced
+     - 87,916
+     - past ``PNR_MAX_CELLS``
+   * - ``afa_ibuf``
+     - reduced
+     - 90,244
+     - past ``PNR_MAX_CELLS``
+   * - ``afa_ebuf``
+     - reduced
+     - 161,954
+     - past ``PNR_MAX_CELLS`` (two-bank revision 33d9cfc)
+   * - ``afa_isched``
+     - reduced
+     - 202,750
+     - past ``PNR_MAX_CELLS``
+   * - ``afa_esched``
+     - layout
+     - 251,824
+     - past ``PNR_MAX_CELLS``
    * - ``afa_rxarb``
      - layout
      - 357,472
-     - cells. Its three control queues hold their cells in flops (269,395 gates, 248,287 of them
-       in the queues). It first stopped at pin placement with 61,969 ports, when its link
-       receive interface carried all 24 lanes of ``MAX_LINKS`` at every size, and now has 12,500
-       port bits at ``SIZE_LAYOUT``.
+     - past ``PNR_MAX_CELLS``. Its three control queues hold their cells in flops (269,395 gates,
+       248,287 of them in the queues). It first stopped at pin placement with 61,969 ports, when
+       its link receive interface carried all 24 lanes of ``MAX_LINKS`` at every size, and now
+       has 12,500 port bits at ``SIZE_LAYOUT``.
+   * - ``afa_reorder``
+     - reduced
+     - 551,727
+     - past ``PNR_MAX_CELLS``
+
+Before this revision the units were laid out on a die of 10% utilization. ``afa_req`` then
+reached 20.0 GB at 80% of its first routing iteration, ``afa_reach`` (with 9,036 ports and 19,883
+cells) 12.6 GB in its second, and ``afa_pkt_in`` failed in its clock tree step when the hold
+repair reached its buffer limit. The runs of this revision were made by ``make pnr`` with
+``PNR_UNITS`` set to one unit, on copies of revisions 1586332 (``afa_csr``, ``afa_req``,
+``afa_pkt_in``) and 42ba96f (``afa_reach``), several at a time on one machine. The ``afa_pkt_in``
+run that passed the clock tree step is the 1586332 run continued from its failed legalization with
+the wider displacement that ``syn/cts_repair.tcl`` now has. No other unit was sent to the flow.
 
 The cells of ``afa_spray``, ``afa_ebuf`` and ``afa_pkt_in`` were counted by ``make synth
 SYNTH_UNITS="spray ebuf pkt_in" AFA_SIZE=SMALL`` on a copy of revision 33d9cfc. The reduced

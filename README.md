@@ -73,7 +73,7 @@ make lint test elab formal COVERAGE=1
 | `make perf` | the throughput cases on two full-size adapters through the fabric model, outside CI (`doc/performance.rst`) |
 | `make perf-faults` | link-fault recovery and control-message loss on the same full-size environment, outside CI (`doc/performance.rst`) |
 | `make gate` | synthesis of the reduced top without timing, then a reset check from X in Icarus and a two-adapter packet test in Verilator on its netlist, outside CI (`doc/implementation.rst`, `dv/README.rst`) |
-| `make synth`, `make synth-stat`, `make ports`, `make pnr` | synthesis with timing, a gate count per module, the ports and port bits of each unit built alone, and place and route checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
+| `make synth`, `make synth-stat`, `make ports`, `make pnr` | synthesis and slow-corner timing of every unit at full size and of the reduced top, four at a time, failing on any failing endpoint; a gate count per module; the ports and port bits of each unit built alone, and place and route of each unit at its layout size, checked by `syn/check_pnr.py` (`make pnr-check`), in the OpenROAD flow, outside CI (`doc/implementation.rst`) |
 
 `bash .ci/run` installs the Debian package of any tool that is missing (Verilator, Yosys, Icarus
 Verilog, ccache, the compiler and Python's pip), installs the pinned Python packages and runs
@@ -235,9 +235,11 @@ it runs in every CI pass without failing it.
   four banks and the admission by flow credit meets it at full size with +207 ps on 134,719
   endpoints (`make synth AFA_UNIT=ebuf AFA_SIZE=FULL` at 5039293, 455,205 cells, 216
   `fakeram7_256x256` and 742 `fakeregfile_128x64` macros), the worst path from the flow register
-  of the check into its RAM of units taken. The bypass of that check and its flow cache, added later, were not timed.
-  `afa_isched` meets it with +122 ps at full size and +41 ps at the reduced size (at 5ebdb00), and the
-  relink order of its multicast queues added at da7fe27 has not been timed.
+  of the check into its RAM of units taken. With the bypass of that check and its flow cache it
+  meets it with +104 ps on 135,555 endpoints (482,884 cells, `make synth` at 327c5a5).
+  `afa_isched` with the relink order of its multicast queues meets it at full size with +295 ps
+  on 70,275 endpoints (460,915 cells, `make synth` at 327c5a5), and with +41 ps at the reduced size
+  at 5ebdb00.
   At full size at 7d53ae1 `afa_pkt_in` meets it with +838 ps, `afa_ibuf` with +182 ps, `afa_rxarb`
   with +856 ps (420,887 cells, most of them the age flops of its oldest-first grant) and
   `afa_link` with +1,021 ps (`make synth SYNTH_UNITS="pkt_in ibuf rxarb link" AFA_SIZE=FULL`,
@@ -258,22 +260,21 @@ it runs in every CI pass without failing it.
   lines, ran out of a 10 GB memory cap before writing any C++. A smaller size is needed. The pair
   testbench now runs at `SIZE_LAYOUT` (2 links, `dv/top/test_top_layout.py`), but `make gate` still
   synthesizes and simulates the `SIZE_SMALL` top.
-- **Layout:** `make pnr PNR_UNITS=csr` has laid out `afa_csr` at the reduced size at revision
-  61b2492: every net routed, no router DRC violation, WC setup +1,394 ps, WC hold +28 ps, BC setup
-  +1,670 ps, BC hold +29 ps, every clock crossing met at both corners (5,385 cells, 627 um2, 36
-  minutes). No other unit has been laid out. Eight units stay above 60,000
-  cells at the smallest size their tests run at (`afa_isched` 202,750, `afa_esched` 126,597 before
-  its two-port flow banks, `afa_reorder` 488,219, `afa_ebuf` 161,954, `afa_ibuf` 90,244,
-  `afa_spray` 87,916, `afa_pkt_in` 84,734, `afa_link` 73,177), and ORFS needs about 18 GB for
-  60,000 cells on this 23 GiB machine. `afa_req` (54,410 cells) reached 20.0 GB at 80 percent of
-  its first detailed routing iteration, `afa_reach` (19,883 cells, 9,036 ports that size its die)
-  reached 12.6 GB in its second iteration with 2,729 violations in the fourth run, and
-  `afa_rxarb` (44,100 cells) stopped at pin placement with 61,969 ports, because its link receive
-  interface carried all 24 lanes at every size. The link arrays on unit boundaries now follow
-  `SZ.links`, so `make ports` counts 4,932 port bits on `afa_reach` (16,036 cells) and 12,500 on
-  `afa_rxarb` at the layout size, but `afa_rxarb` has grown to 357,472 cells with its control
-  queues. These units are not sent to the flow again (`doc/implementation.rst`, Units not laid
-  out).
+- **Layout (miss):** `make pnr` lays out the twelve units one by one from `syn/config.mk` and
+  `syn/constraint.sdc`, each at the smallest size its own tests run at (`req`, `rxarb` and `esched`
+  at `SIZE_LAYOUT`, the others at `SIZE_SMALL`), and fails. Only `afa_csr` passes (4,932 cells,
+  WC setup +1,436 ps, WC hold +15 ps, BC setup +1,681 ps, BC hold +36 ps, every crossing met, at
+  1586332). The detailed router of this flow grows to far more memory than the cell count suggests
+  during its first iteration: `afa_reach` (16,036 cells) held 6.8 GB at 20% with one thread and
+  `afa_req` (55,160 cells) 12.7 GB at 20%, and both were ended for lack of memory after their clock
+  tree and global routing had met timing (+500 and +30 ps setup, +42 and +21 ps hold). The other
+  nine units stay above 60,000 cells at their layout size (`afa_pkt_in` 85,395 up to `afa_reorder`
+  551,727), so `make pnr` stops them after their floorplan (`PNR_MAX_CELLS`). `afa_pkt_in` had
+  failed its clock tree step on 7,038 input hold violations and the buffer limit of the hold
+  repair; on a die of 40% utilization, with the repair allowed 80% more buffers and a wider
+  legalization, it now passes that step with 51,306 hold buffers and no hold violation left. These
+  layouts were not run again after 42ba96f. The gate-level run of the routed netlist is not done
+  (`doc/implementation.rst`, Units not laid out).
 - **Shaper charge review tests:** the cases C5, C7, C8, C10, C11 and C12 of `doc/design_review.rst`
   have tests (`dv/README.rst`, Shaper charge review tests). Two of them found faults of the
   specification and the design. The unused part of a credit can be used five cycles after the pick
