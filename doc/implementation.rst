@@ -433,7 +433,9 @@ gives the state of each unit. Cells are counted after mapping, with the macros i
      - 85,395
      - past ``PNR_MAX_CELLS``. With ``PNR_MAX_CELLS`` raised it was placed at 40% utilization
        and its clock tree built with 51,306 hold buffers and no hold violation left (`Clock tree
-       and input hold`_). Global routing and detailed routing were not completed.
+       and input hold`_). Pin access for global routing took 43 minutes, and global routing was
+       stopped in its 15th extra iteration to remove overflow, so its detailed routing was not
+       tried.
    * - ``afa_link``
      - reduced
      - 73,177
