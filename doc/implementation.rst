@@ -362,6 +362,15 @@ corner report can be written afterwards with the flow's ``run`` target
      - +1,681
      - +36
      - 27
+   * - ``afa_reach``
+     - reduced
+     - 19,648
+     - 2,279
+     - +540
+     - +74
+     - +1,152
+     - +45
+     - 53
 
 The row was laid out by ``make pnr PNR_UNITS=csr FLOW_JOBS=2`` on a copy of revision 1586332, with
 the die and hold repair of this revision (38 hold buffers), and checked by ``make pnr-check``.
@@ -396,12 +405,11 @@ shared with other layout and synthesis runs.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-Only ``afa_csr`` has a passing layout. The detailed router of this flow needs far more memory
-than its cell count suggests, and its use grows steadily through the first routing iteration:
-``afa_csr`` (4,932 cells) peaked at 3.5 GB, ``afa_reach`` (16,036 cells, 10% utilization) stood at
-6.8 GB at 20% of the first iteration with one thread and 9.8 GB at 40% with two, and ``afa_req``
-(55,160 cells) at 12.7 GB at 20%. Both runs were ended by the kernel for lack of memory while
-other runs shared the machine, and at those rates neither would fit in 24 GiB alone. ``make pnr``
+Only ``afa_csr`` and ``afa_reach`` have passing layouts. The detailed router of this flow needs
+far more memory than its cell count suggests, and its use grows steadily through the first routing
+iteration: ``afa_csr`` (4,932 cells) peaked at 3.5 GB and ``afa_reach`` (16,036 cells, 10%
+utilization) at 12.1 GB, while ``afa_req`` (55,160 cells) already held 12.7 GB at 20% of its
+first iteration when the kernel ended it for lack of memory beside other runs. ``make pnr``
 therefore stops every unit above ``PNR_MAX_CELLS`` after its floorplan, and ``make pnr-check``
 fails for it. Each unit is laid out at the smallest size that its own unit tests run at. The table
 gives the state of each unit. Cells are counted after mapping, with the macros included.
@@ -421,8 +429,7 @@ gives the state of each unit. Cells are counted after mapping, with the macros i
    * - ``afa_reach``
      - reduced
      - 16,036
-     - clock tree (281 hold buffers) and global routing done, +500 ps WC setup and +42 ps hold
-       after global routing. Detailed routing ran out of memory as above.
+     - laid out and passing (`Place and route`_)
    * - ``afa_req``
      - layout
      - 55,160
@@ -479,7 +486,11 @@ repair reached its buffer limit. The runs of this revision were made by ``make p
 ``PNR_UNITS`` set to one unit, on copies of revisions 1586332 (``afa_csr``, ``afa_req``,
 ``afa_pkt_in``) and 42ba96f (``afa_reach``), several at a time on one machine. The ``afa_pkt_in``
 run that passed the clock tree step is the 1586332 run continued from its failed legalization with
-the wider displacement that ``syn/cts_repair.tcl`` now has. No other unit was sent to the flow.
+the wider displacement that ``syn/cts_repair.tcl`` now has. The detailed routing of ``afa_reach``
+in that run was ended by the kernel for lack of memory at 40% of its first iteration, so the flow's
+``finish`` target was run again on the same global route alone with four threads (27 minutes of
+detailed routing, 0 violations after four iterations), and ``make pnr-check`` passed on the
+result. Its flow time in the table is the sum of its steps. No other unit was sent to the flow.
 
 The cells of ``afa_spray``, ``afa_ebuf`` and ``afa_pkt_in`` were counted by ``make synth
 SYNTH_UNITS="spray ebuf pkt_in" AFA_SIZE=SMALL`` on a copy of revision 33d9cfc. The reduced

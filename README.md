@@ -262,12 +262,12 @@ it runs in every CI pass without failing it.
   synthesizes and simulates the `SIZE_SMALL` top.
 - **Layout (miss):** `make pnr` lays out the twelve units one by one from `syn/config.mk` and
   `syn/constraint.sdc`, each at the smallest size its own tests run at (`req`, `rxarb` and `esched`
-  at `SIZE_LAYOUT`, the others at `SIZE_SMALL`), and fails. Only `afa_csr` passes (4,932 cells,
-  WC setup +1,436 ps, WC hold +15 ps, BC setup +1,681 ps, BC hold +36 ps, every crossing met, at
-  1586332). The detailed router of this flow grows to far more memory than the cell count suggests
-  during its first iteration: `afa_reach` (16,036 cells) held 6.8 GB at 20% with one thread and
-  `afa_req` (55,160 cells) 12.7 GB at 20%, and both were ended for lack of memory after their clock
-  tree and global routing had met timing (+500 and +30 ps setup, +42 and +21 ps hold). The other
+  at `SIZE_LAYOUT`, the others at `SIZE_SMALL`), and fails. `afa_csr` (4,932 cells, WC setup +1,436 ps, WC hold +15 ps, BC setup +1,681 ps, BC
+  hold +36 ps, every crossing met, at 1586332) and `afa_reach` (16,036 cells, +540, +74, +1,152,
+  +45 ps, at 42ba96f, its detailed routing run again alone) pass. The detailed router of this flow
+  grows to far more memory than the cell count suggests during its first iteration (12.1 GB for
+  `afa_reach`). `afa_req` (55,160 cells) held 12.7 GB at 20% of it and was ended for lack of
+  memory, after its clock tree and global routing had met timing (+30 ps setup, +21 ps hold). The other
   nine units stay above 60,000 cells at their layout size (`afa_pkt_in` 85,395 up to `afa_reorder`
   551,727), so `make pnr` stops them after their floorplan (`PNR_MAX_CELLS`). `afa_pkt_in` had
   failed its clock tree step on 7,038 input hold violations and the buffer limit of the hold
