@@ -203,6 +203,15 @@ unit has a failing endpoint or negative slack. Each design gets its own folders 
    * - ``logs/asap7/<design>/base/``
      - the Yosys and OpenROAD logs
 
+The last ``make synth`` ran with ``SYNTH_JOBS=2 FLOW_JOBS=2`` on a copy of revision 327c5a5, beside
+layout runs, with ``afa_esched`` and ``afa_reorder`` left to the runs named in `Full-size units`_.
+Every design that finished met 2,353 ps: ``afa_ebuf`` (+104 ps, 99 minutes), ``afa_isched``
+(+295 ps, 184 minutes), ``afa_rxarb`` (+856 ps, 70 minutes), ``afa_req`` (+380 ps, 30 minutes) and
+``afa_ibuf`` (+182 ps, 38 minutes). The reduced top was stopped after 3 hours 15 minutes in Yosys
+to free the machine, and the run was ended before ``afa_spray``, ``afa_pkt_in``, ``afa_link``,
+``afa_reach`` and ``afa_csr`` had finished. So no run of ``make synth`` has passed from end to end,
+and it still fails on ``afa_reorder``.
+
 Before timing, the script removes the buffers that synthesis inserted (``remove_buffers``) and
 buffers the netlist again with ``repair_design -pre_placement``, as timing-driven global placement
 will. ABC splits a net of high fanout into a serial chain of buffers that each drive ten loads,

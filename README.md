@@ -251,7 +251,9 @@ it runs in every CI pass without failing it.
   At cbb4678 it missed by -183 ps on 149 endpoints. Every failing path now starts at the time base
   (`now`) and ends in the walk position, the expected cell or `sop_known` of the written context,
   through the age tests of the decision. The next step would be to make those age tests a cycle
-  ahead. The full size has not been synthesized since the maps were added. The
+  ahead. The full size has not been synthesized since the maps were added. No `make synth` has passed
+  from end to end, and the reduced top has not been timed since 21e5d87 (its run at 327c5a5 was
+  stopped after 3 hours 15 minutes in Yosys; `doc/implementation.rst`). The
   timing removes the buffers of synthesis and buffers again, as placement will, and models no
   wire. The full-size top is not timed as a whole.
 - **Gate-level run of the top:** `make gate` has not yet simulated the netlist of the reduced top
