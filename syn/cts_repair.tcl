@@ -1,13 +1,11 @@
 # Timing repair after the clock tree
 
-# Repair setup and hold as the flow would, with room for more hold buffers. Every core input must
+# Repair setup and hold with the flow's own settings, and room for more hold buffers. Every core input must
 # hold until 5% of the period after the clock edge at the port, while the unit's own clock tree
 # reaches its flops up to about 650 ps later at the slow corner. Each input that enters a flop
 # directly therefore needs a chain of hold buffers, more than the 20% of the instance count that
 # repair_timing inserts by default.
-set repair_args {-setup_margin 0 -hold_margin 0 -repair_tns 100 -verbose}
-lappend repair_args -max_buffer_percent $::env(AFA_HOLD_BUFFER_PERCENT)
-log_cmd repair_timing {*}$repair_args
+repair_timing_helper -max_buffer_percent $::env(AFA_HOLD_BUFFER_PERCENT)
 
 # Legalize the inserted buffers. The hold buffers of the inputs crowd the die edge near their
 # pins, so they may move further than the default 500 sites and 100 rows.
