@@ -31,13 +31,11 @@ module afa_reach
   localparam int unsigned EVENT_ROW_TIMEOUT = 1;
   localparam int unsigned EVENT_ROW_LEARNED = 2;
 
-  // Present adapters and links
-  logic [ ADAPTERS-1:0] adapter_present;
-  logic [MAX_LINKS-1:0] link_present;
+  // Present adapters
+  logic [ADAPTERS-1:0] adapter_present;
 
   always_comb begin
     for (int a = 0; a < ADAPTERS; a++) adapter_present[a] = (a < SZ.adapters);
-    for (int l = 0; l < MAX_LINKS; l++) link_present[l] = (l < SZ.links);
   end
 
   // Decode the received row
@@ -123,7 +121,7 @@ module afa_reach
 
   always_ff @(posedge clk) begin
     if (!rst_n) usable_links <= '0;
-    else usable_links <= links_up & cfg.active_links & link_present;
+    else usable_links <= links_up & cfg.active_links;
   end
 
   for (genvar d = 0; d < ADAPTERS; d++) begin : g_column
