@@ -290,11 +290,8 @@ module afa_spray
       .out_payload (loopback.payload)
   );
 
-  // Pin multicast buckets, moving a bucket whose link leaves the set
+  // Pin multicast buckets, moving every bucket whose link is outside the set
   logic [        BUCKETS-1:0][LINK_W-1:0] bucket_link;
-  logic [        BUCKETS-1:0]             bucket_moving;
-  logic [      MAX_LINKS-1:0]             link_set_last;
-  logic [      MAX_LINKS-1:0]             link_lost;
   logic [        BUCKETS-1:0]             move_candidates;
   logic [        BUCKETS-1:0]             move_bucket;
   logic [      MAX_LINKS-1:0]             move_link;
@@ -303,7 +300,6 @@ module afa_spray
   logic                                   bucket_write;
   logic [$clog2(BUCKETS)-1:0]             bucket_index;
 
-  assign link_lost = link_set_last & ~link_set;
   assign bucket_index = regs.addr[$clog2(BUCKETS)-1:0];
   assign bucket_write = regs.req && !regs.ack && regs.write
       && (regs.addr >= ADDR_BUCKETS) && (regs.addr < ADDR_BUCKETS + REG_ADDR_W'(BUCKETS));
@@ -314,7 +310,7 @@ module afa_spray
 
   always_comb begin
     for (int b = 0; b < BUCKETS; b++) begin
-      move_candidates[b] = bucket_moving[b] && !in_set(link_set, bucket_link[b]);
+      move_candidates[b] = !in_set(link_set, bucket_link[b]);
     end
   end
 
@@ -325,24 +321,13 @@ module afa_spray
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int b = 0; b < BUCKETS; b++) bucket_link[b] <= LINK_W'(b % LINKS);
-      bucket_moving <= '0;
-      link_set_last <= '0;
-      move_last     <= '0;
+      move_last <= '0;
     end else begin
-      link_set_last <= link_set;
-      for (int b = 0; b < BUCKETS; b++) begin
-        if (in_set(link_lost, bucket_link[b])) bucket_moving[b] <= 1'b1;
-        else if (in_set(link_set, bucket_link[b])) bucket_moving[b] <= 1'b0;
-      end
       if (bucket_write) begin
-        bucket_link[bucket_index]   <= regs.wdata[LINK_W-1:0];
-        bucket_moving[bucket_index] <= 1'b0;
+        bucket_link[bucket_index] <= regs.wdata[LINK_W-1:0];
       end else if (move) begin
         for (int b = 0; b < BUCKETS; b++) begin
-          if (move_bucket[b]) begin
-            bucket_link[b]   <= encode(move_link);
-            bucket_moving[b] <= 1'b0;
-          end
+          if (move_bucket[b]) bucket_link[b] <= encode(move_link);
         end
         move_last <= encode(move_link);
       end

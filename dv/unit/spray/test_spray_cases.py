@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from spray_model import (ADAPTERS, LINKS, LOOPBACK_LINK, SprayModel, pack_meta, unpack_header)
 
@@ -605,3 +605,166 @@ async def test_multicast_bucket_registers(dut):
             assert value == links[bucket], f"bucket {bucket} moved from {links[bucket]} to {value}"
     dut._log.info("%d buckets moved off link %d", moved, lost)
     assert moved > 0
+
+
+def spread_buckets(links, link_set, last):
+    """Move every bucket outside a non-empty link set, lowest bucket first, each to the next link
+    of the set after the one that took the bucket before. Return the moves and the last link."""
+    moves = []
+    members = [link for link in range(LINKS) if (link_set >> link) & 1]
+    if not members:
+        return moves, last
+    for bucket in range(BUCKETS):
+        if links[bucket] not in members:
+            last = next((link for link in members if link > last), members[0])
+            links[bucket] = last
+            moves.append((bucket, last))
+    return moves, last
+
+
+class BucketWatch:
+    """Record every change of the bucket map, at most one bucket a cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.links = self.sample()
+        self.changes = []
+        self.cycle = 0
+        cocotb.start_soon(self.watch())
+
+    def sample(self):
+        value = int(self.dut.mc_bucket_link.value)
+        return [(value >> (5 * bucket)) & 0x1F for bucket in range(BUCKETS)]
+
+    async def watch(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            links = self.sample()
+            changed = [(bucket, links[bucket]) for bucket in range(BUCKETS)
+                       if links[bucket] != self.links[bucket]]
+            assert len(changed) <= 1, f"cycle {self.cycle}: several buckets changed {changed}"
+            self.changes += changed
+            self.links = links
+
+    def take(self):
+        changes, self.changes = self.changes, []
+        return changes
+
+
+async def settle_buckets(bench, watch, expected, link_set, label):
+    """Wait for the expected moves, then check the map and its register reads."""
+    for _ in range(len(expected) + 4):
+        await RisingEdge(bench.dut.clk)
+    moves = watch.take()
+    bench.dut._log.info("%s: %d bucket changes", label, len(moves))
+    assert moves == expected, f"{label}: moves {moves}, expected {expected}"
+    for bucket in range(BUCKETS):
+        value = await bench.read_register(MC_BUCKET + bucket)
+        assert value == watch.links[bucket], (
+            f"{label}: bucket {bucket} reads {value}, output {watch.links[bucket]}")
+        assert (link_set >> value) & 1, f"{label}: bucket {bucket} left on link {value}"
+
+
+@cocotb.test()
+async def test_multicast_buckets_leave_absent_link(dut):
+    """A link that never comes up keeps none of its buckets once the other links are up."""
+    bench = SprayBench(dut, random.Random("spray-bucket-absent-link"))
+    await bench.start()
+    watch = BucketWatch(dut)
+    links = [bucket % LINKS for bucket in range(BUCKETS)]
+
+    # Nothing moves while no link is up
+    await ClockCycles(dut.clk, 40)
+    assert not watch.take(), "a bucket moved with no link up"
+    assert watch.links == links, "bucket map left bucket mod links with no link up"
+    dut._log.info("bucket map kept with no link up")
+
+    # Bring up every link but one
+    absent = 1
+    link_set = ((1 << LINKS) - 1) & ~(1 << absent)
+    await FallingEdge(dut.clk)
+    dut.link_up.value = link_set
+    expected, _ = spread_buckets(links, link_set, 0)
+    await settle_buckets(bench, watch, expected, link_set, f"link {absent} never up")
+
+
+@cocotb.test()
+async def test_multicast_buckets_leave_inactive_links(dut):
+    """Buckets of links left out of ACTIVE_LINKS before the links come up move to the active ones."""
+    bench = SprayBench(dut, random.Random("spray-bucket-inactive-links"))
+    await bench.start()
+    watch = BucketWatch(dut)
+    links = [bucket % LINKS for bucket in range(BUCKETS)]
+
+    # Narrow the active links while every link is down
+    active = (1 << 2) | (1 << 6)
+    await FallingEdge(dut.clk)
+    dut.active_links.value = active
+    await ClockCycles(dut.clk, 20)
+    assert not watch.take(), "a bucket moved with no link up"
+
+    # Bring up every link
+    await FallingEdge(dut.clk)
+    dut.link_up.value = (1 << LINKS) - 1
+    expected, last = spread_buckets(links, active, 0)
+    await settle_buckets(bench, watch, expected, active, "links 2 and 6 active")
+
+    # Add a link to the set, which takes no bucket
+    active |= 1 << 4
+    await FallingEdge(dut.clk)
+    dut.active_links.value = active
+    await ClockCycles(dut.clk, 20)
+    assert not watch.take(), "a bucket moved when a link joined the set"
+
+    # Lose link 6, whose buckets spread over links 2 and 4
+    active &= ~(1 << 6)
+    await FallingEdge(dut.clk)
+    dut.active_links.value = active
+    expected, _ = spread_buckets(links, active, last)
+    await settle_buckets(bench, watch, expected, active, "link 6 inactive")
+
+
+@cocotb.test()
+async def test_multicast_written_bucket_outside_set(dut):
+    """A bucket written with a link outside the set moves like one whose link was lost."""
+    bench = SprayBench(dut, random.Random("spray-bucket-written-outside"))
+    await bench.start()
+    every_link = (1 << LINKS) - 1
+    dut.link_up.value = every_link
+    watch = BucketWatch(dut)
+    links = [bucket % LINKS for bucket in range(BUCKETS)]
+    last = 0
+
+    # Write links inside the set, which stay
+    for bucket, link in ((3, 7), (12, 0)):
+        await bench.write_register(MC_BUCKET + bucket, link)
+        links[bucket] = link
+    await ClockCycles(dut.clk, 10)
+    assert watch.take() == [(3, 7), (12, 0)], "a written link inside the set did not stay"
+
+    # Write links past the present links and an inactive link
+    link_set = every_link & ~(1 << 5)
+    await FallingEdge(dut.clk)
+    dut.active_links.value = link_set
+    expected, last = spread_buckets(links, link_set, last)
+    await settle_buckets(bench, watch, expected, link_set, "link 5 inactive")
+    for bucket, link in ((7, LINKS + 4), (9, 31), (40, 5)):
+        await bench.write_register(MC_BUCKET + bucket, link)
+        links[bucket] = link
+        moves, last = spread_buckets(links, link_set, last)
+        await settle_buckets(bench, watch, [(bucket, link)] + moves, link_set,
+                             f"bucket {bucket} written with link {link}")
+
+    # A write while no link is up stays until a link comes up
+    await FallingEdge(dut.clk)
+    dut.link_up.value = 0
+    await bench.write_register(MC_BUCKET + 20, 6)
+    links[20] = 6
+    await ClockCycles(dut.clk, 20)
+    assert watch.take() == [(20, 6)], "a bucket moved with no link up"
+    await FallingEdge(dut.clk)
+    dut.link_up.value = 1 << 3
+    expected, last = spread_buckets(links, 1 << 3, last)
+    await settle_buckets(bench, watch, expected, 1 << 3, "link 3 alone up")
