@@ -135,12 +135,17 @@ Reachability cells go on the link they name and are dropped if that link is down
 status and credit cells for the adapter itself take the loopback lane.
 
 Each of the 64 multicast buckets names one link, bucket *b* link *b* mod ``links`` after reset.
-When a bucket's link leaves the set of up and active links, the bucket is moved, one bucket a
-cycle and the lowest-numbered bucket first. Each moved bucket takes the next link of the set after
-the link that took the previous moved bucket (after reset, after link 0), so the buckets of a lost
-link are spread over the links that remain. A bucket written by software keeps its value until its
-link is lost. The scheduler then moves the multicast cells already queued for the lost link to the
-links that their buckets name, as described under multicast cells in the interface specification.
+While the set of up and active links holds at least one link, every bucket that names a link
+outside the set is moved, one bucket a cycle and the lowest-numbered bucket first. This applies
+alike to a link that leaves the set, to a link that has not been in the set since reset (because it
+never came up or is left out of ``ACTIVE_LINKS``) and to a link that software writes. Each moved
+bucket takes the next link of the set after the link that took the previous moved bucket (after
+reset, after link 0), so the moved buckets are spread over the links of the set. No bucket moves
+while the set is empty. A link that enters the set takes no bucket back. If your links come up at
+different times, the first links up therefore take the buckets of the others, and you can spread
+them again by writing ``MC_BUCKET`` once ``LINK_UP`` shows every link. The scheduler moves the
+multicast cells already queued for a link that holds no bucket any more to the links that their
+buckets name, as described under multicast cells in the interface specification.
 
 Receive arbiter
 ---------------
@@ -256,6 +261,10 @@ build with the checkers bound. They compare the design with Python models writte
      - mesh cells for the adapter itself in sequence on the loopback lane
    * - spray multicast numbering
      - packets of two classes interleaved over eight links, tag and cell index of every header
+   * - spray multicast buckets
+     - buckets of a link that never comes up, of links left out of ``ACTIVE_LINKS`` and written
+       with a link outside the set are moved in the order and to the links of the spreading rule,
+       and none moves while no link is up
    * - link data behind a waiting control cell
      - 20 data cells pass a status cell held at a stalled control output, and the data behind a
        second control cell waits until the first is taken

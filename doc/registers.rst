@@ -313,7 +313,7 @@ Window 5, afa_spray
      - counter
    * - ``0x1000 + bucket``
      - ``MC_BUCKET``
-     - [4:0] link of multicast flow-hash bucket (64), rewritten by hardware when that link leaves the set; default bucket mod links
+     - [4:0] link of multicast flow-hash bucket (64), default bucket mod links. Hardware rewrites a bucket that names a link outside the set of up and active links while that set is not empty, also right after you write such a link
 
 Window 6, afa_link
 ~~~~~~~~~~~~~~~~~~
