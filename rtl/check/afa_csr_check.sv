@@ -49,8 +49,13 @@ module afa_csr_check
   assert property (@(posedge pclk) disable iff (!presetn) $rose(bridge_req) |-> !ack_seen)
   else $error("bridge request raised before the previous acknowledge fell");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(bridge_ack) |-> req_seen)
+  // Check the request the core sampled when it decided. An APB reset can withdraw it in that
+  // same cycle, and the APB side then drops the answer.
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(bridge_ack) |-> $past(req_seen))
   else $error("bridge acknowledge raised without a request");
+
+  c_ack_to_withdrawn_request :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(bridge_ack) && !req_seen);
 
   // Hold the answer under a raised acknowledge, also through a core reset. The APB side samples
   // it on pclk a few cycles later, so the check is not disabled by rst_n. It starts once the
