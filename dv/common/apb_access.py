@@ -46,14 +46,16 @@ class ApbProbe:
         error = int(self.pslverr.value)
         value = 0 if write else self.prdata.value.to_unsigned()
         await RisingEdge(self.pclk)
+        self.idle()
+        return error, value, waited
 
-        # Return the bus to idle
+    def idle(self):
+        """Return the bus to idle."""
         self.psel.value = 0
         self.penable.value = 0
         self.pwrite.value = 0
         self.pwdata.value = 0
         self.pstrb.value = 0
-        return error, value, waited
 
     async def read(self, addr):
         return await self.access(addr)

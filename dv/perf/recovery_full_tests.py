@@ -1,5 +1,6 @@
-"""Full-size core reset and poisoned cell tests"""
+"""Full-size core and APB reset and poisoned cell tests"""
 
+import collections
 import random
 
 import afa_regs as regs
@@ -7,7 +8,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from apb_access import ApbProbe
-from perf_env import LINE_BYTES, LINKS, RTL_IDS, PerfEnv
+from apb_reset_checks import ApbResetRounds, expected_registers, table_registers
+from perf_env import ALL_LINKS, FAST_TIMERS, LINE_BYTES, LINKS, PCLK_PS, RTL_IDS, PerfEnv
 from perf_tests import drain
 from recovery_checks import (access_faults, first_access_rounds, poisoned_faults,
                              watch_poisoned)
@@ -38,6 +40,10 @@ SETTLE_CYCLES = 10000
 
 # Ten cells of 256 bytes
 VICTIM_BYTES = 2560
+
+# Packets from each adapter during the APB resets, one every STEADY_GAP cycles
+STEADY_SIZES = (64, 3000)
+STEADY_GAP = 60
 
 
 async def release_resets(env):
@@ -244,4 +250,51 @@ async def poisoned_cell_full(dut):
     if lost != victims:
         faults.append(f"packets {sorted(lost)} lost, the victims {sorted(victims)} expected")
     faults += problems
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
+
+
+async def steady_offers(env, stop, counts):
+    """Offer packets from A, B and peer 2 to the other adapters until stop is set, and count them
+    by source."""
+    rng = random.Random(f"{env.name}-traffic")
+    adapters = range(env.config.system_size)
+    index = 0
+    while not stop[0]:
+        for source in (A, B, PEER):
+            dest = rng.choice([adapter for adapter in adapters if adapter != source])
+            env.offer(env.make_packet(source, dest, rng.randint(*STEADY_SIZES),
+                                      port=index % env.config.ports_used,
+                                      tclass=rng.randrange(8)))
+            counts[source] += 1
+        index += 1
+        await ClockCycles(env.dut.clk, STEADY_GAP)
+
+
+@cocotb.test()
+async def apb_reset_in_unit_access_full(dut):
+    """APB resets of A that cut a read of RX_PACKETS_LO or a write of CLASS_WEIGHT in
+    mid-traffic, at the pclk period and timing of every seed: each register, SESSION and the
+    traffic stay correct."""
+    env = PerfEnv(dut, "apb_reset_in_unit_access_full", system_size=4, max_cycles=200000)
+    await env.bring_up()
+    rtl = env.rtl[0]
+    await env.mark_traffic_start()
+    offered = collections.Counter()
+    stop = [False]
+    traffic = cocotb.start_soon(steady_offers(env, stop, offered))
+    await ClockCycles(dut.clk, 1000)
+
+    # Cut the accesses and check the registers after every reset
+    expected = expected_registers(env.config, rtl.adapter_id, ALL_LINKS, FAST_TIMERS)
+    rounds = ApbResetRounds(env, ApbProbe(dut, "a"), rtl.presetn, expected, lambda: offered[A])
+    faults = await rounds.run(table_registers(env.config, rtl.adapter_id))
+    await env.set_pclk(PCLK_PS)
+
+    # Every packet must arrive
+    stop[0] = True
+    await traffic
+    drained = await drain(env, 40000, quiet=4000)
+    problems, _ = await env.finish()
+    assert drained, f"{env.scoreboard.outstanding()} packets still owed"
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
     assert not faults, f"{len(faults)} faults, first: {faults[0]}"

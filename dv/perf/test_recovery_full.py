@@ -1,4 +1,4 @@
-"""Full-size core reset and poisoned cell entries"""
+"""Full-size core and APB reset and poisoned cell entries"""
 
 import pathlib
 import sys
@@ -31,3 +31,9 @@ def test_poisoned_cell():
     total, failed = run("poisoned_cell", ["poisoned_cell_full"])
     assert total == 1, "the poisoned cell test did not run"
     assert failed == 0, "the poisoned cell was not sent or discarded as specified"
+
+
+def test_apb_reset_in_unit_access():
+    total, failed = run("apb_reset", ["apb_reset_in_unit_access_full"])
+    assert total == 1, "the APB reset test did not run"
+    assert failed == 0, "a register, SESSION or the traffic was wrong after an APB reset"

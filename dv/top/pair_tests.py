@@ -10,7 +10,9 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import afa_regs as regs
-from pair_env import RTL_IDS, PairEnv
+from apb_access import ApbProbe
+from apb_reset_checks import ApbResetRounds, expected_registers, table_registers
+from pair_env import PCLK_PS, RTL_IDS, PairEnv
 from cell_codec import count_diff
 from traffic_patterns import TrafficGenerator
 
@@ -20,6 +22,9 @@ A, B = RTL_IDS
 PEER = 2
 INGRESS_TARGET = 48
 EGRESS_TARGET = 40
+
+# Links of SIZE_SMALL, on which steady_traffic runs at its default gap
+SMALL_LINKS = 8
 
 
 async def started(dut, name, **args):
@@ -219,8 +224,9 @@ async def fabric_xoff(dut):
     assert during == 0, f"{during} cells started on links held in XOFF"
 
 
-async def steady_traffic(env, stop, sources=(A, B, PEER), gap=60):
-    """Offer packets between every listed source and the other adapters until stop is set."""
+async def steady_traffic(env, stop, sources=(A, B, PEER), gap=60, counts=None):
+    """Offer packets between every listed source and the other adapters until stop is set, and
+    count them by source in counts."""
     index = 0
     dests = [A, B, PEER, 3]
     while not stop[0]:
@@ -230,6 +236,8 @@ async def steady_traffic(env, stop, sources=(A, B, PEER), gap=60):
                 dest = dests[(index + source + 2) % len(dests)]
             env.offer(env.packet(source, dest, 100 + (index * 211) % 3000,
                                  port=index % env.config.ports_used, tclass=index % 8))
+            if counts is not None:
+                counts[source] += 1
         index += 1
         await env.cycles(gap)
 
@@ -298,6 +306,37 @@ async def apb_reset_alone(dut):
     await traffic
     await env.wait_idle(20000)
     await env.finish()
+
+
+@cocotb.test()
+async def apb_reset_in_unit_access(dut):
+    """APB resets of B that cut a read of RX_PACKETS_LO or a write of CLASS_WEIGHT in
+    mid-traffic, at the pclk period and timing of every seed: each register, SESSION and the
+    traffic stay correct."""
+    env = await started(dut, "apb_reset_in_unit_access", max_cycles=200000)
+    rtl = env.rtl[1]
+    offered = collections.Counter()
+    stop = [False]
+
+    # Keep the load per link of SIZE_SMALL. At the full rate the two links of SIZE_LAYOUT fill the
+    # ingress reserve of A after about 20,000 cycles, with or without resets.
+    gap = 60 * SMALL_LINKS // env.links
+    traffic = cocotb.start_soon(steady_traffic(env, stop, gap=gap, counts=offered))
+    await env.cycles(1000)
+
+    # Cut the accesses and check the registers after every reset
+    expected = expected_registers(env.config, rtl.adapter_id, env.all_links, env.timers)
+    rounds = ApbResetRounds(env, ApbProbe(dut, "b"), rtl.presetn, expected,
+                            lambda: offered[B])
+    faults = await rounds.run(table_registers(env.config, rtl.adapter_id))
+    await env.set_pclk(PCLK_PS)
+
+    # Every packet must arrive
+    stop[0] = True
+    await traffic
+    await env.wait_idle(20000)
+    await env.finish()
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"
 
 
 @cocotb.test()

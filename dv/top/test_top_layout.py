@@ -14,7 +14,8 @@ CASES = json.loads((pathlib.Path(__file__).resolve().parents[1] / "tests" / "cas
                     / "layout_cases.json").read_text())
 
 # Cocotb tests of pair_tests that hold at two links and two ports
-SMOKE = {"basic": ["reset_values", "single_packets", "packing"]}
+SMOKE = {"basic": ["reset_values", "single_packets", "packing"],
+         "apb_reset": ["apb_reset_in_unit_access"]}
 
 # Cocotb tests of layout_tests, one per entry, because a checker that fires ends the simulation
 GROUPS = {case["name"]: [case["name"]]
