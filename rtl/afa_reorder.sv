@@ -118,7 +118,8 @@ module afa_reorder
     assign arrival_meta[slice]   = intake_meta[intake_read];
 
     // Register the timeouts for each slice. They are held settings, and the age tests of the
-    // decision would otherwise start late, at the end of the input budget.
+    // decision would otherwise start late, at the end of the input budget. The slice also takes the
+    // settings ahead of the registers for the tests it makes a cycle early.
     logic [15:0] gap_limit;
     logic [19:0] open_limit;
     logic [15:0] skew_limit;
@@ -139,6 +140,9 @@ module afa_reorder
         .gap_timeout             (gap_limit),
         .open_timeout            (open_limit),
         .skew_hold               (skew_limit),
+        .gap_timeout_next        (cfg.gap_timeout_cycles),
+        .open_timeout_next       (cfg.open_timeout_cycles),
+        .skew_hold_next          (cfg.skew_hold_cycles),
         .peer_generation         (peer.generation),
         .ready                   (slice_ready[slice]),
         .arrival_valid           (arrival_valid[slice]),

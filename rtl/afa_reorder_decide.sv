@@ -4,35 +4,42 @@ module afa_reorder_decide
   import afa_pkg::*;
   import afa_reorder_pkg::*;
 (
-    input afa_op_t                     op,
-    input afa_ctx_t                    ctx_in,
-    input logic     [GENERATION_W-1:0] generation,
+    input afa_op_t                         op,
+    input afa_ctx_t                        ctx_in,
+    input afa_ctx_age_t                    age_in,
+    input logic         [GENERATION_W-1:0] generation,
     /* verilator lint_off UNUSEDSIGNAL */
     // The held cells are released from the lookup itself, so only their flags and stamps are read
-    input afa_hit_t [LOOKUP_WIDTH-1:0] hit,
+    input afa_hit_t     [LOOKUP_WIDTH-1:0] hit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [      TIME_W-1:0] now,
-    input logic     [            15:0] gap_timeout,
-    input logic     [            19:0] open_timeout,
-    input logic     [            15:0] skew_hold,
+    input logic         [LOOKUP_WIDTH-1:0] hit_old,
+    input afa_age_t     [LOOKUP_WIDTH-1:0] hit_age_next,
+    input logic         [      TIME_W-1:0] now,
+    input logic         [            15:0] gap_timeout,
+    input logic         [            19:0] open_timeout,
+    input logic         [            15:0] skew_hold,
+    input logic         [            15:0] gap_timeout_next,
+    input logic         [            19:0] open_timeout_next,
+    input logic         [            15:0] skew_hold_next,
 
-    output afa_ctx_t                     ctx_out,
-    output logic                         ctx_write,
-    output logic      [LOOKUP_WIDTH-1:0] lane_valid,
-    output logic      [LOOKUP_WIDTH-1:0] lane_deliver,
-    output logic      [LOOKUP_WIDTH-1:0] lane_abort,
-    output logic                         tail_abort,
-    output logic      [LOOKUP_WIDTH-1:0] remove,
-    output logic                         insert,
-    output afa_held_t                    insert_entry,
-    output logic                         follow_valid,
-    output afa_op_t                      follow_op,
-    output logic                         follow_at_walk,
-    output logic                         follow_at_end,
-    output logic                         count_duplicate,
-    output logic                         count_gap_timeout,
-    output logic                         count_open_timeout,
-    output logic                         count_resync
+    output afa_ctx_t                        ctx_out,
+    output afa_ctx_age_t                    age_out,
+    output logic                            ctx_write,
+    output logic         [LOOKUP_WIDTH-1:0] lane_valid,
+    output logic         [LOOKUP_WIDTH-1:0] lane_deliver,
+    output logic         [LOOKUP_WIDTH-1:0] lane_abort,
+    output logic                            tail_abort,
+    output logic         [LOOKUP_WIDTH-1:0] remove,
+    output logic                            insert,
+    output afa_held_t                       insert_entry,
+    output logic                            follow_valid,
+    output afa_op_t                         follow_op,
+    output logic                            follow_at_walk,
+    output logic                            follow_at_end,
+    output logic                            count_duplicate,
+    output logic                            count_gap_timeout,
+    output logic                            count_open_timeout,
+    output logic                            count_resync
 );
 
   localparam logic [SEQ_W-1:0] WINDOW = SEQ_W'(REORDER_WINDOW);
@@ -178,6 +185,39 @@ module afa_reorder_decide
     return holding;
   endfunction
 
+  // Follow hold_far in the age tests of the run stamps. A stamp taken now has the ages of fresh.
+  // The order of the two stamps is given for the three places that take one of them now: the mid
+  // stamp against a new far one, the old far stamp against a new far one, and a new mid stamp
+  // against the far one. The stamps only wrap to now after 2^TIME_W cycles, yet the order is kept
+  // exact there too.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the run fields of the context are read
+  function automatic afa_ctx_age_t age_after_hold(
+      input afa_ctx_t state, input afa_ctx_age_t ages, input logic [SEQ_W-1:0] seq,
+      input afa_age_t fresh, input logic mid_before_new, input logic far_before_new,
+      input logic new_before_far);
+    afa_ctx_age_t holding;
+    holding = ages;
+    if (state.held == '0) begin
+      holding.far_stamp = fresh;
+      holding.mid_older = mid_before_new;
+    end else if (seq == state.far_held + 1'b1) begin
+      holding = ages;
+    end else if (seq_newer(seq, state.far_held)) begin
+      holding.mid_stamp = ages.far_stamp;
+      holding.far_stamp = fresh;
+      holding.mid_older = far_before_new;
+    end else if ((seq == state.far_run - 1'b1) || (state.mid_valid && ((seq == state.mid_held + 1'b1)
+        || (seq == state.mid_run - 1'b1)))) begin
+      holding = ages;
+    end else if (!state.mid_valid) begin
+      holding.mid_stamp = fresh;
+      holding.mid_older = new_before_far;
+    end
+    return holding;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Held cells outside the far run and outside both runs
   typedef struct packed {
     logic [HELD_W-1:0] outside_far;
@@ -311,6 +351,9 @@ module afa_reorder_decide
   logic oldest_old;
   logic start_old;
   logic [TIME_W-1:0] start_stamp;
+  afa_age_t start_age_next;
+  afa_ctx_age_t run_age;
+  afa_ctx_age_t age_next;
   expected_marks_t expected_marks;
   expected_marks_t [LOOKUP_WIDTH-1:0] lane_marks;
   logic far_moved;
@@ -370,14 +413,39 @@ module afa_reorder_decide
   assign rest_fresh.outside_far = ~far_span;
   assign rest_fresh.outside_runs = rest_fresh.outside_far - mid_span - 1'b1;
 
+  // Age the stamps of the context read for the next cycle, and a stamp taken now in both cycles.
+  // The stamps a decision writes take their ages along, so the next decision tests none itself.
+  logic [TIME_W-1:0] now_next;
+  afa_ctx_age_t age_read_next;
+  afa_age_t fresh;
+  afa_age_t fresh_next;
+
+  assign now_next = now + 1'b1;
+  assign age_read_next = ctx_age_of(
+      ctx_in, now_next, gap_timeout_next, open_timeout_next, skew_hold_next
+  );
+  assign fresh = age_of('0, '0, gap_timeout, open_timeout, skew_hold);
+  assign fresh_next = age_of('0, TIME_W'(1), gap_timeout_next, open_timeout_next, skew_hold_next);
+
+  // Order the run stamps read against a stamp taken now, in this cycle and the next
+  logic mid_before_now;
+  logic far_before_now;
+  logic mid_before_next;
+  logic far_before_next;
+  logic far_after_next;
+
+  assign mid_before_now  = (ctx_in.mid_stamp != now);
+  assign far_before_now  = (ctx_in.far_stamp != now);
+  assign mid_before_next = (ctx_in.mid_stamp != now) && (ctx_in.mid_stamp != now_next);
+  assign far_before_next = (ctx_in.far_stamp != now) && (ctx_in.far_stamp != now_next);
+  assign far_after_next  = (ctx_in.far_stamp == now_next);
+
   // Decide from the context read whether the oldest held cell is past the timeout, and whether the
   // last decision left a block behind the expected cell
   logic oldest_overdue;
   logic block_left;
 
-  assign oldest_overdue = ctx_in.oldest_known && (ctx_in.held != '0) && elapsed(
-      ctx_in.stamp, now, TIME_W'(gap_timeout)
-  );
+  assign oldest_overdue = ctx_in.oldest_known && (ctx_in.held != '0) && age_in.stamp.gap;
   assign block_left = ctx_in.last_run && (ctx_in.mode == MODE_RUN) && (block_of(
       ctx_in.expected
   ) != ctx_in.last_block) && !((ctx_in.held != '0) && (block_of(
@@ -388,7 +456,7 @@ module afa_reorder_decide
   always_comb begin
     for (int i = 0; i < LOOKUP_WIDTH; i++) begin
       position_ahead[i] = seq_ahead(lane_seq[i], ctx_in.expected);
-      position_old[i] = elapsed(hit[i].entry.stamp, now, TIME_W'(gap_timeout));
+      position_old[i] = hit_old[i];
       position_owner[i] = hit[i].entry.stamp == ctx_in.stamp;
       position_before_sop[i] = ctx_in.sop_known && !seq_newer(lane_seq[i], ctx_in.first_sop);
       position_first_sop[i] = lane_seq[i] == ctx_in.first_sop;
@@ -471,6 +539,9 @@ module afa_reorder_decide
     oldest_old = 1'b0;
     start_old = 1'b0;
     start_stamp = '0;
+    start_age_next = '0;
+    run_age = age_in;
+    age_next = age_read_next;
     expected_marks = '0;
     lane_marks = '0;
     far_moved = 1'b0;
@@ -553,6 +624,7 @@ module afa_reorder_decide
         ctx.sop_known = 1'b0;
         ctx.out_of_window = '0;
         ctx.stamp = now;
+        age_next.stamp = fresh_next;
       end
     end
 
@@ -599,6 +671,7 @@ module afa_reorder_decide
           ctx.mode = MODE_GATHER;
           ctx.expected = arrival_seq;
           ctx.stamp = now;
+          age_next.stamp = fresh_next;
           ctx.held = '0;
           ctx.sop_known = 1'b0;
           ctx.lapsed = 1'b0;
@@ -624,6 +697,17 @@ module afa_reorder_decide
             if ((ctx.held == '0) || seq_newer(ctx.next_held, arrival_seq)) begin
               ctx.next_held = arrival_seq;
             end
+            run_age = age_after_hold(ctx, run_age, arrival_seq, fresh, mid_before_now,
+                                     far_before_now, 1'b0);
+            age_next = age_after_hold(
+              ctx,
+              age_next,
+              arrival_seq,
+              fresh_next,
+              mid_before_next,
+              far_before_next,
+              far_after_next
+            );
             ctx = hold_far(ctx, arrival_seq, now);
             if (op.meta.sop && (!ctx.sop_known || seq_newer(ctx.first_sop, arrival_seq))) begin
               ctx.first_sop = arrival_seq;
@@ -652,7 +736,10 @@ module afa_reorder_decide
           if (ctx.open || op.meta.sop) ctx.open = !op.meta.eop;
           if (arrival_seq == ctx.first_sop) ctx.sop_known = 1'b0;
           ctx.expected = ctx.expected + 1'b1;
-          if (ctx.held == '0) ctx.stamp = now;
+          if (ctx.held == '0) begin
+            ctx.stamp = now;
+            age_next.stamp = fresh_next;
+          end
           if (ctx.next_known && next_after_expected) begin
             ctx.next_known = 1'b0;
             ctx.walking = 1'b0;
@@ -670,11 +757,23 @@ module afa_reorder_decide
             insert = 1'b1;
             is_start = starts_run(ctx.held, ctx.far_held, arrival_seq);
             rest = rest_after_hold(ctx, rest, arrival_seq);
+            run_age = age_after_hold(ctx, run_age, arrival_seq, fresh, mid_before_now,
+                                     far_before_now, 1'b0);
+            age_next = age_after_hold(
+              ctx,
+              age_next,
+              arrival_seq,
+              fresh_next,
+              mid_before_next,
+              far_before_next,
+              far_after_next
+            );
             ctx = hold_far(ctx, arrival_seq, now);
             if (ctx.held == '0) begin
               ctx.next_known = 1'b1;
               ctx.next_held = arrival_seq;
               ctx.stamp = now;
+              age_next.stamp = fresh_next;
               ctx.oldest_known = 1'b1;
             end else if (ctx.next_known) begin
               if (seq_newer(ctx.next_held, arrival_seq)) ctx.next_held = arrival_seq;
@@ -741,12 +840,13 @@ module afa_reorder_decide
         end
       end
 
-      // Timer expiry found by the scan, checked again against the context
+      // Timer expiry found by the scan, checked again against the context. The stamp tests take the
+      // ages of the stamp read, because a peer reset leaves no timer here to act on.
       OP_TIMER: begin
         searching = ctx.walking && ctx.oldest_known && !ctx.lapsed && !ctx.next_known
             && (ctx.walk_pos != ctx.expected);
         held_in_run = (ctx.far_held - ctx.far_run) == SEQ_W'(ctx.held - 1'b1);
-        if ((ctx.mode == MODE_GATHER) && elapsed(ctx.stamp, now, TIME_W'(skew_hold))) begin
+        if ((ctx.mode == MODE_GATHER) && age_in.stamp.skew) begin
           ctx_write = 1'b1;
           count_resync = 1'b1;
           ctx.mode = MODE_RUN;
@@ -757,9 +857,7 @@ module afa_reorder_decide
           ctx = walk_from(ctx, ctx.next_held);
           follow_valid = 1'b1;
         end else if ((ctx.mode == MODE_RUN) && (ctx.held != '0)
-            && ((ctx.next_known && ctx.oldest_known) || searching) && elapsed(
-                ctx.stamp, now, TIME_W'(gap_timeout)
-            )) begin
+            && ((ctx.next_known && ctx.oldest_known) || searching) && age_in.stamp.gap) begin
           ctx_write = 1'b1;
           count_gap_timeout = 1'b1;
           ctx.sop_known = 1'b0;
@@ -777,9 +875,8 @@ module afa_reorder_decide
             // Leave the skip to the walk, which takes it as soon as it finds the cell
             ctx.lapsed = 1'b1;
           end
-        end else if ((ctx.mode == MODE_RUN) && (ctx.held == '0) && ctx.open && elapsed(
-                ctx.stamp, now, TIME_W'(open_timeout)
-            )) begin
+        end else if ((ctx.mode == MODE_RUN) && (ctx.held == '0) && ctx.open
+            && age_in.stamp.open) begin
           ctx_write = 1'b1;
           count_open_timeout = 1'b1;
           lane_abort[0] = 1'b1;
@@ -832,13 +929,13 @@ module afa_reorder_decide
       rest_far = rest.outside_far;
       rest_mid = rest.outside_runs;
 
-      // Compare every place the run can leave the expected cell, and age both run stamps, before
-      // the run is known. The run then only selects among the results.
+      // Compare every place the run can leave the expected cell, and take the ages of both run
+      // stamps, before the run is known. The run then only selects among the results.
       expected_marks = mark_expected(ctx, ctx.expected);
       for (int i = 0; i < LOOKUP_WIDTH; i++) lane_marks[i] = mark_expected(ctx, lane_next[i]);
-      far_old = elapsed(ctx.far_stamp, now, TIME_W'(gap_timeout));
-      mid_old = elapsed(ctx.mid_stamp, now, TIME_W'(gap_timeout));
-      mid_older = (now - ctx.mid_stamp) > (now - ctx.far_stamp);
+      far_old = run_age.far_stamp.gap;
+      mid_old = run_age.mid_stamp.gap;
+      mid_older = run_age.mid_older;
       far_run_before_sop = !seq_newer(ctx.far_run, ctx.first_sop);
       mid_run_before_sop = !seq_newer(ctx.mid_run, ctx.first_sop);
 
@@ -879,7 +976,10 @@ module afa_reorder_decide
         // Count the run against the held cells once, and go on past the lookup unless it ended short.
         // Compare the count before the subtract, so the branches below wait for no borrow chain.
         none_held = (ctx.held == HELD_W'(released));
-        if (none_held) ctx.stamp = now;
+        if (none_held) begin
+          ctx.stamp = now;
+          age_next.stamp = fresh_next;
+        end
         ctx.held   = ctx.held - HELD_W'(released);
         next_ahead = (32'(run_first) + 32'(released)) != LOOKUP_WIDTH;
 
@@ -915,7 +1015,8 @@ module afa_reorder_decide
             if (hit[i].entry.start) begin
               start_found = 1'b1;
               start_stamp = hit[i].entry.stamp;
-              start_old   = position_old[i];
+              start_age_next = hit_age_next[i];
+              start_old = position_old[i];
             end
           end
         end
@@ -954,9 +1055,11 @@ module afa_reorder_decide
       if (!none_held && gap_seen && (tracked || owner_gone || !ctx.oldest_known)) begin
         if (start_found) begin
           ctx.stamp = start_stamp;
+          age_next.stamp = start_age_next;
           ctx.oldest_known = 1'b1;
         end else if (tracked) begin
           ctx.stamp = runs_stamp;
+          age_next.stamp = runs_mid ? age_next.mid_stamp : age_next.far_stamp;
           ctx.oldest_known = 1'b1;
         end else begin
           ctx.oldest_known = 1'b0;
@@ -1046,6 +1149,7 @@ module afa_reorder_decide
     insert_entry.tag = ctx.tag;
     insert_entry.start = is_start;
     ctx_out = ctx;
+    age_out = age_next;
   end
 
 endmodule

@@ -99,6 +99,21 @@ package afa_reorder_pkg;
     logic [TIME_W-1:0] stamp;
   } afa_timer_t;
 
+  // Age tests of one stamp, true once the stamp is as old as the timeout
+  typedef struct packed {
+    logic gap;
+    logic open;
+    logic skew;
+  } afa_age_t;
+
+  // Age tests of the stamps of a context, taken a cycle before the decision that reads them
+  typedef struct packed {
+    afa_age_t stamp;
+    afa_age_t far_stamp;
+    afa_age_t mid_stamp;
+    logic     mid_older;  // the mid stamp is older than the far stamp
+  } afa_ctx_age_t;
+
   typedef enum logic [2:0] {
     OP_ARRIVE   = 3'd0,
     OP_SCAN     = 3'd1,
@@ -185,5 +200,32 @@ package afa_reorder_pkg;
     age = time_now - stamp;
     return age >= limit;
   endfunction
+
+  // Test a stamp against every timeout
+  function automatic afa_age_t age_of(
+      input logic [TIME_W-1:0] stamp, input logic [TIME_W-1:0] time_now,
+      input logic [15:0] gap_timeout, input logic [19:0] open_timeout,
+      input logic [15:0] skew_hold);
+    afa_age_t age;
+    age.gap  = elapsed(stamp, time_now, TIME_W'(gap_timeout));
+    age.open = elapsed(stamp, time_now, TIME_W'(open_timeout));
+    age.skew = elapsed(stamp, time_now, TIME_W'(skew_hold));
+    return age;
+  endfunction
+
+  // Test every stamp of a context
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the stamps of the context are read
+  function automatic afa_ctx_age_t ctx_age_of(
+      input afa_ctx_t state, input logic [TIME_W-1:0] time_now, input logic [15:0] gap_timeout,
+      input logic [19:0] open_timeout, input logic [15:0] skew_hold);
+    afa_ctx_age_t age;
+    age.stamp = age_of(state.stamp, time_now, gap_timeout, open_timeout, skew_hold);
+    age.far_stamp = age_of(state.far_stamp, time_now, gap_timeout, open_timeout, skew_hold);
+    age.mid_stamp = age_of(state.mid_stamp, time_now, gap_timeout, open_timeout, skew_hold);
+    age.mid_older = (time_now - state.mid_stamp) > (time_now - state.far_stamp);
+    return age;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -13,6 +13,9 @@ module afa_reorder_slice
     input  logic [      15:0]                   gap_timeout,
     input  logic [      19:0]                   open_timeout,
     input  logic [      15:0]                   skew_hold,
+    input  logic [      15:0]                   gap_timeout_next,
+    input  logic [      19:0]                   open_timeout_next,
+    input  logic [      15:0]                   skew_hold_next,
     input  logic [     255:0][GENERATION_W-1:0] peer_generation,
     output logic                                ready,
 
@@ -376,10 +379,23 @@ module afa_reorder_slice
     ctx_s2_read <= ctx_s1;
   end
 
+  // Age the stamps of the context for the decision cycle. The time base counts one a cycle and the
+  // settings of the next cycle are given, so the decision tests no stamp against the time itself.
+  logic [TIME_W-1:0] now_next;
+  afa_ctx_age_t age_s2_read;
+
+  assign now_next = now + 1'b1;
+
+  always_ff @(posedge clk) begin
+    age_s2_read <=
+        ctx_age_of(ctx_s1, now_next, gap_timeout_next, open_timeout_next, skew_hold_next);
+  end
+
   assign tag_now = ctx_forward ? ctx_wr_data.tag : ctx_s2_read.tag;
 
   // Descriptor store
   afa_hit_t [LOOKUP_WIDTH-1:0] hit;
+  logic [LOOKUP_WIDTH-1:0] hit_old;
   logic [LOOKUP_WIDTH-1:0] remove;
   logic insert;
   afa_held_t insert_entry;
@@ -394,21 +410,24 @@ module afa_reorder_slice
   afa_reorder_store #(
       .SZ(SZ)
   ) u_store (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (store_ready),
-      .read_valid  (select_valid),
-      .read_context(select_op.context_id),
-      .read_pos    (select_op.pos),
-      .read_carry  (select_op.scan),
-      .read_arrival(select_op.meta.seq),
-      .lookup_tag  (lookup_tag),
-      .decide_tag  (decide_tag),
-      .hit         (hit),
-      .remove      (s2_unicast ? remove : '0),
-      .insert      (s2_unicast && insert),
-      .insert_entry(insert_entry),
-      .stash_used  (stash_used)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (store_ready),
+      .read_valid      (select_valid),
+      .read_context    (select_op.context_id),
+      .read_pos        (select_op.pos),
+      .read_carry      (select_op.scan),
+      .read_arrival    (select_op.meta.seq),
+      .lookup_tag      (lookup_tag),
+      .now_next        (now_next),
+      .gap_timeout_next(gap_timeout_next),
+      .decide_tag      (decide_tag),
+      .hit             (hit),
+      .hit_old         (hit_old),
+      .remove          (s2_unicast ? remove : '0),
+      .insert          (s2_unicast && insert),
+      .insert_entry    (insert_entry),
+      .stash_used      (stash_used)
   );
 
   // Context decision
@@ -421,6 +440,10 @@ module afa_reorder_slice
   logic count_resync;
   logic [GENERATION_W-1:0] generation;
   afa_ctx_t ctx_candidate[2];
+  afa_ctx_age_t age_candidate[2];
+  afa_ctx_age_t age_out_candidate[2];
+  afa_ctx_age_t age_wr_data;
+  afa_age_t [LOOKUP_WIDTH-1:0] hit_age_next;
   afa_decision_t decision_candidate[2];
   afa_decision_t decision;
 
@@ -431,19 +454,36 @@ module afa_reorder_slice
 
   assign ctx_candidate[0] = ctx_s2_read;
   assign ctx_candidate[1] = ctx_wr_data;
+  assign age_candidate[0] = age_s2_read;
+  assign age_candidate[1] = age_wr_data;
+
+  // Age the looked-up stamps for the next cycle, in case the decision times the context from one
+  always_comb begin
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      hit_age_next[i] =
+          age_of(hit[i].entry.stamp, now_next, gap_timeout_next, open_timeout_next, skew_hold_next);
+    end
+  end
 
   // Decide from the read context and from the forwarded one
   for (genvar candidate = 0; candidate < 2; candidate++) begin : g_decide
     afa_reorder_decide u_decide (
         .op                (s2_op),
         .ctx_in            (ctx_candidate[candidate]),
+        .age_in            (age_candidate[candidate]),
         .generation        (generation),
         .hit               (hit),
+        .hit_old           (hit_old),
+        .hit_age_next      (hit_age_next),
         .now               (now),
         .gap_timeout       (gap_timeout),
         .open_timeout      (open_timeout),
         .skew_hold         (skew_hold),
+        .gap_timeout_next  (gap_timeout_next),
+        .open_timeout_next (open_timeout_next),
+        .skew_hold_next    (skew_hold_next),
         .ctx_out           (decision_candidate[candidate].ctx),
+        .age_out           (age_out_candidate[candidate]),
         .ctx_write         (decision_candidate[candidate].ctx_write),
         .lane_valid        (decision_candidate[candidate].lane_valid),
         .lane_deliver      (decision_candidate[candidate].lane_deliver),
@@ -523,6 +563,7 @@ module afa_reorder_slice
   always_ff @(posedge clk) begin
     ctx_wr_addr  <= s2_addr;
     ctx_wr_data  <= ctx_next;
+    age_wr_data  <= age_out_candidate[ctx_forward];
     ctx_old_addr <= ctx_wr_addr;
     ctx_old_data <= ctx_wr_data;
   end

@@ -22,9 +22,14 @@ module afa_reorder_store
     // Key compare, the tag is only known once the context is read
     input logic [TAG_W-1:0] lookup_tag,
 
+    // Gap timer of the held cells, tested a cycle ahead
+    input logic [TIME_W-1:0] now_next,
+    input logic [      15:0] gap_timeout_next,
+
     // Results and changes in the decision cycle
     input  logic      [       TAG_W-1:0] decide_tag,
     output afa_hit_t  [LOOKUP_WIDTH-1:0] hit,
+    output logic      [LOOKUP_WIDTH-1:0] hit_old,
     input  logic      [LOOKUP_WIDTH-1:0] remove,
     input  logic                         insert,
     input  afa_held_t                    insert_entry,
@@ -174,12 +179,31 @@ module afa_reorder_store
   afa_held_t [STASH-1:0] stash;
   logic [STASH-1:0][1:0] stash_bank;
 
+  // Test the stamp of every entry against the gap timeout of the decision cycle, beside the keys
+  logic [STASH-1:0] stash_old;
+  logic [BANKS-1:0][HALVES-1:0][WAYS-1:0] row_old;
+
+  always_comb begin
+    for (int s = 0; s < STASH; s++) begin
+      stash_old[s] = elapsed(stash[s].stamp, now_next, TIME_W'(gap_timeout_next));
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          row_old[b][h][w] = elapsed(row_now[b][h][w].stamp, now_next, TIME_W'(gap_timeout_next));
+        end
+      end
+    end
+  end
+
   // Compare keys per bank
   afa_hit_t [BANKS-1:0] bank_hit;
+  logic [BANKS-1:0] bank_old;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_hit[b] = '0;
+      bank_old[b] = 1'b0;
       for (int s = STASH - 1; s >= 0; s--) begin
         if (key_match(
                 stash[s], s1_context, s1_seq[b][SEQ_W-1:2], lookup_tag
@@ -188,6 +212,7 @@ module afa_reorder_store
           bank_hit[b].in_stash = 1'b1;
           bank_hit[b].stash_slot = SLOT_W'(s);
           bank_hit[b].entry = stash[s];
+          bank_old[b] = stash_old[s];
         end
       end
       for (int h = HALVES - 1; h >= 0; h--) begin
@@ -198,6 +223,7 @@ module afa_reorder_store
             bank_hit[b].half = h[0];
             bank_hit[b].way = WAY_W'(w);
             bank_hit[b].entry = row_now[b][h][w];
+            bank_old[b] = row_old[b][h][w];
           end
         end
       end
@@ -215,6 +241,7 @@ module afa_reorder_store
   logic [BANKS-1:0][SEQ_W-1:0] s2_seq;
   row_t [BANKS-1:0][HALVES-1:0] s2_rows;
   afa_hit_t [BANKS-1:0] s2_hit;
+  logic [BANKS-1:0] s2_old;
   logic [BANKS-1:0] s2_same_key;
 
   // Keys equal to the descriptor the decision stage may insert, compared a cycle early
@@ -242,6 +269,7 @@ module afa_reorder_store
     s2_seq <= s1_seq;
     s2_rows <= row_now;
     s2_hit <= bank_hit;
+    s2_old <= bank_old;
     s2_same_key <= same_key;
   end
 
@@ -260,13 +288,16 @@ module afa_reorder_store
   // Last insert, for a lookup that compared keys before it was made
   logic last_insert_valid;
   afa_hit_t last_insert_hit;
+  logic last_insert_old;
 
   // Correct the hits for the decision one cycle earlier
   afa_hit_t [BANKS-1:0] bank_hit_now;
+  logic [BANKS-1:0] bank_old_now;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_hit_now[b] = s2_hit[b];
+      bank_old_now[b] = s2_old[b];
       if (s2_hit[b].in_stash) begin
         bank_hit_now[b].found = s2_hit[b].found && stash[s2_hit[b].stash_slot].valid;
       end else begin
@@ -275,6 +306,7 @@ module afa_reorder_store
       if (s2_tag != decide_tag) bank_hit_now[b].found = 1'b0;
       if (last_insert_valid && s2_same_key[b] && (last_insert_hit.entry.tag == decide_tag)) begin
         bank_hit_now[b] = last_insert_hit;
+        bank_old_now[b] = last_insert_old;
       end
     end
   end
@@ -287,7 +319,10 @@ module afa_reorder_store
   always_comb begin
     lane_bank[0] = s2_first;
     for (int i = 1; i < LOOKUP_WIDTH; i++) lane_bank[i] = s2_pos + 2'(i) - 2'(s2_carry);
-    for (int i = 0; i < LOOKUP_WIDTH; i++) hit[i] = bank_hit_now[lane_bank[i]];
+    for (int i = 0; i < LOOKUP_WIDTH; i++) begin
+      hit[i] = bank_hit_now[lane_bank[i]];
+      hit_old[i] = bank_old_now[lane_bank[i]];
+    end
   end
 
   always_comb begin
@@ -373,6 +408,7 @@ module afa_reorder_store
     last_insert_hit.way <= free_way[insert_half];
     last_insert_hit.stash_slot <= free_slot;
     last_insert_hit.entry <= insert_entry;
+    last_insert_old <= elapsed(insert_entry.stamp, now_next, TIME_W'(gap_timeout_next));
   end
 
   // Stash updates
